@@ -1,0 +1,161 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had only the requirements and the
+plan. They worked concrete cases through it and reported the faults they could show. A second
+review of the plan added cases R15 to R19. Each row gives the failing case, its severity, the fix
+in the design and the test or run that covers it. The last column says whether that test exists
+and passes on the current design; the known-issues list of the README carries every row that is
+not covered yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - R1
+     - An older burst of one port holds every read-buffer slot of channel 0. A younger burst of
+       another ID gets its first granule back from channel 1, the R arbiter starts it, and its
+       channel-0 granule never gets a slot. The port hangs.
+     - High
+     - A burst starts on R only when every granule holds a slot, or when it is the port's oldest
+       unfinished burst.
+     - port_rr_lock (unit), top_rr_lock
+   * - R2
+     - A full write W1 and a younger partial write W2 to one address are queued. A read issued
+       after W2's B forwards from W1 and misses W2's bytes.
+     - High
+     - The youngest matching unissued write decides. Forward only from a full write, otherwise
+       wait for it and flag it for flush.
+     - queues_hazard (unit), ch_hazard, Murphi message model
+   * - R3
+     - A write's lookup sees read entry 5 unissued while entry 5 issues in the same cycle. The
+       write then waits on entry 5's next occupant, or forever while the scheduler is stopped.
+       The mirror case hangs a read.
+     - High
+     - Dependencies found by the lookup are cleared by the issue vectors of every cycle between
+       lookup and queue write.
+     - Murphi pipeline model, queues_window (unit), ch_hazard
+   * - R4
+     - Open page, bank 3 has row 7 open. An older conflict picks PRE for bank 3 while the column
+       pick takes a hit on row 7 in the same cycle, so the RD reaches a precharging bank.
+     - High
+     - Never a row and a column command to one bank in one cycle. A bank with a column-ready
+       entry is a PRE candidate only when refresh, a promoted entry or a display-critical entry
+       forces the close, and then its column commands are masked.
+     - ch_openpage with the device model
+   * - R5
+     - With row commands fixed in phase 0 and column commands in phase 1, a column-to-row
+       distance of N cycles is 2N-1 nCK, so tRTP of 4 cycles gives 7 nCK against 7.5 ns.
+     - High
+     - Timing is kept in nCK and every command goes in its earliest legal phase.
+     - ch_phase with the device model
+   * - R6
+     - The map changed bank group every 32 bytes, so a random 64-byte access needed two
+       activations and tRRD rounded to 3 cycles capped random traffic at 50 to 67%.
+     - High
+     - Every aligned 64-byte line stays in one bank and row, and activations are placed at
+       command-clock granularity (80% activation ceiling).
+     - top_perf_random
+   * - R7
+     - A PHY update or maintenance sequence granted with refresh debt at its limit outlasts the
+       margin and a deadline is missed. A pending switch let one channel idle while the other
+       finished its sequence.
+     - High
+     - A sequence is granted only while the debt leaves room for its programmed length. A
+       pending global request stops new per-channel grants, then takes both channels at once.
+       Debt overflow interrupts, and a timed-out handshake leaves the device in self-refresh.
+     - top_freq_refresh_limit, ch_phyupd
+   * - R8
+     - An AR accepted in the first cycle after reset is scheduled to an uninitialized device,
+       and its orphan read tag later takes the init list's MRR data.
+     - High
+     - Channels stay uninitialized after reset. Ports accept and hold requests, and admission
+       and refresh wait for the END entry of the init list.
+     - top_reset_first_cycle
+   * - R9
+     - With bank-pair refresh a round is 8 REFpb, but REFab subtracted 16 from the debt and hid
+       a tREFI of debt.
+     - Medium
+     - REFab subtracts the programmed number of per-bank refreshes in a round.
+     - ch_refresh_pair with the device model
+   * - R10
+     - Serving every queued request before a switch made its time depend on the queues (80
+       requests to one bank take about 2,700 cycles).
+     - Medium
+     - Only issued commands are drained. Queued entries stay and resume at the new set point,
+       and the age-cap lead covers the switch.
+     - top_perf_switch
+   * - R11
+     - The age cap only raised priority. Two aged requests to one bank behind a stream of hits
+       issued 38 cycles past the cap.
+     - Medium
+     - Entries are promoted at the cap less a lead that the specification derives from the
+       timing set. Display-critical ranks above promoted.
+     - age-cap monitor in every test, ch_agecap
+   * - R12
+     - The one-cycle pick loop was about 16 logic levels against about 13 that fit at the slow
+       corner.
+     - Medium
+     - The pick registers a one-hot grant, the field mux and timer loads follow a stage later,
+       and the last grant is masked conservatively in the next pick.
+     - make synth timing report
+   * - R13
+     - An error write burst admits no granule, so its DECERR B could pass an older good burst's
+       B on the same ID.
+     - Medium
+     - A port sends B responses in AW order, error bursts included.
+     - port_errors (unit), top_errors
+   * - R14
+     - Four of the 48 read entries are kept for the display class, so ordinary traffic has 76
+       entries.
+     - Low
+     - No change. The 80 requests in flight are the 48 read and 32 write entries, and display
+       traffic is traffic too.
+     - None needed
+   * - R15
+     - One port sends two full writes to one address, the first at urgency 0 and the second at
+       urgency 3. The second is looked up before the first reaches its queue, finds nothing,
+       and issues first on urgency, so the device keeps the older data.
+     - High
+     - Each new granule is also compared with the granules admitted in earlier cycles that are
+       still in the admission pipeline, and a match becomes a dependency on the queue index
+       already allocated.
+     - queues_backtoback (unit), Murphi pipeline model
+   * - R16
+     - Channel 1 is in power-down when firmware starts a frequency switch. The switch waits for
+       the channel to wake, but the wake is a per-channel sequence that is not granted while a
+       global request is pending, so the switch hangs.
+     - High
+     - Power exits are still granted while a global request is pending, and the global sequence
+       takes a channel only when it is awake, or in self-refresh for a frequency change.
+     - top_freq_powerdown
+   * - R17
+     - Three ports saturate a channel at high urgency and a fourth sends one read at urgency 0.
+       Each free entry goes to the higher class, so the read is never admitted, and an age cap
+       that counts only queue entries never sees it.
+     - High
+     - The age starts when the granule is presented to admission. Past ``QOS_ADMIT_AGE`` it is
+       admitted ahead of every class but display, and the wait counts in the cap and its lead.
+     - queues_admit_age (unit), top_starve_admit
+   * - R18
+     - A port streams through one row of four banks with hits always pending. A display read
+       to another row of one of those banks becomes critical, but a bank with a column-ready
+       entry may only be closed for refresh or an aged entry, so the read waits for the
+       stream and misses its 400-cycle budget.
+     - High
+     - A display-critical entry may force its bank closed and masks that bank's other column
+       commands, as refresh and promoted entries do.
+     - top_perf_display
+   * - R19
+     - presetn falls while an APB write is crossing. The controller side has already seen the
+       request and writes a cleared or half-changed address and data into a live register.
+     - High
+     - The crossing's request and payload on the APB side are reset from the controller reset
+       synchronized to pclk, not from presetn, so an interrupted access finishes whole, its
+       response is dropped, and the next access waits for it.
+     - regs_apb_reset (unit), top_apb_reset

@@ -1,0 +1,582 @@
+Pontarlier-DMC interface specification
+======================================
+
+Pontarlier-DMC is a two-channel LPDDR5X-class memory controller. It has four AXI4 slave ports
+of 256 bits, an APB register slave, an interrupt, and one command-level PHY bundle per channel
+at a 1:2 ratio. This document gives everything that can be seen at those ports and in the
+registers, in enough detail to write a reference model, a device model and a PHY model without
+the RTL. The microarchitecture is in the design description.
+
+Clocks and units
+----------------
+
+``clk`` (468.75 MHz in the reference flow) runs the AXI ports, both channels and the register
+file. ``pclk`` runs the APB slave only. Both resets are active low and asynchronous.
+
+One controller cycle is two command clocks (nCK). The first half of a cycle is phase 0
+(``_ph0``) and the second is phase 1 (``_ph1``). A command driven in cycle *n* on phase *p* has
+the command clock ``2n + p``. One nCK of data is 8 beats of 16 bits, which is 128 bits, so one
+granule of 32 bytes (a BL16 burst) occupies two consecutive phases.
+
+All timing fields are in nCK, all ages, idle times and intervals of the scheduler, power manager
+and maintenance are in controller cycles, and the refresh interval ``TREFIPB`` is in nCK.
+
+AXI ports
+---------
+
+Signals
+~~~~~~~
+
+Port *p* uses bits ``[p*W +: W]`` of each packed signal of width ``4*W``.
+
+==========  =====  ===========================================================
+Signal      W      Notes
+==========  =====  ===========================================================
+s_arid      8
+s_araddr    34     byte address
+s_arlen     8      beats minus one
+s_arsize    3      bytes per beat = 2**size, at most 32
+s_arburst   2      0 FIXED, 1 INCR, 2 WRAP
+s_arlock    1      exclusive access request
+s_arqos     4
+s_rid       8
+s_rdata     256
+s_rresp     2      0 OKAY, 2 SLVERR, 3 DECERR
+s_rlast     1
+s_aw*       ...    as for AR
+s_wdata     256
+s_wstrb     32
+s_wlast     1
+s_bid       8
+s_bresp     2
+==========  =====  ===========================================================
+
+There are no CACHE, PROT, REGION or USER signals. Every channel uses the usual VALID and READY
+pair.
+
+Accepting requests
+~~~~~~~~~~~~~~~~~~
+
+A port holds at most 32 read bursts and 16 write bursts. A read burst counts from AR acceptance
+to its RLAST handshake, and a write burst from AW acceptance to its B handshake. ARREADY and
+AWREADY are low while the limit is reached. W beats may arrive before or after their AW, in AW
+order. WREADY may be low before the AW of the data has been accepted.
+
+All burst types and sizes are supported:
+
+- INCR bursts of 1 to 256 beats, FIXED bursts of 1 to 16 beats, and WRAP bursts of 2, 4, 8 or
+  16 beats with an address aligned to the beat size.
+- Narrow beats (``size`` below 5) and an unaligned start address on INCR and FIXED. An
+  unaligned first beat transfers only its bytes from the start address up to the next beat
+  boundary, as AXI states.
+- The controller splits a burst into 32-byte granules (aligned to 32 bytes) and merges narrow
+  beats that fall into one granule. On reads, RDATA carries each beat on its byte lanes
+  (address bits 4:0 select the lanes), and other lanes are zero.
+- Write strobes are honoured per byte. A granule whose strobes are all zero still counts as a
+  granule of the burst but writes no byte.
+
+Errors
+~~~~~~
+
+===========================================================  ========  =====================
+Condition (checked on the whole burst)                       Response  Device access
+===========================================================  ========  =====================
+INCR or FIXED burst that crosses a 4 KB boundary             SLVERR    none
+WRAP with length other than 2, 4, 8 or 16, or an address     SLVERR    none
+not aligned to the beat size; FIXED longer than 16 beats
+start address at or beyond MAP_CAPACITY (in MiB)             DECERR    none
+===========================================================  ========  =====================
+
+SLVERR is checked before DECERR. Capacity is counted in MiB, so a burst that passes the 4 KB
+check is wholly inside or wholly outside the capacity. An error read burst returns the full
+number of beats with zero data and the error response on every beat. An error write burst
+consumes its W beats and returns one B with the error.
+
+Exclusive accesses (``s_arlock`` or ``s_awlock`` set) are served as ordinary accesses and answered
+OKAY, which tells the master that exclusives are not supported.
+
+Response order
+~~~~~~~~~~~~~~
+
+- R beats of different IDs may come in any order, but a burst is never interleaved with another
+  burst once its first beat has gone. Bursts of one ID return in AR order on that port.
+- B responses of a port are sent in AW order, error bursts included.
+- The B of a write burst is sent once every granule of the burst has been admitted to its
+  channel (see the ordering table). A burst with zero strobes everywhere still waits for
+  admission of its granules.
+
+Address map
+~~~~~~~~~~~
+
+Let *A* be a byte address. The channel bit is ``k = 6 + MAP_CTRL.CH_BIT`` (``CH_BIT`` from 0 to
+9), the channel is ``A[k]``, and the channel-local address *L* (33 bits) is *A* with bit *k*
+removed, ``L = {A[33:k+1], A[k-1:0]}``. Then:
+
+==============  ====================================================================
+Field           Value
+==============  ====================================================================
+row             ``L[32:15]``
+column          ``{L[14:10], L[5]}`` in granules (a row holds 64 granules, 2 KB)
+bank group      ``L[7:6] ^ {^(row & MAP_BG_HASH1), ^(row & MAP_BG_HASH0)}``
+bank            ``L[9:8] ^ {^(row & MAP_BA_HASH1), ^(row & MAP_BA_HASH0)}``
+device bank     ``{bank group, bank}`` (0 to 15)
+==============  ====================================================================
+
+Every aligned 64-byte line therefore stays in one channel, bank and row, and consecutive lines
+of a linear stream alternate bank groups.
+
+QoS
+~~~
+
+The urgency of a request is the number of thresholds ``QOS_URGENCY.THR1..THR3`` that its AxQOS
+reaches or passes (0 to 3, thresholds programmed in increasing order). Ports whose bit is set in
+``QOS_DISPLAY.PORTS`` form the display class. A display read becomes critical when its age plus
+the wake latency of its channel's power state reaches ``QOS_DISPLAY.CRIT_AGE``. Each port has a
+token regulator (``QOS_REGn``): every 256 cycles it gains ``RATE`` tokens up to ``LIMIT``, each
+admitted granule takes one token, and a port with no token is treated as urgency 0 until it has
+one again. A disabled regulator never demotes its port.
+
+Age and the age cap
+~~~~~~~~~~~~~~~~~~~
+
+The age of a granule counts controller cycles from the cycle its request is presented to its
+channel until its column command is on the PHY command bus, or, for a read served by forwarding,
+until it is admitted. No granule may reach an age above ``SCHED_AGE.CAP``. This holds while the
+channel is initialized and not in a sequence that the firmware started (init list, retraining),
+and the time of a frequency switch counts as part of the age. A granule waiting at admission
+for ``QOS_ADMIT_AGE`` cycles is admitted ahead of every class except display.
+
+An entry is promoted when its age reaches ``CAP - LEAD``. Firmware must program ``LEAD`` to at
+least::
+
+    LEAD = S + R + ceil((Q * C) / (1 - d))
+
+with *S* the longest sequence in cycles (a frequency switch, 1,200 at most), *R* =
+``ceil(TRFCAB / 2) + ceil(TRPAB / 2)``, *Q* = 80 (read and write entries), *C* =
+``ceil(max(TRC, TRCD + TRTP + TRPPB, TRCD + TWRPRE + TRPPB) / 2) + ceil(max(TRTW, TWTRL) / 2)``
+and *d* the share of cycles that the display regulator allows (``RATE / 256``). *Q* may be
+taken smaller where the traffic is known to occupy fewer entries. With the 7500 MT/s timing
+set of the testbench and *d* = 0.25 this gives about 6,700 cycles, which is why the reset values
+are 7,000 for LEAD and 8,000 for CAP. The bound is dominated by a full queue of requests to one
+bank, which needs about 35 cycles each.
+
+Ordering
+--------
+
+Admission is the order point. Each channel admits at most one read and one write granule per
+cycle, and a read and a write admitted in the same cycle to one channel are ordered read first.
+A granule *sees* the memory state made by every write granule admitted before it and by none
+admitted after it. A port hands its granules to the channels in the order it split them, and
+the read and write directions of a port are independent of each other.
+
+=================================================  ===========================================
+Case                                               Outcome
+=================================================  ===========================================
+Read accepted (AR) after the B of a write to the   The read returns the write's bytes (it is
+same bytes, any port                               admitted after the write).
+Read and write to the same bytes outstanding at    Free order per granule: each granule of the
+the same time (AR before the B), any ports         read returns either the old or the new
+                                                   bytes, consistently with admission order.
+Two writes to the same bytes, one burst's B        The later write wins, on any port.
+received before the other's AW was issued
+Two writes to the same bytes outstanding together  Free order per granule between ports. On one
+                                                   port the granules are admitted in AW order,
+                                                   so the later AW wins.
+Write after read, read's data received before the  The read returns the old bytes.
+AW is issued
+Read and write outstanding together, same port     Free order per granule (read and write
+                                                   directions are independent).
+Two reads of one ID on one port                    R in AR order.
+Two reads of different IDs                         R order free, no interleaving inside a
+                                                   burst.
+Write buffer forwarding                            A read admitted after unissued writes to its
+                                                   granule is answered from the youngest such
+                                                   write when its strobes are full, otherwise it
+                                                   waits for that write to reach the device.
+                                                   Either way it sees exactly the admitted
+                                                   writes.
+Full write then partial write, then a read after   The read sees the full write merged with the
+both B                                             partial write's bytes.
+Write in the same channel cycle as a read          The read is ordered first and sees the old
+(admitted together)                                bytes.
+Error burst (DECERR, SLVERR)                       No device access. Its B keeps its AW order,
+                                                   its R beats keep the per-ID order.
+Controller reset                                   Every queued or in-flight request is lost
+                                                   without response and the device contents are
+                                                   undefined after the next init.
+APB reset alone                                    No effect on traffic or ordering.
+=================================================  ===========================================
+
+Every write granule reaches the device exactly once, before any read admitted after it that
+is served by the device.
+
+Resets
+------
+
+A controller reset (``rst_n`` low) alone clears every queue, tracker, sequence and register, and
+puts both channels in the uninitialized state. While it lasts, and for two cycles after its
+release (the reset synchronizer), all AXI READY and VALID outputs are low, all PHY command, data
+enable and request outputs are low, ``dfi_reset_n`` is low and ``irq`` is low. APB accesses in
+that time complete with PSLVERR and have no effect. Requests outstanding when the reset started
+get no response, so the masters are reset with the controller.
+
+After a controller reset, each port accepts requests up to its limits from the first cycle
+after the synchronizer releases, but nothing reaches the device until the init list has run to
+its END entry. A request accepted in that first cycle is served normally once the channel is
+initialized. Refresh is also held until then.
+
+An APB reset (``presetn`` low) alone resets the APB side of the crossing and nothing else. An
+access that had already crossed to the controller clock completes there whole, and its
+response is dropped. The first access after the release waits with PREADY low until that
+handshake has finished and then completes normally. Traffic, registers and interrupts are not
+touched. PREADY and PSLVERR are low while ``presetn`` is low.
+
+APB
+---
+
+APB has ``psel``, ``penable``, ``pwrite``, ``paddr`` (12 bits, byte address of a 32-bit word),
+``pwdata``, ``prdata``, ``pready`` and ``pslverr``. Each access crosses to ``clk`` and back, so
+it takes a few cycles of both clocks. An address with no register reads zero and ignores writes
+with OKAY. Writes to read-only registers are ignored.
+
+Interrupt
+---------
+
+``irq`` is high while any bit of ``INT_STATUS & INT_ENABLE`` is set. ``INT_STATUS`` bits are set
+by events and cleared by writing one.
+
+PHY interface
+-------------
+
+Each channel has one bundle. In pdc_top channel *c* uses bits ``[c*W +: W]``.
+
+Commands
+~~~~~~~~
+
+=====================  ==  ======  ========================================================
+Signal                 W   Dir     Meaning
+=====================  ==  ======  ========================================================
+dfi_cmd_valid_ph{0,1}  1   out     command in this phase
+dfi_cmd_op_ph{0,1}     5   out     opcode
+dfi_cmd_bank_ph{0,1}   4   out     bank (bank group in bits 3:2)
+dfi_cmd_row_ph{0,1}    18  out     row for ACT; for MRW, MRR, MPC ``[15:8]`` is the mode
+                                   register address and ``[7:0]`` the operand
+dfi_cmd_col_ph{0,1}    6   out     column in granules for RD, WR, MWR
+dfi_cmd_ap_ph{0,1}     1   out     auto-precharge on RD, WR, MWR; pair on REFpb
+=====================  ==  ======  ========================================================
+
+======  ======  ======  ===================================================================
+Code    Name    Class   Meaning
+======  ======  ======  ===================================================================
+1       ACT1    row     first part of an activation (bank, row)
+2       ACT2    row     second part (same bank and row); the row is open from here
+3       PREPB   row     precharge one bank
+4       PREAB   row     precharge all banks
+5       REFPB   row     refresh one bank, or banks b and b^8 when ``ap`` is set
+6       REFAB   row     refresh all banks
+7       RD      column  read one granule
+8       WR      column  write one granule, every byte
+9       MWR     column  masked write, bytes selected by the write mask
+10      MRW1    row     first part of a mode-register write
+11      MRW2    row     second part
+12      MRR     column  mode-register read, data returns on the read path
+13      CAS     column  WCK-to-CK synchronization
+14      MPC     row     multi-purpose command (ZQ start 0x4F, ZQ latch 0x51, oscillator
+                        start 0x07, stop 0x08)
+15      SRE     row     self-refresh entry
+16      SRX     row     self-refresh exit
+17      PDE     row     power-down entry
+18      PDX     row     power-down exit
+19      DSE     row     deep-sleep entry (from self-refresh)
+20      DSX     row     deep-sleep exit (to self-refresh)
+======  ======  ======  ===================================================================
+
+At most one row-class and one column-class command are sent per cycle, in different phases,
+and they never address the same bank in one cycle. The two parts of ACT and of MRW are sent in
+separate phases: the second part follows the first with no other row-class command between
+them, within ``TAAD`` nCK, and it carries the same bank and row (or register and operand). A
+column command may be sent between the two parts.
+
+Write data
+~~~~~~~~~~
+
+==========================  ===  ===  ====================================================
+Signal                      W    Dir  Meaning
+==========================  ===  ===  ====================================================
+dfi_wrdata_en_ph{0,1}       1    out  data in this phase
+dfi_wrdata_ph{0,1}          128  out  one nCK of data
+dfi_wrdata_mask_ph{0,1}     16   out  one bit per byte, 1 masks the byte
+==========================  ===  ===  ====================================================
+
+The first half of the granule (bytes 0 to 15) is sent ``WLPH`` phases after the WR or MWR
+command's phase and the second half (bytes 16 to 31) in the next phase. With an odd ``WLPH`` a
+granule straddles two controller cycles. For WR every mask bit is 0.
+
+Read data
+~~~~~~~~~
+
+The controller raises ``dfi_rddata_en`` for two consecutive phases, starting ``RLPH`` phases
+after the RD or MRR command's phase. The PHY returns every requested phase, in command order,
+on ``dfi_rddata_valid_ph{0,1}`` and ``dfi_rddata_ph{0,1}`` after a latency of its own (which may
+vary), first half first. The controller accepts returned data in every cycle, including data
+that arrives in phase 1 of one cycle and phase 0 of the next. For MRR the register value is in
+bits ``[7:0]`` of the first half.
+
+Handshakes
+~~~~~~~~~~
+
+========================  ===  ==========================================================
+Signals                   Dir  Protocol
+========================  ===  ==========================================================
+dfi_phyupd_req,           in,  The PHY raises req at any time. The controller stops
+dfi_phyupd_ack            out  issuing commands, waits until no read or write data is in
+                               flight, and raises ack. In self-refresh or power-down it
+                               raises ack at once. Ack stays high until req falls, then
+                               falls, and traffic resumes.
+dfi_ctrlupd_req,          out, Training request from the command list or retraining. The
+dfi_ctrlupd_ack           in   controller raises req with the channel idle, the PHY raises
+                               ack when training is done, the controller drops req and the
+                               PHY drops ack. Four-phase.
+dfi_init_start,           out, PHY initialization and frequency change. The controller
+dfi_frequency,            out, sets dfi_frequency (set point 0 to 2), then raises
+dfi_init_complete         in   init_start. The PHY drops init_complete, changes frequency,
+                               and raises init_complete again. The controller then drops
+                               init_start. The device is in self-refresh or reset for the
+                               whole handshake.
+dfi_lp_req,               out, Deep sleep and clock stop of the PHY. The controller raises
+dfi_lp_wakeup,            out, req with a wakeup code (deep sleep 0xF, clock stop 0x8) and
+dfi_lp_ack                in   the PHY raises ack. To wake, the controller drops req and
+                               waits for ack to fall.
+dfi_dram_clk_disable      out  High while the device clock is stopped (power-down or
+                               self-refresh with PWR_CTRL.CLK_STOP_EN). No command is sent
+                               while it is high, and it falls at least 2 cycles before
+                               PDX or SRX.
+dfi_reset_n               out  DRAM reset pin, driven by RESET_PIN entries of the command
+                               list, low after a controller reset.
+========================  ===  ==========================================================
+
+A handshake that does not complete within ``PHY_TIMEOUT`` cycles (0 disables the limit) aborts
+its sequence, puts the device in self-refresh if it was active, keeps the channel blocked
+(``STATUS.CH_BLOCKED``) and sets ``INT_STATUS.PHY_TIMEOUT``.
+
+Device timing
+-------------
+
+Every constraint below is measured between command clocks, so a command may be placed in
+either phase. For an activation, its start is the clock of ACT1 and its end the clock of ACT2.
+A constraint *from A to B of t* holds when ``clock(start of B) - clock(end of A) >= t``. The same
+applies to MRW1 and MRW2.
+
+=============  ============  ===========================  =========
+From           To            Scope                        Field
+=============  ============  ===========================  =========
+ACT            RD, WR, MWR   same bank                    TRCD
+ACT            PREPB, PREAB  same bank                    TRAS
+ACT            ACT           same bank                    TRC
+ACT            ACT           other bank                   TRRD
+4 ACTs         5th ACT       any, rolling window          TFAW
+ACT1           ACT2          same activation, at most     TAAD
+PREPB          ACT, REFPB    same bank                    TRPPB
+PREAB          ACT, REF      any bank                     TRPAB
+RD             RD            same / other bank group      TCCDL / TCCDS
+WR, MWR        WR, MWR       same / other bank group      TCCDL / TCCDS
+MWR            MWR           same bank                    TCCDMW
+RD             WR, MWR       any                          TRTW
+WR, MWR        RD            same / other bank group      TWTRL / TWTRS
+RD             PREPB, PREAB  same bank                    TRTP
+WR, MWR        PREPB, PREAB  same bank                    TWRPRE
+REFPB          ACT           same bank (or pair)          TRFCPB
+REFPB          ACT           other bank                   TPBR2ACT
+REFPB          REFPB         any                          TPBR2PBR
+REFAB          any command   any                          TRFCAB
+MRW            MRW           any                          TMRW
+MRW            other         any                          TMRD
+MRR            any command   any                          TMRR
+MPC            any command   any                          TMPC
+MPC ZQ start   MPC ZQ latch  any                          TZQCAL
+MPC ZQ latch   any command   any                          TZQLAT
+CAS            RD, WR, MWR   first after a WCK stop       TWCKS
+SRE            SRX           any                          TSR
+SRX            any command   any                          TXSR
+PDE            PDX           any                          TCKE
+PDX            any command   any                          TXP
+DSX            any command   any                          TXDSM
+=============  ============  ===========================  =========
+
+An auto-precharge takes effect at the clock ``TRTP`` after its RD or ``TWRPRE`` after its WR
+or MWR, and counts as a PREPB there. The latency fields ``RLPH`` and ``WLPH`` count phases, so
+they also are in nCK.
+
+State rules checked by the device model:
+
+- RD, WR, MWR and PREPB need an open bank (PREPB to an idle bank is allowed and does nothing).
+  ACT needs an idle bank. REFPB needs its bank (or both banks of the pair) idle. REFAB, SRE
+  and PDE need every bank idle.
+- In power-down only PDX is allowed. In self-refresh only SRX, DSE and MRW are allowed. In deep
+  sleep only DSX is allowed. With the device clock stopped no command is allowed.
+- The first RD, WR, MWR or MRR after a WCK stop is preceded by a CAS, at least ``TWCKS`` earlier
+  and with no stop between them. A WCK stop is a reset, PDE, SRE, DSE or a frequency handshake.
+- No command is allowed while ``dfi_reset_n`` is low, and none during a frequency or init
+  handshake.
+
+Refresh deadline
+~~~~~~~~~~~~~~~~
+
+A round is 16 per-bank refreshes, or 8 in pair mode (``REF_CTRL.PAIR``), and ``TREFIPB`` is the
+per-bank interval, so one round covers ``TREFI = round * TREFIPB`` nCK. The device model keeps
+a debt per bank: each bank gains one refresh every TREFI nCK of the current set point, scaled by
+the device's refresh-rate code, and a REFPB covering the bank or a REFAB pays one. A bank's debt
+may never exceed 8 and never fall below -8. The clock that accrues debt stops while the device
+is in self-refresh or deep sleep, where the device refreshes itself, and the debt is carried
+over the exit and over a frequency change. Accrual starts at the END entry of the init list.
+
+The refresh-rate code is the value the device reports in MR4 bits 2:0. The device scales its
+interval by the table in ``REF_RATE`` (4 bits per code, code *i* in bits ``4i+3:4i``): bits 1:0
+give a shift, and bit 3 selects a longer interval (shift left) rather than a shorter one. The
+controller uses the same table for the code it last read, so a test programs the table to match
+the device it models.
+
+Controller refresh
+~~~~~~~~~~~~~~~~~~
+
+The controller keeps its own debt counter per channel in per-bank refreshes. It adds one every
+``TREFIPB`` nCK (shifted by the table for the last MR4 code), subtracts one per REFPB and one
+round per REFAB. It refreshes opportunistically while the debt is positive, or above minus
+``REF_CTRL.PULLIN`` while banks are idle. At ``REF_CTRL2.URGENT`` it blocks new activations to
+the target bank, closes it and refreshes it. It uses REFAB when ``PB_EN`` is clear, when the debt
+reaches ``AB_THRESH``, or before self-refresh entry with the debt at ``POSTPONE``. A debt that
+would pass ``POSTPONE`` sets ``INT_STATUS.REF_OVERFLOW``. An MR4 code above
+``REF_CTRL2.ALARM_CODE`` sets ``INT_STATUS.MR4_ALARM``.
+
+Power
+-----
+
+After ``PWR_PD_IDLE`` cycles with empty queues the channel enters power-down (PDE) and after
+``PWR_SR_IDLE`` cycles self-refresh (REFAB if needed, PREAB, SRE). With ``CLK_STOP_EN`` the
+device clock is stopped in either state. ``CTRL.DEEP_SLEEP`` moves a channel in self-refresh to
+deep sleep with the PHY low-power handshake. A request waiting at admission, due refresh, due
+maintenance or a global sequence wakes the channel. A state whose wake latency exceeds
+``PWR_CTRL.DISP_TOLERANCE`` is not entered while a display port is enabled. ``STATUS.CHn_POWER``
+shows the state (0 active, 1 power-down, 2 self-refresh, 3 self-refresh with clock stop,
+4 deep sleep).
+
+Frequency change
+----------------
+
+Writing ``CTRL.FREQ_REQ`` with ``FREQ_TARGET`` starts a switch. The controller stops issuing
+new commands on both channels (queued requests stay queued, and admission goes on), waits for
+data in flight, issues REFAB when the debt is within ``SEQ_DEBT`` of ``POSTPONE``, precharges all
+banks, enters self-refresh (unless already there), runs the target's MR list (``LIST_SPn``),
+performs the PHY frequency handshake, loads timing bank ``FREQ_TARGET`` into the active set,
+exits self-refresh, waits ``TXSR``, sends CAS and resumes. ``STATUS.CUR_SETPOINT`` changes and
+``INT_STATUS.FREQ_DONE`` is set. The requirement is at most 1,200 cycles from the request to the
+first command at the new set point, without the PHY's own handshake time.
+
+Registers
+---------
+
+All registers are 32 bits. Undefined bits read zero. Reset values are zero unless stated.
+
+=================  =====  ====  ===========================================================
+Register           Addr   Acc   Fields
+=================  =====  ====  ===========================================================
+ID                 0x000  RO    0x50444D43
+CTRL               0x004  RW    INIT_START[0] (W1, runs LIST_INIT), TIMING_LOAD[1] (W1,
+                                copies TBANK LOAD_SEL to the active set once both channels
+                                are idle), LOAD_SEL[3:2], FREQ_REQ[4] (W1), FREQ_TARGET[6:5],
+                                RETRAIN_REQ[7] (W1, runs LIST_RETRAIN), DEEP_SLEEP[8],
+                                SR_REQ[9] (self-refresh on request). W1 bits read back 0.
+STATUS             0x008  RO    CH_INIT_DONE[1:0], CUR_SETPOINT[3:2], LIST_BUSY[4],
+                                FREQ_BUSY[5], LOAD_PENDING[6], CH_BLOCKED[7],
+                                CH0_POWER[11:8], CH1_POWER[15:12]
+INT_STATUS         0x00C  W1C   LIST_DONE[0], LIST_ERR[1], FREQ_DONE[2], PHY_TIMEOUT[3],
+                                REF_OVERFLOW[5:4], MR4_ALARM[7:6], OSC_DRIFT[9:8],
+                                RETRAIN_DONE[10]
+INT_ENABLE         0x010  RW    one bit per INT_STATUS bit
+MRR_DATA0, 1       0x014  RO    DATA[7:0], MA[15:8], VALID[31]: last MRR of channel 0, 1
+LIST_STATUS        0x01C  RO    PC[5:0] of the last entry run, ERR_CODE[11:8] (1 illegal
+                                type, 2 illegal opcode, 3 handshake timeout)
+MAP_CTRL           0x020  RW    CH_BIT[3:0], reset 2
+MAP_BG_HASH0, 1    0x024  RW    MASK[17:0], row bits folded into bank-group bit 0, 1
+MAP_BA_HASH0, 1    0x02C  RW    MASK[17:0], row bits folded into bank bit 0, 1
+MAP_CAPACITY       0x034  RW    MIB[14:0], reset 16384
+QOS_URGENCY        0x040  RW    THR1[3:0], THR2[7:4], THR3[11:8], reset 4, 8, 12
+QOS_DISPLAY        0x044  RW    PORTS[3:0], CRIT_AGE[15:4]
+QOS_REG0..3        0x048  RW    LIMIT[11:0], RATE[23:16], EN[31]
+QOS_ADMIT_AGE      0x058  RW    AGE[11:0], reset 256
+SCHED_WM           0x060  RW    WR_HI[5:0], WR_LO[13:8], RD_BATCH[21:16], WR_BATCH[29:24],
+                                reset 24, 8, 16, 16
+SCHED_AGE          0x064  RW    CAP[15:0], LEAD[31:16], reset 8000, 7000
+SCHED_PAGE         0x068  RW    POLICY[1:0] (0 open, 1 closed, 2 adaptive), ADAPT_MIN[15:8],
+                                ADAPT_MAX[23:16], ADAPT_STEP[27:24]
+REF_CTRL           0x070  RW    EN[0], PB_EN[1], PAIR[2], POSTPONE[15:8], PULLIN[23:16],
+                                AB_THRESH[31:24]
+REF_CTRL2          0x074  RW    URGENT[7:0], ALARM_CODE[10:8], SEQ_DEBT[23:16]
+REF_RATE           0x078  RW    TABLE[31:0], 4 bits per MR4 code
+PWR_PD_IDLE        0x080  RW    CYCLES[15:0], 0 disables power-down
+PWR_SR_IDLE        0x084  RW    CYCLES[23:0], 0 disables self-refresh
+PWR_CTRL           0x088  RW    CLK_STOP_EN[0], DISP_TOLERANCE[27:16]
+MAINT_ZQ           0x090  RW    INTERVAL[23:0] cycles, 0 disables
+MAINT_MR4          0x094  RW    INTERVAL[23:0]
+MAINT_OSC          0x098  RW    INTERVAL[23:0]
+MAINT_OSC_CTRL     0x09C  RW    THRESH[15:0], RETRAIN_EN[16]
+LIST_INIT          0x0A0  RW    START[5:0], LEN[14:8]
+LIST_SP0..2        0x0A4  RW    START[5:0], LEN[14:8] of each set point's MR list
+LIST_RETRAIN       0x0B0  RW    START[5:0], LEN[14:8]
+PHY_TIMEOUT        0x0B4  RW    CYCLES[23:0]
+TBANK0..2          0x100  RW    timing set n at 0x100 + 0x40 * n, eleven words
+TACTIVE            0x1C0  RO    the active timing set, same layout
+CMD_LIST           0x200  RW    64 entries of 32 bits
+=================  =====  ====  ===========================================================
+
+The generated register header of the software folder and ``pdc_regmap.vh`` give every offset
+and field position.
+
+Timing set
+~~~~~~~~~~
+
+=====  ================================================================================
+Word   Fields (8 bits unless a range is given)
+=====  ================================================================================
+T0     TRCD[7:0], TRPPB[15:8], TRPAB[23:16], TRAS[31:24]
+T1     TRC, TRRD, TFAW, TAAD
+T2     TCCDS, TCCDL, TCCDMW, TRTP
+T3     TWTRS, TWTRL, TRTW, TWRPRE
+T4     RLPH, WLPH, TPBR2PBR, TPBR2ACT
+T5     TRFCPB[15:0], TRFCAB[31:16]
+T6     TMRW, TMRD, TMRR, TMPC
+T7     TWCKS, TXP, TCKE, TSR
+T8     TXSR[15:0], TXDSM[31:16]
+T9     TREFIPB[15:0], TZQLAT[23:16]
+T10    TZQCAL[15:0], TOSCRUN[31:16]
+=====  ================================================================================
+
+Fields that span data, such as write-to-read, include the latencies, because every spacing is
+measured between the two command clocks. The active set is loaded from bank ``FREQ_TARGET`` at a
+switch, or from ``LOAD_SEL`` by ``TIMING_LOAD``, and set point 0's bank is loaded by INIT_START
+before the list runs.
+
+Command list
+~~~~~~~~~~~~
+
+=========  ===========  ==================================================================
+TYPE       Name         Fields and action
+[31:28]
+=========  ===========  ==================================================================
+0          END          Ends the list. At the end of LIST_INIT both channels become
+                        initialized, refresh starts and LIST_DONE is set.
+1          CMD          OP[27:23] device opcode, CH[22:21] channel mask, BANK[19:16],
+                        MA[15:8], DATA[7:0]. Allowed opcodes: PREAB, REFAB, MRW1 (sent as
+                        MRW1 and MRW2), MRR, MPC, CAS, SRE, SRX. Each command passes the
+                        timing engine and waits for its spacing.
+2          WAIT         WAIT[23:0] cycles.
+3          PHY_INIT     FREQ[1:0]: the init_start and init_complete handshake.
+4          TRAIN        The ctrlupd handshake.
+5          RESET_PIN    VALUE[0] onto dfi_reset_n.
+6 to 15    illegal      The list stops, LIST_ERR is set, LIST_STATUS gives the PC and
+                        code 1.
+=========  ===========  ==================================================================
+
+An MRR result goes to ``MRR_DATAn`` of its channel. A CMD with an opcode not in the allowed
+list stops the list with code 2. A list also stops at its length. While the init list runs,
+neither channel accepts traffic into its queues.

@@ -1,0 +1,1 @@
++define+PDC_ASAP7_MACROS

@@ -1,0 +1,13 @@
+`verilator_config
+// Waivers, one per line, each with its reason.
+
+// The shared localparam headers are included whole by every unit, and each unit uses a few names.
+lint_off -rule UNUSEDPARAM -file "*" -match "Parameter is not used: 'PDC_*"
+
+// cfg and tim are flat buses of every configuration field, and each unit reads only its own.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/*" -match "*'cfg'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/*" -match "*'tim'*"
+
+// Bound checkers use "disable iff (!rst_n)", which Verilator counts as a synchronous use of the
+// asynchronous reset of the module they are bound into.
+lint_off -rule SYNCASYNCNET -file "*" -match "*rst_n*"

@@ -1,0 +1,33 @@
+# ORFS configuration of pdc_top on ASAP7, paths from the project root
+
+PDC_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+
+export PLATFORM         = asap7
+export DESIGN_NAME     ?= pdc_top
+export DESIGN_NICKNAME  = pdc
+
+export VERILOG_FILES        = $(addprefix $(PDC_ROOT)/,$(shell cat $(PDC_ROOT)/rtl/pdc_top.f))
+export VERILOG_INCLUDE_DIRS = $(PDC_ROOT)/rtl/include
+export VERILOG_DEFINES      = -D PDC_ASAP7_MACROS -D SYNTHESIS
+export SDC_FILE             = $(PDC_ROOT)/syn/constraint.sdc
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS         = -noabc
+
+# corners
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# register-file macros behind pdc_ram_1r1w
+export ADDITIONAL_LEFS  = $(PLATFORM_DIR)/lef/fakeregfile_32x46.lef
+export ADDITIONAL_LIBS  = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_32x46.lib
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY  = fake.*
+
+# no adder map
+export ADDER_MAP_FILE :=
+
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY    = 0.60

@@ -1,0 +1,48 @@
+# Timing constraints of pdc_top on ASAP7, times in ps
+
+set clk_period  2133
+set pclk_period 10000
+
+create_clock -name clk -period $clk_period [get_ports clk]
+if {[llength [get_ports -quiet pclk]] > 0} {
+  create_clock -name pclk -period $pclk_period [get_ports pclk]
+  set_clock_groups -asynchronous -group {clk} -group {pclk}
+}
+
+# APB ports belong to pclk, every other port to clk
+proc pdc_port_group {ports apb} {
+  set group {}
+  foreach port $ports {
+    set name [get_property $port name]
+    if {$name eq "clk" || $name eq "pclk"} {
+      continue
+    }
+    set is_apb [regexp {^(presetn|psel|penable|pwrite|paddr|pwdata|prdata|pready|pslverr)} $name]
+    if {$is_apb == $apb} {
+      lappend group $port
+    }
+  }
+  return $group
+}
+
+# port delays, 30 % of the period at most and 5 % at least
+foreach {clock period apb} [list clk $clk_period 0 pclk $pclk_period 1] {
+  set inputs  [pdc_port_group [all_inputs] $apb]
+  set outputs [pdc_port_group [all_outputs] $apb]
+  if {[llength $inputs] > 0} {
+    set_input_delay -max [expr {0.30 * $period}] -clock $clock $inputs
+    set_input_delay -min [expr {0.05 * $period}] -clock $clock $inputs
+  }
+  if {[llength $outputs] > 0} {
+    set_output_delay -max [expr {0.30 * $period}] -clock $clock $outputs
+    set_output_delay -min [expr {0.00 * $period}] -clock $clock $outputs
+  }
+}
+
+# The reset inputs are asserted asynchronously and released through pdc_rst_sync, so the
+# paths from the ports themselves carry no timing.
+foreach reset {rst_n presetn} {
+  if {[llength [get_ports -quiet $reset]] > 0} {
+    set_false_path -from [get_ports $reset]
+  }
+}
