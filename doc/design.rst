@@ -216,3 +216,20 @@ self-refresh for a frequency change. The global owner asserts ``gseq_own`` to bo
 same cycle once both show ``arb_gfree``. A sequence is granted only while the refresh debt plus
 ``REF_CTRL2.SEQ_DEBT`` stays within the postpone credit (``ref_seq_ok``), otherwise refresh goes
 first.
+
+Global sequences
+~~~~~~~~~~~~~~~~
+
+pdc_maint runs the init and retraining lists and pdc_freq_chg runs a switch. They never own the
+channels at the same time and share the channel ports through an OR in pdc_top. The owner raises
+``gseq_req`` and ``gseq_stop`` together (and ``gseq_freq`` for a switch) and raises ``gseq_own``
+on both channels in the cycle after it sees ``arb_gfree`` and ``ch_drained`` high on both. With
+``gseq_stop`` high the scheduler stops traffic but refresh goes on until the channel is owned,
+and ``arb_gfree`` stays low while the refresh debt leaves no room for the sequence, so the
+REFAB before a switch comes from the refresh engine rather than from the switch itself.
+
+A list MRW1 is sent once on the global port, and the scheduler sends MRW1 and MRW2 and pulses
+``gseq_cmd_ready`` after MRW2. The next command is presented the cycle after a ready pulse. TXSR
+and the CAS after a switch are left to the timing engine, which inserts CAS before the first
+column command after any WCK stop. The periodic engine takes two separate grants for ZQ start
+and latch, and for oscillator start and readout, so traffic runs during TZQCAL and TOSCRUN.

@@ -72,8 +72,13 @@ All burst types and sizes are supported:
 - The controller splits a burst into 32-byte granules (aligned to 32 bytes) and merges narrow
   beats that fall into one granule. On reads, RDATA carries each beat on its byte lanes
   (address bits 4:0 select the lanes), and other lanes are zero.
+- Consecutive beats of a burst that fall into one granule are merged into one granule access,
+  and for writes the later beat wins per byte. A WRAP burst that comes back into its first
+  granule accesses it again. A FIXED write burst is one granule write whatever its length,
+  while a FIXED read burst reads its granule once per beat.
 - Write strobes are honoured per byte. A granule whose strobes are all zero still counts as a
-  granule of the burst but writes no byte.
+  granule of the burst. It goes to the device as a masked write with every byte masked, so it
+  writes no byte.
 
 Errors
 ~~~~~~
@@ -87,7 +92,8 @@ not aligned to the beat size; FIXED longer than 16 beats
 start address at or beyond MAP_CAPACITY (in MiB)             DECERR    none
 ===========================================================  ========  =====================
 
-SLVERR is checked before DECERR. Capacity is counted in MiB, so a burst that passes the 4 KB
+An AxSIZE above 5 or an AxBURST of 3 is answered SLVERR as well. SLVERR is checked before
+DECERR. Capacity is counted in MiB, so a burst that passes the 4 KB
 check is wholly inside or wholly outside the capacity. An error read burst returns the full
 number of beats with zero data and the error response on every beat. An error write burst
 consumes its W beats and returns one B with the error.
@@ -217,7 +223,8 @@ A controller reset (``rst_n`` low) alone clears every queue, tracker, sequence a
 puts both channels in the uninitialized state. While it lasts, and for two cycles after its
 release (the reset synchronizer), all AXI READY and VALID outputs are low, all PHY command, data
 enable and request outputs are low, ``dfi_reset_n`` is low and ``irq`` is low. APB accesses in
-that time complete with PSLVERR and have no effect. Requests outstanding when the reset started
+that time, and until the release has also crossed into ``pclk`` (up to three more ``pclk``
+cycles), complete with PSLVERR and have no effect. Requests outstanding when the reset started
 get no response, so the masters are reset with the controller.
 
 After a controller reset, each port accepts requests up to its limits from the first cycle
@@ -236,8 +243,10 @@ APB
 
 APB has ``psel``, ``penable``, ``pwrite``, ``paddr`` (12 bits, byte address of a 32-bit word),
 ``pwdata``, ``prdata``, ``pready`` and ``pslverr``. Each access crosses to ``clk`` and back, so
-it takes a few cycles of both clocks. An address with no register reads zero and ignores writes
-with OKAY. Writes to read-only registers are ignored.
+it takes a few cycles of both clocks. An address with no register, or one that is not a
+multiple of four, reads zero and ignores writes with OKAY. Writes to read-only registers are
+ignored. When an interrupt event and a write-one-to-clear of the same ``INT_STATUS`` bit fall in
+one cycle, the event wins and the bit stays set.
 
 Interrupt
 ---------
@@ -309,16 +318,19 @@ dfi_wrdata_mask_ph{0,1}     16   out  one bit per byte, 1 masks the byte
 ==========================  ===  ===  ====================================================
 
 The first half of the granule (bytes 0 to 15) is sent ``WLPH`` phases after the WR or MWR
-command's phase and the second half (bytes 16 to 31) in the next phase. With an odd ``WLPH`` a
+command's phase and the second half (bytes 16 to 31) in the next phase. ``WLPH`` must be at
+least 4. With an odd ``WLPH`` a
 granule straddles two controller cycles. For WR every mask bit is 0.
 
 Read data
 ~~~~~~~~~
 
 The controller raises ``dfi_rddata_en`` for two consecutive phases, starting ``RLPH`` phases
-after the RD or MRR command's phase. The PHY returns every requested phase, in command order,
+after the RD or MRR command's phase. ``RLPH`` must be at least 2, and at most 64 reads (RD and
+MRR) may wait for their data, counted from the command to the last returned phase. The PHY returns every requested phase, in command order,
 on ``dfi_rddata_valid_ph{0,1}`` and ``dfi_rddata_ph{0,1}`` after a latency of its own (which may
-vary), first half first. The controller accepts returned data in every cycle, including data
+vary), first half first. Idle phases may fall anywhere, also between the two halves of one
+granule. The controller accepts returned data in every cycle, including data
 that arrives in phase 1 of one cycle and phase 0 of the next. For MRR the register value is in
 bits ``[7:0]`` of the first half.
 
@@ -331,7 +343,7 @@ Signals                   Dir  Protocol
 dfi_phyupd_req,           in,  The PHY raises req at any time. The controller stops
 dfi_phyupd_ack            out  issuing commands, waits until no read or write data is in
                                flight, and raises ack. In self-refresh or power-down it
-                               raises ack at once. Ack stays high until req falls, then
+                               raises ack within 4 cycles. Ack stays high until req falls, then
                                falls, and traffic resumes.
 dfi_ctrlupd_req,          out, Training request from the command list or retraining. The
 dfi_ctrlupd_ack           in   controller raises req with the channel idle, the PHY raises
@@ -365,7 +377,9 @@ Device timing
 Every constraint below is measured between command clocks, so a command may be placed in
 either phase. For an activation, its start is the clock of ACT1 and its end the clock of ACT2.
 A constraint *from A to B of t* holds when ``clock(start of B) - clock(end of A) >= t``. The same
-applies to MRW1 and MRW2.
+applies to MRW1 and MRW2. A column command placed between the two parts of an ACT or MRW is
+checked against the commands before and after it, but not against that ACT or MRW itself.
+TRTW applies from RD only, and an MRR is spaced from everything by TMRR.
 
 =============  ============  ===========================  =========
 From           To            Scope                        Field
@@ -417,7 +431,8 @@ State rules checked by the device model:
 - The first RD, WR, MWR or MRR after a WCK stop is preceded by a CAS, at least ``TWCKS`` earlier
   and with no stop between them. A WCK stop is a reset, PDE, SRE, DSE or a frequency handshake.
 - No command is allowed while ``dfi_reset_n`` is low, and none during a frequency or init
-  handshake.
+  handshake. An init handshake may run while ``dfi_reset_n`` is low or before any command has
+  been sent since it rose, and a frequency handshake only in self-refresh.
 
 Refresh deadline
 ~~~~~~~~~~~~~~~~
@@ -469,7 +484,8 @@ data in flight, issues REFAB when the debt is within ``SEQ_DEBT`` of ``POSTPONE`
 banks, enters self-refresh (unless already there), runs the target's MR list (``LIST_SPn``),
 performs the PHY frequency handshake, loads timing bank ``FREQ_TARGET`` into the active set,
 exits self-refresh, waits ``TXSR``, sends CAS and resumes. ``STATUS.CUR_SETPOINT`` changes and
-``INT_STATUS.FREQ_DONE`` is set. The requirement is at most 1,200 cycles from the request to the
+``INT_STATUS.FREQ_DONE`` is set. A FREQ_REQ written while a switch is pending or running, or with
+target 3, is ignored. The requirement is at most 1,200 cycles from the request to the
 first command at the new set point, without the PHY's own handshake time.
 
 Registers
@@ -577,6 +593,9 @@ TYPE       Name         Fields and action
                         code 1.
 =========  ===========  ==================================================================
 
-An MRR result goes to ``MRR_DATAn`` of its channel. A CMD with an opcode not in the allowed
-list stops the list with code 2. A list also stops at its length. While the init list runs,
+An MRR result of a list goes to ``MRR_DATAn`` of its channel. The periodic MR4 and oscillator
+reads do not change ``MRR_DATAn``. A handshake timeout in a list or in a switch, and an
+illegal entry in a set point's MR list, leave both channels blocked (in self-refresh during a
+switch) until the next controller reset. A CMD with an opcode not in the allowed
+list stops the list with code 2. A list also stops after LEN entries without an END, and an END ends any list early. While the init list runs,
 neither channel accepts traffic into its queues.

@@ -11,3 +11,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/*" -match "*'tim'*"
 // Bound checkers use "disable iff (!rst_n)", which Verilator counts as a synchronous use of the
 // asynchronous reset of the module they are bound into.
 lint_off -rule SYNCASYNCNET -file "*" -match "*rst_n*"
+// The same for reset nets that Verilator names after the reset synchronizer's last flop.
+lint_off -rule SYNCASYNCNET -file "*" -match "*rst_s2*"
+lint_off -rule SYNCASYNCNET -file "*" -match "*presetn*"

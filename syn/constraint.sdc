@@ -6,6 +6,9 @@ set pclk_period 10000
 create_clock -name clk -period $clk_period [get_ports clk]
 if {[llength [get_ports -quiet pclk]] > 0} {
   create_clock -name pclk -period $pclk_period [get_ports pclk]
+  # The only crossing is pdc_apb_cdc. Its payload is held stable from before the request rises
+  # until after the acknowledge returns, and request and acknowledge pass pdc_sync_2ff, so no
+  # path between the clocks is timed.
   set_clock_groups -asynchronous -group {clk} -group {pclk}
 }
 
