@@ -14,7 +14,9 @@
 #   make elab             Yosys elaboration, no latch, loop, undriven or multiply driven net
 #   make mutants          faults with ci=yes in dv/mutants.tsv
 #   make model            protocol models in model/
+#   make formal           SymbiYosys proofs in formal/, PASS or FAIL per proof
 #   make synth            ORFS synthesis for ASAP7 into build/syn, outside CI
+#   make sta              timing of that netlist before placement, WC setup and BC hold
 
 SHELL := /bin/bash
 .SHELLFLAGS := -eu -o pipefail -c
@@ -47,7 +49,7 @@ SLANG_MACRO := -Wno-unused-def
 TOP_ARGS_VERILATOR = $(addprefix --top-module ,$(1))
 TOP_ARGS_SLANG     = $(addprefix --top ,$(1))
 
-.PHONY: all lint test elab mutants model synth clean
+.PHONY: all lint test elab mutants model formal synth sta clean
 
 all: lint test elab
 
@@ -93,13 +95,50 @@ mutants:
 model:
 	$(MAKE) -C model
 
-# Flow outputs stay in build/syn. Override DESIGN_NAME to synthesize a single unit.
+# Each entry is sby file:task:engine:depth. An error, a timeout or an undecided proof fails.
+FORMAL_PROOFS  := pdc_queues:order_bmc:abc-bmc3:12
+FORMAL_TIMEOUT ?= 2400
+
+formal:
+	@mkdir -p build/formal
+	@fail=0; for proof in $(FORMAL_PROOFS); do \
+	  IFS=: read -r file task engine depth <<< "$$proof"; \
+	  log=build/formal/$$file.$$task.log; \
+	  if (cd formal && TMPDIR=/tmp timeout $(FORMAL_TIMEOUT) \
+	        sby -f -d ../build/formal/$$file.$$task $$file.sby $$task) > $$log 2>&1 && \
+	     grep -q 'DONE (PASS' $$log; then \
+	    echo "formal: PASS $$file $$task ($$engine, depth $$depth)"; \
+	  else \
+	    echo "formal: FAIL $$file $$task ($$engine, depth $$depth), see $$log"; fail=1; \
+	  fi; \
+	done; exit $$fail
+
+# Flow outputs stay in build/syn. Override DESIGN_NAME to synthesize a single unit, and give
+# it its own FLOW_VARIANT (for example pdc_sched) so the runs do not share a results folder.
 FLOW_VARIANT ?= base
+SYN_WORK     ?= $(CURDIR)/build/syn
+SYN_CORES    ?= $(NPROC)
+SYN_RESULTS   = $(SYN_WORK)/results/asap7/pdc/$(FLOW_VARIANT)
+SYN_STA       = $(SYN_WORK)/reports/asap7/pdc/$(FLOW_VARIANT)/sta
+SYN_FLOW      = $(MAKE) --no-print-directory -f $$FLOW_HOME/Makefile \
+                DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYN_WORK) FLOW_VARIANT=$(FLOW_VARIANT)
 
 synth:
 	@test -n "$${FLOW_HOME:-}" || { echo "synth: FLOW_HOME is not set"; exit 1; }
-	$(MAKE) -f $$FLOW_HOME/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-	  WORK_HOME=$(CURDIR)/build/syn FLOW_VARIANT=$(FLOW_VARIANT) NUM_CORES=$(NPROC) synth
+	$(SYN_FLOW) NUM_CORES=$(SYN_CORES) synth
+
+# Timing of the synthesized netlist before placement, setup at WC and hold at BC
+sta:
+	@test -n "$${FLOW_HOME:-}" || { echo "sta: FLOW_HOME is not set"; exit 1; }
+	@mkdir -p $(SYN_STA)
+	@for corner in WC BC; do \
+	  echo "sta: $$corner"; \
+	  libs=$$($(SYN_FLOW) -s print-$${corner}_LIB_FILES | sed -n "s/^$${corner}_LIB_FILES: //p"); \
+	  PDC_STA_CORNER=$$corner PDC_STA_LIBS="$$libs" PDC_STA_ODB=$(SYN_RESULTS)/1_synth.odb \
+	    PDC_STA_SDC=$(CURDIR)/syn/constraint.sdc PDC_STA_OUT=$(SYN_STA) \
+	    openroad -no_init -no_splash -exit -log $(SYN_STA)/$$corner.log syn/sta.tcl > /dev/null; \
+	  cat $(SYN_STA)/$$corner.summary; \
+	done
 
 clean:
 	rm -rf build

@@ -233,3 +233,319 @@ A list MRW1 is sent once on the global port, and the scheduler sends MRW1 and MR
 and the CAS after a switch are left to the timing engine, which inserts CAS before the first
 column command after any WCK stop. The periodic engine takes two separate grants for ZQ start
 and latch, and for oscillator start and readout, so traffic runs during TZQCAL and TOSCRUN.
+
+Memories
+--------
+
+=====================  ================================  =====  ===========================
+Memory                 Size                              Ports  Where
+=====================  ================================  =====  ===========================
+Write data buffer      32 x 288 bits per channel         1R1W   pdc_wr_buf, index = write
+                                                                queue index
+Read data buffer       32 x 256 bits per port and        1R1W   pdc_rd_return, each channel
+                       channel (8 in all)                       writes only its own RAM
+Command list           64 x 32 bits                      flops  pdc_regs
+Timing banks           4 x 11 x 32 bits                  flops  pdc_regs
+=====================  ================================  =====  ===========================
+
+Every RAM is reached through pdc_ram_1r1w. In simulation it holds a behavioural model, and for
+ASAP7 synthesis (``PDC_ASAP7_MACROS``) it tiles the platform's 32 x 46 register-file macros, so
+no array above 4,096 bits reaches synthesis. The wrapper keeps its own output register, because
+the macro's read data is not specified to hold while its read enable is low.
+
+Port side
+---------
+
+Each AXI port has a read side (``pdc_port_rd``), a write side (``pdc_port_wr``), a read return
+(``pdc_rd_return``) and one ``pdc_addr_map`` per direction. The port sides cut bursts into
+32-byte granules in address order, map each granule to a channel, bank, row and column, and
+hand it to the admission of that channel. A port hands over at most one read and one write
+granule per cycle, and a port waits when the holding register of the target channel is full,
+even if its next granule goes to the other channel.
+
+=====  ======================================================================================
+Stage  Read side
+=====  ======================================================================================
+AR     The request is registered and checked (SLVERR, DECERR). Good bursts enter a split
+       queue of 32 entries, and every burst takes a tracker entry in ``pdc_rd_return``.
+Split  One granule a cycle. Consecutive beats that fall into one granule are merged, and the
+       granule length is kept in a register, so no shift and subtract sits on this path.
+_s1    The granule address goes through ``pdc_addr_map``. The granule reserves a slot of its
+       channel's read-data RAM before it may move on.
+_s2    The request waits on ``prt_rd_*`` until the channel takes it.
+=====  ======================================================================================
+
+The write side merges W beats the same way, so a FIXED write burst is one granule write, and
+a WRAP burst that comes back into its first granule writes that granule a second time. The B
+response of a burst leaves in AW order once every one of its granules has been admitted.
+
+Address map
+~~~~~~~~~~~
+
+The map is combinational. The channel bit is removed first, then the bank bits are taken
+from above the column bits, so a linear stream reads 512 bytes from each of four banks (one
+per bank group) in a channel before it moves on, and one activation can serve 16 granules.
+
+=========  ==============================
+Field      Channel-local address bits
+=========  ==============================
+column     ``{L[12:8], L[5]}``
+bank       ``L[14:13]`` with the row hash
+group      ``L[7:6]`` with the row hash
+row        ``L[32:15]``
+=========  ==============================
+
+Read return
+~~~~~~~~~~~
+
+Each port has 32 slots per channel, held in one ``pdc_ram_1r1w`` per channel. Device data and
+forwards are written at the slot the read side reserved, and the slots of a burst are linked
+in split order. The R arbiter takes the oldest eligible burst and stays on it until RLAST, and
+a burst only becomes eligible when it cannot wait on a slot that only R could free. Forwards
+go through a two-entry skid buffer per channel, and ``ch_fwd_ready`` is registered and high
+only while both entries are free, because a forward arrives the cycle after ready was seen.
+The R output queue has three entries, so RVALID never depends on RREADY in the same cycle.
+
+Admission and command queues
+----------------------------
+
+Each channel takes a port's read and write requests into a holding register of two entries
+per port and direction. The second entry keeps ``ready`` registered while a port sends a
+granule every cycle. Every entry carries its age from the first cycle its request was
+presented, and the queue entry later starts from that age. The admission pipeline has three
+stages:
+
+=====  ===========================================================================
+Stage  Work
+=====  ===========================================================================
+_s0    Pick one read and one write by class and round-robin, take the index that
+       each queue offers (registered), pop the holding register.
+_s1    Compare the read and the write with every queue entry on bank, row and
+       column (the results are registered in the queues), and with the granules in
+       _s2. Write data goes to the write buffer. ``ch_rd_done``/``ch_wr_done``.
+_s2    Turn the results into dependencies, a forward or a flush, and write the
+       entries. Issue vectors of _s1 and _s2 are masked out of every result.
+=====  ===========================================================================
+
+A read follows the youngest unissued write of its granule. Each write entry keeps a youngest
+bit, cleared when a newer write to the same granule is written, so the lookup finds at most
+one write. When that write has a full mask the read is forwarded and its reserved index is
+released, otherwise the read waits for the write's WR and the write is flagged for flush. A
+write waits for every older unissued read of its granule (one bit per read entry) and for the
+youngest older write (one index). A granule picked in the previous cycle is still in _s2 and
+not in the queue, so we compare with it directly and carry a match on its reserved index. For
+example, a port that sends W1 and then W2 to one granule in consecutive cycles gets W2 chained
+behind W1, whatever their urgencies. The read picked in the same cycle as a write is older
+and gets a bit in the write's vector unless it forwards.
+
+Read entries are freed at issue, write entries when the write buffer pulses ``wbf_free``. An
+index freed in cycle *t* is offered again from *t* + 2. Four read entries are kept for
+display reads. Row-hit bits fall in the cycle after ``sch_pre_*`` and rise two cycles after
+``sch_act_*``, from a 16-entry open-row table in each queue. Promotion and the display-critical
+flag are compared with the threshold minus one, because they are registered together with the
+incremented age.
+
+The paths that need a full cycle are the _s1 compare (80 entries of 28 bits, registered on
+both sides), the _s0 pick (4-bit class keys of four ports and round-robin, with every input
+registered) and the _s2 assembly. At _s2 the issue test is done on the one-hot match vectors
+rather than on encoded indices, and the free-entry count compares both outcomes of the late
+``adm_rd_take_s0`` in advance. The token regulators of ``pdc_qos`` are shared by both channels
+and count up to four admitted granules of a port per cycle. A regulator starts from ``LIMIT``
+tokens in its first enabled cycle.
+
+Scheduler, timing engine and refresh
+------------------------------------
+
+Each channel has one scheduler (``pdc_sched``) with the bank and timing engine
+(``pdc_bank_timing``) and the refresh controller (``pdc_refresh``) inside it. Every cycle the
+scheduler picks at most one column command and one row command from the two queues, the
+refresh controller and the sequencer port, and a cycle later sends them in the two command
+phases, the column command in its earliest legal phase and the row command in the other one.
+
+======  ====================================================================================
+Stage   Work
+======  ====================================================================================
+pick    Per-bank hit summaries (one cycle old) and registered bank readiness select the
+        candidates of each queue. The best class wins, then the oldest entry through the
+        queue's age matrix. Refresh, idle closes, auto-CAS and the sequencer are ranked
+        against the queue winners. One-hot grants are registered.
+issue   The grants mux the entry fields, are placed in a phase with the engine's per-phase
+        readiness of this cycle and drive the command slots, the issue vectors to the queues
+        and the ACT and PRE reports. A grant that fits no phase is dropped and picked again.
+engine  One down-counter per constraint and bank, loaded from both command slots. Readiness
+        is registered per phase for the issue stage and two cycles ahead for the pick.
+======  ====================================================================================
+
+The pick cannot see the commands in the issue stage through the registered readiness, so it
+masks them itself: the granted bank, the bank group of a column command (tCCD_L), the
+activation window after an ACT1, and everything after a sequencer or all-bank command.
+ACT and MRW take two row slots, and the second part owns the row slot of the next cycle.
+
+The engine keeps its counters in nCK left from phase 0 of the current cycle. A command in
+phase q with a spacing of t loads t + q - 2, because the counter is first seen one cycle
+later. For example, tRCD of 18 nCK after an ACT2 in phase 1 loads 17.
+
+Reads and writes are served in batches. Write mode starts on the write high watermark after a
+read batch, on a flush or promoted write, or when no read can issue, and ends on the low
+watermark after a write batch. Only the queue of the current direction sends column commands,
+but row commands of both queues go on during a batch.
+
+Page policy
+~~~~~~~~~~~
+
+With the open policy a row is closed only by a conflicting entry (PREpb) or by refresh. The
+closed policy sets auto-precharge on the last queued hit to a row, which needs a per-bank
+count of "two or more hits". We build that count as pairs in groups of eight entries, because
+a running count over all 80 entries was 83 gate levels. The adaptive policy closes a row with
+PREpb after a per-bank idle time that grows when a closed row is reopened and shrinks on
+conflicts, and at its minimum it behaves as the closed policy. Note that streaming over many
+rows with the open policy spends three row slots (PREpb, ACT1, ACT2) per activation, so the
+closed or adaptive policy is needed for the linear and random throughput figures.
+
+Refresh
+~~~~~~~
+
+The refresh controller keeps a signed debt of per-bank refreshes, gaining one every tREFIpb
+(scaled by the MR4 rate) and losing one per REFpb and a full round per REFab. A non-urgent
+REFpb waits until its bank (or pair) is closed and idle, and an urgent one closes the bank
+itself and blocks its activations. REFab is used when per-bank refresh is off or the debt
+passes the all-bank threshold.
+
+Known limits
+~~~~~~~~~~~~
+
+=========================================  ==========================================
+Limit                                      Effect
+=========================================  ==========================================
+Pick path reads the issue stage's bank      About 38 gate levels for the pick of one
+(field mux, decode, mask, pick)             48-entry queue alone, against 13
+Issue path (field mux, placement,           About 38 gate levels from the grant to
+command slots, then the timer load)         the command slots, before the timer load
+One close report per cycle                  An auto-precharge in the cycle of a PREpb
+                                            is not reported, so its hit bits clear late
+Sequencer commands                          At most one every other cycle
+=========================================  ==========================================
+
+PHY interface, write buffer, power and ownership
+------------------------------------------------
+
+pdc_dfi_if registers the scheduler's two command slots onto the PHY, so a command presented in
+cycle *n* is on the PHY in cycle *n+1*. Each RD, MRR, WR and MWR is also written into one of two
+lists in issue order, together with the controller cycle in which its data work is due. For a
+read that is the cycle before its first enabled phase, for a write it is one cycle earlier
+still, because the write data comes out of the buffer RAM a cycle after the fetch. A pointer
+walks each list as a free-running cycle counter reaches its entries. The fire decision for the
+next cycle is registered, so the comparison looks at whichever entry will be at the head then.
+An odd start phase carries the second half of a granule into phase 0 of the next cycle (one
+128-bit hold register for writes, one carry flag for read enables).
+
+Returned read phases are paired into granules by a half register, whatever cycle boundary or
+gap falls between the halves, and each granule pops the oldest tag. Tags with bit 7 set go to
+``ch_mrr_*``, the others to ``ch_rdata_*``.
+
+=======================  =========  ===================================================
+Structure                Size       Notes
+=======================  =========  ===================================================
+Pending write list       32         index, MWR flag, start parity, due cycle
+Read tag list            64         tag, start parity, due cycle, three pointers
+Write data RAM           32 x 288   pdc_ram_1r1w, strobes in the upper 32 bits
+Forward request FIFO     8          write index and read tag
+=======================  =========  ===================================================
+
+The interface needs RLPH of at least 2 and WLPH of at least 4 phases, and at most 64 reads
+waiting for data. The pending write list cannot overflow, because every entry holds a
+write-queue index that is not reused before it is freed.
+
+pdc_wr_buf gives its read port to the fetch first. A forward is started only in a cycle without
+a fetch and with ``ch_fwd_ready`` of the target port high, and its data leaves in the next
+cycle. ``wbf_fwd_afull`` stops read admission while three or fewer FIFO entries are free, which
+covers the reads already in the admission pipeline. Every entry keeps a fetched flag and a count
+of pending forwards, and ``wbf_free`` pulses once both allow it.
+
+pdc_chan_arb hands the channel to traffic or to one sequence, with PHY update before
+maintenance before power entry. A grant needs ``ref_seq_ok`` and no pending global request, and
+a granted owner keeps the channel until it drops its request. ``arb_gfree`` is registered.
+
+pdc_power keeps its grant from PREAB through the stay to the end of the exit, so a wake needs
+no new grant, and the global owner can take over a settled self-refresh for a frequency change.
+We wait out TSR, TCKE and TXDSM ourselves before sending an exit, which keeps the channel
+resident (and a PHY update acknowledged at once) while the device may not leave yet. The wake
+latency of a stopped clock adds 4 cycles (clock restart plus an lp handshake of two cycles).
+The latency sums are three register stages deep, since the timing fields are quasi-static.
+
+While a frequency change owns the channel (``gseq_own`` and ``gseq_freq``, registered),
+``ch_pwr_state`` reads 2, because the switch keeps the device in self-refresh from its SRE to
+its SRX. pdc_freq_chg samples the state before it takes the channel, so a channel that was
+awake still gets its PREAB and SRE. The wake latency stays that of our own state.
+
+Every lp handshake (clock stop, deep-sleep entry and the release of either) is timed against
+``PHY_TIMEOUT.CYCLES``, and 0 turns the limit off. A PHY that neither raises nor drops
+``dfi_lp_ack`` in time makes us drop ``dfi_lp_req`` and stop in a blocked state until
+``rst_n``. The device stays where it is (power-down, self-refresh or deep sleep, with the
+clock disabled if a stop was under way), the power manager keeps the arbiter's grant, so no
+traffic or sequence reaches the channel, and the state is shown on one output.
+
+==================  ===  ===================================================================
+Signal              Dir  Meaning
+==================  ===  ===================================================================
+``ch_phy_timeout``  out  high from the lp handshake abort until reset, from a flop. The top
+                         ORs it into ``STATUS.CH_BLOCKED`` and sets
+                         ``INT_STATUS.PHY_TIMEOUT`` on its rise.
+==================  ===  ===================================================================
+
+Note that a read sent while ``dfi_reset_n`` is low is dropped by the PHY, so its tag never
+leaves the tag list. Firmware that runs traffic before its init list has raised the reset pin
+will fill the list after 64 such reads, and the checker reports the overflow.
+
+Registers and global sequences
+------------------------------
+
+The APB slave lives in ``pclk`` and hands one access at a time to ``clk`` through a four-phase
+request and acknowledge (pdc_apb_cdc). The request and its payload flops are reset by the
+controller reset brought into ``pclk``, not by ``presetn``, so an access that has crossed always
+finishes its handshake even if the APB side is reset under it. Only the request and acknowledge
+pass through pdc_sync_2ff. The address, write data and read data are held still by the handshake
+and are sampled directly in the other clock, so they need a max-delay constraint rather than a
+synchronizer.
+
+pdc_regs answers every access two cycles after the request. The first cycle reads one word per
+region (status and interrupts, configuration, timing banks, command list) and the second picks
+the region, which keeps the 64-word list multiplexer and the timing-bank multiplexer in cycles of
+their own. ``cfg`` and ``tim`` come straight from flops. The active timing set is a copy, loaded
+from bank 0 by INIT_START, from the target bank by a switch, or from LOAD_SEL by TIMING_LOAD once
+both channels are idle.
+
+============  ===================================================  ====================
+Unit          Job                                                  Storage
+============  ===================================================  ====================
+pdc_apb_cdc   APB slave, crossing to ``clk``                       one access in flight
+pdc_regs      registers, timing banks, active copy, interrupts     about 4,700 flops
+pdc_maint     list engine, ZQ, MR4 and oscillator per channel      three state machines
+pdc_freq_chg  set-point switch                                     one state machine
+============  ===================================================  ====================
+
+Most of the register flops are the command list (2,048) and the four timing sets (1,408). They
+are plain flops with one write decoder, because a RAM macro would add a read cycle to the list
+engine and the active copy must be readable as a whole.
+
+The list engine fetches one entry, decodes it in the next cycle and then waits in a state of its
+own for the command ready, the MRR data, the WAIT count or a PHY handshake. Entries therefore take
+at least three cycles, which is far below the device spacings they carry. We run the init and
+retraining lists as global sequences of the list engine itself. A set point's MR list is run on
+behalf of pdc_freq_chg, which already owns both channels at that point, so the two never hold
+``gseq_own`` at the same time and pdc_top merges their channel ports with an OR.
+
+A switch takes both channels once ``arb_gfree`` and ``ch_drained`` are high on both in the same
+cycle. It sends PREAB and SRE to every channel that is still awake, starts the MR list, runs the
+init handshake with the target in ``dfi_frequency``, loads the target bank and sends SRX. We leave
+TXSR and the CAS to the scheduler's timing engine, so the switch lets go as soon as SRX has been
+accepted. The REFAB that may be needed first comes from the refresh engine, because the arbiter
+keeps ``arb_gfree`` low until the debt leaves room for the sequence.
+
+The periodic engine takes a separate grant for each half of ZQ calibration and of the oscillator
+run, so traffic goes on during TZQCAL and TOSCRUN. Its MR4 and oscillator reads are told apart
+from list reads by the order of issue, and they never reach ``MRR_DATAn``.
+
+A handshake timeout in a list or a switch leaves both channels owned by the sequencer, so no
+traffic or refresh is granted until the next controller reset. During retraining the device is
+first put in self-refresh, because refresh stops with the channels held.

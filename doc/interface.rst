@@ -122,14 +122,16 @@ removed, ``L = {A[33:k+1], A[k-1:0]}``. Then:
 Field           Value
 ==============  ====================================================================
 row             ``L[32:15]``
-column          ``{L[14:10], L[5]}`` in granules (a row holds 64 granules, 2 KB)
+column          ``{L[12:8], L[5]}`` in granules (a row holds 64 granules, 2 KB)
 bank group      ``L[7:6] ^ {^(row & MAP_BG_HASH1), ^(row & MAP_BG_HASH0)}``
-bank            ``L[9:8] ^ {^(row & MAP_BA_HASH1), ^(row & MAP_BA_HASH0)}``
+bank            ``L[14:13] ^ {^(row & MAP_BA_HASH1), ^(row & MAP_BA_HASH0)}``
 device bank     ``{bank group, bank}`` (0 to 15)
 ==============  ====================================================================
 
 Every aligned 64-byte line therefore stays in one channel, bank and row, and consecutive lines
-of a linear stream alternate bank groups.
+of a linear stream alternate bank groups. The bank bits sit above the column bits, so a linear
+stream reads 512 bytes from each of four banks (one per bank group) per channel before it moves
+on, and an activation serves up to 16 granules rather than 4.
 
 QoS
 ~~~
@@ -224,7 +226,8 @@ puts both channels in the uninitialized state. While it lasts, and for two cycle
 release (the reset synchronizer), all AXI READY and VALID outputs are low, all PHY command, data
 enable and request outputs are low, ``dfi_reset_n`` is low and ``irq`` is low. APB accesses in
 that time, and until the release has also crossed into ``pclk`` (up to three more ``pclk``
-cycles), complete with PSLVERR and have no effect. Requests outstanding when the reset started
+cycles), complete with PSLVERR and have no effect, so firmware waits for that window to pass (or
+repeats a write that got PSLVERR) before it programs the controller. Requests outstanding when the reset started
 get no response, so the masters are reset with the controller.
 
 After a controller reset, each port accepts requests up to its limits from the first cycle
@@ -367,6 +370,11 @@ dfi_reset_n               out  DRAM reset pin, driven by RESET_PIN entries of th
                                list, low after a controller reset.
 ========================  ===  ==========================================================
 
+Commands may still go out between the rise of ``dfi_phyupd_req`` and the acknowledge, but none
+while the acknowledge is high. The PHY raises no update request during its own low-power,
+controller-update or init handshakes, and it drops the read data it still owes while
+``dfi_reset_n`` is low.
+
 A handshake that does not complete within ``PHY_TIMEOUT`` cycles (0 disables the limit) aborts
 its sequence, puts the device in self-refresh if it was active, keeps the channel blocked
 (``STATUS.CH_BLOCKED``) and sets ``INT_STATUS.PHY_TIMEOUT``.
@@ -417,7 +425,8 @@ PDX            any command   any                          TXP
 DSX            any command   any                          TXDSM
 =============  ============  ===========================  =========
 
-An auto-precharge takes effect at the clock ``TRTP`` after its RD or ``TWRPRE`` after its WR
+A PREAB counts for TRPAB even when every bank was already idle. An auto-precharge takes
+effect at the clock ``TRTP`` after its RD or ``TWRPRE`` after its WR
 or MWR, and counts as a PREPB there. The latency fields ``RLPH`` and ``WLPH`` count phases, so
 they also are in nCK.
 
@@ -469,7 +478,8 @@ Power
 After ``PWR_PD_IDLE`` cycles with empty queues the channel enters power-down (PDE) and after
 ``PWR_SR_IDLE`` cycles self-refresh (REFAB if needed, PREAB, SRE). With ``CLK_STOP_EN`` the
 device clock is stopped in either state. ``CTRL.DEEP_SLEEP`` moves a channel in self-refresh to
-deep sleep with the PHY low-power handshake. A request waiting at admission, due refresh, due
+deep sleep with the PHY low-power handshake. ``CTRL.SR_REQ`` puts an idle channel into
+self-refresh without waiting for ``PWR_SR_IDLE``, and traffic still wakes it. A request waiting at admission, due refresh, due
 maintenance or a global sequence wakes the channel. A state whose wake latency exceeds
 ``PWR_CTRL.DISP_TOLERANCE`` is not entered while a display port is enabled. ``STATUS.CHn_POWER``
 shows the state (0 active, 1 power-down, 2 self-refresh, 3 self-refresh with clock stop,
@@ -597,5 +607,7 @@ An MRR result of a list goes to ``MRR_DATAn`` of its channel. The periodic MR4 a
 reads do not change ``MRR_DATAn``. A handshake timeout in a list or in a switch, and an
 illegal entry in a set point's MR list, leave both channels blocked (in self-refresh during a
 switch) until the next controller reset. A CMD with an opcode not in the allowed
-list stops the list with code 2. A list also stops after LEN entries without an END, and an END ends any list early. While the init list runs,
+list stops the list with code 2. A list also stops after LEN entries without an END, which counts as its END (at the end of
+LIST_INIT the channels become initialized), and an END ends any list early. INIT_START or
+RETRAIN_REQ written while another global sequence runs waits until that sequence has ended. While the init list runs,
 neither channel accepts traffic into its queues.

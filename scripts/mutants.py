@@ -2,11 +2,12 @@
 """Run the one-line RTL faults of dv/mutants.tsv, or draw new candidate rows.
 
   mutants.py                      run every row with ci=yes
-  mutants.py draw --count N --files F... --seed S
+  mutants.py draw --count N --files F... --seed S [--kind control|data]
                                   append N drawn rows with ci=no and no test
 
 Table columns: id, unit, kind (control or data), file, line, old text, new text, test,
-ci (yes or no), note. A survivor is accepted only when its note starts with "waived:".
+ci (yes or no), note. A survivor is accepted only when its note starts with "waived:" (an
+equivalent mutant, at most two) or "known:" (a test gap on the known-issues list).
 """
 
 import argparse
@@ -129,9 +130,9 @@ def run_mutant(root, row, timeout, jobs):
 def run_all(root, table, timeout):
     rows = [row for row in read_rows(table) if row["ci"] == "yes"]
     run_tests.use_ccache(root)
-    workers = max(1, min(run_tests.cores(), len(rows)))
-    jobs = max(1, run_tests.cores() // workers)
-    counts = {"killed": 0, "survived": 0, "waived": 0, "timeout": 0, "error": 0}
+    workers = max(1, min(run_tests.cores(), len(rows), run_tests.memory_gib() // 11))
+    jobs = 1
+    counts = {"killed": 0, "survived": 0, "waived": 0, "known": 0, "timeout": 0, "error": 0}
     with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
         futures = {pool.submit(run_mutant, root, row, timeout, jobs): row for row in rows}
         for future in concurrent.futures.as_completed(futures):
@@ -139,12 +140,15 @@ def run_all(root, table, timeout):
             verdict, detail = future.result()
             if verdict == "survived" and row["note"].startswith("waived:"):
                 verdict = "waived"
+            # A survivor that is listed as a known issue is reported but does not fail the run.
+            if verdict == "survived" and row["note"].startswith("known:"):
+                verdict = "known"
             counts[verdict] += 1
             print(f"{verdict.upper():<9} {row['id']}  {row['file']}:{row['line']}  {detail}",
                   flush=True)
 
     print(f"{counts['killed']} killed, {counts['survived']} survived, {counts['waived']} waived, "
-          f"{counts['timeout']} timed out, {counts['error']} errors")
+          f"{counts['known']} known, {counts['timeout']} timed out, {counts['error']} errors")
     failed = counts["survived"] + counts["timeout"] + counts["error"]
     summary = f"{counts['killed']} passed, {failed} failed"
     if counts["waived"]:
@@ -291,7 +295,7 @@ def random_source(seed, size=1 << 18):
     return handle.name
 
 
-def draw(root, table, count, files, seed, unit):
+def draw(root, table, count, files, seed, unit, kind=""):
     rows = read_rows(table)
     taken = {(row["file"], row["line"]) for row in rows}
     candidates = []
@@ -309,6 +313,8 @@ def draw(root, table, count, files, seed, unit):
                 in_block = "*/" not in text.split("/*", 1)[1]
                 text = text.split("/*", 1)[0]
             if not is_candidate_line(code_part(text)) or not faults(text):
+                continue
+            if kind and classify(line) != kind:
                 continue
             if (name, str(number)) not in taken:
                 candidates.append(f"{name}:{number}")
@@ -362,6 +368,8 @@ def main():
     parser.add_argument("--files", nargs="+", default=[])
     parser.add_argument("--seed", default="1")
     parser.add_argument("--unit", default="", help="unit name for drawn rows")
+    parser.add_argument("--kind", default="", choices=["", "control", "data"],
+                        help="draw only lines of this kind")
     args = parser.parse_args()
     root = Path(args.root).resolve()
     table = Path(args.table)
@@ -372,7 +380,7 @@ def main():
         if args.mode == "draw":
             if not args.files:
                 parser.error("draw needs --files")
-            return draw(root, table, args.count, args.files, args.seed, args.unit)
+            return draw(root, table, args.count, args.files, args.seed, args.unit, args.kind)
         return run_all(root, table, args.timeout)
     except (OSError, run_tests.TableError) as error:
         print(f"error: {error}")

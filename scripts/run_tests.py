@@ -16,6 +16,7 @@ VERILATOR_FLAGS = [
     "--binary", "--timing", "--assert",
     "--x-initial", "unique", "--x-assign", "unique",
     "-Wno-fatal", "-Wno-lint", "-Wno-style",
+    "--output-split", "20000", "--output-split-cfuncs", "2000", "--output-groups", "0",
     "+incdir+rtl/include", "+incdir+dv/common",
 ]
 C_FLAGS = ["-CFLAGS", "-O1"]
@@ -140,12 +141,26 @@ def run_test(root, bench, test, timeout):
     return "pass", "", seconds, log
 
 
+def memory_gib():
+    try:
+        with open("/proc/meminfo") as meminfo:
+            for line in meminfo:
+                if line.startswith("MemTotal:"):
+                    return int(line.split()[1]) // (1024 * 1024)
+    except OSError:
+        pass
+    return 8
+
+
 def build_all(root, benches, names):
     """Build the named benches in parallel. Returns the set of names that built."""
     if not names:
         return set()
-    workers = min(cores(), len(names))
-    jobs = max(1, cores() // workers)
+    # Verilator would concatenate the C++ files into one group per make job, which took over
+    # 10 GiB for one compile of the top bench, so grouping is off. Single files of the scheduler
+    # and channel benches still take about 9 GiB, so memory caps the compiles running at once.
+    workers = min(cores(), len(names), max(1, memory_gib() // 11))
+    jobs = 1
     built = set()
     with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
         futures = {pool.submit(build_bench, root, benches[name], jobs): name for name in names}

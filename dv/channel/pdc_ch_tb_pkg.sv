@@ -1,0 +1,664 @@
+// Port agents, ordering reference and age monitor of the channel testbench
+package pdc_ch_tb_pkg;
+
+  import pdc_tb_pkg::*;
+  import pdc_dev_pkg::*;
+  import pdc_phy_pkg::*;
+
+  typedef enum int {
+    ADDR_RANDOM,
+    ADDR_HAZARD,
+    ADDR_LINEAR,
+    ADDR_AGECAP
+  } addr_mode_t;
+
+  class ch_granule;
+    int id;
+    int port;
+    bit is_write;
+    int bank;
+    int row;
+    int col;
+    logic [255:0] data;
+    logic [31:0] strb;
+    int urg;
+    int slot;
+    bit barrier;
+    int delay;
+    longint ready_at;
+    longint present = -1;
+    longint accept = -1;
+    longint admit = -1;
+    logic [255:0] expected;
+    bit age_flagged;
+    bit closed;
+
+    function bit [27:0] key();
+      return pdc_dev_model::key(bank, row, col);
+    endfunction
+
+    function string sprint();
+      return $sformatf("#%0d p%0d %s b%0d r%0h c%0d present %0d accept %0d admit %0d", id, port,
+                       is_write ? "WR" : "RD", bank, row, col, present, accept, admit);
+    endfunction
+  endclass
+
+  typedef struct {
+    longint cycle;
+    logic [255:0] value;
+  } snapshot_t;
+
+  class ch_env;
+    virtual pdc_ch_port_if vif;
+    virtual pdc_dfi_ch_if dfi;
+    pdc_dev_model dev;
+    pdc_phy_model phy;
+    pdc_timing tm;
+    pdc_config cfg;
+    string name = "tb";
+
+    // stimulus knobs
+    addr_mode_t mode = ADDR_RANDOM;
+    int n_granules = 200;
+    int rd_pct = 60;
+    int gap_pct = 30;
+    int fwd_bp_pct = 20;
+    int full_pct = 70;
+    int zero_pct = 2;
+    int port_mask = 4'hF;
+    int rows_per_bank = 4;
+    int banks_used = 16;
+    int hazard_keys = 4;
+    int urg_max = 3;
+    int drain_limit = 40000;
+
+    // stimulus state
+    ch_granule todo[$];
+    ch_granule rd_q[4][$];
+    ch_granule wr_q[4][$];
+    ch_granule rd_cur[4];
+    ch_granule wr_cur[4];
+    ch_granule rd_wait[4][$];
+    ch_granule wr_wait[4][$];
+    ch_granule rd_slot[4][32];
+    int next_id;
+    int linear_col[4];
+    int linear_row[4];
+
+    // reference
+    logic [255:0] image[bit [27:0]];
+    snapshot_t history[bit [27:0]][$];
+    ch_granule wr_pending[bit [27:0]][$];
+    longint rd_cmds[bit [27:0]][$];
+    int open_granules;
+    int fwd_skid[4];
+
+    // controller reset: cycles still to hold, and the release sequence
+    int reset_request;
+    int reset_left;
+    int reset_phase;
+    longint reset_cycle = -1;
+    int resets;
+    int dropped;
+
+    // statistics
+    int n_rd_done, n_wr_done, n_dev_data, n_fwd_data, n_dev_writes, n_zero_writes;
+    longint max_age_rd, max_age_wr, max_age_fwd;
+    longint busy_until;
+
+    function new(virtual pdc_ch_port_if vif, virtual pdc_dfi_ch_if dfi, pdc_dev_model dev,
+                 pdc_phy_model phy, pdc_timing tm, pdc_config cfg);
+      this.vif = vif;
+      this.dfi = dfi;
+      this.dev = dev;
+      this.phy = phy;
+      this.tm = tm;
+      this.cfg = cfg;
+      for (int p = 0; p < 4; p++) begin
+        linear_row[p] = $urandom_range(1000);
+        linear_col[p] = 0;
+      end
+    endfunction
+
+    function void fail(string rule, string detail);
+      pdc_report::error(name, rule, $sformatf("cycle %0d %s", dfi.cycle, detail));
+    endfunction
+
+    function logic [255:0] random_data();
+      return {$urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(),
+              $urandom()};
+    endfunction
+
+    function logic [31:0] random_strb();
+      int pick = $urandom_range(99);
+      if (pick < zero_pct) return 32'h0;
+      if (pick < zero_pct + full_pct) return 32'hFFFF_FFFF;
+      return $urandom() & $urandom();
+    endfunction
+
+    // granule creation
+    function ch_granule make(int port, bit is_write, int bank, int row, int col,
+                             logic [255:0] data = '0, logic [31:0] strb = '1, bit barrier = 0,
+                             int delay = 0);
+      ch_granule g = new();
+      g.id = next_id++;
+      g.port = port;
+      g.is_write = is_write;
+      g.bank = bank;
+      g.row = row;
+      g.col = col;
+      g.data = data;
+      g.strb = strb;
+      g.urg = $urandom_range(urg_max);
+      g.barrier = barrier;
+      g.delay = delay;
+      todo.push_back(g);
+      return g;
+    endfunction
+
+    function int pick_port();
+      int p;
+      do p = $urandom_range(3); while (!port_mask[p]);
+      return p;
+    endfunction
+
+    function void random_granule();
+      int port = pick_port();
+      bit is_write = $urandom_range(99) >= rd_pct;
+      int bank, row, col;
+      case (mode)
+        ADDR_HAZARD: begin
+          int k = $urandom_range(hazard_keys - 1);
+          bank = (k * 5) % 16;
+          row = 16'h100 + k % 2;
+          col = k;
+        end
+        ADDR_LINEAR: begin
+          bank = (linear_col[port] % 2) ? 4 : 0;
+          row = linear_row[0];
+          col = 16 * port + (linear_col[port] / 2) % 16;
+          linear_col[port]++;
+        end
+        default: begin
+          bank = $urandom_range(banks_used - 1);
+          row = 18'h200 + $urandom_range(rows_per_bank - 1) * 18'h1111;
+          col = $urandom_range(63);
+        end
+      endcase
+      void'(make(port, is_write, bank, row, col, random_data(), is_write ? random_strb() : '1));
+    endfunction
+
+    function void add_random(int count);
+      repeat (count) random_granule();
+    endfunction
+
+    // admission image
+    function logic [255:0] image_of(bit [27:0] key);
+      return image.exists(key) ? image[key] : dev.initial_granule(key);
+    endfunction
+
+    // something presented to the channel is not finished
+    function bit busy();
+      for (int p = 0; p < 4; p++) begin
+        if (rd_cur[p] != null || wr_cur[p] != null || wr_wait[p].size() != 0) return 1;
+        foreach (rd_slot[p][s]) if (rd_slot[p][s] != null) return 1;
+      end
+      foreach (wr_pending[k]) if (wr_pending[k].size() != 0) return 1;
+      return 0;
+    endfunction
+
+    function bit complete();
+      return todo.size() == 0 && open_granules == 0;
+    endfunction
+
+    // the main step, on the falling edge with the model counter of the cycle just issued
+    function void step();
+      longint c = dfi.cycle;
+      if (reset_phase != 0 || reset_request != 0) begin
+        controller_reset(c);
+        return;
+      end
+      watch_outputs(c);
+      drain_device(c);
+      if (c % 32 == 0) watchdog(c);
+      feed(c);
+      drive(c);
+    endfunction
+
+    // Reset in mid-traffic. Everything presented to the channel is lost, the device is reset
+    // one cycle later (as dfi_reset_n follows the controller reset at the top) and keeps what
+    // reached its array. After the release the device is initialized again.
+    function void controller_reset(longint c);
+      case (reset_phase)
+        0: begin
+          watch_outputs(c);
+          drain_device(c);
+          reset_cycle = c;
+          vif.rst_n = 0;
+          dfi.dfi_reset_n <= 0;
+          vif.ch_init_done = 0;
+          reset_left = reset_request;
+          reset_request = 0;
+          reset_phase = 1;
+          resets++;
+          flush(c);
+        end
+        1: reset_phase = 2;
+        2: begin
+          reset_quiet(c);
+          if (--reset_left <= 0) begin
+            vif.rst_n = 1;
+            reset_phase = 3;
+            reset_left = 2;
+          end
+        end
+        3: if (--reset_left <= 0) begin
+          dfi.dfi_reset_n <= 1;
+          reset_phase = 4;
+          reset_left = 5;
+        end
+        default: if (--reset_left <= 0) begin
+          image.delete();
+          foreach (dev.mem[k]) image[k] = dev.mem[k];
+          dev.wr_log.delete();
+          dev.rd_log.delete();
+          dev.set_initialized();
+          vif.ch_init_done = 1;
+          reset_phase = 0;
+        end
+      endcase
+      for (int p = 0; p < 4; p++) begin
+        vif.ch_rd_valid[p] = 0;
+        vif.ch_wr_valid[p] = 0;
+        fwd_skid[p] = 0;
+        vif.ch_fwd_ready[p] = 1;
+      end
+    endfunction
+
+    function void reset_quiet(longint c);
+      pdc_report::checks++;
+      if (vif.ch_rd_ready !== 0 || vif.ch_wr_ready !== 0 || vif.ch_rd_done !== 0 || vif.ch_wr_done !== 0 ||
+          vif.ch_rdata_valid !== 0 || vif.ch_fwd_valid !== 0)
+        fail("port outputs active in reset", $sformatf("ready %b/%b done %b/%b rdata %b fwd %b",
+             vif.ch_rd_ready, vif.ch_wr_ready, vif.ch_rd_done, vif.ch_wr_done, vif.ch_rdata_valid, vif.ch_fwd_valid));
+      if (dfi.dfi_cmd_valid_ph0 !== 0 || dfi.dfi_cmd_valid_ph1 !== 0 || dfi.dfi_wrdata_en_ph0 !== 0 ||
+          dfi.dfi_wrdata_en_ph1 !== 0 || dfi.dfi_rddata_en_ph0 !== 0 || dfi.dfi_rddata_en_ph1 !== 0 ||
+          dfi.dfi_phyupd_ack !== 0 || dfi.dfi_lp_req !== 0 || dfi.dfi_dram_clk_disable !== 0)
+        fail("PHY outputs active in reset", "");
+    endfunction
+
+    function void flush(longint c);
+      for (int p = 0; p < 4; p++) begin
+        foreach (rd_slot[p][s]) begin
+          if (rd_slot[p][s] != null) begin
+            rd_slot[p][s] = null;
+            open_granules--;
+            dropped++;
+          end
+        end
+        if (wr_cur[p] != null) begin
+          open_granules--;
+          dropped++;
+        end
+        open_granules -= wr_wait[p].size();
+        dropped += wr_wait[p].size();
+        rd_cur[p] = null;
+        wr_cur[p] = null;
+        rd_wait[p].delete();
+        wr_wait[p].delete();
+      end
+      foreach (wr_pending[k]) begin
+        open_granules -= wr_pending[k].size();
+        dropped += wr_pending[k].size();
+      end
+      wr_pending.delete();
+      rd_cmds.delete();
+      history.delete();
+    endfunction
+
+    function void watch_outputs(longint c);
+      int rd_count = 0;
+      int wr_count = 0;
+
+      // reads admitted in this cycle are ordered before writes admitted with them
+      for (int p = 0; p < 4; p++) begin
+        if (vif.ch_rd_done[p] === 1'b1) begin
+          rd_count++;
+          if (rd_wait[p].size() == 0) fail("ch_rd_done without a waiting read", $sformatf("port %0d", p));
+          else begin
+            ch_granule g = rd_wait[p].pop_front();
+            g.admit = c;
+            g.expected = image_of(g.key());
+            n_rd_done++;
+          end
+        end
+      end
+      for (int p = 0; p < 4; p++) begin
+        if (vif.ch_wr_done[p] === 1'b1) begin
+          wr_count++;
+          if (wr_wait[p].size() == 0) fail("ch_wr_done without a waiting write", $sformatf("port %0d", p));
+          else begin
+            ch_granule g = wr_wait[p].pop_front();
+            bit [27:0] k = g.key();
+            logic [255:0] value = image_of(k);
+            g.admit = c;
+            for (int i = 0; i < 32; i++) if (g.strb[i]) value[8*i+:8] = g.data[8*i+:8];
+            image[k] = value;
+            history[k].push_back('{c, value});
+            if (history[k].size() > 16) void'(history[k].pop_front());
+            wr_pending[k].push_back(g);
+            n_wr_done++;
+          end
+        end
+      end
+      if (rd_count > 1) fail("more than one read admitted in a cycle", $sformatf("%0d", rd_count));
+      if (wr_count > 1) fail("more than one write admitted in a cycle", $sformatf("%0d", wr_count));
+
+      // device read data
+      if (vif.ch_rdata_valid === 1'b1) begin
+        n_dev_data++;
+        read_return(c, vif.ch_rdata_port, vif.ch_rdata_slot, vif.ch_rdata_data, 0);
+      end
+
+      // Forwarded data is never stalled. Like the port, we take it into a two-entry skid
+      // buffer per channel and show ready only while both entries are free, because a forward
+      // can follow one cycle after the ready it saw.
+      if (vif.ch_fwd_valid === 1'b1) begin
+        n_fwd_data++;
+        if (fwd_skid[vif.ch_fwd_port] >= 2)
+          fail("forwarded data with the skid buffer full", $sformatf("port %0d", vif.ch_fwd_port));
+        else fwd_skid[vif.ch_fwd_port]++;
+        read_return(c, vif.ch_fwd_port, vif.ch_fwd_slot, vif.ch_fwd_data, 1);
+      end
+    endfunction
+
+    function void read_return(longint c, int port, int slot, logic [255:0] data, bit forwarded);
+      ch_granule g = rd_slot[port][slot];
+      bit [27:0] k;
+      string path = forwarded ? "forwarded" : "device";
+      if (g == null) begin
+        fail("read data for a free slot", $sformatf("%s port %0d slot %0d", path, port, slot));
+        return;
+      end
+      k = g.key();
+      rd_slot[port][slot] = null;
+      open_granules--;
+      if (g.admit < 0) begin
+        fail("read data before admission", g.sprint());
+        return;
+      end
+      pdc_report::checks++;
+      if (data !== g.expected) begin
+        string seen = "matches no admitted state";
+        if (data === dev.initial_granule(k)) seen = "matches the initial content";
+        foreach (history[k][i]) if (data === history[k][i].value)
+          seen = $sformatf("matches the state after the write admitted in cycle %0d", history[k][i].cycle);
+        fail("read data", $sformatf("%s %s: %s, expected %h seen %h", path, g.sprint(), seen,
+                                    g.expected, data));
+      end
+
+      // age up to the RD, or up to admission for a forwarded read
+      if (forwarded) begin
+        longint age = g.admit - g.present;
+        if (age > max_age_fwd) max_age_fwd = age;
+        check_age(g, age);
+      end else begin
+        longint rd_cycle = -1;
+        // The earliest RD after admission bounds the age from below, whichever read it served.
+        if (rd_cmds.exists(k)) begin
+          foreach (rd_cmds[k][i]) begin
+            if (rd_cmds[k][i] >= g.admit) begin
+              rd_cycle = rd_cmds[k][i];
+              break;
+            end
+          end
+        end
+        if (rd_cycle < 0) fail("device read data without an RD after admission", g.sprint());
+        else begin
+          longint age = rd_cycle - g.present;
+          if (age > max_age_rd) max_age_rd = age;
+          check_age(g, age);
+        end
+      end
+    endfunction
+
+    function void check_age(ch_granule g, longint age);
+      pdc_report::checks++;
+      if (age > cfg.age_cap && !g.age_flagged) begin
+        g.age_flagged = 1;
+        fail("age above SCHED_AGE.CAP", $sformatf("%s age %0d cap %0d", g.sprint(), age, cfg.age_cap));
+      end
+    endfunction
+
+    // writes at the device, in admission order per granule and exactly once
+    function void drain_device(longint c);
+      while (dev.rd_log.size() != 0) begin
+        dev_read_t r = dev.rd_log.pop_front();
+        bit [27:0] k = pdc_dev_model::key(r.bank, r.row, r.col);
+        rd_cmds[k].push_back(r.cmd_cycle);
+        if (rd_cmds[k].size() > 64) void'(rd_cmds[k].pop_front());
+      end
+      while (dev.wr_log.size() != 0) begin
+        dev_write_t w = dev.wr_log.pop_front();
+        bit [27:0] k = pdc_dev_model::key(w.bank, w.row, w.col);
+        bit matched = 0;
+        n_dev_writes++;
+        while (!matched && wr_pending.exists(k) && wr_pending[k].size() != 0) begin
+          ch_granule g = wr_pending[k][0];
+          bit same = (w.mask === ~g.strb);
+          for (int i = 0; i < 32; i++) if (g.strb[i] && w.data[8*i+:8] !== g.data[8*i+:8]) same = 0;
+          void'(wr_pending[k].pop_front());
+          if (g.strb == 0) n_zero_writes++;
+          matched = 1;
+          if (!g.closed) open_granules--;
+          g.closed = 1;
+          pdc_report::checks++;
+          if (!same)
+            fail("device write differs from the oldest admitted write", $sformatf("%s mask %h data %h, expected strb %h data %h",
+                 g.sprint(), w.mask, w.data, g.strb, g.data));
+          if (w.cmd_cycle - g.present > max_age_wr) max_age_wr = w.cmd_cycle - g.present;
+          check_age(g, w.cmd_cycle - g.present);
+        end
+        if (!matched)
+          fail("device write without an admitted write", $sformatf("b%0d r%0h c%0d at cycle %0d", w.bank, w.row, w.col, w.cmd_cycle));
+      end
+    endfunction
+
+    // granules that can no longer meet the cap
+    function void watchdog(longint c);
+      longint cap = cfg.age_cap;
+      longint margin = (tm.rlph + 1) / 2 + phy.lat_max[dev.sp] + 48;
+      for (int p = 0; p < 4; p++) begin
+        foreach (rd_slot[p][s]) begin
+          ch_granule g = rd_slot[p][s];
+          if (g != null && !g.age_flagged && g.present >= 0 && c - g.present > cap + margin) begin
+            g.age_flagged = 1;
+            fail("age above SCHED_AGE.CAP", $sformatf("%s still without data after %0d cycles", g.sprint(), c - g.present));
+          end
+        end
+        foreach (wr_wait[p][i]) begin
+          ch_granule g = wr_wait[p][i];
+          if (!g.age_flagged && c - g.present > cap) begin
+            g.age_flagged = 1;
+            fail("age above SCHED_AGE.CAP", $sformatf("%s not admitted after %0d cycles", g.sprint(), c - g.present));
+          end
+        end
+        if (wr_cur[p] != null && wr_cur[p].present >= 0 && c - wr_cur[p].present > cap && !wr_cur[p].age_flagged) begin
+          wr_cur[p].age_flagged = 1;
+          fail("age above SCHED_AGE.CAP", $sformatf("%s not accepted after %0d cycles", wr_cur[p].sprint(), c - wr_cur[p].present));
+        end
+      end
+      foreach (wr_pending[k]) begin
+        foreach (wr_pending[k][i]) begin
+          ch_granule g = wr_pending[k][i];
+          if (!g.age_flagged && c - g.present > cap + (tm.wlph + 1) / 2 + 8) begin
+            g.age_flagged = 1;
+            fail("age above SCHED_AGE.CAP", $sformatf("%s not at the device after %0d cycles", g.sprint(), c - g.present));
+          end
+        end
+      end
+    endfunction
+
+    // move created granules to the port queues; a barrier waits for everything before it
+    function void feed(longint c);
+      while (todo.size() != 0) begin
+        ch_granule g = todo[0];
+        if (g.barrier && open_granules != 0) break;
+        void'(todo.pop_front());
+        g.barrier = 0;
+        g.ready_at = c + g.delay;
+        open_granules++;
+        if (g.is_write) wr_q[g.port].push_back(g);
+        else rd_q[g.port].push_back(g);
+      end
+    endfunction
+
+    function int free_slot(int port);
+      int start = $urandom_range(31);
+      for (int i = 0; i < 32; i++) begin
+        int s = (start + i) % 32;
+        if (rd_slot[port][s] == null) return s;
+      end
+      return -1;
+    endfunction
+
+    // Requests are driven here and sampled at the next rising edge together with the ready
+    // seen now, so a request with ready high is taken at that edge.
+    function void drive(longint c);
+      for (int p = 0; p < 4; p++) begin
+        // reads
+        if (rd_cur[p] == null && rd_q[p].size() != 0 && c >= rd_q[p][0].ready_at &&
+            (rd_q[p][0].delay != 0 || $urandom_range(99) >= gap_pct)) begin
+          int s = free_slot(p);
+          if (s >= 0) begin
+            rd_cur[p] = rd_q[p].pop_front();
+            rd_cur[p].slot = s;
+            rd_cur[p].present = c + 1;
+            rd_slot[p][s] = rd_cur[p];
+          end
+        end
+        vif.ch_rd_valid[p] = rd_cur[p] != null;
+        if (rd_cur[p] != null) begin
+          vif.ch_rd_bank[4*p+:4] = rd_cur[p].bank;
+          vif.ch_rd_row[18*p+:18] = rd_cur[p].row;
+          vif.ch_rd_col[6*p+:6] = rd_cur[p].col;
+          vif.ch_rd_slot[5*p+:5] = rd_cur[p].slot;
+          vif.ch_rd_urg[2*p+:2] = rd_cur[p].urg;
+          if (vif.ch_rd_ready[p] === 1'b1) begin
+            rd_cur[p].accept = c + 1;
+            rd_wait[p].push_back(rd_cur[p]);
+            rd_cur[p] = null;
+          end
+        end else begin
+          vif.ch_rd_bank[4*p+:4] = $urandom();
+          vif.ch_rd_row[18*p+:18] = $urandom();
+          vif.ch_rd_col[6*p+:6] = $urandom();
+          vif.ch_rd_slot[5*p+:5] = $urandom();
+        end
+
+        // writes
+        if (wr_cur[p] == null && wr_q[p].size() != 0 && c >= wr_q[p][0].ready_at &&
+            (wr_q[p][0].delay != 0 || $urandom_range(99) >= gap_pct)) begin
+          wr_cur[p] = wr_q[p].pop_front();
+          wr_cur[p].present = c + 1;
+        end
+        vif.ch_wr_valid[p] = wr_cur[p] != null;
+        if (wr_cur[p] != null) begin
+          vif.ch_wr_bank[4*p+:4] = wr_cur[p].bank;
+          vif.ch_wr_row[18*p+:18] = wr_cur[p].row;
+          vif.ch_wr_col[6*p+:6] = wr_cur[p].col;
+          vif.ch_wr_data[256*p+:256] = wr_cur[p].data;
+          vif.ch_wr_strb[32*p+:32] = wr_cur[p].strb;
+          vif.ch_wr_urg[2*p+:2] = wr_cur[p].urg;
+          if (vif.ch_wr_ready[p] === 1'b1) begin
+            wr_cur[p].accept = c + 1;
+            wr_wait[p].push_back(wr_cur[p]);
+            wr_cur[p] = null;
+          end
+        end else begin
+          vif.ch_wr_bank[4*p+:4] = $urandom();
+          vif.ch_wr_data[256*p+:256] = random_data();
+        end
+
+        // skid buffer drains when the port is free
+        if (fwd_skid[p] != 0 && $urandom_range(99) >= fwd_bp_pct) fwd_skid[p]--;
+        vif.ch_fwd_ready[p] = fwd_skid[p] == 0;
+      end
+    endfunction
+
+    // idle values of everything the bench drives
+    function void drive_idle();
+      vif.ch_rd_valid = 0;
+      vif.ch_wr_valid = 0;
+      vif.ch_rd_bank = '0;
+      vif.ch_rd_row = '0;
+      vif.ch_rd_col = '0;
+      vif.ch_rd_slot = '0;
+      vif.ch_rd_urg = '0;
+      vif.ch_rd_disp = '0;
+      vif.ch_wr_bank = '0;
+      vif.ch_wr_row = '0;
+      vif.ch_wr_col = '0;
+      vif.ch_wr_data = '0;
+      vif.ch_wr_strb = '0;
+      vif.ch_wr_urg = '0;
+      vif.ch_fwd_ready = '1;
+      vif.qos_over = '0;
+      vif.ch_init_done = 0;
+      vif.ch_deep_sleep_req = 0;
+      vif.ch_sr_req = 0;
+      vif.gseq_req = 0;
+      vif.gseq_freq = 0;
+      vif.gseq_own = 0;
+      vif.gseq_cmd_valid = 0;
+      vif.gseq_cmd_op = '0;
+      vif.gseq_cmd_bank = '0;
+      vif.gseq_cmd_arg = '0;
+      vif.gseq_stop = 0;
+      vif.pseq_req = 0;
+      vif.pseq_cmd_valid = 0;
+      vif.pseq_cmd_op = '0;
+      vif.pseq_cmd_bank = '0;
+      vif.pseq_cmd_arg = '0;
+      vif.ch_mr4_valid = 0;
+      vif.ch_mr4_code = '0;
+      for (int p = 0; p < 4; p++) fwd_skid[p] = 0;
+      vif.rst_n = 0;
+    endfunction
+
+    task run();
+      forever begin
+        @(negedge vif.clk);
+        step();
+      end
+    endtask
+
+    // wait until every granule is done, or fail after the limit
+    task drain();
+      longint start = dfi.cycle;
+      while (!complete() && dfi.cycle - start < drain_limit) @(negedge vif.clk);
+      if (!complete()) begin
+        int reads = 0, writes = 0;
+        for (int p = 0; p < 4; p++) foreach (rd_slot[p][s]) if (rd_slot[p][s] != null) reads++;
+        foreach (wr_pending[k]) writes += wr_pending[k].size();
+        fail("hang", $sformatf("%0d granules open after %0d cycles (%0d to create, %0d reads without data, %0d admitted writes not at the device)",
+                               open_granules, drain_limit, todo.size(), reads, writes));
+        for (int p = 0; p < 4; p++) begin
+          if (rd_cur[p] != null) $display("  read waiting for ready: %s", rd_cur[p].sprint());
+          if (wr_cur[p] != null) $display("  write waiting for ready: %s", wr_cur[p].sprint());
+          foreach (rd_wait[p][i]) $display("  read waiting for admission: %s", rd_wait[p][i].sprint());
+          foreach (wr_wait[p][i]) $display("  write waiting for admission: %s", wr_wait[p][i].sprint());
+        end
+      end
+      repeat (50) @(negedge vif.clk);
+    endtask
+
+    function void report();
+      $display("%s: reads admitted %0d (device data %0d, forwarded %0d), writes admitted %0d, device writes %0d (%0d with every byte masked)",
+               name, n_rd_done, n_dev_data, n_fwd_data, n_wr_done, n_dev_writes, n_zero_writes);
+      $display("%s: max age read %0d, forwarded %0d, write %0d (cap %0d)", name, max_age_rd,
+               max_age_fwd, max_age_wr, cfg.age_cap);
+    endfunction
+  endclass
+
+endpackage

@@ -1,0 +1,485 @@
+// Channel testbench: one pdc_channel with the device and PHY models
+module tb_channel;
+  import pdc_tb_pkg::*;
+  import pdc_dev_pkg::*;
+  import pdc_phy_pkg::*;
+  import pdc_ch_tb_pkg::*;
+  `include "pdc_dfi.vh"
+
+  logic clk = 0;
+  logic [PDC_CFG_W-1:0] cfg_vec;
+  logic [PDC_TV_W-1:0] tim_vec;
+
+  always #1 clk = ~clk;
+
+  pdc_dfi_ch_if dfi (.clk(clk));
+  pdc_ch_port_if prt (.clk(clk));
+
+  pdc_channel dut (
+    .clk(clk),
+    .rst_n(prt.rst_n),
+    .cfg(cfg_vec),
+    .tim(tim_vec),
+    .ch_rd_valid(prt.ch_rd_valid),
+    .ch_rd_ready(prt.ch_rd_ready),
+    .ch_rd_bank(prt.ch_rd_bank),
+    .ch_rd_row(prt.ch_rd_row),
+    .ch_rd_col(prt.ch_rd_col),
+    .ch_rd_slot(prt.ch_rd_slot),
+    .ch_rd_urg(prt.ch_rd_urg),
+    .ch_rd_disp(prt.ch_rd_disp),
+    .ch_wr_valid(prt.ch_wr_valid),
+    .ch_wr_ready(prt.ch_wr_ready),
+    .ch_wr_bank(prt.ch_wr_bank),
+    .ch_wr_row(prt.ch_wr_row),
+    .ch_wr_col(prt.ch_wr_col),
+    .ch_wr_data(prt.ch_wr_data),
+    .ch_wr_strb(prt.ch_wr_strb),
+    .ch_wr_urg(prt.ch_wr_urg),
+    .ch_wr_done(prt.ch_wr_done),
+    .ch_rd_done(prt.ch_rd_done),
+    .ch_rdata_valid(prt.ch_rdata_valid),
+    .ch_rdata_port(prt.ch_rdata_port),
+    .ch_rdata_slot(prt.ch_rdata_slot),
+    .ch_rdata_data(prt.ch_rdata_data),
+    .ch_fwd_valid(prt.ch_fwd_valid),
+    .ch_fwd_ready(prt.ch_fwd_ready),
+    .ch_fwd_port(prt.ch_fwd_port),
+    .ch_fwd_slot(prt.ch_fwd_slot),
+    .ch_fwd_data(prt.ch_fwd_data),
+    .qos_over(prt.qos_over),
+    .ch_init_done(prt.ch_init_done),
+    .ch_idle(prt.ch_idle),
+    .ch_pwr_state(prt.ch_pwr_state),
+    .ch_wake_lat(prt.ch_wake_lat),
+    .ch_ref_overflow(prt.ch_ref_overflow),
+    .ch_mr4_alarm(prt.ch_mr4_alarm),
+    .ch_deep_sleep_req(prt.ch_deep_sleep_req),
+    .ch_sr_req(prt.ch_sr_req),
+    .gseq_req(prt.gseq_req),
+    .gseq_freq(prt.gseq_freq),
+    .arb_gfree(prt.arb_gfree),
+    .gseq_own(prt.gseq_own),
+    .gseq_cmd_valid(prt.gseq_cmd_valid),
+    .gseq_cmd_op(prt.gseq_cmd_op),
+    .gseq_cmd_bank(prt.gseq_cmd_bank),
+    .gseq_cmd_arg(prt.gseq_cmd_arg),
+    .gseq_cmd_ready(prt.gseq_cmd_ready),
+    .gseq_stop(prt.gseq_stop),
+    .ch_drained(prt.ch_drained),
+    .pseq_req(prt.pseq_req),
+    .pseq_gnt(prt.pseq_gnt),
+    .pseq_cmd_valid(prt.pseq_cmd_valid),
+    .pseq_cmd_op(prt.pseq_cmd_op),
+    .pseq_cmd_bank(prt.pseq_cmd_bank),
+    .pseq_cmd_arg(prt.pseq_cmd_arg),
+    .pseq_cmd_ready(prt.pseq_cmd_ready),
+    .ch_mrr_valid(prt.ch_mrr_valid),
+    .ch_mrr_data(prt.ch_mrr_data),
+    .ch_mr4_valid(prt.ch_mr4_valid),
+    .ch_mr4_code(prt.ch_mr4_code),
+    .dfi_cmd_valid_ph0(dfi.dfi_cmd_valid_ph0),
+    .dfi_cmd_op_ph0(dfi.dfi_cmd_op_ph0),
+    .dfi_cmd_bank_ph0(dfi.dfi_cmd_bank_ph0),
+    .dfi_cmd_row_ph0(dfi.dfi_cmd_row_ph0),
+    .dfi_cmd_col_ph0(dfi.dfi_cmd_col_ph0),
+    .dfi_cmd_ap_ph0(dfi.dfi_cmd_ap_ph0),
+    .dfi_cmd_valid_ph1(dfi.dfi_cmd_valid_ph1),
+    .dfi_cmd_op_ph1(dfi.dfi_cmd_op_ph1),
+    .dfi_cmd_bank_ph1(dfi.dfi_cmd_bank_ph1),
+    .dfi_cmd_row_ph1(dfi.dfi_cmd_row_ph1),
+    .dfi_cmd_col_ph1(dfi.dfi_cmd_col_ph1),
+    .dfi_cmd_ap_ph1(dfi.dfi_cmd_ap_ph1),
+    .dfi_wrdata_en_ph0(dfi.dfi_wrdata_en_ph0),
+    .dfi_wrdata_ph0(dfi.dfi_wrdata_ph0),
+    .dfi_wrdata_mask_ph0(dfi.dfi_wrdata_mask_ph0),
+    .dfi_wrdata_en_ph1(dfi.dfi_wrdata_en_ph1),
+    .dfi_wrdata_ph1(dfi.dfi_wrdata_ph1),
+    .dfi_wrdata_mask_ph1(dfi.dfi_wrdata_mask_ph1),
+    .dfi_rddata_en_ph0(dfi.dfi_rddata_en_ph0),
+    .dfi_rddata_en_ph1(dfi.dfi_rddata_en_ph1),
+    .dfi_rddata_valid_ph0(dfi.dfi_rddata_valid_ph0),
+    .dfi_rddata_ph0(dfi.dfi_rddata_ph0),
+    .dfi_rddata_valid_ph1(dfi.dfi_rddata_valid_ph1),
+    .dfi_rddata_ph1(dfi.dfi_rddata_ph1),
+    .dfi_phyupd_req(dfi.dfi_phyupd_req),
+    .dfi_phyupd_ack(dfi.dfi_phyupd_ack),
+    .dfi_lp_req(dfi.dfi_lp_req),
+    .dfi_lp_wakeup(dfi.dfi_lp_wakeup),
+    .dfi_lp_ack(dfi.dfi_lp_ack),
+    .dfi_dram_clk_disable(dfi.dfi_dram_clk_disable)
+  );
+
+  // PHY pins that pdc_channel does not have
+  initial begin
+    dfi.dfi_ctrlupd_req = 0;
+    dfi.dfi_init_start = 0;
+    dfi.dfi_frequency = 0;
+    dfi.dfi_reset_n = 1;
+  end
+
+  pdc_dev_model dev;
+  pdc_phy_model phy;
+  pdc_timing tm;
+  pdc_config cfg;
+  ch_env env;
+  string test;
+  int seed;
+  int scale;
+  int set_point;
+
+  function automatic int scaled(int count);
+    return (count * scale + 99) / 100;
+  endfunction
+
+  // hazard cases on a few granules, each round separated by a barrier
+  task automatic hazard_directed();
+    int b = 3, r = 18'h55;
+    logic [255:0] d;
+
+    // read after full write, after partial write, full then partial then read
+    void'(env.make(0, 1, b, r, 7, env.random_data(), '1, 1));
+    void'(env.make(1, 0, b, r, 7, '0, '1, 1));
+    void'(env.make(2, 1, b, r, 7, env.random_data(), 32'h0000_FFFF, 1));
+    void'(env.make(0, 0, b, r, 7, '0, '1, 1));
+    void'(env.make(1, 1, b, r, 8, env.random_data(), '1, 1));
+    void'(env.make(1, 1, b, r, 8, env.random_data(), 32'hF0F0_0F0F));
+    void'(env.make(3, 0, b, r, 8, '0, '1, 1));
+
+    // the same without waiting, so the read meets the writes in the queue
+    void'(env.make(1, 1, b, r, 9, env.random_data(), '1, 1));
+    void'(env.make(1, 1, b, r, 9, env.random_data(), 32'h00FF_FF00));
+    void'(env.make(3, 0, b, r, 9));
+    void'(env.make(2, 1, b, r, 10, env.random_data(), '1, 1));
+    void'(env.make(2, 0, b, r, 10));
+
+    // write after read, two ports writing one granule
+    void'(env.make(0, 0, b, r, 11, '0, '1, 1));
+    void'(env.make(1, 1, b, r, 11, env.random_data(), '1, 1));
+    void'(env.make(0, 1, b, r, 12, env.random_data(), '1, 1));
+    void'(env.make(1, 1, b, r, 12, env.random_data(), 32'hFFFF_0000));
+    void'(env.make(2, 0, b, r, 12, '0, '1, 1));
+
+    // a read and a write presented together, both ways round
+    void'(env.make(0, 0, b, r, 13, '0, '1, 1));
+    void'(env.make(1, 1, b, r, 13, env.random_data(), '1));
+    void'(env.make(0, 1, b, r, 14, env.random_data(), '1, 1));
+    void'(env.make(1, 0, b, r, 14));
+
+    // Sweep the distance between a write and a read of one granule, and the other way round,
+    // so that some round puts the issue of one in the cycle of the lookup of the other.
+    for (int gap = 0; gap < 48; gap++) begin
+      void'(env.make(0, 1, b, r, 20, env.random_data(), (gap % 3 == 0) ? 32'h0FF0_FFFF : '1, 1));
+      void'(env.make(1, 0, b, r, 20, '0, '1, 0, gap + 1));
+      void'(env.make(2, 0, b, r, 21, '0, '1, 1));
+      void'(env.make(3, 1, b, r, 21, env.random_data(), (gap % 3 == 1) ? 32'hFFFF_00FF : '1, 0, gap + 1));
+    end
+  endtask
+
+  // Bursts of traffic with idle gaps long enough for power-down, self-refresh and deep sleep.
+  // Every granule of a burst waits for the previous burst to finish and then for the gap.
+  task automatic power_bursts(int bursts);
+    for (int i = 0; i < bursts; i++) begin
+      int gap = (i % 4 == 0) ? 60 : (i % 4 == 1) ? 900 : $urandom_range(3000, 1500);
+      for (int j = 0; j < 24; j++) begin
+        ch_granule g;
+        env.random_granule();
+        g = env.todo[$];
+        g.barrier = (j == 0);
+        g.delay = gap;
+      end
+    end
+  endtask
+
+  // PHY updates 30 cycles into power-down and into self-refresh, twice each
+  task automatic updates_in_power_states();
+    for (int i = 0; i < 4; i++) begin
+      dev_state_t target;
+      int settled;
+      target = (i % 2 == 0) ? DEV_PD : DEV_SR;
+      settled = 0;
+      while (settled < 30) begin
+        @(negedge clk);
+        if (dev.state == target) settled++;
+        else settled = 0;
+      end
+      phy.request_update_now();
+      power_updates++;
+      while (dev.state == target) @(negedge clk);
+    end
+  endtask
+
+  int power_updates;
+
+  // hits on one row with two requests to another row of the same bank queued behind them
+  task automatic agecap_traffic();
+    int row_hit = 18'h321;
+    for (int i = 0; i < scaled(3000); i++) begin
+      void'(env.make(0, 0, 0, row_hit, i % 64));
+      void'(env.make(2, 0, 0, row_hit, (i + 32) % 64));
+      if (i == 40) begin
+        void'(env.make(1, 0, 0, row_hit + 1, 5));
+        void'(env.make(1, 0, 0, row_hit + 2, 6));
+        void'(env.make(3, 1, 0, row_hit + 3, 7, env.random_data(), '1));
+      end
+    end
+  endtask
+
+  initial begin
+    real util;
+    longint window_start;
+    if (!$value$plusargs("test=%s", test)) test = "ch_smoke";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("scale=%d", scale)) scale = 100;
+    void'($urandom(seed));
+    $display("test %s seed %0d", test, seed);
+
+    // configuration per test
+    set_point = 0;
+    if (test == "ch_random_sp1") set_point = 1;
+    if (test == "ch_random_sp2") set_point = 2;
+    tm = pdc_timing::set_point(set_point);
+    cfg = new();
+    case (test)
+      "ch_phase": begin
+        tm.rlph = 19;
+        tm.wlph = 11;
+        tm.trcd = 17;
+        tm.trrd = 5;
+        tm.tccdl = 5;
+        tm.tccds = 3;
+        tm.trtw = 15;
+        tm.twtrs = 19;
+        tm.twtrl = 25;
+        tm.trtp = 9;
+        tm.tras = 41;
+        tm.trc = 59;
+      end
+      "ch_openpage": cfg.page_policy = 0;
+      "ch_power": begin
+        cfg.pd_idle = 40;
+        cfg.sr_idle = 500;
+        cfg.clk_stop_en = 1;
+      end
+      "ch_agecap": begin
+        cfg.page_policy = 0;
+        cfg.age_lead = 142 + 50 * tm.age_cost();
+        cfg.age_cap = cfg.age_lead + 600;
+      end
+      "ch_refresh_pair": begin
+        cfg.ref_pair = 1;
+        tm.trefipb = 2 * tm.trefipb;
+        cfg.ref_postpone = 48;
+        cfg.ref_urgent = 44;
+        cfg.ref_ab_thresh = 255;
+        cfg.ref_pullin = 4;
+        cfg.age_cap = 30000;
+        cfg.age_lead = 22000;
+      end
+      default: ;
+    endcase
+    cfg_vec = cfg.to_vec();
+    tim_vec = tm.to_tv();
+    $display("%s", tm.sprint());
+
+    dev = new("dev", dfi, seed);
+    void'($value$plusargs("trace_from=%d", dev.trace_from));
+    void'($value$plusargs("trace_to=%d", dev.trace_to));
+    phy = new("phy", dfi, dev);
+    begin
+      pdc_timing sets[3];
+      for (int i = 0; i < 3; i++) sets[i] = pdc_timing::set_point(i);
+      sets[set_point] = tm;
+      dev.configure(sets, cfg);
+      dev.set_point(set_point);
+    end
+    env = new(prt, dfi, dev, phy, tm, cfg);
+    env.drive_idle();
+    prt.rst_n = 0;
+
+    // reset, then initialized
+    repeat (10) @(negedge clk);
+    prt.rst_n = 1;
+    phy.start();
+    fork
+      env.run();
+    join_none
+    repeat (5) @(negedge clk);
+    dev.set_initialized();
+    prt.ch_init_done = 1;
+
+    // stimulus
+    case (test)
+      "ch_smoke": begin
+        env.n_granules = 40;
+        env.port_mask = 4'b0011;
+        env.fwd_bp_pct = 0;
+        env.add_random(scaled(40));
+      end
+      "ch_random", "ch_random_sp1", "ch_random_sp2": begin
+        env.add_random(scaled(3000));
+      end
+      "ch_hazard": begin
+        env.mode = ADDR_HAZARD;
+        env.full_pct = 40;
+        env.zero_pct = 5;
+        hazard_directed();
+        env.add_random(scaled(2000));
+      end
+      "ch_openpage": begin
+        env.rows_per_bank = 3;
+        env.banks_used = 6;
+        env.add_random(scaled(2500));
+      end
+      "ch_phase": begin
+        env.add_random(scaled(1500));
+      end
+      "ch_agecap": begin
+        env.gap_pct = 0;
+        env.fwd_bp_pct = 0;
+        agecap_traffic();
+      end
+      "ch_refresh_pair": begin
+        env.gap_pct = 5;
+        env.add_random(scaled(14000));
+
+        // A PHY update held long enough for 46 refreshes to fall due pushes the debt up to
+        // URGENT and close to POSTPONE, so the catch-up runs at the device's limit.
+        phy.phyupd_hold_min = 46 * tm.trefipb / 2;
+        phy.phyupd_hold_max = phy.phyupd_hold_min;
+        phy.ack_timeout = 20000;
+        fork
+          begin
+            repeat (2000) @(negedge clk);
+            phy.request_update_now();
+          end
+        join_none
+      end
+      "ch_phyupd": begin
+        phy.phyupd_rate = 30;
+        env.add_random(scaled(4000));
+        fork
+          repeat (8) begin
+            repeat (1000 + $urandom_range(500)) @(negedge clk);
+            phy.request_update();
+          end
+        join_none
+      end
+      "ch_power": begin
+        phy.phyupd_rate = 20;
+        power_bursts(scaled(16));
+
+        fork
+          updates_in_power_states();
+        join_none
+      end
+      "ch_reset": begin
+        env.add_random(scaled(4000));
+        fork
+          repeat (3) begin
+            repeat ($urandom_range(2500, 800)) @(negedge clk);
+            env.reset_request = $urandom_range(20, 3);
+          end
+        join_none
+      end
+      "ch_linear_util": begin
+        env.mode = ADDR_LINEAR;
+        env.rd_pct = 100;
+        env.gap_pct = 0;
+        env.fwd_bp_pct = 0;
+        env.add_random(scaled(8000));
+      end
+      default: $fatal(1, "unknown test %s", test);
+    endcase
+
+    // utilization window after warm-up
+    if (test == "ch_linear_util") begin
+      repeat (1000) @(negedge clk);
+      phy.util_reset();
+      window_start = dfi.cycle;
+      while (env.todo.size() != 0 || env.rd_q[0].size() > 8) @(negedge clk);
+      util = phy.utilization();
+      $display("data-bus utilization %0.1f%% over %0d cycles", 100.0 * util, dfi.cycle - window_start);
+      pdc_report::check(util >= 0.90, "tb", "linear read utilization below 90%",
+                        $sformatf("%0.3f", util));
+    end
+
+    env.drain_limit = 20000 + 40 * env.next_id + (test == "ch_power" ? 60000 : 0);
+    env.drain();
+    dev.final_check();
+    phy.final_check();
+
+    // per-test checks
+    case (test)
+      "ch_phase": begin
+        $display("row commands per phase %0d/%0d, column commands per phase %0d/%0d",
+                 dev.row_phase[0], dev.row_phase[1], dev.col_phase[0], dev.col_phase[1]);
+        pdc_report::check(dev.row_phase[1] > 0 && dev.col_phase[1] > 0 && dev.row_phase[0] > 0 &&
+                          dev.col_phase[0] > 0, "tb", "commands in both phases", "");
+      end
+      "ch_power": begin
+        $display("PDE %0d SRE %0d DSE %0d, PHY updates %0d", dev.op_count[PDC_OP_PDE],
+                 dev.op_count[PDC_OP_SRE], dev.op_count[PDC_OP_DSE], phy.phyupd_count);
+        pdc_report::check(dev.op_count[PDC_OP_PDE] > 0 && dev.op_count[PDC_OP_SRE] > 0 &&
+                          dev.op_count[PDC_OP_DSE] > 0, "tb", "power states entered", "");
+        pdc_report::check(power_updates == 4, "tb", "PHY updates in power-down and self-refresh",
+                          $sformatf("%0d of 4", power_updates));
+      end
+      "ch_openpage": begin
+        $display("PREPB within a phase of its bank's last column command spacing: %0d", dev.pre_after_column);
+        pdc_report::check(dev.pre_after_column > 0, "tb", "PRE meeting a column command", "");
+      end
+      "ch_phyupd": begin
+        $display("PHY updates %0d, %0d with data in flight", phy.phyupd_count, phy.phyupd_midburst);
+        pdc_report::check(phy.phyupd_count >= 4 && phy.phyupd_midburst >= 2, "tb", "PHY updates mid-burst",
+                          $sformatf("%0d/%0d", phy.phyupd_count, phy.phyupd_midburst));
+      end
+      "ch_refresh_pair": begin
+        $display("device refresh debt %0d..%0d, REFPB %0d REFAB %0d, REF_OVERFLOW pulses %0d",
+                 dev.debt_min, dev.debt_max, dev.op_count[PDC_OP_REFPB], dev.op_count[PDC_OP_REFAB],
+                 ref_overflows);
+        pdc_report::check(dev.op_count[PDC_OP_REFPB] > 0, "tb", "per-bank refresh seen", "");
+        pdc_report::check(dev.debt_max >= 5, "tb", "refresh postponed to the limit",
+                          $sformatf("device debt reached %0d", dev.debt_max));
+      end
+      default: ;
+    endcase
+    pdc_report::check(env.n_rd_done + env.n_wr_done > 0, "tb", "traffic admitted", "");
+    if (test == "ch_reset")
+      pdc_report::check(env.resets == 3 && env.dropped > 0, "tb", "resets under traffic",
+                        $sformatf("%0d resets, %0d granules dropped", env.resets, env.dropped));
+
+    env.report();
+    $display("%s", dev.sprint_stats());
+    void'(pdc_report::finish());
+    $finish;
+  end
+
+  // ask for deep sleep while the channel is in self-refresh with nothing to do
+  always @(negedge clk) begin
+    if (test == "ch_power" && env != null && prt.rst_n === 1'b1)
+      prt.ch_deep_sleep_req <= !env.busy() && (dev.op_count[PDC_OP_SRE] % 2 == 1);
+  end
+
+  // handshake pins in the trace window
+  logic [4:0] pins_last;
+  always @(negedge clk) begin
+    logic [4:0] pins;
+    pins = {dfi.dfi_phyupd_req, dfi.dfi_phyupd_ack, dfi.dfi_lp_req, dfi.dfi_lp_ack, dfi.dfi_dram_clk_disable};
+    if (dev != null && dfi.cycle >= dev.trace_from && dfi.cycle <= dev.trace_to && pins !== pins_last)
+      $display("pins: cycle %0d phyupd req/ack %b%b lp req/ack %b%b clk_disable %b", dfi.cycle, pins[4],
+               pins[3], pins[2], pins[1], pins[0]);
+    pins_last = pins;
+  end
+
+  int ref_overflows;
+  always @(negedge clk) if (prt.ch_ref_overflow === 1'b1) ref_overflows++;
+
+  // watchdog on the whole run
+  initial begin
+    #4000000;
+    pdc_report::error("tb", "run time limit", "");
+    void'(pdc_report::finish());
+    $finish;
+  end
+endmodule

@@ -1,0 +1,1155 @@
+// Top-level agents, reference model and monitors of pdc_top
+package pdc_top_pkg;
+
+  import pdc_tb_pkg::*;
+  import pdc_dev_pkg::*;
+  import pdc_phy_pkg::*;
+
+  localparam longint FOREVER = 64'sh3fff_ffff_ffff_ffff;
+
+  // Consecutive beats in one granule make one granule access, the later beat winning per byte.
+  // A WRAP burst that comes back into its first granule accesses it again, a FIXED write is one
+  // granule write, and a FIXED read reads its granule once per beat.
+  typedef struct {
+    logic [28:0] g;
+    logic [255:0] data;
+    logic [31:0] strb;
+  } piece_t;
+
+  // beat and lane arithmetic of one burst
+  class pdc_burst;
+    int port;
+    bit write;
+    logic [7:0] id;
+    logic [33:0] addr;
+    logic [7:0] len;
+    logic [2:0] size;
+    logic [1:0] burst;
+    logic lock;
+    logic [3:0] qos;
+    logic [255:0] wdata[];
+    logic [31:0] wstrb[];
+    logic [1:0] resp;
+
+    longint t_valid = -1;
+    longint t_accept = -1;
+    longint t_done = -1;
+    int beats_done;
+    int w_sent;
+    int seq;
+    int tag;
+    bit display;
+
+    function int nbytes();
+      return 1 << size;
+    endfunction
+
+    function logic [33:0] beat_addr(int i);
+      logic [33:0] aligned = addr & ~34'(nbytes() - 1);
+      case (burst)
+        PDC_BURST_FIXED: return addr;
+        PDC_BURST_WRAP: begin
+          longint wrap = longint'(nbytes()) * (len + 1);
+          longint lower = (longint'(addr) / wrap) * wrap;
+          return 34'(lower + (longint'(addr) - lower + longint'(i) * nbytes()) % wrap);
+        end
+        default: return (i == 0) ? addr : 34'(aligned + longint'(i) * nbytes());
+      endcase
+    endfunction
+
+    // byte lanes of beat i on the 32-byte bus
+    function void lanes(int i, output int lo, output int hi);
+      logic [33:0] a = beat_addr(i);
+      lo = a[4:0];
+      hi = int'((a | 34'(nbytes() - 1)) & 34'd31);
+    endfunction
+
+    function logic [1:0] expected_resp(int capacity_mib);
+      longint last;
+      if (size > 5 || burst == 2'd3) return PDC_RESP_SLVERR;
+      if (burst == PDC_BURST_WRAP) begin
+        if (!(len == 1 || len == 3 || len == 7 || len == 15)) return PDC_RESP_SLVERR;
+        if ((addr & 34'(nbytes() - 1)) != 0) return PDC_RESP_SLVERR;
+      end
+      if (burst == PDC_BURST_FIXED && len > 15) return PDC_RESP_SLVERR;
+      if (burst == PDC_BURST_INCR) begin
+        last = longint'(addr & ~34'(nbytes() - 1)) + longint'(len + 1) * nbytes() - 1;
+        if ((longint'(addr) >> 12) != (last >> 12)) return PDC_RESP_SLVERR;
+      end
+      if (longint'(addr) >= (longint'(capacity_mib) << 20)) return PDC_RESP_DECERR;
+      return PDC_RESP_OKAY;
+    endfunction
+
+    // granules touched, in first-touch order
+    function void granules(ref logic [28:0] list[$]);
+      bit seen[logic [28:0]];
+      list.delete();
+      for (int i = 0; i <= len; i++) begin
+        logic [28:0] g = beat_addr(i) >> 5;
+        if (!seen.exists(g)) begin
+          seen[g] = 1;
+          list.push_back(g);
+        end
+      end
+    endfunction
+
+    function void pieces(ref piece_t list[$]);
+      list.delete();
+      for (int i = 0; i <= len; i++) begin
+        int lo, hi;
+        logic [28:0] g = beat_addr(i) >> 5;
+        lanes(i, lo, hi);
+        if (i == 0 || g != list[$].g || (!write && burst == PDC_BURST_FIXED)) begin
+          piece_t piece;
+          piece.g = g;
+          piece.data = '0;
+          piece.strb = '0;
+          list.push_back(piece);
+        end
+        if (write) begin
+          for (int lane = lo; lane <= hi; lane++) begin
+            if (wstrb[i][lane]) begin
+              list[$].data[8*lane+:8] = wdata[i][8*lane+:8];
+              list[$].strb[lane] = 1'b1;
+            end
+          end
+        end
+      end
+    endfunction
+
+    function string sprint();
+      return $sformatf("p%0d %s id %0h addr %h len %0d size %0d burst %0d resp %0d", port,
+                       write ? "W" : "R", id, addr, len, size, burst, resp);
+    endfunction
+  endclass
+
+  // one write granule as the reference model keeps it
+  typedef struct {
+    int port;
+    longint order;
+    longint aw_time;
+    longint b_time;
+    logic [255:0] data;
+    logic [31:0] strb;
+    int tag;
+  } wrec_t;
+
+  typedef struct {
+    logic [255:0] data;
+    logic [31:0] strb;
+    longint b_time;
+    int tag;
+  } dev_expect_t;
+
+  typedef struct {
+    longint start;
+    int tag;
+    bit flagged;
+  } age_entry_t;
+
+  typedef struct {
+    int ch;
+    int bank;
+    int row;
+    int col;
+  } dev_addr_t;
+
+  // address map of the specification
+  class pdc_map;
+    pdc_config cfg;
+
+    function new(pdc_config cfg);
+      this.cfg = cfg;
+    endfunction
+
+    function dev_addr_t locate(logic [33:0] a);
+      dev_addr_t d;
+      int k = 6 + cfg.ch_bit;
+      logic [32:0] local_addr;
+      logic [17:0] row;
+      logic [1:0] bg, ba;
+      d.ch = a[k];
+      local_addr = 33'(((a >> (k + 1)) << k) | (a & ((34'd1 << k) - 1)));
+      row = local_addr[32:15];
+      bg = local_addr[7:6] ^ {^(row & 18'(cfg.bg_hash1)), ^(row & 18'(cfg.bg_hash0))};
+      ba = local_addr[14:13] ^ {^(row & 18'(cfg.ba_hash1)), ^(row & 18'(cfg.ba_hash0))};
+      d.row = row;
+      d.col = {local_addr[12:8], local_addr[5]};
+      d.bank = {bg, ba};
+      return d;
+    endfunction
+
+    function longint dev_key(dev_addr_t d);
+      return (longint'(d.ch) << 28) | longint'(pdc_dev_model::key(d.bank, d.row, d.col));
+    endfunction
+  endclass
+
+  // Reference model and scoreboard. Each byte of a read may return the last value completed
+  // before its AR or any value of a write that was outstanding in its window.
+  class pdc_scoreboard;
+    pdc_map map;
+    pdc_dev_model dev[2];
+    string name = "scoreboard";
+
+    wrec_t recs[logic [28:0]][$];
+    logic [255:0] base[logic [28:0]];
+    logic [28:0] dkey_granule[longint];
+    dev_expect_t dev_expect[longint][$];
+    longint rd_cover[logic [28:0]][$];
+    longint order_count;
+    string burst_text[int];
+
+    // statistics for coverage
+    int read_beats, write_granules, reads_checked;
+    int hit_new_value, hit_old_value, hit_choice;
+    int hit_merge;
+    int device_writes;
+
+    function new(pdc_map map, pdc_dev_model dev0, pdc_dev_model dev1);
+      this.map = map;
+      dev[0] = dev0;
+      dev[1] = dev1;
+    endfunction
+
+    function logic [255:0] base_value(logic [28:0] g);
+      dev_addr_t d;
+      if (base.exists(g)) return base[g];
+      d = map.locate({g, 5'b0});
+      return dev[d.ch].initial_granule(pdc_dev_model::key(d.bank, d.row, d.col));
+    endfunction
+
+    function void remember(logic [28:0] g);
+      longint k = map.dev_key(map.locate({g, 5'b0}));
+      dkey_granule[k] = g;
+    endfunction
+
+    // b definitely follows a in admission order
+    static function bit after(wrec_t a, wrec_t b);
+      return a.b_time < b.aw_time || (a.port == b.port && a.order < b.order);
+    endfunction
+
+    // write burst accepted: granule records and device expectations
+    function void write_accepted(pdc_burst b, longint now);
+      piece_t list[$];
+      if (b.resp != PDC_RESP_OKAY) return;
+      b.pieces(list);
+      burst_text[b.tag] = $sformatf("%s accepted %0d", b.sprint(), now);
+      foreach (list[i]) begin
+        wrec_t r;
+        dev_expect_t e;
+        logic [28:0] g = list[i].g;
+        longint k = map.dev_key(map.locate({g, 5'b0}));
+        r.port = b.port;
+        r.order = order_count++;
+        r.aw_time = now;
+        r.b_time = FOREVER;
+        r.data = list[i].data;
+        r.strb = list[i].strb;
+        r.tag = b.tag;
+        remember(g);
+        recs[g].push_back(r);
+        e.data = r.data;
+        e.strb = r.strb;
+        e.b_time = FOREVER;
+        e.tag = b.tag;
+        dev_expect[k].push_back(e);
+        write_granules++;
+      end
+    endfunction
+
+    function void write_done(pdc_burst b, longint now, longint oldest_read);
+      logic [28:0] list[$];
+      if (b.resp != PDC_RESP_OKAY) return;
+      b.granules(list);
+      foreach (list[i]) begin
+        logic [28:0] g = list[i];
+        longint k = map.dev_key(map.locate({g, 5'b0}));
+        foreach (recs[g][j]) if (recs[g][j].tag == b.tag) recs[g][j].b_time = now;
+        foreach (dev_expect[k][j]) if (dev_expect[k][j].tag == b.tag) dev_expect[k][j].b_time = now;
+        prune(g, oldest_read);
+      end
+    endfunction
+
+    // Drop records that no read, present or future, can return any more.
+    function void prune(logic [28:0] g, longint oldest_read);
+      wrec_t keep[$];
+      foreach (recs[g][i]) begin
+        logic [31:0] covered = '0;
+        foreach (recs[g][j])
+          if (recs[g][j].b_time < oldest_read && after(recs[g][i], recs[g][j]))
+            covered |= recs[g][j].strb;
+        if ((recs[g][i].strb & ~covered) != 0) keep.push_back(recs[g][i]);
+      end
+      recs[g] = keep;
+    endfunction
+
+    function void read_accepted(pdc_burst b, longint now);
+      logic [28:0] list[$];
+      if (b.resp != PDC_RESP_OKAY) return;
+      b.granules(list);
+      foreach (list[i]) begin
+        remember(list[i]);
+        rd_cover[list[i]].push_back(now);
+      end
+    endfunction
+
+    function void read_done(pdc_burst b);
+      logic [28:0] list[$];
+      if (b.resp != PDC_RESP_OKAY) return;
+      b.granules(list);
+      foreach (list[i]) begin
+        foreach (rd_cover[list[i]][j]) begin
+          if (rd_cover[list[i]][j] == b.t_accept) begin
+            rd_cover[list[i]].delete(j);
+            break;
+          end
+        end
+        if (rd_cover[list[i]].size() == 0) rd_cover.delete(list[i]);
+      end
+    endfunction
+
+    // One R beat. Lanes of the beat carry allowed bytes, other lanes are zero.
+    function void check_beat(pdc_burst b, int beat, logic [255:0] rdata, logic [1:0] rresp,
+                             longint now);
+      int lo, hi;
+      logic [28:0] g;
+      logic [255:0] old;
+      read_beats++;
+      pdc_report::check(rresp == b.resp, name, "R response",
+                        $sformatf("%s beat %0d: resp %0d", b.sprint(), beat, rresp));
+      if (b.resp != PDC_RESP_OKAY) begin
+        pdc_report::check(rdata == '0, name, "error data not zero",
+                          $sformatf("%s beat %0d", b.sprint(), beat));
+        return;
+      end
+      b.lanes(beat, lo, hi);
+      g = b.beat_addr(beat) >> 5;
+      old = base_value(g);
+      for (int lane = 0; lane < 32; lane++) begin
+        logic [7:0] seen = rdata[8*lane+:8];
+        if (lane < lo || lane > hi) begin
+          if (seen !== 8'h00) begin
+            pdc_report::error(name, "R lane outside the beat not zero",
+                              $sformatf("%s beat %0d lane %0d = %h", b.sprint(), beat, lane, seen));
+          end
+          continue;
+        end
+        check_byte(b, beat, g, lane, seen, old[8*lane+:8], now);
+      end
+      reads_checked++;
+    endfunction
+
+    function void check_byte(pdc_burst b, int beat, logic [28:0] g, int lane, logic [7:0] seen,
+                             logic [7:0] old, longint now);
+      bit any_definite = 0;
+      bit ok = 0;
+      int choices = 0;
+      bit newer = 0;
+      string allowed = "";
+      if (recs.exists(g)) begin
+        foreach (recs[g][i]) begin
+          wrec_t r = recs[g][i];
+          bit excluded = 0;
+          if (!r.strb[lane] || r.aw_time >= now) continue;
+          if (r.b_time < b.t_accept) any_definite = 1;
+          foreach (recs[g][j]) begin
+            if (recs[g][j].strb[lane] && recs[g][j].b_time < b.t_accept && after(r, recs[g][j]))
+              excluded = 1;
+          end
+          if (excluded) continue;
+          choices++;
+          allowed = {allowed, $sformatf(" %h", r.data[8*lane+:8])};
+          if (r.data[8*lane+:8] === seen) begin
+            ok = 1;
+            if (r.b_time >= b.t_accept) newer = 1;
+          end
+        end
+      end
+      if (!any_definite) begin
+        choices++;
+        allowed = {allowed, $sformatf(" %h(old)", old)};
+        if (old === seen) ok = 1;
+      end
+      if (choices > 1) hit_choice++;
+      if (newer) hit_new_value++;
+      else if (ok) hit_old_value++;
+      if (!ok)
+        pdc_report::error(name, "read data",
+                          $sformatf("%s beat %0d byte %h: seen %h, allowed%s", b.sprint(), beat,
+                                    {g, 5'(lane)}, seen, allowed));
+    endfunction
+
+    // device write log: every write granule exactly once
+    function void device_write(int ch, dev_write_t w, longint now);
+      longint k = (longint'(ch) << 28) | longint'(pdc_dev_model::key(w.bank, w.row, w.col));
+      logic [31:0] strb = ~w.mask;
+      device_writes++;
+      if (dev_expect.exists(k)) begin
+        foreach (dev_expect[k][i]) begin
+          dev_expect_t e = dev_expect[k][i];
+          bit match = (e.strb == strb);
+          for (int lane = 0; lane < 32; lane++)
+            if (strb[lane] && e.data[8*lane+:8] !== w.data[8*lane+:8]) match = 0;
+          if (match) begin
+            dev_expect[k].delete(i);
+            if (dev_expect[k].size() == 0) dev_expect.delete(k);
+            return;
+          end
+        end
+      end
+      begin
+        string pending = "";
+        if (dev_expect.exists(k))
+          foreach (dev_expect[k][i])
+            pending = {pending, $sformatf(" %h (%s)", ~dev_expect[k][i].strb,
+                                          burst_text[dev_expect[k][i].tag])};
+        pdc_report::error(name, "device write matches no pending write granule",
+                          $sformatf("ch %0d bank %0d row %h col %0d mask %h at cycle %0d, granule %h, pending masks:%s",
+                                    ch, w.bank, w.row, w.col, w.mask, w.cmd_cycle,
+                                    dkey_granule.exists(k) ? {dkey_granule[k], 5'b0} : 34'h0, pending));
+      end
+    endfunction
+
+    // a device read must come after every write that completed before all reads of the granule
+    function void device_read(int ch, dev_read_t r);
+      longint k = (longint'(ch) << 28) | longint'(pdc_dev_model::key(r.bank, r.row, r.col));
+      logic [28:0] g;
+      longint oldest = FOREVER;
+      if (!dkey_granule.exists(k)) begin
+        pdc_report::error(name, "device read of a granule never requested",
+                          $sformatf("ch %0d bank %0d row %h col %0d", ch, r.bank, r.row, r.col));
+        return;
+      end
+      g = dkey_granule[k];
+      if (!rd_cover.exists(g)) begin
+        pdc_report::error(name, "device read with no AXI read outstanding",
+                          $sformatf("ch %0d bank %0d row %h col %0d cycle %0d", ch, r.bank,
+                                    r.row, r.col, r.cmd_cycle));
+        return;
+      end
+      foreach (rd_cover[g][i]) if (rd_cover[g][i] < oldest) oldest = rd_cover[g][i];
+      if (!dev_expect.exists(k)) return;
+      foreach (dev_expect[k][i]) begin
+        if (dev_expect[k][i].b_time < oldest)
+          pdc_report::error(name, "device read before an earlier write reached the device",
+                            $sformatf("ch %0d bank %0d row %h col %0d cycle %0d", ch, r.bank,
+                                      r.row, r.col, r.cmd_cycle));
+      end
+    endfunction
+
+    function void end_check();
+      foreach (dev_expect[k]) begin
+        foreach (dev_expect[k][i])
+          pdc_report::error(name, "write granule never reached the device",
+                            $sformatf("ch %0d key %h strobes %h, %s", k >> 28, k & 64'hfff_ffff,
+                                      dev_expect[k][i].strb, burst_text[dev_expect[k][i].tag]));
+      end
+    endfunction
+
+    // After a controller reset the device keeps what it has, so that becomes the old value.
+    function void controller_reset();
+      foreach (recs[g]) begin
+        dev_addr_t d = map.locate({g, 5'b0});
+        base[g] = dev[d.ch].peek(d.bank, d.row, d.col);
+      end
+      recs.delete();
+      dev_expect.delete();
+      rd_cover.delete();
+    endfunction
+  endclass
+
+  // Age of every granule from AXI acceptance to its column command, oldest first per address
+  class pdc_age_monitor;
+    pdc_map map;
+    virtual pdc_dfi_ch_if vif[2];
+    age_entry_t rd_wait[longint][$];
+    age_entry_t wr_wait[longint][$];
+    int cap = 8000;
+    longint epoch;
+    longint worst;
+    longint worst_rd, worst_wr;
+    int matched;
+    string name = "age";
+
+    function new(pdc_map map, virtual pdc_dfi_ch_if vif0, virtual pdc_dfi_ch_if vif1);
+      this.map = map;
+      vif[0] = vif0;
+      vif[1] = vif1;
+    endfunction
+
+    function void add(pdc_burst b, longint now);
+      piece_t list[$];
+      age_entry_t e;
+      if (b.resp != PDC_RESP_OKAY) return;
+      b.pieces(list);
+      e.start = (now > epoch) ? now : epoch;
+      e.tag = b.tag;
+      e.flagged = 0;
+      foreach (list[i]) begin
+        longint k = map.dev_key(map.locate({list[i].g, 5'b0}));
+        if (b.write) wr_wait[k].push_back(e);
+        else rd_wait[k].push_back(e);
+      end
+    endfunction
+
+    // a read answered by forwarding leaves when its data returns
+    function void read_returned(pdc_burst b, logic [28:0] g);
+      longint k = map.dev_key(map.locate({g, 5'b0}));
+      if (!rd_wait.exists(k)) return;
+      foreach (rd_wait[k][i]) begin
+        if (rd_wait[k][i].tag == b.tag) begin
+          rd_wait[k].delete(i);
+          break;
+        end
+      end
+      if (rd_wait[k].size() == 0) rd_wait.delete(k);
+    endfunction
+
+    function void column(int ch, int op, int bank, int row, int col, longint now);
+      longint k = (longint'(ch) << 28) | longint'(pdc_dev_model::key(bank, row, col));
+      longint age;
+      age_entry_t e;
+      if (op == PDC_OP_RD) begin
+        if (!rd_wait.exists(k)) return;
+        e = rd_wait[k].pop_front();
+        if (rd_wait[k].size() == 0) rd_wait.delete(k);
+      end else begin
+        if (!wr_wait.exists(k)) return;
+        e = wr_wait[k].pop_front();
+        if (wr_wait[k].size() == 0) wr_wait.delete(k);
+      end
+      age = now - e.start;
+      matched++;
+      if (age > worst) worst = age;
+      if (op == PDC_OP_RD && age > worst_rd) worst_rd = age;
+      if (op != PDC_OP_RD && age > worst_wr) worst_wr = age;
+      if (age > cap && !e.flagged)
+        pdc_report::error(name, "age above SCHED_AGE.CAP",
+                          $sformatf("ch %0d %s bank %0d row %h col %0d age %0d", ch,
+                                    op == PDC_OP_RD ? "RD" : "WR", bank, row, col, age));
+      else pdc_report::check(1, name, "age", "");
+    endfunction
+
+    // Column commands carry no row, so the row comes from the last ACT of the bank.
+    int open_row[2][16];
+
+    function void sample(longint now);
+      for (int c = 0; c < 2; c++) begin
+        if (vif[c].dfi_cmd_valid_ph0 === 1'b1)
+          command(c, vif[c].dfi_cmd_op_ph0, vif[c].dfi_cmd_bank_ph0, vif[c].dfi_cmd_row_ph0,
+                  vif[c].dfi_cmd_col_ph0, now);
+        if (vif[c].dfi_cmd_valid_ph1 === 1'b1)
+          command(c, vif[c].dfi_cmd_op_ph1, vif[c].dfi_cmd_bank_ph1, vif[c].dfi_cmd_row_ph1,
+                  vif[c].dfi_cmd_col_ph1, now);
+      end
+    endfunction
+
+    function void command(int ch, int op, int bank, int row, int col, longint now);
+      if (op == PDC_OP_ACT1) open_row[ch][bank] = row;
+      if (is_col(op)) column(ch, op, bank, open_row[ch][bank], col, now);
+    endfunction
+
+    static function bit is_col(int op);
+      return op == PDC_OP_RD || op == PDC_OP_WR || op == PDC_OP_MWR;
+    endfunction
+
+    // waiting entries past the cap are reported once
+    function void scan(longint now);
+      foreach (rd_wait[k]) foreach (rd_wait[k][i]) flag(rd_wait[k][i], k, now, "RD");
+      foreach (wr_wait[k]) foreach (wr_wait[k][i]) flag(wr_wait[k][i], k, now, "WR");
+    endfunction
+
+    function void flag(ref age_entry_t e, input longint k, input longint now, input string kind);
+      if (!e.flagged && now - e.start > cap) begin
+        e.flagged = 1;
+        pdc_report::error(name, "age above SCHED_AGE.CAP",
+                          $sformatf("%s waiting, ch %0d key %h age %0d", kind, k >> 28,
+                                    k & 64'hfff_ffff, now - e.start));
+      end
+    endfunction
+
+    function void clear();
+      rd_wait.delete();
+      wr_wait.delete();
+    endfunction
+  endclass
+
+  // AXI master of one port. Stepped once per cycle: handshakes of the last rising edge are
+  // taken first, then the next values are driven.
+  class pdc_axi_master;
+    string name;
+    int port;
+    virtual pdc_axi_if vif;
+    pdc_scoreboard sb;
+    pdc_age_monitor age;
+
+    // knobs
+    int ar_gap_pct = 20;
+    int aw_gap_pct = 20;
+    int w_gap_pct = 20;
+    int rready_pct = 80;
+    int bready_pct = 80;
+    int w_lead = 2;
+    int rd_limit = 40;
+    int wr_limit = 24;
+    bit hold_rready;
+    bit hold_bready;
+
+    // stimulus and outstanding bursts
+    pdc_burst ar_q[$];
+    pdc_burst aw_q[$];
+    pdc_burst w_q[$];
+    pdc_burst rd_id_q[logic [7:0]][$];
+    pdc_burst b_q[$];
+    pdc_burst r_active;
+    int rd_out, wr_out;
+    int aw_accepted;
+    int w_burst;
+    int w_beat;
+    int tag_count;
+
+    // sampled at the end of each cycle, before the rising edge
+    bit s_ar, s_aw, s_w, s_r, s_b;
+    logic [7:0] s_rid, s_bid;
+    logic [255:0] s_rdata;
+    logic [1:0] s_rresp, s_bresp;
+    logic s_rlast;
+
+    // statistics
+    longint lat_worst, lat_sum;
+    longint lat_valid_worst;
+    int lat_count;
+    longint last_now;
+    int max_rd_out, max_wr_out;
+    int reads_done, writes_done;
+    int ar_blocked, aw_blocked;
+
+    function new(string name, int port, virtual pdc_axi_if vif, pdc_scoreboard sb,
+                 pdc_age_monitor age);
+      this.name = name;
+      this.port = port;
+      this.vif = vif;
+      this.sb = sb;
+      this.age = age;
+    endfunction
+
+    function void idle();
+      vif.arvalid = 0;
+      vif.awvalid = 0;
+      vif.wvalid = 0;
+      vif.rready = 0;
+      vif.bready = 0;
+      vif.arid = '0;
+      vif.araddr = '0;
+      vif.arlen = '0;
+      vif.arsize = '0;
+      vif.arburst = '0;
+      vif.arlock = 0;
+      vif.arqos = '0;
+      vif.awid = '0;
+      vif.awaddr = '0;
+      vif.awlen = '0;
+      vif.awsize = '0;
+      vif.awburst = '0;
+      vif.awlock = 0;
+      vif.awqos = '0;
+      vif.wdata = '0;
+      vif.wstrb = '0;
+      vif.wlast = 0;
+    endfunction
+
+    function void queue(pdc_burst b);
+      b.port = port;
+      b.tag = (port << 24) | tag_count++;
+      if (b.write) begin
+        aw_q.push_back(b);
+        w_q.push_back(b);
+      end else begin
+        ar_q.push_back(b);
+      end
+    endfunction
+
+    function bit busy();
+      return ar_q.size() != 0 || aw_q.size() != 0 || w_q.size() != 0 || rd_out != 0 ||
+             wr_out != 0;
+    endfunction
+
+    function int pending();
+      return ar_q.size() + aw_q.size() + rd_out + wr_out;
+    endfunction
+
+    // drop everything at a controller reset
+    function void reset();
+      ar_q.delete();
+      aw_q.delete();
+      w_q.delete();
+      rd_id_q.delete();
+      b_q.delete();
+      r_active = null;
+      rd_out = 0;
+      wr_out = 0;
+      aw_accepted = 0;
+      w_burst = 0;
+      w_beat = 0;
+      s_ar = 0;
+      s_aw = 0;
+      s_w = 0;
+      s_r = 0;
+      s_b = 0;
+      idle();
+    endfunction
+
+    function void sample();
+      s_ar = vif.arvalid === 1'b1 && vif.arready === 1'b1;
+      s_aw = vif.awvalid === 1'b1 && vif.awready === 1'b1;
+      s_w = vif.wvalid === 1'b1 && vif.wready === 1'b1;
+      s_r = vif.rvalid === 1'b1 && vif.rready === 1'b1;
+      s_b = vif.bvalid === 1'b1 && vif.bready === 1'b1;
+      s_rid = vif.rid;
+      s_rdata = vif.rdata;
+      s_rresp = vif.rresp;
+      s_rlast = vif.rlast;
+      s_bid = vif.bid;
+      s_bresp = vif.bresp;
+      if (vif.arvalid === 1'b1 && vif.arready !== 1'b1) ar_blocked++;
+      if (vif.awvalid === 1'b1 && vif.awready !== 1'b1) aw_blocked++;
+    endfunction
+
+    function longint oldest_read();
+      longint oldest = FOREVER;
+      foreach (rd_id_q[id]) foreach (rd_id_q[id][i])
+        if (rd_id_q[id][i].t_accept < oldest) oldest = rd_id_q[id][i].t_accept;
+      return oldest;
+    endfunction
+
+    // handshakes of the last rising edge
+    function void take(longint now, longint oldest_read);
+      last_now = now;
+      if (s_r) take_r(now);
+      if (s_b) take_b(now, oldest_read);
+      if (s_ar) begin
+        pdc_burst b = ar_q.pop_front();
+        pdc_report::check(rd_out < PDC_RD_OUTSTANDING, name, "AR accepted beyond 32 outstanding",
+                          $sformatf("%0d outstanding", rd_out));
+        b.t_accept = now;
+        rd_out++;
+        if (rd_out > max_rd_out) max_rd_out = rd_out;
+        rd_id_q[b.id].push_back(b);
+        sb.read_accepted(b, now);
+        age.add(b, now);
+      end
+      if (s_aw) begin
+        pdc_burst b = aw_q.pop_front();
+        pdc_report::check(wr_out < PDC_WR_OUTSTANDING, name, "AW accepted beyond 16 outstanding",
+                          $sformatf("%0d outstanding", wr_out));
+        b.t_accept = now;
+        wr_out++;
+        aw_accepted++;
+        if (wr_out > max_wr_out) max_wr_out = wr_out;
+        b_q.push_back(b);
+        sb.write_accepted(b, now);
+        age.add(b, now);
+      end
+      if (s_w) begin
+        pdc_burst b = w_q[w_burst];
+        b.w_sent++;
+        w_beat++;
+        if (w_beat > b.len) begin
+          w_burst++;
+          w_beat = 0;
+        end
+      end
+      while (w_burst > 0 && w_q[0].w_sent > w_q[0].len && w_q[0].t_accept >= 0) begin
+        void'(w_q.pop_front());
+        w_burst--;
+      end
+    endfunction
+
+    function void take_r(longint now);
+      pdc_burst b;
+      if (r_active != null) begin
+        if (s_rid != r_active.id)
+          pdc_report::error(name, "R interleaved",
+                            $sformatf("rid %0h inside %s at beat %0d", s_rid, r_active.sprint(),
+                                      r_active.beats_done));
+        b = r_active;
+      end else begin
+        if (!rd_id_q.exists(s_rid) || rd_id_q[s_rid].size() == 0) begin
+          pdc_report::error(name, "R with no outstanding read", $sformatf("rid %0h", s_rid));
+          return;
+        end
+        b = rd_id_q[s_rid][0];
+        r_active = b;
+      end
+      pdc_report::check(s_rlast == (b.beats_done == b.len), name, "RLAST",
+                        $sformatf("%s beat %0d rlast %0b", b.sprint(), b.beats_done, s_rlast));
+      sb.check_beat(b, b.beats_done, s_rdata, s_rresp, now);
+      if (b.resp == PDC_RESP_OKAY) age.read_returned(b, b.beat_addr(b.beats_done) >> 5);
+      b.beats_done++;
+      if (b.beats_done > b.len || s_rlast) begin
+        longint latency = now - b.t_accept;
+        b.t_done = now;
+        r_active = null;
+        if (rd_id_q.exists(b.id) && rd_id_q[b.id].size() != 0 && rd_id_q[b.id][0] == b)
+          void'(rd_id_q[b.id].pop_front());
+        else
+          pdc_report::error(name, "R order within an ID", b.sprint());
+        rd_out--;
+        reads_done++;
+        sb.read_done(b);
+        lat_sum += latency;
+        lat_count++;
+        if (latency > lat_worst) lat_worst = latency;
+        if (b.t_valid >= 0 && now - b.t_valid > lat_valid_worst) lat_valid_worst = now - b.t_valid;
+      end
+    endfunction
+
+    function void take_b(longint now, longint oldest_read);
+      pdc_burst b;
+      if (b_q.size() == 0) begin
+        pdc_report::error(name, "B with no outstanding write", $sformatf("bid %0h", s_bid));
+        return;
+      end
+      b = b_q.pop_front();
+      pdc_report::check(s_bid == b.id, name, "B order",
+                        $sformatf("bid %0h, expected %s", s_bid, b.sprint()));
+      pdc_report::check(s_bresp == b.resp, name, "B response",
+                        $sformatf("bresp %0d for %s", s_bresp, b.sprint()));
+      pdc_report::check(b.w_sent > b.len, name, "B before the last W beat", b.sprint());
+      b.t_done = now;
+      wr_out--;
+      writes_done++;
+      sb.write_done(b, now, oldest_read);
+    endfunction
+
+    // next values, holding whatever is valid and not yet taken
+    function void drive();
+      if (!(vif.arvalid === 1'b1 && !s_ar)) begin
+        vif.arvalid = 0;
+        if (ar_q.size() != 0 && rd_out < rd_limit && $urandom_range(99) >= ar_gap_pct) begin
+          pdc_burst b = ar_q[0];
+          // ARVALID is seen at the next rising edge, which take() counts as last_now + 1
+          if (b.t_valid < 0) b.t_valid = last_now + 1;
+          vif.arvalid = 1;
+          vif.arid = b.id;
+          vif.araddr = b.addr;
+          vif.arlen = b.len;
+          vif.arsize = b.size;
+          vif.arburst = b.burst;
+          vif.arlock = b.lock;
+          vif.arqos = b.qos;
+        end
+      end
+      if (!(vif.awvalid === 1'b1 && !s_aw)) begin
+        vif.awvalid = 0;
+        if (aw_q.size() != 0 && wr_out < wr_limit && $urandom_range(99) >= aw_gap_pct) begin
+          pdc_burst b = aw_q[0];
+          vif.awvalid = 1;
+          vif.awid = b.id;
+          vif.awaddr = b.addr;
+          vif.awlen = b.len;
+          vif.awsize = b.size;
+          vif.awburst = b.burst;
+          vif.awlock = b.lock;
+          vif.awqos = b.qos;
+        end
+      end
+      if (!(vif.wvalid === 1'b1 && !s_w)) begin
+        vif.wvalid = 0;
+        if (w_burst < w_q.size() && $urandom_range(99) >= w_gap_pct) begin
+          pdc_burst b = w_q[w_burst];
+          // W may lead its AW by at most w_lead bursts
+          if (w_burst < aw_accepted_in_q() + w_lead) begin
+            vif.wvalid = 1;
+            vif.wdata = b.wdata[w_beat];
+            vif.wstrb = b.wstrb[w_beat];
+            vif.wlast = (w_beat == b.len);
+          end
+        end
+      end
+      vif.rready = hold_rready ? 1'b0 : ($urandom_range(99) < rready_pct);
+      vif.bready = hold_bready ? 1'b0 : ($urandom_range(99) < bready_pct);
+    endfunction
+
+    function int aw_accepted_in_q();
+      int n = 0;
+      foreach (w_q[i]) if (w_q[i].t_accept >= 0) n++;
+      return n;
+    endfunction
+
+    function string sprint_stats();
+      return $sformatf("%s: reads %0d writes %0d max outstanding %0d/%0d, read latency worst %0d mean %0d",
+                       name, reads_done, writes_done, max_rd_out, max_wr_out, lat_worst,
+                       lat_count ? lat_sum / lat_count : 0);
+    endfunction
+  endclass
+
+  // APB master and the firmware steps
+  class pdc_firmware;
+    virtual pdc_apb_if vif;
+    pdc_config cfg;
+    pdc_timing sets[3];
+    string name = "firmware";
+    logic [31:0] cmd_list[64];
+    int list_len;
+    bit last_slverr;
+    bit aborted;
+    int timeout_cycles = 200000;
+
+    function new(virtual pdc_apb_if vif, pdc_config cfg, pdc_timing sets[3]);
+      this.vif = vif;
+      this.cfg = cfg;
+      this.sets = sets;
+    endfunction
+
+    function void idle();
+      vif.psel = 0;
+      vif.penable = 0;
+      vif.pwrite = 0;
+      vif.paddr = '0;
+      vif.pwdata = '0;
+    endfunction
+
+    // One access. An APB reset in its middle ends it without a response.
+    task access(bit write, logic [11:0] addr, logic [31:0] wdata, output logic [31:0] rdata);
+      int waited = 0;
+      aborted = 0;
+      @(negedge vif.pclk);
+      vif.psel = 1;
+      vif.penable = 0;
+      vif.pwrite = write;
+      vif.paddr = addr;
+      vif.pwdata = wdata;
+      @(negedge vif.pclk);
+      vif.penable = 1;
+      forever begin
+        @(posedge vif.pclk);
+        if (vif.presetn !== 1'b1) begin
+          aborted = 1;
+          break;
+        end
+        if (vif.pready === 1'b1) break;
+        if (++waited > 5000) begin
+          pdc_report::error(name, "PREADY timeout", $sformatf("addr %h", addr));
+          break;
+        end
+      end
+      rdata = vif.prdata;
+      last_slverr = vif.pslverr === 1'b1;
+      @(negedge vif.pclk);
+      idle();
+    endtask
+
+    task write(logic [11:0] addr, logic [31:0] data);
+      logic [31:0] unused;
+      access(1, addr, data, unused);
+    endtask
+
+    task read(logic [11:0] addr, output logic [31:0] data);
+      access(0, addr, '0, data);
+    endtask
+
+    task expect_reg(logic [11:0] addr, logic [31:0] value, string what);
+      logic [31:0] data;
+      read(addr, data);
+      pdc_report::check(data === value, name, "register readback",
+                        $sformatf("%s at %h: %h, expected %h", what, addr, data, value));
+    endtask
+
+    // command list entries
+    static function logic [31:0] cl_cmd(int op, int ma, int data, int bank = 0, int ch_mask = 3);
+      logic [31:0] e = '0;
+      e[31:28] = PDC_CL_TYPE_CMD;
+      e[27:23] = op;
+      e[22:21] = ch_mask;
+      e[19:16] = bank;
+      e[15:8] = ma;
+      e[7:0] = data;
+      return e;
+    endfunction
+
+    static function logic [31:0] cl_wait(int cycles);
+      return {PDC_CL_TYPE_WAIT, 4'h0, 24'(cycles)};
+    endfunction
+
+    static function logic [31:0] cl_pin(bit value);
+      return {PDC_CL_TYPE_RESET_PIN, 27'h0, value};
+    endfunction
+
+    static function logic [31:0] cl_phy_init(int freq);
+      return {PDC_CL_TYPE_PHY_INIT, 26'h0, 2'(freq)};
+    endfunction
+
+    function void add(logic [31:0] entry);
+      cmd_list[list_len++] = entry;
+    endfunction
+
+    // Init list at 0, then one MR list per set point. The MR values only have to differ per
+    // set point, the device model does not interpret them.
+    function void build_lists();
+      int zq_wait = (sets[0].tzqcal + 1) / 2 + 8;
+      int zq_lat = (sets[0].tzqlat + 1) / 2 + 4;
+      list_len = 0;
+      cfg.list_init_start = 0;
+      add(cl_pin(0));
+      add(cl_wait(20));
+      add(cl_pin(1));
+      add(cl_wait(40));
+      add(cl_phy_init(0));
+      add(cl_cmd(PDC_OP_MRW1, 1, 8'h30));
+      add(cl_cmd(PDC_OP_MRW1, 2, 8'h2d));
+      add(cl_cmd(PDC_OP_MRW1, 3, 8'h31));
+      add(cl_cmd(PDC_OP_MRW1, 13, 8'h00));
+      add(cl_cmd(PDC_OP_MPC, 0, PDC_MPC_ZQ_START));
+      add(cl_wait(zq_wait));
+      add(cl_cmd(PDC_OP_MPC, 0, PDC_MPC_ZQ_LATCH));
+      add(cl_wait(zq_lat));
+      add({PDC_CL_TYPE_END, 28'h0});
+      cfg.list_init_len = list_len;
+      for (int sp = 0; sp < 3; sp++) begin
+        cfg.list_sp_start[sp] = list_len;
+        add(cl_cmd(PDC_OP_MRW1, 1, 8'h30 - 8'(16 * sp)));
+        add(cl_cmd(PDC_OP_MRW1, 2, 8'h2d - 8'(16 * sp)));
+        add({PDC_CL_TYPE_END, 28'h0});
+        cfg.list_sp_len[sp] = 3;
+      end
+    endfunction
+
+    task program_all();
+      logic [31:0] unused;
+      for (int i = 0; i < list_len; i++) write(PDC_REG_CMD_LIST + 12'(4 * i), cmd_list[i]);
+      for (int n = 0; n < 3; n++)
+        for (int i = 0; i < PDC_TIMING_WORDS; i++)
+          write(PDC_REG_TBANK0 + 12'(PDC_TIMING_STRIDE * n + 4 * i), sets[n].word(i));
+      program_config();
+    endtask
+
+    task program_config();
+      for (int i = 0; i < PDC_CFG_WORDS; i++) write(12'h020 + 12'(4 * i), cfg.word(i));
+    endtask
+
+    // every config word reads back as written, undefined bits as zero
+    task check_config();
+      for (int i = 0; i < PDC_CFG_WORDS; i++)
+        expect_reg(12'h020 + 12'(4 * i), cfg.word(i), "config word");
+    endtask
+
+    task wait_status(int lsb, int width, int value, string what);
+      logic [31:0] data;
+      int polls = 0;
+      forever begin
+        read(PDC_REG_STATUS, data);
+        if (((data >> lsb) & ((1 << width) - 1)) == value) break;
+        if (++polls > timeout_cycles / 16) begin
+          pdc_report::error(name, "status timeout", $sformatf("%s, STATUS %h", what, data));
+          break;
+        end
+      end
+    endtask
+
+    task init();
+      write(PDC_REG_INT_ENABLE, 32'h7ff);
+      write(PDC_REG_CTRL, 32'h1);
+      wait_status(PDC_STATUS_CH_INIT_DONE_LSB, 2, 3, "CH_INIT_DONE");
+    endtask
+
+    task clear_interrupts(output logic [31:0] status);
+      read(PDC_REG_INT_STATUS, status);
+      write(PDC_REG_INT_STATUS, status);
+    endtask
+
+    task freq_request(int target);
+      write(PDC_REG_CTRL, 32'(1 << PDC_CTRL_FREQ_REQ_LSB) | 32'(target << PDC_CTRL_FREQ_TARGET_LSB));
+    endtask
+
+    task freq_switch(int target);
+      freq_request(target);
+      wait_status(PDC_STATUS_CUR_SETPOINT_LSB, 2, target, "CUR_SETPOINT");
+      wait_status(PDC_STATUS_FREQ_BUSY_LSB, 1, 0, "FREQ_BUSY low");
+    endtask
+  endclass
+
+  // cover points of the test plan
+  class pdc_coverage;
+    int burst_type, size, len_class, resp, write;
+    int pwr_state, set_point, ref_mode, hazard;
+
+    covergroup cg_burst;
+      cp_type: coverpoint burst_type { bins fixed = {0}; bins incr = {1}; bins wrap = {2}; }
+      cp_size: coverpoint size { bins sz[] = {[0:5]}; }
+      cp_len: coverpoint len_class { bins one = {0}; bins short_len = {1}; bins mid = {2}; bins long_len = {3}; }
+      cp_dir: coverpoint write;
+      x_type_size_len: cross cp_type, cp_size, cp_len;
+    endgroup
+
+    covergroup cg_resp;
+      cp_resp: coverpoint resp { bins okay = {0}; bins slverr = {2}; bins decerr = {3}; }
+      cp_dir: coverpoint write;
+      x_resp_dir: cross cp_resp, cp_dir;
+    endgroup
+
+    covergroup cg_state;
+      cp_pwr: coverpoint pwr_state { bins st[] = {[0:4]}; }
+      cp_sp: coverpoint set_point { bins sp[] = {[0:2]}; }
+      cp_ref: coverpoint ref_mode { bins refpb = {0}; bins refab = {1}; bins pair = {2}; }
+    endgroup
+
+    covergroup cg_hazard;
+      cp_hazard: coverpoint hazard { bins kinds[] = {[0:5]}; }
+    endgroup
+
+    // the same points as plain counts for the log
+    int hits[string];
+
+    function new();
+      cg_burst = new();
+      cg_resp = new();
+      cg_state = new();
+      cg_hazard = new();
+    endfunction
+
+    function void hit(string what);
+      if (hits.exists(what)) hits[what]++;
+      else hits[what] = 1;
+    endfunction
+
+    function void burst(pdc_burst b);
+      int beats = b.len + 1;
+      burst_type = b.burst;
+      size = b.size;
+      len_class = (beats == 1) ? 0 : (beats <= 4) ? 1 : (beats <= 16) ? 2 : 3;
+      write = b.write;
+      resp = b.resp;
+      cg_burst.sample();
+      cg_resp.sample();
+      hit($sformatf("burst %s type %0d size %0d len class %0d", write ? "W" : "R", burst_type, size,
+                    len_class));
+      hit($sformatf("resp %s %0d", write ? "W" : "R", resp));
+    endfunction
+
+    function void state(int pwr, int sp);
+      pwr_state = pwr;
+      set_point = sp;
+      cg_state.sample();
+      hit($sformatf("power state %0d", pwr));
+      hit($sformatf("set point %0d", sp));
+    endfunction
+
+    function void refresh(int mode);
+      ref_mode = mode;
+      cg_state.sample();
+      hit($sformatf("refresh mode %0d", mode));
+    endfunction
+
+    function void hazard_hit(int kind, string what);
+      hazard = kind;
+      cg_hazard.sample();
+      hit($sformatf("hazard %0d %s", kind, what));
+    endfunction
+
+    function void print();
+      foreach (hits[what]) $display("COVER %6d  %s", hits[what], what);
+    endfunction
+  endclass
+
+endpackage

@@ -1,0 +1,1049 @@
+// Reference, channel stand-in and AXI masters of the port testbench
+package pdc_port_pkg;
+
+`include "pdc_regmap.vh"
+
+  typedef logic [255:0] gran_t;
+  typedef class axi_burst;
+
+  localparam int RD_LIMIT = 32;
+  localparam int WR_LIMIT = 16;
+  localparam byte unsigned FILL = 8'hEE;
+
+  // pass and fail bookkeeping
+  class port_log;
+    static int errors;
+    static int checks;
+
+    static function void check(bit ok, string what);
+      checks++;
+      if (!ok) begin
+        errors++;
+        if (errors <= 20) begin
+          $display("[%0t] mismatch: %s", $time, what);
+        end
+      end
+    endfunction
+
+    static function bit finish();
+      if (errors == 0 && checks > 0) begin
+        $display("%0d checks", checks);
+        $display("TEST PASSED");
+        return 1'b1;
+      end
+      $display("%0d checks, %0d errors", checks, errors);
+      $display("TEST FAILED");
+      return 1'b0;
+    endfunction
+  endclass
+
+  // Address map, error rules and beat addresses as the interface specification and AXI state
+  // them. Nothing here is taken from the RTL.
+  class port_ref;
+    int unsigned   ch_bit;
+    logic [17:0]   bg_hash0;
+    logic [17:0]   bg_hash1;
+    logic [17:0]   ba_hash0;
+    logic [17:0]   ba_hash1;
+    int unsigned   capacity_mib;
+
+    function void to_local(longint addr, output bit ch, output longint local_addr);
+      int k = 6 + ch_bit;
+      longint low = (64'd1 << k) - 1;
+      ch = addr[k];
+      local_addr = ((addr >> (k + 1)) << k) | (addr & low);
+    endfunction
+
+    // the channel side rebuilds the local address from the device fields
+    function longint from_fields(logic [3:0] bank, logic [17:0] row, logic [5:0] col);
+      logic [32:0] local_addr = '0;
+      local_addr[32:15] = row;
+      local_addr[12:8]  = col[5:1];
+      local_addr[5]     = col[0];
+      local_addr[7:6]   = bank[3:2] ^ {^(row & bg_hash1), ^(row & bg_hash0)};
+      local_addr[14:13] = bank[1:0] ^ {^(row & ba_hash1), ^(row & ba_hash0)};
+      return longint'(local_addr);
+    endfunction
+
+    function logic [1:0] response(longint addr, int len, int size, int burst);
+      longint nbytes = 64'd1 << size;
+      longint last_byte;
+      bit slverr = 0;
+      if (size > 5 || burst == 3) begin
+        slverr = 1;
+      end else if (burst == 1) begin
+        last_byte = (addr / nbytes) * nbytes + (len + 1) * nbytes - 1;
+        slverr = (last_byte >> 12) != (addr >> 12);
+      end else if (burst == 0) begin
+        slverr = len > 15;
+      end else begin
+        slverr = !(len inside {1, 3, 7, 15}) || (addr % nbytes) != 0;
+      end
+      if (slverr) return 2'd2;
+      if ((addr >> 20) >= capacity_mib) return 2'd3;
+      return 2'd0;
+    endfunction
+
+    function void beat_addrs(input longint addr, input int len, input int size, input int burst, ref longint addrs[$]);
+      longint nbytes = 64'd1 << size;
+      longint aligned = (addr / nbytes) * nbytes;
+      longint window = (len + 1) * nbytes;
+      longint lower = (addr / window) * window;
+      addrs.delete();
+      for (int n = 0; n <= len; n++) begin
+        case (burst)
+          0: addrs.push_back(addr);
+          1: addrs.push_back(n == 0 ? addr : aligned + n * nbytes);
+          default: addrs.push_back(lower + (addr - lower + n * nbytes) % window);
+        endcase
+      end
+    endfunction
+
+    // Consecutive beats in one granule make one granule, except that a FIXED read reads its
+    // granule once per beat.
+    function void granules(axi_burst b, bit is_write, ref longint list[$]);
+      longint addrs[$];
+      beat_addrs(b.addr, b.len, b.size, b.burst, addrs);
+      list.delete();
+      foreach (addrs[n]) begin
+        if (n == 0 || (b.burst == 0 && !is_write) || addrs[n] / 32 != addrs[n-1] / 32) begin
+          list.push_back((addrs[n] / 32) * 32);
+        end
+      end
+    endfunction
+
+    function int urgency(int qos);
+      return int'(qos >= 4) + int'(qos >= 8) + int'(qos >= 12);
+    endfunction
+
+    // bytes of a beat run from its address to the end of its beat
+    function int beat_bytes(longint addr, int size);
+      longint nbytes = 64'd1 << size;
+      return int'(nbytes - addr % nbytes);
+    endfunction
+  endclass
+
+  // one AXI burst with its expected read data or its write data
+  class axi_burst;
+    int          id;
+    longint      addr;
+    int          len;
+    int          size;
+    int          burst;
+    int          qos;
+    bit          lock;
+    logic [1:0]  resp;
+    int          granules;
+    longint      granules_before;
+    gran_t       data[$];
+    logic [31:0] strb[$];
+  endclass
+
+  // The stand-in for both channels. It takes requests with random ready, answers reads after
+  // a random delay from its own memory, indexed by the channel-local address that it rebuilds
+  // from bank, row and column, and sometimes forwards. Writes land in its memory when they are
+  // taken, and their admission pulses follow at random.
+  class chan_standin;
+    typedef struct {
+      longint due;
+      int     slot;
+      gran_t  data;
+    } read_item;
+
+    virtual pdc_port_if vif;
+    port_ref            rf;
+    int                 port;
+    byte unsigned       mem[2][longint];
+    read_item           device_q[2][$];
+    read_item           forward_q[2][$];
+    bit                 forward_go[2];
+    read_item           forward_next[2];
+    int                 admit_pending[2];
+    longint             admitted;
+    longint             expect_rd[$];
+    int                 expect_rd_urg[$];
+    longint             expect_wr[$];
+    int                 expect_wr_urg[$];
+    bit                 expect_disp;
+    int                 rd_ready_pct = 70;
+    int                 wr_ready_pct = 70;
+    int                 forward_pct = 10;
+    int                 admit_pct = 40;
+    int                 noise_pct = 10;
+    int                 delay_min[2] = '{2, 2};
+    int                 delay_max[2] = '{40, 40};
+    longint             cycle;
+    int                 reads;
+    int                 writes;
+    int                 forwards;
+
+    function new(virtual pdc_port_if vif, port_ref rf, int port);
+      this.vif  = vif;
+      this.rf   = rf;
+      this.port = port;
+    endfunction
+
+    function byte unsigned peek(bit ch, longint local_addr);
+      return mem[ch].exists(local_addr) ? mem[ch][local_addr] : FILL;
+    endfunction
+
+    function gran_t read_granule(bit ch, longint local_addr);
+      gran_t data;
+      for (int i = 0; i < 32; i++) data[i*8 +: 8] = peek(ch, local_addr + i);
+      return data;
+    endfunction
+
+    function gran_t noise();
+      gran_t data;
+      for (int i = 0; i < 8; i++) data[i*32 +: 32] = $urandom();
+      return data;
+    endfunction
+
+    function int other_port();
+      return (port + $urandom_range(3, 1)) % 4;
+    endfunction
+
+    function bit outstanding();
+      return device_q[0].size() + device_q[1].size() + forward_q[0].size() + forward_q[1].size()
+           + admit_pending[0] + admit_pending[1] != 0 || forward_go[0] || forward_go[1];
+    endfunction
+
+    // requests leave in split order, so each one must be the next granule of the reference
+    function void check_granule(string what, ref longint addrs[$], ref int urgs[$], input bit ch,
+                                input longint local_addr, input logic [1:0] urg);
+      bit expect_ch;
+      longint expect_local;
+      if (addrs.size() == 0) begin
+        port_log::check(0, $sformatf("%s request without a granule due", what));
+        return;
+      end
+      rf.to_local(addrs[0], expect_ch, expect_local);
+      port_log::check(ch == expect_ch && local_addr == expect_local && urg == 2'(urgs[0]),
+                      $sformatf("%s granule %h: channel %0d local %h urgency %0d, expected %0d %h %0d",
+                                what, addrs[0], ch, local_addr, urg, expect_ch, expect_local, urgs[0]));
+      void'(addrs.pop_front());
+      void'(urgs.pop_front());
+    endfunction
+
+    function void flush();
+      foreach (device_q[ch]) device_q[ch].delete();
+      foreach (forward_q[ch]) forward_q[ch].delete();
+      forward_go    = '{0, 0};
+      admit_pending = '{0, 0};
+      admitted      = 0;
+      expect_rd.delete();
+      expect_rd_urg.delete();
+      expect_wr.delete();
+      expect_wr_urg.delete();
+    endfunction
+
+    function void reset_drive();
+      vif.rd_ready_ch = '0;
+      vif.wr_ready_ch = '0;
+      vif.rdata_valid = '0;
+      vif.fwd_valid   = '0;
+      vif.adm_wr_done = '0;
+      vif.rdata_port  = '0;
+      vif.rdata_slot  = '0;
+      vif.rdata_data  = '0;
+      vif.fwd_port    = '0;
+      vif.fwd_slot    = '0;
+      vif.fwd_data    = '0;
+    endfunction
+
+    function void drive();
+      for (int ch = 0; ch < 2; ch++) begin
+        int pick = -1;
+
+        vif.rd_ready_ch[ch] = $urandom_range(99, 0) < rd_ready_pct;
+        vif.wr_ready_ch[ch] = $urandom_range(99, 0) < wr_ready_pct;
+
+        // device data, earliest due first
+        foreach (device_q[ch][i]) begin
+          if (device_q[ch][i].due <= cycle && (pick < 0 || device_q[ch][i].due < device_q[ch][pick].due)) begin
+            pick = i;
+          end
+        end
+        vif.rdata_valid[ch] = 1'b0;
+        if (pick >= 0) begin
+          vif.rdata_valid[ch]         = 1'b1;
+          vif.rdata_port[ch*2 +: 2]   = 2'(port);
+          vif.rdata_slot[ch*5 +: 5]   = 5'(device_q[ch][pick].slot);
+          vif.rdata_data[ch*256 +: 256] = device_q[ch][pick].data;
+          device_q[ch].delete(pick);
+        end else if ($urandom_range(99, 0) < noise_pct) begin
+          vif.rdata_valid[ch]         = 1'b1;
+          vif.rdata_port[ch*2 +: 2]   = 2'(other_port());
+          vif.rdata_slot[ch*5 +: 5]   = 5'($urandom());
+          vif.rdata_data[ch*256 +: 256] = noise();
+        end
+
+        // forwarded data, one cycle after ready was seen
+        vif.fwd_valid[ch] = 1'b0;
+        if (forward_go[ch]) begin
+          vif.fwd_valid[ch]          = 1'b1;
+          vif.fwd_port[ch*2 +: 2]    = 2'(port);
+          vif.fwd_slot[ch*5 +: 5]    = 5'(forward_next[ch].slot);
+          vif.fwd_data[ch*256 +: 256] = forward_next[ch].data;
+          forward_go[ch] = 1'b0;
+        end else if ($urandom_range(99, 0) < noise_pct) begin
+          vif.fwd_valid[ch]          = 1'b1;
+          vif.fwd_port[ch*2 +: 2]    = 2'(other_port());
+          vif.fwd_slot[ch*5 +: 5]    = 5'($urandom());
+          vif.fwd_data[ch*256 +: 256] = noise();
+        end
+
+        // admission pulses
+        vif.adm_wr_done[ch] = 1'b0;
+        if (admit_pending[ch] > 0 && $urandom_range(99, 0) < admit_pct) begin
+          vif.adm_wr_done[ch] = 1'b1;
+          admit_pending[ch]--;
+          admitted++;
+        end
+      end
+    endfunction
+
+    function void sample();
+      // read request
+      if (vif.rd_valid && vif.rd_ready_ch[vif.rd_ch]) begin
+        read_item item;
+        bit ch = vif.rd_ch;
+        longint local_addr = rf.from_fields(vif.rd_bank, vif.rd_row, vif.rd_col);
+        check_granule("read", expect_rd, expect_rd_urg, ch, local_addr, vif.rd_urg);
+        port_log::check(vif.rd_disp == expect_disp, "display bit of a read request");
+        item.slot = vif.rd_slot;
+        item.data = read_granule(ch, local_addr);
+        item.due  = cycle + $urandom_range(delay_max[ch], delay_min[ch]);
+        reads++;
+        if ($urandom_range(99, 0) < forward_pct) begin
+          forward_q[ch].push_back(item);
+          forwards++;
+        end else begin
+          device_q[ch].push_back(item);
+        end
+      end
+
+      // write request
+      if (vif.wr_valid && vif.wr_ready_ch[vif.wr_ch]) begin
+        bit ch = vif.wr_ch;
+        longint local_addr = rf.from_fields(vif.wr_bank, vif.wr_row, vif.wr_col);
+        check_granule("write", expect_wr, expect_wr_urg, ch, local_addr, vif.wr_urg);
+        for (int i = 0; i < 32; i++) begin
+          if (vif.wr_strb[i]) mem[ch][local_addr + i] = vif.wr_data[i*8 +: 8];
+        end
+        admit_pending[ch]++;
+        writes++;
+      end
+
+      // forwards start where the port shows room
+      for (int ch = 0; ch < 2; ch++) begin
+        if (vif.fwd_ready[ch] && !forward_go[ch] && forward_q[ch].size() > 0
+            && forward_q[ch][0].due <= cycle) begin
+          forward_next[ch] = forward_q[ch].pop_front();
+          forward_go[ch]   = 1'b1;
+        end
+      end
+      cycle++;
+    endfunction
+  endclass
+
+  // AR and R: drives read bursts, checks every beat against the reference, per-ID order,
+  // bursts never interleaved and the outstanding limit
+  class axi_reader;
+    virtual pdc_port_if vif;
+    axi_burst           to_send[$];
+    axi_burst           expect_q[256][$];
+    axi_burst           ar_cur;
+    bit                 ar_pending;
+    axi_burst           open;
+    int                 open_beat;
+    int                 outstanding;
+    int                 max_outstanding;
+    int                 stall;
+    int                 rready_pct = 80;
+    int                 gap_pct = 30;
+    int                 done;
+    int                 beats;
+    int                 error_bursts;
+    longint             cycle;
+    longint             first_beat = -1;
+    longint             last_beat;
+    chan_standin        chans;
+
+    function new(virtual pdc_port_if vif, chan_standin chans);
+      this.vif   = vif;
+      this.chans = chans;
+    endfunction
+
+    function bit busy();
+      return to_send.size() != 0 || ar_pending || outstanding != 0;
+    endfunction
+
+    function void flush();
+      to_send.delete();
+      foreach (expect_q[id]) expect_q[id].delete();
+      ar_pending  = 1'b0;
+      open        = null;
+      outstanding = 0;
+      stall       = 0;
+    endfunction
+
+    function void drive();
+      if (!ar_pending && to_send.size() != 0 && $urandom_range(99, 0) >= gap_pct) begin
+        ar_cur     = to_send.pop_front();
+        ar_pending = 1'b1;
+      end
+      vif.arvalid = ar_pending;
+      if (ar_pending) begin
+        vif.arid    = 8'(ar_cur.id);
+        vif.araddr  = 34'(ar_cur.addr);
+        vif.arlen   = 8'(ar_cur.len);
+        vif.arsize  = 3'(ar_cur.size);
+        vif.arburst = 2'(ar_cur.burst);
+        vif.arlock  = ar_cur.lock;
+        vif.arqos   = 4'(ar_cur.qos);
+      end
+      vif.rready = $urandom_range(99, 0) < rready_pct;
+    endfunction
+
+    function void sample();
+      // AR and its limit
+      if (vif.arvalid && vif.arready) begin
+        expect_q[ar_cur.id].push_back(ar_cur);
+        if (ar_cur.resp == 2'd0) begin
+          longint list[$];
+          chans.rf.granules(ar_cur, 1'b0, list);
+          foreach (list[i]) begin
+            chans.expect_rd.push_back(list[i]);
+            chans.expect_rd_urg.push_back(chans.rf.urgency(ar_cur.qos));
+          end
+        end
+        ar_pending = 1'b0;
+        outstanding++;
+        if (ar_cur.resp != 2'd0) error_bursts++;
+        if (outstanding > max_outstanding) max_outstanding = outstanding;
+        port_log::check(outstanding <= RD_LIMIT, $sformatf("%0d read bursts outstanding", outstanding));
+      end
+      if (vif.arvalid && !vif.arready && outstanding < RD_LIMIT) begin
+        stall++;
+        port_log::check(stall < 4, $sformatf("ARREADY low with %0d bursts outstanding", outstanding));
+      end else begin
+        stall = 0;
+      end
+
+      // R beat
+      if (vif.rvalid && vif.rready) begin
+        int id = vif.rid;
+        if (open == null) begin
+          if (expect_q[id].size() == 0) begin
+            port_log::check(0, $sformatf("R beat of ID %0d without an outstanding burst", id));
+            return;
+          end
+          open      = expect_q[id][0];
+          open_beat = 0;
+        end else begin
+          port_log::check(id == open.id, $sformatf("R of ID %0d inside a burst of ID %0d", id, open.id));
+        end
+        port_log::check(vif.rdata === open.data[open_beat],
+                        $sformatf("RDATA ID %0d addr %h len %0d size %0d burst %0d beat %0d: %h, expected %h",
+                                  open.id, open.addr, open.len, open.size, open.burst, open_beat,
+                                  vif.rdata, open.data[open_beat]));
+        port_log::check(vif.rresp === open.resp,
+                        $sformatf("RRESP ID %0d addr %h beat %0d: %0d, expected %0d",
+                                  open.id, open.addr, open_beat, vif.rresp, open.resp));
+        port_log::check(vif.rlast === (open_beat == open.len),
+                        $sformatf("RLAST ID %0d addr %h beat %0d of %0d", open.id, open.addr, open_beat, open.len));
+        beats++;
+        if (first_beat < 0) first_beat = cycle;
+        last_beat = cycle;
+        open_beat++;
+        if (vif.rlast || open_beat > open.len) begin
+          void'(expect_q[open.id].pop_front());
+          open = null;
+          outstanding--;
+          done++;
+        end
+      end
+      cycle++;
+    endfunction
+  endclass
+
+  // AW, W and B: drives write bursts with W free to run ahead of AW, checks every B against
+  // the AW order and the outstanding limit
+  class axi_writer;
+    virtual pdc_port_if vif;
+    axi_burst           aw_q[$];
+    axi_burst           w_q[$];
+    axi_burst           b_expect[$];
+    axi_burst           aw_cur;
+    bit                 aw_pending;
+    axi_burst           w_cur;
+    int                 w_beat;
+    bit                 w_pending;
+    int                 outstanding;
+    int                 max_outstanding;
+    int                 stall;
+    int                 bready_pct = 80;
+    int                 gap_pct = 30;
+    int                 done;
+    int                 error_bursts;
+    chan_standin        chans;
+    longint             granules_queued;
+    longint             cycle;
+    longint             first_beat = -1;
+    longint             last_beat;
+    int                 beats;
+
+    function new(virtual pdc_port_if vif, chan_standin chans);
+      this.vif   = vif;
+      this.chans = chans;
+    endfunction
+
+    function void flush();
+      aw_q.delete();
+      w_q.delete();
+      b_expect.delete();
+      aw_pending      = 1'b0;
+      w_cur           = null;
+      w_pending       = 1'b0;
+      outstanding     = 0;
+      stall           = 0;
+      granules_queued = 0;
+    endfunction
+
+    function bit busy();
+      return aw_q.size() != 0 || aw_pending || w_q.size() != 0 || w_cur != null || outstanding != 0;
+    endfunction
+
+    function void drive();
+      if (!aw_pending && aw_q.size() != 0 && $urandom_range(99, 0) >= gap_pct) begin
+        aw_cur     = aw_q.pop_front();
+        aw_pending = 1'b1;
+      end
+      vif.awvalid = aw_pending;
+      if (aw_pending) begin
+        vif.awid    = 8'(aw_cur.id);
+        vif.awaddr  = 34'(aw_cur.addr);
+        vif.awlen   = 8'(aw_cur.len);
+        vif.awsize  = 3'(aw_cur.size);
+        vif.awburst = 2'(aw_cur.burst);
+        vif.awlock  = aw_cur.lock;
+        vif.awqos   = 4'(aw_cur.qos);
+      end
+
+      if (w_cur == null && w_q.size() != 0) begin
+        w_cur  = w_q.pop_front();
+        w_beat = 0;
+      end
+      if (!w_pending && w_cur != null && $urandom_range(99, 0) >= gap_pct) begin
+        w_pending = 1'b1;
+      end
+      vif.wvalid = w_pending;
+      if (w_pending) begin
+        vif.wdata = w_cur.data[w_beat];
+        vif.wstrb = w_cur.strb[w_beat];
+        vif.wlast = w_beat == w_cur.len;
+      end
+      vif.bready = $urandom_range(99, 0) < bready_pct;
+    endfunction
+
+    function void sample();
+      if (vif.awvalid && vif.awready) begin
+        b_expect.push_back(aw_cur);
+        if (aw_cur.resp == 2'd0) begin
+          longint list[$];
+          chans.rf.granules(aw_cur, 1'b1, list);
+          foreach (list[i]) begin
+            chans.expect_wr.push_back(list[i]);
+            chans.expect_wr_urg.push_back(chans.rf.urgency(aw_cur.qos));
+          end
+        end
+        aw_pending = 1'b0;
+        outstanding++;
+        if (aw_cur.resp != 2'd0) error_bursts++;
+        if (outstanding > max_outstanding) max_outstanding = outstanding;
+        port_log::check(outstanding <= WR_LIMIT, $sformatf("%0d write bursts outstanding", outstanding));
+      end
+      if (vif.awvalid && !vif.awready && outstanding < WR_LIMIT) begin
+        stall++;
+        port_log::check(stall < 4, $sformatf("AWREADY low with %0d bursts outstanding", outstanding));
+      end else begin
+        stall = 0;
+      end
+
+      if (vif.wvalid && vif.wready) begin
+        if (first_beat < 0) first_beat = cycle;
+        last_beat = cycle;
+        beats++;
+        w_pending = 1'b0;
+        w_beat++;
+        if (w_beat > w_cur.len) w_cur = null;
+      end
+
+      if (vif.bvalid && vif.bready) begin
+        if (b_expect.size() == 0) begin
+          port_log::check(0, "B without an outstanding burst");
+        end else begin
+          axi_burst head = b_expect.pop_front();
+          port_log::check(vif.bid === 8'(head.id) && vif.bresp === head.resp,
+                          $sformatf("B ID %0d resp %0d, expected ID %0d resp %0d (AW order, addr %h)",
+                                    vif.bid, vif.bresp, head.id, head.resp, head.addr));
+          port_log::check(chans.admitted >= head.granules_before + head.granules,
+                          $sformatf("B of ID %0d addr %h with %0d granules admitted, %0d needed",
+                                    head.id, head.addr, chans.admitted, head.granules_before + head.granules));
+          outstanding--;
+          done++;
+        end
+      end
+      cycle++;
+    endfunction
+  endclass
+
+  // Test sequences and end checks
+  class port_env;
+    virtual pdc_port_if vif;
+    int                 port;
+    int                 seed;
+    string              name;
+    port_ref            rf;
+    chan_standin        chans;
+    axi_reader          rd;
+    axi_writer          wr;
+    byte unsigned       image[longint];
+    longint             read_pages[$];
+    longint             write_pages[$];
+    longint             decerr_page;
+    int                 id_max = 3;
+    int                 error_pct = 10;
+    int                 narrow_pct = 60;
+    longint             cycle_limit = 400000;
+    longint             cycles;
+    int                 kinds[string];
+
+    function new(virtual pdc_port_if vif, int port, int seed, string name);
+      this.vif  = vif;
+      this.port = port;
+      this.seed = seed;
+      this.name = name;
+      rf    = new();
+      chans = new(vif, rf, port);
+      rd    = new(vif, chans);
+      wr    = new(vif, chans);
+    endfunction
+
+    function byte unsigned peek(longint addr);
+      return image.exists(addr) ? image[addr] : FILL;
+    endfunction
+
+    function void poke(longint addr, byte unsigned value);
+      bit ch;
+      longint local_addr;
+      image[addr] = value;
+      rf.to_local(addr, ch, local_addr);
+      chans.mem[ch][local_addr] = value;
+    endfunction
+
+    function logic [1279:0] make_cfg();
+      logic [1279:0] cfg = '0;
+      cfg[PDC_CFG_MAP_CTRL_CH_BIT_MSB:PDC_CFG_MAP_CTRL_CH_BIT_LSB]           = 4'(rf.ch_bit);
+      cfg[PDC_CFG_MAP_BG_HASH0_MASK_MSB:PDC_CFG_MAP_BG_HASH0_MASK_LSB]       = rf.bg_hash0;
+      cfg[PDC_CFG_MAP_BG_HASH1_MASK_MSB:PDC_CFG_MAP_BG_HASH1_MASK_LSB]       = rf.bg_hash1;
+      cfg[PDC_CFG_MAP_BA_HASH0_MASK_MSB:PDC_CFG_MAP_BA_HASH0_MASK_LSB]       = rf.ba_hash0;
+      cfg[PDC_CFG_MAP_BA_HASH1_MASK_MSB:PDC_CFG_MAP_BA_HASH1_MASK_LSB]       = rf.ba_hash1;
+      cfg[PDC_CFG_MAP_CAPACITY_MIB_MSB:PDC_CFG_MAP_CAPACITY_MIB_LSB]         = 15'(rf.capacity_mib);
+      cfg[PDC_CFG_QOS_URGENCY_THR1_MSB:PDC_CFG_QOS_URGENCY_THR1_LSB]         = 4'd4;
+      cfg[PDC_CFG_QOS_URGENCY_THR2_MSB:PDC_CFG_QOS_URGENCY_THR2_LSB]         = 4'd8;
+      cfg[PDC_CFG_QOS_URGENCY_THR3_MSB:PDC_CFG_QOS_URGENCY_THR3_LSB]         = 4'd12;
+      cfg[PDC_CFG_QOS_DISPLAY_PORTS_LSB + port]                              = chans.expect_disp;
+      return cfg;
+    endfunction
+
+    function longint random_page(longint below);
+      return longint'($urandom_range(int'((below >> 12) - 1), 0)) << 12;
+    endfunction
+
+    function void setup_map(int unsigned ch_bit);
+      rf.ch_bit       = ch_bit;
+      rf.bg_hash0     = 18'($urandom());
+      rf.bg_hash1     = 18'($urandom());
+      rf.ba_hash0     = 18'($urandom());
+      rf.ba_hash1     = 18'($urandom());
+      rf.capacity_mib = $urandom_range(12000, 256);
+      decerr_page     = ((longint'(rf.capacity_mib) << 20) + random_page(64'd1 << 30)) & ~64'hFFF;
+      if (decerr_page >= (64'd1 << 34)) decerr_page = (64'd1 << 34) - 4096;
+    endfunction
+
+    // pages of known random bytes
+    function void fill_pages(ref longint pages[$], input int count);
+      longint limit = longint'(rf.capacity_mib) << 20;
+      for (int i = 0; i < count; i++) begin
+        longint page = random_page(limit);
+        pages.push_back(page);
+        for (int b = 0; b < 4096; b++) poke(page + b, byte'($urandom()));
+      end
+    endfunction
+
+    // a legal burst in the page, or one of the error cases
+    function axi_burst make_burst(longint page, bit allow_error);
+      axi_burst b = new();
+      int pick = $urandom_range(99, 0);
+      longint offset;
+      longint nbytes;
+      int most;
+
+      b.id    = $urandom_range(id_max, 0);
+      b.qos   = $urandom_range(15, 0);
+      b.lock  = $urandom_range(9, 0) == 0;
+      b.burst = pick < 55 ? 1 : (pick < 80 ? 2 : 0);
+      b.size  = $urandom_range(99, 0) < narrow_pct ? $urandom_range(4, 0) : 5;
+      nbytes  = 64'd1 << b.size;
+      offset  = $urandom_range(4095, 0);
+      case (b.burst)
+        1: begin
+          if ($urandom_range(1, 0)) offset = (offset / nbytes) * nbytes;
+          b.len = $urandom_range(99, 0) < 80 ? $urandom_range(15, 0) : $urandom_range(255, 0);
+          most  = int'((4096 - (offset / nbytes) * nbytes) / nbytes) - 1;
+          if (b.len > most) b.len = most;
+        end
+        2: begin
+          b.len  = (2 << $urandom_range(3, 0)) - 1;
+          offset = (offset / nbytes) * nbytes;
+        end
+        default: b.len = $urandom_range(15, 0);
+      endcase
+      b.addr = page + offset;
+
+      if (allow_error && $urandom_range(99, 0) < error_pct) begin
+        case ($urandom_range(4, 0))
+          0: begin
+            b.addr = decerr_page + offset;
+            kinds["decerr"]++;
+          end
+          1: begin
+            b.burst = 1;
+            b.addr  = page + 4096 - nbytes * $urandom_range(4, 1);
+            b.len   = $urandom_range(20, 4);
+            kinds["cross"]++;
+          end
+          2: begin
+            b.burst = 2;
+            b.len   = $urandom_range(1, 0) ? $urandom_range(30, 16) : 2 * $urandom_range(7, 0);
+            kinds["wrap_len"]++;
+          end
+          3: begin
+            b.burst = 2;
+            b.size  = $urandom_range(5, 1);
+            b.len   = 3;
+            b.addr  = page + ($urandom_range(4095, 0) | 1);
+            kinds["wrap_align"]++;
+          end
+          default: begin
+            b.burst = 0;
+            b.len   = $urandom_range(31, 16);
+            kinds["fixed_len"]++;
+          end
+        endcase
+      end
+      b.resp = rf.response(b.addr, b.len, b.size, b.burst);
+      return b;
+    endfunction
+
+    // expected R beats: each beat on its own lanes, other lanes zero
+    function void expect_read(axi_burst b);
+      longint addrs[$];
+      rf.beat_addrs(b.addr, b.len, b.size, b.burst, addrs);
+      foreach (addrs[n]) begin
+        gran_t data = '0;
+        if (b.resp == 2'd0) begin
+          for (int i = 0; i < rf.beat_bytes(addrs[n], b.size); i++) begin
+            longint a = addrs[n] + i;
+            data[(a % 32) * 8 +: 8] = peek(a);
+          end
+        end
+        b.data.push_back(data);
+      end
+    endfunction
+
+    // W beats with strobes inside the beat's lanes, applied to the image in AW order
+    function void make_write(axi_burst b);
+      longint addrs[$];
+      rf.beat_addrs(b.addr, b.len, b.size, b.burst, addrs);
+      b.granules = 0;
+      if (b.resp == 2'd0) begin
+        longint list[$];
+        rf.granules(b, 1'b1, list);
+        b.granules = list.size();
+      end
+      b.granules_before = wr.granules_queued;
+      wr.granules_queued += b.granules;
+      foreach (addrs[n]) begin
+        gran_t data = chans.noise();
+        logic [31:0] lanes = '0;
+        int mode = $urandom_range(99, 0);
+        for (int i = 0; i < rf.beat_bytes(addrs[n], b.size); i++) lanes[(addrs[n] + i) % 32] = 1'b1;
+        if (mode < 20) lanes = lanes & $urandom();
+        else if (mode < 23) lanes = '0;
+        b.data.push_back(data);
+        b.strb.push_back(lanes);
+        if (b.resp == 2'd0) begin
+          for (int i = 0; i < 32; i++) begin
+            if (lanes[i]) begin
+              longint a = (addrs[n] / 32) * 32 + i;
+              poke_image_only(a, data[i*8 +: 8]);
+            end
+          end
+        end
+      end
+    endfunction
+
+    function void poke_image_only(longint addr, byte unsigned value);
+      image[addr] = value;
+    endfunction
+
+    function void queue_read(axi_burst b);
+      expect_read(b);
+      rd.to_send.push_back(b);
+    endfunction
+
+    function void queue_write(axi_burst b);
+      make_write(b);
+      wr.aw_q.push_back(b);
+      wr.w_q.push_back(b);
+    endfunction
+
+    // one cycle: drive after the falling edge, look at the handshakes once things settle
+    task automatic step();
+      @(negedge vif.clk);
+      chans.drive();
+      rd.drive();
+      wr.drive();
+      #1;
+      chans.sample();
+      rd.sample();
+      wr.sample();
+      cycles++;
+    endtask
+
+    task automatic wait_idle();
+      while ((rd.busy() || wr.busy() || chans.outstanding()) && cycles < cycle_limit) step();
+      port_log::check(cycles < cycle_limit,
+                      $sformatf("timeout: %0d reads and %0d writes outstanding", rd.outstanding, wr.outstanding));
+    endtask
+
+    task automatic reset();
+      vif.rst_n   = 1'b1;
+      vif.cfg     = make_cfg();
+      #1;
+      vif.rst_n   = 1'b0;
+      vif.arvalid = 1'b0;
+      vif.awvalid = 1'b0;
+      vif.wvalid  = 1'b0;
+      vif.rready  = 1'b0;
+      vif.bready  = 1'b0;
+      chans.reset_drive();
+      repeat (5) begin
+        @(negedge vif.clk);
+        vif.arvalid = 1'b1;
+        vif.awvalid = 1'b1;
+        vif.wvalid  = 1'b1;
+        #1;
+        port_log::check(!vif.arready && !vif.awready && !vif.wready && !vif.rvalid && !vif.bvalid
+                        && !vif.rd_valid && !vif.wr_valid, "READY or VALID high in reset");
+      end
+      @(negedge vif.clk);
+      vif.arvalid = 1'b0;
+      vif.awvalid = 1'b0;
+      vif.wvalid  = 1'b0;
+      vif.rst_n   = 1'b1;
+    endtask
+
+    // the whole image of the written pages must be in the channel memories
+    function void check_memory();
+      int bad = 0;
+      foreach (write_pages[p]) begin
+        for (longint a = write_pages[p]; a < write_pages[p] + 4096; a++) begin
+          bit ch;
+          longint local_addr;
+          rf.to_local(a, ch, local_addr);
+          if (chans.peek(ch, local_addr) != peek(a)) begin
+            bad++;
+            if (bad <= 5) $display("memory at %h: %h, expected %h", a, chans.peek(ch, local_addr), peek(a));
+          end
+        end
+      end
+      port_log::check(bad == 0, $sformatf("%0d bytes of the written pages differ", bad));
+    endfunction
+
+    task automatic traffic(int reads, int writes, int readback);
+      for (int i = 0; i < reads; i++) queue_read(make_burst(read_pages[$urandom_range(read_pages.size() - 1, 0)], 1));
+      for (int i = 0; i < writes; i++) queue_write(make_burst(write_pages[$urandom_range(write_pages.size() - 1, 0)], 1));
+      wait_idle();
+      for (int i = 0; i < readback; i++) queue_read(make_burst(write_pages[$urandom_range(write_pages.size() - 1, 0)], 0));
+      wait_idle();
+      check_memory();
+    endtask
+
+    // An older burst holds every slot of channel 0, and a younger burst of another ID gets its
+    // channel 1 granule back first. The younger one must not start before the older one.
+    task automatic lock_case(int rounds);
+      chans.delay_min   = '{150, 1};
+      chans.delay_max   = '{300, 4};
+      chans.forward_pct = 0;
+      rd.rready_pct     = 50;
+      rd.gap_pct        = 0;
+      for (int r = 0; r < rounds; r++) begin
+        longint page = read_pages[r % read_pages.size()];
+        axi_burst older = new();
+        axi_burst younger = new();
+        older.id    = 1;
+        older.addr  = page;
+        older.len   = 31;
+        older.size  = 5;
+        older.burst = 1;
+        older.resp  = rf.response(older.addr, older.len, older.size, older.burst);
+        younger.id    = 2;
+        younger.addr  = page + 'h7E0;
+        younger.len   = 1 + 2 * (r % 2);
+        younger.size  = 5 - (r % 2);
+        younger.burst = 1;
+        younger.resp  = rf.response(younger.addr, younger.len, younger.size, younger.burst);
+        queue_read(older);
+        queue_read(younger);
+        wait_idle();
+      end
+    endtask
+
+    // Full-width INCR streams with no backpressure must move one beat a cycle each way.
+    task automatic stream();
+      real read_rate;
+      real write_rate;
+      chans.rd_ready_pct = 100;
+      chans.wr_ready_pct = 100;
+      chans.forward_pct  = 0;
+      chans.noise_pct    = 0;
+      chans.admit_pct    = 100;
+      chans.delay_min    = '{6, 6};
+      chans.delay_max    = '{6, 6};
+      rd.rready_pct      = 100;
+      rd.gap_pct         = 0;
+      wr.bready_pct      = 100;
+      wr.gap_pct         = 0;
+      for (int i = 0; i < 16; i++) begin
+        axi_burst b = new();
+        b.id    = i % 4;
+        b.addr  = read_pages[i % read_pages.size()];
+        b.len   = 127;
+        b.size  = 5;
+        b.burst = 1;
+        b.resp  = rf.response(b.addr, b.len, b.size, b.burst);
+        queue_read(b);
+      end
+      for (int i = 0; i < 16; i++) begin
+        axi_burst b = new();
+        b.id    = i % 4;
+        b.addr  = write_pages[i % write_pages.size()];
+        b.len   = 127;
+        b.size  = 5;
+        b.burst = 1;
+        b.resp  = rf.response(b.addr, b.len, b.size, b.burst);
+        queue_write(b);
+      end
+      wait_idle();
+      check_memory();
+      read_rate  = real'(rd.beats) / real'(rd.last_beat - rd.first_beat + 1);
+      write_rate = real'(wr.beats) / real'(wr.last_beat - wr.first_beat + 1);
+      $display("R %0.3f beats a cycle, W %0.3f beats a cycle", read_rate, write_rate);
+      port_log::check(read_rate > 0.95, $sformatf("R stream at %0.3f beats a cycle", read_rate));
+      port_log::check(write_rate > 0.95, $sformatf("W stream at %0.3f beats a cycle", write_rate));
+    endtask
+
+    // A controller reset in the middle of traffic drops every request, and the port must
+    // come back clean with READY low while the reset lasts.
+    task automatic reset_in_traffic(int rounds);
+      for (int r = 0; r < rounds; r++) begin
+        for (int i = 0; i < 60; i++) queue_read(make_burst(read_pages[$urandom_range(read_pages.size() - 1, 0)], 1));
+        for (int i = 0; i < 40; i++) queue_write(make_burst(write_pages[$urandom_range(write_pages.size() - 1, 0)], 1));
+        repeat ($urandom_range(600, 50)) step();
+        rd.flush();
+        wr.flush();
+        chans.flush();
+        reset();
+      end
+      foreach (write_pages[p]) begin
+        for (int b = 0; b < 4096; b++) poke(write_pages[p] + b, byte'($urandom()));
+      end
+      traffic(200, 150, 100);
+    endtask
+
+    task automatic run();
+      void'($urandom(seed));
+      chans.expect_disp = $urandom_range(1, 0);
+      $display("test %s seed %0d", name, seed);
+      case (name)
+        "port_lock": setup_map(4);
+        default:     setup_map($urandom_range(9, 0));
+      endcase
+      if (name == "port_lock") begin
+        rf.capacity_mib = 4096;
+        for (int i = 0; i < 4; i++) begin
+          longint page = longint'($urandom_range(1000, 1)) << 12;
+          read_pages.push_back(page);
+          for (int b = 0; b < 4096; b++) poke(page + b, byte'($urandom()));
+        end
+      end else begin
+        fill_pages(read_pages, 6);
+        fill_pages(write_pages, 6);
+      end
+      reset();
+
+      case (name)
+        "port_random": begin
+          traffic(400, 300, 200);
+        end
+        "port_narrow": begin
+          narrow_pct = 95;
+          error_pct  = 0;
+          traffic(400, 300, 300);
+        end
+        "port_errors": begin
+          id_max    = 0;
+          error_pct = 50;
+          traffic(200, 200, 100);
+          port_log::check(rd.error_bursts > 20 && wr.error_bursts > 20, "too few error bursts");
+          port_log::check(kinds.size() == 5, $sformatf("only %0d error kinds made", kinds.size()));
+        end
+        "port_limits": begin
+          rd.rready_pct      = 3;
+          wr.bready_pct      = 3;
+          rd.gap_pct         = 0;
+          wr.gap_pct         = 0;
+          chans.forward_pct  = 30;
+          traffic(200, 120, 50);
+          port_log::check(rd.max_outstanding == RD_LIMIT,
+                          $sformatf("read limit not reached (%0d)", rd.max_outstanding));
+          port_log::check(wr.max_outstanding == WR_LIMIT,
+                          $sformatf("write limit not reached (%0d)", wr.max_outstanding));
+        end
+        "port_lock": begin
+          lock_case(12);
+        end
+        "port_stream": begin
+          stream();
+        end
+        "port_reset": begin
+          reset_in_traffic(6);
+        end
+        default: begin
+          port_log::check(0, $sformatf("unknown test %s", name));
+        end
+      endcase
+
+      $display("%0d cycles, %0d R bursts, %0d R beats, %0d B, %0d granules read (%0d forwarded), %0d written",
+               cycles, rd.done, rd.beats, wr.done, chans.reads, chans.forwards, chans.writes);
+      port_log::check(rd.done > 0, "no read burst completed");
+      if (port_log::finish()) begin
+      end
+    endtask
+  endclass
+
+endpackage

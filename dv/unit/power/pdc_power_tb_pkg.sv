@@ -1,0 +1,558 @@
+// Stand-ins and device-state model of the pdc_power and pdc_chan_arb testbench
+package pdc_power_tb_pkg;
+
+  // opcodes as numbered in the interface specification
+  localparam bit [4:0] OP_PREAB = 5'd4;
+  localparam bit [4:0] OP_REFAB = 5'd6;
+  localparam bit [4:0] OP_MRW1  = 5'd10;
+  localparam bit [4:0] OP_MRR   = 5'd12;
+  localparam bit [4:0] OP_CAS   = 5'd13;
+  localparam bit [4:0] OP_MPC   = 5'd14;
+  localparam bit [4:0] OP_SRE   = 5'd15;
+  localparam bit [4:0] OP_SRX   = 5'd16;
+  localparam bit [4:0] OP_PDE   = 5'd17;
+  localparam bit [4:0] OP_PDX   = 5'd18;
+  localparam bit [4:0] OP_DSE   = 5'd19;
+  localparam bit [4:0] OP_DSX   = 5'd20;
+
+  // cfg holds register words 0x020 to 0x0BC, tim the timing words T0 to T10
+  localparam int CFG_DISPLAY_PORTS = (8'h44 - 8'h20) * 8 + 0;
+  localparam int CFG_PD_IDLE       = (8'h80 - 8'h20) * 8;
+  localparam int CFG_SR_IDLE       = (8'h84 - 8'h20) * 8;
+  localparam int CFG_CLK_STOP      = (8'h88 - 8'h20) * 8;
+  localparam int CFG_TOLERANCE     = (8'h88 - 8'h20) * 8 + 16;
+  localparam int CFG_PHY_TIMEOUT   = (8'hB4 - 8'h20) * 8;
+  localparam int TIM_TXP           = 7 * 32 + 8;
+  localparam int TIM_TXSR          = 8 * 32;
+  localparam int TIM_TXDSM         = 8 * 32 + 16;
+
+  // wake latency added for a stopped clock (restart, 2 cycles, and the lp handshake)
+  localparam int CLOCK_WAKE = 4;
+
+  typedef enum {
+    DEV_ACTIVE,
+    DEV_PD,
+    DEV_SR,
+    DEV_DS
+  } dev_state_e;
+
+  function automatic bit chance(int unsigned per_mille);
+    return $urandom_range(999, 0) < per_mille;
+  endfunction
+
+  class power_env;
+    virtual pdc_power_tb_if vif;
+
+    longint       cycles;
+    int unsigned  seed;
+    int unsigned  errors;
+    bit           trace;
+
+    // configuration in force
+    int unsigned  config_count;
+    bit           reconfigure;
+    int unsigned  pd_idle;
+    int unsigned  sr_idle;
+    bit           clock_stop;
+    bit [3:0]     display;
+    int unsigned  tolerance;
+    int unsigned  txp;
+    int unsigned  txsr;
+    int unsigned  txdsm;
+
+    // device model
+    dev_state_e   dev;
+    bit           banks_open;
+    longint       dev_since;
+    longint       clock_since;
+    bit           clock_prev;
+    bit           clock_prev2;
+    longint       idle_count;
+    longint       idle_recent[8];
+    bit [7:0]     sr_req_recent;
+    bit [7:0]     deep_recent;
+
+    // stand-in state
+    int           queued;
+    longint       waiting_since;
+    int           seq_delay;
+    bit           seq_pulsed;
+    int           pseq_step;
+    longint       pseq_since;
+    int           gseq_step;
+    longint       gseq_since;
+    bit           gseq_skip_sre;
+    int           lp_delay;
+    int           upd_state;
+    int           upd_hold;
+    longint       upd_since;
+    bit           upd_low_power;
+    int           idle_left;
+    int           ref_due_left;
+    int           ref_hold_left;
+    int           ref_due_in_pd;
+    int           freq_own_cycles;
+
+    int unsigned  count_pd;
+    int unsigned  count_sr;
+    int unsigned  count_ds;
+    int unsigned  count_clock_stop;
+    int unsigned  count_global;
+    int unsigned  count_freq_in_sr;
+    int unsigned  count_maint;
+    int unsigned  count_update_low_power;
+    int unsigned  count_wake;
+
+    // PHY that stops answering the lp handshake
+    bit           lp_stuck_test;
+    bit           lp_stuck;
+    bit           blocked;
+    longint       stuck_since;
+    int unsigned  phy_timeout;
+
+    function new(virtual pdc_power_tb_if vif);
+      this.vif = vif;
+      cycles = 60000;
+      void'($value$plusargs("cycles=%d", cycles));
+      if (!$value$plusargs("seed=%d", seed)) seed = 1;
+      void'($urandom(seed));
+      errors = 0;
+      config_count = $urandom_range(5, 0);
+      trace = $test$plusargs("trace");
+      lp_stuck_test = $test$plusargs("lp_stuck");
+      lp_stuck = 1'b0;
+      blocked = 1'b0;
+      stuck_since = -1;
+      dev = DEV_ACTIVE;
+      banks_open = 1'b1;
+      dev_since = 0;
+      clock_since = 0;
+      clock_prev = 1'b0;
+      clock_prev2 = 1'b0;
+      idle_count = 0;
+      foreach (idle_recent[i]) idle_recent[i] = 0;
+      sr_req_recent = 8'h0;
+      deep_recent = 8'h0;
+      queued = 0;
+      seq_delay = 0;
+      seq_pulsed = 1'b0;
+      pseq_step = 0;
+      gseq_step = 0;
+      lp_delay = 0;
+      upd_state = 0;
+      idle_left = 0;
+      ref_due_left = 0;
+      ref_hold_left = 0;
+      ref_due_in_pd = 0;
+    endfunction
+
+    function void error(longint cycle, string message);
+      errors++;
+      if (errors <= 20) $display("ERROR cycle %0d: %s", cycle, message);
+    endfunction
+
+    function void configure(longint cycle);
+      reconfigure = 1'b0;
+      pd_idle    = chance(200) ? 0 : $urandom_range(80, 16);
+      sr_idle    = chance(300) ? 0 : $urandom_range(500, 120);
+      clock_stop = (config_count % 2 == 1);
+      display    = (config_count % 3 == 2) ? 4'($urandom_range(15, 1)) : 4'h0;
+      config_count++;
+      txp        = $urandom_range(24, 3);
+      txsr       = $urandom_range(320, 40);
+      txdsm      = $urandom_range(900, 60);
+      phy_timeout = $urandom_range(40, 12);
+
+      // tolerances on the boundaries of the power-down and self-refresh latencies
+      case ($urandom_range(5, 0))
+        0: tolerance = (txp + 1) / 2 - 1;
+        1: tolerance = (txp + 1) / 2;
+        2: tolerance = (txp + 1) / 2 + CLOCK_WAKE - 1;
+        3: tolerance = (txsr + 1) / 2 - 1;
+        4: tolerance = (txsr + 1) / 2 + CLOCK_WAKE;
+        default: tolerance = $urandom_range(4000, 2);
+      endcase
+      vif.cfg = '0;
+      vif.cfg[CFG_DISPLAY_PORTS+:4] = display;
+      vif.cfg[CFG_PD_IDLE+:16]      = 16'(pd_idle);
+      vif.cfg[CFG_SR_IDLE+:24]      = 24'(sr_idle);
+      vif.cfg[CFG_CLK_STOP]         = clock_stop;
+      vif.cfg[CFG_TOLERANCE+:12]    = 12'(tolerance);
+      vif.cfg[CFG_PHY_TIMEOUT+:24]  = 24'(phy_timeout);
+      vif.tim = '0;
+      vif.tim[TIM_TXP+:8]    = 8'(txp);
+      vif.tim[TIM_TXSR+:16]  = 16'(txsr);
+      vif.tim[TIM_TXDSM+:16] = 16'(txdsm);
+      $display("cycle %0d: PD %0d SR %0d clock stop %0b display %h tolerance %0d TXP %0d TXSR %0d TXDSM %0d",
+               cycle, pd_idle, sr_idle, clock_stop, display, tolerance, txp, txsr, txdsm);
+    endfunction
+
+    // wake latency of a state as the design publishes it
+    function int unsigned latency(dev_state_e state, bit stopped);
+      case (state)
+        DEV_PD: return (txp + 1) / 2 + (stopped ? CLOCK_WAKE : 0);
+        DEV_SR: return (txsr + 1) / 2 + (stopped ? CLOCK_WAKE : 0);
+        DEV_DS: return (txdsm + 1) / 2 + (txsr + 1) / 2 + CLOCK_WAKE;
+        default: return 0;
+      endcase
+    endfunction
+
+    function bit allowed(dev_state_e state, bit stopped);
+      return display == 0 || latency(state, stopped) <= tolerance;
+    endfunction
+
+    // Device command legality and state, as the interface specification states it.
+    function void apply(longint cycle, bit [4:0] op, bit from_power);
+      if (vif.clk_disable) error(cycle, $sformatf("command %0d with the device clock stopped", op));
+      case (dev)
+        DEV_PD: if (op != OP_PDX) error(cycle, $sformatf("command %0d in power-down", op));
+        DEV_SR: if (!(op inside {OP_SRX, OP_DSE, OP_MRW1})) error(cycle, $sformatf("command %0d in self-refresh", op));
+        DEV_DS: if (op != OP_DSX) error(cycle, $sformatf("command %0d in deep sleep", op));
+        default: if (op inside {OP_PDX, OP_SRX, OP_DSX, OP_DSE}) error(cycle, $sformatf("exit command %0d while active", op));
+      endcase
+      if ((op inside {OP_PDX, OP_SRX}) && (clock_prev || clock_prev2)) begin
+        error(cycle, "PDX or SRX less than 2 cycles after the clock restart");
+      end
+      if ((op inside {OP_PDE, OP_SRE, OP_REFAB}) && banks_open) error(cycle, "PDE, SRE or REFAB with banks open");
+
+      // The entry is decided a few cycles before its PREAB reaches the device.
+      if (from_power && op == OP_PREAB && dev == DEV_ACTIVE) begin
+        longint longest;
+        longest = idle_count;
+        foreach (idle_recent[i]) if (idle_recent[i] > longest) longest = idle_recent[i];
+        if (!vif.sr_req && sr_req_recent == 8'h0 && (pd_idle == 0 || longest < pd_idle) && (sr_idle == 0 || longest < sr_idle)) begin
+          error(cycle, $sformatf("power entry after only %0d idle cycles", longest));
+        end
+      end
+      if (op == OP_PDE && !allowed(DEV_PD, 1'b0)) error(cycle, "power-down entered beyond the display tolerance");
+      if (op == OP_SRE && from_power && !allowed(DEV_SR, 1'b0)) error(cycle, "self-refresh entered beyond the display tolerance");
+      if (op == OP_DSE) begin
+        if (!vif.deep_req && deep_recent == 8'h0) error(cycle, "deep sleep without a request");
+        if (!allowed(DEV_DS, 1'b0)) error(cycle, "deep sleep entered beyond the display tolerance");
+      end
+
+      case (op)
+        OP_PREAB: banks_open = 1'b0;
+        OP_PDE: begin dev = DEV_PD; dev_since = cycle; count_pd++; end
+        OP_SRE: begin dev = DEV_SR; dev_since = cycle; count_sr++; end
+        OP_DSE: begin dev = DEV_DS; dev_since = cycle; count_ds++; end
+        OP_DSX: begin dev = DEV_SR; dev_since = cycle; end
+        OP_PDX, OP_SRX: begin dev = DEV_ACTIVE; dev_since = cycle; count_wake++; end
+        default: ;
+      endcase
+    endfunction
+
+    function void check(longint cycle);
+      int unsigned expected_state;
+      int unsigned expected_latency;
+      bit          settled;
+
+      // traffic only to an awake device with its clock running
+      if (vif.own_traffic && (dev != DEV_ACTIVE || vif.clk_disable)) error(cycle, "traffic allowed while the device sleeps");
+      if (vif.clk_disable && !(dev inside {DEV_PD, DEV_SR})) error(cycle, "clock stopped outside power-down and self-refresh");
+      if (vif.clk_disable && !clock_prev && !allowed(dev, 1'b1)) error(cycle, "clock stopped beyond the display tolerance");
+      if (vif.lp_req && vif.lp_wakeup == 4'hF && dev != DEV_DS) error(cycle, "deep-sleep lp request outside deep sleep");
+      if (vif.lp_req && vif.lp_wakeup == 4'h8 && !vif.clk_disable) error(cycle, "clock-stop lp request with the clock running");
+
+      // published state and wake latency once things are steady, and not while a global
+      // sequence holds the device in self-refresh of its own
+      settled = !vif.gseq_own && (cycle - dev_since > 8) && (cycle - clock_since > 8) && !vif.lp_req == !vif.lp_ack;
+      expected_state = (dev == DEV_PD) ? 1 : (dev == DEV_SR) ? (vif.clk_disable ? 3 : 2) : (dev == DEV_DS) ? 4 : 0;
+      expected_latency = latency(dev, vif.clk_disable);
+      if (expected_latency > 4095) expected_latency = 4095;
+      if (settled && vif.pwr_state != 4'(expected_state)) begin
+        error(cycle, $sformatf("power state %0d, expected %0d", vif.pwr_state, expected_state));
+      end
+      if (settled && vif.wake_lat != 12'(expected_latency)) begin
+        error(cycle, $sformatf("wake latency %0d, expected %0d", vif.wake_lat, expected_latency));
+      end
+
+      // a frequency change shows self-refresh from the cycle after it owns the channel
+      freq_own_cycles = (vif.gseq_own && vif.gseq_freq) ? freq_own_cycles + 1 : 0;
+      if (freq_own_cycles > 1 && vif.pwr_state != 4'd2) begin
+        error(cycle, $sformatf("power state %0d during a frequency change, expected 2", vif.pwr_state));
+      end
+
+      // PHY_TIMEOUT of the lp handshake, counted from the first cycle the PHY owes an answer
+      if (lp_stuck && stuck_since < 0 && vif.lp_req != vif.lp_ack) stuck_since = cycle;
+      if (vif.pwr_timeout && !blocked) begin
+        blocked = 1'b1;
+        if (stuck_since < 0) error(cycle, "PHY_TIMEOUT without a late lp handshake");
+        else if (cycle - stuck_since < phy_timeout) error(cycle, $sformatf("PHY_TIMEOUT after %0d cycles, limit %0d", cycle - stuck_since, phy_timeout));
+        $display("cycle %0d: PHY_TIMEOUT %0d cycles after the lp handshake stalled", cycle, cycle - stuck_since);
+      end
+      if (stuck_since >= 0 && !blocked && cycle - stuck_since > phy_timeout + 4) begin
+        error(cycle, "lp handshake stalled beyond PHY_TIMEOUT without an abort");
+        stuck_since = cycle;
+      end
+      if (blocked) begin
+        if (!vif.pwr_timeout) error(cycle, "PHY_TIMEOUT fell without a reset");
+        if (vif.own_traffic) error(cycle, "traffic allowed after a PHY timeout");
+        if (vif.lp_req) error(cycle, "lp request held after a PHY timeout");
+        return;
+      end
+
+      // progress
+      ref_due_in_pd = (dev == DEV_PD && vif.ref_due && !vif.phyupd_req && !vif.phyupd_ack) ? ref_due_in_pd + 1 : 0;
+      if (ref_due_in_pd > 40) begin
+        error(cycle, "due refresh did not wake the channel from power-down");
+        ref_due_in_pd = 0;
+      end
+      if (queued != 0 && !vif.own_traffic && !vif.gseq_req && upd_state == 0 && cycle - waiting_since > 1200) begin
+        error(cycle, "waiting traffic did not wake the channel");
+        waiting_since = cycle;
+      end
+      if (pseq_step != 0 && cycle - pseq_since > 3000) begin
+        error(cycle, "maintenance request not served");
+        pseq_since = cycle;
+      end
+      if (gseq_step != 0 && cycle - gseq_since > 4000) begin
+        error(cycle, "global request not served");
+        gseq_since = cycle;
+      end
+    endfunction
+
+    // sequencer port of the scheduler: accept after a short delay, never with the clock stopped
+    function void drive_seq(longint cycle);
+      vif.seq_ready = 1'b0;
+      if (seq_pulsed) begin
+        seq_pulsed = 1'b0;
+        seq_delay = $urandom_range(3, 0);
+        return;
+      end
+      if (!vif.seq_valid) begin
+        seq_delay = $urandom_range(3, 0);
+        return;
+      end
+      if (seq_delay > 0) begin
+        seq_delay--;
+        return;
+      end
+      if (vif.clk_disable) return;
+      if (vif.phyupd_ack) error(cycle, "sequencer command during a PHY update");
+      if (trace) $display("TRACE %0d op %0d power %0b dev %s idle %0d queued %0d pending %0b sr_req %0b", cycle, vif.seq_op, vif.pwr_gnt, dev.name(), idle_count, queued, vif.adm_pending, vif.sr_req);
+      apply(cycle, vif.seq_op, vif.pwr_gnt);
+      vif.seq_ready = 1'b1;
+      seq_pulsed = 1'b1;
+    endfunction
+
+    function void drive_traffic(longint cycle);
+      // bursts separated by idle periods long enough for power-down and self-refresh
+      vif.adm_pending = 1'b0;
+      if (idle_left > 0) begin
+        idle_left--;
+      end else if (chance(250)) begin
+        if (queued == 0) waiting_since = cycle;
+        vif.adm_pending = 1'b1;
+        queued++;
+        if (chance(20)) idle_left = $urandom_range(2500, 100);
+      end
+      if (queued > 0 && vif.own_traffic && chance(400)) begin
+        queued--;
+        banks_open = 1'b1;
+        if (queued == 0) waiting_since = cycle;
+      end
+      vif.sched_idle = (queued == 0);
+      vif.rdq_count = 6'(queued > 40 ? 40 : queued);
+      vif.wrq_count = '0;
+      vif.pipe_busy = vif.own_traffic && queued > 0 && chance(300);
+
+      if (ref_due_left > 0) ref_due_left--;
+      else if (chance(1)) ref_due_left = $urandom_range(60, 10);
+      vif.ref_due = (ref_due_left > 0);
+      if (ref_hold_left > 0) ref_hold_left--;
+      else if (chance(2)) ref_hold_left = $urandom_range(120, 10);
+      vif.ref_seq_ok = (ref_hold_left == 0);
+
+      if (chance(1)) vif.sr_req = chance(300);
+      if (chance(1)) vif.deep_req = chance(400);
+    endfunction
+
+    function void drive_maint(longint cycle);
+      vif.pseq_valid = 1'b0;
+      case (pseq_step)
+        0: begin
+          if (chance(1) && chance(400)) begin
+            vif.pseq_req = 1'b1;
+            pseq_step = 1;
+            pseq_since = cycle;
+          end
+        end
+        1, 2: begin
+          if (vif.pseq_ready) pseq_step++;
+          if (vif.pseq_gnt && pseq_step < 3) begin
+            vif.pseq_valid = 1'b1;
+            vif.pseq_op = (pseq_step == 1) ? OP_MPC : OP_MRR;
+          end
+        end
+        default: begin
+          vif.pseq_req = 1'b0;
+          pseq_step = 0;
+          count_maint++;
+        end
+      endcase
+    endfunction
+
+    // global owner: stop, wait for both flags, own, send the sequence, release
+    function void drive_global(longint cycle);
+      vif.gseq_valid = 1'b0;
+      case (gseq_step)
+        0: begin
+          if (chance(1) && chance(250)) begin
+            vif.gseq_req = 1'b1;
+            vif.gseq_stop = 1'b1;
+            vif.gseq_freq = chance(600);
+            gseq_step = 1;
+            gseq_since = cycle;
+          end
+        end
+        1: begin
+          if (vif.gfree && vif.drained) gseq_step = 9;
+        end
+        9: begin
+          vif.gseq_own = 1'b1;
+          gseq_skip_sre = vif.pwr_state inside {4'd2, 4'd3};
+          if (vif.clk_disable || dev == DEV_DS || dev == DEV_PD) error(cycle, "channel handed over asleep");
+          if (gseq_skip_sre) count_freq_in_sr++;
+          gseq_step = vif.gseq_freq ? (gseq_skip_sre ? 4 : 2) : 6;
+        end
+        default: begin
+          if (vif.gseq_ready) gseq_step++;
+          case (gseq_step)
+            2: vif.gseq_op = OP_PREAB;
+            3: vif.gseq_op = OP_SRE;
+            4: vif.gseq_op = OP_MRW1;
+            5: vif.gseq_op = OP_SRX;
+            6: vif.gseq_op = OP_MRW1;
+            7: vif.gseq_op = OP_MPC;
+            default: ;
+          endcase
+          if (gseq_step == 6 && vif.gseq_freq) gseq_step = 8;
+          if (gseq_step == 8) begin
+            vif.gseq_req = 1'b0;
+            vif.gseq_stop = 1'b0;
+            vif.gseq_own = 1'b0;
+            vif.gseq_freq = 1'b0;
+            gseq_step = 0;
+            count_global++;
+          end else begin
+            vif.gseq_valid = !vif.gseq_ready;
+          end
+        end
+      endcase
+    endfunction
+
+    function void drive_phy(longint cycle);
+      // low-power handshake
+      if (lp_stuck_test && !lp_stuck && cycle > cycles * 3 / 4 && vif.lp_req != vif.lp_ack) lp_stuck = 1'b1;
+      if (vif.lp_req != vif.lp_ack) begin
+        if (lp_delay > 0) lp_delay--;
+        else if (!lp_stuck) vif.lp_ack = vif.lp_req;
+      end else begin
+        lp_delay = $urandom_range(8, 1);
+      end
+
+      // PHY update
+      case (upd_state)
+        0: begin
+          if (chance(2) && !vif.phyupd_ack && (!lp_stuck || blocked)) begin
+            vif.phyupd_req = 1'b1;
+            upd_state = 1;
+            upd_since = cycle;
+            upd_low_power = (dev != DEV_ACTIVE) && !vif.gseq_req;
+          end
+        end
+        1: begin
+          if (upd_low_power && dev == DEV_ACTIVE) upd_low_power = 1'b0;
+          if (vif.phyupd_ack) begin
+            if (upd_low_power) begin
+              count_update_low_power++;
+              if (cycle - upd_since > 16) error(cycle, "PHY update in low power not acknowledged at once");
+            end
+            upd_hold = $urandom_range(10, 1);
+            upd_state = 2;
+          end else if (cycle - upd_since > 6000) begin
+            error(cycle, "PHY update never acknowledged");
+            upd_since = cycle;
+          end
+        end
+        default: begin
+          if (upd_hold == 0) begin
+            vif.phyupd_req = 1'b0;
+            upd_state = 0;
+          end else begin
+            upd_hold--;
+          end
+        end
+      endcase
+    endfunction
+
+    task run();
+      vif.rst_n = 1'b0;
+      vif.init_done = 1'b0;
+      vif.sched_idle = 1'b1;
+      vif.adm_pending = 1'b0;
+      vif.rdq_count = '0;
+      vif.wrq_count = '0;
+      vif.ref_due = 1'b0;
+      vif.ref_seq_ok = 1'b1;
+      vif.pipe_busy = 1'b0;
+      vif.seq_ready = 1'b0;
+      vif.sr_req = 1'b0;
+      vif.deep_req = 1'b0;
+      vif.pseq_req = 1'b0;
+      vif.pseq_valid = 1'b0;
+      vif.pseq_op = '0;
+      vif.gseq_req = 1'b0;
+      vif.gseq_freq = 1'b0;
+      vif.gseq_stop = 1'b0;
+      vif.gseq_own = 1'b0;
+      vif.gseq_valid = 1'b0;
+      vif.gseq_op = '0;
+      vif.lp_ack = 1'b0;
+      vif.phyupd_req = 1'b0;
+      configure(0);
+      repeat (5) @(negedge vif.clk);
+      vif.rst_n = 1'b1;
+      repeat (3) @(negedge vif.clk);
+      vif.init_done = 1'b1;
+
+      for (longint cycle = 0; cycle < cycles; cycle++) begin
+        @(negedge vif.clk);
+        if (vif.clk_disable != clock_prev) begin
+          clock_since = cycle;
+          if (vif.clk_disable) count_clock_stop++;
+        end
+        for (int i = 7; i > 0; i--) idle_recent[i] = idle_recent[i-1];
+        idle_recent[0] = idle_count;
+        sr_req_recent = {sr_req_recent[6:0], vif.sr_req};
+        deep_recent = {deep_recent[6:0], vif.deep_req};
+        idle_count = (vif.sched_idle && !vif.adm_pending) ? idle_count + 1 : 0;
+        check(cycle);
+        if (cycle % 4000 == 3999) reconfigure = 1'b1;
+        // configuration is quasi-static, so it changes only with the channel awake and busy
+        if (reconfigure && dev == DEV_ACTIVE && !vif.pwr_gnt && queued > 0 && !vif.gseq_req) configure(cycle);
+        drive_seq(cycle);
+        drive_traffic(cycle);
+        drive_maint(cycle);
+        drive_global(cycle);
+        drive_phy(cycle);
+        clock_prev2 = clock_prev;
+        clock_prev = vif.clk_disable;
+      end
+
+      if (lp_stuck_test && !blocked) error(-1, "no PHY_TIMEOUT in an lp_stuck run");
+      if (count_pd < 5 || count_sr < 5) error(-1, "too few power-down or self-refresh entries");
+      if (count_ds < 1 || count_clock_stop < 3) error(-1, "too few deep sleep or clock stop periods");
+      if (count_global < 3 || count_maint < 3) error(-1, "too few global or maintenance sequences");
+      if (count_update_low_power < 2) error(-1, "too few PHY updates in low power");
+      $display("power-down %0d self-refresh %0d deep sleep %0d clock stops %0d wakes %0d",
+               count_pd, count_sr, count_ds, count_clock_stop, count_wake);
+      $display("global %0d (frequency change in self-refresh %0d) maintenance %0d PHY updates in low power %0d",
+               count_global, count_freq_in_sr, count_maint, count_update_low_power);
+      if (errors == 0) $display("TEST PASSED");
+      else $display("TEST FAILED with %0d errors", errors);
+    endtask
+  endclass
+
+endpackage

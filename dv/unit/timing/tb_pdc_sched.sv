@@ -1,0 +1,648 @@
+// Unit testbench of pdc_sched with a queue model and the device rule checker
+interface sched_if (
+  input logic clk
+);
+  logic          rst_n;
+  logic [1279:0] cfg;
+  logic [351:0]  tim;
+  logic          ch_init_done;
+  logic          own_traffic;
+  logic          own_refresh;
+  logic          dfi_inflight;
+  logic          pwr_clk_stop;
+  logic [47:0]   rdq_vld;
+  logic [47:0]   rdq_dep_clr;
+  logic [191:0]  rdq_bank;
+  logic [863:0]  rdq_row;
+  logic [287:0]  rdq_col;
+  logic [335:0]  rdq_tag;
+  logic [47:0]   rdq_hit;
+  logic [47:0]   rdq_crit;
+  logic [47:0]   rdq_prom;
+  logic [95:0]   rdq_urg;
+  logic [2303:0] rdq_older;
+  logic [5:0]    rdq_count;
+  logic [31:0]   wrq_vld;
+  logic [31:0]   wrq_dep_clr;
+  logic [127:0]  wrq_bank;
+  logic [575:0]  wrq_row;
+  logic [191:0]  wrq_col;
+  logic [31:0]   wrq_hit;
+  logic [31:0]   wrq_prom;
+  logic [63:0]   wrq_urg;
+  logic [1023:0] wrq_older;
+  logic [5:0]    wrq_count;
+  logic [31:0]   wrq_full;
+  logic [31:0]   wrq_flush;
+  logic [47:0]   sch_rd_issue;
+  logic [31:0]   sch_wr_issue;
+  logic          sch_act_valid;
+  logic [3:0]    sch_act_bank;
+  logic [17:0]   sch_act_row;
+  logic          sch_pre_valid;
+  logic [3:0]    sch_pre_bank;
+  logic          sch_pre_all;
+  logic          v0;
+  logic [4:0]    op0;
+  logic [3:0]    bank0;
+  logic [17:0]   row0;
+  logic [5:0]    col0;
+  logic          ap0;
+  logic [7:0]    tag0;
+  logic [4:0]    widx0;
+  logic          v1;
+  logic [4:0]    op1;
+  logic [3:0]    bank1;
+  logic [17:0]   row1;
+  logic [5:0]    col1;
+  logic          ap1;
+  logic [7:0]    tag1;
+  logic [4:0]    widx1;
+  logic          seq_cmd_valid;
+  logic [4:0]    seq_cmd_op;
+  logic [3:0]    seq_cmd_bank;
+  logic [17:0]   seq_cmd_arg;
+  logic          seq_cmd_ap;
+  logic [7:0]    seq_cmd_tag;
+  logic          seq_cmd_ready;
+  logic          ch_mr4_valid;
+  logic [2:0]    ch_mr4_code;
+  logic          ref_seq_ok;
+  logic          ref_due;
+  logic          ref_overflow;
+  logic          mr4_alarm;
+  logic          sched_idle;
+  logic          sch_pipe_busy;
+  logic [1:0]    sch_pwr_state;
+  logic          sch_wck_on;
+  logic          sch_banks_idle;
+endinterface
+
+package pdc_sched_tb_pkg;
+  import pdc_timing_pkg::*;
+
+  `include "pdc_dfi.vh"
+  `include "pdc_regmap.vh"
+
+  typedef struct {
+    bit      vld;
+    int      bank;
+    int      row;
+    int      col;
+    int      urg;
+    bit      crit;
+    bit      full;
+    longint  born;
+    longint  order;
+    int      tag;
+    bit      hit;
+  } entry_t;
+
+  // traffic, queue model, sequencer and the checks tied to them
+  class sched_env;
+    virtual sched_if vif;
+    timing_set       timing;
+    device_check     dev;
+    string           test;
+    entry_t          rd[48];
+    entry_t          wr[32];
+    longint          cyc;
+    longint          order_count;
+    bit              model_open[16];
+    int              model_row[16];
+    int              rows_per_bank;
+    int              rd_rate;
+    int              wr_rate;
+    bit              alloc_on;
+    int              policy;
+    bit              pair;
+    longint          rd_issued;
+    longint          wr_issued;
+    longint          window_cols;
+    longint          window_cycles;
+    longint          max_age;
+    int              stream_banks[$];
+    bit              seq_busy;
+    int              seq_runs;
+
+    function new(virtual sched_if vif_in, string test_in);
+      vif = vif_in;
+      test = test_in;
+      timing = new();
+      timing.draw(test != "stream");
+      pair = (test == "random") ? $urandom_range(0, 1) : 0;
+      dev = new(timing, pair);
+      policy = (test == "stream") ? 0 : $urandom_range(0, 2);
+      rows_per_bank = $urandom_range(1, 4);
+      rd_rate = $urandom_range(30, 90);
+      wr_rate = $urandom_range(10, 60);
+      alloc_on = 1;
+      order_count = 0;
+      max_age = 0;
+      for (int b = 0; b < 16; b++) begin
+        model_open[b] = 0;
+        model_row[b] = 0;
+      end
+      for (int i = 0; i < 48; i++) rd[i].vld = 0;
+      for (int i = 0; i < 32; i++) wr[i].vld = 0;
+    endfunction
+
+    function logic [1279:0] make_cfg();
+      logic [1279:0] c;
+      c = '0;
+      c[PDC_CFG_SCHED_WM_WR_HI_MSB:PDC_CFG_SCHED_WM_WR_HI_LSB] = 6'd24;
+      c[PDC_CFG_SCHED_WM_WR_LO_MSB:PDC_CFG_SCHED_WM_WR_LO_LSB] = 6'd8;
+      c[PDC_CFG_SCHED_WM_RD_BATCH_MSB:PDC_CFG_SCHED_WM_RD_BATCH_LSB] = 6'd16;
+      c[PDC_CFG_SCHED_WM_WR_BATCH_MSB:PDC_CFG_SCHED_WM_WR_BATCH_LSB] = 6'd16;
+      c[PDC_CFG_SCHED_PAGE_POLICY_MSB:PDC_CFG_SCHED_PAGE_POLICY_LSB] = 2'(policy);
+      c[PDC_CFG_SCHED_PAGE_ADAPT_MIN_MSB:PDC_CFG_SCHED_PAGE_ADAPT_MIN_LSB] = 8'd4;
+      c[PDC_CFG_SCHED_PAGE_ADAPT_MAX_MSB:PDC_CFG_SCHED_PAGE_ADAPT_MAX_LSB] = 8'd64;
+      c[PDC_CFG_SCHED_PAGE_ADAPT_STEP_MSB:PDC_CFG_SCHED_PAGE_ADAPT_STEP_LSB] = 4'd4;
+      c[PDC_CFG_REF_CTRL_EN_LSB] = 1'b1;
+      c[PDC_CFG_REF_CTRL_PB_EN_LSB] = 1'b1;
+      c[PDC_CFG_REF_CTRL_PAIR_LSB] = pair;
+      // The device allows 8 refreshes per bank either way, so the credits stay well inside it.
+      c[PDC_CFG_REF_CTRL_POSTPONE_MSB:PDC_CFG_REF_CTRL_POSTPONE_LSB] = pair ? 8'd40 : 8'd80;
+      c[PDC_CFG_REF_CTRL_PULLIN_MSB:PDC_CFG_REF_CTRL_PULLIN_LSB] = pair ? 8'd24 : 8'd48;
+      c[PDC_CFG_REF_CTRL_AB_THRESH_MSB:PDC_CFG_REF_CTRL_AB_THRESH_LSB] = pair ? 8'd36 : 8'd72;
+      c[PDC_CFG_REF_CTRL2_URGENT_MSB:PDC_CFG_REF_CTRL2_URGENT_LSB] = pair ? 8'd24 : 8'd48;
+      c[PDC_CFG_REF_CTRL2_ALARM_CODE_MSB:PDC_CFG_REF_CTRL2_ALARM_CODE_LSB] = 3'd6;
+      c[PDC_CFG_REF_CTRL2_SEQ_DEBT_MSB:PDC_CFG_REF_CTRL2_SEQ_DEBT_LSB] = 8'd8;
+      c[PDC_CFG_REF_RATE_TABLE_MSB:PDC_CFG_REF_RATE_TABLE_LSB] = 32'h0;
+      return c;
+    endfunction
+
+    function void drive_queues();
+      logic [47:0] rv;
+      logic [31:0] wv;
+      for (int i = 0; i < 48; i++) begin
+        vif.rdq_vld[i] = rd[i].vld;
+        vif.rdq_dep_clr[i] = 1'b1;
+        vif.rdq_bank[i*4 +: 4] = 4'(rd[i].bank);
+        vif.rdq_row[i*18 +: 18] = 18'(rd[i].row);
+        vif.rdq_col[i*6 +: 6] = 6'(rd[i].col);
+        vif.rdq_tag[i*7 +: 7] = 7'(rd[i].tag);
+        vif.rdq_hit[i] = rd[i].vld && rd[i].hit;
+        vif.rdq_crit[i] = rd[i].vld && rd[i].crit;
+        vif.rdq_prom[i] = rd[i].vld && (cyc - rd[i].born > 600);
+        vif.rdq_urg[i*2 +: 2] = 2'(rd[i].urg);
+        for (int j = 0; j < 48; j++) begin
+          vif.rdq_older[i*48 + j] = rd[i].vld && rd[j].vld && (rd[j].order < rd[i].order);
+        end
+      end
+      for (int i = 0; i < 32; i++) begin
+        vif.wrq_vld[i] = wr[i].vld;
+        vif.wrq_dep_clr[i] = 1'b1;
+        vif.wrq_bank[i*4 +: 4] = 4'(wr[i].bank);
+        vif.wrq_row[i*18 +: 18] = 18'(wr[i].row);
+        vif.wrq_col[i*6 +: 6] = 6'(wr[i].col);
+        vif.wrq_hit[i] = wr[i].vld && wr[i].hit;
+        vif.wrq_prom[i] = wr[i].vld && (cyc - wr[i].born > 600);
+        vif.wrq_urg[i*2 +: 2] = 2'(wr[i].urg);
+        vif.wrq_full[i] = wr[i].full;
+        vif.wrq_flush[i] = 1'b0;
+        for (int j = 0; j < 32; j++) begin
+          vif.wrq_older[i*32 + j] = wr[i].vld && wr[j].vld && (wr[j].order < wr[i].order);
+        end
+      end
+      rv = vif.rdq_vld;
+      wv = vif.wrq_vld;
+      vif.rdq_count = 6'($countones(rv));
+      vif.wrq_count = 6'($countones(wv));
+    endfunction
+
+    function void pick_address(output int bank, output int row, output int col);
+      if (test == "stream") begin
+        bank = stream_banks[$urandom_range(0, stream_banks.size() - 1)];
+        row = 5;
+      end else begin
+        bank = $urandom_range(0, 15);
+        row = $urandom_range(0, rows_per_bank - 1) * 1031 + 7;
+      end
+      col = $urandom_range(0, 63);
+    endfunction
+
+    // what the scheduler sent in this cycle
+    function void observe();
+      bit [15:0] closed;
+      dev.cycle(cyc, vif.v0, vif.op0, vif.bank0, vif.row0, vif.ap0,
+                vif.v1, vif.op1, vif.bank1, vif.row1, vif.ap1);
+
+      for (int i = 0; i < 48; i++) begin
+        if (vif.sch_rd_issue[i]) begin
+          bit found = 0;
+          sched_log::check(rd[i].vld, $sformatf("read entry %0d issued while empty", i));
+          if (vif.v0 && vif.op0 == PDC_OP_RD && vif.bank0 == rd[i].bank && vif.col0 == rd[i].col &&
+              vif.tag0 == {1'b0, 7'(rd[i].tag)}) found = 1;
+          if (vif.v1 && vif.op1 == PDC_OP_RD && vif.bank1 == rd[i].bank && vif.col1 == rd[i].col &&
+              vif.tag1 == {1'b0, 7'(rd[i].tag)}) found = 1;
+          sched_log::check(found, $sformatf("read entry %0d issued without its RD", i));
+          sched_log::check(dev.open_row[rd[i].bank] == rd[i].row,
+                           $sformatf("read entry %0d served from another row", i));
+          if (cyc - rd[i].born > max_age) max_age = cyc - rd[i].born;
+          rd[i].vld = 0;
+          rd_issued++;
+          window_cols++;
+        end
+      end
+      for (int i = 0; i < 32; i++) begin
+        if (vif.sch_wr_issue[i]) begin
+          bit found = 0;
+          int op = wr[i].full ? PDC_OP_WR : PDC_OP_MWR;
+          sched_log::check(wr[i].vld, $sformatf("write entry %0d issued while empty", i));
+          if (vif.v0 && vif.op0 == op && vif.bank0 == wr[i].bank && vif.col0 == wr[i].col &&
+              vif.widx0 == 5'(i)) found = 1;
+          if (vif.v1 && vif.op1 == op && vif.bank1 == wr[i].bank && vif.col1 == wr[i].col &&
+              vif.widx1 == 5'(i)) found = 1;
+          sched_log::check(found, $sformatf("write entry %0d issued without its WR", i));
+          sched_log::check(dev.open_row[wr[i].bank] == wr[i].row,
+                           $sformatf("write entry %0d served to another row", i));
+          if (cyc - wr[i].born > max_age) max_age = cyc - wr[i].born;
+          wr[i].vld = 0;
+          wr_issued++;
+          window_cols++;
+        end
+      end
+
+      // row-hit bits: clear the cycle after a close, set two cycles after an ACT
+      closed = '0;
+      if (vif.sch_pre_valid) begin
+        if (vif.sch_pre_all) closed = '1;
+        else closed[vif.sch_pre_bank] = 1'b1;
+      end
+      for (int i = 0; i < 48; i++) begin
+        rd[i].hit = model_open[rd[i].bank] && (model_row[rd[i].bank] == rd[i].row) &&
+                    !closed[rd[i].bank];
+      end
+      for (int i = 0; i < 32; i++) begin
+        wr[i].hit = model_open[wr[i].bank] && (model_row[wr[i].bank] == wr[i].row) &&
+                    !closed[wr[i].bank];
+      end
+      for (int b = 0; b < 16; b++) begin
+        if (closed[b]) model_open[b] = 0;
+      end
+      if (vif.sch_act_valid) begin
+        model_open[vif.sch_act_bank] = 1;
+        model_row[vif.sch_act_bank] = vif.sch_act_row;
+      end
+
+      // the checker's own open-row view must match what the queues are told
+      for (int b = 0; b < 16; b++) begin
+        sched_log::check(model_open[b] == dev.open[b],
+                         $sformatf("bank %0d open state reported wrongly", b));
+      end
+    endfunction
+
+    function void allocate();
+      int slot;
+      int bank;
+      int row;
+      int col;
+      if (!alloc_on) return;
+      if ($urandom_range(0, 99) < rd_rate) begin
+        slot = -1;
+        for (int i = 0; i < 48; i++) begin
+          if (!rd[i].vld && !vif.sch_rd_issue[i] && slot < 0 && $urandom_range(0, 3) == 0) slot = i;
+        end
+        if (slot >= 0) begin
+          pick_address(bank, row, col);
+          rd[slot].vld = 1;
+          rd[slot].bank = bank;
+          rd[slot].row = row;
+          rd[slot].col = col;
+          rd[slot].urg = $urandom_range(0, 3);
+          rd[slot].crit = ($urandom_range(0, 99) < 3);
+          rd[slot].full = 1;
+          rd[slot].born = cyc;
+          rd[slot].order = order_count++;
+          rd[slot].tag = $urandom_range(0, 127);
+          rd[slot].hit = 0;
+        end
+      end
+      if (test != "stream" && $urandom_range(0, 99) < wr_rate) begin
+        slot = -1;
+        for (int i = 0; i < 32; i++) begin
+          if (!wr[i].vld && !vif.sch_wr_issue[i] && slot < 0 && $urandom_range(0, 3) == 0) slot = i;
+        end
+        if (slot >= 0) begin
+          pick_address(bank, row, col);
+          wr[slot].vld = 1;
+          wr[slot].bank = bank;
+          wr[slot].row = row;
+          wr[slot].col = col;
+          wr[slot].urg = $urandom_range(0, 3);
+          wr[slot].crit = 0;
+          wr[slot].full = $urandom_range(0, 3) != 0;
+          wr[slot].born = cyc;
+          wr[slot].order = order_count++;
+          wr[slot].tag = 0;
+          wr[slot].hit = 0;
+        end
+      end
+    endfunction
+
+    function bit queues_empty();
+      for (int i = 0; i < 48; i++) if (rd[i].vld) return 0;
+      for (int i = 0; i < 32; i++) if (wr[i].vld) return 0;
+      return 1;
+    endfunction
+
+    // one command on the sequencer port, waiting for its ready pulse
+    task seq_command(int op, int bank, int arg, bit ap);
+      int waited = 0;
+      vif.seq_cmd_valid = 1;
+      vif.seq_cmd_op = 5'(op);
+      vif.seq_cmd_bank = 4'(bank);
+      vif.seq_cmd_arg = 18'(arg);
+      vif.seq_cmd_ap = ap;
+      vif.seq_cmd_tag = 8'h80;
+      do begin
+        @(negedge vif.clk);
+        waited++;
+      end while (!vif.seq_cmd_ready && waited < 5000);
+      sched_log::check(vif.seq_cmd_ready, $sformatf("sequencer op %0d never issued", op));
+      @(posedge vif.clk);
+      #1;
+      vif.seq_cmd_valid = 0;
+    endtask
+
+    task wait_cycles(int n);
+      repeat (n) @(posedge vif.clk);
+      #1;
+    endtask
+
+    // a sequence that owns the channel
+    task run_sequence();
+      int kind = $urandom_range(0, 3);
+      int waited = 0;
+      seq_busy = 1;
+      @(posedge vif.clk);
+      #1;
+      vif.own_traffic = 0;
+      vif.own_refresh = 0;
+      do begin
+        @(posedge vif.clk);
+        #1;
+        waited++;
+      end while (vif.sch_pipe_busy && waited < 100);
+      sched_log::check(!vif.sch_pipe_busy, "pipe still busy after ownership moved");
+      case (kind)
+        0: begin
+          seq_command(PDC_OP_MRW1, 0, 18'h0D05, 0);
+          seq_command(PDC_OP_MRW1, 0, 18'h0E06, 0);
+          seq_command(PDC_OP_MRR, 0, 18'h0400, 0);
+        end
+        1: begin
+          seq_command(PDC_OP_MPC, 0, PDC_MPC_ZQ_START, 0);
+          seq_command(PDC_OP_MPC, 0, PDC_MPC_ZQ_LATCH, 0);
+          seq_command(PDC_OP_MRR, 0, 18'h0400, 0);
+        end
+        2: begin
+          seq_command(PDC_OP_PREAB, 0, 0, 0);
+          seq_command(PDC_OP_PDE, 0, 0, 0);
+          wait_cycles($urandom_range(1, 40));
+          seq_command(PDC_OP_PDX, 0, 0, 0);
+        end
+        default: begin
+          seq_command(PDC_OP_PREAB, 0, 0, 0);
+          if (!vif.ref_seq_ok) seq_command(PDC_OP_REFAB, 0, 0, 0);
+          seq_command(PDC_OP_SRE, 0, 0, 0);
+          wait_cycles($urandom_range(1, 400));
+          seq_command(PDC_OP_SRX, 0, 0, 0);
+        end
+      endcase
+      @(posedge vif.clk);
+      #1;
+      vif.own_traffic = 1;
+      vif.own_refresh = 1;
+      seq_busy = 0;
+      seq_runs++;
+    endtask
+
+    task run(int cycles);
+      int drain_limit = 20000;
+      fork
+        begin
+          for (cyc = 0; cyc < cycles + drain_limit; cyc++) begin
+            @(negedge vif.clk);
+            observe();
+            if (cyc == cycles) alloc_on = 0;
+            if (test == "stream" && cyc == 2000) begin
+              window_cols = 0;
+              window_cycles = cyc;
+            end
+            if (test == "stream" && cyc == cycles) begin
+              window_cycles = cyc - window_cycles;
+            end
+            allocate();
+            @(posedge vif.clk);
+            #1;
+            drive_queues();
+            if (!alloc_on && queues_empty() && !seq_busy) break;
+          end
+        end
+        begin
+          if (test == "seq") begin
+            while (alloc_on) begin
+              wait_cycles($urandom_range(200, 1500));
+              if (alloc_on) run_sequence();
+            end
+          end
+        end
+      join
+      if (!queues_empty()) begin
+        for (int i = 0; i < 48; i++) begin
+          if (rd[i].vld) begin
+            $display("left: read %0d bank %0d row %0d hit %0d born %0d open %0d row %0d", i,
+                     rd[i].bank, rd[i].row, rd[i].hit, rd[i].born, dev.open[rd[i].bank],
+                     dev.open_row[rd[i].bank]);
+          end
+        end
+        for (int i = 0; i < 32; i++) begin
+          if (wr[i].vld) begin
+            $display("left: write %0d bank %0d row %0d hit %0d born %0d open %0d row %0d", i,
+                     wr[i].bank, wr[i].row, wr[i].hit, wr[i].born, dev.open[wr[i].bank],
+                     dev.open_row[wr[i].bank]);
+          end
+        end
+      end
+      sched_log::check(queues_empty(), "queues did not drain");
+    endtask
+  endclass
+endpackage
+
+module tb_pdc_sched;
+  import pdc_timing_pkg::*;
+  import pdc_sched_tb_pkg::*;
+
+  logic clk = 1'b0;
+  always #1 clk = !clk;
+
+  sched_if bus (.clk(clk));
+
+  pdc_sched #(
+    .RDQ_DEPTH(48),
+    .WRQ_DEPTH(32)
+  ) dut (
+    .clk              (clk),
+    .rst_n            (bus.rst_n),
+    .cfg              (bus.cfg),
+    .tim              (bus.tim),
+    .ch_init_done     (bus.ch_init_done),
+    .own_traffic      (bus.own_traffic),
+    .own_refresh      (bus.own_refresh),
+    .dfi_inflight     (bus.dfi_inflight),
+    .pwr_clk_stop     (bus.pwr_clk_stop),
+    .rdq_vld          (bus.rdq_vld),
+    .rdq_dep_clr      (bus.rdq_dep_clr),
+    .rdq_bank         (bus.rdq_bank),
+    .rdq_row          (bus.rdq_row),
+    .rdq_col          (bus.rdq_col),
+    .rdq_tag          (bus.rdq_tag),
+    .rdq_hit          (bus.rdq_hit),
+    .rdq_crit         (bus.rdq_crit),
+    .rdq_prom         (bus.rdq_prom),
+    .rdq_urg          (bus.rdq_urg),
+    .rdq_older        (bus.rdq_older),
+    .rdq_count        (bus.rdq_count),
+    .wrq_vld          (bus.wrq_vld),
+    .wrq_dep_clr      (bus.wrq_dep_clr),
+    .wrq_bank         (bus.wrq_bank),
+    .wrq_row          (bus.wrq_row),
+    .wrq_col          (bus.wrq_col),
+    .wrq_hit          (bus.wrq_hit),
+    .wrq_prom         (bus.wrq_prom),
+    .wrq_urg          (bus.wrq_urg),
+    .wrq_older        (bus.wrq_older),
+    .wrq_count        (bus.wrq_count),
+    .wrq_full         (bus.wrq_full),
+    .wrq_flush        (bus.wrq_flush),
+    .sch_rd_issue     (bus.sch_rd_issue),
+    .sch_wr_issue     (bus.sch_wr_issue),
+    .sch_act_valid    (bus.sch_act_valid),
+    .sch_act_bank     (bus.sch_act_bank),
+    .sch_act_row      (bus.sch_act_row),
+    .sch_pre_valid    (bus.sch_pre_valid),
+    .sch_pre_bank     (bus.sch_pre_bank),
+    .sch_pre_all      (bus.sch_pre_all),
+    .sch_cmd_valid_ph0(bus.v0),
+    .sch_cmd_op_ph0   (bus.op0),
+    .sch_cmd_bank_ph0 (bus.bank0),
+    .sch_cmd_row_ph0  (bus.row0),
+    .sch_cmd_col_ph0  (bus.col0),
+    .sch_cmd_ap_ph0   (bus.ap0),
+    .sch_cmd_tag_ph0  (bus.tag0),
+    .sch_cmd_widx_ph0 (bus.widx0),
+    .sch_cmd_valid_ph1(bus.v1),
+    .sch_cmd_op_ph1   (bus.op1),
+    .sch_cmd_bank_ph1 (bus.bank1),
+    .sch_cmd_row_ph1  (bus.row1),
+    .sch_cmd_col_ph1  (bus.col1),
+    .sch_cmd_ap_ph1   (bus.ap1),
+    .sch_cmd_tag_ph1  (bus.tag1),
+    .sch_cmd_widx_ph1 (bus.widx1),
+    .seq_cmd_valid    (bus.seq_cmd_valid),
+    .seq_cmd_op       (bus.seq_cmd_op),
+    .seq_cmd_bank     (bus.seq_cmd_bank),
+    .seq_cmd_arg      (bus.seq_cmd_arg),
+    .seq_cmd_ap       (bus.seq_cmd_ap),
+    .seq_cmd_tag      (bus.seq_cmd_tag),
+    .seq_cmd_ready    (bus.seq_cmd_ready),
+    .ch_mr4_valid     (bus.ch_mr4_valid),
+    .ch_mr4_code      (bus.ch_mr4_code),
+    .ref_seq_ok       (bus.ref_seq_ok),
+    .ref_due          (bus.ref_due),
+    .ref_overflow     (bus.ref_overflow),
+    .mr4_alarm        (bus.mr4_alarm),
+    .sched_idle       (bus.sched_idle),
+    .sch_pipe_busy    (bus.sch_pipe_busy),
+    .sch_pwr_state    (bus.sch_pwr_state),
+    .sch_wck_on       (bus.sch_wck_on),
+    .sch_banks_idle   (bus.sch_banks_idle)
+  );
+
+  // refresh overflow is an error in every test here
+  always @(posedge clk) begin
+    if (bus.rst_n && bus.ref_overflow) begin
+      sched_log::check(0, "refresh debt overflow");
+    end
+  end
+
+  initial begin
+    sched_env env;
+    string    test;
+    int       seed;
+    int       cycles;
+    real      rate;
+
+    if (!$value$plusargs("test=%s", test)) test = "sched_random";
+    if (test.substr(0, 5) == "sched_") test = test.substr(6, test.len() - 1);
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    if (test != "random" && test != "stream" && test != "seq") begin
+      $display("unknown test %s", test);
+      $display("TEST FAILED");
+      $fatal(1, "unknown test");
+    end
+    cycles = (test == "stream") ? 12000 : 30000;
+
+    env = new(bus, test);
+    if (test == "stream") begin
+      env.stream_banks.push_back(0);
+      env.stream_banks.push_back(5);
+      env.stream_banks.push_back(10);
+      env.rd_rate = 100;
+    end
+    $display("test %s seed %0d policy %0d pair %0d", test, seed, env.policy, env.pair);
+
+    bus.rst_n = 1'b0;
+    bus.cfg = env.make_cfg();
+    bus.tim = env.timing.pack();
+    bus.ch_init_done = 1'b0;
+    bus.own_traffic = 1'b0;
+    bus.own_refresh = 1'b0;
+    bus.dfi_inflight = 1'b0;
+    bus.pwr_clk_stop = 1'b0;
+    bus.seq_cmd_valid = 1'b0;
+    bus.seq_cmd_op = '0;
+    bus.seq_cmd_bank = '0;
+    bus.seq_cmd_arg = '0;
+    bus.seq_cmd_ap = 1'b0;
+    bus.seq_cmd_tag = '0;
+    bus.ch_mr4_valid = 1'b0;
+    bus.ch_mr4_code = '0;
+    env.drive_queues();
+    repeat (4) @(posedge clk);
+    #1;
+    bus.rst_n = 1'b1;
+    repeat (4) @(posedge clk);
+    #1;
+
+    // Accrual starts with init done. The checker is told at the same command clock.
+    bus.ch_init_done = 1'b1;
+    bus.own_traffic = 1'b1;
+    bus.own_refresh = 1'b1;
+    env.cyc = 0;
+    env.dev.start_accrual(2);
+    env.run(cycles);
+
+    $display("reads %0d writes %0d refreshes %0d oldest %0d cycles", env.rd_issued,
+             env.wr_issued, env.dev.refresh_count, env.max_age);
+    sched_log::check(env.dev.refresh_count > 0, "no refresh was sent");
+    if (test == "seq") begin
+      $display("sequences %0d", env.seq_runs);
+      sched_log::check(env.seq_runs > 4, "too few sequences ran");
+    end
+    sched_log::check(env.max_age < 3000, $sformatf("an entry waited %0d cycles", env.max_age));
+    if (test == "stream") begin
+      rate = real'(env.window_cols) / real'(env.window_cycles);
+      $display("column commands per cycle %0.3f", rate);
+      sched_log::check(rate >= 0.9, $sformatf("row-hit stream at %0.3f per cycle", rate));
+    end
+    if (sched_log::finish()) begin
+      $finish;
+    end else begin
+      $fatal(1, "test failed");
+    end
+  end
+endmodule

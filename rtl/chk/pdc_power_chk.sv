@@ -1,0 +1,91 @@
+// Command, clock stop and low-power handshake rules of pdc_power
+module pdc_power_chk (
+  input logic       clk,
+  input logic       rst_n,
+  input logic       arb_pwr_gnt,
+  input logic       pwr_cmd_valid,
+  input logic [4:0] pwr_cmd_op,
+  input logic       pwr_cmd_ready,
+  input logic       gseq_own,
+  input logic [3:0] ch_pwr_state,
+  input logic       dfi_lp_req,
+  input logic       dfi_lp_ack,
+  input logic       dfi_dram_clk_disable,
+  input logic [3:0] pwr_state,
+  input logic [1:0] pwr_dev,
+  input logic       pwr_clk_stopped
+);
+
+  localparam logic [4:0] OP_SRX = 5'd16;
+  localparam logic [4:0] OP_PDX = 5'd18;
+  localparam logic [3:0] P_RESIDENT = 4'd5;
+  localparam logic [3:0] P_BLOCKED = 4'd13;
+  localparam logic [1:0] DEV_SR = 2'd2;
+
+  // commands
+  a_cmd_granted: assert property (@(posedge clk) disable iff (!rst_n)
+    pwr_cmd_valid |-> arb_pwr_gnt)
+    else $error("power command without the channel");
+
+  a_cmd_held: assert property (@(posedge clk) disable iff (!rst_n)
+    pwr_cmd_valid && !pwr_cmd_ready |=> pwr_cmd_valid && $stable(pwr_cmd_op))
+    else $error("power command withdrawn before it was issued");
+
+  a_cmd_clock_running: assert property (@(posedge clk) disable iff (!rst_n)
+    pwr_cmd_valid |-> !dfi_dram_clk_disable)
+    else $error("power command with the device clock stopped");
+
+  a_exit_after_clock: assert property (@(posedge clk) disable iff (!rst_n)
+    pwr_cmd_valid && (pwr_cmd_op inside {OP_SRX, OP_PDX})
+      |-> !$past(dfi_dram_clk_disable, 1) && !$past(dfi_dram_clk_disable, 2))
+    else $error("PDX or SRX less than 2 cycles after the clock restart");
+
+  // low-power handshake
+  a_lp_release_after_ack: assert property (@(posedge clk) disable iff (!rst_n)
+    $fell(dfi_lp_req) && (pwr_state != P_BLOCKED) |-> $past(dfi_lp_ack))
+    else $error("lp request dropped before the PHY acknowledged it");
+
+  a_lp_raise_after_release: assert property (@(posedge clk) disable iff (!rst_n)
+    $rose(dfi_lp_req) |-> $past(!dfi_lp_ack))
+    else $error("lp request raised while the previous acknowledge is still high");
+
+  // A PHY_TIMEOUT abort is the one place where lp_req falls without an acknowledge.
+  a_blocked_sticky: assert property (@(posedge clk) disable iff (!rst_n)
+    pwr_state == P_BLOCKED |=> pwr_state == P_BLOCKED)
+    else $error("power manager left the blocked state without a reset");
+
+  a_blocked_quiet: assert property (@(posedge clk) disable iff (!rst_n)
+    pwr_state == P_BLOCKED |-> !pwr_cmd_valid && !dfi_lp_req)
+    else $error("command or lp request after a PHY timeout");
+
+  // states
+  a_state_range: assert property (@(posedge clk) disable iff (!rst_n)
+    ch_pwr_state <= 4'd4)
+    else $error("power state %0d out of range", ch_pwr_state);
+
+  a_deep_from_sr: assert property (@(posedge clk) disable iff (!rst_n)
+    $rose(ch_pwr_state == 4'd4) |-> $past(ch_pwr_state == 4'd2))
+    else $error("deep sleep entered from a state other than self-refresh");
+
+  a_handover_in_sr: assert property (@(posedge clk) disable iff (!rst_n)
+    gseq_own && (pwr_state == P_RESIDENT) |-> (pwr_dev == DEV_SR) && !pwr_clk_stopped)
+    else $error("global sequence took over a low-power state other than self-refresh");
+
+endmodule
+
+bind pdc_power pdc_power_chk u_pdc_power_chk (
+  .clk                 (clk),
+  .rst_n               (rst_n),
+  .arb_pwr_gnt         (arb_pwr_gnt),
+  .pwr_cmd_valid       (pwr_cmd_valid),
+  .pwr_cmd_op          (pwr_cmd_op),
+  .pwr_cmd_ready       (pwr_cmd_ready),
+  .gseq_own            (gseq_own),
+  .ch_pwr_state        (ch_pwr_state),
+  .dfi_lp_req          (dfi_lp_req),
+  .dfi_lp_ack          (dfi_lp_ack),
+  .dfi_dram_clk_disable(dfi_dram_clk_disable),
+  .pwr_state           (pwr_state),
+  .pwr_dev             (pwr_dev),
+  .pwr_clk_stopped     (pwr_clk_stopped)
+);

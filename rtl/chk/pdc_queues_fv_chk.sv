@@ -1,0 +1,301 @@
+// Same-address ordering of admission and the command queues against a ghost admission order
+module pdc_queues_fv_chk #(
+    parameter int N  = 48,
+    parameter int M  = 32,
+    parameter int RI = (N > 1) ? $clog2(N) : 1,
+    parameter int WI = (M > 1) ? $clog2(M) : 1
+) (
+    input logic            clk,
+    input logic            rst_n,
+    input logic [  RI-1:0] rdq_alloc_idx,
+    input logic            adm_rd_take_s0,
+    input logic [  WI-1:0] wrq_alloc_idx,
+    input logic            adm_wr_take_s0,
+    input logic            adm_rd_valid_s1,
+    input logic [     3:0] adm_rd_bank_s1,
+    input logic [    17:0] adm_rd_row_s1,
+    input logic [     5:0] adm_rd_col_s1,
+    input logic            adm_wr_valid_s1,
+    input logic [     3:0] adm_wr_bank_s1,
+    input logic [    17:0] adm_wr_row_s1,
+    input logic [     5:0] adm_wr_col_s1,
+    input logic            adm_wb_we,
+    input logic [    31:0] adm_wb_strb,
+    input logic            adm_rd_valid_s2,
+    input logic            adm_rd_release_s2,
+    input logic [  RI-1:0] adm_rd_idx_s2,
+    input logic            adm_wr_valid_s2,
+    input logic [  WI-1:0] adm_wr_idx_s2,
+    input logic            adm_fwd_valid,
+    input logic [  WI-1:0] adm_fwd_idx,
+    input logic [   N-1:0] rdq_vld,
+    input logic [   N-1:0] rdq_dep_clr,
+    input logic [   M-1:0] wrq_vld,
+    input logic [   M-1:0] wrq_dep_clr,
+    input logic [   N-1:0] rd_dep_vld,
+    input logic [N*WI-1:0] rd_dep_idx,
+    input logic [ M*N-1:0] wr_dep_rd,
+    input logic [   M-1:0] wr_dep_vld,
+    input logic [M*WI-1:0] wr_dep_idx,
+    input logic [   N-1:0] sch_rd_issue,
+    input logic [   M-1:0] sch_wr_issue
+);
+
+  // Slots 0..N-1 are read entries and N..N+M-1 write entries, each from its _s1 admission
+  // until its issue, or until its forward for a read.
+  localparam int S = N + M;
+  localparam int AW = 28;
+
+  // ghost pipeline
+  logic                  rd_v_s1_q;
+  logic [          RI-1:0] rd_idx_s1_q;
+  logic                  rd_v_s2_q;
+  logic [          RI-1:0] rd_idx_s2_q;
+  logic                  wr_v_s1_q;
+  logic [          WI-1:0] wr_idx_s1_q;
+  logic                  wr_v_s2_q;
+  logic [          WI-1:0] wr_idx_s2_q;
+
+  // ghost entries
+  logic [         S-1:0] live_q;
+  logic [         S-1:0] queued_q;
+  logic [S-1:0][S-1:0] older_q;
+  logic [S-1:0][AW-1:0] addr_q;
+  logic [         M-1:0] full_q;
+  logic [         S-1:0] live_d;
+  logic [         S-1:0] queued_d;
+  logic [S-1:0][S-1:0] older_d;
+  logic [         S-1:0] gone;
+  logic [         S-1:0] rd_new;
+  logic [         S-1:0] wr_new;
+
+  always_comb begin
+    gone = {sch_wr_issue, sch_rd_issue};
+    if (rd_v_s2_q && adm_rd_release_s2) gone[rd_idx_s2_q] = 1'b1;
+    rd_new = '0;
+    if (rd_v_s1_q) rd_new[rd_idx_s1_q] = 1'b1;
+    wr_new = '0;
+    if (wr_v_s1_q) wr_new[N+wr_idx_s1_q] = 1'b1;
+
+    live_d = (live_q & ~gone) | rd_new | wr_new;
+    queued_d = queued_q & ~gone;
+    if (adm_rd_valid_s2) queued_d[adm_rd_idx_s2] = 1'b1;
+    if (adm_wr_valid_s2) queued_d[N+adm_wr_idx_s2] = 1'b1;
+
+    // A new slot is younger than every live one, and the read of the same cycle comes first.
+    for (int x = 0; x < S; x++) begin
+      older_d[x] = older_q[x] & ~(rd_new | wr_new);
+      if (rd_new[x]) older_d[x] = live_q;
+      if (wr_new[x]) older_d[x] = live_q | rd_new;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_v_s1_q <= 1'b0;
+      rd_v_s2_q <= 1'b0;
+      wr_v_s1_q <= 1'b0;
+      wr_v_s2_q <= 1'b0;
+      live_q    <= '0;
+      queued_q  <= '0;
+      older_q   <= '0;
+    end else begin
+      rd_v_s1_q <= adm_rd_take_s0;
+      rd_v_s2_q <= rd_v_s1_q;
+      wr_v_s1_q <= adm_wr_take_s0;
+      wr_v_s2_q <= wr_v_s1_q;
+      live_q    <= live_d;
+      queued_q  <= queued_d;
+      older_q   <= older_d;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (adm_rd_take_s0) rd_idx_s1_q <= rdq_alloc_idx;
+    if (adm_wr_take_s0) wr_idx_s1_q <= wrq_alloc_idx;
+    rd_idx_s2_q <= rd_idx_s1_q;
+    wr_idx_s2_q <= wr_idx_s1_q;
+    if (rd_v_s1_q) addr_q[rd_idx_s1_q] <= {adm_rd_bank_s1, adm_rd_row_s1, adm_rd_col_s1};
+    if (wr_v_s1_q) begin
+      addr_q[N+wr_idx_s1_q] <= {adm_wr_bank_s1, adm_wr_row_s1, adm_wr_col_s1};
+      full_q[wr_idx_s1_q]   <= &adm_wb_strb;
+    end
+  end
+
+  // order relations
+  logic [S-1:0][M-1:0] wr_before;
+  logic [S-1:0][M-1:0] wr_youngest;
+  logic [S-1:0][S-1:0] conflict;
+  logic [S-1:0]        has_older;
+  logic [S-1:0]        dep_clr;
+
+  assign dep_clr = {wrq_dep_clr, rdq_dep_clr};
+
+  always_comb begin
+    for (int x = 0; x < S; x++) begin
+      for (int y = 0; y < S; y++) begin
+        conflict[x][y] = live_q[y] && older_q[x][y] && (addr_q[x] == addr_q[y]) &&
+                         ((x >= N) || (y >= N));
+      end
+      for (int w = 0; w < M; w++) begin
+        wr_before[x][w] = conflict[x][N+w];
+      end
+      has_older[x] = |(older_q[x] & live_q);
+    end
+    for (int x = 0; x < S; x++) begin
+      for (int w = 0; w < M; w++) begin
+        wr_youngest[x][w] = wr_before[x][w];
+        for (int v = 0; v < M; v++) begin
+          if (wr_before[x][v] && older_q[N+v][N+w]) wr_youngest[x][w] = 1'b0;
+        end
+      end
+    end
+  end
+
+  // properties
+  logic ok_pipe;
+  logic ok_queued;
+  logic ok_rd_dep;
+  logic ok_wr_dep;
+  logic ok_rd_ready;
+  logic ok_wr_ready;
+  logic ok_forward;
+  logic ok_wr_order;
+  logic ok_oldest;
+
+  always_comb begin
+    ok_pipe = (adm_rd_valid_s1 == rd_v_s1_q) && (adm_wr_valid_s1 == wr_v_s1_q) &&
+              (adm_wb_we == wr_v_s1_q) &&
+              ((adm_rd_valid_s2 || adm_rd_release_s2) == rd_v_s2_q) &&
+              !(adm_rd_valid_s2 && adm_rd_release_s2) &&
+              (!rd_v_s2_q || (adm_rd_idx_s2 == rd_idx_s2_q)) &&
+              (adm_wr_valid_s2 == wr_v_s2_q) &&
+              (!wr_v_s2_q || (adm_wr_idx_s2 == wr_idx_s2_q));
+    ok_queued = (rdq_vld == queued_q[N-1:0]) && (wrq_vld == queued_q[S-1:N]);
+
+    // a queued read waits exactly for the youngest older write of its granule
+    ok_rd_dep = 1'b1;
+    ok_rd_ready = 1'b1;
+    for (int r = 0; r < N; r++) begin
+      if (rdq_vld[r]) begin
+        if (rd_dep_vld[r] != (wr_youngest[r] != '0)) ok_rd_dep = 1'b0;
+        if (rd_dep_vld[r] && !(wrq_vld[rd_dep_idx[r*WI+:WI]] &&
+                               wr_youngest[r][rd_dep_idx[r*WI+:WI]])) ok_rd_dep = 1'b0;
+        if (rdq_dep_clr[r] && (wr_before[r] != '0)) ok_rd_ready = 1'b0;
+      end
+    end
+
+    // a queued write waits for every older read and the youngest older write of its granule
+    ok_wr_dep = 1'b1;
+    ok_wr_ready = 1'b1;
+    for (int w = 0; w < M; w++) begin
+      if (wrq_vld[w]) begin
+        if (wr_dep_rd[w*N+:N] != conflict[N+w][N-1:0]) ok_wr_dep = 1'b0;
+        if ((wr_dep_rd[w*N+:N] & ~rdq_vld) != '0) ok_wr_dep = 1'b0;
+        if (wr_dep_vld[w] != (wr_youngest[N+w] != '0)) ok_wr_dep = 1'b0;
+        if (wr_dep_vld[w] && !(wrq_vld[wr_dep_idx[w*WI+:WI]] &&
+                               wr_youngest[N+w][wr_dep_idx[w*WI+:WI]])) ok_wr_dep = 1'b0;
+        if (wrq_dep_clr[w] && (conflict[N+w] != '0)) ok_wr_ready = 1'b0;
+      end
+    end
+
+    // forwards come from the youngest older write, full and not issuing
+    ok_forward = !adm_fwd_valid ||
+                 (rd_v_s2_q && wr_youngest[rd_idx_s2_q][adm_fwd_idx] && full_q[adm_fwd_idx] &&
+                  !sch_wr_issue[adm_fwd_idx]);
+
+    ok_wr_order = 1'b1;
+    for (int w = 0; w < M; w++) begin
+      if (sch_wr_issue[w] && (wr_before[N+w] != '0)) ok_wr_order = 1'b0;
+    end
+
+    // the oldest queued entry is free to go
+    ok_oldest = 1'b1;
+    for (int x = 0; x < S; x++) begin
+      if (queued_q[x] && !has_older[x] && !dep_clr[x]) ok_oldest = 1'b0;
+    end
+  end
+
+`ifndef FORMAL
+  a_fv_pipe :
+  assert property (@(posedge clk) disable iff (!rst_n) ok_pipe)
+  else $error("admission pipeline differs from the ghost _s1/_s2 view");
+
+  a_fv_queued :
+  assert property (@(posedge clk) disable iff (!rst_n) ok_queued)
+  else $error("queue valid bits differ from the ghost queued entries");
+
+  a_fv_rd_dep :
+  assert property (@(posedge clk) disable iff (!rst_n) ok_rd_dep)
+  else $error("a read does not wait for exactly the youngest older write of its granule");
+
+  a_fv_wr_dep :
+  assert property (@(posedge clk) disable iff (!rst_n) ok_wr_dep)
+  else $error("a write does not wait for exactly its older reads and youngest older write");
+
+  a_fv_rd_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) ok_rd_ready)
+  else $error("a read is issuable while an older write of its granule is unissued");
+
+  a_fv_wr_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) ok_wr_ready)
+  else $error("a write is issuable while an older access to its granule is unissued");
+
+  a_fv_forward :
+  assert property (@(posedge clk) disable iff (!rst_n) ok_forward)
+  else $error("forward from write %0d, which is not the youngest older full write", adm_fwd_idx);
+
+  a_fv_wr_order :
+  assert property (@(posedge clk) disable iff (!rst_n) ok_wr_order)
+  else $error("writes to one granule issue out of admission order");
+
+  a_fv_oldest :
+  assert property (@(posedge clk) disable iff (!rst_n) ok_oldest)
+  else $error("the oldest queued entry has a dependency");
+`endif
+
+endmodule
+
+`ifndef FORMAL
+bind pdc_channel pdc_queues_fv_chk #(
+    .N (RDQ_DEPTH),
+    .M (WRQ_DEPTH),
+    .RI(RI),
+    .WI(WI)
+) u_queues_fv_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .rdq_alloc_idx    (rdq_alloc_idx),
+    .adm_rd_take_s0   (adm_rd_take_s0),
+    .wrq_alloc_idx    (wrq_alloc_idx),
+    .adm_wr_take_s0   (adm_wr_take_s0),
+    .adm_rd_valid_s1  (adm_rd_valid_s1),
+    .adm_rd_bank_s1   (adm_rd_bank_s1),
+    .adm_rd_row_s1    (adm_rd_row_s1),
+    .adm_rd_col_s1    (adm_rd_col_s1),
+    .adm_wr_valid_s1  (adm_wr_valid_s1),
+    .adm_wr_bank_s1   (adm_wr_bank_s1),
+    .adm_wr_row_s1    (adm_wr_row_s1),
+    .adm_wr_col_s1    (adm_wr_col_s1),
+    .adm_wb_we        (adm_wb_we),
+    .adm_wb_strb      (adm_wb_strb),
+    .adm_rd_valid_s2  (adm_rd_valid_s2),
+    .adm_rd_release_s2(adm_rd_release_s2),
+    .adm_rd_idx_s2    (adm_rd_idx_s2),
+    .adm_wr_valid_s2  (adm_wr_valid_s2),
+    .adm_wr_idx_s2    (adm_wr_idx_s2),
+    .adm_fwd_valid    (adm_fwd_valid),
+    .adm_fwd_idx      (adm_fwd_idx),
+    .rdq_vld          (rdq_vld),
+    .rdq_dep_clr      (rdq_dep_clr),
+    .wrq_vld          (wrq_vld),
+    .wrq_dep_clr      (wrq_dep_clr),
+    .rd_dep_vld       (u_rd_queue.dep_vld_q),
+    .rd_dep_idx       (u_rd_queue.dep_idx_q),
+    .wr_dep_rd        (u_wr_queue.dep_rd_q),
+    .wr_dep_vld       (u_wr_queue.dep_wr_vld_q),
+    .wr_dep_idx       (u_wr_queue.dep_wr_idx_q),
+    .sch_rd_issue     (sch_rd_issue),
+    .sch_wr_issue     (sch_wr_issue)
+);
+`endif

@@ -1,0 +1,100 @@
+// Invariants of pdc_rd_queue
+module pdc_rd_queue_chk #(
+    parameter int RDQ_DEPTH = 48,
+    parameter int RDQ_CRIT  = 4,
+    parameter int RI        = 6,
+    parameter int CW        = 6
+) (
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic                           rdq_alloc_vld,
+    input logic                           rdq_alloc_norm,
+    input logic [                 RI-1:0] rdq_alloc_idx,
+    input logic                           adm_rd_take_s0,
+    input logic                           adm_rd_valid_s2,
+    input logic                           adm_rd_release_s2,
+    input logic [                 RI-1:0] adm_rd_idx_s2,
+    input logic [          RDQ_DEPTH-1:0] sch_rd_issue,
+    input logic [          RDQ_DEPTH-1:0] busy_q,
+    input logic [          RDQ_DEPTH-1:0] vld_q,
+    input logic [                 CW-1:0] free_cnt_q,
+    input logic [                 CW-1:0] count_q,
+    input logic [          RDQ_DEPTH-1:0] rdq_lkp_wr_s2,
+    input logic [RDQ_DEPTH*RDQ_DEPTH-1:0] rdq_older
+);
+
+  localparam int N = RDQ_DEPTH;
+
+  function automatic bit order_ok(logic [N*N-1:0] older, logic [N-1:0] vld);
+    for (int i = 0; i < N; i++) begin
+      for (int j = 0; j < N; j++) begin
+        if (older[i*N+j] && !(vld[i] && vld[j] && !older[j*N+i])) return 1'b0;
+        if ((i != j) && vld[i] && vld[j] && !(older[i*N+j] || older[j*N+i])) return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // allocation
+  a_take_offered :
+  assert property (@(posedge clk) disable iff (!rst_n) adm_rd_take_s0 |-> rdq_alloc_vld)
+  else $error("read index taken while none is offered");
+
+  a_offer_free :
+  assert property (@(posedge clk) disable iff (!rst_n) rdq_alloc_vld |-> !busy_q[rdq_alloc_idx])
+  else $error("offered read index %0d is in use", rdq_alloc_idx);
+
+  a_norm_margin :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rdq_alloc_norm |-> (int'(free_cnt_q) > RDQ_CRIT))
+  else $error("normal read allowed with %0d free entries", free_cnt_q);
+
+  a_free_count :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(free_cnt_q) == N - $countones(busy_q))
+  else $error("free count %0d does not match occupancy", free_cnt_q);
+
+  // entry write and release
+  a_write_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    adm_rd_valid_s2 |-> (busy_q[adm_rd_idx_s2] && !vld_q[adm_rd_idx_s2]))
+  else $error("read entry %0d written twice or without reservation", adm_rd_idx_s2);
+
+  a_release_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    adm_rd_release_s2 |-> (busy_q[adm_rd_idx_s2] && !vld_q[adm_rd_idx_s2] && !adm_rd_valid_s2))
+  else $error("released read index %0d was not a reservation", adm_rd_idx_s2);
+
+  a_vld_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n) (vld_q & ~busy_q) == '0)
+  else $error("valid read entry outside the reserved set");
+
+  a_count :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(count_q) == $countones(vld_q))
+  else $error("rdq_count %0d does not match valid entries", count_q);
+
+  // issue
+  a_issue_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(sch_rd_issue))
+  else $error("more than one read issued in a cycle");
+
+  a_issue_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) (sch_rd_issue & ~vld_q) == '0)
+  else $error("issue of an empty read entry");
+
+  // lookup and order
+  a_lookup_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) (rdq_lkp_wr_s2 & ~vld_q) == '0)
+  else $error("lookup result names an empty read entry");
+
+  a_age_order :
+  assert property (@(posedge clk) disable iff (!rst_n) order_ok(rdq_older, vld_q))
+  else $error("read age matrix is not a strict order of the valid entries");
+
+endmodule
+
+bind pdc_rd_queue pdc_rd_queue_chk #(
+    .RDQ_DEPTH(RDQ_DEPTH),
+    .RDQ_CRIT (RDQ_CRIT),
+    .RI       (RI),
+    .CW       (CW)
+) u_chk (.*);

@@ -1,0 +1,52 @@
+// Access timing and interrupt rules of pdc_regs
+module pdc_regs_chk (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        reg_req,
+    input logic        reg_ack,
+    input logic [10:0] int_status,
+    input logic [10:0] int_enable,
+    input logic [10:0] int_event,
+    input logic        irq,
+    input logic        load_pending,
+    input logic [ 1:0] ch_idle
+);
+
+  a_ack_after_two :
+  assert property (@(posedge clk) disable iff (!rst_n) reg_req |-> ##2 reg_ack)
+  else $error("register access not answered two cycles later");
+
+  a_ack_needs_req :
+  assert property (@(posedge clk) disable iff (!rst_n) reg_ack |-> $past(reg_req, 2))
+  else $error("register answer without a request");
+
+  a_irq_level :
+  assert property (@(posedge clk) disable iff (!rst_n) irq == |(int_status & int_enable))
+  else $error("irq does not follow INT_STATUS and INT_ENABLE");
+
+  a_event_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) |int_event |=> ((int_status & $past(
+      int_event
+  )) == $past(
+      int_event
+  )))
+  else $error("interrupt event lost");
+
+  a_load_waits_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) load_pending && !(&ch_idle) |=> load_pending)
+  else $error("TIMING_LOAD done while a channel is busy");
+
+endmodule
+
+bind pdc_regs pdc_regs_chk u_pdc_regs_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .reg_req     (reg_req),
+    .reg_ack     (reg_ack),
+    .int_status  (int_status),
+    .int_enable  (int_enable),
+    .int_event   (int_event),
+    .irq         (irq),
+    .load_pending(load_pending),
+    .ch_idle     (ch_idle)
+);

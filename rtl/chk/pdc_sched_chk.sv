@@ -1,0 +1,213 @@
+// Command bus rules and grant invariants of pdc_sched
+module pdc_sched_chk #(
+  parameter int N = 48,
+  parameter int M = 32
+) (
+  input logic          clk,
+  input logic          rst_n,
+  input logic [7:0]    t_aad,
+  input logic          v0,
+  input logic [4:0]    op0,
+  input logic [3:0]    bank0,
+  input logic [17:0]   row0,
+  input logic          v1,
+  input logic [4:0]    op1,
+  input logic [3:0]    bank1,
+  input logic [17:0]   row1,
+  input logic [N-1:0]  rd_issue,
+  input logic [M-1:0]  wr_issue,
+  input logic [N-1:0]  g_col_rd,
+  input logic [M-1:0]  g_col_wr,
+  input logic [N-1:0]  g_row_rd,
+  input logic [M-1:0]  g_row_wr,
+  input logic [N-1:0]  rdq_vld,
+  input logic [M-1:0]  wrq_vld,
+  input logic [15:0]   bt_open,
+  input logic [15:0]   bt_rd_ph0,
+  input logic [15:0]   bt_rd_ph1,
+  input logic [15:0]   bt_wr_ph0,
+  input logic [15:0]   bt_wr_ph1,
+  input logic [15:0]   bt_mwr_ph0,
+  input logic [15:0]   bt_mwr_ph1,
+  input logic [15:0]   bt_act_ph0,
+  input logic [15:0]   bt_act_ph1,
+  input logic [15:0]   bt_pre_ph0,
+  input logic [15:0]   bt_pre_ph1,
+  input logic          bt_wck_ph0,
+  input logic          bt_wck_ph1,
+  input logic          seq_cmd_valid,
+  input logic          seq_cmd_ready
+);
+
+  `include "pdc_dfi.vh"
+
+  function automatic logic is_col(input logic [4:0] op);
+    return (op == PDC_OP_RD) || (op == PDC_OP_WR) || (op == PDC_OP_MWR) ||
+           (op == PDC_OP_MRR) || (op == PDC_OP_CAS);
+  endfunction
+
+  function automatic logic is_data(input logic [4:0] op);
+    return (op == PDC_OP_RD) || (op == PDC_OP_WR) || (op == PDC_OP_MWR);
+  endfunction
+
+  function automatic logic is_bank_row(input logic [4:0] op);
+    return (op == PDC_OP_ACT1) || (op == PDC_OP_ACT2) || (op == PDC_OP_PREPB) ||
+           (op == PDC_OP_REFPB);
+  endfunction
+
+  // grants and issue vectors
+  a_col_rd_onehot: assert property (@(posedge clk) disable iff (!rst_n) $onehot0(g_col_rd))
+    else $error("read column grant not one-hot");
+  a_col_wr_onehot: assert property (@(posedge clk) disable iff (!rst_n) $onehot0(g_col_wr))
+    else $error("write column grant not one-hot");
+  a_row_rd_onehot: assert property (@(posedge clk) disable iff (!rst_n) $onehot0(g_row_rd))
+    else $error("read row grant not one-hot");
+  a_row_wr_onehot: assert property (@(posedge clk) disable iff (!rst_n) $onehot0(g_row_wr))
+    else $error("write row grant not one-hot");
+  a_one_col_grant: assert property (@(posedge clk) disable iff (!rst_n)
+    !((g_col_rd != '0) && (g_col_wr != '0)))
+    else $error("column granted from both queues");
+  a_rd_issue: assert property (@(posedge clk) disable iff (!rst_n)
+    $onehot0(rd_issue) && ((rd_issue & ~rdq_vld) == '0))
+    else $error("read issue vector not one-hot or to an empty entry");
+  a_wr_issue: assert property (@(posedge clk) disable iff (!rst_n)
+    $onehot0(wr_issue) && ((wr_issue & ~wrq_vld) == '0))
+    else $error("write issue vector not one-hot or to an empty entry");
+
+  // one row and one column command per cycle, never one bank twice
+  a_classes: assert property (@(posedge clk) disable iff (!rst_n)
+    (v0 && v1) |-> (is_col(op0) != is_col(op1)))
+    else $error("two commands of one class in a cycle: %0d %0d", op0, op1);
+  a_same_bank: assert property (@(posedge clk) disable iff (!rst_n)
+    (v0 && v1 && is_bank_row(op0) && is_data(op1)) |-> (bank0 != bank1))
+    else $error("row and column command to bank %0d in one cycle", bank0);
+  a_same_bank_1: assert property (@(posedge clk) disable iff (!rst_n)
+    (v0 && v1 && is_bank_row(op1) && is_data(op0)) |-> (bank0 != bank1))
+    else $error("column and row command to bank %0d in one cycle", bank0);
+
+  // column commands go to an open bank, ACT to a closed one
+  a_col_open_0: assert property (@(posedge clk) disable iff (!rst_n)
+    (v0 && is_data(op0)) |-> bt_open[bank0])
+    else $error("column command to closed bank %0d", bank0);
+  a_col_open_1: assert property (@(posedge clk) disable iff (!rst_n)
+    (v1 && is_data(op1)) |-> bt_open[bank1])
+    else $error("column command to closed bank %0d", bank1);
+  a_act_closed_0: assert property (@(posedge clk) disable iff (!rst_n)
+    (v0 && (op0 == PDC_OP_ACT1)) |-> !bt_open[bank0])
+    else $error("ACT to open bank %0d", bank0);
+  a_act_closed_1: assert property (@(posedge clk) disable iff (!rst_n)
+    (v1 && (op1 == PDC_OP_ACT1)) |-> !bt_open[bank1])
+    else $error("ACT to open bank %0d", bank1);
+
+  // every command met the engine's readiness for its phase
+  a_rd_ready: assert property (@(posedge clk) disable iff (!rst_n)
+    ((v0 && op0 == PDC_OP_RD) |-> (bt_rd_ph0[bank0] && bt_wck_ph0)) and
+    ((v1 && op1 == PDC_OP_RD) |-> (bt_rd_ph1[bank1] && bt_wck_ph1)))
+    else $error("RD placed before it was ready");
+  a_wr_ready: assert property (@(posedge clk) disable iff (!rst_n)
+    ((v0 && op0 == PDC_OP_WR) |-> (bt_wr_ph0[bank0] && bt_wck_ph0)) and
+    ((v1 && op1 == PDC_OP_WR) |-> (bt_wr_ph1[bank1] && bt_wck_ph1)) and
+    ((v0 && op0 == PDC_OP_MWR) |-> (bt_mwr_ph0[bank0] && bt_wck_ph0)) and
+    ((v1 && op1 == PDC_OP_MWR) |-> (bt_mwr_ph1[bank1] && bt_wck_ph1)))
+    else $error("WR or MWR placed before it was ready");
+  a_act_ready: assert property (@(posedge clk) disable iff (!rst_n)
+    ((v0 && op0 == PDC_OP_ACT1) |-> bt_act_ph0[bank0]) and
+    ((v1 && op1 == PDC_OP_ACT1) |-> bt_act_ph1[bank1]))
+    else $error("ACT placed before it was ready");
+  a_pre_ready: assert property (@(posedge clk) disable iff (!rst_n)
+    ((v0 && op0 == PDC_OP_PREPB) |-> bt_pre_ph0[bank0]) and
+    ((v1 && op1 == PDC_OP_PREPB) |-> bt_pre_ph1[bank1]))
+    else $error("PREPB placed before it was ready");
+
+  // two-part commands: the second part comes next cycle, same bank and row, within TAAD
+  logic       first_valid;
+  logic [4:0] first_op;
+  logic [3:0] first_bank;
+  logic [17:0] first_row;
+  logic       first_phase;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_valid <= 1'b0;
+      first_op    <= '0;
+      first_bank  <= '0;
+      first_row   <= '0;
+      first_phase <= 1'b0;
+    end else begin
+      first_valid <= (v0 && (op0 == PDC_OP_ACT1 || op0 == PDC_OP_MRW1)) ||
+                     (v1 && (op1 == PDC_OP_ACT1 || op1 == PDC_OP_MRW1));
+      first_op    <= (v0 && (op0 == PDC_OP_ACT1 || op0 == PDC_OP_MRW1)) ? op0 : op1;
+      first_bank  <= (v0 && (op0 == PDC_OP_ACT1 || op0 == PDC_OP_MRW1)) ? bank0 : bank1;
+      first_row   <= (v0 && (op0 == PDC_OP_ACT1 || op0 == PDC_OP_MRW1)) ? row0 : row1;
+      first_phase <= !(v0 && (op0 == PDC_OP_ACT1 || op0 == PDC_OP_MRW1));
+    end
+  end
+
+  logic       second0;
+  logic       second1;
+  assign second0 = v0 && (op0 == first_op + 5'd1) && (bank0 == first_bank) && (row0 == first_row);
+  assign second1 = v1 && (op1 == first_op + 5'd1) && (bank1 == first_bank) && (row1 == first_row);
+
+  a_second_part: assert property (@(posedge clk) disable iff (!rst_n)
+    first_valid |-> (second0 || second1))
+    else $error("second part of op %0d missing", first_op);
+  a_second_taad: assert property (@(posedge clk) disable iff (!rst_n)
+    (first_valid && second0) |-> (32'd2 - 32'(first_phase) <= 32'(t_aad)))
+    else $error("second part later than TAAD");
+  a_second_taad_1: assert property (@(posedge clk) disable iff (!rst_n)
+    (first_valid && second1) |-> (32'd3 - 32'(first_phase) <= 32'(t_aad)))
+    else $error("second part later than TAAD");
+  a_no_row_between: assert property (@(posedge clk) disable iff (!rst_n)
+    first_valid |-> !((v0 && !is_col(op0) && !second0) || (v1 && !is_col(op1) && !second1)))
+    else $error("row command between the parts of op %0d", first_op);
+  a_lone_second: assert property (@(posedge clk) disable iff (!rst_n)
+    ((v0 && (op0 == PDC_OP_ACT2 || op0 == PDC_OP_MRW2)) ||
+     (v1 && (op1 == PDC_OP_ACT2 || op1 == PDC_OP_MRW2))) |-> first_valid)
+    else $error("second part without a first part");
+
+  // sequencer handshake
+  a_seq_ready: assert property (@(posedge clk) disable iff (!rst_n)
+    seq_cmd_ready |-> seq_cmd_valid)
+    else $error("seq_cmd_ready without a command");
+
+endmodule
+
+bind pdc_sched pdc_sched_chk #(
+  .N(RDQ_DEPTH),
+  .M(WRQ_DEPTH)
+) u_pdc_sched_chk (
+  .clk          (clk),
+  .rst_n        (rst_n),
+  .t_aad        (t_aad),
+  .v0           (sch_cmd_valid_ph0),
+  .op0          (sch_cmd_op_ph0),
+  .bank0        (sch_cmd_bank_ph0),
+  .row0         (sch_cmd_row_ph0),
+  .v1           (sch_cmd_valid_ph1),
+  .op1          (sch_cmd_op_ph1),
+  .bank1        (sch_cmd_bank_ph1),
+  .row1         (sch_cmd_row_ph1),
+  .rd_issue     (sch_rd_issue),
+  .wr_issue     (sch_wr_issue),
+  .g_col_rd     (g_col_rd),
+  .g_col_wr     (g_col_wr),
+  .g_row_rd     (g_row_rd),
+  .g_row_wr     (g_row_wr),
+  .rdq_vld      (rdq_vld),
+  .wrq_vld      (wrq_vld),
+  .bt_open      (bt_open),
+  .bt_rd_ph0    (bt_rd_ph0),
+  .bt_rd_ph1    (bt_rd_ph1),
+  .bt_wr_ph0    (bt_wr_ph0),
+  .bt_wr_ph1    (bt_wr_ph1),
+  .bt_mwr_ph0   (bt_mwr_ph0),
+  .bt_mwr_ph1   (bt_mwr_ph1),
+  .bt_act_ph0   (bt_act_ph0),
+  .bt_act_ph1   (bt_act_ph1),
+  .bt_pre_ph0   (bt_pre_ph0),
+  .bt_pre_ph1   (bt_pre_ph1),
+  .bt_wck_ph0   (bt_wck_ph0),
+  .bt_wck_ph1   (bt_wck_ph1),
+  .seq_cmd_valid(seq_cmd_valid),
+  .seq_cmd_ready(seq_cmd_ready)
+);

@@ -1,0 +1,116 @@
+// Usage rules and invariants of pdc_wr_buf
+module pdc_wr_buf_chk #(
+  parameter int WRQ_DEPTH = 32,
+  parameter int FWD_DEPTH = 8,
+  parameter int WI        = 5,
+  parameter int FC        = 4
+) (
+  input logic                 clk,
+  input logic                 rst_n,
+  input logic                 adm_wb_we,
+  input logic [WI-1:0]        adm_wb_idx,
+  input logic                 adm_fwd_valid,
+  input logic [WI-1:0]        adm_fwd_idx,
+  input logic                 dfi_wb_rd_en,
+  input logic [WI-1:0]        dfi_wb_rd_idx,
+  input logic [3:0]           ch_fwd_ready,
+  input logic                 ch_fwd_valid,
+  input logic [1:0]           ch_fwd_port,
+  input logic [WRQ_DEPTH-1:0] wbf_free,
+  input logic [WRQ_DEPTH-1:0] wbf_live,
+  input logic [WRQ_DEPTH-1:0] wbf_fetched,
+  input logic [FC-1:0]        wbf_fwd_count,
+  input logic                 wbf_fwd_go,
+  input logic [WI-1:0]        wbf_head_idx
+);
+
+  // Reference bookkeeping kept apart from the design's own flags
+  logic [WRQ_DEPTH-1:0] ref_written;
+  logic [WRQ_DEPTH-1:0] ref_fetched;
+  int unsigned          ref_forwards[WRQ_DEPTH];
+  logic [3:0]           ready_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_written <= '0;
+      ref_fetched <= '0;
+      ready_q     <= '0;
+      for (int i = 0; i < WRQ_DEPTH; i++) ref_forwards[i] <= 0;
+    end else begin
+      ready_q <= ch_fwd_ready;
+      for (int i = 0; i < WRQ_DEPTH; i++) begin
+        if (wbf_free[i]) begin
+          ref_written[i] <= 1'b0;
+          ref_fetched[i] <= 1'b0;
+        end
+        if (adm_wb_we && int'(adm_wb_idx) == i) ref_written[i] <= 1'b1;
+        if (dfi_wb_rd_en && int'(dfi_wb_rd_idx) == i) ref_fetched[i] <= 1'b1;
+        ref_forwards[i] <= ref_forwards[i]
+                         + ((adm_fwd_valid && int'(adm_fwd_idx) == i) ? 1 : 0)
+                         - ((wbf_fwd_go && int'(wbf_head_idx) == i) ? 1 : 0);
+      end
+    end
+  end
+
+  // admission
+  a_write_free_entry: assert property (@(posedge clk) disable iff (!rst_n)
+    adm_wb_we |-> !wbf_live[adm_wb_idx])
+    else $error("write buffer entry %0d written while still in use", adm_wb_idx);
+
+  a_forward_unfetched: assert property (@(posedge clk) disable iff (!rst_n)
+    adm_fwd_valid |-> wbf_live[adm_fwd_idx]
+                   && !wbf_fetched[adm_fwd_idx]
+                   && !(dfi_wb_rd_en && (dfi_wb_rd_idx == adm_fwd_idx)))
+    else $error("forward from entry %0d that is not live or already fetched", adm_fwd_idx);
+
+  a_forward_fifo_room: assert property (@(posedge clk) disable iff (!rst_n)
+    adm_fwd_valid |-> (int'(wbf_fwd_count) < FWD_DEPTH) || wbf_fwd_go)
+    else $error("forward FIFO overflow");
+
+  // fetch
+  a_fetch_live: assert property (@(posedge clk) disable iff (!rst_n)
+    dfi_wb_rd_en |-> wbf_live[dfi_wb_rd_idx] && !wbf_fetched[dfi_wb_rd_idx])
+    else $error("fetch of entry %0d that is not live or fetched twice", dfi_wb_rd_idx);
+
+  // free
+  for (genvar e = 0; e < WRQ_DEPTH; e++) begin : g_entry
+    a_free_after_use: assert property (@(posedge clk) disable iff (!rst_n)
+      wbf_free[e] |-> ref_written[e] && ref_fetched[e] && (ref_forwards[e] == 0))
+      else $error("entry %0d freed before its fetch and forwards", e);
+
+    a_free_once: assert property (@(posedge clk) disable iff (!rst_n)
+      wbf_free[e] |=> !wbf_free[e])
+      else $error("entry %0d freed twice", e);
+  end
+
+  // forward output
+  a_forward_ready: assert property (@(posedge clk) disable iff (!rst_n)
+    ch_fwd_valid |-> ready_q[ch_fwd_port])
+    else $error("forward to port %0d without ready", ch_fwd_port);
+
+endmodule
+
+bind pdc_wr_buf pdc_wr_buf_chk #(
+  .WRQ_DEPTH(WRQ_DEPTH),
+  .FWD_DEPTH(FWD_DEPTH),
+  .WI       (WI),
+  .FC       (FC)
+) u_pdc_wr_buf_chk (
+  .clk          (clk),
+  .rst_n        (rst_n),
+  .adm_wb_we    (adm_wb_we),
+  .adm_wb_idx   (adm_wb_idx),
+  .adm_fwd_valid(adm_fwd_valid),
+  .adm_fwd_idx  (adm_fwd_idx),
+  .dfi_wb_rd_en (dfi_wb_rd_en),
+  .dfi_wb_rd_idx(dfi_wb_rd_idx),
+  .ch_fwd_ready (ch_fwd_ready),
+  .ch_fwd_valid (ch_fwd_valid),
+  .ch_fwd_port  (ch_fwd_port),
+  .wbf_free     (wbf_free),
+  .wbf_live     (wbf_live),
+  .wbf_fetched  (wbf_fetched),
+  .wbf_fwd_count(wbf_fwd_count),
+  .wbf_fwd_go   (wbf_fwd_go),
+  .wbf_head_idx (wbf_head_idx)
+);

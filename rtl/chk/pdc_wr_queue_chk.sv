@@ -1,0 +1,159 @@
+// Invariants of pdc_wr_queue
+module pdc_wr_queue_chk #(
+    parameter int RDQ_DEPTH = 48,
+    parameter int WRQ_DEPTH = 32,
+    parameter int WI        = 5,
+    parameter int CW        = 6
+) (
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic                           wrq_alloc_vld,
+    input logic [                 WI-1:0] wrq_alloc_idx,
+    input logic                           adm_wr_take_s0,
+    input logic                           adm_wr_valid_s2,
+    input logic [                 WI-1:0] adm_wr_idx_s2,
+    input logic                           adm_wr_dep_vld_s2,
+    input logic [                 WI-1:0] adm_wr_dep_idx_s2,
+    input logic                           adm_flush_valid_s2,
+    input logic [                 WI-1:0] adm_flush_idx_s2,
+    input logic [          WRQ_DEPTH-1:0] wbf_free,
+    input logic [          WRQ_DEPTH-1:0] sch_wr_issue,
+    input logic [          WRQ_DEPTH-1:0] busy_q,
+    input logic [          WRQ_DEPTH-1:0] vld_q,
+    input logic [          WRQ_DEPTH-1:0] youngest_q,
+    input logic [          WRQ_DEPTH-1:0] full_q,
+    input logic [          WRQ_DEPTH-1:0] flush_q,
+    input logic [          WRQ_DEPTH-1:0] dep_wr_vld_q,
+    input logic [       WRQ_DEPTH*WI-1:0] dep_wr_idx_q,
+    input logic [WRQ_DEPTH*RDQ_DEPTH-1:0] dep_rd_q,
+    input logic [          WRQ_DEPTH-1:0] dep_clr_q,
+    input logic [        WRQ_DEPTH*4-1:0] bank_q,
+    input logic [       WRQ_DEPTH*18-1:0] row_q,
+    input logic [        WRQ_DEPTH*6-1:0] col_q,
+    input logic [                 CW-1:0] count_q,
+    input logic [          WRQ_DEPTH-1:0] wrq_lkp_rd_s2,
+    input logic [          WRQ_DEPTH-1:0] wrq_lkp_wr_s2,
+    input logic [WRQ_DEPTH*WRQ_DEPTH-1:0] wrq_older
+);
+
+  localparam int M = WRQ_DEPTH;
+  localparam int N = RDQ_DEPTH;
+
+  function automatic bit youngest_unique(logic [M-1:0] vld, logic [M-1:0] young,
+                                         logic [M*4-1:0] bank, logic [M*18-1:0] row,
+                                         logic [M*6-1:0] col);
+    for (int i = 0; i < M; i++) begin
+      for (int j = i + 1; j < M; j++) begin
+        if (vld[i] && vld[j] && young[i] && young[j] && (bank[i*4+:4] == bank[j*4+:4]) &&
+            (row[i*18+:18] == row[j*18+:18]) && (col[i*6+:6] == col[j*6+:6]))
+          return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic bit write_deps_ok(logic [M-1:0] vld, logic [M-1:0] dep_vld,
+                                       logic [M*WI-1:0] dep_idx, logic [M*M-1:0] older);
+    for (int i = 0; i < M; i++) begin
+      if (vld[i] && dep_vld[i]) begin
+        int d = int'(dep_idx[i*WI+:WI]);
+        if (!vld[d] || !older[i*M+d]) return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic bit dep_clr_ok(logic [M-1:0] clr, logic [M*N-1:0] dep_rd,
+                                    logic [M-1:0] dep_vld);
+    for (int i = 0; i < M; i++) begin
+      if (clr[i] != ((dep_rd[i*N+:N] == '0) && !dep_vld[i])) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // allocation and reuse
+  a_take_offered :
+  assert property (@(posedge clk) disable iff (!rst_n) adm_wr_take_s0 |-> wrq_alloc_vld)
+  else $error("write index taken while none is offered");
+
+  a_offer_free :
+  assert property (@(posedge clk) disable iff (!rst_n) wrq_alloc_vld |-> !busy_q[wrq_alloc_idx])
+  else $error("offered write index %0d is in use", wrq_alloc_idx);
+
+  a_write_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    adm_wr_valid_s2 |-> (busy_q[adm_wr_idx_s2] && !vld_q[adm_wr_idx_s2]))
+  else $error("write entry %0d written twice or without reservation", adm_wr_idx_s2);
+
+  a_free_issued :
+  assert property (@(posedge clk) disable iff (!rst_n) (wbf_free & ~(busy_q & ~vld_q)) == '0)
+  else $error("write buffer freed an entry that is not issued");
+
+  a_vld_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n) (vld_q & ~busy_q) == '0)
+  else $error("valid write entry outside the reserved set");
+
+  a_count :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(count_q) == $countones(vld_q))
+  else $error("wrq_count %0d does not match valid entries", count_q);
+
+  // issue
+  a_issue_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(sch_wr_issue))
+  else $error("more than one write issued in a cycle");
+
+  a_issue_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) (sch_wr_issue & ~vld_q) == '0)
+  else $error("issue of an empty write entry");
+
+  // hazard state
+  a_youngest_unique :
+  assert property (@(posedge clk) disable iff (!rst_n) youngest_unique(
+      vld_q, youngest_q, bank_q, row_q, col_q
+  ))
+  else $error("two unissued youngest writes to one granule");
+
+  a_lookup_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      wrq_lkp_rd_s2
+  ) && $onehot0(
+      wrq_lkp_wr_s2
+  ))
+  else $error("write lookup found more than one youngest write");
+
+  a_dep_older :
+  assert property (@(posedge clk) disable iff (!rst_n) write_deps_ok(
+      vld_q, dep_wr_vld_q, dep_wr_idx_q, wrq_older
+  ))
+  else $error("write waits for an entry that is empty or not older");
+
+  a_dep_clr :
+  assert property (@(posedge clk) disable iff (!rst_n) dep_clr_ok(
+      dep_clr_q, dep_rd_q, dep_wr_vld_q
+  ))
+  else $error("wrq_dep_clr does not match the dependencies");
+
+  a_new_dep_live :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (adm_wr_valid_s2 && adm_wr_dep_vld_s2) |->
+      (vld_q[adm_wr_dep_idx_s2] && !sch_wr_issue[adm_wr_dep_idx_s2]))
+  else $error("new write waits for write %0d that is not queued", adm_wr_dep_idx_s2);
+
+  a_flush_partial :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    adm_flush_valid_s2 |-> (vld_q[adm_flush_idx_s2] && !full_q[adm_flush_idx_s2] &&
+                            !sch_wr_issue[adm_flush_idx_s2]))
+  else $error("flush of write %0d that is not a queued partial write", adm_flush_idx_s2);
+
+  a_flush_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) (flush_q & ~vld_q) == '0)
+  else $error("flush flag on an entry that is not waiting");
+
+endmodule
+
+bind pdc_wr_queue pdc_wr_queue_chk #(
+    .RDQ_DEPTH(RDQ_DEPTH),
+    .WRQ_DEPTH(WRQ_DEPTH),
+    .WI       (WI),
+    .CW       (CW)
+) u_chk (.*);

@@ -1,0 +1,234 @@
+// Channel ownership. The channel belongs to traffic until one sequence is granted: a PHY
+// update, a power transition, periodic maintenance, or the global sequence that owns both
+// channels. A granted sequence keeps the channel until it drops its request, and its commands
+// reach the scheduler through the sequencer port. New per-channel grants wait while a global
+// request is pending and while the refresh debt leaves no room for a sequence.
+module pdc_chan_arb (
+  clk,
+  rst_n,
+  ch_init_done,
+  ref_seq_ok,
+  dfi_inflight,
+  sch_pipe_busy,
+  dfi_upd_req,
+  arb_upd_gnt,
+  pwr_req,
+  arb_pwr_gnt,
+  pwr_cmd_valid,
+  pwr_cmd_op,
+  pwr_cmd_ready,
+  pwr_awake,
+  pwr_sr_ready,
+  pseq_req,
+  pseq_gnt,
+  pseq_cmd_valid,
+  pseq_cmd_op,
+  pseq_cmd_bank,
+  pseq_cmd_arg,
+  pseq_cmd_ready,
+  gseq_req,
+  gseq_freq,
+  arb_gfree,
+  gseq_own,
+  gseq_cmd_valid,
+  gseq_cmd_op,
+  gseq_cmd_bank,
+  gseq_cmd_arg,
+  gseq_cmd_ready,
+  gseq_stop,
+  ch_drained,
+  seq_cmd_valid,
+  seq_cmd_op,
+  seq_cmd_bank,
+  seq_cmd_arg,
+  seq_cmd_ap,
+  seq_cmd_tag,
+  seq_cmd_ready,
+  own_traffic,
+  own_refresh
+);
+
+`include "pdc_params.vh"
+`include "pdc_dfi.vh"
+
+  localparam [2:0] OWN_TRAFFIC = 3'd0;
+  localparam [2:0] OWN_UPDATE  = 3'd1;
+  localparam [2:0] OWN_POWER   = 3'd2;
+  localparam [2:0] OWN_MAINT   = 3'd3;
+  localparam [2:0] OWN_GLOBAL  = 3'd4;
+
+  // MRR results of any sequencer come back tagged as sequencer data
+  localparam [PDC_TAG_W-1:0] SEQ_TAG = {1'b1, {(PDC_TAG_W-1){1'b0}}};
+
+  input                         clk;
+  input                         rst_n;
+  input                         ch_init_done;
+  input                         ref_seq_ok;
+  input                         dfi_inflight;
+  input                         sch_pipe_busy;
+
+  // PHY update
+  input                         dfi_upd_req;
+  output                        arb_upd_gnt;
+
+  // power manager
+  input                         pwr_req;
+  output                        arb_pwr_gnt;
+  input                         pwr_cmd_valid;
+  input  [PDC_OP_W-1:0]         pwr_cmd_op;
+  output                        pwr_cmd_ready;
+  input                         pwr_awake;
+  input                         pwr_sr_ready;
+
+  // periodic maintenance
+  input                         pseq_req;
+  output                        pseq_gnt;
+  input                         pseq_cmd_valid;
+  input  [PDC_OP_W-1:0]         pseq_cmd_op;
+  input  [PDC_BANK_W-1:0]       pseq_cmd_bank;
+  input  [PDC_ROW_W-1:0]        pseq_cmd_arg;
+  output                        pseq_cmd_ready;
+
+  // global sequence
+  input                         gseq_req;
+  input                         gseq_freq;
+  output                        arb_gfree;
+  input                         gseq_own;
+  input                         gseq_cmd_valid;
+  input  [PDC_OP_W-1:0]         gseq_cmd_op;
+  input  [PDC_BANK_W-1:0]       gseq_cmd_bank;
+  input  [PDC_ROW_W-1:0]        gseq_cmd_arg;
+  output                        gseq_cmd_ready;
+  input                         gseq_stop;
+  output                        ch_drained;
+
+  // scheduler sequencer port
+  output                        seq_cmd_valid;
+  output [PDC_OP_W-1:0]         seq_cmd_op;
+  output [PDC_BANK_W-1:0]       seq_cmd_bank;
+  output [PDC_ROW_W-1:0]        seq_cmd_arg;
+  output                        seq_cmd_ap;
+  output [PDC_TAG_W-1:0]        seq_cmd_tag;
+  input                         seq_cmd_ready;
+  output                        own_traffic;
+  output                        own_refresh;
+
+  reg  [2:0]                    arb_owner;
+  reg  [2:0]                    arb_owner_next;
+  reg                           arb_gfree_q;
+
+  reg                           arb_cmd_valid;
+  reg  [PDC_OP_W-1:0]           arb_cmd_op;
+  reg  [PDC_BANK_W-1:0]         arb_cmd_bank;
+  reg  [PDC_ROW_W-1:0]          arb_cmd_arg;
+
+  wire                          arb_may_grant;
+  wire                          arb_gfree_next;
+
+  // owner
+  assign arb_may_grant = ch_init_done && ref_seq_ok && !gseq_req;
+
+  always @(*) begin
+    arb_owner_next = arb_owner;
+    case (arb_owner)
+      OWN_TRAFFIC: begin
+        if (gseq_own) begin
+          arb_owner_next = OWN_GLOBAL;
+        end else if (arb_may_grant && dfi_upd_req) begin
+          arb_owner_next = OWN_UPDATE;
+        end else if (arb_may_grant && pseq_req) begin
+          arb_owner_next = OWN_MAINT;
+        end else if (arb_may_grant && pwr_req) begin
+          arb_owner_next = OWN_POWER;
+        end
+      end
+      OWN_UPDATE: begin
+        if (!dfi_upd_req) begin
+          arb_owner_next = OWN_TRAFFIC;
+        end
+      end
+      OWN_MAINT: begin
+        if (!pseq_req) begin
+          arb_owner_next = OWN_TRAFFIC;
+        end
+      end
+      // The power manager hands a self-refresh over to a frequency change, which exits it.
+      OWN_POWER: begin
+        if (gseq_own) begin
+          arb_owner_next = OWN_GLOBAL;
+        end else if (!pwr_req) begin
+          arb_owner_next = OWN_TRAFFIC;
+        end
+      end
+      default: begin
+        if (!gseq_own) begin
+          arb_owner_next = OWN_TRAFFIC;
+        end
+      end
+    endcase
+  end
+
+  // An awake channel is handed over only with room in the refresh debt, because the global
+  // sequence sends no REFAB of its own. In self-refresh the debt does not grow.
+  assign arb_gfree_next = ((arb_owner_next == OWN_TRAFFIC) && pwr_awake && ref_seq_ok)
+                       || ((arb_owner_next == OWN_POWER) && pwr_sr_ready && gseq_freq);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arb_owner   <= OWN_TRAFFIC;
+      arb_gfree_q <= 1'b0;
+    end else begin
+      arb_owner   <= arb_owner_next;
+      arb_gfree_q <= arb_gfree_next;
+    end
+  end
+
+  assign arb_gfree      = arb_gfree_q;
+  assign arb_upd_gnt    = (arb_owner == OWN_UPDATE);
+  assign arb_pwr_gnt    = (arb_owner == OWN_POWER);
+  assign pseq_gnt       = (arb_owner == OWN_MAINT);
+  assign own_traffic    = (arb_owner == OWN_TRAFFIC) && ch_init_done && !gseq_stop;
+  assign own_refresh    = (arb_owner == OWN_TRAFFIC) && ch_init_done;
+  assign ch_drained     = !dfi_inflight && !sch_pipe_busy;
+
+  // sequencer port mux
+  always @(*) begin
+    arb_cmd_valid = 1'b0;
+    arb_cmd_op    = PDC_OP_NOP;
+    arb_cmd_bank  = {PDC_BANK_W{1'b0}};
+    arb_cmd_arg   = {PDC_ROW_W{1'b0}};
+    case (arb_owner)
+      OWN_POWER: begin
+        arb_cmd_valid = pwr_cmd_valid;
+        arb_cmd_op    = pwr_cmd_op;
+      end
+      OWN_MAINT: begin
+        arb_cmd_valid = pseq_cmd_valid;
+        arb_cmd_op    = pseq_cmd_op;
+        arb_cmd_bank  = pseq_cmd_bank;
+        arb_cmd_arg   = pseq_cmd_arg;
+      end
+      OWN_GLOBAL: begin
+        arb_cmd_valid = gseq_cmd_valid;
+        arb_cmd_op    = gseq_cmd_op;
+        arb_cmd_bank  = gseq_cmd_bank;
+        arb_cmd_arg   = gseq_cmd_arg;
+      end
+      default: begin
+        arb_cmd_valid = 1'b0;
+      end
+    endcase
+  end
+
+  assign seq_cmd_valid  = arb_cmd_valid;
+  assign seq_cmd_op     = arb_cmd_op;
+  assign seq_cmd_bank   = arb_cmd_bank;
+  assign seq_cmd_arg    = arb_cmd_arg;
+  assign seq_cmd_ap     = 1'b0;
+  assign seq_cmd_tag    = SEQ_TAG;
+
+  assign pwr_cmd_ready  = seq_cmd_ready && (arb_owner == OWN_POWER);
+  assign pseq_cmd_ready = seq_cmd_ready && (arb_owner == OWN_MAINT);
+  assign gseq_cmd_ready = seq_cmd_ready && (arb_owner == OWN_GLOBAL);
+
+endmodule

@@ -1,0 +1,598 @@
+// Power manager of one channel. An idle counter runs while the queues are empty and nothing
+// waits at admission. Once it passes PWR_PD_IDLE or PWR_SR_IDLE we ask the arbiter for the
+// channel and keep it from the entry commands, through the stay in power-down, self-refresh or
+// deep sleep, to the end of the exit, so a wake never waits for a new grant. Device commands go
+// through the sequencer port and the PHY low-power pair stops the clock or enters deep sleep.
+module pdc_power #(
+  parameter RDQ_DEPTH = 48,
+  parameter WRQ_DEPTH = 32
+) (
+  clk,
+  rst_n,
+  cfg,
+  tim,
+  ch_init_done,
+  sched_idle,
+  adm_pending,
+  rdq_count,
+  wrq_count,
+  ref_due,
+  ref_seq_ok,
+  pseq_req,
+  gseq_req,
+  gseq_freq,
+  gseq_own,
+  ch_sr_req,
+  ch_deep_sleep_req,
+  dfi_phyupd_req,
+  dfi_phyupd_ack,
+  pwr_req,
+  arb_pwr_gnt,
+  pwr_cmd_valid,
+  pwr_cmd_op,
+  pwr_cmd_ready,
+  pwr_lowpower,
+  pwr_sr_ready,
+  pwr_awake,
+  ch_pwr_state,
+  wake_lat,
+  pwr_timeout,
+  dfi_lp_req,
+  dfi_lp_wakeup,
+  dfi_lp_ack,
+  dfi_dram_clk_disable
+);
+
+`include "pdc_params.vh"
+`include "pdc_dfi.vh"
+`include "pdc_regmap.vh"
+
+  localparam RC = $clog2(RDQ_DEPTH + 1);
+  localparam WC = $clog2(WRQ_DEPTH + 1);
+
+  localparam [3:0] P_ACTIVE     = 4'd0;
+  localparam [3:0] P_PREAB      = 4'd1;
+  localparam [3:0] P_REFAB      = 4'd2;
+  localparam [3:0] P_ENTER      = 4'd3;
+  localparam [3:0] P_SETTLE     = 4'd4;
+  localparam [3:0] P_RESIDENT   = 4'd5;
+  localparam [3:0] P_CLK_STOP   = 4'd6;
+  localparam [3:0] P_LP_RELEASE = 4'd7;
+  localparam [3:0] P_CLK_START  = 4'd8;
+  localparam [3:0] P_DSE        = 4'd9;
+  localparam [3:0] P_DS_LP      = 4'd10;
+  localparam [3:0] P_DSX        = 4'd11;
+  localparam [3:0] P_EXIT       = 4'd12;
+  localparam [3:0] P_BLOCKED    = 4'd13;
+
+  localparam [1:0] DEV_ACTIVE = 2'd0;
+  localparam [1:0] DEV_PD     = 2'd1;
+  localparam [1:0] DEV_SR     = 2'd2;
+  localparam [1:0] DEV_DS     = 2'd3;
+
+  localparam [3:0] LP_WAKE_DEEP  = 4'hF;
+  localparam [3:0] LP_WAKE_CLOCK = 4'h8;
+
+  // Two cycles between a command and the clock stop or lp request that follows it, and between
+  // the clock restart and the next command. The wake latency of a stopped clock counts these
+  // plus the PHY's lp handshake, which we take as two cycles.
+  localparam [1:0]  SETTLE_CYCLES = 2'd2;
+  localparam [17:0] CLK_WAKE      = 18'd4;
+
+  input                         clk;
+  input                         rst_n;
+  input  [PDC_CFG_W-1:0]        cfg;
+  input  [PDC_TV_W-1:0]         tim;
+
+  // channel state
+  input                         ch_init_done;
+  input                         sched_idle;
+  input                         adm_pending;
+  input  [RC-1:0]               rdq_count;
+  input  [WC-1:0]               wrq_count;
+  input                         ref_due;
+  input                         ref_seq_ok;
+  input                         pseq_req;
+  input                         gseq_req;
+  input                         gseq_freq;
+  input                         gseq_own;
+  input                         ch_sr_req;
+  input                         ch_deep_sleep_req;
+  input                         dfi_phyupd_req;
+  input                         dfi_phyupd_ack;
+
+  // arbiter
+  output                        pwr_req;
+  input                         arb_pwr_gnt;
+  output                        pwr_cmd_valid;
+  output [PDC_OP_W-1:0]         pwr_cmd_op;
+  input                         pwr_cmd_ready;
+  output                        pwr_lowpower;
+  output                        pwr_sr_ready;
+  output                        pwr_awake;
+
+  // status
+  output [3:0]                  ch_pwr_state;
+  output [11:0]                 wake_lat;
+  output                        pwr_timeout;
+
+  // PHY low power
+  output                        dfi_lp_req;
+  output [3:0]                  dfi_lp_wakeup;
+  input                         dfi_lp_ack;
+  output                        dfi_dram_clk_disable;
+
+  reg  [3:0]                    pwr_state;
+  reg  [1:0]                    pwr_dev;
+  reg                           pwr_clk_stopped;
+  reg                           pwr_target_sr;
+  reg                           pwr_reenter;
+  reg  [1:0]                    pwr_timer;
+  reg  [23:0]                   pwr_idle_count;
+  reg                           pwr_pd_due;
+  reg                           pwr_sr_due;
+  reg                           pwr_lp_req_q;
+  reg  [3:0]                    pwr_lp_wakeup_q;
+  reg                           pwr_clk_disable_q;
+  reg                           pwr_fc_hold;
+  reg  [23:0]                   pwr_lp_count;
+  reg                           pwr_lp_late;
+
+  reg  [17:0]                   half_txp;
+  reg  [17:0]                   half_txsr;
+  reg  [17:0]                   half_txdsm;
+  reg  [17:0]                   half_tsr;
+  reg  [17:0]                   half_tcke;
+  reg  [17:0]                   pwr_hold;
+  reg  [11:0]                   lat_pd;
+  reg  [11:0]                   lat_pd_stop;
+  reg  [11:0]                   lat_sr;
+  reg  [11:0]                   lat_sr_stop;
+  reg  [11:0]                   lat_ds;
+  reg                           ok_pd;
+  reg                           ok_pd_stop;
+  reg                           ok_sr;
+  reg                           ok_sr_stop;
+  reg                           ok_ds;
+
+  reg  [PDC_OP_W-1:0]           pwr_op;
+  reg  [11:0]                   pwr_wake_lat;
+  reg  [3:0]                    pwr_status;
+
+  wire [15:0]                   cfg_pd_idle;
+  wire [23:0]                   cfg_sr_idle;
+  wire                          cfg_clk_stop_en;
+  wire [11:0]                   cfg_tolerance;
+  wire [23:0]                   cfg_phy_timeout;
+  wire                          cfg_display;
+  wire [7:0]                    tim_txp;
+  wire [15:0]                   tim_txsr;
+  wire [15:0]                   tim_txdsm;
+  wire [7:0]                    tim_tsr;
+  wire [7:0]                    tim_tcke;
+
+  wire [17:0]                   half_txp_next;
+  wire [17:0]                   half_txsr_next;
+  wire [17:0]                   half_txdsm_next;
+  wire [17:0]                   half_tsr_next;
+  wire [17:0]                   half_tcke_next;
+  wire [11:0]                   lat_pd_next;
+  wire [11:0]                   lat_pd_stop_next;
+  wire [11:0]                   lat_sr_next;
+  wire [11:0]                   lat_sr_stop_next;
+  wire [11:0]                   lat_ds_next;
+
+  wire                          idle;
+  wire                          want_sr;
+  wire                          want_pd;
+  wire                          entry_abort;
+  wire                          freq_hold;
+  wire                          upd_hold;
+  wire                          allowed_now;
+  wire                          wake;
+  wire                          exit_needed;
+  wire                          deep_wanted;
+  wire                          stop_wanted;
+  wire                          lp_waiting;
+
+  assign cfg_pd_idle     = cfg[PDC_CFG_PWR_PD_IDLE_CYCLES_MSB:PDC_CFG_PWR_PD_IDLE_CYCLES_LSB];
+  assign cfg_sr_idle     = cfg[PDC_CFG_PWR_SR_IDLE_CYCLES_MSB:PDC_CFG_PWR_SR_IDLE_CYCLES_LSB];
+  assign cfg_clk_stop_en = cfg[PDC_CFG_PWR_CTRL_CLK_STOP_EN_LSB];
+  assign cfg_phy_timeout = cfg[PDC_CFG_PHY_TIMEOUT_CYCLES_MSB:PDC_CFG_PHY_TIMEOUT_CYCLES_LSB];
+  assign cfg_tolerance   = cfg[PDC_CFG_PWR_CTRL_DISP_TOLERANCE_MSB:PDC_CFG_PWR_CTRL_DISP_TOLERANCE_LSB];
+  assign cfg_display     = |cfg[PDC_CFG_QOS_DISPLAY_PORTS_MSB:PDC_CFG_QOS_DISPLAY_PORTS_LSB];
+  assign tim_txp         = tim[PDC_TV_TXP_MSB:PDC_TV_TXP_LSB];
+  assign tim_txsr        = tim[PDC_TV_TXSR_MSB:PDC_TV_TXSR_LSB];
+  assign tim_txdsm       = tim[PDC_TV_TXDSM_MSB:PDC_TV_TXDSM_LSB];
+  assign tim_tsr         = tim[PDC_TV_TSR_MSB:PDC_TV_TSR_LSB];
+  assign tim_tcke        = tim[PDC_TV_TCKE_MSB:PDC_TV_TCKE_LSB];
+
+  // wake latencies in cycles, saturated to 12 bits
+  function [17:0] half_up;
+    input [15:0] value;
+    begin
+      half_up = {3'd0, value[15:1]} + {17'd0, value[0]};
+    end
+  endfunction
+
+  function [11:0] saturate;
+    input [17:0] value;
+    begin
+      saturate = (value > 18'd4095) ? 12'd4095 : value[11:0];
+    end
+  endfunction
+
+  assign half_txp_next    = half_up({8'd0, tim_txp});
+  assign half_txsr_next   = half_up(tim_txsr);
+  assign half_txdsm_next  = half_up(tim_txdsm);
+  assign half_tsr_next    = half_up({8'd0, tim_tsr});
+  assign half_tcke_next   = half_up({8'd0, tim_tcke});
+  assign lat_pd_next      = saturate(half_txp);
+  assign lat_pd_stop_next = saturate(half_txp + CLK_WAKE);
+  assign lat_sr_next      = saturate(half_txsr);
+  assign lat_sr_stop_next = saturate(half_txsr + CLK_WAKE);
+  assign lat_ds_next      = saturate(half_txsr + half_txdsm + CLK_WAKE);
+
+  // Timing fields are quasi-static, so the latencies take three register stages to keep the
+  // adders out of the way.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      half_txp    <= 18'd0;
+      half_txsr   <= 18'd0;
+      half_txdsm  <= 18'd0;
+      half_tsr    <= 18'd0;
+      half_tcke   <= 18'd0;
+      lat_pd      <= 12'd0;
+      lat_pd_stop <= 12'd0;
+      lat_sr      <= 12'd0;
+      lat_sr_stop <= 12'd0;
+      lat_ds      <= 12'd0;
+      ok_pd       <= 1'b0;
+      ok_pd_stop  <= 1'b0;
+      ok_sr       <= 1'b0;
+      ok_sr_stop  <= 1'b0;
+      ok_ds       <= 1'b0;
+    end else begin
+      half_txp    <= half_txp_next;
+      half_txsr   <= half_txsr_next;
+      half_txdsm  <= half_txdsm_next;
+      half_tsr    <= half_tsr_next;
+      half_tcke   <= half_tcke_next;
+      lat_pd      <= lat_pd_next;
+      lat_pd_stop <= lat_pd_stop_next;
+      lat_sr      <= lat_sr_next;
+      lat_sr_stop <= lat_sr_stop_next;
+      lat_ds      <= lat_ds_next;
+      ok_pd       <= !cfg_display || (lat_pd <= cfg_tolerance);
+      ok_pd_stop  <= !cfg_display || (lat_pd_stop <= cfg_tolerance);
+      ok_sr       <= !cfg_display || (lat_sr <= cfg_tolerance);
+      ok_sr_stop  <= !cfg_display || (lat_sr_stop <= cfg_tolerance);
+      ok_ds       <= !cfg_display || (lat_ds <= cfg_tolerance);
+    end
+  end
+
+  // idle time
+  assign idle = ch_init_done && sched_idle && !adm_pending && !pseq_req && !gseq_req;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pwr_idle_count <= 24'd0;
+      pwr_pd_due     <= 1'b0;
+      pwr_sr_due     <= 1'b0;
+    end else begin
+      if (!idle) begin
+        pwr_idle_count <= 24'd0;
+      end else if (pwr_idle_count != 24'hFFFFFF) begin
+        pwr_idle_count <= pwr_idle_count + 1'b1;
+      end
+      pwr_pd_due <= idle && (cfg_pd_idle != 16'd0) && (pwr_idle_count >= {8'd0, cfg_pd_idle});
+      pwr_sr_due <= idle && (cfg_sr_idle != 24'd0) && (pwr_idle_count >= cfg_sr_idle);
+    end
+  end
+
+  assign want_sr = idle && ok_sr && (pwr_sr_due || ch_sr_req);
+  assign want_pd = idle && ok_pd && !ref_due && pwr_pd_due;
+
+  // The scheduler is busy with our own commands during entry, so sched_idle cannot tell us
+  // about new traffic there. The queue counts can.
+  assign entry_abort = adm_pending
+                    || (rdq_count != {RC{1'b0}})
+                    || (wrq_count != {WC{1'b0}})
+                    || pseq_req
+                    || gseq_req;
+
+  // reasons to move while resident
+  assign freq_hold = gseq_req && gseq_freq && (pwr_dev != DEV_PD);
+
+  // A PHY update pins the state only if it is acknowledged here. With a frequency change
+  // pending we give no low-power acknowledge, so a waiting update must not hold us in
+  // power-down, or the update, the switch and the power manager wait for each other.
+  assign upd_hold  = dfi_phyupd_ack || (dfi_phyupd_req && !(gseq_req && gseq_freq));
+
+  assign allowed_now = (pwr_dev == DEV_PD) ? (pwr_clk_stopped ? ok_pd_stop : ok_pd)
+                     : (pwr_dev == DEV_SR) ? (pwr_clk_stopped ? ok_sr_stop : ok_sr)
+                     : ok_ds;
+
+  assign wake = adm_pending || !sched_idle || pseq_req || gseq_req
+             || ((pwr_dev == DEV_PD) && ref_due);
+
+  assign exit_needed = !freq_hold
+                    && (wake || !allowed_now || ((pwr_dev == DEV_PD) && want_sr));
+
+  assign deep_wanted = (pwr_dev == DEV_SR) && ch_deep_sleep_req && ok_ds && !freq_hold;
+
+  assign stop_wanted = ((pwr_dev == DEV_PD) || (pwr_dev == DEV_SR))
+                    && !pwr_clk_stopped
+                    && cfg_clk_stop_en
+                    && ((pwr_dev == DEV_PD) ? ok_pd_stop : ok_sr_stop)
+                    && !freq_hold
+                    && !deep_wanted;
+
+  // lp handshake limit
+  assign lp_waiting = (pwr_state == P_CLK_STOP)
+                   || (pwr_state == P_LP_RELEASE)
+                   || ((pwr_state == P_DS_LP) && pwr_lp_req_q);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pwr_lp_count <= 24'd0;
+      pwr_lp_late  <= 1'b0;
+    end else begin
+      if (!lp_waiting) begin
+        pwr_lp_count <= 24'd0;
+      end else if (pwr_lp_count != 24'hFFFFFF) begin
+        pwr_lp_count <= pwr_lp_count + 1'b1;
+      end
+      pwr_lp_late <= lp_waiting && (cfg_phy_timeout != 24'd0) && (pwr_lp_count >= cfg_phy_timeout);
+    end
+  end
+
+  // sequence
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pwr_state         <= P_ACTIVE;
+      pwr_dev           <= DEV_ACTIVE;
+      pwr_clk_stopped   <= 1'b0;
+      pwr_target_sr     <= 1'b0;
+      pwr_reenter       <= 1'b0;
+      pwr_timer         <= 2'd0;
+      pwr_hold          <= 18'd0;
+      pwr_lp_req_q      <= 1'b0;
+      pwr_lp_wakeup_q   <= 4'd0;
+      pwr_clk_disable_q <= 1'b0;
+      pwr_fc_hold       <= 1'b0;
+    end else begin
+      pwr_fc_hold <= gseq_own && gseq_freq;
+
+      if (pwr_timer != 2'd0) begin
+        pwr_timer <= pwr_timer - 1'b1;
+      end
+      if (pwr_hold != 18'd0) begin
+        pwr_hold <= pwr_hold - 1'b1;
+      end
+
+      case (pwr_state)
+        P_ACTIVE: begin
+          if (arb_pwr_gnt && (want_sr || want_pd)) begin
+            pwr_state     <= P_PREAB;
+            pwr_target_sr <= want_sr;
+          end
+        end
+
+        // entry
+        P_PREAB: begin
+          if (pwr_cmd_ready) begin
+            if (entry_abort) begin
+              pwr_state <= P_ACTIVE;
+            end else if (pwr_target_sr && !ref_seq_ok) begin
+              pwr_state <= P_REFAB;
+            end else begin
+              pwr_state <= P_ENTER;
+            end
+          end
+        end
+
+        P_REFAB: begin
+          if (pwr_cmd_ready) begin
+            pwr_state <= entry_abort ? P_ACTIVE : P_ENTER;
+          end
+        end
+
+        // The minimum stay (TSR, TCKE, TXDSM) is waited out here rather than in the
+        // scheduler, so a PHY update arriving meanwhile still finds us resident.
+        P_ENTER: begin
+          if (pwr_cmd_ready) begin
+            pwr_state <= P_SETTLE;
+            pwr_dev   <= pwr_target_sr ? DEV_SR : DEV_PD;
+            pwr_timer <= SETTLE_CYCLES;
+            pwr_hold  <= (pwr_target_sr ? half_tsr : half_tcke) + 18'd1;
+          end
+        end
+
+        P_SETTLE: begin
+          if (pwr_timer == 2'd0) begin
+            pwr_state <= P_RESIDENT;
+          end
+        end
+
+        // A frequency change takes over a settled self-refresh and leaves the device awake.
+        P_RESIDENT: begin
+          if (gseq_own) begin
+            pwr_state <= P_ACTIVE;
+            pwr_dev   <= DEV_ACTIVE;
+          end else if (upd_hold || (pwr_hold != 18'd0)) begin
+            pwr_state <= P_RESIDENT;
+          end else if (exit_needed) begin
+            pwr_reenter <= !wake && allowed_now && (pwr_dev == DEV_PD);
+            if (pwr_clk_stopped || (pwr_dev == DEV_DS)) begin
+              pwr_state    <= P_LP_RELEASE;
+              pwr_lp_req_q <= 1'b0;
+            end else begin
+              pwr_state <= P_EXIT;
+            end
+          end else if ((freq_hold && (pwr_clk_stopped || (pwr_dev == DEV_DS)))
+                    || ((pwr_dev == DEV_DS) && !ch_deep_sleep_req)
+                    || (deep_wanted && pwr_clk_stopped)) begin
+            pwr_state    <= P_LP_RELEASE;
+            pwr_lp_req_q <= 1'b0;
+          end else if (deep_wanted) begin
+            pwr_state <= P_DSE;
+          end else if (stop_wanted) begin
+            pwr_state         <= P_CLK_STOP;
+            pwr_clk_disable_q <= 1'b1;
+            pwr_lp_req_q      <= 1'b1;
+            pwr_lp_wakeup_q   <= LP_WAKE_CLOCK;
+          end
+        end
+
+        // clock stop and deep sleep handshakes
+        P_CLK_STOP: begin
+          if (pwr_lp_late) begin
+            pwr_state       <= P_BLOCKED;
+            pwr_clk_stopped <= 1'b1;
+            pwr_lp_req_q    <= 1'b0;
+          end else if (dfi_lp_ack) begin
+            pwr_state       <= P_RESIDENT;
+            pwr_clk_stopped <= 1'b1;
+          end
+        end
+
+        P_LP_RELEASE: begin
+          if (pwr_lp_late) begin
+            pwr_state <= P_BLOCKED;
+          end else if (!dfi_lp_ack) begin
+            if (pwr_clk_stopped) begin
+              pwr_state         <= P_CLK_START;
+              pwr_clk_stopped   <= 1'b0;
+              pwr_clk_disable_q <= 1'b0;
+              pwr_timer         <= SETTLE_CYCLES;
+            end else begin
+              pwr_state <= P_DSX;
+            end
+          end
+        end
+
+        P_CLK_START: begin
+          if (pwr_timer == 2'd0) begin
+            pwr_state <= P_RESIDENT;
+          end
+        end
+
+        P_DSE: begin
+          if (pwr_cmd_ready) begin
+            pwr_state <= P_DS_LP;
+            pwr_dev   <= DEV_DS;
+            pwr_timer <= SETTLE_CYCLES;
+          end
+        end
+
+        P_DS_LP: begin
+          if ((pwr_timer == 2'd0) && !pwr_lp_req_q) begin
+            pwr_lp_req_q    <= 1'b1;
+            pwr_lp_wakeup_q <= LP_WAKE_DEEP;
+          end
+          if (pwr_lp_late) begin
+            pwr_state    <= P_BLOCKED;
+            pwr_lp_req_q <= 1'b0;
+          end else if (pwr_lp_req_q && dfi_lp_ack) begin
+            pwr_state <= P_RESIDENT;
+          end
+        end
+
+        // The device is already in power-down, self-refresh or deep sleep here. We keep the
+        // channel from the arbiter until the next controller reset, so nothing reaches a
+        // device whose PHY stopped answering.
+        P_BLOCKED: begin
+          pwr_state <= P_BLOCKED;
+        end
+
+        P_DSX: begin
+          if (pwr_cmd_ready) begin
+            pwr_state <= P_RESIDENT;
+            pwr_dev   <= DEV_SR;
+            pwr_hold  <= half_txdsm + 18'd1;
+          end
+        end
+
+        // exit, or straight on into self-refresh from power-down
+        P_EXIT: begin
+          if (pwr_cmd_ready) begin
+            pwr_dev <= DEV_ACTIVE;
+            if (pwr_reenter) begin
+              pwr_state     <= P_PREAB;
+              pwr_target_sr <= 1'b1;
+            end else begin
+              pwr_state <= P_ACTIVE;
+            end
+          end
+        end
+
+        default: begin
+          pwr_state <= P_ACTIVE;
+        end
+      endcase
+    end
+  end
+
+  // commands
+  always @(*) begin
+    case (pwr_state)
+      P_PREAB: pwr_op = PDC_OP_PREAB;
+      P_REFAB: pwr_op = PDC_OP_REFAB;
+      P_ENTER: pwr_op = pwr_target_sr ? PDC_OP_SRE : PDC_OP_PDE;
+      P_DSE:   pwr_op = PDC_OP_DSE;
+      P_DSX:   pwr_op = PDC_OP_DSX;
+      P_EXIT:  pwr_op = (pwr_dev == DEV_PD) ? PDC_OP_PDX : PDC_OP_SRX;
+      default: pwr_op = PDC_OP_NOP;
+    endcase
+  end
+
+  assign pwr_cmd_valid = (pwr_op != PDC_OP_NOP);
+  assign pwr_cmd_op    = pwr_op;
+
+  // arbiter side
+  assign pwr_req      = (pwr_state != P_ACTIVE) || want_sr || want_pd;
+  assign pwr_lowpower = ((pwr_state == P_RESIDENT) && !(gseq_req && gseq_freq))
+                     || (pwr_state == P_BLOCKED);
+  assign pwr_sr_ready = (pwr_state == P_RESIDENT)
+                     && (pwr_dev == DEV_SR)
+                     && !pwr_clk_stopped
+                     && !dfi_phyupd_ack;
+  assign pwr_awake    = (pwr_state == P_ACTIVE);
+
+  // A frequency change keeps the device in self-refresh while it owns the channel, so we show
+  // state 2 for the whole switch, including its first PREAB and SRE and its final SRX. The
+  // wake latency stays that of our own state, because reads wait for the switch anyway.
+  always @(*) begin
+    case (pwr_dev)
+      DEV_PD: begin
+        pwr_status   = PDC_PWR_PD;
+        pwr_wake_lat = pwr_clk_stopped ? lat_pd_stop : lat_pd;
+      end
+      DEV_SR: begin
+        pwr_status   = pwr_clk_stopped ? PDC_PWR_SR_CLKSTOP : PDC_PWR_SR;
+        pwr_wake_lat = pwr_clk_stopped ? lat_sr_stop : lat_sr;
+      end
+      DEV_DS: begin
+        pwr_status   = PDC_PWR_DS;
+        pwr_wake_lat = lat_ds;
+      end
+      default: begin
+        pwr_status   = PDC_PWR_ACTIVE;
+        pwr_wake_lat = 12'd0;
+      end
+    endcase
+    if (pwr_fc_hold) begin
+      pwr_status = PDC_PWR_SR;
+    end
+  end
+
+  assign ch_pwr_state = pwr_status;
+  assign wake_lat     = pwr_wake_lat;
+  assign pwr_timeout  = (pwr_state == P_BLOCKED);
+
+  assign dfi_lp_req           = pwr_lp_req_q;
+  assign dfi_lp_wakeup        = pwr_lp_wakeup_q;
+  assign dfi_dram_clk_disable = pwr_clk_disable_q;
+
+endmodule

@@ -1,0 +1,1074 @@
+// Command scheduler of one channel
+//
+// The pick stage reads registered queue state and registered bank readiness, ranks sequence
+// commands, refresh, and the row and column candidates of both queues, and registers at most
+// one row and one column grant. The issue stage a cycle later muxes the fields, places each
+// command in its earliest legal phase and drives the PHY command slots, the issue vectors and
+// the timer loads of pdc_bank_timing. What the issue stage sends is masked in the same cycle's
+// pick, because the registered readiness only learns of it one cycle later.
+module pdc_sched #(
+  parameter integer RDQ_DEPTH = 48,
+  parameter integer WRQ_DEPTH = 32
+) (
+  input  wire                              clk,
+  input  wire                              rst_n,
+  input  wire [1279:0]                     cfg,
+  input  wire [351:0]                      tim,
+
+  // channel state
+  input  wire                              ch_init_done,
+  input  wire                              own_traffic,
+  input  wire                              own_refresh,
+  input  wire                              dfi_inflight,
+  input  wire                              pwr_clk_stop,
+
+  // read queue
+  input  wire [RDQ_DEPTH-1:0]              rdq_vld,
+  input  wire [RDQ_DEPTH-1:0]              rdq_dep_clr,
+  input  wire [RDQ_DEPTH*4-1:0]            rdq_bank,
+  input  wire [RDQ_DEPTH*18-1:0]           rdq_row,
+  input  wire [RDQ_DEPTH*6-1:0]            rdq_col,
+  input  wire [RDQ_DEPTH*7-1:0]            rdq_tag,
+  input  wire [RDQ_DEPTH-1:0]              rdq_hit,
+  input  wire [RDQ_DEPTH-1:0]              rdq_crit,
+  input  wire [RDQ_DEPTH-1:0]              rdq_prom,
+  input  wire [RDQ_DEPTH*2-1:0]            rdq_urg,
+  input  wire [RDQ_DEPTH*RDQ_DEPTH-1:0]    rdq_older,
+  input  wire [$clog2(RDQ_DEPTH+1)-1:0]    rdq_count,
+
+  // write queue
+  input  wire [WRQ_DEPTH-1:0]              wrq_vld,
+  input  wire [WRQ_DEPTH-1:0]              wrq_dep_clr,
+  input  wire [WRQ_DEPTH*4-1:0]            wrq_bank,
+  input  wire [WRQ_DEPTH*18-1:0]           wrq_row,
+  input  wire [WRQ_DEPTH*6-1:0]            wrq_col,
+  input  wire [WRQ_DEPTH-1:0]              wrq_hit,
+  input  wire [WRQ_DEPTH-1:0]              wrq_prom,
+  input  wire [WRQ_DEPTH*2-1:0]            wrq_urg,
+  input  wire [WRQ_DEPTH*WRQ_DEPTH-1:0]    wrq_older,
+  input  wire [$clog2(WRQ_DEPTH+1)-1:0]    wrq_count,
+  input  wire [WRQ_DEPTH-1:0]              wrq_full,
+  input  wire [WRQ_DEPTH-1:0]              wrq_flush,
+
+  // issue report to the queues
+  output wire [RDQ_DEPTH-1:0]              sch_rd_issue,
+  output wire [WRQ_DEPTH-1:0]              sch_wr_issue,
+  output wire                              sch_act_valid,
+  output wire [3:0]                        sch_act_bank,
+  output wire [17:0]                       sch_act_row,
+  output wire                              sch_pre_valid,
+  output wire [3:0]                        sch_pre_bank,
+  output wire                              sch_pre_all,
+
+  // command slots to pdc_dfi_if
+  output wire                              sch_cmd_valid_ph0,
+  output wire [4:0]                        sch_cmd_op_ph0,
+  output wire [3:0]                        sch_cmd_bank_ph0,
+  output wire [17:0]                       sch_cmd_row_ph0,
+  output wire [5:0]                        sch_cmd_col_ph0,
+  output wire                              sch_cmd_ap_ph0,
+  output wire [7:0]                        sch_cmd_tag_ph0,
+  output wire [4:0]                        sch_cmd_widx_ph0,
+  output wire                              sch_cmd_valid_ph1,
+  output wire [4:0]                        sch_cmd_op_ph1,
+  output wire [3:0]                        sch_cmd_bank_ph1,
+  output wire [17:0]                       sch_cmd_row_ph1,
+  output wire [5:0]                        sch_cmd_col_ph1,
+  output wire                              sch_cmd_ap_ph1,
+  output wire [7:0]                        sch_cmd_tag_ph1,
+  output wire [4:0]                        sch_cmd_widx_ph1,
+
+  // sequencer port
+  input  wire                              seq_cmd_valid,
+  input  wire [4:0]                        seq_cmd_op,
+  input  wire [3:0]                        seq_cmd_bank,
+  input  wire [17:0]                       seq_cmd_arg,
+  input  wire                              seq_cmd_ap,
+  input  wire [7:0]                        seq_cmd_tag,
+  output wire                              seq_cmd_ready,
+
+  // refresh and temperature
+  input  wire                              ch_mr4_valid,
+  input  wire [2:0]                        ch_mr4_code,
+  output wire                              ref_seq_ok,
+  output wire                              ref_due,
+  output wire                              ref_overflow,
+  output wire                              mr4_alarm,
+
+  // state for the power manager
+  output reg                               sched_idle,
+  output wire                              sch_pipe_busy,
+  output wire [1:0]                        sch_pwr_state,
+  output wire                              sch_wck_on,
+  output wire                              sch_banks_idle
+);
+
+`include "pdc_dfi.vh"
+`include "pdc_regmap.vh"
+
+  localparam integer N = RDQ_DEPTH;
+  localparam integer M = WRQ_DEPTH;
+
+  // column grant kinds
+  localparam [2:0] COL_NONE = 3'd0;
+  localparam [2:0] COL_RD   = 3'd1;
+  localparam [2:0] COL_WR   = 3'd2;
+  localparam [2:0] COL_CAS  = 3'd3;
+  localparam [2:0] COL_SEQ  = 3'd4;
+
+  // row grant kinds
+  localparam [2:0] ROW_NONE = 3'd0;
+  localparam [2:0] ROW_RDQ  = 3'd1;
+  localparam [2:0] ROW_WRQ  = 3'd2;
+  localparam [2:0] ROW_CMD  = 3'd3;
+  localparam [2:0] ROW_SEQ  = 3'd4;
+
+  // row ranks, higher wins
+  localparam [3:0] RANK_REF_URGENT = 4'd9;
+  localparam [3:0] RANK_REF_DUE    = 4'd6;
+  localparam [3:0] RANK_LOW        = 4'd0;
+
+  wire [1:0] cfg_policy   = cfg[PDC_CFG_SCHED_PAGE_POLICY_MSB:PDC_CFG_SCHED_PAGE_POLICY_LSB];
+  wire [7:0] cfg_adapt_min = cfg[PDC_CFG_SCHED_PAGE_ADAPT_MIN_MSB:PDC_CFG_SCHED_PAGE_ADAPT_MIN_LSB];
+  wire [7:0] cfg_adapt_max = cfg[PDC_CFG_SCHED_PAGE_ADAPT_MAX_MSB:PDC_CFG_SCHED_PAGE_ADAPT_MAX_LSB];
+  wire [3:0] cfg_adapt_step =
+    cfg[PDC_CFG_SCHED_PAGE_ADAPT_STEP_MSB:PDC_CFG_SCHED_PAGE_ADAPT_STEP_LSB];
+  wire [5:0] cfg_wr_hi    = cfg[PDC_CFG_SCHED_WM_WR_HI_MSB:PDC_CFG_SCHED_WM_WR_HI_LSB];
+  wire [5:0] cfg_wr_lo    = cfg[PDC_CFG_SCHED_WM_WR_LO_MSB:PDC_CFG_SCHED_WM_WR_LO_LSB];
+  wire [5:0] cfg_rd_batch = cfg[PDC_CFG_SCHED_WM_RD_BATCH_MSB:PDC_CFG_SCHED_WM_RD_BATCH_LSB];
+  wire [5:0] cfg_wr_batch = cfg[PDC_CFG_SCHED_WM_WR_BATCH_MSB:PDC_CFG_SCHED_WM_WR_BATCH_LSB];
+  wire [7:0] t_ccds       = tim[PDC_TV_TCCDS_MSB:PDC_TV_TCCDS_LSB];
+  wire [7:0] t_aad        = tim[PDC_TV_TAAD_MSB:PDC_TV_TAAD_LSB];
+
+  //--------------------------------------------------------------------------------------------
+  // Timing engine and refresh
+  //--------------------------------------------------------------------------------------------
+
+  wire [15:0] bt_act_rdy;
+  wire [15:0] bt_pre_rdy;
+  wire [15:0] bt_ref_rdy;
+  wire [15:0] bt_rd_rdy;
+  wire [15:0] bt_wr_rdy;
+  wire [15:0] bt_mwr_rdy;
+  wire [15:0] bt_act_ph0;
+  wire [15:0] bt_act_ph1;
+  wire [15:0] bt_pre_ph0;
+  wire [15:0] bt_pre_ph1;
+  wire [15:0] bt_ref_ph0;
+  wire [15:0] bt_ref_ph1;
+  wire [15:0] bt_rd_ph0;
+  wire [15:0] bt_rd_ph1;
+  wire [15:0] bt_wr_ph0;
+  wire [15:0] bt_wr_ph1;
+  wire [15:0] bt_mwr_ph0;
+  wire [15:0] bt_mwr_ph1;
+  wire [15:0] bt_rdap_ph0;
+  wire [15:0] bt_rdap_ph1;
+  wire [15:0] bt_wrap_ph0;
+  wire [15:0] bt_wrap_ph1;
+  wire [31:0] bt_op_rdy;
+  wire [31:0] bt_op_ph0;
+  wire [31:0] bt_op_ph1;
+  wire        bt_zql_rdy;
+  wire        bt_zql_ph0;
+  wire        bt_zql_ph1;
+  wire        bt_wck_on;
+  wire        bt_wck_rdy;
+  wire        bt_wck_ph0;
+  wire        bt_wck_ph1;
+  wire [15:0] bt_open;
+  wire        bt_banks_idle;
+  wire [1:0]  bt_pwr_state;
+
+  pdc_bank_timing u_bank_timing (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .tim          (tim),
+    .pwr_clk_stop (pwr_clk_stop),
+    .cmd_valid_ph0(sch_cmd_valid_ph0),
+    .cmd_op_ph0   (sch_cmd_op_ph0),
+    .cmd_bank_ph0 (sch_cmd_bank_ph0),
+    .cmd_row_ph0  (sch_cmd_row_ph0),
+    .cmd_ap_ph0   (sch_cmd_ap_ph0),
+    .cmd_valid_ph1(sch_cmd_valid_ph1),
+    .cmd_op_ph1   (sch_cmd_op_ph1),
+    .cmd_bank_ph1 (sch_cmd_bank_ph1),
+    .cmd_row_ph1  (sch_cmd_row_ph1),
+    .cmd_ap_ph1   (sch_cmd_ap_ph1),
+    .bt_act_rdy   (bt_act_rdy),
+    .bt_pre_rdy   (bt_pre_rdy),
+    .bt_ref_rdy   (bt_ref_rdy),
+    .bt_rd_rdy    (bt_rd_rdy),
+    .bt_wr_rdy    (bt_wr_rdy),
+    .bt_mwr_rdy   (bt_mwr_rdy),
+    .bt_act_ph0   (bt_act_ph0),
+    .bt_act_ph1   (bt_act_ph1),
+    .bt_pre_ph0   (bt_pre_ph0),
+    .bt_pre_ph1   (bt_pre_ph1),
+    .bt_ref_ph0   (bt_ref_ph0),
+    .bt_ref_ph1   (bt_ref_ph1),
+    .bt_rd_ph0    (bt_rd_ph0),
+    .bt_rd_ph1    (bt_rd_ph1),
+    .bt_wr_ph0    (bt_wr_ph0),
+    .bt_wr_ph1    (bt_wr_ph1),
+    .bt_mwr_ph0   (bt_mwr_ph0),
+    .bt_mwr_ph1   (bt_mwr_ph1),
+    .bt_rdap_ph0  (bt_rdap_ph0),
+    .bt_rdap_ph1  (bt_rdap_ph1),
+    .bt_wrap_ph0  (bt_wrap_ph0),
+    .bt_wrap_ph1  (bt_wrap_ph1),
+    .bt_op_rdy    (bt_op_rdy),
+    .bt_op_ph0    (bt_op_ph0),
+    .bt_op_ph1    (bt_op_ph1),
+    .bt_zql_rdy   (bt_zql_rdy),
+    .bt_zql_ph0   (bt_zql_ph0),
+    .bt_zql_ph1   (bt_zql_ph1),
+    .bt_wck_on    (bt_wck_on),
+    .bt_wck_rdy   (bt_wck_rdy),
+    .bt_wck_ph0   (bt_wck_ph0),
+    .bt_wck_ph1   (bt_wck_ph1),
+    .bt_open      (bt_open),
+    .bt_banks_idle(bt_banks_idle),
+    .bt_pwr_state (bt_pwr_state)
+  );
+
+  assign sch_pwr_state  = bt_pwr_state;
+  assign sch_wck_on     = bt_wck_on;
+  assign sch_banks_idle = bt_banks_idle;
+
+  wire              ref_pb_want;
+  wire              ref_ab_want;
+  wire [3:0]        ref_bank;
+  wire              ref_pair;
+  wire              ref_urgent;
+  wire              ref_positive;
+  wire signed [10:0] ref_debt;
+  wire              ref_pb_done;
+  wire [3:0]        ref_pb_bank;
+  wire              ref_ab_done;
+
+  pdc_refresh u_refresh (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .cfg         (cfg),
+    .tim         (tim),
+    .ch_init_done(ch_init_done),
+    .pwr_state   (bt_pwr_state),
+    .ch_mr4_valid(ch_mr4_valid),
+    .ch_mr4_code (ch_mr4_code),
+    .ref_pb_done (ref_pb_done),
+    .ref_pb_bank (ref_pb_bank),
+    .ref_ab_done (ref_ab_done),
+    .ref_pb_want (ref_pb_want),
+    .ref_ab_want (ref_ab_want),
+    .ref_bank    (ref_bank),
+    .ref_pair    (ref_pair),
+    .ref_urgent  (ref_urgent),
+    .ref_positive(ref_positive),
+    .ref_seq_ok  (ref_seq_ok),
+    .ref_due     (ref_due),
+    .ref_overflow(ref_overflow),
+    .mr4_alarm   (mr4_alarm),
+    .ref_debt    (ref_debt)
+  );
+
+  wire unused_debt = ^ref_debt;
+
+  // read or write mode
+  reg          wmode;
+  reg  [5:0]   batch;
+
+  //--------------------------------------------------------------------------------------------
+  // Per-bank summaries of the queues, one cycle old
+  //--------------------------------------------------------------------------------------------
+
+  reg [15:0] colhit_r;
+  reg [15:0] rdhit_r;
+  reg [15:0] wrhit_r;
+  reg [15:0] hitmulti_r;
+  reg [15:0] forced_r;
+  reg        rd_any_r;
+  reg        wr_any_r;
+  reg        crit_wait_r;
+  reg        prom_rd_r;
+  reg        prom_wr_r;
+  reg        flush_r;
+
+  reg [15:0] colhit_c;
+  reg [15:0] rdhit_c;
+  reg [15:0] wrhit_c;
+  reg [15:0] hitmulti_c;
+  reg [15:0] forced_c;
+  reg [15:0] crit_miss_c;
+  reg [15:0] crit_hit_c;
+  reg [15:0] forced_hit_c;
+  reg [15:0] wr_forced_hit_c;
+  reg [15:0] wr_forced_c;
+  reg [15:0] hot;
+
+  integer e;
+  always @(*) begin
+    colhit_c = 16'd0;
+    rdhit_c = 16'd0;
+    forced_c = 16'd0;
+    crit_miss_c = 16'd0;
+    crit_hit_c = 16'd0;
+    forced_hit_c = 16'd0;
+    wr_forced_hit_c = 16'd0;
+    wr_forced_c = 16'd0;
+    for (e = 0; e < N; e = e + 1) begin
+      hot = 16'd1 << rdq_bank[e*4 +: 4];
+      if (rdq_vld[e] && rdq_dep_clr[e] && rdq_hit[e]) begin
+        colhit_c = colhit_c | hot;
+        if (rdq_crit[e]) begin
+          crit_hit_c = crit_hit_c | hot;
+        end
+        if (rdq_crit[e] || rdq_prom[e]) begin
+          forced_hit_c = forced_hit_c | hot;
+        end
+      end
+      if (rdq_vld[e] && !rdq_hit[e] && (rdq_crit[e] || rdq_prom[e])) begin
+        forced_c = forced_c | hot;
+      end
+      if (rdq_vld[e] && !rdq_hit[e] && rdq_crit[e]) begin
+        crit_miss_c = crit_miss_c | hot;
+      end
+    end
+    rdhit_c = colhit_c;
+    wrhit_c = 16'd0;
+    for (e = 0; e < M; e = e + 1) begin
+      hot = 16'd1 << wrq_bank[e*4 +: 4];
+      if (wrq_vld[e] && wrq_dep_clr[e] && wrq_hit[e]) begin
+        colhit_c = colhit_c | hot;
+        wrhit_c = wrhit_c | hot;
+      end
+      if (wrq_vld[e] && wrq_dep_clr[e] && wrq_hit[e] && wrq_prom[e]) begin
+        wr_forced_hit_c = wr_forced_hit_c | hot;
+      end
+      if (wrq_vld[e] && !wrq_hit[e] && wrq_prom[e]) begin
+        wr_forced_c = wr_forced_c | hot;
+      end
+    end
+  end
+
+  // Two or more hits per bank, as a sum of pairs in groups of eight. A running count over the
+  // entries would be a chain of 80 stages.
+  localparam integer HIT_GROUPS = (N + M + 7) / 8;
+
+  genvar hb;
+  generate
+    for (hb = 0; hb < 16; hb = hb + 1) begin : g_hit_bank
+      reg [HIT_GROUPS*8-1:0] hit_bank;
+      reg [HIT_GROUPS-1:0]   group_any;
+      reg [HIT_GROUPS-1:0]   group_two;
+      reg                    multi;
+
+      integer hg;
+      integer hi;
+      integer hj;
+      always @(*) begin
+        hit_bank = {HIT_GROUPS*8{1'b0}};
+        for (hi = 0; hi < N; hi = hi + 1) begin
+          hit_bank[hi] = rdq_vld[hi] && rdq_dep_clr[hi] && rdq_hit[hi] &&
+                         (rdq_bank[hi*4 +: 4] == hb);
+        end
+        for (hi = 0; hi < M; hi = hi + 1) begin
+          hit_bank[N + hi] = wrq_vld[hi] && wrq_dep_clr[hi] && wrq_hit[hi] &&
+                             (wrq_bank[hi*4 +: 4] == hb);
+        end
+        for (hg = 0; hg < HIT_GROUPS; hg = hg + 1) begin
+          group_any[hg] = |hit_bank[hg*8 +: 8];
+          group_two[hg] = 1'b0;
+          for (hi = 0; hi < 8; hi = hi + 1) begin
+            for (hj = hi + 1; hj < 8; hj = hj + 1) begin
+              group_two[hg] = group_two[hg] | (hit_bank[hg*8 + hi] & hit_bank[hg*8 + hj]);
+            end
+          end
+        end
+        multi = |group_two;
+        for (hi = 0; hi < HIT_GROUPS; hi = hi + 1) begin
+          for (hj = hi + 1; hj < HIT_GROUPS; hj = hj + 1) begin
+            multi = multi | (group_any[hi] & group_any[hj]);
+          end
+        end
+      end
+
+      always @(*) begin
+        hitmulti_c[hb] = multi;
+      end
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      colhit_r    <= 16'd0;
+      rdhit_r     <= 16'd0;
+      wrhit_r     <= 16'd0;
+      hitmulti_r  <= 16'd0;
+      forced_r    <= 16'd0;
+      rd_any_r    <= 1'b0;
+      wr_any_r    <= 1'b0;
+      crit_wait_r <= 1'b0;
+      prom_rd_r   <= 1'b0;
+      prom_wr_r   <= 1'b0;
+      flush_r     <= 1'b0;
+    end else begin
+      colhit_r    <= colhit_c;
+      rdhit_r     <= rdhit_c;
+      wrhit_r     <= wrhit_c;
+      hitmulti_r  <= hitmulti_c;
+      forced_r    <= wmode ? (wr_forced_c & ~wr_forced_hit_c) :
+                     ((crit_miss_c & ~crit_hit_c) | (forced_c & ~forced_hit_c));
+      rd_any_r    <= |(rdq_vld & rdq_dep_clr);
+      wr_any_r    <= |(wrq_vld & wrq_dep_clr);
+      crit_wait_r <= |(rdq_vld & rdq_crit);
+      prom_rd_r   <= |(rdq_vld & rdq_prom);
+      prom_wr_r   <= |(wrq_vld & wrq_prom);
+      flush_r     <= |(wrq_vld & wrq_flush);
+    end
+  end
+
+  //--------------------------------------------------------------------------------------------
+  // Grant registers (issue stage state)
+  //--------------------------------------------------------------------------------------------
+
+  reg  [2:0]   g_col_kind;
+  reg  [N-1:0] g_col_rd;
+  reg  [M-1:0] g_col_wr;
+  reg  [2:0]   g_row_kind;
+  reg  [N-1:0] g_row_rd;
+  reg  [M-1:0] g_row_wr;
+  reg  [4:0]   g_row_op;
+  reg  [3:0]   g_row_bank;
+  reg          g_row_ap;
+  reg  [4:0]   g_seq_op;
+  reg  [3:0]   g_seq_bank;
+  reg  [17:0]  g_seq_arg;
+  reg          g_seq_ap;
+  reg  [7:0]   g_seq_tag;
+
+  // second part of ACT or MRW
+  reg          p2_valid;
+  reg  [4:0]   p2_op;
+  reg  [3:0]   p2_bank;
+  reg  [17:0]  p2_row;
+  reg          p2_phase;
+  reg          p2_seq;
+
+
+  //--------------------------------------------------------------------------------------------
+  // Issue stage
+  //--------------------------------------------------------------------------------------------
+
+  wire        c_go;
+  wire [3:0]  c_bank;
+  wire        c_traffic;
+  wire        c_ap;
+  wire        r_go;
+  wire [4:0]  r_op;
+  wire [3:0]  r_bank;
+  wire [17:0] r_row;
+  wire        r_phase;
+  reg  [7:0]  limit [0:15];
+  reg  [15:0] ap_policy;
+
+  pdc_sched_issue #(
+    .RDQ_DEPTH(N),
+    .WRQ_DEPTH(M)
+  ) u_issue (
+    .g_col_kind       (g_col_kind),
+    .g_col_rd         (g_col_rd),
+    .g_col_wr         (g_col_wr),
+    .g_row_kind       (g_row_kind),
+    .g_row_rd         (g_row_rd),
+    .g_row_wr         (g_row_wr),
+    .g_row_op         (g_row_op),
+    .g_row_bank       (g_row_bank),
+    .g_row_ap         (g_row_ap),
+    .g_seq_op         (g_seq_op),
+    .g_seq_bank       (g_seq_bank),
+    .g_seq_arg        (g_seq_arg),
+    .g_seq_ap         (g_seq_ap),
+    .g_seq_tag        (g_seq_tag),
+    .p2_valid         (p2_valid),
+    .p2_op            (p2_op),
+    .p2_bank          (p2_bank),
+    .p2_row           (p2_row),
+    .p2_phase         (p2_phase),
+    .p2_seq           (p2_seq),
+    .rdq_bank         (rdq_bank),
+    .rdq_row          (rdq_row),
+    .rdq_col          (rdq_col),
+    .rdq_tag          (rdq_tag),
+    .wrq_bank         (wrq_bank),
+    .wrq_row          (wrq_row),
+    .wrq_col          (wrq_col),
+    .wrq_full         (wrq_full),
+    .bt_open          (bt_open),
+    .bt_act_ph0       (bt_act_ph0),
+    .bt_act_ph1       (bt_act_ph1),
+    .bt_pre_ph0       (bt_pre_ph0),
+    .bt_pre_ph1       (bt_pre_ph1),
+    .bt_ref_ph0       (bt_ref_ph0),
+    .bt_ref_ph1       (bt_ref_ph1),
+    .bt_rd_ph0        (bt_rd_ph0),
+    .bt_rd_ph1        (bt_rd_ph1),
+    .bt_wr_ph0        (bt_wr_ph0),
+    .bt_wr_ph1        (bt_wr_ph1),
+    .bt_mwr_ph0       (bt_mwr_ph0),
+    .bt_mwr_ph1       (bt_mwr_ph1),
+    .bt_rdap_ph0      (bt_rdap_ph0),
+    .bt_rdap_ph1      (bt_rdap_ph1),
+    .bt_wrap_ph0      (bt_wrap_ph0),
+    .bt_wrap_ph1      (bt_wrap_ph1),
+    .bt_op_ph0        (bt_op_ph0),
+    .bt_op_ph1        (bt_op_ph1),
+    .bt_zql_ph0       (bt_zql_ph0),
+    .bt_zql_ph1       (bt_zql_ph1),
+    .bt_wck_ph0       (bt_wck_ph0),
+    .bt_wck_ph1       (bt_wck_ph1),
+    .ap_policy        (ap_policy),
+    .hitmulti_r       (hitmulti_r),
+    .t_aad            (t_aad),
+    .c_go             (c_go),
+    .c_bank           (c_bank),
+    .c_traffic        (c_traffic),
+    .c_ap             (c_ap),
+    .r_go             (r_go),
+    .r_op             (r_op),
+    .r_bank           (r_bank),
+    .r_row            (r_row),
+    .r_phase          (r_phase),
+    .sch_cmd_valid_ph0(sch_cmd_valid_ph0),
+    .sch_cmd_op_ph0   (sch_cmd_op_ph0),
+    .sch_cmd_bank_ph0 (sch_cmd_bank_ph0),
+    .sch_cmd_row_ph0  (sch_cmd_row_ph0),
+    .sch_cmd_col_ph0  (sch_cmd_col_ph0),
+    .sch_cmd_ap_ph0   (sch_cmd_ap_ph0),
+    .sch_cmd_tag_ph0  (sch_cmd_tag_ph0),
+    .sch_cmd_widx_ph0 (sch_cmd_widx_ph0),
+    .sch_cmd_valid_ph1(sch_cmd_valid_ph1),
+    .sch_cmd_op_ph1   (sch_cmd_op_ph1),
+    .sch_cmd_bank_ph1 (sch_cmd_bank_ph1),
+    .sch_cmd_row_ph1  (sch_cmd_row_ph1),
+    .sch_cmd_col_ph1  (sch_cmd_col_ph1),
+    .sch_cmd_ap_ph1   (sch_cmd_ap_ph1),
+    .sch_cmd_tag_ph1  (sch_cmd_tag_ph1),
+    .sch_cmd_widx_ph1 (sch_cmd_widx_ph1),
+    .sch_rd_issue     (sch_rd_issue),
+    .sch_wr_issue     (sch_wr_issue),
+    .sch_act_valid    (sch_act_valid),
+    .sch_act_bank     (sch_act_bank),
+    .sch_act_row      (sch_act_row),
+    .sch_pre_valid    (sch_pre_valid),
+    .sch_pre_bank     (sch_pre_bank),
+    .sch_pre_all      (sch_pre_all),
+    .seq_cmd_ready    (seq_cmd_ready),
+    .ref_pb_done      (ref_pb_done),
+    .ref_pb_bank      (ref_pb_bank),
+    .ref_ab_done      (ref_ab_done)
+  );
+
+  //--------------------------------------------------------------------------------------------
+  // Pick stage: masks for what the issue stage sends now
+  //--------------------------------------------------------------------------------------------
+
+  reg [15:0] mask_bank;
+  reg [15:0] mask_col;
+  reg        mask_all;
+  reg        mask_act;
+  reg        mask_ref;
+  reg        col_dir_rd;
+  reg        col_dir_wr;
+
+  wire       ccds_short = (t_ccds <= 8'd2);
+
+  always @(*) begin
+    mask_bank = 16'd0;
+    mask_col  = 16'd0;
+    mask_all  = 1'b0;
+    mask_act  = 1'b0;
+    mask_ref  = 1'b0;
+    col_dir_rd = 1'b1;
+    col_dir_wr = 1'b1;
+
+    if (g_col_kind == COL_RD || g_col_kind == COL_WR) begin
+      mask_bank[c_bank] = 1'b1;
+      mask_col[{c_bank[3:2], 2'd0}] = 1'b1;
+      mask_col[{c_bank[3:2], 2'd1}] = 1'b1;
+      mask_col[{c_bank[3:2], 2'd2}] = 1'b1;
+      mask_col[{c_bank[3:2], 2'd3}] = 1'b1;
+      col_dir_rd = (g_col_kind == COL_RD) && ccds_short;
+      col_dir_wr = (g_col_kind == COL_WR) && ccds_short;
+    end
+    if (g_col_kind == COL_CAS) begin
+      col_dir_rd = 1'b0;
+      col_dir_wr = 1'b0;
+    end
+    if (g_col_kind == COL_SEQ || g_row_kind == ROW_SEQ) begin
+      mask_all = 1'b1;
+    end
+    if (g_row_kind == ROW_RDQ || g_row_kind == ROW_WRQ) begin
+      mask_bank[r_bank] = 1'b1;
+      if (r_op == PDC_OP_ACT1) begin
+        mask_act = 1'b1;
+      end
+    end
+    if (g_row_kind == ROW_CMD) begin
+      if (g_row_op == PDC_OP_REFPB) begin
+        mask_bank[g_row_bank] = 1'b1;
+        mask_bank[g_row_bank ^ 4'd8] = mask_bank[g_row_bank ^ 4'd8] | g_row_ap;
+        mask_ref = 1'b1;
+        mask_act = 1'b1;
+      end else if (g_row_op == PDC_OP_PREPB) begin
+        mask_bank[g_row_bank] = 1'b1;
+      end else begin
+        mask_all = 1'b1;
+      end
+    end
+    if (p2_valid) begin
+      mask_bank[p2_bank] = 1'b1;
+      mask_act = 1'b1;
+      if (p2_op == PDC_OP_MRW2) begin
+        mask_all = 1'b1;
+      end
+    end
+  end
+
+  // the row slot of the next cycle belongs to the second part
+  wire row_slot_taken = r_go && ((r_op == PDC_OP_ACT1) || (r_op == PDC_OP_MRW1));
+  wire any_issue_now = (g_col_kind != COL_NONE) || (g_row_kind != ROW_NONE) || p2_valid;
+
+  assign sch_pipe_busy = any_issue_now;
+
+  //--------------------------------------------------------------------------------------------
+  // Pick stage: refresh and page-policy candidates
+  //--------------------------------------------------------------------------------------------
+
+  wire        traffic_en = own_traffic && !seq_cmd_valid;
+  wire        refresh_en = own_refresh && !seq_cmd_valid;
+  wire [15:0] ref_hot    = (16'd1 << ref_bank) | (ref_pair ? (16'd1 << (ref_bank ^ 4'd8)) : 16'd0);
+  wire        ref_closed = ((bt_open & ref_hot) == 16'd0);
+  wire        ab_urgent  = ref_ab_want && ref_urgent;
+  wire        pb_urgent  = ref_pb_want && ref_urgent;
+
+  reg [15:0] closing;
+  reg [15:0] act_block;
+
+  always @(*) begin
+    closing   = forced_r & bt_open;
+    act_block = 16'd0;
+    if (pb_urgent) begin
+      closing   = closing | (ref_hot & bt_open);
+      act_block = ref_hot;
+    end
+    if (ab_urgent) begin
+      closing   = bt_open;
+      act_block = 16'hFFFF;
+    end
+  end
+
+  reg        ref_cand;
+  reg [4:0]  ref_op;
+  reg [3:0]  ref_cmd_bank;
+  reg        ref_cmd_pair;
+  reg [3:0]  ref_rank;
+
+  always @(*) begin
+    ref_cand     = 1'b0;
+    ref_op       = PDC_OP_NOP;
+    ref_cmd_bank = ref_bank;
+    ref_cmd_pair = 1'b0;
+    ref_rank     = RANK_LOW;
+    if (refresh_en && !mask_all) begin
+      if (ref_pb_want && ref_closed && !mask_ref && ((mask_bank & ref_hot) == 16'd0) &&
+          bt_ref_rdy[ref_bank] && (!ref_pair || bt_ref_rdy[ref_bank ^ 4'd8])) begin
+        ref_cand     = 1'b1;
+        ref_op       = PDC_OP_REFPB;
+        ref_cmd_pair = ref_pair;
+        ref_rank     = ref_urgent ? RANK_REF_URGENT : ref_positive ? RANK_REF_DUE : RANK_LOW;
+      end else if (pb_urgent && !ref_closed) begin
+        ref_cmd_bank = bt_open[ref_bank] ? ref_bank : (ref_bank ^ 4'd8);
+        if (bt_pre_rdy[ref_cmd_bank] && !mask_bank[ref_cmd_bank]) begin
+          ref_cand = 1'b1;
+          ref_op   = PDC_OP_PREPB;
+          ref_rank = RANK_REF_URGENT;
+        end
+      end else if (ref_ab_want && !any_issue_now) begin
+        if (bt_open == 16'd0) begin
+          ref_cand = bt_op_rdy[PDC_OP_REFAB];
+          ref_op   = PDC_OP_REFAB;
+          ref_rank = ref_urgent ? RANK_REF_URGENT : RANK_REF_DUE;
+        end else if (ab_urgent) begin
+          ref_cand = bt_op_rdy[PDC_OP_PREAB];
+          ref_op   = PDC_OP_PREAB;
+          ref_rank = RANK_REF_URGENT;
+        end
+      end
+    end
+  end
+
+  // idle close for the closed and adaptive policies
+  reg [7:0]  idle_cnt [0:15];
+  reg [15:0] idle_due;
+  reg        idle_cand;
+  reg [3:0]  idle_bank;
+  reg [7:0]  limit_eff [0:15];
+
+  integer bk;
+  always @(*) begin
+    idle_cand = 1'b0;
+    idle_bank = 4'd0;
+    for (bk = 0; bk < 16; bk = bk + 1) begin
+      limit_eff[bk] = (limit[bk] < cfg_adapt_min) ? cfg_adapt_min :
+                      (limit[bk] > cfg_adapt_max) ? cfg_adapt_max : limit[bk];
+      ap_policy[bk] = (cfg_policy == 2'd1) ||
+                      ((cfg_policy == 2'd2) && (limit_eff[bk] <= cfg_adapt_min));
+      idle_due[bk] = (cfg_policy != 2'd0) && bt_open[bk] && !colhit_r[bk] &&
+                     ((cfg_policy == 2'd1) || (idle_cnt[bk] >= limit_eff[bk])) &&
+                     bt_pre_rdy[bk] && !mask_bank[bk] && !closing[bk];
+    end
+    for (bk = 15; bk >= 0; bk = bk - 1) begin
+      if (idle_due[bk]) begin
+        idle_cand = traffic_en && !mask_all;
+        idle_bank = bk[3:0];
+      end
+    end
+  end
+
+  //--------------------------------------------------------------------------------------------
+  // Pick stage: queue picks
+  //--------------------------------------------------------------------------------------------
+
+  wire [15:0] rd_col_ok = bt_rd_rdy & {16{bt_wck_rdy}} & ~mask_bank & ~mask_col;
+  wire [15:0] wr_col_ok = bt_wr_rdy & {16{bt_wck_rdy}} & ~mask_bank & ~mask_col;
+  wire [15:0] mw_col_ok = bt_mwr_rdy & {16{bt_wck_rdy}} & ~mask_bank & ~mask_col;
+  wire [15:0] act_ok    = bt_act_rdy & ~act_block & ~mask_bank & {16{!mask_act}};
+  wire [15:0] pre_ok    = bt_pre_rdy & bt_open & ~mask_bank;
+
+  wire        row_en    = traffic_en && !mask_all;
+  wire        rcol_en   = traffic_en && !mask_all && !wmode && col_dir_rd;
+  wire        wcol_en   = traffic_en && !mask_all && wmode && col_dir_wr;
+
+  wire [N-1:0] rd_col_win;
+  wire         rd_col_any;
+  wire [N-1:0] rd_row_win;
+  wire         rd_row_any;
+  wire [2:0]   rd_row_level;
+  wire [M-1:0] wr_col_win;
+  wire         wr_col_any;
+  wire [M-1:0] wr_row_win;
+  wire         wr_row_any;
+  wire [2:0]   wr_row_level;
+
+  pdc_sched_pick #(
+    .DEPTH(N)
+  ) u_pick_rd (
+    .ent_vld     (rdq_vld),
+    .ent_dep_clr (rdq_dep_clr),
+    .ent_bank    (rdq_bank),
+    .ent_hit     (rdq_hit),
+    .ent_crit    (rdq_crit),
+    .ent_prom    (rdq_prom),
+    .ent_urg     (rdq_urg),
+    .ent_older   (rdq_older),
+    .ent_sel     ({N{1'b1}}),
+    .col_ok_sel  (rd_col_ok),
+    .col_ok_other(16'd0),
+    .act_ok      (act_ok),
+    .pre_ok      (pre_ok),
+    .col_busy    (wmode ? wrhit_r : rdhit_r),
+    .closing     (closing),
+    .col_en      (rcol_en),
+    .row_en      (row_en),
+    .row_base    (!wmode),
+    .col_win     (rd_col_win),
+    .col_any     (rd_col_any),
+    .row_win     (rd_row_win),
+    .row_any     (rd_row_any),
+    .row_level   (rd_row_level)
+  );
+
+  pdc_sched_pick #(
+    .DEPTH(M)
+  ) u_pick_wr (
+    .ent_vld     (wrq_vld),
+    .ent_dep_clr (wrq_dep_clr),
+    .ent_bank    (wrq_bank),
+    .ent_hit     (wrq_hit),
+    .ent_crit    ({M{1'b0}}),
+    .ent_prom    (wrq_prom),
+    .ent_urg     (wrq_urg),
+    .ent_older   (wrq_older),
+    .ent_sel     (wrq_full),
+    .col_ok_sel  (wr_col_ok),
+    .col_ok_other(mw_col_ok),
+    .act_ok      (act_ok),
+    .pre_ok      (pre_ok),
+    .col_busy    (wmode ? wrhit_r : rdhit_r),
+    .closing     (closing),
+    .col_en      (wcol_en),
+    .row_en      (row_en),
+    .row_base    (wmode),
+    .col_win     (wr_col_win),
+    .col_any     (wr_col_any),
+    .row_win     (wr_row_win),
+    .row_any     (wr_row_any),
+    .row_level   (wr_row_level)
+  );
+
+  wire unused_col_any = rd_col_any ^ wr_col_any;
+
+  // entry ranks on the common scale: critical 8, promoted 7, direction 2 to 5, other 1
+  wire [3:0] rd_rank = (rd_row_level == 3'd0) ? 4'd1 :
+                       (rd_row_level >= 3'd5) ? ({1'b0, rd_row_level} + 4'd2) :
+                       ({1'b0, rd_row_level} + 4'd1);
+  wire [3:0] wr_rank = (wr_row_level == 3'd0) ? 4'd1 :
+                       (wr_row_level >= 3'd5) ? ({1'b0, wr_row_level} + 4'd2) :
+                       ({1'b0, wr_row_level} + 4'd1);
+
+  // seq command readiness for the pick
+  reg seq_rdy;
+  reg seq_is_col;
+
+  always @(*) begin
+    seq_is_col = (seq_cmd_op == PDC_OP_MRR) || (seq_cmd_op == PDC_OP_CAS);
+    case (seq_cmd_op)
+      PDC_OP_PREPB: seq_rdy = bt_pre_rdy[seq_cmd_bank];
+      PDC_OP_REFPB: seq_rdy = bt_ref_rdy[seq_cmd_bank] &&
+                              (!seq_cmd_ap || bt_ref_rdy[seq_cmd_bank ^ 4'd8]);
+      PDC_OP_MPC:   seq_rdy = bt_op_rdy[PDC_OP_MPC] &&
+                              ((seq_cmd_arg[7:0] != PDC_MPC_ZQ_LATCH) || bt_zql_rdy);
+      default:      seq_rdy = bt_op_rdy[seq_cmd_op];
+    endcase
+  end
+
+  wire seq_go  = seq_cmd_valid && !any_issue_now && seq_rdy;
+  wire seq_cas = seq_cmd_valid && !any_issue_now && (seq_cmd_op == PDC_OP_MRR) && !bt_wck_on &&
+                 bt_op_rdy[PDC_OP_CAS];
+  wire auto_cas = traffic_en && !mask_all && !bt_wck_on && (colhit_r != 16'd0) &&
+                  (g_col_kind != COL_CAS) && bt_op_rdy[PDC_OP_CAS];
+
+  // grant choice
+  reg  [2:0]   n_col_kind;
+  reg  [N-1:0] n_col_rd;
+  reg  [M-1:0] n_col_wr;
+  reg  [2:0]   n_row_kind;
+  reg  [N-1:0] n_row_rd;
+  reg  [M-1:0] n_row_wr;
+  reg  [4:0]   n_row_op;
+  reg  [3:0]   n_row_bank;
+  reg          n_row_ap;
+  reg  [3:0]   best_rank;
+
+  always @(*) begin
+    n_col_kind = COL_NONE;
+    n_col_rd   = {N{1'b0}};
+    n_col_wr   = {M{1'b0}};
+    n_row_kind = ROW_NONE;
+    n_row_rd   = {N{1'b0}};
+    n_row_wr   = {M{1'b0}};
+    n_row_op   = PDC_OP_NOP;
+    n_row_bank = 4'd0;
+    n_row_ap   = 1'b0;
+    best_rank  = 4'd0;
+
+    if (seq_cas) begin
+      n_col_kind = COL_CAS;
+    end else if (seq_go) begin
+      if (seq_is_col) begin
+        n_col_kind = COL_SEQ;
+      end else begin
+        n_row_kind = ROW_SEQ;
+      end
+    end else begin
+      // row: refresh, entries, idle close
+      if (ref_cand) begin
+        n_row_kind = ROW_CMD;
+        n_row_op   = ref_op;
+        n_row_bank = ref_cmd_bank;
+        n_row_ap   = ref_cmd_pair;
+        best_rank  = ref_rank;
+      end
+      if (!row_slot_taken) begin
+        if (rd_row_any && (n_row_kind == ROW_NONE || rd_rank > best_rank) &&
+            !(wr_row_any && ((wr_rank > rd_rank) || ((wr_rank == rd_rank) && wmode)))) begin
+          n_row_kind = ROW_RDQ;
+          n_row_rd   = rd_row_win;
+          best_rank  = rd_rank;
+        end else if (wr_row_any && (n_row_kind == ROW_NONE || wr_rank > best_rank)) begin
+          n_row_kind = ROW_WRQ;
+          n_row_wr   = wr_row_win;
+          best_rank  = wr_rank;
+        end
+        if (n_row_kind == ROW_NONE && idle_cand) begin
+          n_row_kind = ROW_CMD;
+          n_row_op   = PDC_OP_PREPB;
+          n_row_bank = idle_bank;
+        end
+      end else begin
+        n_row_kind = ROW_NONE;
+      end
+
+      // column: auto CAS, then the queue of the current direction
+      if (auto_cas) begin
+        n_col_kind = COL_CAS;
+      end else if (!wmode && (rd_col_win != {N{1'b0}})) begin
+        n_col_kind = COL_RD;
+        n_col_rd   = rd_col_win;
+      end else if (wmode && (wr_col_win != {M{1'b0}})) begin
+        n_col_kind = COL_WR;
+        n_col_wr   = wr_col_win;
+      end
+
+      // all-bank commands go alone
+      if (n_row_kind == ROW_CMD && (n_row_op == PDC_OP_REFAB || n_row_op == PDC_OP_PREAB)) begin
+        n_col_kind = COL_NONE;
+        n_col_rd   = {N{1'b0}};
+        n_col_wr   = {M{1'b0}};
+      end
+    end
+  end
+
+  //--------------------------------------------------------------------------------------------
+  // Registers
+  //--------------------------------------------------------------------------------------------
+
+  wire rd_issued = c_go && (g_col_kind == COL_RD);
+  wire wr_issued = c_go && (g_col_kind == COL_WR);
+
+  // read and write mode
+  wire wr_hi     = ({2'd0, wrq_count} >= {2'd0, cfg_wr_hi}) && (cfg_wr_hi != 6'd0);
+  wire wr_lo     = ({2'd0, wrq_count} <= {2'd0, cfg_wr_lo});
+  wire rd_done   = (batch >= cfg_rd_batch);
+  wire wr_done   = (batch >= cfg_wr_batch);
+  wire to_write  = !wmode && wr_any_r &&
+                   (!rd_any_r || flush_r || (prom_wr_r && (!prom_rd_r || rd_done)) ||
+                    (wr_hi && rd_done));
+  wire to_read   = wmode && (!wr_any_r ||
+                   (rd_any_r && !flush_r && ((prom_rd_r && (!prom_wr_r || wr_done)) ||
+                    (wr_done && (wr_lo || crit_wait_r)))));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wmode <= 1'b0;
+      batch <= 6'd0;
+    end else if (to_write || to_read) begin
+      wmode <= !wmode;
+      batch <= 6'd0;
+    end else if ((rd_issued || wr_issued) && (batch != 6'h3F)) begin
+      batch <= batch + 6'd1;
+    end
+  end
+
+  // grants and second parts
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      g_col_kind <= COL_NONE;
+      g_col_rd   <= {N{1'b0}};
+      g_col_wr   <= {M{1'b0}};
+      g_row_kind <= ROW_NONE;
+      g_row_rd   <= {N{1'b0}};
+      g_row_wr   <= {M{1'b0}};
+      g_row_op   <= PDC_OP_NOP;
+      g_row_bank <= 4'd0;
+      g_row_ap   <= 1'b0;
+      g_seq_op   <= PDC_OP_NOP;
+      g_seq_bank <= 4'd0;
+      g_seq_arg  <= 18'd0;
+      g_seq_ap   <= 1'b0;
+      g_seq_tag  <= 8'd0;
+      p2_valid   <= 1'b0;
+      p2_op      <= PDC_OP_NOP;
+      p2_bank    <= 4'd0;
+      p2_row     <= 18'd0;
+      p2_phase   <= 1'b0;
+      p2_seq     <= 1'b0;
+    end else begin
+      g_col_kind <= n_col_kind;
+      g_col_rd   <= n_col_rd;
+      g_col_wr   <= n_col_wr;
+      g_row_kind <= n_row_kind;
+      g_row_rd   <= n_row_rd;
+      g_row_wr   <= n_row_wr;
+      g_row_op   <= n_row_op;
+      g_row_bank <= n_row_bank;
+      g_row_ap   <= n_row_ap;
+      g_seq_op   <= seq_cmd_op;
+      g_seq_bank <= seq_cmd_bank;
+      g_seq_arg  <= seq_cmd_arg;
+      g_seq_ap   <= seq_cmd_ap;
+      g_seq_tag  <= seq_cmd_tag;
+      p2_valid   <= row_slot_taken;
+      p2_op      <= (r_op == PDC_OP_MRW1) ? PDC_OP_MRW2 : PDC_OP_ACT2;
+      p2_bank    <= r_bank;
+      p2_row     <= r_row;
+      p2_phase   <= r_phase;
+      p2_seq     <= (g_row_kind == ROW_SEQ);
+    end
+  end
+
+  // adaptive page timers
+  reg [15:0] closed_idle;
+  reg [17:0] last_row [0:15];
+  reg [15:0] col_touch;
+  reg [7:0]  step;
+
+  always @(*) begin
+    col_touch = 16'd0;
+    if (c_go && c_traffic) begin
+      col_touch[c_bank] = 1'b1;
+    end
+    step = {4'd0, cfg_adapt_step};
+  end
+
+  integer a;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      closed_idle <= 16'd0;
+      for (a = 0; a < 16; a = a + 1) begin
+        idle_cnt[a] <= 8'd0;
+        limit[a]    <= 8'd0;
+        last_row[a] <= 18'd0;
+      end
+    end else begin
+      for (a = 0; a < 16; a = a + 1) begin
+        if (!bt_open[a] || colhit_r[a] || col_touch[a]) begin
+          idle_cnt[a] <= 8'd0;
+        end else if (idle_cnt[a] != 8'hFF) begin
+          idle_cnt[a] <= idle_cnt[a] + 8'd1;
+        end
+        if (sch_act_valid && (sch_act_bank == a[3:0])) begin
+          last_row[a] <= sch_act_row;
+          if (closed_idle[a] && (sch_act_row == last_row[a])) begin
+            limit[a] <= ({1'b0, limit_eff[a]} + {1'b0, step} > {1'b0, cfg_adapt_max}) ?
+                        cfg_adapt_max : limit_eff[a] + step;
+          end
+        end
+        if (r_go && (r_op == PDC_OP_PREPB) && (r_bank == a[3:0])) begin
+          closed_idle[a] <= (g_row_kind == ROW_CMD) && (g_row_op == PDC_OP_PREPB) &&
+                            (g_row_bank == a[3:0]) && !ref_pb_want;
+          if (g_row_kind == ROW_RDQ || g_row_kind == ROW_WRQ) begin
+            limit[a] <= ({1'b0, limit_eff[a]} < {1'b0, cfg_adapt_min} + {1'b0, step}) ?
+                        cfg_adapt_min : limit_eff[a] - step;
+          end
+        end
+        if (c_ap && (c_bank == a[3:0])) begin
+          closed_idle[a] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // idle report
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sched_idle <= 1'b0;
+    end else begin
+      sched_idle <= (rdq_count == {$clog2(N+1){1'b0}}) && (wrq_count == {$clog2(M+1){1'b0}}) &&
+                    !any_issue_now && (n_col_kind == COL_NONE) && (n_row_kind == ROW_NONE) &&
+                    !row_slot_taken && !ref_urgent && !dfi_inflight;
+    end
+  end
+
+endmodule

@@ -1,0 +1,768 @@
+module pdc_top (
+  input  wire         clk,
+  input  wire         rst_n,
+  input  wire         pclk,
+  input  wire         presetn,
+
+  // APB
+  input  wire         psel,
+  input  wire         penable,
+  input  wire         pwrite,
+  input  wire [11:0]  paddr,
+  input  wire [31:0]  pwdata,
+  output wire [31:0]  prdata,
+  output wire         pready,
+  output wire         pslverr,
+
+  // AXI read address, port p in bits [p*W +: W]
+  input  wire [4*8-1:0]    s_arid,
+  input  wire [4*34-1:0]   s_araddr,
+  input  wire [4*8-1:0]    s_arlen,
+  input  wire [4*3-1:0]    s_arsize,
+  input  wire [4*2-1:0]    s_arburst,
+  input  wire [3:0]        s_arlock,
+  input  wire [4*4-1:0]    s_arqos,
+  input  wire [3:0]        s_arvalid,
+  output wire [3:0]        s_arready,
+
+  // AXI read data
+  output wire [4*8-1:0]    s_rid,
+  output wire [4*256-1:0]  s_rdata,
+  output wire [4*2-1:0]    s_rresp,
+  output wire [3:0]        s_rlast,
+  output wire [3:0]        s_rvalid,
+  input  wire [3:0]        s_rready,
+
+  // AXI write address
+  input  wire [4*8-1:0]    s_awid,
+  input  wire [4*34-1:0]   s_awaddr,
+  input  wire [4*8-1:0]    s_awlen,
+  input  wire [4*3-1:0]    s_awsize,
+  input  wire [4*2-1:0]    s_awburst,
+  input  wire [3:0]        s_awlock,
+  input  wire [4*4-1:0]    s_awqos,
+  input  wire [3:0]        s_awvalid,
+  output wire [3:0]        s_awready,
+
+  // AXI write data
+  input  wire [4*256-1:0]  s_wdata,
+  input  wire [4*32-1:0]   s_wstrb,
+  input  wire [3:0]        s_wlast,
+  input  wire [3:0]        s_wvalid,
+  output wire [3:0]        s_wready,
+
+  // AXI write response
+  output wire [4*8-1:0]    s_bid,
+  output wire [4*2-1:0]    s_bresp,
+  output wire [3:0]        s_bvalid,
+  input  wire [3:0]        s_bready,
+
+  // PHY commands, channel c in bits [c*W +: W]
+  output wire [1:0]        dfi_cmd_valid_ph0,
+  output wire [2*5-1:0]    dfi_cmd_op_ph0,
+  output wire [2*4-1:0]    dfi_cmd_bank_ph0,
+  output wire [2*18-1:0]   dfi_cmd_row_ph0,
+  output wire [2*6-1:0]    dfi_cmd_col_ph0,
+  output wire [1:0]        dfi_cmd_ap_ph0,
+  output wire [1:0]        dfi_cmd_valid_ph1,
+  output wire [2*5-1:0]    dfi_cmd_op_ph1,
+  output wire [2*4-1:0]    dfi_cmd_bank_ph1,
+  output wire [2*18-1:0]   dfi_cmd_row_ph1,
+  output wire [2*6-1:0]    dfi_cmd_col_ph1,
+  output wire [1:0]        dfi_cmd_ap_ph1,
+
+  // PHY write data
+  output wire [1:0]        dfi_wrdata_en_ph0,
+  output wire [2*128-1:0]  dfi_wrdata_ph0,
+  output wire [2*16-1:0]   dfi_wrdata_mask_ph0,
+  output wire [1:0]        dfi_wrdata_en_ph1,
+  output wire [2*128-1:0]  dfi_wrdata_ph1,
+  output wire [2*16-1:0]   dfi_wrdata_mask_ph1,
+
+  // PHY read data
+  output wire [1:0]        dfi_rddata_en_ph0,
+  output wire [1:0]        dfi_rddata_en_ph1,
+  input  wire [1:0]        dfi_rddata_valid_ph0,
+  input  wire [2*128-1:0]  dfi_rddata_ph0,
+  input  wire [1:0]        dfi_rddata_valid_ph1,
+  input  wire [2*128-1:0]  dfi_rddata_ph1,
+
+  // PHY update and controller update
+  input  wire [1:0]        dfi_phyupd_req,
+  output wire [1:0]        dfi_phyupd_ack,
+  output wire [1:0]        dfi_ctrlupd_req,
+  input  wire [1:0]        dfi_ctrlupd_ack,
+
+  // init and frequency
+  output wire [1:0]        dfi_init_start,
+  output wire [2*2-1:0]    dfi_frequency,
+  input  wire [1:0]        dfi_init_complete,
+
+  // low power, clock and reset
+  output wire [1:0]        dfi_lp_req,
+  output wire [2*4-1:0]    dfi_lp_wakeup,
+  input  wire [1:0]        dfi_lp_ack,
+  output wire [1:0]        dfi_dram_clk_disable,
+  output wire [1:0]        dfi_reset_n,
+
+  output wire              irq
+);
+
+  `include "pdc_params.vh"
+  `include "pdc_regmap.vh"
+
+  localparam integer P = PDC_NUM_PORTS;
+
+  // resets
+  wire ctrl_rst_n;
+  wire apb_rst_n;
+
+  pdc_rst_sync u_ctrl_rst_sync (
+      .clk      (clk),
+      .rst_n_in (rst_n),
+      .rst_n_out(ctrl_rst_n)
+  );
+
+  pdc_rst_sync u_apb_rst_sync (
+      .clk      (pclk),
+      .rst_n_in (presetn),
+      .rst_n_out(apb_rst_n)
+  );
+
+  // register block
+  wire [PDC_CFG_W-1:0] cfg;
+  wire [ PDC_TV_W-1:0] tim;
+  wire                 reg_req;
+  wire                 reg_write;
+  wire [         11:0] reg_addr;
+  wire [         31:0] reg_wdata;
+  wire                 reg_ack;
+  wire [         31:0] reg_rdata;
+  wire [          5:0] list_addr;
+  wire [         31:0] list_data;
+  wire                 ctrl_init_start;
+  wire                 ctrl_freq_req;
+  wire [          1:0] ctrl_freq_target;
+  wire                 ctrl_retrain_req;
+  wire                 ctrl_deep_sleep;
+  wire                 ctrl_sr_req;
+  wire [         10:0] int_event;
+
+  pdc_apb_cdc u_apb_cdc (
+      .pclk     (pclk),
+      .presetn  (apb_rst_n),
+      .clk      (clk),
+      .rst_n    (ctrl_rst_n),
+      .psel     (psel),
+      .penable  (penable),
+      .pwrite   (pwrite),
+      .paddr    (paddr),
+      .pwdata   (pwdata),
+      .prdata   (prdata),
+      .pready   (pready),
+      .pslverr  (pslverr),
+      .reg_req  (reg_req),
+      .reg_write(reg_write),
+      .reg_addr (reg_addr),
+      .reg_wdata(reg_wdata),
+      .reg_ack  (reg_ack),
+      .reg_rdata(reg_rdata)
+  );
+
+  // channel state
+  wire [ 1:0] ch_idle;
+  wire [23:0] unused_wake_lat;
+  wire [ 7:0] ch_pwr_state;
+  wire [ 1:0] ch_ref_overflow;
+  wire [ 1:0] ch_mr4_alarm;
+  wire [ 1:0] ch_phy_timeout;
+  reg  [ 1:0] ch_phy_timeout_seen;
+  wire        ch_lp_timeout_event;
+  wire [ 1:0] ch_init_done;
+  wire [ 1:0] arb_gfree;
+  wire [ 1:0] ch_drained;
+  wire [ 1:0] gseq_cmd_ready;
+  wire [ 1:0] ch_mrr_valid;
+  wire [15:0] ch_mrr_data;
+  wire [ 1:0] ch_mr4_valid;
+  wire [ 5:0] ch_mr4_code;
+
+  // sequencers
+  wire        maint_tim_load;
+  wire        fc_active;
+  wire        fc_list_start;
+  wire [ 1:0] fc_list_sel;
+  wire        fc_list_done;
+  wire        fc_list_err;
+  wire [ 1:0] maint_gseq_req;
+  wire [ 1:0] maint_gseq_stop;
+  wire [ 1:0] maint_gseq_own;
+  wire [ 1:0] maint_cmd_valid;
+  wire [ 9:0] maint_cmd_op;
+  wire [ 7:0] maint_cmd_bank;
+  wire [35:0] maint_cmd_arg;
+  wire [ 1:0] pseq_req;
+  wire [ 1:0] pseq_gnt;
+  wire [ 1:0] pseq_cmd_valid;
+  wire [ 9:0] pseq_cmd_op;
+  wire [ 7:0] pseq_cmd_bank;
+  wire [35:0] pseq_cmd_arg;
+  wire [ 1:0] pseq_cmd_ready;
+  wire [ 1:0] maint_init_start;
+  wire [ 1:0] maint_frequency;
+  wire        maint_phy_busy;
+  wire        list_busy;
+  wire        maint_blocked;
+  wire [ 5:0] list_pc;
+  wire [ 3:0] list_err_code;
+  wire [ 1:0] mrr_valid;
+  wire [15:0] mrr_ma;
+  wire [15:0] mrr_data;
+  wire        ev_list_done;
+  wire        ev_list_err;
+  wire        maint_ev_timeout;
+  wire        ev_retrain_done;
+  wire [ 1:0] ev_osc_drift;
+
+  wire [ 1:0] fc_gseq_req;
+  wire [ 1:0] fc_gseq_freq;
+  wire [ 1:0] fc_gseq_stop;
+  wire [ 1:0] fc_gseq_own;
+  wire [ 1:0] fc_cmd_valid;
+  wire [ 9:0] fc_cmd_op;
+  wire [ 7:0] fc_cmd_bank;
+  wire [35:0] fc_cmd_arg;
+  wire [ 1:0] fc_init_start;
+  wire [ 1:0] fc_frequency;
+  wire        fc_tim_load;
+  wire [ 1:0] fc_tim_bank;
+  wire [ 1:0] cur_setpoint;
+  wire        freq_busy;
+  wire        fc_blocked;
+  wire        ev_freq_done;
+  wire        fc_ev_timeout;
+
+  // low-power handshake timeouts of the channels
+  always @(posedge clk or negedge ctrl_rst_n) begin
+    if (!ctrl_rst_n) ch_phy_timeout_seen <= 2'b00;
+    else ch_phy_timeout_seen <= ch_phy_timeout;
+  end
+
+  assign ch_lp_timeout_event = |(ch_phy_timeout & ~ch_phy_timeout_seen);
+
+  assign int_event = {
+    ev_retrain_done,
+    ev_osc_drift,
+    ch_mr4_alarm,
+    ch_ref_overflow,
+    maint_ev_timeout || fc_ev_timeout || ch_lp_timeout_event,
+    ev_freq_done,
+    ev_list_err,
+    ev_list_done
+  };
+
+  pdc_regs u_regs (
+      .clk             (clk),
+      .rst_n           (ctrl_rst_n),
+      .reg_req         (reg_req),
+      .reg_write       (reg_write),
+      .reg_addr        (reg_addr),
+      .reg_wdata       (reg_wdata),
+      .reg_ack         (reg_ack),
+      .reg_rdata       (reg_rdata),
+      .cfg             (cfg),
+      .tim             (tim),
+      .list_addr       (list_addr),
+      .list_data       (list_data),
+      .ctrl_init_start (ctrl_init_start),
+      .ctrl_freq_req   (ctrl_freq_req),
+      .ctrl_freq_target(ctrl_freq_target),
+      .ctrl_retrain_req(ctrl_retrain_req),
+      .ctrl_deep_sleep (ctrl_deep_sleep),
+      .ctrl_sr_req     (ctrl_sr_req),
+      .maint_tim_load  (maint_tim_load),
+      .fc_tim_load     (fc_tim_load),
+      .fc_tim_bank     (fc_tim_bank),
+      .ch_idle         (ch_idle),
+      .ch_init_done    (ch_init_done),
+      .cur_setpoint    (cur_setpoint),
+      .list_busy       (list_busy),
+      .freq_busy       (freq_busy),
+      .ch_blocked      (maint_blocked || fc_blocked || (|ch_phy_timeout)),
+      .ch_pwr_state    (ch_pwr_state),
+      .list_pc         (list_pc),
+      .list_err_code   (list_err_code),
+      .int_event       (int_event),
+      .irq             (irq),
+      .mrr_valid       (mrr_valid),
+      .mrr_ma          (mrr_ma),
+      .mrr_data        (mrr_data)
+  );
+
+  pdc_maint u_maint (
+      .clk              (clk),
+      .rst_n            (ctrl_rst_n),
+      .cfg              (cfg),
+      .tim              (tim),
+      .list_addr        (list_addr),
+      .list_data        (list_data),
+      .init_start       (ctrl_init_start),
+      .retrain_req      (ctrl_retrain_req),
+      .tim_load_init    (maint_tim_load),
+      .fc_active        (fc_active),
+      .fc_list_start    (fc_list_start),
+      .fc_list_sel      (fc_list_sel),
+      .fc_list_done     (fc_list_done),
+      .fc_list_err      (fc_list_err),
+      .gseq_req         (maint_gseq_req),
+      .gseq_stop        (maint_gseq_stop),
+      .gseq_own         (maint_gseq_own),
+      .arb_gfree        (arb_gfree),
+      .ch_drained       (ch_drained),
+      .gseq_cmd_valid   (maint_cmd_valid),
+      .gseq_cmd_op      (maint_cmd_op),
+      .gseq_cmd_bank    (maint_cmd_bank),
+      .gseq_cmd_arg     (maint_cmd_arg),
+      .gseq_cmd_ready   (gseq_cmd_ready),
+      .pseq_req         (pseq_req),
+      .pseq_gnt         (pseq_gnt),
+      .pseq_cmd_valid   (pseq_cmd_valid),
+      .pseq_cmd_op      (pseq_cmd_op),
+      .pseq_cmd_bank    (pseq_cmd_bank),
+      .pseq_cmd_arg     (pseq_cmd_arg),
+      .pseq_cmd_ready   (pseq_cmd_ready),
+      .ch_mrr_valid     (ch_mrr_valid),
+      .ch_mrr_data      (ch_mrr_data),
+      .ch_mr4_valid     (ch_mr4_valid),
+      .ch_mr4_code      (ch_mr4_code),
+      .dfi_init_start   (maint_init_start),
+      .dfi_frequency    (maint_frequency),
+      .phy_init_busy    (maint_phy_busy),
+      .dfi_init_complete(dfi_init_complete),
+      .dfi_ctrlupd_req  (dfi_ctrlupd_req),
+      .dfi_ctrlupd_ack  (dfi_ctrlupd_ack),
+      .dfi_reset_n      (dfi_reset_n),
+      .ch_init_done     (ch_init_done),
+      .list_busy        (list_busy),
+      .ch_blocked       (maint_blocked),
+      .list_pc          (list_pc),
+      .list_err_code    (list_err_code),
+      .mrr_valid        (mrr_valid),
+      .mrr_ma           (mrr_ma),
+      .mrr_data         (mrr_data),
+      .ev_list_done     (ev_list_done),
+      .ev_list_err      (ev_list_err),
+      .ev_phy_timeout   (maint_ev_timeout),
+      .ev_retrain_done  (ev_retrain_done),
+      .ev_osc_drift     (ev_osc_drift)
+  );
+
+  pdc_freq_chg u_freq_chg (
+      .clk              (clk),
+      .rst_n            (ctrl_rst_n),
+      .cfg              (cfg),
+      .freq_req         (ctrl_freq_req),
+      .freq_target      (ctrl_freq_target),
+      .maint_busy       (list_busy),
+      .fc_active        (fc_active),
+      .gseq_req         (fc_gseq_req),
+      .gseq_freq        (fc_gseq_freq),
+      .gseq_stop        (fc_gseq_stop),
+      .gseq_own         (fc_gseq_own),
+      .arb_gfree        (arb_gfree),
+      .ch_drained       (ch_drained),
+      .ch_pwr_state     (ch_pwr_state),
+      .gseq_cmd_valid   (fc_cmd_valid),
+      .gseq_cmd_op      (fc_cmd_op),
+      .gseq_cmd_bank    (fc_cmd_bank),
+      .gseq_cmd_arg     (fc_cmd_arg),
+      .gseq_cmd_ready   (gseq_cmd_ready),
+      .list_start       (fc_list_start),
+      .list_sel         (fc_list_sel),
+      .list_done        (fc_list_done),
+      .list_err         (fc_list_err),
+      .dfi_init_start   (fc_init_start),
+      .dfi_frequency    (fc_frequency),
+      .dfi_init_complete(dfi_init_complete),
+      .tim_load         (fc_tim_load),
+      .tim_bank         (fc_tim_bank),
+      .cur_setpoint     (cur_setpoint),
+      .freq_busy        (freq_busy),
+      .ch_blocked       (fc_blocked),
+      .ev_freq_done     (ev_freq_done),
+      .ev_phy_timeout   (fc_ev_timeout)
+  );
+
+  // One global owner at a time, so the two sequencers share the channel ports by OR, and the
+  // frequency change wins the command fields while its own valid is up.
+  wire [ 1:0] gseq_req = maint_gseq_req | fc_gseq_req;
+  wire [ 1:0] gseq_freq = fc_gseq_freq;
+  wire [ 1:0] gseq_stop = maint_gseq_stop | fc_gseq_stop;
+  wire [ 1:0] gseq_own = maint_gseq_own | fc_gseq_own;
+  wire [ 1:0] gseq_cmd_valid = maint_cmd_valid | fc_cmd_valid;
+  wire [ 9:0] gseq_cmd_op;
+  wire [ 7:0] gseq_cmd_bank;
+  wire [35:0] gseq_cmd_arg;
+
+  genvar gc;
+  generate
+    for (gc = 0; gc < 2; gc = gc + 1) begin : g_gseq_mux
+      assign gseq_cmd_op[gc*5+:5] = fc_cmd_valid[gc] ? fc_cmd_op[gc*5+:5] : maint_cmd_op[gc*5+:5];
+      assign gseq_cmd_bank[gc*4 +: 4]  = fc_cmd_valid[gc] ? fc_cmd_bank[gc*4 +: 4] : maint_cmd_bank[gc*4 +: 4];
+      assign gseq_cmd_arg[gc*18 +: 18] = fc_cmd_valid[gc] ? fc_cmd_arg[gc*18 +: 18] : maint_cmd_arg[gc*18 +: 18];
+    end
+  endgenerate
+
+  // PHY init and frequency handshakes
+  assign dfi_init_start = maint_init_start | fc_init_start;
+  assign dfi_frequency  = maint_phy_busy ? {2{maint_frequency}} : {2{fc_frequency}};
+
+  // port side
+  wire [    P-1:0] prt_rd_valid;
+  wire [    P-1:0] prt_rd_ready;
+  wire [    P-1:0] prt_rd_ch;
+  wire [  P*4-1:0] prt_rd_bank;
+  wire [ P*18-1:0] prt_rd_row;
+  wire [  P*6-1:0] prt_rd_col;
+  wire [  P*5-1:0] prt_rd_slot;
+  wire [  P*2-1:0] prt_rd_urg;
+  wire [    P-1:0] prt_rd_disp;
+  wire [    P-1:0] prt_wr_valid;
+  wire [    P-1:0] prt_wr_ready;
+  wire [    P-1:0] prt_wr_ch;
+  wire [  P*4-1:0] prt_wr_bank;
+  wire [ P*18-1:0] prt_wr_row;
+  wire [  P*6-1:0] prt_wr_col;
+  wire [P*256-1:0] prt_wr_data;
+  wire [ P*32-1:0] prt_wr_strb;
+  wire [  P*2-1:0] prt_wr_urg;
+
+  // channel side, channel c in [c*W +: W]
+  wire [  2*P-1:0] ch_rd_valid;
+  wire [  2*P-1:0] ch_rd_ready;
+  wire [  2*P-1:0] ch_wr_valid;
+  wire [  2*P-1:0] ch_wr_ready;
+  wire [  2*P-1:0] ch_wr_done;
+  wire [  2*P-1:0] ch_rd_done;
+  wire [  2*P-1:0] ch_fwd_ready;
+  wire [      1:0] ch_rdata_valid;
+  wire [      3:0] ch_rdata_port;
+  wire [      9:0] ch_rdata_slot;
+  wire [    511:0] ch_rdata_data;
+  wire [      1:0] ch_fwd_valid;
+  wire [      3:0] ch_fwd_port;
+  wire [      9:0] ch_fwd_slot;
+  wire [    511:0] ch_fwd_data;
+  wire [    P-1:0] qos_over;
+
+  genvar gp;
+  generate
+    for (gp = 0; gp < P; gp = gp + 1) begin : g_port
+      wire [33:0] rdp_map_addr;
+      wire [33:0] rdp_chk_addr;
+      wire        rd_map_ch;
+      wire [ 3:0] rd_map_bank;
+      wire [17:0] rd_map_row;
+      wire [ 5:0] rd_map_col;
+      wire        rd_map_decerr;
+      wire [33:0] wrp_map_addr;
+      wire [33:0] wrp_chk_addr;
+      wire        wr_map_ch;
+      wire [ 3:0] wr_map_bank;
+      wire [17:0] wr_map_row;
+      wire [ 5:0] wr_map_col;
+      wire        wr_map_decerr;
+      wire        rdp_alloc_valid;
+      wire [ 7:0] rdp_alloc_id;
+      wire [ 7:0] rdp_alloc_len;
+      wire [ 2:0] rdp_alloc_size;
+      wire [ 4:0] rdp_alloc_wmask;
+      wire [ 1:0] rdp_alloc_resp;
+      wire [ 4:0] rrt_alloc_idx;
+      wire        rdp_resv_valid;
+      wire        rdp_resv_ch;
+      wire [ 4:0] rdp_resv_slot;
+      wire [ 4:0] rdp_resv_burst;
+      wire [ 4:0] rdp_resv_off;
+      wire [ 5:0] rdp_resv_beats;
+      wire        rdp_resv_last;
+      wire [ 1:0] rrt_slot_vld;
+      wire [ 9:0] rrt_slot_idx;
+      wire        rrt_retire;
+      wire [ 1:0] port_fwd_ready;
+
+      pdc_addr_map u_rd_map (
+          .cfg           (cfg),
+          .map_addr      (rdp_map_addr),
+          .map_chk_addr  (rdp_chk_addr),
+          .map_ch        (rd_map_ch),
+          .map_bank      (rd_map_bank),
+          .map_row       (rd_map_row),
+          .map_col       (rd_map_col),
+          .map_chk_decerr(rd_map_decerr)
+      );
+
+      pdc_addr_map u_wr_map (
+          .cfg           (cfg),
+          .map_addr      (wrp_map_addr),
+          .map_chk_addr  (wrp_chk_addr),
+          .map_ch        (wr_map_ch),
+          .map_bank      (wr_map_bank),
+          .map_row       (wr_map_row),
+          .map_col       (wr_map_col),
+          .map_chk_decerr(wr_map_decerr)
+      );
+
+      pdc_port_rd #(
+          .PORT(gp)
+      ) u_port_rd (
+          .clk            (clk),
+          .rst_n          (ctrl_rst_n),
+          .cfg            (cfg),
+          .s_arid         (s_arid[gp*8+:8]),
+          .s_araddr       (s_araddr[gp*34+:34]),
+          .s_arlen        (s_arlen[gp*8+:8]),
+          .s_arsize       (s_arsize[gp*3+:3]),
+          .s_arburst      (s_arburst[gp*2+:2]),
+          .s_arlock       (s_arlock[gp]),
+          .s_arqos        (s_arqos[gp*4+:4]),
+          .s_arvalid      (s_arvalid[gp]),
+          .s_arready      (s_arready[gp]),
+          .rdp_map_addr   (rdp_map_addr),
+          .rdp_chk_addr   (rdp_chk_addr),
+          .map_ch         (rd_map_ch),
+          .map_bank       (rd_map_bank),
+          .map_row        (rd_map_row),
+          .map_col        (rd_map_col),
+          .map_chk_decerr (rd_map_decerr),
+          .prt_rd_valid   (prt_rd_valid[gp]),
+          .prt_rd_ready   (prt_rd_ready[gp]),
+          .prt_rd_ch      (prt_rd_ch[gp]),
+          .prt_rd_bank    (prt_rd_bank[gp*4+:4]),
+          .prt_rd_row     (prt_rd_row[gp*18+:18]),
+          .prt_rd_col     (prt_rd_col[gp*6+:6]),
+          .prt_rd_slot    (prt_rd_slot[gp*5+:5]),
+          .prt_rd_urg     (prt_rd_urg[gp*2+:2]),
+          .prt_rd_disp    (prt_rd_disp[gp]),
+          .rdp_alloc_valid(rdp_alloc_valid),
+          .rdp_alloc_id   (rdp_alloc_id),
+          .rdp_alloc_len  (rdp_alloc_len),
+          .rdp_alloc_size (rdp_alloc_size),
+          .rdp_alloc_wmask(rdp_alloc_wmask),
+          .rdp_alloc_resp (rdp_alloc_resp),
+          .rrt_alloc_idx  (rrt_alloc_idx),
+          .rdp_resv_valid (rdp_resv_valid),
+          .rdp_resv_ch    (rdp_resv_ch),
+          .rdp_resv_slot  (rdp_resv_slot),
+          .rdp_resv_burst (rdp_resv_burst),
+          .rdp_resv_off   (rdp_resv_off),
+          .rdp_resv_beats (rdp_resv_beats),
+          .rdp_resv_last  (rdp_resv_last),
+          .rrt_slot_vld   (rrt_slot_vld),
+          .rrt_slot_idx   (rrt_slot_idx),
+          .rrt_retire     (rrt_retire)
+      );
+
+      pdc_port_wr u_port_wr (
+          .clk           (clk),
+          .rst_n         (ctrl_rst_n),
+          .cfg           (cfg),
+          .s_awid        (s_awid[gp*8+:8]),
+          .s_awaddr      (s_awaddr[gp*34+:34]),
+          .s_awlen       (s_awlen[gp*8+:8]),
+          .s_awsize      (s_awsize[gp*3+:3]),
+          .s_awburst     (s_awburst[gp*2+:2]),
+          .s_awlock      (s_awlock[gp]),
+          .s_awqos       (s_awqos[gp*4+:4]),
+          .s_awvalid     (s_awvalid[gp]),
+          .s_awready     (s_awready[gp]),
+          .s_wdata       (s_wdata[gp*256+:256]),
+          .s_wstrb       (s_wstrb[gp*32+:32]),
+          .s_wlast       (s_wlast[gp]),
+          .s_wvalid      (s_wvalid[gp]),
+          .s_wready      (s_wready[gp]),
+          .s_bid         (s_bid[gp*8+:8]),
+          .s_bresp       (s_bresp[gp*2+:2]),
+          .s_bvalid      (s_bvalid[gp]),
+          .s_bready      (s_bready[gp]),
+          .wrp_map_addr  (wrp_map_addr),
+          .wrp_chk_addr  (wrp_chk_addr),
+          .map_ch        (wr_map_ch),
+          .map_bank      (wr_map_bank),
+          .map_row       (wr_map_row),
+          .map_col       (wr_map_col),
+          .map_chk_decerr(wr_map_decerr),
+          .prt_wr_valid  (prt_wr_valid[gp]),
+          .prt_wr_ch     (prt_wr_ch[gp]),
+          .prt_wr_bank   (prt_wr_bank[gp*4+:4]),
+          .prt_wr_row    (prt_wr_row[gp*18+:18]),
+          .prt_wr_col    (prt_wr_col[gp*6+:6]),
+          .prt_wr_data   (prt_wr_data[gp*256+:256]),
+          .prt_wr_strb   (prt_wr_strb[gp*32+:32]),
+          .prt_wr_urg    (prt_wr_urg[gp*2+:2]),
+          .prt_wr_ready  (prt_wr_ready[gp]),
+          .adm_wr_done   ({ch_wr_done[P+gp], ch_wr_done[gp]})
+      );
+
+      pdc_rd_return #(
+          .PORT(gp)
+      ) u_rd_return (
+          .clk            (clk),
+          .rst_n          (ctrl_rst_n),
+          .s_rid          (s_rid[gp*8+:8]),
+          .s_rdata        (s_rdata[gp*256+:256]),
+          .s_rresp        (s_rresp[gp*2+:2]),
+          .s_rlast        (s_rlast[gp]),
+          .s_rvalid       (s_rvalid[gp]),
+          .s_rready       (s_rready[gp]),
+          .rdp_alloc_valid(rdp_alloc_valid),
+          .rdp_alloc_id   (rdp_alloc_id),
+          .rdp_alloc_len  (rdp_alloc_len),
+          .rdp_alloc_size (rdp_alloc_size),
+          .rdp_alloc_wmask(rdp_alloc_wmask),
+          .rdp_alloc_resp (rdp_alloc_resp),
+          .rrt_alloc_idx  (rrt_alloc_idx),
+          .rdp_resv_valid (rdp_resv_valid),
+          .rdp_resv_ch    (rdp_resv_ch),
+          .rdp_resv_slot  (rdp_resv_slot),
+          .rdp_resv_burst (rdp_resv_burst),
+          .rdp_resv_off   (rdp_resv_off),
+          .rdp_resv_beats (rdp_resv_beats),
+          .rdp_resv_last  (rdp_resv_last),
+          .rrt_slot_vld   (rrt_slot_vld),
+          .rrt_slot_idx   (rrt_slot_idx),
+          .rrt_retire     (rrt_retire),
+          .ch_rdata_valid (ch_rdata_valid),
+          .ch_rdata_port  (ch_rdata_port),
+          .ch_rdata_slot  (ch_rdata_slot),
+          .ch_rdata_data  (ch_rdata_data),
+          .ch_fwd_valid   (ch_fwd_valid),
+          .ch_fwd_port    (ch_fwd_port),
+          .ch_fwd_slot    (ch_fwd_slot),
+          .ch_fwd_data    (ch_fwd_data),
+          .ch_fwd_ready   (port_fwd_ready)
+      );
+
+      // requests go to the channel named by ch, ready comes back from it
+      assign ch_rd_valid[gp]    = prt_rd_valid[gp] && !prt_rd_ch[gp];
+      assign ch_rd_valid[P+gp]  = prt_rd_valid[gp] && prt_rd_ch[gp];
+      assign ch_wr_valid[gp]    = prt_wr_valid[gp] && !prt_wr_ch[gp];
+      assign ch_wr_valid[P+gp]  = prt_wr_valid[gp] && prt_wr_ch[gp];
+      assign prt_rd_ready[gp]   = prt_rd_ch[gp] ? ch_rd_ready[P+gp] : ch_rd_ready[gp];
+      assign prt_wr_ready[gp]   = prt_wr_ch[gp] ? ch_wr_ready[P+gp] : ch_wr_ready[gp];
+      assign ch_fwd_ready[gp]   = port_fwd_ready[0];
+      assign ch_fwd_ready[P+gp] = port_fwd_ready[1];
+    end
+  endgenerate
+
+  pdc_qos u_qos (
+      .clk        (clk),
+      .rst_n      (ctrl_rst_n),
+      .cfg        (cfg),
+      .adm_rd_done(ch_rd_done),
+      .adm_wr_done(ch_wr_done),
+      .qos_over   (qos_over)
+  );
+
+  // channels
+  generate
+    for (gc = 0; gc < 2; gc = gc + 1) begin : g_channel
+      pdc_channel u_channel (
+          .clk                 (clk),
+          .rst_n               (ctrl_rst_n),
+          .cfg                 (cfg),
+          .tim                 (tim),
+          .ch_rd_valid         (ch_rd_valid[gc*P+:P]),
+          .ch_rd_ready         (ch_rd_ready[gc*P+:P]),
+          .ch_rd_bank          (prt_rd_bank),
+          .ch_rd_row           (prt_rd_row),
+          .ch_rd_col           (prt_rd_col),
+          .ch_rd_slot          (prt_rd_slot),
+          .ch_rd_urg           (prt_rd_urg),
+          .ch_rd_disp          (prt_rd_disp),
+          .ch_wr_valid         (ch_wr_valid[gc*P+:P]),
+          .ch_wr_ready         (ch_wr_ready[gc*P+:P]),
+          .ch_wr_bank          (prt_wr_bank),
+          .ch_wr_row           (prt_wr_row),
+          .ch_wr_col           (prt_wr_col),
+          .ch_wr_data          (prt_wr_data),
+          .ch_wr_strb          (prt_wr_strb),
+          .ch_wr_urg           (prt_wr_urg),
+          .ch_wr_done          (ch_wr_done[gc*P+:P]),
+          .ch_rd_done          (ch_rd_done[gc*P+:P]),
+          .ch_rdata_valid      (ch_rdata_valid[gc]),
+          .ch_rdata_port       (ch_rdata_port[gc*2+:2]),
+          .ch_rdata_slot       (ch_rdata_slot[gc*5+:5]),
+          .ch_rdata_data       (ch_rdata_data[gc*256+:256]),
+          .ch_fwd_valid        (ch_fwd_valid[gc]),
+          .ch_fwd_ready        (ch_fwd_ready[gc*P+:P]),
+          .ch_fwd_port         (ch_fwd_port[gc*2+:2]),
+          .ch_fwd_slot         (ch_fwd_slot[gc*5+:5]),
+          .ch_fwd_data         (ch_fwd_data[gc*256+:256]),
+          .qos_over            (qos_over),
+          .ch_init_done        (ch_init_done[gc]),
+          .ch_idle             (ch_idle[gc]),
+          .ch_pwr_state        (ch_pwr_state[gc*4+:4]),
+          .ch_wake_lat         (unused_wake_lat[gc*12+:12]),
+          .ch_ref_overflow     (ch_ref_overflow[gc]),
+          .ch_mr4_alarm        (ch_mr4_alarm[gc]),
+          .ch_phy_timeout      (ch_phy_timeout[gc]),
+          .ch_deep_sleep_req   (ctrl_deep_sleep),
+          .ch_sr_req           (ctrl_sr_req),
+          .gseq_req            (gseq_req[gc]),
+          .gseq_freq           (gseq_freq[gc]),
+          .arb_gfree           (arb_gfree[gc]),
+          .gseq_own            (gseq_own[gc]),
+          .gseq_cmd_valid      (gseq_cmd_valid[gc]),
+          .gseq_cmd_op         (gseq_cmd_op[gc*5+:5]),
+          .gseq_cmd_bank       (gseq_cmd_bank[gc*4+:4]),
+          .gseq_cmd_arg        (gseq_cmd_arg[gc*18+:18]),
+          .gseq_cmd_ready      (gseq_cmd_ready[gc]),
+          .gseq_stop           (gseq_stop[gc]),
+          .ch_drained          (ch_drained[gc]),
+          .pseq_req            (pseq_req[gc]),
+          .pseq_gnt            (pseq_gnt[gc]),
+          .pseq_cmd_valid      (pseq_cmd_valid[gc]),
+          .pseq_cmd_op         (pseq_cmd_op[gc*5+:5]),
+          .pseq_cmd_bank       (pseq_cmd_bank[gc*4+:4]),
+          .pseq_cmd_arg        (pseq_cmd_arg[gc*18+:18]),
+          .pseq_cmd_ready      (pseq_cmd_ready[gc]),
+          .ch_mrr_valid        (ch_mrr_valid[gc]),
+          .ch_mrr_data         (ch_mrr_data[gc*8+:8]),
+          .ch_mr4_valid        (ch_mr4_valid[gc]),
+          .ch_mr4_code         (ch_mr4_code[gc*3+:3]),
+          .dfi_cmd_valid_ph0   (dfi_cmd_valid_ph0[gc]),
+          .dfi_cmd_op_ph0      (dfi_cmd_op_ph0[gc*5+:5]),
+          .dfi_cmd_bank_ph0    (dfi_cmd_bank_ph0[gc*4+:4]),
+          .dfi_cmd_row_ph0     (dfi_cmd_row_ph0[gc*18+:18]),
+          .dfi_cmd_col_ph0     (dfi_cmd_col_ph0[gc*6+:6]),
+          .dfi_cmd_ap_ph0      (dfi_cmd_ap_ph0[gc]),
+          .dfi_cmd_valid_ph1   (dfi_cmd_valid_ph1[gc]),
+          .dfi_cmd_op_ph1      (dfi_cmd_op_ph1[gc*5+:5]),
+          .dfi_cmd_bank_ph1    (dfi_cmd_bank_ph1[gc*4+:4]),
+          .dfi_cmd_row_ph1     (dfi_cmd_row_ph1[gc*18+:18]),
+          .dfi_cmd_col_ph1     (dfi_cmd_col_ph1[gc*6+:6]),
+          .dfi_cmd_ap_ph1      (dfi_cmd_ap_ph1[gc]),
+          .dfi_wrdata_en_ph0   (dfi_wrdata_en_ph0[gc]),
+          .dfi_wrdata_ph0      (dfi_wrdata_ph0[gc*128+:128]),
+          .dfi_wrdata_mask_ph0 (dfi_wrdata_mask_ph0[gc*16+:16]),
+          .dfi_wrdata_en_ph1   (dfi_wrdata_en_ph1[gc]),
+          .dfi_wrdata_ph1      (dfi_wrdata_ph1[gc*128+:128]),
+          .dfi_wrdata_mask_ph1 (dfi_wrdata_mask_ph1[gc*16+:16]),
+          .dfi_rddata_en_ph0   (dfi_rddata_en_ph0[gc]),
+          .dfi_rddata_en_ph1   (dfi_rddata_en_ph1[gc]),
+          .dfi_rddata_valid_ph0(dfi_rddata_valid_ph0[gc]),
+          .dfi_rddata_ph0      (dfi_rddata_ph0[gc*128+:128]),
+          .dfi_rddata_valid_ph1(dfi_rddata_valid_ph1[gc]),
+          .dfi_rddata_ph1      (dfi_rddata_ph1[gc*128+:128]),
+          .dfi_phyupd_req      (dfi_phyupd_req[gc]),
+          .dfi_phyupd_ack      (dfi_phyupd_ack[gc]),
+          .dfi_lp_req          (dfi_lp_req[gc]),
+          .dfi_lp_wakeup       (dfi_lp_wakeup[gc*4+:4]),
+          .dfi_lp_ack          (dfi_lp_ack[gc]),
+          .dfi_dram_clk_disable(dfi_dram_clk_disable[gc])
+      );
+    end
+  endgenerate
+
+endmodule
