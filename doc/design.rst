@@ -173,6 +173,10 @@ sch_pre_bank      4
 sch_pre_all       1
 ================  =====  ============================================================
 
+The decisions behind the lookup pipeline (the order point at ``_s1``, the window clear over
+two cycles, the compare with the read of the same cycle and with granules still in ``_s2``,
+and the write-buffer hold) come from the models in "Same-address ordering models".
+
 Row-hit bits clear on a close and set one cycle after the ACT. The issue vectors free read
 entries and clear dependencies, including the dependencies found by a lookup still in flight.
 

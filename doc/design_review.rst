@@ -24,14 +24,14 @@ not covered yet.
      - High
      - A burst starts on R only when every granule holds a slot, or when it is the port's oldest
        unfinished burst.
-     - port_rr_lock (unit), top_rr_lock
+     - port_lock, top_rr_lock (both pass)
    * - R2
      - A full write W1 and a younger partial write W2 to one address are queued. A read issued
        after W2's B forwards from W1 and misses W2's bytes.
      - High
      - The youngest matching unissued write decides. Forward only from a full write, otherwise
        wait for it and flag it for flush.
-     - queues_hazard (unit), ch_hazard, Murphi message model
+     - queues_full_partial, ch_hazard, Murphi message model (all pass)
    * - R3
      - A write's lookup sees read entry 5 unissued while entry 5 issues in the same cycle. The
        write then waits on entry 5's next occupant, or forever while the scheduler is stopped.
@@ -39,7 +39,8 @@ not covered yet.
      - High
      - Dependencies found by the lookup are cleared by the issue vectors of every cycle between
        lookup and queue write.
-     - Murphi pipeline model, queues_window (unit), ch_hazard
+     - Murphi pipeline model, queues_same_cycle, ch_hazard, formal order_bmc to depth 12 (all
+       pass)
    * - R4
      - Open page, bank 3 has row 7 open. An older conflict picks PRE for bank 3 while the column
        pick takes a hit on row 7 in the same cycle, so the RD reaches a precharging bank.
@@ -47,20 +48,20 @@ not covered yet.
      - Never a row and a column command to one bank in one cycle. A bank with a column-ready
        entry is a PRE candidate only when refresh, a promoted entry or a display-critical entry
        forces the close, and then its column commands are masked.
-     - ch_openpage with the device model
+     - ch_openpage with the device model (passes)
    * - R5
      - With row commands fixed in phase 0 and column commands in phase 1, a column-to-row
        distance of N cycles is 2N-1 nCK, so tRTP of 4 cycles gives 7 nCK against 7.5 ns.
      - High
      - Timing is kept in nCK and every command goes in its earliest legal phase.
-     - ch_phase with the device model
+     - ch_phase with the device model (passes)
    * - R6
      - The map changed bank group every 32 bytes, so a random 64-byte access needed two
        activations and tRRD rounded to 3 cycles capped random traffic at 50 to 67%.
      - High
      - Every aligned 64-byte line stays in one bank and row, and activations are placed at
        command-clock granularity (80% activation ceiling).
-     - top_perf_random
+     - top_perf_random (runs, misses its 65% target at 40.5%)
    * - R7
      - A PHY update or maintenance sequence granted with refresh debt at its limit outlasts the
        margin and a deadline is missed. A pending switch let one channel idle while the other
@@ -69,47 +70,49 @@ not covered yet.
      - A sequence is granted only while the debt leaves room for its programmed length. A
        pending global request stops new per-channel grants, then takes both channels at once.
        Debt overflow interrupts, and a timed-out handshake leaves the device in self-refresh.
-     - top_freq_refresh_limit, ch_phyupd
+     - ch_refresh_pair pushes the debt to its limit with a long PHY update, ch_phyupd (both
+       pass). The top-level switch with refresh at its limit is not written yet.
    * - R8
      - An AR accepted in the first cycle after reset is scheduled to an uninitialized device,
        and its orphan read tag later takes the init list's MRR data.
      - High
      - Channels stay uninitialized after reset. Ports accept and hold requests, and admission
        and refresh wait for the END entry of the init list.
-     - top_reset_first_cycle
+     - top_reset_first_cycle (passes)
    * - R9
      - With bank-pair refresh a round is 8 REFpb, but REFab subtracted 16 from the debt and hid
        a tREFI of debt.
      - Medium
      - REFab subtracts the programmed number of per-bank refreshes in a round.
-     - ch_refresh_pair with the device model
+     - ch_refresh_pair with the device model (passes)
    * - R10
      - Serving every queued request before a switch made its time depend on the queues (80
        requests to one bank take about 2,700 cycles).
      - Medium
      - Only issued commands are drained. Queued entries stay and resume at the new set point,
        and the age-cap lead covers the switch.
-     - top_perf_switch
+     - top_perf_switch (passes, 40 to 62 cycles)
    * - R11
      - The age cap only raised priority. Two aged requests to one bank behind a stream of hits
        issued 38 cycles past the cap.
      - Medium
      - Entries are promoted at the cap less a lead that the specification derives from the
        timing set. Display-critical ranks above promoted.
-     - age-cap monitor in every test, ch_agecap
+     - age-cap monitor in every channel and top test, ch_agecap (pass)
    * - R12
      - The one-cycle pick loop was about 16 logic levels against about 13 that fit at the slow
        corner.
      - Medium
      - The pick registers a one-hot grant, the field mux and timer loads follow a stage later,
        and the last grant is masked conservatively in the next pick.
-     - make synth timing report
+     - make synth did not finish. A gate-depth run still gives about 38 levels for the pick,
+       so the pipeline of the fix is not built yet (known issue).
    * - R13
      - An error write burst admits no granule, so its DECERR B could pass an older good burst's
        B on the same ID.
      - Medium
      - A port sends B responses in AW order, error bursts included.
-     - port_errors (unit), top_errors
+     - port_errors, top_errors (both pass)
    * - R14
      - Four of the 48 read entries are kept for the display class, so ordinary traffic has 76
        entries.
@@ -125,7 +128,7 @@ not covered yet.
      - Each new granule is also compared with the granules admitted in earlier cycles that are
        still in the admission pipeline, and a match becomes a dependency on the queue index
        already allocated.
-     - queues_backtoback (unit), Murphi pipeline model
+     - queues_rising_urgency, Murphi pipeline model, formal order_bmc (all pass)
    * - R16
      - Channel 1 is in power-down when firmware starts a frequency switch. The switch waits for
        the channel to wake, but the wake is a per-channel sequence that is not granted while a
@@ -133,7 +136,7 @@ not covered yet.
      - High
      - Power exits are still granted while a global request is pending, and the global sequence
        takes a channel only when it is awake, or in self-refresh for a frequency change.
-     - top_freq_powerdown
+     - top_freq_powerdown (fails, the switch times out, known issue)
    * - R17
      - Three ports saturate a channel at high urgency and a fourth sends one read at urgency 0.
        Each free entry goes to the higher class, so the read is never admitted, and an age cap
@@ -141,7 +144,7 @@ not covered yet.
      - High
      - The age starts when the granule is presented to admission. Past ``QOS_ADMIT_AGE`` it is
        admitted ahead of every class but display, and the wait counts in the cap and its lead.
-     - queues_admit_age (unit), top_starve_admit
+     - queues_random checks the class order, top_starve_admit (both pass)
    * - R18
      - A port streams through one row of four banks with hits always pending. A display read
        to another row of one of those banks becomes critical, but a bank with a column-ready
@@ -150,7 +153,8 @@ not covered yet.
      - High
      - A display-critical entry may force its bank closed and masks that bank's other column
        commands, as refresh and promoted entries do.
-     - top_perf_display
+     - top_perf_display (runs, 423 cycles against 400, known issue). A directed test of the
+       streaming case is not written yet.
    * - R19
      - presetn falls while an APB write is crossing. The controller side has already seen the
        request and writes a cleared or half-changed address and data into a live register.
@@ -158,4 +162,4 @@ not covered yet.
      - The crossing's request and payload on the APB side are reset from the controller reset
        synchronized to pclk, not from presetn, so an interrupted access finishes whole, its
        response is dropped, and the next access waits for it.
-     - regs_apb_reset (unit), top_apb_reset
+     - regs_apb_reset, top_apb_reset (both pass)

@@ -216,7 +216,8 @@ APB reset alone                                    No effect on traffic or order
 =================================================  ===========================================
 
 Every write granule reaches the device exactly once, before any read admitted after it that
-is served by the device.
+is served by the device. These rules, and the decisions they needed inside the channel, are
+checked by the Murphi models described in "Same-address ordering models".
 
 Resets
 ------

@@ -79,6 +79,11 @@ Each item is exercised by the tests named in `dv/tests.tsv` and passes there.
 Utilization is the share of command clocks with read or write data on the bus, both channels,
 over 20,000 cycles after 3,000 cycles of warm-up, with refresh enabled and seed 1.
 
+The 30 deliberate test bugs of `dv/mutants.tsv` (15 in control logic) were each applied to a
+copy of the tree and run against the test named in their row: 19 are killed, 2 are waived as
+equivalent with their reasons, and 9 survive as test gaps that the table notes and the
+known-issues list below carries.
+
 The formal run proves no counterexample to the ordering properties within 12 cycles from reset
 (abc bmc3) for two ports, four read and four write entries and a three-bit address set. It is a
 bounded result, and the unbounded run (abc pdr) did not converge.
@@ -100,6 +105,10 @@ bounded result, and the unbounded run (abc pdr) did not converge.
   188 nCK where the new set point needs 270 (`top_sr_switch`, known).
 - `top_random` seed 2 stops on the APB crossing checker's `a_payload_stable` at the first pclk
   edge, before the reset has settled the flops from their random initial state (known).
+- Nine mutants survive their tests (`dv/mutants.tsv` rows with a `known:` note): the MR4 valid
+  pulse, the write high watermark, a pick readiness mask, a spurious list start after reset,
+  the REFpb pair flag outside pair mode, the first cycle of ref_due, power-down re-entry, PHY
+  outputs during reset in the dfi unit bench, and the open-row table after reset.
 - The formal properties' concurrent-SVA twins (`rtl/chk/pdc_queues_fv_chk.sv`) have not been
   compiled in Verilator, so they are not in `rtl/pdc_chk.f`.
 - The test plan's cases "switch with refresh postponed to its limit and the write queue above
