@@ -130,7 +130,7 @@ def run_mutant(root, row, timeout, jobs):
 def run_all(root, table, timeout):
     rows = [row for row in read_rows(table) if row["ci"] == "yes"]
     run_tests.use_ccache(root)
-    workers = max(1, min(run_tests.cores(), len(rows), run_tests.memory_gib() // 11))
+    workers = max(1, min(run_tests.cores(), len(rows), run_tests.memory_gib() // 2))
     jobs = 1
     counts = {"killed": 0, "survived": 0, "waived": 0, "known": 0, "timeout": 0, "error": 0}
     with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:

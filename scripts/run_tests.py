@@ -16,8 +16,8 @@ VERILATOR_FLAGS = [
     "--binary", "--timing", "--assert",
     "--x-initial", "unique", "--x-assign", "unique",
     "-Wno-fatal", "-Wno-lint", "-Wno-style",
-    "--output-split", "20000", "--output-split-cfuncs", "2000", "--output-groups", "0",
-    "+incdir+rtl/include", "+incdir+dv/common",
+    "-fno-dfg", "--output-split", "20000", "--output-split-cfuncs", "2000", "--output-groups", "0",
+    "+incdir+rtl/include", "+incdir+dv/common", "+incdir+dv/top",
 ]
 C_FLAGS = ["-CFLAGS", "-O1"]
 FAIL_MARKS = ("TEST FAILED", "%Error", "Assertion failed")
@@ -86,6 +86,38 @@ def binary_path(root, bench):
     return root / "build/bench" / bench["name"] / f"V{bench['top']}"
 
 
+class BuildSlot:
+    """One of PDC_BUILD_SLOTS machine-wide build slots, taken with flock on a file in
+    PDC_BUILD_LOCK_DIR. Several checkouts built on one machine share its memory this way.
+    Without PDC_BUILD_LOCK_DIR nothing is locked."""
+
+    def __init__(self):
+        self.handle = None
+
+    def __enter__(self):
+        lock_dir = os.environ.get("PDC_BUILD_LOCK_DIR")
+        if not lock_dir:
+            return self
+        import fcntl
+        slots = max(1, int(os.environ.get("PDC_BUILD_SLOTS", "2")))
+        Path(lock_dir).mkdir(parents=True, exist_ok=True)
+        while True:
+            for slot in range(slots):
+                handle = open(Path(lock_dir) / f"slot{slot}.lock", "w")
+                try:
+                    fcntl.flock(handle, fcntl.LOCK_EX | fcntl.LOCK_NB)
+                    self.handle = handle
+                    return self
+                except OSError:
+                    handle.close()
+            time.sleep(2)
+
+    def __exit__(self, *exc):
+        if self.handle:
+            self.handle.close()
+        return False
+
+
 def build_bench(root, bench, jobs):
     """Verilate and compile one bench. Returns (ok, seconds, log path)."""
     mdir = root / "build/bench" / bench["name"]
@@ -102,7 +134,8 @@ def build_bench(root, bench, jobs):
     with open(log, "w") as out:
         out.write(" ".join(command) + "\n")
         out.flush()
-        result = subprocess.run(command, cwd=root, stdout=out, stderr=subprocess.STDOUT)
+        with BuildSlot():
+            result = subprocess.run(command, cwd=root, stdout=out, stderr=subprocess.STDOUT)
     ok = result.returncode == 0 and binary.exists()
     return ok, time.monotonic() - start, log
 
@@ -156,11 +189,11 @@ def build_all(root, benches, names):
     """Build the named benches in parallel. Returns the set of names that built."""
     if not names:
         return set()
-    # Verilator would concatenate the C++ files into one group per make job, which took over
-    # 10 GiB for one compile of the top bench, so grouping is off. Single files of the scheduler
-    # and channel benches still take about 9 GiB, so memory caps the compiles running at once.
-    workers = min(cores(), len(names), max(1, memory_gib() // 11))
-    jobs = 1
+    # Verilator's data-flow optimizer folded the scheduler's wide reductions into expressions
+    # nested thousands deep, and g++ needed 11 GiB for one such file even at -O0. With -fno-dfg
+    # a compile stays under 1 GiB, so the benches build side by side and share the cores.
+    workers = min(cores(), len(names), max(1, memory_gib() // 2))
+    jobs = max(1, cores() // workers)
     built = set()
     with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
         futures = {pool.submit(build_bench, root, benches[name], jobs): name for name in names}

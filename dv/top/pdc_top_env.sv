@@ -113,7 +113,12 @@ package pdc_top_env_pkg;
         "top_freq_powerdown": test_freq_powerdown();
         "top_apb_reset": test_apb_reset();
         "top_starve_admit": test_starve_admit();
-        default: pdc_report::error("env", "unknown test", test_name);
+        default: begin
+          bit found = 0;
+          run_lp_test(test_name, found);
+          if (!found) run_data_test(test_name, found);
+          if (!found) pdc_report::error("env", "unknown test", test_name);
+        end
       endcase
       finish();
     endtask
@@ -1107,6 +1112,12 @@ package pdc_top_env_pkg;
       void'(pdc_report::finish());
       $finish;
     endtask
+
+    // frequency change, power and maintenance tests
+    `include "pdc_top_tests_lp.svh"
+
+    // data path, reset and throughput tests
+    `include "pdc_top_tests_data.svh"
   endclass
 
 endpackage
