@@ -17,6 +17,7 @@
 #   make formal           SymbiYosys proofs in formal/, PASS or FAIL per proof
 #   make synth            ORFS synthesis for ASAP7 into build/syn, outside CI
 #   make sta              timing of that netlist before placement, WC setup and BC hold
+#   make syn-units        synth and sta of each unit alone, table in build/syn/units.tsv
 
 SHELL := /bin/bash
 .SHELLFLAGS := -eu -o pipefail -c
@@ -49,7 +50,7 @@ SLANG_MACRO := -Wno-unused-def
 TOP_ARGS_VERILATOR = $(addprefix --top-module ,$(1))
 TOP_ARGS_SLANG     = $(addprefix --top ,$(1))
 
-.PHONY: all lint test elab mutants model formal synth sta clean
+.PHONY: all lint test elab mutants model formal synth sta syn-units clean
 
 all: lint test elab
 
@@ -118,8 +119,8 @@ formal:
 FLOW_VARIANT ?= base
 SYN_WORK     ?= $(CURDIR)/build/syn
 SYN_CORES    ?= $(NPROC)
-SYN_RESULTS   = $(SYN_WORK)/results/asap7/pdc/$(FLOW_VARIANT)
-SYN_STA       = $(SYN_WORK)/reports/asap7/pdc/$(FLOW_VARIANT)/sta
+SYN_RESULTS  ?= $(SYN_WORK)/results/asap7/pdc/$(FLOW_VARIANT)
+SYN_STA      ?= $(SYN_WORK)/reports/asap7/pdc/$(FLOW_VARIANT)/sta
 SYN_FLOW      = $(MAKE) --no-print-directory -f $$FLOW_HOME/Makefile \
                 DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYN_WORK) FLOW_VARIANT=$(FLOW_VARIANT)
 
@@ -127,18 +128,45 @@ synth:
 	@test -n "$${FLOW_HOME:-}" || { echo "synth: FLOW_HOME is not set"; exit 1; }
 	$(SYN_FLOW) NUM_CORES=$(SYN_CORES) synth
 
-# Timing of the synthesized netlist before placement, setup at WC and hold at BC
+# Timing of the synthesized netlist before placement, setup at WC and hold at BC. The reports
+# are checked by syn/sta_check.py, which fails on a missing file or key or a line it cannot
+# parse. Negative slack is reported and does not fail the target.
 sta:
 	@test -n "$${FLOW_HOME:-}" || { echo "sta: FLOW_HOME is not set"; exit 1; }
+	@test -f $(SYN_RESULTS)/1_synth.odb || { echo "sta: no netlist, run make synth first"; exit 1; }
 	@mkdir -p $(SYN_STA)
 	@for corner in WC BC; do \
-	  echo "sta: $$corner"; \
 	  libs=$$($(SYN_FLOW) -s print-$${corner}_LIB_FILES | sed -n "s/^$${corner}_LIB_FILES: //p"); \
+	  test -n "$$libs" || { echo "sta: no $$corner libraries"; exit 1; }; \
+	  rm -f $(SYN_STA)/$$corner.*; \
 	  PDC_STA_CORNER=$$corner PDC_STA_LIBS="$$libs" PDC_STA_ODB=$(SYN_RESULTS)/1_synth.odb \
 	    PDC_STA_SDC=$(CURDIR)/syn/constraint.sdc PDC_STA_OUT=$(SYN_STA) \
-	    openroad -no_init -no_splash -exit -log $(SYN_STA)/$$corner.log syn/sta.tcl > /dev/null; \
-	  cat $(SYN_STA)/$$corner.summary; \
+	    openroad -no_init -no_splash -exit -log $(SYN_STA)/$$corner.log syn/sta.tcl \
+	    > $(SYN_STA)/$$corner.out 2>&1 || { echo "sta: openroad failed, see $(SYN_STA)/$$corner.out"; \
+	    grep -v STA-1212 $(SYN_STA)/$$corner.out | tail -5; exit 1; }; \
+	  if grep -q '^\[ERROR' $(SYN_STA)/$$corner.log; then \
+	    echo "sta: errors in $(SYN_STA)/$$corner.log"; exit 1; \
+	  fi; \
+	  python3 syn/sta_check.py $(SYN_STA) $$corner; \
 	done
+
+# Each unit alone through synth and sta, in its own flow variant, then one table of all of
+# them in build/syn/units.tsv. A unit that fails to synthesize or time fails the target.
+SYN_UNITS ?= pdc_addr_map pdc_adm_hold pdc_admit pdc_qos pdc_age_matrix pdc_open_rows \
+             pdc_rd_queue pdc_wr_queue pdc_bank_timing pdc_refresh pdc_sched pdc_port_rd \
+             pdc_port_wr pdc_rd_return pdc_wr_buf pdc_apb_cdc pdc_regs pdc_maint pdc_freq_chg \
+             pdc_chan_arb pdc_power pdc_dfi_if
+
+syn-units:
+	@for unit in $(SYN_UNITS); do \
+	  echo "syn-units: $$unit"; \
+	  $(MAKE) --no-print-directory synth DESIGN_NAME=$$unit FLOW_VARIANT=$$unit \
+	    > $(SYN_WORK)/$$unit.synth.log 2>&1 || { echo "syn-units: $$unit synth failed"; exit 1; }; \
+	  $(MAKE) --no-print-directory sta DESIGN_NAME=$$unit FLOW_VARIANT=$$unit \
+	    > $(SYN_WORK)/$$unit.sta.log 2>&1 || { echo "syn-units: $$unit sta failed"; exit 1; }; \
+	done
+	@python3 syn/unit_table.py $(SYN_WORK)/reports/asap7/pdc $(SYN_UNITS) > $(SYN_WORK)/units.tsv
+	@column -t -s $$'\t' $(SYN_WORK)/units.tsv
 
 clean:
 	rm -rf build

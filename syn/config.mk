@@ -12,7 +12,11 @@ export VERILOG_DEFINES      = -D PDC_ASAP7_MACROS -D SYNTHESIS
 export SDC_FILE             = $(PDC_ROOT)/syn/constraint.sdc
 
 export SYNTH_HDL_FRONTEND = slang
-export SYNTH_ARGS         = -noabc
+# Yosys SHARE is switched off. On the flattened scheduler it pairs up some 240 shift cells
+# (the bank and class decodes of pdc_sched_pick and pdc_sched) and runs a SAT check on each
+# pair, which takes hours per channel. Sharing would also put a mux in front of the shared
+# operator, which costs depth we do not have at 2.133 ns.
+export SYNTH_ARGS         = -noabc -noshare
 
 # corners
 export CORNER       = WC

@@ -3,7 +3,13 @@
 set clk_period  2133
 set pclk_period 10000
 
-create_clock -name clk -period $clk_period [get_ports clk]
+# A unit without a clk port (pdc_addr_map, for example) is timed port to port against a
+# virtual clock of the same period.
+if {[llength [get_ports -quiet clk]] > 0} {
+  create_clock -name clk -period $clk_period [get_ports clk]
+} else {
+  create_clock -name clk -period $clk_period
+}
 if {[llength [get_ports -quiet pclk]] > 0} {
   create_clock -name pclk -period $pclk_period [get_ports pclk]
   # The only crossing is pdc_apb_cdc. Its payload is held stable from before the request rises

@@ -1,4 +1,4 @@
-# Static timing of the synthesized design, run with openroad
+# Static timing of the synthesized netlist before placement, run with openroad
 
 # Clocks are ideal and nets carry no wire load, so the figures are logic delay only. Resets
 # are not buffered before placement, so we time data pins and leave recovery and removal out.
@@ -14,53 +14,126 @@ read_db $::env(PDC_STA_ODB)
 read_sdc $::env(PDC_STA_SDC)
 sta::set_recovery_removal_checks_enabled 0
 
+# The setup corner reports max paths and the hold corner min paths.
+set delay [expr {$corner eq "BC" ? "min" : "max"}]
+
 # Cells on a path, without the launching flop. A top-level port has no slash in its name.
 proc path_levels {path_end} {
   set levels 0
   foreach point [get_property $path_end points] {
     set pin [get_property $point pin]
-    set name [get_full_name $pin]
-    if {[string first / $name] >= 0 && [get_property $pin direction] eq "output"} {
+    if {[string first / [get_full_name $pin]] >= 0 && [get_property $pin direction] eq "output"} {
       incr levels
     }
   }
-  set start [get_full_name [get_property $path_end startpoint]]
-  if {[string first / $start] >= 0} {
+  if {[string first / [get_full_name [get_property $path_end startpoint]]] >= 0} {
     incr levels -1
   }
   return $levels
 }
 
-proc endpoint_table {file_name delay count slack_max} {
-  set path_ends [find_timing_paths -path_delay $delay -group_path_count $count \
-                   -endpoint_path_count 1 -slack_max $slack_max -sort_by_slack]
-  set file [open $file_name w]
-  puts $file "slack_ps\tlevels\tarrival_ps\tstartpoint\tendpoint"
-  foreach path_end $path_ends {
-    puts $file [format "%.1f\t%d\t%.1f\t%s\t%s" \
-                  [get_property $path_end slack] \
-                  [path_levels $path_end] \
-                  [get_property $path_end data_arrival_time] \
-                  [get_full_name [get_property $path_end startpoint]] \
-                  [get_full_name [get_property $path_end endpoint]]]
-  }
-  close $file
-  return [llength $path_ends]
+proc path_arrival {path_end} {
+  return [get_property [lindex [get_property $path_end points] end] arrival]
 }
 
-# The setup corner reports max paths and the hold corner min paths.
-set delay [expr {$corner eq "BC" ? "min" : "max"}]
+# Unit of an endpoint, the chain of u_ instances above the register. The flattened netlist
+# joins hierarchy with dots, and generate scopes such as g_channel[0] are left out so both
+# copies of a unit fall into one row.
+proc endpoint_unit {pin_name} {
+  set slash [string last / $pin_name]
+  if {$slash < 0} {
+    return "(ports)"
+  }
+  set chain {}
+  foreach part [lrange [split [string range $pin_name 0 [expr {$slash - 1}]] .] 0 end-1] {
+    if {[string match u_* $part]} {
+      lappend chain $part
+    }
+  }
+  return [expr {[llength $chain] > 0 ? [join $chain .] : "(top)"}]
+}
 
+proc path_row {path_end} {
+  return [format "%.1f\t%d\t%.1f\t%s\t%s" \
+            [get_property $path_end slack] \
+            [path_levels $path_end] \
+            [path_arrival $path_end] \
+            [get_full_name [get_property $path_end startpoint]] \
+            [get_full_name [get_property $path_end endpoint]]]
+}
+
+# One path per endpoint, worst first
+set path_ends [find_timing_paths -path_delay $delay -group_path_count 100000000 \
+                 -endpoint_path_count 1 -sort_by_slack]
+
+# Worst paths and every failing endpoint
+set header "slack_ps\tlevels\tarrival_ps\tstartpoint\tendpoint"
+set worst_file   [open $out_dir/$corner.worst.tsv w]
+set failing_file [open $out_dir/$corner.failing.tsv w]
+puts $worst_file   $header
+puts $failing_file $header
+set failing 0
+set index 0
+foreach path_end $path_ends {
+  set slack [get_property $path_end slack]
+  if {$index < $paths || $slack < 0} {
+    set row [path_row $path_end]
+    if {$index < $paths} {
+      puts $worst_file $row
+    }
+    if {$slack < 0} {
+      puts $failing_file $row
+      incr failing
+    }
+  }
+  incr index
+}
+close $worst_file
+close $failing_file
+
+# Worst path per unit
+array set unit_count {}
+array set unit_failing {}
+array set unit_worst {}
+foreach path_end $path_ends {
+  set unit [endpoint_unit [get_full_name [get_property $path_end endpoint]]]
+  if {![info exists unit_count($unit)]} {
+    set unit_count($unit) 0
+    set unit_failing($unit) 0
+    set unit_worst($unit) $path_end
+  }
+  incr unit_count($unit)
+  if {[get_property $path_end slack] < 0} {
+    incr unit_failing($unit)
+  }
+}
+set unit_file [open $out_dir/$corner.units.tsv w]
+puts $unit_file "unit\tendpoints\tfailing\t$header"
+foreach unit [lsort [array names unit_count]] {
+  puts $unit_file "$unit\t$unit_count($unit)\t$unit_failing($unit)\t[path_row $unit_worst($unit)]"
+}
+close $unit_file
+
+# Summary, one key and value a line
 set summary [open $out_dir/$corner.summary w]
-puts $summary "corner $corner, $delay paths"
-puts $summary "worst_slack_ps [format %.1f [expr {[sta::worst_slack_cmd $delay] * 1e12}]]"
-puts $summary "total_negative_slack_ps [format %.1f [expr {[sta::total_negative_slack_cmd $delay] * 1e12}]]"
-puts $summary "failing_endpoints [endpoint_table $out_dir/$corner.failing.tsv $delay 1000000 0]"
-puts $summary "registers [llength [all_registers -cells]]"
+puts $summary "corner\t$corner"
+puts $summary "delay\t$delay"
+puts $summary "endpoints\t[llength $path_ends]"
+if {[llength $path_ends] > 0} {
+  puts $summary [format "worst_slack_ps\t%.1f" [get_property [lindex $path_ends 0] slack]]
+} else {
+  puts $summary "worst_slack_ps\tnone"
+}
+puts $summary [format "total_negative_slack_ps\t%.1f" \
+                 [expr {[sta::total_negative_slack_cmd $delay] * 1e12}]]
+puts $summary "failing_endpoints\t$failing"
+puts $summary "cells\t[llength [get_cells *]]"
+puts $summary "registers\t[llength [all_registers -cells]]"
+puts $summary [format "area_um2\t%.1f" [expr {[rsz::design_area] * 1e12}]]
 close $summary
 
-endpoint_table $out_dir/$corner.worst.tsv $delay $paths 1e30
 report_checks -path_delay $delay -group_path_count 10 -endpoint_path_count 1 \
   -fields {fanout} -digits 1 > $out_dir/$corner.paths.rpt
-report_design_area >> $out_dir/$corner.summary
-report_cell_usage > $out_dir/$corner.cells.rpt
+sta::redirect_file_begin $out_dir/$corner.cells.rpt
+report_cell_usage
+sta::redirect_file_end

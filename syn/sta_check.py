@@ -1,0 +1,142 @@
+#!/usr/bin/env python3
+"""Check and print the reports that syn/sta.tcl wrote for one corner.
+
+Any missing file, missing key or line that does not parse is an error, so a run that
+stopped half way never reads as a pass. Negative slack is reported, not failed.
+"""
+
+import argparse
+import re
+import sys
+from pathlib import Path
+
+SUMMARY_KEYS = {
+    "corner": str,
+    "delay": str,
+    "endpoints": int,
+    "worst_slack_ps": float,
+    "total_negative_slack_ps": float,
+    "failing_endpoints": int,
+    "cells": int,
+    "registers": int,
+    "area_um2": float,
+}
+
+PATH_COLUMNS = ["slack_ps", "levels", "arrival_ps", "startpoint", "endpoint"]
+UNIT_COLUMNS = ["unit", "endpoints", "failing"] + PATH_COLUMNS
+
+
+class ReportError(Exception):
+    pass
+
+
+def number(kind, text, where):
+    try:
+        return kind(text)
+    except ValueError:
+        raise ReportError(f"{where}: '{text}' is not a {kind.__name__}") from None
+
+
+def read_lines(path):
+    if not path.is_file():
+        raise ReportError(f"{path}: missing")
+    return path.read_text().splitlines()
+
+
+def read_summary(path):
+    values = {}
+    for number_, line in enumerate(read_lines(path), 1):
+        where = f"{path}:{number_}"
+        parts = line.split("\t")
+        if len(parts) != 2 or parts[0] not in SUMMARY_KEYS:
+            raise ReportError(f"{where}: cannot parse '{line}'")
+        key, text = parts
+        if key in values:
+            raise ReportError(f"{where}: {key} given twice")
+        if key == "worst_slack_ps" and text == "none":
+            values[key] = None
+        else:
+            values[key] = number(SUMMARY_KEYS[key], text, where)
+    missing = [key for key in SUMMARY_KEYS if key not in values]
+    if missing:
+        raise ReportError(f"{path}: missing {', '.join(missing)}")
+    return values
+
+
+def read_table(path, columns):
+    lines = read_lines(path)
+    if not lines or lines[0].split("\t") != columns:
+        raise ReportError(f"{path}: header is not {' '.join(columns)}")
+    rows = []
+    for number_, line in enumerate(lines[1:], 2):
+        where = f"{path}:{number_}"
+        parts = line.split("\t")
+        if len(parts) != len(columns):
+            raise ReportError(f"{where}: cannot parse '{line}'")
+        row = dict(zip(columns, parts))
+        for key, kind in (("slack_ps", float), ("arrival_ps", float), ("levels", int),
+                          ("endpoints", int), ("failing", int)):
+            if key in row:
+                row[key] = number(kind, row[key], where)
+        if not row["startpoint"] or not row["endpoint"]:
+            raise ReportError(f"{where}: empty startpoint or endpoint")
+        rows.append(row)
+    return rows
+
+
+def check_corner(directory, corner):
+    base = Path(directory) / corner
+    summary = read_summary(Path(f"{base}.summary"))
+    worst = read_table(Path(f"{base}.worst.tsv"), PATH_COLUMNS)
+    failing = read_table(Path(f"{base}.failing.tsv"), PATH_COLUMNS)
+    units = read_table(Path(f"{base}.units.tsv"), UNIT_COLUMNS)
+    report = Path(f"{base}.paths.rpt")
+
+    # cross checks between the files
+    if summary["corner"] != corner:
+        raise ReportError(f"{base}.summary: corner is {summary['corner']}, not {corner}")
+    expected_delay = "min" if corner == "BC" else "max"
+    if summary["delay"] != expected_delay:
+        raise ReportError(f"{base}.summary: {corner} must report {expected_delay} paths")
+    if summary["endpoints"] == 0:
+        raise ReportError(f"{base}.summary: no timed endpoint, the constraints did not apply")
+    if len(failing) != summary["failing_endpoints"]:
+        raise ReportError(f"{base}.failing.tsv: {len(failing)} rows, summary says "
+                          f"{summary['failing_endpoints']}")
+    if sum(unit["endpoints"] for unit in units) != summary["endpoints"]:
+        raise ReportError(f"{base}.units.tsv: endpoint counts do not add up to the summary")
+    if not worst or abs(worst[0]["slack_ps"] - summary["worst_slack_ps"]) > 0.05:
+        raise ReportError(f"{base}.worst.tsv: first row does not match worst_slack_ps")
+    if not re.search(r"^Startpoint: ", "\n".join(read_lines(report)), re.MULTILINE):
+        raise ReportError(f"{report}: no path in the report")
+    return summary, worst, units
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("directory")
+    parser.add_argument("corner", choices=["WC", "BC"])
+    args = parser.parse_args()
+    try:
+        summary, worst, units = check_corner(args.directory, args.corner)
+    except ReportError as error:
+        print(f"sta: {args.corner}: {error}")
+        return 1
+
+    check = "setup" if args.corner == "WC" else "hold"
+    print(f"sta: {args.corner} {check}, worst slack {summary['worst_slack_ps']:.1f} ps, "
+          f"TNS {summary['total_negative_slack_ps']:.1f} ps, "
+          f"{summary['failing_endpoints']} of {summary['endpoints']} endpoints failing")
+    print(f"sta: {summary['cells']} cells, {summary['registers']} registers, "
+          f"area {summary['area_um2']:.1f} um2")
+    top = worst[0]
+    print(f"sta: worst path {top['levels']} levels, {top['startpoint']} -> {top['endpoint']}")
+    print("sta: worst slack per unit (ps, levels, failing/endpoints)")
+    for unit in sorted(units, key=lambda row: row["slack_ps"]):
+        print(f"sta:   {unit['unit']:<40} {unit['slack_ps']:9.1f} {unit['levels']:4d} "
+              f"{unit['failing']:6d}/{unit['endpoints']}")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
