@@ -190,16 +190,22 @@ module pdc_port_wr (
   wire                        wrp_hand;
 
   // B marks
-  reg  [MARK_W-1:0]           wrp_handed;
-  reg  [MARK_W-1:0]           wrp_admitted;
-  reg  [MARK_W-1:0]           wrp_b_mark[0:QUEUE_DEPTH-1];
+  reg  [MARK_W-1:0]           wrp_handed_ch0;
+  reg  [MARK_W-1:0]           wrp_handed_ch1;
+  reg  [MARK_W-1:0]           wrp_admitted_ch0;
+  reg  [MARK_W-1:0]           wrp_admitted_ch1;
+  reg  [MARK_W-1:0]           wrp_b_mark_ch0[0:QUEUE_DEPTH-1];
+  reg  [MARK_W-1:0]           wrp_b_mark_ch1[0:QUEUE_DEPTH-1];
+  wire [MARK_W-1:0]           wrp_b_slack_ch0;
+  wire [MARK_W-1:0]           wrp_b_slack_ch1;
+  wire                        wrp_hand_ch0;
+  wire                        wrp_hand_ch1;
   reg  [PDC_AXI_ID_W-1:0]     wrp_b_id[0:QUEUE_DEPTH-1];
   reg  [1:0]                  wrp_b_resp[0:QUEUE_DEPTH-1];
   reg  [QUEUE_W-1:0]          wrp_b_wr;
   reg  [QUEUE_W-1:0]          wrp_b_rd;
   reg  [QUEUE_W:0]            wrp_b_count;
   wire                        wrp_b_push;
-  wire [MARK_W-1:0]           wrp_b_slack;
   wire                        wrp_b_load;
   reg                         wrp_bvalid;
   reg  [PDC_AXI_ID_W-1:0]     wrp_bid;
@@ -446,14 +452,21 @@ module pdc_port_wr (
   assign prt_wr_strb  = wrp_strb_s1;
   assign prt_wr_urg   = wrp_urg_s1;
 
-  // handed and admitted granules
-  assign wrp_b_push  = wrp_adv_s1 && wrp_last_s1;
-  assign wrp_b_slack = wrp_admitted - wrp_b_mark[wrp_b_rd];
-  assign wrp_b_load  = (!wrp_bvalid || s_bready) && wrp_b_count != 0 && !wrp_b_slack[MARK_W-1];
+  // Handed and admitted granules are counted per channel, because the two channels admit
+  // independently and a younger granule in one channel can be admitted before an older one in
+  // the other. A single count let a B leave before its own granules were admitted.
+  assign wrp_hand_ch0    = wrp_hand && !wrp_ch_s1;
+  assign wrp_hand_ch1    = wrp_hand && wrp_ch_s1;
+  assign wrp_b_push      = wrp_adv_s1 && wrp_last_s1;
+  assign wrp_b_slack_ch0 = wrp_admitted_ch0 - wrp_b_mark_ch0[wrp_b_rd];
+  assign wrp_b_slack_ch1 = wrp_admitted_ch1 - wrp_b_mark_ch1[wrp_b_rd];
+  assign wrp_b_load      = (!wrp_bvalid || s_bready) && wrp_b_count != 0 &&
+                           !wrp_b_slack_ch0[MARK_W-1] && !wrp_b_slack_ch1[MARK_W-1];
 
   always @(posedge clk) begin
     if (wrp_b_push) begin
-      wrp_b_mark[wrp_b_wr] <= wrp_handed + {{(MARK_W-1){1'b0}}, !wrp_tok_s1};
+      wrp_b_mark_ch0[wrp_b_wr] <= wrp_handed_ch0 + {{(MARK_W-1){1'b0}}, wrp_hand_ch0};
+      wrp_b_mark_ch1[wrp_b_wr] <= wrp_handed_ch1 + {{(MARK_W-1){1'b0}}, wrp_hand_ch1};
       wrp_b_id[wrp_b_wr]   <= wrp_id_s1;
       wrp_b_resp[wrp_b_wr] <= wrp_resp_s1;
     end
@@ -461,8 +474,10 @@ module pdc_port_wr (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wrp_handed   <= {MARK_W{1'b0}};
-      wrp_admitted <= {MARK_W{1'b0}};
+      wrp_handed_ch0   <= {MARK_W{1'b0}};
+      wrp_handed_ch1   <= {MARK_W{1'b0}};
+      wrp_admitted_ch0 <= {MARK_W{1'b0}};
+      wrp_admitted_ch1 <= {MARK_W{1'b0}};
       wrp_b_wr     <= {QUEUE_W{1'b0}};
       wrp_b_rd     <= {QUEUE_W{1'b0}};
       wrp_b_count  <= {(QUEUE_W+1){1'b0}};
@@ -470,9 +485,10 @@ module pdc_port_wr (
       wrp_bid      <= {PDC_AXI_ID_W{1'b0}};
       wrp_bresp    <= 2'd0;
     end else begin
-      wrp_handed   <= wrp_handed + {{(MARK_W-1){1'b0}}, wrp_hand};
-      wrp_admitted <= wrp_admitted + {{(MARK_W-1){1'b0}}, adm_wr_done[0]}
-                                   + {{(MARK_W-1){1'b0}}, adm_wr_done[1]};
+      wrp_handed_ch0   <= wrp_handed_ch0 + {{(MARK_W-1){1'b0}}, wrp_hand_ch0};
+      wrp_handed_ch1   <= wrp_handed_ch1 + {{(MARK_W-1){1'b0}}, wrp_hand_ch1};
+      wrp_admitted_ch0 <= wrp_admitted_ch0 + {{(MARK_W-1){1'b0}}, adm_wr_done[0]};
+      wrp_admitted_ch1 <= wrp_admitted_ch1 + {{(MARK_W-1){1'b0}}, adm_wr_done[1]};
       if (wrp_b_push) begin
         wrp_b_wr <= wrp_b_wr + 1'b1;
       end
