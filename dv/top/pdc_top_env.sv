@@ -22,6 +22,7 @@ package pdc_top_env_pkg;
     pdc_axi_master master[4];
     pdc_firmware fw;
     pdc_coverage cov;
+    pdc_cycle_account account;
 
     string test_name;
     int seed;
@@ -42,6 +43,8 @@ package pdc_top_env_pkg;
     // reset output check
     longint reset_release = -1;
     bit check_quiet;
+    bit apb_watch_on;
+    longint apb_quiet_errors;
 
     function new(virtual pdc_top_sys_if sys, virtual pdc_apb_if apb, virtual pdc_axi_if axi[4],
                  virtual pdc_dfi_ch_if dfi0, virtual pdc_dfi_ch_if dfi1);
@@ -66,6 +69,7 @@ package pdc_top_env_pkg;
       for (int p = 0; p < 4; p++) master[p] = new($sformatf("axi%0d", p), p, axi[p], sb, age);
       fw = new(apb, cfg, sets);
       cov = new();
+      account = new(dev[0], dev[1], dfi[0], dfi[1], age);
     endfunction
 
     task run();
@@ -76,6 +80,9 @@ package pdc_top_env_pkg;
       trace = $test$plusargs("trace");
       void'($urandom(seed));
       build();
+      if ($value$plusargs("trace_from=%d", dev[0].trace_from)) dev[1].trace_from = dev[0].trace_from;
+      if ($value$plusargs("trace_to=%d", dev[0].trace_to)) dev[1].trace_to = dev[0].trace_to;
+      if ($value$plusargs("watch=%h", sb.watch_granule)) sb.watching = 1;
       $display("test %s seed %0d", test_name, seed);
 
       // Both resets start high and fall before the first clock edge, so the asynchronous
@@ -92,6 +99,7 @@ package pdc_top_env_pkg;
       fork
         cycle_loop();
         watchdog(timeout_cycles);
+        apb_watch();
       join_none
 
       case (test_name)
@@ -167,6 +175,7 @@ package pdc_top_env_pkg;
         end
         #200;
         foreach (master[p]) master[p].sample();
+        if (sys.rst_n === 1'b1) account.step(now);
         if (sys.rst_n !== 1'b1 || (check_quiet && now <= reset_release + 2)) quiet_check();
       end
     endtask
@@ -196,6 +205,28 @@ package pdc_top_env_pkg;
       end
       pdc_report::check(sys.irq !== 1'b1, "reset", "irq high in reset", $sformatf("cycle %0d", now));
     endfunction
+
+    // PREADY and PSLVERR stay low in an APB reset, and an access ending in a controller reset
+    // gets PSLVERR
+    task apb_watch();
+      forever begin
+        @(posedge apb.pclk);
+        if (!apb_watch_on) continue;
+        if (apb.presetn !== 1'b1) begin
+          if (apb.pready === 1'b1 || apb.pslverr === 1'b1) begin
+            apb_quiet_errors++;
+            pdc_report::error("apb", "PREADY or PSLVERR high in APB reset",
+                              $sformatf("pready %b pslverr %b cycle %0d", apb.pready, apb.pslverr,
+                                        dfi[0].cycle));
+          end
+        end else if (sys.rst_n !== 1'b1 && apb.psel === 1'b1 && apb.penable === 1'b1 &&
+                     apb.pready === 1'b1 && apb.pslverr !== 1'b1) begin
+          apb_quiet_errors++;
+          pdc_report::error("apb", "APB access completed without PSLVERR in controller reset",
+                            $sformatf("addr %h cycle %0d", apb.paddr, dfi[0].cycle));
+        end
+      end
+    endtask
 
     // request to the first command after the PHY handshake, per channel
     function void watch_switch();
@@ -791,7 +822,10 @@ package pdc_top_env_pkg;
           wait_cycles(3000);
           phy[0].util_reset();
           phy[1].util_reset();
+          account.reset();
           wait_cycles(20000);
+          account.enabled = 0;
+          account.print("linear");
           perf("linear_read_utilization", utilization(), 0.90, 0);
           stop = 1;
         end
@@ -823,7 +857,10 @@ package pdc_top_env_pkg;
           wait_cycles(3000);
           phy[0].util_reset();
           phy[1].util_reset();
+          account.reset();
           wait_cycles(20000);
+          account.enabled = 0;
+          account.print("random");
           perf("random_64b_utilization", utilization(), 0.65, 0);
           stop = 1;
         end
@@ -858,11 +895,17 @@ package pdc_top_env_pkg;
           wait_cycles(2000);
           master[0].lat_worst = 0;
           master[0].lat_valid_worst = 0;
+          phy[0].util_reset();
+          phy[1].util_reset();
+          account.reset();
           repeat (600) begin
             master[0].queue(make(0, 34'({$urandom()} & 32'h3fff_ffc0), 1, 5, PDC_BURST_INCR, 0));
             wait_cycles($urandom_range(40, 10));
           end
           wait_port(0);
+          account.enabled = 0;
+          account.print("display");
+          $display("display run utilization %0.3f", utilization());
           // The latency runs from ARVALID, so a read held off by ARREADY counts in full.
           $display("display worst latency from AR accept %0d", master[0].lat_worst);
           perf("display_worst_read_latency", master[0].lat_valid_worst, 400, 1);

@@ -39,6 +39,7 @@ package pdc_top_pkg;
     int seq;
     int tag;
     bit display;
+    bit forwarded;
 
     function int nbytes();
       return 1 << size;
@@ -145,6 +146,9 @@ package pdc_top_pkg;
     longint start;
     int tag;
     bit flagged;
+    int port;
+    longint seq;
+    longint split;
   } age_entry_t;
 
   typedef struct {
@@ -196,7 +200,10 @@ package pdc_top_pkg;
     logic [28:0] dkey_granule[longint];
     dev_expect_t dev_expect[longint][$];
     longint rd_cover[logic [28:0]][$];
+    longint last_device_read[longint];
     longint order_count;
+    bit watching;
+    logic [28:0] watch_granule;
     string burst_text[int];
 
     // statistics for coverage
@@ -246,6 +253,8 @@ package pdc_top_pkg;
         r.data = list[i].data;
         r.strb = list[i].strb;
         r.tag = b.tag;
+        if (watching && g == watch_granule)
+          $display("[%0d] watch: AW %s strobes %h", now, b.sprint(), r.strb);
         remember(g);
         recs[g].push_back(r);
         e.data = r.data;
@@ -265,6 +274,7 @@ package pdc_top_pkg;
         logic [28:0] g = list[i];
         longint k = map.dev_key(map.locate({g, 5'b0}));
         foreach (recs[g][j]) if (recs[g][j].tag == b.tag) recs[g][j].b_time = now;
+        if (watching && g == watch_granule) $display("[%0d] watch: B %s", now, b.sprint());
         foreach (dev_expect[k][j]) if (dev_expect[k][j].tag == b.tag) dev_expect[k][j].b_time = now;
         prune(g, oldest_read);
       end
@@ -289,6 +299,7 @@ package pdc_top_pkg;
       b.granules(list);
       foreach (list[i]) begin
         remember(list[i]);
+        if (watching && list[i] == watch_granule) $display("[%0d] watch: AR %s", now, b.sprint());
         rd_cover[list[i]].push_back(now);
       end
     endfunction
@@ -384,6 +395,9 @@ package pdc_top_pkg;
       longint k = (longint'(ch) << 28) | longint'(pdc_dev_model::key(w.bank, w.row, w.col));
       logic [31:0] strb = ~w.mask;
       device_writes++;
+      if (watching && dkey_granule.exists(k) && dkey_granule[k] == watch_granule)
+        $display("[%0d] watch: device write command %0d data %0d mask %h", now, w.cmd_cycle,
+                 w.data_cycle, w.mask);
       if (dev_expect.exists(k)) begin
         foreach (dev_expect[k][i]) begin
           dev_expect_t e = dev_expect[k][i];
@@ -415,6 +429,9 @@ package pdc_top_pkg;
       longint k = (longint'(ch) << 28) | longint'(pdc_dev_model::key(r.bank, r.row, r.col));
       logic [28:0] g;
       longint oldest = FOREVER;
+      last_device_read[k] = r.cmd_cycle;
+      if (watching && dkey_granule.exists(k) && dkey_granule[k] == watch_granule)
+        $display("watch: device read command %0d", r.cmd_cycle);
       if (!dkey_granule.exists(k)) begin
         pdc_report::error(name, "device read of a granule never requested",
                           $sformatf("ch %0d bank %0d row %h col %0d", ch, r.bank, r.row, r.col));
@@ -435,6 +452,17 @@ package pdc_top_pkg;
                             $sformatf("ch %0d bank %0d row %h col %0d cycle %0d", ch, r.bank,
                                       r.row, r.col, r.cmd_cycle));
       end
+    endfunction
+
+    // no granule of the burst was read from the device after its AR
+    function bit forwarded(pdc_burst b);
+      logic [28:0] list[$];
+      b.granules(list);
+      foreach (list[i]) begin
+        longint k = map.dev_key(map.locate({list[i], 5'b0}));
+        if (last_device_read.exists(k) && last_device_read[k] >= b.t_accept) return 0;
+      end
+      return 1;
     endfunction
 
     function void end_check();
@@ -471,6 +499,14 @@ package pdc_top_pkg;
     int matched;
     string name = "age";
 
+    // A port splits one granule a cycle per direction and holds 32 read slots per channel, so
+    // a read granule can reach its queue only once the granule 32 places before it on that
+    // port and channel has left on R.
+    longint split_free[4][2];
+    longint rd_seq[4][2];
+    longint rd_returned[4][2];
+    int split_lag = 6;
+
     function new(pdc_map map, virtual pdc_dfi_ch_if vif0, virtual pdc_dfi_ch_if vif1);
       this.map = map;
       vif[0] = vif0;
@@ -485,11 +521,35 @@ package pdc_top_pkg;
       e.start = (now > epoch) ? now : epoch;
       e.tag = b.tag;
       e.flagged = 0;
+      e.port = b.port;
       foreach (list[i]) begin
-        longint k = map.dev_key(map.locate({list[i].g, 5'b0}));
-        if (b.write) wr_wait[k].push_back(e);
-        else rd_wait[k].push_back(e);
+        dev_addr_t d = map.locate({list[i].g, 5'b0});
+        longint k = map.dev_key(d);
+        e.split = (now + split_lag > split_free[b.port][b.write]) ? now + split_lag
+                                                                  : split_free[b.port][b.write];
+        split_free[b.port][b.write] = e.split + 1;
+        if (b.write) begin
+          wr_wait[k].push_back(e);
+        end else begin
+          e.seq = rd_seq[b.port][d.ch]++;
+          rd_wait[k].push_back(e);
+        end
       end
+    endfunction
+
+    // a read granule of the port has left on R
+    function void slot_returned(pdc_burst b, int beat);
+      logic [28:0] g = b.beat_addr(beat) >> 5;
+      dev_addr_t d;
+      if (beat != b.len && b.burst != PDC_BURST_FIXED && (b.beat_addr(beat + 1) >> 5) == g) return;
+      d = map.locate({g, 5'b0});
+      rd_returned[b.port][d.ch]++;
+    endfunction
+
+    // the granule can be in its channel's queue
+    function bit presented(age_entry_t e, int ch, bit write, longint now);
+      if (now < e.split) return 0;
+      return write || e.seq < rd_returned[e.port][ch] + PDC_RDB_SLOTS;
     endfunction
 
     // a read answered by forwarding leaves when its data returns
@@ -571,6 +631,218 @@ package pdc_top_pkg;
     function void clear();
       rd_wait.delete();
       wr_wait.delete();
+      for (int p = 0; p < 4; p++)
+        for (int c = 0; c < 2; c++) begin
+          split_free[p][c] = 0;
+          rd_seq[p][c] = 0;
+          rd_returned[p][c] = 0;
+        end
+    endfunction
+  endclass
+
+  // Command clocks without data on a channel, each given the reason the device model shows for
+  // the requests still waiting for their column command
+  typedef enum int {
+    ACC_NO_CANDIDATE,
+    ACC_TRRD_TFAW,
+    ACC_TURNAROUND,
+    ACC_REFRESH,
+    ACC_ROW_SLOT,
+    ACC_POWER,
+    ACC_ACTIVATE,
+    ACC_TCCD,
+    ACC_NOT_PICKED,
+    ACC_OTHER,
+    ACC_REASONS
+  } acc_reason_t;
+
+  class pdc_cycle_account;
+    pdc_dev_model dev[2];
+    virtual pdc_dfi_ch_if vif[2];
+    pdc_age_monitor age;
+
+    bit enabled;
+    longint cycles[2];
+    longint data_cycles[2];
+    longint count[2][ACC_REASONS];
+
+    function new(pdc_dev_model dev0, pdc_dev_model dev1, virtual pdc_dfi_ch_if vif0,
+                 virtual pdc_dfi_ch_if vif1, pdc_age_monitor age);
+      dev[0] = dev0;
+      dev[1] = dev1;
+      vif[0] = vif0;
+      vif[1] = vif1;
+      this.age = age;
+    endfunction
+
+    function void reset();
+      for (int c = 0; c < 2; c++) begin
+        cycles[c] = 0;
+        data_cycles[c] = 0;
+        for (int r = 0; r < ACC_REASONS; r++) count[c][r] = 0;
+      end
+      enabled = 1;
+    endfunction
+
+    static function string reason_name(int r);
+      case (r)
+        ACC_NO_CANDIDATE: return "no_candidate";
+        ACC_TRRD_TFAW: return "trrd_tfaw";
+        ACC_TURNAROUND: return "turnaround";
+        ACC_REFRESH: return "refresh";
+        ACC_ROW_SLOT: return "row_slot";
+        ACC_POWER: return "power";
+        ACC_ACTIVATE: return "activate";
+        ACC_TCCD: return "tccd";
+        ACC_NOT_PICKED: return "not_picked";
+        default: return "other";
+      endcase
+    endfunction
+
+    // once per cycle, after the device model has taken this cycle's commands
+    function void step(longint now);
+      if (!enabled) return;
+      for (int c = 0; c < 2; c++) begin
+        bit column = 0, row = 0;
+        op_seen(c, 0, column, row);
+        op_seen(c, 1, column, row);
+        cycles[c]++;
+        if (column) data_cycles[c]++;
+        else count[c][classify(c, now, row)] += 2;
+      end
+    endfunction
+
+    function void op_seen(int c, int phase, inout bit column, inout bit row);
+      logic valid = phase ? vif[c].dfi_cmd_valid_ph1 : vif[c].dfi_cmd_valid_ph0;
+      int op = phase ? vif[c].dfi_cmd_op_ph1 : vif[c].dfi_cmd_op_ph0;
+      if (valid !== 1'b1) return;
+      if (op == PDC_OP_RD || op == PDC_OP_WR || op == PDC_OP_MWR) column = 1;
+      else if (!pdc_dev_model::is_column(op)) row = 1;
+    endfunction
+
+    function acc_reason_t classify(int c, longint now, bit row_used);
+      pdc_dev_model d = dev[c];
+      pdc_timing t = d.t();
+      longint k = 2 * now + 1;
+      bit any = 0, ready = 0, turn = 0, ccd = 0, activating = 0;
+      bit act_legal = 0, act_spaced = 0, bank_busy = 0, refreshing = 0;
+
+      // device state
+      if (d.state != DEV_ACTIVE || d.in_handshake || d.reset_low ||
+          vif[c].dfi_dram_clk_disable === 1'b1 || k - d.last_pdx < t.txp ||
+          k - d.last_srx < t.txsr || k - d.last_dsx < t.txdsm)
+        return ACC_POWER;
+      if (k - d.last_refab < t.trfcab || k - d.last_preab < t.trpab) return ACC_REFRESH;
+      if (vif[c].dfi_phyupd_ack === 1'b1) return ACC_OTHER;
+
+      // every waiting granule of this channel
+      foreach (age.rd_wait[key]) candidate(c, key, 0, now, any, ready, turn, ccd, activating,
+                                           act_legal, act_spaced, bank_busy, refreshing);
+      foreach (age.wr_wait[key]) candidate(c, key, 1, now, any, ready, turn, ccd, activating,
+                                           act_legal, act_spaced, bank_busy, refreshing);
+
+      if (!any) return ACC_NO_CANDIDATE;
+      if (ready) return ACC_NOT_PICKED;
+      if (turn) return ACC_TURNAROUND;
+      if (ccd) return ACC_TCCD;
+      if (activating) return ACC_ACTIVATE;
+      if (act_legal) return row_used || d.act_pending ? ACC_ROW_SLOT : ACC_NOT_PICKED;
+      if (act_spaced) return ACC_TRRD_TFAW;
+      if (bank_busy) return ACC_ACTIVATE;
+      if (refreshing) return ACC_REFRESH;
+      return ACC_OTHER;
+    endfunction
+
+    function void candidate(int c, longint key, bit write, longint now, inout bit any,
+                            inout bit ready, inout bit turn, inout bit ccd, inout bit activating,
+                            inout bit act_legal, inout bit act_spaced, inout bit bank_busy,
+                            inout bit refreshing);
+      pdc_dev_model d = dev[c];
+      pdc_timing t = d.t();
+      longint k = 2 * now + 1;
+      int bank, row, bg;
+      age_entry_t e;
+      if ((key >> 28) != c) return;
+      if (write ? age.wr_wait[key].size() == 0 : age.rd_wait[key].size() == 0) return;
+      e = write ? age.wr_wait[key][0] : age.rd_wait[key][0];
+      if (!age.presented(e, c, write, now)) return;
+      any = 1;
+      bank = int'((key >> 24) & 15);
+      row = int'((key >> 6) & 18'h3ffff);
+      bg = bank >> 2;
+
+      if (k - d.last_refpb_bank[bank] < t.trfcpb) begin
+        refreshing = 1;
+        return;
+      end
+
+      // row hit: column timing only
+      if (d.open[bank] && d.open_row[bank] == row && !d.ap_pending[bank]) begin
+        bit turn_blocked = 0, ccd_blocked = 0;
+        if (k - d.act_end[bank] < t.trcd) begin
+          activating = 1;
+          return;
+        end
+        if (write) begin
+          if (k - d.last_rd_any < t.trtw) turn_blocked = 1;
+          foreach (d.last_wr_bg[g])
+            if (k - d.last_wr_bg[g] < (g == bg ? t.tccdl : t.tccds)) ccd_blocked = 1;
+        end else begin
+          foreach (d.last_wr_bg[g])
+            if (k - d.last_wr_bg[g] < (g == bg ? t.twtrl : t.twtrs)) turn_blocked = 1;
+          foreach (d.last_rd_bg[g])
+            if (k - d.last_rd_bg[g] < (g == bg ? t.tccdl : t.tccds)) ccd_blocked = 1;
+        end
+        if (turn_blocked) turn = 1;
+        else if (ccd_blocked) ccd = 1;
+        else ready = 1;
+        return;
+      end
+
+      // the activation of this row is under way
+      if (d.act_pending && d.act_bank == bank) begin
+        activating = 1;
+        return;
+      end
+
+      // other row open: its precharge must wait for the bank
+      if (d.open[bank] || d.ap_pending[bank]) begin
+        if (d.ap_pending[bank] || k - d.act_end[bank] < t.tras || k - d.last_rd[bank] < t.trtp ||
+            k - d.last_wr[bank] < t.twrpre)
+          bank_busy = 1;
+        else act_legal = 1;
+        return;
+      end
+
+      // closed bank: its own spacing, then the spacing between activations
+      if (k - d.act_end[bank] < t.trc || k - d.last_pre[bank] < t.trppb ||
+          k - d.last_preab < t.trpab) begin
+        bank_busy = 1;
+        return;
+      end
+      begin
+        bit spaced = 0;
+        foreach (d.act_end[b]) if (b != bank && k - d.act_end[b] < t.trrd) spaced = 1;
+        if (d.faw.size() == 4 && k - d.faw[0] < t.tfaw) spaced = 1;
+        foreach (d.refpb_clock[i])
+          if (!d.refpb_mask[i][bank] && k - d.refpb_clock[i] < t.tpbr2act) spaced = 1;
+        if (spaced) act_spaced = 1;
+        else act_legal = 1;
+      end
+    endfunction
+
+    function void print(string what);
+      for (int c = 0; c < 2; c++) begin
+        string line = $sformatf("PERF account %s ch%0d", what, c);
+        longint idle = 0;
+        for (int r = 0; r < ACC_REASONS; r++) begin
+          line = {line, $sformatf(" %s %0d", reason_name(r), count[c][r])};
+          idle += count[c][r];
+        end
+        $display("%s", line);
+        $display("PERF account %s ch%0d clocks %0d with_data %0d without %0d", what, c,
+                 2 * cycles[c], 2 * data_cycles[c], idle);
+      end
     endfunction
   endclass
 
@@ -594,6 +866,7 @@ package pdc_top_pkg;
     int wr_limit = 24;
     bit hold_rready;
     bit hold_bready;
+    bit keep_done;
 
     // stimulus and outstanding bursts
     pdc_burst ar_q[$];
@@ -602,6 +875,7 @@ package pdc_top_pkg;
     pdc_burst rd_id_q[logic [7:0]][$];
     pdc_burst b_q[$];
     pdc_burst r_active;
+    pdc_burst done_q[$];
     int rd_out, wr_out;
     int aw_accepted;
     int w_burst;
@@ -784,11 +1058,16 @@ package pdc_top_pkg;
       pdc_report::check(s_rlast == (b.beats_done == b.len), name, "RLAST",
                         $sformatf("%s beat %0d rlast %0b", b.sprint(), b.beats_done, s_rlast));
       sb.check_beat(b, b.beats_done, s_rdata, s_rresp, now);
-      if (b.resp == PDC_RESP_OKAY) age.read_returned(b, b.beat_addr(b.beats_done) >> 5);
+      if (b.resp == PDC_RESP_OKAY) begin
+        age.read_returned(b, b.beat_addr(b.beats_done) >> 5);
+        age.slot_returned(b, b.beats_done);
+      end
       b.beats_done++;
       if (b.beats_done > b.len || s_rlast) begin
         longint latency = now - b.t_accept;
         b.t_done = now;
+        if (b.resp == PDC_RESP_OKAY) b.forwarded = sb.forwarded(b);
+        if (keep_done) done_q.push_back(b);
         r_active = null;
         if (rd_id_q.exists(b.id) && rd_id_q[b.id].size() != 0 && rd_id_q[b.id][0] == b)
           void'(rd_id_q[b.id].pop_front());
@@ -817,6 +1096,7 @@ package pdc_top_pkg;
                         $sformatf("bresp %0d for %s", s_bresp, b.sprint()));
       pdc_report::check(b.w_sent > b.len, name, "B before the last W beat", b.sprint());
       b.t_done = now;
+      if (keep_done) done_q.push_back(b);
       wr_out--;
       writes_done++;
       sb.write_done(b, now, oldest_read);
