@@ -720,6 +720,8 @@ package pdc_top_pkg;
       else if (!pdc_dev_model::is_column(op)) row = 1;
     endfunction
 
+    // The first reason that applies is taken. After the device states, a legal hit that was not
+    // issued ranks first, because nothing but the controller's own choice kept it back.
     function acc_reason_t classify(int c, longint now, bit row_used);
       pdc_dev_model d = dev[c];
       pdc_timing t = d.t();

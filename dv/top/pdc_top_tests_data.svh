@@ -63,6 +63,7 @@
     // worst AR-to-RLAST latency of the forwarded reads in the list, and their number
     function void forward_latency(pdc_burst reads[$], output longint worst, output int forwarded,
                                   output int total);
+      pdc_burst slowest;
       worst = 0;
       forwarded = 0;
       total = 0;
@@ -71,12 +72,18 @@
         total++;
         if (!reads[i].forwarded) continue;
         forwarded++;
-        if (reads[i].t_done - reads[i].t_accept > worst) worst = reads[i].t_done - reads[i].t_accept;
+        if (reads[i].t_done - reads[i].t_accept > worst) begin
+          worst = reads[i].t_done - reads[i].t_accept;
+          slowest = reads[i];
+        end
       end
+      if (slowest != null)
+        $display("  slowest forwarded read %s: AR %0d, RLAST %0d", slowest.sprint(),
+                 slowest.t_accept, slowest.t_done);
     endfunction
 
-    // One phase of forwarding traffic: port 0 runs 48 write and read pairs, ports 1 to 3 run
-    // theirs for the whole phase. With stall set, port 0 keeps RREADY low until the end.
+    // In one phase of forwarding traffic port 0 runs 48 write and read pairs and ports 1 to 3
+    // run theirs for the whole phase. With stall set, port 0 keeps RREADY low until the end.
     task forward_phase(bit stall, int cycles, output longint worst[4], output int forwarded[4],
                        output int total[4]);
       longint phase_end;
@@ -122,6 +129,8 @@
       // writes stay queued longer, so more reads find them
       cfg.wr_hi = 30;
       cfg.wr_lo = 20;
+      void'($value$plusargs("wr_hi=%d", cfg.wr_hi));
+      void'($value$plusargs("wr_lo=%d", cfg.wr_lo));
       bring_up();
       set_backpressure(100, 0);
 
@@ -465,6 +474,7 @@
       int reads = 24;
       longint worst = 0;
       int late_hits = 0;
+      int streamed = 0;
       bit stop = 0;
       pdc_timing t = sets[0];
       int spec_bound;
@@ -487,12 +497,17 @@
           for (int n = 0; n < reads; n++) begin
             pdc_burst b = make(0, device_address(ch, bank, display_row, $urandom_range(63)), 0, 5,
                                PDC_BURST_INCR, 8'h0);
-            longint critical, display_rd = -1, latency;
+            longint display_rd = -1, latency;
             int stream_rd = 0;
+            bit open_seen = 0;
             b.lock = 0;
             master[0].queue(b);
             while (b.t_done < 0) begin
               @(negedge sys.clk);
+              if (b.t_accept >= 0 && !open_seen) begin
+                open_seen = 1;
+                if (dev[ch].open[bank] && dev[ch].open_row[bank] == row) streamed++;
+              end
               for (int phase = 0; phase < 2; phase++) begin
                 logic valid = phase ? dfi[ch].dfi_cmd_valid_ph1 : dfi[ch].dfi_cmd_valid_ph0;
                 int op = phase ? dfi[ch].dfi_cmd_op_ph1 : dfi[ch].dfi_cmd_op_ph0;
@@ -518,8 +533,11 @@
         end
       join
       wait_idle();
-      $display("display stream: derived bound %0d cycles, stream reads after the critical age %0d",
-               spec_bound, late_hits);
+      $display("display stream: %0d of %0d display reads found the streamed row open, derived bound %0d cycles, stream reads after the critical age %0d",
+               streamed, reads, spec_bound, late_hits);
+      pdc_report::check(streamed >= reads * 3 / 4, "display", "stream not running",
+                        $sformatf("%0d of %0d display reads met the open stream row", streamed,
+                                  reads));
       foreach (master[p]) $display("%s", master[p].sprint_stats());
       perf("display_stream_worst_latency", worst, 400, 1);
     endtask
