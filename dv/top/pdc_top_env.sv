@@ -209,6 +209,10 @@ package pdc_top_env_pkg;
     // PREADY and PSLVERR stay low in an APB reset, and an access ending in a controller reset
     // gets PSLVERR
     task apb_watch();
+      // A flop with an asynchronous reset that is already low at time zero sees no reset edge
+      // in simulation and keeps its random start value until the first pclk edge, so we
+      // start one edge later.
+      @(posedge apb.pclk);
       forever begin
         @(posedge apb.pclk);
         if (!apb_watch_on) continue;
