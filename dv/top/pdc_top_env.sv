@@ -80,8 +80,10 @@ package pdc_top_env_pkg;
       trace = $test$plusargs("trace");
       void'($urandom(seed));
       build();
-      if ($value$plusargs("trace_from=%d", dev[0].trace_from)) dev[1].trace_from = dev[0].trace_from;
-      if ($value$plusargs("trace_to=%d", dev[0].trace_to)) dev[1].trace_to = dev[0].trace_to;
+      void'($value$plusargs("trace_from=%d", dev[0].trace_from));
+      void'($value$plusargs("trace_to=%d", dev[0].trace_to));
+      dev[1].trace_from = dev[0].trace_from;
+      dev[1].trace_to = dev[0].trace_to;
       if ($value$plusargs("watch=%h", sb.watch_granule)) sb.watching = 1;
       $display("test %s seed %0d", test_name, seed);
 

@@ -173,6 +173,14 @@
       end
     endtask
 
+    function int device_writes(int ch, bit [27:0] key);
+      return dev[ch].write_count.exists(key) ? dev[ch].write_count[key] : 0;
+    endfunction
+
+    function bit device_writes_pending(int ch, bit [27:0] key);
+      return dev[ch].pending_write.exists(key) && dev[ch].pending_write[key] > 0;
+    endfunction
+
     task test_partial_hit();
       int rounds = 240;
       int window[3];
@@ -194,7 +202,7 @@
             logic [33:0] addr = 34'h2000_0000 + (34'($urandom_range(32767)) << 6);
             dev_addr_t d = map.locate(addr);
             bit [27:0] key = pdc_dev_model::key(d.bank, d.row, d.col);
-            int writes_before = dev[d.ch].write_count.exists(key) ? dev[d.ch].write_count[key] : 0;
+            int writes_before = device_writes(d.ch, key);
             longint t_b = -1, t_cmd = -1, t_data = -1, started = dfi[0].cycle;
             pdc_burst w = make(1, addr, granules - 1, 5, PDC_BURST_INCR, 8'(round));
             pdc_burst reads[$];
@@ -209,19 +217,16 @@
             while (stage < 2 || t_data < 0 || reads[0].t_done < 0 || reads[1].t_done < 0 ||
                    reads[2].t_done < 0) begin
               @(negedge sys.clk);
-              if (t_cmd < 0 && (dev[d.ch].pending_write.exists(key) && dev[d.ch].pending_write[key] > 0 ||
-                                dev[d.ch].write_count.exists(key) &&
-                                dev[d.ch].write_count[key] > writes_before))
+              if (t_data < 0 && device_writes(d.ch, key) > writes_before) t_data = dfi[0].cycle;
+              if (t_cmd < 0 && (t_data >= 0 || device_writes_pending(d.ch, key)))
                 t_cmd = dfi[0].cycle;
-              if (t_data < 0 && dev[d.ch].write_count.exists(key) &&
-                  dev[d.ch].write_count[key] > writes_before)
-                t_data = dfi[0].cycle;
               if (stage == 0 && w.t_done >= 0) begin
                 t_b = dfi[0].cycle;
                 stage = 1;
               end
-              if (stage == 1 && (mode == 0 || (mode == 1 && t_cmd >= 0) ||
-                                 (mode == 2 && t_data >= 0 && dfi[0].cycle >= t_data + delay))) begin
+              if (stage == 1 &&
+                  (mode == 0 || (mode == 1 && t_cmd >= 0) ||
+                   (mode == 2 && t_data >= 0 && dfi[0].cycle >= t_data + delay))) begin
                 reads.push_back(make(0, addr, 0, 5, PDC_BURST_INCR, 8'(round)));
                 if ($urandom_range(1))
                   reads.push_back(make(0, addr + 34'(4 * $urandom_range(3)), 3, 2,
@@ -533,8 +538,9 @@
         end
       join
       wait_idle();
-      $display("display stream: %0d of %0d display reads found the streamed row open, derived bound %0d cycles, stream reads after the critical age %0d",
-               streamed, reads, spec_bound, late_hits);
+      $display("display stream: %0d of %0d reads met the streamed row open, %0d stream reads after the critical age",
+               streamed, reads, late_hits);
+      $display("display stream: bound from the timing set %0d cycles", spec_bound);
       pdc_report::check(streamed >= reads * 3 / 4, "display", "stream not running",
                         $sformatf("%0d of %0d display reads met the open stream row", streamed,
                                   reads));
