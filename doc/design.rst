@@ -39,7 +39,7 @@ pdc_bank_timing   bank machines and timers in nCK, phase readiness    2
 pdc_refresh       debt counter, per-bank and all-bank requests        2
 pdc_power         power-down, self-refresh, clock stop, deep sleep    2
 pdc_chan_arb      channel ownership among traffic and sequences       2
-pdc_wr_buf        32 x 288 write data RAM, fetch and forward          2
+pdc_wr_buf        write data RAMs (fetch and forward), forwards       2
 pdc_dfi_if        PHY command slots, data alignment, read tags        2
 pdc_channel       channel wiring                                      2
 pdc_apb_cdc       APB slave and four-phase crossing                   1
@@ -87,7 +87,9 @@ prt_rd_disp               1      port is in the display class (QOS_DISPLAY.PORTS
 prt_wr_valid              1      write granule request, strictly in emission order
 prt_wr_ready              1
 prt_wr_ch                 1
-prt_wr_bank/row/col       4/18/6
+prt_wr_bank               4
+prt_wr_row                18
+prt_wr_col                6
 prt_wr_data               256
 prt_wr_strb               32     byte enables, 1 writes the byte
 prt_wr_urg                2
@@ -111,7 +113,7 @@ ch_rdata_port      2
 ch_rdata_slot      5
 ch_rdata_data      256
 ch_fwd_valid       1      forwarded data from the write buffer
-ch_fwd_ready       1      per port, the port's skid buffer for this channel has room
+ch_fwd_ready       1      per port, the port's skid buffer for this channel is empty
 ch_fwd_port/slot   2/5
 ch_fwd_data        256
 =================  =====  ======================================================
@@ -184,7 +186,8 @@ Admission to the write buffer: ``adm_wb_we``, ``adm_wb_idx`` (5), ``adm_wb_data`
 ``adm_wb_strb`` (32) write a granule at the write-queue index. ``adm_fwd_valid``, ``adm_fwd_idx``
 and ``adm_fwd_tag`` (7) ask for a forward copy. The write buffer returns ``wbf_free`` (M bits, a
 pulse when an entry's data has been fetched and every forward from it is done), and the write
-queue does not reuse an index before that pulse.
+queue does not reuse an index before that pulse. It also returns ``wbf_fwd_afull`` (one bit per
+port), and admission picks no read of a port whose bit is set.
 
 Scheduler to PHY interface
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -245,7 +248,9 @@ Memories
 Memory                 Size                              Ports  Where
 =====================  ================================  =====  ===========================
 Write data buffer      32 x 288 bits per channel         1R1W   pdc_wr_buf, index = write
-                                                                queue index
+                                                                queue index, read by fetch
+Forward copy           32 x 256 bits per channel         1R1W   pdc_wr_buf, same index, read
+                                                                by forwards
 Read data buffer       32 x 256 bits per port and        1R1W   pdc_rd_return, each channel
                        channel (8 in all)                       writes only its own RAM
 Command list           64 x 32 bits                      flops  pdc_regs
@@ -453,18 +458,32 @@ Structure                Size       Notes
 Pending write list       32         index, MWR flag, start parity, due cycle
 Read tag list            64         tag, start parity, due cycle, three pointers
 Write data RAM           32 x 288   pdc_ram_1r1w, strobes in the upper 32 bits
-Forward request FIFO     8          write index and read tag
+Forward copy RAM         32 x 256   pdc_ram_1r1w, data only, read by forwards
+Forward request FIFOs    4 x 8      one per port, write index and read slot
 =======================  =========  ===================================================
 
 The interface needs RLPH of at least 2 and WLPH of at least 4 phases, and at most 64 reads
 waiting for data. The pending write list cannot overflow, because every entry holds a
 write-queue index that is not reused before it is freed.
 
-pdc_wr_buf gives its read port to the fetch first. A forward is started only in a cycle without
-a fetch and with ``ch_fwd_ready`` of the target port high, and its data leaves in the next
-cycle. ``wbf_fwd_afull`` stops read admission while three or fewer FIFO entries are free, which
-covers the reads already in the admission pipeline. Every entry keeps a fetched flag and a count
-of pending forwards, and ``wbf_free`` pulses once both allow it.
+pdc_wr_buf writes every granule into two RAMs. The fetch RAM holds data and strobes and is read
+only by the PHY interface, whose fetch cannot wait. The forward copy holds the data alone,
+because only writes with every strobe set are forwarded, and is read only by forwards. With a
+single read port the fetch would have to win, and a write batch that fetches every cycle kept
+forwards waiting for over a thousand cycles in the channel testbench.
+
+Forward requests wait in one FIFO per port, so a port whose R channel is held off keeps its own
+requests and nobody else's. Every cycle we pick round-robin among the ports that have a request
+and ``ch_fwd_ready`` high, and the data leaves in the next cycle. A port with a full skid buffer
+is simply not a candidate, so the other ports see no delay from it. For example, when port 0 holds RREADY low
+for thousands of cycles, its skid buffers fill, its FIFO fills to the stop level and admission
+stops taking port 0 reads, while forwards to ports 1 to 3 go out as before.
+
+``wbf_fwd_afull`` has one bit per port. It is registered and high while three or fewer entries
+of that port's FIFO are free, which covers the reads of that port already past the admission
+pick. pdc_admit then leaves that port's reads in their holding register and keeps admitting the
+other ports. Every buffer entry keeps a fetched flag and a count of pending forwards over all
+ports, and ``wbf_free`` pulses once the fetch is done and the count is zero.
 
 pdc_chan_arb hands the channel to traffic or to one sequence, with PHY update before
 maintenance before power entry. A grant needs ``ref_seq_ok`` and no pending global request, and
@@ -511,6 +530,35 @@ finishes its handshake even if the APB side is reset under it. Only the request 
 pass through pdc_sync_2ff. The address, write data and read data are held still by the handshake
 and are sampled directly in the other clock, so they need a max-delay constraint rather than a
 synchronizer.
+
+Resets
+~~~~~~
+
+Each reset pin goes through its own pdc_rst_sync, and the controller reset is brought into
+``pclk`` a second time inside pdc_apb_cdc.
+
+==================  ======  ==============  ====================================================
+Reset               Clock   Source          Flops behind it
+==================  ======  ==============  ====================================================
+``ctrl_rst_n``      clk     ``rst_n``       ports, read return, channels, registers, sequencers
+``apb_rst_n``       pclk    ``presetn``     APB side of pdc_apb_cdc (pending flag, PREADY,
+                                            PSLVERR, PRDATA)
+``ctrl_rst_p_n``    pclk    ``ctrl_rst_n``  crossing request and payload, acknowledge
+                                            synchronizer, controller-up flag
+==================  ======  ==============  ====================================================
+
+Every AXI READY and VALID comes from a flop on ``ctrl_rst_n``, or from such a flop ANDed with
+one, so it drops the moment ``rst_n`` falls. An APB access starts its crossing only when both
+up flags are set. A controller reset under a pending access clears the request flop, and the APB
+side then ends the access with PSLVERR. When the reset lands in the one cycle where PREADY is
+already high with OKAY, we force PSLVERR from the controller-up flag, so no access completes
+without an error while the controller side is in reset. The bound checker of pdc_top checks each
+AXI handshake and PREADY against these resets.
+
+Note that in simulation a synchronizer whose first stage starts at its reset value gives the
+flops behind its output no edge. ``ctrl_rst_p_n`` and the crossing flops then hold their random
+start values until the first ``pclk`` edge, so the checkers of a reset domain start only after
+they have seen its reset low at a clock edge.
 
 pdc_regs answers every access two cycles after the request. The first cycle reads one word per
 region (status and interrupts, configuration, timing banks, command list) and the second picks

@@ -211,7 +211,7 @@ Error burst (DECERR, SLVERR)                       No device access. Its B keeps
                                                    its R beats keep the per-ID order.
 Controller reset                                   Every queued or in-flight request is lost
                                                    without response and the device contents are
-                                                   undefined after the next init.
+                                                   undefined after the next init (see Resets).
 APB reset alone                                    No effect on traffic or ordering.
 =================================================  ===========================================
 
@@ -222,25 +222,49 @@ checked by the Murphi models described in "Same-address ordering models".
 Resets
 ------
 
-A controller reset (``rst_n`` low) alone clears every queue, tracker, sequence and register, and
-puts both channels in the uninitialized state. While it lasts, and for two cycles after its
-release (the reset synchronizer), all AXI READY and VALID outputs are low, all PHY command, data
-enable and request outputs are low, ``dfi_reset_n`` is low and ``irq`` is low. APB accesses in
-that time, and until the release has also crossed into ``pclk`` (up to three more ``pclk``
-cycles), complete with PSLVERR and have no effect, so firmware waits for that window to pass (or
-repeats a write that got PSLVERR) before it programs the controller. Requests outstanding when the reset started
-get no response, so the masters are reset with the controller.
+The two resets are independent. Each is asserted asynchronously and released through a
+two-flop synchronizer in its own clock, so the logic behind it leaves reset on the second
+rising edge after the pin rises. Neither reset touches the logic of the other, and the crossing
+between them is built so that either side can be reset in the middle of an access.
 
-After a controller reset, each port accepts requests up to its limits from the first cycle
-after the synchronizer releases, but nothing reaches the device until the init list has run to
-its END entry. A request accepted in that first cycle is served normally once the channel is
-initialized. Refresh is also held until then.
+=====================  ======================================  ======================================
+Item                   Controller reset (``rst_n``) alone      APB reset (``presetn``) alone
+=====================  ======================================  ======================================
+Queues, trackers,      Cleared. Every queued or in-flight      Not touched.
+forward FIFOs, data    request is lost without a response,
+buffers                and the RAM contents are dropped.
+Registers, sequences,  Back to reset values. Both channels     Not touched.
+interrupt state        are uninitialized and ``irq`` is low.
+AXI outputs            ARREADY, AWREADY, WREADY, RVALID and    Not touched.
+                       BVALID are low.
+PHY outputs            Command valids, data enables and        Not touched.
+                       requests are low, command fields are
+                       zero and ``dfi_reset_n`` is low.
+APB outputs            An access completes with PSLVERR and    PREADY, PSLVERR and PRDATA are low.
+                       has no effect.
+Access in flight on    Completes with PSLVERR, also when its   If it has already crossed, it
+the APB crossing       response was due in the cycle the       completes in the controller whole
+                       reset arrived.                          and its response is dropped. If it
+                                                               has not, it is dropped.
+=====================  ======================================  ======================================
 
-An APB reset (``presetn`` low) alone resets the APB side of the crossing and nothing else. An
-access that had already crossed to the controller clock completes there whole, and its
-response is dropped. The first access after the release waits with PREADY low until that
-handshake has finished and then completes normally. Traffic, registers and interrupts are not
-touched. PREADY and PSLVERR are low while ``presetn`` is low.
+The controller side is in reset while ``rst_n`` is low and for two ``clk`` cycles after it
+rises. All rows of the controller column hold for that whole time. The APB side learns of the
+release through its own synchronizer, so APB accesses keep completing with PSLVERR for up to
+three more ``pclk`` cycles. Firmware waits for that window to pass, or repeats a write that got
+PSLVERR, before it programs the controller. A write that got PSLVERR had no effect.
+
+After a controller reset, ARREADY and AWREADY rise in the first cycle after the synchronizer
+releases, and a request accepted in that cycle is kept. Nothing reaches the device until the
+init list has run to its END entry, and refresh is held until then as well. Requests that were
+outstanding when the reset started get no response, so the masters are reset with the
+controller.
+
+After an APB reset, the APB side is idle again three ``pclk`` cycles after ``presetn`` rises.
+An access that starts earlier waits with PREADY low. An access whose crossing from before the
+reset is still finishing also waits with PREADY low until that handshake is done, and then it
+completes normally. For example, a write that is in the crossing when ``presetn`` falls still
+reaches its register, and the first access after the release sees the result.
 
 APB
 ---

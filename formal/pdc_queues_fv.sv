@@ -176,7 +176,7 @@ module pdc_queues_fv #(
       .cfg               ('0),
       .ch_init_done      (ch_init_done),
       .qos_over          (qos_over),
-      .wbf_fwd_afull     (wbf_fwd_afull),
+      .wbf_fwd_afull     ({4{wbf_fwd_afull}}),
       .ch_rd_valid       (ch_rd_valid),
       .ch_rd_ready       (ch_rd_ready),
       .ch_rd_bank        (ch_rd_bank),

@@ -100,7 +100,7 @@ module pdc_admit #(
   input [PDC_CFG_W-1:0] cfg;
   input ch_init_done;
   input [P-1:0] qos_over;
-  input wbf_fwd_afull;
+  input [P-1:0] wbf_fwd_afull;
 
   // read requests
   input [P-1:0] ch_rd_valid;
@@ -343,7 +343,7 @@ module pdc_admit #(
   // ports over their regulator budget at 0. Normal reads leave RDQ_CRIT entries free.
   always @(*) begin
     for (k = 0; k < P; k = k + 1) begin
-      rd_cand[k] = rd_hold_valid[k] && ch_init_done && !wbf_fwd_afull &&
+      rd_cand[k] = rd_hold_valid[k] && ch_init_done && !wbf_fwd_afull[k] &&
                    (rd_hold_data[k*RPW+RPW-1] ? rdq_alloc_vld : rdq_alloc_norm);
       rd_key[k*4+:4] = {
         rd_hold_data[k*RPW+RPW-1],

@@ -101,8 +101,8 @@ module pdc_apb_cdc (
   // An access that finds the controller in reset, or loses its crossing to one, ends with an
   // error. The crossing drops its request only after the acknowledge, so a pending access with
   // no request left means the controller side was reset under it.
-  wire reset_error = apb_access && !apb_pending && !ctrl_up_p;
-  wire lost_error = apb_pending && !xfer_req_p;
+  wire apb_reset_error = apb_access && !apb_pending && !ctrl_up_p;
+  wire apb_lost_error = apb_pending && !xfer_req_p;
 
   always @(posedge pclk or negedge presetn) begin
     if (!presetn) begin
@@ -122,7 +122,7 @@ module pdc_apb_cdc (
         apb_pending <= 1'b0;
         apb_ready   <= 1'b1;
         apb_rdata   <= xfer_write_p ? 32'd0 : xfer_rdata_c;
-      end else if (lost_error || reset_error) begin
+      end else if (apb_lost_error || apb_reset_error) begin
         apb_pending <= 1'b0;
         apb_ready   <= 1'b1;
         apb_slverr  <= 1'b1;
@@ -148,9 +148,12 @@ module pdc_apb_cdc (
     end
   end
 
+  // A controller reset can land between the acknowledge and PREADY. The register file has
+  // then lost the access, so we turn the response into an error to match every other access
+  // during that reset.
   assign prdata  = apb_rdata;
   assign pready  = apb_ready;
-  assign pslverr = apb_slverr;
+  assign pslverr = apb_slverr || (apb_ready && !ctrl_up_p);
 
   // controller side
   always @(posedge clk or negedge rst_n) begin

@@ -186,7 +186,7 @@ module pdc_channel (
   wire                          adm_fwd_valid;
   wire [WI-1:0]                 adm_fwd_idx;
   wire [TW-1:0]                 adm_fwd_tag;
-  wire                          wbf_fwd_afull;
+  wire [PDC_NUM_PORTS-1:0]      wbf_fwd_afull;
   wire [WRQ_DEPTH-1:0]          wbf_free;
   wire                          dfi_wb_rd_en;
   wire [WI-1:0]                 dfi_wb_rd_idx;

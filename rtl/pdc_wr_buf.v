@@ -1,8 +1,9 @@
 // Write data buffer of one channel. Admission writes each granule with its strobes at the
-// write-queue index, and the single read port serves two users: write-data fetch for the PHY
-// interface, which always wins, and copies for reads answered by forwarding, which wait in a
-// small FIFO until the port is free and the target port can take them. An entry is handed back
-// to the write queue once its data has been fetched and every forward from it has left.
+// write-queue index into the fetch RAM, and its data into a second RAM that only forwards read,
+// so a long write batch never starves a forwarded read. Forward requests wait in one small FIFO
+// per port, and a round-robin pick among the ports that can take data keeps a stalled R channel
+// from holding up the other ports. An entry goes back to the write queue once its data has
+// been fetched and every forward from it has left.
 module pdc_wr_buf #(
   parameter WRQ_DEPTH = 32,
   parameter FWD_DEPTH = 8
@@ -31,13 +32,17 @@ module pdc_wr_buf #(
 
 `include "pdc_params.vh"
 
+  localparam P     = PDC_NUM_PORTS;
   localparam WI    = (WRQ_DEPTH > 1) ? $clog2(WRQ_DEPTH) : 1;
   localparam FI    = (FWD_DEPTH > 1) ? $clog2(FWD_DEPTH) : 1;
   localparam FC    = $clog2(FWD_DEPTH + 1);
+  localparam PC    = $clog2(P * FWD_DEPTH + 1);
   localparam TW    = PDC_PORT_W + PDC_SLOT_W;
+  localparam FW    = WI + PDC_SLOT_W;
   localparam RAM_W = PDC_GRAN_W + PDC_MASK_W;
 
-  // Three forwards can still arrive after admission sees the flag (pick, lookup, queue write).
+  // Three forwards of a port can still arrive after admission sees its flag (pick, lookup,
+  // queue write).
   localparam [FC-1:0] FWD_AFULL = FWD_DEPTH[FC-1:0] - 3'd3;
   localparam [FI-1:0] FWD_LAST  = FWD_DEPTH[FI-1:0] - 1'b1;
 
@@ -52,7 +57,7 @@ module pdc_wr_buf #(
   input                         adm_fwd_valid;
   input  [WI-1:0]               adm_fwd_idx;
   input  [TW-1:0]               adm_fwd_tag;
-  output                        wbf_fwd_afull;
+  output [P-1:0]                wbf_fwd_afull;
   output [WRQ_DEPTH-1:0]        wbf_free;
 
   // fetch for the PHY interface
@@ -62,77 +67,144 @@ module pdc_wr_buf #(
   output [PDC_MASK_W-1:0]       wbf_rd_strb;
 
   // forwarded data to the ports
-  input  [PDC_NUM_PORTS-1:0]    ch_fwd_ready;
+  input  [P-1:0]                ch_fwd_ready;
   output                        ch_fwd_valid;
   output [PDC_PORT_W-1:0]       ch_fwd_port;
   output [PDC_SLOT_W-1:0]       ch_fwd_slot;
   output [PDC_GRAN_W-1:0]       ch_fwd_data;
 
-  reg  [WI-1:0]                 wbf_fwd_idx_q[0:FWD_DEPTH-1];
-  reg  [TW-1:0]                 wbf_fwd_tag_q[0:FWD_DEPTH-1];
-  reg  [FI-1:0]                 wbf_fwd_wr_ptr;
-  reg  [FI-1:0]                 wbf_fwd_rd_ptr;
-  reg  [FC-1:0]                 wbf_fwd_count;
-  reg                           wbf_fwd_afull_q;
+  // forward FIFOs, port p in [p*W +: W]
+  wire [P*FC-1:0]               wbf_fwd_count;
+  wire [P-1:0]                  wbf_fwd_stop;
+  wire [P-1:0]                  wbf_fwd_push;
+  wire [P-1:0]                  wbf_fwd_pop;
+  wire [P-1:0]                  wbf_fwd_request;
+  wire [P*FW-1:0]               wbf_fwd_heads;
+  reg  [PDC_PORT_W-1:0]         wbf_fwd_last;
 
+  // pick
+  wire [P-1:0]                  wbf_fwd_grant;
+  wire [PDC_PORT_W-1:0]         wbf_fwd_port;
+  wire                          wbf_fwd_go;
+  wire [WI-1:0]                 wbf_head_idx;
+  wire [PDC_SLOT_W-1:0]         wbf_head_slot;
+
+  // entry state
   reg  [WRQ_DEPTH-1:0]          wbf_live;
   reg  [WRQ_DEPTH-1:0]          wbf_fetched;
-  reg  [FC-1:0]                 wbf_fwd_pend[0:WRQ_DEPTH-1];
+  reg  [PC-1:0]                 wbf_fwd_pend[0:WRQ_DEPTH-1];
   reg  [WRQ_DEPTH-1:0]          wbf_free_q;
-
-  reg                           wbf_fwd_valid_s1;
-  reg  [TW-1:0]                 wbf_fwd_tag_s1;
-
-  wire [WI-1:0]                 wbf_head_idx;
-  wire [TW-1:0]                 wbf_head_tag;
-  wire                          wbf_fwd_go;
-  wire [FC-1:0]                 wbf_fwd_count_next;
   wire [WRQ_DEPTH-1:0]          wbf_free_now;
   wire [WRQ_DEPTH-1:0]          wbf_write_hit;
   wire [WRQ_DEPTH-1:0]          wbf_fetch_hit;
   wire [WRQ_DEPTH-1:0]          wbf_fwd_add;
   wire [WRQ_DEPTH-1:0]          wbf_fwd_done;
 
-  wire                          wbf_ram_rd_en;
-  wire [WI-1:0]                 wbf_ram_rd_addr;
+  // data RAMs
   wire [RAM_W-1:0]              wbf_ram_rd_data;
+  wire [PDC_GRAN_W-1:0]         wbf_fwd_ram_rd_data;
+
+  // forward output
+  reg                           wbf_fwd_valid_s1;
+  reg  [PDC_PORT_W-1:0]         wbf_fwd_port_s1;
+  reg  [PDC_SLOT_W-1:0]         wbf_fwd_slot_s1;
 
   integer                       entry;
+  genvar                        port;
+  genvar                        slot;
 
-  // forward request FIFO
-  assign wbf_head_idx = wbf_fwd_idx_q[wbf_fwd_rd_ptr];
-  assign wbf_head_tag = wbf_fwd_tag_q[wbf_fwd_rd_ptr];
-
-  assign wbf_fwd_go = !dfi_wb_rd_en
-                   && (wbf_fwd_count != {FC{1'b0}})
-                   && ch_fwd_ready[wbf_head_tag[TW-1:PDC_SLOT_W]];
-
-  assign wbf_fwd_count_next = wbf_fwd_count
-                            + {{(FC-1){1'b0}}, adm_fwd_valid}
-                            - {{(FC-1){1'b0}}, wbf_fwd_go};
-
-  always @(posedge clk) begin
-    if (adm_fwd_valid) begin
-      wbf_fwd_idx_q[wbf_fwd_wr_ptr] <= adm_fwd_idx;
-      wbf_fwd_tag_q[wbf_fwd_wr_ptr] <= adm_fwd_tag;
+  // first requesting port after the last one served
+  function [P-1:0] round_robin;
+    input [P-1:0]          request;
+    input [PDC_PORT_W-1:0] last;
+    reg   [PDC_PORT_W-1:0] candidate;
+    integer i;
+    begin
+      round_robin = {P{1'b0}};
+      for (i = P; i >= 1; i = i - 1) begin
+        candidate = last + i[PDC_PORT_W-1:0];
+        if (request[candidate]) begin
+          round_robin = {{(P-1){1'b0}}, 1'b1} << candidate;
+        end
+      end
     end
-  end
+  endfunction
+
+  function [PDC_PORT_W-1:0] port_of;
+    input [P-1:0] hot;
+    integer i;
+    begin
+      port_of = {PDC_PORT_W{1'b0}};
+      for (i = 0; i < P; i = i + 1) begin
+        if (hot[i]) begin
+          port_of = port_of | i[PDC_PORT_W-1:0];
+        end
+      end
+    end
+  endfunction
+
+  // per-port forward FIFOs
+  generate
+    for (port = 0; port < P; port = port + 1) begin : g_fwd
+      reg  [FW-1:0] wbf_fifo_mem[0:FWD_DEPTH-1];
+      reg  [FI-1:0] wbf_fifo_wr_ptr;
+      reg  [FI-1:0] wbf_fifo_rd_ptr;
+      reg  [FC-1:0] wbf_fifo_count;
+      reg           wbf_fifo_afull;
+      wire [FC-1:0] wbf_fifo_count_next;
+
+      assign wbf_fwd_push[port]    = adm_fwd_valid && adm_fwd_tag[TW-1:PDC_SLOT_W] == port;
+      assign wbf_fwd_pop[port]     = wbf_fwd_grant[port];
+      assign wbf_fwd_request[port] = ch_fwd_ready[port] && wbf_fwd_count[port*FC +: FC] != {FC{1'b0}};
+
+      assign wbf_fwd_heads[port*FW +: FW] = wbf_fifo_mem[wbf_fifo_rd_ptr];
+      assign wbf_fwd_count[port*FC +: FC] = wbf_fifo_count;
+      assign wbf_fwd_stop[port]           = wbf_fifo_afull;
+
+      assign wbf_fifo_count_next = wbf_fifo_count
+                                 + {{(FC-1){1'b0}}, wbf_fwd_push[port]}
+                                 - {{(FC-1){1'b0}}, wbf_fwd_pop[port]};
+
+      always @(posedge clk) begin
+        if (wbf_fwd_push[port]) begin
+          wbf_fifo_mem[wbf_fifo_wr_ptr] <= {adm_fwd_idx, adm_fwd_tag[PDC_SLOT_W-1:0]};
+        end
+      end
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          wbf_fifo_wr_ptr <= {FI{1'b0}};
+          wbf_fifo_rd_ptr <= {FI{1'b0}};
+          wbf_fifo_count  <= {FC{1'b0}};
+          wbf_fifo_afull  <= 1'b0;
+        end else begin
+          if (wbf_fwd_push[port]) begin
+            wbf_fifo_wr_ptr <= (wbf_fifo_wr_ptr == FWD_LAST) ? {FI{1'b0}} : wbf_fifo_wr_ptr + 1'b1;
+          end
+          if (wbf_fwd_pop[port]) begin
+            wbf_fifo_rd_ptr <= (wbf_fifo_rd_ptr == FWD_LAST) ? {FI{1'b0}} : wbf_fifo_rd_ptr + 1'b1;
+          end
+          wbf_fifo_count <= wbf_fifo_count_next;
+          wbf_fifo_afull <= wbf_fifo_count_next >= FWD_AFULL;
+        end
+      end
+    end
+  endgenerate
+
+  assign wbf_fwd_afull = wbf_fwd_stop;
+
+  // pick a port
+  assign wbf_fwd_grant = round_robin(wbf_fwd_request, wbf_fwd_last);
+  assign wbf_fwd_go    = |wbf_fwd_grant;
+  assign wbf_fwd_port  = port_of(wbf_fwd_grant);
+  assign wbf_head_idx  = wbf_fwd_heads[wbf_fwd_port*FW + PDC_SLOT_W +: WI];
+  assign wbf_head_slot = wbf_fwd_heads[wbf_fwd_port*FW +: PDC_SLOT_W];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wbf_fwd_wr_ptr  <= {FI{1'b0}};
-      wbf_fwd_rd_ptr  <= {FI{1'b0}};
-      wbf_fwd_count   <= {FC{1'b0}};
-      wbf_fwd_afull_q <= 1'b0;
-    end else begin
-      if (adm_fwd_valid) begin
-        wbf_fwd_wr_ptr <= (wbf_fwd_wr_ptr == FWD_LAST) ? {FI{1'b0}} : wbf_fwd_wr_ptr + 1'b1;
-      end
-      if (wbf_fwd_go) begin
-        wbf_fwd_rd_ptr <= (wbf_fwd_rd_ptr == FWD_LAST) ? {FI{1'b0}} : wbf_fwd_rd_ptr + 1'b1;
-      end
-      wbf_fwd_count   <= wbf_fwd_count_next;
-      wbf_fwd_afull_q <= (wbf_fwd_count_next >= FWD_AFULL);
+      wbf_fwd_last <= {PDC_PORT_W{1'b1}};
+    end else if (wbf_fwd_go) begin
+      wbf_fwd_last <= wbf_fwd_port;
     end
   end
 
@@ -142,12 +214,11 @@ module pdc_wr_buf #(
   assign wbf_fwd_add   = {{(WRQ_DEPTH-1){1'b0}}, adm_fwd_valid} << adm_fwd_idx;
   assign wbf_fwd_done  = {{(WRQ_DEPTH-1){1'b0}}, wbf_fwd_go} << wbf_head_idx;
 
-  genvar slot;
   generate
     for (slot = 0; slot < WRQ_DEPTH; slot = slot + 1) begin : g_free
       assign wbf_free_now[slot] = wbf_live[slot]
                                && wbf_fetched[slot]
-                               && (wbf_fwd_pend[slot] == {FC{1'b0}});
+                               && (wbf_fwd_pend[slot] == {PC{1'b0}});
     end
   endgenerate
 
@@ -157,7 +228,7 @@ module pdc_wr_buf #(
       wbf_fetched <= {WRQ_DEPTH{1'b0}};
       wbf_free_q  <= {WRQ_DEPTH{1'b0}};
       for (entry = 0; entry < WRQ_DEPTH; entry = entry + 1) begin
-        wbf_fwd_pend[entry] <= {FC{1'b0}};
+        wbf_fwd_pend[entry] <= {PC{1'b0}};
       end
     end else begin
       wbf_free_q <= wbf_free_now;
@@ -183,13 +254,9 @@ module pdc_wr_buf #(
     end
   end
 
-  assign wbf_free      = wbf_free_q;
-  assign wbf_fwd_afull = wbf_fwd_afull_q;
+  assign wbf_free = wbf_free_q;
 
-  // data RAM, strobes in the upper bits
-  assign wbf_ram_rd_en   = dfi_wb_rd_en || wbf_fwd_go;
-  assign wbf_ram_rd_addr = dfi_wb_rd_en ? dfi_wb_rd_idx : wbf_head_idx;
-
+  // fetch RAM, strobes in the upper bits
   pdc_ram_1r1w #(
     .DEPTH(WRQ_DEPTH),
     .WIDTH(RAM_W)
@@ -198,30 +265,46 @@ module pdc_wr_buf #(
     .wr_en  (adm_wb_we),
     .wr_addr(adm_wb_idx),
     .wr_data({adm_wb_strb, adm_wb_data}),
-    .rd_en  (wbf_ram_rd_en),
-    .rd_addr(wbf_ram_rd_addr),
+    .rd_en  (dfi_wb_rd_en),
+    .rd_addr(dfi_wb_rd_idx),
     .rd_data(wbf_ram_rd_data)
   );
 
   assign wbf_rd_data = wbf_ram_rd_data[PDC_GRAN_W-1:0];
   assign wbf_rd_strb = wbf_ram_rd_data[RAM_W-1:PDC_GRAN_W];
 
+  // Forwards come only from writes with every strobe set, so their copy has no strobes.
+  pdc_ram_1r1w #(
+    .DEPTH(WRQ_DEPTH),
+    .WIDTH(PDC_GRAN_W)
+  ) u_fwd_ram (
+    .clk    (clk),
+    .wr_en  (adm_wb_we),
+    .wr_addr(adm_wb_idx),
+    .wr_data(adm_wb_data),
+    .rd_en  (wbf_fwd_go),
+    .rd_addr(wbf_head_idx),
+    .rd_data(wbf_fwd_ram_rd_data)
+  );
+
   // forward output
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wbf_fwd_valid_s1 <= 1'b0;
-      wbf_fwd_tag_s1   <= {TW{1'b0}};
+      wbf_fwd_port_s1  <= {PDC_PORT_W{1'b0}};
+      wbf_fwd_slot_s1  <= {PDC_SLOT_W{1'b0}};
     end else begin
       wbf_fwd_valid_s1 <= wbf_fwd_go;
       if (wbf_fwd_go) begin
-        wbf_fwd_tag_s1 <= wbf_head_tag;
+        wbf_fwd_port_s1 <= wbf_fwd_port;
+        wbf_fwd_slot_s1 <= wbf_head_slot;
       end
     end
   end
 
   assign ch_fwd_valid = wbf_fwd_valid_s1;
-  assign ch_fwd_port  = wbf_fwd_tag_s1[TW-1:PDC_SLOT_W];
-  assign ch_fwd_slot  = wbf_fwd_tag_s1[PDC_SLOT_W-1:0];
-  assign ch_fwd_data  = wbf_ram_rd_data[PDC_GRAN_W-1:0];
+  assign ch_fwd_port  = wbf_fwd_port_s1;
+  assign ch_fwd_slot  = wbf_fwd_slot_s1;
+  assign ch_fwd_data  = wbf_fwd_ram_rd_data;
 
 endmodule

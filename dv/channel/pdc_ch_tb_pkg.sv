@@ -63,6 +63,8 @@ package pdc_ch_tb_pkg;
     int rd_pct = 60;
     int gap_pct = 30;
     int fwd_bp_pct = 20;
+    int fwd_stall_port = -1;
+    longint fwd_stall_until;
     int full_pct = 70;
     int zero_pct = 2;
     int port_mask = 4'hF;
@@ -104,6 +106,9 @@ package pdc_ch_tb_pkg;
     // statistics
     int n_rd_done, n_wr_done, n_dev_data, n_fwd_data, n_dev_writes, n_zero_writes;
     longint max_age_rd, max_age_wr, max_age_fwd;
+    int n_fwd_port[4];
+    int n_fwd_in_stall;
+    longint max_fwd_wait[4];
     longint busy_until;
 
     function new(virtual pdc_ch_port_if vif, virtual pdc_dfi_ch_if dfi, pdc_dev_model dev,
@@ -372,6 +377,15 @@ package pdc_ch_tb_pkg;
       end
     endfunction
 
+    // Admission to forwarded data, per port. A forwarded read is admitted when it leaves the
+    // holding register, so this is the time spent in the write buffer's forward path.
+    function void forward_wait(longint c, int port, ch_granule g);
+      longint wait_cycles = c - g.admit;
+      n_fwd_port[port]++;
+      if (wait_cycles > max_fwd_wait[port]) max_fwd_wait[port] = wait_cycles;
+      if (fwd_stall_port >= 0 && port != fwd_stall_port && c < fwd_stall_until) n_fwd_in_stall++;
+    endfunction
+
     function void read_return(longint c, int port, int slot, logic [255:0] data, bit forwarded);
       ch_granule g = rd_slot[port][slot];
       bit [27:0] k;
@@ -400,6 +414,7 @@ package pdc_ch_tb_pkg;
       // age up to the RD, or up to admission for a forwarded read
       if (forwarded) begin
         longint age = g.admit - g.present;
+        forward_wait(c, port, g);
         if (age > max_age_fwd) max_age_fwd = age;
         check_age(g, age);
       end else begin
@@ -580,8 +595,9 @@ package pdc_ch_tb_pkg;
           vif.ch_wr_data[256*p+:256] = random_data();
         end
 
-        // skid buffer drains when the port is free
-        if (fwd_skid[p] != 0 && $urandom_range(99) >= fwd_bp_pct) fwd_skid[p]--;
+        // skid buffer drains when the port is free, and a stalled port does not drain
+        if (fwd_skid[p] != 0 && $urandom_range(99) >= fwd_bp_pct
+            && !(p == fwd_stall_port && c < fwd_stall_until)) fwd_skid[p]--;
         vif.ch_fwd_ready[p] = fwd_skid[p] == 0;
       end
     endfunction
@@ -658,6 +674,9 @@ package pdc_ch_tb_pkg;
                name, n_rd_done, n_dev_data, n_fwd_data, n_wr_done, n_dev_writes, n_zero_writes);
       $display("%s: max age read %0d, forwarded %0d, write %0d (cap %0d)", name, max_age_rd,
                max_age_fwd, max_age_wr, cfg.age_cap);
+      $display("%s: forwards per port %0d/%0d/%0d/%0d, longest forward wait %0d/%0d/%0d/%0d cycles",
+               name, n_fwd_port[0], n_fwd_port[1], n_fwd_port[2], n_fwd_port[3],
+               max_fwd_wait[0], max_fwd_wait[1], max_fwd_wait[2], max_fwd_wait[3]);
     endfunction
   endclass
 

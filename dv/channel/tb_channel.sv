@@ -326,6 +326,17 @@ module tb_channel;
         hazard_directed();
         env.add_random(scaled(2000));
       end
+      "ch_fwd_stall": begin
+        // Port 0 takes no forwarded data for a long time while every port reads granules that
+        // sit in the write queue.
+        env.mode = ADDR_HAZARD;
+        env.full_pct = 90;
+        env.zero_pct = 0;
+        env.fwd_bp_pct = 0;
+        env.fwd_stall_port = 0;
+        env.fwd_stall_until = dfi.cycle + 4000;
+        env.add_random(scaled(3000));
+      end
       "ch_openpage": begin
         env.rows_per_bank = 3;
         env.banks_used = 6;
@@ -411,6 +422,19 @@ module tb_channel;
 
     // per-test checks
     case (test)
+      "ch_fwd_stall": begin
+        $display("forwards to the other ports during the stall %0d", env.n_fwd_in_stall);
+        pdc_report::check(env.n_fwd_in_stall >= 100, "tb",
+                          "other ports got few forwards while port 0 was stalled",
+                          $sformatf("%0d", env.n_fwd_in_stall));
+        // The other ports drain their skid buffers every cycle here, so their forwards leave
+        // within a few cycles of admission.
+        for (int p = 1; p < 4; p++) begin
+          pdc_report::check(env.max_fwd_wait[p] <= 16, "tb",
+                            "forward of a ready port waited on the stalled port",
+                            $sformatf("port %0d waited %0d cycles", p, env.max_fwd_wait[p]));
+        end
+      end
       "ch_phase": begin
         $display("row commands per phase %0d/%0d, column commands per phase %0d/%0d",
                  dev.row_phase[0], dev.row_phase[1], dev.col_phase[0], dev.col_phase[1]);

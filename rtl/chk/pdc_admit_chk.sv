@@ -8,7 +8,7 @@ module pdc_admit_chk #(
     input logic                 clk,
     input logic                 rst_n,
     input logic                 ch_init_done,
-    input logic                 wbf_fwd_afull,
+    input logic [          3:0] wbf_fwd_afull,
     input logic [          3:0] ch_rd_valid,
     input logic [          3:0] ch_rd_ready,
     input logic [      4*4-1:0] ch_rd_bank,
@@ -118,7 +118,7 @@ module pdc_admit_chk #(
   else $error("admission before the channel is initialized");
 
   a_fwd_room :
-  assert property (@(posedge clk) disable iff (!rst_n) wbf_fwd_afull |-> (rd_grant == '0))
+  assert property (@(posedge clk) disable iff (!rst_n) (rd_grant & wbf_fwd_afull) == '0)
   else $error("read admitted while the forward buffer is almost full");
 
   a_rd_entry :

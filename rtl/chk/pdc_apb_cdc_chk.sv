@@ -50,9 +50,21 @@ module pdc_apb_cdc_chk (
   assert property (@(posedge pclk) disable iff (!presetn) pslverr |-> pready)
   else $error("pslverr without pready");
 
+  // The pclk copy of the controller reset comes from a synchronizer behind another one. When
+  // the first stage starts at its reset value it gives the second no edge, so the second and
+  // the crossing flops keep their random start values until the first pclk edge. We check the
+  // crossing only once that reset has been seen low at a pclk edge.
+  logic ctrl_reset_seen_p;
+
+  initial ctrl_reset_seen_p = 1'b0;
+
+  always @(posedge pclk) begin
+    if (!ctrl_rst_p_n) ctrl_reset_seen_p <= 1'b1;
+  end
+
   // four-phase order, pclk side
   a_req_rise :
-  assert property (@(posedge pclk) disable iff (!ctrl_rst_p_n) $rose(
+  assert property (@(posedge pclk) disable iff (!ctrl_rst_p_n || !ctrl_reset_seen_p) $rose(
       xfer_req_p
   ) |-> !$past(
       xfer_ack_p
@@ -60,7 +72,7 @@ module pdc_apb_cdc_chk (
   else $error("request raised before the last acknowledge fell");
 
   a_req_fall :
-  assert property (@(posedge pclk) disable iff (!ctrl_rst_p_n) $fell(
+  assert property (@(posedge pclk) disable iff (!ctrl_rst_p_n || !ctrl_reset_seen_p) $fell(
       xfer_req_p
   ) |-> $past(
       xfer_ack_p
@@ -68,7 +80,7 @@ module pdc_apb_cdc_chk (
   else $error("request dropped before its acknowledge");
 
   a_payload_stable :
-  assert property (@(posedge pclk) disable iff (!ctrl_rst_p_n) !$rose(
+  assert property (@(posedge pclk) disable iff (!ctrl_rst_p_n || !ctrl_reset_seen_p) !$rose(
       xfer_req_p
   ) |-> $stable(
       {xfer_write_p, xfer_addr_p, xfer_wdata_p}

@@ -2,6 +2,11 @@
 module pdc_top_chk (
     input logic       clk,
     input logic       ctrl_rst_n,
+    input logic       pclk,
+    input logic       presetn,
+    input logic       apb_rst_n,
+    input logic       pready,
+    input logic       pslverr,
     input logic [1:0] maint_gseq_own,
     input logic [1:0] fc_gseq_own,
     input logic [1:0] maint_cmd_valid,
@@ -47,29 +52,71 @@ module pdc_top_chk (
   // edge is skipped because a reset that is already low at time zero gives the flops no edge, so
   // they take their reset values only at that clock edge.
   logic reset_seen;
+  logic apb_reset_seen;
 
   initial reset_seen = 1'b0;
+  initial apb_reset_seen = 1'b0;
 
   always @(posedge clk) begin
     if (!ctrl_rst_n) reset_seen <= 1'b1;
   end
 
+  always @(posedge pclk) begin
+    if (!apb_rst_n) apb_reset_seen <= 1'b1;
+  end
+
+  // AXI handshakes against the controller reset
+  a_arready_reset :
+  assert property (@(posedge clk) reset_seen && !ctrl_rst_n |-> s_arready == '0)
+  else $error("ARREADY %b during the controller reset", s_arready);
+
+  a_awready_reset :
+  assert property (@(posedge clk) reset_seen && !ctrl_rst_n |-> s_awready == '0)
+  else $error("AWREADY %b during the controller reset", s_awready);
+
+  a_wready_reset :
+  assert property (@(posedge clk) reset_seen && !ctrl_rst_n |-> s_wready == '0)
+  else $error("WREADY %b during the controller reset", s_wready);
+
+  a_rvalid_reset :
+  assert property (@(posedge clk) reset_seen && !ctrl_rst_n |-> s_rvalid == '0)
+  else $error("RVALID %b during the controller reset", s_rvalid);
+
+  a_bvalid_reset :
+  assert property (@(posedge clk) reset_seen && !ctrl_rst_n |-> s_bvalid == '0)
+  else $error("BVALID %b during the controller reset", s_bvalid);
+
+  // PHY and interrupt against the controller reset
   a_reset_quiet :
   assert property (@(posedge clk)
-    reset_seen && !ctrl_rst_n |-> (s_arready == '0) && (s_awready == '0) && (s_wready == '0)
-                 && (s_rvalid == '0) && (s_bvalid == '0)
-                 && (dfi_cmd_valid_ph0 == '0) && (dfi_cmd_valid_ph1 == '0)
+    reset_seen && !ctrl_rst_n |-> (dfi_cmd_valid_ph0 == '0) && (dfi_cmd_valid_ph1 == '0)
                  && (dfi_wrdata_en_ph0 == '0) && (dfi_wrdata_en_ph1 == '0)
                  && (dfi_rddata_en_ph0 == '0) && (dfi_rddata_en_ph1 == '0)
                  && (dfi_ctrlupd_req == '0) && (dfi_init_start == '0) && (dfi_lp_req == '0)
                  && (dfi_reset_n == '0) && !irq)
-  else $error("an output is active during the controller reset");
+  else $error("a PHY output or irq is active during the controller reset");
+
+  // PREADY is low while presetn is low. While the controller is in reset, seen from pclk, an
+  // access may complete only with PSLVERR.
+  a_pready_apb_reset :
+  assert property (@(posedge pclk) apb_reset_seen && !presetn |-> !pready && !pslverr)
+  else $error("PREADY or PSLVERR during the APB reset");
+
+  a_pready_ctrl_reset :
+  assert property (@(posedge pclk) apb_reset_seen && reset_seen && !ctrl_rst_n && pready
+                   |-> pslverr)
+  else $error("APB access completed without PSLVERR during the controller reset");
 
 endmodule
 
 bind pdc_top pdc_top_chk u_pdc_top_chk (
     .clk              (clk),
     .ctrl_rst_n       (ctrl_rst_n),
+    .pclk             (pclk),
+    .presetn          (presetn),
+    .apb_rst_n        (apb_rst_n),
+    .pready           (pready),
+    .pslverr          (pslverr),
     .maint_gseq_own   (maint_gseq_own),
     .fc_gseq_own      (fc_gseq_own),
     .maint_cmd_valid  (maint_cmd_valid),

@@ -3,7 +3,8 @@ module pdc_wr_buf_chk #(
   parameter int WRQ_DEPTH = 32,
   parameter int FWD_DEPTH = 8,
   parameter int WI        = 5,
-  parameter int FC        = 4
+  parameter int FC        = 4,
+  parameter int P         = 4
 ) (
   input logic                 clk,
   input logic                 rst_n,
@@ -13,14 +14,17 @@ module pdc_wr_buf_chk #(
   input logic [WI-1:0]        adm_fwd_idx,
   input logic                 dfi_wb_rd_en,
   input logic [WI-1:0]        dfi_wb_rd_idx,
-  input logic [3:0]           ch_fwd_ready,
+  input logic [P-1:0]         ch_fwd_ready,
   input logic                 ch_fwd_valid,
   input logic [1:0]           ch_fwd_port,
+  input logic [1:0]           adm_fwd_port,
+  input logic [P-1:0]         wbf_fwd_afull,
   input logic [WRQ_DEPTH-1:0] wbf_free,
   input logic [WRQ_DEPTH-1:0] wbf_live,
   input logic [WRQ_DEPTH-1:0] wbf_fetched,
-  input logic [FC-1:0]        wbf_fwd_count,
+  input logic [P*FC-1:0]      wbf_fwd_count,
   input logic                 wbf_fwd_go,
+  input logic [1:0]           wbf_fwd_port,
   input logic [WI-1:0]        wbf_head_idx
 );
 
@@ -28,7 +32,7 @@ module pdc_wr_buf_chk #(
   logic [WRQ_DEPTH-1:0] ref_written;
   logic [WRQ_DEPTH-1:0] ref_fetched;
   int unsigned          ref_forwards[WRQ_DEPTH];
-  logic [3:0]           ready_q;
+  logic [P-1:0]         ready_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -63,9 +67,23 @@ module pdc_wr_buf_chk #(
                    && !(dfi_wb_rd_en && (dfi_wb_rd_idx == adm_fwd_idx)))
     else $error("forward from entry %0d that is not live or already fetched", adm_fwd_idx);
 
-  a_forward_fifo_room: assert property (@(posedge clk) disable iff (!rst_n)
-    adm_fwd_valid |-> (int'(wbf_fwd_count) < FWD_DEPTH) || wbf_fwd_go)
-    else $error("forward FIFO overflow");
+  for (genvar p = 0; p < P; p++) begin : g_port
+    a_forward_fifo_room: assert property (@(posedge clk) disable iff (!rst_n)
+      adm_fwd_valid && adm_fwd_port == p
+        |-> (int'(wbf_fwd_count[p*FC +: FC]) < FWD_DEPTH) || (wbf_fwd_go && wbf_fwd_port == p))
+      else $error("forward FIFO of port %0d overflows", p);
+
+    // Three reads of the port can be past the admission pick when the flag rises.
+    a_forward_stop: assert property (@(posedge clk) disable iff (!rst_n)
+      wbf_fwd_afull[p] == (int'(wbf_fwd_count[p*FC +: FC]) + 3 >= FWD_DEPTH))
+      else $error("forward stop of port %0d does not match its FIFO level", p);
+
+    // A port that can take data is held up neither by another port's full skid buffer nor by
+    // the fetch.
+    a_forward_no_blocking: assert property (@(posedge clk) disable iff (!rst_n)
+      ch_fwd_ready[p] && wbf_fwd_count[p*FC +: FC] != '0 |-> wbf_fwd_go)
+      else $error("forward to ready port %0d waits", p);
+  end
 
   // fetch
   a_fetch_live: assert property (@(posedge clk) disable iff (!rst_n)
@@ -94,7 +112,8 @@ bind pdc_wr_buf pdc_wr_buf_chk #(
   .WRQ_DEPTH(WRQ_DEPTH),
   .FWD_DEPTH(FWD_DEPTH),
   .WI       (WI),
-  .FC       (FC)
+  .FC       (FC),
+  .P        (P)
 ) u_pdc_wr_buf_chk (
   .clk          (clk),
   .rst_n        (rst_n),
@@ -107,10 +126,13 @@ bind pdc_wr_buf pdc_wr_buf_chk #(
   .ch_fwd_ready (ch_fwd_ready),
   .ch_fwd_valid (ch_fwd_valid),
   .ch_fwd_port  (ch_fwd_port),
+  .adm_fwd_port (adm_fwd_tag[TW-1:PDC_SLOT_W]),
+  .wbf_fwd_afull(wbf_fwd_afull),
   .wbf_free     (wbf_free),
   .wbf_live     (wbf_live),
   .wbf_fetched  (wbf_fetched),
   .wbf_fwd_count(wbf_fwd_count),
   .wbf_fwd_go   (wbf_fwd_go),
+  .wbf_fwd_port (wbf_fwd_port),
   .wbf_head_idx (wbf_head_idx)
 );

@@ -55,7 +55,7 @@ interface pdc_dfi_tb_if (
   logic         fwd_req;
   logic [4:0]   fwd_idx;
   logic [6:0]   fwd_tag;
-  logic         fwd_afull;
+  logic [3:0]   fwd_afull;
   logic [31:0]  wbf_free;
   logic         fetch_en;
   logic [4:0]   fetch_idx;

@@ -97,7 +97,7 @@ package pdc_dfi_tb_pkg;
 
     write_t       issued_wr[$];
     bit [7:0]     issued_rd[$];
-    forward_t     expected_fwd[$];
+    forward_t     expected_fwd[4][$];
     slot_t        sent[2];
     bit [3:0]     ready_sent;
     longint       last_column;
@@ -156,17 +156,24 @@ package pdc_dfi_tb_pkg;
       return candidates[$urandom_range(candidates.size() - 1, 0)];
     endfunction
 
+    function int forwards_left();
+      int left = 0;
+      foreach (expected_fwd[p]) left += expected_fwd[p].size();
+      return left;
+    endfunction
+
     function bit busy();
       return issued_wr.size() != 0 || issued_rd.size() != 0;
     endfunction
 
     function bit settled();
       foreach (state[e]) if (state[e] == ENTRY_ISSUED) return 1'b0;
-      return expected_fwd.size() == 0;
+      return forwards_left() == 0;
     endfunction
 
     function void drive(longint cycle, bit allow, bit pipe_busy);
       int    entry;
+      int    port;
       int    column_phase;
       int    row_phase;
       int    kind;
@@ -272,15 +279,16 @@ package pdc_dfi_tb_pkg;
       vif.fwd_req = 1'b0;
       vif.fwd_idx = 5'($urandom);
       vif.fwd_tag = 7'($urandom);
-      if (!vif.fwd_afull && chance(forward_pm)) begin
+      port = $urandom_range(3, 0);
+      if (!vif.fwd_afull[port] && chance(forward_pm)) begin
         entry = pick(ENTRY_WRITTEN, cycle);
         if (entry >= 0) begin
           forward_t f;
           f.idx  = 5'(entry);
-          f.port = 2'($urandom);
+          f.port = 2'(port);
           f.slot = 5'($urandom);
           f.data = data[entry];
-          expected_fwd.push_back(f);
+          expected_fwd[port].push_back(f);
           forwards[entry]++;
           vif.fwd_req = 1'b1;
           vif.fwd_idx = f.idx;
@@ -575,10 +583,10 @@ package pdc_dfi_tb_pkg;
       int       entry;
 
       if (vif.fwd_valid) begin
-        if (sched.expected_fwd.size() == 0) begin
-          dfi_log::error(cycle, "forward with none requested");
+        if (sched.expected_fwd[vif.fwd_port].size() == 0) begin
+          dfi_log::error(cycle, $sformatf("forward to port %0d with none requested", vif.fwd_port));
         end else begin
-          f = sched.expected_fwd.pop_front();
+          f = sched.expected_fwd[vif.fwd_port].pop_front();
           if (vif.fwd_port !== f.port || vif.fwd_slot !== f.slot || vif.fwd_data !== f.data) begin
             dfi_log::error(cycle, $sformatf("forward to %0d/%0d, expected %0d/%0d from entry %0d",
                                             vif.fwd_port, vif.fwd_slot, f.port, f.slot, f.idx));
@@ -744,6 +752,44 @@ package pdc_dfi_tb_pkg;
                phy.base_latency);
     endfunction
 
+    function void drive_reset_noise();
+      for (int p = 0; p < 2; p++) begin
+        vif.sch_valid[p] = 1'($urandom);
+        vif.sch_op[p]    = 5'($urandom_range(20, 0));
+        vif.sch_bank[p]  = 4'($urandom);
+        vif.sch_row[p]   = 18'($urandom);
+        vif.sch_col[p]   = 6'($urandom);
+        vif.sch_ap[p]    = 1'($urandom);
+        vif.sch_tag[p]   = 8'($urandom);
+        vif.sch_widx[p]  = 5'($urandom);
+      end
+      vif.sch_pipe_busy = 1'($urandom);
+      vif.fwd_ready     = 4'($urandom);
+    endfunction
+
+    // Every PHY output and every valid towards the channel sits at its reset value.
+    function void check_reset_outputs(longint cycle);
+      for (int p = 0; p < 2; p++) begin
+        if (vif.cmd_valid[p] !== 1'b0 || vif.cmd_op[p] !== 5'd0 || vif.cmd_bank[p] !== 4'd0
+            || vif.cmd_row[p] !== 18'd0 || vif.cmd_col[p] !== 6'd0 || vif.cmd_ap[p] !== 1'b0) begin
+          dfi_log::error(cycle, $sformatf("phase %0d command %0b %0d bank %0d row %0d col %0d ap %0b in reset",
+                                          p, vif.cmd_valid[p], vif.cmd_op[p], vif.cmd_bank[p],
+                                          vif.cmd_row[p], vif.cmd_col[p], vif.cmd_ap[p]));
+        end
+        if (vif.wrdata_en[p] !== 1'b0 || vif.wrdata[p] !== '0 || vif.wrdata_mask[p] !== '0
+            || vif.rddata_en[p] !== 1'b0) begin
+          dfi_log::error(cycle, $sformatf("phase %0d data outputs active in reset", p));
+        end
+      end
+      if (vif.phyupd_ack !== 1'b0 || vif.upd_req !== 1'b0 || vif.inflight !== 1'b0) begin
+        dfi_log::error(cycle, "PHY update or in-flight flag active in reset");
+      end
+      if (vif.rdata_valid !== 1'b0 || vif.mrr_valid !== 1'b0 || vif.fetch_en !== 1'b0
+          || vif.fwd_valid !== 1'b0 || vif.wbf_free !== '0 || vif.fwd_afull !== '0) begin
+        dfi_log::error(cycle, "read data, fetch, forward or free active in reset");
+      end
+    endfunction
+
     function bit quiet();
       return !board.busy() && !vif.inflight && !vif.upd_gnt && phy.update_idle();
     endfunction
@@ -822,7 +868,18 @@ package pdc_dfi_tb_pkg;
       sched.idle_inputs();
       phy.idle_inputs();
       new_epoch(0);
-      repeat (5) @(negedge vif.clk);
+
+      // Random requests during reset must not reach the PHY or the ports. The flops take their
+      // reset values at the first rising edge, because a reset that starts low has no edge.
+      @(posedge vif.clk);
+      for (int c = 0; c < 8; c++) begin
+        @(negedge vif.clk);
+        check_reset_outputs(-8 + c);
+        if (c < 7) drive_reset_noise();
+        else sched.idle_inputs();
+      end
+      @(negedge vif.clk);
+      check_reset_outputs(0);
       vif.rst_n = 1'b1;
 
       for (longint cycle = 0; cycle < cycles + 5000; cycle++) begin
@@ -864,7 +921,7 @@ package pdc_dfi_tb_pkg;
       left_issued = 0;
       for (int e = 0; e < ENTRIES; e++) if (sched.state[e] == ENTRY_ISSUED) left_issued++;
       if (board.busy()) dfi_log::error(-1, "traffic still outstanding at the end");
-      if (sched.expected_fwd.size() != 0) dfi_log::error(-1, "forwards still outstanding at the end");
+      if (sched.forwards_left() != 0) dfi_log::error(-1, "forwards still outstanding at the end");
       if (left_issued != 0) dfi_log::error(-1, $sformatf("%0d issued entries never freed", left_issued));
 
       // every part of the test must have run

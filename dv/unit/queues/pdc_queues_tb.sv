@@ -69,7 +69,7 @@ module pdc_queues_tb #(
     .cfg               (vif.cfg),
     .ch_init_done      (vif.ch_init_done),
     .qos_over          (vif.qos_over),
-    .wbf_fwd_afull     (vif.wbf_fwd_afull),
+    .wbf_fwd_afull     ({4{vif.wbf_fwd_afull}}),
     .ch_rd_valid       (vif.ch_rd_valid),
     .ch_rd_ready       (vif.ch_rd_ready),
     .ch_rd_bank        (vif.ch_rd_bank),
