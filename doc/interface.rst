@@ -224,8 +224,8 @@ Resets
 
 The two resets are independent. Each is asserted asynchronously and released through a
 two-flop synchronizer in its own clock, so the logic behind it leaves reset on the second
-rising edge after the pin rises. Neither reset touches the logic of the other, and the crossing
-between them is built so that either side can be reset in the middle of an access.
+rising edge after the pin rises. Neither reset clears state of the other side, and the APB
+crossing is built so that either side can be reset in the middle of an access.
 
 =====================  ======================================  ======================================
 Item                   Controller reset (``rst_n``) alone      APB reset (``presetn``) alone
