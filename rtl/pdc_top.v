@@ -418,78 +418,78 @@ module pdc_top (
   assign dfi_frequency  = maint_phy_busy ? {2{maint_frequency}} : {2{fc_frequency}};
 
   // port side
-  wire [    P-1:0] prt_rd_valid;
-  wire [    P-1:0] prt_rd_ready;
-  wire [    P-1:0] prt_rd_ch;
-  wire [  P*4-1:0] prt_rd_bank;
-  wire [ P*18-1:0] prt_rd_row;
-  wire [  P*6-1:0] prt_rd_col;
-  wire [  P*5-1:0] prt_rd_slot;
-  wire [  P*2-1:0] prt_rd_urg;
-  wire [    P-1:0] prt_rd_disp;
-  wire [    P-1:0] prt_wr_valid;
-  wire [    P-1:0] prt_wr_ready;
-  wire [    P-1:0] prt_wr_ch;
-  wire [  P*4-1:0] prt_wr_bank;
-  wire [ P*18-1:0] prt_wr_row;
-  wire [  P*6-1:0] prt_wr_col;
-  wire [P*256-1:0] prt_wr_data;
-  wire [ P*32-1:0] prt_wr_strb;
-  wire [  P*2-1:0] prt_wr_urg;
+  wire [P-1:0]                       prt_rd_valid;
+  wire [P-1:0]                       prt_rd_ready;
+  wire [P-1:0]                       prt_rd_ch;
+  wire [P*PDC_BANK_W-1:0]            prt_rd_bank;
+  wire [P*PDC_ROW_W-1:0]             prt_rd_row;
+  wire [P*PDC_COL_W-1:0]             prt_rd_col;
+  wire [P*PDC_SLOT_W-1:0]            prt_rd_slot;
+  wire [P*PDC_URG_W-1:0]             prt_rd_urg;
+  wire [P-1:0]                       prt_rd_disp;
+  wire [P-1:0]                       prt_wr_valid;
+  wire [P-1:0]                       prt_wr_ready;
+  wire [P-1:0]                       prt_wr_ch;
+  wire [P*PDC_BANK_W-1:0]            prt_wr_bank;
+  wire [P*PDC_ROW_W-1:0]             prt_wr_row;
+  wire [P*PDC_COL_W-1:0]             prt_wr_col;
+  wire [P*PDC_GRAN_W-1:0]            prt_wr_data;
+  wire [P*PDC_MASK_W-1:0]            prt_wr_strb;
+  wire [P*PDC_URG_W-1:0]             prt_wr_urg;
 
   // channel side, channel c in [c*W +: W]
-  wire [  2*P-1:0] ch_rd_valid;
-  wire [  2*P-1:0] ch_rd_ready;
-  wire [  2*P-1:0] ch_wr_valid;
-  wire [  2*P-1:0] ch_wr_ready;
-  wire [  2*P-1:0] ch_wr_done;
-  wire [  2*P-1:0] ch_rd_done;
-  wire [  2*P-1:0] ch_fwd_ready;
-  wire [      1:0] ch_rdata_valid;
-  wire [      3:0] ch_rdata_port;
-  wire [      9:0] ch_rdata_slot;
-  wire [    511:0] ch_rdata_data;
-  wire [      1:0] ch_fwd_valid;
-  wire [      3:0] ch_fwd_port;
-  wire [      9:0] ch_fwd_slot;
-  wire [    511:0] ch_fwd_data;
-  wire [    P-1:0] qos_over;
+  wire [PDC_NUM_CH*P-1:0]            ch_rd_valid;
+  wire [PDC_NUM_CH*P-1:0]            ch_rd_ready;
+  wire [PDC_NUM_CH*P-1:0]            ch_wr_valid;
+  wire [PDC_NUM_CH*P-1:0]            ch_wr_ready;
+  wire [PDC_NUM_CH*P-1:0]            ch_wr_done;
+  wire [PDC_NUM_CH*P-1:0]            ch_rd_done;
+  wire [PDC_NUM_CH*P-1:0]            ch_fwd_ready;
+  wire [PDC_NUM_CH-1:0]              ch_rdata_valid;
+  wire [PDC_NUM_CH*PDC_PORT_W-1:0]   ch_rdata_port;
+  wire [PDC_NUM_CH*PDC_SLOT_W-1:0]   ch_rdata_slot;
+  wire [PDC_NUM_CH*PDC_GRAN_W-1:0]   ch_rdata_data;
+  wire [PDC_NUM_CH-1:0]              ch_fwd_valid;
+  wire [PDC_NUM_CH*PDC_PORT_W-1:0]   ch_fwd_port;
+  wire [PDC_NUM_CH*PDC_SLOT_W-1:0]   ch_fwd_slot;
+  wire [PDC_NUM_CH*PDC_GRAN_W-1:0]   ch_fwd_data;
+  wire [P-1:0]                       qos_over;
 
   genvar gp;
   generate
     for (gp = 0; gp < P; gp = gp + 1) begin : g_port
-      wire [33:0] rdp_map_addr;
-      wire [33:0] rdp_chk_addr;
-      wire        rd_map_ch;
-      wire [ 3:0] rd_map_bank;
-      wire [17:0] rd_map_row;
-      wire [ 5:0] rd_map_col;
-      wire        rd_map_decerr;
-      wire [33:0] wrp_map_addr;
-      wire [33:0] wrp_chk_addr;
-      wire        wr_map_ch;
-      wire [ 3:0] wr_map_bank;
-      wire [17:0] wr_map_row;
-      wire [ 5:0] wr_map_col;
-      wire        wr_map_decerr;
-      wire        rdp_alloc_valid;
-      wire [ 7:0] rdp_alloc_id;
-      wire [ 7:0] rdp_alloc_len;
-      wire [ 2:0] rdp_alloc_size;
-      wire [ 4:0] rdp_alloc_wmask;
-      wire [ 1:0] rdp_alloc_resp;
-      wire [ 4:0] rrt_alloc_idx;
-      wire        rdp_resv_valid;
-      wire        rdp_resv_ch;
-      wire [ 4:0] rdp_resv_slot;
-      wire [ 4:0] rdp_resv_burst;
-      wire [ 4:0] rdp_resv_off;
-      wire [ 5:0] rdp_resv_beats;
-      wire        rdp_resv_last;
-      wire [ 1:0] rrt_slot_vld;
-      wire [ 9:0] rrt_slot_idx;
-      wire        rrt_retire;
-      wire [ 1:0] port_fwd_ready;
+      wire [PDC_AXI_ADDR_W-1:0]          rdp_map_addr;
+      wire [PDC_AXI_ADDR_W-1:0]          rdp_chk_addr;
+      wire                               rd_map_ch;
+      wire [PDC_BANK_W-1:0]              rd_map_bank;
+      wire [PDC_ROW_W-1:0]               rd_map_row;
+      wire [PDC_COL_W-1:0]               rd_map_col;
+      wire                               rd_map_decerr;
+      wire [PDC_AXI_ADDR_W-1:0]          wrp_map_addr;
+      wire [PDC_AXI_ADDR_W-1:0]          wrp_chk_addr;
+      wire                               wr_map_ch;
+      wire [PDC_BANK_W-1:0]              wr_map_bank;
+      wire [PDC_ROW_W-1:0]               wr_map_row;
+      wire [PDC_COL_W-1:0]               wr_map_col;
+      wire                               wr_map_decerr;
+      wire                               rdp_alloc_valid;
+      wire [PDC_AXI_ID_W-1:0]            rdp_alloc_id;
+      wire [PDC_AXI_LEN_W-1:0]           rdp_alloc_len;
+      wire [2:0]                         rdp_alloc_size;
+      wire [4:0]                         rdp_alloc_wmask;
+      wire [1:0]                         rdp_alloc_resp;
+      wire [4:0]                         rrt_alloc_idx;
+      wire                               rdp_resv_valid;
+      wire                               rdp_resv_ch;
+      wire [PDC_SLOT_W-1:0]              rdp_resv_slot;
+      wire [4:0]                         rdp_resv_burst;
+      wire [4:0]                         rdp_resv_off;
+      wire [5:0]                         rdp_resv_beats;
+      wire                               rdp_resv_last;
+      wire [PDC_NUM_CH-1:0]              rrt_slot_vld;
+      wire [PDC_NUM_CH*PDC_SLOT_W-1:0]   rrt_slot_idx;
+      wire                               rrt_retire;
+      wire [PDC_NUM_CH-1:0]              port_fwd_ready;
 
       pdc_addr_map u_rd_map (
           .cfg           (cfg),
@@ -519,9 +519,9 @@ module pdc_top (
           .clk            (clk),
           .rst_n          (ctrl_rst_n),
           .cfg            (cfg),
-          .s_arid         (s_arid[gp*8+:8]),
-          .s_araddr       (s_araddr[gp*34+:34]),
-          .s_arlen        (s_arlen[gp*8+:8]),
+          .s_arid         (s_arid[gp*PDC_AXI_ID_W +: PDC_AXI_ID_W]),
+          .s_araddr       (s_araddr[gp*PDC_AXI_ADDR_W +: PDC_AXI_ADDR_W]),
+          .s_arlen        (s_arlen[gp*PDC_AXI_LEN_W +: PDC_AXI_LEN_W]),
           .s_arsize       (s_arsize[gp*3+:3]),
           .s_arburst      (s_arburst[gp*2+:2]),
           .s_arlock       (s_arlock[gp]),
@@ -538,11 +538,11 @@ module pdc_top (
           .prt_rd_valid   (prt_rd_valid[gp]),
           .prt_rd_ready   (prt_rd_ready[gp]),
           .prt_rd_ch      (prt_rd_ch[gp]),
-          .prt_rd_bank    (prt_rd_bank[gp*4+:4]),
-          .prt_rd_row     (prt_rd_row[gp*18+:18]),
-          .prt_rd_col     (prt_rd_col[gp*6+:6]),
-          .prt_rd_slot    (prt_rd_slot[gp*5+:5]),
-          .prt_rd_urg     (prt_rd_urg[gp*2+:2]),
+          .prt_rd_bank    (prt_rd_bank[gp*PDC_BANK_W +: PDC_BANK_W]),
+          .prt_rd_row     (prt_rd_row[gp*PDC_ROW_W +: PDC_ROW_W]),
+          .prt_rd_col     (prt_rd_col[gp*PDC_COL_W +: PDC_COL_W]),
+          .prt_rd_slot    (prt_rd_slot[gp*PDC_SLOT_W +: PDC_SLOT_W]),
+          .prt_rd_urg     (prt_rd_urg[gp*PDC_URG_W +: PDC_URG_W]),
           .prt_rd_disp    (prt_rd_disp[gp]),
           .rdp_alloc_valid(rdp_alloc_valid),
           .rdp_alloc_id   (rdp_alloc_id),
@@ -567,21 +567,21 @@ module pdc_top (
           .clk           (clk),
           .rst_n         (ctrl_rst_n),
           .cfg           (cfg),
-          .s_awid        (s_awid[gp*8+:8]),
-          .s_awaddr      (s_awaddr[gp*34+:34]),
-          .s_awlen       (s_awlen[gp*8+:8]),
+          .s_awid        (s_awid[gp*PDC_AXI_ID_W +: PDC_AXI_ID_W]),
+          .s_awaddr      (s_awaddr[gp*PDC_AXI_ADDR_W +: PDC_AXI_ADDR_W]),
+          .s_awlen       (s_awlen[gp*PDC_AXI_LEN_W +: PDC_AXI_LEN_W]),
           .s_awsize      (s_awsize[gp*3+:3]),
           .s_awburst     (s_awburst[gp*2+:2]),
           .s_awlock      (s_awlock[gp]),
           .s_awqos       (s_awqos[gp*4+:4]),
           .s_awvalid     (s_awvalid[gp]),
           .s_awready     (s_awready[gp]),
-          .s_wdata       (s_wdata[gp*256+:256]),
-          .s_wstrb       (s_wstrb[gp*32+:32]),
+          .s_wdata       (s_wdata[gp*PDC_AXI_DATA_W +: PDC_AXI_DATA_W]),
+          .s_wstrb       (s_wstrb[gp*PDC_AXI_STRB_W +: PDC_AXI_STRB_W]),
           .s_wlast       (s_wlast[gp]),
           .s_wvalid      (s_wvalid[gp]),
           .s_wready      (s_wready[gp]),
-          .s_bid         (s_bid[gp*8+:8]),
+          .s_bid         (s_bid[gp*PDC_AXI_ID_W +: PDC_AXI_ID_W]),
           .s_bresp       (s_bresp[gp*2+:2]),
           .s_bvalid      (s_bvalid[gp]),
           .s_bready      (s_bready[gp]),
@@ -594,12 +594,12 @@ module pdc_top (
           .map_chk_decerr(wr_map_decerr),
           .prt_wr_valid  (prt_wr_valid[gp]),
           .prt_wr_ch     (prt_wr_ch[gp]),
-          .prt_wr_bank   (prt_wr_bank[gp*4+:4]),
-          .prt_wr_row    (prt_wr_row[gp*18+:18]),
-          .prt_wr_col    (prt_wr_col[gp*6+:6]),
-          .prt_wr_data   (prt_wr_data[gp*256+:256]),
-          .prt_wr_strb   (prt_wr_strb[gp*32+:32]),
-          .prt_wr_urg    (prt_wr_urg[gp*2+:2]),
+          .prt_wr_bank   (prt_wr_bank[gp*PDC_BANK_W +: PDC_BANK_W]),
+          .prt_wr_row    (prt_wr_row[gp*PDC_ROW_W +: PDC_ROW_W]),
+          .prt_wr_col    (prt_wr_col[gp*PDC_COL_W +: PDC_COL_W]),
+          .prt_wr_data   (prt_wr_data[gp*PDC_GRAN_W +: PDC_GRAN_W]),
+          .prt_wr_strb   (prt_wr_strb[gp*PDC_MASK_W +: PDC_MASK_W]),
+          .prt_wr_urg    (prt_wr_urg[gp*PDC_URG_W +: PDC_URG_W]),
           .prt_wr_ready  (prt_wr_ready[gp]),
           .adm_wr_done   ({ch_wr_done[P+gp], ch_wr_done[gp]})
       );
@@ -609,8 +609,8 @@ module pdc_top (
       ) u_rd_return (
           .clk            (clk),
           .rst_n          (ctrl_rst_n),
-          .s_rid          (s_rid[gp*8+:8]),
-          .s_rdata        (s_rdata[gp*256+:256]),
+          .s_rid          (s_rid[gp*PDC_AXI_ID_W +: PDC_AXI_ID_W]),
+          .s_rdata        (s_rdata[gp*PDC_AXI_DATA_W +: PDC_AXI_DATA_W]),
           .s_rresp        (s_rresp[gp*2+:2]),
           .s_rlast        (s_rlast[gp]),
           .s_rvalid       (s_rvalid[gp]),
