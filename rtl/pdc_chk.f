@@ -19,3 +19,4 @@ rtl/chk/pdc_sched_chk.sv
 rtl/chk/pdc_port_rd_chk.sv
 rtl/chk/pdc_port_wr_chk.sv
 rtl/chk/pdc_rd_return_chk.sv
+rtl/chk/pdc_queues_fv_chk.sv

@@ -44,7 +44,16 @@ module pdc_queues_fv_chk #(
   // Slots 0..N-1 are read entries and N..N+M-1 write entries, each from its _s1 admission
   // until its issue, or until its forward for a read.
   localparam int S = N + M;
+  localparam int SI = $clog2(S);
   localparam int AW = 28;
+
+  function automatic logic [SI-1:0] rd_slot(input logic [RI-1:0] idx);
+    return SI'(idx);
+  endfunction
+
+  function automatic logic [SI-1:0] wr_slot(input logic [WI-1:0] idx);
+    return SI'(N) + SI'(idx);
+  endfunction
 
   // ghost pipeline
   logic                  rd_v_s1_q;
@@ -71,16 +80,16 @@ module pdc_queues_fv_chk #(
 
   always_comb begin
     gone = {sch_wr_issue, sch_rd_issue};
-    if (rd_v_s2_q && adm_rd_release_s2) gone[rd_idx_s2_q] = 1'b1;
+    if (rd_v_s2_q && adm_rd_release_s2) gone[rd_slot(rd_idx_s2_q)] = 1'b1;
     rd_new = '0;
-    if (rd_v_s1_q) rd_new[rd_idx_s1_q] = 1'b1;
+    if (rd_v_s1_q) rd_new[rd_slot(rd_idx_s1_q)] = 1'b1;
     wr_new = '0;
-    if (wr_v_s1_q) wr_new[N+wr_idx_s1_q] = 1'b1;
+    if (wr_v_s1_q) wr_new[wr_slot(wr_idx_s1_q)] = 1'b1;
 
     live_d = (live_q & ~gone) | rd_new | wr_new;
     queued_d = queued_q & ~gone;
-    if (adm_rd_valid_s2) queued_d[adm_rd_idx_s2] = 1'b1;
-    if (adm_wr_valid_s2) queued_d[N+adm_wr_idx_s2] = 1'b1;
+    if (adm_rd_valid_s2) queued_d[rd_slot(adm_rd_idx_s2)] = 1'b1;
+    if (adm_wr_valid_s2) queued_d[wr_slot(adm_wr_idx_s2)] = 1'b1;
 
     // A new slot is younger than every live one, and the read of the same cycle comes first.
     for (int x = 0; x < S; x++) begin
@@ -115,9 +124,9 @@ module pdc_queues_fv_chk #(
     if (adm_wr_take_s0) wr_idx_s1_q <= wrq_alloc_idx;
     rd_idx_s2_q <= rd_idx_s1_q;
     wr_idx_s2_q <= wr_idx_s1_q;
-    if (rd_v_s1_q) addr_q[rd_idx_s1_q] <= {adm_rd_bank_s1, adm_rd_row_s1, adm_rd_col_s1};
+    if (rd_v_s1_q) addr_q[rd_slot(rd_idx_s1_q)] <= {adm_rd_bank_s1, adm_rd_row_s1, adm_rd_col_s1};
     if (wr_v_s1_q) begin
-      addr_q[N+wr_idx_s1_q] <= {adm_wr_bank_s1, adm_wr_row_s1, adm_wr_col_s1};
+      addr_q[wr_slot(wr_idx_s1_q)] <= {adm_wr_bank_s1, adm_wr_row_s1, adm_wr_col_s1};
       full_q[wr_idx_s1_q]   <= &adm_wb_strb;
     end
   end
@@ -125,6 +134,7 @@ module pdc_queues_fv_chk #(
   // order relations
   logic [S-1:0][M-1:0] wr_before;
   logic [S-1:0][M-1:0] wr_youngest;
+  logic [M-1:0][M-1:0] wr_younger;
   logic [S-1:0][S-1:0] conflict;
   logic [S-1:0]        has_older;
   logic [S-1:0]        dep_clr;
@@ -142,12 +152,14 @@ module pdc_queues_fv_chk #(
       end
       has_older[x] = |(older_q[x] & live_q);
     end
+    for (int w = 0; w < M; w++) begin
+      for (int v = 0; v < M; v++) begin
+        wr_younger[w][v] = older_q[N+v][N+w];
+      end
+    end
     for (int x = 0; x < S; x++) begin
       for (int w = 0; w < M; w++) begin
-        wr_youngest[x][w] = wr_before[x][w];
-        for (int v = 0; v < M; v++) begin
-          if (wr_before[x][v] && older_q[N+v][N+w]) wr_youngest[x][w] = 1'b0;
-        end
+        wr_youngest[x][w] = wr_before[x][w] && ((wr_before[x] & wr_younger[w]) == '0);
       end
     end
   end
