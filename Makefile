@@ -34,7 +34,8 @@ NPROC    := $(shell nproc)
 TESTS        ?=
 TEST_TIMEOUT ?= 300
 
-VERILATOR_LINT := verilator --lint-only --quiet -Wall +incdir+rtl/include rtl/lint.vlt
+# -fno-dfg as in the bench builds, which also halves the time of a lint run
+VERILATOR_LINT := verilator --lint-only --quiet -Wall -fno-dfg +incdir+rtl/include rtl/lint.vlt
 
 # slang warnings, all on except:
 #   arith-op-mismatch  mixed widths in arithmetic are normal here, real truncation is
@@ -53,24 +54,38 @@ TOP_ARGS_SLANG     = $(addprefix --top ,$(1))
 
 all: lint test elab
 
+# The lint runs are independent, so they run side by side and print in turn as they end.
+LINT_RUNS := $(foreach top,$(TOPS),lint-verilator-design-$(top) lint-verilator-checkers-$(top) \
+               lint-verilator-macro-$(top)) lint-slang-design lint-slang-checkers lint-slang-macro
+
 lint:
-	@for top in $(TOPS); do \
-	  echo "lint: verilator, design, $$top"; \
-	  $(VERILATOR_LINT) +1364-2005ext+v -f $(DESIGN_F) --top-module $$top; \
-	  echo "lint: verilator, design with checkers, $$top"; \
-	  $(VERILATOR_LINT) +1364-2005ext+v -f $(DESIGN_F) -f $(CHECK_F) --top-module $$top; \
-	  echo "lint: verilator, macro build, $$top"; \
-	  $(VERILATOR_LINT) +1364-2005ext+v -DPDC_ASAP7_MACROS -f $(DESIGN_F) $(MACRO_F) \
-	    --top-module $$top; \
-	done
+	@$(MAKE) --no-print-directory -k -j$(NPROC) -O $(LINT_RUNS)
+	@echo "lint: passed"
+
+lint-verilator-design-%:
+	@echo "lint: verilator, design, $*"
+	@$(VERILATOR_LINT) +1364-2005ext+v -f $(DESIGN_F) --top-module $*
+
+lint-verilator-checkers-%:
+	@echo "lint: verilator, design with checkers, $*"
+	@$(VERILATOR_LINT) +1364-2005ext+v -f $(DESIGN_F) -f $(CHECK_F) --top-module $*
+
+lint-verilator-macro-%:
+	@echo "lint: verilator, macro build, $*"
+	@$(VERILATOR_LINT) +1364-2005ext+v -DPDC_ASAP7_MACROS -f $(DESIGN_F) $(MACRO_F) --top-module $*
+
+lint-slang-design:
 	@echo "lint: slang, design"
 	@$(SLANG_LINT) --std 1364-2005 -f $(DESIGN_F) $(call TOP_ARGS_SLANG,$(TOPS))
+
+lint-slang-checkers:
 	@echo "lint: slang, design with checkers"
 	@$(SLANG_LINT) -f $(DESIGN_F) -f $(CHECK_F) $(call TOP_ARGS_SLANG,$(TOPS))
+
+lint-slang-macro:
 	@echo "lint: slang, macro build"
 	@$(SLANG_LINT) $(SLANG_MACRO) --std 1364-2005 -D PDC_ASAP7_MACROS -f $(DESIGN_F) $(MACRO_F) \
 	  $(call TOP_ARGS_SLANG,$(TOPS))
-	@echo "lint: passed"
 
 test:
 	python3 scripts/run_tests.py --timeout $(TEST_TIMEOUT) $(if $(TESTS),--tests '$(TESTS)')

@@ -14,3 +14,6 @@ lint_off -rule SYNCASYNCNET -file "*" -match "*rst_n*"
 // The same for reset nets that Verilator names after the reset synchronizer's last flop.
 lint_off -rule SYNCASYNCNET -file "*" -match "*rst_s2*"
 lint_off -rule SYNCASYNCNET -file "*" -match "*presetn*"
+// The same for the APB crossing's control reset, which Verilator reports by its own name once
+// the data-flow optimizer is off.
+lint_off -rule SYNCASYNCNET -file "*" -match "*ctrl_rst_p_n*"
