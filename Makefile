@@ -6,7 +6,9 @@
 # Each is built with Verilator into build/bench/<name>/V<top>.
 # dv/tests.tsv has one test a line: name, bench, seed, pass or known, plusargs. A test passes
 # when it exits 0 and its log has a TEST PASSED line and no TEST FAILED, %Error or
-# "Assertion failed". Logs are in build/test/<test>_<seed>.log.
+# "Assertion failed". Logs are in build/test/<test>_<seed>.log. Builds and tests share one
+# pool of jobs and start longest first, by the times in scripts/run_times.tsv, which
+# scripts/run_tests.py --save-times rewrites.
 # dv/mutants.tsv holds the one-line faults, see scripts/mutants.py.
 #
 #   make lint             Verilator -Wall and slang on every shipped build

@@ -2,18 +2,21 @@
 """Build the testbenches of dv/benches.tsv and run the tests of dv/tests.tsv."""
 
 import argparse
-import concurrent.futures
+import heapq
+import itertools
 import os
 import re
+import select
 import shutil
 import signal
 import subprocess
 import sys
+import threading
 import time
 from pathlib import Path
 
 VERILATOR_FLAGS = [
-    "--binary", "--timing", "--assert",
+    "--main", "--exe", "--timing", "--assert",
     "--x-initial", "unique", "--x-assign", "unique",
     "-Wno-fatal", "-Wno-lint", "-Wno-style",
     "-fno-dfg", "--output-split", "20000", "--output-split-cfuncs", "2000", "--output-groups", "0",
@@ -22,6 +25,11 @@ VERILATOR_FLAGS = [
 C_FLAGS = ["-CFLAGS", "-O1"]
 FAIL_MARKS = ("TEST FAILED", "%Error", "Assertion failed")
 DEFAULT_TIMEOUT = 300
+TIMES_FILE = "scripts/run_times.tsv"
+
+# first guesses for work that has no measured time yet
+GUESS_BUILD = 60.0
+GUESS_TEST = 2.0
 
 
 class TableError(Exception):
@@ -66,6 +74,26 @@ def read_tests(root):
     return tests
 
 
+def read_times(root):
+    """Measured seconds of earlier runs, keyed (build, bench) and (test, name, seed)."""
+    times = {}
+    path = root / TIMES_FILE
+    if not path.exists():
+        return times
+    for kind, name, seed, seconds in read_table(path, 4, 4):
+        key = ("build", name) if kind == "build" else ("test", name, seed)
+        times[key] = float(seconds)
+    return times
+
+
+def write_times(root, times):
+    lines = ["# kind\tname\tseed\tseconds, written by run_tests.py --save-times"]
+    for key in sorted(times, key=lambda key: (key[0], -times[key], key[1:])):
+        seed = key[2] if key[0] == "test" else ""
+        lines.append(f"{key[0]}\t{key[1]}\t{seed}\t{times[key]:.1f}")
+    (root / TIMES_FILE).write_text("\n".join(lines) + "\n")
+
+
 def cores():
     try:
         return len(os.sched_getaffinity(0))
@@ -73,10 +101,19 @@ def cores():
         return os.cpu_count() or 1
 
 
+def default_jobs():
+    """PDC_JOBS if set, else every core, or half of them on a machine shared through
+    PDC_BUILD_LOCK_DIR."""
+    if os.environ.get("PDC_JOBS"):
+        return max(1, int(os.environ["PDC_JOBS"]))
+    if os.environ.get("PDC_BUILD_LOCK_DIR"):
+        return max(2, cores() // 2)
+    return cores()
+
+
 def use_ccache(root):
-    """Let Verilator's makefiles compile through ccache, kept in build/ccache, when it is there.
-    Most of a bench's compile time is the Verilator runtime, which is the same for every bench
-    and every mutant."""
+    """Compile through ccache, kept in build/ccache unless CCACHE_DIR says otherwise. The
+    Verilator runtime is the same for every bench, and a mutant copy changes a few files."""
     if shutil.which("ccache") and "OBJCACHE" not in os.environ:
         os.environ["OBJCACHE"] = "ccache"
         os.environ.setdefault("CCACHE_DIR", str(root / "build/ccache"))
@@ -84,6 +121,41 @@ def use_ccache(root):
 
 def binary_path(root, bench):
     return root / "build/bench" / bench["name"] / f"V{bench['top']}"
+
+
+class JobServer:
+    """A GNU make jobserver: a pipe that holds one byte for every free job. A step of ours
+    (verilation, a test) holds one byte while it runs, and so does each bench's make, which
+    takes further bytes for its parallel compiles. So everything together runs at most
+    `jobs` processes at a time."""
+
+    def __init__(self, jobs):
+        self.jobs = jobs
+        self.read_fd, self.write_fd = os.pipe()
+        os.write(self.write_fd, b"+" * jobs)
+
+    def take(self):
+        # make turns the pipe non-blocking, so we wait for a byte before reading it
+        while True:
+            select.select([self.read_fd], [], [])
+            try:
+                token = os.read(self.read_fd, 1)
+            except BlockingIOError:
+                continue
+            if token:
+                return token
+
+    def give(self, token):
+        os.write(self.write_fd, token)
+
+    def make_env(self):
+        env = dict(os.environ)
+        env["MAKEFLAGS"] = f"-j{self.jobs} --jobserver-auth={self.read_fd},{self.write_fd}"
+        env.pop("MAKELEVEL", None)
+        return env
+
+    def fds(self):
+        return (self.read_fd, self.write_fd)
 
 
 class BuildSlot:
@@ -118,26 +190,63 @@ class BuildSlot:
         return False
 
 
-def build_bench(root, bench, jobs):
-    """Verilate and compile one bench. Returns (ok, seconds, log path)."""
+class RuntimeOnce:
+    """The Verilator runtime objects are the same for every bench. The first bench to finish
+    verilation compiles them alone, and the others wait for it, so that they find them in
+    ccache instead of compiling them side by side."""
+
+    def __init__(self):
+        self.lock = threading.Lock()
+        self.done = False
+
+    def compile(self, mdir, makefile, server, out):
+        with self.lock:
+            if self.done:
+                return
+            self.done = True
+            extra = mdir / "runtime.mk"
+            extra.write_text("pdc_runtime: $(VK_GLOBAL_OBJS)\n")
+            subprocess.run(["make", "-C", str(mdir), "-f", makefile, "-f", extra.name,
+                            "pdc_runtime"], env=server.make_env(), stdout=out,
+                           stderr=subprocess.STDOUT, pass_fds=server.fds())
+
+
+RUNTIME = RuntimeOnce()
+
+
+def build_bench(root, bench, server):
+    """Verilate and compile one bench on one job of the server, and more for the make. The
+    machine-wide build slot comes first, so that no job waits on it. Returns (ok, seconds,
+    log path)."""
     mdir = root / "build/bench" / bench["name"]
     mdir.mkdir(parents=True, exist_ok=True)
     binary = binary_path(root, bench)
     if binary.exists():
         binary.unlink()
     command = ["verilator", *VERILATOR_FLAGS, "--top-module", bench["top"],
-               "-Mdir", f"build/bench/{bench['name']}", "-j", str(jobs), *C_FLAGS]
+               "-Mdir", f"build/bench/{bench['name']}", *C_FLAGS]
     for item in bench["files"]:
         command += ["-f", item] if item.endswith(".f") else [item]
+    makefile = f"V{bench['top']}.mk"
     log = mdir / "build.log"
-    start = time.monotonic()
-    with open(log, "w") as out:
-        out.write(" ".join(command) + "\n")
-        out.flush()
-        with BuildSlot():
+    with open(log, "w") as out, BuildSlot():
+        token = server.take()
+        start = time.monotonic()
+        try:
+            out.write(" ".join(command) + "\n")
+            out.flush()
             result = subprocess.run(command, cwd=root, stdout=out, stderr=subprocess.STDOUT)
+            if result.returncode == 0:
+                RUNTIME.compile(mdir, makefile, server, out)
+                out.flush()
+                result = subprocess.run(["make", "-C", str(mdir), "-f", makefile],
+                                        env=server.make_env(), stdout=out,
+                                        stderr=subprocess.STDOUT, pass_fds=server.fds())
+        finally:
+            server.give(token)
+        seconds = time.monotonic() - start
     ok = result.returncode == 0 and binary.exists()
-    return ok, time.monotonic() - start, log
+    return ok, seconds, log
 
 
 def run_test(root, bench, test, timeout):
@@ -174,38 +283,114 @@ def run_test(root, bench, test, timeout):
     return "pass", "", seconds, log
 
 
-def memory_gib():
-    try:
-        with open("/proc/meminfo") as meminfo:
-            for line in meminfo:
-                if line.startswith("MemTotal:"):
-                    return int(line.split()[1]) // (1024 * 1024)
-    except OSError:
-        pass
-    return 8
+class Scheduler:
+    """Runs tasks on threads, longest expected first, each once a job of the server is free.
+    A task may queue further tasks, as a bench build queues its tests."""
+
+    def __init__(self, server):
+        self.server = server
+        self.ready = []
+        self.running = 0
+        self.order = itertools.count()
+        self.changed = threading.Condition()
+
+    def add(self, seconds, task):
+        with self.changed:
+            heapq.heappush(self.ready, (-seconds, next(self.order), task))
+            self.changed.notify_all()
+
+    def run(self):
+        while True:
+            with self.changed:
+                while not self.ready and self.running:
+                    self.changed.wait()
+                if not self.ready:
+                    return
+            token = self.server.take()
+            with self.changed:
+                _, _, task = heapq.heappop(self.ready)
+                self.running += 1
+            threading.Thread(target=self._run, args=(task, token), daemon=True).start()
+
+    def _run(self, task, token):
+        try:
+            task(token)
+        finally:
+            with self.changed:
+                self.running -= 1
+                self.changed.notify_all()
 
 
-def build_all(root, benches, names):
-    """Build the named benches in parallel. Returns the set of names that built."""
-    if not names:
-        return set()
-    # Verilator's data-flow optimizer folded the scheduler's wide reductions into expressions
-    # nested thousands deep, and g++ needed 11 GiB for one such file even at -O0. With -fno-dfg
-    # a compile stays under 1 GiB, so the benches build side by side and share the cores.
-    workers = min(cores(), len(names), max(1, memory_gib() // 2))
-    jobs = max(1, cores() // workers)
-    built = set()
-    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
-        futures = {pool.submit(build_bench, root, benches[name], jobs): name for name in names}
-        for future in concurrent.futures.as_completed(futures):
-            name = futures[future]
-            ok, seconds, log = future.result()
-            if ok:
-                built.add(name)
-                print(f"BUILD   {name}  {seconds:.1f} s", flush=True)
-            else:
-                print(f"BUILD   {name}  FAILED, see {log.relative_to(root)}", flush=True)
-    return built
+class Run:
+    """One make test: builds, then each bench's tests as soon as that bench is built."""
+
+    def __init__(self, root, benches, tests, times, timeout, jobs):
+        self.root = root
+        self.benches = benches
+        self.times = times
+        self.timeout = timeout
+        self.server = JobServer(jobs)
+        self.scheduler = Scheduler(self.server)
+        self.lock = threading.Lock()
+        self.measured = {}
+        self.counts = {"passed": 0, "failed": 0, "known": 0}
+        self.bad = False
+        self.tests_of = {}
+        for test in tests:
+            self.tests_of.setdefault(test["bench"], []).append(test)
+
+    def report(self, line, verdict=None, key=None, seconds=None):
+        with self.lock:
+            if verdict:
+                self.counts[verdict] += 1
+                self.bad = self.bad or verdict == "failed"
+            if key:
+                self.measured[key] = seconds
+            print(line, flush=True)
+
+    def start(self):
+        for name, tests in self.tests_of.items():
+            if name not in self.benches:
+                for test in tests:
+                    self.report(f"FAIL    {test['name']} seed={test['seed']}  no such bench",
+                                "failed")
+                continue
+            seconds = self.times.get(("build", name), GUESS_BUILD)
+            self.scheduler.add(seconds, lambda token, name=name: self.build(token, name))
+
+    def build(self, token, name):
+        self.server.give(token)
+        ok, seconds, log = build_bench(self.root, self.benches[name], self.server)
+        if not ok:
+            self.report(f"BUILD   {name}  FAILED, see {log.relative_to(self.root)}")
+            for test in self.tests_of[name]:
+                self.report(f"FAIL    {test['name']} seed={test['seed']}  bench not built",
+                            "failed")
+            with self.lock:
+                self.bad = True
+            return
+        self.report(f"BUILD   {name}  {seconds:.1f} s", key=("build", name), seconds=seconds)
+        for test in self.tests_of[name]:
+            key = ("test", test["name"], test["seed"])
+            self.scheduler.add(self.times.get(key, GUESS_TEST),
+                               lambda token, test=test: self.test(token, test))
+
+    def test(self, token, test):
+        try:
+            bench = self.benches[test["bench"]]
+            verdict, reason, seconds, log = run_test(self.root, bench, test, self.timeout)
+        finally:
+            self.server.give(token)
+        label = f"{test['name']} seed={test['seed']}  {seconds:.1f} s"
+        key = ("test", test["name"], test["seed"])
+        if verdict == "pass":
+            status = "XPASS" if test["expect"] == "known" else "PASS"
+            self.report(f"{status:<7} {label}", "passed", key, seconds)
+        elif test["expect"] == "known":
+            self.report(f"KNOWN   {label}  {reason}", "known", key, seconds)
+        else:
+            self.report(f"FAIL    {label}  {reason}  ({log.relative_to(self.root)})",
+                        "failed", key, seconds)
 
 
 def main():
@@ -213,13 +398,18 @@ def main():
     parser.add_argument("--tests", default="", help="regular expression on test names")
     parser.add_argument("--timeout", type=int, default=DEFAULT_TIMEOUT, help="seconds per test")
     parser.add_argument("--root", default=".", help="project root")
+    parser.add_argument("--jobs", type=int, default=0, help="processes at a time")
+    parser.add_argument("--save-times", action="store_true",
+                        help=f"write the measured times into {TIMES_FILE}")
     args = parser.parse_args()
     root = Path(args.root).resolve()
+    start = time.monotonic()
 
     try:
         benches = read_benches(root)
         tests = read_tests(root)
-    except (OSError, TableError) as error:
+        times = read_times(root)
+    except (OSError, ValueError, TableError) as error:
         print(f"error: {error}")
         print("0 passed, 1 failed")
         return 1
@@ -232,44 +422,20 @@ def main():
         print("0 passed, 0 failed")
         return 1
 
-    needed = sorted({test["bench"] for test in selected if test["bench"] in benches})
-    built = build_all(root, benches, needed)
-    build_failed = len(built) != len(needed)
+    jobs = args.jobs or default_jobs()
+    run = Run(root, benches, selected, times, args.timeout, jobs)
+    run.start()
+    run.scheduler.run()
 
-    passed = failed = known = 0
-    bad = False
-    runnable = [test for test in selected if test["bench"] in built]
-    for test in selected:
-        if test["bench"] not in built:
-            why = "bench not built" if test["bench"] in benches else "no such bench"
-            print(f"FAIL    {test['name']} seed={test['seed']}  {why}", flush=True)
-            failed += 1
-            bad = True
-
-    with concurrent.futures.ThreadPoolExecutor(max_workers=cores()) as pool:
-        futures = {pool.submit(run_test, root, benches[test["bench"]], test, args.timeout): test
-                   for test in runnable}
-        for future in concurrent.futures.as_completed(futures):
-            test = futures[future]
-            verdict, reason, seconds, log = future.result()
-            label = f"{test['name']} seed={test['seed']}  {seconds:.1f} s"
-            if verdict == "pass":
-                status = "XPASS" if test["expect"] == "known" else "PASS"
-                passed += 1
-                print(f"{status:<7} {label}", flush=True)
-            elif test["expect"] == "known":
-                known += 1
-                print(f"KNOWN   {label}  {reason}", flush=True)
-            else:
-                failed += 1
-                bad = True
-                print(f"FAIL    {label}  {reason}  ({log.relative_to(root)})", flush=True)
-
-    summary = f"{passed} passed, {failed} failed"
-    if known:
-        summary += f", {known} known"
+    if args.save_times:
+        write_times(root, {**times, **run.measured})
+    counts = run.counts
+    print(f"test: {jobs} jobs, {time.monotonic() - start:.0f} s")
+    summary = f"{counts['passed']} passed, {counts['failed']} failed"
+    if counts["known"]:
+        summary += f", {counts['known']} known"
     print(summary)
-    return 1 if bad or build_failed else 0
+    return 1 if run.bad else 0
 
 
 if __name__ == "__main__":
