@@ -11,7 +11,6 @@ equivalent mutant, at most two) or "known:" (a test gap on the known-issues list
 """
 
 import argparse
-import concurrent.futures
 import hashlib
 import os
 import random
@@ -20,8 +19,11 @@ import shutil
 import subprocess
 import sys
 import tempfile
+import threading
+import time
 from pathlib import Path
 
+sys.dont_write_bytecode = True
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 import run_tests  # noqa: E402
 
@@ -99,8 +101,10 @@ def prepare_copy(root, row):
     return copy
 
 
-def run_mutant(root, row, timeout, jobs):
-    """Returns (verdict, detail), verdict killed, survived, timeout or error."""
+def run_mutant(root, row, timeout, server, held):
+    """Returns (verdict, detail), verdict killed, survived or error. A build that fails, a test
+    that does not end within the timeout and a simulator stopped by a signal are errors,
+    because none of them shows that the test saw the fault."""
     try:
         if not row["line"].isdigit():
             raise ValueError("line is not a number")
@@ -115,44 +119,78 @@ def run_mutant(root, row, timeout, jobs):
     except (OSError, ValueError, run_tests.TableError) as error:
         return "error", str(error)
 
+    # The build takes its own job once it has a build slot.
     bench = benches[test["bench"]]
-    ok, _, log = run_tests.build_bench(copy, bench, jobs)
+    server.give(held[0])
+    try:
+        ok, _, log = run_tests.build_bench(copy, bench, server)
+    finally:
+        held[0] = server.take()
     if not ok:
         return "error", f"build failed, see {log.relative_to(root)}"
     verdict, reason, _, log = run_tests.run_test(copy, bench, test, timeout)
+    if verdict == "timeout":
+        return "error", f"{reason}, see {log.relative_to(root)}"
+    if verdict == "fail" and reason.startswith("exit code -"):
+        return "error", f"simulator stopped by signal {reason[11:]}, see {log.relative_to(root)}"
     if verdict == "fail":
         return "killed", reason
-    if verdict == "timeout":
-        return "timeout", f"{reason}, see {log.relative_to(root)}"
     return "survived", f"{test['name']} seed {test['seed']} passed"
 
 
-def run_all(root, table, timeout):
-    rows = [row for row in read_rows(table) if row["ci"] == "yes"]
+def run_all(root, table, timeout, jobs):
+    start = time.monotonic()
+    rows = read_rows(table)
     run_tests.use_ccache(root)
-    workers = max(1, min(run_tests.cores(), len(rows), run_tests.memory_gib() // 2))
-    jobs = 1
-    counts = {"killed": 0, "survived": 0, "waived": 0, "known": 0, "timeout": 0, "error": 0}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
-        futures = {pool.submit(run_mutant, root, row, timeout, jobs): row for row in rows}
-        for future in concurrent.futures.as_completed(futures):
-            row = futures[future]
-            verdict, detail = future.result()
-            if verdict == "survived" and row["note"].startswith("waived:"):
-                verdict = "waived"
-            # A survivor that is listed as a known issue is reported but does not fail the run.
-            if verdict == "survived" and row["note"].startswith("known:"):
-                verdict = "known"
+    server = run_tests.JobServer(jobs)
+    scheduler = run_tests.Scheduler(server)
+    times = run_tests.read_times(root)
+    benches = run_tests.read_benches(root)
+    test_bench = {test["name"]: test["bench"] for test in run_tests.read_tests(root)}
+    counts = {"killed": 0, "survived": 0, "waived": 0, "known": 0, "error": 0}
+    lock = threading.Lock()
+
+    def report(row, verdict, detail):
+        if verdict == "survived" and row["note"].startswith("waived:"):
+            verdict = "waived"
+        # A survivor that is listed as a known issue is reported but does not fail the run.
+        if verdict == "survived" and row["note"].startswith("known:"):
+            verdict = "known"
+        with lock:
             counts[verdict] += 1
             print(f"{verdict.upper():<9} {row['id']}  {row['file']}:{row['line']}  {detail}",
                   flush=True)
 
+    def task(token, row):
+        held = [token]
+        try:
+            verdict, detail = run_mutant(root, row, timeout, server, held)
+        except Exception as error:  # one broken row must not stop the others
+            verdict, detail = "error", f"{type(error).__name__}: {error}"
+        finally:
+            server.give(held[0])
+        report(row, verdict, detail)
+
+    # The mutants of the largest benches go first.
+    for row in rows:
+        if row["ci"] != "yes":
+            print(f"{'SKIPPED':<9} {row['id']}  {row['file']}:{row['line']}  ci={row['ci']}",
+                  flush=True)
+            continue
+        bench = test_bench.get(row["test"], "")
+        seconds = times.get(("build", bench), 0.0) if bench in benches else 0.0
+        scheduler.add(seconds, lambda token, row=row: task(token, row))
+    scheduler.run()
+
     print(f"{counts['killed']} killed, {counts['survived']} survived, {counts['waived']} waived, "
-          f"{counts['known']} known, {counts['timeout']} timed out, {counts['error']} errors")
-    failed = counts["survived"] + counts["timeout"] + counts["error"]
+          f"{counts['known']} known, {counts['error']} errors")
+    print(f"mutants: {jobs} jobs, {time.monotonic() - start:.0f} s")
+    failed = counts["survived"] + counts["error"]
     summary = f"{counts['killed']} passed, {failed} failed"
     if counts["waived"]:
         summary += f", {counts['waived']} waived"
+    if counts["known"]:
+        summary += f", {counts['known']} known"
     print(summary)
     return 1 if failed else 0
 
@@ -364,6 +402,7 @@ def main():
     parser.add_argument("--table", default="dv/mutants.tsv")
     parser.add_argument("--root", default=".")
     parser.add_argument("--timeout", type=int, default=run_tests.DEFAULT_TIMEOUT)
+    parser.add_argument("--jobs", type=int, default=0, help="processes at a time")
     parser.add_argument("--count", type=int, default=1)
     parser.add_argument("--files", nargs="+", default=[])
     parser.add_argument("--seed", default="1")
@@ -381,7 +420,7 @@ def main():
             if not args.files:
                 parser.error("draw needs --files")
             return draw(root, table, args.count, args.files, args.seed, args.unit, args.kind)
-        return run_all(root, table, args.timeout)
+        return run_all(root, table, args.timeout, args.jobs or run_tests.default_jobs())
     except (OSError, run_tests.TableError) as error:
         print(f"error: {error}")
         print("0 passed, 1 failed")
