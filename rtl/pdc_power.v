@@ -183,6 +183,7 @@ module pdc_power #(
   wire [11:0]                   lat_ds_next;
 
   wire                          idle;
+  wire                          idle_traffic;
   wire                          want_sr;
   wire                          want_pd;
   wire                          entry_abort;
@@ -271,8 +272,12 @@ module pdc_power #(
     end
   end
 
-  // idle time
-  assign idle = ch_init_done && sched_idle && !adm_pending && !pseq_req && !gseq_req;
+  // Idle time counts cycles without port traffic. A refresh or an idle close does not restart
+  // it, because one REFpb every tREFIpb would otherwise keep a channel awake for good whenever
+  // the idle time is longer than tREFIpb. Entry itself still waits for an idle scheduler.
+  assign idle_traffic = ch_init_done && !adm_pending && !pseq_req && !gseq_req &&
+                        (rdq_count == {RC{1'b0}}) && (wrq_count == {WC{1'b0}});
+  assign idle         = idle_traffic && sched_idle;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -280,13 +285,13 @@ module pdc_power #(
       pwr_pd_due     <= 1'b0;
       pwr_sr_due     <= 1'b0;
     end else begin
-      if (!idle) begin
+      if (!idle_traffic) begin
         pwr_idle_count <= 24'd0;
       end else if (pwr_idle_count != 24'hFFFFFF) begin
         pwr_idle_count <= pwr_idle_count + 1'b1;
       end
-      pwr_pd_due <= idle && (cfg_pd_idle != 16'd0) && (pwr_idle_count >= {8'd0, cfg_pd_idle});
-      pwr_sr_due <= idle && (cfg_sr_idle != 24'd0) && (pwr_idle_count >= cfg_sr_idle);
+      pwr_pd_due <= idle_traffic && (cfg_pd_idle != 16'd0) && (pwr_idle_count >= {8'd0, cfg_pd_idle});
+      pwr_sr_due <= idle_traffic && (cfg_sr_idle != 24'd0) && (pwr_idle_count >= cfg_sr_idle);
     end
   end
 
