@@ -34,6 +34,18 @@ package pdc_dev_pkg;
     logic [255:0] data;
   } dev_read_t;
 
+  // one set-point switch as the device saw it
+  typedef struct {
+    longint start_cycle;
+    longint end_cycle;
+    int     sp_from;
+    int     sp_to;
+    longint interval_from;
+    longint interval_to;
+    int     debt_in;
+    int     debt_out;
+  } dev_switch_t;
+
   typedef struct {
     longint cmd_clock;
     int     bank;
@@ -57,6 +69,7 @@ package pdc_dev_pkg;
     // test knobs
     bit [2:0] rate_code;
     logic [15:0] osc_count = 16'h0400;
+    int osc_step;
     bit log_writes = 1;
     bit log_reads = 1;
     longint trace_from = -1;
@@ -71,6 +84,14 @@ package pdc_dev_pkg;
     dev_read_t rd_log[$];
     int debt_max;
     int debt_min;
+    dev_switch_t switches[$];
+    int sre_debt = -99;
+    int mrr_count[256];
+    int zq_start_count;
+    int zq_latch_count;
+    int osc_start_count;
+    longint reset_low_cycle = NEVER;
+    longint reset_high_cycle = NEVER;
 
     // state
     dev_state_t state = DEV_RESET;
@@ -95,10 +116,13 @@ package pdc_dev_pkg;
     logic [15:0] wr_mask0[longint];
     logic [127:0] rd_expect[longint];
     logic [127:0] rd_out[$];
+    bit rd_out_mrr[$];
+    bit rd_mrr[longint];
 
-    // refresh debt
+    // refresh debt, with the interval of the last step so a change rescales the progress
     int debt[16];
     longint refresh_acc;
+    longint acc_interval;
 
     // last command clocks
     longint act_start, act_end[16], last_pre[16], last_rd[16], last_wr[16], last_mwr[16];
@@ -143,6 +167,7 @@ package pdc_dev_pkg;
     function void set_initialized();
       initialized = 1;
       refresh_acc = 0;
+      acc_interval = 0;
       foreach (debt[b]) debt[b] = 0;
       debt_max = 0;
       debt_min = 0;
@@ -150,6 +175,12 @@ package pdc_dev_pkg;
 
     function pdc_timing t();
       return tset[sp];
+    endfunction
+
+    // one refresh round in nCK at the set point and rate code in force
+    function longint refresh_interval();
+      longint interval = cfg.scale_interval(longint'(t().trefipb) * cfg.refresh_round(), rate_code);
+      return (interval < 1) ? 1 : interval;
     endfunction
 
     function void clear_history();
@@ -331,6 +362,7 @@ package pdc_dev_pkg;
       if (vif.dfi_reset_n !== 1'b1) begin
         if (!reset_low) begin
           reset_low = 1;
+          reset_low_cycle = cy;
           state = DEV_RESET;
           initialized = 0;
           clear_history();
@@ -340,9 +372,12 @@ package pdc_dev_pkg;
           wr_mask0.delete();
           rd_expect.delete();
           rd_out.delete();
+          rd_out_mrr.delete();
+          rd_mrr.delete();
           pending_write.delete();
         end
       end else begin
+        if (reset_low) reset_high_cycle = cy;
         reset_low = 0;
       end
 
@@ -355,10 +390,31 @@ package pdc_dev_pkg;
           fail("handshake outside self-refresh or reset", $sformatf("state %s", state.name()));
         if (act_pending || mrw_pending) fail("handshake inside a two-part command");
         wck_stop(2 * cy);
+        if (initialized && state == DEV_SR) begin
+          dev_switch_t entry;
+          entry.start_cycle = cy;
+          entry.end_cycle = -1;
+          entry.sp_from = sp;
+          entry.sp_to = sp_pending;
+          entry.interval_from = refresh_interval();
+          entry.interval_to = 0;
+          entry.debt_in = worst_debt();
+          entry.debt_out = -99;
+          switches.push_back(entry);
+        end
       end else if (vif.dfi_init_start !== 1'b1 && in_handshake) begin
         in_handshake = 0;
         if (sp_pending <= 2) sp = sp_pending;
         wck_stop(2 * cy);
+        if (switches.size() != 0 && switches[$].end_cycle < 0) begin
+          switches[$].end_cycle = cy;
+          switches[$].interval_to = refresh_interval();
+          switches[$].debt_out = worst_debt();
+          now_op = "frequency handshake";
+          if (switches[$].debt_out != switches[$].debt_in)
+            fail("refresh debt changed across the frequency handshake",
+                 $sformatf("%0d before, %0d after", switches[$].debt_in, switches[$].debt_out));
+        end
       end
 
       // per-cycle command rules
@@ -408,8 +464,12 @@ package pdc_dev_pkg;
 
       // refresh debt accrues on the device clock outside self-refresh
       if (initialized && !reset_low && state != DEV_SR && state != DEV_DS) begin
-        longint interval = cfg.scale_interval(longint'(t().trefipb) * cfg.refresh_round(), rate_code);
-        if (interval < 1) interval = 1;
+        longint interval = refresh_interval();
+        // A new set point or rate code keeps the share of the interval already run, so the
+        // deadline after a switch is the new interval less the time served under the old one.
+        if (acc_interval != 0 && interval != acc_interval)
+          refresh_acc = refresh_acc * interval / acc_interval;
+        acc_interval = interval;
         refresh_acc += 2;
         while (refresh_acc >= interval) begin
           refresh_acc -= interval;
@@ -637,18 +697,25 @@ package pdc_dev_pkg;
           logic [255:0] data = '0;
           wck_column(k);
           data[7:0] = mode_register(row[15:8]);
-          expect_read(k, data);
+          expect_read(k, data, 1);
+          mrr_count[row[15:8]]++;
+          if (row[15:8] == PDC_MR_OSC_MSB) osc_count += 16'(osc_step);
           last_mrr = k;
         end
 
         PDC_OP_CAS: last_cas = k;
 
         PDC_OP_MPC: begin
-          if (row[7:0] == PDC_MPC_ZQ_START) last_zq_start = k;
+          if (row[7:0] == PDC_MPC_ZQ_START) begin
+            last_zq_start = k;
+            zq_start_count++;
+          end
           if (row[7:0] == PDC_MPC_ZQ_LATCH) begin
             need(k, last_zq_start, tm.tzqcal, "TZQCAL");
             last_zq_latch = k;
+            zq_latch_count++;
           end
+          if (row[7:0] == PDC_MPC_OSC_START) osc_start_count++;
           last_mpc = k;
         end
 
@@ -656,6 +723,7 @@ package pdc_dev_pkg;
           if (!all_idle()) fail("SRE with a bank open");
           if (state == DEV_ACTIVE) state = DEV_SR;
           else fail("SRE outside the active state");
+          sre_debt = worst_debt();
           last_sre = k;
           wck_stop(k);
         end
@@ -722,11 +790,13 @@ package pdc_dev_pkg;
       if (debt[b] < -8) fail("refresh debt below -8", $sformatf("bank %0d debt %0d", b, debt[b]));
     endfunction
 
-    function void expect_read(longint k, logic [255:0] data);
+    function void expect_read(longint k, logic [255:0] data, bit mrr = 0);
       longint first = k + t().rlph;
       if (rd_expect.exists(first) || rd_expect.exists(first + 1)) fail("read data phases overlap");
       rd_expect[first] = data[127:0];
       rd_expect[first+1] = data[255:128];
+      rd_mrr[first] = mrr;
+      rd_mrr[first+1] = mrr;
     endfunction
 
     function void write_phase(longint k, bit en, logic [127:0] data, logic [15:0] mask);
@@ -777,12 +847,17 @@ package pdc_dev_pkg;
         if (!en) begin
           now_op = "rddata_en";
           fail("read enable missing", $sformatf("RLPH %0d", t().rlph));
-        end else rd_out.push_back(rd_expect[k]);
+        end else begin
+          rd_out.push_back(rd_expect[k]);
+          rd_out_mrr.push_back(rd_mrr[k]);
+        end
         rd_expect.delete(k);
+        rd_mrr.delete(k);
       end else if (en) begin
         now_op = "rddata_en";
         fail("read enable in a phase without a read");
         rd_out.push_back('0);
+        rd_out_mrr.push_back(0);
       end
     endfunction
 
@@ -799,6 +874,13 @@ package pdc_dev_pkg;
                        op_count[PDC_OP_MWR], op_count[PDC_OP_PREPB], op_count[PDC_OP_PREAB],
                        op_count[PDC_OP_REFPB], op_count[PDC_OP_REFAB], op_count[PDC_OP_CAS],
                        debt_min, debt_max);
+    endfunction
+
+    function string sprint_switch(int i);
+      dev_switch_t entry = switches[i];
+      return $sformatf("%s: switch %0d->%0d at cycle %0d..%0d, round %0d->%0d nCK, debt %0d->%0d",
+                       name, entry.sp_from, entry.sp_to, entry.start_cycle, entry.end_cycle,
+                       entry.interval_from, entry.interval_to, entry.debt_in, entry.debt_out);
     endfunction
   endclass
 

@@ -30,6 +30,13 @@ package pdc_phy_pkg;
     int phyupd_hold_max = 40;
     int ack_timeout = 3000;
     int ack_quick = 4;
+    bit quick_check = 1;
+    bit ack_stuck_ok;
+
+    // fault knobs: an init or frequency handshake that never completes, MRRs whose data is lost
+    bit init_withhold;
+    int mrr_drop;
+    int mrr_dropped;
 
     // statistics
     longint util_cycles;
@@ -40,6 +47,10 @@ package pdc_phy_pkg;
     int ctrlupd_count;
     int init_count;
     int lp_count;
+    longint upd_req_cycle = -1;
+    longint upd_ack_cycle = -1;
+    longint upd_drop_cycle = -1;
+    int upd_hold_next;
 
     // read return
     phy_half_t ret_q[$];
@@ -115,6 +126,11 @@ package pdc_phy_pkg;
       upd_now = 1;
     endfunction
 
+    // the next update keeps its request this many cycles after the acknowledge
+    function void hold_next_update(int cycles);
+      upd_hold_next = cycles;
+    endfunction
+
     function void util_reset();
       util_cycles = 0;
       util_rd_phases = 0;
@@ -149,7 +165,12 @@ package pdc_phy_pkg;
         phy_half_t half;
         int sp = dev.sp;
         int latency = $urandom_range(lat_max[sp], lat_min[sp]);
+        bit mrr = dev.rd_out_mrr.size() != 0 ? dev.rd_out_mrr.pop_front() : 1'b0;
         half.data = dev.rd_out.pop_front();
+        if (mrr && mrr_drop != 0) begin
+          if (++mrr_dropped % 2 == 0) mrr_drop--;
+          continue;
+        end
         half.release_clock = 2 * cy + latency;
         if (gap_next) half.release_clock += 1 + $urandom_range(2);
         gap_next = (half_gap_pct != 0) && ($urandom_range(99) < half_gap_pct) && !gap_next;
@@ -209,7 +230,10 @@ package pdc_phy_pkg;
             vif.dfi_phyupd_req <= 1;
             upd_state = UPD_WAIT_ACK;
             upd_since = cy;
-            upd_quick = dev.busy_state();
+            upd_quick = quick_check && dev.busy_state();
+            upd_req_cycle = cy;
+            upd_ack_cycle = -1;
+            upd_drop_cycle = -1;
             phyupd_count++;
           end
         end
@@ -220,7 +244,10 @@ package pdc_phy_pkg;
               fail("phyupd_ack with data in flight", $sformatf("%0d phases", data_in_flight()));
             upd_state = UPD_HOLD;
             upd_hold = $urandom_range(phyupd_hold_max, phyupd_hold_min);
+            if (upd_hold_next != 0) upd_hold = upd_hold_next;
+            upd_hold_next = 0;
             upd_since = cy;
+            upd_ack_cycle = cy;
           end else if (upd_quick && dev.busy_state() && cy - upd_since > ack_quick) begin
             fail("phyupd_ack late in power-down or self-refresh",
                  $sformatf("%0d cycles after req, device %s, dram_clk_disable %b, lp_req %b lp_ack %b",
@@ -239,13 +266,14 @@ package pdc_phy_pkg;
             vif.dfi_phyupd_req <= 0;
             upd_state = UPD_WAIT_DROP;
             upd_since = cy;
+            upd_drop_cycle = cy;
           end
         end
 
         UPD_WAIT_DROP: begin
           if (ack) begin
             if (command_seen()) fail("command while phyupd_ack is high");
-            if (cy - upd_since > ack_quick) fail("phyupd_ack held after req fell");
+            if (cy - upd_since > ack_quick && !ack_stuck_ok) fail("phyupd_ack held after req fell");
           end else begin
             upd_state = UPD_IDLE;
           end
@@ -287,12 +315,16 @@ package pdc_phy_pkg;
           vif.dfi_init_complete <= 0;
         end
         1: begin
-          if (vif.dfi_frequency !== init_freq) fail("dfi_frequency changed during the handshake");
-          if (!started) begin
+          if (started && vif.dfi_frequency !== init_freq) fail("dfi_frequency changed during the handshake");
+          if (!started && init_withhold) begin
+            // an aborted handshake: the PHY comes back ready for the next one
+            vif.dfi_init_complete <= 1;
+            init_state = 0;
+          end else if (!started) begin
             fail("init_start fell before init_complete");
             vif.dfi_init_complete <= 1;
             init_state = 0;
-          end else if (cy - init_since >= init_time) begin
+          end else if (cy - init_since >= init_time && !init_withhold) begin
             vif.dfi_init_complete <= 1;
             init_state = 2;
           end
@@ -337,7 +369,7 @@ package pdc_phy_pkg;
 
     function void final_check();
       if (ret_q.size() != 0) fail("read data not returned", $sformatf("%0d halves", ret_q.size()));
-      if (upd_state != UPD_IDLE) fail("PHY update open at the end", upd_state.name());
+      if (upd_state != UPD_IDLE && !ack_stuck_ok) fail("PHY update open at the end", upd_state.name());
     endfunction
   endclass
 
