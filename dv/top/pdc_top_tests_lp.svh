@@ -18,6 +18,8 @@
         "top_lp_osc_retrain": test_lp_osc_retrain();
         "top_lp_reset_list": test_lp_reset_list();
         "top_lp_mrr_timeout": test_lp_mrr_timeout();
+        "top_lp_mrr_timeout_list": test_lp_mrr_timeout_list();
+        "top_lp_disp_tolerance": test_lp_disp_tolerance();
         "top_lp_phyupd_midburst": test_lp_phyupd_midburst();
         "top_lp_phyupd_lowpower": test_lp_phyupd_lowpower();
         "top_lp_phyupd_stuck": test_lp_phyupd_stuck();
@@ -1099,6 +1101,105 @@
       lp_recover();
       random_traffic(40);
       wait_idle();
+    endtask
+
+    // An init list whose last entry before END is an MRR, with channel 0's data lost.
+    task test_lp_mrr_timeout_list();
+      logic [31:0] status, list_status;
+      int length = 0;
+      longint blocked_at;
+      bit seen;
+      lp_bring_up();
+      set_backpressure(100, 0);
+      random_traffic(20);
+      wait_idle();
+
+      for (int i = 0; i < cfg.list_init_len - 1; i++)
+        fw.write(PDC_REG_CMD_LIST + 12'(4 * (lp_list_free + length++)), fw.cmd_list[cfg.list_init_start + i]);
+      fw.write(PDC_REG_CMD_LIST + 12'(4 * (lp_list_free + length++)), fw.cl_cmd(PDC_OP_MRR, 5, 0));
+      fw.write(PDC_REG_CMD_LIST + 12'(4 * (lp_list_free + length++)), lp_end());
+      fw.write(PDC_REG_LIST_INIT, 32'(lp_list_free) | (32'(length) << 8));
+      fw.write(LP_REG_MAINT_MRR, 300);
+      fw.clear_interrupts(status);
+      phy[0].mrr_drop = 1;
+      fw.write(PDC_REG_CTRL, 32'h1);
+      lp_wait_int(LP_INT_MRR_TIMEOUT, 8000, "MRR_TIMEOUT for a list MRR", seen);
+      blocked_at = dfi[0].cycle;
+      fw.read(PDC_REG_LIST_STATUS, list_status);
+      lp_int_status(status);
+      $display("list MRR timeout: LIST_STATUS %h INT_STATUS %h at cycle %0d", list_status, status, blocked_at);
+      pdc_report::check(phy[0].mrr_dropped == 2, "lp", "list MRR data not dropped", "");
+      pdc_report::check(list_status[11:8] == 5 && !status[PDC_INT_STATUS_LIST_ERR_LSB], "lp",
+                        "list status after an MRR timeout", $sformatf("LIST_STATUS %h INT_STATUS %h",
+                                                                      list_status, status));
+      lp_status(status);
+      pdc_report::check(status[PDC_STATUS_CH_BLOCKED_LSB], "lp", "channels not blocked after a list MRR timeout",
+                        $sformatf("STATUS %h", status));
+      foreach (master[p]) master[p].queue(make(p % 2, channel_address(p / 2), 1));
+      wait_cycles(2000);
+      for (int c = 0; c < 2; c++)
+        pdc_report::check(lp_count_all(c, blocked_at + 20, dfi[0].cycle) == 0, "lp",
+                          "commands after a list MRR timeout", $sformatf("ch %0d", c));
+      lp_recover();
+      random_traffic(30);
+      wait_idle();
+    endtask
+
+    // DISP_TOLERANCE against the wake latency of each state at set point 0: power-down
+    // ceil(TXP / 2), self-refresh ceil(TXSR / 2), deep sleep that plus ceil(TXDSM / 2) + 4.
+    task lp_tolerance_round(int tolerance, int state, bit deep, bit expect_entry, output bit reached);
+      logic [31:0] status;
+      reached = 0;
+      cfg.disp_tolerance = tolerance;
+      cfg.pd_idle = (state == 1) ? 60 : 0;
+      cfg.sr_idle = (state != 1) ? 300 : 0;
+      fw.program_config();
+      fw.write(PDC_REG_CTRL, deep ? 32'(1 << PDC_CTRL_DEEP_SLEEP_LSB) : 32'h0);
+      random_traffic(6);
+      wait_idle();
+      repeat (40) begin
+        lp_status(status);
+        if (status[11:8] == state) reached = 1;
+        if (reached) break;
+        wait_cycles(50);
+      end
+      $display("DISP_TOLERANCE %0d, state %0d: %s, STATUS %h", tolerance, state,
+               reached ? "entered" : "not entered", status);
+      pdc_report::check(reached == expect_entry, "lp",
+                        expect_entry ? "state within DISP_TOLERANCE not entered" : "state beyond DISP_TOLERANCE entered",
+                        $sformatf("tolerance %0d state %0d STATUS %h", tolerance, state, status));
+      fw.write(PDC_REG_CTRL, 32'h0);
+      master[0].queue(make(0, channel_address(0), 1));
+      wait_idle();
+    endtask
+
+    task test_lp_disp_tolerance();
+      pdc_timing tm = sets[0];
+      int pd_latency = (tm.txp + 1) / 2;
+      int sr_latency = (tm.txsr + 1) / 2;
+      int ds_latency = sr_latency + (tm.txdsm + 1) / 2 + 4;
+      bit reached;
+      cfg.disp_ports = 1;
+      lp_bring_up();
+      set_backpressure(100, 0);
+      $display("wake latencies: power-down %0d, self-refresh %0d, deep sleep %0d", pd_latency, sr_latency,
+               ds_latency);
+      lp_tolerance_round(pd_latency - 1, 1, 0, 0, reached);
+      lp_tolerance_round(pd_latency, 1, 0, 1, reached);
+      lp_tolerance_round(sr_latency - 1, 2, 0, 0, reached);
+      lp_tolerance_round(sr_latency, 2, 0, 1, reached);
+
+      // where the design puts the self-refresh limit, for the report
+      for (int extra = 1; extra <= 16 && !reached; extra *= 2) begin
+        lp_tolerance_round(sr_latency + extra, 2, 0, 1, reached);
+      end
+
+      lp_tolerance_round(ds_latency - 1, 4, 1, 0, reached);
+      lp_tolerance_round(ds_latency, 4, 1, 1, reached);
+      cfg.disp_tolerance = 12'hfff;
+      cfg.sr_idle = 0;
+      cfg.pd_idle = 0;
+      fw.program_config();
     endtask
 
     // long bursts on both channels, PHY updates requested while data moves
