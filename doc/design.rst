@@ -470,8 +470,28 @@ pdc_chan_arb hands the channel to traffic or to one sequence, with PHY update be
 maintenance before power entry. A grant needs ``ref_seq_ok`` and no pending global request, and
 a granted owner keeps the channel until it drops its request. ``arb_gfree`` is registered.
 
+The arbiter also keeps the exit spacing across a timing load. The timing engine loads its TXSR
+counter from the set that is active at the SRX, so when a switch loads a set with a longer
+TXSR shortly after a power exit, the switch's own SRX could leave too early. We count the
+cycles since the last SRX on the sequencer port and hold every sequencer command until
+``2 * age + 1`` reaches TXSR of the active set. The flag is registered and cleared in the cycle
+of the SRX ready pulse. pdc_freq_chg pulses its timing load in the cycle in which the last PHY
+handshake completes, two cycles before it shows SRX, so the flag has seen the new set by then
+and the switch takes no longer than before.
+
+pdc_dfi_if times an acknowledged PHY update against ``PHY_TIMEOUT.CYCLES``. Past the limit it
+moves to a state that keeps ``dfi_phyupd_ack`` and its arbiter request high until reset and
+raises ``upd_timeout``, which pdc_channel ORs with the power manager's lp timeout into
+``ch_phy_timeout``.
+
 pdc_power keeps its grant from PREAB through the stay to the end of the exit, so a wake needs
 no new grant, and the global owner can take over a settled self-refresh for a frequency change.
+The idle counter runs while both queue counts are zero and nothing waits at admission. It used
+to follow ``sched_idle``, which also falls for every refresh, and at set point 2 (TREFIPB of
+49 nCK) a REFpb every 25 cycles kept a 40-cycle ``PWR_PD_IDLE`` from ever expiring. The entry
+itself still waits for ``sched_idle``. A request seen while PREAB or REFAB is out turns the
+entry back to traffic. Once PDE or SRE is presented it is sent, and the exit follows after the
+minimum stay.
 We wait out TSR, TCKE and TXDSM ourselves before sending an exit, which keeps the channel
 resident (and a PHY update acknowledged at once) while the device may not leave yet. The wake
 latency of a stopped clock adds 4 cycles (clock restart plus an lp handshake of two cycles).
@@ -541,10 +561,27 @@ behalf of pdc_freq_chg, which already owns both channels at that point, so the t
 
 A switch takes both channels once ``arb_gfree`` and ``ch_drained`` are high on both in the same
 cycle. It sends PREAB and SRE to every channel that is still awake, starts the MR list, runs the
-init handshake with the target in ``dfi_frequency``, loads the target bank and sends SRX. We leave
-TXSR and the CAS to the scheduler's timing engine, so the switch lets go as soon as SRX has been
-accepted. The REFAB that may be needed first comes from the refresh engine, because the arbiter
-keeps ``arb_gfree`` low until the debt leaves room for the sequence.
+init handshake with the target in ``dfi_frequency``, loads the target bank as the handshake
+completes and sends SRX. We leave TXSR and the CAS to the scheduler's timing engine and the arbiter, so
+the switch lets go as soon as SRX has been accepted. The refresh that may be needed first comes
+from the refresh engine, because the arbiter keeps ``arb_gfree`` low until the debt leaves room
+for the sequence.
+
+pdc_freq_chg checks a request in the cycle it arrives and either takes it or pulses
+``ev_freq_err``. It takes it only in its idle state, with no list running, a target below 3 and
+both channels running (``ch_run`` of pdc_maint, which is ``CH_INIT_DONE`` without the channels
+held by the reset pin or an MRR timeout). A list that starts in the same cycle still wins,
+because the switch leaves its idle state only once ``list_busy`` is low.
+
+The list engine times its MRR data against ``MAINT_MRR.CYCLES`` and each periodic engine does
+the same for its MR4 and oscillator reads. A list that runs out of time stops in its blocked
+state and keeps both channels. A periodic engine stops in a stuck state of its own, which clears
+its bit of ``ch_run``, so pdc_top gives that channel no traffic, refresh or grants. In both
+cases the tag list of pdc_dfi_if is out of step from that MRR on, which is why nothing more is
+sent until reset.
+
+``ch_run`` also falls while ``dfi_reset_n`` is low and after a list that ended with the pin low
+(``l_pin_hold``). The hold clears at the next list that ends with the pin high.
 
 The periodic engine takes a separate grant for each half of ZQ calibration and of the oscillator
 run, so traffic goes on during TZQCAL and TOSCRUN. Its MR4 and oscillator reads are told apart

@@ -348,7 +348,8 @@ dfi_phyupd_req,           in,  The PHY raises req at any time. The controller st
 dfi_phyupd_ack            out  issuing commands, waits until no read or write data is in
                                flight, and raises ack. In self-refresh or power-down it
                                raises ack within 4 cycles. Ack stays high until req falls, then
-                               falls, and traffic resumes.
+                               falls, and traffic resumes. During a frequency change ack
+                               waits until the switch has released the channel.
 dfi_ctrlupd_req,          out, Training request from the command list or retraining. The
 dfi_ctrlupd_ack           in   controller raises req with the channel idle, the PHY raises
                                ack when training is done, the controller drops req and the
@@ -368,7 +369,9 @@ dfi_dram_clk_disable      out  High while the device clock is stopped (power-dow
                                while it is high, and it falls at least 2 cycles before
                                PDX or SRX.
 dfi_reset_n               out  DRAM reset pin, driven by RESET_PIN entries of the command
-                               list, low after a controller reset.
+                               list, low after a controller reset. While it is low, no
+                               traffic and no refresh reach the channel. Requests stay
+                               queued.
 ========================  ===  ==========================================================
 
 Commands may still go out between the rise of ``dfi_phyupd_req`` and the acknowledge, but none
@@ -378,7 +381,11 @@ controller-update or init handshakes, and it drops the read data it still owes w
 
 A handshake that does not complete within ``PHY_TIMEOUT`` cycles (0 disables the limit) aborts
 its sequence, puts the device in self-refresh if it was active, keeps the channel blocked
-(``STATUS.CH_BLOCKED``) and sets ``INT_STATUS.PHY_TIMEOUT``.
+(``STATUS.CH_BLOCKED``) and sets ``INT_STATUS.PHY_TIMEOUT``. The same limit bounds how long
+``dfi_phyupd_req`` may stay high once the controller has acknowledged it. Past the limit the
+controller sets ``INT_STATUS.PHY_TIMEOUT`` and ``STATUS.CH_BLOCKED``, keeps ``dfi_phyupd_ack``
+high even after req falls, and sends nothing more on that channel. In every case the only
+recovery is a controller reset followed by the init list.
 
 Device timing
 -------------
@@ -477,27 +484,85 @@ Power
 -----
 
 After ``PWR_PD_IDLE`` cycles with empty queues the channel enters power-down (PDE) and after
-``PWR_SR_IDLE`` cycles self-refresh (REFAB if needed, PREAB, SRE). With ``CLK_STOP_EN`` the
-device clock is stopped in either state. ``CTRL.DEEP_SLEEP`` moves a channel in self-refresh to
-deep sleep with the PHY low-power handshake. ``CTRL.SR_REQ`` puts an idle channel into
-self-refresh without waiting for ``PWR_SR_IDLE``, and traffic still wakes it. A request waiting at admission, due refresh, due
-maintenance or a global sequence wakes the channel. A state whose wake latency exceeds
-``PWR_CTRL.DISP_TOLERANCE`` is not entered while a display port is enabled. ``STATUS.CHn_POWER``
-shows the state (0 active, 1 power-down, 2 self-refresh, 3 self-refresh with clock stop,
-4 deep sleep).
+``PWR_SR_IDLE`` cycles self-refresh (REFAB if needed, PREAB, SRE). The idle count only looks at
+the read and write queues and admission, so refresh commands do not restart it. With
+``CLK_STOP_EN`` the device clock is stopped in either state. ``CTRL.DEEP_SLEEP`` moves a channel
+in self-refresh to deep sleep with the PHY low-power handshake. ``CTRL.SR_REQ`` puts an idle
+channel into self-refresh without waiting for ``PWR_SR_IDLE``, and traffic still wakes it. A
+request waiting at admission, due refresh, due maintenance or a global sequence wakes the
+channel. ``STATUS.CHn_POWER`` shows the state (0 active, 1 power-down, 2 self-refresh,
+3 self-refresh with clock stop, 4 deep sleep).
+
+Each state has a wake latency in controller cycles, saturated at 4095:
+
+=============================  ==============================================
+State                          Wake latency (cycles)
+=============================  ==============================================
+active                         0
+power-down                     ceil(TXP / 2)
+power-down, clock stopped      ceil(TXP / 2) + 4
+self-refresh                   ceil(TXSR / 2)
+self-refresh, clock stopped    ceil(TXSR / 2) + 4
+deep sleep                     ceil(TXSR / 2) + ceil(TXDSM / 2) + 4
+=============================  ==============================================
+
+A state whose wake latency exceeds ``PWR_CTRL.DISP_TOLERANCE`` is not entered while a display
+port is enabled. The same latency is what a display read gains toward ``CRIT_AGE`` while its
+channel sleeps (see QoS). For example, with ``TXSR`` of 270 nCK a display read that arrives at a
+channel in self-refresh is critical 135 cycles earlier than it would be at an active channel.
+
+A request that arrives while the channel is entering a low-power state aborts the entry if the
+entry command (PDE or SRE) has not been sent yet. Only PREAB, and REFAB on the way into
+self-refresh, have been sent then, and the channel goes straight back to traffic. Once PDE or
+SRE has been sent the entry completes, and the channel exits as soon as ``TCKE`` or ``TSR``
+allows.
 
 Frequency change
 ----------------
 
 Writing ``CTRL.FREQ_REQ`` with ``FREQ_TARGET`` starts a switch. The controller stops issuing
 new commands on both channels (queued requests stay queued, and admission goes on), waits for
-data in flight, issues REFAB when the debt is within ``SEQ_DEBT`` of ``POSTPONE``, precharges all
-banks, enters self-refresh (unless already there), runs the target's MR list (``LIST_SPn``),
-performs the PHY frequency handshake, loads timing bank ``FREQ_TARGET`` into the active set,
-exits self-refresh, waits ``TXSR``, sends CAS and resumes. ``STATUS.CUR_SETPOINT`` changes and
-``INT_STATUS.FREQ_DONE`` is set. A FREQ_REQ written while a switch is pending or running, or with
-target 3, is ignored. The requirement is at most 1,200 cycles from the request to the
-first command at the new set point, without the PHY's own handshake time.
+data in flight, lets refresh run until the debt plus ``REF_CTRL2.SEQ_DEBT`` is at most
+``POSTPONE``, precharges all banks, enters self-refresh (unless already there), runs the
+target's MR list (``LIST_SPn``), performs the PHY frequency handshake, loads timing bank
+``FREQ_TARGET`` into the active set, exits self-refresh, waits ``TXSR``, sends CAS and resumes.
+``STATUS.CUR_SETPOINT`` changes and ``INT_STATUS.FREQ_DONE`` is set. The requirement is at most
+1,200 cycles from the request to the first command at the new set point, without the PHY's own
+handshake time.
+
+The refresh debt is carried across the switch. It does not grow in self-refresh, so a switch
+requested with the debt at ``POSTPONE`` and the write queue above ``SCHED_WM.WR_HI`` still pays
+the debt down to the limit above before SRE, and starts the new set point with that debt.
+
+The final SRX keeps ``TXSR`` of the new set point from the last SRX before it. This matters
+when a channel left self-refresh just before the switch and the new set point needs a longer
+``TXSR``. Any command after an SRX waits at least ``TXSR`` of the set point in force.
+
+A channel in power-down is woken for the switch, and a stopped clock is restarted. A channel in
+self-refresh or deep sleep is taken over in self-refresh (deep sleep is left with DSX first), so
+the switch sends no PREAB or SRE to it.
+
+A FREQ_REQ is refused when its target is 3, when a switch is pending or running, when an init or
+retraining list runs, when ``STATUS.CH_INIT_DONE`` is not ``2'b11``, or while a channel is held
+by a low ``dfi_reset_n`` or an MRR timeout. A refused request starts nothing, sets
+``INT_STATUS.FREQ_ERR`` and leaves ``CUR_SETPOINT`` and ``FREQ_BUSY`` as they were.
+
+Other requests that meet a running switch wait for it:
+
+==============================  ==========================================================
+Request                         Outcome
+==============================  ==========================================================
+CTRL.RETRAIN_REQ, oscillator    runs after the switch has ended
+drift retraining
+periodic ZQ, MR4, oscillator    runs after the switch has ended, at most one of each kind
+                                is kept
+``dfi_phyupd_req``              acknowledged after the switch has released the channel
+==============================  ==========================================================
+
+If the PHY frequency handshake does not complete within ``PHY_TIMEOUT`` cycles, the switch is
+aborted with both channels left in self-refresh. ``STATUS.CH_BLOCKED`` and
+``INT_STATUS.PHY_TIMEOUT`` are set, ``FREQ_BUSY`` falls and ``CUR_SETPOINT`` keeps the old set
+point. Software recovers with a controller reset and the init list.
 
 Registers
 ---------
@@ -518,11 +583,12 @@ STATUS             0x008  RO    CH_INIT_DONE[1:0], CUR_SETPOINT[3:2], LIST_BUSY[
                                 CH0_POWER[11:8], CH1_POWER[15:12]
 INT_STATUS         0x00C  W1C   LIST_DONE[0], LIST_ERR[1], FREQ_DONE[2], PHY_TIMEOUT[3],
                                 REF_OVERFLOW[5:4], MR4_ALARM[7:6], OSC_DRIFT[9:8],
-                                RETRAIN_DONE[10]
-INT_ENABLE         0x010  RW    one bit per INT_STATUS bit
+                                RETRAIN_DONE[10], FREQ_ERR[11], MRR_TIMEOUT[12]
+INT_ENABLE         0x010  RW    MASK[12:0], one bit per INT_STATUS bit
 MRR_DATA0, 1       0x014  RO    DATA[7:0], MA[15:8], VALID[31]: last MRR of channel 0, 1
 LIST_STATUS        0x01C  RO    PC[5:0] of the last entry run, ERR_CODE[11:8] (1 illegal
-                                type, 2 illegal opcode, 3 handshake timeout)
+                                type, 2 illegal opcode, 3 handshake timeout, 4 list ended
+                                with dfi_reset_n low, 5 MRR timeout)
 MAP_CTRL           0x020  RW    CH_BIT[3:0], reset 2
 MAP_BG_HASH0, 1    0x024  RW    MASK[17:0], row bits folded into bank-group bit 0, 1
 MAP_BA_HASH0, 1    0x02C  RW    MASK[17:0], row bits folded into bank bit 0, 1
@@ -551,6 +617,7 @@ LIST_INIT          0x0A0  RW    START[5:0], LEN[14:8]
 LIST_SP0..2        0x0A4  RW    START[5:0], LEN[14:8] of each set point's MR list
 LIST_RETRAIN       0x0B0  RW    START[5:0], LEN[14:8]
 PHY_TIMEOUT        0x0B4  RW    CYCLES[23:0]
+MAINT_MRR          0x0B8  RW    CYCLES[15:0], MRR data limit, 0 disables
 TBANK0..2          0x100  RW    timing set n at 0x100 + 0x40 * n, eleven words
 TACTIVE            0x1C0  RO    the active timing set, same layout
 CMD_LIST           0x200  RW    64 entries of 32 bits
@@ -612,3 +679,21 @@ list stops the list with code 2. A list also stops after LEN entries without an 
 LIST_INIT the channels become initialized), and an END ends any list early. INIT_START or
 RETRAIN_REQ written while another global sequence runs waits until that sequence has ended. While the init list runs,
 neither channel accepts traffic into its queues.
+
+An init or retraining list that ends (by END or by LEN) with ``dfi_reset_n`` low is a list
+error. ``INT_STATUS.LIST_ERR`` is set instead of ``LIST_DONE`` or ``RETRAIN_DONE``,
+``LIST_STATUS.ERR_CODE`` reads 4, and no traffic or refresh reaches either channel until a later
+list raises the pin and ends cleanly. ``STATUS.CH_INIT_DONE`` still reads ``2'b11`` after an
+init list that ended this way.
+
+MRR timeout
+~~~~~~~~~~~
+
+``MAINT_MRR.CYCLES`` bounds the wait for MRR data, counted in controller cycles from the issue of
+the MRR (0 turns the limit off). It covers MRRs of a list (init, retraining or a set point's MR
+list) and the periodic MR4 and oscillator reads. When the data has not returned in time, the
+sequence ends, ``INT_STATUS.MRR_TIMEOUT`` and ``STATUS.CH_BLOCKED`` are set, and the channel is
+held (both channels for a list) until the next controller reset, because a late MRR burst could
+otherwise be taken for port read data. A list MRR timeout also sets ``LIST_STATUS.ERR_CODE`` to
+5, without ``LIST_ERR``. In a switch's MR list it ends the switch as a handshake timeout does,
+except that ``PHY_TIMEOUT`` is not set. Recovery is a controller reset and the init list.

@@ -6,6 +6,7 @@
 module pdc_chan_arb (
   clk,
   rst_n,
+  tim,
   ch_init_done,
   ref_seq_ok,
   dfi_inflight,
@@ -50,6 +51,7 @@ module pdc_chan_arb (
 
 `include "pdc_params.vh"
 `include "pdc_dfi.vh"
+`include "pdc_regmap.vh"
 
   localparam [2:0] OWN_TRAFFIC = 3'd0;
   localparam [2:0] OWN_UPDATE  = 3'd1;
@@ -62,6 +64,7 @@ module pdc_chan_arb (
 
   input                         clk;
   input                         rst_n;
+  input  [PDC_TV_W-1:0]         tim;
   input                         ch_init_done;
   input                         ref_seq_ok;
   input                         dfi_inflight;
@@ -122,8 +125,13 @@ module pdc_chan_arb (
   reg  [PDC_BANK_W-1:0]         arb_cmd_bank;
   reg  [PDC_ROW_W-1:0]          arb_cmd_arg;
 
+  reg  [15:0]                   arb_srx_age;
+  reg                           arb_xsr_ok;
+
   wire                          arb_may_grant;
   wire                          arb_gfree_next;
+  wire                          arb_srx_sent;
+  wire [15:0]                   arb_txsr;
 
   // owner
   assign arb_may_grant = ch_init_done && ref_seq_ok && !gseq_req;
@@ -191,6 +199,30 @@ module pdc_chan_arb (
   assign own_refresh    = (arb_owner == OWN_TRAFFIC) && ch_init_done;
   assign ch_drained     = !dfi_inflight && !sch_pipe_busy;
 
+  // Exit spacing across a timing load. The timing engine times TXSR with the set that was
+  // active at the SRX, so a switch that loads a set with a longer TXSR soon after an SRX would
+  // send its own SRX too early. We hold every sequencer command until the TXSR of the set in
+  // force has passed since the last SRX. The command is picked at the earliest in the cycle it
+  // is shown and placed a cycle later, hence 2 * age + 1 nCK.
+  assign arb_srx_sent = seq_cmd_ready && (arb_cmd_op == PDC_OP_SRX);
+  assign arb_txsr     = tim[PDC_TV_TXSR_MSB:PDC_TV_TXSR_LSB];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arb_srx_age <= 16'hFFFF;
+      arb_xsr_ok  <= 1'b1;
+    end else begin
+      if (arb_srx_sent) begin
+        arb_srx_age <= 16'd1;
+      end else if (arb_srx_age != 16'hFFFF) begin
+        arb_srx_age <= arb_srx_age + 16'd1;
+      end
+      arb_xsr_ok <= !arb_srx_sent
+                 && (({1'b0, arb_srx_age[14:0], 1'b1} >= {1'b0, arb_txsr})
+                  || arb_srx_age[15]);
+    end
+  end
+
   // sequencer port mux
   always @(*) begin
     arb_cmd_valid = 1'b0;
@@ -220,7 +252,7 @@ module pdc_chan_arb (
     endcase
   end
 
-  assign seq_cmd_valid  = arb_cmd_valid;
+  assign seq_cmd_valid  = arb_cmd_valid && arb_xsr_ok;
   assign seq_cmd_op     = arb_cmd_op;
   assign seq_cmd_bank   = arb_cmd_bank;
   assign seq_cmd_arg    = arb_cmd_arg;

@@ -563,9 +563,15 @@ module pdc_channel (
   );
 
   // ownership and power
+  wire                          pwr_lp_timeout;
+  wire                          dfi_upd_timeout;
+
+  assign ch_phy_timeout = pwr_lp_timeout || dfi_upd_timeout;
+
   pdc_chan_arb u_chan_arb (
     .clk           (clk),
     .rst_n         (rst_n),
+    .tim           (tim),
     .ch_init_done  (ch_init_done),
     .ref_seq_ok    (ref_seq_ok),
     .dfi_inflight  (dfi_inflight),
@@ -641,7 +647,7 @@ module pdc_channel (
     .pwr_awake           (pwr_awake),
     .ch_pwr_state        (ch_pwr_state),
     .wake_lat            (wake_lat),
-    .pwr_timeout         (ch_phy_timeout),
+    .pwr_timeout         (pwr_lp_timeout),
     .dfi_lp_req          (dfi_lp_req),
     .dfi_lp_wakeup       (dfi_lp_wakeup),
     .dfi_lp_ack          (dfi_lp_ack),
@@ -679,6 +685,7 @@ module pdc_channel (
   ) u_dfi_if (
     .clk                 (clk),
     .rst_n               (rst_n),
+    .cfg                 (cfg),
     .tim                 (tim),
     .sch_cmd_valid_ph0   (sch_cmd_valid_ph0),
     .sch_cmd_op_ph0      (sch_cmd_op_ph0),
@@ -736,7 +743,8 @@ module pdc_channel (
     .dfi_phyupd_ack      (dfi_phyupd_ack),
     .dfi_upd_req         (dfi_upd_req),
     .arb_upd_gnt         (arb_upd_gnt),
-    .pwr_lowpower        (pwr_lowpower)
+    .pwr_lowpower        (pwr_lowpower),
+    .upd_timeout         (dfi_upd_timeout)
   );
 
 endmodule

@@ -10,6 +10,7 @@ module pdc_dfi_if #(
 ) (
   clk,
   rst_n,
+  cfg,
   tim,
   sch_cmd_valid_ph0,
   sch_cmd_op_ph0,
@@ -67,7 +68,8 @@ module pdc_dfi_if #(
   dfi_phyupd_ack,
   dfi_upd_req,
   arb_upd_gnt,
-  pwr_lowpower
+  pwr_lowpower,
+  upd_timeout
 );
 
 `include "pdc_params.vh"
@@ -90,9 +92,11 @@ module pdc_dfi_if #(
   localparam [1:0] UPD_IDLE = 2'd0;
   localparam [1:0] UPD_WAIT = 2'd1;
   localparam [1:0] UPD_ACK  = 2'd2;
+  localparam [1:0] UPD_LATE = 2'd3;
 
   input                         clk;
   input                         rst_n;
+  input  [PDC_CFG_W-1:0]        cfg;
   input  [PDC_TV_W-1:0]         tim;
 
   // scheduler command slots
@@ -165,6 +169,7 @@ module pdc_dfi_if #(
   output                        dfi_upd_req;
   input                         arb_upd_gnt;
   input                         pwr_lowpower;
+  output                        upd_timeout;
 
   // command registers
   reg                           cmd_valid_ph0_q;
@@ -544,6 +549,11 @@ module pdc_dfi_if #(
                      || wr_en_ph1_q;
 
   // PHY update
+  reg  [23:0]                   upd_count;
+  wire [23:0]                   upd_limit;
+
+  assign upd_limit = cfg[PDC_CFG_PHY_TIMEOUT_CYCLES_MSB:PDC_CFG_PHY_TIMEOUT_CYCLES_LSB];
+
   assign upd_drained = arb_upd_gnt
                     && !dfi_inflight
                     && !sch_pipe_busy
@@ -554,7 +564,10 @@ module pdc_dfi_if #(
     if (!rst_n) begin
       upd_state     <= UPD_IDLE;
       upd_low_power <= 1'b0;
+      upd_count     <= 24'd0;
     end else begin
+      upd_count <= (upd_state == UPD_ACK) ? upd_count + 24'd1 : 24'd0;
+
       case (upd_state)
         UPD_IDLE: begin
           if (dfi_phyupd_req) begin
@@ -572,18 +585,27 @@ module pdc_dfi_if #(
             upd_low_power <= 1'b0;
           end
         end
-        default: begin
+        UPD_ACK: begin
           if (!dfi_phyupd_req) begin
             upd_state     <= UPD_IDLE;
             upd_low_power <= 1'b0;
+          end else if ((upd_limit != 24'd0) && (upd_count >= upd_limit)) begin
+            upd_state <= UPD_LATE;
           end
+        end
+
+        // A PHY that overstays its update may still be moving the delays, so we keep the
+        // acknowledge and the channel until the next reset.
+        default: begin
+          upd_state <= UPD_LATE;
         end
       endcase
     end
   end
 
-  assign dfi_phyupd_ack = (upd_state == UPD_ACK);
+  assign dfi_phyupd_ack = (upd_state == UPD_ACK) || (upd_state == UPD_LATE);
   assign dfi_upd_req    = ((upd_state == UPD_WAIT) && !pwr_lowpower)
-                       || ((upd_state == UPD_ACK) && !upd_low_power);
+                       || (dfi_phyupd_ack && !upd_low_power);
+  assign upd_timeout    = (upd_state == UPD_LATE);
 
 endmodule

@@ -1,8 +1,8 @@
 // Set-point switch of both channels as one global sequence. We stop traffic, take both
 // channels once they are drained and free, put each device in self-refresh unless the power
 // manager already did, let pdc_maint run the target's MR list, do the PHY frequency handshake,
-// load the target timing bank and exit self-refresh. The channel's timing engine then enforces
-// TXSR and puts CAS ahead of the first column command, so traffic resumes as soon as we let go.
+// load the target timing bank and exit self-refresh. The channel arbiter and timing engine keep
+// TXSR and put CAS ahead of the first column command, so traffic resumes as soon as we let go.
 module pdc_freq_chg (
     input wire          clk,
     input wire          rst_n,
@@ -12,6 +12,7 @@ module pdc_freq_chg (
     input  wire       freq_req,
     input  wire [1:0] freq_target,
     input  wire       maint_busy,
+    input  wire [1:0] ch_init_done,
     output wire       fc_active,
 
     // global sequence, channel c in bit c
@@ -48,6 +49,7 @@ module pdc_freq_chg (
     output wire       freq_busy,
     output wire       ch_blocked,
     output wire       ev_freq_done,
+    output wire       ev_freq_err,
     output wire       ev_phy_timeout
 );
 
@@ -84,10 +86,19 @@ module pdc_freq_chg (
   reg         f_tim_load;
   reg         f_blocked;
   reg         f_done_q;
+  reg         f_err_q;
   reg         f_timeout_q;
 
   wire        cmd_idle = ((f_cmd_valid & ~gseq_cmd_ready) == 2'b00);
+  wire [ 1:0] init_done_next = f_init_done | (f_init_start & f_init_seen_low & dfi_init_complete);
   wire        timed_out = (phy_limit != 24'd0) && (f_count >= phy_limit);
+
+  // request check
+  wire        f_accept = (freq_target != 2'd3)
+                      && !f_pending
+                      && (f_state == F_IDLE)
+                      && !maint_busy
+                      && (&ch_init_done);
 
   // A channel that is already in self-refresh skips PREAB and SRE. Its SRX still passes the
   // timing engine, which holds it until TSR has elapsed since the entry.
@@ -119,21 +130,24 @@ module pdc_freq_chg (
       f_tim_load      <= 1'b0;
       f_blocked       <= 1'b0;
       f_done_q        <= 1'b0;
+      f_err_q         <= 1'b0;
       f_timeout_q     <= 1'b0;
     end else begin
       f_list_start <= 1'b0;
       f_tim_load   <= 1'b0;
       f_done_q     <= 1'b0;
+      f_err_q      <= 1'b0;
       f_timeout_q  <= 1'b0;
       f_cmd_valid  <= f_cmd_valid & ~gseq_cmd_ready;
 
-      // set point 3 does not exist, so such a request is dropped
-      if (freq_req && (freq_target != 2'd3) && !f_pending && (f_state == F_IDLE)) begin
+      if (freq_req && f_accept) begin
         f_pending <= 1'b1;
         f_target  <= freq_target;
       end
+      f_err_q <= freq_req && !f_accept;
 
       case (f_state)
+        // A list may have started in the cycle the request was taken
         F_IDLE: begin
           if (f_pending && !maint_busy) begin
             f_pending <= 1'b0;
@@ -181,11 +195,14 @@ module pdc_freq_chg (
           end
         end
 
+        // The target set is loaded as the last handshake completes, two cycles ahead of SRX,
+        // because the arbiters compare the SRX spacing against TXSR of the registered set.
         F_PHY: begin
           f_count         <= f_count + 24'd1;
           f_init_start    <= ~f_init_done;
           f_init_seen_low <= f_init_seen_low | (f_init_start & ~dfi_init_complete);
-          f_init_done     <= f_init_done | (f_init_start & f_init_seen_low & dfi_init_complete);
+          f_init_done     <= init_done_next;
+          f_tim_load      <= (&init_done_next) && !(&f_init_done) && !f_tim_load && !timed_out;
           if (&f_init_done) begin
             f_init_start <= 2'b00;
             f_state      <= F_LOAD;
@@ -197,7 +214,6 @@ module pdc_freq_chg (
         end
 
         F_LOAD: begin
-          f_tim_load  <= 1'b1;
           f_current   <= f_target;
           f_cmd_valid <= 2'b11;
           f_cmd_op    <= PDC_OP_SRX;
@@ -248,6 +264,7 @@ module pdc_freq_chg (
   assign freq_busy      = (f_state != F_IDLE) && (f_state != F_BLOCKED);
   assign ch_blocked     = f_blocked;
   assign ev_freq_done   = f_done_q;
+  assign ev_freq_err    = f_err_q;
   assign ev_phy_timeout = f_timeout_q;
 
 endmodule

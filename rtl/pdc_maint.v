@@ -63,6 +63,7 @@ module pdc_maint (
 
     // status and events
     output wire [ 1:0] ch_init_done,
+    output wire [ 1:0] ch_run,
     output wire        list_busy,
     output wire        ch_blocked,
     output wire [ 5:0] list_pc,
@@ -73,6 +74,7 @@ module pdc_maint (
     output wire        ev_list_done,
     output wire        ev_list_err,
     output wire        ev_phy_timeout,
+    output wire        ev_mrr_timeout,
     output wire        ev_retrain_done,
     output wire [ 1:0] ev_osc_drift
 );
@@ -86,6 +88,7 @@ module pdc_maint (
   wire [5:0] retrain_first = cfg[PDC_CFG_LIST_RETRAIN_START_MSB:PDC_CFG_LIST_RETRAIN_START_LSB];
   wire [6:0] retrain_len = cfg[PDC_CFG_LIST_RETRAIN_LEN_MSB:PDC_CFG_LIST_RETRAIN_LEN_LSB];
   wire [23:0] phy_limit = cfg[PDC_CFG_PHY_TIMEOUT_CYCLES_MSB:PDC_CFG_PHY_TIMEOUT_CYCLES_LSB];
+  wire [15:0] mrr_limit = cfg[PDC_CFG_MAINT_MRR_CYCLES_MSB:PDC_CFG_MAINT_MRR_CYCLES_LSB];
   wire [23:0] zq_interval = cfg[PDC_CFG_MAINT_ZQ_INTERVAL_MSB:PDC_CFG_MAINT_ZQ_INTERVAL_LSB];
   wire [23:0] mr4_interval = cfg[PDC_CFG_MAINT_MR4_INTERVAL_MSB:PDC_CFG_MAINT_MR4_INTERVAL_LSB];
   wire [23:0] osc_interval = cfg[PDC_CFG_MAINT_OSC_INTERVAL_MSB:PDC_CFG_MAINT_OSC_INTERVAL_LSB];
@@ -137,6 +140,8 @@ module pdc_maint (
   localparam [3:0] ERR_TYPE = 4'd1;
   localparam [3:0] ERR_OPCODE = 4'd2;
   localparam [3:0] ERR_TIMEOUT = 4'd3;
+  localparam [3:0] ERR_RESET_LOW = 4'd4;
+  localparam [3:0] ERR_MRR = 4'd5;
 
   reg  [ 3:0] l_state;
   reg  [ 1:0] l_mode;
@@ -161,6 +166,8 @@ module pdc_maint (
   reg         l_safe_step;
   reg  [ 1:0] l_init_ok;
   reg         l_blocked;
+  reg         l_pin_hold;
+  reg         l_mrr_late;
   reg  [ 5:0] l_last_pc;
   reg  [ 3:0] l_err_code;
   reg         init_pending;
@@ -175,6 +182,8 @@ module pdc_maint (
   reg  [ 1:0] rebase;
 
   wire        drift_retrain;
+  wire [ 1:0] mrr_stuck;
+  wire [ 1:0] mrr_late;
 
   // entry decode
   wire [ 3:0] e_type = l_entry[PDC_CL_TYPE_MSB:PDC_CL_TYPE_LSB];
@@ -199,6 +208,7 @@ module pdc_maint (
   end
 
   wire timed_out = (phy_limit != 24'd0) && (l_count >= phy_limit);
+  wire mrr_timed_out = (mrr_limit != 16'd0) && (l_count >= {8'd0, mrr_limit});
   wire list_start = (l_state == L_IDLE) && !fc_active && (init_pending || retrain_pending);
   wire [1:0] mrr_to_list = ch_mrr_valid & l_mrr_wait;
   wire [1:0]  mrr_issued  = (l_state == L_CMD && l_cmd_op == PDC_OP_MRR) ? (l_cmd_valid & gseq_cmd_ready)
@@ -229,6 +239,8 @@ module pdc_maint (
       l_safe_step     <= 1'b0;
       l_init_ok       <= 2'b00;
       l_blocked       <= 1'b0;
+      l_pin_hold      <= 1'b0;
+      l_mrr_late      <= 1'b0;
       l_last_pc       <= 6'd0;
       l_err_code      <= 4'd0;
       init_pending    <= 1'b0;
@@ -249,6 +261,7 @@ module pdc_maint (
       ev_err_q     <= 1'b0;
       ev_timeout_q <= 1'b0;
       ev_retrain_q <= 1'b0;
+      l_mrr_late   <= 1'b0;
       rebase       <= 2'b00;
 
       // requests wait here while another global sequence runs
@@ -369,13 +382,17 @@ module pdc_maint (
           end
         end
 
+        // Missing MRR data leaves the read tags out of step, so the channels stay held
+        // until reset and a late burst still lands here.
         L_MRR: begin
           l_count <= l_count + 24'd1;
           if ((l_mrr_wait & ~ch_mrr_valid) == 2'b00) begin
             l_state <= L_NEXT;
-          end else if (timed_out) begin
-            l_err_code <= ERR_TIMEOUT;
-            l_state    <= L_ERR;
+          end else if (mrr_timed_out) begin
+            l_err_code <= ERR_MRR;
+            l_mrr_late <= 1'b1;
+            sp_err_q   <= (l_mode == MODE_SP);
+            l_state    <= L_BLOCKED;
           end
         end
 
@@ -422,15 +439,23 @@ module pdc_maint (
           l_state <= L_FETCH;
         end
 
+        // A list that leaves the reset pin low keeps traffic and refresh off the channels
+        // until a later list ends cleanly with the pin high.
         L_END: begin
           case (l_mode)
             MODE_INIT: begin
-              l_init_ok <= 2'b11;
-              ev_done_q <= 1'b1;
-              rebase    <= 2'b11;
+              l_init_ok  <= 2'b11;
+              l_pin_hold <= !l_reset_n;
+              ev_done_q  <= l_reset_n;
+              ev_err_q   <= !l_reset_n;
+              l_err_code <= l_reset_n ? 4'd0 : ERR_RESET_LOW;
+              rebase     <= 2'b11;
             end
             MODE_RETRAIN: begin
-              ev_retrain_q <= 1'b1;
+              l_pin_hold   <= !l_reset_n;
+              ev_retrain_q <= l_reset_n;
+              ev_err_q     <= !l_reset_n;
+              l_err_code   <= l_reset_n ? 4'd0 : ERR_RESET_LOW;
               rebase       <= 2'b11;
             end
             default: begin
@@ -508,13 +533,15 @@ module pdc_maint (
   assign dfi_ctrlupd_req = l_upd_req;
   assign dfi_reset_n     = {2{l_reset_n}};
   assign ch_init_done    = l_init_ok;
+  assign ch_run          = l_init_ok & ~({2{l_pin_hold || !l_reset_n}} | mrr_stuck);
   assign list_busy       = (l_state != L_IDLE) && (l_mode != MODE_SP);
-  assign ch_blocked      = l_blocked;
+  assign ch_blocked      = l_blocked || (|mrr_stuck);
   assign list_pc         = l_last_pc;
   assign list_err_code   = l_err_code;
   assign ev_list_done    = ev_done_q;
   assign ev_list_err     = ev_err_q;
   assign ev_phy_timeout  = ev_timeout_q;
+  assign ev_mrr_timeout  = l_mrr_late || (|mrr_late);
   assign ev_retrain_done = ev_retrain_q;
 
   // MRR results of the list
@@ -564,6 +591,7 @@ module pdc_maint (
   localparam [2:0] P_WAIT = 3'd3;
   localparam [2:0] P_DATA = 3'd4;
   localparam [2:0] P_CHECK = 3'd5;
+  localparam [2:0] P_STUCK = 3'd6;
 
   localparam [1:0] TASK_ZQ = 2'd0;
   localparam [1:0] TASK_MR4 = 2'd1;
@@ -600,8 +628,10 @@ module pdc_maint (
       reg  [ 2:0] mr4_code_q;
       reg         drift_q;
       reg         retrain_q;
+      reg  [15:0] p_count;
+      reg         p_late_q;
 
-      wire        run_ok = l_init_ok[gc] && !l_blocked;
+      wire        run_ok = ch_run[gc] && !l_blocked;
       wire        mrr_in = ch_mrr_valid[gc] && !l_mrr_wait[gc];
       wire [ 7:0] mrr_byte = ch_mrr_data[gc*8+:8];
       wire [15:0] drift = (p_osc >= p_base) ? (p_osc - p_base) : (p_base - p_osc);
@@ -661,10 +691,13 @@ module pdc_maint (
           mr4_code_q  <= 3'd0;
           drift_q     <= 1'b0;
           retrain_q   <= 1'b0;
+          p_count     <= 16'd0;
+          p_late_q    <= 1'b0;
         end else begin
           mr4_valid_q <= 1'b0;
           drift_q     <= 1'b0;
           retrain_q   <= 1'b0;
+          p_late_q    <= 1'b0;
 
           if (!run_ok) begin
             zq_due  <= 1'b0;
@@ -760,9 +793,18 @@ module pdc_maint (
             end
 
             P_DATA: begin
+              p_count <= p_count + 16'd1;
               if (p_expect_next == 2'd0) begin
+                p_count <= 16'd0;
                 p_state <= (p_task == TASK_OSC) ? P_CHECK : P_IDLE;
+              end else if ((mrr_limit != 16'd0) && (p_count >= mrr_limit)) begin
+                p_late_q <= 1'b1;
+                p_state  <= P_STUCK;
               end
+            end
+
+            P_STUCK: begin
+              p_state <= P_STUCK;
             end
 
             P_CHECK: begin
@@ -792,6 +834,8 @@ module pdc_maint (
       assign ch_mr4_code[gc*3+:3]    = mr4_code_q;
       assign ev_osc_drift[gc]        = drift_q;
       assign drift_retrain_ch[gc]    = retrain_q;
+      assign mrr_stuck[gc]           = (p_state == P_STUCK);
+      assign mrr_late[gc]            = p_late_q;
     end
   endgenerate
 

@@ -182,6 +182,7 @@ module pdc_power #(
   wire [11:0]                   lat_sr_stop_next;
   wire [11:0]                   lat_ds_next;
 
+  wire                          queues_empty;
   wire                          idle;
   wire                          want_sr;
   wire                          want_pd;
@@ -271,8 +272,10 @@ module pdc_power #(
     end
   end
 
-  // idle time
-  assign idle = ch_init_done && sched_idle && !adm_pending && !pseq_req && !gseq_req;
+  // Idle time counts cycles with empty queues. Refresh is left out on purpose, because at a
+  // slow set point a REFpb comes more often than PWR_PD_IDLE and would keep the count at zero.
+  assign queues_empty = (rdq_count == {RC{1'b0}}) && (wrq_count == {WC{1'b0}}) && !adm_pending;
+  assign idle         = ch_init_done && queues_empty && !pseq_req && !gseq_req;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -290,8 +293,8 @@ module pdc_power #(
     end
   end
 
-  assign want_sr = idle && ok_sr && (pwr_sr_due || ch_sr_req);
-  assign want_pd = idle && ok_pd && !ref_due && pwr_pd_due;
+  assign want_sr = idle && sched_idle && ok_sr && (pwr_sr_due || ch_sr_req);
+  assign want_pd = idle && sched_idle && ok_pd && !ref_due && pwr_pd_due;
 
   // The scheduler is busy with our own commands during entry, so sched_idle cannot tell us
   // about new traffic there. The queue counts can.

@@ -47,7 +47,7 @@ module pdc_regs (
     input wire [3:0] list_err_code,
 
     // interrupt events, one pulse per INT_STATUS bit
-    input  wire [10:0] int_event,
+    input  wire [12:0] int_event,
     output wire        irq,
 
     // mode-register reads of the command list
@@ -163,7 +163,8 @@ module pdc_regs (
     | cfg_field(PDC_CFG_LIST_SP2_LEN_MSB, PDC_CFG_LIST_SP2_LEN_LSB)
     | cfg_field(PDC_CFG_LIST_RETRAIN_START_MSB, PDC_CFG_LIST_RETRAIN_START_LSB)
     | cfg_field(PDC_CFG_LIST_RETRAIN_LEN_MSB, PDC_CFG_LIST_RETRAIN_LEN_LSB)
-    | cfg_field(PDC_CFG_PHY_TIMEOUT_CYCLES_MSB, PDC_CFG_PHY_TIMEOUT_CYCLES_LSB);
+    | cfg_field(PDC_CFG_PHY_TIMEOUT_CYCLES_MSB, PDC_CFG_PHY_TIMEOUT_CYCLES_LSB)
+    | cfg_field(PDC_CFG_MAINT_MRR_CYCLES_MSB, PDC_CFG_MAINT_MRR_CYCLES_LSB);
 
   localparam [PDC_CFG_W-1:0] CFG_RESET =
       cfg_word(PDC_REG_MAP_CTRL, PDC_RST_MAP_CTRL)

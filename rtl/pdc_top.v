@@ -146,7 +146,7 @@ module pdc_top (
   wire                 ctrl_retrain_req;
   wire                 ctrl_deep_sleep;
   wire                 ctrl_sr_req;
-  wire [         10:0] int_event;
+  wire [         12:0] int_event;
 
   pdc_apb_cdc u_apb_cdc (
       .pclk     (pclk),
@@ -179,6 +179,7 @@ module pdc_top (
   reg  [ 1:0] ch_phy_timeout_seen;
   wire        ch_lp_timeout_event;
   wire [ 1:0] ch_init_done;
+  wire [ 1:0] ch_run;
   wire [ 1:0] arb_gfree;
   wire [ 1:0] ch_drained;
   wire [ 1:0] gseq_cmd_ready;
@@ -221,6 +222,7 @@ module pdc_top (
   wire        ev_list_done;
   wire        ev_list_err;
   wire        maint_ev_timeout;
+  wire        maint_ev_mrr_timeout;
   wire        ev_retrain_done;
   wire [ 1:0] ev_osc_drift;
 
@@ -240,6 +242,7 @@ module pdc_top (
   wire        freq_busy;
   wire        fc_blocked;
   wire        ev_freq_done;
+  wire        ev_freq_err;
   wire        fc_ev_timeout;
 
   // low-power handshake timeouts of the channels
@@ -251,6 +254,8 @@ module pdc_top (
   assign ch_lp_timeout_event = |(ch_phy_timeout & ~ch_phy_timeout_seen);
 
   assign int_event = {
+    maint_ev_mrr_timeout,
+    ev_freq_err,
     ev_retrain_done,
     ev_osc_drift,
     ch_mr4_alarm,
@@ -343,6 +348,7 @@ module pdc_top (
       .dfi_ctrlupd_ack  (dfi_ctrlupd_ack),
       .dfi_reset_n      (dfi_reset_n),
       .ch_init_done     (ch_init_done),
+      .ch_run           (ch_run),
       .list_busy        (list_busy),
       .ch_blocked       (maint_blocked),
       .list_pc          (list_pc),
@@ -353,6 +359,7 @@ module pdc_top (
       .ev_list_done     (ev_list_done),
       .ev_list_err      (ev_list_err),
       .ev_phy_timeout   (maint_ev_timeout),
+      .ev_mrr_timeout   (maint_ev_mrr_timeout),
       .ev_retrain_done  (ev_retrain_done),
       .ev_osc_drift     (ev_osc_drift)
   );
@@ -364,6 +371,7 @@ module pdc_top (
       .freq_req         (ctrl_freq_req),
       .freq_target      (ctrl_freq_target),
       .maint_busy       (list_busy),
+      .ch_init_done     (ch_run),
       .fc_active        (fc_active),
       .gseq_req         (fc_gseq_req),
       .gseq_freq        (fc_gseq_freq),
@@ -390,6 +398,7 @@ module pdc_top (
       .freq_busy        (freq_busy),
       .ch_blocked       (fc_blocked),
       .ev_freq_done     (ev_freq_done),
+      .ev_freq_err      (ev_freq_err),
       .ev_phy_timeout   (fc_ev_timeout)
   );
 
@@ -700,7 +709,7 @@ module pdc_top (
           .ch_fwd_slot         (ch_fwd_slot[gc*5+:5]),
           .ch_fwd_data         (ch_fwd_data[gc*256+:256]),
           .qos_over            (qos_over),
-          .ch_init_done        (ch_init_done[gc]),
+          .ch_init_done        (ch_run[gc]),
           .ch_idle             (ch_idle[gc]),
           .ch_pwr_state        (ch_pwr_state[gc*4+:4]),
           .ch_wake_lat         (unused_wake_lat[gc*12+:12]),

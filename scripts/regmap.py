@@ -30,8 +30,9 @@ REGS = [
                              ("CH0_POWER", 11, 8), ("CH1_POWER", 15, 12)]),
     ("INT_STATUS", 0x00C, "w1c", [("LIST_DONE", 0, 0), ("LIST_ERR", 1, 1), ("FREQ_DONE", 2, 2),
                                   ("PHY_TIMEOUT", 3, 3), ("REF_OVERFLOW", 5, 4), ("MR4_ALARM", 7, 6),
-                                  ("OSC_DRIFT", 9, 8), ("RETRAIN_DONE", 10, 10)]),
-    ("INT_ENABLE", 0x010, "rw", [("MASK", 10, 0)]),
+                                  ("OSC_DRIFT", 9, 8), ("RETRAIN_DONE", 10, 10), ("FREQ_ERR", 11, 11),
+                                  ("MRR_TIMEOUT", 12, 12)]),
+    ("INT_ENABLE", 0x010, "rw", [("MASK", 12, 0)]),
     ("MRR_DATA0", 0x014, "ro", [("DATA", 7, 0), ("MA", 15, 8), ("VALID", 31, 31)]),
     ("MRR_DATA1", 0x018, "ro", [("DATA", 7, 0), ("MA", 15, 8), ("VALID", 31, 31)]),
     ("LIST_STATUS", 0x01C, "ro", [("PC", 5, 0), ("ERR_CODE", 11, 8)]),
@@ -68,6 +69,7 @@ REGS = [
     ("LIST_SP2", 0x0AC, "rw", [("START", 5, 0), ("LEN", 14, 8)]),
     ("LIST_RETRAIN", 0x0B0, "rw", [("START", 5, 0), ("LEN", 14, 8)]),
     ("PHY_TIMEOUT", 0x0B4, "rw", [("CYCLES", 23, 0)]),
+    ("MAINT_MRR", 0x0B8, "rw", [("CYCLES", 15, 0)]),
 ]
 TIMING_BANKS = [("TBANK0", 0x100, "rw"), ("TBANK1", 0x140, "rw"), ("TBANK2", 0x180, "rw"),
                 ("TACTIVE", 0x1C0, "ro")]

@@ -27,6 +27,7 @@ module pdc_dfi_if_chk #(
   input logic             dfi_inflight,
   input logic             dfi_phyupd_req,
   input logic             dfi_phyupd_ack,
+  input logic             upd_timeout,
   input logic             arb_upd_gnt,
   input logic             pwr_lowpower,
   input logic             upd_low_power,
@@ -224,8 +225,16 @@ module pdc_dfi_if_chk #(
     else $error("PHY update acknowledge dropped while the request is high");
 
   a_upd_ack_release: assert property (@(posedge clk) disable iff (!rst_n)
-    dfi_phyupd_ack && !dfi_phyupd_req |=> !dfi_phyupd_ack)
+    dfi_phyupd_ack && !dfi_phyupd_req && !upd_timeout |=> !dfi_phyupd_ack)
     else $error("PHY update acknowledge held after the request fell");
+
+  a_upd_late_kept: assert property (@(posedge clk) disable iff (!rst_n)
+    upd_timeout |=> upd_timeout && dfi_phyupd_ack)
+    else $error("PHY update timeout released without a reset");
+
+  a_upd_late_needs_ack: assert property (@(posedge clk) disable iff (!rst_n)
+    $rose(upd_timeout) |-> $past(dfi_phyupd_ack && dfi_phyupd_req))
+    else $error("PHY update timeout without an acknowledged request");
 
   a_upd_quiet: assert property (@(posedge clk) disable iff (!rst_n)
     dfi_phyupd_ack && !upd_low_power |-> !dfi_cmd_valid_ph0 && !dfi_cmd_valid_ph1
@@ -263,6 +272,7 @@ bind pdc_dfi_if pdc_dfi_if_chk #(
   .dfi_inflight        (dfi_inflight),
   .dfi_phyupd_req      (dfi_phyupd_req),
   .dfi_phyupd_ack      (dfi_phyupd_ack),
+  .upd_timeout         (upd_timeout),
   .arb_upd_gnt         (arb_upd_gnt),
   .pwr_lowpower        (pwr_lowpower),
   .upd_low_power       (upd_low_power),

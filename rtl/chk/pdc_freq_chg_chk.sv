@@ -14,6 +14,9 @@ module pdc_freq_chg_chk (
     input logic       tim_load,
     input logic       list_start,
     input logic       maint_busy,
+    input logic       freq_req,
+    input logic [1:0] freq_target,
+    input logic       ev_freq_err,
     input logic       ev_freq_done
 );
 
@@ -44,6 +47,10 @@ module pdc_freq_chg_chk (
   a_list_owned :
   assert property (@(posedge clk) disable iff (!rst_n) list_start |-> &gseq_own)
   else $error("MR list started without owning the channels");
+
+  a_refuse_target3 :
+  assert property (@(posedge clk) disable iff (!rst_n) freq_req && (freq_target == 2'd3) |=> ev_freq_err)
+  else $error("FREQ_REQ to set point 3 not refused");
 
   a_done_released :
   assert property (@(posedge clk) disable iff (!rst_n) ev_freq_done |-> !(|gseq_own))
@@ -87,5 +94,8 @@ bind pdc_freq_chg pdc_freq_chg_chk u_pdc_freq_chg_chk (
     .tim_load      (tim_load),
     .list_start    (list_start),
     .maint_busy    (maint_busy),
+    .freq_req      (freq_req),
+    .freq_target   (freq_target),
+    .ev_freq_err   (ev_freq_err),
     .ev_freq_done  (ev_freq_done)
 );

@@ -4,9 +4,9 @@ module pdc_regs_chk (
     input logic        rst_n,
     input logic        reg_req,
     input logic        reg_ack,
-    input logic [10:0] int_status,
-    input logic [10:0] int_enable,
-    input logic [10:0] int_event,
+    input logic [12:0] int_status,
+    input logic [12:0] int_enable,
+    input logic [12:0] int_event,
     input logic        irq,
     input logic        load_pending,
     input logic [ 1:0] ch_idle

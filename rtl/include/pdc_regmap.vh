@@ -41,6 +41,7 @@ localparam [11:0] PDC_REG_LIST_SP1 = 12'hA8;
 localparam [11:0] PDC_REG_LIST_SP2 = 12'hAC;
 localparam [11:0] PDC_REG_LIST_RETRAIN = 12'hB0;
 localparam [11:0] PDC_REG_PHY_TIMEOUT = 12'hB4;
+localparam [11:0] PDC_REG_MAINT_MRR = 12'hB8;
 localparam [11:0] PDC_REG_TBANK0 = 12'h100;
 localparam [11:0] PDC_REG_TBANK1 = 12'h140;
 localparam [11:0] PDC_REG_TBANK2 = 12'h180;
@@ -108,7 +109,11 @@ localparam integer PDC_INT_STATUS_OSC_DRIFT_MSB = 9;
 localparam integer PDC_INT_STATUS_OSC_DRIFT_LSB = 8;
 localparam integer PDC_INT_STATUS_RETRAIN_DONE_MSB = 10;
 localparam integer PDC_INT_STATUS_RETRAIN_DONE_LSB = 10;
-localparam integer PDC_INT_ENABLE_MASK_MSB = 10;
+localparam integer PDC_INT_STATUS_FREQ_ERR_MSB = 11;
+localparam integer PDC_INT_STATUS_FREQ_ERR_LSB = 11;
+localparam integer PDC_INT_STATUS_MRR_TIMEOUT_MSB = 12;
+localparam integer PDC_INT_STATUS_MRR_TIMEOUT_LSB = 12;
+localparam integer PDC_INT_ENABLE_MASK_MSB = 12;
 localparam integer PDC_INT_ENABLE_MASK_LSB = 0;
 localparam integer PDC_MRR_DATA0_DATA_MSB = 7;
 localparam integer PDC_MRR_DATA0_DATA_LSB = 0;
@@ -254,6 +259,8 @@ localparam integer PDC_LIST_RETRAIN_LEN_MSB = 14;
 localparam integer PDC_LIST_RETRAIN_LEN_LSB = 8;
 localparam integer PDC_PHY_TIMEOUT_CYCLES_MSB = 23;
 localparam integer PDC_PHY_TIMEOUT_CYCLES_LSB = 0;
+localparam integer PDC_MAINT_MRR_CYCLES_MSB = 15;
+localparam integer PDC_MAINT_MRR_CYCLES_LSB = 0;
 
 // timing bank words and fields
 localparam [11:0] PDC_TIM_T0 = 12'h0;
@@ -471,6 +478,8 @@ localparam integer PDC_CFG_LIST_RETRAIN_LEN_MSB = 1166;
 localparam integer PDC_CFG_LIST_RETRAIN_LEN_LSB = 1160;
 localparam integer PDC_CFG_PHY_TIMEOUT_CYCLES_MSB = 1207;
 localparam integer PDC_CFG_PHY_TIMEOUT_CYCLES_LSB = 1184;
+localparam integer PDC_CFG_MAINT_MRR_CYCLES_MSB = 1231;
+localparam integer PDC_CFG_MAINT_MRR_CYCLES_LSB = 1216;
 
 // active timing vector: the timing words as one flat bus
 localparam integer PDC_TV_W = 352;

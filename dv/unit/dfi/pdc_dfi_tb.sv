@@ -8,12 +8,15 @@ module pdc_dfi_tb;
 
   pdc_dfi_tb_if vif (.clk(clk));
 
+  wire unused_upd_timeout;
+
   pdc_dfi_if #(
     .WRQ_DEPTH(32),
     .TAG_DEPTH(64)
   ) u_dfi (
     .clk                 (clk),
     .rst_n               (vif.rst_n),
+    .cfg                 ('0),
     .tim                 (vif.tim),
     .sch_cmd_valid_ph0   (vif.sch_valid[0]),
     .sch_cmd_op_ph0      (vif.sch_op[0]),
@@ -71,7 +74,8 @@ module pdc_dfi_tb;
     .dfi_phyupd_ack      (vif.phyupd_ack),
     .dfi_upd_req         (vif.upd_req),
     .arb_upd_gnt         (vif.upd_gnt),
-    .pwr_lowpower        (vif.lowpower)
+    .pwr_lowpower        (vif.lowpower),
+    .upd_timeout         (unused_upd_timeout)
   );
 
   pdc_wr_buf #(

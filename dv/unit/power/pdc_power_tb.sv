@@ -93,6 +93,7 @@ module pdc_power_tb;
   pdc_chan_arb u_arb (
     .clk           (clk),
     .rst_n         (vif.rst_n),
+    .tim           (vif.tim),
     .ch_init_done  (vif.init_done),
     .ref_seq_ok    (vif.ref_seq_ok),
     .dfi_inflight  (dfi_inflight),
@@ -138,6 +139,7 @@ module pdc_power_tb;
   pdc_dfi_if u_dfi (
     .clk                 (clk),
     .rst_n               (vif.rst_n),
+    .cfg                 (vif.cfg),
     .tim                 (vif.tim),
     .sch_cmd_valid_ph0   (1'b0),
     .sch_cmd_op_ph0      (5'd0),
@@ -195,7 +197,8 @@ module pdc_power_tb;
     .dfi_phyupd_ack      (vif.phyupd_ack),
     .dfi_upd_req         (dfi_upd_req),
     .arb_upd_gnt         (arb_upd_gnt),
-    .pwr_lowpower        (pwr_lowpower)
+    .pwr_lowpower        (pwr_lowpower),
+    .upd_timeout         (vif.upd_timeout)
   );
 
   assign vif.pwr_gnt = arb_pwr_gnt;

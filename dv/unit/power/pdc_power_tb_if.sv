@@ -44,6 +44,7 @@ interface pdc_power_tb_if (
   logic [3:0]    pwr_state;
   logic [11:0]   wake_lat;
   logic          pwr_timeout;
+  logic          upd_timeout;
   logic          lp_req;
   logic [3:0]    lp_wakeup;
   logic          lp_ack;

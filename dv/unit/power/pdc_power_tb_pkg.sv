@@ -25,6 +25,8 @@ package pdc_power_tb_pkg;
   localparam int TIM_TXP           = 7 * 32 + 8;
   localparam int TIM_TXSR          = 8 * 32;
   localparam int TIM_TXDSM         = 8 * 32 + 16;
+  localparam int TIM_TCKE          = 7 * 32 + 16;
+  localparam int TIM_TSR           = 7 * 32 + 24;
 
   // wake latency added for a stopped clock (restart, 2 cycles, and the lp handshake)
   localparam int CLOCK_WAKE = 4;
@@ -487,7 +489,203 @@ package pdc_power_tb_pkg;
       endcase
     endfunction
 
+    // Directed cases. The sequencer stand-in takes every command in the cycle it is shown, so
+    // command spacing in cycles is that of the design.
+    longint       d_cycle;
+    bit [4:0]     d_op[$];
+    longint       d_at[$];
+
+    task d_step();
+      @(negedge vif.clk);
+      d_cycle++;
+      vif.seq_ready = 1'b0;
+      vif.lp_ack = vif.lp_req;
+      if (vif.seq_valid && !vif.clk_disable) begin
+        d_op.push_back(vif.seq_op);
+        d_at.push_back(d_cycle);
+        if (trace) $display("TRACE %0d op %0d power %0b", d_cycle, vif.seq_op, vif.pwr_gnt);
+        vif.seq_ready = 1'b1;
+      end
+    endtask
+
+    task d_steps(int n);
+      repeat (n) d_step();
+    endtask
+
+    function int d_find(bit [4:0] op, int from);
+      for (int i = from; i < d_op.size(); i++) if (d_op[i] == op) return i;
+      return -1;
+    endfunction
+
+    task d_setup(int pd, int sr, int xsr);
+      vif.rst_n = 1'b0;
+      vif.init_done = 1'b0;
+      vif.sched_idle = 1'b1;
+      vif.adm_pending = 1'b0;
+      vif.rdq_count = '0;
+      vif.wrq_count = '0;
+      vif.ref_due = 1'b0;
+      vif.ref_seq_ok = 1'b1;
+      vif.pipe_busy = 1'b0;
+      vif.seq_ready = 1'b0;
+      vif.sr_req = 1'b0;
+      vif.deep_req = 1'b0;
+      vif.pseq_req = 1'b0;
+      vif.pseq_valid = 1'b0;
+      vif.pseq_op = '0;
+      vif.gseq_req = 1'b0;
+      vif.gseq_freq = 1'b0;
+      vif.gseq_stop = 1'b0;
+      vif.gseq_own = 1'b0;
+      vif.gseq_valid = 1'b0;
+      vif.gseq_op = '0;
+      vif.lp_ack = 1'b0;
+      vif.phyupd_req = 1'b0;
+      vif.cfg = '0;
+      vif.cfg[CFG_PD_IDLE+:16] = 16'(pd);
+      vif.cfg[CFG_SR_IDLE+:24] = 24'(sr);
+      vif.cfg[CFG_PHY_TIMEOUT+:24] = 24'd30;
+      vif.tim = '0;
+      vif.tim[TIM_TXP+:8] = 8'd6;
+      vif.tim[TIM_TXSR+:16] = 16'(xsr);
+      vif.tim[TIM_TXDSM+:16] = 16'd40;
+      vif.tim[TIM_TCKE+:8] = 8'd6;
+      vif.tim[TIM_TSR+:8] = 8'd10;
+      repeat (5) @(negedge vif.clk);
+      vif.rst_n = 1'b1;
+      repeat (3) @(negedge vif.clk);
+      vif.init_done = 1'b1;
+      d_cycle = 0;
+      d_op.delete();
+      d_at.delete();
+    endtask
+
+    // Power-down that runs into the self-refresh idle time goes on from PDX to PREAB in the
+    // next cycle, with the grant kept.
+    task d_pd_to_sr();
+      int pdx;
+      d_setup(20, 150, 60);
+      d_steps(400);
+      pdx = d_find(OP_PDX, 0);
+      if (d_find(OP_PDE, 0) < 0) error(d_cycle, "no power-down entry");
+      if (pdx < 0 || pdx + 2 >= d_op.size()) begin
+        error(d_cycle, "no exit from power-down into self-refresh");
+      end else begin
+        if (d_op[pdx+1] != OP_PREAB || d_op[pdx+2] != OP_SRE) error(d_cycle, $sformatf(
+            "after PDX ops %0d %0d, expected PREAB SRE", d_op[pdx+1], d_op[pdx+2]));
+        if (d_at[pdx+1] != d_at[pdx] + 1) error(d_cycle, $sformatf(
+            "PREAB %0d cycles after PDX, expected the next cycle", d_at[pdx+1] - d_at[pdx]));
+      end
+      if (vif.pwr_state != 4'd2) error(d_cycle, $sformatf("power state %0d, expected 2", vif.pwr_state));
+    endtask
+
+    // A new request while PREAB is out cancels the entry, after PDE the exit follows TCKE.
+    task d_entry_abort();
+      int pde;
+      int pdx;
+      d_setup(20, 0, 60);
+      while (d_find(OP_PREAB, 0) < 0 && d_cycle < 200) d_step();
+      vif.adm_pending = 1'b1;
+      vif.rdq_count = 6'd1;
+      vif.sched_idle = 1'b0;
+      d_steps(20);
+      if (d_find(OP_PDE, 0) >= 0) error(d_cycle, "PDE sent after a request met the PREAB");
+      if (!vif.own_traffic) error(d_cycle, "traffic not resumed after an aborted entry");
+      vif.adm_pending = 1'b0;
+      vif.rdq_count = 6'd0;
+      vif.sched_idle = 1'b1;
+      while (d_find(OP_PDE, 0) < 0 && d_cycle < 400) d_step();
+      pde = d_find(OP_PDE, 0);
+      vif.adm_pending = 1'b1;
+      vif.rdq_count = 6'd1;
+      vif.sched_idle = 1'b0;
+      d_steps(40);
+      pdx = d_find(OP_PDX, 0);
+      if (pde < 0 || pdx < 0) begin
+        error(d_cycle, "no PDE and PDX around a request after the entry");
+      end else if (d_at[pdx] - d_at[pde] > 3 + 2 + 3 + 4) begin
+        error(d_cycle, $sformatf("PDX %0d cycles after PDE with a request waiting", d_at[pdx] - d_at[pde]));
+      end
+    endtask
+
+    // An acknowledged PHY update held past PHY_TIMEOUT blocks the channel until reset.
+    task d_upd_timeout();
+      longint acked;
+      d_setup(0, 0, 60);
+      vif.adm_pending = 1'b1;
+      vif.rdq_count = 6'd1;
+      vif.sched_idle = 1'b0;
+      d_steps(10);
+      vif.phyupd_req = 1'b1;
+      while (!vif.phyupd_ack && d_cycle < 100) d_step();
+      acked = d_cycle;
+      while (!vif.upd_timeout && d_cycle < 200) d_step();
+      if (!vif.upd_timeout) error(d_cycle, "no timeout for a PHY update held too long");
+      else if (d_cycle - acked < 30) error(d_cycle, $sformatf("update timeout after %0d cycles, limit 30", d_cycle - acked));
+      vif.phyupd_req = 1'b0;
+      d_steps(50);
+      if (!vif.phyupd_ack) error(d_cycle, "acknowledge dropped after an update timeout");
+      if (!vif.upd_timeout) error(d_cycle, "update timeout fell without a reset");
+      if (vif.own_traffic) error(d_cycle, "traffic allowed after an update timeout");
+    endtask
+
+    // A global sequence after a power SRX keeps TXSR of a set loaded after that SRX.
+    task d_txsr_load();
+      int srx;
+      int first;
+      d_setup(0, 30, 40);
+      d_steps(200);
+      if (vif.pwr_state != 4'd2) error(d_cycle, "no self-refresh entry");
+      vif.adm_pending = 1'b1;
+      vif.rdq_count = 6'd1;
+      vif.sched_idle = 1'b0;
+      while (d_find(OP_SRX, 0) < 0 && d_cycle < 400) d_step();
+      srx = d_find(OP_SRX, 0);
+      vif.tim[TIM_TXSR+:16] = 16'd200;
+      vif.gseq_req = 1'b1;
+      vif.gseq_stop = 1'b1;
+      vif.gseq_freq = 1'b1;
+      vif.adm_pending = 1'b0;
+      vif.rdq_count = 6'd0;
+      vif.sched_idle = 1'b1;
+      while (!(vif.gfree && vif.drained) && d_cycle < 600) d_step();
+      d_step();
+      vif.gseq_own = 1'b1;
+      vif.gseq_op = OP_PREAB;
+      vif.gseq_valid = 1'b1;
+      while (!vif.gseq_ready && d_cycle < 900) d_step();
+      vif.gseq_valid = 1'b0;
+      first = d_op.size() - 1;
+      if (srx < 0 || first <= srx) begin
+        error(d_cycle, "no SRX and global command");
+      end else if (2 * (d_at[first] - d_at[srx]) < 200) begin
+        error(d_cycle, $sformatf("global command %0d nCK after SRX, TXSR 200", 2 * (d_at[first] - d_at[srx])));
+      end
+      d_step();
+      vif.gseq_own = 1'b0;
+      vif.gseq_req = 1'b0;
+      vif.gseq_stop = 1'b0;
+      vif.gseq_freq = 1'b0;
+    endtask
+
+    task run_directed(string which);
+      case (which)
+        "pd_to_sr": d_pd_to_sr();
+        "entry_abort": d_entry_abort();
+        "upd_timeout": d_upd_timeout();
+        "txsr_load": d_txsr_load();
+        default: error(-1, {"unknown directed case ", which});
+      endcase
+      if (errors == 0) $display("TEST PASSED");
+      else $display("TEST FAILED with %0d errors", errors);
+    endtask
+
     task run();
+      string which;
+      if ($value$plusargs("directed=%s", which)) begin
+        run_directed(which);
+        return;
+      end
       vif.rst_n = 1'b0;
       vif.init_done = 1'b0;
       vif.sched_idle = 1'b1;

@@ -45,6 +45,7 @@ interface pdc_maint_if (
   logic [   1:0] dfi_ctrlupd_ack;
   logic [   1:0] dfi_reset_n;
   logic [   1:0] ch_init_done;
+  logic [   1:0] ch_run;
   logic          list_busy;
   logic          ch_blocked;
   logic [   5:0] list_pc;
@@ -55,6 +56,7 @@ interface pdc_maint_if (
   logic          ev_list_done;
   logic          ev_list_err;
   logic          ev_phy_timeout;
+  logic          ev_mrr_timeout;
   logic          ev_retrain_done;
   logic [   1:0] ev_osc_drift;
 
@@ -69,6 +71,7 @@ interface pdc_maint_if (
   logic          freq_busy;
   logic          fc_blocked;
   logic          ev_freq_done;
+  logic          ev_freq_err;
   logic          fc_ev_timeout;
   logic [   1:0] maint_own;
   logic [   1:0] fc_own;

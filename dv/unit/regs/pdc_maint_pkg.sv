@@ -84,6 +84,7 @@ package pdc_maint_pkg;
     bit p_granted;
     bit phy_stuck;
     bit upd_stuck;
+    bit mrr_drop;
     cmd_t log[$];
     bit [7:0] mrr_queue[$];
     longint mrr_due[$];
@@ -132,7 +133,7 @@ package pdc_maint_pkg;
       cmd.cycle    = cycle;
       cmd.stamp    = $time;
       log.push_back(cmd);
-      if (op == OP_MRR) begin
+      if (op == OP_MRR && !mrr_drop) begin
         mrr_queue.push_back(mrr_value(arg[15:8]));
         mrr_due.push_back(cycle + $urandom_range(4, 16));
       end
@@ -248,6 +249,7 @@ package pdc_maint_pkg;
   // Expected global commands of a list, per channel, as the specification describes them.
   class list_model;
     bit [31:0] mem[64];
+    bit pin;
 
     function void expect_list(int start, int len, ref cmd_t out[2][$], output int last_pc,
                               output int err_code, output bit ended);
@@ -262,6 +264,7 @@ package pdc_maint_pkg;
         case (e[31:28])
           4'd0: begin
             ended = 1;
+            if (!pin) err_code = 4;
             return;
           end
           4'd1: begin
@@ -281,7 +284,8 @@ package pdc_maint_pkg;
               end
             end
           end
-          4'd2, 4'd3, 4'd4, 4'd5: ;
+          4'd5: pin = e[0];
+          4'd2, 4'd3, 4'd4: ;
           default: begin
             err_code = 1;
             return;
@@ -289,6 +293,7 @@ package pdc_maint_pkg;
         endcase
       end
       ended = 1;
+      if (!pin) err_code = 4;
     endfunction
   endclass
 
@@ -304,6 +309,9 @@ package pdc_maint_pkg;
     int drift_events[2];
     int tim_loads;
     int freq_done_events;
+    int freq_err_events;
+    int mrr_timeout_events;
+    int mr4_valid_cycles[2];
     longint cycle;
     longint fc_load_cycle[$];
     bit [1:0] fc_load_bank[$];
@@ -342,6 +350,8 @@ package pdc_maint_pkg;
           fc_load_bank.push_back(vif.tim_bank);
         end
         if (vif.ev_freq_done) freq_done_events++;
+        if (vif.ev_freq_err) freq_err_events++;
+        if (vif.ev_mrr_timeout) mrr_timeout_events++;
         mlog::check(!((|vif.maint_own) && (|vif.fc_own)), "two global owners");
         for (int c = 0; c < 2; c++) begin
           if (vif.ev_osc_drift[c]) drift_events[c]++;
@@ -349,7 +359,10 @@ package pdc_maint_pkg;
             mrr_seen_data[c].push_back(vif.mrr_data[c*8+:8]);
             mrr_seen_ma[c].push_back(vif.mrr_ma[c*8+:8]);
           end
-          if (vif.ch_mr4_valid[c]) mr4_seen[c].push_back(vif.ch_mr4_code[c*3+:3]);
+          if (vif.ch_mr4_valid[c]) begin
+            mr4_seen[c].push_back(vif.ch_mr4_code[c*3+:3]);
+            mr4_valid_cycles[c]++;
+          end
         end
       end
     endtask
@@ -460,6 +473,11 @@ package pdc_maint_pkg;
       if (err_code == 0) begin
         mlog::check(list_done_events == done_before + 1, {what, ": no LIST_DONE"});
         mlog::check(vif.ch_init_done == 2'b11, {what, ": channels not initialized"});
+        mlog::check(vif.ch_run == 2'b11, {what, ": channels held after a clean list"});
+      end else if (err_code == 4) begin
+        mlog::check(list_err_events == err_before + 1, {what, ": no LIST_ERR with the pin low"});
+        mlog::check(list_done_events == done_before, {what, ": LIST_DONE with the pin low"});
+        mlog::check(vif.ch_run == 2'b00, {what, ": channels run with the pin low"});
       end else begin
         mlog::check(list_err_events == err_before + 1, {what, ": no LIST_ERR"});
         mlog::check(list_done_events == done_before, {what, ": LIST_DONE after an error"});
@@ -527,9 +545,10 @@ package pdc_maint_pkg;
       run_list(10, 4, "illegal opcode");
 
       // a good list still runs afterwards
-      model.mem[20] = e_cmd(OP_MRR, 2'b10, 4'd0, 8'd7, 8'd0);
-      model.mem[21] = e_end();
-      run_list(20, 2, "list after errors");
+      model.mem[20] = e_reset_pin(1);
+      model.mem[21] = e_cmd(OP_MRR, 2'b10, 4'd0, 8'd7, 8'd0);
+      model.mem[22] = e_end();
+      run_list(20, 3, "list after errors");
     endtask
 
     // A PHY that never completes ends the list with code 3 and keeps the channels.
@@ -564,8 +583,11 @@ package pdc_maint_pkg;
       int osc_runs[2];
       bit ok;
 
-      model.mem[0]  = e_cmd(OP_MRW1, 2'b11, 4'd0, 8'h0D, 8'h11);
-      model.mem[1]  = e_end();
+      model.mem[0]  = e_reset_pin(1);
+
+      model.mem[1]  = e_cmd(OP_MRW1, 2'b11, 4'd0, 8'h0D, 8'h11);
+
+      model.mem[2]  = e_end();
       model.mem[40] = e_train();
       model.mem[41] = e_end();
       set_list(12'h0B0, 40, 2);
@@ -577,7 +599,7 @@ package pdc_maint_pkg;
       set_cfg(12'h09C, {15'd0, 1'b1, 16'd100});
       ch[0].osc_count = 16'h1234;
       ch[1].osc_count = 16'h0800;
-      run_list(0, 2, "init before maintenance");
+      run_list(0, 3, "init before maintenance");
       for (int c = 0; c < 2; c++) ch[c].log.delete();
 
       // first readout sets the baseline, the next ones drift on channel 1 only
@@ -708,8 +730,9 @@ package pdc_maint_pkg;
     // switches to random set points from random power states
     task test_freq();
       bit ok;
-      model.mem[0]  = e_cmd(OP_MRW1, 2'b11, 4'd0, 8'h0D, 8'h11);
-      model.mem[1]  = e_end();
+      model.mem[0]  = e_reset_pin(1);
+      model.mem[1]  = e_cmd(OP_MRW1, 2'b11, 4'd0, 8'h0D, 8'h11);
+      model.mem[2]  = e_end();
       model.mem[8]  = e_cmd(OP_MRW1, 2'b11, 4'd0, 8'h01, 8'h30);
       model.mem[9]  = e_cmd(OP_MRW1, 2'b11, 4'd0, 8'h02, 8'h31);
       model.mem[10] = e_wait(6);
@@ -720,7 +743,7 @@ package pdc_maint_pkg;
       set_list(12'h0A4, 20, 2);
       set_list(12'h0A8, 8, 6);
       set_list(12'h0AC, 30, 0);
-      run_list(0, 2, "init before switches");
+      run_list(0, 3, "init before switches");
 
       for (int round = 0; round < 8; round++) begin
         bit [1:0] target = 2'($urandom_range(0, 2));
@@ -745,7 +768,7 @@ package pdc_maint_pkg;
       // INIT_START and FREQ_REQ in one cycle: both run, one after the other
       for (int c = 0; c < 2; c++) ch[c].log.delete();
       vif.ch_pwr_state = 0;
-      set_list(12'h0A0, 0, 2);
+      set_list(12'h0A0, 0, 3);
       begin
         int done_before = freq_done_events;
         int list_before = list_done_events;
@@ -760,24 +783,189 @@ package pdc_maint_pkg;
         mlog::check(list_done_events == list_before + 1, "switch with INIT_START: LIST_DONE");
       end
 
-      // FREQ_REQ while a list runs waits for the list
+      // FREQ_REQ while a list runs is refused, and the list still ends
       model.mem[40] = e_wait(300);
       model.mem[41] = e_cmd(OP_MRW1, 2'b11, 4'd0, 8'h05, 8'h05);
-      model.mem[42] = e_end();
+      model.mem[42] = e_reset_pin(1);
+      model.mem[43] = e_end();
       foreach (model.mem[i]) vif.list_mem[i] = model.mem[i];
-      set_list(12'h0A0, 40, 3);
+      set_list(12'h0A0, 40, 4);
       begin
         int done_before = freq_done_events;
+        int err_before = freq_err_events;
         int list_before = list_done_events;
+        bit [1:0] setpoint = vif.cur_setpoint;
         pulse_init();
         repeat ($urandom_range(5, 100)) @(negedge vif.clk);
         pulse_freq(2'd2, 0);
+        repeat (2) @(negedge vif.clk);
+        mlog::check(freq_err_events == err_before + 1, "no FREQ_ERR for a request during a list");
+        mlog::check(!vif.freq_busy, "FREQ_BUSY after a refused request");
         ok = 0;
         for (int i = 0; i < 40000 && !ok; i++) begin
           @(negedge vif.clk);
-          ok = (freq_done_events > done_before) && (list_done_events > list_before);
+          ok = list_done_events > list_before;
         end
-        mlog::check(ok, "switch during a list did not finish");
+        mlog::check(ok, "list with a refused switch did not finish");
+        repeat (200) @(negedge vif.clk);
+        mlog::check(freq_done_events == done_before, "refused switch ran after the list");
+        mlog::check(vif.cur_setpoint == setpoint, "CUR_SETPOINT changed by a refused switch");
+      end
+    endtask
+
+    // Requests that the switch must refuse: before init, target 3, during a switch
+    task test_freq_refuse();
+      bit ok;
+      bit [1:0] first;
+      model.mem[0]  = e_reset_pin(1);
+      model.mem[1]  = e_cmd(OP_MRW1, 2'b11, 4'd0, 8'h0D, 8'h11);
+      model.mem[2]  = e_end();
+      model.mem[8]  = e_cmd(OP_MRW1, 2'b11, 4'd0, 8'h01, 8'h30);
+      model.mem[9]  = e_wait(200);
+      model.mem[10] = e_end();
+      set_list(12'h0A4, 8, 3);
+      set_list(12'h0A8, 8, 3);
+      set_list(12'h0AC, 8, 3);
+
+      pulse_freq(2'd1, 0);
+      repeat (20) @(negedge vif.clk);
+      mlog::check(freq_err_events == 1, "no FREQ_ERR before init");
+      mlog::check(vif.gseq_req == 2'b00 && !vif.freq_busy, "switch started before init");
+
+      run_list(0, 3, "init before refusals");
+      pulse_freq(2'd3, 0);
+      repeat (20) @(negedge vif.clk);
+      mlog::check(freq_err_events == 2, "no FREQ_ERR for set point 3");
+      mlog::check(vif.gseq_req == 2'b00 && !vif.freq_busy, "switch started for set point 3");
+      mlog::check(vif.cur_setpoint == 2'd0, "CUR_SETPOINT changed by set point 3");
+      mlog::check(fc_load_cycle.size() == 0, "timing loaded for set point 3");
+
+      first = 2'($urandom_range(1, 2));
+      pulse_freq(first, 0);
+      repeat ($urandom_range(2, 150)) @(negedge vif.clk);
+      pulse_freq(2'd3 - first, 0);
+      repeat (2) @(negedge vif.clk);
+      mlog::check(freq_err_events == 3, "no FREQ_ERR for a request during a switch");
+      wait_switch(20000, ok);
+      mlog::check(ok, "switch with a refused second request did not finish");
+      repeat (50) @(negedge vif.clk);
+      mlog::check(freq_done_events == 1, "FREQ_DONE count after a refused second request");
+      mlog::check(fc_load_cycle.size() == 1, "timing loads after a refused second request");
+      mlog::check(vif.cur_setpoint == first, "CUR_SETPOINT after a refused second request");
+    endtask
+
+    // MRR data that never comes back, from a list and from a periodic MR4 read
+    task test_mrr_timeout();
+      bit ok;
+      int c = $urandom_range(0, 1);
+      set_cfg(12'h0B8, 50);
+      model.mem[0] = e_reset_pin(1);
+      model.mem[1] = e_cmd(OP_MRR, 2'b11, 4'd0, 8'd5, 8'd0);
+      model.mem[2] = e_end();
+      run_list(0, 3, "init with MRR data");
+      mlog::check(mrr_timeout_events == 0, "MRR_TIMEOUT with the data back in time");
+
+      // periodic MR4 read on one channel loses its data
+      ch[c].mrr_drop = 1;
+      set_cfg(12'h094, 300);
+      repeat (900) @(negedge vif.clk);
+      set_cfg(12'h094, 0);
+      mlog::check(mrr_timeout_events == 1, $sformatf(
+                  "%0d MRR_TIMEOUT events after a lost MR4 read", mrr_timeout_events));
+      mlog::check(vif.ch_blocked, "CH_BLOCKED after a lost MR4 read");
+      mlog::check(vif.ch_run[c] == 1'b0 && vif.ch_run[1-c] == 1'b1, $sformatf(
+                  "channels running %b after a lost MR4 read on ch%0d", vif.ch_run, c));
+      mlog::check(vif.pseq_req[c] == 1'b0, "periodic request left up on the held channel");
+
+      // a list MRR that loses its data stops the list and keeps both channels
+      ch[c].mrr_drop = 0;
+      ch[1-c].mrr_drop = 1;
+      model.mem[20] = e_cmd(OP_MRW1, 2'b11, 4'd0, 8'h0E, 8'h01);
+      model.mem[21] = e_cmd(OP_MRR, 2'b11, 4'd0, 8'd6, 8'd0);
+      model.mem[22] = e_cmd(OP_MRW1, 2'b11, 4'd0, 8'h0E, 8'h02);
+      model.mem[23] = e_end();
+      foreach (model.mem[i]) vif.list_mem[i] = model.mem[i];
+      set_list(12'h0B0, 20, 4);
+      begin
+        int err_before = list_err_events;
+        @(negedge vif.clk);
+        vif.retrain_req = 1;
+        @(negedge vif.clk);
+        vif.retrain_req = 0;
+        repeat (600) @(negedge vif.clk);
+        mlog::check(mrr_timeout_events == 2, "no MRR_TIMEOUT for a list MRR");
+        mlog::check(vif.list_err_code == 4'd5, $sformatf(
+                    "ERR_CODE %0d after a list MRR timeout", vif.list_err_code));
+        mlog::check(vif.list_pc == 6'd21, "LIST_STATUS.PC after a list MRR timeout");
+        mlog::check(list_err_events == err_before, "LIST_ERR after a list MRR timeout");
+        mlog::check(retrain_events == 0, "RETRAIN_DONE after a list MRR timeout");
+        mlog::check(vif.gseq_own == 2'b11, "channels released after a list MRR timeout");
+        mlog::check(timeout_events == 0, "PHY_TIMEOUT after an MRR timeout");
+      end
+    endtask
+
+    // A list that leaves dfi_reset_n low holds the channels until a clean list
+    task test_reset_hold();
+      model.mem[0] = e_reset_pin(1);
+      model.mem[1] = e_cmd(OP_MRW1, 2'b11, 4'd0, 8'h0D, 8'h11);
+      model.mem[2] = e_reset_pin(0);
+      model.mem[3] = e_end();
+      run_list(0, 4, "init ending with the pin low");
+      mlog::check(vif.list_err_code == 4'd4, "ERR_CODE for a list ending with the pin low");
+      mlog::check(vif.dfi_reset_n == 2'b00, "dfi_reset_n raised after the list");
+
+      // no periodic work reaches a held channel
+      set_cfg(12'h090, 100);
+      repeat (400) @(negedge vif.clk);
+      mlog::check(vif.pseq_req == 2'b00, "periodic request to a channel held by the pin");
+      set_cfg(12'h090, 0);
+
+      model.mem[10] = e_wait(5);
+      model.mem[11] = e_end();
+      set_list(12'h0B0, 10, 2);
+      foreach (model.mem[i]) vif.list_mem[i] = model.mem[i];
+      @(negedge vif.clk);
+      vif.retrain_req = 1;
+      @(negedge vif.clk);
+      vif.retrain_req = 0;
+      repeat (200) @(negedge vif.clk);
+      mlog::check(vif.ch_run == 2'b00, "channels released by a list that left the pin low");
+
+      model.mem[20] = e_reset_pin(1);
+      model.mem[21] = e_end();
+      run_list(20, 2, "init raising the pin again");
+      mlog::check(vif.ch_run == 2'b11, "channels still held after a clean list");
+    endtask
+
+    // No list starts after reset without INIT_START
+    task test_reset_idle();
+      repeat (300) @(negedge vif.clk);
+      mlog::check(vif.gseq_req == 2'b00 && !vif.list_busy, "list started without INIT_START");
+      mlog::check(tim_loads == 0, "timing loaded without INIT_START");
+      mlog::check(list_done_events == 0 && list_err_events == 0, "list event without INIT_START");
+      model.mem[0] = e_reset_pin(1);
+      model.mem[1] = e_end();
+      run_list(0, 2, "first list after reset");
+    endtask
+
+    // Every MR4 read gives exactly one ch_mr4_valid pulse
+    task test_mr4_pulse();
+      cmd_t seen[$];
+      model.mem[0] = e_reset_pin(1);
+      model.mem[1] = e_end();
+      run_list(0, 2, "init before MR4 reads");
+      for (int c = 0; c < 2; c++) ch[c].log.delete();
+      set_cfg(12'h094, 200);
+      repeat (1500) @(negedge vif.clk);
+      set_cfg(12'h094, 0);
+      repeat (100) @(negedge vif.clk);
+      for (int c = 0; c < 2; c++) begin
+        int reads = 0;
+        foreach (ch[c].log[i]) if (ch[c].log[i].periodic && ch[c].log[i].op == OP_MRR) reads++;
+        mlog::check(reads >= 4, $sformatf("ch%0d only %0d MR4 reads", c, reads));
+        mlog::check(mr4_valid_cycles[c] == reads, $sformatf(
+                    "ch%0d ch_mr4_valid high %0d cycles for %0d MR4 reads", c,
+                    mr4_valid_cycles[c], reads));
       end
     endtask
 
@@ -785,12 +973,13 @@ package pdc_maint_pkg;
     task test_freq_timeout();
       cmd_t seen[$];
       bit   ok;
-      model.mem[0] = e_cmd(OP_MRW1, 2'b11, 4'd0, 8'h0D, 8'h11);
-      model.mem[1] = e_end();
+      model.mem[0] = e_reset_pin(1);
+      model.mem[1] = e_cmd(OP_MRW1, 2'b11, 4'd0, 8'h0D, 8'h11);
+      model.mem[2] = e_end();
       model.mem[8] = e_cmd(OP_MRW1, 2'b11, 4'd0, 8'h01, 8'h30);
       model.mem[9] = e_end();
       set_list(12'h0A8, 8, 2);
-      run_list(0, 2, "init before the switch");
+      run_list(0, 3, "init before the switch");
       set_cfg(12'h0B4, 80);
       for (int c = 0; c < 2; c++) ch[c].log.delete();
       ch[$urandom_range(0, 1)].phy_stuck = 1;
@@ -817,13 +1006,14 @@ package pdc_maint_pkg;
     // the channels.
     task test_retrain_timeout();
       cmd_t seen[$];
-      model.mem[0]  = e_cmd(OP_MRW1, 2'b11, 4'd0, 8'h0D, 8'h11);
-      model.mem[1]  = e_end();
+      model.mem[0]  = e_reset_pin(1);
+      model.mem[1]  = e_cmd(OP_MRW1, 2'b11, 4'd0, 8'h0D, 8'h11);
+      model.mem[2]  = e_end();
       model.mem[30] = e_cmd(OP_MRW1, 2'b11, 4'd0, 8'h0E, 8'h01);
       model.mem[31] = e_train();
       model.mem[32] = e_end();
       set_list(12'h0B0, 30, 3);
-      run_list(0, 2, "init before retraining");
+      run_list(0, 3, "init before retraining");
       set_cfg(12'h0B4, 100);
       for (int c = 0; c < 2; c++) ch[c].log.delete();
       ch[$urandom_range(0, 1)].upd_stuck = 1;
@@ -875,6 +1065,11 @@ package pdc_maint_pkg;
         "maint_freq": test_freq();
         "maint_freq_timeout": test_freq_timeout();
         "maint_retrain_timeout": test_retrain_timeout();
+        "maint_freq_refuse": test_freq_refuse();
+        "maint_mrr_timeout": test_mrr_timeout();
+        "maint_reset_hold": test_reset_hold();
+        "maint_reset_idle": test_reset_idle();
+        "maint_mr4_pulse": test_mr4_pulse();
         default: mlog::check(0, {"unknown test ", name});
       endcase
       mlog::finish();

@@ -76,6 +76,7 @@ module pdc_maint_tb;
       .dfi_ctrlupd_ack  (vif.dfi_ctrlupd_ack),
       .dfi_reset_n      (vif.dfi_reset_n),
       .ch_init_done     (vif.ch_init_done),
+      .ch_run           (vif.ch_run),
       .list_busy        (vif.list_busy),
       .ch_blocked       (vif.ch_blocked),
       .list_pc          (vif.list_pc),
@@ -86,6 +87,7 @@ module pdc_maint_tb;
       .ev_list_done     (vif.ev_list_done),
       .ev_list_err      (vif.ev_list_err),
       .ev_phy_timeout   (maint_ev_timeout),
+      .ev_mrr_timeout   (vif.ev_mrr_timeout),
       .ev_retrain_done  (vif.ev_retrain_done),
       .ev_osc_drift     (vif.ev_osc_drift)
   );
@@ -97,6 +99,7 @@ module pdc_maint_tb;
       .freq_req         (vif.freq_req),
       .freq_target      (vif.freq_target),
       .maint_busy       (vif.list_busy),
+      .ch_init_done     (vif.ch_run),
       .fc_active        (fc_active),
       .gseq_req         (fc_gseq_req),
       .gseq_freq        (vif.gseq_freq),
@@ -123,6 +126,7 @@ module pdc_maint_tb;
       .freq_busy        (vif.freq_busy),
       .ch_blocked       (vif.fc_blocked),
       .ev_freq_done     (vif.ev_freq_done),
+      .ev_freq_err      (vif.ev_freq_err),
       .ev_phy_timeout   (vif.fc_ev_timeout)
   );
 

@@ -40,7 +40,7 @@ interface pdc_regs_if (
   logic [   7:0] ch_pwr_state;
   logic [   5:0] list_pc;
   logic [   3:0] list_err_code;
-  logic [  10:0] int_event;
+  logic [  12:0] int_event;
   logic          irq;
   logic [   1:0] mrr_valid;
   logic [  15:0] mrr_ma;

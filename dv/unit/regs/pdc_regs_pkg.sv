@@ -54,8 +54,8 @@ package pdc_regs_pkg;
     bit [ 1:0] freq_target;
     bit        deep_sleep;
     bit        sr_req;
-    bit [10:0] int_status;
-    bit [10:0] int_enable;
+    bit [12:0] int_status;
+    bit [12:0] int_enable;
     bit [31:0] mrr            [ 2];
     bit        load_pending;
     bit [ 1:0] load_bank;
@@ -108,6 +108,7 @@ package pdc_regs_pkg;
       add(12'h0AC, 32'h0000_7F3F, 0);
       add(12'h0B0, 32'h0000_7F3F, 0);
       add(12'h0B4, 32'h00FF_FFFF, 0);
+      add(12'h0B8, 32'h0000_FFFF, 0);
       reset();
     endfunction
 
@@ -172,8 +173,8 @@ package pdc_regs_pkg;
           cur_setpoint,
           ch_init_done
         };
-        K_INT_STATUS: return {21'd0, int_status};
-        K_INT_ENABLE: return {21'd0, int_enable};
+        K_INT_STATUS: return {19'd0, int_status};
+        K_INT_ENABLE: return {19'd0, int_enable};
         K_MRR: return mrr[addr[3]];
         K_LIST_STATUS: return {20'd0, list_err_code, 2'b00, list_pc};
         K_CFG: return cfg_value[addr];
@@ -207,8 +208,8 @@ package pdc_regs_pkg;
             load_bank    = data[3:2];
           end
         end
-        K_INT_STATUS: int_status &= ~data[10:0];
-        K_INT_ENABLE: int_enable = data[10:0];
+        K_INT_STATUS: int_status &= ~data[12:0];
+        K_INT_ENABLE: int_enable = data[12:0];
         K_CFG:        cfg_value[addr] = data & cfg_mask[addr];
         K_TBANK:      tbank[addr[7:6]][addr[5:2]] = data & tim_mask(addr[5:2]);
         K_LIST:       cmd_list[addr[7:2]] = data;
@@ -364,7 +365,7 @@ package pdc_regs_pkg;
     endtask
 
     task pulse_events();
-      bit [10:0] events = 11'($urandom) & 11'($urandom);
+      bit [12:0] events = 13'($urandom) & 13'($urandom);
       bit [ 1:0] mrr_ch = 2'($urandom);
       bit [15:0] ma = 16'($urandom);
       bit [15:0] data = 16'($urandom);
@@ -530,10 +531,10 @@ package pdc_regs_pkg;
     // W1C and read-only rules on their own
     task test_w1c();
       @(negedge vif.clk);
-      vif.int_event = 11'h7FF;
+      vif.int_event = 13'h1FFF;
       @(negedge vif.clk);
       vif.int_event = 0;
-      model.int_status = 11'h7FF;
+      model.int_status = 13'h1FFF;
       check_read(12'h00C);
       do_write(12'h010, 32'h0000_0505);
       check_outputs();
