@@ -496,7 +496,9 @@ cycles since the last SRX on the sequencer port and hold every sequencer command
 ``2 * age + 1`` reaches TXSR of the active set. The flag is registered and cleared in the cycle
 of the SRX ready pulse. pdc_freq_chg pulses its timing load in the cycle in which the last PHY
 handshake completes, two cycles before it shows SRX, so the flag has seen the new set by then
-and the switch takes no longer than before.
+and the switch takes no longer than before. Only sequencer commands are held this way, so traffic
+after a ``TIMING_LOAD`` that lands within TXSR of a power exit still relies on the set that was
+active at the SRX.
 
 pdc_dfi_if times an acknowledged PHY update against ``PHY_TIMEOUT.CYCLES``. Past the limit it
 moves to a state that keeps ``dfi_phyupd_ack`` and its arbiter request high until reset and
@@ -505,10 +507,10 @@ raises ``upd_timeout``, which pdc_channel ORs with the power manager's lp timeou
 
 pdc_power keeps its grant from PREAB through the stay to the end of the exit, so a wake needs
 no new grant, and the global owner can take over a settled self-refresh for a frequency change.
-The idle counter runs while both queue counts are zero and nothing waits at admission. It used
-to follow ``sched_idle``, which also falls for every refresh, and at set point 2 (TREFIPB of
-49 nCK) a REFpb every 25 cycles kept a 40-cycle ``PWR_PD_IDLE`` from ever expiring. The entry
-itself still waits for ``sched_idle``. A request seen while PREAB or REFAB is out turns the
+The idle counter runs while both queue counts are zero and nothing waits at admission. We do not
+use ``sched_idle`` for it, because that also falls for every refresh, and at set point 2 (TREFIPB
+of 49 nCK) a REFpb every 25 cycles would keep a 40-cycle ``PWR_PD_IDLE`` from ever expiring. The
+entry itself still waits for ``sched_idle``. A request seen while PREAB or REFAB is out turns the
 entry back to traffic. Once PDE or SRE is presented it is sent, and the exit follows after the
 minimum stay.
 We wait out TSR, TCKE and TXDSM ourselves before sending an exit, which keeps the channel
