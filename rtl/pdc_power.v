@@ -182,8 +182,8 @@ module pdc_power #(
   wire [11:0]                   lat_sr_stop_next;
   wire [11:0]                   lat_ds_next;
 
+  wire                          queues_empty;
   wire                          idle;
-  wire                          idle_traffic;
   wire                          want_sr;
   wire                          want_pd;
   wire                          entry_abort;
@@ -272,12 +272,10 @@ module pdc_power #(
     end
   end
 
-  // Idle time counts cycles without port traffic. A refresh or an idle close does not restart
-  // it, because one REFpb every tREFIpb would otherwise keep a channel awake for good whenever
-  // the idle time is longer than tREFIpb. Entry itself still waits for an idle scheduler.
-  assign idle_traffic = ch_init_done && !adm_pending && !pseq_req && !gseq_req &&
-                        (rdq_count == {RC{1'b0}}) && (wrq_count == {WC{1'b0}});
-  assign idle         = idle_traffic && sched_idle;
+  // Idle time counts cycles with empty queues. Refresh is left out on purpose, because at a
+  // slow set point a REFpb comes more often than PWR_PD_IDLE and would keep the count at zero.
+  assign queues_empty = (rdq_count == {RC{1'b0}}) && (wrq_count == {WC{1'b0}}) && !adm_pending;
+  assign idle         = ch_init_done && queues_empty && !pseq_req && !gseq_req;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -285,18 +283,18 @@ module pdc_power #(
       pwr_pd_due     <= 1'b0;
       pwr_sr_due     <= 1'b0;
     end else begin
-      if (!idle_traffic) begin
+      if (!idle) begin
         pwr_idle_count <= 24'd0;
       end else if (pwr_idle_count != 24'hFFFFFF) begin
         pwr_idle_count <= pwr_idle_count + 1'b1;
       end
-      pwr_pd_due <= idle_traffic && (cfg_pd_idle != 16'd0) && (pwr_idle_count >= {8'd0, cfg_pd_idle});
-      pwr_sr_due <= idle_traffic && (cfg_sr_idle != 24'd0) && (pwr_idle_count >= cfg_sr_idle);
+      pwr_pd_due <= idle && (cfg_pd_idle != 16'd0) && (pwr_idle_count >= {8'd0, cfg_pd_idle});
+      pwr_sr_due <= idle && (cfg_sr_idle != 24'd0) && (pwr_idle_count >= cfg_sr_idle);
     end
   end
 
-  assign want_sr = idle && ok_sr && (pwr_sr_due || ch_sr_req);
-  assign want_pd = idle && ok_pd && !ref_due && pwr_pd_due;
+  assign want_sr = idle && sched_idle && ok_sr && (pwr_sr_due || ch_sr_req);
+  assign want_pd = idle && sched_idle && ok_pd && !ref_due && pwr_pd_due;
 
   // The scheduler is busy with our own commands during entry, so sched_idle cannot tell us
   // about new traffic there. The queue counts can.
