@@ -96,10 +96,10 @@ module pdc_top_chk (
                  && (dfi_reset_n == '0) && !irq)
   else $error("a PHY output or irq is active during the controller reset");
 
-  // PREADY is low while presetn is low. While the controller is in reset, seen from pclk, an
-  // access may complete only with PSLVERR.
+  // PREADY is low while presetn is low and until its release has crossed into pclk. While the
+  // controller is in reset, seen from pclk, an access may complete only with PSLVERR.
   a_pready_apb_reset :
-  assert property (@(posedge pclk) apb_reset_seen && !presetn |-> !pready && !pslverr)
+  assert property (@(posedge pclk) apb_reset_seen && (!presetn || !apb_rst_n) |-> !pready && !pslverr)
   else $error("PREADY or PSLVERR during the APB reset");
 
   a_pready_ctrl_reset :
