@@ -552,7 +552,9 @@ target's MR list (``LIST_SPn``), performs the PHY frequency handshake, loads tim
 ``FREQ_TARGET`` into the active set, exits self-refresh, waits ``TXSR``, sends CAS and resumes.
 ``STATUS.CUR_SETPOINT`` changes and ``INT_STATUS.FREQ_DONE`` is set. The requirement is at most
 1,200 cycles from the request to the first command at the new set point, without the PHY's own
-handshake time.
+handshake time. A channel in deep sleep adds its exit time (``TXDSM`` after the DSX) to that
+figure, because the device cannot take a command before it. A channel with queued requests is
+never in deep sleep, so the figure with full queues is not affected.
 
 The refresh debt is carried across the switch. It does not grow in self-refresh, so a switch
 requested with the debt at ``POSTPONE`` and the write queue above ``SCHED_WM.WR_HI`` still pays

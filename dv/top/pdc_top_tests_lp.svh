@@ -276,18 +276,20 @@
     // A switch with its span from the request to the first command at the new set point, less
     // the PHY handshake, and to the first column command. Returns the worse channel of each.
     task lp_switch(int target, string what, output longint first_cmd, output longint first_column,
-                   input int max_cycles = 20000, input bit report = 1);
+                   input int max_cycles = 20000, input bit report = 1, input int allowance = 0);
       longint request;
       int prior[2];
       foreach (dev[c]) prior[c] = dev[c].switches.size();
       request = dfi[0].cycle;
       fw.freq_request(target);
-      lp_switch_wait(target, what, request, prior, first_cmd, first_column, max_cycles, report);
+      lp_switch_wait(target, what, request, prior, first_cmd, first_column, max_cycles, report,
+                     allowance);
     endtask
 
     task lp_switch_wait(int target, string what, longint request, int prior[2],
                         output longint first_cmd, output longint first_column,
-                        input int max_cycles = 20000, input bit report = 1);
+                        input int max_cycles = 20000, input bit report = 1,
+                        input int allowance = 0);
       logic [31:0] status;
       bit done;
       first_cmd = 0;
@@ -332,7 +334,7 @@
       pdc_report::check(status[PDC_INT_STATUS_FREQ_DONE_LSB], "lp", {what, ": FREQ_DONE not set"},
                         $sformatf("INT_STATUS %h", status));
       lp_clear_int(PDC_INT_STATUS_FREQ_DONE_LSB);
-      if (report) perf($sformatf("%s_to_%0d_first_cmd", what, target), first_cmd, 1200, 1);
+      if (report) perf($sformatf("%s_to_%0d_first_cmd", what, target), first_cmd, 1200 + allowance, 1);
       sample_status();
     endtask
 
@@ -892,7 +894,10 @@
               pdc_report::check(dfi[1].dfi_dram_clk_disable === 1'b1, "lp",
                                 "device clock running in power-down with clock stop", "");
             sample_status();
-            lp_switch((set_point + 1) % 3, {"switch_", names[s]}, first_cmd, first_column, 20000);
+            // A channel in deep sleep cannot be addressed before TXDSM after its DSX, which the
+            // interface specification adds to the switch requirement for that case.
+            lp_switch((set_point + 1) % 3, {"switch_", names[s]}, first_cmd, first_column, 20000, 1,
+                      (s == 3) ? (sets[set_point].txdsm + 1) / 2 : 0);
             wait_cycles(500);
             stop = 1;
           end
