@@ -15,6 +15,8 @@ import threading
 import time
 from pathlib import Path
 
+# Output splitting as measured on the top bench: 8000 and 800 cost a fifth more compile time,
+# and 50000 and 5000 leave one file of 47 s where the longest is 29 s now.
 VERILATOR_FLAGS = [
     "--main", "--exe", "--timing", "--assert",
     "--x-initial", "unique", "--x-assign", "unique",
@@ -360,9 +362,13 @@ class Run:
 
     def build(self, token, name):
         self.server.give(token)
-        ok, seconds, log = build_bench(self.root, self.benches[name], self.server)
+        try:
+            ok, seconds, log = build_bench(self.root, self.benches[name], self.server)
+            reason = f"see {log.relative_to(self.root)}"
+        except Exception as error:
+            ok, reason = False, f"{type(error).__name__}: {error}"
         if not ok:
-            self.report(f"BUILD   {name}  FAILED, see {log.relative_to(self.root)}")
+            self.report(f"BUILD   {name}  FAILED, {reason}")
             for test in self.tests_of[name]:
                 self.report(f"FAIL    {test['name']} seed={test['seed']}  bench not built",
                             "failed")
@@ -379,6 +385,10 @@ class Run:
         try:
             bench = self.benches[test["bench"]]
             verdict, reason, seconds, log = run_test(self.root, bench, test, self.timeout)
+        except Exception as error:
+            self.report(f"FAIL    {test['name']} seed={test['seed']}  "
+                        f"{type(error).__name__}: {error}", "failed")
+            return
         finally:
             self.server.give(token)
         label = f"{test['name']} seed={test['seed']}  {seconds:.1f} s"
@@ -430,6 +440,11 @@ def main():
     if args.save_times:
         write_times(root, {**times, **run.measured})
     counts = run.counts
+    missing = len(selected) - sum(counts.values())
+    if missing:
+        print(f"error: {missing} tests have no result")
+        counts["failed"] += missing
+        run.bad = True
     print(f"test: {jobs} jobs, {time.monotonic() - start:.0f} s")
     summary = f"{counts['passed']} passed, {counts['failed']} failed"
     if counts["known"]:
