@@ -362,28 +362,51 @@ Scheduler, timing engine and refresh
 
 Each channel has one scheduler (``pdc_sched``) with the bank and timing engine
 (``pdc_bank_timing``) and the refresh controller (``pdc_refresh``) inside it. Every cycle the
-scheduler picks at most one column command and one row command from the two queues, the
-refresh controller and the sequencer port, and a cycle later sends them in the two command
-phases, the column command in its earliest legal phase and the row command in the other one.
+scheduler grants at most one column command and one row command from the two queues, the
+refresh controller and the sequencer port. A command takes three cycles from the queue state
+to the command slots:
 
-======  ====================================================================================
-Stage   Work
-======  ====================================================================================
-pick    Per-bank hit summaries (one cycle old) and registered bank readiness select the
-        candidates of each queue. The best class wins, then the oldest entry through the
-        queue's age matrix. Refresh, idle closes, auto-CAS and the sequencer are ranked
-        against the queue winners. One-hot grants are registered.
-issue   The grants mux the entry fields, are placed in a phase with the engine's per-phase
-        readiness of this cycle and drive the command slots, the issue vectors to the queues
-        and the ACT and PRE reports. A grant that fits no phase is dropped and picked again.
-engine  One down-counter per constraint and bank, loaded from both command slots. Readiness
-        is registered per phase for the issue stage and two cycles ahead for the pick.
-======  ====================================================================================
+=========  ==================================================================================
+Stage      Work
+=========  ==================================================================================
+candidacy  Every entry is compared with registered per-bank readiness and becomes a column
+           candidate (row hit), an ACT candidate or a PRE candidate (row miss). We register
+           the candidates and a "beats" matrix per queue, in which entry *j* beats entry *m*
+           when its class is higher, or the same and *j* is older (age matrix).
+pick       The registered candidates lose what the grant in the issue stage makes stale. The
+           winner of each queue is the candidate that no other live candidate beats, and its
+           bank is muxed out. Refresh, idle closes, auto-CAS and the sequencer are ranked
+           against the queue winners, and the grants are registered with kind and bank.
+issue      The grants mux the entry fields (AND-OR over the one-hot grants), are placed in a
+           phase with the engine's per-phase readiness of this cycle and drive the command
+           slots, the issue vectors and the ACT and PRE reports. A grant that fits no phase
+           is dropped and picked again.
+engine     One down-counter per constraint and bank, loaded from both command slots.
+           Readiness is registered per phase for the issue stage, two cycles ahead for the
+           pick and three cycles ahead for candidacy.
+=========  ==================================================================================
 
-The pick cannot see the commands in the issue stage through the registered readiness, so it
-masks them itself: the granted bank, the bank group of a column command (tCCD_L), the
-activation window after an ACT1, and everything after a sequencer or all-bank command.
-ACT and MRW take two row slots, and the second part owns the row slot of the next cycle.
+Candidacy and pick cannot see the commands in the issue stage through the registered
+readiness, so both mask them with the registered grant. Candidacy drops the granted entries,
+every bank the issue stage touches for row candidates, the banks of row commands and of a
+column command that will likely auto-precharge for column candidates, and all ACT candidates
+while an ACT2 or REFpb is sent or the next row slot belongs to an ACT2. The pick drops the granted entries, column
+candidates in the bank group of the column grant (tCCD_L) or in the bank of the row grant,
+row candidates in the bank of either grant, and ACT candidates while an ACT2 or REFpb is sent. Conflicts that are left over
+(for example a column candidate in a bank that a PREpb of the issue stage closes) are caught
+by the exact readiness in the issue stage, so a stale view only costs a slot.
+
+The row grant goes to the queue of the current direction when it has a candidate, unless an
+urgent refresh is pending or a due refresh meets no promoted or critical entry. Next comes the
+other queue while no refresh is due, then refresh, and the idle close comes last. The column grant goes to the
+auto-CAS or to the queue of the current direction. Sequencer commands go alone.
+
+ACT and MRW take two row slots, and the second part owns the row slot of the next cycle. A
+column and a row command to one bank are never placed in one cycle, and the column wins.
+
+The column goes in its earliest legal phase and the row command in the other one. Note that
+ACT candidates are held back while an ACT2 is sent, and candidacy runs two cycles ahead, so
+the next ACT1 comes four cycles after the last one at best.
 
 The engine keeps its counters in nCK left from phase 0 of the current cycle. A command in
 phase q with a spacing of t loads t + q - 2, because the counter is first seen one cycle
@@ -392,7 +415,8 @@ later. For example, tRCD of 18 nCK after an ACT2 in phase 1 loads 17.
 Reads and writes are served in batches. Write mode starts on the write high watermark after a
 read batch, on a flush or promoted write, or when no read can issue, and ends on the low
 watermark after a write batch. Only the queue of the current direction sends column commands,
-but row commands of both queues go on during a batch.
+but row commands of both queues go on during a batch. The batch count, the adaptive page
+timers and the refresh debt see the issued commands one cycle late, from registers.
 
 Page policy
 ~~~~~~~~~~~
@@ -401,10 +425,11 @@ With the open policy a row is closed only by a conflicting entry (PREpb) or by r
 closed policy sets auto-precharge on the last queued hit to a row, which needs a per-bank
 count of "two or more hits". We build that count as pairs in groups of eight entries, because
 a running count over all 80 entries was 83 gate levels. The adaptive policy closes a row with
-PREpb after a per-bank idle time that grows when a closed row is reopened and shrinks on
-conflicts, and at its minimum it behaves as the closed policy. Note that streaming over many
-rows with the open policy spends three row slots (PREpb, ACT1, ACT2) per activation, so the
-closed or adaptive policy is needed for the linear and random throughput figures.
+PREpb after a per-bank idle time that grows when a row closed by the policy (idle PREpb or
+auto-precharge) is opened again and shrinks on conflicts, and at its minimum it behaves as the
+closed policy. Note that streaming over many rows with the open policy spends three row slots
+(PREpb, ACT1, ACT2) per activation, so the closed or adaptive policy is needed for the linear
+and random throughput figures.
 
 Refresh
 ~~~~~~~
@@ -418,17 +443,27 @@ passes the all-bank threshold.
 Known limits
 ~~~~~~~~~~~~
 
-=========================================  ==========================================
+Logic depths are counted as levels of two-input AND, OR and XOR gates after Yosys synthesis of
+the module alone (``abc -g AND,OR,XOR``, ``ltp -noff``). The budget per cycle is about 13 levels.
+
+=========================================  =================================================
 Limit                                      Effect
-=========================================  ==========================================
-Pick path reads the issue stage's bank      About 38 gate levels for the pick of one
-(field mux, decode, mask, pick)             48-entry queue alone, against 13
-Issue path (field mux, placement,           About 38 gate levels from the grant to
-command slots, then the timer load)         the command slots, before the timer load
-One close report per cycle                  An auto-precharge in the cycle of a PREpb
-                                            is not reported, so its hit bits clear late
-Sequencer commands                          At most one every other cycle
-=========================================  ==========================================
+=========================================  =================================================
+Pick of one 48-entry queue (mask, age      23 levels, of which 7 mux the winner's bank
+reduction, bank of the winner)             out of the one-hot grant
+Issue stage (readiness lookup,             27 levels to the command slots, through the
+placement, command slots)                  phase placement and the auto-precharge decision
+Timer load in pdc_bank_timing              57 levels, from the timing fields through the
+                                           load arithmetic and the counter maximum
+Interval clock in pdc_refresh              34 levels through the 19-bit reload adder
+One close report per cycle                 An auto-precharge in the cycle of a PREpb is
+                                           not reported, so its hit bits clear late
+Sequencer commands                         At most one every other cycle
+ACT cadence                                One ACT1 every four cycles at best, so scattered
+                                           64-byte traffic stays near 41 % of the data bus.
+                                           tRRD counts from ACT2 and would allow one every
+                                           three cycles (67 %) with ACT2 in phase 0
+=========================================  =================================================
 
 PHY interface, write buffer, power and ownership
 ------------------------------------------------

@@ -24,12 +24,16 @@ module pdc_bank_timing (
   input  wire          cmd_ap_ph1,
 
   // per-bank readiness for the pick (either phase of the cycle after next)
-  output reg  [15:0]   bt_act_rdy,
   output reg  [15:0]   bt_pre_rdy,
   output reg  [15:0]   bt_ref_rdy,
-  output reg  [15:0]   bt_rd_rdy,
-  output reg  [15:0]   bt_wr_rdy,
-  output reg  [15:0]   bt_mwr_rdy,
+
+  // per-bank readiness for candidacy (either phase two cycles after next)
+  output reg  [15:0]   bt_act_cnd,
+  output reg  [15:0]   bt_pre_cnd,
+  output reg  [15:0]   bt_rd_cnd,
+  output reg  [15:0]   bt_wr_cnd,
+  output reg  [15:0]   bt_mwr_cnd,
+  output reg           bt_wck_cnd,
 
   // per-bank readiness in this cycle
   output reg  [15:0]   bt_act_ph0,
@@ -59,7 +63,6 @@ module pdc_bank_timing (
 
   // WCK sync for RD, WR, MWR and MRR
   output reg           bt_wck_on,
-  output reg           bt_wck_rdy,
   output reg           bt_wck_ph0,
   output reg           bt_wck_ph1,
 
@@ -150,6 +153,8 @@ module pdc_bank_timing (
   reg  [15:0] rtp_ph1;
   reg  [15:0] wrpre_pick;
   reg  [15:0] wrpre_ph1;
+  reg  [15:0] rtp_cnd;
+  reg  [15:0] wrpre_cnd;
   reg  [15:0] rtp_rp;
   reg  [15:0] wrpre_rp;
   reg  [15:0] mpc_latch;
@@ -160,6 +165,8 @@ module pdc_bank_timing (
       rtp_ph1    <= 16'd0;
       wrpre_pick <= 16'd0;
       wrpre_ph1  <= 16'd0;
+      rtp_cnd    <= 16'd0;
+      wrpre_cnd  <= 16'd0;
       rtp_rp     <= 16'd0;
       wrpre_rp   <= 16'd0;
       mpc_latch  <= 16'd0;
@@ -168,6 +175,8 @@ module pdc_bank_timing (
       rtp_ph1    <= t_rtp + 16'd1;
       wrpre_pick <= t_wrpre + 16'd3;
       wrpre_ph1  <= t_wrpre + 16'd1;
+      rtp_cnd    <= t_rtp + 16'd5;
+      wrpre_cnd  <= t_wrpre + 16'd5;
       rtp_rp     <= t_rtp + t_rppb;
       wrpre_rp   <= t_wrpre + t_rppb;
       mpc_latch  <= (t_mpc > t_zqlat) ? t_mpc : t_zqlat;
@@ -448,7 +457,7 @@ module pdc_bank_timing (
     end
   end
 
-  // readiness from next counts: 0 for phase 0, 1 for phase 1, 3 for the pick
+  // readiness from next counts: phase 0, phase 1, the pick, and candidacy
   function automatic ok_ph0;
     input [15:0] count;
     begin
@@ -470,36 +479,55 @@ module pdc_bank_timing (
     end
   endfunction
 
-  reg [2:0]  gen_ok;
-  reg [2:0]  mrw_ok;
-  reg [2:0]  row_ok;
-  reg [2:0]  act_ch_ok;
-  reg [2:0]  rd_ch_ok;
-  reg [2:0]  wr_ch_ok;
-  reg [2:0]  pbr_ok;
-  reg [2:0]  zq_ok;
-  reg [2:0]  cas_ok;
-  reg [2:0]  sr_ok;
-  reg [2:0]  pd_ok;
-  reg [2:0]  all_pre_ok;
-  reg [2:0]  all_act_ok;
+  function automatic ok_cnd;
+    input [15:0] count;
+    begin
+      ok_cnd = (count <= 16'd5);
+    end
+  endfunction
+
+  function automatic ok_at;
+    input [15:0] count;
+    input integer at;
+    begin
+      ok_at = (at == 0) ? ok_ph0(count) : (at == 1) ? ok_ph1(count) :
+              (at == 2) ? ok_pick(count) : ok_cnd(count);
+    end
+  endfunction
+
+  reg [3:0]  gen_ok;
+  reg [3:0]  mrw_ok;
+  reg [3:0]  row_ok;
+  reg [3:0]  act_ch_ok;
+  reg [3:0]  rd_ch_ok;
+  reg [3:0]  wr_ch_ok;
+  reg [3:0]  pbr_ok;
+  reg [3:0]  zq_ok;
+  wire       unused_zq_cnd;
+  reg [3:0]  cas_ok;
+  reg [3:0]  sr_ok;
+  reg [3:0]  pd_ok;
+  reg [3:0]  all_pre_ok;
+  reg [3:0]  all_act_ok;
   reg        act_state;
   reg        all_closed;
-  reg [15:0] b_act [0:2];
-  reg [15:0] b_pre [0:2];
-  reg [15:0] b_ref [0:2];
-  reg [15:0] b_rd [0:2];
-  reg [15:0] b_wr [0:2];
-  reg [15:0] b_mwr [0:2];
-  reg [15:0] b_rdap [0:2];
-  reg [15:0] b_wrap [0:2];
-  reg [31:0] op_ok [0:2];
-  reg [15:0] rtp_limit [0:2];
-  reg [15:0] wrpre_limit [0:2];
+  reg [15:0] b_act [0:3];
+  reg [15:0] b_pre [0:3];
+  reg [15:0] b_ref [0:3];
+  reg [15:0] b_rd [0:3];
+  reg [15:0] b_wr [0:3];
+  reg [15:0] b_mwr [0:3];
+  reg [15:0] b_rdap [0:3];
+  reg [15:0] b_wrap [0:3];
+  reg [31:0] op_ok [0:3];
+  reg [15:0] rtp_limit [0:3];
+  reg [15:0] wrpre_limit [0:3];
   reg [15:0] col_ok;
   reg [15:0] act_ok;
   reg [15:0] pre_ok;
   reg [15:0] mwr_ok;
+
+  assign unused_zq_cnd = zq_ok[3];
 
   integer p;
   integer n;
@@ -513,35 +541,27 @@ module pdc_bank_timing (
     wrpre_limit[1] = wrpre_ph1;
     wrpre_limit[2] = wrpre_pick;
 
-    for (p = 0; p < 3; p = p + 1) begin
-      // p is phase 0, phase 1, or the pick
-      gen_ok[p]    = (p == 0) ? (ok_ph0(nxt_any) && ok_ph0(nxt_ck)) :
-                     (p == 1) ? (ok_ph1(nxt_any) && ok_ph1(nxt_ck)) :
-                                (ok_pick(nxt_any) && ok_pick(nxt_ck));
-      mrw_ok[p]    = (p == 0) ? ok_ph0(nxt_mrw) : (p == 1) ? ok_ph1(nxt_mrw) : ok_pick(nxt_mrw);
-      row_ok[p]    = gen_ok[p] && ((p == 0) ? ok_ph0(nxt_nmrw) :
-                     (p == 1) ? ok_ph1(nxt_nmrw) : ok_pick(nxt_nmrw));
-      act_ch_ok[p] = (p == 0) ? (ok_ph0(nxt_rrd) && ok_ph0(nxt_faw3)) :
-                     (p == 1) ? (ok_ph1(nxt_rrd) && ok_ph1(nxt_faw3)) :
-                                (ok_pick(nxt_rrd) && ok_pick(nxt_faw3));
-      rd_ch_ok[p]  = (p == 0) ? ok_ph0(nxt_rd) : (p == 1) ? ok_ph1(nxt_rd) : ok_pick(nxt_rd);
-      wr_ch_ok[p]  = (p == 0) ? ok_ph0(nxt_wr) : (p == 1) ? ok_ph1(nxt_wr) : ok_pick(nxt_wr);
-      pbr_ok[p]    = (p == 0) ? ok_ph0(nxt_pbr) : (p == 1) ? ok_ph1(nxt_pbr) : ok_pick(nxt_pbr);
-      zq_ok[p]     = (p == 0) ? ok_ph0(nxt_zq) : (p == 1) ? ok_ph1(nxt_zq) : ok_pick(nxt_zq);
-      cas_ok[p]    = wck_nxt && ((p == 0) ? ok_ph0(nxt_cas) :
-                     (p == 1) ? ok_ph1(nxt_cas) : ok_pick(nxt_cas));
-      sr_ok[p]     = (p == 0) ? ok_ph0(nxt_sr) : (p == 1) ? ok_ph1(nxt_sr) : ok_pick(nxt_sr);
-      pd_ok[p]     = (p == 0) ? ok_ph0(nxt_pd) : (p == 1) ? ok_ph1(nxt_pd) : ok_pick(nxt_pd);
+    rtp_limit[3] = rtp_cnd;
+    wrpre_limit[3] = wrpre_cnd;
+
+    for (p = 0; p < 4; p = p + 1) begin
+      gen_ok[p]    = ok_at(nxt_any, p) && ok_at(nxt_ck, p);
+      mrw_ok[p]    = ok_at(nxt_mrw, p);
+      row_ok[p]    = gen_ok[p] && ok_at(nxt_nmrw, p);
+      act_ch_ok[p] = ok_at(nxt_rrd, p) && ok_at(nxt_faw3, p);
+      rd_ch_ok[p]  = ok_at(nxt_rd, p);
+      wr_ch_ok[p]  = ok_at(nxt_wr, p);
+      pbr_ok[p]    = ok_at(nxt_pbr, p);
+      zq_ok[p]     = ok_at(nxt_zq, p);
+      cas_ok[p]    = wck_nxt && ok_at(nxt_cas, p);
+      sr_ok[p]     = ok_at(nxt_sr, p);
+      pd_ok[p]     = ok_at(nxt_pd, p);
 
       for (n = 0; n < 16; n = n + 1) begin
-        act_ok[n] = (p == 0) ? ok_ph0(nxt_act[n]) : (p == 1) ? ok_ph1(nxt_act[n]) :
-                    ok_pick(nxt_act[n]);
-        pre_ok[n] = (p == 0) ? ok_ph0(nxt_pre[n]) : (p == 1) ? ok_ph1(nxt_pre[n]) :
-                    ok_pick(nxt_pre[n]);
-        col_ok[n] = (p == 0) ? ok_ph0(nxt_col[n]) : (p == 1) ? ok_ph1(nxt_col[n]) :
-                    ok_pick(nxt_col[n]);
-        mwr_ok[n] = (p == 0) ? ok_ph0(nxt_mwr[n]) : (p == 1) ? ok_ph1(nxt_mwr[n]) :
-                    ok_pick(nxt_mwr[n]);
+        act_ok[n] = ok_at(nxt_act[n], p);
+        pre_ok[n] = ok_at(nxt_pre[n], p);
+        col_ok[n] = ok_at(nxt_col[n], p);
+        mwr_ok[n] = ok_at(nxt_mwr[n], p);
       end
       all_pre_ok[p] = &pre_ok;
       all_act_ok[p] = &act_ok;
@@ -551,11 +571,9 @@ module pdc_bank_timing (
         b_pre[p][n] = act_state && row_ok[p] && pre_ok[n];
         b_ref[p][n] = act_state && row_ok[p] && !open_nxt[n] && act_ok[n] && pbr_ok[p];
         b_rd[p][n]  = act_state && row_ok[p] && open_nxt[n] && col_ok[n] && rd_ch_ok[p] &&
-                      ((p == 0) ? ok_ph0(nxt_bg_rd[n/4]) : (p == 1) ? ok_ph1(nxt_bg_rd[n/4]) :
-                       ok_pick(nxt_bg_rd[n/4]));
+                      ok_at(nxt_bg_rd[n/4], p);
         b_wr[p][n]  = act_state && row_ok[p] && open_nxt[n] && col_ok[n] && wr_ch_ok[p] &&
-                      ((p == 0) ? ok_ph0(nxt_bg_wr[n/4]) : (p == 1) ? ok_ph1(nxt_bg_wr[n/4]) :
-                       ok_pick(nxt_bg_wr[n/4]));
+                      ok_at(nxt_bg_wr[n/4], p);
         b_mwr[p][n] = b_wr[p][n] && mwr_ok[n];
         b_rdap[p][n] = (nxt_pre[n] <= rtp_limit[p]);
         b_wrap[p][n] = (nxt_pre[n] <= wrpre_limit[p]);
@@ -609,12 +627,14 @@ module pdc_bank_timing (
       bt_pwr_state  <= ST_ACTIVE;
       bt_wck_on     <= 1'b0;
       bt_banks_idle <= 1'b0;
-      bt_act_rdy    <= 16'd0;
       bt_pre_rdy    <= 16'd0;
       bt_ref_rdy    <= 16'd0;
-      bt_rd_rdy     <= 16'd0;
-      bt_wr_rdy     <= 16'd0;
-      bt_mwr_rdy    <= 16'd0;
+      bt_act_cnd    <= 16'd0;
+      bt_pre_cnd    <= 16'd0;
+      bt_rd_cnd     <= 16'd0;
+      bt_wr_cnd     <= 16'd0;
+      bt_mwr_cnd    <= 16'd0;
+      bt_wck_cnd    <= 1'b0;
       bt_act_ph0    <= 16'd0;
       bt_act_ph1    <= 16'd0;
       bt_pre_ph0    <= 16'd0;
@@ -637,7 +657,6 @@ module pdc_bank_timing (
       bt_zql_rdy    <= 1'b0;
       bt_zql_ph0    <= 1'b0;
       bt_zql_ph1    <= 1'b0;
-      bt_wck_rdy    <= 1'b0;
       bt_wck_ph0    <= 1'b0;
       bt_wck_ph1    <= 1'b0;
     end else begin
@@ -671,12 +690,14 @@ module pdc_bank_timing (
       bt_pwr_state  <= pwr_nxt;
       bt_wck_on     <= wck_nxt;
       bt_banks_idle <= all_closed && all_act_ok[0];
-      bt_act_rdy    <= b_act[2];
       bt_pre_rdy    <= b_pre[2];
       bt_ref_rdy    <= b_ref[2];
-      bt_rd_rdy     <= b_rd[2];
-      bt_wr_rdy     <= b_wr[2];
-      bt_mwr_rdy    <= b_mwr[2];
+      bt_act_cnd    <= b_act[3];
+      bt_pre_cnd    <= b_pre[3];
+      bt_rd_cnd     <= b_rd[3];
+      bt_wr_cnd     <= b_wr[3];
+      bt_mwr_cnd    <= b_mwr[3];
+      bt_wck_cnd    <= cas_ok[3];
       bt_act_ph0    <= b_act[0];
       bt_act_ph1    <= b_act[1];
       bt_pre_ph0    <= b_pre[0];
@@ -699,7 +720,6 @@ module pdc_bank_timing (
       bt_zql_rdy    <= zq_ok[2];
       bt_zql_ph0    <= zq_ok[0];
       bt_zql_ph1    <= zq_ok[1];
-      bt_wck_rdy    <= cas_ok[2];
       bt_wck_ph0    <= cas_ok[0];
       bt_wck_ph1    <= cas_ok[1];
     end

@@ -1,110 +1,188 @@
 // Command scheduler of one channel
 //
-// The pick stage reads registered queue state and registered bank readiness, ranks sequence
-// commands, refresh, and the row and column candidates of both queues, and registers at most
-// one row and one column grant. The issue stage a cycle later muxes the fields, places each
-// command in its earliest legal phase and drives the PHY command slots, the issue vectors and
-// the timer loads of pdc_bank_timing. What the issue stage sends is masked in the same cycle's
-// pick, because the registered readiness only learns of it one cycle later.
+// Commands take three cycles from queue state to the PHY. Candidacy registers, per entry, whether
+// it could send a column or row command two cycles later. The pick ranks those candidates with
+// refresh and the sequencer and registers at most one row and one column grant with its bank.
+// The issue stage muxes the entry fields, places both commands in their phases and loads the
+// timers. Every stage masks what the grant in the issue stage is about to change, so a stale
+// view only ever holds a command back.
 module pdc_sched #(
   parameter integer RDQ_DEPTH = 48,
   parameter integer WRQ_DEPTH = 32
 ) (
-  input  wire                              clk,
-  input  wire                              rst_n,
-  input  wire [1279:0]                     cfg,
-  input  wire [351:0]                      tim,
-
-  // channel state
-  input  wire                              ch_init_done,
-  input  wire                              own_traffic,
-  input  wire                              own_refresh,
-  input  wire                              dfi_inflight,
-  input  wire                              pwr_clk_stop,
-
-  // read queue
-  input  wire [RDQ_DEPTH-1:0]              rdq_vld,
-  input  wire [RDQ_DEPTH-1:0]              rdq_dep_clr,
-  input  wire [RDQ_DEPTH*4-1:0]            rdq_bank,
-  input  wire [RDQ_DEPTH*18-1:0]           rdq_row,
-  input  wire [RDQ_DEPTH*6-1:0]            rdq_col,
-  input  wire [RDQ_DEPTH*7-1:0]            rdq_tag,
-  input  wire [RDQ_DEPTH-1:0]              rdq_hit,
-  input  wire [RDQ_DEPTH-1:0]              rdq_crit,
-  input  wire [RDQ_DEPTH-1:0]              rdq_prom,
-  input  wire [RDQ_DEPTH*2-1:0]            rdq_urg,
-  input  wire [RDQ_DEPTH*RDQ_DEPTH-1:0]    rdq_older,
-  input  wire [$clog2(RDQ_DEPTH+1)-1:0]    rdq_count,
-
-  // write queue
-  input  wire [WRQ_DEPTH-1:0]              wrq_vld,
-  input  wire [WRQ_DEPTH-1:0]              wrq_dep_clr,
-  input  wire [WRQ_DEPTH*4-1:0]            wrq_bank,
-  input  wire [WRQ_DEPTH*18-1:0]           wrq_row,
-  input  wire [WRQ_DEPTH*6-1:0]            wrq_col,
-  input  wire [WRQ_DEPTH-1:0]              wrq_hit,
-  input  wire [WRQ_DEPTH-1:0]              wrq_prom,
-  input  wire [WRQ_DEPTH*2-1:0]            wrq_urg,
-  input  wire [WRQ_DEPTH*WRQ_DEPTH-1:0]    wrq_older,
-  input  wire [$clog2(WRQ_DEPTH+1)-1:0]    wrq_count,
-  input  wire [WRQ_DEPTH-1:0]              wrq_full,
-  input  wire [WRQ_DEPTH-1:0]              wrq_flush,
-
-  // issue report to the queues
-  output wire [RDQ_DEPTH-1:0]              sch_rd_issue,
-  output wire [WRQ_DEPTH-1:0]              sch_wr_issue,
-  output wire                              sch_act_valid,
-  output wire [3:0]                        sch_act_bank,
-  output wire [17:0]                       sch_act_row,
-  output wire                              sch_pre_valid,
-  output wire [3:0]                        sch_pre_bank,
-  output wire                              sch_pre_all,
-
-  // command slots to pdc_dfi_if
-  output wire                              sch_cmd_valid_ph0,
-  output wire [4:0]                        sch_cmd_op_ph0,
-  output wire [3:0]                        sch_cmd_bank_ph0,
-  output wire [17:0]                       sch_cmd_row_ph0,
-  output wire [5:0]                        sch_cmd_col_ph0,
-  output wire                              sch_cmd_ap_ph0,
-  output wire [7:0]                        sch_cmd_tag_ph0,
-  output wire [4:0]                        sch_cmd_widx_ph0,
-  output wire                              sch_cmd_valid_ph1,
-  output wire [4:0]                        sch_cmd_op_ph1,
-  output wire [3:0]                        sch_cmd_bank_ph1,
-  output wire [17:0]                       sch_cmd_row_ph1,
-  output wire [5:0]                        sch_cmd_col_ph1,
-  output wire                              sch_cmd_ap_ph1,
-  output wire [7:0]                        sch_cmd_tag_ph1,
-  output wire [4:0]                        sch_cmd_widx_ph1,
-
-  // sequencer port
-  input  wire                              seq_cmd_valid,
-  input  wire [4:0]                        seq_cmd_op,
-  input  wire [3:0]                        seq_cmd_bank,
-  input  wire [17:0]                       seq_cmd_arg,
-  input  wire                              seq_cmd_ap,
-  input  wire [7:0]                        seq_cmd_tag,
-  output wire                              seq_cmd_ready,
-
-  // refresh and temperature
-  input  wire                              ch_mr4_valid,
-  input  wire [2:0]                        ch_mr4_code,
-  output wire                              ref_seq_ok,
-  output wire                              ref_due,
-  output wire                              ref_overflow,
-  output wire                              mr4_alarm,
-
-  // state for the power manager
-  output reg                               sched_idle,
-  output wire                              sch_pipe_busy,
-  output wire [1:0]                        sch_pwr_state,
-  output wire                              sch_wck_on,
-  output wire                              sch_banks_idle
+  clk,
+  rst_n,
+  cfg,
+  tim,
+  ch_init_done,
+  own_traffic,
+  own_refresh,
+  dfi_inflight,
+  pwr_clk_stop,
+  rdq_vld,
+  rdq_dep_clr,
+  rdq_bank,
+  rdq_row,
+  rdq_col,
+  rdq_tag,
+  rdq_hit,
+  rdq_crit,
+  rdq_prom,
+  rdq_urg,
+  rdq_older,
+  rdq_count,
+  wrq_vld,
+  wrq_dep_clr,
+  wrq_bank,
+  wrq_row,
+  wrq_col,
+  wrq_hit,
+  wrq_prom,
+  wrq_urg,
+  wrq_older,
+  wrq_count,
+  wrq_full,
+  wrq_flush,
+  sch_rd_issue,
+  sch_wr_issue,
+  sch_act_valid,
+  sch_act_bank,
+  sch_act_row,
+  sch_pre_valid,
+  sch_pre_bank,
+  sch_pre_all,
+  sch_cmd_valid_ph0,
+  sch_cmd_op_ph0,
+  sch_cmd_bank_ph0,
+  sch_cmd_row_ph0,
+  sch_cmd_col_ph0,
+  sch_cmd_ap_ph0,
+  sch_cmd_tag_ph0,
+  sch_cmd_widx_ph0,
+  sch_cmd_valid_ph1,
+  sch_cmd_op_ph1,
+  sch_cmd_bank_ph1,
+  sch_cmd_row_ph1,
+  sch_cmd_col_ph1,
+  sch_cmd_ap_ph1,
+  sch_cmd_tag_ph1,
+  sch_cmd_widx_ph1,
+  seq_cmd_valid,
+  seq_cmd_op,
+  seq_cmd_bank,
+  seq_cmd_arg,
+  seq_cmd_ap,
+  seq_cmd_tag,
+  seq_cmd_ready,
+  ch_mr4_valid,
+  ch_mr4_code,
+  ref_seq_ok,
+  ref_due,
+  ref_overflow,
+  mr4_alarm,
+  sched_idle,
+  sch_pipe_busy,
+  sch_pwr_state,
+  sch_wck_on,
+  sch_banks_idle
 );
 
+`include "pdc_params.vh"
 `include "pdc_dfi.vh"
 `include "pdc_regmap.vh"
+
+  input                                         clk;
+  input                                         rst_n;
+  input      [PDC_CFG_W-1:0]                    cfg;
+  input      [PDC_TV_W-1:0]                     tim;
+
+  // channel state
+  input                                         ch_init_done;
+  input                                         own_traffic;
+  input                                         own_refresh;
+  input                                         dfi_inflight;
+  input                                         pwr_clk_stop;
+
+  // read queue
+  input      [RDQ_DEPTH-1:0]                    rdq_vld;
+  input      [RDQ_DEPTH-1:0]                    rdq_dep_clr;
+  input      [RDQ_DEPTH*PDC_BANK_W-1:0]         rdq_bank;
+  input      [RDQ_DEPTH*PDC_ROW_W-1:0]          rdq_row;
+  input      [RDQ_DEPTH*PDC_COL_W-1:0]          rdq_col;
+  input      [RDQ_DEPTH*(PDC_TAG_W-1)-1:0]      rdq_tag;
+  input      [RDQ_DEPTH-1:0]                    rdq_hit;
+  input      [RDQ_DEPTH-1:0]                    rdq_crit;
+  input      [RDQ_DEPTH-1:0]                    rdq_prom;
+  input      [RDQ_DEPTH*PDC_URG_W-1:0]          rdq_urg;
+  input      [RDQ_DEPTH*RDQ_DEPTH-1:0]          rdq_older;
+  input      [$clog2(RDQ_DEPTH+1)-1:0]          rdq_count;
+
+  // write queue
+  input      [WRQ_DEPTH-1:0]                    wrq_vld;
+  input      [WRQ_DEPTH-1:0]                    wrq_dep_clr;
+  input      [WRQ_DEPTH*PDC_BANK_W-1:0]         wrq_bank;
+  input      [WRQ_DEPTH*PDC_ROW_W-1:0]          wrq_row;
+  input      [WRQ_DEPTH*PDC_COL_W-1:0]          wrq_col;
+  input      [WRQ_DEPTH-1:0]                    wrq_hit;
+  input      [WRQ_DEPTH-1:0]                    wrq_prom;
+  input      [WRQ_DEPTH*PDC_URG_W-1:0]          wrq_urg;
+  input      [WRQ_DEPTH*WRQ_DEPTH-1:0]          wrq_older;
+  input      [$clog2(WRQ_DEPTH+1)-1:0]          wrq_count;
+  input      [WRQ_DEPTH-1:0]                    wrq_full;
+  input      [WRQ_DEPTH-1:0]                    wrq_flush;
+
+  // issue report to the queues
+  output     [RDQ_DEPTH-1:0]                    sch_rd_issue;
+  output     [WRQ_DEPTH-1:0]                    sch_wr_issue;
+  output                                        sch_act_valid;
+  output     [PDC_BANK_W-1:0]                   sch_act_bank;
+  output     [PDC_ROW_W-1:0]                    sch_act_row;
+  output                                        sch_pre_valid;
+  output     [PDC_BANK_W-1:0]                   sch_pre_bank;
+  output                                        sch_pre_all;
+
+  // command slots to pdc_dfi_if
+  output                                        sch_cmd_valid_ph0;
+  output     [PDC_OP_W-1:0]                     sch_cmd_op_ph0;
+  output     [PDC_BANK_W-1:0]                   sch_cmd_bank_ph0;
+  output     [PDC_ROW_W-1:0]                    sch_cmd_row_ph0;
+  output     [PDC_COL_W-1:0]                    sch_cmd_col_ph0;
+  output                                        sch_cmd_ap_ph0;
+  output     [PDC_TAG_W-1:0]                    sch_cmd_tag_ph0;
+  output     [PDC_WIDX_W-1:0]                   sch_cmd_widx_ph0;
+  output                                        sch_cmd_valid_ph1;
+  output     [PDC_OP_W-1:0]                     sch_cmd_op_ph1;
+  output     [PDC_BANK_W-1:0]                   sch_cmd_bank_ph1;
+  output     [PDC_ROW_W-1:0]                    sch_cmd_row_ph1;
+  output     [PDC_COL_W-1:0]                    sch_cmd_col_ph1;
+  output                                        sch_cmd_ap_ph1;
+  output     [PDC_TAG_W-1:0]                    sch_cmd_tag_ph1;
+  output     [PDC_WIDX_W-1:0]                   sch_cmd_widx_ph1;
+
+  // sequencer port
+  input                                         seq_cmd_valid;
+  input      [PDC_OP_W-1:0]                     seq_cmd_op;
+  input      [PDC_BANK_W-1:0]                   seq_cmd_bank;
+  input      [PDC_ROW_W-1:0]                    seq_cmd_arg;
+  input                                         seq_cmd_ap;
+  input      [PDC_TAG_W-1:0]                    seq_cmd_tag;
+  output                                        seq_cmd_ready;
+
+  // refresh and temperature
+  input                                         ch_mr4_valid;
+  input      [2:0]                              ch_mr4_code;
+  output                                        ref_seq_ok;
+  output                                        ref_due;
+  output                                        ref_overflow;
+  output                                        mr4_alarm;
+
+  // state for the power manager
+  output reg                                    sched_idle;
+  output                                        sch_pipe_busy;
+  output     [1:0]                              sch_pwr_state;
+  output                                        sch_wck_on;
+  output                                        sch_banks_idle;
+
 
   localparam integer N = RDQ_DEPTH;
   localparam integer M = WRQ_DEPTH;
@@ -144,12 +222,14 @@ module pdc_sched #(
   // Timing engine and refresh
   //--------------------------------------------------------------------------------------------
 
-  wire [15:0] bt_act_rdy;
   wire [15:0] bt_pre_rdy;
   wire [15:0] bt_ref_rdy;
-  wire [15:0] bt_rd_rdy;
-  wire [15:0] bt_wr_rdy;
-  wire [15:0] bt_mwr_rdy;
+  wire [15:0] bt_act_cnd;
+  wire [15:0] bt_pre_cnd;
+  wire [15:0] bt_rd_cnd;
+  wire [15:0] bt_wr_cnd;
+  wire [15:0] bt_mwr_cnd;
+  wire        bt_wck_cnd;
   wire [15:0] bt_act_ph0;
   wire [15:0] bt_act_ph1;
   wire [15:0] bt_pre_ph0;
@@ -173,7 +253,6 @@ module pdc_sched #(
   wire        bt_zql_ph0;
   wire        bt_zql_ph1;
   wire        bt_wck_on;
-  wire        bt_wck_rdy;
   wire        bt_wck_ph0;
   wire        bt_wck_ph1;
   wire [15:0] bt_open;
@@ -195,12 +274,14 @@ module pdc_sched #(
     .cmd_bank_ph1 (sch_cmd_bank_ph1),
     .cmd_row_ph1  (sch_cmd_row_ph1),
     .cmd_ap_ph1   (sch_cmd_ap_ph1),
-    .bt_act_rdy   (bt_act_rdy),
     .bt_pre_rdy   (bt_pre_rdy),
     .bt_ref_rdy   (bt_ref_rdy),
-    .bt_rd_rdy    (bt_rd_rdy),
-    .bt_wr_rdy    (bt_wr_rdy),
-    .bt_mwr_rdy   (bt_mwr_rdy),
+    .bt_act_cnd   (bt_act_cnd),
+    .bt_pre_cnd   (bt_pre_cnd),
+    .bt_rd_cnd    (bt_rd_cnd),
+    .bt_wr_cnd    (bt_wr_cnd),
+    .bt_mwr_cnd   (bt_mwr_cnd),
+    .bt_wck_cnd   (bt_wck_cnd),
     .bt_act_ph0   (bt_act_ph0),
     .bt_act_ph1   (bt_act_ph1),
     .bt_pre_ph0   (bt_pre_ph0),
@@ -224,7 +305,6 @@ module pdc_sched #(
     .bt_zql_ph0   (bt_zql_ph0),
     .bt_zql_ph1   (bt_zql_ph1),
     .bt_wck_on    (bt_wck_on),
-    .bt_wck_rdy   (bt_wck_rdy),
     .bt_wck_ph0   (bt_wck_ph0),
     .bt_wck_ph1   (bt_wck_ph1),
     .bt_open      (bt_open),
@@ -243,9 +323,9 @@ module pdc_sched #(
   wire              ref_urgent;
   wire              ref_positive;
   wire signed [10:0] ref_debt;
-  wire              ref_pb_done;
-  wire [3:0]        ref_pb_bank;
-  wire              ref_ab_done;
+  reg               ref_pb_done;
+  reg  [3:0]        ref_pb_bank;
+  reg               ref_ab_done;
 
   pdc_refresh u_refresh (
     .clk         (clk),
@@ -435,10 +515,12 @@ module pdc_sched #(
   reg  [2:0]   g_col_kind;
   reg  [N-1:0] g_col_rd;
   reg  [M-1:0] g_col_wr;
+  reg  [3:0]   g_col_bank;
   reg  [2:0]   g_row_kind;
   reg  [N-1:0] g_row_rd;
   reg  [M-1:0] g_row_wr;
   reg  [4:0]   g_row_op;
+  reg  [31:0]  g_op_hot;
   reg  [3:0]   g_row_bank;
   reg          g_row_ap;
   reg  [4:0]   g_seq_op;
@@ -455,7 +537,6 @@ module pdc_sched #(
   reg          p2_phase;
   reg          p2_seq;
 
-
   //--------------------------------------------------------------------------------------------
   // Issue stage
   //--------------------------------------------------------------------------------------------
@@ -469,7 +550,11 @@ module pdc_sched #(
   wire [3:0]  r_bank;
   wire [17:0] r_row;
   wire        r_phase;
+  wire        iss_ref_pb_done;
+  wire [3:0]  iss_ref_pb_bank;
+  wire        iss_ref_ab_done;
   reg  [7:0]  limit [0:15];
+  reg  [7:0]  limit_eff [0:15];
   reg  [15:0] ap_policy;
 
   pdc_sched_issue #(
@@ -479,10 +564,12 @@ module pdc_sched #(
     .g_col_kind       (g_col_kind),
     .g_col_rd         (g_col_rd),
     .g_col_wr         (g_col_wr),
+    .g_col_bank       (g_col_bank),
     .g_row_kind       (g_row_kind),
     .g_row_rd         (g_row_rd),
     .g_row_wr         (g_row_wr),
     .g_row_op         (g_row_op),
+    .g_op_hot         (g_op_hot),
     .g_row_bank       (g_row_bank),
     .g_row_ap         (g_row_ap),
     .g_seq_op         (g_seq_op),
@@ -496,11 +583,9 @@ module pdc_sched #(
     .p2_row           (p2_row),
     .p2_phase         (p2_phase),
     .p2_seq           (p2_seq),
-    .rdq_bank         (rdq_bank),
     .rdq_row          (rdq_row),
     .rdq_col          (rdq_col),
     .rdq_tag          (rdq_tag),
-    .wrq_bank         (wrq_bank),
     .wrq_row          (wrq_row),
     .wrq_col          (wrq_col),
     .wrq_full         (wrq_full),
@@ -564,40 +649,94 @@ module pdc_sched #(
     .sch_pre_bank     (sch_pre_bank),
     .sch_pre_all      (sch_pre_all),
     .seq_cmd_ready    (seq_cmd_ready),
-    .ref_pb_done      (ref_pb_done),
-    .ref_pb_bank      (ref_pb_bank),
-    .ref_ab_done      (ref_ab_done)
+    .ref_pb_done      (iss_ref_pb_done),
+    .ref_pb_bank      (iss_ref_pb_bank),
+    .ref_ab_done      (iss_ref_ab_done)
   );
 
+  // What went out is registered before the refresh debt, the batch count and the page timers
+  // see it, because those updates would not fit behind the phase placement.
+  reg        iss_rd_q;
+  reg        iss_wr_q;
+  reg        iss_col_q;
+  reg [3:0]  iss_col_bank_q;
+  reg        iss_ap_q;
+  reg        iss_act_q;
+  reg [3:0]  iss_act_bank_q;
+  reg [17:0] iss_act_row_q;
+  reg        iss_pre_q;
+  reg [3:0]  iss_pre_bank_q;
+  reg        iss_pre_idle_q;
+  reg        iss_pre_queue_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      iss_rd_q        <= 1'b0;
+      iss_wr_q        <= 1'b0;
+      iss_col_q       <= 1'b0;
+      iss_col_bank_q  <= 4'd0;
+      iss_ap_q        <= 1'b0;
+      iss_act_q       <= 1'b0;
+      iss_act_bank_q  <= 4'd0;
+      iss_act_row_q   <= 18'd0;
+      iss_pre_q       <= 1'b0;
+      iss_pre_bank_q  <= 4'd0;
+      iss_pre_idle_q  <= 1'b0;
+      iss_pre_queue_q <= 1'b0;
+      ref_pb_done     <= 1'b0;
+      ref_pb_bank     <= 4'd0;
+      ref_ab_done     <= 1'b0;
+    end else begin
+      iss_rd_q        <= c_go && (g_col_kind == COL_RD);
+      iss_wr_q        <= c_go && (g_col_kind == COL_WR);
+      iss_col_q       <= c_go && c_traffic;
+      iss_col_bank_q  <= c_bank;
+      iss_ap_q        <= c_ap;
+      iss_act_q       <= sch_act_valid;
+      iss_act_bank_q  <= sch_act_bank;
+      iss_act_row_q   <= sch_act_row;
+      iss_pre_q       <= r_go && (r_op == PDC_OP_PREPB);
+      iss_pre_bank_q  <= r_bank;
+      iss_pre_idle_q  <= (g_row_kind == ROW_CMD) && (g_row_op == PDC_OP_PREPB) && !ref_pb_want;
+      iss_pre_queue_q <= (g_row_kind == ROW_RDQ) || (g_row_kind == ROW_WRQ);
+      ref_pb_done     <= iss_ref_pb_done;
+      ref_pb_bank     <= iss_ref_pb_bank;
+      ref_ab_done     <= iss_ref_ab_done;
+    end
+  end
+
   //--------------------------------------------------------------------------------------------
-  // Pick stage: masks for what the issue stage sends now
+  // Masks for what the issue stage sends now
   //--------------------------------------------------------------------------------------------
 
-  reg [15:0] mask_bank;
-  reg [15:0] mask_col;
+  reg [15:0] busy_bank;
+  reg [15:0] row_bank_now;
   reg        mask_all;
   reg        mask_act;
   reg        mask_ref;
   reg        col_dir_rd;
   reg        col_dir_wr;
 
-  wire       ccds_short = (t_ccds <= 8'd2);
+  wire       ccds_short  = (t_ccds <= 8'd2);
+  wire       g_col_data  = (g_col_kind == COL_RD) || (g_col_kind == COL_WR);
+  wire       g_row_queue = (g_row_kind == ROW_RDQ) || (g_row_kind == ROW_WRQ);
+
+  // The second part of ACT or MRW owns the row slot of the next cycle. We assume the first part
+  // goes, so a dropped ACT1 costs one row slot.
+  wire       row_slot_taken = (g_row_queue && !bt_open[g_row_bank]) ||
+                              ((g_row_kind == ROW_SEQ) && (g_seq_op == PDC_OP_MRW1));
 
   always @(*) begin
-    mask_bank = 16'd0;
-    mask_col  = 16'd0;
-    mask_all  = 1'b0;
-    mask_act  = 1'b0;
-    mask_ref  = 1'b0;
-    col_dir_rd = 1'b1;
-    col_dir_wr = 1'b1;
+    busy_bank    = 16'd0;
+    row_bank_now = 16'd0;
+    mask_all     = 1'b0;
+    mask_act     = 1'b0;
+    mask_ref     = 1'b0;
+    col_dir_rd   = 1'b1;
+    col_dir_wr   = 1'b1;
 
-    if (g_col_kind == COL_RD || g_col_kind == COL_WR) begin
-      mask_bank[c_bank] = 1'b1;
-      mask_col[{c_bank[3:2], 2'd0}] = 1'b1;
-      mask_col[{c_bank[3:2], 2'd1}] = 1'b1;
-      mask_col[{c_bank[3:2], 2'd2}] = 1'b1;
-      mask_col[{c_bank[3:2], 2'd3}] = 1'b1;
+    if (g_col_data) begin
+      busy_bank[g_col_bank] = 1'b1;
       col_dir_rd = (g_col_kind == COL_RD) && ccds_short;
       col_dir_wr = (g_col_kind == COL_WR) && ccds_short;
     end
@@ -608,41 +747,37 @@ module pdc_sched #(
     if (g_col_kind == COL_SEQ || g_row_kind == ROW_SEQ) begin
       mask_all = 1'b1;
     end
-    if (g_row_kind == ROW_RDQ || g_row_kind == ROW_WRQ) begin
-      mask_bank[r_bank] = 1'b1;
-      if (r_op == PDC_OP_ACT1) begin
-        mask_act = 1'b1;
-      end
+    if (g_row_queue) begin
+      row_bank_now[g_row_bank] = 1'b1;
     end
     if (g_row_kind == ROW_CMD) begin
       if (g_row_op == PDC_OP_REFPB) begin
-        mask_bank[g_row_bank] = 1'b1;
-        mask_bank[g_row_bank ^ 4'd8] = mask_bank[g_row_bank ^ 4'd8] | g_row_ap;
+        row_bank_now[g_row_bank] = 1'b1;
+        row_bank_now[g_row_bank ^ 4'd8] = row_bank_now[g_row_bank ^ 4'd8] | g_row_ap;
         mask_ref = 1'b1;
         mask_act = 1'b1;
       end else if (g_row_op == PDC_OP_PREPB) begin
-        mask_bank[g_row_bank] = 1'b1;
+        row_bank_now[g_row_bank] = 1'b1;
       end else begin
         mask_all = 1'b1;
       end
     end
     if (p2_valid) begin
-      mask_bank[p2_bank] = 1'b1;
+      row_bank_now[p2_bank] = 1'b1;
       mask_act = 1'b1;
       if (p2_op == PDC_OP_MRW2) begin
         mask_all = 1'b1;
       end
     end
+    busy_bank = busy_bank | row_bank_now;
   end
 
-  // the row slot of the next cycle belongs to the second part
-  wire row_slot_taken = r_go && ((r_op == PDC_OP_ACT1) || (r_op == PDC_OP_MRW1));
   wire any_issue_now = (g_col_kind != COL_NONE) || (g_row_kind != ROW_NONE) || p2_valid;
 
   assign sch_pipe_busy = any_issue_now;
 
   //--------------------------------------------------------------------------------------------
-  // Pick stage: refresh and page-policy candidates
+  // Refresh and page-policy candidates
   //--------------------------------------------------------------------------------------------
 
   wire        traffic_en = own_traffic && !seq_cmd_valid;
@@ -681,7 +816,7 @@ module pdc_sched #(
     ref_cmd_pair = 1'b0;
     ref_rank     = RANK_LOW;
     if (refresh_en && !mask_all) begin
-      if (ref_pb_want && ref_closed && !mask_ref && ((mask_bank & ref_hot) == 16'd0) &&
+      if (ref_pb_want && ref_closed && !mask_ref && ((busy_bank & ref_hot) == 16'd0) &&
           bt_ref_rdy[ref_bank] && (!ref_pair || bt_ref_rdy[ref_bank ^ 4'd8])) begin
         ref_cand     = 1'b1;
         ref_op       = PDC_OP_REFPB;
@@ -689,7 +824,7 @@ module pdc_sched #(
         ref_rank     = ref_urgent ? RANK_REF_URGENT : ref_positive ? RANK_REF_DUE : RANK_LOW;
       end else if (pb_urgent && !ref_closed) begin
         ref_cmd_bank = bt_open[ref_bank] ? ref_bank : (ref_bank ^ 4'd8);
-        if (bt_pre_rdy[ref_cmd_bank] && !mask_bank[ref_cmd_bank]) begin
+        if (bt_pre_rdy[ref_cmd_bank] && !busy_bank[ref_cmd_bank]) begin
           ref_cand = 1'b1;
           ref_op   = PDC_OP_PREPB;
           ref_rank = RANK_REF_URGENT;
@@ -713,20 +848,17 @@ module pdc_sched #(
   reg [15:0] idle_due;
   reg        idle_cand;
   reg [3:0]  idle_bank;
-  reg [7:0]  limit_eff [0:15];
 
   integer bk;
   always @(*) begin
     idle_cand = 1'b0;
     idle_bank = 4'd0;
     for (bk = 0; bk < 16; bk = bk + 1) begin
-      limit_eff[bk] = (limit[bk] < cfg_adapt_min) ? cfg_adapt_min :
-                      (limit[bk] > cfg_adapt_max) ? cfg_adapt_max : limit[bk];
       ap_policy[bk] = (cfg_policy == 2'd1) ||
                       ((cfg_policy == 2'd2) && (limit_eff[bk] <= cfg_adapt_min));
       idle_due[bk] = (cfg_policy != 2'd0) && bt_open[bk] && !colhit_r[bk] &&
                      ((cfg_policy == 2'd1) || (idle_cnt[bk] >= limit_eff[bk])) &&
-                     bt_pre_rdy[bk] && !mask_bank[bk] && !closing[bk];
+                     bt_pre_rdy[bk] && !busy_bank[bk] && !closing[bk];
     end
     for (bk = 15; bk >= 0; bk = bk - 1) begin
       if (idle_due[bk]) begin
@@ -737,97 +869,119 @@ module pdc_sched #(
   end
 
   //--------------------------------------------------------------------------------------------
-  // Pick stage: queue picks
+  // Candidacy and queue picks
   //--------------------------------------------------------------------------------------------
 
-  wire [15:0] rd_col_ok = bt_rd_rdy & {16{bt_wck_rdy}} & ~mask_bank & ~mask_col;
-  wire [15:0] wr_col_ok = bt_wr_rdy & {16{bt_wck_rdy}} & ~mask_bank & ~mask_col;
-  wire [15:0] mw_col_ok = bt_mwr_rdy & {16{bt_wck_rdy}} & ~mask_bank & ~mask_col;
-  wire [15:0] act_ok    = bt_act_rdy & ~act_block & ~mask_bank & {16{!mask_act}};
-  wire [15:0] pre_ok    = bt_pre_rdy & bt_open & ~mask_bank;
+  // A column command now closes its bank when auto-precharge is expected, and its entries
+  // must not be column candidates two cycles later.
+  wire [15:0] ap_close  = (g_col_data && ap_policy[g_col_bank] && !hitmulti_r[g_col_bank]) ?
+                          (16'd1 << g_col_bank) : 16'd0;
+  wire [15:0] col_block = row_bank_now | closing | ap_close;
+  wire [15:0] col_busy  = wmode ? wrhit_r : rdhit_r;
+  wire        act_hold  = row_slot_taken || mask_act;
 
-  wire        row_en    = traffic_en && !mask_all;
-  wire        rcol_en   = traffic_en && !mask_all && !wmode && col_dir_rd;
-  wire        wcol_en   = traffic_en && !mask_all && wmode && col_dir_wr;
+  wire [15:0] cnd_rd_ok     = bt_rd_cnd & {16{bt_wck_cnd}} & ~col_block;
+  wire [15:0] cnd_wr_ok     = bt_wr_cnd & {16{bt_wck_cnd}} & ~col_block;
+  wire [15:0] cnd_mwr_ok    = bt_mwr_cnd & {16{bt_wck_cnd}} & ~col_block;
+  wire [15:0] cnd_act_ok    = bt_act_cnd & ~act_block & ~busy_bank & {16{!act_hold}};
+  wire [15:0] cnd_pre_plain = bt_pre_cnd & bt_open & ~busy_bank & ~col_busy;
+  wire [15:0] cnd_pre_force = bt_pre_cnd & bt_open & ~busy_bank & closing;
+  wire        cnd_row_en    = traffic_en && !mask_all;
 
   wire [N-1:0] rd_col_win;
   wire         rd_col_any;
+  wire [3:0]   rd_col_bank;
   wire [N-1:0] rd_row_win;
   wire         rd_row_any;
-  wire [2:0]   rd_row_level;
+  wire         rd_row_forced;
+  wire [3:0]   rd_row_bank;
   wire [M-1:0] wr_col_win;
   wire         wr_col_any;
+  wire [3:0]   wr_col_bank;
   wire [M-1:0] wr_row_win;
   wire         wr_row_any;
-  wire [2:0]   wr_row_level;
+  wire         wr_row_forced;
+  wire [3:0]   wr_row_bank;
 
   pdc_sched_pick #(
     .DEPTH(N)
   ) u_pick_rd (
-    .ent_vld     (rdq_vld),
-    .ent_dep_clr (rdq_dep_clr),
-    .ent_bank    (rdq_bank),
-    .ent_hit     (rdq_hit),
-    .ent_crit    (rdq_crit),
-    .ent_prom    (rdq_prom),
-    .ent_urg     (rdq_urg),
-    .ent_older   (rdq_older),
-    .ent_sel     ({N{1'b1}}),
-    .col_ok_sel  (rd_col_ok),
-    .col_ok_other(16'd0),
-    .act_ok      (act_ok),
-    .pre_ok      (pre_ok),
-    .col_busy    (wmode ? wrhit_r : rdhit_r),
-    .closing     (closing),
-    .col_en      (rcol_en),
-    .row_en      (row_en),
-    .row_base    (!wmode),
-    .col_win     (rd_col_win),
-    .col_any     (rd_col_any),
-    .row_win     (rd_row_win),
-    .row_any     (rd_row_any),
-    .row_level   (rd_row_level)
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .ent_vld            (rdq_vld),
+    .ent_dep_clr        (rdq_dep_clr),
+    .ent_bank           (rdq_bank),
+    .ent_hit            (rdq_hit),
+    .ent_crit           (rdq_crit),
+    .ent_prom           (rdq_prom),
+    .ent_urg            (rdq_urg),
+    .ent_older          (rdq_older),
+    .ent_sel            ({N{1'b1}}),
+    .cnd_col_ok_sel_s0  (cnd_rd_ok),
+    .cnd_col_ok_other_s0(16'd0),
+    .cnd_act_ok_s0      (cnd_act_ok),
+    .cnd_pre_plain_s0   (cnd_pre_plain),
+    .cnd_pre_forced_s0  (cnd_pre_force),
+    .cnd_ent_mask_s0    (g_col_rd | g_row_rd),
+    .cnd_col_en_s0      (cnd_row_en && !wmode),
+    .cnd_row_en_s0      (cnd_row_en),
+    .pck_ent_mask_s1    (g_col_rd | g_row_rd),
+    .pck_col_bg_vld_s1  (g_col_data),
+    .pck_col_bg_s1      (g_col_bank[3:2]),
+    .pck_col_bank_s1    (g_col_bank),
+    .pck_row_bank_vld_s1(g_row_queue || (g_row_kind == ROW_CMD)),
+    .pck_row_bank_s1    (g_row_bank),
+    .pck_act_mask_s1    (mask_act),
+    .pck_row_base_s1    (!wmode),
+    .pck_col_win_s1     (rd_col_win),
+    .pck_col_any_s1     (rd_col_any),
+    .pck_col_bank_win_s1(rd_col_bank),
+    .pck_row_win_s1     (rd_row_win),
+    .pck_row_any_s1     (rd_row_any),
+    .pck_row_forced_s1  (rd_row_forced),
+    .pck_row_bank_win_s1(rd_row_bank)
   );
 
   pdc_sched_pick #(
     .DEPTH(M)
   ) u_pick_wr (
-    .ent_vld     (wrq_vld),
-    .ent_dep_clr (wrq_dep_clr),
-    .ent_bank    (wrq_bank),
-    .ent_hit     (wrq_hit),
-    .ent_crit    ({M{1'b0}}),
-    .ent_prom    (wrq_prom),
-    .ent_urg     (wrq_urg),
-    .ent_older   (wrq_older),
-    .ent_sel     (wrq_full),
-    .col_ok_sel  (wr_col_ok),
-    .col_ok_other(mw_col_ok),
-    .act_ok      (act_ok),
-    .pre_ok      (pre_ok),
-    .col_busy    (wmode ? wrhit_r : rdhit_r),
-    .closing     (closing),
-    .col_en      (wcol_en),
-    .row_en      (row_en),
-    .row_base    (wmode),
-    .col_win     (wr_col_win),
-    .col_any     (wr_col_any),
-    .row_win     (wr_row_win),
-    .row_any     (wr_row_any),
-    .row_level   (wr_row_level)
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .ent_vld            (wrq_vld),
+    .ent_dep_clr        (wrq_dep_clr),
+    .ent_bank           (wrq_bank),
+    .ent_hit            (wrq_hit),
+    .ent_crit           ({M{1'b0}}),
+    .ent_prom           (wrq_prom),
+    .ent_urg            (wrq_urg),
+    .ent_older          (wrq_older),
+    .ent_sel            (wrq_full),
+    .cnd_col_ok_sel_s0  (cnd_wr_ok),
+    .cnd_col_ok_other_s0(cnd_mwr_ok),
+    .cnd_act_ok_s0      (cnd_act_ok),
+    .cnd_pre_plain_s0   (cnd_pre_plain),
+    .cnd_pre_forced_s0  (cnd_pre_force),
+    .cnd_ent_mask_s0    (g_col_wr | g_row_wr),
+    .cnd_col_en_s0      (cnd_row_en && wmode),
+    .cnd_row_en_s0      (cnd_row_en),
+    .pck_ent_mask_s1    (g_col_wr | g_row_wr),
+    .pck_col_bg_vld_s1  (g_col_data),
+    .pck_col_bg_s1      (g_col_bank[3:2]),
+    .pck_col_bank_s1    (g_col_bank),
+    .pck_row_bank_vld_s1(g_row_queue || (g_row_kind == ROW_CMD)),
+    .pck_row_bank_s1    (g_row_bank),
+    .pck_act_mask_s1    (mask_act),
+    .pck_row_base_s1    (wmode),
+    .pck_col_win_s1     (wr_col_win),
+    .pck_col_any_s1     (wr_col_any),
+    .pck_col_bank_win_s1(wr_col_bank),
+    .pck_row_win_s1     (wr_row_win),
+    .pck_row_any_s1     (wr_row_any),
+    .pck_row_forced_s1  (wr_row_forced),
+    .pck_row_bank_win_s1(wr_row_bank)
   );
 
-  wire unused_col_any = rd_col_any ^ wr_col_any;
-
-  // entry ranks on the common scale: critical 8, promoted 7, direction 2 to 5, other 1
-  wire [3:0] rd_rank = (rd_row_level == 3'd0) ? 4'd1 :
-                       (rd_row_level >= 3'd5) ? ({1'b0, rd_row_level} + 4'd2) :
-                       ({1'b0, rd_row_level} + 4'd1);
-  wire [3:0] wr_rank = (wr_row_level == 3'd0) ? 4'd1 :
-                       (wr_row_level >= 3'd5) ? ({1'b0, wr_row_level} + 4'd2) :
-                       ({1'b0, wr_row_level} + 4'd1);
-
-  // seq command readiness for the pick
+  // sequencer command readiness
   reg seq_rdy;
   reg seq_is_col;
 
@@ -849,29 +1003,44 @@ module pdc_sched #(
   wire auto_cas = traffic_en && !mask_all && !bt_wck_on && (colhit_r != 16'd0) &&
                   (g_col_kind != COL_CAS) && bt_op_rdy[PDC_OP_CAS];
 
-  // grant choice
+  //--------------------------------------------------------------------------------------------
+  // Grant choice
+  //--------------------------------------------------------------------------------------------
+
+  // The queue of the current direction ranks its row commands by class, above every refresh
+  // but an urgent one and, for promoted or critical entries, above a due one. The other queue
+  // only gets the row slot when the first has nothing and refresh is not due.
+  wire base_row_any    = wmode ? wr_row_any : rd_row_any;
+  wire base_row_forced = wmode ? wr_row_forced : rd_row_forced;
+  wire other_row_any   = wmode ? rd_row_any : wr_row_any;
+  wire base_row_wins   = base_row_any &&
+                         (!ref_cand || (ref_rank == RANK_LOW) ||
+                          ((ref_rank == RANK_REF_DUE) && base_row_forced));
+  wire other_row_wins  = other_row_any && (!ref_cand || (ref_rank == RANK_LOW));
+  wire col_en          = traffic_en && !mask_all;
+
   reg  [2:0]   n_col_kind;
   reg  [N-1:0] n_col_rd;
   reg  [M-1:0] n_col_wr;
+  reg  [3:0]   n_col_bank;
   reg  [2:0]   n_row_kind;
   reg  [N-1:0] n_row_rd;
   reg  [M-1:0] n_row_wr;
   reg  [4:0]   n_row_op;
   reg  [3:0]   n_row_bank;
   reg          n_row_ap;
-  reg  [3:0]   best_rank;
 
   always @(*) begin
     n_col_kind = COL_NONE;
     n_col_rd   = {N{1'b0}};
     n_col_wr   = {M{1'b0}};
+    n_col_bank = 4'd0;
     n_row_kind = ROW_NONE;
     n_row_rd   = {N{1'b0}};
     n_row_wr   = {M{1'b0}};
     n_row_op   = PDC_OP_NOP;
     n_row_bank = 4'd0;
     n_row_ap   = 1'b0;
-    best_rank  = 4'd0;
 
     if (seq_cas) begin
       n_col_kind = COL_CAS;
@@ -880,45 +1049,50 @@ module pdc_sched #(
         n_col_kind = COL_SEQ;
       end else begin
         n_row_kind = ROW_SEQ;
+        n_row_bank = seq_cmd_bank;
       end
     end else begin
       // row: refresh, entries, idle close
-      if (ref_cand) begin
-        n_row_kind = ROW_CMD;
-        n_row_op   = ref_op;
-        n_row_bank = ref_cmd_bank;
-        n_row_ap   = ref_cmd_pair;
-        best_rank  = ref_rank;
-      end
       if (!row_slot_taken) begin
-        if (rd_row_any && (n_row_kind == ROW_NONE || rd_rank > best_rank) &&
-            !(wr_row_any && ((wr_rank > rd_rank) || ((wr_rank == rd_rank) && wmode)))) begin
+        if (base_row_wins && !wmode) begin
           n_row_kind = ROW_RDQ;
           n_row_rd   = rd_row_win;
-          best_rank  = rd_rank;
-        end else if (wr_row_any && (n_row_kind == ROW_NONE || wr_rank > best_rank)) begin
+          n_row_bank = rd_row_bank;
+        end else if (base_row_wins && wmode) begin
           n_row_kind = ROW_WRQ;
           n_row_wr   = wr_row_win;
-          best_rank  = wr_rank;
-        end
-        if (n_row_kind == ROW_NONE && idle_cand) begin
+          n_row_bank = wr_row_bank;
+        end else if (other_row_wins && wmode) begin
+          n_row_kind = ROW_RDQ;
+          n_row_rd   = rd_row_win;
+          n_row_bank = rd_row_bank;
+        end else if (other_row_wins && !wmode) begin
+          n_row_kind = ROW_WRQ;
+          n_row_wr   = wr_row_win;
+          n_row_bank = wr_row_bank;
+        end else if (ref_cand) begin
+          n_row_kind = ROW_CMD;
+          n_row_op   = ref_op;
+          n_row_bank = ref_cmd_bank;
+          n_row_ap   = ref_cmd_pair;
+        end else if (idle_cand) begin
           n_row_kind = ROW_CMD;
           n_row_op   = PDC_OP_PREPB;
           n_row_bank = idle_bank;
         end
-      end else begin
-        n_row_kind = ROW_NONE;
       end
 
       // column: auto CAS, then the queue of the current direction
       if (auto_cas) begin
         n_col_kind = COL_CAS;
-      end else if (!wmode && (rd_col_win != {N{1'b0}})) begin
+      end else if (col_en && !wmode && col_dir_rd && rd_col_any) begin
         n_col_kind = COL_RD;
         n_col_rd   = rd_col_win;
-      end else if (wmode && (wr_col_win != {M{1'b0}})) begin
+        n_col_bank = rd_col_bank;
+      end else if (col_en && wmode && col_dir_wr && wr_col_any) begin
         n_col_kind = COL_WR;
         n_col_wr   = wr_col_win;
+        n_col_bank = wr_col_bank;
       end
 
       // all-bank commands go alone
@@ -933,9 +1107,6 @@ module pdc_sched #(
   //--------------------------------------------------------------------------------------------
   // Registers
   //--------------------------------------------------------------------------------------------
-
-  wire rd_issued = c_go && (g_col_kind == COL_RD);
-  wire wr_issued = c_go && (g_col_kind == COL_WR);
 
   // read and write mode
   wire wr_hi     = ({2'd0, wrq_count} >= {2'd0, cfg_wr_hi}) && (cfg_wr_hi != 6'd0);
@@ -956,7 +1127,7 @@ module pdc_sched #(
     end else if (to_write || to_read) begin
       wmode <= !wmode;
       batch <= 6'd0;
-    end else if ((rd_issued || wr_issued) && (batch != 6'h3F)) begin
+    end else if ((iss_rd_q || iss_wr_q) && (batch != 6'h3F)) begin
       batch <= batch + 6'd1;
     end
   end
@@ -967,10 +1138,12 @@ module pdc_sched #(
       g_col_kind <= COL_NONE;
       g_col_rd   <= {N{1'b0}};
       g_col_wr   <= {M{1'b0}};
+      g_col_bank <= 4'd0;
       g_row_kind <= ROW_NONE;
       g_row_rd   <= {N{1'b0}};
       g_row_wr   <= {M{1'b0}};
       g_row_op   <= PDC_OP_NOP;
+      g_op_hot   <= 32'd0;
       g_row_bank <= 4'd0;
       g_row_ap   <= 1'b0;
       g_seq_op   <= PDC_OP_NOP;
@@ -988,10 +1161,12 @@ module pdc_sched #(
       g_col_kind <= n_col_kind;
       g_col_rd   <= n_col_rd;
       g_col_wr   <= n_col_wr;
+      g_col_bank <= n_col_bank;
       g_row_kind <= n_row_kind;
       g_row_rd   <= n_row_rd;
       g_row_wr   <= n_row_wr;
       g_row_op   <= n_row_op;
+      g_op_hot   <= 32'd1 << ((seq_go || seq_cas) ? seq_cmd_op : n_row_op);
       g_row_bank <= n_row_bank;
       g_row_ap   <= n_row_ap;
       g_seq_op   <= seq_cmd_op;
@@ -999,7 +1174,7 @@ module pdc_sched #(
       g_seq_arg  <= seq_cmd_arg;
       g_seq_ap   <= seq_cmd_ap;
       g_seq_tag  <= seq_cmd_tag;
-      p2_valid   <= row_slot_taken;
+      p2_valid   <= r_go && ((r_op == PDC_OP_ACT1) || (r_op == PDC_OP_MRW1));
       p2_op      <= (r_op == PDC_OP_MRW1) ? PDC_OP_MRW2 : PDC_OP_ACT2;
       p2_bank    <= r_bank;
       p2_row     <= r_row;
@@ -1008,53 +1183,47 @@ module pdc_sched #(
     end
   end
 
-  // adaptive page timers
+  // Adaptive page timers, one cycle behind the commands. A row closed by policy (idle PREpb or
+  // auto-precharge) and opened again raises the bank's limit, a conflict PREpb lowers it.
   reg [15:0] closed_idle;
   reg [17:0] last_row [0:15];
-  reg [15:0] col_touch;
-  reg [7:0]  step;
-
-  always @(*) begin
-    col_touch = 16'd0;
-    if (c_go && c_traffic) begin
-      col_touch[c_bank] = 1'b1;
-    end
-    step = {4'd0, cfg_adapt_step};
-  end
+  wire [7:0] step = {4'd0, cfg_adapt_step};
 
   integer a;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       closed_idle <= 16'd0;
       for (a = 0; a < 16; a = a + 1) begin
-        idle_cnt[a] <= 8'd0;
-        limit[a]    <= 8'd0;
-        last_row[a] <= 18'd0;
+        idle_cnt[a]  <= 8'd0;
+        limit[a]     <= 8'd0;
+        limit_eff[a] <= 8'd0;
+        last_row[a]  <= 18'd0;
       end
     end else begin
       for (a = 0; a < 16; a = a + 1) begin
-        if (!bt_open[a] || colhit_r[a] || col_touch[a]) begin
+        limit_eff[a] <= (limit[a] < cfg_adapt_min) ? cfg_adapt_min :
+                        (limit[a] > cfg_adapt_max) ? cfg_adapt_max : limit[a];
+        if (!bt_open[a] || colhit_r[a] || (iss_col_q && (iss_col_bank_q == a[3:0]))) begin
           idle_cnt[a] <= 8'd0;
         end else if (idle_cnt[a] != 8'hFF) begin
           idle_cnt[a] <= idle_cnt[a] + 8'd1;
         end
-        if (sch_act_valid && (sch_act_bank == a[3:0])) begin
-          last_row[a] <= sch_act_row;
-          if (closed_idle[a] && (sch_act_row == last_row[a])) begin
+        if (iss_act_q && (iss_act_bank_q == a[3:0])) begin
+          last_row[a] <= iss_act_row_q;
+          if (closed_idle[a] && (iss_act_row_q == last_row[a])) begin
             limit[a] <= ({1'b0, limit_eff[a]} + {1'b0, step} > {1'b0, cfg_adapt_max}) ?
                         cfg_adapt_max : limit_eff[a] + step;
           end
         end
-        if (r_go && (r_op == PDC_OP_PREPB) && (r_bank == a[3:0])) begin
-          closed_idle[a] <= (g_row_kind == ROW_CMD) && (g_row_op == PDC_OP_PREPB) &&
-                            (g_row_bank == a[3:0]) && !ref_pb_want;
-          if (g_row_kind == ROW_RDQ || g_row_kind == ROW_WRQ) begin
+        if (iss_pre_q && (iss_pre_bank_q == a[3:0])) begin
+          closed_idle[a] <= iss_pre_idle_q;
+          if (iss_pre_queue_q) begin
             limit[a] <= ({1'b0, limit_eff[a]} < {1'b0, cfg_adapt_min} + {1'b0, step}) ?
                         cfg_adapt_min : limit_eff[a] - step;
           end
         end
-        if (c_ap && (c_bank == a[3:0])) begin
-          closed_idle[a] <= 1'b0;
+        if (iss_ap_q && (iss_col_bank_q == a[3:0])) begin
+          closed_idle[a] <= 1'b1;
         end
       end
     end

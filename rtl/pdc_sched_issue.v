@@ -12,10 +12,12 @@ module pdc_sched_issue #(
   input  wire [2:0]                 g_col_kind,
   input  wire [RDQ_DEPTH-1:0]       g_col_rd,
   input  wire [WRQ_DEPTH-1:0]       g_col_wr,
+  input  wire [3:0]                 g_col_bank,
   input  wire [2:0]                 g_row_kind,
   input  wire [RDQ_DEPTH-1:0]       g_row_rd,
   input  wire [WRQ_DEPTH-1:0]       g_row_wr,
   input  wire [4:0]                 g_row_op,
+  input  wire [31:0]                g_op_hot,
   input  wire [3:0]                 g_row_bank,
   input  wire                       g_row_ap,
   input  wire [4:0]                 g_seq_op,
@@ -31,11 +33,9 @@ module pdc_sched_issue #(
   input  wire                       p2_seq,
 
   // entry fields
-  input  wire [RDQ_DEPTH*4-1:0]     rdq_bank,
   input  wire [RDQ_DEPTH*18-1:0]    rdq_row,
   input  wire [RDQ_DEPTH*6-1:0]     rdq_col,
   input  wire [RDQ_DEPTH*7-1:0]     rdq_tag,
-  input  wire [WRQ_DEPTH*4-1:0]     wrq_bank,
   input  wire [WRQ_DEPTH*18-1:0]    wrq_row,
   input  wire [WRQ_DEPTH*6-1:0]     wrq_col,
   input  wire [WRQ_DEPTH-1:0]       wrq_full,
@@ -126,50 +126,38 @@ module pdc_sched_issue #(
 
   // field mux
 
-  reg  [3:0]  rcol_bank;
   reg  [17:0] rcol_row;
   reg  [5:0]  rcol_col;
   reg  [6:0]  rcol_tag;
-  reg  [3:0]  wcol_bank;
   reg  [17:0] wcol_row;
   reg  [5:0]  wcol_col;
   reg  [4:0]  wcol_idx;
   reg         wcol_full;
-  reg  [3:0]  rrow_bank;
   reg  [17:0] rrow_row;
-  reg  [3:0]  wrow_bank;
   reg  [17:0] wrow_row;
 
   integer f;
   always @(*) begin
-    rcol_bank = 4'd0;
     rcol_row  = 18'd0;
     rcol_col  = 6'd0;
     rcol_tag  = 7'd0;
-    rrow_bank = 4'd0;
     rrow_row  = 18'd0;
     for (f = 0; f < N; f = f + 1) begin
-      rcol_bank = rcol_bank | ({4{g_col_rd[f]}} & rdq_bank[f*4 +: 4]);
       rcol_row  = rcol_row | ({18{g_col_rd[f]}} & rdq_row[f*18 +: 18]);
       rcol_col  = rcol_col | ({6{g_col_rd[f]}} & rdq_col[f*6 +: 6]);
       rcol_tag  = rcol_tag | ({7{g_col_rd[f]}} & rdq_tag[f*7 +: 7]);
-      rrow_bank = rrow_bank | ({4{g_row_rd[f]}} & rdq_bank[f*4 +: 4]);
       rrow_row  = rrow_row | ({18{g_row_rd[f]}} & rdq_row[f*18 +: 18]);
     end
-    wcol_bank = 4'd0;
     wcol_row  = 18'd0;
     wcol_col  = 6'd0;
     wcol_idx  = 5'd0;
     wcol_full = 1'b0;
-    wrow_bank = 4'd0;
     wrow_row  = 18'd0;
     for (f = 0; f < M; f = f + 1) begin
-      wcol_bank = wcol_bank | ({4{g_col_wr[f]}} & wrq_bank[f*4 +: 4]);
       wcol_row  = wcol_row | ({18{g_col_wr[f]}} & wrq_row[f*18 +: 18]);
       wcol_col  = wcol_col | ({6{g_col_wr[f]}} & wrq_col[f*6 +: 6]);
       wcol_idx  = wcol_idx | ({5{g_col_wr[f]}} & f[4:0]);
       wcol_full = wcol_full | (g_col_wr[f] & wrq_full[f]);
-      wrow_bank = wrow_bank | ({4{g_row_wr[f]}} & wrq_bank[f*4 +: 4]);
       wrow_row  = wrow_row | ({18{g_row_wr[f]}} & wrq_row[f*18 +: 18]);
     end
   end
@@ -198,24 +186,32 @@ module pdc_sched_issue #(
   reg         r_second;
   reg  [7:0]  r_tag;
 
-  function automatic op_ok_now;
-    input [4:0] op;
+  // Readiness of a refresh or sequencer command, selected by the registered one-hot opcode so
+  // that no opcode-indexed mux sits in front of the phase placement.
+  localparam [31:0] OP_PLAIN = ~((32'd1 << PDC_OP_PREPB) | (32'd1 << PDC_OP_REFPB) |
+                                 (32'd1 << PDC_OP_MPC) | (32'd1 << PDC_OP_ACT1));
+
+  function automatic op_ready;
     input [3:0] bank;
     input [7:0] arg;
     input       ap;
     input       phase;
     begin
-      case (op)
-        PDC_OP_PREPB: op_ok_now = phase ? bt_pre_ph1[bank] : bt_pre_ph0[bank];
-        PDC_OP_REFPB: op_ok_now = phase ?
-                                  (bt_ref_ph1[bank] && (!ap || bt_ref_ph1[bank ^ 4'd8])) :
-                                  (bt_ref_ph0[bank] && (!ap || bt_ref_ph0[bank ^ 4'd8]));
-        PDC_OP_MPC:   op_ok_now = (phase ? bt_op_ph1[PDC_OP_MPC] : bt_op_ph0[PDC_OP_MPC]) &&
-                                  ((arg != PDC_MPC_ZQ_LATCH) || (phase ? bt_zql_ph1 : bt_zql_ph0));
-        default:      op_ok_now = phase ? bt_op_ph1[op] : bt_op_ph0[op];
-      endcase
+      op_ready = (g_op_hot[PDC_OP_PREPB] && (phase ? bt_pre_ph1[bank] : bt_pre_ph0[bank])) ||
+                 (g_op_hot[PDC_OP_REFPB] &&
+                  (phase ? (bt_ref_ph1[bank] && (!ap || bt_ref_ph1[bank ^ 4'd8])) :
+                           (bt_ref_ph0[bank] && (!ap || bt_ref_ph0[bank ^ 4'd8])))) ||
+                 (g_op_hot[PDC_OP_MPC] && (phase ? bt_op_ph1[PDC_OP_MPC] : bt_op_ph0[PDC_OP_MPC]) &&
+                  ((arg != PDC_MPC_ZQ_LATCH) || (phase ? bt_zql_ph1 : bt_zql_ph0))) ||
+                 (g_op_hot[PDC_OP_ACT1] && (phase ? bt_act_ph1[bank] : bt_act_ph0[bank])) ||
+                 (|(g_op_hot & OP_PLAIN & (phase ? bt_op_ph1 : bt_op_ph0)));
     end
   endfunction
+
+  // Row readiness is looked up per grant kind from the registered grant, never through the
+  // opcode that the issue stage derives.
+  wire queue_ok0 = bt_open[g_row_bank] ? bt_pre_ph0[g_row_bank] : bt_act_ph0[g_row_bank];
+  wire queue_ok1 = bt_open[g_row_bank] ? bt_pre_ph1[g_row_bank] : bt_act_ph1[g_row_bank];
 
   always @(*) begin
     // column
@@ -236,27 +232,27 @@ module pdc_sched_issue #(
       COL_RD: begin
         c_valid   = 1'b1;
         c_op      = PDC_OP_RD;
-        c_bank    = rcol_bank;
+        c_bank    = g_col_bank;
         c_col     = rcol_col;
         c_tag     = {1'b0, rcol_tag};
-        c_ok0     = bt_rd_ph0[rcol_bank] && bt_wck_ph0;
-        c_ok1     = bt_rd_ph1[rcol_bank] && bt_wck_ph1;
-        c_ap_want = ap_policy[rcol_bank] && !hitmulti_r[rcol_bank];
-        c_ap_ok0  = bt_rdap_ph0[rcol_bank];
-        c_ap_ok1  = bt_rdap_ph1[rcol_bank];
+        c_ok0     = bt_rd_ph0[g_col_bank] && bt_wck_ph0;
+        c_ok1     = bt_rd_ph1[g_col_bank] && bt_wck_ph1;
+        c_ap_want = ap_policy[g_col_bank] && !hitmulti_r[g_col_bank];
+        c_ap_ok0  = bt_rdap_ph0[g_col_bank];
+        c_ap_ok1  = bt_rdap_ph1[g_col_bank];
         c_traffic = 1'b1;
       end
       COL_WR: begin
         c_valid   = 1'b1;
         c_op      = wcol_full ? PDC_OP_WR : PDC_OP_MWR;
-        c_bank    = wcol_bank;
+        c_bank    = g_col_bank;
         c_col     = wcol_col;
         c_widx    = wcol_idx;
-        c_ok0     = (wcol_full ? bt_wr_ph0[wcol_bank] : bt_mwr_ph0[wcol_bank]) && bt_wck_ph0;
-        c_ok1     = (wcol_full ? bt_wr_ph1[wcol_bank] : bt_mwr_ph1[wcol_bank]) && bt_wck_ph1;
-        c_ap_want = ap_policy[wcol_bank] && !hitmulti_r[wcol_bank];
-        c_ap_ok0  = bt_wrap_ph0[wcol_bank];
-        c_ap_ok1  = bt_wrap_ph1[wcol_bank];
+        c_ok0     = (wcol_full ? bt_wr_ph0[g_col_bank] : bt_mwr_ph0[g_col_bank]) && bt_wck_ph0;
+        c_ok1     = (wcol_full ? bt_wr_ph1[g_col_bank] : bt_mwr_ph1[g_col_bank]) && bt_wck_ph1;
+        c_ap_want = ap_policy[g_col_bank] && !hitmulti_r[g_col_bank];
+        c_ap_ok0  = bt_wrap_ph0[g_col_bank];
+        c_ap_ok1  = bt_wrap_ph1[g_col_bank];
         c_traffic = 1'b1;
       end
       COL_CAS: begin
@@ -271,8 +267,8 @@ module pdc_sched_issue #(
         c_bank  = g_seq_bank;
         c_row   = g_seq_arg;
         c_tag   = g_seq_tag;
-        c_ok0   = op_ok_now(g_seq_op, g_seq_bank, g_seq_arg[7:0], g_seq_ap, 1'b0);
-        c_ok1   = op_ok_now(g_seq_op, g_seq_bank, g_seq_arg[7:0], g_seq_ap, 1'b1);
+        c_ok0   = op_ready(g_seq_bank, g_seq_arg[7:0], g_seq_ap, 1'b0);
+        c_ok1   = op_ready(g_seq_bank, g_seq_arg[7:0], g_seq_ap, 1'b1);
       end
       default: begin
         c_valid = 1'b0;
@@ -303,17 +299,21 @@ module pdc_sched_issue #(
       case (g_row_kind)
         ROW_RDQ: begin
           r_valid    = 1'b1;
-          r_op       = bt_open[rrow_bank] ? PDC_OP_PREPB : PDC_OP_ACT1;
-          r_bank     = rrow_bank;
+          r_op       = bt_open[g_row_bank] ? PDC_OP_PREPB : PDC_OP_ACT1;
+          r_bank     = g_row_bank;
           r_row      = rrow_row;
           r_bank_cmd = 1'b1;
+          r_ok0      = queue_ok0;
+          r_ok1      = queue_ok1;
         end
         ROW_WRQ: begin
           r_valid    = 1'b1;
-          r_op       = bt_open[wrow_bank] ? PDC_OP_PREPB : PDC_OP_ACT1;
-          r_bank     = wrow_bank;
+          r_op       = bt_open[g_row_bank] ? PDC_OP_PREPB : PDC_OP_ACT1;
+          r_bank     = g_row_bank;
           r_row      = wrow_row;
           r_bank_cmd = 1'b1;
+          r_ok0      = queue_ok0;
+          r_ok1      = queue_ok1;
         end
         ROW_CMD: begin
           r_valid    = 1'b1;
@@ -321,6 +321,8 @@ module pdc_sched_issue #(
           r_bank     = g_row_bank;
           r_ap       = g_row_ap;
           r_bank_cmd = (g_row_op == PDC_OP_PREPB) || (g_row_op == PDC_OP_REFPB);
+          r_ok0      = op_ready(g_row_bank, 8'd0, g_row_ap, 1'b0);
+          r_ok1      = op_ready(g_row_bank, 8'd0, g_row_ap, 1'b1);
         end
         ROW_SEQ: begin
           r_valid    = 1'b1;
@@ -330,23 +332,13 @@ module pdc_sched_issue #(
           r_ap       = g_seq_ap;
           r_tag      = g_seq_tag;
           r_bank_cmd = (g_seq_op == PDC_OP_PREPB) || (g_seq_op == PDC_OP_REFPB);
+          r_ok0      = op_ready(g_seq_bank, g_seq_arg[7:0], g_seq_ap, 1'b0);
+          r_ok1      = op_ready(g_seq_bank, g_seq_arg[7:0], g_seq_ap, 1'b1);
         end
         default: begin
           r_valid = 1'b0;
         end
       endcase
-      if (r_valid) begin
-        case (r_op)
-          PDC_OP_ACT1: begin
-            r_ok0 = bt_act_ph0[r_bank];
-            r_ok1 = bt_act_ph1[r_bank];
-          end
-          default: begin
-            r_ok0 = op_ok_now(r_op, r_bank, r_row[7:0], r_ap, 1'b0);
-            r_ok1 = op_ok_now(r_op, r_bank, r_row[7:0], r_ap, 1'b1);
-          end
-        endcase
-      end
     end
 
     // The column wins the bank, and keeps its phase unless a second part would run past TAAD.

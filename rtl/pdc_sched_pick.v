@@ -1,115 +1,205 @@
-// Column and row pick over one queue
+// Column and row pick over one command queue
 //
-// Each entry is a column candidate when it hits an open, ready bank, and a row candidate (ACT
-// or PRE) when it misses. Candidates are ranked by class, and the oldest of the best class
-// wins through the queue's age matrix, so both grants are one-hot. Readiness and masks come in
-// per bank and are already registered or derived from registered state.
+// In the first cycle every entry is checked against registered per-bank readiness and becomes
+// a column candidate (row hit) or a row candidate (ACT or PRE for a miss), and we register the
+// candidates together with a "beats" matrix that folds the class into the age order. In the
+// second cycle the pick only masks the candidates that the grant now in the issue stage makes
+// stale, takes the one that nobody beats, and muxes out its bank.
 module pdc_sched_pick #(
   parameter integer DEPTH = 48
 ) (
-  // entry state
-  input  wire [DEPTH-1:0]       ent_vld,
-  input  wire [DEPTH-1:0]       ent_dep_clr,
-  input  wire [DEPTH*4-1:0]     ent_bank,
-  input  wire [DEPTH-1:0]       ent_hit,
-  input  wire [DEPTH-1:0]       ent_crit,
-  input  wire [DEPTH-1:0]       ent_prom,
-  input  wire [DEPTH*2-1:0]     ent_urg,
-  input  wire [DEPTH*DEPTH-1:0] ent_older,
-  input  wire [DEPTH-1:0]       ent_sel,
-
-  // per-bank conditions
-  input  wire [15:0]            col_ok_sel,
-  input  wire [15:0]            col_ok_other,
-  input  wire [15:0]            act_ok,
-  input  wire [15:0]            pre_ok,
-  input  wire [15:0]            col_busy,
-  input  wire [15:0]            closing,
-  input  wire                   col_en,
-  input  wire                   row_en,
-  input  wire                   row_base,
-
-  // grants
-  output reg  [DEPTH-1:0]       col_win,
-  output reg                    col_any,
-  output reg  [DEPTH-1:0]       row_win,
-  output reg                    row_any,
-  output reg  [2:0]             row_level
+  clk,
+  rst_n,
+  ent_vld,
+  ent_dep_clr,
+  ent_bank,
+  ent_hit,
+  ent_crit,
+  ent_prom,
+  ent_urg,
+  ent_older,
+  ent_sel,
+  cnd_col_ok_sel_s0,
+  cnd_col_ok_other_s0,
+  cnd_act_ok_s0,
+  cnd_pre_plain_s0,
+  cnd_pre_forced_s0,
+  cnd_ent_mask_s0,
+  cnd_col_en_s0,
+  cnd_row_en_s0,
+  pck_ent_mask_s1,
+  pck_col_bg_vld_s1,
+  pck_col_bg_s1,
+  pck_col_bank_s1,
+  pck_row_bank_vld_s1,
+  pck_row_bank_s1,
+  pck_act_mask_s1,
+  pck_row_base_s1,
+  pck_col_win_s1,
+  pck_col_any_s1,
+  pck_col_bank_win_s1,
+  pck_row_win_s1,
+  pck_row_any_s1,
+  pck_row_forced_s1,
+  pck_row_bank_win_s1
 );
 
-  // candidates and classes
-  reg [DEPTH-1:0] col_cand;
-  reg [DEPTH-1:0] row_cand;
-  reg [15:0]      bank_hot;
-  reg [2:0]       col_class [0:DEPTH-1];
-  reg [2:0]       row_class [0:DEPTH-1];
+`include "pdc_params.vh"
+
+  input                                  clk;
+  input                                  rst_n;
+
+  // entry state
+  input       [DEPTH-1:0]                ent_vld;
+  input       [DEPTH-1:0]                ent_dep_clr;
+  input       [DEPTH*PDC_BANK_W-1:0]     ent_bank;
+  input       [DEPTH-1:0]                ent_hit;
+  input       [DEPTH-1:0]                ent_crit;
+  input       [DEPTH-1:0]                ent_prom;
+  input       [DEPTH*PDC_URG_W-1:0]      ent_urg;
+  input       [DEPTH*DEPTH-1:0]          ent_older;
+  input       [DEPTH-1:0]                ent_sel;
+
+  // candidacy, from registered bank state
+  input       [PDC_NUM_BANKS-1:0]        cnd_col_ok_sel_s0;
+  input       [PDC_NUM_BANKS-1:0]        cnd_col_ok_other_s0;
+  input       [PDC_NUM_BANKS-1:0]        cnd_act_ok_s0;
+  input       [PDC_NUM_BANKS-1:0]        cnd_pre_plain_s0;
+  input       [PDC_NUM_BANKS-1:0]        cnd_pre_forced_s0;
+  input       [DEPTH-1:0]                cnd_ent_mask_s0;
+  input                                  cnd_col_en_s0;
+  input                                  cnd_row_en_s0;
+
+  // pick masks, from the grant registers
+  input       [DEPTH-1:0]                pck_ent_mask_s1;
+  input                                  pck_col_bg_vld_s1;
+  input       [PDC_BG_W-1:0]             pck_col_bg_s1;
+  input       [PDC_BANK_W-1:0]           pck_col_bank_s1;
+  input                                  pck_row_bank_vld_s1;
+  input       [PDC_BANK_W-1:0]           pck_row_bank_s1;
+  input                                  pck_act_mask_s1;
+  input                                  pck_row_base_s1;
+
+  // picks
+  output reg  [DEPTH-1:0]                pck_col_win_s1;
+  output reg                             pck_col_any_s1;
+  output reg  [PDC_BANK_W-1:0]           pck_col_bank_win_s1;
+  output reg  [DEPTH-1:0]                pck_row_win_s1;
+  output reg                             pck_row_any_s1;
+  output reg                             pck_row_forced_s1;
+  output reg  [PDC_BANK_W-1:0]           pck_row_bank_win_s1;
+
+
+  // candidacy
+  reg [DEPTH-1:0] col_cand_s0;
+  reg [DEPTH-1:0] act_cand_s0;
+  reg [DEPTH-1:0] pre_cand_s0;
+  reg [2:0]       ent_class [0:DEPTH-1];
   reg             eligible;
-  reg             forced;
+  reg [PDC_BANK_W-1:0] ent_bank_now;
 
   integer i;
   always @(*) begin
     for (i = 0; i < DEPTH; i = i + 1) begin
-      bank_hot = 16'd1 << ent_bank[i*4 +: 4];
-      eligible = ent_vld[i] && ent_dep_clr[i];
-      forced = ent_crit[i] || ent_prom[i];
-
-      col_cand[i] = col_en && eligible && ent_hit[i] && !(|(bank_hot & closing)) &&
-                    (|(bank_hot & (ent_sel[i] ? col_ok_sel : col_ok_other)));
-      row_cand[i] = row_en && eligible && !ent_hit[i] &&
-                    ((|(bank_hot & act_ok)) ||
-                     ((|(bank_hot & pre_ok)) &&
-                      (forced ? (|(bank_hot & closing)) : !(|(bank_hot & col_busy)))));
-
-      col_class[i] = ent_crit[i] ? 3'd5 : ent_prom[i] ? 3'd4 : {1'b0, ent_urg[i*2 +: 2]};
-      row_class[i] = !row_base ? 3'd0 : ent_crit[i] ? 3'd6 : ent_prom[i] ? 3'd5 :
-                     ({1'b0, ent_urg[i*2 +: 2]} + 3'd1);
+      ent_bank_now = ent_bank[i*PDC_BANK_W +: PDC_BANK_W];
+      eligible = ent_vld[i] && ent_dep_clr[i] && !cnd_ent_mask_s0[i];
+      col_cand_s0[i] = cnd_col_en_s0 && eligible && ent_hit[i] &&
+                       (ent_sel[i] ? cnd_col_ok_sel_s0[ent_bank_now] :
+                                     cnd_col_ok_other_s0[ent_bank_now]);
+      act_cand_s0[i] = cnd_row_en_s0 && eligible && !ent_hit[i] && cnd_act_ok_s0[ent_bank_now];
+      pre_cand_s0[i] = cnd_row_en_s0 && eligible && !ent_hit[i] &&
+                       ((ent_crit[i] || ent_prom[i]) ? cnd_pre_forced_s0[ent_bank_now] :
+                                                       cnd_pre_plain_s0[ent_bank_now]);
+      ent_class[i] = ent_crit[i] ? 3'd5 : ent_prom[i] ? 3'd4 :
+                     {1'b0, ent_urg[i*PDC_URG_W +: PDC_URG_W]};
     end
   end
 
-  // best class present
-  reg [7:0] col_present;
-  reg [7:0] row_present;
-  reg [7:0] col_top;
-  reg [7:0] row_top;
+  // Entry j beats entry m when its class is higher, or equal and j is older.
+  reg [DEPTH*DEPTH-1:0] beats_s0;
 
-  integer l;
+  integer m;
   integer j;
   always @(*) begin
-    col_present = 8'd0;
-    row_present = 8'd0;
-    for (j = 0; j < DEPTH; j = j + 1) begin
-      col_present = col_present | ({7'd0, col_cand[j]} << col_class[j]);
-      row_present = row_present | ({7'd0, row_cand[j]} << row_class[j]);
-    end
-    col_top = 8'd0;
-    row_top = 8'd0;
-    row_level = 3'd0;
-    for (l = 0; l < 8; l = l + 1) begin
-      col_top[l] = col_present[l] && ((col_present >> (l + 1)) == 8'd0);
-      row_top[l] = row_present[l] && ((row_present >> (l + 1)) == 8'd0);
-      if (row_top[l]) begin
-        row_level = l[2:0];
+    for (m = 0; m < DEPTH; m = m + 1) begin
+      for (j = 0; j < DEPTH; j = j + 1) begin
+        beats_s0[m*DEPTH + j] = (ent_class[j] > ent_class[m]) ||
+                                ((ent_class[j] == ent_class[m]) && ent_older[m*DEPTH + j]);
       end
     end
   end
 
-  // oldest of the best class
-  reg [DEPTH-1:0] col_best;
-  reg [DEPTH-1:0] row_best;
+  reg [DEPTH-1:0]       col_cand_s1;
+  reg [DEPTH-1:0]       act_cand_s1;
+  reg [DEPTH-1:0]       pre_cand_s1;
+  reg [DEPTH-1:0]       forced_s1;
+  reg [DEPTH*DEPTH-1:0] beats_s1;
 
-  integer m;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      col_cand_s1 <= {DEPTH{1'b0}};
+      act_cand_s1 <= {DEPTH{1'b0}};
+      pre_cand_s1 <= {DEPTH{1'b0}};
+      forced_s1   <= {DEPTH{1'b0}};
+      beats_s1    <= {DEPTH*DEPTH{1'b0}};
+    end else begin
+      col_cand_s1 <= col_cand_s0;
+      act_cand_s1 <= act_cand_s0;
+      pre_cand_s1 <= pre_cand_s0;
+      forced_s1   <= ent_crit | ent_prom;
+      beats_s1    <= beats_s0;
+    end
+  end
 
+  // Masks for the grant in the issue stage. A column grant blocks its bank group (TCCD_L) for
+  // columns and its bank for rows, a row grant its bank.
+  reg [DEPTH-1:0] col_live_s1;
+  reg [DEPTH-1:0] row_live_s1;
+  reg [PDC_BANK_W-1:0] bank_s1;
+
+  integer k;
   always @(*) begin
-    for (m = 0; m < DEPTH; m = m + 1) begin
-      col_best[m] = col_cand[m] && col_top[col_class[m]];
-      row_best[m] = row_cand[m] && row_top[row_class[m]];
+    for (k = 0; k < DEPTH; k = k + 1) begin
+      bank_s1 = ent_bank[k*PDC_BANK_W +: PDC_BANK_W];
+      col_live_s1[k] = col_cand_s1[k] && !pck_ent_mask_s1[k] &&
+                       !(pck_col_bg_vld_s1 && (bank_s1[PDC_BANK_W-1 -: PDC_BG_W] == pck_col_bg_s1)) &&
+                       !(pck_row_bank_vld_s1 && (bank_s1 == pck_row_bank_s1));
+      row_live_s1[k] = (pre_cand_s1[k] || (act_cand_s1[k] && !pck_act_mask_s1)) &&
+                       !pck_ent_mask_s1[k] &&
+                       !(pck_col_bg_vld_s1 && (bank_s1 == pck_col_bank_s1)) &&
+                       !(pck_row_bank_vld_s1 && (bank_s1 == pck_row_bank_s1));
     end
-    for (m = 0; m < DEPTH; m = m + 1) begin
-      col_win[m] = col_best[m] && !(|(col_best & ent_older[m*DEPTH +: DEPTH]));
-      row_win[m] = row_best[m] && !(|(row_best & ent_older[m*DEPTH +: DEPTH]));
+  end
+
+  // Outside its own direction a queue's row commands go by age alone.
+  reg [DEPTH-1:0] col_beaten;
+  reg [DEPTH-1:0] row_beaten;
+  reg [DEPTH-1:0] row_rank;
+
+  integer n;
+  always @(*) begin
+    for (n = 0; n < DEPTH; n = n + 1) begin
+      row_rank = pck_row_base_s1 ? beats_s1[n*DEPTH +: DEPTH] : ent_older[n*DEPTH +: DEPTH];
+      col_beaten[n] = |(col_live_s1 & beats_s1[n*DEPTH +: DEPTH]);
+      row_beaten[n] = |(row_live_s1 & row_rank);
     end
-    col_any = |col_cand;
-    row_any = |row_cand;
+  end
+
+  integer w;
+  always @(*) begin
+    pck_col_win_s1 = col_live_s1 & ~col_beaten;
+    pck_row_win_s1 = row_live_s1 & ~row_beaten;
+    pck_col_any_s1 = |col_live_s1;
+    pck_row_any_s1 = |row_live_s1;
+    pck_row_forced_s1 = |(row_live_s1 & forced_s1);
+    pck_col_bank_win_s1 = {PDC_BANK_W{1'b0}};
+    pck_row_bank_win_s1 = {PDC_BANK_W{1'b0}};
+    for (w = 0; w < DEPTH; w = w + 1) begin
+      pck_col_bank_win_s1 = pck_col_bank_win_s1 |
+                            ({PDC_BANK_W{pck_col_win_s1[w]}} & ent_bank[w*PDC_BANK_W +: PDC_BANK_W]);
+      pck_row_bank_win_s1 = pck_row_bank_win_s1 |
+                            ({PDC_BANK_W{pck_row_win_s1[w]}} & ent_bank[w*PDC_BANK_W +: PDC_BANK_W]);
+    end
   end
 
 endmodule

@@ -5,9 +5,9 @@ module pdc_bank_timing_chk (
   input logic [15:0] bt_open,
   input logic [1:0]  bt_pwr_state,
   input logic        bt_wck_on,
-  input logic [15:0] bt_rd_rdy,
-  input logic [15:0] bt_wr_rdy,
-  input logic [15:0] bt_act_rdy,
+  input logic [15:0] bt_rd_cnd,
+  input logic [15:0] bt_wr_cnd,
+  input logic [15:0] bt_act_cnd,
   input logic [15:0] bt_rd_ph1,
   input logic [15:0] bt_rd_ph0,
   input logic [15:0] bt_act_ph1,
@@ -16,10 +16,10 @@ module pdc_bank_timing_chk (
 
   // readiness follows the bank and power state
   a_rd_open: assert property (@(posedge clk) disable iff (!rst_n)
-    ((bt_rd_rdy | bt_wr_rdy | bt_rd_ph0 | bt_rd_ph1) & ~bt_open) == 16'd0)
+    ((bt_rd_cnd | bt_wr_cnd | bt_rd_ph0 | bt_rd_ph1) & ~bt_open) == 16'd0)
     else $error("column readiness on a closed bank");
   a_act_closed: assert property (@(posedge clk) disable iff (!rst_n)
-    ((bt_act_rdy | bt_act_ph0 | bt_act_ph1) & bt_open) == 16'd0)
+    ((bt_act_cnd | bt_act_ph0 | bt_act_ph1) & bt_open) == 16'd0)
     else $error("ACT readiness on an open bank");
   a_phase_order: assert property (@(posedge clk) disable iff (!rst_n)
     ((bt_rd_ph0 & ~bt_rd_ph1) == 16'd0) && ((bt_act_ph0 & ~bt_act_ph1) == 16'd0))
@@ -36,9 +36,9 @@ bind pdc_bank_timing pdc_bank_timing_chk u_pdc_bank_timing_chk (
   .bt_open     (bt_open),
   .bt_pwr_state(bt_pwr_state),
   .bt_wck_on   (bt_wck_on),
-  .bt_rd_rdy   (bt_rd_rdy),
-  .bt_wr_rdy   (bt_wr_rdy),
-  .bt_act_rdy  (bt_act_rdy),
+  .bt_rd_cnd   (bt_rd_cnd),
+  .bt_wr_cnd   (bt_wr_cnd),
+  .bt_act_cnd  (bt_act_cnd),
   .bt_rd_ph1   (bt_rd_ph1),
   .bt_rd_ph0   (bt_rd_ph0),
   .bt_act_ph1  (bt_act_ph1),

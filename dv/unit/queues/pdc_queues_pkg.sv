@@ -99,6 +99,7 @@ package pdc_queues_pkg;
     virtual pdc_queues_if #(.N(N), .M(M)) vif;
     int     rdq_crit;
     string  test_name;
+    int     row_base;
     int     seed;
     longint cycle;
     longint last_progress;
@@ -164,6 +165,8 @@ package pdc_queues_pkg;
       if (!$value$plusargs("test=%s", test_name)) test_name = "queues_random";
       if (!$value$plusargs("seed=%d", seed)) seed = 1;
       void'($urandom(seed));
+      // Row 0 is what the open-row table holds before its first ACT.
+      row_base = (test_name == "queues_row_zero") ? 0 : 1;
       for (int i = 0; i < M; i++) wb_free_at[i] = -1;
       for (int b = 0; b < 16; b++) begin
         bank_event[b] = -100;
@@ -212,7 +215,7 @@ package pdc_queues_pkg;
     function void set_addr(gran g, int pick);
       bit [3:0] banks[3] = '{4'd0, 4'd1, 4'd5};
       g.bank = banks[pick % 3];
-      g.row  = 18'(1 + (pick / 3) % 2);
+      g.row  = 18'(row_base + (pick / 3) % 2);
       g.col  = 6'(3 + (pick / 6) % 2);
     endfunction
 
@@ -502,7 +505,9 @@ package pdc_queues_pkg;
       vif.sch_act_valid = 1'b0;
       vif.sch_pre_valid = 1'b0;
       vif.sch_pre_all   = 1'b0;
-      if ($urandom_range(0, 99) < 20) begin
+      // The row-zero test leaves the open-row table alone for its first 300 cycles, so the
+      // first entries are looked up in the table as it comes out of reset.
+      if ($urandom_range(0, 99) < 20 && !(row_base == 0 && cycle < 300)) begin
         bit [3:0] banks[3] = '{4'd0, 4'd1, 4'd5};
         int b = int'(banks[$urandom_range(0, 2)]);
         if (cycle - bank_event[b] >= 3) begin
@@ -523,7 +528,7 @@ package pdc_queues_pkg;
               ref_pre_at[b] = cycle;
             end
           end else begin
-            bit [17:0] row = 18'($urandom_range(1, 2));
+            bit [17:0] row = 18'($urandom_range(row_base, row_base + 1));
             vif.sch_act_valid = 1'b1;
             vif.sch_act_bank  = 4'(b);
             vif.sch_act_row   = row;

@@ -159,7 +159,7 @@ package pdc_sched_tb_pkg;
       c[PDC_CFG_SCHED_PAGE_ADAPT_MAX_MSB:PDC_CFG_SCHED_PAGE_ADAPT_MAX_LSB] = 8'd64;
       c[PDC_CFG_SCHED_PAGE_ADAPT_STEP_MSB:PDC_CFG_SCHED_PAGE_ADAPT_STEP_LSB] = 4'd4;
       c[PDC_CFG_REF_CTRL_EN_LSB] = 1'b1;
-      c[PDC_CFG_REF_CTRL_PB_EN_LSB] = 1'b1;
+      c[PDC_CFG_REF_CTRL_PB_EN_LSB] = (test != "allbank");
       c[PDC_CFG_REF_CTRL_PAIR_LSB] = pair;
       // The device allows 8 refreshes per bank either way, so the credits stay well inside it.
       c[PDC_CFG_REF_CTRL_POSTPONE_MSB:PDC_CFG_REF_CTRL_POSTPONE_LSB] = pair ? 8'd40 : 8'd80;
@@ -222,11 +222,23 @@ package pdc_sched_tb_pkg;
       col = $urandom_range(0, 63);
     endfunction
 
+    // The pair flag rides on REFpb only, and only in pair mode.
+    function void check_ap(bit v, logic [4:0] op, bit ap);
+      if (!v) return;
+      if (op == PDC_OP_REFPB) begin
+        sched_log::check(ap == pair, $sformatf("REFpb pair flag %0b in pair mode %0b", ap, pair));
+      end else if (op != PDC_OP_RD && op != PDC_OP_WR && op != PDC_OP_MWR) begin
+        sched_log::check(!ap, $sformatf("flag set on op %0d", op));
+      end
+    endfunction
+
     // what the scheduler sent in this cycle
     function void observe();
       bit [15:0] closed;
       dev.cycle(cyc, vif.v0, vif.op0, vif.bank0, vif.row0, vif.ap0,
                 vif.v1, vif.op1, vif.bank1, vif.row1, vif.ap1);
+      check_ap(vif.v0, vif.op0, vif.ap0);
+      check_ap(vif.v1, vif.op1, vif.ap1);
 
       for (int i = 0; i < 48; i++) begin
         if (vif.sch_rd_issue[i]) begin
@@ -579,7 +591,7 @@ module tb_pdc_sched;
     if (test.substr(0, 5) == "sched_") test = test.substr(6, test.len() - 1);
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
-    if (test != "random" && test != "stream" && test != "seq") begin
+    if (test != "random" && test != "stream" && test != "seq" && test != "allbank") begin
       $display("unknown test %s", test);
       $display("TEST FAILED");
       $fatal(1, "unknown test");
@@ -614,6 +626,8 @@ module tb_pdc_sched;
     env.drive_queues();
     repeat (4) @(posedge clk);
     #1;
+    sched_log::check(!bus.ref_due && !bus.ref_overflow && !bus.mr4_alarm,
+                     "refresh flags set during reset");
     bus.rst_n = 1'b1;
     repeat (4) @(posedge clk);
     #1;
