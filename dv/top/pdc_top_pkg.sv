@@ -398,17 +398,21 @@ package pdc_top_pkg;
       if (watching && dkey_granule.exists(k) && dkey_granule[k] == watch_granule)
         $display("[%0d] watch: device write command %0d data %0d mask %h", now, w.cmd_cycle,
                  w.data_cycle, w.mask);
+      // Several pending granules can look the same (two all-zero strobes, say). The one whose
+      // B left first is taken, because a write without its B yet may still be in its port.
       if (dev_expect.exists(k)) begin
+        int best = -1;
         foreach (dev_expect[k][i]) begin
           dev_expect_t e = dev_expect[k][i];
           bit match = (e.strb == strb);
           for (int lane = 0; lane < 32; lane++)
             if (strb[lane] && e.data[8*lane+:8] !== w.data[8*lane+:8]) match = 0;
-          if (match) begin
-            dev_expect[k].delete(i);
-            if (dev_expect[k].size() == 0) dev_expect.delete(k);
-            return;
-          end
+          if (match && (best < 0 || e.b_time < dev_expect[k][best].b_time)) best = i;
+        end
+        if (best >= 0) begin
+          dev_expect[k].delete(best);
+          if (dev_expect[k].size() == 0) dev_expect.delete(k);
+          return;
         end
       end
       begin

@@ -126,9 +126,10 @@
       longint worst[4], control_worst = 0;
       int forwarded[4], total[4];
 
-      // writes stay queued longer, so more reads find them
-      cfg.wr_hi = 30;
-      cfg.wr_lo = 20;
+      // Writes stay queued longer, so more reads find them. With 30 and 20 the pipelined
+      // scheduler drained the writes so early that port 1 saw 16 forwards in 570 reads.
+      cfg.wr_hi = 31;
+      cfg.wr_lo = 28;
       void'($value$plusargs("wr_hi=%d", cfg.wr_hi));
       void'($value$plusargs("wr_lo=%d", cfg.wr_lo));
       bring_up();
