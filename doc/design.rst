@@ -553,3 +553,170 @@ from list reads by the order of issue, and they never reach ``MRR_DATAn``.
 A handshake timeout in a list or a switch leaves both channels owned by the sequencer, so no
 traffic or refresh is granted until the next controller reset. During retraining the device is
 first put in self-refresh, because refresh stops with the channels held.
+
+Synthesis and timing
+--------------------
+
+We synthesize pdc_top flat with the OpenROAD flow scripts on ASAP7. Yosys reads the RTL
+through its slang frontend with ``SYNTHESIS`` and ``PDC_ASAP7_MACROS`` defined, so every RAM
+is built from the platform's 32 x 46 register-file macros, and ABC maps the logic to the RVT
+cells of the slow (SS) library with the flow's speed script. The synthesized netlist is then
+timed with OpenSTA inside openroad, before placement. Setup is checked with the WC (SS)
+libraries and hold with the BC (FF) libraries. Clocks are ideal and nets carry no wire load,
+so the figures are logic delay only and every path will lose slack once it is placed and
+routed. At the slow corner a level costs about 45 ps here, which is why a passing path can
+still be far above the 13 levels a cycle that we design for.
+
+==================  ==========================================================================
+Constraint          Value
+==================  ==========================================================================
+``clk``             2.133 ns (468.75 MHz)
+``pclk``            10 ns, asynchronous to ``clk``
+Input delay         30 % of the period (max), 5 % (min)
+Output delay        30 % of the period (max), 0 (min)
+Resets              no timing from ``rst_n`` and ``presetn``
+==================  ==========================================================================
+
+The only crossing is pdc_apb_cdc, whose payload is held stable while the request and
+acknowledge pass pdc_sync_2ff, so the two clocks are declared asynchronous. The resets are
+asserted asynchronously and released through pdc_rst_sync. Recovery and removal are left out
+before placement, because the reset nets are not buffered yet, so only data pins are timed.
+A unit without a ``clk`` port (pdc_addr_map) is timed port to port against a virtual clock.
+
+Two Yosys options in ``SYNTH_ARGS`` differ from the flow defaults. ``-noabc`` skips the generic ABC run inside
+``synth``, because the flow maps with its own liberty-aware ABC afterwards. ``-noshare`` turns
+off resource sharing. On the flattened scheduler the SHARE pass finds some 240 shift cells
+(the bank and class decodes of pdc_sched_pick and pdc_sched) whose outputs feed conditional
+logic, and it runs one SAT problem per pair of them, which takes hours for each channel.
+Written as compares and AND-OR reductions, the same decodes leave SHARE nothing to pair, and
+it finishes on pdc_sched in under a second. Sharing would also put a multiplexer in front of
+the shared operator, which costs depth that we do not have. The platform's full-adder map is
+not used (``ADDER_MAP_FILE`` is empty), so ABC maps the adders with the rest of the logic.
+
+Running it
+~~~~~~~~~~
+
+==================================================  ============================================
+Target                                              Result
+==================================================  ============================================
+``make synth``                                      netlist of pdc_top in ``build/syn``
+``make sta``                                        WC setup and BC hold of that netlist
+``make synth sta DESIGN_NAME=u FLOW_VARIANT=u``     one unit ``u`` alone
+``make syn-units``                                  every unit alone, table in
+                                                    ``build/syn/units.tsv``
+==================================================  ============================================
+
+``make sta`` writes, for each corner, a summary, the worst paths, every failing endpoint, the
+worst register-to-register paths and the worst path of every unit, and then checks them with
+``syn/sta_check.py``. A missing report, a missing key or a line that does not parse fails the
+target. Negative slack does not fail it. Units are named by their instance chain with the
+generate scopes left out, so both channels share one row (for example
+``u_channel.u_sched.u_bank_timing``).
+
+A unit timed alone gets the port budgets above on every port, so a path from a port is
+pessimistic and we also give its worst register-to-register path. In pdc_top the same unit
+sees registered neighbours and the in-context figures are the ones to trust.
+
+Results
+~~~~~~~
+
+The whole controller was synthesized with ``make synth`` and timed with ``make sta``. Slack
+is in ps and area in um\ :sup:`2`, both before placement.
+
+=========================  ==================
+Figure                     pdc_top
+=========================  ==================
+Cells                      621,806
+Registers                  94,959
+Area                       91,423
+Setup WNS at WC            -102.2
+Setup TNS at WC            -11,429
+Failing setup endpoints    447 of 100,168
+Hold WNS at BC             -1.9
+Failing hold endpoints     576 of 100,168
+Yosys run time             1 h 20 min
+=========================  ==================
+
+Every failing setup endpoint is in the scheduler. The paths start at a grant register of
+pdc_sched (``g_col_wr``, ``g_row_kind``) or at a bank field of a queue entry (``rdq_bank``,
+``wrq_bank``) and end either in the timer and command registers of pdc_bank_timing or in the
+next grant, after 40 to 47 levels. They are the pick and issue paths of the known limits of
+the scheduler. Every failing hold endpoint is a write-data pin of a write-buffer macro, driven
+straight from the ``adm_wb_data`` flops of pdc_admit with no cell in between. The macro asks
+for slightly more hold time than the flop's fastest clock-to-output, which is a case for the
+hold repair of the placement flow (not run here) rather than for the RTL.
+
+The worst path of each unit inside pdc_top (``make sta``, ``build/syn/reports/asap7/pdc/base/sta``)
+is given below. Endpoints are counted over both channels and all four ports. The level counts
+come from the flat mapping, where ABC recovers area on paths that meet the clock, so a unit
+can show more levels here than when it is synthesized alone.
+
+=================================  ===============  =========  =======  ======  ======  ========  ============
+Instance                           Module           Endpoints  Failing  WNS     Levels  Hold WNS  Hold failing
+=================================  ===============  =========  =======  ======  ======  ========  ============
+u_channel.u_sched.u_bank_timing    pdc_bank_timing  3,672      293      -102.2  44      28.3      0
+u_channel.u_sched                  pdc_sched        1,758      154      -52.0   44      39.4      0
+u_channel.u_dfi_if                 pdc_dfi_if       5,264      0        52.9    46      32.9      0
+u_channel.u_wr_queue               pdc_wr_queue     7,066      0        231.7   38      37.6      0
+u_channel.u_sched.u_refresh        pdc_refresh      137        0        415.6   36      39.3      0
+u_qos                              pdc_qos          64         0        433.1   40      38.5      0
+u_channel.u_rd_queue.u_age_matrix  pdc_age_matrix   4,608      0        466.6   34      47.8      0
+u_channel.u_wr_queue.u_open_rows   pdc_open_rows    632        0        472.7   33      38.1      0
+u_channel.u_rd_queue               pdc_rd_queue     6,419      0        492.5   34      46.1      0
+u_channel.u_rd_queue.u_open_rows   pdc_open_rows    58         0        516.9   31      38.1      0
+u_maint                            pdc_maint        401        0        524.0   37      34.5      0
+u_channel.u_admit                  pdc_admit        1,232      0        525.7   33      37.0      0
+u_channel.u_wr_buf                 pdc_wr_buf       678        0        574.7   30      37.9      0
+u_channel.u_admit.u_wr_hold        pdc_adm_hold     5,504      0        623.4   34      46.9      0
+u_channel.u_admit.u_rd_hold        pdc_adm_hold     992        0        685.3   32      47.1      0
+u_port_wr                          pdc_port_wr      9,320      0        688.5   28      36.2      0
+u_freq_chg                         pdc_freq_chg     53         0        693.4   28      37.7      0
+u_channel.u_power                  pdc_power        285        0        719.3   30      30.8      0
+u_rd_return                        pdc_rd_return    28,548     0        727.6   22      36.1      0
+u_channel.u_wr_queue.u_age_matrix  pdc_age_matrix   2,048      0        731.6   27      40.1      0
+u_port_rd                          pdc_port_rd      9,120      0        768.7   33      36.5      0
+(ports)                            output ports     1,911      0        1043.8  8       38.5      0
+u_rd_return.u_ram                  pdc_ram_1r1w     4,680      0        1060.5  17      27.4      0
+(top)                              pdc_top          18         0        1089.8  22      77.0      0
+u_channel.u_wr_buf.u_ram           pdc_ram_1r1w     1,322      0        1210.3  13      -1.9      576
+u_regs                             pdc_regs         4,246      0        1276.9  17      34.0      0
+u_channel.u_chan_arb               pdc_chan_arb     12         0        1446.4  12      41.2      0
+u_apb_cdc                          pdc_apb_cdc      115        0        1828.8  4       37.5      0
+u_apb_cdc.u_req_sync               pdc_sync_2ff     1          0        2003.8  1       30.8      0
+u_ctrl_rst_sync                    pdc_rst_sync     1          0        2003.8  1       30.8      0
+u_apb_cdc.u_ack_sync               pdc_sync_2ff     1          0        9870.8  1       30.8      0
+u_apb_cdc.u_ctrl_rst_sync          pdc_rst_sync     1          0        9870.8  1       30.8      0
+u_apb_rst_sync                     pdc_rst_sync     1          0        9870.8  1       30.8      0
+=================================  ===============  =========  =======  ======  ======  ========  ============
+
+
+Every unit alone (``make syn-units``) gives the cell count and area below. WNS includes the
+port budgets, and the register columns give the worst register-to-register path.
+
+===============  ======  =====  ======  =======  ======  ==================================================
+Unit             Cells   Area   WNS     Reg WNS  Levels  Worst register path
+===============  ======  =====  ======  =======  ======  ==================================================
+pdc_addr_map     328     36     549.4   -        8       cfg[0] to map_bank[2] (ports)
+pdc_adm_hold     622     94     1008.8  1471.3   11      wait_q[7] to hold_aged
+pdc_admit        19,392  2,889  179.8   1142.2   18      g_port[3].u_rd_hold.hold_data[35] to rd_age_s1[10]
+pdc_qos          1,676   198    503.0   1030.6   20      qos_period_q[0] to g_port[0].over_q
+pdc_age_matrix   10,439  1,511  1144.1  1904.5   4       age_older[1501] to age_older[1501]
+pdc_open_rows    1,879   262    559.1   1663.2   8       open_row_q[6][15] to hit_s2_q
+pdc_rd_queue     33,621  4,846  925.8   1446.3   14      crit_m1_q[1] to rdq_crit[45]
+pdc_wr_queue     26,689  4,029  911.1   1469.9   13      prom_m1_q[0] to wrq_prom[2]
+pdc_bank_timing  26,532  3,221  21.3    640.2    28      rtp_rp[1] to bt_op_ph1[17]
+pdc_refresh      1,097   131    845.6   1388.9   14      remain[11] to ref_debt[0]
+pdc_sched        65,084  7,509  -595.7  -27.2    43      g_col_wr[30] to u_bank_timing.bt_op_ph0[17]
+pdc_port_rd      12,720  1,723  586.2   1359.5   15      rdp_alloc_size[1] to rdp_queue_addr[10][29]
+pdc_port_wr      12,217  1,708  769.9   1383.0   13      wrp_b_rd[2] to s_bid[0]
+pdc_rd_return    43,824  7,349  554.0   944.6    14      rrt_cur_head[1] to rrt_slot_filled[54]
+pdc_wr_buf       3,324   1,196  952.0   1402.2   8       wbf_fwd_rd_ptr[1] to u_ram.ram_rd_fresh_s1
+pdc_apb_cdc      445     75     1308.8  1942.7   3       xfer_ack_c to xfer_busy_c
+pdc_regs         29,999  3,884  419.1   1624.6   9       load_bank[0] to tim[281]
+pdc_maint        3,678   466    684.3   1242.0   13      mr4_timer[0] to mr4_timer[23]
+pdc_freq_chg     438     56     1102.9  1578.4   7       f_count[1] to f_count[23]
+pdc_chan_arb     100     12     795.5   1802.4   5       arb_owner[2] to arb_gfree
+pdc_power        1,505   210    737.7   1459.9   10      half_txdsm[2] to pwr_hold[15]
+pdc_dfi_if       15,389  2,080  843.7   1431.5   14      rd_en_ptr[1] to rd_fire
+===============  ======  =====  ======  =======  ======  ==================================================
+

@@ -114,15 +114,39 @@ foreach unit [lsort [array names unit_count]] {
 }
 close $unit_file
 
+# Path ends do not survive the next search, so keep what the summary needs.
+set endpoint_count [llength $path_ends]
+set worst_slack [expr {$endpoint_count > 0 ? [get_property [lindex $path_ends 0] slack] : ""}]
+set path_ends {}
+
+# Worst register-to-register paths, free of the port budgets of a unit timed alone
+set internal_ends {}
+if {[llength [all_registers -cells]] > 0} {
+  set internal_ends [find_timing_paths -path_delay $delay \
+                       -from [all_registers -clock_pins] -to [all_registers -data_pins] \
+                       -group_path_count $paths -endpoint_path_count 1 -sort_by_slack]
+}
+set internal_file [open $out_dir/$corner.internal.tsv w]
+puts $internal_file $header
+foreach path_end $internal_ends {
+  puts $internal_file [path_row $path_end]
+}
+close $internal_file
+
 # Summary, one key and value a line
 set summary [open $out_dir/$corner.summary w]
 puts $summary "corner\t$corner"
 puts $summary "delay\t$delay"
-puts $summary "endpoints\t[llength $path_ends]"
-if {[llength $path_ends] > 0} {
-  puts $summary [format "worst_slack_ps\t%.1f" [get_property [lindex $path_ends 0] slack]]
+puts $summary "endpoints\t$endpoint_count"
+if {$endpoint_count > 0} {
+  puts $summary [format "worst_slack_ps\t%.1f" $worst_slack]
 } else {
   puts $summary "worst_slack_ps\tnone"
+}
+if {[llength $internal_ends] > 0} {
+  puts $summary [format "internal_slack_ps\t%.1f" [get_property [lindex $internal_ends 0] slack]]
+} else {
+  puts $summary "internal_slack_ps\tnone"
 }
 puts $summary [format "total_negative_slack_ps\t%.1f" \
                  [expr {[sta::total_negative_slack_cmd $delay] * 1e12}]]

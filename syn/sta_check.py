@@ -15,6 +15,7 @@ SUMMARY_KEYS = {
     "delay": str,
     "endpoints": int,
     "worst_slack_ps": float,
+    "internal_slack_ps": float,
     "total_negative_slack_ps": float,
     "failing_endpoints": int,
     "cells": int,
@@ -53,7 +54,7 @@ def read_summary(path):
         key, text = parts
         if key in values:
             raise ReportError(f"{where}: {key} given twice")
-        if key == "worst_slack_ps" and text == "none":
+        if key in ("worst_slack_ps", "internal_slack_ps") and text == "none":
             values[key] = None
         else:
             values[key] = number(SUMMARY_KEYS[key], text, where)
@@ -90,6 +91,7 @@ def check_corner(directory, corner):
     worst = read_table(Path(f"{base}.worst.tsv"), PATH_COLUMNS)
     failing = read_table(Path(f"{base}.failing.tsv"), PATH_COLUMNS)
     units = read_table(Path(f"{base}.units.tsv"), UNIT_COLUMNS)
+    internal = read_table(Path(f"{base}.internal.tsv"), PATH_COLUMNS)
     report = Path(f"{base}.paths.rpt")
 
     # cross checks between the files
@@ -107,9 +109,14 @@ def check_corner(directory, corner):
         raise ReportError(f"{base}.units.tsv: endpoint counts do not add up to the summary")
     if not worst or abs(worst[0]["slack_ps"] - summary["worst_slack_ps"]) > 0.05:
         raise ReportError(f"{base}.worst.tsv: first row does not match worst_slack_ps")
+    if summary["internal_slack_ps"] is None:
+        if internal or summary["registers"] > 0:
+            raise ReportError(f"{base}.internal.tsv: register paths and summary disagree")
+    elif not internal or abs(internal[0]["slack_ps"] - summary["internal_slack_ps"]) > 0.05:
+        raise ReportError(f"{base}.internal.tsv: first row does not match internal_slack_ps")
     if not re.search(r"^Startpoint: ", "\n".join(read_lines(report)), re.MULTILINE):
         raise ReportError(f"{report}: no path in the report")
-    return summary, worst, units
+    return summary, worst, internal, units
 
 
 def main():
@@ -118,7 +125,7 @@ def main():
     parser.add_argument("corner", choices=["WC", "BC"])
     args = parser.parse_args()
     try:
-        summary, worst, units = check_corner(args.directory, args.corner)
+        summary, worst, internal, units = check_corner(args.directory, args.corner)
     except ReportError as error:
         print(f"sta: {args.corner}: {error}")
         return 1
@@ -131,6 +138,10 @@ def main():
           f"area {summary['area_um2']:.1f} um2")
     top = worst[0]
     print(f"sta: worst path {top['levels']} levels, {top['startpoint']} -> {top['endpoint']}")
+    if internal:
+        path = internal[0]
+        print(f"sta: worst register path {path['slack_ps']:.1f} ps, {path['levels']} levels, "
+              f"{path['startpoint']} -> {path['endpoint']}")
     print("sta: worst slack per unit (ps, levels, failing/endpoints)")
     for unit in sorted(units, key=lambda row: row["slack_ps"]):
         print(f"sta:   {unit['unit']:<40} {unit['slack_ps']:9.1f} {unit['levels']:4d} "
