@@ -691,7 +691,10 @@ u_apb_rst_sync                     pdc_rst_sync     1          0        9870.8  
 
 
 Every unit alone (``make syn-units``) gives the cell count and area below. WNS includes the
-port budgets, and the register columns give the worst register-to-register path.
+port budgets, and the register columns give the worst register-to-register path. The pdc_qos
+row was measured after its refill strobe was registered and its spent test was taken from the
+subtraction's compare, which gained 40 ps on its own. The in-context pdc_qos figure above is
+from before that change.
 
 ===============  ======  =====  ======  =======  ======  ==================================================
 Unit             Cells   Area   WNS     Reg WNS  Levels  Worst register path
@@ -699,7 +702,7 @@ Unit             Cells   Area   WNS     Reg WNS  Levels  Worst register path
 pdc_addr_map     328     36     549.4   -        8       cfg[0] to map_bank[2] (ports)
 pdc_adm_hold     622     94     1008.8  1471.3   11      wait_q[7] to hold_aged
 pdc_admit        19,392  2,889  179.8   1142.2   18      g_port[3].u_rd_hold.hold_data[35] to rd_age_s1[10]
-pdc_qos          1,676   198    503.0   1030.6   20      qos_period_q[0] to g_port[0].over_q
+pdc_qos          1,662   192    568.4   1070.0   21      qos_refill_q to g_port[2].tokens_q[6]
 pdc_age_matrix   10,439  1,511  1144.1  1904.5   4       age_older[1501] to age_older[1501]
 pdc_open_rows    1,879   262    559.1   1663.2   8       open_row_q[6][15] to hit_s2_q
 pdc_rd_queue     33,621  4,846  925.8   1446.3   14      crit_m1_q[1] to rdq_crit[45]

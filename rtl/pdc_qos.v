@@ -27,15 +27,17 @@ module pdc_qos (
 
   // refill period of 256 cycles
   reg  [7:0] qos_period_q;
-  wire       qos_refill;
+  reg        qos_refill_q;
 
-  assign qos_refill = (qos_period_q == 8'hFF);
-
+  // The refill strobe is decoded one count early and registered, so it is high exactly
+  // while the period counter reads 8'hFF and no compare sits in front of the token adder.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       qos_period_q <= 8'd0;
+      qos_refill_q <= 1'b0;
     end else begin
       qos_period_q <= qos_period_q + 8'd1;
+      qos_refill_q <= (qos_period_q == 8'hFE);
     end
   end
 
@@ -63,6 +65,7 @@ module pdc_qos (
       wire [  TOKEN_W:0] filled;
       wire [TOKEN_W-1:0] capped;
       wire [TOKEN_W-1:0] left;
+      wire               spent;
       wire [TOKEN_W-1:0] start;
       reg  [TOKEN_W-1:0] tokens_q;
       reg                enabled_q;
@@ -78,11 +81,14 @@ module pdc_qos (
 
       // A regulator starts from a full budget in its first enabled cycle.
       assign start = enabled_q ? tokens_q : limit;
-      assign filled = {1'b0, start} + (qos_refill ? {{(TOKEN_W + 1 - RATE_W) {1'b0}}, rate} :
-                                                    {(TOKEN_W + 1) {1'b0}});
+      assign filled = {1'b0, start} + (qos_refill_q ? {{(TOKEN_W + 1 - RATE_W) {1'b0}}, rate} :
+                                                      {(TOKEN_W + 1) {1'b0}});
       assign capped = (filled > {1'b0, limit}) ? limit : filled[TOKEN_W-1:0];
-      assign left   = (capped > {{(TOKEN_W - 3) {1'b0}}, taken}) ?
-                      capped - {{(TOKEN_W - 3) {1'b0}}, taken} : {TOKEN_W{1'b0}};
+
+      // The budget is spent exactly when the tokens do not exceed what was taken, which
+      // is the compare the subtraction needs anyway, so over_q skips a zero test.
+      assign spent = (capped <= {{(TOKEN_W - 3) {1'b0}}, taken});
+      assign left  = spent ? {TOKEN_W{1'b0}} : capped - {{(TOKEN_W - 3) {1'b0}}, taken};
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -92,7 +98,7 @@ module pdc_qos (
         end else begin
           tokens_q  <= enable ? left : limit;
           enabled_q <= enable;
-          over_q    <= enable && (left == {TOKEN_W{1'b0}});
+          over_q    <= enable && spent;
         end
       end
 
