@@ -39,7 +39,7 @@ pdc_bank_timing   bank machines and timers in nCK, phase readiness    2
 pdc_refresh       debt counter, per-bank and all-bank requests        2
 pdc_power         power-down, self-refresh, clock stop, deep sleep    2
 pdc_chan_arb      channel ownership among traffic and sequences       2
-pdc_wr_buf        32 x 288 write data RAM, fetch and forward          2
+pdc_wr_buf        write data RAMs (fetch and forward), forwards       2
 pdc_dfi_if        PHY command slots, data alignment, read tags        2
 pdc_channel       channel wiring                                      2
 pdc_apb_cdc       APB slave and four-phase crossing                   1
@@ -87,7 +87,9 @@ prt_rd_disp               1      port is in the display class (QOS_DISPLAY.PORTS
 prt_wr_valid              1      write granule request, strictly in emission order
 prt_wr_ready              1
 prt_wr_ch                 1
-prt_wr_bank/row/col       4/18/6
+prt_wr_bank               4
+prt_wr_row                18
+prt_wr_col                6
 prt_wr_data               256
 prt_wr_strb               32     byte enables, 1 writes the byte
 prt_wr_urg                2
@@ -111,7 +113,7 @@ ch_rdata_port      2
 ch_rdata_slot      5
 ch_rdata_data      256
 ch_fwd_valid       1      forwarded data from the write buffer
-ch_fwd_ready       1      per port, the port's skid buffer for this channel has room
+ch_fwd_ready       1      per port, the port's skid buffer for this channel is empty
 ch_fwd_port/slot   2/5
 ch_fwd_data        256
 =================  =====  ======================================================
@@ -184,7 +186,8 @@ Admission to the write buffer: ``adm_wb_we``, ``adm_wb_idx`` (5), ``adm_wb_data`
 ``adm_wb_strb`` (32) write a granule at the write-queue index. ``adm_fwd_valid``, ``adm_fwd_idx``
 and ``adm_fwd_tag`` (7) ask for a forward copy. The write buffer returns ``wbf_free`` (M bits, a
 pulse when an entry's data has been fetched and every forward from it is done), and the write
-queue does not reuse an index before that pulse.
+queue does not reuse an index before that pulse. It also returns ``wbf_fwd_afull`` (one bit per
+port), and admission picks no read of a port whose bit is set.
 
 Scheduler to PHY interface
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -245,7 +248,9 @@ Memories
 Memory                 Size                              Ports  Where
 =====================  ================================  =====  ===========================
 Write data buffer      32 x 288 bits per channel         1R1W   pdc_wr_buf, index = write
-                                                                queue index
+                                                                queue index, read by fetch
+Forward copy           32 x 256 bits per channel         1R1W   pdc_wr_buf, same index, read
+                                                                by forwards
 Read data buffer       32 x 256 bits per port and        1R1W   pdc_rd_return, each channel
                        channel (8 in all)                       writes only its own RAM
 Command list           64 x 32 bits                      flops  pdc_regs
@@ -453,25 +458,61 @@ Structure                Size       Notes
 Pending write list       32         index, MWR flag, start parity, due cycle
 Read tag list            64         tag, start parity, due cycle, three pointers
 Write data RAM           32 x 288   pdc_ram_1r1w, strobes in the upper 32 bits
-Forward request FIFO     8          write index and read tag
+Forward copy RAM         32 x 256   pdc_ram_1r1w, data only, read by forwards
+Forward request FIFOs    4 x 8      one per port, write index and read slot
 =======================  =========  ===================================================
 
 The interface needs RLPH of at least 2 and WLPH of at least 4 phases, and at most 64 reads
 waiting for data. The pending write list cannot overflow, because every entry holds a
 write-queue index that is not reused before it is freed.
 
-pdc_wr_buf gives its read port to the fetch first. A forward is started only in a cycle without
-a fetch and with ``ch_fwd_ready`` of the target port high, and its data leaves in the next
-cycle. ``wbf_fwd_afull`` stops read admission while three or fewer FIFO entries are free, which
-covers the reads already in the admission pipeline. Every entry keeps a fetched flag and a count
-of pending forwards, and ``wbf_free`` pulses once both allow it.
+pdc_wr_buf writes every granule into two RAMs. The fetch RAM holds data and strobes and is read
+only by the PHY interface, whose fetch cannot wait. The forward copy holds the data alone,
+because only writes with every strobe set are forwarded, and is read only by forwards. With a
+single read port the fetch would have to win, and a write batch that fetches every cycle kept
+forwards waiting for over a thousand cycles in the channel testbench.
+
+Forward requests wait in one FIFO per port, so a port whose R channel is held off keeps its own
+requests and nobody else's. Every cycle we pick round-robin among the ports that have a request
+and ``ch_fwd_ready`` high, and the data leaves in the next cycle. A port with a full skid buffer
+is simply not a candidate, so the other ports see no delay from it. For example, when port 0 holds RREADY low
+for thousands of cycles, its skid buffers fill, its FIFO fills to the stop level and admission
+stops taking port 0 reads, while forwards to ports 1 to 3 go out as before.
+
+``wbf_fwd_afull`` has one bit per port. It is registered and high while three or fewer entries
+of that port's FIFO are free, which covers the reads of that port already past the admission
+pick. pdc_admit then leaves that port's reads in their holding register and keeps admitting the
+other ports. Every buffer entry keeps a fetched flag and a count of pending forwards over all
+ports, and ``wbf_free`` pulses once the fetch is done and the count is zero.
 
 pdc_chan_arb hands the channel to traffic or to one sequence, with PHY update before
 maintenance before power entry. A grant needs ``ref_seq_ok`` and no pending global request, and
 a granted owner keeps the channel until it drops its request. ``arb_gfree`` is registered.
 
+The arbiter also keeps the exit spacing across a timing load. The timing engine loads its TXSR
+counter from the set that is active at the SRX, so when a switch loads a set with a longer
+TXSR shortly after a power exit, the switch's own SRX could leave too early. We count the
+cycles since the last SRX on the sequencer port and hold every sequencer command until
+``2 * age + 1`` reaches TXSR of the active set. The flag is registered and cleared in the cycle
+of the SRX ready pulse. pdc_freq_chg pulses its timing load in the cycle in which the last PHY
+handshake completes, two cycles before it shows SRX, so the flag has seen the new set by then
+and the switch takes no longer than before. Only sequencer commands are held this way, so traffic
+after a ``TIMING_LOAD`` that lands within TXSR of a power exit still relies on the set that was
+active at the SRX.
+
+pdc_dfi_if times an acknowledged PHY update against ``PHY_TIMEOUT.CYCLES``. Past the limit it
+moves to a state that keeps ``dfi_phyupd_ack`` and its arbiter request high until reset and
+raises ``upd_timeout``, which pdc_channel ORs with the power manager's lp timeout into
+``ch_phy_timeout``.
+
 pdc_power keeps its grant from PREAB through the stay to the end of the exit, so a wake needs
 no new grant, and the global owner can take over a settled self-refresh for a frequency change.
+The idle counter runs while both queue counts are zero and nothing waits at admission. We do not
+use ``sched_idle`` for it, because that also falls for every refresh, and at set point 2 (TREFIPB
+of 49 nCK) a REFpb every 25 cycles would keep a 40-cycle ``PWR_PD_IDLE`` from ever expiring. The
+entry itself still waits for ``sched_idle``. A request seen while PREAB or REFAB is out turns the
+entry back to traffic. Once PDE or SRE is presented it is sent, and the exit follows after the
+minimum stay.
 We wait out TSR, TCKE and TXDSM ourselves before sending an exit, which keeps the channel
 resident (and a PHY update acknowledged at once) while the device may not leave yet. The wake
 latency of a stopped clock adds 4 cycles (clock restart plus an lp handshake of two cycles).
@@ -512,6 +553,35 @@ pass through pdc_sync_2ff. The address, write data and read data are held still 
 and are sampled directly in the other clock, so they need a max-delay constraint rather than a
 synchronizer.
 
+Resets
+~~~~~~
+
+Each reset pin goes through its own pdc_rst_sync, and the controller reset is brought into
+``pclk`` a second time inside pdc_apb_cdc.
+
+==================  ======  ==============  ====================================================
+Reset               Clock   Source          Flops behind it
+==================  ======  ==============  ====================================================
+``ctrl_rst_n``      clk     ``rst_n``       ports, read return, channels, registers, sequencers
+``apb_rst_n``       pclk    ``presetn``     APB side of pdc_apb_cdc (pending flag, PREADY,
+                                            PSLVERR, PRDATA)
+``ctrl_rst_p_n``    pclk    ``ctrl_rst_n``  crossing request and payload, acknowledge
+                                            synchronizer, controller-up flag
+==================  ======  ==============  ====================================================
+
+Every AXI READY and VALID comes from a flop on ``ctrl_rst_n``, or from such a flop ANDed with
+one, so it drops the moment ``rst_n`` falls. An APB access starts its crossing only when both
+up flags are set. A controller reset under a pending access clears the request flop, and the APB
+side then ends the access with PSLVERR. When the reset lands in the one cycle where PREADY is
+already high with OKAY, we force PSLVERR from the controller-up flag, so no access completes
+without an error while the controller side is in reset. The bound checker of pdc_top checks each
+AXI handshake and PREADY against these resets.
+
+Note that in simulation a synchronizer whose first stage starts at its reset value gives the
+flops behind its output no edge. ``ctrl_rst_p_n`` and the crossing flops then hold their random
+start values until the first ``pclk`` edge, so the checkers of a reset domain start only after
+they have seen its reset low at a clock edge.
+
 pdc_regs answers every access two cycles after the request. The first cycle reads one word per
 region (status and interrupts, configuration, timing banks, command list) and the second picks
 the region, which keeps the 64-word list multiplexer and the timing-bank multiplexer in cycles of
@@ -541,10 +611,27 @@ behalf of pdc_freq_chg, which already owns both channels at that point, so the t
 
 A switch takes both channels once ``arb_gfree`` and ``ch_drained`` are high on both in the same
 cycle. It sends PREAB and SRE to every channel that is still awake, starts the MR list, runs the
-init handshake with the target in ``dfi_frequency``, loads the target bank and sends SRX. We leave
-TXSR and the CAS to the scheduler's timing engine, so the switch lets go as soon as SRX has been
-accepted. The REFAB that may be needed first comes from the refresh engine, because the arbiter
-keeps ``arb_gfree`` low until the debt leaves room for the sequence.
+init handshake with the target in ``dfi_frequency``, loads the target bank as the handshake
+completes and sends SRX. We leave TXSR and the CAS to the scheduler's timing engine and the arbiter, so
+the switch lets go as soon as SRX has been accepted. The refresh that may be needed first comes
+from the refresh engine, because the arbiter keeps ``arb_gfree`` low until the debt leaves room
+for the sequence.
+
+pdc_freq_chg checks a request in the cycle it arrives and either takes it or pulses
+``ev_freq_err``. It takes it only in its idle state, with no list running, a target below 3 and
+both channels running (``ch_run`` of pdc_maint, which is ``CH_INIT_DONE`` without the channels
+held by the reset pin or an MRR timeout). A list that starts in the same cycle still wins,
+because the switch leaves its idle state only once ``list_busy`` is low.
+
+The list engine times its MRR data against ``MAINT_MRR.CYCLES`` and each periodic engine does
+the same for its MR4 and oscillator reads. A list that runs out of time stops in its blocked
+state and keeps both channels. A periodic engine stops in a stuck state of its own, which clears
+its bit of ``ch_run``, so pdc_top gives that channel no traffic, refresh or grants. In both
+cases the tag list of pdc_dfi_if is out of step from that MRR on, which is why nothing more is
+sent until reset.
+
+``ch_run`` also falls while ``dfi_reset_n`` is low and after a list that ended with the pin low
+(``l_pin_hold``). The hold clears at the next list that ends with the pin high.
 
 The periodic engine takes a separate grant for each half of ZQ calibration and of the oscillator
 run, so traffic goes on during TZQCAL and TOSCRUN. Its MR4 and oscillator reads are told apart
