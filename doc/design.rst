@@ -721,13 +721,13 @@ Setup TNS at WC            -11,429
 Failing setup endpoints    447 of 100,168
 Hold WNS at BC             -1.9
 Failing hold endpoints     576 of 100,168
-Yosys run time             1 h 20 min
+Yosys run time             1 h 23 min
 =========================  ==================
 
 Every failing setup endpoint is in the scheduler. The paths start at a grant register of
 pdc_sched (``g_col_wr``, ``g_row_kind``) or at a bank field of a queue entry (``rdq_bank``,
 ``wrq_bank``) and end either in the timer and command registers of pdc_bank_timing or in the
-next grant, after 40 to 47 levels. They are the pick and issue paths of the known limits of
+next grant, after 39 to 47 levels. They are the pick and issue paths of the known limits of
 the scheduler. Every failing hold endpoint is a write-data pin of a write-buffer macro, driven
 straight from the ``adm_wb_data`` flops of pdc_admit with no cell in between. The macro asks
 for slightly more hold time than the flop's fastest clock-to-output, which is a case for the
@@ -778,17 +778,17 @@ u_apb_rst_sync                     pdc_rst_sync     1          0        9870.8  
 
 
 Every unit alone (``make syn-units``) gives the cell count and area below. WNS includes the
-port budgets, and the register columns give the worst register-to-register path. The pdc_qos
-row was measured after its refill strobe was registered and its spent test was taken from the
-subtraction's compare, which gained 40 ps on its own. The in-context pdc_qos figure above is
-from before that change.
+port budgets, and the register columns give the worst register-to-register path. These units
+were synthesized from the current RTL. The pdc_top figures above predate the per-port forward
+path and the latest changes to the low-power and sequencer units, and also the registered
+refill strobe of pdc_qos, which gained 40 ps on the unit alone.
 
 ===============  ======  =====  ======  =======  ======  ==================================================
 Unit             Cells   Area   WNS     Reg WNS  Levels  Worst register path
 ===============  ======  =====  ======  =======  ======  ==================================================
 pdc_addr_map     328     36     549.4   -        8       cfg[0] to map_bank[2] (ports)
 pdc_adm_hold     622     94     1008.8  1471.3   11      wait_q[7] to hold_aged
-pdc_admit        19,392  2,889  179.8   1142.2   18      g_port[3].u_rd_hold.hold_data[35] to rd_age_s1[10]
+pdc_admit        18,850  2,884  235.9   1160.7   18      g_port[1].u_wr_hold.hold_data[316] to wr_age_s1[2]
 pdc_qos          1,662   192    568.4   1070.0   21      qos_refill_q to g_port[2].tokens_q[6]
 pdc_age_matrix   10,439  1,511  1144.1  1904.5   4       age_older[1501] to age_older[1501]
 pdc_open_rows    1,879   262    559.1   1663.2   8       open_row_q[6][15] to hit_s2_q
@@ -798,15 +798,14 @@ pdc_bank_timing  26,532  3,221  21.3    640.2    28      rtp_rp[1] to bt_op_ph1[
 pdc_refresh      1,097   131    845.6   1388.9   14      remain[11] to ref_debt[0]
 pdc_sched        65,084  7,509  -595.7  -27.2    43      g_col_wr[30] to u_bank_timing.bt_op_ph0[17]
 pdc_port_rd      12,720  1,723  586.2   1359.5   15      rdp_alloc_size[1] to rdp_queue_addr[10][29]
-pdc_port_wr      12,217  1,708  769.9   1383.0   13      wrp_b_rd[2] to s_bid[0]
+pdc_port_wr      13,709  1,917  764.4   1304.9   17      wrp_b_rd[0] to s_bid[3]
 pdc_rd_return    43,824  7,349  554.0   944.6    14      rrt_cur_head[1] to rrt_slot_filled[54]
-pdc_wr_buf       3,324   1,196  952.0   1402.2   8       wbf_fwd_rd_ptr[1] to u_ram.ram_rd_fresh_s1
+pdc_wr_buf       5,346   2,156  860.1   1344.8   14      g_fwd[1].wbf_fifo_count[0] to wbf_fwd_pend[117]
 pdc_apb_cdc      445     75     1308.8  1942.7   3       xfer_ack_c to xfer_busy_c
-pdc_regs         29,999  3,884  419.1   1624.6   9       load_bank[0] to tim[281]
-pdc_maint        3,678   466    684.3   1242.0   13      mr4_timer[0] to mr4_timer[23]
-pdc_freq_chg     438     56     1102.9  1578.4   7       f_count[1] to f_count[23]
-pdc_chan_arb     100     12     795.5   1802.4   5       arb_owner[2] to arb_gfree
-pdc_power        1,505   210    737.7   1459.9   10      half_txdsm[2] to pwr_hold[15]
-pdc_dfi_if       15,389  2,080  843.7   1431.5   14      rd_en_ptr[1] to rd_fire
+pdc_regs         30,201  3,917  449.5   1608.9   9       load_bank[0] to tim[280]
+pdc_maint        3,799   491    662.8   1221.3   13      osc_timer[0] to osc_timer[23]
+pdc_freq_chg     441     56     1124.4  1488.3   8       f_count[1] to f_count[22]
+pdc_chan_arb     218     28     763.0   1668.5   5       arb_srx_age[2] to arb_srx_age[13]
+pdc_power        1,545   218    679.8   1491.7   9       half_txdsm[3] to pwr_hold[16]
+pdc_dfi_if       15,708  2,114  810.4   1315.3   10      upd_count[0] to upd_count[23]
 ===============  ======  =====  ======  =======  ======  ==================================================
-
