@@ -30,98 +30,127 @@ make lint test elab formal mutants
 
 | Target | What it runs |
 |---|---|
-| lint | Verilator `-Wall` and slang on the design, the design with its checkers, and the macro build; waivers with reasons in `rtl/lint.vlt` |
-| test | every testbench and test of `dv/tests.tsv` (unit, channel and top level, fixed seeds, random initial state, assertions on) |
+| lint | Verilator `-Wall` and slang on the design, the design with its checkers, and the macro build, side by side; waivers with reasons in `rtl/lint.vlt` |
+| test | every testbench and test of `dv/tests.tsv` (unit, channel and top level, fixed seeds, random initial state, assertions on), builds and runs from one job pool, longest first |
 | elab | Yosys reads the design and rejects latches, loops, undriven and multiply driven nets |
 | formal | SymbiYosys on admission and the queues at four entries (bounded, see below) |
 | mutants | the deliberate test bugs of `dv/mutants.tsv`, each applied to a copy of the tree |
 | model | the Murphi ordering models in `model/` (outside CI, about one minute) |
-| synth, sta | ASAP7 synthesis through the OpenROAD flow and a timing report (outside CI) |
+| synth, sta | ASAP7 synthesis of the whole pdc_top through the OpenROAD flow and its timing before placement (outside CI) |
+| syn-units | every unit synthesized and timed alone (outside CI) |
 
-`.ci/run` installs what it needs and runs the command above. It takes well over the ten minutes
-we aim at, because single generated C++ files of the scheduler, channel and top benches need
-about 9 GiB each to compile, so at most two compiles run at once.
+`.ci/run` installs what it needs, runs lint, elab and formal side by side, then test and
+mutants, and prints the time of each. Benches are built without Verilator's data-flow optimizer
+(`-fno-dfg`), which had folded the scheduler's reductions into expressions nested thousands deep
+that took g++ 11 GiB for one file. A top-bench compile now stays under 1 GiB.
 
 ## Features that work
 
 Each item is exercised by the tests named in `dv/tests.tsv` and passes there.
 
 - AXI4 ports with INCR, WRAP and FIXED bursts, narrow and unaligned transfers, per-ID order,
-  32 reads and 16 writes outstanding, B in AW order, DECERR and SLVERR bursts, exclusives
-  answered OKAY (unit bench `port`, top bench).
+  32 reads and 16 writes outstanding, B in AW order after every granule of the burst has been
+  admitted in its channel, DECERR and SLVERR bursts, exclusives answered OKAY (unit bench
+  `port`, top bench).
 - Read return with the slot-lock rule of the review (`port_lock`, `top_rr_lock`).
 - Admission with display class, admission age, urgency and regulators, the same-address hazard
   lookup with forwarding, the in-flight compare and the window clear (`queues_*`, `qos_*`,
-  `ch_hazard`, `top_hazard`, `top_starve_admit`).
-- Scheduler with row and column commands in either phase, two-part ACT and MRW, open, closed and
-  adaptive page policies, read and write batches, age promotion and display-critical closes;
-  bank and timing engine checked by the device model in nCK (`sched_*`, every `ch_*` test).
-- Per-bank and all-bank refresh with pair mode and postponement (`ch_refresh_pair`).
-- Write buffer, PHY interface with phase alignment, read tags and the PHY update handshake
-  (`dfi_*`, `ch_phyupd`, `top_phyupd`).
-- Power-down, self-refresh, clock stop and deep sleep with their handshakes and the low-power
-  handshake timeout (`power_*`, `ch_power`).
+  `ch_hazard`, `top_hazard`, `top_partial_hit`, `top_starve_admit`).
+- Forwarding from the write buffer with one forward queue per port and a second copy of the
+  write data for forwards, so a port that holds off its R channel delays only itself
+  (`ch_fwd_stall`, `top_fwd_isolation`).
+- Scheduler with registered per-entry candidacy, a pick that ranks registered candidates and
+  registers the grant with its bank, row and column commands in either phase, two-part ACT and
+  MRW, open, closed and adaptive page policies, read and write batches, age promotion and
+  display-critical closes; bank and timing engine checked by the device model in nCK
+  (`sched_*`, every `ch_*` test, `top_display_stream`).
+- Per-bank and all-bank refresh with pair mode and postponement, refresh caught up before a
+  switch and the debt carried across it (`ch_refresh_pair`, `top_lp_switch_postponed`).
+- Write buffer, PHY interface with phase alignment, read tags and the PHY update handshake,
+  including an update held past its bound (`dfi_*`, `ch_phyupd`, `top_phyupd`,
+  `top_lp_phyupd_midburst`, `top_lp_phyupd_lowpower`, `top_lp_phyupd_stuck`).
+- Power-down, self-refresh, clock stop and deep sleep from the idle timers, their wake paths,
+  entry abort, and the wake latency in QoS (`power_*`, `ch_power`, `top_lp_power_wake`,
+  `top_lp_wake_qos`, `top_lp_sr_idle`, `top_lp_disp_tolerance`).
+- Set-point switches from every power state, straight out of self-refresh, with full queues,
+  with refresh at its limit, meeting retraining, maintenance and PHY updates, refused requests
+  (set point 3, during a list or a switch) and the PHY handshake timeout (`top_freq`,
+  `top_sr_switch`, `top_freq_powerdown`, `top_lp_switch_*`, `top_lp_setpoint3`,
+  `top_lp_freq_timeout`).
 - APB crossing that survives an APB reset in mid-write, register file, command-list engine,
-  periodic ZQ, MR4 and oscillator reads, and set-point switches (`regs_*`, `maint_*`,
-  `top_freq`, `top_apb_reset`, `top_reset_*`).
+  periodic ZQ, MR4 with refresh-rate scaling and alarm, oscillator drift to retraining, MRR
+  timeout in the list engine (`regs_*`, `maint_*`, `top_lp_zq_mr4`, `top_lp_mr4_alarm`,
+  `top_lp_osc_retrain`, `top_apb_reset`).
+- Each reset alone in mid-traffic with every queue full and an access in the first cycle after
+  it, and no AXI or APB ready while the logic behind it is in reset (bound assertions in
+  `pdc_top_chk`, `top_reset_*`, `top_lp_reset_list`).
 
 ## Measured results
 
 | Target | Requirement | Measured | Test (make target) |
 |---|---|---|---|
-| Linear 4 KB reads, four ports, data-bus utilization | at least 90% | 89.96% (printed 0.900), missed | `make test TESTS=top_perf_linear` |
-| Random 64-byte, two reads per write, utilization | at least 65% | 40.5%, missed | `make test TESTS=top_perf_random` |
-| Display worst read latency, three ports saturating | at most 400 cycles | 423 cycles, missed | `make test TESTS=top_perf_display` |
-| Set-point switch with full queues | at most 1,200 cycles | 40 to 62 cycles | `make test TESTS=top_perf_switch` |
+| Linear 4 KB reads, four ports, data-bus utilization | at least 90% | 91.4% | `make test TESTS=top_perf_linear` |
+| Random 64-byte, two reads per write, utilization | at least 65% | 40.9%, missed | `make test TESTS=top_perf_random` |
+| Display worst read latency, three ports saturating | at most 400 cycles | 318 cycles | `make test TESTS=top_perf_display` |
+| Set-point switch with full queues, request to first command (0 to 1, 1 to 2, 2 to 0) | at most 1,200 cycles | 103, 50, 39 cycles | `make test TESTS=top_lp_switch_full` |
+| Same, request to first column command | none | 188, 87, 183 cycles | `make test TESTS=top_lp_switch_full` |
+| Switch with refresh postponed to its limit and writes above the high watermark | at most 1,200 cycles | passes | `make test TESTS=top_lp_switch_postponed` |
+| Display read to a bank streamed by another port | at most 400 cycles | 204 cycles | `make test TESTS=top_display_stream` |
 | Linear row hits over two bank groups, one channel | one column command per cycle | 98.1% | `make test TESTS=ch_linear_util` |
-| Clock on ASAP7 | 468.75 MHz | not measured, see known issues | `make synth` |
+| Clock on ASAP7, whole pdc_top before placement | 468.75 MHz (2.133 ns) | WC setup -102.2 ps (447 endpoints), BC hold -1.9 ps (576 endpoints), on the RTL before this scheduler pipeline | `make synth sta` |
+| Pipelined scheduler alone | 2.133 ns | worst register-to-register +165.4 ps at 38 levels; -311.6 ps from input ports into the timing engine | `make synth sta DESIGN_NAME=pdc_sched FLOW_VARIANT=pdc_sched` |
 
 Utilization is the share of command clocks with read or write data on the bus, both channels,
-over 20,000 cycles after 3,000 cycles of warm-up, with refresh enabled and seed 1.
+over 20,000 cycles after 3,000 cycles of warm-up, with refresh enabled and seed 1. The
+performance tests also print a cycle account, the reason the device model sees for every
+command clock without data. For random traffic on channel 0 it gives 10,182 clocks of
+read/write turnaround, 5,464 waiting for an activation or a close, 4,512 held by tCCD,
+3,418 where a legal row hit or ACT was not picked, and 8 with the row slot busy, out of 23,584
+clocks without data.
+
+The whole-design synthesis gives 621,806 cells, 94,959 registers and 91,423 um2 (SS libraries,
+before placement). Every failing setup endpoint is in pdc_sched and pdc_bank_timing. The
+figures per unit are in `doc/design.rst`, "Synthesis and timing".
 
 The 30 deliberate test bugs of `dv/mutants.tsv` (15 in control logic) were each applied to a
-copy of the tree and run against the test named in their row: 19 are killed, 2 are waived as
-equivalent with their reasons, and 9 survive as test gaps that the table notes and the
-known-issues list below carries.
+copy of the tree and run against the test named in their row (`make mutants`): 26 are killed,
+2 are waived as equivalent with their reasons, and 2 survive as test gaps that the table notes
+and the known-issues list below carries.
 
 The formal run proves no counterexample to the ordering properties within 12 cycles from reset
 (abc bmc3) for two ports, four read and four write entries and a three-bit address set. It is a
-bounded result, and the unbounded run (abc pdr) did not converge.
+bounded result, and the unbounded run (abc pdr) did not converge. The same properties, written
+as concurrent assertions, are bound into every channel in simulation.
 
 ## Known issues
 
-- Linear, random and display targets are missed (table above). The random figure is limited by
-  activations: about one ACT per 4.8 cycles against the 2.5-cycle limit of tRRD.
-- Timing is not closed. The scheduler's pick of one 48-entry queue and its issue stage each
-  measure about 38 two-input gate levels against about 13 that fit in 2.133 ns (Yosys and ABC
-  depth per module). ASAP7 synthesis of the whole pdc_top did not finish: Yosys's SHARE pass does
-  not end on the flattened scheduler. pdc_admit and pdc_rd_queue synthesized alone with no
-  failing endpoint before placement, but the report script stopped before its path tables, so
-  that figure is not confirmed. No placement or routing was run.
-- A frequency switch with one channel in power-down times out (`top_freq_powerdown`, known).
-  The rule that power exits are granted while a global request is pending is built in the
-  channel arbiter, but the switch still does not complete.
-- Self-refresh exit straight into a switch breaks TXSR: SRX is followed by a command after
-  188 nCK where the new set point needs 270 (`top_sr_switch`, known).
-- `top_random` seed 2 stops on the APB crossing checker's `a_payload_stable` at the first pclk
-  edge, before the reset has settled the flops from their random initial state (known).
-- Nine mutants survive their tests (`dv/mutants.tsv` rows with a `known:` note): the MR4 valid
-  pulse, the write high watermark, a pick readiness mask, a spurious list start after reset,
-  the REFpb pair flag outside pair mode, the first cycle of ref_due, power-down re-entry, PHY
-  outputs during reset in the dfi unit bench, and the open-row table after reset.
-- The formal properties' concurrent-SVA twins (`rtl/chk/pdc_queues_fv_chk.sv`) have not been
-  compiled in Verilator, so they are not in `rtl/pdc_chk.f`.
-- The test plan's cases "switch with refresh postponed to its limit and the write queue above
-  its high watermark" and "read hitting a partial write still in the buffer" at the top level
-  are not written yet (the partial-write case is covered in the channel and queue benches).
+- Random 64-byte utilization is 40.9% against 65%, after two attempts (the first gave 40.5%).
+  The cycle account above shows turnaround and activation waits, not tRRD or tFAW. The
+  scheduler holds ACT candidates back while an ACT-2 goes out, so ACTs come at best every four
+  cycles, and the device model counts tRRD from ACT-2, which allows one ACT-1 every three
+  cycles at 7500 MT/s. A mode that put ACT-2 in phase 0 reached 42 to 44% and was left out
+  because two tests failed with it.
+- Timing is not closed. The scheduler's pick measures 23 two-input gate levels, its issue stage
+  27, the bank-timing load 57 and the refresh interval adder 34, against about 13 for 2.133 ns.
+  The last whole-design run predates the pipelined pick, and it failed setup by 102.2 ps, all in
+  the scheduler and its timing engine. The write-buffer macro inputs miss hold at BC by 1.9 ps
+  before clock-tree synthesis.
+- `top_lp_reset_pin` (known): after a list leaves `dfi_reset_n` low and a later list raises
+  it, the controller still treats banks as open and WCK as running, so the device model sees a
+  column command to a closed bank and one without CAS.
+- `top_lp_mrr_timeout_list` (known): a list MRR after the init handshake goes out without CAS.
+- `top_lp_mrr_timeout` (known): when the PHY drops the data of a periodic MR4 read, later port
+  reads on that channel return data shifted by one granule before the timeout blocks the
+  channel. This is data corruption under a PHY fault.
+- Two mutants survive their tests (`dv/mutants.tsv` rows with a `known:` note): the write high
+  watermark (m004) and a pick readiness mask (m015).
+- A `TIMING_LOAD` that lands within TXSR of a power exit holds sequencer commands to the new
+  TXSR but not traffic.
+- `top_fwd_isolation` needs write watermarks of 31 and 28 to keep enough writes queued. At 30
+  and 20 the pipelined scheduler drains writes so early that port 1 saw 16 forwards in 570
+  reads. Its latency bound is relative to a control phase of the same traffic.
+- Several RTL files keep non-ANSI port lists or literal port widths, and most internal signals
+  of pdc_sched are not yet named with unit prefixes and stage suffixes.
+- The queue unit benches do not carry the bound ordering assertions, which only the channel
+  and top benches bind.
 - The coverage target (90% of lines and branches) and `make pnr` are not built.
-- Scheduler limits: one close report per cycle (an auto-precharge in the cycle of a PREpb
-  closes its hit bits late), a non-urgent REFpb waits for its bank to be idle, sequencer
-  commands go out at most every other cycle, and the write-mode drain input is not defined.
-- The forward FIFO of the write buffer is shared by the four ports, so a port with its skid
-  buffer full holds up forwards to the others.
-- Reads sent while `dfi_reset_n` is low keep their tags, because the PHY drops their data. Firmware
-  must raise the reset pin before traffic.
-- A request that arrives between the last command of a power entry and the entry itself causes
-  an entry followed at once by an exit.
-- The periodic maintenance engine has no timeout on MRR data.
