@@ -61,7 +61,7 @@ not covered yet.
      - High
      - Every aligned 64-byte line stays in one bank and row, and activations are placed at
        command-clock granularity (80% activation ceiling).
-     - top_perf_random (runs, misses its 65% target at 40.5%)
+     - top_perf_random (runs, misses its 65% target at 40.9%, known issue)
    * - R7
      - A PHY update or maintenance sequence granted with refresh debt at its limit outlasts the
        margin and a deadline is missed. A pending switch let one channel idle while the other
@@ -70,8 +70,8 @@ not covered yet.
      - A sequence is granted only while the debt leaves room for its programmed length. A
        pending global request stops new per-channel grants, then takes both channels at once.
        Debt overflow interrupts, and a timed-out handshake leaves the device in self-refresh.
-     - ch_refresh_pair pushes the debt to its limit with a long PHY update, ch_phyupd (both
-       pass). The top-level switch with refresh at its limit is not written yet.
+     - ch_refresh_pair pushes the debt to its limit with a long PHY update, ch_phyupd,
+       top_lp_switch_postponed (all pass)
    * - R8
      - An AR accepted in the first cycle after reset is scheduled to an uninitialized device,
        and its orphan read tag later takes the init list's MRR data.
@@ -105,8 +105,8 @@ not covered yet.
      - Medium
      - The pick registers a one-hot grant, the field mux and timer loads follow a stage later,
        and the last grant is masked conservatively in the next pick.
-     - make synth did not finish. A gate-depth run still gives about 38 levels for the pick,
-       so the pipeline of the fix is not built yet (known issue).
+     - make synth and make sta. The pick is now pipelined behind registered candidacy and
+       measures 23 levels, the issue stage 27 (known issue, timing not closed).
    * - R13
      - An error write burst admits no granule, so its DECERR B could pass an older good burst's
        B on the same ID.
@@ -136,7 +136,7 @@ not covered yet.
      - High
      - Power exits are still granted while a global request is pending, and the global sequence
        takes a channel only when it is awake, or in self-refresh for a frequency change.
-     - top_freq_powerdown (fails, the switch times out, known issue)
+     - top_freq_powerdown, top_lp_switch_lowpower (both pass)
    * - R17
      - Three ports saturate a channel at high urgency and a fourth sends one read at urgency 0.
        Each free entry goes to the higher class, so the read is never admitted, and an age cap
@@ -153,8 +153,7 @@ not covered yet.
      - High
      - A display-critical entry may force its bank closed and masks that bank's other column
        commands, as refresh and promoted entries do.
-     - top_perf_display (runs, 423 cycles against 400, known issue). A directed test of the
-       streaming case is not written yet.
+     - top_display_stream (204 cycles), top_perf_display (318 cycles against 400), both pass
    * - R19
      - presetn falls while an APB write is crossing. The controller side has already seen the
        request and writes a cleared or half-changed address and data into a live register.
@@ -163,3 +162,60 @@ not covered yet.
        synchronized to pclk, not from presetn, so an interrupted access finishes whole, its
        response is dropped, and the next access waits for it.
      - regs_apb_reset, top_apb_reset (both pass)
+
+Faults found by tests after the review
+--------------------------------------
+
+These faults were not found by the review. Tests of the design showed them, and each was fixed
+in the design with the test kept.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - T1
+     - A port hands a granule of burst A to channel 0 and then a granule of burst B to channel 1.
+       Channel 1 admits first, the single admitted count reaches A's mark, and A's B response
+       leaves while its granule still waits in channel 0. A read sent after that B passes the
+       write.
+     - High
+     - Handed and admitted granules are counted per channel, and a B leaves only when both
+       channels have reached its marks.
+     - top_fwd_isolation, top_partial_hit (pass)
+   * - T2
+     - A REFpb every tREFIpb restarts the power manager's idle counter, so an idle time longer
+       than tREFIpb is never reached and the channel never enters power-down or self-refresh.
+     - Medium
+     - The idle time counts cycles without port traffic. Entry still waits for an idle
+       scheduler.
+     - top_lp_sr_idle, top_freq, top_freq_powerdown (pass)
+   * - T3
+     - Port 0 holds RREADY low. Its skid buffer fills, the shared forward queue stops at its
+       head, and forwards to the other three ports wait for port 0.
+     - High
+     - One forward queue per port, and forwards read a second copy of the write data so a
+       write-data fetch never blocks them.
+     - ch_fwd_stall, top_fwd_isolation (pass)
+   * - T4
+     - A channel leaves self-refresh just before a switch to a set point with a longer TXSR. The
+       switch's own SRX follows within the old TXSR of the previous one.
+     - High
+     - Sequencer commands wait TXSR of the set point in force after any SRX.
+     - top_sr_switch, power_txsr_load (pass)
+   * - T5
+     - The PHY drops the data of a periodic MR4 read. Read data is paired with tags in issue
+       order, so later port reads on that channel return the data of the read before them.
+     - High
+     - Not fixed yet (known issue).
+     - top_lp_mrr_timeout (fails, known)
+   * - T6
+     - A list leaves the DRAM reset pin low and a later list raises it. The bank machines still
+       hold open rows and a running WCK, so traffic sends a column command to a closed bank.
+     - High
+     - Not fixed yet (known issue).
+     - top_lp_reset_pin (fails, known)
