@@ -1,113 +1,76 @@
+`include "pdc_widths.vh"
+
 // Read side of one AXI port. An accepted AR is checked for errors, entered in the read-return
 // tracker and queued for the splitter, which cuts good bursts in AR order into one granule
 // request per cycle, merging the narrow beats that share a granule. A granule takes a slot of
 // its channel's read-data RAM before its request goes out, and error bursts get no requests.
-module pdc_port_rd (
-  clk,
-  rst_n,
-  cfg,
-  s_arid,
-  s_araddr,
-  s_arlen,
-  s_arsize,
-  s_arburst,
-  s_arlock,
-  s_arqos,
-  s_arvalid,
-  s_arready,
-  rdp_map_addr,
-  rdp_chk_addr,
-  map_ch,
-  map_bank,
-  map_row,
-  map_col,
-  map_chk_decerr,
-  prt_rd_valid,
-  prt_rd_ready,
-  prt_rd_ch,
-  prt_rd_bank,
-  prt_rd_row,
-  prt_rd_col,
-  prt_rd_slot,
-  prt_rd_urg,
-  prt_rd_disp,
-  rdp_alloc_valid,
-  rdp_alloc_id,
-  rdp_alloc_len,
-  rdp_alloc_size,
-  rdp_alloc_wmask,
-  rdp_alloc_resp,
-  rrt_alloc_idx,
-  rdp_resv_valid,
-  rdp_resv_ch,
-  rdp_resv_slot,
-  rdp_resv_burst,
-  rdp_resv_off,
-  rdp_resv_beats,
-  rdp_resv_last,
-  rrt_slot_vld,
-  rrt_slot_idx,
-  rrt_retire
-);
+module pdc_port_rd #(
+  parameter PORT = 0
+) (
+  input  wire                               clk,
+  input  wire                               rst_n,
+  input  wire [`PDC_CFG_W-1:0]              cfg,
 
-  parameter PORT = 0;
+  input  wire [`PDC_AXI_ID_W-1:0]           s_arid,
+  input  wire [`PDC_AXI_ADDR_W-1:0]         s_araddr,
+  input  wire [`PDC_AXI_LEN_W-1:0]          s_arlen,
+  input  wire [`PDC_AXI_SIZE_W-1:0]         s_arsize,
+  input  wire [`PDC_AXI_BURST_W-1:0]        s_arburst,
+  input  wire                               s_arlock,
+  input  wire [`PDC_AXI_QOS_W-1:0]          s_arqos,
+  input  wire                               s_arvalid,
+  output wire                               s_arready,
+
+  output wire [`PDC_AXI_ADDR_W-1:0]         rdp_map_addr,
+  output wire [`PDC_AXI_ADDR_W-1:0]         rdp_chk_addr,
+  input  wire                               map_ch,
+  input  wire [`PDC_BANK_W-1:0]             map_bank,
+  input  wire [`PDC_ROW_W-1:0]              map_row,
+  input  wire [`PDC_COL_W-1:0]              map_col,
+  input  wire                               map_chk_decerr,
+
+  output wire                               prt_rd_valid,
+  input  wire                               prt_rd_ready,
+  output wire                               prt_rd_ch,
+  output wire [`PDC_BANK_W-1:0]             prt_rd_bank,
+  output wire [`PDC_ROW_W-1:0]              prt_rd_row,
+  output wire [`PDC_COL_W-1:0]              prt_rd_col,
+  output wire [`PDC_SLOT_W-1:0]             prt_rd_slot,
+  output wire [`PDC_URG_W-1:0]              prt_rd_urg,
+  output wire                               prt_rd_disp,
+
+  output wire                               rdp_alloc_valid,
+  output wire [`PDC_AXI_ID_W-1:0]           rdp_alloc_id,
+  output wire [`PDC_AXI_LEN_W-1:0]          rdp_alloc_len,
+  output wire [`PDC_AXI_SIZE_W-1:0]         rdp_alloc_size,
+  output wire [`PDC_GRAN_SHIFT-1:0]         rdp_alloc_wmask,
+  output wire [`PDC_AXI_RESP_W-1:0]         rdp_alloc_resp,
+  input  wire [`PDC_RD_BURST_W-1:0]         rrt_alloc_idx,
+
+  output wire                               rdp_resv_valid,
+  output wire                               rdp_resv_ch,
+  output wire [`PDC_SLOT_W-1:0]             rdp_resv_slot,
+  output wire [`PDC_RD_BURST_W-1:0]         rdp_resv_burst,
+  output wire [`PDC_GRAN_SHIFT-1:0]         rdp_resv_off,
+  output wire [`PDC_GRAN_SHIFT:0]           rdp_resv_beats,
+  output wire                               rdp_resv_last,
+  input  wire [`PDC_NUM_CH-1:0]             rrt_slot_vld,
+  input  wire [`PDC_NUM_CH*`PDC_SLOT_W-1:0] rrt_slot_idx,
+  input  wire                               rrt_retire
+);
 
 `include "pdc_params.vh"
 `include "pdc_regmap.vh"
+`include "pdc_dfi.vh"
 
   localparam QUEUE_DEPTH = PDC_RD_OUTSTANDING;
   localparam QUEUE_W     = 5;
 
-  input                       clk;
-  input                       rst_n;
-  input  [PDC_CFG_W-1:0]      cfg;
-
-  input  [PDC_AXI_ID_W-1:0]   s_arid;
-  input  [PDC_AXI_ADDR_W-1:0] s_araddr;
-  input  [PDC_AXI_LEN_W-1:0]  s_arlen;
-  input  [2:0]                s_arsize;
-  input  [1:0]                s_arburst;
-  input                       s_arlock;
-  input  [3:0]                s_arqos;
-  input                       s_arvalid;
-  output                      s_arready;
-
-  output [PDC_AXI_ADDR_W-1:0] rdp_map_addr;
-  output [PDC_AXI_ADDR_W-1:0] rdp_chk_addr;
-  input                       map_ch;
-  input  [PDC_BANK_W-1:0]     map_bank;
-  input  [PDC_ROW_W-1:0]      map_row;
-  input  [PDC_COL_W-1:0]      map_col;
-  input                       map_chk_decerr;
-
-  output                      prt_rd_valid;
-  input                       prt_rd_ready;
-  output                      prt_rd_ch;
-  output [PDC_BANK_W-1:0]     prt_rd_bank;
-  output [PDC_ROW_W-1:0]      prt_rd_row;
-  output [PDC_COL_W-1:0]      prt_rd_col;
-  output [PDC_SLOT_W-1:0]     prt_rd_slot;
-  output [PDC_URG_W-1:0]      prt_rd_urg;
-  output                      prt_rd_disp;
-
-  output                      rdp_alloc_valid;
-  output [PDC_AXI_ID_W-1:0]   rdp_alloc_id;
-  output [PDC_AXI_LEN_W-1:0]  rdp_alloc_len;
-  output [2:0]                rdp_alloc_size;
-  output [4:0]                rdp_alloc_wmask;
-  output [1:0]                rdp_alloc_resp;
-  input  [4:0]                rrt_alloc_idx;
-
-  output                      rdp_resv_valid;
-  output                      rdp_resv_ch;
-  output [PDC_SLOT_W-1:0]     rdp_resv_slot;
-  output [4:0]                rdp_resv_burst;
-  output [4:0]                rdp_resv_off;
-  output [5:0]                rdp_resv_beats;
-  output                      rdp_resv_last;
-  input  [1:0]                rrt_slot_vld;
-  input  [2*PDC_SLOT_W-1:0]   rrt_slot_idx;
-  input                       rrt_retire;
+  // The cfg, tim and opcode widths are written out again in pdc_regmap.vh and pdc_dfi.vh, while
+  // port lists take them from pdc_widths.vh. A mismatch makes the replication count negative,
+  // which stops lint and elaboration.
+  localparam [0:0] WIDTHS_AGREE = {((PDC_CFG_W == `PDC_CFG_W && PDC_TV_W == `PDC_TV_W
+                                     && PDC_OP_W == `PDC_OP_W) ? 1 : -1){1'b1}};
 
   // acceptance
   reg  [5:0]                  rdp_count;
@@ -464,6 +427,6 @@ module pdc_port_rd (
   assign prt_rd_disp  = cfg[PDC_CFG_QOS_DISPLAY_PORTS_LSB + PORT];
 
   // Exclusive accesses are served as ordinary reads, so the lock bit is dropped.
-  assign unused_rdp = ^{cfg, s_arlock, rdp_last_beat_s0[11:0]};
+  assign unused_rdp = ^{cfg, s_arlock, rdp_last_beat_s0[11:0], WIDTHS_AGREE};
 
 endmodule

@@ -1,47 +1,54 @@
+`include "pdc_widths.vh"
+
 // Write side of one AXI port. An accepted AW is checked for errors and queued, and its W beats
 // are merged into granules with a byte mask that go to the channels strictly in order. B
 // responses leave in AW order once the admitted-granule count reaches the handed count recorded
 // at the burst's last granule. Error bursts take their W beats and record a mark without handing
 // anything over.
 module pdc_port_wr (
-  clk,
-  rst_n,
-  cfg,
-  s_awid,
-  s_awaddr,
-  s_awlen,
-  s_awsize,
-  s_awburst,
-  s_awlock,
-  s_awqos,
-  s_awvalid,
-  s_awready,
-  s_wdata,
-  s_wstrb,
-  s_wlast,
-  s_wvalid,
-  s_wready,
-  s_bid,
-  s_bresp,
-  s_bvalid,
-  s_bready,
-  wrp_map_addr,
-  wrp_chk_addr,
-  map_ch,
-  map_bank,
-  map_row,
-  map_col,
-  map_chk_decerr,
-  prt_wr_valid,
-  prt_wr_ready,
-  prt_wr_ch,
-  prt_wr_bank,
-  prt_wr_row,
-  prt_wr_col,
-  prt_wr_data,
-  prt_wr_strb,
-  prt_wr_urg,
-  adm_wr_done
+  input  wire                        clk,
+  input  wire                        rst_n,
+  input  wire [`PDC_CFG_W-1:0]       cfg,
+
+  input  wire [`PDC_AXI_ID_W-1:0]    s_awid,
+  input  wire [`PDC_AXI_ADDR_W-1:0]  s_awaddr,
+  input  wire [`PDC_AXI_LEN_W-1:0]   s_awlen,
+  input  wire [`PDC_AXI_SIZE_W-1:0]  s_awsize,
+  input  wire [`PDC_AXI_BURST_W-1:0] s_awburst,
+  input  wire                        s_awlock,
+  input  wire [`PDC_AXI_QOS_W-1:0]   s_awqos,
+  input  wire                        s_awvalid,
+  output wire                        s_awready,
+
+  input  wire [`PDC_AXI_DATA_W-1:0]  s_wdata,
+  input  wire [`PDC_AXI_STRB_W-1:0]  s_wstrb,
+  input  wire                        s_wlast,
+  input  wire                        s_wvalid,
+  output wire                        s_wready,
+
+  output wire [`PDC_AXI_ID_W-1:0]    s_bid,
+  output wire [`PDC_AXI_RESP_W-1:0]  s_bresp,
+  output wire                        s_bvalid,
+  input  wire                        s_bready,
+
+  output wire [`PDC_AXI_ADDR_W-1:0]  wrp_map_addr,
+  output wire [`PDC_AXI_ADDR_W-1:0]  wrp_chk_addr,
+  input  wire                        map_ch,
+  input  wire [`PDC_BANK_W-1:0]      map_bank,
+  input  wire [`PDC_ROW_W-1:0]       map_row,
+  input  wire [`PDC_COL_W-1:0]       map_col,
+  input  wire                        map_chk_decerr,
+
+  output wire                        prt_wr_valid,
+  input  wire                        prt_wr_ready,
+  output wire                        prt_wr_ch,
+  output wire [`PDC_BANK_W-1:0]      prt_wr_bank,
+  output wire [`PDC_ROW_W-1:0]       prt_wr_row,
+  output wire [`PDC_COL_W-1:0]       prt_wr_col,
+  output wire [`PDC_GRAN_W-1:0]      prt_wr_data,
+  output wire [`PDC_MASK_W-1:0]      prt_wr_strb,
+  output wire [`PDC_URG_W-1:0]       prt_wr_urg,
+  input  wire [`PDC_NUM_CH-1:0]      adm_wr_done
 );
 
 `include "pdc_params.vh"
@@ -50,50 +57,6 @@ module pdc_port_wr (
   localparam QUEUE_DEPTH = PDC_WR_OUTSTANDING;
   localparam QUEUE_W     = 4;
   localparam MARK_W      = 16;
-
-  input                       clk;
-  input                       rst_n;
-  input  [PDC_CFG_W-1:0]      cfg;
-
-  input  [PDC_AXI_ID_W-1:0]   s_awid;
-  input  [PDC_AXI_ADDR_W-1:0] s_awaddr;
-  input  [PDC_AXI_LEN_W-1:0]  s_awlen;
-  input  [2:0]                s_awsize;
-  input  [1:0]                s_awburst;
-  input                       s_awlock;
-  input  [3:0]                s_awqos;
-  input                       s_awvalid;
-  output                      s_awready;
-
-  input  [PDC_AXI_DATA_W-1:0] s_wdata;
-  input  [PDC_AXI_STRB_W-1:0] s_wstrb;
-  input                       s_wlast;
-  input                       s_wvalid;
-  output                      s_wready;
-
-  output [PDC_AXI_ID_W-1:0]   s_bid;
-  output [1:0]                s_bresp;
-  output                      s_bvalid;
-  input                       s_bready;
-
-  output [PDC_AXI_ADDR_W-1:0] wrp_map_addr;
-  output [PDC_AXI_ADDR_W-1:0] wrp_chk_addr;
-  input                       map_ch;
-  input  [PDC_BANK_W-1:0]     map_bank;
-  input  [PDC_ROW_W-1:0]      map_row;
-  input  [PDC_COL_W-1:0]      map_col;
-  input                       map_chk_decerr;
-
-  output                      prt_wr_valid;
-  input                       prt_wr_ready;
-  output                      prt_wr_ch;
-  output [PDC_BANK_W-1:0]     prt_wr_bank;
-  output [PDC_ROW_W-1:0]      prt_wr_row;
-  output [PDC_COL_W-1:0]      prt_wr_col;
-  output [PDC_GRAN_W-1:0]     prt_wr_data;
-  output [PDC_MASK_W-1:0]     prt_wr_strb;
-  output [PDC_URG_W-1:0]      prt_wr_urg;
-  input  [1:0]                adm_wr_done;
 
   // acceptance
   reg  [4:0]                  wrp_count;

@@ -1,46 +1,52 @@
+`include "pdc_widths.vh"
+
 // Read return of one AXI port. Device and forwarded data land in one read-data RAM per channel
 // at the slot that pdc_port_rd reserved, and each burst links its slots in split order. The R
 // arbiter takes the oldest eligible burst and stays on it until RLAST. A burst is eligible once
 // it is the oldest of its ID, its first granule is in, and all its granules hold slots or it is
 // the oldest unfinished burst, so a started burst never waits on a slot only R could free.
-module pdc_rd_return (
-  clk,
-  rst_n,
-  s_rid,
-  s_rdata,
-  s_rresp,
-  s_rlast,
-  s_rvalid,
-  s_rready,
-  rdp_alloc_valid,
-  rdp_alloc_id,
-  rdp_alloc_len,
-  rdp_alloc_size,
-  rdp_alloc_wmask,
-  rdp_alloc_resp,
-  rrt_alloc_idx,
-  rdp_resv_valid,
-  rdp_resv_ch,
-  rdp_resv_slot,
-  rdp_resv_burst,
-  rdp_resv_off,
-  rdp_resv_beats,
-  rdp_resv_last,
-  rrt_slot_vld,
-  rrt_slot_idx,
-  rrt_retire,
-  ch_rdata_valid,
-  ch_rdata_port,
-  ch_rdata_slot,
-  ch_rdata_data,
-  ch_fwd_valid,
-  ch_fwd_ready,
-  ch_fwd_port,
-  ch_fwd_slot,
-  ch_fwd_data
-);
+module pdc_rd_return #(
+  parameter PORT = 0
+) (
+  input  wire                               clk,
+  input  wire                               rst_n,
 
-  parameter PORT = 0;
+  output wire [`PDC_AXI_ID_W-1:0]           s_rid,
+  output wire [`PDC_AXI_DATA_W-1:0]         s_rdata,
+  output wire [`PDC_AXI_RESP_W-1:0]         s_rresp,
+  output wire                               s_rlast,
+  output wire                               s_rvalid,
+  input  wire                               s_rready,
+
+  input  wire                               rdp_alloc_valid,
+  input  wire [`PDC_AXI_ID_W-1:0]           rdp_alloc_id,
+  input  wire [`PDC_AXI_LEN_W-1:0]          rdp_alloc_len,
+  input  wire [`PDC_AXI_SIZE_W-1:0]         rdp_alloc_size,
+  input  wire [`PDC_GRAN_SHIFT-1:0]         rdp_alloc_wmask,
+  input  wire [`PDC_AXI_RESP_W-1:0]         rdp_alloc_resp,
+  output wire [`PDC_RD_BURST_W-1:0]         rrt_alloc_idx,
+
+  input  wire                               rdp_resv_valid,
+  input  wire                               rdp_resv_ch,
+  input  wire [`PDC_SLOT_W-1:0]             rdp_resv_slot,
+  input  wire [`PDC_RD_BURST_W-1:0]         rdp_resv_burst,
+  input  wire [`PDC_GRAN_SHIFT-1:0]         rdp_resv_off,
+  input  wire [`PDC_GRAN_SHIFT:0]           rdp_resv_beats,
+  input  wire                               rdp_resv_last,
+  output wire [`PDC_NUM_CH-1:0]             rrt_slot_vld,
+  output wire [`PDC_NUM_CH*`PDC_SLOT_W-1:0] rrt_slot_idx,
+  output wire                               rrt_retire,
+
+  input  wire [`PDC_NUM_CH-1:0]             ch_rdata_valid,
+  input  wire [`PDC_NUM_CH*`PDC_PORT_W-1:0] ch_rdata_port,
+  input  wire [`PDC_NUM_CH*`PDC_SLOT_W-1:0] ch_rdata_slot,
+  input  wire [`PDC_NUM_CH*`PDC_GRAN_W-1:0] ch_rdata_data,
+  input  wire [`PDC_NUM_CH-1:0]             ch_fwd_valid,
+  output wire [`PDC_NUM_CH-1:0]             ch_fwd_ready,
+  input  wire [`PDC_NUM_CH*`PDC_PORT_W-1:0] ch_fwd_port,
+  input  wire [`PDC_NUM_CH*`PDC_SLOT_W-1:0] ch_fwd_slot,
+  input  wire [`PDC_NUM_CH*`PDC_GRAN_W-1:0] ch_fwd_data
+);
 
 `include "pdc_params.vh"
 
@@ -50,45 +56,6 @@ module pdc_rd_return (
 
   localparam [1:0] OUT_LAST = 2'd2;
   localparam [1:0] PORT_ID  = PORT;
-
-  input                          clk;
-  input                          rst_n;
-
-  output [PDC_AXI_ID_W-1:0]      s_rid;
-  output [PDC_AXI_DATA_W-1:0]    s_rdata;
-  output [1:0]                   s_rresp;
-  output                         s_rlast;
-  output                         s_rvalid;
-  input                          s_rready;
-
-  input                          rdp_alloc_valid;
-  input  [PDC_AXI_ID_W-1:0]      rdp_alloc_id;
-  input  [PDC_AXI_LEN_W-1:0]     rdp_alloc_len;
-  input  [2:0]                   rdp_alloc_size;
-  input  [4:0]                   rdp_alloc_wmask;
-  input  [1:0]                   rdp_alloc_resp;
-  output [4:0]                   rrt_alloc_idx;
-
-  input                          rdp_resv_valid;
-  input                          rdp_resv_ch;
-  input  [PDC_SLOT_W-1:0]        rdp_resv_slot;
-  input  [4:0]                   rdp_resv_burst;
-  input  [4:0]                   rdp_resv_off;
-  input  [5:0]                   rdp_resv_beats;
-  input                          rdp_resv_last;
-  output [1:0]                   rrt_slot_vld;
-  output [2*PDC_SLOT_W-1:0]      rrt_slot_idx;
-  output                         rrt_retire;
-
-  input  [1:0]                   ch_rdata_valid;
-  input  [2*PDC_PORT_W-1:0]      ch_rdata_port;
-  input  [2*PDC_SLOT_W-1:0]      ch_rdata_slot;
-  input  [2*PDC_GRAN_W-1:0]      ch_rdata_data;
-  input  [1:0]                   ch_fwd_valid;
-  output [1:0]                   ch_fwd_ready;
-  input  [2*PDC_PORT_W-1:0]      ch_fwd_port;
-  input  [2*PDC_SLOT_W-1:0]      ch_fwd_slot;
-  input  [2*PDC_GRAN_W-1:0]      ch_fwd_data;
 
   // burst tracker
   reg  [BURSTS-1:0]              rrt_trk_vld;
@@ -249,7 +216,6 @@ module pdc_rd_return (
       first_free = encode(hot);
     end
   endfunction
-
 
   // one-hot events
   assign rrt_alloc_hot  = rdp_alloc_valid ? ({{(BURSTS-1){1'b0}}, 1'b1} << rrt_alloc_idx_r) :

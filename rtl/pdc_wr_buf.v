@@ -1,3 +1,5 @@
+`include "pdc_widths.vh"
+
 // Write data buffer of one channel. Admission writes each granule with its strobes at the
 // write-queue index into the fetch RAM, and its data into a second RAM that only forwards read,
 // so a long write batch never starves a forwarded read. Forward requests wait in one small FIFO
@@ -8,26 +10,32 @@ module pdc_wr_buf #(
   parameter WRQ_DEPTH = 32,
   parameter FWD_DEPTH = 8
 ) (
-  clk,
-  rst_n,
-  adm_wb_we,
-  adm_wb_idx,
-  adm_wb_data,
-  adm_wb_strb,
-  adm_fwd_valid,
-  adm_fwd_idx,
-  adm_fwd_tag,
-  wbf_fwd_afull,
-  wbf_free,
-  dfi_wb_rd_en,
-  dfi_wb_rd_idx,
-  wbf_rd_data,
-  wbf_rd_strb,
-  ch_fwd_ready,
-  ch_fwd_valid,
-  ch_fwd_port,
-  ch_fwd_slot,
-  ch_fwd_data
+  input  wire                               clk,
+  input  wire                               rst_n,
+
+  // admission
+  input  wire                               adm_wb_we,
+  input  wire [`PDC_IDX_W(WRQ_DEPTH)-1:0]   adm_wb_idx,
+  input  wire [`PDC_GRAN_W-1:0]             adm_wb_data,
+  input  wire [`PDC_MASK_W-1:0]             adm_wb_strb,
+  input  wire                               adm_fwd_valid,
+  input  wire [`PDC_IDX_W(WRQ_DEPTH)-1:0]   adm_fwd_idx,
+  input  wire [`PDC_PORT_W+`PDC_SLOT_W-1:0] adm_fwd_tag,
+  output wire [`PDC_NUM_PORTS-1:0]          wbf_fwd_afull,
+  output wire [WRQ_DEPTH-1:0]               wbf_free,
+
+  // fetch for the PHY interface
+  input  wire                               dfi_wb_rd_en,
+  input  wire [`PDC_IDX_W(WRQ_DEPTH)-1:0]   dfi_wb_rd_idx,
+  output wire [`PDC_GRAN_W-1:0]             wbf_rd_data,
+  output wire [`PDC_MASK_W-1:0]             wbf_rd_strb,
+
+  // forwarded data to the ports
+  input  wire [`PDC_NUM_PORTS-1:0]          ch_fwd_ready,
+  output wire                               ch_fwd_valid,
+  output wire [`PDC_PORT_W-1:0]             ch_fwd_port,
+  output wire [`PDC_SLOT_W-1:0]             ch_fwd_slot,
+  output wire [`PDC_GRAN_W-1:0]             ch_fwd_data
 );
 
 `include "pdc_params.vh"
@@ -45,33 +53,6 @@ module pdc_wr_buf #(
   // queue write).
   localparam [FC-1:0] FWD_AFULL = FWD_DEPTH[FC-1:0] - 3'd3;
   localparam [FI-1:0] FWD_LAST  = FWD_DEPTH[FI-1:0] - 1'b1;
-
-  input                         clk;
-  input                         rst_n;
-
-  // admission
-  input                         adm_wb_we;
-  input  [WI-1:0]               adm_wb_idx;
-  input  [PDC_GRAN_W-1:0]       adm_wb_data;
-  input  [PDC_MASK_W-1:0]       adm_wb_strb;
-  input                         adm_fwd_valid;
-  input  [WI-1:0]               adm_fwd_idx;
-  input  [TW-1:0]               adm_fwd_tag;
-  output [P-1:0]                wbf_fwd_afull;
-  output [WRQ_DEPTH-1:0]        wbf_free;
-
-  // fetch for the PHY interface
-  input                         dfi_wb_rd_en;
-  input  [WI-1:0]               dfi_wb_rd_idx;
-  output [PDC_GRAN_W-1:0]       wbf_rd_data;
-  output [PDC_MASK_W-1:0]       wbf_rd_strb;
-
-  // forwarded data to the ports
-  input  [P-1:0]                ch_fwd_ready;
-  output                        ch_fwd_valid;
-  output [PDC_PORT_W-1:0]       ch_fwd_port;
-  output [PDC_SLOT_W-1:0]       ch_fwd_slot;
-  output [PDC_GRAN_W-1:0]       ch_fwd_data;
 
   // forward FIFOs, port p in [p*W +: W]
   wire [P*FC-1:0]               wbf_fwd_count;
