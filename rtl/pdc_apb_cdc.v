@@ -1,31 +1,33 @@
+`include "pdc_widths.vh"
+
 // APB slave in pclk that passes one register access at a time to clk with a four-phase
 // request and acknowledge. The request and its payload on the pclk side are reset by the
 // controller reset brought into pclk, not by presetn, so an access that has crossed always
 // finishes its handshake. An APB reset alone only forgets that a response is owed, and the
 // next access waits until the crossing is idle again.
 module pdc_apb_cdc (
-    input wire pclk,
-    input wire presetn,
-    input wire clk,
-    input wire rst_n,
+    input  wire                       pclk,
+    input  wire                       presetn,
+    input  wire                       clk,
+    input  wire                       rst_n,
 
     // APB
-    input  wire        psel,
-    input  wire        penable,
-    input  wire        pwrite,
-    input  wire [11:0] paddr,
-    input  wire [31:0] pwdata,
-    output wire [31:0] prdata,
-    output wire        pready,
-    output wire        pslverr,
+    input  wire                       psel,
+    input  wire                       penable,
+    input  wire                       pwrite,
+    input  wire [`PDC_APB_ADDR_W-1:0] paddr,
+    input  wire [`PDC_APB_DATA_W-1:0] pwdata,
+    output wire [`PDC_APB_DATA_W-1:0] prdata,
+    output wire                       pready,
+    output wire                       pslverr,
 
     // register access in clk
-    output wire        reg_req,
-    output wire        reg_write,
-    output wire [11:0] reg_addr,
-    output wire [31:0] reg_wdata,
-    input  wire        reg_ack,
-    input  wire [31:0] reg_rdata
+    output wire                       reg_req,
+    output wire                       reg_write,
+    output wire [`PDC_APB_ADDR_W-1:0] reg_addr,
+    output wire [`PDC_APB_DATA_W-1:0] reg_wdata,
+    input  wire                       reg_ack,
+    input  wire [`PDC_APB_DATA_W-1:0] reg_rdata
 );
 
   wire        ctrl_rst_p_n;
