@@ -25,6 +25,7 @@ opt -fast
 setundef -anyseq
 
 [files]
+../rtl/include/pdc_widths.vh
 ../rtl/include/pdc_params.vh
 ../rtl/include/pdc_regmap.vh
 ../rtl/pdc_adm_hold.v
