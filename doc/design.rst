@@ -231,15 +231,30 @@ pdc_maint runs the init and retraining lists and pdc_freq_chg runs a switch. The
 channels at the same time and share the channel ports through an OR in pdc_top. The owner raises
 ``gseq_req`` and ``gseq_stop`` together (and ``gseq_freq`` for a switch) and raises ``gseq_own``
 on both channels in the cycle after it sees ``arb_gfree`` and ``ch_drained`` high on both. With
-``gseq_stop`` high the scheduler stops traffic but refresh goes on until the channel is owned,
-and ``arb_gfree`` stays low while the refresh debt leaves no room for the sequence, so the
-REFAB before a switch comes from the refresh engine rather than from the switch itself.
+``gseq_stop`` high the scheduler stops traffic but refresh goes on, and ``arb_gfree`` stays low
+while the refresh debt leaves no room for the sequence, so the refreshes before a switch come
+from the refresh engine rather than from the switch itself.
+
+Catching up needs closed banks. A non-urgent REFpb waits for its bank to close, and with traffic
+stopped no PREpb comes, so under the open policy the debt would only fall by one per tREFIpb as
+urgent refreshes close one bank at a time. To avoid this, pdc_chan_arb takes the channel for one
+cycle (owner ``OWN_CLOSE``) when a global request finds no room and the channel is drained, and
+sends a PREAB on the sequencer port. This happens once per request. Once the channel shows
+``arb_gfree`` again, ``own_refresh`` is held low while ``gseq_req`` stays high, so a channel that
+is ready first does not keep refreshing while the other one catches up. If its debt outgrows the
+room again, ``arb_gfree`` falls and refresh resumes. For example, with ``POSTPONE`` 96,
+``URGENT`` 88 and ``SEQ_DEBT`` 16, a channel at the urgent level sends eight REFpb, plus one for
+every tREFIpb that passes meanwhile, before the switch takes it.
 
 A list MRW1 is sent once on the global port, and the scheduler sends MRW1 and MRW2 and pulses
 ``gseq_cmd_ready`` after MRW2. The next command is presented the cycle after a ready pulse. TXSR
 and the CAS after a switch are left to the timing engine, which inserts CAS before the first
 column command after any WCK stop. The periodic engine takes two separate grants for ZQ start
-and latch, and for oscillator start and readout, so traffic runs during TZQCAL and TOSCRUN.
+and latch, and for oscillator start and readout, so traffic runs during TZQCAL and TOSCRUN. An
+MR4 read or an oscillator readout keeps its grant (``pseq_req`` high) until its MRR data has come
+back or ``MAINT_MRR.CYCLES`` has passed, because a port read issued behind a lost MRR would take
+the next burst. After a timeout the engine drops the grant and stays in ``P_STUCK``, which
+takes ``ch_run`` low, so the channel gets neither traffic nor refresh until reset.
 
 Memories
 --------
@@ -498,7 +513,9 @@ of the SRX ready pulse. pdc_freq_chg pulses its timing load in the cycle in whic
 handshake completes, two cycles before it shows SRX, so the flag has seen the new set by then
 and the switch takes no longer than before. Only sequencer commands are held this way, so traffic
 after a ``TIMING_LOAD`` that lands within TXSR of a power exit still relies on the set that was
-active at the SRX.
+active at the SRX. A power entry is not granted before the spacing has passed either. Otherwise
+the power manager could decide on an entry right after an exit, while the queues are briefly
+empty, and send a PREAB some 100 cycles later into traffic that has arrived meanwhile.
 
 pdc_dfi_if times an acknowledged PHY update against ``PHY_TIMEOUT.CYCLES``. Past the limit it
 moves to a state that keeps ``dfi_phyupd_ack`` and its arbiter request high until reset and

@@ -545,10 +545,13 @@ Frequency change
 ----------------
 
 Writing ``CTRL.FREQ_REQ`` with ``FREQ_TARGET`` starts a switch. The controller stops issuing
-new commands on both channels (queued requests stay queued, and admission goes on), waits for
-data in flight, lets refresh run until the debt plus ``REF_CTRL2.SEQ_DEBT`` is at most
-``POSTPONE``, precharges all banks, enters self-refresh (unless already there), runs the
-target's MR list (``LIST_SPn``), performs the PHY frequency handshake, loads timing bank
+new commands on both channels (queued requests stay queued, and admission goes on) and waits for
+data in flight. A channel whose refresh debt plus ``REF_CTRL2.SEQ_DEBT`` is above ``POSTPONE``
+is precharged (PREAB) at once and refreshes until the sum is at most ``POSTPONE``. Refresh then
+stops on that channel while it waits for the other one. A channel with the debt at ``URGENT``
+sends ``URGENT + SEQ_DEBT - POSTPONE`` refreshes before the switch, plus those that fall due while
+it catches up. The switch then precharges all banks, enters self-refresh (unless already there),
+runs the target's MR list (``LIST_SPn``), performs the PHY frequency handshake, loads timing bank
 ``FREQ_TARGET`` into the active set, exits self-refresh, waits ``TXSR``, sends CAS and resumes.
 ``STATUS.CUR_SETPOINT`` changes and ``INT_STATUS.FREQ_DONE`` is set. The requirement is at most
 1,200 cycles from the request to the first command at the new set point, without the PHY's own
@@ -721,3 +724,11 @@ held (both channels for a list) until the next controller reset, because a late 
 otherwise be taken for port read data. A list MRR timeout also sets ``LIST_STATUS.ERR_CODE`` to
 5, without ``LIST_ERR``. In a switch's MR list it ends the switch as a handshake timeout does,
 except that ``PHY_TIMEOUT`` is not set. Recovery is a controller reset and the init list.
+
+Read data is matched to its request in issue order, so no port read may be issued between an MRR
+and its data. A periodic MR4 or oscillator read keeps the channel from its first MRR until the
+data of its last MRR has returned or the timeout has passed. A list MRR needs no extra rule
+because the list owns both channels for its whole run. A lost MRR therefore never shifts port
+read data, and every port read issued before the MRR returns its own data. The cost is one read
+latency of traffic per MR4 or oscillator readout. With ``MAINT_MRR.CYCLES`` at 0 a lost periodic
+MRR holds its channel for good.

@@ -2,7 +2,9 @@
 // update, a power transition, periodic maintenance, or the global sequence that owns both
 // channels. A granted sequence keeps the channel until it drops its request, and its commands
 // reach the scheduler through the sequencer port. New per-channel grants wait while a global
-// request is pending and while the refresh debt leaves no room for a sequence.
+// request is pending and while the refresh debt leaves no room for a sequence. A global request
+// that finds no room closes the banks early so refresh can catch up, and refresh then stops at
+// the room the sequence needs.
 module pdc_chan_arb (
   clk,
   rst_n,
@@ -58,6 +60,7 @@ module pdc_chan_arb (
   localparam [2:0] OWN_POWER   = 3'd2;
   localparam [2:0] OWN_MAINT   = 3'd3;
   localparam [2:0] OWN_GLOBAL  = 3'd4;
+  localparam [2:0] OWN_CLOSE   = 3'd5;
 
   // MRR results of any sequencer come back tagged as sequencer data
   localparam [PDC_TAG_W-1:0] SEQ_TAG = {1'b1, {(PDC_TAG_W-1){1'b0}}};
@@ -119,6 +122,7 @@ module pdc_chan_arb (
   reg  [2:0]                    arb_owner;
   reg  [2:0]                    arb_owner_next;
   reg                           arb_gfree_q;
+  reg                           arb_closed;
 
   reg                           arb_cmd_valid;
   reg  [PDC_OP_W-1:0]           arb_cmd_op;
@@ -129,6 +133,8 @@ module pdc_chan_arb (
   reg                           arb_xsr_ok;
 
   wire                          arb_may_grant;
+  wire                          arb_need_close;
+  wire                          arb_close_sent;
   wire                          arb_gfree_next;
   wire                          arb_srx_sent;
   wire [15:0]                   arb_txsr;
@@ -136,17 +142,25 @@ module pdc_chan_arb (
   // owner
   assign arb_may_grant = ch_init_done && ref_seq_ok && !gseq_req;
 
+  // A non-urgent REFpb waits for its bank to close, and with traffic stopped for the global
+  // sequence nothing closes it. We send the sequence's PREAB as soon as the channel is drained,
+  // once per request, so the debt falls at the REFpb rate instead of one per tREFIpb.
+  assign arb_need_close = gseq_req && !gseq_own && !arb_closed && !ref_seq_ok && ch_init_done
+                       && pwr_awake && ch_drained;
+
   always @(*) begin
     arb_owner_next = arb_owner;
     case (arb_owner)
       OWN_TRAFFIC: begin
         if (gseq_own) begin
           arb_owner_next = OWN_GLOBAL;
+        end else if (arb_need_close) begin
+          arb_owner_next = OWN_CLOSE;
         end else if (arb_may_grant && dfi_upd_req) begin
           arb_owner_next = OWN_UPDATE;
         end else if (arb_may_grant && pseq_req) begin
           arb_owner_next = OWN_MAINT;
-        end else if (arb_may_grant && pwr_req) begin
+        end else if (arb_may_grant && pwr_req && arb_xsr_ok) begin
           arb_owner_next = OWN_POWER;
         end
       end
@@ -157,6 +171,11 @@ module pdc_chan_arb (
       end
       OWN_MAINT: begin
         if (!pseq_req) begin
+          arb_owner_next = OWN_TRAFFIC;
+        end
+      end
+      OWN_CLOSE: begin
+        if (arb_close_sent) begin
           arb_owner_next = OWN_TRAFFIC;
         end
       end
@@ -185,9 +204,11 @@ module pdc_chan_arb (
     if (!rst_n) begin
       arb_owner   <= OWN_TRAFFIC;
       arb_gfree_q <= 1'b0;
+      arb_closed  <= 1'b0;
     end else begin
       arb_owner   <= arb_owner_next;
       arb_gfree_q <= arb_gfree_next;
+      arb_closed  <= gseq_req && (arb_closed || arb_close_sent);
     end
   end
 
@@ -196,14 +217,20 @@ module pdc_chan_arb (
   assign arb_pwr_gnt    = (arb_owner == OWN_POWER);
   assign pseq_gnt       = (arb_owner == OWN_MAINT);
   assign own_traffic    = (arb_owner == OWN_TRAFFIC) && ch_init_done && !gseq_stop;
-  assign own_refresh    = (arb_owner == OWN_TRAFFIC) && ch_init_done;
+  assign arb_close_sent = seq_cmd_ready && (arb_owner == OWN_CLOSE);
+
+  // Refresh stops while the channel is ready for a pending global sequence, because catching
+  // up further only delays the handover. It resumes if the debt outgrows the room again.
+  assign own_refresh    = (arb_owner == OWN_TRAFFIC) && ch_init_done && !(gseq_req && arb_gfree_q);
   assign ch_drained     = !dfi_inflight && !sch_pipe_busy;
 
   // Exit spacing across a timing load. The timing engine times TXSR with the set that was
   // active at the SRX, so a switch that loads a set with a longer TXSR soon after an SRX would
   // send its own SRX too early. We hold every sequencer command until the TXSR of the set in
   // force has passed since the last SRX. The command is picked at the earliest in the cycle it
-  // is shown and placed a cycle later, hence 2 * age + 1 nCK.
+  // is shown and placed a cycle later, hence 2 * age + 1 nCK. A power entry is granted only
+  // after this spacing too, so the power manager decides on the queues as they are when its
+  // PREAB can go out, rather than sending a PREAB it then aborts.
   assign arb_srx_sent = seq_cmd_ready && (arb_cmd_op == PDC_OP_SRX);
   assign arb_txsr     = tim[PDC_TV_TXSR_MSB:PDC_TV_TXSR_LSB];
 
@@ -239,6 +266,10 @@ module pdc_chan_arb (
         arb_cmd_op    = pseq_cmd_op;
         arb_cmd_bank  = pseq_cmd_bank;
         arb_cmd_arg   = pseq_cmd_arg;
+      end
+      OWN_CLOSE: begin
+        arb_cmd_valid = 1'b1;
+        arb_cmd_op    = PDC_OP_PREAB;
       end
       OWN_GLOBAL: begin
         arb_cmd_valid = gseq_cmd_valid;

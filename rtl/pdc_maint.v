@@ -766,13 +766,14 @@ module pdc_maint (
                   p_step  <= p_step + 2'd1;
                   p_state <= P_REQ;
                 end else begin
-                  p_req  <= 1'b0;
                   p_wait <= (p_task == TASK_ZQ) ? zq_wait : osc_wait;
                   if ((p_task == TASK_MR4) || (p_task == TASK_OSC && p_phase)) begin
                     p_state <= P_DATA;
                   end else if (p_phase) begin
+                    p_req   <= 1'b0;
                     p_state <= P_IDLE;
                   end else begin
+                    p_req   <= 1'b0;
                     p_state <= P_WAIT;
                   end
                 end
@@ -792,13 +793,18 @@ module pdc_maint (
               end
             end
 
+            // Read data is paired with tags in issue order, so a port read behind a lost MRR
+            // would take its burst. We keep the grant until the data is in or the limit has
+            // passed. After a timeout ch_run holds the channel instead.
             P_DATA: begin
               p_count <= p_count + 16'd1;
               if (p_expect_next == 2'd0) begin
                 p_count <= 16'd0;
+                p_req   <= 1'b0;
                 p_state <= (p_task == TASK_OSC) ? P_CHECK : P_IDLE;
               end else if ((mrr_limit != 16'd0) && (p_count >= mrr_limit)) begin
                 p_late_q <= 1'b1;
+                p_req    <= 1'b0;
                 p_state  <= P_STUCK;
               end
             end

@@ -21,6 +21,7 @@ module pdc_chan_arb_chk (
 );
 
   localparam logic [2:0] OWN_GLOBAL = 3'd4;
+  localparam logic [2:0] OWN_CLOSE  = 3'd5;
 
   logic global_gnt;
   logic local_gnt;
@@ -61,8 +62,13 @@ module pdc_chan_arb_chk (
   // sequencer port
   a_seq_from_owner: assert property (@(posedge clk) disable iff (!rst_n)
     seq_cmd_valid |-> (arb_pwr_gnt && pwr_cmd_valid) || (pseq_gnt && pseq_cmd_valid)
-                      || (global_gnt && gseq_cmd_valid))
+                      || (global_gnt && gseq_cmd_valid) || (arb_owner == OWN_CLOSE))
     else $error("sequencer command from a requester that does not own the channel");
+
+  // early close for a global request
+  a_close_for_global: assert property (@(posedge clk) disable iff (!rst_n)
+    $rose(arb_owner == OWN_CLOSE) |-> $past(gseq_req && !ref_seq_ok))
+    else $error("banks closed early without a global request waiting for refresh room");
 
 endmodule
 
