@@ -211,8 +211,9 @@ in the design with the test kept.
      - The PHY drops the data of a periodic MR4 read. Read data is paired with tags in issue
        order, so later port reads on that channel return the data of the read before them.
      - High
-     - Not fixed yet (known issue).
-     - top_lp_mrr_timeout (fails, known)
+     - A periodic MR4 or oscillator read keeps its grant, so no port read issues behind it, until
+       its data is back or the MRR timeout has fired and blocked the channel.
+     - top_lp_mrr_timeout (passes)
    * - T6
      - A list leaves the DRAM reset pin low and a later list raises it. The bank machines still
        hold open rows and a running WCK, so traffic sends a column command to a closed bank.

@@ -79,8 +79,9 @@ Each item is exercised by the tests named in `dv/tests.tsv` and passes there.
   `top_lp_freq_timeout`).
 - APB crossing that survives an APB reset in mid-write, register file, command-list engine,
   periodic ZQ, MR4 with refresh-rate scaling and alarm, oscillator drift to retraining, MRR
-  timeout in the list engine (`regs_*`, `maint_*`, `top_lp_zq_mr4`, `top_lp_mr4_alarm`,
-  `top_lp_osc_retrain`, `top_apb_reset`).
+  timeout in the list engine and in periodic reads, which keep their grant until the data is
+  back so that a lost MRR burst never shifts port data (`regs_*`, `maint_*`, `top_lp_zq_mr4`,
+  `top_lp_mr4_alarm`, `top_lp_osc_retrain`, `top_lp_mrr_timeout`, `top_apb_reset`).
 - Each reset alone in mid-traffic with every queue full and an access in the first cycle after
   it, and no AXI or APB ready while the logic behind it is in reset (bound assertions in
   `pdc_top_chk`, `top_reset_*`, `top_lp_reset_list`).
@@ -139,9 +140,6 @@ as concurrent assertions, are bound into every channel in simulation.
   it, the controller still treats banks as open and WCK as running, so the device model sees a
   column command to a closed bank and one without CAS.
 - `top_lp_mrr_timeout_list` (known): a list MRR after the init handshake goes out without CAS.
-- `top_lp_mrr_timeout` (known): when the PHY drops the data of a periodic MR4 read, later port
-  reads on that channel return data shifted by one granule before the timeout blocks the
-  channel. This is data corruption under a PHY fault.
 - Two mutants survive their tests (`dv/mutants.tsv` rows with a `known:` note): the write high
   watermark (m004) and a pick readiness mask (m015).
 - A `TIMING_LOAD` that lands within TXSR of a power exit holds sequencer commands to the new
