@@ -95,7 +95,7 @@ Each item is exercised by the tests named in `dv/tests.tsv` and passes there.
 | Display worst read latency, three ports saturating | at most 400 cycles | 318 cycles | `make test TESTS=top_perf_display` |
 | Set-point switch with full queues, request to first command (0 to 1, 1 to 2, 2 to 0) | at most 1,200 cycles | 103, 50, 39 cycles | `make test TESTS=top_lp_switch_full` |
 | Same, request to first column command | none | 188, 87, 183 cycles | `make test TESTS=top_lp_switch_full` |
-| Switch with refresh postponed to its limit and writes above the high watermark | at most 1,200 cycles | passes | `make test TESTS=top_lp_switch_postponed` |
+| Switch with refresh postponed to its limit and writes above the high watermark (0 to 1, 1 to 2, 2 to 0) | at most 1,200 cycles | 61, 40, 138 cycles | `make test TESTS=top_lp_switch_postponed` |
 | Display read to a bank streamed by another port | at most 400 cycles | 204 cycles | `make test TESTS=top_display_stream` |
 | Linear row hits over two bank groups, one channel | one column command per cycle | 98.1% | `make test TESTS=ch_linear_util` |
 | Clock on ASAP7, whole pdc_top before placement | 468.75 MHz (2.133 ns) | WC setup -102.2 ps (447 endpoints), BC hold -1.9 ps (576 endpoints), on the RTL before this scheduler pipeline | `make synth sta` |
