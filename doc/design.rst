@@ -172,7 +172,7 @@ sch_act_valid     1      ACT-2 issued (row opens)
 sch_act_bank/row  4/18
 sch_pre_valid     1      bank closed (PRE, auto-precharge, or all banks with sch_pre_all)
 sch_pre_bank      4
-sch_pre_all       1
+sch_pre_all       1      all banks closed (PREAB, or held while the reset pin is low)
 ================  =====  ============================================================
 
 The decisions behind the lookup pipeline (the order point at ``_s1``, the window clear over
@@ -445,6 +445,24 @@ REFpb waits until its bank (or pair) is closed and idle, and an urgent one close
 itself and blocks its activations. REFab is used when per-bank refresh is off or the debt
 passes the all-bank threshold.
 
+WCK and the reset pin
+~~~~~~~~~~~~~~~~~~~~~
+
+The engine keeps one bit for WCK. A CAS sets it, and PDE, SRE and DSE clear it. RD, WR, MWR
+and MRR are ready only while the bit is set, so the first column command after a stop waits
+for a CAS. For traffic the scheduler grants that CAS itself (auto-CAS) once a bank has a
+column hit. For an MRR from the sequencer it sends the CAS in place of the MRR, and the MRR
+follows when ``TWCKS`` has passed.
+
+A device whose reset pin is low closes every bank and stops WCK. We register
+``dfi_reset_n`` in ``pdc_sched`` and, while the registered pin is low, hold every bank idle and
+the WCK bit clear. The same register drives ``sch_pre_valid`` and ``sch_pre_all``, so the
+queues and the open-row tables drop every row hit as if a PREab had gone out. For example,
+after a list that pulses the pin, a read to the row that was open before the list needs an
+ACT and a CAS again. The bank counters keep running, which is safe because no command may
+be sent until the list has raised the pin and ended.
+
+Known limits
 Known limits
 ~~~~~~~~~~~~
 

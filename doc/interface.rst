@@ -449,7 +449,7 @@ MRR            any command   any                          TMRR
 MPC            any command   any                          TMPC
 MPC ZQ start   MPC ZQ latch  any                          TZQCAL
 MPC ZQ latch   any command   any                          TZQLAT
-CAS            RD, WR, MWR   first after a WCK stop       TWCKS
+CAS            column        first after a WCK stop       TWCKS
 SRE            SRX           any                          TSR
 SRX            any command   any                          TXSR
 PDE            PDX           any                          TCKE
@@ -474,6 +474,11 @@ State rules checked by the device model:
 - No command is allowed while ``dfi_reset_n`` is low, and none during a frequency or init
   handshake. An init handshake may run while ``dfi_reset_n`` is low or before any command has
   been sent since it rose, and a frequency handshake only in self-refresh.
+
+The controller follows the device through a reset. While ``dfi_reset_n`` is low it treats
+every bank as idle and WCK as stopped, so after the pin rises every access starts with an
+ACT, and the first RD, WR, MWR or MRR (from traffic or from a command list) is preceded by a
+CAS.
 
 Refresh deadline
 ~~~~~~~~~~~~~~~~

@@ -10,6 +10,7 @@ module pdc_bank_timing (
   input  wire          rst_n,
   input  wire [351:0]  tim,
   input  wire          pwr_clk_stop,
+  input  wire          device_reset,
 
   // commands on the bus this cycle
   input  wire          cmd_valid_ph0,
@@ -425,6 +426,11 @@ module pdc_bank_timing (
       nxt_col[b] = next_count(cnt_col[b], ld_bank_col[0], ld_bank_col[1]);
       nxt_mwr[b] = next_count(cnt_mwr[b], ld_bank_mwr[0], ld_bank_mwr[1]);
     end
+
+    // reset pin low
+    if (device_reset) begin
+      open_nxt = 16'd0;
+    end
   end
 
   // power and WCK state
@@ -454,6 +460,9 @@ module pdc_bank_timing (
       if (is_pdx[q] || is_srx[q]) begin
         pwr_nxt = ST_ACTIVE;
       end
+    end
+    if (device_reset) begin
+      wck_nxt = 1'b0;
     end
   end
 

@@ -44,6 +44,7 @@ module pdc_channel (
   // regulators and channel state
   input  wire [3:0]            qos_over,
   input  wire                  ch_init_done,
+  input  wire                  ch_dram_reset_n,
   output wire                  ch_idle,
   output wire [3:0]            ch_pwr_state,
   output wire [11:0]           ch_wake_lat,
@@ -494,6 +495,7 @@ module pdc_channel (
     .own_refresh      (own_refresh),
     .dfi_inflight     (dfi_inflight),
     .pwr_clk_stop     (dfi_dram_clk_disable),
+    .dram_reset_n     (ch_dram_reset_n),
     .rdq_vld          (rdq_vld),
     .rdq_dep_clr      (rdq_dep_clr),
     .rdq_bank         (rdq_bank),

@@ -19,6 +19,7 @@ module pdc_sched #(
   own_refresh,
   dfi_inflight,
   pwr_clk_stop,
+  dram_reset_n,
   rdq_vld,
   rdq_dep_clr,
   rdq_bank,
@@ -102,6 +103,7 @@ module pdc_sched #(
   input                                         own_refresh;
   input                                         dfi_inflight;
   input                                         pwr_clk_stop;
+  input                                         dram_reset_n;
 
   // read queue
   input      [RDQ_DEPTH-1:0]                    rdq_vld;
@@ -222,6 +224,19 @@ module pdc_sched #(
   // Timing engine and refresh
   //--------------------------------------------------------------------------------------------
 
+  // While the DRAM reset pin is low the device closes every bank and stops WCK. We register the
+  // pin and hold the engine in that state, and show it to the queues and open-row tables as a
+  // precharge-all, so no row hit survives the reset.
+  reg device_reset_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      device_reset_q <= 1'b0;
+    end else begin
+      device_reset_q <= !dram_reset_n;
+    end
+  end
+
   wire [15:0] bt_pre_rdy;
   wire [15:0] bt_ref_rdy;
   wire [15:0] bt_act_cnd;
@@ -264,6 +279,7 @@ module pdc_sched #(
     .rst_n        (rst_n),
     .tim          (tim),
     .pwr_clk_stop (pwr_clk_stop),
+    .device_reset (device_reset_q),
     .cmd_valid_ph0(sch_cmd_valid_ph0),
     .cmd_op_ph0   (sch_cmd_op_ph0),
     .cmd_bank_ph0 (sch_cmd_bank_ph0),
@@ -550,6 +566,8 @@ module pdc_sched #(
   wire [3:0]  r_bank;
   wire [17:0] r_row;
   wire        r_phase;
+  wire        iss_pre_valid;
+  wire        iss_pre_all;
   wire        iss_ref_pb_done;
   wire [3:0]  iss_ref_pb_bank;
   wire        iss_ref_ab_done;
@@ -645,14 +663,17 @@ module pdc_sched #(
     .sch_act_valid    (sch_act_valid),
     .sch_act_bank     (sch_act_bank),
     .sch_act_row      (sch_act_row),
-    .sch_pre_valid    (sch_pre_valid),
+    .sch_pre_valid    (iss_pre_valid),
     .sch_pre_bank     (sch_pre_bank),
-    .sch_pre_all      (sch_pre_all),
+    .sch_pre_all      (iss_pre_all),
     .seq_cmd_ready    (seq_cmd_ready),
     .ref_pb_done      (iss_ref_pb_done),
     .ref_pb_bank      (iss_ref_pb_bank),
     .ref_ab_done      (iss_ref_ab_done)
   );
+
+  assign sch_pre_valid = iss_pre_valid || device_reset_q;
+  assign sch_pre_all   = iss_pre_all || device_reset_q;
 
   // What went out is registered before the refresh debt, the batch count and the page timers
   // see it, because those updates would not fit behind the phase placement.

@@ -710,6 +710,7 @@ module pdc_top (
           .ch_fwd_data         (ch_fwd_data[gc*256+:256]),
           .qos_over            (qos_over),
           .ch_init_done        (ch_run[gc]),
+          .ch_dram_reset_n     (dfi_reset_n[gc]),
           .ch_idle             (ch_idle[gc]),
           .ch_pwr_state        (ch_pwr_state[gc*4+:4]),
           .ch_wake_lat         (unused_wake_lat[gc*12+:12]),

@@ -49,6 +49,7 @@ module tb_channel;
     .ch_fwd_data(prt.ch_fwd_data),
     .qos_over(prt.qos_over),
     .ch_init_done(prt.ch_init_done),
+    .ch_dram_reset_n(dfi.dfi_reset_n),
     .ch_idle(prt.ch_idle),
     .ch_pwr_state(prt.ch_pwr_state),
     .ch_wake_lat(prt.ch_wake_lat),

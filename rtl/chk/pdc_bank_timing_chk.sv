@@ -2,6 +2,7 @@
 module pdc_bank_timing_chk (
   input logic        clk,
   input logic        rst_n,
+  input logic        device_reset,
   input logic [15:0] bt_open,
   input logic [1:0]  bt_pwr_state,
   input logic        bt_wck_on,
@@ -27,12 +28,16 @@ module pdc_bank_timing_chk (
   a_sleep_closed: assert property (@(posedge clk) disable iff (!rst_n)
     (bt_pwr_state != 2'd0) |-> ((bt_open == 16'd0) && !bt_wck_on))
     else $error("bank open or WCK running outside the active state");
+  a_reset_closed: assert property (@(posedge clk) disable iff (!rst_n)
+    device_reset |=> ((bt_open == 16'd0) && !bt_wck_on))
+    else $error("bank open or WCK running after the reset pin went low");
 
 endmodule
 
 bind pdc_bank_timing pdc_bank_timing_chk u_pdc_bank_timing_chk (
   .clk         (clk),
   .rst_n       (rst_n),
+  .device_reset(device_reset),
   .bt_open     (bt_open),
   .bt_pwr_state(bt_pwr_state),
   .bt_wck_on   (bt_wck_on),

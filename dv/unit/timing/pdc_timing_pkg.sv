@@ -437,6 +437,14 @@ package pdc_timing_pkg;
       endcase
     endfunction
 
+    // reset pin low
+    function void pin_reset();
+      for (int b = 0; b < 16; b++) open[b] = 0;
+      wck_stopped = 1;
+      cas_since_stop = 0;
+      first_open = 0;
+    endfunction
+
     // both slots of one cycle
     function void cycle(longint cyc, bit v0, int op0, int b0, int row0, bit ap0,
                         bit v1, int op1, int b1, int row1, bit ap1);

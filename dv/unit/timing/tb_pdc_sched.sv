@@ -10,6 +10,7 @@ interface sched_if (
   logic          own_refresh;
   logic          dfi_inflight;
   logic          pwr_clk_stop;
+  logic          dram_reset_n;
   logic [47:0]   rdq_vld;
   logic [47:0]   rdq_dep_clr;
   logic [191:0]  rdq_bank;
@@ -124,6 +125,7 @@ package pdc_sched_tb_pkg;
     int              stream_banks[$];
     bit              seq_busy;
     int              seq_runs;
+    bit              reset_seen;
 
     function new(virtual sched_if vif_in, string test_in);
       vif = vif_in;
@@ -237,6 +239,11 @@ package pdc_sched_tb_pkg;
       bit [15:0] closed;
       dev.cycle(cyc, vif.v0, vif.op0, vif.bank0, vif.row0, vif.ap0,
                 vif.v1, vif.op1, vif.bank1, vif.row1, vif.ap1);
+      // The scheduler sees the pin a cycle late, so the model does too.
+      sched_log::check(vif.dram_reset_n || (!vif.v0 && !vif.v1),
+                       "command while the reset pin is low");
+      if (reset_seen) dev.pin_reset();
+      reset_seen = !vif.dram_reset_n;
       check_ap(vif.v0, vif.op0, vif.ap0);
       check_ap(vif.v1, vif.op1, vif.ap1);
 
@@ -385,7 +392,7 @@ package pdc_sched_tb_pkg;
 
     // a sequence that owns the channel
     task run_sequence();
-      int kind = $urandom_range(0, 3);
+      int kind = (test == "reset_pin") ? $urandom_range(0, 4) : $urandom_range(0, 3);
       int waited = 0;
       seq_busy = 1;
       @(posedge vif.clk);
@@ -415,12 +422,19 @@ package pdc_sched_tb_pkg;
           wait_cycles($urandom_range(1, 40));
           seq_command(PDC_OP_PDX, 0, 0, 0);
         end
-        default: begin
+        3: begin
           seq_command(PDC_OP_PREAB, 0, 0, 0);
           if (!vif.ref_seq_ok) seq_command(PDC_OP_REFAB, 0, 0, 0);
           seq_command(PDC_OP_SRE, 0, 0, 0);
           wait_cycles($urandom_range(1, 400));
           seq_command(PDC_OP_SRX, 0, 0, 0);
+        end
+        default: begin
+          vif.dram_reset_n = 0;
+          wait_cycles($urandom_range(2, 40));
+          vif.dram_reset_n = 1;
+          wait_cycles(2);
+          seq_command(PDC_OP_MRR, 0, 18'h0400, 0);
         end
       endcase
       @(posedge vif.clk);
@@ -454,7 +468,7 @@ package pdc_sched_tb_pkg;
           end
         end
         begin
-          if (test == "seq") begin
+          if (test == "seq" || test == "reset_pin") begin
             while (alloc_on) begin
               wait_cycles($urandom_range(200, 1500));
               if (alloc_on) run_sequence();
@@ -505,6 +519,7 @@ module tb_pdc_sched;
     .own_refresh      (bus.own_refresh),
     .dfi_inflight     (bus.dfi_inflight),
     .pwr_clk_stop     (bus.pwr_clk_stop),
+    .dram_reset_n     (bus.dram_reset_n),
     .rdq_vld          (bus.rdq_vld),
     .rdq_dep_clr      (bus.rdq_dep_clr),
     .rdq_bank         (bus.rdq_bank),
@@ -591,7 +606,8 @@ module tb_pdc_sched;
     if (test.substr(0, 5) == "sched_") test = test.substr(6, test.len() - 1);
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
-    if (test != "random" && test != "stream" && test != "seq" && test != "allbank") begin
+    if (test != "random" && test != "stream" && test != "seq" && test != "reset_pin" &&
+        test != "allbank") begin
       $display("unknown test %s", test);
       $display("TEST FAILED");
       $fatal(1, "unknown test");
@@ -615,6 +631,7 @@ module tb_pdc_sched;
     bus.own_refresh = 1'b0;
     bus.dfi_inflight = 1'b0;
     bus.pwr_clk_stop = 1'b0;
+    bus.dram_reset_n = 1'b1;
     bus.seq_cmd_valid = 1'b0;
     bus.seq_cmd_op = '0;
     bus.seq_cmd_bank = '0;
@@ -643,7 +660,7 @@ module tb_pdc_sched;
     $display("reads %0d writes %0d refreshes %0d oldest %0d cycles", env.rd_issued,
              env.wr_issued, env.dev.refresh_count, env.max_age);
     sched_log::check(env.dev.refresh_count > 0, "no refresh was sent");
-    if (test == "seq") begin
+    if (test == "seq" || test == "reset_pin") begin
       $display("sequences %0d", env.seq_runs);
       sched_log::check(env.seq_runs > 4, "too few sequences ran");
     end
