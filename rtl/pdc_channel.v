@@ -46,6 +46,7 @@ module pdc_channel (
   // regulators and channel state
   input  wire [`PDC_NUM_PORTS-1:0]             qos_over,
   input  wire                                  ch_init_done,
+  input  wire                                  ch_dram_reset_n,
   output wire                                  ch_idle,
   output wire [`PDC_PWR_STATE_W-1:0]           ch_pwr_state,
   output wire [`PDC_WAKE_LAT_W-1:0]            ch_wake_lat,
@@ -496,6 +497,7 @@ module pdc_channel (
     .own_refresh      (own_refresh),
     .dfi_inflight     (dfi_inflight),
     .pwr_clk_stop     (dfi_dram_clk_disable),
+    .dram_reset_n     (ch_dram_reset_n),
     .rdq_vld          (rdq_vld),
     .rdq_dep_clr      (rdq_dep_clr),
     .rdq_bank         (rdq_bank),
