@@ -218,5 +218,7 @@ in the design with the test kept.
      - A list leaves the DRAM reset pin low and a later list raises it. The bank machines still
        hold open rows and a running WCK, so traffic sends a column command to a closed bank.
      - High
-     - Not fixed yet (known issue).
-     - top_lp_reset_pin (fails, known)
+     - While the pin is low the timing engine marks every bank closed and WCK stopped, and the
+       queues drop their row hits, so the first access is an ACT and the first column command
+       follows a CAS.
+     - sched_reset_pin, top_lp_reset_pin, top_lp_mrr_timeout_list (pass)

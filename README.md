@@ -20,7 +20,8 @@ Verilator. The reference flow is ASAP7 at 468.75 MHz.
 The specification is `doc/interface.rst`, the microarchitecture `doc/design.rst`, the ordering
 models `doc/ordering_models.rst`, and the review findings with their tests
 `doc/design_review.rst`. Software uses `sw/pdc_regs.h`, which `scripts/regmap.py` generates
-together with `rtl/include/pdc_regmap.vh`.
+together with `rtl/include/pdc_regmap.vh`. Port widths come from the guarded macros of
+`rtl/include/pdc_widths.vh`, which `pdc_params.vh` also takes its values from.
 
 ## Build and test
 
@@ -85,6 +86,10 @@ Each item is exercised by the tests named in `dv/tests.tsv` and passes there.
 - Each reset alone in mid-traffic with every queue full and an access in the first cycle after
   it, and no AXI or APB ready while the logic behind it is in reset (bound assertions in
   `pdc_top_chk`, `top_reset_*`, `top_lp_reset_list`).
+- The DRAM reset pin: traffic and refresh are held while it is low, a list that ends with it
+  low is a list error, and the timing engine closes every bank and stops WCK, so the first
+  column command afterwards, MRR included, follows a CAS (`sched_reset_pin`,
+  `top_lp_reset_pin`, `top_lp_mrr_timeout_list`).
 
 ## Measured results
 
@@ -136,10 +141,6 @@ as concurrent assertions, are bound into every channel in simulation.
   The last whole-design run predates the pipelined pick, and it failed setup by 102.2 ps, all in
   the scheduler and its timing engine. The write-buffer macro inputs miss hold at BC by 1.9 ps
   before clock-tree synthesis.
-- `top_lp_reset_pin` (known): after a list leaves `dfi_reset_n` low and a later list raises
-  it, the controller still treats banks as open and WCK as running, so the device model sees a
-  column command to a closed bank and one without CAS.
-- `top_lp_mrr_timeout_list` (known): a list MRR after the init handshake goes out without CAS.
 - Two mutants survive their tests (`dv/mutants.tsv` rows with a `known:` note): the write high
   watermark (m004) and a pick readiness mask (m015).
 - A `TIMING_LOAD` that lands within TXSR of a power exit holds sequencer commands to the new
