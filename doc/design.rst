@@ -35,9 +35,9 @@ pdc_admit         per-port holding registers, class and               2
 pdc_rd_queue      48 read entries, row-hit CAM, hazard lookup         2
 pdc_wr_queue      32 write entries, row-hit CAM, hazard lookup        2
 pdc_sched         picks, read/write mode, precharge policy            2
-pdc_bank_timing   bank machines and timers in nCK, phase readiness    2
+pdc_bank_timing   bank machines, timers in nCK, phase readiness       2
 pdc_refresh       debt counter, per-bank and all-bank requests        2
-pdc_power         power-down, self-refresh, clock stop, deep sleep    2
+pdc_power         idle-timer power states and deep sleep              2
 pdc_chan_arb      channel ownership among traffic and sequences       2
 pdc_wr_buf        write data RAMs (fetch and forward), forwards       2
 pdc_dfi_if        PHY command slots, data alignment, read tags        2
@@ -780,30 +780,34 @@ Results
 The whole controller was synthesized with ``make synth`` and timed with ``make sta``. Slack
 is in ps and area in um\ :sup:`2`, both before placement.
 
-=========================  ==================
-Figure                     pdc_top
-=========================  ==================
-Cells                      621,806
-Registers                  94,959
-Area                       91,423
-Setup WNS at WC            -102.2
-Setup TNS at WC            -11,429
-Failing setup endpoints    447 of 100,168
-Hold WNS at BC             -1.9
-Failing hold endpoints     576 of 100,168
-Yosys run time             1 h 23 min
-=========================  ==================
+=========================  =====================  ====================
+Figure                     Before pipelined pick  After pipelined pick
+=========================  =====================  ====================
+Cells                      621,806                706,238
+Registers                  94,959                 105,079
+Area                       91,423                 103,234
+Setup WNS at WC            -102.2                 +107.2
+Setup TNS at WC            -11,429                0
+Failing setup endpoints    447 of 100,168         0 of 110,930
+Hold WNS at BC             -1.9                   -1.7
+Failing hold endpoints     576 of 100,168         64 of 110,930
+Yosys run time             1 h 23 min (loaded)    44 min
+=========================  =====================  ====================
 
-Every failing setup endpoint is in the scheduler. The paths start at a grant register of
-pdc_sched (``g_col_wr``, ``g_row_kind``) or at a bank field of a queue entry (``rdq_bank``,
-``wrq_bank``) and end either in the timer and command registers of pdc_bank_timing or in the
-next grant, after 39 to 47 levels. They are the pick and issue paths of the known limits of
-the scheduler. Every failing hold endpoint is a write-data pin of a write-buffer macro, driven
+The second run was made on the design as it stood once the pipelined pick, the per-port
+forward path and the first low-power changes were in. Later changes to the channel arbiter,
+the maintenance sequencer, the reset-pin handling and the port lists are not in it. Before the
+pipelined pick every failing setup endpoint was in the scheduler: the paths started at a grant
+register of pdc_sched or at a bank field of a queue entry and ended in pdc_bank_timing or in the
+next grant, after 39 to 47 levels. With registered candidacy and a registered grant bank the
+worst path is now the issue stage into the bank-timing load (36 levels, +107.2 ps), and the
+pick units sit at about +1,000 ps. Every failing hold endpoint is a write-data pin of a write-buffer macro, driven
 straight from the ``adm_wb_data`` flops of pdc_admit with no cell in between. The macro asks
 for slightly more hold time than the flop's fastest clock-to-output, which is a case for the
 hold repair of the placement flow (not run here) rather than for the RTL.
 
-The worst path of each unit inside pdc_top (``make sta``, ``build/syn/reports/asap7/pdc/base/sta``)
+The worst path of each unit inside pdc_top in the second run (``make sta``,
+``build/syn/reports/asap7/pdc/base/sta``)
 is given below. Endpoints are counted over both channels and all four ports. The level counts
 come from the flat mapping, where ABC recovers area on paths that meet the clock, so a unit
 can show more levels here than when it is synthesized alone.
@@ -811,33 +815,36 @@ can show more levels here than when it is synthesized alone.
 =================================  ===============  =========  =======  ======  ======  ========  ============
 Instance                           Module           Endpoints  Failing  WNS     Levels  Hold WNS  Hold failing
 =================================  ===============  =========  =======  ======  ======  ========  ============
-u_channel.u_sched.u_bank_timing    pdc_bank_timing  3,672      293      -102.2  44      28.3      0
-u_channel.u_sched                  pdc_sched        1,758      154      -52.0   44      39.4      0
-u_channel.u_dfi_if                 pdc_dfi_if       5,264      0        52.9    46      32.9      0
-u_channel.u_wr_queue               pdc_wr_queue     7,066      0        231.7   38      37.6      0
-u_channel.u_sched.u_refresh        pdc_refresh      137        0        415.6   36      39.3      0
-u_qos                              pdc_qos          64         0        433.1   40      38.5      0
-u_channel.u_rd_queue.u_age_matrix  pdc_age_matrix   4,608      0        466.6   34      47.8      0
-u_channel.u_wr_queue.u_open_rows   pdc_open_rows    632        0        472.7   33      38.1      0
-u_channel.u_rd_queue               pdc_rd_queue     6,419      0        492.5   34      46.1      0
-u_channel.u_rd_queue.u_open_rows   pdc_open_rows    58         0        516.9   31      38.1      0
-u_maint                            pdc_maint        401        0        524.0   37      34.5      0
-u_channel.u_admit                  pdc_admit        1,232      0        525.7   33      37.0      0
-u_channel.u_wr_buf                 pdc_wr_buf       678        0        574.7   30      37.9      0
-u_channel.u_admit.u_wr_hold        pdc_adm_hold     5,504      0        623.4   34      46.9      0
-u_channel.u_admit.u_rd_hold        pdc_adm_hold     992        0        685.3   32      47.1      0
-u_port_wr                          pdc_port_wr      9,320      0        688.5   28      36.2      0
-u_freq_chg                         pdc_freq_chg     53         0        693.4   28      37.7      0
-u_channel.u_power                  pdc_power        285        0        719.3   30      30.8      0
-u_rd_return                        pdc_rd_return    28,548     0        727.6   22      36.1      0
-u_channel.u_wr_queue.u_age_matrix  pdc_age_matrix   2,048      0        731.6   27      40.1      0
-u_port_rd                          pdc_port_rd      9,120      0        768.7   33      36.5      0
-(ports)                            output ports     1,911      0        1043.8  8       38.5      0
-u_rd_return.u_ram                  pdc_ram_1r1w     4,680      0        1060.5  17      27.4      0
-(top)                              pdc_top          18         0        1089.8  22      77.0      0
-u_channel.u_wr_buf.u_ram           pdc_ram_1r1w     1,322      0        1210.3  13      -1.9      576
-u_regs                             pdc_regs         4,246      0        1276.9  17      34.0      0
-u_channel.u_chan_arb               pdc_chan_arb     12         0        1446.4  12      41.2      0
+u_channel.u_sched.u_bank_timing    pdc_bank_timing  3,704      0        107.2   36      28.3      0
+u_channel.u_wr_queue               pdc_wr_queue     7,066      0        272.5   37      37.3      0
+u_channel.u_dfi_if                 pdc_dfi_if       5,314      0        276.0   40      32.9      0
+u_port_wr                          pdc_port_wr      10,472     0        474.2   31      36.2      0
+u_qos                              pdc_qos          64         0        554.6   31      40.8      0
+u_channel.u_rd_queue.u_age_matrix  pdc_age_matrix   4,608      0        581.7   30      48.1      0
+u_channel.u_rd_queue               pdc_rd_queue     6,419      0        598.2   31      46.1      0
+u_channel.u_wr_buf                 pdc_wr_buf       1,328      0        611.4   29      37.3      0
+u_channel.u_admit                  pdc_admit        1,232      0        633.4   29      37.0      0
+u_maint                            pdc_maint        440        0        642.0   32      34.8      0
+u_port_rd                          pdc_port_rd      9,120      0        676.0   35      36.5      0
+u_channel.u_admit.u_rd_hold        pdc_adm_hold     992        0        692.0   32      46.9      0
+u_channel.u_admit.u_wr_hold        pdc_adm_hold     5,504      0        693.5   32      46.9      0
+u_freq_chg                         pdc_freq_chg     54         0        699.5   31      38.9      0
+u_channel.u_sched.u_refresh        pdc_refresh      137        0        714.2   32      38.2      0
+u_rd_return                        pdc_rd_return    28,548     0        720.3   22      36.1      0
+u_channel.u_sched                  pdc_sched        2,076      0        731.7   32      37.7      0
+u_channel.u_power                  pdc_power        285        0        886.3   27      30.8      0
+u_channel.u_rd_queue.u_open_rows   pdc_open_rows    80         0        905.6   27      38.2      0
+u_channel.u_wr_queue.u_open_rows   pdc_open_rows    610        0        905.6   27      38.2      0
+u_channel.u_wr_queue.u_age_matrix  pdc_age_matrix   2,048      0        987.1   22      39.1      0
+u_channel.u_sched.u_pick_wr        pdc_sched_pick   2,304      0        1015.5  23      33.6      0
+u_channel.u_sched.u_pick_rd        pdc_sched_pick   4,992      0        1024.6  22      33.6      0
+(top)                              pdc_top          18         0        1088.9  21      44.7      0
+u_rd_return.u_ram                  pdc_ram_1r1w     4,680      0        1093.7  17      27.4      0
+u_channel.u_chan_arb               pdc_chan_arb     46         0        1113.7  21      40.0      0
+(ports)                            output           1,911      0        1115.2  6       38.5      0
+u_channel.u_wr_buf.u_ram           pdc_ram_1r1w     1,322      0        1282.1  11      -1.7      64
+u_channel.u_wr_buf.u_fwd_ram       pdc_ram_1r1w     1,170      0        1305.9  10      1.4       0
+u_regs                             pdc_regs         4,266      0        1369.1  14      33.8      0
 u_apb_cdc                          pdc_apb_cdc      115        0        1828.8  4       37.5      0
 u_apb_cdc.u_req_sync               pdc_sync_2ff     1          0        2003.8  1       30.8      0
 u_ctrl_rst_sync                    pdc_rst_sync     1          0        2003.8  1       30.8      0
@@ -849,9 +856,8 @@ u_apb_rst_sync                     pdc_rst_sync     1          0        9870.8  
 
 Every unit alone (``make syn-units``) gives the cell count and area below. WNS includes the
 port budgets, and the register columns give the worst register-to-register path. These units
-were synthesized from the current RTL. The pdc_top figures above predate the per-port forward
-path and the latest changes to the low-power and sequencer units, and also the registered
-refill strobe of pdc_qos, which gained 40 ps on the unit alone.
+were synthesized from the RTL just before the pipelined pick was merged, so the scheduler rows
+show the earlier pick. The registered refill strobe of pdc_qos gained 40 ps on the unit alone.
 
 ===============  ======  =====  ======  =======  ======  ==================================================
 Unit             Cells   Area   WNS     Reg WNS  Levels  Worst register path

@@ -365,38 +365,39 @@ bits ``[7:0]`` of the first half.
 Handshakes
 ~~~~~~~~~~
 
-========================  ===  ==========================================================
-Signals                   Dir  Protocol
-========================  ===  ==========================================================
-dfi_phyupd_req,           in,  The PHY raises req at any time. The controller stops
-dfi_phyupd_ack            out  issuing commands, waits until no read or write data is in
-                               flight, and raises ack. In self-refresh or power-down it
-                               raises ack within 4 cycles. Ack stays high until req falls, then
-                               falls, and traffic resumes. During a frequency change ack
-                               waits until the switch has released the channel.
-dfi_ctrlupd_req,          out, Training request from the command list or retraining. The
-dfi_ctrlupd_ack           in   controller raises req with the channel idle, the PHY raises
-                               ack when training is done, the controller drops req and the
-                               PHY drops ack. Four-phase.
-dfi_init_start,           out, PHY initialization and frequency change. The controller
-dfi_frequency,            out, sets dfi_frequency (set point 0 to 2), then raises
-dfi_init_complete         in   init_start. The PHY drops init_complete, changes frequency,
-                               and raises init_complete again. The controller then drops
-                               init_start. The device is in self-refresh or reset for the
-                               whole handshake.
-dfi_lp_req,               out, Deep sleep and clock stop of the PHY. The controller raises
-dfi_lp_wakeup,            out, req with a wakeup code (deep sleep 0xF, clock stop 0x8) and
-dfi_lp_ack                in   the PHY raises ack. To wake, the controller drops req and
-                               waits for ack to fall.
-dfi_dram_clk_disable      out  High while the device clock is stopped (power-down or
-                               self-refresh with PWR_CTRL.CLK_STOP_EN). No command is sent
-                               while it is high, and it falls at least 2 cycles before
-                               PDX or SRX.
-dfi_reset_n               out  DRAM reset pin, driven by RESET_PIN entries of the command
-                               list, low after a controller reset. While it is low, no
-                               traffic and no refresh reach the channel. Requests stay
-                               queued.
-========================  ===  ==========================================================
+========================  ====  ==========================================================
+Signals                   Dir   Protocol
+========================  ====  ==========================================================
+dfi_phyupd_req,           in,   The PHY raises req at any time. The controller stops
+dfi_phyupd_ack            out   issuing commands, waits until no read or write data is in
+                                flight, and raises ack. In self-refresh or power-down it
+                                raises ack within 4 cycles. Ack stays high until req
+                                falls, then falls, and traffic resumes. During a frequency
+                                change ack waits until the switch has released the
+                                channel.
+dfi_ctrlupd_req,          out,  Training request from the command list or retraining. The
+dfi_ctrlupd_ack           in    controller raises req with the channel idle, the PHY raises
+                                ack when training is done, the controller drops req and the
+                                PHY drops ack. Four-phase.
+dfi_init_start,           out,  PHY initialization and frequency change. The controller
+dfi_frequency,            out,  sets dfi_frequency (set point 0 to 2), then raises
+dfi_init_complete         in    init_start. The PHY drops init_complete, changes frequency,
+                                and raises init_complete again. The controller then drops
+                                init_start. The device is in self-refresh or reset for the
+                                whole handshake.
+dfi_lp_req,               out,  Deep sleep and clock stop of the PHY. The controller raises
+dfi_lp_wakeup,            out,  req with a wakeup code (deep sleep 0xF, clock stop 0x8) and
+dfi_lp_ack                in    the PHY raises ack. To wake, the controller drops req and
+                                waits for ack to fall.
+dfi_dram_clk_disable      out   High while the device clock is stopped (power-down or
+                                self-refresh with PWR_CTRL.CLK_STOP_EN). No command is sent
+                                while it is high, and it falls at least 2 cycles before
+                                PDX or SRX.
+dfi_reset_n               out   DRAM reset pin, driven by RESET_PIN entries of the command
+                                list, low after a controller reset. While it is low, no
+                                traffic and no refresh reach the channel. Requests stay
+                                queued.
+========================  ====  ==========================================================
 
 Commands may still go out between the rise of ``dfi_phyupd_req`` and the acknowledge, but none
 while the acknowledge is high. The PHY raises no update request during its own low-power,

@@ -41,7 +41,9 @@ make lint test elab formal mutants
 | syn-units | every unit synthesized and timed alone (outside CI) |
 
 `.ci/run` installs what it needs, runs lint, elab and formal side by side, then test and
-mutants, and prints the time of each. Benches are built without Verilator's data-flow optimizer
+mutants, and prints the time of each. From a clean clone with a cold compiler cache it took
+246 s on an 8-core machine with 24 GiB (test 156 s, mutants 54 s). A 2-core machine was not
+measured. Benches are built without Verilator's data-flow optimizer
 (`-fno-dfg`), which had folded the scheduler's reductions into expressions nested thousands deep
 that took g++ 11 GiB for one file. A top-bench compile now stays under 1 GiB.
 
@@ -103,8 +105,8 @@ Each item is exercised by the tests named in `dv/tests.tsv` and passes there.
 | Switch with refresh postponed to its limit and writes above the high watermark (0 to 1, 1 to 2, 2 to 0) | at most 1,200 cycles | 61, 40, 138 cycles | `make test TESTS=top_lp_switch_postponed` |
 | Display read to a bank streamed by another port | at most 400 cycles | 204 cycles | `make test TESTS=top_display_stream` |
 | Linear row hits over two bank groups, one channel | one column command per cycle | 98.1% | `make test TESTS=ch_linear_util` |
-| Clock on ASAP7, whole pdc_top before placement | 468.75 MHz (2.133 ns) | WC setup -102.2 ps (447 endpoints), BC hold -1.9 ps (576 endpoints), on the RTL before this scheduler pipeline | `make synth sta` |
-| Pipelined scheduler alone | 2.133 ns | worst register-to-register +165.4 ps at 38 levels; -311.6 ps from input ports into the timing engine | `make synth sta DESIGN_NAME=pdc_sched FLOW_VARIANT=pdc_sched` |
+| Clock on ASAP7, whole pdc_top, setup at WC before placement | 468.75 MHz (2.133 ns) | +107.2 ps worst slack, no failing endpoint | `make synth sta` |
+| Hold at BC before placement | no negative slack | -1.7 ps on 64 write-buffer macro data pins | `make synth sta` |
 
 Utilization is the share of command clocks with read or write data on the bus, both channels,
 over 20,000 cycles after 3,000 cycles of warm-up, with refresh enabled and seed 1. The
@@ -114,9 +116,16 @@ read/write turnaround, 5,464 waiting for an activation or a close, 4,512 held by
 3,418 where a legal row hit or ACT was not picked, and 8 with the row slot busy, out of 23,584
 clocks without data.
 
-The whole-design synthesis gives 621,806 cells, 94,959 registers and 91,423 um2 (SS libraries,
-before placement). Every failing setup endpoint is in pdc_sched and pdc_bank_timing. The
-figures per unit are in `doc/design.rst`, "Synthesis and timing".
+The whole-design synthesis gives 706,238 cells, 105,079 registers and 103,234 um2 (SS
+libraries, before placement, clocks ideal). It took 44 minutes of Yosys on 8 cores. The worst
+setup path runs from the scheduler's registered grant into the bank-timing load (36 levels),
+and the next are the write queue (+272 ps) and the PHY interface (+276 ps). The hold misses are
+the write-buffer macro inputs, fed straight from admission flops, and are left to hold repair
+after clock-tree synthesis. This run was made on the design as it stood after the pipelined
+pick was merged, before the last changes to the channel arbiter, the maintenance sequencer,
+the reset-pin handling and the port lists. The earlier run, before the pipelined pick, failed
+setup by 102.2 ps in the scheduler. The figures per unit are in `doc/design.rst`, "Synthesis
+and timing".
 
 The 30 deliberate test bugs of `dv/mutants.tsv` (15 in control logic) were each applied to a
 copy of the tree and run against the test named in their row (`make mutants`): 26 are killed,
@@ -136,11 +145,11 @@ as concurrent assertions, are bound into every channel in simulation.
   cycles, and the device model counts tRRD from ACT-2, which allows one ACT-1 every three
   cycles at 7500 MT/s. A mode that put ACT-2 in phase 0 reached 42 to 44% and was left out
   because two tests failed with it.
-- Timing is not closed. The scheduler's pick measures 23 two-input gate levels, its issue stage
-  27, the bank-timing load 57 and the refresh interval adder 34, against about 13 for 2.133 ns.
-  The last whole-design run predates the pipelined pick, and it failed setup by 102.2 ps, all in
-  the scheduler and its timing engine. The write-buffer macro inputs miss hold at BC by 1.9 ps
-  before clock-tree synthesis.
+- Timing is met before placement only, with ideal clocks. The worst path (+107.2 ps) still runs
+  from the scheduler's grant through the field mux and phase placement into the bank-timing
+  load, 36 levels deep, so it is the first to fail once wires are added. The write-buffer macro
+  inputs miss hold at BC by 1.7 ps before clock-tree synthesis. Placement and routing were not
+  run.
 - Two mutants survive their tests (`dv/mutants.tsv` rows with a `known:` note): the write high
   watermark (m004) and a pick readiness mask (m015).
 - A `TIMING_LOAD` that lands within TXSR of a power exit holds sequencer commands to the new
