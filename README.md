@@ -161,4 +161,14 @@ as concurrent assertions, are bound into every channel in simulation.
   of pdc_sched are not yet named with unit prefixes and stage suffixes.
 - The queue unit benches do not carry the bound ordering assertions, which only the channel
   and top benches bind.
+- Weak spots found by reasoning and not tested: a controller reset in the cycle that PREADY
+  is already high (the response now carries PSLVERR), a DRAM reset pulse taken from
+  self-refresh (power state and refresh debt are kept), and a switch when
+  `REF_CTRL2.URGENT` lies above `POSTPONE` less `SEQ_DEBT`. The PREAB that a switch sends to
+  hurry refresh was measured with the open page policy only, and the power-entry abort has a
+  unit test but no top-level test.
+- The specification does not say whether the oscillator drift is measured from the first
+  readout after training or from the previous one, and `top_lp_osc_retrain` sets both.
+- Forwards read a second 32 x 256 copy of the write data in each channel, which costs six
+  more register-file macros per channel, so that a write-data fetch never blocks a forward.
 - The coverage target (90% of lines and branches) and `make pnr` are not built.
