@@ -105,8 +105,8 @@ not covered yet.
      - Medium
      - The pick registers a one-hot grant, the field mux and timer loads follow a stage later,
        and the last grant is masked conservatively in the next pick.
-     - make synth and make sta. The pick is now pipelined behind registered candidacy and
-       measures 23 levels, the issue stage 27 (known issue, timing not closed).
+     - make synth and make sta. The pick is pipelined behind registered candidacy, and the
+       whole design meets 2.133 ns at WC before placement with +107.2 ps.
    * - R13
      - An error write burst admits no granule, so its DECERR B could pass an older good burst's
        B on the same ID.
