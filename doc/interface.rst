@@ -422,6 +422,13 @@ applies to MRW1 and MRW2. A column command placed between the two parts of an AC
 checked against the commands before and after it, but not against that ACT or MRW itself.
 TRTW applies from RD only, and an MRR is spaced from everything by TMRR.
 
+TRRD and TFAW are the exceptions to this end-to-start rule. They hold between the first parts
+of two activations (``clock(ACT1 of B) - clock(ACT1 of A) >= TRRD``) and, separately, between
+their second parts. For TFAW, any five ACT1 clocks span more than ``TFAW`` nCK, and so do any
+five ACT2 clocks. Counting from ACT2 to the next ACT1 would add the length of the ACT itself to
+every spacing. The controller sends the second part of ACT and MRW exactly two nCK after the
+first (one cycle later, in the same phase), so both spacings come out the same.
+
 =============  ============  ===========================  =========
 From           To            Scope                        Field
 =============  ============  ===========================  =========
@@ -457,6 +464,56 @@ PDE            PDX           any                          TCKE
 PDX            any command   any                          TXP
 DSX            any command   any                          TXDSM
 =============  ============  ===========================  =========
+
+Testbench timing sets
+~~~~~~~~~~~~~~~~~~~~~
+
+Verification uses three timing sets, derived from device times in ps and rounded up to whole
+nCK. Set point 0 runs at 7500 MT/s, set point 1 at 4266 MT/s and set point 2 at 1600 MT/s. They
+are the values that the device model checks and that the tests program, and no test changes
+them to meet a target. Deep-sleep exit is cut to 3 us so that it fits ``TXDSM``.
+
+=========  =====  =====  =====
+Field      SP0    SP1    SP2
+=========  =====  =====  =====
+tCK (ps)   1067   1875   5000
+RLPH       20     13     6
+WLPH       11     7      4
+TRCD       17     10     4
+TRPPB      17     10     4
+TRPAB      20     12     5
+TRAS       40     23     9
+TRC        57     33     13
+TRRD       5      3      2
+TFAW       19     11     4
+TAAD       8      8      8
+TCCDS      2      2      2
+TCCDL      4      4      4
+TCCDMW     16     16     16
+TRTP       10     6      6
+TWTRS      19     13     8
+TWTRL      25     16     10
+TRTW       15     12     8
+TWRPRE     45     28     13
+TPBR2PBR   85     48     18
+TPBR2ACT   8      4      2
+TRFCPB     132    75     28
+TRFCAB     263    150    56
+TMRW       10     6      5
+TMRD       14     8      5
+TMRR       8      8      8
+TMPC       14     8      5
+TWCKS      4      4      4
+TXP        8      4      3
+TCKE       8      4      3
+TSR        15     8      3
+TXSR       270    154    58
+TXDSM      2812   1600   600
+TREFIPB    229    131    49
+TZQLAT     29     16     8
+TZQCAL     938    534    200
+TOSCRUN    188    107    40
+=========  =====  =====  =====
 
 A PREAB counts for TRPAB even when every bank was already idle. An auto-precharge takes
 effect at the clock ``TRTP`` after its RD or ``TWRPRE`` after its WR
@@ -509,6 +566,23 @@ the target bank, closes it and refreshes it. It uses REFAB when ``PB_EN`` is cle
 reaches ``AB_THRESH``, or before self-refresh entry with the debt at ``POSTPONE``. A debt that
 would pass ``POSTPONE`` sets ``INT_STATUS.REF_OVERFLOW``. An MR4 code above
 ``REF_CTRL2.ALARM_CODE`` sets ``INT_STATUS.MR4_ALARM``.
+
+Read and write batches
+~~~~~~~~~~~~~~~~~~~~~~
+
+Each channel serves reads and writes in batches, because every change of direction costs the
+write-to-read or read-to-write gap on the data bus. A write batch starts when the write queue
+holds ``SCHED_WM.WR_HI`` granules, when reads are empty or blocked and writes are pending, when a
+write is flagged for flush, or during a drain. It runs until the write count falls to
+``WR_LO``. A read batch then runs until the write count reaches ``WR_HI`` again. A
+display-critical read or a promoted entry may cut a batch short once it has sent at least
+``WR_BATCH`` (or ``RD_BATCH``) column commands.
+
+For mixed traffic at set point 0 we recommend ``WR_HI`` 28 and ``WR_LO`` 8. A write batch of 20
+granules is then 40 nCK of data against about 36 nCK of turnaround (32 write-to-read and 4
+read-to-write), and the read batch that refills the queue is twice as long. Batches much shorter
+than 16 write granules lose more to turnaround than the random-traffic target allows. The
+performance tests use the recommended values.
 
 Power
 -----
