@@ -185,5 +185,100 @@ syn-units:
 	@python3 syn/unit_table.py $(SYN_WORK)/reports/asap7/pdc $(SYN_UNITS) > $(SYN_WORK)/units.tsv
 	@column -t -s $$'\t' $(SYN_WORK)/units.tsv
 
+# Layout of one unit through the whole flow (make pnr UNIT=<unit>), or of every unit in
+# PNR_UNITS in turn (make pnr). Each unit has its own flow variant, shared with syn-units, and
+# its figures are checked by syn/pnr_check.py after routing. Outside CI.
+PNR_UNITS ?= pdc_apb_cdc pdc_addr_map pdc_wr_buf pdc_port_rd pdc_port_wr pdc_dfi_if pdc_admit
+PNR_CORES ?= 3
+UNIT      ?=
+PNR_LOG    = $(SYN_WORK)/logs/asap7/pdc/$(1)
+PNR_RPT    = $(SYN_WORK)/reports/asap7/pdc/$(1)/pnr
+
+.PHONY: pnr pnr-one
+
+pnr:
+	@test -n "$${FLOW_HOME:-}" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
+	@fail=0; for unit in $(or $(UNIT),$(PNR_UNITS)); do \
+	  $(MAKE) --no-print-directory pnr-one UNIT=$$unit || fail=1; \
+	done; \
+	if [ -z "$(UNIT)" ]; then \
+	  python3 syn/pnr_check.py $(SYN_WORK) $(PNR_UNITS) > $(SYN_WORK)/pnr.txt || fail=1; \
+	  echo "pnr: every unit, table in $(SYN_WORK)/pnr.txt"; cat $(SYN_WORK)/pnr.txt; \
+	fi; exit $$fail
+
+pnr-one:
+	@mkdir -p $(call PNR_LOG,$(UNIT)) $(call PNR_RPT,$(UNIT))
+	@echo "pnr: $(UNIT), log in $(call PNR_RPT,$(UNIT))/flow.log"
+	@$(SYN_FLOW) DESIGN_NAME=$(UNIT) FLOW_VARIANT=$(UNIT) NUM_CORES=$(PNR_CORES) finish \
+	  > $(call PNR_RPT,$(UNIT))/flow.log 2>&1 || { echo "pnr: $(UNIT) flow failed"; \
+	  tail -20 $(call PNR_RPT,$(UNIT))/flow.log; exit 1; }
+	@rm -f $(call PNR_RPT,$(UNIT))/*.summary $(call PNR_RPT,$(UNIT))/*.tsv \
+	  $(call PNR_RPT,$(UNIT))/elapsed.txt
+	@$(SYN_FLOW) DESIGN_NAME=$(UNIT) FLOW_VARIANT=$(UNIT) elapsed > $(call PNR_RPT,$(UNIT))/elapsed.txt \
+	  2> $(call PNR_RPT,$(UNIT))/elapsed.err
+	@PDC_PNR_OUT=$(call PNR_RPT,$(UNIT)) $(SYN_FLOW) DESIGN_NAME=$(UNIT) FLOW_VARIANT=$(UNIT) \
+	  run RUN_SCRIPT=$(CURDIR)/syn/pnr_report.tcl RUN_LOG_NAME_STEM=pnr_report \
+	  > $(call PNR_RPT,$(UNIT))/report.out 2>&1 || { echo "pnr: $(UNIT) report failed"; \
+	  tail -20 $(call PNR_RPT,$(UNIT))/report.out; exit 1; }
+	@python3 syn/pnr_check.py $(SYN_WORK) $(UNIT)
+
+# Gate-level checks of the netlist from make synth, outside CI. gate-reset starts the netlist
+# from unknown state in Icarus with the platform's cell models and checks that every control
+# output is known from the end of reset on. gate-smoke runs one top-level test on the netlist
+# in Verilator, with the cells replaced by their Liberty functions (dv/gate/flatten.tcl). Both
+# use the macro model of dv/unit/lib. GATE_NETLIST and GATE_TOP select another netlist.
+GATE_NETLIST ?= $(SYN_RESULTS)/1_2_yosys.v
+GATE_TOP     ?= pdc_top
+GATE_TEST    ?= top_smoke
+GATE_SEED    ?= 1
+GATE_WORK    ?= $(CURDIR)/build/gate
+GATE_CELLS    = $$FLOW_HOME/platforms/asap7/verilog/stdcell
+GATE_LIBS     = $(foreach group,AO_RVT_TT_nldm_211120.lib.gz INVBUF_RVT_TT_nldm_220122.lib.gz \
+                  OA_RVT_TT_nldm_211120.lib.gz SEQ_RVT_TT_nldm_220123.lib \
+                  SIMPLE_RVT_TT_nldm_211120.lib.gz,$$FLOW_HOME/platforms/asap7/lib/NLDM/asap7sc7p5t_$(group))
+# the top bench without the RTL and the bound checkers, which bind to RTL modules
+GATE_BENCH    = $(filter-out rtl/%,$(shell awk '$$1 == "top" {$$1 = $$2 = ""; print}' dv/benches.tsv))
+
+.PHONY: gate-reset gate-smoke
+
+gate-reset:
+	@test -n "$${FLOW_HOME:-}" || { echo "gate-reset: FLOW_HOME is not set"; exit 1; }
+	@test -f $(GATE_NETLIST) || { echo "gate-reset: no netlist $(GATE_NETLIST), run make synth"; exit 1; }
+	@mkdir -p $(GATE_WORK)
+	@start=$$(date +%s); \
+	iverilog -g2005 -o $(GATE_WORK)/reset.vvp -I rtl/include $(GATE_CELLS)/*RVT*.v \
+	  $(GATE_CELLS)/empty.v $(MACRO_F) $(GATE_NETLIST) dv/gate/gate_reset_tb.v \
+	  > $(GATE_WORK)/reset.build.log 2>&1 || { echo "gate-reset: iverilog failed"; \
+	  grep -v "sorry: ifnone" $(GATE_WORK)/reset.build.log | tail -10; exit 1; }; \
+	echo "gate-reset: built in $$(( $$(date +%s) - start )) s"; start=$$(date +%s); \
+	vvp -n $(GATE_WORK)/reset.vvp > $(GATE_WORK)/reset.log 2>&1 || true; \
+	echo "gate-reset: ran in $$(( $$(date +%s) - start )) s, log in $(GATE_WORK)/reset.log"; \
+	grep "^gate_reset\|GATE RESET" $(GATE_WORK)/reset.log | head -22; \
+	grep -q "GATE RESET PASSED" $(GATE_WORK)/reset.log && ! grep -q "GATE RESET FAILED" $(GATE_WORK)/reset.log
+
+gate-smoke:
+	@test -n "$${FLOW_HOME:-}" || { echo "gate-smoke: FLOW_HOME is not set"; exit 1; }
+	@test -f $(GATE_NETLIST) || { echo "gate-smoke: no netlist $(GATE_NETLIST), run make synth"; exit 1; }
+	@mkdir -p $(GATE_WORK)/smoke
+	@start=$$(date +%s); \
+	PDC_GATE_LIBS="$(GATE_LIBS)" PDC_GATE_MACRO=$(MACRO_F) PDC_GATE_NETLIST=$(GATE_NETLIST) \
+	  PDC_GATE_TOP=$(GATE_TOP) PDC_GATE_OUT=$(GATE_WORK)/flat.v \
+	  yosys -q -l $(GATE_WORK)/flatten.log -c dv/gate/flatten.tcl > /dev/null 2>&1 || \
+	  { echo "gate-smoke: flattening failed, see $(GATE_WORK)/flatten.log"; exit 1; }; \
+	echo "gate-smoke: flattened in $$(( $$(date +%s) - start )) s"; start=$$(date +%s); \
+	verilator --main --exe --timing -Wno-fatal -Wno-lint -Wno-style -fno-dfg \
+	  --x-initial unique --x-assign unique --output-split 20000 --output-split-cfuncs 2000 \
+	  +incdir+rtl/include +incdir+dv/common +incdir+dv/top --top-module tb_top \
+	  -Mdir $(GATE_WORK)/smoke -CFLAGS -O1 -j $(or $(PDC_JOBS),3) --build \
+	  $(MACRO_F) $(GATE_WORK)/flat.v $(GATE_BENCH) > $(GATE_WORK)/smoke.build.log 2>&1 || \
+	  { echo "gate-smoke: verilator failed, see $(GATE_WORK)/smoke.build.log"; exit 1; }; \
+	echo "gate-smoke: built in $$(( $$(date +%s) - start )) s"; start=$$(date +%s); \
+	$(GATE_WORK)/smoke/Vtb_top +verilator+rand+reset+2 +verilator+seed+$(GATE_SEED) \
+	  +seed=$(GATE_SEED) +test=$(GATE_TEST) > $(GATE_WORK)/smoke.log 2>&1 || true; \
+	echo "gate-smoke: $(GATE_TEST) ran in $$(( $$(date +%s) - start )) s, log in $(GATE_WORK)/smoke.log"; \
+	tail -3 $(GATE_WORK)/smoke.log; \
+	grep -q "TEST PASSED" $(GATE_WORK)/smoke.log && \
+	  ! grep -q "TEST FAILED\|%Error\|Assertion failed" $(GATE_WORK)/smoke.log
+
 clean:
 	rm -rf build

@@ -33,5 +33,11 @@ export GDS_ALLOW_EMPTY  = fake.*
 # no adder map
 export ADDER_MAP_FILE :=
 
-export CORE_UTILIZATION = 40
-export PLACE_DENSITY    = 0.60
+# floorplan and placement
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY    ?= 0.60
+
+# Hold is repaired after clock tree synthesis and again after global route, against both
+# corners. We ask for 5 ps over zero because the repair sees global-route parasitics and the
+# signed-off figure comes from the extracted ones.
+export HOLD_SLACK_MARGIN = 5
