@@ -34,17 +34,39 @@ proc pdc_port_group {ports apb} {
   return $group
 }
 
+# Port delays are measured from the clock pin of one register of the unit, the first by name.
+# Once the clock tree is built, a port path then starts or ends at the latency of that tree,
+# as it does between two units of pdc_top, where the neighbour is a register on the same tree.
+# Measured from the clock port instead, a unit laid out alone sees its inputs arrive a whole
+# insertion delay (about 150 ps at BC) ahead of its own registers and macros, and hold repair
+# would pad every input for a path that does not exist in the chip. Before the tree is built
+# the clocks are ideal and the reference pin changes nothing.
+proc pdc_reference_pin {clock} {
+  set pins {}
+  if {[llength [get_ports -quiet $clock]] > 0} {
+    foreach pin [all_registers -clock $clock -clock_pins] {
+      lappend pins [get_full_name $pin]
+    }
+  }
+  return [lindex [lsort $pins] 0]
+}
+
 # port delays, 30 % of the period at most and 5 % at least
 foreach {clock period apb} [list clk $clk_period 0 pclk $pclk_period 1] {
   set inputs  [pdc_port_group [all_inputs] $apb]
   set outputs [pdc_port_group [all_outputs] $apb]
+  set reference {}
+  set reference_pin [pdc_reference_pin $clock]
+  if {$reference_pin ne ""} {
+    set reference [list -reference_pin [get_pins $reference_pin]]
+  }
   if {[llength $inputs] > 0} {
-    set_input_delay -max [expr {0.30 * $period}] -clock $clock $inputs
-    set_input_delay -min [expr {0.05 * $period}] -clock $clock $inputs
+    set_input_delay -max [expr {0.30 * $period}] -clock $clock {*}$reference $inputs
+    set_input_delay -min [expr {0.05 * $period}] -clock $clock {*}$reference $inputs
   }
   if {[llength $outputs] > 0} {
-    set_output_delay -max [expr {0.30 * $period}] -clock $clock $outputs
-    set_output_delay -min [expr {0.00 * $period}] -clock $clock $outputs
+    set_output_delay -max [expr {0.30 * $period}] -clock $clock {*}$reference $outputs
+    set_output_delay -min [expr {0.00 * $period}] -clock $clock {*}$reference $outputs
   }
 }
 
