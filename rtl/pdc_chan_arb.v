@@ -216,12 +216,17 @@ module pdc_chan_arb (
   assign arb_upd_gnt    = (arb_owner == OWN_UPDATE);
   assign arb_pwr_gnt    = (arb_owner == OWN_POWER);
   assign pseq_gnt       = (arb_owner == OWN_MAINT);
-  assign own_traffic    = (arb_owner == OWN_TRAFFIC) && ch_init_done && !gseq_stop;
   assign arb_close_sent = seq_cmd_ready && (arb_owner == OWN_CLOSE);
+
+  // Traffic and refresh wait for the exit spacing below as well. The timing engine counts TXSR
+  // with the set in force at the SRX, so a TIMING_LOAD that lands inside that window and
+  // lengthens TXSR would otherwise let the first access out early.
+  assign own_traffic    = (arb_owner == OWN_TRAFFIC) && ch_init_done && !gseq_stop && arb_xsr_ok;
 
   // Refresh stops while the channel is ready for a pending global sequence, because catching
   // up further only delays the handover. It resumes if the debt outgrows the room again.
-  assign own_refresh    = (arb_owner == OWN_TRAFFIC) && ch_init_done && !(gseq_req && arb_gfree_q);
+  assign own_refresh    = (arb_owner == OWN_TRAFFIC) && ch_init_done && !(gseq_req && arb_gfree_q)
+                       && arb_xsr_ok;
   assign ch_drained     = !dfi_inflight && !sch_pipe_busy;
 
   // Exit spacing across a timing load. The timing engine times TXSR with the set that was

@@ -627,6 +627,7 @@ module pdc_channel (
     .cfg                 (cfg),
     .tim                 (tim),
     .ch_init_done        (ch_init_done),
+    .dram_reset_n        (ch_dram_reset_n),
     .sched_idle          (sched_idle),
     .adm_pending         (adm_pending),
     .rdq_count           (rdq_count),

@@ -39,6 +39,7 @@ module pdc_freq_chg (
     output wire [1:0] dfi_init_start,
     output wire [1:0] dfi_frequency,
     input  wire [1:0] dfi_init_complete,
+    input  wire [1:0] dfi_reset_n,
 
     // active timing load
     output wire       tim_load,
@@ -76,6 +77,7 @@ module pdc_freq_chg (
   reg         f_req;
   reg         f_own;
   reg  [ 1:0] f_awake;
+  reg  [ 1:0] f_reset_seen;
   reg  [ 1:0] f_cmd_valid;
   reg  [ 4:0] f_cmd_op;
   reg         f_list_start;
@@ -120,6 +122,7 @@ module pdc_freq_chg (
       f_req           <= 1'b0;
       f_own           <= 1'b0;
       f_awake         <= 2'b00;
+      f_reset_seen    <= 2'b00;
       f_cmd_valid     <= 2'b00;
       f_cmd_op        <= PDC_OP_NOP;
       f_list_start    <= 1'b0;
@@ -139,6 +142,11 @@ module pdc_freq_chg (
       f_err_q      <= 1'b0;
       f_timeout_q  <= 1'b0;
       f_cmd_valid  <= f_cmd_valid & ~gseq_cmd_ready;
+
+      // A reset pulse from the MR list leaves that device uninitialized, not in self-refresh
+      if (f_own) begin
+        f_reset_seen <= f_reset_seen | ~dfi_reset_n;
+      end
 
       if (freq_req && f_accept) begin
         f_pending <= 1'b1;
@@ -160,9 +168,10 @@ module pdc_freq_chg (
         // the debt leaves room for the sequence.
         F_REQ: begin
           if ((&arb_gfree) && (&ch_drained)) begin
-            f_own   <= 1'b1;
-            f_awake <= ch_awake;
-            f_state <= F_PREAB;
+            f_own        <= 1'b1;
+            f_awake      <= ch_awake;
+            f_reset_seen <= 2'b00;
+            f_state      <= F_PREAB;
           end
         end
 
@@ -215,7 +224,7 @@ module pdc_freq_chg (
 
         F_LOAD: begin
           f_current   <= f_target;
-          f_cmd_valid <= 2'b11;
+          f_cmd_valid <= ~f_reset_seen;
           f_cmd_op    <= PDC_OP_SRX;
           f_state     <= F_SRX;
         end

@@ -363,7 +363,10 @@ module pdc_maint (
             end
             PDC_CL_TYPE_RESET_PIN: begin
               l_reset_n <= l_entry[PDC_CL_VALUE_LSB];
-              l_state   <= L_NEXT;
+              if (!l_entry[PDC_CL_VALUE_LSB]) begin
+                l_pin_hold <= 1'b1;
+              end
+              l_state <= L_NEXT;
             end
             default: begin
               l_err_code <= ERR_TYPE;
@@ -439,8 +442,9 @@ module pdc_maint (
           l_state <= L_FETCH;
         end
 
-        // A list that leaves the reset pin low keeps traffic and refresh off the channels
-        // until a later list ends cleanly with the pin high.
+        // A reset pulse keeps traffic and refresh off the channels until the list that raised
+        // the pin again has ended, so the refresh debt restarts at zero from this END. A list
+        // that leaves the pin low holds them until a later list ends with it high.
         L_END: begin
           case (l_mode)
             MODE_INIT: begin
@@ -459,7 +463,8 @@ module pdc_maint (
               rebase       <= 2'b11;
             end
             default: begin
-              sp_done_q <= 1'b1;
+              l_pin_hold <= !l_reset_n;
+              sp_done_q  <= 1'b1;
             end
           endcase
           l_own   <= 1'b0;
@@ -621,6 +626,7 @@ module pdc_maint (
       reg  [15:0] p_osc;
       reg  [15:0] p_base;
       reg         p_base_ok;
+      reg         p_run_stale;
       reg         zq_due;
       reg         mr4_due;
       reg         osc_due;
@@ -684,6 +690,7 @@ module pdc_maint (
           p_osc       <= 16'd0;
           p_base      <= 16'd0;
           p_base_ok   <= 1'b0;
+          p_run_stale <= 1'b0;
           zq_due      <= 1'b0;
           mr4_due     <= 1'b0;
           osc_due     <= 1'b0;
@@ -709,8 +716,11 @@ module pdc_maint (
             osc_due <= osc_due || osc_tick;
           end
 
+          // A run that a list interrupts counted partly before the training, so it is
+          // dropped, and the first run that starts afterwards sets the new baseline.
           if (rebase[gc]) begin
-            p_base_ok <= 1'b0;
+            p_base_ok   <= 1'b0;
+            p_run_stale <= (p_task == TASK_OSC) && ((p_state == P_WAIT) || p_phase);
           end
 
           // readout bytes come back in command order, MR35 first
@@ -729,9 +739,10 @@ module pdc_maint (
 
           case (p_state)
             P_IDLE: begin
-              p_phase <= 1'b0;
-              p_step  <= 2'd0;
-              p_got   <= 1'b0;
+              p_phase     <= 1'b0;
+              p_step      <= 2'd0;
+              p_got       <= 1'b0;
+              p_run_stale <= 1'b0;
               if (run_ok && zq_due) begin
                 zq_due  <= 1'b0;
                 p_task  <= TASK_ZQ;
@@ -814,7 +825,9 @@ module pdc_maint (
             end
 
             P_CHECK: begin
-              if (!p_base_ok) begin
+              if (p_run_stale) begin
+                p_run_stale <= 1'b0;
+              end else if (!p_base_ok) begin
                 p_base    <= p_osc;
                 p_base_ok <= 1'b1;
               end else if (drift > osc_thresh) begin

@@ -12,6 +12,7 @@ module pdc_power #(
   cfg,
   tim,
   ch_init_done,
+  dram_reset_n,
   sched_idle,
   adm_pending,
   rdq_count,
@@ -86,6 +87,7 @@ module pdc_power #(
 
   // channel state
   input                         ch_init_done;
+  input                         dram_reset_n;
   input                         sched_idle;
   input                         adm_pending;
   input  [RC-1:0]               rdq_count;
@@ -419,12 +421,22 @@ module pdc_power #(
         end
 
         // A frequency change takes over a settled self-refresh and leaves the device awake.
+        // A device under the reset pin is in no low-power state, so we drop ours without an
+        // exit command once the clock runs and the lp handshake is released.
         P_RESIDENT: begin
           if (gseq_own) begin
             pwr_state <= P_ACTIVE;
             pwr_dev   <= DEV_ACTIVE;
           end else if (upd_hold || (pwr_hold != 18'd0)) begin
             pwr_state <= P_RESIDENT;
+          end else if (!dram_reset_n) begin
+            if (pwr_clk_stopped || (pwr_dev == DEV_DS)) begin
+              pwr_state    <= P_LP_RELEASE;
+              pwr_lp_req_q <= 1'b0;
+            end else begin
+              pwr_state <= P_ACTIVE;
+              pwr_dev   <= DEV_ACTIVE;
+            end
           end else if (exit_needed) begin
             pwr_reenter <= !wake && allowed_now && (pwr_dev == DEV_PD);
             if (pwr_clk_stopped || (pwr_dev == DEV_DS)) begin
@@ -469,6 +481,9 @@ module pdc_power #(
               pwr_clk_stopped   <= 1'b0;
               pwr_clk_disable_q <= 1'b0;
               pwr_timer         <= SETTLE_CYCLES;
+            end else if (!dram_reset_n) begin
+              pwr_state <= P_RESIDENT;
+              pwr_dev   <= DEV_SR;
             end else begin
               pwr_state <= P_DSX;
             end

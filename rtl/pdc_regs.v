@@ -206,13 +206,41 @@ module pdc_regs (
   // configuration words
   reg  [1279:0] cfg_q;
 
+  // Refresh settings that could leave a global sequence waiting for refresh room forever are
+  // refused as a whole write. Each of the two words is checked against the other as it is held.
+  wire          wr_ref_ctrl = wr_en && (reg_addr[11:2] == PDC_REG_REF_CTRL[11:2]);
+  wire          wr_ref_ctrl2 = wr_en && (reg_addr[11:2] == PDC_REG_REF_CTRL2[11:2]);
+  wire          ref_en_new = wr_ref_ctrl ? reg_wdata[PDC_REF_CTRL_EN_LSB]
+                                         : cfg_q[PDC_CFG_REF_CTRL_EN_LSB];
+  wire          ref_pb_en_new = wr_ref_ctrl ? reg_wdata[PDC_REF_CTRL_PB_EN_LSB]
+                                            : cfg_q[PDC_CFG_REF_CTRL_PB_EN_LSB];
+  wire [7:0]    ref_postpone_new =
+      wr_ref_ctrl ? reg_wdata[PDC_REF_CTRL_POSTPONE_MSB:PDC_REF_CTRL_POSTPONE_LSB]
+                  : cfg_q[PDC_CFG_REF_CTRL_POSTPONE_MSB:PDC_CFG_REF_CTRL_POSTPONE_LSB];
+  wire [7:0]    ref_pullin_new =
+      wr_ref_ctrl ? reg_wdata[PDC_REF_CTRL_PULLIN_MSB:PDC_REF_CTRL_PULLIN_LSB]
+                  : cfg_q[PDC_CFG_REF_CTRL_PULLIN_MSB:PDC_CFG_REF_CTRL_PULLIN_LSB];
+  wire [7:0]    ref_urgent_new =
+      wr_ref_ctrl2 ? reg_wdata[PDC_REF_CTRL2_URGENT_MSB:PDC_REF_CTRL2_URGENT_LSB]
+                   : cfg_q[PDC_CFG_REF_CTRL2_URGENT_MSB:PDC_CFG_REF_CTRL2_URGENT_LSB];
+  wire [7:0]    ref_seq_debt_new =
+      wr_ref_ctrl2 ? reg_wdata[PDC_REF_CTRL2_SEQ_DEBT_MSB:PDC_REF_CTRL2_SEQ_DEBT_LSB]
+                   : cfg_q[PDC_CFG_REF_CTRL2_SEQ_DEBT_MSB:PDC_CFG_REF_CTRL2_SEQ_DEBT_LSB];
+  wire          ref_room_short = {1'b0, ref_seq_debt_new}
+                               > {1'b0, ref_postpone_new} + {1'b0, ref_pullin_new};
+  wire          ref_ab_stall = !ref_pb_en_new
+                            && ({1'b0, ref_urgent_new} + {1'b0, ref_seq_debt_new}
+                                > {1'b0, ref_postpone_new});
+  wire          ref_cfg_bad = ref_en_new && (ref_room_short || ref_ab_stall);
+  wire          ref_write_refused = (wr_ref_ctrl || wr_ref_ctrl2) && ref_cfg_bad;
+
   genvar gw;
   generate
     for (gw = 0; gw < PDC_CFG_WORDS; gw = gw + 1) begin : g_cfg
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           cfg_q[gw*32+:32] <= CFG_RESET[gw*32+:32];
-        end else if (wr_en && hit_cfg && (cfg_idx == gw)) begin
+        end else if (wr_en && hit_cfg && (cfg_idx == gw) && !ref_write_refused) begin
           cfg_q[gw*32+:32] <= reg_wdata & CFG_MASK[gw*32+:32];
         end
       end
@@ -348,21 +376,25 @@ module pdc_regs (
                         | ({31'd0, ctrl_sr_req_q} << PDC_CTRL_SR_REQ_LSB);
 
   // interrupts
+  reg             cfg_err_q;
   reg [INT_W-1:0] int_status;
   reg [INT_W-1:0] int_enable;
   reg irq_q;
 
   // An event in the cycle of a clearing write wins, so no event is lost.
   wire [INT_W-1:0] int_clear = wr_int ? reg_wdata[INT_W-1:0] : {INT_W{1'b0}};
-  wire [INT_W-1:0] int_status_next = (int_status & ~int_clear) | int_event;
+  wire [INT_W-1:0] int_event_all = {cfg_err_q, int_event};
+  wire [INT_W-1:0] int_status_next = (int_status & ~int_clear) | int_event_all;
   wire [INT_W-1:0] int_enable_next = wr_int_en ? reg_wdata[INT_W-1:0] : int_enable;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      cfg_err_q  <= 1'b0;
       int_status <= {INT_W{1'b0}};
       int_enable <= {INT_W{1'b0}};
       irq_q      <= 1'b0;
     end else begin
+      cfg_err_q  <= ref_write_refused;
       int_status <= int_status_next;
       int_enable <= int_enable_next;
       irq_q      <= |(int_status_next & int_enable_next);

@@ -4,10 +4,12 @@ module pdc_regs_chk (
     input logic        rst_n,
     input logic        reg_req,
     input logic        reg_ack,
-    input logic [12:0] int_status,
-    input logic [12:0] int_enable,
-    input logic [12:0] int_event,
+    input logic [13:0] int_status,
+    input logic [13:0] int_enable,
+    input logic [13:0] int_event,
     input logic        irq,
+    input logic        ref_write_refused,
+    input logic [63:0] ref_words,
     input logic        load_pending,
     input logic [ 1:0] ch_idle
 );
@@ -32,6 +34,10 @@ module pdc_regs_chk (
   )))
   else $error("interrupt event lost");
 
+  a_refused_write_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) ref_write_refused |=> $stable(ref_words))
+  else $error("refused refresh setting written");
+
   a_load_waits_idle :
   assert property (@(posedge clk) disable iff (!rst_n) load_pending && !(&ch_idle) |=> load_pending)
   else $error("TIMING_LOAD done while a channel is busy");
@@ -45,8 +51,10 @@ bind pdc_regs pdc_regs_chk u_pdc_regs_chk (
     .reg_ack     (reg_ack),
     .int_status  (int_status),
     .int_enable  (int_enable),
-    .int_event   (int_event),
+    .int_event   (int_event_all),
     .irq         (irq),
+    .ref_write_refused(ref_write_refused),
+    .ref_words   (cfg_q[PDC_CFG_REF_CTRL_EN_LSB+:64]),
     .load_pending(load_pending),
     .ch_idle     (ch_idle)
 );

@@ -318,6 +318,7 @@ package pdc_maint_pkg;
     bit [7:0] mrr_seen_data[2][$];
     bit [7:0] mrr_seen_ma[2][$];
     bit [2:0] mr4_seen[2][$];
+    longint osc_start_seen = -1;
 
     function new(virtual pdc_maint_if vif, string name);
       this.vif = vif;
@@ -904,6 +905,135 @@ package pdc_maint_pkg;
       end
     endtask
 
+    // Completed oscillator readouts of channel c so far: its periodic MRRs of MR36
+    function int osc_readouts(int c);
+      int n = 0;
+      foreach (ch[c].log[i]) begin
+        if (ch[c].log[i].periodic && ch[c].log[i].op == OP_MRR && ch[c].log[i].arg[15:8] == 8'd36)
+          n++;
+      end
+      return n;
+    endfunction
+
+    // Waits until both channels have read out n more times and the data is back.
+    task wait_readouts(int n, string what);
+      int target[2];
+      int waited = 0;
+      for (int c = 0; c < 2; c++) target[c] = osc_readouts(c) + n;
+      while ((osc_readouts(0) < target[0] || osc_readouts(1) < target[1]) && waited < 20000) begin
+        @(negedge vif.clk);
+        waited++;
+      end
+      mlog::check(waited < 20000, {what, ": oscillator readouts did not come"});
+      repeat (40) @(negedge vif.clk);
+    endtask
+
+    // The drift baseline is the first readout after training, and periodic readouts never move
+    // it. Channel 1 drifts in steps below the threshold, channel 0 stays put.
+    task test_osc_baseline();
+      int before[2];
+      int retrain_before;
+      longint start_cycle;
+      longint train_cycle;
+      bit ok;
+
+      model.mem[0]  = e_reset_pin(1);
+      model.mem[1]  = e_end();
+      model.mem[40] = e_train();
+      model.mem[41] = e_end();
+      set_list(12'h0B0, 40, 2);
+      vif.tim[336+:16] = 16'd400;
+      set_cfg(12'h09C, {15'd0, 1'b0, 16'd100});
+      for (int c = 0; c < 2; c++) ch[c].osc_count = 16'h1000;
+      run_list(0, 2, "init before oscillator readouts");
+      for (int c = 0; c < 2; c++) ch[c].log.delete();
+      set_cfg(12'h098, 900);
+
+      // baseline, then +60 and +120 on channel 1: only the second step passes the threshold
+      wait_readouts(1, "baseline");
+      ch[1].osc_count = 16'h1000 + 16'd60;
+      wait_readouts(1, "first step");
+      mlog::check(drift_events[1] == 0, "drift flagged 60 counts from the baseline");
+      ch[1].osc_count = 16'h1000 + 16'd120;
+      wait_readouts(1, "second step");
+      mlog::check(drift_events[1] == 1, $sformatf(
+                  "%0d drift events 120 counts from the baseline, 60 from the last readout",
+                  drift_events[1]));
+      wait_readouts(1, "steady");
+      mlog::check(drift_events[1] == 2, "a periodic readout moved the baseline");
+      mlog::check(drift_events[0] == 0, "drift flagged on channel 0");
+
+      // Retraining while a run is under way: that run is dropped, and the next one is the new
+      // baseline. Its count is far from both the old baseline and the interrupted run.
+      before = drift_events;
+      retrain_before = retrain_events;
+      start_cycle = -1;
+      foreach (ch[1].log[i]) begin
+        if (ch[1].log[i].periodic && ch[1].log[i].op == OP_MPC &&
+            ch[1].log[i].arg[7:0] == MPC_OSC_START)
+          osc_start_seen = ch[1].log[i].cycle;
+      end
+      while (start_cycle < 0) begin
+        @(negedge vif.clk);
+        foreach (ch[1].log[i]) begin
+          if (ch[1].log[i].periodic && ch[1].log[i].op == OP_MPC &&
+              ch[1].log[i].arg[7:0] == MPC_OSC_START && ch[1].log[i].cycle > osc_start_seen)
+            start_cycle = ch[1].log[i].cycle;
+        end
+      end
+      osc_start_seen = start_cycle;
+      for (int c = 0; c < 2; c++) ch[c].osc_count = 16'h2000;
+      @(negedge vif.clk);
+      vif.retrain_req = 1;
+      @(negedge vif.clk);
+      vif.retrain_req = 0;
+      while (retrain_events == retrain_before) @(negedge vif.clk);
+      train_cycle = ch[1].cycle;
+      wait_readouts(1, "interrupted run");
+      mlog::check(ch[1].trainings >= 1, "no training in the retraining list");
+      for (int c = 0; c < 2; c++) ch[c].osc_count = 16'h1000;
+      wait_readouts(1, "new baseline");
+      for (int c = 0; c < 2; c++) ch[c].osc_count = 16'h1000 + 16'd60;
+      wait_readouts(2, "after the new baseline");
+      for (int c = 0; c < 2; c++) begin
+        mlog::check(drift_events[c] == before[c], $sformatf(
+                    "ch%0d %0d drift events after retraining", c, drift_events[c] - before[c]));
+      end
+      mlog::check(start_cycle < train_cycle, "the retraining did not interrupt a run");
+      set_cfg(12'h098, 0);
+      wait_idle(5000, ok);
+      mlog::check(ok, "sequencer not idle at the end");
+    endtask
+
+    // A reset pulse inside a retraining list holds the channels until that list has ended.
+    task test_reset_pulse();
+      bit held_mid = 1;
+      bit ok;
+      model.mem[0]  = e_reset_pin(1);
+      model.mem[1]  = e_end();
+      run_list(0, 2, "init before the pulse");
+      model.mem[10] = e_reset_pin(0);
+      model.mem[11] = e_wait(20);
+      model.mem[12] = e_reset_pin(1);
+      model.mem[13] = e_wait(200);
+      model.mem[14] = e_end();
+      set_list(12'h0B0, 10, 5);
+      foreach (model.mem[i]) vif.list_mem[i] = model.mem[i];
+      @(negedge vif.clk);
+      vif.retrain_req = 1;
+      @(negedge vif.clk);
+      vif.retrain_req = 0;
+      while (vif.dfi_reset_n != 2'b00) @(negedge vif.clk);
+      while (vif.dfi_reset_n != 2'b11) @(negedge vif.clk);
+      while (vif.list_busy) begin
+        if (vif.ch_run != 2'b00) held_mid = 0;
+        @(negedge vif.clk);
+      end
+      mlog::check(held_mid, "channels run between the rise of the pin and the END of its list");
+      wait_idle(5000, ok);
+      mlog::check(ok && vif.ch_run == 2'b11, "channels not running after the list");
+    endtask
+
     // A list that leaves dfi_reset_n low holds the channels until a clean list
     task test_reset_hold();
       model.mem[0] = e_reset_pin(1);
@@ -1070,6 +1200,8 @@ package pdc_maint_pkg;
         "maint_reset_hold": test_reset_hold();
         "maint_reset_idle": test_reset_idle();
         "maint_mr4_pulse": test_mr4_pulse();
+        "maint_osc_baseline": test_osc_baseline();
+        "maint_reset_pulse": test_reset_pulse();
         default: mlog::check(0, {"unknown test ", name});
       endcase
       mlog::finish();

@@ -120,6 +120,7 @@ module pdc_maint_tb;
       .dfi_init_start   (fc_init_start),
       .dfi_frequency    (fc_frequency),
       .dfi_init_complete(vif.dfi_init_complete),
+      .dfi_reset_n      (vif.dfi_reset_n),
       .tim_load         (vif.tim_load),
       .tim_bank         (vif.tim_bank),
       .cur_setpoint     (vif.cur_setpoint),

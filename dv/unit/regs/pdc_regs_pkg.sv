@@ -54,8 +54,8 @@ package pdc_regs_pkg;
     bit [ 1:0] freq_target;
     bit        deep_sleep;
     bit        sr_req;
-    bit [12:0] int_status;
-    bit [12:0] int_enable;
+    bit [13:0] int_status;
+    bit [13:0] int_enable;
     bit [31:0] mrr            [ 2];
     bit        load_pending;
     bit [ 1:0] load_bank;
@@ -173,8 +173,8 @@ package pdc_regs_pkg;
           cur_setpoint,
           ch_init_done
         };
-        K_INT_STATUS: return {19'd0, int_status};
-        K_INT_ENABLE: return {19'd0, int_enable};
+        K_INT_STATUS: return {18'd0, int_status};
+        K_INT_ENABLE: return {18'd0, int_enable};
         K_MRR: return mrr[addr[3]];
         K_LIST_STATUS: return {20'd0, list_err_code, 2'b00, list_pc};
         K_CFG: return cfg_value[addr];
@@ -208,13 +208,31 @@ package pdc_regs_pkg;
             load_bank    = data[3:2];
           end
         end
-        K_INT_STATUS: int_status &= ~data[12:0];
-        K_INT_ENABLE: int_enable = data[12:0];
-        K_CFG:        cfg_value[addr] = data & cfg_mask[addr];
+        K_INT_STATUS: int_status &= ~data[13:0];
+        K_INT_ENABLE: int_enable = data[13:0];
+        K_CFG: begin
+          if (refresh_refused(addr, data)) int_status[13] = 1'b1;
+          else cfg_value[addr] = data & cfg_mask[addr];
+        end
         K_TBANK:      tbank[addr[7:6]][addr[5:2]] = data & tim_mask(addr[5:2]);
         K_LIST:       cmd_list[addr[7:2]] = data;
         default:      ;
       endcase
+    endfunction
+
+    // With refresh enabled, a REF_CTRL or REF_CTRL2 write is refused when the sequence room
+    // SEQ_DEBT exceeds POSTPONE + PULLIN, or, in all-bank mode, URGENT + SEQ_DEBT exceeds POSTPONE.
+    function bit refresh_refused(bit [11:0] addr, bit [31:0] data);
+      bit [31:0] ctrl = (addr == 12'h070) ? data : cfg_value[12'h070];
+      bit [31:0] ctrl2 = (addr == 12'h074) ? data : cfg_value[12'h074];
+      int postpone = ctrl[15:8];
+      int pullin = ctrl[23:16];
+      int urgent = ctrl2[7:0];
+      int seq_debt = ctrl2[23:16];
+      if (addr != 12'h070 && addr != 12'h074) return 0;
+      if (!ctrl[0]) return 0;
+      if (seq_debt > postpone + pullin) return 1;
+      return !ctrl[1] && (urgent + seq_debt > postpone);
     endfunction
 
     // TIMING_LOAD copies once both channels are idle
