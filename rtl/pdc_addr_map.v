@@ -1,26 +1,21 @@
-// Granule address to channel, bank, row and column, and the capacity check of a burst
+`include "pdc_widths.vh"
+
+// Granule address to channel, bank, row and column, and the capacity check of a burst. The
+// channel bit is taken out of the address at MAP_CTRL.CH_BIT, and the bank-group and bank bits
+// are folded with the row bits selected by the hash masks.
 module pdc_addr_map (
-  cfg,
-  map_addr,
-  map_chk_addr,
-  map_ch,
-  map_bank,
-  map_row,
-  map_col,
-  map_chk_decerr
+    input  wire [`PDC_CFG_W-1:0]      cfg,
+    input  wire [`PDC_AXI_ADDR_W-1:0] map_addr,
+    input  wire [`PDC_AXI_ADDR_W-1:0] map_chk_addr,
+    output wire                       map_ch,
+    output wire [`PDC_BANK_W-1:0]     map_bank,
+    output wire [`PDC_ROW_W-1:0]      map_row,
+    output wire [`PDC_COL_W-1:0]      map_col,
+    output wire                       map_chk_decerr
 );
 
-`include "pdc_params.vh"
-`include "pdc_regmap.vh"
-
-  input  [PDC_CFG_W-1:0]      cfg;
-  input  [PDC_AXI_ADDR_W-1:0] map_addr;
-  input  [PDC_AXI_ADDR_W-1:0] map_chk_addr;
-  output                      map_ch;
-  output [PDC_BANK_W-1:0]     map_bank;
-  output [PDC_ROW_W-1:0]      map_row;
-  output [PDC_COL_W-1:0]      map_col;
-  output                      map_chk_decerr;
+  `include "pdc_params.vh"
+  `include "pdc_regmap.vh"
 
   wire [3:0]                  map_ch_bit;
   wire [4:0]                  map_ch_pos;

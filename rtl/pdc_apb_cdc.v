@@ -30,23 +30,23 @@ module pdc_apb_cdc (
     input  wire [`PDC_APB_DATA_W-1:0] reg_rdata
 );
 
-  wire        ctrl_rst_p_n;
-  wire        xfer_ack_p;
-  wire        xfer_req_c;
+  wire ctrl_rst_p_n;
+  wire xfer_ack_p;
+  wire xfer_req_c;
 
-  reg         xfer_req_p;
-  reg         xfer_write_p;
-  reg  [11:0] xfer_addr_p;
-  reg  [31:0] xfer_wdata_p;
+  reg                       xfer_req_p;
+  reg                       xfer_write_p;
+  reg [`PDC_APB_ADDR_W-1:0] xfer_addr_p;
+  reg [`PDC_APB_DATA_W-1:0] xfer_wdata_p;
 
-  reg         apb_pending;
-  reg         apb_ready;
-  reg         apb_slverr;
-  reg  [31:0] apb_rdata;
+  reg                       apb_pending;
+  reg                       apb_ready;
+  reg                       apb_slverr;
+  reg [`PDC_APB_DATA_W-1:0] apb_rdata;
 
-  reg         xfer_ack_c;
-  reg         xfer_busy_c;
-  reg  [31:0] xfer_rdata_c;
+  reg                       xfer_ack_c;
+  reg                       xfer_busy_c;
+  reg [`PDC_APB_DATA_W-1:0] xfer_rdata_c;
 
   // controller reset seen from pclk
   pdc_rst_sync u_ctrl_rst_sync (
@@ -111,7 +111,7 @@ module pdc_apb_cdc (
       apb_pending <= 1'b0;
       apb_ready   <= 1'b0;
       apb_slverr  <= 1'b0;
-      apb_rdata   <= 32'd0;
+      apb_rdata   <= {`PDC_APB_DATA_W{1'b0}};
     end else begin
       apb_ready  <= 1'b0;
       apb_slverr <= 1'b0;
@@ -123,12 +123,12 @@ module pdc_apb_cdc (
       if (apb_pending && xfer_done_p) begin
         apb_pending <= 1'b0;
         apb_ready   <= 1'b1;
-        apb_rdata   <= xfer_write_p ? 32'd0 : xfer_rdata_c;
+        apb_rdata   <= xfer_write_p ? {`PDC_APB_DATA_W{1'b0}} : xfer_rdata_c;
       end else if (apb_lost_error || apb_reset_error) begin
         apb_pending <= 1'b0;
         apb_ready   <= 1'b1;
         apb_slverr  <= 1'b1;
-        apb_rdata   <= 32'd0;
+        apb_rdata   <= {`PDC_APB_DATA_W{1'b0}};
       end
     end
   end
@@ -138,8 +138,8 @@ module pdc_apb_cdc (
     if (!ctrl_rst_p_n) begin
       xfer_req_p   <= 1'b0;
       xfer_write_p <= 1'b0;
-      xfer_addr_p  <= 12'd0;
-      xfer_wdata_p <= 32'd0;
+      xfer_addr_p  <= {`PDC_APB_ADDR_W{1'b0}};
+      xfer_wdata_p <= {`PDC_APB_DATA_W{1'b0}};
     end else if (xfer_start) begin
       xfer_req_p   <= 1'b1;
       xfer_write_p <= pwrite;
@@ -162,7 +162,7 @@ module pdc_apb_cdc (
     if (!rst_n) begin
       xfer_ack_c   <= 1'b0;
       xfer_busy_c  <= 1'b0;
-      xfer_rdata_c <= 32'd0;
+      xfer_rdata_c <= {`PDC_APB_DATA_W{1'b0}};
     end else begin
       if (xfer_req_c && !xfer_ack_c && !xfer_busy_c) begin
         xfer_busy_c <= 1'b1;

@@ -1,64 +1,66 @@
+`include "pdc_widths.vh"
+
 // Register file in clk. It holds the configuration words, three timing banks with the active
 // copy that the channels use, and the 64-entry command list, and it collects status and
 // interrupts from the sequencers and channels. Reads are answered two cycles after the request
 // so that the wide read multiplexers get a cycle of their own.
 module pdc_regs (
-    input wire clk,
-    input wire rst_n,
+    input  wire                                    clk,
+    input  wire                                    rst_n,
 
     // access from the APB crossing
-    input  wire        reg_req,
-    input  wire        reg_write,
-    input  wire [11:0] reg_addr,
-    input  wire [31:0] reg_wdata,
-    output wire        reg_ack,
-    output wire [31:0] reg_rdata,
+    input  wire                                    reg_req,
+    input  wire                                    reg_write,
+    input  wire [`PDC_APB_ADDR_W-1:0]              reg_addr,
+    input  wire [`PDC_APB_DATA_W-1:0]              reg_wdata,
+    output wire                                    reg_ack,
+    output wire [`PDC_APB_DATA_W-1:0]              reg_rdata,
 
     // configuration to the units
-    output wire [1279:0] cfg,
-    output wire [ 351:0] tim,
+    output wire [`PDC_CFG_W-1:0]                   cfg,
+    output wire [`PDC_TV_W-1:0]                    tim,
 
     // command list read port
-    input  wire [ 5:0] list_addr,
-    output wire [31:0] list_data,
+    input  wire [`PDC_LIST_IDX_W-1:0]              list_addr,
+    output wire [`PDC_LIST_ENTRY_W-1:0]            list_data,
 
     // CTRL requests
-    output wire       ctrl_init_start,
-    output wire       ctrl_freq_req,
-    output wire [1:0] ctrl_freq_target,
-    output wire       ctrl_retrain_req,
-    output wire       ctrl_deep_sleep,
-    output wire       ctrl_sr_req,
+    output wire                                    ctrl_init_start,
+    output wire                                    ctrl_freq_req,
+    output wire [`PDC_FREQ_W-1:0]                  ctrl_freq_target,
+    output wire                                    ctrl_retrain_req,
+    output wire                                    ctrl_deep_sleep,
+    output wire                                    ctrl_sr_req,
 
     // active timing loads
-    input wire       maint_tim_load,
-    input wire       fc_tim_load,
-    input wire [1:0] fc_tim_bank,
+    input  wire                                    maint_tim_load,
+    input  wire                                    fc_tim_load,
+    input  wire [`PDC_FREQ_W-1:0]                  fc_tim_bank,
 
     // status
-    input wire [1:0] ch_idle,
-    input wire [1:0] ch_init_done,
-    input wire [1:0] cur_setpoint,
-    input wire       list_busy,
-    input wire       freq_busy,
-    input wire       ch_blocked,
-    input wire [7:0] ch_pwr_state,
-    input wire [5:0] list_pc,
-    input wire [3:0] list_err_code,
+    input  wire [`PDC_NUM_CH-1:0]                  ch_idle,
+    input  wire [`PDC_NUM_CH-1:0]                  ch_init_done,
+    input  wire [`PDC_FREQ_W-1:0]                  cur_setpoint,
+    input  wire                                    list_busy,
+    input  wire                                    freq_busy,
+    input  wire                                    ch_blocked,
+    input  wire [`PDC_NUM_CH*`PDC_PWR_STATE_W-1:0] ch_pwr_state,
+    input  wire [`PDC_LIST_IDX_W-1:0]              list_pc,
+    input  wire [`PDC_LIST_ERR_W-1:0]              list_err_code,
 
-    // interrupt events, one pulse per INT_STATUS bit
-    input  wire [12:0] int_event,
-    output wire        irq,
+    // interrupt events, one pulse per INT_STATUS bit below CFG_ERR
+    input  wire [`PDC_INT_EVENT_W-1:0]             int_event,
+    output wire                                    irq,
 
     // mode-register reads of the command list
-    input wire [ 1:0] mrr_valid,
-    input wire [15:0] mrr_ma,
-    input wire [15:0] mrr_data
+    input  wire [`PDC_NUM_CH-1:0]                  mrr_valid,
+    input  wire [`PDC_NUM_CH*`PDC_MR_ADDR_W-1:0]   mrr_ma,
+    input  wire [`PDC_NUM_CH*`PDC_MRR_DATA_W-1:0]  mrr_data
 );
 
   `include "pdc_regmap.vh"
 
-  localparam integer TW = PDC_TV_W;
+  localparam integer TIM_W = PDC_TV_W;
   localparam integer INT_W = PDC_INT_ENABLE_MASK_MSB + 1;
   localparam [9:0] CFG_FIRST_WORD = PDC_REG_MAP_CTRL[11:2];
   localparam [9:0] CFG_WORDS = PDC_CFG_WORDS[9:0];
@@ -204,7 +206,7 @@ module pdc_regs (
   wire          wr_int_en = wr_en && (reg_addr[11:2] == PDC_REG_INT_ENABLE[11:2]);
 
   // configuration words
-  reg  [1279:0] cfg_q;
+  reg  [PDC_CFG_W-1:0] cfg_q;
 
   // Refresh settings that could leave a global sequence waiting for refresh room forever are
   // refused as a whole write. Each of the two words is checked against the other as it is held.
@@ -250,8 +252,8 @@ module pdc_regs (
   assign cfg = cfg_q;
 
   // timing banks
-  reg [3*TW-1:0] tbank_q;
-  reg [  TW-1:0] tactive_q;
+  reg [3*TIM_W-1:0] tbank_q;
+  reg [  TIM_W-1:0] tactive_q;
   reg            load_pending;
   reg [     1:0] load_bank;
 
@@ -261,9 +263,9 @@ module pdc_regs (
       for (gw = 0; gw < PDC_TIMING_WORDS; gw = gw + 1) begin : g_word
         always @(posedge clk or negedge rst_n) begin
           if (!rst_n) begin
-            tbank_q[gb*TW+gw*32+:32] <= 32'd0;
+            tbank_q[gb*TIM_W+gw*32+:32] <= 32'd0;
           end else if (wr_en && hit_tim && (tim_bank == gb) && (tim_word == gw)) begin
-            tbank_q[gb*TW+gw*32+:32] <= reg_wdata & tim_mask(gw);
+            tbank_q[gb*TIM_W+gw*32+:32] <= reg_wdata & tim_mask(gw);
           end
         end
       end
@@ -271,34 +273,34 @@ module pdc_regs (
   endgenerate
 
   // Bank 3 is TACTIVE itself, so a load from it leaves the active set unchanged.
-  function [TW-1:0] bank_select;
+  function [TIM_W-1:0] bank_select;
     input [1:0] bank;
-    input [3*TW-1:0] banks;
-    input [TW-1:0] active;
+    input [3*TIM_W-1:0] banks;
+    input [TIM_W-1:0] active;
     begin
       case (bank)
-        2'd0:    bank_select = banks[0 +: TW];
-        2'd1:    bank_select = banks[TW +: TW];
-        2'd2:    bank_select = banks[2*TW +: TW];
+        2'd0:    bank_select = banks[0 +: TIM_W];
+        2'd1:    bank_select = banks[TIM_W +: TIM_W];
+        2'd2:    bank_select = banks[2*TIM_W +: TIM_W];
         default: bank_select = active;
       endcase
     end
   endfunction
 
   wire          both_idle = &ch_idle;
-  wire [TW-1:0] fc_set = bank_select(fc_tim_bank, tbank_q, tactive_q);
-  wire [TW-1:0] selected_set = bank_select(load_bank, tbank_q, tactive_q);
+  wire [TIM_W-1:0] fc_set = bank_select(fc_tim_bank, tbank_q, tactive_q);
+  wire [TIM_W-1:0] selected_set = bank_select(load_bank, tbank_q, tactive_q);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tactive_q    <= {TW{1'b0}};
+      tactive_q    <= {TIM_W{1'b0}};
       load_pending <= 1'b0;
       load_bank    <= 2'd0;
     end else begin
       if (fc_tim_load) begin
         tactive_q <= fc_set;
       end else if (maint_tim_load) begin
-        tactive_q <= tbank_q[0+:TW];
+        tactive_q <= tbank_q[0+:TIM_W];
       end else if (load_pending && both_idle) begin
         tactive_q <= selected_set;
       end
@@ -315,7 +317,7 @@ module pdc_regs (
   assign tim = tactive_q;
 
   // command list
-  reg [64*32-1:0] list_q;
+  reg [PDC_CMD_LIST_DEPTH*32-1:0] list_q;
 
   genvar ge;
   generate
@@ -461,7 +463,7 @@ module pdc_regs (
     endcase
   end
 
-  wire [TW-1:0] tim_set = (tim_bank == 2'd3) ? tactive_q : tbank_q[tim_bank*TW+:TW];
+  wire [TIM_W-1:0] tim_set = (tim_bank == 2'd3) ? tactive_q : tbank_q[tim_bank*TIM_W+:TIM_W];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

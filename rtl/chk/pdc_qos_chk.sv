@@ -1,14 +1,16 @@
+`include "pdc_widths.vh"
+
 // Rules of pdc_qos
 module pdc_qos_chk (
-    input logic          clk,
-    input logic          rst_n,
-    input logic [1279:0] cfg,
-    input logic [   3:0] qos_over
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic [`PDC_CFG_W-1:0]     cfg,
+    input logic [`PDC_NUM_PORTS-1:0] qos_over
 );
 
   `include "pdc_regmap.vh"
 
-  logic [3:0] enabled;
+  logic [`PDC_NUM_PORTS-1:0] enabled;
 
   assign enabled = {
     cfg[PDC_CFG_QOS_REG3_EN_LSB],

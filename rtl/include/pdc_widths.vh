@@ -74,6 +74,15 @@
 `define PDC_MRR_DATA_W 8
 `define PDC_MR4_CODE_W 3
 
+// register file, command list and interrupt events
+`define PDC_LIST_DEPTH 64
+`define PDC_LIST_IDX_W 6
+`define PDC_LIST_ENTRY_W 32
+`define PDC_LIST_ERR_W 4
+`define PDC_MR_ADDR_W 8
+`define PDC_INT_EVENT_W 13
+`define PDC_ADMIT_AGE_W 12
+
 // index into a table of the given depth, one bit at least
 `define PDC_IDX_W(depth) (((depth) > 1) ? $clog2(depth) : 1)
 
