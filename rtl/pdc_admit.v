@@ -1,3 +1,5 @@
+`include "pdc_widths.vh"
+
 // Admission of one channel. Each port's read and write requests wait in holding registers,
 // and every cycle we pick at most one read and one write by class and round-robin (_s0). The
 // picked granules are compared with the queues and with each other at _s1, and at _s2 we turn
@@ -7,214 +9,135 @@ module pdc_admit #(
     parameter RDQ_DEPTH = 48,
     parameter WRQ_DEPTH = 32
 ) (
-    clk,
-    rst_n,
-    cfg,
-    ch_init_done,
-    qos_over,
-    wbf_fwd_afull,
-    ch_rd_valid,
-    ch_rd_ready,
-    ch_rd_bank,
-    ch_rd_row,
-    ch_rd_col,
-    ch_rd_slot,
-    ch_rd_urg,
-    ch_rd_disp,
-    ch_rd_done,
-    ch_wr_valid,
-    ch_wr_ready,
-    ch_wr_bank,
-    ch_wr_row,
-    ch_wr_col,
-    ch_wr_data,
-    ch_wr_strb,
-    ch_wr_urg,
-    ch_wr_done,
-    adm_pending,
-    rdq_alloc_vld,
-    rdq_alloc_norm,
-    rdq_alloc_idx,
-    adm_rd_take_s0,
-    wrq_alloc_vld,
-    wrq_alloc_idx,
-    adm_wr_take_s0,
-    adm_rd_valid_s1,
-    adm_rd_bank_s1,
-    adm_rd_row_s1,
-    adm_rd_col_s1,
-    adm_wr_valid_s1,
-    adm_wr_bank_s1,
-    adm_wr_row_s1,
-    adm_wr_col_s1,
-    rdq_lkp_wr_s2,
-    wrq_lkp_rd_s2,
-    wrq_lkp_rd_full_s2,
-    wrq_lkp_wr_s2,
-    adm_rd_valid_s2,
-    adm_rd_release_s2,
-    adm_rd_idx_s2,
-    adm_rd_bank_s2,
-    adm_rd_row_s2,
-    adm_rd_col_s2,
-    adm_rd_tag_s2,
-    adm_rd_urg_s2,
-    adm_rd_disp_s2,
-    adm_rd_age_s2,
-    adm_rd_dep_vld_s2,
-    adm_rd_dep_idx_s2,
-    adm_wr_valid_s2,
-    adm_wr_idx_s2,
-    adm_wr_bank_s2,
-    adm_wr_row_s2,
-    adm_wr_col_s2,
-    adm_wr_urg_s2,
-    adm_wr_full_s2,
-    adm_wr_age_s2,
-    adm_wr_dep_rd_s2,
-    adm_wr_dep_vld_s2,
-    adm_wr_dep_idx_s2,
-    adm_flush_valid_s2,
-    adm_flush_idx_s2,
-    adm_wb_we,
-    adm_wb_idx,
-    adm_wb_data,
-    adm_wb_strb,
-    adm_fwd_valid,
-    adm_fwd_idx,
-    adm_fwd_tag,
-    sch_rd_issue,
-    sch_wr_issue
+    input  wire                                  clk,
+    input  wire                                  rst_n,
+    input  wire [`PDC_CFG_W-1:0]                 cfg,
+    input  wire                                  ch_init_done,
+    input  wire [`PDC_NUM_PORTS-1:0]             qos_over,
+    input  wire [`PDC_NUM_PORTS-1:0]             wbf_fwd_afull,
+
+    // read requests
+    input  wire [`PDC_NUM_PORTS-1:0]             ch_rd_valid,
+    output wire [`PDC_NUM_PORTS-1:0]             ch_rd_ready,
+    input  wire [`PDC_NUM_PORTS*`PDC_BANK_W-1:0] ch_rd_bank,
+    input  wire [`PDC_NUM_PORTS*`PDC_ROW_W-1:0]  ch_rd_row,
+    input  wire [`PDC_NUM_PORTS*`PDC_COL_W-1:0]  ch_rd_col,
+    input  wire [`PDC_NUM_PORTS*`PDC_SLOT_W-1:0] ch_rd_slot,
+    input  wire [`PDC_NUM_PORTS*`PDC_URG_W-1:0]  ch_rd_urg,
+    input  wire [`PDC_NUM_PORTS-1:0]             ch_rd_disp,
+    output wire [`PDC_NUM_PORTS-1:0]             ch_rd_done,
+
+    // write requests
+    input  wire [`PDC_NUM_PORTS-1:0]             ch_wr_valid,
+    output wire [`PDC_NUM_PORTS-1:0]             ch_wr_ready,
+    input  wire [`PDC_NUM_PORTS*`PDC_BANK_W-1:0] ch_wr_bank,
+    input  wire [`PDC_NUM_PORTS*`PDC_ROW_W-1:0]  ch_wr_row,
+    input  wire [`PDC_NUM_PORTS*`PDC_COL_W-1:0]  ch_wr_col,
+    input  wire [`PDC_NUM_PORTS*`PDC_GRAN_W-1:0] ch_wr_data,
+    input  wire [`PDC_NUM_PORTS*`PDC_MASK_W-1:0] ch_wr_strb,
+    input  wire [`PDC_NUM_PORTS*`PDC_URG_W-1:0]  ch_wr_urg,
+    output wire [`PDC_NUM_PORTS-1:0]             ch_wr_done,
+    output wire                                  adm_pending,
+
+    // queue index allocation
+    input  wire                                  rdq_alloc_vld,
+    input  wire                                  rdq_alloc_norm,
+    input  wire [`PDC_IDX_W(RDQ_DEPTH)-1:0]      rdq_alloc_idx,
+    output wire                                  adm_rd_take_s0,
+    input  wire                                  wrq_alloc_vld,
+    input  wire [`PDC_IDX_W(WRQ_DEPTH)-1:0]      wrq_alloc_idx,
+    output wire                                  adm_wr_take_s0,
+
+    // lookup keys
+    output wire                                  adm_rd_valid_s1,
+    output wire [`PDC_BANK_W-1:0]                adm_rd_bank_s1,
+    output wire [`PDC_ROW_W-1:0]                 adm_rd_row_s1,
+    output wire [`PDC_COL_W-1:0]                 adm_rd_col_s1,
+    output wire                                  adm_wr_valid_s1,
+    output wire [`PDC_BANK_W-1:0]                adm_wr_bank_s1,
+    output wire [`PDC_ROW_W-1:0]                 adm_wr_row_s1,
+    output wire [`PDC_COL_W-1:0]                 adm_wr_col_s1,
+
+    // lookup results
+    input  wire [RDQ_DEPTH-1:0]                  rdq_lkp_wr_s2,
+    input  wire [WRQ_DEPTH-1:0]                  wrq_lkp_rd_s2,
+    input  wire                                  wrq_lkp_rd_full_s2,
+    input  wire [WRQ_DEPTH-1:0]                  wrq_lkp_wr_s2,
+
+    // read queue write
+    output wire                                  adm_rd_valid_s2,
+    output wire                                  adm_rd_release_s2,
+    output wire [`PDC_IDX_W(RDQ_DEPTH)-1:0]      adm_rd_idx_s2,
+    output wire [`PDC_BANK_W-1:0]                adm_rd_bank_s2,
+    output wire [`PDC_ROW_W-1:0]                 adm_rd_row_s2,
+    output wire [`PDC_COL_W-1:0]                 adm_rd_col_s2,
+    output wire [(`PDC_PORT_W+`PDC_SLOT_W)-1:0]  adm_rd_tag_s2,
+    output wire [`PDC_URG_W-1:0]                 adm_rd_urg_s2,
+    output wire                                  adm_rd_disp_s2,
+    output wire [`PDC_AGE_W-1:0]                 adm_rd_age_s2,
+    output wire                                  adm_rd_dep_vld_s2,
+    output wire [`PDC_IDX_W(WRQ_DEPTH)-1:0]      adm_rd_dep_idx_s2,
+
+    // write queue write
+    output wire                                  adm_wr_valid_s2,
+    output wire [`PDC_IDX_W(WRQ_DEPTH)-1:0]      adm_wr_idx_s2,
+    output wire [`PDC_BANK_W-1:0]                adm_wr_bank_s2,
+    output wire [`PDC_ROW_W-1:0]                 adm_wr_row_s2,
+    output wire [`PDC_COL_W-1:0]                 adm_wr_col_s2,
+    output wire [`PDC_URG_W-1:0]                 adm_wr_urg_s2,
+    output wire                                  adm_wr_full_s2,
+    output wire [`PDC_AGE_W-1:0]                 adm_wr_age_s2,
+    output wire [RDQ_DEPTH-1:0]                  adm_wr_dep_rd_s2,
+    output wire                                  adm_wr_dep_vld_s2,
+    output wire [`PDC_IDX_W(WRQ_DEPTH)-1:0]      adm_wr_dep_idx_s2,
+    output wire                                  adm_flush_valid_s2,
+    output wire [`PDC_IDX_W(WRQ_DEPTH)-1:0]      adm_flush_idx_s2,
+
+    // write buffer
+    output wire                                  adm_wb_we,
+    output wire [`PDC_IDX_W(WRQ_DEPTH)-1:0]      adm_wb_idx,
+    output wire [`PDC_GRAN_W-1:0]                adm_wb_data,
+    output wire [`PDC_MASK_W-1:0]                adm_wb_strb,
+    output wire                                  adm_fwd_valid,
+    output wire [`PDC_IDX_W(WRQ_DEPTH)-1:0]      adm_fwd_idx,
+    output wire [(`PDC_PORT_W+`PDC_SLOT_W)-1:0]  adm_fwd_tag,
+
+    // issue vectors
+    input  wire [RDQ_DEPTH-1:0]                  sch_rd_issue,
+    input  wire [WRQ_DEPTH-1:0]                  sch_wr_issue
 );
 
   `include "pdc_params.vh"
   `include "pdc_regmap.vh"
 
-  localparam RI = (RDQ_DEPTH > 1) ? $clog2(RDQ_DEPTH) : 1;
-  localparam WI = (WRQ_DEPTH > 1) ? $clog2(WRQ_DEPTH) : 1;
-  localparam P = PDC_NUM_PORTS;
-  localparam TW = PDC_PORT_W + PDC_SLOT_W;
-
-  input clk;
-  input rst_n;
-  input [PDC_CFG_W-1:0] cfg;
-  input ch_init_done;
-  input [P-1:0] qos_over;
-  input [P-1:0] wbf_fwd_afull;
-
-  // read requests
-  input [P-1:0] ch_rd_valid;
-  output [P-1:0] ch_rd_ready;
-  input [P*PDC_BANK_W-1:0] ch_rd_bank;
-  input [P*PDC_ROW_W-1:0] ch_rd_row;
-  input [P*PDC_COL_W-1:0] ch_rd_col;
-  input [P*PDC_SLOT_W-1:0] ch_rd_slot;
-  input [P*PDC_URG_W-1:0] ch_rd_urg;
-  input [P-1:0] ch_rd_disp;
-  output [P-1:0] ch_rd_done;
-
-  // write requests
-  input [P-1:0] ch_wr_valid;
-  output [P-1:0] ch_wr_ready;
-  input [P*PDC_BANK_W-1:0] ch_wr_bank;
-  input [P*PDC_ROW_W-1:0] ch_wr_row;
-  input [P*PDC_COL_W-1:0] ch_wr_col;
-  input [P*PDC_GRAN_W-1:0] ch_wr_data;
-  input [P*PDC_MASK_W-1:0] ch_wr_strb;
-  input [P*PDC_URG_W-1:0] ch_wr_urg;
-  output [P-1:0] ch_wr_done;
-  output adm_pending;
-
-  // queue index allocation
-  input rdq_alloc_vld;
-  input rdq_alloc_norm;
-  input [RI-1:0] rdq_alloc_idx;
-  output adm_rd_take_s0;
-  input wrq_alloc_vld;
-  input [WI-1:0] wrq_alloc_idx;
-  output adm_wr_take_s0;
-
-  // lookup keys
-  output adm_rd_valid_s1;
-  output [PDC_BANK_W-1:0] adm_rd_bank_s1;
-  output [PDC_ROW_W-1:0] adm_rd_row_s1;
-  output [PDC_COL_W-1:0] adm_rd_col_s1;
-  output adm_wr_valid_s1;
-  output [PDC_BANK_W-1:0] adm_wr_bank_s1;
-  output [PDC_ROW_W-1:0] adm_wr_row_s1;
-  output [PDC_COL_W-1:0] adm_wr_col_s1;
-
-  // lookup results
-  input [RDQ_DEPTH-1:0] rdq_lkp_wr_s2;
-  input [WRQ_DEPTH-1:0] wrq_lkp_rd_s2;
-  input wrq_lkp_rd_full_s2;
-  input [WRQ_DEPTH-1:0] wrq_lkp_wr_s2;
-
-  // read queue write
-  output adm_rd_valid_s2;
-  output adm_rd_release_s2;
-  output [RI-1:0] adm_rd_idx_s2;
-  output [PDC_BANK_W-1:0] adm_rd_bank_s2;
-  output [PDC_ROW_W-1:0] adm_rd_row_s2;
-  output [PDC_COL_W-1:0] adm_rd_col_s2;
-  output [TW-1:0] adm_rd_tag_s2;
-  output [PDC_URG_W-1:0] adm_rd_urg_s2;
-  output adm_rd_disp_s2;
-  output [PDC_AGE_W-1:0] adm_rd_age_s2;
-  output adm_rd_dep_vld_s2;
-  output [WI-1:0] adm_rd_dep_idx_s2;
-
-  // write queue write
-  output adm_wr_valid_s2;
-  output [WI-1:0] adm_wr_idx_s2;
-  output [PDC_BANK_W-1:0] adm_wr_bank_s2;
-  output [PDC_ROW_W-1:0] adm_wr_row_s2;
-  output [PDC_COL_W-1:0] adm_wr_col_s2;
-  output [PDC_URG_W-1:0] adm_wr_urg_s2;
-  output adm_wr_full_s2;
-  output [PDC_AGE_W-1:0] adm_wr_age_s2;
-  output [RDQ_DEPTH-1:0] adm_wr_dep_rd_s2;
-  output adm_wr_dep_vld_s2;
-  output [WI-1:0] adm_wr_dep_idx_s2;
-  output adm_flush_valid_s2;
-  output [WI-1:0] adm_flush_idx_s2;
-
-  // write buffer
-  output adm_wb_we;
-  output [WI-1:0] adm_wb_idx;
-  output [PDC_GRAN_W-1:0] adm_wb_data;
-  output [PDC_MASK_W-1:0] adm_wb_strb;
-  output adm_fwd_valid;
-  output [WI-1:0] adm_fwd_idx;
-  output [TW-1:0] adm_fwd_tag;
-
-  // issue vectors
-  input [RDQ_DEPTH-1:0] sch_rd_issue;
-  input [WRQ_DEPTH-1:0] sch_wr_issue;
+  localparam RDQ_IDX_W = (RDQ_DEPTH > 1) ? $clog2(RDQ_DEPTH) : 1;
+  localparam WRQ_IDX_W = (WRQ_DEPTH > 1) ? $clog2(WRQ_DEPTH) : 1;
+  localparam NUM_PORTS = PDC_NUM_PORTS;
+  localparam TAG_W = PDC_PORT_W + PDC_SLOT_W;
 
   localparam RPW = 1 + PDC_URG_W + PDC_SLOT_W + PDC_COL_W + PDC_ROW_W + PDC_BANK_W;
   localparam WPW = PDC_URG_W + PDC_MASK_W + PDC_GRAN_W + PDC_COL_W + PDC_ROW_W + PDC_BANK_W;
-  localparam AW = PDC_BANK_W + PDC_ROW_W + PDC_COL_W;
+  localparam ADDR_W = PDC_BANK_W + PDC_ROW_W + PDC_COL_W;
   localparam AGE_MAX = {PDC_AGE_W{1'b1}};
 
   // holding registers
   wire [           11:0] admit_age;
-  wire [          P-1:0] rd_hold_valid;
-  wire [      P*RPW-1:0] rd_hold_data;
-  wire [P*PDC_AGE_W-1:0] rd_hold_age;
-  wire [          P-1:0] rd_hold_aged;
-  wire [          P-1:0] wr_hold_valid;
-  wire [      P*WPW-1:0] wr_hold_data;
-  wire [P*PDC_AGE_W-1:0] wr_hold_age;
-  wire [          P-1:0] wr_hold_aged;
+  wire [          NUM_PORTS-1:0] rd_hold_valid;
+  wire [      NUM_PORTS*RPW-1:0] rd_hold_data;
+  wire [NUM_PORTS*PDC_AGE_W-1:0] rd_hold_age;
+  wire [          NUM_PORTS-1:0] rd_hold_aged;
+  wire [          NUM_PORTS-1:0] wr_hold_valid;
+  wire [      NUM_PORTS*WPW-1:0] wr_hold_data;
+  wire [NUM_PORTS*PDC_AGE_W-1:0] wr_hold_age;
+  wire [          NUM_PORTS-1:0] wr_hold_aged;
 
   // pick
-  reg  [          P-1:0] rd_cand;
-  reg  [          P-1:0] wr_cand;
-  reg  [        P*4-1:0] rd_key;
-  reg  [        P*4-1:0] wr_key;
-  wire [          P-1:0] rd_grant;
-  wire [          P-1:0] wr_grant;
+  reg  [          NUM_PORTS-1:0] rd_cand;
+  reg  [          NUM_PORTS-1:0] wr_cand;
+  reg  [        NUM_PORTS*4-1:0] rd_key;
+  reg  [        NUM_PORTS*4-1:0] wr_key;
+  wire [          NUM_PORTS-1:0] rd_grant;
+  wire [          NUM_PORTS-1:0] wr_grant;
   wire                   rd_take;
   wire                   wr_take;
   wire [ PDC_PORT_W-1:0] rd_port;
@@ -223,20 +146,20 @@ module pdc_admit #(
   wire [        WPW-1:0] wr_pick;
   reg  [ PDC_PORT_W-1:0] rd_last_q;
   reg  [ PDC_PORT_W-1:0] wr_last_q;
-  reg  [          P-1:0] rd_done_q;
-  reg  [          P-1:0] wr_done_q;
+  reg  [          NUM_PORTS-1:0] rd_done_q;
+  reg  [          NUM_PORTS-1:0] wr_done_q;
 
   // lookup stage
   reg                    rd_v_s1;
-  reg  [         RI-1:0] rd_idx_s1;
-  reg  [         AW-1:0] rd_addr_s1;
-  reg  [         TW-1:0] rd_tag_s1;
+  reg  [         RDQ_IDX_W-1:0] rd_idx_s1;
+  reg  [         ADDR_W-1:0] rd_addr_s1;
+  reg  [         TAG_W-1:0] rd_tag_s1;
   reg  [  PDC_URG_W-1:0] rd_urg_s1;
   reg                    rd_disp_s1;
   reg  [  PDC_AGE_W-1:0] rd_age_s1;
   reg                    wr_v_s1;
-  reg  [         WI-1:0] wr_idx_s1;
-  reg  [         AW-1:0] wr_addr_s1;
+  reg  [         WRQ_IDX_W-1:0] wr_idx_s1;
+  reg  [         ADDR_W-1:0] wr_addr_s1;
   reg  [ PDC_GRAN_W-1:0] wr_data_s1;
   reg  [ PDC_MASK_W-1:0] wr_strb_s1;
   reg  [  PDC_URG_W-1:0] wr_urg_s1;
@@ -244,39 +167,39 @@ module pdc_admit #(
 
   // queue write stage
   reg                    rd_v_s2;
-  reg  [         RI-1:0] rd_idx_s2;
-  reg  [         AW-1:0] rd_addr_s2;
-  reg  [         TW-1:0] rd_tag_s2;
+  reg  [         RDQ_IDX_W-1:0] rd_idx_s2;
+  reg  [         ADDR_W-1:0] rd_addr_s2;
+  reg  [         TAG_W-1:0] rd_tag_s2;
   reg  [  PDC_URG_W-1:0] rd_urg_s2;
   reg                    rd_disp_s2;
   reg  [  PDC_AGE_W-1:0] rd_age_s2;
   reg                    rd_near_s2;
-  reg  [         WI-1:0] rd_near_idx_s2;
+  reg  [         WRQ_IDX_W-1:0] rd_near_idx_s2;
   reg  [  WRQ_DEPTH-1:0] rd_near_sel_s2;
   reg                    rd_near_full_s2;
   reg                    wr_v_s2;
-  reg  [         WI-1:0] wr_idx_s2;
-  reg  [         AW-1:0] wr_addr_s2;
+  reg  [         WRQ_IDX_W-1:0] wr_idx_s2;
+  reg  [         ADDR_W-1:0] wr_addr_s2;
   reg                    wr_full_s2;
   reg  [  PDC_URG_W-1:0] wr_urg_s2;
   reg  [  PDC_AGE_W-1:0] wr_age_s2;
   reg                    wr_near_s2;
-  reg  [         WI-1:0] wr_near_idx_s2;
+  reg  [         WRQ_IDX_W-1:0] wr_near_idx_s2;
   reg  [  WRQ_DEPTH-1:0] wr_near_sel_s2;
   reg  [  RDQ_DEPTH-1:0] wr_near_rd_s2;
   reg                    wr_pair_s2;
 
   // hazard results
   wire                   rd_queue_any;
-  wire [         WI-1:0] rd_queue_idx;
-  wire [         WI-1:0] rd_cand_idx;
+  wire [         WRQ_IDX_W-1:0] rd_queue_idx;
+  wire [         WRQ_IDX_W-1:0] rd_cand_idx;
   wire                   rd_cand_full;
   wire                   rd_cand_issued;
   wire                   rd_cand_live;
   wire                   rd_fwd;
   wire                   rd_dep;
   wire                   wr_queue_any;
-  wire [         WI-1:0] wr_cand_idx;
+  wire [         WRQ_IDX_W-1:0] wr_cand_idx;
   wire                   wr_cand_issued;
   wire                   wr_cand_live;
   wire [  WRQ_DEPTH-1:0] wr_s2_sel;
@@ -290,7 +213,7 @@ module pdc_admit #(
 
   // holding registers
   generate
-    for (p = 0; p < P; p = p + 1) begin : g_port
+    for (p = 0; p < NUM_PORTS; p = p + 1) begin : g_port
       pdc_adm_hold #(
           .WIDTH(RPW)
       ) u_rd_hold (
@@ -342,7 +265,7 @@ module pdc_admit #(
   // Class keys, highest first: display read, waited past QOS_ADMIT_AGE, then urgency with
   // ports over their regulator budget at 0. Normal reads leave RDQ_CRIT entries free.
   always @(*) begin
-    for (k = 0; k < P; k = k + 1) begin
+    for (k = 0; k < NUM_PORTS; k = k + 1) begin
       rd_cand[k] = rd_hold_valid[k] && ch_init_done && !wbf_fwd_afull[k] &&
                    (rd_hold_data[k*RPW+RPW-1] ? rdq_alloc_vld : rdq_alloc_norm);
       rd_key[k*4+:4] = {
@@ -373,8 +296,8 @@ module pdc_admit #(
     if (!rst_n) begin
       rd_last_q <= {PDC_PORT_W{1'b1}};
       wr_last_q <= {PDC_PORT_W{1'b1}};
-      rd_done_q <= {P{1'b0}};
-      wr_done_q <= {P{1'b0}};
+      rd_done_q <= {NUM_PORTS{1'b0}};
+      wr_done_q <= {NUM_PORTS{1'b0}};
     end else begin
       if (rd_take) begin
         rd_last_q <= rd_port;
@@ -404,18 +327,18 @@ module pdc_admit #(
   always @(posedge clk) begin
     if (rd_take) begin
       rd_idx_s1  <= rdq_alloc_idx;
-      rd_addr_s1 <= rd_pick[AW-1:0];
-      rd_tag_s1  <= {rd_port, rd_pick[AW+:PDC_SLOT_W]};
-      rd_urg_s1  <= qos_over[rd_port] ? 2'b00 : rd_pick[AW+PDC_SLOT_W+:PDC_URG_W];
+      rd_addr_s1 <= rd_pick[ADDR_W-1:0];
+      rd_tag_s1  <= {rd_port, rd_pick[ADDR_W+:PDC_SLOT_W]};
+      rd_urg_s1  <= qos_over[rd_port] ? 2'b00 : rd_pick[ADDR_W+PDC_SLOT_W+:PDC_URG_W];
       rd_disp_s1 <= rd_pick[RPW-1];
       rd_age_s1  <= age_next(rd_hold_age[rd_port*PDC_AGE_W+:PDC_AGE_W]);
     end
     if (wr_take) begin
       wr_idx_s1  <= wrq_alloc_idx;
-      wr_addr_s1 <= wr_pick[AW-1:0];
-      wr_data_s1 <= wr_pick[AW+:PDC_GRAN_W];
-      wr_strb_s1 <= wr_pick[AW+PDC_GRAN_W+:PDC_MASK_W];
-      wr_urg_s1  <= qos_over[wr_port] ? 2'b00 : wr_pick[AW+PDC_GRAN_W+PDC_MASK_W+:PDC_URG_W];
+      wr_addr_s1 <= wr_pick[ADDR_W-1:0];
+      wr_data_s1 <= wr_pick[ADDR_W+:PDC_GRAN_W];
+      wr_strb_s1 <= wr_pick[ADDR_W+PDC_GRAN_W+:PDC_MASK_W];
+      wr_urg_s1  <= qos_over[wr_port] ? 2'b00 : wr_pick[ADDR_W+PDC_GRAN_W+PDC_MASK_W+:PDC_URG_W];
       wr_age_s1  <= age_next(wr_hold_age[wr_port*PDC_AGE_W+:PDC_AGE_W]);
     end
   end
@@ -534,40 +457,40 @@ module pdc_admit #(
   assign adm_pending = (|rd_hold_valid) || (|wr_hold_valid) || rd_v_s1 || wr_v_s1 || rd_v_s2 || wr_v_s2;
 
   // oldest class first, round-robin after the last grant
-  function automatic [P-1:0] pick_port;
-    input [P-1:0] cand;
-    input [P*4-1:0] key;
+  function automatic [NUM_PORTS-1:0] pick_port;
+    input [NUM_PORTS-1:0] cand;
+    input [NUM_PORTS*4-1:0] key;
     input [PDC_PORT_W-1:0] last;
-    reg     [         P-1:0] best;
+    reg     [         NUM_PORTS-1:0] best;
     reg     [PDC_PORT_W-1:0] port;
     integer                  a;
     integer                  b;
     integer                  step;
     begin
-      for (a = 0; a < P; a = a + 1) begin
+      for (a = 0; a < NUM_PORTS; a = a + 1) begin
         best[a] = cand[a];
-        for (b = 0; b < P; b = b + 1) begin
+        for (b = 0; b < NUM_PORTS; b = b + 1) begin
           if (cand[b] && (key[b*4+:4] > key[a*4+:4])) begin
             best[a] = 1'b0;
           end
         end
       end
-      pick_port = {P{1'b0}};
-      for (step = P; step >= 1; step = step - 1) begin
+      pick_port = {NUM_PORTS{1'b0}};
+      for (step = NUM_PORTS; step >= 1; step = step - 1) begin
         port = last + step[PDC_PORT_W-1:0];
         if (best[port]) begin
-          pick_port = {{(P - 1) {1'b0}}, 1'b1} << port;
+          pick_port = {{(NUM_PORTS - 1) {1'b0}}, 1'b1} << port;
         end
       end
     end
   endfunction
 
   function automatic [PDC_PORT_W-1:0] port_of;
-    input [P-1:0] grant;
+    input [NUM_PORTS-1:0] grant;
     integer a;
     begin
       port_of = {PDC_PORT_W{1'b0}};
-      for (a = 0; a < P; a = a + 1) begin
+      for (a = 0; a < NUM_PORTS; a = a + 1) begin
         if (grant[a]) begin
           port_of = port_of | a[PDC_PORT_W-1:0];
         end
@@ -583,14 +506,14 @@ module pdc_admit #(
   endfunction
 
   // index of a one-hot vector
-  function automatic [WI-1:0] index_of;
+  function automatic [WRQ_IDX_W-1:0] index_of;
     input [WRQ_DEPTH-1:0] bits;
     integer a;
     begin
-      index_of = {WI{1'b0}};
+      index_of = {WRQ_IDX_W{1'b0}};
       for (a = 0; a < WRQ_DEPTH; a = a + 1) begin
         if (bits[a]) begin
-          index_of = index_of | a[WI-1:0];
+          index_of = index_of | a[WRQ_IDX_W-1:0];
         end
       end
     end

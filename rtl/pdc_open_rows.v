@@ -1,115 +1,103 @@
-// Open-row table and row-hit events for one command queue
+`include "pdc_widths.vh"
+
+// Open-row table and row-hit events for one command queue. The table follows the scheduler's
+// ACT and close events, and a new entry takes its row-hit bit from the table in _s1, corrected
+// by the events that land in _s1 and _s2.
 module pdc_open_rows (
-    clk,
-    rst_n,
-    sch_act_valid,
-    sch_act_bank,
-    sch_act_row,
-    sch_pre_valid,
-    sch_pre_bank,
-    sch_pre_all,
-    orw_act_valid,
-    orw_act_bank,
-    orw_act_row,
-    orw_key_bank_s1,
-    orw_key_row_s1,
-    orw_key_bank_s2,
-    orw_key_row_s2,
-    orw_hit_s2
+    input  wire                   clk,
+    input  wire                   rst_n,
+    input  wire                   sch_act_valid,
+    input  wire [`PDC_BANK_W-1:0] sch_act_bank,
+    input  wire [ `PDC_ROW_W-1:0] sch_act_row,
+    input  wire                   sch_pre_valid,
+    input  wire [`PDC_BANK_W-1:0] sch_pre_bank,
+    input  wire                   sch_pre_all,
+
+    // ACT as the entries see it, one cycle late
+    output wire                   orw_act_valid,
+    output wire [`PDC_BANK_W-1:0] orw_act_bank,
+    output wire [ `PDC_ROW_W-1:0] orw_act_row,
+
+    // hit bit of a new entry
+    input  wire [`PDC_BANK_W-1:0] orw_key_bank_s1,
+    input  wire [ `PDC_ROW_W-1:0] orw_key_row_s1,
+    input  wire [`PDC_BANK_W-1:0] orw_key_bank_s2,
+    input  wire [ `PDC_ROW_W-1:0] orw_key_row_s2,
+    output wire                   orw_hit_s2
 );
 
   `include "pdc_params.vh"
 
-  localparam B = PDC_NUM_BANKS;
+  localparam integer NUM_BANKS = PDC_NUM_BANKS;
 
-  input clk;
-  input rst_n;
-  input sch_act_valid;
-  input [PDC_BANK_W-1:0] sch_act_bank;
-  input [PDC_ROW_W-1:0] sch_act_row;
-  input sch_pre_valid;
-  input [PDC_BANK_W-1:0] sch_pre_bank;
-  input sch_pre_all;
-
-  // ACT as the entries see it, one cycle late
-  output orw_act_valid;
-  output [PDC_BANK_W-1:0] orw_act_bank;
-  output [PDC_ROW_W-1:0] orw_act_row;
-
-  // hit bit of a new entry
-  input [PDC_BANK_W-1:0] orw_key_bank_s1;
-  input [PDC_ROW_W-1:0] orw_key_row_s1;
-  input [PDC_BANK_W-1:0] orw_key_bank_s2;
-  input [PDC_ROW_W-1:0] orw_key_row_s2;
-  output orw_hit_s2;
-
-  reg                   act_valid_q;
-  reg  [PDC_BANK_W-1:0] act_bank_q;
-  reg  [ PDC_ROW_W-1:0] act_row_q;
-  reg  [         B-1:0] open_q;
-  reg  [ PDC_ROW_W-1:0] open_row_q   [0:B-1];
-  reg                   hit_s2_q;
-  wire                  table_hit_s1;
-  wire                  hit_s1;
-  wire [         B-1:0] pre_sel;
-  wire [         B-1:0] act_sel;
-  wire [         B-1:0] open_d;
-
+  reg                   orw_act_valid_q;
+  reg  [PDC_BANK_W-1:0] orw_act_bank_q;
+  reg  [PDC_ROW_W-1:0]  orw_act_row_q;
+  reg  [NUM_BANKS-1:0]  orw_open_q;
+  reg  [PDC_ROW_W-1:0]  orw_open_row_q [0:NUM_BANKS-1];
+  reg                   orw_hit_s2_q;
+  wire                  orw_table_hit_s1;
+  wire                  orw_hit_s1;
+  wire [NUM_BANKS-1:0]  orw_pre_sel;
+  wire [NUM_BANKS-1:0]  orw_act_sel;
+  wire [NUM_BANKS-1:0]  orw_open_next;
 
   // delayed ACT
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      act_valid_q <= 1'b0;
-      act_bank_q  <= {PDC_BANK_W{1'b0}};
-      act_row_q   <= {PDC_ROW_W{1'b0}};
+      orw_act_valid_q <= 1'b0;
+      orw_act_bank_q  <= {PDC_BANK_W{1'b0}};
+      orw_act_row_q   <= {PDC_ROW_W{1'b0}};
     end else begin
-      act_valid_q <= sch_act_valid;
+      orw_act_valid_q <= sch_act_valid;
       if (sch_act_valid) begin
-        act_bank_q <= sch_act_bank;
-        act_row_q  <= sch_act_row;
+        orw_act_bank_q <= sch_act_bank;
+        orw_act_row_q  <= sch_act_row;
       end
     end
   end
 
-  assign orw_act_valid = act_valid_q;
-  assign orw_act_bank = act_bank_q;
-  assign orw_act_row = act_row_q;
+  assign orw_act_valid = orw_act_valid_q;
+  assign orw_act_bank  = orw_act_bank_q;
+  assign orw_act_row   = orw_act_row_q;
 
   // table of open rows
-  assign pre_sel = sch_pre_all ? {B{sch_pre_valid}} : ({{(B - 1) {1'b0}}, sch_pre_valid} << sch_pre_bank);
-  assign act_sel = {{(B - 1) {1'b0}}, act_valid_q} << act_bank_q;
+  assign orw_pre_sel = sch_pre_all ? {NUM_BANKS{sch_pre_valid}}
+                                  : ({{(NUM_BANKS - 1) {1'b0}}, sch_pre_valid} << sch_pre_bank);
+  assign orw_act_sel = {{(NUM_BANKS - 1) {1'b0}}, orw_act_valid_q} << orw_act_bank_q;
 
-  assign open_d = (open_q | act_sel) & ~pre_sel;
+  assign orw_open_next = (orw_open_q | orw_act_sel) & ~orw_pre_sel;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      open_q <= {B{1'b0}};
+      orw_open_q <= {NUM_BANKS{1'b0}};
     end else begin
-      open_q <= open_d;
+      orw_open_q <= orw_open_next;
     end
   end
 
   // Row values are not reset because they are read only while the bank is marked open.
   always @(posedge clk) begin
-    if (act_valid_q) begin
-      open_row_q[act_bank_q] <= act_row_q;
+    if (orw_act_valid_q) begin
+      orw_open_row_q[orw_act_bank_q] <= orw_act_row_q;
     end
   end
 
   // new entry, with the events of _s1 and _s2 applied
-  assign table_hit_s1 = open_q[orw_key_bank_s1] && (open_row_q[orw_key_bank_s1] == orw_key_row_s1);
+  assign orw_table_hit_s1 = orw_open_q[orw_key_bank_s1]
+                         && (orw_open_row_q[orw_key_bank_s1] == orw_key_row_s1);
 
-  assign hit_s1 = event_hit(orw_key_bank_s1, orw_key_row_s1, table_hit_s1);
+  assign orw_hit_s1 = event_hit(orw_key_bank_s1, orw_key_row_s1, orw_table_hit_s1);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      hit_s2_q <= 1'b0;
+      orw_hit_s2_q <= 1'b0;
     end else begin
-      hit_s2_q <= hit_s1;
+      orw_hit_s2_q <= orw_hit_s1;
     end
   end
 
-  assign orw_hit_s2 = event_hit(orw_key_bank_s2, orw_key_row_s2, hit_s2_q);
+  assign orw_hit_s2 = event_hit(orw_key_bank_s2, orw_key_row_s2, orw_hit_s2_q);
 
   // A close wins over a delayed ACT of the same bank because a stale value may only be a miss.
   function automatic event_hit;
@@ -119,8 +107,8 @@ module pdc_open_rows (
     begin
       if (sch_pre_valid && (sch_pre_all || (sch_pre_bank == bank))) begin
         event_hit = 1'b0;
-      end else if (act_valid_q && (act_bank_q == bank)) begin
-        event_hit = (act_row_q == row);
+      end else if (orw_act_valid_q && (orw_act_bank_q == bank)) begin
+        event_hit = (orw_act_row_q == row);
       end else begin
         event_hit = hit;
       end

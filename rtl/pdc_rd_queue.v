@@ -1,3 +1,5 @@
+`include "pdc_widths.vh"
+
 // Read command queue of one channel. Entries are written at _s2 into an index that was
 // reserved at _s0, and freed when the scheduler issues them or when admission forwards the
 // read from the write buffer instead. Each entry keeps its row-hit bit, age, class flags and at
@@ -8,167 +10,118 @@ module pdc_rd_queue #(
     parameter RDQ_CRIT  = 4,
     parameter WRQ_DEPTH = 32
 ) (
-    clk,
-    rst_n,
-    cfg,
-    wake_lat,
-    rdq_alloc_vld,
-    rdq_alloc_norm,
-    rdq_alloc_idx,
-    adm_rd_take_s0,
-    adm_rd_valid_s1,
-    adm_rd_bank_s1,
-    adm_rd_row_s1,
-    adm_wr_valid_s1,
-    adm_wr_bank_s1,
-    adm_wr_row_s1,
-    adm_wr_col_s1,
-    rdq_lkp_wr_s2,
-    adm_rd_valid_s2,
-    adm_rd_release_s2,
-    adm_rd_idx_s2,
-    adm_rd_bank_s2,
-    adm_rd_row_s2,
-    adm_rd_col_s2,
-    adm_rd_tag_s2,
-    adm_rd_urg_s2,
-    adm_rd_disp_s2,
-    adm_rd_age_s2,
-    adm_rd_dep_vld_s2,
-    adm_rd_dep_idx_s2,
-    sch_rd_issue,
-    sch_wr_issue,
-    sch_act_valid,
-    sch_act_bank,
-    sch_act_row,
-    sch_pre_valid,
-    sch_pre_bank,
-    sch_pre_all,
-    rdq_vld,
-    rdq_dep_clr,
-    rdq_bank,
-    rdq_row,
-    rdq_col,
-    rdq_tag,
-    rdq_hit,
-    rdq_crit,
-    rdq_prom,
-    rdq_urg,
-    rdq_older,
-    rdq_count
+    input  wire                                           clk,
+    input  wire                                           rst_n,
+    input  wire [`PDC_CFG_W-1:0]                          cfg,
+    input  wire [`PDC_WAKE_LAT_W-1:0]                     wake_lat,
+
+    // index allocation
+    output wire                                           rdq_alloc_vld,
+    output wire                                           rdq_alloc_norm,
+    output wire [`PDC_IDX_W(RDQ_DEPTH)-1:0]               rdq_alloc_idx,
+    input  wire                                           adm_rd_take_s0,
+
+    // lookup keys
+    input  wire                                           adm_rd_valid_s1,
+    input  wire [`PDC_BANK_W-1:0]                         adm_rd_bank_s1,
+    input  wire [`PDC_ROW_W-1:0]                          adm_rd_row_s1,
+    input  wire                                           adm_wr_valid_s1,
+    input  wire [`PDC_BANK_W-1:0]                         adm_wr_bank_s1,
+    input  wire [`PDC_ROW_W-1:0]                          adm_wr_row_s1,
+    input  wire [`PDC_COL_W-1:0]                          adm_wr_col_s1,
+    output wire [RDQ_DEPTH-1:0]                           rdq_lkp_wr_s2,
+
+    // entry write
+    input  wire                                           adm_rd_valid_s2,
+    input  wire                                           adm_rd_release_s2,
+    input  wire [`PDC_IDX_W(RDQ_DEPTH)-1:0]               adm_rd_idx_s2,
+    input  wire [`PDC_BANK_W-1:0]                         adm_rd_bank_s2,
+    input  wire [`PDC_ROW_W-1:0]                          adm_rd_row_s2,
+    input  wire [`PDC_COL_W-1:0]                          adm_rd_col_s2,
+    input  wire [`PDC_PORT_W+`PDC_SLOT_W-1:0]             adm_rd_tag_s2,
+    input  wire [`PDC_URG_W-1:0]                          adm_rd_urg_s2,
+    input  wire                                           adm_rd_disp_s2,
+    input  wire [`PDC_AGE_W-1:0]                          adm_rd_age_s2,
+    input  wire                                           adm_rd_dep_vld_s2,
+    input  wire [`PDC_IDX_W(WRQ_DEPTH)-1:0]               adm_rd_dep_idx_s2,
+
+    // scheduler broadcasts
+    input  wire [RDQ_DEPTH-1:0]                           sch_rd_issue,
+    input  wire [WRQ_DEPTH-1:0]                           sch_wr_issue,
+    input  wire                                           sch_act_valid,
+    input  wire [`PDC_BANK_W-1:0]                         sch_act_bank,
+    input  wire [`PDC_ROW_W-1:0]                          sch_act_row,
+    input  wire                                           sch_pre_valid,
+    input  wire [`PDC_BANK_W-1:0]                         sch_pre_bank,
+    input  wire                                           sch_pre_all,
+
+    // entry state
+    output wire [RDQ_DEPTH-1:0]                           rdq_vld,
+    output wire [RDQ_DEPTH-1:0]                           rdq_dep_clr,
+    output wire [RDQ_DEPTH*`PDC_BANK_W-1:0]               rdq_bank,
+    output wire [RDQ_DEPTH*`PDC_ROW_W-1:0]                rdq_row,
+    output wire [RDQ_DEPTH*`PDC_COL_W-1:0]                rdq_col,
+    output wire [RDQ_DEPTH*(`PDC_PORT_W+`PDC_SLOT_W)-1:0] rdq_tag,
+    output wire [RDQ_DEPTH-1:0]                           rdq_hit,
+    output wire [RDQ_DEPTH-1:0]                           rdq_crit,
+    output wire [RDQ_DEPTH-1:0]                           rdq_prom,
+    output wire [RDQ_DEPTH*`PDC_URG_W-1:0]                rdq_urg,
+    output wire [RDQ_DEPTH*RDQ_DEPTH-1:0]                 rdq_older,
+    output wire [$clog2(RDQ_DEPTH + 1)-1:0]               rdq_count
 );
 
   `include "pdc_params.vh"
   `include "pdc_regmap.vh"
 
-  localparam N = RDQ_DEPTH;
-  localparam RI = (RDQ_DEPTH > 1) ? $clog2(RDQ_DEPTH) : 1;
-  localparam WI = (WRQ_DEPTH > 1) ? $clog2(WRQ_DEPTH) : 1;
-  localparam CW = $clog2(RDQ_DEPTH + 1);
-  localparam TW = PDC_PORT_W + PDC_SLOT_W;
-
-  input clk;
-  input rst_n;
-  input [PDC_CFG_W-1:0] cfg;
-  input [11:0] wake_lat;
-
-  // index allocation
-  output rdq_alloc_vld;
-  output rdq_alloc_norm;
-  output [RI-1:0] rdq_alloc_idx;
-  input adm_rd_take_s0;
-
-  // lookup keys
-  input adm_rd_valid_s1;
-  input [PDC_BANK_W-1:0] adm_rd_bank_s1;
-  input [PDC_ROW_W-1:0] adm_rd_row_s1;
-  input adm_wr_valid_s1;
-  input [PDC_BANK_W-1:0] adm_wr_bank_s1;
-  input [PDC_ROW_W-1:0] adm_wr_row_s1;
-  input [PDC_COL_W-1:0] adm_wr_col_s1;
-  output [N-1:0] rdq_lkp_wr_s2;
-
-  // entry write
-  input adm_rd_valid_s2;
-  input adm_rd_release_s2;
-  input [RI-1:0] adm_rd_idx_s2;
-  input [PDC_BANK_W-1:0] adm_rd_bank_s2;
-  input [PDC_ROW_W-1:0] adm_rd_row_s2;
-  input [PDC_COL_W-1:0] adm_rd_col_s2;
-  input [TW-1:0] adm_rd_tag_s2;
-  input [PDC_URG_W-1:0] adm_rd_urg_s2;
-  input adm_rd_disp_s2;
-  input [PDC_AGE_W-1:0] adm_rd_age_s2;
-  input adm_rd_dep_vld_s2;
-  input [WI-1:0] adm_rd_dep_idx_s2;
-
-  // scheduler broadcasts
-  input [N-1:0] sch_rd_issue;
-  input [WRQ_DEPTH-1:0] sch_wr_issue;
-  input sch_act_valid;
-  input [PDC_BANK_W-1:0] sch_act_bank;
-  input [PDC_ROW_W-1:0] sch_act_row;
-  input sch_pre_valid;
-  input [PDC_BANK_W-1:0] sch_pre_bank;
-  input sch_pre_all;
-
-  // entry state
-  output [N-1:0] rdq_vld;
-  output [N-1:0] rdq_dep_clr;
-  output [N*PDC_BANK_W-1:0] rdq_bank;
-  output [N*PDC_ROW_W-1:0] rdq_row;
-  output [N*PDC_COL_W-1:0] rdq_col;
-  output [N*TW-1:0] rdq_tag;
-  output [N-1:0] rdq_hit;
-  output [N-1:0] rdq_crit;
-  output [N-1:0] rdq_prom;
-  output [N*PDC_URG_W-1:0] rdq_urg;
-  output [N*N-1:0] rdq_older;
-  output [CW-1:0] rdq_count;
+  localparam NUM_ENTRIES = RDQ_DEPTH;
+  localparam RDQ_IDX_W = (RDQ_DEPTH > 1) ? $clog2(RDQ_DEPTH) : 1;
+  localparam WRQ_IDX_W = (WRQ_DEPTH > 1) ? $clog2(WRQ_DEPTH) : 1;
+  localparam RDQ_COUNT_W = $clog2(RDQ_DEPTH + 1);
+  localparam TAG_W = PDC_PORT_W + PDC_SLOT_W;
 
   localparam AGE_MAX = {PDC_AGE_W{1'b1}};
 
   // allocation state
   reg                         offer_vld_q;
-  reg     [           RI-1:0] offer_idx_q;
-  reg     [            N-1:0] busy_q;
-  reg     [           CW-1:0] free_cnt_q;
+  reg     [           RDQ_IDX_W-1:0] offer_idx_q;
+  reg     [            NUM_ENTRIES-1:0] busy_q;
+  reg     [           RDQ_COUNT_W-1:0] free_cnt_q;
   reg                         norm_q;
-  wire    [            N-1:0] offer_sel;
-  wire    [            N-1:0] take_sel;
-  wire    [            N-1:0] release_sel;
-  wire    [            N-1:0] spare;
+  wire    [            NUM_ENTRIES-1:0] offer_sel;
+  wire    [            NUM_ENTRIES-1:0] take_sel;
+  wire    [            NUM_ENTRIES-1:0] release_sel;
+  wire    [            NUM_ENTRIES-1:0] spare;
   wire                        issue_any;
-  wire    [           CW-1:0] free_kept;
-  wire    [           CW-1:0] free_cnt_d;
-  wire    [           RI-1:0] spare_idx;
+  wire    [           RDQ_COUNT_W-1:0] free_kept;
+  wire    [           RDQ_COUNT_W-1:0] free_cnt_d;
+  wire    [           RDQ_IDX_W-1:0] spare_idx;
 
   // entries
-  reg     [            N-1:0] vld_q;
-  reg     [            N-1:0] dep_vld_q;
-  reg     [         N*WI-1:0] dep_idx_q;
-  reg     [ N*PDC_BANK_W-1:0] bank_q;
-  reg     [  N*PDC_ROW_W-1:0] row_q;
-  reg     [  N*PDC_COL_W-1:0] col_q;
-  reg     [         N*TW-1:0] tag_q;
-  reg     [  N*PDC_URG_W-1:0] urg_q;
-  reg     [            N-1:0] disp_q;
-  reg     [  N*PDC_AGE_W-1:0] age_q;
-  reg     [            N-1:0] hit_q;
-  reg     [            N-1:0] crit_q;
-  reg     [            N-1:0] prom_q;
-  reg     [           CW-1:0] count_q;
-  reg     [            N-1:0] lkp_wr_q;
-  reg     [            N-1:0] vld_d;
-  reg     [            N-1:0] dep_vld_d;
-  reg     [            N-1:0] disp_d;
-  reg     [            N-1:0] hit_d;
-  reg     [            N-1:0] crit_d;
-  reg     [            N-1:0] prom_d;
-  reg     [            N-1:0] lkp_wr_d;
-  wire    [            N-1:0] write_sel;
+  reg     [            NUM_ENTRIES-1:0] vld_q;
+  reg     [            NUM_ENTRIES-1:0] dep_vld_q;
+  reg     [         NUM_ENTRIES*WRQ_IDX_W-1:0] dep_idx_q;
+  reg     [ NUM_ENTRIES*PDC_BANK_W-1:0] bank_q;
+  reg     [  NUM_ENTRIES*PDC_ROW_W-1:0] row_q;
+  reg     [  NUM_ENTRIES*PDC_COL_W-1:0] col_q;
+  reg     [         NUM_ENTRIES*TAG_W-1:0] tag_q;
+  reg     [  NUM_ENTRIES*PDC_URG_W-1:0] urg_q;
+  reg     [            NUM_ENTRIES-1:0] disp_q;
+  reg     [  NUM_ENTRIES*PDC_AGE_W-1:0] age_q;
+  reg     [            NUM_ENTRIES-1:0] hit_q;
+  reg     [            NUM_ENTRIES-1:0] crit_q;
+  reg     [            NUM_ENTRIES-1:0] prom_q;
+  reg     [           RDQ_COUNT_W-1:0] count_q;
+  reg     [            NUM_ENTRIES-1:0] lkp_wr_q;
+  reg     [            NUM_ENTRIES-1:0] vld_d;
+  reg     [            NUM_ENTRIES-1:0] dep_vld_d;
+  reg     [            NUM_ENTRIES-1:0] disp_d;
+  reg     [            NUM_ENTRIES-1:0] hit_d;
+  reg     [            NUM_ENTRIES-1:0] crit_d;
+  reg     [            NUM_ENTRIES-1:0] prom_d;
+  reg     [            NUM_ENTRIES-1:0] lkp_wr_d;
+  wire    [            NUM_ENTRIES-1:0] write_sel;
   wire                        wr_issue_any;
-  wire    [           WI-1:0] wr_issue_idx;
+  wire    [           WRQ_IDX_W-1:0] wr_issue_idx;
 
   // threshold state
   reg                         prom_zero_q;
@@ -198,29 +151,29 @@ module pdc_rd_queue #(
   assign unused_key_valid = adm_rd_valid_s1;
 
   // index allocation
-  assign offer_sel = {{(N - 1) {1'b0}}, offer_vld_q} << offer_idx_q;
-  assign take_sel = {{(N - 1) {1'b0}}, adm_rd_take_s0} << offer_idx_q;
-  assign release_sel = sch_rd_issue | ({{(N - 1) {1'b0}}, adm_rd_release_s2} << adm_rd_idx_s2);
+  assign offer_sel = {{(NUM_ENTRIES - 1) {1'b0}}, offer_vld_q} << offer_idx_q;
+  assign take_sel = {{(NUM_ENTRIES - 1) {1'b0}}, adm_rd_take_s0} << offer_idx_q;
+  assign release_sel = sch_rd_issue | ({{(NUM_ENTRIES - 1) {1'b0}}, adm_rd_release_s2} << adm_rd_idx_s2);
   assign spare = ~busy_q & ~offer_sel;
   assign issue_any = |sch_rd_issue;
-  assign free_kept = free_cnt_q + {{(CW - 1) {1'b0}}, issue_any} +
-                     {{(CW - 1) {1'b0}}, adm_rd_release_s2};
-  assign free_cnt_d = adm_rd_take_s0 ? free_kept - {{(CW - 1) {1'b0}}, 1'b1} : free_kept;
+  assign free_kept = free_cnt_q + {{(RDQ_COUNT_W - 1) {1'b0}}, issue_any} +
+                     {{(RDQ_COUNT_W - 1) {1'b0}}, adm_rd_release_s2};
+  assign free_cnt_d = adm_rd_take_s0 ? free_kept - {{(RDQ_COUNT_W - 1) {1'b0}}, 1'b1} : free_kept;
   assign spare_idx = first_index(spare);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       offer_vld_q <= 1'b0;
-      offer_idx_q <= {RI{1'b0}};
-      busy_q      <= {N{1'b0}};
-      free_cnt_q  <= N[CW-1:0];
+      offer_idx_q <= {RDQ_IDX_W{1'b0}};
+      busy_q      <= {NUM_ENTRIES{1'b0}};
+      free_cnt_q  <= NUM_ENTRIES[RDQ_COUNT_W-1:0];
       norm_q      <= 1'b0;
     end else begin
       busy_q <= (busy_q | take_sel) & ~release_sel;
       free_cnt_q <= free_cnt_d;
       // Both outcomes are compared ahead of the take, which arrives late from the port pick.
-      norm_q <= adm_rd_take_s0 ? (free_kept > RDQ_CRIT[CW-1:0] + 1'b1) :
-                                 (free_kept > RDQ_CRIT[CW-1:0]);
+      norm_q <= adm_rd_take_s0 ? (free_kept > RDQ_CRIT[RDQ_COUNT_W-1:0] + 1'b1) :
+                                 (free_kept > RDQ_CRIT[RDQ_COUNT_W-1:0]);
       if (adm_rd_take_s0 || !offer_vld_q) begin
         offer_vld_q <= |spare;
         offer_idx_q <= spare_idx;
@@ -279,12 +232,12 @@ module pdc_rd_queue #(
                    ({{(PDC_NUM_BANKS - 1) {1'b0}}, sch_pre_valid} << sch_pre_bank);
 
   // entry write and issue
-  assign write_sel = {{(N - 1) {1'b0}}, adm_rd_valid_s2} << adm_rd_idx_s2;
+  assign write_sel = {{(NUM_ENTRIES - 1) {1'b0}}, adm_rd_valid_s2} << adm_rd_idx_s2;
   assign wr_issue_any = |sch_wr_issue;
   assign wr_issue_idx = index_of(sch_wr_issue);
 
   always @(*) begin
-    for (i = 0; i < N; i = i + 1) begin
+    for (i = 0; i < NUM_ENTRIES; i = i + 1) begin
       vld_d[i]     = vld_q[i];
       dep_vld_d[i] = dep_vld_q[i];
       disp_d[i]    = disp_q[i];
@@ -300,7 +253,7 @@ module pdc_rd_queue #(
         if (sch_rd_issue[i]) begin
           vld_d[i] = 1'b0;
         end
-        if (wr_issue_any && (dep_idx_q[i*WI+:WI] == wr_issue_idx)) begin
+        if (wr_issue_any && (dep_idx_q[i*WRQ_IDX_W+:WRQ_IDX_W] == wr_issue_idx)) begin
           dep_vld_d[i] = 1'b0;
         end
         if (pre_sel[bank_q[i*PDC_BANK_W+:PDC_BANK_W]]) begin
@@ -316,13 +269,13 @@ module pdc_rd_queue #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      vld_q     <= {N{1'b0}};
-      dep_vld_q <= {N{1'b0}};
-      disp_q    <= {N{1'b0}};
-      hit_q     <= {N{1'b0}};
-      crit_q    <= {N{1'b0}};
-      prom_q    <= {N{1'b0}};
-      count_q   <= {CW{1'b0}};
+      vld_q     <= {NUM_ENTRIES{1'b0}};
+      dep_vld_q <= {NUM_ENTRIES{1'b0}};
+      disp_q    <= {NUM_ENTRIES{1'b0}};
+      hit_q     <= {NUM_ENTRIES{1'b0}};
+      crit_q    <= {NUM_ENTRIES{1'b0}};
+      prom_q    <= {NUM_ENTRIES{1'b0}};
+      count_q   <= {RDQ_COUNT_W{1'b0}};
     end else begin
       vld_q     <= vld_d;
       dep_vld_q <= dep_vld_d;
@@ -330,19 +283,19 @@ module pdc_rd_queue #(
       hit_q     <= hit_d;
       crit_q    <= crit_d;
       prom_q    <= prom_d;
-      count_q   <= count_q + {{(CW - 1) {1'b0}}, adm_rd_valid_s2} - {{(CW - 1) {1'b0}}, issue_any};
+      count_q   <= count_q + {{(RDQ_COUNT_W - 1) {1'b0}}, adm_rd_valid_s2} - {{(RDQ_COUNT_W - 1) {1'b0}}, issue_any};
     end
   end
 
   // Payload fields are not reset because they are read only while the entry is valid.
   always @(posedge clk) begin
-    for (j = 0; j < N; j = j + 1) begin
+    for (j = 0; j < NUM_ENTRIES; j = j + 1) begin
       if (write_sel[j]) begin
-        dep_idx_q[j*WI+:WI]              <= adm_rd_dep_idx_s2;
+        dep_idx_q[j*WRQ_IDX_W+:WRQ_IDX_W]              <= adm_rd_dep_idx_s2;
         bank_q[j*PDC_BANK_W+:PDC_BANK_W] <= adm_rd_bank_s2;
         row_q[j*PDC_ROW_W+:PDC_ROW_W]    <= adm_rd_row_s2;
         col_q[j*PDC_COL_W+:PDC_COL_W]    <= adm_rd_col_s2;
-        tag_q[j*TW+:TW]                  <= adm_rd_tag_s2;
+        tag_q[j*TAG_W+:TAG_W]                  <= adm_rd_tag_s2;
         urg_q[j*PDC_URG_W+:PDC_URG_W]    <= adm_rd_urg_s2;
         age_q[j*PDC_AGE_W+:PDC_AGE_W]    <= age_next(adm_rd_age_s2);
       end else if (vld_q[j]) begin
@@ -353,7 +306,7 @@ module pdc_rd_queue #(
 
   // age order
   pdc_age_matrix #(
-      .DEPTH(N)
+      .DEPTH(NUM_ENTRIES)
   ) u_age_matrix (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -365,7 +318,7 @@ module pdc_rd_queue #(
 
   // lookup of a new write against unissued reads
   always @(*) begin
-    for (e = 0; e < N; e = e + 1) begin
+    for (e = 0; e < NUM_ENTRIES; e = e + 1) begin
       lkp_wr_d[e] = adm_wr_valid_s1 && vld_q[e] && !sch_rd_issue[e] &&
                     (bank_q[e*PDC_BANK_W+:PDC_BANK_W] == adm_wr_bank_s1) &&
                     (row_q[e*PDC_ROW_W+:PDC_ROW_W] == adm_wr_row_s1) &&
@@ -375,7 +328,7 @@ module pdc_rd_queue #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lkp_wr_q <= {N{1'b0}};
+      lkp_wr_q <= {NUM_ENTRIES{1'b0}};
     end else begin
       lkp_wr_q <= lkp_wr_d;
     end
@@ -404,28 +357,28 @@ module pdc_rd_queue #(
   endfunction
 
   // lowest set bit
-  function automatic [RI-1:0] first_index;
-    input [N-1:0] bits;
+  function automatic [RDQ_IDX_W-1:0] first_index;
+    input [NUM_ENTRIES-1:0] bits;
     integer k;
     begin
-      first_index = {RI{1'b0}};
-      for (k = N - 1; k >= 0; k = k - 1) begin
+      first_index = {RDQ_IDX_W{1'b0}};
+      for (k = NUM_ENTRIES - 1; k >= 0; k = k - 1) begin
         if (bits[k]) begin
-          first_index = k[RI-1:0];
+          first_index = k[RDQ_IDX_W-1:0];
         end
       end
     end
   endfunction
 
   // index of a one-hot vector
-  function automatic [WI-1:0] index_of;
+  function automatic [WRQ_IDX_W-1:0] index_of;
     input [WRQ_DEPTH-1:0] bits;
     integer k;
     begin
-      index_of = {WI{1'b0}};
+      index_of = {WRQ_IDX_W{1'b0}};
       for (k = 0; k < WRQ_DEPTH; k = k + 1) begin
         if (bits[k]) begin
-          index_of = index_of | k[WI-1:0];
+          index_of = index_of | k[WRQ_IDX_W-1:0];
         end
       end
     end

@@ -2,7 +2,7 @@
 module pdc_admit_chk #(
     parameter int RDQ_DEPTH = 48,
     parameter int WRQ_DEPTH = 32,
-    parameter int WI        = 5,
+    parameter int WRQ_IDX_W        = 5,
     parameter int RPW       = 36
 ) (
     input logic                 clk,
@@ -33,18 +33,18 @@ module pdc_admit_chk #(
     input logic                 rdq_alloc_norm,
     input logic                 wrq_alloc_vld,
     input logic                 adm_wb_we,
-    input logic [       WI-1:0] adm_wb_idx,
+    input logic [       WRQ_IDX_W-1:0] adm_wb_idx,
     input logic                 adm_rd_valid_s2,
     input logic                 adm_rd_release_s2,
     input logic                 adm_rd_dep_vld_s2,
-    input logic [       WI-1:0] adm_rd_dep_idx_s2,
+    input logic [       WRQ_IDX_W-1:0] adm_rd_dep_idx_s2,
     input logic                 adm_wr_valid_s2,
-    input logic [       WI-1:0] adm_wr_idx_s2,
+    input logic [       WRQ_IDX_W-1:0] adm_wr_idx_s2,
     input logic [RDQ_DEPTH-1:0] adm_wr_dep_rd_s2,
     input logic                 adm_wr_dep_vld_s2,
-    input logic [       WI-1:0] adm_wr_dep_idx_s2,
+    input logic [       WRQ_IDX_W-1:0] adm_wr_dep_idx_s2,
     input logic                 adm_fwd_valid,
-    input logic [       WI-1:0] adm_fwd_idx,
+    input logic [       WRQ_IDX_W-1:0] adm_fwd_idx,
     input logic [RDQ_DEPTH-1:0] sch_rd_issue,
     input logic [WRQ_DEPTH-1:0] sch_wr_issue
 );
@@ -175,6 +175,6 @@ endmodule
 bind pdc_admit pdc_admit_chk #(
     .RDQ_DEPTH(RDQ_DEPTH),
     .WRQ_DEPTH(WRQ_DEPTH),
-    .WI       (WI),
+    .WRQ_IDX_W(WRQ_IDX_W),
     .RPW      (RPW)
 ) u_chk (.*);

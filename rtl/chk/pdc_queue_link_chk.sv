@@ -1,43 +1,43 @@
 // Dependencies and forwards that point from one queue into the other
 module pdc_queue_link_chk #(
-    parameter int N  = 48,
-    parameter int M  = 32,
-    parameter int RI = 6,
-    parameter int WI = 5
+    parameter int RDQ_ENTRIES = 48,
+    parameter int WRQ_ENTRIES = 32,
+    parameter int RDQ_IDX_W   = 6,
+    parameter int WRQ_IDX_W   = 5
 ) (
-    input logic            clk,
-    input logic            rst_n,
-    input logic [   N-1:0] rdq_vld,
-    input logic [   M-1:0] wrq_vld,
-    input logic [   M-1:0] wrq_full,
-    input logic [   N-1:0] rdq_dep_clr,
-    input logic [   M-1:0] wrq_dep_clr,
-    input logic [   N-1:0] rd_dep_vld,
-    input logic [N*WI-1:0] rd_dep_idx,
-    input logic [ M*N-1:0] wr_dep_rd,
-    input logic            adm_rd_valid_s2,
-    input logic [  RI-1:0] adm_rd_idx_s2,
-    input logic            adm_rd_dep_vld_s2,
-    input logic [  WI-1:0] adm_rd_dep_idx_s2,
-    input logic            adm_wr_valid_s2,
-    input logic [   N-1:0] adm_wr_dep_rd_s2,
-    input logic            adm_fwd_valid,
-    input logic [  WI-1:0] adm_fwd_idx,
-    input logic [   M-1:0] sch_wr_issue
+    input logic                               clk,
+    input logic                               rst_n,
+    input logic [RDQ_ENTRIES-1:0]             rdq_vld,
+    input logic [WRQ_ENTRIES-1:0]             wrq_vld,
+    input logic [WRQ_ENTRIES-1:0]             wrq_full,
+    input logic [RDQ_ENTRIES-1:0]             rdq_dep_clr,
+    input logic [WRQ_ENTRIES-1:0]             wrq_dep_clr,
+    input logic [RDQ_ENTRIES-1:0]             rd_dep_vld,
+    input logic [RDQ_ENTRIES*WRQ_IDX_W-1:0]   rd_dep_idx,
+    input logic [WRQ_ENTRIES*RDQ_ENTRIES-1:0] wr_dep_rd,
+    input logic                               adm_rd_valid_s2,
+    input logic [RDQ_IDX_W-1:0]               adm_rd_idx_s2,
+    input logic                               adm_rd_dep_vld_s2,
+    input logic [WRQ_IDX_W-1:0]               adm_rd_dep_idx_s2,
+    input logic                               adm_wr_valid_s2,
+    input logic [RDQ_ENTRIES-1:0]             adm_wr_dep_rd_s2,
+    input logic                               adm_fwd_valid,
+    input logic [WRQ_IDX_W-1:0]               adm_fwd_idx,
+    input logic [WRQ_ENTRIES-1:0]             sch_wr_issue
 );
 
-  function automatic bit read_deps_ok(logic [N-1:0] vld, logic [N-1:0] dep_vld,
-                                      logic [N*WI-1:0] dep_idx, logic [M-1:0] wvld);
-    for (int i = 0; i < N; i++) begin
-      if (vld[i] && dep_vld[i] && !wvld[dep_idx[i*WI+:WI]]) return 1'b0;
+  function automatic bit read_deps_ok(logic [RDQ_ENTRIES-1:0] vld, logic [RDQ_ENTRIES-1:0] dep_vld,
+                                      logic [RDQ_ENTRIES*WRQ_IDX_W-1:0] dep_idx, logic [WRQ_ENTRIES-1:0] wvld);
+    for (int i = 0; i < RDQ_ENTRIES; i++) begin
+      if (vld[i] && dep_vld[i] && !wvld[dep_idx[i*WRQ_IDX_W+:WRQ_IDX_W]]) return 1'b0;
     end
     return 1'b1;
   endfunction
 
-  function automatic bit write_deps_ok(logic [M-1:0] wvld, logic [M*N-1:0] dep_rd,
-                                       logic [N-1:0] rvld);
-    for (int i = 0; i < M; i++) begin
-      if (wvld[i] && ((dep_rd[i*N+:N] & ~rvld) != '0)) return 1'b0;
+  function automatic bit write_deps_ok(logic [WRQ_ENTRIES-1:0] wvld, logic [WRQ_ENTRIES*RDQ_ENTRIES-1:0] dep_rd,
+                                       logic [RDQ_ENTRIES-1:0] rvld);
+    for (int i = 0; i < WRQ_ENTRIES; i++) begin
+      if (wvld[i] && ((dep_rd[i*RDQ_ENTRIES+:RDQ_ENTRIES] & ~rvld) != '0)) return 1'b0;
     end
     return 1'b1;
   endfunction
@@ -60,7 +60,7 @@ module pdc_queue_link_chk #(
   a_new_write_dep :
   assert property (@(posedge clk) disable iff (!rst_n)
     adm_wr_valid_s2 |-> ((adm_wr_dep_rd_s2 & ~rdq_vld &
-                          ~(N'(adm_rd_valid_s2) << adm_rd_idx_s2)) == '0))
+                          ~(RDQ_ENTRIES'(adm_rd_valid_s2) << adm_rd_idx_s2)) == '0))
   else $error("new write waits for a read that is not queued");
 
   a_forward_source :
@@ -78,10 +78,10 @@ module pdc_queue_link_chk #(
 endmodule
 
 bind pdc_channel pdc_queue_link_chk #(
-    .N (RDQ_DEPTH),
-    .M (WRQ_DEPTH),
-    .RI(RI),
-    .WI(WI)
+    .RDQ_ENTRIES(RDQ_DEPTH),
+    .WRQ_ENTRIES(WRQ_DEPTH),
+    .RDQ_IDX_W  (RI),
+    .WRQ_IDX_W  (WI)
 ) u_queue_link_chk (
     .clk              (clk),
     .rst_n            (rst_n),

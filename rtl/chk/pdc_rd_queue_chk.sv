@@ -1,35 +1,35 @@
 // Invariants of pdc_rd_queue
 module pdc_rd_queue_chk #(
-    parameter int RDQ_DEPTH = 48,
-    parameter int RDQ_CRIT  = 4,
-    parameter int RI        = 6,
-    parameter int CW        = 6
+    parameter int RDQ_DEPTH   = 48,
+    parameter int RDQ_CRIT    = 4,
+    parameter int RDQ_IDX_W   = 6,
+    parameter int RDQ_COUNT_W = 6
 ) (
     input logic                           clk,
     input logic                           rst_n,
     input logic                           rdq_alloc_vld,
     input logic                           rdq_alloc_norm,
-    input logic [                 RI-1:0] rdq_alloc_idx,
+    input logic [RDQ_IDX_W-1:0]           rdq_alloc_idx,
     input logic                           adm_rd_take_s0,
     input logic                           adm_rd_valid_s2,
     input logic                           adm_rd_release_s2,
-    input logic [                 RI-1:0] adm_rd_idx_s2,
-    input logic [          RDQ_DEPTH-1:0] sch_rd_issue,
-    input logic [          RDQ_DEPTH-1:0] busy_q,
-    input logic [          RDQ_DEPTH-1:0] vld_q,
-    input logic [                 CW-1:0] free_cnt_q,
-    input logic [                 CW-1:0] count_q,
-    input logic [          RDQ_DEPTH-1:0] rdq_lkp_wr_s2,
+    input logic [RDQ_IDX_W-1:0]           adm_rd_idx_s2,
+    input logic [RDQ_DEPTH-1:0]           sch_rd_issue,
+    input logic [RDQ_DEPTH-1:0]           busy_q,
+    input logic [RDQ_DEPTH-1:0]           vld_q,
+    input logic [RDQ_COUNT_W-1:0]         free_cnt_q,
+    input logic [RDQ_COUNT_W-1:0]         count_q,
+    input logic [RDQ_DEPTH-1:0]           rdq_lkp_wr_s2,
     input logic [RDQ_DEPTH*RDQ_DEPTH-1:0] rdq_older
 );
 
-  localparam int N = RDQ_DEPTH;
+  localparam int NUM_ENTRIES = RDQ_DEPTH;
 
-  function automatic bit order_ok(logic [N*N-1:0] older, logic [N-1:0] vld);
-    for (int i = 0; i < N; i++) begin
-      for (int j = 0; j < N; j++) begin
-        if (older[i*N+j] && !(vld[i] && vld[j] && !older[j*N+i])) return 1'b0;
-        if ((i != j) && vld[i] && vld[j] && !(older[i*N+j] || older[j*N+i])) return 1'b0;
+  function automatic bit order_ok(logic [NUM_ENTRIES*NUM_ENTRIES-1:0] older, logic [NUM_ENTRIES-1:0] vld);
+    for (int i = 0; i < NUM_ENTRIES; i++) begin
+      for (int j = 0; j < NUM_ENTRIES; j++) begin
+        if (older[i*NUM_ENTRIES+j] && !(vld[i] && vld[j] && !older[j*NUM_ENTRIES+i])) return 1'b0;
+        if ((i != j) && vld[i] && vld[j] && !(older[i*NUM_ENTRIES+j] || older[j*NUM_ENTRIES+i])) return 1'b0;
       end
     end
     return 1'b1;
@@ -50,7 +50,7 @@ module pdc_rd_queue_chk #(
   else $error("normal read allowed with %0d free entries", free_cnt_q);
 
   a_free_count :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(free_cnt_q) == N - $countones(busy_q))
+  assert property (@(posedge clk) disable iff (!rst_n) int'(free_cnt_q) == NUM_ENTRIES - $countones(busy_q))
   else $error("free count %0d does not match occupancy", free_cnt_q);
 
   // entry write and release
@@ -95,6 +95,6 @@ endmodule
 bind pdc_rd_queue pdc_rd_queue_chk #(
     .RDQ_DEPTH(RDQ_DEPTH),
     .RDQ_CRIT (RDQ_CRIT),
-    .RI       (RI),
-    .CW       (CW)
+    .RDQ_IDX_W  (RDQ_IDX_W),
+    .RDQ_COUNT_W(RDQ_COUNT_W)
 ) u_chk (.*);

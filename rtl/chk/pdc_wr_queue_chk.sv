@@ -1,49 +1,49 @@
 // Invariants of pdc_wr_queue
 module pdc_wr_queue_chk #(
-    parameter int RDQ_DEPTH = 48,
-    parameter int WRQ_DEPTH = 32,
-    parameter int WI        = 5,
-    parameter int CW        = 6
+    parameter int RDQ_DEPTH   = 48,
+    parameter int WRQ_DEPTH   = 32,
+    parameter int WRQ_IDX_W   = 5,
+    parameter int WRQ_COUNT_W = 6
 ) (
     input logic                           clk,
     input logic                           rst_n,
     input logic                           wrq_alloc_vld,
-    input logic [                 WI-1:0] wrq_alloc_idx,
+    input logic [WRQ_IDX_W-1:0]           wrq_alloc_idx,
     input logic                           adm_wr_take_s0,
     input logic                           adm_wr_valid_s2,
-    input logic [                 WI-1:0] adm_wr_idx_s2,
+    input logic [WRQ_IDX_W-1:0]           adm_wr_idx_s2,
     input logic                           adm_wr_dep_vld_s2,
-    input logic [                 WI-1:0] adm_wr_dep_idx_s2,
+    input logic [WRQ_IDX_W-1:0]           adm_wr_dep_idx_s2,
     input logic                           adm_flush_valid_s2,
-    input logic [                 WI-1:0] adm_flush_idx_s2,
-    input logic [          WRQ_DEPTH-1:0] wbf_free,
-    input logic [          WRQ_DEPTH-1:0] sch_wr_issue,
-    input logic [          WRQ_DEPTH-1:0] busy_q,
-    input logic [          WRQ_DEPTH-1:0] vld_q,
-    input logic [          WRQ_DEPTH-1:0] youngest_q,
-    input logic [          WRQ_DEPTH-1:0] full_q,
-    input logic [          WRQ_DEPTH-1:0] flush_q,
-    input logic [          WRQ_DEPTH-1:0] dep_wr_vld_q,
-    input logic [       WRQ_DEPTH*WI-1:0] dep_wr_idx_q,
+    input logic [WRQ_IDX_W-1:0]           adm_flush_idx_s2,
+    input logic [WRQ_DEPTH-1:0]           wbf_free,
+    input logic [WRQ_DEPTH-1:0]           sch_wr_issue,
+    input logic [WRQ_DEPTH-1:0]           busy_q,
+    input logic [WRQ_DEPTH-1:0]           vld_q,
+    input logic [WRQ_DEPTH-1:0]           youngest_q,
+    input logic [WRQ_DEPTH-1:0]           full_q,
+    input logic [WRQ_DEPTH-1:0]           flush_q,
+    input logic [WRQ_DEPTH-1:0]           dep_wr_vld_q,
+    input logic [WRQ_DEPTH*WRQ_IDX_W-1:0] dep_wr_idx_q,
     input logic [WRQ_DEPTH*RDQ_DEPTH-1:0] dep_rd_q,
-    input logic [          WRQ_DEPTH-1:0] dep_clr_q,
-    input logic [        WRQ_DEPTH*4-1:0] bank_q,
-    input logic [       WRQ_DEPTH*18-1:0] row_q,
-    input logic [        WRQ_DEPTH*6-1:0] col_q,
-    input logic [                 CW-1:0] count_q,
-    input logic [          WRQ_DEPTH-1:0] wrq_lkp_rd_s2,
-    input logic [          WRQ_DEPTH-1:0] wrq_lkp_wr_s2,
+    input logic [WRQ_DEPTH-1:0]           dep_clr_q,
+    input logic [WRQ_DEPTH*4-1:0]         bank_q,
+    input logic [WRQ_DEPTH*18-1:0]        row_q,
+    input logic [WRQ_DEPTH*6-1:0]         col_q,
+    input logic [WRQ_COUNT_W-1:0]         count_q,
+    input logic [WRQ_DEPTH-1:0]           wrq_lkp_rd_s2,
+    input logic [WRQ_DEPTH-1:0]           wrq_lkp_wr_s2,
     input logic [WRQ_DEPTH*WRQ_DEPTH-1:0] wrq_older
 );
 
-  localparam int M = WRQ_DEPTH;
-  localparam int N = RDQ_DEPTH;
+  localparam int NUM_ENTRIES = WRQ_DEPTH;
+  localparam int RDQ_ENTRIES = RDQ_DEPTH;
 
-  function automatic bit youngest_unique(logic [M-1:0] vld, logic [M-1:0] young,
-                                         logic [M*4-1:0] bank, logic [M*18-1:0] row,
-                                         logic [M*6-1:0] col);
-    for (int i = 0; i < M; i++) begin
-      for (int j = i + 1; j < M; j++) begin
+  function automatic bit youngest_unique(logic [NUM_ENTRIES-1:0] vld, logic [NUM_ENTRIES-1:0] young,
+                                         logic [NUM_ENTRIES*4-1:0] bank, logic [NUM_ENTRIES*18-1:0] row,
+                                         logic [NUM_ENTRIES*6-1:0] col);
+    for (int i = 0; i < NUM_ENTRIES; i++) begin
+      for (int j = i + 1; j < NUM_ENTRIES; j++) begin
         if (vld[i] && vld[j] && young[i] && young[j] && (bank[i*4+:4] == bank[j*4+:4]) &&
             (row[i*18+:18] == row[j*18+:18]) && (col[i*6+:6] == col[j*6+:6]))
           return 1'b0;
@@ -52,21 +52,21 @@ module pdc_wr_queue_chk #(
     return 1'b1;
   endfunction
 
-  function automatic bit write_deps_ok(logic [M-1:0] vld, logic [M-1:0] dep_vld,
-                                       logic [M*WI-1:0] dep_idx, logic [M*M-1:0] older);
-    for (int i = 0; i < M; i++) begin
+  function automatic bit write_deps_ok(logic [NUM_ENTRIES-1:0] vld, logic [NUM_ENTRIES-1:0] dep_vld,
+                                       logic [NUM_ENTRIES*WRQ_IDX_W-1:0] dep_idx, logic [NUM_ENTRIES*NUM_ENTRIES-1:0] older);
+    for (int i = 0; i < NUM_ENTRIES; i++) begin
       if (vld[i] && dep_vld[i]) begin
-        int d = int'(dep_idx[i*WI+:WI]);
-        if (!vld[d] || !older[i*M+d]) return 1'b0;
+        int d = int'(dep_idx[i*WRQ_IDX_W+:WRQ_IDX_W]);
+        if (!vld[d] || !older[i*NUM_ENTRIES+d]) return 1'b0;
       end
     end
     return 1'b1;
   endfunction
 
-  function automatic bit dep_clr_ok(logic [M-1:0] clr, logic [M*N-1:0] dep_rd,
-                                    logic [M-1:0] dep_vld);
-    for (int i = 0; i < M; i++) begin
-      if (clr[i] != ((dep_rd[i*N+:N] == '0) && !dep_vld[i])) return 1'b0;
+  function automatic bit dep_clr_ok(logic [NUM_ENTRIES-1:0] clr, logic [NUM_ENTRIES*RDQ_ENTRIES-1:0] dep_rd,
+                                    logic [NUM_ENTRIES-1:0] dep_vld);
+    for (int i = 0; i < NUM_ENTRIES; i++) begin
+      if (clr[i] != ((dep_rd[i*RDQ_ENTRIES+:RDQ_ENTRIES] == '0) && !dep_vld[i])) return 1'b0;
     end
     return 1'b1;
   endfunction
@@ -154,6 +154,6 @@ endmodule
 bind pdc_wr_queue pdc_wr_queue_chk #(
     .RDQ_DEPTH(RDQ_DEPTH),
     .WRQ_DEPTH(WRQ_DEPTH),
-    .WI       (WI),
-    .CW       (CW)
+    .WRQ_IDX_W  (WRQ_IDX_W),
+    .WRQ_COUNT_W(WRQ_COUNT_W)
 ) u_chk (.*);
