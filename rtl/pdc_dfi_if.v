@@ -1,3 +1,5 @@
+`include "pdc_widths.vh"
+
 // PHY interface of one channel. We register the scheduler's two command slots onto the PHY
 // and keep every column command in issue order with the cycle in which its data work is due,
 // which is the write-data fetch for WR and MWR and the read-enable pair for RD and MRR. Returned
@@ -8,168 +10,105 @@ module pdc_dfi_if #(
   parameter WRQ_DEPTH = 32,
   parameter TAG_DEPTH = 64
 ) (
-  clk,
-  rst_n,
-  cfg,
-  tim,
-  sch_cmd_valid_ph0,
-  sch_cmd_op_ph0,
-  sch_cmd_bank_ph0,
-  sch_cmd_row_ph0,
-  sch_cmd_col_ph0,
-  sch_cmd_ap_ph0,
-  sch_cmd_tag_ph0,
-  sch_cmd_widx_ph0,
-  sch_cmd_valid_ph1,
-  sch_cmd_op_ph1,
-  sch_cmd_bank_ph1,
-  sch_cmd_row_ph1,
-  sch_cmd_col_ph1,
-  sch_cmd_ap_ph1,
-  sch_cmd_tag_ph1,
-  sch_cmd_widx_ph1,
-  sch_pipe_busy,
-  dfi_cmd_valid_ph0,
-  dfi_cmd_op_ph0,
-  dfi_cmd_bank_ph0,
-  dfi_cmd_row_ph0,
-  dfi_cmd_col_ph0,
-  dfi_cmd_ap_ph0,
-  dfi_cmd_valid_ph1,
-  dfi_cmd_op_ph1,
-  dfi_cmd_bank_ph1,
-  dfi_cmd_row_ph1,
-  dfi_cmd_col_ph1,
-  dfi_cmd_ap_ph1,
-  dfi_wb_rd_en,
-  dfi_wb_rd_idx,
-  wbf_rd_data,
-  wbf_rd_strb,
-  dfi_wrdata_en_ph0,
-  dfi_wrdata_ph0,
-  dfi_wrdata_mask_ph0,
-  dfi_wrdata_en_ph1,
-  dfi_wrdata_ph1,
-  dfi_wrdata_mask_ph1,
-  dfi_rddata_en_ph0,
-  dfi_rddata_en_ph1,
-  dfi_rddata_valid_ph0,
-  dfi_rddata_ph0,
-  dfi_rddata_valid_ph1,
-  dfi_rddata_ph1,
-  ch_rdata_valid,
-  ch_rdata_port,
-  ch_rdata_slot,
-  ch_rdata_data,
-  ch_mrr_valid,
-  ch_mrr_data,
-  dfi_inflight,
-  dfi_phyupd_req,
-  dfi_phyupd_ack,
-  dfi_upd_req,
-  arb_upd_gnt,
-  pwr_lowpower,
-  upd_timeout
+    input  wire                             clk,
+    input  wire                             rst_n,
+    input  wire [`PDC_CFG_W-1:0]            cfg,
+    input  wire [`PDC_TV_W-1:0]             tim,
+
+    // scheduler command slots
+    input  wire                             sch_cmd_valid_ph0,
+    input  wire [`PDC_OP_W-1:0]             sch_cmd_op_ph0,
+    input  wire [`PDC_BANK_W-1:0]           sch_cmd_bank_ph0,
+    input  wire [`PDC_ROW_W-1:0]            sch_cmd_row_ph0,
+    input  wire [`PDC_COL_W-1:0]            sch_cmd_col_ph0,
+    input  wire                             sch_cmd_ap_ph0,
+    input  wire [`PDC_TAG_W-1:0]            sch_cmd_tag_ph0,
+    input  wire [`PDC_IDX_W(WRQ_DEPTH)-1:0] sch_cmd_widx_ph0,
+    input  wire                             sch_cmd_valid_ph1,
+    input  wire [`PDC_OP_W-1:0]             sch_cmd_op_ph1,
+    input  wire [`PDC_BANK_W-1:0]           sch_cmd_bank_ph1,
+    input  wire [`PDC_ROW_W-1:0]            sch_cmd_row_ph1,
+    input  wire [`PDC_COL_W-1:0]            sch_cmd_col_ph1,
+    input  wire                             sch_cmd_ap_ph1,
+    input  wire [`PDC_TAG_W-1:0]            sch_cmd_tag_ph1,
+    input  wire [`PDC_IDX_W(WRQ_DEPTH)-1:0] sch_cmd_widx_ph1,
+    input  wire                             sch_pipe_busy,
+
+    // PHY commands
+    output wire                             dfi_cmd_valid_ph0,
+    output wire [`PDC_OP_W-1:0]             dfi_cmd_op_ph0,
+    output wire [`PDC_BANK_W-1:0]           dfi_cmd_bank_ph0,
+    output wire [`PDC_ROW_W-1:0]            dfi_cmd_row_ph0,
+    output wire [`PDC_COL_W-1:0]            dfi_cmd_col_ph0,
+    output wire                             dfi_cmd_ap_ph0,
+    output wire                             dfi_cmd_valid_ph1,
+    output wire [`PDC_OP_W-1:0]             dfi_cmd_op_ph1,
+    output wire [`PDC_BANK_W-1:0]           dfi_cmd_bank_ph1,
+    output wire [`PDC_ROW_W-1:0]            dfi_cmd_row_ph1,
+    output wire [`PDC_COL_W-1:0]            dfi_cmd_col_ph1,
+    output wire                             dfi_cmd_ap_ph1,
+
+    // write data fetch
+    output wire                             dfi_wb_rd_en,
+    output wire [`PDC_IDX_W(WRQ_DEPTH)-1:0] dfi_wb_rd_idx,
+    input  wire [`PDC_GRAN_W-1:0]           wbf_rd_data,
+    input  wire [`PDC_MASK_W-1:0]           wbf_rd_strb,
+
+    // PHY write data
+    output wire                             dfi_wrdata_en_ph0,
+    output wire [`PDC_DFI_DATA_W-1:0]       dfi_wrdata_ph0,
+    output wire [`PDC_DFI_MASK_W-1:0]       dfi_wrdata_mask_ph0,
+    output wire                             dfi_wrdata_en_ph1,
+    output wire [`PDC_DFI_DATA_W-1:0]       dfi_wrdata_ph1,
+    output wire [`PDC_DFI_MASK_W-1:0]       dfi_wrdata_mask_ph1,
+
+    // PHY read data
+    output wire                             dfi_rddata_en_ph0,
+    output wire                             dfi_rddata_en_ph1,
+    input  wire                             dfi_rddata_valid_ph0,
+    input  wire [`PDC_DFI_DATA_W-1:0]       dfi_rddata_ph0,
+    input  wire                             dfi_rddata_valid_ph1,
+    input  wire [`PDC_DFI_DATA_W-1:0]       dfi_rddata_ph1,
+
+    // read data to the ports and sequencers
+    output wire                             ch_rdata_valid,
+    output wire [`PDC_PORT_W-1:0]           ch_rdata_port,
+    output wire [`PDC_SLOT_W-1:0]           ch_rdata_slot,
+    output wire [`PDC_GRAN_W-1:0]           ch_rdata_data,
+    output wire                             ch_mrr_valid,
+    output wire [`PDC_MRR_DATA_W-1:0]       ch_mrr_data,
+    output wire                             dfi_inflight,
+
+    // PHY update
+    input  wire                             dfi_phyupd_req,
+    output wire                             dfi_phyupd_ack,
+    output wire                             dfi_upd_req,
+    input  wire                             arb_upd_gnt,
+    input  wire                             pwr_lowpower,
+    output wire                             upd_timeout
 );
 
-`include "pdc_params.vh"
-`include "pdc_dfi.vh"
-`include "pdc_regmap.vh"
+  `include "pdc_params.vh"
+  `include "pdc_dfi.vh"
+  `include "pdc_regmap.vh"
 
-  localparam WI = (WRQ_DEPTH > 1) ? $clog2(WRQ_DEPTH) : 1;
-  localparam WC = $clog2(WRQ_DEPTH + 1);
-  localparam TI = (TAG_DEPTH > 1) ? $clog2(TAG_DEPTH) : 1;
-  localparam TC = $clog2(TAG_DEPTH + 1);
-  localparam HW = PDC_DFI_DATA_W + PDC_DFI_MASK_W;
+  localparam WRQ_IDX_W = (WRQ_DEPTH > 1) ? $clog2(WRQ_DEPTH) : 1;
+  localparam WRQ_COUNT_W = $clog2(WRQ_DEPTH + 1);
+  localparam TAG_IDX_W = (TAG_DEPTH > 1) ? $clog2(TAG_DEPTH) : 1;
+  localparam TAG_COUNT_W = $clog2(TAG_DEPTH + 1);
+  localparam PHASE_W = PDC_DFI_DATA_W + PDC_DFI_MASK_W;
 
   // Due cycles are kept modulo 512, well beyond the 128 cycles that a latency of 255 phases
   // can reach.
   localparam CYC_W = 9;
 
-  localparam [WI-1:0] WR_LAST  = WRQ_DEPTH[WI-1:0] - 1'b1;
-  localparam [TI-1:0] TAG_LAST = TAG_DEPTH[TI-1:0] - 1'b1;
+  localparam [WRQ_IDX_W-1:0] WR_LAST  = WRQ_DEPTH[WRQ_IDX_W-1:0] - 1'b1;
+  localparam [TAG_IDX_W-1:0] TAG_LAST = TAG_DEPTH[TAG_IDX_W-1:0] - 1'b1;
 
   localparam [1:0] UPD_IDLE = 2'd0;
   localparam [1:0] UPD_WAIT = 2'd1;
   localparam [1:0] UPD_ACK  = 2'd2;
   localparam [1:0] UPD_LATE = 2'd3;
-
-  input                         clk;
-  input                         rst_n;
-  input  [PDC_CFG_W-1:0]        cfg;
-  input  [PDC_TV_W-1:0]         tim;
-
-  // scheduler command slots
-  input                         sch_cmd_valid_ph0;
-  input  [PDC_OP_W-1:0]         sch_cmd_op_ph0;
-  input  [PDC_BANK_W-1:0]       sch_cmd_bank_ph0;
-  input  [PDC_ROW_W-1:0]        sch_cmd_row_ph0;
-  input  [PDC_COL_W-1:0]        sch_cmd_col_ph0;
-  input                         sch_cmd_ap_ph0;
-  input  [PDC_TAG_W-1:0]        sch_cmd_tag_ph0;
-  input  [WI-1:0]               sch_cmd_widx_ph0;
-  input                         sch_cmd_valid_ph1;
-  input  [PDC_OP_W-1:0]         sch_cmd_op_ph1;
-  input  [PDC_BANK_W-1:0]       sch_cmd_bank_ph1;
-  input  [PDC_ROW_W-1:0]        sch_cmd_row_ph1;
-  input  [PDC_COL_W-1:0]        sch_cmd_col_ph1;
-  input                         sch_cmd_ap_ph1;
-  input  [PDC_TAG_W-1:0]        sch_cmd_tag_ph1;
-  input  [WI-1:0]               sch_cmd_widx_ph1;
-  input                         sch_pipe_busy;
-
-  // PHY commands
-  output                        dfi_cmd_valid_ph0;
-  output [PDC_OP_W-1:0]         dfi_cmd_op_ph0;
-  output [PDC_BANK_W-1:0]       dfi_cmd_bank_ph0;
-  output [PDC_ROW_W-1:0]        dfi_cmd_row_ph0;
-  output [PDC_COL_W-1:0]        dfi_cmd_col_ph0;
-  output                        dfi_cmd_ap_ph0;
-  output                        dfi_cmd_valid_ph1;
-  output [PDC_OP_W-1:0]         dfi_cmd_op_ph1;
-  output [PDC_BANK_W-1:0]       dfi_cmd_bank_ph1;
-  output [PDC_ROW_W-1:0]        dfi_cmd_row_ph1;
-  output [PDC_COL_W-1:0]        dfi_cmd_col_ph1;
-  output                        dfi_cmd_ap_ph1;
-
-  // write data fetch
-  output                        dfi_wb_rd_en;
-  output [WI-1:0]               dfi_wb_rd_idx;
-  input  [PDC_GRAN_W-1:0]       wbf_rd_data;
-  input  [PDC_MASK_W-1:0]       wbf_rd_strb;
-
-  // PHY write data
-  output                        dfi_wrdata_en_ph0;
-  output [PDC_DFI_DATA_W-1:0]   dfi_wrdata_ph0;
-  output [PDC_DFI_MASK_W-1:0]   dfi_wrdata_mask_ph0;
-  output                        dfi_wrdata_en_ph1;
-  output [PDC_DFI_DATA_W-1:0]   dfi_wrdata_ph1;
-  output [PDC_DFI_MASK_W-1:0]   dfi_wrdata_mask_ph1;
-
-  // PHY read data
-  output                        dfi_rddata_en_ph0;
-  output                        dfi_rddata_en_ph1;
-  input                         dfi_rddata_valid_ph0;
-  input  [PDC_DFI_DATA_W-1:0]   dfi_rddata_ph0;
-  input                         dfi_rddata_valid_ph1;
-  input  [PDC_DFI_DATA_W-1:0]   dfi_rddata_ph1;
-
-  // read data to the ports and sequencers
-  output                        ch_rdata_valid;
-  output [PDC_PORT_W-1:0]       ch_rdata_port;
-  output [PDC_SLOT_W-1:0]       ch_rdata_slot;
-  output [PDC_GRAN_W-1:0]       ch_rdata_data;
-  output                        ch_mrr_valid;
-  output [7:0]                  ch_mrr_data;
-  output                        dfi_inflight;
-
-  // PHY update
-  input                         dfi_phyupd_req;
-  output                        dfi_phyupd_ack;
-  output                        dfi_upd_req;
-  input                         arb_upd_gnt;
-  input                         pwr_lowpower;
-  output                        upd_timeout;
 
   // command registers
   reg                           cmd_valid_ph0_q;
@@ -188,34 +127,34 @@ module pdc_dfi_if #(
   reg  [CYC_W-1:0]              dfi_now;
 
   // pending writes
-  reg  [WI-1:0]                 wr_idx_q[0:WRQ_DEPTH-1];
+  reg  [WRQ_IDX_W-1:0]                 wr_idx_q[0:WRQ_DEPTH-1];
   reg                           wr_mwr_q[0:WRQ_DEPTH-1];
   reg                           wr_odd_q[0:WRQ_DEPTH-1];
   reg  [CYC_W-1:0]              wr_due_q[0:WRQ_DEPTH-1];
-  reg  [WI-1:0]                 wr_push_ptr;
-  reg  [WI-1:0]                 wr_fetch_ptr;
-  reg  [WC-1:0]                 wr_count;
+  reg  [WRQ_IDX_W-1:0]                 wr_push_ptr;
+  reg  [WRQ_IDX_W-1:0]                 wr_fetch_ptr;
+  reg  [WRQ_COUNT_W-1:0]                 wr_count;
   reg                           wr_fire_q;
 
   reg                           wr_fetch_s1;
   reg                           wr_mwr_s1;
   reg                           wr_odd_s1;
   reg                           wr_hold_valid;
-  reg  [HW-1:0]                 wr_hold;
+  reg  [PHASE_W-1:0]                 wr_hold;
   reg                           wr_en_ph0_q;
   reg                           wr_en_ph1_q;
-  reg  [HW-1:0]                 wr_out_ph0_q;
-  reg  [HW-1:0]                 wr_out_ph1_q;
+  reg  [PHASE_W-1:0]                 wr_out_ph0_q;
+  reg  [PHASE_W-1:0]                 wr_out_ph1_q;
 
   // read tags
   reg  [PDC_TAG_W-1:0]          rd_tag_q[0:TAG_DEPTH-1];
   reg                           rd_odd_q[0:TAG_DEPTH-1];
   reg  [CYC_W-1:0]              rd_due_q[0:TAG_DEPTH-1];
-  reg  [TI-1:0]                 rd_push_ptr;
-  reg  [TI-1:0]                 rd_en_ptr;
-  reg  [TI-1:0]                 rd_pop_ptr;
-  reg  [TC-1:0]                 rd_count;
-  reg  [TC-1:0]                 rd_en_count;
+  reg  [TAG_IDX_W-1:0]                 rd_push_ptr;
+  reg  [TAG_IDX_W-1:0]                 rd_en_ptr;
+  reg  [TAG_IDX_W-1:0]                 rd_pop_ptr;
+  reg  [TAG_COUNT_W-1:0]                 rd_count;
+  reg  [TAG_COUNT_W-1:0]                 rd_en_count;
   reg                           rd_fire_q;
 
   reg                           rd_en_ph0_q;
@@ -248,16 +187,16 @@ module pdc_dfi_if #(
   wire [CYC_W-1:0]              wr_due;
 
   wire [CYC_W-1:0]              dfi_next;
-  wire [WI-1:0]                 wr_second_ptr;
+  wire [WRQ_IDX_W-1:0]                 wr_second_ptr;
   wire [CYC_W-1:0]              wr_head_due;
   wire                          wr_more;
   wire                          wr_fire_next;
   wire                          wr_fire;
   wire [PDC_MASK_W-1:0]         wr_mask;
-  wire [HW-1:0]                 wr_low;
-  wire [HW-1:0]                 wr_high;
+  wire [PHASE_W-1:0]                 wr_low;
+  wire [PHASE_W-1:0]                 wr_high;
 
-  wire [TI-1:0]                 rd_second_ptr;
+  wire [TAG_IDX_W-1:0]                 rd_second_ptr;
   wire [CYC_W-1:0]              rd_head_due;
   wire                          rd_more;
   wire                          rd_fire_next;
@@ -355,28 +294,28 @@ module pdc_dfi_if #(
 
   // The fetch decision is registered, so we look one cycle ahead at whichever entry will be
   // at the head then, which is the incoming command when the list runs empty.
-  assign wr_second_ptr = (wr_fetch_ptr == WR_LAST) ? {WI{1'b0}} : wr_fetch_ptr + 1'b1;
+  assign wr_second_ptr = (wr_fetch_ptr == WR_LAST) ? {WRQ_IDX_W{1'b0}} : wr_fetch_ptr + 1'b1;
   assign wr_head_due   = wr_due_q[wr_fetch_ptr];
-  assign wr_more       = wr_fire_q ? (wr_count > {{(WC-1){1'b0}}, 1'b1}) : (wr_count != {WC{1'b0}});
+  assign wr_more       = wr_fire_q ? (wr_count > {{(WRQ_COUNT_W-1){1'b0}}, 1'b1}) : (wr_count != {WRQ_COUNT_W{1'b0}});
   assign wr_fire_next  = wr_more ? ((wr_fire_q ? wr_due_q[wr_second_ptr] : wr_head_due) == dfi_next)
                                  : (wr_push && (wr_offset[8:1] == 8'd2));
   assign wr_fire       = wr_fire_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wr_push_ptr  <= {WI{1'b0}};
-      wr_fetch_ptr <= {WI{1'b0}};
-      wr_count     <= {WC{1'b0}};
+      wr_push_ptr  <= {WRQ_IDX_W{1'b0}};
+      wr_fetch_ptr <= {WRQ_IDX_W{1'b0}};
+      wr_count     <= {WRQ_COUNT_W{1'b0}};
       wr_fire_q    <= 1'b0;
     end else begin
       wr_fire_q <= wr_fire_next;
       if (wr_push) begin
-        wr_push_ptr <= (wr_push_ptr == WR_LAST) ? {WI{1'b0}} : wr_push_ptr + 1'b1;
+        wr_push_ptr <= (wr_push_ptr == WR_LAST) ? {WRQ_IDX_W{1'b0}} : wr_push_ptr + 1'b1;
       end
       if (wr_fire) begin
         wr_fetch_ptr <= wr_second_ptr;
       end
-      wr_count <= wr_count + {{(WC-1){1'b0}}, wr_push} - {{(WC-1){1'b0}}, wr_fire};
+      wr_count <= wr_count + {{(WRQ_COUNT_W-1){1'b0}}, wr_push} - {{(WRQ_COUNT_W-1){1'b0}}, wr_fire};
     end
   end
 
@@ -394,11 +333,11 @@ module pdc_dfi_if #(
       wr_mwr_s1     <= 1'b0;
       wr_odd_s1     <= 1'b0;
       wr_hold_valid <= 1'b0;
-      wr_hold       <= {HW{1'b0}};
+      wr_hold       <= {PHASE_W{1'b0}};
       wr_en_ph0_q   <= 1'b0;
       wr_en_ph1_q   <= 1'b0;
-      wr_out_ph0_q  <= {HW{1'b0}};
-      wr_out_ph1_q  <= {HW{1'b0}};
+      wr_out_ph0_q  <= {PHASE_W{1'b0}};
+      wr_out_ph1_q  <= {PHASE_W{1'b0}};
     end else begin
       wr_fetch_s1 <= wr_fire;
       wr_mwr_s1   <= wr_mwr_q[wr_fetch_ptr];
@@ -418,23 +357,23 @@ module pdc_dfi_if #(
       end else if (wr_fetch_s1 && !wr_odd_s1) begin
         wr_out_ph0_q <= wr_low;
       end else begin
-        wr_out_ph0_q <= {HW{1'b0}};
+        wr_out_ph0_q <= {PHASE_W{1'b0}};
       end
 
       if (wr_fetch_s1) begin
         wr_out_ph1_q <= wr_odd_s1 ? wr_low : wr_high;
       end else begin
-        wr_out_ph1_q <= {HW{1'b0}};
+        wr_out_ph1_q <= {PHASE_W{1'b0}};
       end
     end
   end
 
   assign dfi_wrdata_en_ph0   = wr_en_ph0_q;
   assign dfi_wrdata_ph0      = wr_out_ph0_q[PDC_DFI_DATA_W-1:0];
-  assign dfi_wrdata_mask_ph0 = wr_out_ph0_q[HW-1:PDC_DFI_DATA_W];
+  assign dfi_wrdata_mask_ph0 = wr_out_ph0_q[PHASE_W-1:PDC_DFI_DATA_W];
   assign dfi_wrdata_en_ph1   = wr_en_ph1_q;
   assign dfi_wrdata_ph1      = wr_out_ph1_q[PDC_DFI_DATA_W-1:0];
-  assign dfi_wrdata_mask_ph1 = wr_out_ph1_q[HW-1:PDC_DFI_DATA_W];
+  assign dfi_wrdata_mask_ph1 = wr_out_ph1_q[PHASE_W-1:PDC_DFI_DATA_W];
 
   // read tag list
   always @(posedge clk) begin
@@ -445,37 +384,37 @@ module pdc_dfi_if #(
     end
   end
 
-  assign rd_second_ptr = (rd_en_ptr == TAG_LAST) ? {TI{1'b0}} : rd_en_ptr + 1'b1;
+  assign rd_second_ptr = (rd_en_ptr == TAG_LAST) ? {TAG_IDX_W{1'b0}} : rd_en_ptr + 1'b1;
   assign rd_head_due   = rd_due_q[rd_en_ptr];
-  assign rd_more       = rd_fire_q ? (rd_en_count > {{(TC-1){1'b0}}, 1'b1}) : (rd_en_count != {TC{1'b0}});
+  assign rd_more       = rd_fire_q ? (rd_en_count > {{(TAG_COUNT_W-1){1'b0}}, 1'b1}) : (rd_en_count != {TAG_COUNT_W{1'b0}});
   assign rd_fire_next  = rd_more ? ((rd_fire_q ? rd_due_q[rd_second_ptr] : rd_head_due) == dfi_next)
                                  : (rd_push && (rd_offset[8:1] == 8'd1));
   assign rd_fire       = rd_fire_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rd_push_ptr <= {TI{1'b0}};
-      rd_en_ptr   <= {TI{1'b0}};
-      rd_pop_ptr  <= {TI{1'b0}};
-      rd_count    <= {TC{1'b0}};
-      rd_en_count <= {TC{1'b0}};
+      rd_push_ptr <= {TAG_IDX_W{1'b0}};
+      rd_en_ptr   <= {TAG_IDX_W{1'b0}};
+      rd_pop_ptr  <= {TAG_IDX_W{1'b0}};
+      rd_count    <= {TAG_COUNT_W{1'b0}};
+      rd_en_count <= {TAG_COUNT_W{1'b0}};
       rd_fire_q   <= 1'b0;
       rd_en_ph0_q <= 1'b0;
       rd_en_ph1_q <= 1'b0;
       rd_en_carry <= 1'b0;
     end else begin
       if (rd_push) begin
-        rd_push_ptr <= (rd_push_ptr == TAG_LAST) ? {TI{1'b0}} : rd_push_ptr + 1'b1;
+        rd_push_ptr <= (rd_push_ptr == TAG_LAST) ? {TAG_IDX_W{1'b0}} : rd_push_ptr + 1'b1;
       end
       rd_fire_q <= rd_fire_next;
       if (rd_fire) begin
         rd_en_ptr <= rd_second_ptr;
       end
       if (rd_complete) begin
-        rd_pop_ptr <= (rd_pop_ptr == TAG_LAST) ? {TI{1'b0}} : rd_pop_ptr + 1'b1;
+        rd_pop_ptr <= (rd_pop_ptr == TAG_LAST) ? {TAG_IDX_W{1'b0}} : rd_pop_ptr + 1'b1;
       end
-      rd_count    <= rd_count + {{(TC-1){1'b0}}, rd_push} - {{(TC-1){1'b0}}, rd_complete};
-      rd_en_count <= rd_en_count + {{(TC-1){1'b0}}, rd_push} - {{(TC-1){1'b0}}, rd_fire};
+      rd_count    <= rd_count + {{(TAG_COUNT_W-1){1'b0}}, rd_push} - {{(TAG_COUNT_W-1){1'b0}}, rd_complete};
+      rd_en_count <= rd_en_count + {{(TAG_COUNT_W-1){1'b0}}, rd_push} - {{(TAG_COUNT_W-1){1'b0}}, rd_fire};
 
       // read enables, carried into phase 0 on an odd start
       rd_en_ph0_q <= rd_en_carry || (rd_fire && !rd_odd_q[rd_en_ptr]);
@@ -541,8 +480,8 @@ module pdc_dfi_if #(
   assign ch_mrr_data    = rd_out_data_q[7:0];
 
   // data still to move
-  assign dfi_inflight = (rd_count != {TC{1'b0}})
-                     || (wr_count != {WC{1'b0}})
+  assign dfi_inflight = (rd_count != {TAG_COUNT_W{1'b0}})
+                     || (wr_count != {WRQ_COUNT_W{1'b0}})
                      || wr_fetch_s1
                      || wr_hold_valid
                      || wr_en_ph0_q

@@ -40,40 +40,40 @@ module pdc_wr_buf #(
 
 `include "pdc_params.vh"
 
-  localparam P     = PDC_NUM_PORTS;
-  localparam WI    = (WRQ_DEPTH > 1) ? $clog2(WRQ_DEPTH) : 1;
-  localparam FI    = (FWD_DEPTH > 1) ? $clog2(FWD_DEPTH) : 1;
-  localparam FC    = $clog2(FWD_DEPTH + 1);
-  localparam PC    = $clog2(P * FWD_DEPTH + 1);
-  localparam TW    = PDC_PORT_W + PDC_SLOT_W;
-  localparam FW    = WI + PDC_SLOT_W;
-  localparam RAM_W = PDC_GRAN_W + PDC_MASK_W;
+  localparam NUM_PORTS    = PDC_NUM_PORTS;
+  localparam WRQ_IDX_W    = (WRQ_DEPTH > 1) ? $clog2(WRQ_DEPTH) : 1;
+  localparam FWD_IDX_W    = (FWD_DEPTH > 1) ? $clog2(FWD_DEPTH) : 1;
+  localparam FWD_COUNT_W  = $clog2(FWD_DEPTH + 1);
+  localparam PORT_COUNT_W = $clog2(NUM_PORTS * FWD_DEPTH + 1);
+  localparam TAG_W        = PDC_PORT_W + PDC_SLOT_W;
+  localparam FWD_W        = WRQ_IDX_W + PDC_SLOT_W;
+  localparam RAM_W        = PDC_GRAN_W + PDC_MASK_W;
 
   // Three forwards of a port can still arrive after admission sees its flag (pick, lookup,
   // queue write).
-  localparam [FC-1:0] FWD_AFULL = FWD_DEPTH[FC-1:0] - 3'd3;
-  localparam [FI-1:0] FWD_LAST  = FWD_DEPTH[FI-1:0] - 1'b1;
+  localparam [FWD_COUNT_W-1:0] FWD_AFULL = FWD_DEPTH[FWD_COUNT_W-1:0] - 3'd3;
+  localparam [FWD_IDX_W-1:0] FWD_LAST  = FWD_DEPTH[FWD_IDX_W-1:0] - 1'b1;
 
   // forward FIFOs, port p in [p*W +: W]
-  wire [P*FC-1:0]               wbf_fwd_count;
-  wire [P-1:0]                  wbf_fwd_stop;
-  wire [P-1:0]                  wbf_fwd_push;
-  wire [P-1:0]                  wbf_fwd_pop;
-  wire [P-1:0]                  wbf_fwd_request;
-  wire [P*FW-1:0]               wbf_fwd_heads;
+  wire [NUM_PORTS*FWD_COUNT_W-1:0]               wbf_fwd_count;
+  wire [NUM_PORTS-1:0]                  wbf_fwd_stop;
+  wire [NUM_PORTS-1:0]                  wbf_fwd_push;
+  wire [NUM_PORTS-1:0]                  wbf_fwd_pop;
+  wire [NUM_PORTS-1:0]                  wbf_fwd_request;
+  wire [NUM_PORTS*FWD_W-1:0]               wbf_fwd_heads;
   reg  [PDC_PORT_W-1:0]         wbf_fwd_last;
 
   // pick
-  wire [P-1:0]                  wbf_fwd_grant;
+  wire [NUM_PORTS-1:0]                  wbf_fwd_grant;
   wire [PDC_PORT_W-1:0]         wbf_fwd_port;
   wire                          wbf_fwd_go;
-  wire [WI-1:0]                 wbf_head_idx;
+  wire [WRQ_IDX_W-1:0]                 wbf_head_idx;
   wire [PDC_SLOT_W-1:0]         wbf_head_slot;
 
   // entry state
   reg  [WRQ_DEPTH-1:0]          wbf_live;
   reg  [WRQ_DEPTH-1:0]          wbf_fetched;
-  reg  [PC-1:0]                 wbf_fwd_pend[0:WRQ_DEPTH-1];
+  reg  [PORT_COUNT_W-1:0]                 wbf_fwd_pend[0:WRQ_DEPTH-1];
   reg  [WRQ_DEPTH-1:0]          wbf_free_q;
   wire [WRQ_DEPTH-1:0]          wbf_free_now;
   wire [WRQ_DEPTH-1:0]          wbf_write_hit;
@@ -95,28 +95,28 @@ module pdc_wr_buf #(
   genvar                        slot;
 
   // first requesting port after the last one served
-  function [P-1:0] round_robin;
-    input [P-1:0]          request;
+  function [NUM_PORTS-1:0] round_robin;
+    input [NUM_PORTS-1:0]          request;
     input [PDC_PORT_W-1:0] last;
     reg   [PDC_PORT_W-1:0] candidate;
     integer i;
     begin
-      round_robin = {P{1'b0}};
-      for (i = P; i >= 1; i = i - 1) begin
+      round_robin = {NUM_PORTS{1'b0}};
+      for (i = NUM_PORTS; i >= 1; i = i - 1) begin
         candidate = last + i[PDC_PORT_W-1:0];
         if (request[candidate]) begin
-          round_robin = {{(P-1){1'b0}}, 1'b1} << candidate;
+          round_robin = {{(NUM_PORTS-1){1'b0}}, 1'b1} << candidate;
         end
       end
     end
   endfunction
 
   function [PDC_PORT_W-1:0] port_of;
-    input [P-1:0] hot;
+    input [NUM_PORTS-1:0] hot;
     integer i;
     begin
       port_of = {PDC_PORT_W{1'b0}};
-      for (i = 0; i < P; i = i + 1) begin
+      for (i = 0; i < NUM_PORTS; i = i + 1) begin
         if (hot[i]) begin
           port_of = port_of | i[PDC_PORT_W-1:0];
         end
@@ -126,25 +126,25 @@ module pdc_wr_buf #(
 
   // per-port forward FIFOs
   generate
-    for (port = 0; port < P; port = port + 1) begin : g_fwd
-      reg  [FW-1:0] wbf_fifo_mem[0:FWD_DEPTH-1];
-      reg  [FI-1:0] wbf_fifo_wr_ptr;
-      reg  [FI-1:0] wbf_fifo_rd_ptr;
-      reg  [FC-1:0] wbf_fifo_count;
+    for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_fwd
+      reg  [FWD_W-1:0] wbf_fifo_mem[0:FWD_DEPTH-1];
+      reg  [FWD_IDX_W-1:0] wbf_fifo_wr_ptr;
+      reg  [FWD_IDX_W-1:0] wbf_fifo_rd_ptr;
+      reg  [FWD_COUNT_W-1:0] wbf_fifo_count;
       reg           wbf_fifo_afull;
-      wire [FC-1:0] wbf_fifo_count_next;
+      wire [FWD_COUNT_W-1:0] wbf_fifo_count_next;
 
-      assign wbf_fwd_push[port]    = adm_fwd_valid && adm_fwd_tag[TW-1:PDC_SLOT_W] == port;
+      assign wbf_fwd_push[port]    = adm_fwd_valid && adm_fwd_tag[TAG_W-1:PDC_SLOT_W] == port;
       assign wbf_fwd_pop[port]     = wbf_fwd_grant[port];
-      assign wbf_fwd_request[port] = ch_fwd_ready[port] && wbf_fwd_count[port*FC +: FC] != {FC{1'b0}};
+      assign wbf_fwd_request[port] = ch_fwd_ready[port] && wbf_fwd_count[port*FWD_COUNT_W +: FWD_COUNT_W] != {FWD_COUNT_W{1'b0}};
 
-      assign wbf_fwd_heads[port*FW +: FW] = wbf_fifo_mem[wbf_fifo_rd_ptr];
-      assign wbf_fwd_count[port*FC +: FC] = wbf_fifo_count;
+      assign wbf_fwd_heads[port*FWD_W +: FWD_W] = wbf_fifo_mem[wbf_fifo_rd_ptr];
+      assign wbf_fwd_count[port*FWD_COUNT_W +: FWD_COUNT_W] = wbf_fifo_count;
       assign wbf_fwd_stop[port]           = wbf_fifo_afull;
 
       assign wbf_fifo_count_next = wbf_fifo_count
-                                 + {{(FC-1){1'b0}}, wbf_fwd_push[port]}
-                                 - {{(FC-1){1'b0}}, wbf_fwd_pop[port]};
+                                 + {{(FWD_COUNT_W-1){1'b0}}, wbf_fwd_push[port]}
+                                 - {{(FWD_COUNT_W-1){1'b0}}, wbf_fwd_pop[port]};
 
       always @(posedge clk) begin
         if (wbf_fwd_push[port]) begin
@@ -154,16 +154,16 @@ module pdc_wr_buf #(
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          wbf_fifo_wr_ptr <= {FI{1'b0}};
-          wbf_fifo_rd_ptr <= {FI{1'b0}};
-          wbf_fifo_count  <= {FC{1'b0}};
+          wbf_fifo_wr_ptr <= {FWD_IDX_W{1'b0}};
+          wbf_fifo_rd_ptr <= {FWD_IDX_W{1'b0}};
+          wbf_fifo_count  <= {FWD_COUNT_W{1'b0}};
           wbf_fifo_afull  <= 1'b0;
         end else begin
           if (wbf_fwd_push[port]) begin
-            wbf_fifo_wr_ptr <= (wbf_fifo_wr_ptr == FWD_LAST) ? {FI{1'b0}} : wbf_fifo_wr_ptr + 1'b1;
+            wbf_fifo_wr_ptr <= (wbf_fifo_wr_ptr == FWD_LAST) ? {FWD_IDX_W{1'b0}} : wbf_fifo_wr_ptr + 1'b1;
           end
           if (wbf_fwd_pop[port]) begin
-            wbf_fifo_rd_ptr <= (wbf_fifo_rd_ptr == FWD_LAST) ? {FI{1'b0}} : wbf_fifo_rd_ptr + 1'b1;
+            wbf_fifo_rd_ptr <= (wbf_fifo_rd_ptr == FWD_LAST) ? {FWD_IDX_W{1'b0}} : wbf_fifo_rd_ptr + 1'b1;
           end
           wbf_fifo_count <= wbf_fifo_count_next;
           wbf_fifo_afull <= wbf_fifo_count_next >= FWD_AFULL;
@@ -178,8 +178,8 @@ module pdc_wr_buf #(
   assign wbf_fwd_grant = round_robin(wbf_fwd_request, wbf_fwd_last);
   assign wbf_fwd_go    = |wbf_fwd_grant;
   assign wbf_fwd_port  = port_of(wbf_fwd_grant);
-  assign wbf_head_idx  = wbf_fwd_heads[wbf_fwd_port*FW + PDC_SLOT_W +: WI];
-  assign wbf_head_slot = wbf_fwd_heads[wbf_fwd_port*FW +: PDC_SLOT_W];
+  assign wbf_head_idx  = wbf_fwd_heads[wbf_fwd_port*FWD_W + PDC_SLOT_W +: WRQ_IDX_W];
+  assign wbf_head_slot = wbf_fwd_heads[wbf_fwd_port*FWD_W +: PDC_SLOT_W];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -199,7 +199,7 @@ module pdc_wr_buf #(
     for (slot = 0; slot < WRQ_DEPTH; slot = slot + 1) begin : g_free
       assign wbf_free_now[slot] = wbf_live[slot]
                                && wbf_fetched[slot]
-                               && (wbf_fwd_pend[slot] == {PC{1'b0}});
+                               && (wbf_fwd_pend[slot] == {PORT_COUNT_W{1'b0}});
     end
   endgenerate
 
@@ -209,7 +209,7 @@ module pdc_wr_buf #(
       wbf_fetched <= {WRQ_DEPTH{1'b0}};
       wbf_free_q  <= {WRQ_DEPTH{1'b0}};
       for (entry = 0; entry < WRQ_DEPTH; entry = entry + 1) begin
-        wbf_fwd_pend[entry] <= {PC{1'b0}};
+        wbf_fwd_pend[entry] <= {PORT_COUNT_W{1'b0}};
       end
     end else begin
       wbf_free_q <= wbf_free_now;

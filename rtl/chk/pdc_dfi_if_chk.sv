@@ -2,8 +2,8 @@
 module pdc_dfi_if_chk #(
   parameter int WRQ_DEPTH = 32,
   parameter int TAG_DEPTH = 64,
-  parameter int WC        = 6,
-  parameter int TC        = 7,
+  parameter int WRQ_COUNT_W        = 6,
+  parameter int TAG_COUNT_W        = 7,
   parameter int CYC_W     = 9
 ) (
   input logic             clk,
@@ -34,13 +34,13 @@ module pdc_dfi_if_chk #(
   input logic             rd_push,
   input logic             rd_fire,
   input logic             rd_complete,
-  input logic [TC-1:0]    rd_count,
-  input logic [TC-1:0]    rd_en_count,
+  input logic [TAG_COUNT_W-1:0]    rd_count,
+  input logic [TAG_COUNT_W-1:0]    rd_en_count,
   input logic [CYC_W-1:0] dfi_now,
   input logic [CYC_W-1:0] rd_head_due,
   input logic             wr_push,
   input logic             wr_fire,
-  input logic [WC-1:0]    wr_count,
+  input logic [WRQ_COUNT_W-1:0]    wr_count,
   input logic [CYC_W-1:0] wr_head_due
 );
 
@@ -247,8 +247,8 @@ endmodule
 bind pdc_dfi_if pdc_dfi_if_chk #(
   .WRQ_DEPTH(WRQ_DEPTH),
   .TAG_DEPTH(TAG_DEPTH),
-  .WC       (WC),
-  .TC       (TC),
+  .WRQ_COUNT_W(WRQ_COUNT_W),
+  .TAG_COUNT_W(TAG_COUNT_W),
   .CYC_W    (CYC_W)
 ) u_pdc_dfi_if_chk (
   .clk                 (clk),

@@ -1,38 +1,38 @@
 // Usage rules and invariants of pdc_wr_buf
 module pdc_wr_buf_chk #(
-  parameter int WRQ_DEPTH = 32,
-  parameter int FWD_DEPTH = 8,
-  parameter int WI        = 5,
-  parameter int FC        = 4,
-  parameter int P         = 4
+  parameter int WRQ_DEPTH   = 32,
+  parameter int FWD_DEPTH   = 8,
+  parameter int WRQ_IDX_W   = 5,
+  parameter int FWD_COUNT_W = 4,
+  parameter int NUM_PORTS   = 4
 ) (
   input logic                 clk,
   input logic                 rst_n,
   input logic                 adm_wb_we,
-  input logic [WI-1:0]        adm_wb_idx,
+  input logic [WRQ_IDX_W-1:0]        adm_wb_idx,
   input logic                 adm_fwd_valid,
-  input logic [WI-1:0]        adm_fwd_idx,
+  input logic [WRQ_IDX_W-1:0]        adm_fwd_idx,
   input logic                 dfi_wb_rd_en,
-  input logic [WI-1:0]        dfi_wb_rd_idx,
-  input logic [P-1:0]         ch_fwd_ready,
+  input logic [WRQ_IDX_W-1:0]        dfi_wb_rd_idx,
+  input logic [NUM_PORTS-1:0]         ch_fwd_ready,
   input logic                 ch_fwd_valid,
   input logic [1:0]           ch_fwd_port,
   input logic [1:0]           adm_fwd_port,
-  input logic [P-1:0]         wbf_fwd_afull,
+  input logic [NUM_PORTS-1:0]         wbf_fwd_afull,
   input logic [WRQ_DEPTH-1:0] wbf_free,
   input logic [WRQ_DEPTH-1:0] wbf_live,
   input logic [WRQ_DEPTH-1:0] wbf_fetched,
-  input logic [P*FC-1:0]      wbf_fwd_count,
+  input logic [NUM_PORTS*FWD_COUNT_W-1:0]      wbf_fwd_count,
   input logic                 wbf_fwd_go,
   input logic [1:0]           wbf_fwd_port,
-  input logic [WI-1:0]        wbf_head_idx
+  input logic [WRQ_IDX_W-1:0]        wbf_head_idx
 );
 
   // Reference bookkeeping kept apart from the design's own flags
   logic [WRQ_DEPTH-1:0] ref_written;
   logic [WRQ_DEPTH-1:0] ref_fetched;
   int unsigned          ref_forwards[WRQ_DEPTH];
-  logic [P-1:0]         ready_q;
+  logic [NUM_PORTS-1:0]         ready_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -67,21 +67,21 @@ module pdc_wr_buf_chk #(
                    && !(dfi_wb_rd_en && (dfi_wb_rd_idx == adm_fwd_idx)))
     else $error("forward from entry %0d that is not live or already fetched", adm_fwd_idx);
 
-  for (genvar p = 0; p < P; p++) begin : g_port
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     a_forward_fifo_room: assert property (@(posedge clk) disable iff (!rst_n)
       adm_fwd_valid && adm_fwd_port == p
-        |-> (int'(wbf_fwd_count[p*FC +: FC]) < FWD_DEPTH) || (wbf_fwd_go && wbf_fwd_port == p))
+        |-> (int'(wbf_fwd_count[p*FWD_COUNT_W +: FWD_COUNT_W]) < FWD_DEPTH) || (wbf_fwd_go && wbf_fwd_port == p))
       else $error("forward FIFO of port %0d overflows", p);
 
     // Three reads of the port can be past the admission pick when the flag rises.
     a_forward_stop: assert property (@(posedge clk) disable iff (!rst_n)
-      wbf_fwd_afull[p] == (int'(wbf_fwd_count[p*FC +: FC]) + 3 >= FWD_DEPTH))
+      wbf_fwd_afull[p] == (int'(wbf_fwd_count[p*FWD_COUNT_W +: FWD_COUNT_W]) + 3 >= FWD_DEPTH))
       else $error("forward stop of port %0d does not match its FIFO level", p);
 
     // A port that can take data is held up neither by another port's full skid buffer nor by
     // the fetch.
     a_forward_no_blocking: assert property (@(posedge clk) disable iff (!rst_n)
-      ch_fwd_ready[p] && wbf_fwd_count[p*FC +: FC] != '0 |-> wbf_fwd_go)
+      ch_fwd_ready[p] && wbf_fwd_count[p*FWD_COUNT_W +: FWD_COUNT_W] != '0 |-> wbf_fwd_go)
       else $error("forward to ready port %0d waits", p);
   end
 
@@ -111,9 +111,9 @@ endmodule
 bind pdc_wr_buf pdc_wr_buf_chk #(
   .WRQ_DEPTH(WRQ_DEPTH),
   .FWD_DEPTH(FWD_DEPTH),
-  .WI       (WI),
-  .FC       (FC),
-  .P        (P)
+  .WRQ_IDX_W  (WRQ_IDX_W),
+  .FWD_COUNT_W(FWD_COUNT_W),
+  .NUM_PORTS  (NUM_PORTS)
 ) u_pdc_wr_buf_chk (
   .clk          (clk),
   .rst_n        (rst_n),
@@ -126,7 +126,7 @@ bind pdc_wr_buf pdc_wr_buf_chk #(
   .ch_fwd_ready (ch_fwd_ready),
   .ch_fwd_valid (ch_fwd_valid),
   .ch_fwd_port  (ch_fwd_port),
-  .adm_fwd_port (adm_fwd_tag[TW-1:PDC_SLOT_W]),
+  .adm_fwd_port (adm_fwd_tag[TAG_W-1:PDC_SLOT_W]),
   .wbf_fwd_afull(wbf_fwd_afull),
   .wbf_free     (wbf_free),
   .wbf_live     (wbf_live),
