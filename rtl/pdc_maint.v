@@ -1,82 +1,84 @@
+`include "pdc_widths.vh"
+
 // Command-list engine and periodic maintenance of both channels. The list engine runs the
 // init and retraining lists as global sequences of its own, and a set point's MR list inside a
 // frequency change that already owns both channels. Each channel also gets ZQ calibration, MR4
 // reads and oscillator readouts on their own intervals through its periodic sequence port, and
 // an oscillator count that drifts past the threshold can start retraining.
 module pdc_maint (
-    input wire          clk,
-    input wire          rst_n,
-    input wire [1279:0] cfg,
-    input wire [ 351:0] tim,
+    input  wire                                   clk,
+    input  wire                                   rst_n,
+    input  wire [`PDC_CFG_W-1:0]                  cfg,
+    input  wire [`PDC_TV_W-1:0]                   tim,
 
     // command list
-    output wire [ 5:0] list_addr,
-    input  wire [31:0] list_data,
+    output wire [`PDC_LIST_IDX_W-1:0]             list_addr,
+    input  wire [`PDC_LIST_ENTRY_W-1:0]           list_data,
 
     // requests from CTRL
-    input  wire init_start,
-    input  wire retrain_req,
-    output wire tim_load_init,
+    input  wire                                   init_start,
+    input  wire                                   retrain_req,
+    output wire                                   tim_load_init,
 
     // MR list run for the frequency change
-    input  wire       fc_active,
-    input  wire       fc_list_start,
-    input  wire [1:0] fc_list_sel,
-    output wire       fc_list_done,
-    output wire       fc_list_err,
+    input  wire                                   fc_active,
+    input  wire                                   fc_list_start,
+    input  wire [`PDC_FREQ_W-1:0]                 fc_list_sel,
+    output wire                                   fc_list_done,
+    output wire                                   fc_list_err,
 
     // global sequence, channel c in bit c
-    output wire [ 1:0] gseq_req,
-    output wire [ 1:0] gseq_stop,
-    output wire [ 1:0] gseq_own,
-    input  wire [ 1:0] arb_gfree,
-    input  wire [ 1:0] ch_drained,
-    output wire [ 1:0] gseq_cmd_valid,
-    output wire [ 9:0] gseq_cmd_op,
-    output wire [ 7:0] gseq_cmd_bank,
-    output wire [35:0] gseq_cmd_arg,
-    input  wire [ 1:0] gseq_cmd_ready,
+    output wire [`PDC_NUM_CH-1:0]                 gseq_req,
+    output wire [`PDC_NUM_CH-1:0]                 gseq_stop,
+    output wire [`PDC_NUM_CH-1:0]                 gseq_own,
+    input  wire [`PDC_NUM_CH-1:0]                 arb_gfree,
+    input  wire [`PDC_NUM_CH-1:0]                 ch_drained,
+    output wire [`PDC_NUM_CH-1:0]                 gseq_cmd_valid,
+    output wire [`PDC_NUM_CH*`PDC_OP_W-1:0]       gseq_cmd_op,
+    output wire [`PDC_NUM_CH*`PDC_BANK_W-1:0]     gseq_cmd_bank,
+    output wire [`PDC_NUM_CH*`PDC_ROW_W-1:0]      gseq_cmd_arg,
+    input  wire [`PDC_NUM_CH-1:0]                 gseq_cmd_ready,
 
     // periodic sequence ports
-    output wire [ 1:0] pseq_req,
-    input  wire [ 1:0] pseq_gnt,
-    output wire [ 1:0] pseq_cmd_valid,
-    output wire [ 9:0] pseq_cmd_op,
-    output wire [ 7:0] pseq_cmd_bank,
-    output wire [35:0] pseq_cmd_arg,
-    input  wire [ 1:0] pseq_cmd_ready,
+    output wire [`PDC_NUM_CH-1:0]                 pseq_req,
+    input  wire [`PDC_NUM_CH-1:0]                 pseq_gnt,
+    output wire [`PDC_NUM_CH-1:0]                 pseq_cmd_valid,
+    output wire [`PDC_NUM_CH*`PDC_OP_W-1:0]       pseq_cmd_op,
+    output wire [`PDC_NUM_CH*`PDC_BANK_W-1:0]     pseq_cmd_bank,
+    output wire [`PDC_NUM_CH*`PDC_ROW_W-1:0]      pseq_cmd_arg,
+    input  wire [`PDC_NUM_CH-1:0]                 pseq_cmd_ready,
 
     // mode-register reads
-    input  wire [ 1:0] ch_mrr_valid,
-    input  wire [15:0] ch_mrr_data,
-    output wire [ 1:0] ch_mr4_valid,
-    output wire [ 5:0] ch_mr4_code,
+    input  wire [`PDC_NUM_CH-1:0]                 ch_mrr_valid,
+    input  wire [`PDC_NUM_CH*`PDC_MRR_DATA_W-1:0] ch_mrr_data,
+    output wire [`PDC_NUM_CH-1:0]                 ch_mr4_valid,
+    output wire [`PDC_NUM_CH*`PDC_MR4_CODE_W-1:0] ch_mr4_code,
 
     // PHY handshakes of the list
-    output wire [1:0] dfi_init_start,
-    output wire [1:0] dfi_frequency,
-    output wire       phy_init_busy,
-    input  wire [1:0] dfi_init_complete,
-    output wire [1:0] dfi_ctrlupd_req,
-    input  wire [1:0] dfi_ctrlupd_ack,
-    output wire [1:0] dfi_reset_n,
+    output wire [`PDC_NUM_CH-1:0]                 dfi_init_start,
+    output wire [`PDC_FREQ_W-1:0]                 dfi_frequency,
+    output wire                                   phy_init_busy,
+    input  wire [`PDC_NUM_CH-1:0]                 dfi_init_complete,
+    output wire [`PDC_NUM_CH-1:0]                 dfi_ctrlupd_req,
+    input  wire [`PDC_NUM_CH-1:0]                 dfi_ctrlupd_ack,
+    output wire [`PDC_NUM_CH-1:0]                 dfi_reset_n,
 
     // status and events
-    output wire [ 1:0] ch_init_done,
-    output wire [ 1:0] ch_run,
-    output wire        list_busy,
-    output wire        ch_blocked,
-    output wire [ 5:0] list_pc,
-    output wire [ 3:0] list_err_code,
-    output wire [ 1:0] mrr_valid,
-    output wire [15:0] mrr_ma,
-    output wire [15:0] mrr_data,
-    output wire        ev_list_done,
-    output wire        ev_list_err,
-    output wire        ev_phy_timeout,
-    output wire        ev_mrr_timeout,
-    output wire        ev_retrain_done,
-    output wire [ 1:0] ev_osc_drift
+    output wire [`PDC_NUM_CH-1:0]                 ch_init_done,
+    output wire [`PDC_NUM_CH-1:0]                 ch_run,
+    output wire                                   list_busy,
+    output wire                                   ch_blocked,
+    output wire [`PDC_LIST_IDX_W-1:0]             list_pc,
+    output wire [`PDC_LIST_ERR_W-1:0]             list_err_code,
+    output wire [`PDC_NUM_CH-1:0]                 mrr_valid,
+    output wire [`PDC_NUM_CH*`PDC_MR_ADDR_W-1:0]  mrr_ma,
+    output wire [`PDC_NUM_CH*`PDC_MRR_DATA_W-1:0] mrr_data,
+    output wire                                   ev_list_done,
+    output wire                                   ev_list_err,
+    output wire                                   ev_phy_timeout,
+    output wire                                   ev_mrr_timeout,
+    output wire                                   ev_retrain_done,
+    output wire [`PDC_NUM_CH-1:0]                 ev_osc_drift
 );
 
   `include "pdc_regmap.vh"

@@ -1,23 +1,25 @@
+`include "pdc_widths.vh"
+
 // Ownership and handshake rules of pdc_freq_chg
 module pdc_freq_chg_chk (
-    input logic       clk,
-    input logic       rst_n,
-    input logic [1:0] gseq_req,
-    input logic [1:0] gseq_own,
-    input logic [1:0] arb_gfree,
-    input logic [1:0] ch_drained,
-    input logic [1:0] gseq_cmd_valid,
-    input logic [9:0] gseq_cmd_op,
-    input logic [1:0] gseq_cmd_ready,
-    input logic [1:0] dfi_init_start,
-    input logic [1:0] dfi_frequency,
-    input logic       tim_load,
-    input logic       list_start,
-    input logic       maint_busy,
-    input logic       freq_req,
-    input logic [1:0] freq_target,
-    input logic       ev_freq_err,
-    input logic       ev_freq_done
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic [`PDC_NUM_CH-1:0]           gseq_req,
+    input logic [`PDC_NUM_CH-1:0]           gseq_own,
+    input logic [`PDC_NUM_CH-1:0]           arb_gfree,
+    input logic [`PDC_NUM_CH-1:0]           ch_drained,
+    input logic [`PDC_NUM_CH-1:0]           gseq_cmd_valid,
+    input logic [`PDC_NUM_CH*`PDC_OP_W-1:0] gseq_cmd_op,
+    input logic [`PDC_NUM_CH-1:0]           gseq_cmd_ready,
+    input logic [`PDC_NUM_CH-1:0]           dfi_init_start,
+    input logic [`PDC_FREQ_W-1:0]           dfi_frequency,
+    input logic                             tim_load,
+    input logic                             list_start,
+    input logic                             maint_busy,
+    input logic                             freq_req,
+    input logic [`PDC_FREQ_W-1:0]           freq_target,
+    input logic                             ev_freq_err,
+    input logic                             ev_freq_done
 );
 
   a_cmd_owned :

@@ -931,7 +931,7 @@ package pdc_maint_pkg;
     // The drift baseline is the first readout after training, and periodic readouts never move
     // it. Channel 1 drifts in steps below the threshold, channel 0 stays put.
     task test_osc_baseline();
-      int before[2];
+      int drift_before[2];
       int retrain_before;
       longint start_cycle;
       longint train_cycle;
@@ -965,7 +965,7 @@ package pdc_maint_pkg;
 
       // Retraining while a run is under way: that run is dropped, and the next one is the new
       // baseline. Its count is far from both the old baseline and the interrupted run.
-      before = drift_events;
+      drift_before = drift_events;
       retrain_before = retrain_events;
       start_cycle = -1;
       foreach (ch[1].log[i]) begin
@@ -996,8 +996,8 @@ package pdc_maint_pkg;
       for (int c = 0; c < 2; c++) ch[c].osc_count = 16'h1000 + 16'd60;
       wait_readouts(2, "after the new baseline");
       for (int c = 0; c < 2; c++) begin
-        mlog::check(drift_events[c] == before[c], $sformatf(
-                    "ch%0d %0d drift events after retraining", c, drift_events[c] - before[c]));
+        mlog::check(drift_events[c] == drift_before[c], $sformatf(
+                    "ch%0d %0d drift events after retraining", c, drift_events[c] - drift_before[c]));
       end
       mlog::check(start_cycle < train_cycle, "the retraining did not interrupt a run");
       set_cfg(12'h098, 0);
