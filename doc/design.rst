@@ -564,11 +564,12 @@ cycles since the last SRX on the sequencer port and hold every sequencer command
 ``2 * age + 1`` reaches TXSR of the active set. The flag is registered and cleared in the cycle
 of the SRX ready pulse. pdc_freq_chg pulses its timing load in the cycle in which the last PHY
 handshake completes, two cycles before it shows SRX, so the flag has seen the new set by then
-and the switch takes no longer than before. Only sequencer commands are held this way, so traffic
-after a ``TIMING_LOAD`` that lands within TXSR of a power exit still relies on the set that was
-active at the SRX. A power entry is not granted before the spacing has passed either. Otherwise
-the power manager could decide on an entry right after an exit, while the queues are briefly
-empty, and send a PREAB some 100 cycles later into traffic that has arrived meanwhile.
+and the switch takes no longer than before. ``own_traffic`` and ``own_refresh`` wait for the
+same flag, so a ``TIMING_LOAD`` that lands within TXSR of a power exit holds traffic and refresh
+to the TXSR of the new set as well. A power entry is not granted before the spacing has passed
+either. Otherwise the power manager could decide on an entry right after an exit, while the
+queues are briefly empty, and send a PREAB some 100 cycles later into traffic that has arrived
+meanwhile.
 
 pdc_dfi_if times an acknowledged PHY update against ``PHY_TIMEOUT.CYCLES``. Past the limit it
 moves to a state that keeps ``dfi_phyupd_ack`` and its arbiter request high until reset and
@@ -700,8 +701,23 @@ its bit of ``ch_run``, so pdc_top gives that channel no traffic, refresh or gran
 cases the tag list of pdc_dfi_if is out of step from that MRR on, which is why nothing more is
 sent until reset.
 
-``ch_run`` also falls while ``dfi_reset_n`` is low and after a list that ended with the pin low
-(``l_pin_hold``). The hold clears at the next list that ends with the pin high.
+``ch_run`` also falls from a ``RESET_PIN`` entry that drives the pin low until the END of a list
+that leaves it high (``l_pin_hold``), so a pulse inside a retraining list or a switch's MR list
+holds traffic and refresh until that list has ended, and pdc_refresh restarts its debt from zero
+at that END. pdc_freq_chg remembers which channels saw the pin low while it owned them and sends
+its final SRX only to the others, because a reset device is not in self-refresh. pdc_power gets
+the pin as well and leaves any low-power state without PDX or SRX while it is low.
+
+Each periodic engine keeps the oscillator baseline of its channel. The END of an init or
+retraining list clears it, and the next readout becomes the new baseline. A run whose start
+went out before that END (the engine between its two grants, or waiting for the second) is marked
+stale and is neither stored nor compared, so a baseline never mixes counts from before and after
+the training.
+
+pdc_regs checks every write to ``REF_CTRL`` and ``REF_CTRL2`` against the other word as it is
+held, on the write path itself. A write that would leave a global sequence without refresh room
+(see the specification, "Controller refresh") is dropped and raises an internal event one cycle
+later, which sets ``INT_STATUS.CFG_ERR``.
 
 The periodic engine takes a separate grant for each half of ZQ calibration and of the oscillator
 run, so traffic goes on during TZQCAL and TOSCRUN. Its MR4 and oscillator reads are told apart

@@ -1,3 +1,5 @@
+`include "pdc_widths.vh"
+
 // Channel ownership. The channel belongs to traffic until one sequence is granted: a PHY
 // update, a power transition, periodic maintenance, or the global sequence that owns both
 // channels. A granted sequence keeps the channel until it drops its request, and its commands
@@ -6,49 +8,59 @@
 // that finds no room closes the banks early so refresh can catch up, and refresh then stops at
 // the room the sequence needs.
 module pdc_chan_arb (
-  clk,
-  rst_n,
-  tim,
-  ch_init_done,
-  ref_seq_ok,
-  dfi_inflight,
-  sch_pipe_busy,
-  dfi_upd_req,
-  arb_upd_gnt,
-  pwr_req,
-  arb_pwr_gnt,
-  pwr_cmd_valid,
-  pwr_cmd_op,
-  pwr_cmd_ready,
-  pwr_awake,
-  pwr_sr_ready,
-  pseq_req,
-  pseq_gnt,
-  pseq_cmd_valid,
-  pseq_cmd_op,
-  pseq_cmd_bank,
-  pseq_cmd_arg,
-  pseq_cmd_ready,
-  gseq_req,
-  gseq_freq,
-  arb_gfree,
-  gseq_own,
-  gseq_cmd_valid,
-  gseq_cmd_op,
-  gseq_cmd_bank,
-  gseq_cmd_arg,
-  gseq_cmd_ready,
-  gseq_stop,
-  ch_drained,
-  seq_cmd_valid,
-  seq_cmd_op,
-  seq_cmd_bank,
-  seq_cmd_arg,
-  seq_cmd_ap,
-  seq_cmd_tag,
-  seq_cmd_ready,
-  own_traffic,
-  own_refresh
+    input  wire                   clk,
+    input  wire                   rst_n,
+    input  wire [`PDC_TV_W-1:0]   tim,
+    input  wire                   ch_init_done,
+    input  wire                   ref_seq_ok,
+    input  wire                   dfi_inflight,
+    input  wire                   sch_pipe_busy,
+
+    // PHY update
+    input  wire                   dfi_upd_req,
+    output wire                   arb_upd_gnt,
+
+    // power manager
+    input  wire                   pwr_req,
+    output wire                   arb_pwr_gnt,
+    input  wire                   pwr_cmd_valid,
+    input  wire [`PDC_OP_W-1:0]   pwr_cmd_op,
+    output wire                   pwr_cmd_ready,
+    input  wire                   pwr_awake,
+    input  wire                   pwr_sr_ready,
+
+    // periodic maintenance
+    input  wire                   pseq_req,
+    output wire                   pseq_gnt,
+    input  wire                   pseq_cmd_valid,
+    input  wire [`PDC_OP_W-1:0]   pseq_cmd_op,
+    input  wire [`PDC_BANK_W-1:0] pseq_cmd_bank,
+    input  wire [`PDC_ROW_W-1:0]  pseq_cmd_arg,
+    output wire                   pseq_cmd_ready,
+
+    // global sequence
+    input  wire                   gseq_req,
+    input  wire                   gseq_freq,
+    output wire                   arb_gfree,
+    input  wire                   gseq_own,
+    input  wire                   gseq_cmd_valid,
+    input  wire [`PDC_OP_W-1:0]   gseq_cmd_op,
+    input  wire [`PDC_BANK_W-1:0] gseq_cmd_bank,
+    input  wire [`PDC_ROW_W-1:0]  gseq_cmd_arg,
+    output wire                   gseq_cmd_ready,
+    input  wire                   gseq_stop,
+    output wire                   ch_drained,
+
+    // scheduler sequencer port
+    output wire                   seq_cmd_valid,
+    output wire [`PDC_OP_W-1:0]   seq_cmd_op,
+    output wire [`PDC_BANK_W-1:0] seq_cmd_bank,
+    output wire [`PDC_ROW_W-1:0]  seq_cmd_arg,
+    output wire                   seq_cmd_ap,
+    output wire [`PDC_TAG_W-1:0]  seq_cmd_tag,
+    input  wire                   seq_cmd_ready,
+    output wire                   own_traffic,
+    output wire                   own_refresh
 );
 
 `include "pdc_params.vh"
@@ -64,60 +76,6 @@ module pdc_chan_arb (
 
   // MRR results of any sequencer come back tagged as sequencer data
   localparam [PDC_TAG_W-1:0] SEQ_TAG = {1'b1, {(PDC_TAG_W-1){1'b0}}};
-
-  input                         clk;
-  input                         rst_n;
-  input  [PDC_TV_W-1:0]         tim;
-  input                         ch_init_done;
-  input                         ref_seq_ok;
-  input                         dfi_inflight;
-  input                         sch_pipe_busy;
-
-  // PHY update
-  input                         dfi_upd_req;
-  output                        arb_upd_gnt;
-
-  // power manager
-  input                         pwr_req;
-  output                        arb_pwr_gnt;
-  input                         pwr_cmd_valid;
-  input  [PDC_OP_W-1:0]         pwr_cmd_op;
-  output                        pwr_cmd_ready;
-  input                         pwr_awake;
-  input                         pwr_sr_ready;
-
-  // periodic maintenance
-  input                         pseq_req;
-  output                        pseq_gnt;
-  input                         pseq_cmd_valid;
-  input  [PDC_OP_W-1:0]         pseq_cmd_op;
-  input  [PDC_BANK_W-1:0]       pseq_cmd_bank;
-  input  [PDC_ROW_W-1:0]        pseq_cmd_arg;
-  output                        pseq_cmd_ready;
-
-  // global sequence
-  input                         gseq_req;
-  input                         gseq_freq;
-  output                        arb_gfree;
-  input                         gseq_own;
-  input                         gseq_cmd_valid;
-  input  [PDC_OP_W-1:0]         gseq_cmd_op;
-  input  [PDC_BANK_W-1:0]       gseq_cmd_bank;
-  input  [PDC_ROW_W-1:0]        gseq_cmd_arg;
-  output                        gseq_cmd_ready;
-  input                         gseq_stop;
-  output                        ch_drained;
-
-  // scheduler sequencer port
-  output                        seq_cmd_valid;
-  output [PDC_OP_W-1:0]         seq_cmd_op;
-  output [PDC_BANK_W-1:0]       seq_cmd_bank;
-  output [PDC_ROW_W-1:0]        seq_cmd_arg;
-  output                        seq_cmd_ap;
-  output [PDC_TAG_W-1:0]        seq_cmd_tag;
-  input                         seq_cmd_ready;
-  output                        own_traffic;
-  output                        own_refresh;
 
   reg  [2:0]                    arb_owner;
   reg  [2:0]                    arb_owner_next;

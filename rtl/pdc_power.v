@@ -1,55 +1,65 @@
+`include "pdc_widths.vh"
+
 // Power manager of one channel. An idle counter runs while the queues are empty and nothing
 // waits at admission. Once it passes PWR_PD_IDLE or PWR_SR_IDLE we ask the arbiter for the
 // channel and keep it from the entry commands, through the stay in power-down, self-refresh or
 // deep sleep, to the end of the exit, so a wake never waits for a new grant. Device commands go
 // through the sequencer port and the PHY low-power pair stops the clock or enters deep sleep.
 module pdc_power #(
-  parameter RDQ_DEPTH = 48,
-  parameter WRQ_DEPTH = 32
+    parameter RDQ_DEPTH = 48,
+    parameter WRQ_DEPTH = 32
 ) (
-  clk,
-  rst_n,
-  cfg,
-  tim,
-  ch_init_done,
-  dram_reset_n,
-  sched_idle,
-  adm_pending,
-  rdq_count,
-  wrq_count,
-  ref_due,
-  ref_seq_ok,
-  pseq_req,
-  gseq_req,
-  gseq_freq,
-  gseq_own,
-  ch_sr_req,
-  ch_deep_sleep_req,
-  dfi_phyupd_req,
-  dfi_phyupd_ack,
-  pwr_req,
-  arb_pwr_gnt,
-  pwr_cmd_valid,
-  pwr_cmd_op,
-  pwr_cmd_ready,
-  pwr_lowpower,
-  pwr_sr_ready,
-  pwr_awake,
-  ch_pwr_state,
-  wake_lat,
-  pwr_timeout,
-  dfi_lp_req,
-  dfi_lp_wakeup,
-  dfi_lp_ack,
-  dfi_dram_clk_disable
+    input  wire                             clk,
+    input  wire                             rst_n,
+    input  wire [`PDC_CFG_W-1:0]            cfg,
+    input  wire [`PDC_TV_W-1:0]             tim,
+
+    // channel state
+    input  wire                             ch_init_done,
+    input  wire                             dram_reset_n,
+    input  wire                             sched_idle,
+    input  wire                             adm_pending,
+    input  wire [$clog2(RDQ_DEPTH + 1)-1:0] rdq_count,
+    input  wire [$clog2(WRQ_DEPTH + 1)-1:0] wrq_count,
+    input  wire                             ref_due,
+    input  wire                             ref_seq_ok,
+    input  wire                             pseq_req,
+    input  wire                             gseq_req,
+    input  wire                             gseq_freq,
+    input  wire                             gseq_own,
+    input  wire                             ch_sr_req,
+    input  wire                             ch_deep_sleep_req,
+    input  wire                             dfi_phyupd_req,
+    input  wire                             dfi_phyupd_ack,
+
+    // arbiter
+    output wire                             pwr_req,
+    input  wire                             arb_pwr_gnt,
+    output wire                             pwr_cmd_valid,
+    output wire [`PDC_OP_W-1:0]             pwr_cmd_op,
+    input  wire                             pwr_cmd_ready,
+    output wire                             pwr_lowpower,
+    output wire                             pwr_sr_ready,
+    output wire                             pwr_awake,
+
+    // status
+    output wire [`PDC_PWR_STATE_W-1:0]      ch_pwr_state,
+    output wire [`PDC_WAKE_LAT_W-1:0]       wake_lat,
+    output wire                             pwr_timeout,
+
+    // PHY low power
+    output wire                             dfi_lp_req,
+    output wire [`PDC_LP_WAKEUP_W-1:0]      dfi_lp_wakeup,
+    input  wire                             dfi_lp_ack,
+    output wire                             dfi_dram_clk_disable
 );
 
-`include "pdc_params.vh"
-`include "pdc_dfi.vh"
-`include "pdc_regmap.vh"
+  `include "pdc_params.vh"
+  `include "pdc_dfi.vh"
+  `include "pdc_regmap.vh"
 
-  localparam RC = $clog2(RDQ_DEPTH + 1);
-  localparam WC = $clog2(WRQ_DEPTH + 1);
+  localparam integer RDQ_COUNT_W = $clog2(RDQ_DEPTH + 1);
+  localparam integer WRQ_COUNT_W = $clog2(WRQ_DEPTH + 1);
 
   localparam [3:0] P_ACTIVE     = 4'd0;
   localparam [3:0] P_PREAB      = 4'd1;
@@ -80,50 +90,6 @@ module pdc_power #(
   localparam [1:0]  SETTLE_CYCLES = 2'd2;
   localparam [17:0] CLK_WAKE      = 18'd4;
 
-  input                         clk;
-  input                         rst_n;
-  input  [PDC_CFG_W-1:0]        cfg;
-  input  [PDC_TV_W-1:0]         tim;
-
-  // channel state
-  input                         ch_init_done;
-  input                         dram_reset_n;
-  input                         sched_idle;
-  input                         adm_pending;
-  input  [RC-1:0]               rdq_count;
-  input  [WC-1:0]               wrq_count;
-  input                         ref_due;
-  input                         ref_seq_ok;
-  input                         pseq_req;
-  input                         gseq_req;
-  input                         gseq_freq;
-  input                         gseq_own;
-  input                         ch_sr_req;
-  input                         ch_deep_sleep_req;
-  input                         dfi_phyupd_req;
-  input                         dfi_phyupd_ack;
-
-  // arbiter
-  output                        pwr_req;
-  input                         arb_pwr_gnt;
-  output                        pwr_cmd_valid;
-  output [PDC_OP_W-1:0]         pwr_cmd_op;
-  input                         pwr_cmd_ready;
-  output                        pwr_lowpower;
-  output                        pwr_sr_ready;
-  output                        pwr_awake;
-
-  // status
-  output [3:0]                  ch_pwr_state;
-  output [11:0]                 wake_lat;
-  output                        pwr_timeout;
-
-  // PHY low power
-  output                        dfi_lp_req;
-  output [3:0]                  dfi_lp_wakeup;
-  input                         dfi_lp_ack;
-  output                        dfi_dram_clk_disable;
-
   reg  [3:0]                    pwr_state;
   reg  [1:0]                    pwr_dev;
   reg                           pwr_clk_stopped;
@@ -134,32 +100,32 @@ module pdc_power #(
   reg                           pwr_pd_due;
   reg                           pwr_sr_due;
   reg                           pwr_lp_req_q;
-  reg  [3:0]                    pwr_lp_wakeup_q;
+  reg  [`PDC_LP_WAKEUP_W-1:0]    pwr_lp_wakeup_q;
   reg                           pwr_clk_disable_q;
   reg                           pwr_fc_hold;
   reg  [23:0]                   pwr_lp_count;
   reg                           pwr_lp_late;
 
-  reg  [17:0]                   half_txp;
-  reg  [17:0]                   half_txsr;
-  reg  [17:0]                   half_txdsm;
-  reg  [17:0]                   half_tsr;
-  reg  [17:0]                   half_tcke;
+  reg  [17:0]                   pwr_half_txp;
+  reg  [17:0]                   pwr_half_txsr;
+  reg  [17:0]                   pwr_half_txdsm;
+  reg  [17:0]                   pwr_half_tsr;
+  reg  [17:0]                   pwr_half_tcke;
   reg  [17:0]                   pwr_hold;
-  reg  [11:0]                   lat_pd;
-  reg  [11:0]                   lat_pd_stop;
-  reg  [11:0]                   lat_sr;
-  reg  [11:0]                   lat_sr_stop;
-  reg  [11:0]                   lat_ds;
-  reg                           ok_pd;
-  reg                           ok_pd_stop;
-  reg                           ok_sr;
-  reg                           ok_sr_stop;
-  reg                           ok_ds;
+  reg  [11:0]                   pwr_lat_pd;
+  reg  [11:0]                   pwr_lat_pd_stop;
+  reg  [11:0]                   pwr_lat_sr;
+  reg  [11:0]                   pwr_lat_sr_stop;
+  reg  [11:0]                   pwr_lat_ds;
+  reg                           pwr_ok_pd;
+  reg                           pwr_ok_pd_stop;
+  reg                           pwr_ok_sr;
+  reg                           pwr_ok_sr_stop;
+  reg                           pwr_ok_ds;
 
   reg  [PDC_OP_W-1:0]           pwr_op;
-  reg  [11:0]                   pwr_wake_lat;
-  reg  [3:0]                    pwr_status;
+  reg  [`PDC_WAKE_LAT_W-1:0]     pwr_wake_lat;
+  reg  [`PDC_PWR_STATE_W-1:0]    pwr_status;
 
   wire [15:0]                   cfg_pd_idle;
   wire [23:0]                   cfg_sr_idle;
@@ -173,36 +139,37 @@ module pdc_power #(
   wire [7:0]                    tim_tsr;
   wire [7:0]                    tim_tcke;
 
-  wire [17:0]                   half_txp_next;
-  wire [17:0]                   half_txsr_next;
-  wire [17:0]                   half_txdsm_next;
-  wire [17:0]                   half_tsr_next;
-  wire [17:0]                   half_tcke_next;
-  wire [11:0]                   lat_pd_next;
-  wire [11:0]                   lat_pd_stop_next;
-  wire [11:0]                   lat_sr_next;
-  wire [11:0]                   lat_sr_stop_next;
-  wire [11:0]                   lat_ds_next;
+  wire [17:0]                   pwr_half_txp_next;
+  wire [17:0]                   pwr_half_txsr_next;
+  wire [17:0]                   pwr_half_txdsm_next;
+  wire [17:0]                   pwr_half_tsr_next;
+  wire [17:0]                   pwr_half_tcke_next;
+  wire [11:0]                   pwr_lat_pd_next;
+  wire [11:0]                   pwr_lat_pd_stop_next;
+  wire [11:0]                   pwr_lat_sr_next;
+  wire [11:0]                   pwr_lat_sr_stop_next;
+  wire [11:0]                   pwr_lat_ds_next;
 
-  wire                          queues_empty;
-  wire                          idle;
-  wire                          want_sr;
-  wire                          want_pd;
-  wire                          entry_abort;
-  wire                          freq_hold;
-  wire                          upd_hold;
-  wire                          allowed_now;
-  wire                          wake;
-  wire                          exit_needed;
-  wire                          deep_wanted;
-  wire                          stop_wanted;
-  wire                          lp_waiting;
+  wire                          pwr_queues_empty;
+  wire                          pwr_idle;
+  wire                          pwr_want_sr;
+  wire                          pwr_want_pd;
+  wire                          pwr_entry_abort;
+  wire                          pwr_freq_hold;
+  wire                          pwr_upd_hold;
+  wire                          pwr_allowed_now;
+  wire                          pwr_wake;
+  wire                          pwr_exit_needed;
+  wire                          pwr_deep_wanted;
+  wire                          pwr_stop_wanted;
+  wire                          pwr_lp_waiting;
 
   assign cfg_pd_idle     = cfg[PDC_CFG_PWR_PD_IDLE_CYCLES_MSB:PDC_CFG_PWR_PD_IDLE_CYCLES_LSB];
   assign cfg_sr_idle     = cfg[PDC_CFG_PWR_SR_IDLE_CYCLES_MSB:PDC_CFG_PWR_SR_IDLE_CYCLES_LSB];
   assign cfg_clk_stop_en = cfg[PDC_CFG_PWR_CTRL_CLK_STOP_EN_LSB];
   assign cfg_phy_timeout = cfg[PDC_CFG_PHY_TIMEOUT_CYCLES_MSB:PDC_CFG_PHY_TIMEOUT_CYCLES_LSB];
-  assign cfg_tolerance   = cfg[PDC_CFG_PWR_CTRL_DISP_TOLERANCE_MSB:PDC_CFG_PWR_CTRL_DISP_TOLERANCE_LSB];
+  assign cfg_tolerance   = cfg[PDC_CFG_PWR_CTRL_DISP_TOLERANCE_MSB:
+                               PDC_CFG_PWR_CTRL_DISP_TOLERANCE_LSB];
   assign cfg_display     = |cfg[PDC_CFG_QOS_DISPLAY_PORTS_MSB:PDC_CFG_QOS_DISPLAY_PORTS_LSB];
   assign tim_txp         = tim[PDC_TV_TXP_MSB:PDC_TV_TXP_LSB];
   assign tim_txsr        = tim[PDC_TV_TXSR_MSB:PDC_TV_TXSR_LSB];
@@ -225,59 +192,61 @@ module pdc_power #(
     end
   endfunction
 
-  assign half_txp_next    = half_up({8'd0, tim_txp});
-  assign half_txsr_next   = half_up(tim_txsr);
-  assign half_txdsm_next  = half_up(tim_txdsm);
-  assign half_tsr_next    = half_up({8'd0, tim_tsr});
-  assign half_tcke_next   = half_up({8'd0, tim_tcke});
-  assign lat_pd_next      = saturate(half_txp);
-  assign lat_pd_stop_next = saturate(half_txp + CLK_WAKE);
-  assign lat_sr_next      = saturate(half_txsr);
-  assign lat_sr_stop_next = saturate(half_txsr + CLK_WAKE);
-  assign lat_ds_next      = saturate(half_txsr + half_txdsm + CLK_WAKE);
+  assign pwr_half_txp_next    = half_up({8'd0, tim_txp});
+  assign pwr_half_txsr_next   = half_up(tim_txsr);
+  assign pwr_half_txdsm_next  = half_up(tim_txdsm);
+  assign pwr_half_tsr_next    = half_up({8'd0, tim_tsr});
+  assign pwr_half_tcke_next   = half_up({8'd0, tim_tcke});
+  assign pwr_lat_pd_next      = saturate(pwr_half_txp);
+  assign pwr_lat_pd_stop_next = saturate(pwr_half_txp + CLK_WAKE);
+  assign pwr_lat_sr_next      = saturate(pwr_half_txsr);
+  assign pwr_lat_sr_stop_next = saturate(pwr_half_txsr + CLK_WAKE);
+  assign pwr_lat_ds_next      = saturate(pwr_half_txsr + pwr_half_txdsm + CLK_WAKE);
 
   // Timing fields are quasi-static, so the latencies take three register stages to keep the
   // adders out of the way.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      half_txp    <= 18'd0;
-      half_txsr   <= 18'd0;
-      half_txdsm  <= 18'd0;
-      half_tsr    <= 18'd0;
-      half_tcke   <= 18'd0;
-      lat_pd      <= 12'd0;
-      lat_pd_stop <= 12'd0;
-      lat_sr      <= 12'd0;
-      lat_sr_stop <= 12'd0;
-      lat_ds      <= 12'd0;
-      ok_pd       <= 1'b0;
-      ok_pd_stop  <= 1'b0;
-      ok_sr       <= 1'b0;
-      ok_sr_stop  <= 1'b0;
-      ok_ds       <= 1'b0;
+      pwr_half_txp    <= 18'd0;
+      pwr_half_txsr   <= 18'd0;
+      pwr_half_txdsm  <= 18'd0;
+      pwr_half_tsr    <= 18'd0;
+      pwr_half_tcke   <= 18'd0;
+      pwr_lat_pd      <= 12'd0;
+      pwr_lat_pd_stop <= 12'd0;
+      pwr_lat_sr      <= 12'd0;
+      pwr_lat_sr_stop <= 12'd0;
+      pwr_lat_ds      <= 12'd0;
+      pwr_ok_pd       <= 1'b0;
+      pwr_ok_pd_stop  <= 1'b0;
+      pwr_ok_sr       <= 1'b0;
+      pwr_ok_sr_stop  <= 1'b0;
+      pwr_ok_ds       <= 1'b0;
     end else begin
-      half_txp    <= half_txp_next;
-      half_txsr   <= half_txsr_next;
-      half_txdsm  <= half_txdsm_next;
-      half_tsr    <= half_tsr_next;
-      half_tcke   <= half_tcke_next;
-      lat_pd      <= lat_pd_next;
-      lat_pd_stop <= lat_pd_stop_next;
-      lat_sr      <= lat_sr_next;
-      lat_sr_stop <= lat_sr_stop_next;
-      lat_ds      <= lat_ds_next;
-      ok_pd       <= !cfg_display || (lat_pd <= cfg_tolerance);
-      ok_pd_stop  <= !cfg_display || (lat_pd_stop <= cfg_tolerance);
-      ok_sr       <= !cfg_display || (lat_sr <= cfg_tolerance);
-      ok_sr_stop  <= !cfg_display || (lat_sr_stop <= cfg_tolerance);
-      ok_ds       <= !cfg_display || (lat_ds <= cfg_tolerance);
+      pwr_half_txp    <= pwr_half_txp_next;
+      pwr_half_txsr   <= pwr_half_txsr_next;
+      pwr_half_txdsm  <= pwr_half_txdsm_next;
+      pwr_half_tsr    <= pwr_half_tsr_next;
+      pwr_half_tcke   <= pwr_half_tcke_next;
+      pwr_lat_pd      <= pwr_lat_pd_next;
+      pwr_lat_pd_stop <= pwr_lat_pd_stop_next;
+      pwr_lat_sr      <= pwr_lat_sr_next;
+      pwr_lat_sr_stop <= pwr_lat_sr_stop_next;
+      pwr_lat_ds      <= pwr_lat_ds_next;
+      pwr_ok_pd       <= !cfg_display || (pwr_lat_pd <= cfg_tolerance);
+      pwr_ok_pd_stop  <= !cfg_display || (pwr_lat_pd_stop <= cfg_tolerance);
+      pwr_ok_sr       <= !cfg_display || (pwr_lat_sr <= cfg_tolerance);
+      pwr_ok_sr_stop  <= !cfg_display || (pwr_lat_sr_stop <= cfg_tolerance);
+      pwr_ok_ds       <= !cfg_display || (pwr_lat_ds <= cfg_tolerance);
     end
   end
 
   // Idle time counts cycles with empty queues. Refresh is left out on purpose, because at a
   // slow set point a REFpb comes more often than PWR_PD_IDLE and would keep the count at zero.
-  assign queues_empty = (rdq_count == {RC{1'b0}}) && (wrq_count == {WC{1'b0}}) && !adm_pending;
-  assign idle         = ch_init_done && queues_empty && !pseq_req && !gseq_req;
+  assign pwr_queues_empty = (rdq_count == {RDQ_COUNT_W{1'b0}})
+                         && (wrq_count == {WRQ_COUNT_W{1'b0}})
+                         && !adm_pending;
+  assign pwr_idle         = ch_init_done && pwr_queues_empty && !pseq_req && !gseq_req;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -285,56 +254,57 @@ module pdc_power #(
       pwr_pd_due     <= 1'b0;
       pwr_sr_due     <= 1'b0;
     end else begin
-      if (!idle) begin
+      if (!pwr_idle) begin
         pwr_idle_count <= 24'd0;
       end else if (pwr_idle_count != 24'hFFFFFF) begin
         pwr_idle_count <= pwr_idle_count + 1'b1;
       end
-      pwr_pd_due <= idle && (cfg_pd_idle != 16'd0) && (pwr_idle_count >= {8'd0, cfg_pd_idle});
-      pwr_sr_due <= idle && (cfg_sr_idle != 24'd0) && (pwr_idle_count >= cfg_sr_idle);
+      pwr_pd_due <= pwr_idle && (cfg_pd_idle != 16'd0) && (pwr_idle_count >= {8'd0, cfg_pd_idle});
+      pwr_sr_due <= pwr_idle && (cfg_sr_idle != 24'd0) && (pwr_idle_count >= cfg_sr_idle);
     end
   end
 
-  assign want_sr = idle && sched_idle && ok_sr && (pwr_sr_due || ch_sr_req);
-  assign want_pd = idle && sched_idle && ok_pd && !ref_due && pwr_pd_due;
+  assign pwr_want_sr = pwr_idle && sched_idle && pwr_ok_sr && (pwr_sr_due || ch_sr_req);
+  assign pwr_want_pd = pwr_idle && sched_idle && pwr_ok_pd && !ref_due && pwr_pd_due;
 
   // The scheduler is busy with our own commands during entry, so sched_idle cannot tell us
   // about new traffic there. The queue counts can.
-  assign entry_abort = adm_pending
-                    || (rdq_count != {RC{1'b0}})
-                    || (wrq_count != {WC{1'b0}})
-                    || pseq_req
-                    || gseq_req;
+  assign pwr_entry_abort = adm_pending
+                        || (rdq_count != {RDQ_COUNT_W{1'b0}})
+                        || (wrq_count != {WRQ_COUNT_W{1'b0}})
+                        || pseq_req
+                        || gseq_req;
 
   // reasons to move while resident
-  assign freq_hold = gseq_req && gseq_freq && (pwr_dev != DEV_PD);
+  assign pwr_freq_hold = gseq_req && gseq_freq && (pwr_dev != DEV_PD);
 
   // A PHY update pins the state only if it is acknowledged here. With a frequency change
   // pending we give no low-power acknowledge, so a waiting update must not hold us in
   // power-down, or the update, the switch and the power manager wait for each other.
-  assign upd_hold  = dfi_phyupd_ack || (dfi_phyupd_req && !(gseq_req && gseq_freq));
+  assign pwr_upd_hold = dfi_phyupd_ack || (dfi_phyupd_req && !(gseq_req && gseq_freq));
 
-  assign allowed_now = (pwr_dev == DEV_PD) ? (pwr_clk_stopped ? ok_pd_stop : ok_pd)
-                     : (pwr_dev == DEV_SR) ? (pwr_clk_stopped ? ok_sr_stop : ok_sr)
-                     : ok_ds;
+  assign pwr_allowed_now = (pwr_dev == DEV_PD) ? (pwr_clk_stopped ? pwr_ok_pd_stop : pwr_ok_pd)
+                         : (pwr_dev == DEV_SR) ? (pwr_clk_stopped ? pwr_ok_sr_stop : pwr_ok_sr)
+                         : pwr_ok_ds;
 
-  assign wake = adm_pending || !sched_idle || pseq_req || gseq_req
-             || ((pwr_dev == DEV_PD) && ref_due);
+  assign pwr_wake = adm_pending || !sched_idle || pseq_req || gseq_req
+                 || ((pwr_dev == DEV_PD) && ref_due);
 
-  assign exit_needed = !freq_hold
-                    && (wake || !allowed_now || ((pwr_dev == DEV_PD) && want_sr));
+  assign pwr_exit_needed = !pwr_freq_hold
+                        && (pwr_wake || !pwr_allowed_now || ((pwr_dev == DEV_PD) && pwr_want_sr));
 
-  assign deep_wanted = (pwr_dev == DEV_SR) && ch_deep_sleep_req && ok_ds && !freq_hold;
+  assign pwr_deep_wanted = (pwr_dev == DEV_SR) && ch_deep_sleep_req && pwr_ok_ds
+                        && !pwr_freq_hold;
 
-  assign stop_wanted = ((pwr_dev == DEV_PD) || (pwr_dev == DEV_SR))
-                    && !pwr_clk_stopped
-                    && cfg_clk_stop_en
-                    && ((pwr_dev == DEV_PD) ? ok_pd_stop : ok_sr_stop)
-                    && !freq_hold
-                    && !deep_wanted;
+  assign pwr_stop_wanted = ((pwr_dev == DEV_PD) || (pwr_dev == DEV_SR))
+                        && !pwr_clk_stopped
+                        && cfg_clk_stop_en
+                        && ((pwr_dev == DEV_PD) ? pwr_ok_pd_stop : pwr_ok_sr_stop)
+                        && !pwr_freq_hold
+                        && !pwr_deep_wanted;
 
   // lp handshake limit
-  assign lp_waiting = (pwr_state == P_CLK_STOP)
+  assign pwr_lp_waiting = (pwr_state == P_CLK_STOP)
                    || (pwr_state == P_LP_RELEASE)
                    || ((pwr_state == P_DS_LP) && pwr_lp_req_q);
 
@@ -343,12 +313,13 @@ module pdc_power #(
       pwr_lp_count <= 24'd0;
       pwr_lp_late  <= 1'b0;
     end else begin
-      if (!lp_waiting) begin
+      if (!pwr_lp_waiting) begin
         pwr_lp_count <= 24'd0;
       end else if (pwr_lp_count != 24'hFFFFFF) begin
         pwr_lp_count <= pwr_lp_count + 1'b1;
       end
-      pwr_lp_late <= lp_waiting && (cfg_phy_timeout != 24'd0) && (pwr_lp_count >= cfg_phy_timeout);
+      pwr_lp_late <= pwr_lp_waiting && (cfg_phy_timeout != 24'd0)
+                  && (pwr_lp_count >= cfg_phy_timeout);
     end
   end
 
@@ -378,16 +349,16 @@ module pdc_power #(
 
       case (pwr_state)
         P_ACTIVE: begin
-          if (arb_pwr_gnt && (want_sr || want_pd)) begin
+          if (arb_pwr_gnt && (pwr_want_sr || pwr_want_pd)) begin
             pwr_state     <= P_PREAB;
-            pwr_target_sr <= want_sr;
+            pwr_target_sr <= pwr_want_sr;
           end
         end
 
         // entry
         P_PREAB: begin
           if (pwr_cmd_ready) begin
-            if (entry_abort) begin
+            if (pwr_entry_abort) begin
               pwr_state <= P_ACTIVE;
             end else if (pwr_target_sr && !ref_seq_ok) begin
               pwr_state <= P_REFAB;
@@ -399,7 +370,7 @@ module pdc_power #(
 
         P_REFAB: begin
           if (pwr_cmd_ready) begin
-            pwr_state <= entry_abort ? P_ACTIVE : P_ENTER;
+            pwr_state <= pwr_entry_abort ? P_ACTIVE : P_ENTER;
           end
         end
 
@@ -410,7 +381,7 @@ module pdc_power #(
             pwr_state <= P_SETTLE;
             pwr_dev   <= pwr_target_sr ? DEV_SR : DEV_PD;
             pwr_timer <= SETTLE_CYCLES;
-            pwr_hold  <= (pwr_target_sr ? half_tsr : half_tcke) + 18'd1;
+            pwr_hold  <= (pwr_target_sr ? pwr_half_tsr : pwr_half_tcke) + 18'd1;
           end
         end
 
@@ -427,7 +398,7 @@ module pdc_power #(
           if (gseq_own) begin
             pwr_state <= P_ACTIVE;
             pwr_dev   <= DEV_ACTIVE;
-          end else if (upd_hold || (pwr_hold != 18'd0)) begin
+          end else if (pwr_upd_hold || (pwr_hold != 18'd0)) begin
             pwr_state <= P_RESIDENT;
           end else if (!dram_reset_n) begin
             if (pwr_clk_stopped || (pwr_dev == DEV_DS)) begin
@@ -437,22 +408,22 @@ module pdc_power #(
               pwr_state <= P_ACTIVE;
               pwr_dev   <= DEV_ACTIVE;
             end
-          end else if (exit_needed) begin
-            pwr_reenter <= !wake && allowed_now && (pwr_dev == DEV_PD);
+          end else if (pwr_exit_needed) begin
+            pwr_reenter <= !pwr_wake && pwr_allowed_now && (pwr_dev == DEV_PD);
             if (pwr_clk_stopped || (pwr_dev == DEV_DS)) begin
               pwr_state    <= P_LP_RELEASE;
               pwr_lp_req_q <= 1'b0;
             end else begin
               pwr_state <= P_EXIT;
             end
-          end else if ((freq_hold && (pwr_clk_stopped || (pwr_dev == DEV_DS)))
+          end else if ((pwr_freq_hold && (pwr_clk_stopped || (pwr_dev == DEV_DS)))
                     || ((pwr_dev == DEV_DS) && !ch_deep_sleep_req)
-                    || (deep_wanted && pwr_clk_stopped)) begin
+                    || (pwr_deep_wanted && pwr_clk_stopped)) begin
             pwr_state    <= P_LP_RELEASE;
             pwr_lp_req_q <= 1'b0;
-          end else if (deep_wanted) begin
+          end else if (pwr_deep_wanted) begin
             pwr_state <= P_DSE;
-          end else if (stop_wanted) begin
+          end else if (pwr_stop_wanted) begin
             pwr_state         <= P_CLK_STOP;
             pwr_clk_disable_q <= 1'b1;
             pwr_lp_req_q      <= 1'b1;
@@ -528,7 +499,7 @@ module pdc_power #(
           if (pwr_cmd_ready) begin
             pwr_state <= P_RESIDENT;
             pwr_dev   <= DEV_SR;
-            pwr_hold  <= half_txdsm + 18'd1;
+            pwr_hold  <= pwr_half_txdsm + 18'd1;
           end
         end
 
@@ -569,7 +540,7 @@ module pdc_power #(
   assign pwr_cmd_op    = pwr_op;
 
   // arbiter side
-  assign pwr_req      = (pwr_state != P_ACTIVE) || want_sr || want_pd;
+  assign pwr_req      = (pwr_state != P_ACTIVE) || pwr_want_sr || pwr_want_pd;
   assign pwr_lowpower = ((pwr_state == P_RESIDENT) && !(gseq_req && gseq_freq))
                      || (pwr_state == P_BLOCKED);
   assign pwr_sr_ready = (pwr_state == P_RESIDENT)
@@ -585,15 +556,15 @@ module pdc_power #(
     case (pwr_dev)
       DEV_PD: begin
         pwr_status   = PDC_PWR_PD;
-        pwr_wake_lat = pwr_clk_stopped ? lat_pd_stop : lat_pd;
+        pwr_wake_lat = pwr_clk_stopped ? pwr_lat_pd_stop : pwr_lat_pd;
       end
       DEV_SR: begin
         pwr_status   = pwr_clk_stopped ? PDC_PWR_SR_CLKSTOP : PDC_PWR_SR;
-        pwr_wake_lat = pwr_clk_stopped ? lat_sr_stop : lat_sr;
+        pwr_wake_lat = pwr_clk_stopped ? pwr_lat_sr_stop : pwr_lat_sr;
       end
       DEV_DS: begin
         pwr_status   = PDC_PWR_DS;
-        pwr_wake_lat = lat_ds;
+        pwr_wake_lat = pwr_lat_ds;
       end
       default: begin
         pwr_status   = PDC_PWR_ACTIVE;

@@ -1,19 +1,22 @@
+`include "pdc_widths.vh"
+
 // Command, clock stop and low-power handshake rules of pdc_power
 module pdc_power_chk (
-  input logic       clk,
-  input logic       rst_n,
-  input logic       arb_pwr_gnt,
-  input logic       pwr_cmd_valid,
-  input logic [4:0] pwr_cmd_op,
-  input logic       pwr_cmd_ready,
-  input logic       gseq_own,
-  input logic [3:0] ch_pwr_state,
-  input logic       dfi_lp_req,
-  input logic       dfi_lp_ack,
-  input logic       dfi_dram_clk_disable,
-  input logic [3:0] pwr_state,
-  input logic [1:0] pwr_dev,
-  input logic       pwr_clk_stopped
+  input logic                        clk,
+  input logic                        rst_n,
+  input logic                        dram_reset_n,
+  input logic                        arb_pwr_gnt,
+  input logic                        pwr_cmd_valid,
+  input logic [`PDC_OP_W-1:0]        pwr_cmd_op,
+  input logic                        pwr_cmd_ready,
+  input logic                        gseq_own,
+  input logic [`PDC_PWR_STATE_W-1:0] ch_pwr_state,
+  input logic                        dfi_lp_req,
+  input logic                        dfi_lp_ack,
+  input logic                        dfi_dram_clk_disable,
+  input logic [3:0]                  pwr_state,
+  input logic [1:0]                  pwr_dev,
+  input logic                        pwr_clk_stopped
 );
 
   localparam logic [4:0] OP_SRX = 5'd16;
@@ -30,6 +33,10 @@ module pdc_power_chk (
   a_cmd_held: assert property (@(posedge clk) disable iff (!rst_n)
     pwr_cmd_valid && !pwr_cmd_ready |=> pwr_cmd_valid && $stable(pwr_cmd_op))
     else $error("power command withdrawn before it was issued");
+
+  a_no_exit_under_reset: assert property (@(posedge clk) disable iff (!rst_n)
+    pwr_cmd_valid && (pwr_cmd_op inside {OP_SRX, OP_PDX}) |-> dram_reset_n)
+    else $error("exit command to a device under the reset pin");
 
   a_cmd_clock_running: assert property (@(posedge clk) disable iff (!rst_n)
     pwr_cmd_valid |-> !dfi_dram_clk_disable)
@@ -76,6 +83,7 @@ endmodule
 bind pdc_power pdc_power_chk u_pdc_power_chk (
   .clk                 (clk),
   .rst_n               (rst_n),
+  .dram_reset_n        (dram_reset_n),
   .arb_pwr_gnt         (arb_pwr_gnt),
   .pwr_cmd_valid       (pwr_cmd_valid),
   .pwr_cmd_op          (pwr_cmd_op),

@@ -59,7 +59,7 @@ module pdc_power_tb;
     .cfg                 (vif.cfg),
     .tim                 (vif.tim),
     .ch_init_done        (vif.init_done),
-    .dram_reset_n        (1'b1),
+    .dram_reset_n        (vif.dram_reset_n),
     .sched_idle          (vif.sched_idle),
     .adm_pending         (vif.adm_pending),
     .rdq_count           (vif.rdq_count),

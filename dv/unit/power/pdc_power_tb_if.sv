@@ -7,6 +7,7 @@ interface pdc_power_tb_if (
   logic [1279:0] cfg;
   logic [351:0]  tim;
   logic          init_done;
+  logic          dram_reset_n;
 
   // scheduler and admission stand-in
   logic          sched_idle;

@@ -520,6 +520,7 @@ package pdc_power_tb_pkg;
     task d_setup(int pd, int sr, int xsr);
       vif.rst_n = 1'b0;
       vif.init_done = 1'b0;
+      vif.dram_reset_n = 1'b1;
       vif.sched_idle = 1'b1;
       vif.adm_pending = 1'b0;
       vif.rdq_count = '0;
@@ -668,12 +669,60 @@ package pdc_power_tb_pkg;
       vif.gseq_freq = 1'b0;
     endtask
 
+    // A reset pin that falls in self-refresh takes the state back to active without an SRX,
+    // and nothing is sent to the device after the pin rises again.
+    task d_reset_pin();
+      int ops_before;
+      d_setup(0, 40, 60);
+      while (vif.pwr_state != 4'd2 && d_cycle < 400) d_step();
+      if (vif.pwr_state != 4'd2) error(d_cycle, "no self-refresh entry");
+      d_steps(20);
+      ops_before = d_op.size();
+      vif.dram_reset_n = 1'b0;
+      vif.init_done = 1'b0;
+      d_steps(60);
+      if (vif.pwr_state != 4'd0) error(d_cycle, $sformatf("power state %0d under the reset pin", vif.pwr_state));
+      vif.dram_reset_n = 1'b1;
+      d_steps(10);
+      vif.init_done = 1'b1;
+      vif.cfg[CFG_SR_IDLE+:24] = 24'd0;
+      d_steps(100);
+      if (d_op.size() != ops_before) error(d_cycle, $sformatf("%0d commands after the reset pin fell, first op %0d",
+                                                          d_op.size() - ops_before, d_op[ops_before]));
+    endtask
+
+    // TXSR loaded longer just after an SRX holds traffic to the new value.
+    task d_txsr_traffic();
+      int srx;
+      int first = -1;
+      d_setup(0, 40, 60);
+      while (vif.pwr_state != 4'd2 && d_cycle < 400) d_step();
+      if (vif.pwr_state != 4'd2) error(d_cycle, "no self-refresh entry");
+      d_steps(20);
+      vif.adm_pending = 1'b1;
+      vif.rdq_count = 6'd1;
+      vif.sched_idle = 1'b0;
+      while (d_find(OP_SRX, 0) < 0 && d_cycle < 600) d_step();
+      srx = d_find(OP_SRX, 0);
+      vif.tim[TIM_TXSR+:16] = 16'd200;
+      while (d_cycle < d_at[srx] + 150) begin
+        d_step();
+        if (vif.own_traffic && first < 0) first = d_cycle;
+      end
+      if (srx < 0) error(d_cycle, "no SRX");
+      else if (first < 0) error(d_cycle, "traffic never owned the channel after the SRX");
+      else if (2 * (first - d_at[srx]) + 2 < 200) error(d_cycle, $sformatf(
+          "traffic owns the channel %0d nCK after SRX, TXSR 200", 2 * (first - d_at[srx])));
+    endtask
+
     task run_directed(string which);
       case (which)
         "pd_to_sr": d_pd_to_sr();
         "entry_abort": d_entry_abort();
         "upd_timeout": d_upd_timeout();
         "txsr_load": d_txsr_load();
+        "reset_pin": d_reset_pin();
+        "txsr_traffic": d_txsr_traffic();
         default: error(-1, {"unknown directed case ", which});
       endcase
       if (errors == 0) $display("TEST PASSED");
@@ -688,6 +737,7 @@ package pdc_power_tb_pkg;
       end
       vif.rst_n = 1'b0;
       vif.init_done = 1'b0;
+      vif.dram_reset_n = 1'b1;
       vif.sched_idle = 1'b1;
       vif.adm_pending = 1'b0;
       vif.rdq_count = '0;
