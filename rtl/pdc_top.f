@@ -26,5 +26,6 @@ rtl/pdc_channel.v
 rtl/pdc_apb_cdc.v
 rtl/pdc_regs.v
 rtl/pdc_maint.v
+rtl/pdc_maint_periodic.v
 rtl/pdc_freq_chg.v
 rtl/pdc_top.v

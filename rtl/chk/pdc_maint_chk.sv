@@ -1,46 +1,48 @@
+`include "pdc_widths.vh"
+
 // Ownership and handshake rules of pdc_maint
 module pdc_maint_chk (
-    input logic        clk,
-    input logic        rst_n,
-    input logic        l_own,
-    input logic [ 1:0] l_mode,
-    input logic [ 3:0] l_state,
-    input logic        fc_list_start,
-    input logic [ 1:0] arb_gfree,
-    input logic [ 1:0] ch_drained,
-    input logic [ 1:0] gseq_req,
-    input logic [ 1:0] gseq_own,
-    input logic [ 1:0] gseq_cmd_valid,
-    input logic [ 9:0] gseq_cmd_op,
-    input logic [ 7:0] gseq_cmd_bank,
-    input logic [35:0] gseq_cmd_arg,
-    input logic [ 1:0] gseq_cmd_ready,
-    input logic [ 1:0] pseq_req,
-    input logic [ 1:0] pseq_gnt,
-    input logic [ 1:0] pseq_cmd_valid,
-    input logic [ 9:0] pseq_cmd_op,
-    input logic [35:0] pseq_cmd_arg,
-    input logic [ 1:0] pseq_cmd_ready,
-    input logic [ 1:0] dfi_init_start,
-    input logic [ 1:0] dfi_init_complete,
-    input logic [ 1:0] dfi_ctrlupd_req,
-    input logic [ 1:0] dfi_ctrlupd_ack,
-    input logic [ 1:0] dfi_frequency,
-    input logic        fc_active
+    input logic                               clk,
+    input logic                               rst_n,
+    input logic                               lst_own,
+    input logic [                        1:0] lst_mode,
+    input logic [                        3:0] lst_state,
+    input logic                               fc_list_start,
+    input logic [            `PDC_NUM_CH-1:0] arb_gfree,
+    input logic [            `PDC_NUM_CH-1:0] ch_drained,
+    input logic [            `PDC_NUM_CH-1:0] gseq_req,
+    input logic [            `PDC_NUM_CH-1:0] gseq_own,
+    input logic [            `PDC_NUM_CH-1:0] gseq_cmd_valid,
+    input logic [  `PDC_NUM_CH*`PDC_OP_W-1:0] gseq_cmd_op,
+    input logic [`PDC_NUM_CH*`PDC_BANK_W-1:0] gseq_cmd_bank,
+    input logic [ `PDC_NUM_CH*`PDC_ROW_W-1:0] gseq_cmd_arg,
+    input logic [            `PDC_NUM_CH-1:0] gseq_cmd_ready,
+    input logic [            `PDC_NUM_CH-1:0] pseq_req,
+    input logic [            `PDC_NUM_CH-1:0] pseq_gnt,
+    input logic [            `PDC_NUM_CH-1:0] pseq_cmd_valid,
+    input logic [  `PDC_NUM_CH*`PDC_OP_W-1:0] pseq_cmd_op,
+    input logic [ `PDC_NUM_CH*`PDC_ROW_W-1:0] pseq_cmd_arg,
+    input logic [            `PDC_NUM_CH-1:0] pseq_cmd_ready,
+    input logic [            `PDC_NUM_CH-1:0] dfi_init_start,
+    input logic [            `PDC_NUM_CH-1:0] dfi_init_complete,
+    input logic [            `PDC_NUM_CH-1:0] dfi_ctrlupd_req,
+    input logic [            `PDC_NUM_CH-1:0] dfi_ctrlupd_ack,
+    input logic [            `PDC_FREQ_W-1:0] dfi_frequency,
+    input logic                               fc_active
 );
 
   localparam logic [1:0] MODE_SP = 2'd2;
-  localparam logic [3:0] L_IDLE = 4'd0;
+  localparam logic [3:0] LST_IDLE = 4'd0;
 
   // the list issues only on channels that it or the frequency change owns
   a_cmd_owned :
   assert property (@(posedge clk) disable iff (!rst_n)
-    |gseq_cmd_valid |-> l_own || (l_mode == MODE_SP))
+    |gseq_cmd_valid |-> lst_own || (lst_mode == MODE_SP))
   else $error("list command on a channel that is not owned");
 
   a_own_both_free :
   assert property (@(posedge clk) disable iff (!rst_n) $rose(
-      l_own
+      lst_own
   ) |-> $past(
       (&arb_gfree) && (&ch_drained) && (&gseq_req)
   ))
@@ -55,7 +57,7 @@ module pdc_maint_chk (
   else $error("list sequence started while a frequency change is active");
 
   a_sp_start_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) fc_list_start |-> l_state == L_IDLE)
+  assert property (@(posedge clk) disable iff (!rst_n) fc_list_start |-> lst_state == LST_IDLE)
   else $error("MR list requested while the engine is busy");
 
   genvar c;
@@ -99,7 +101,7 @@ module pdc_maint_chk (
     assert property (@(posedge clk) disable iff (!rst_n) $rose(
         dfi_init_start[c]
     ) |-> $past(
-        l_own || (l_mode == MODE_SP)
+        lst_own || (lst_mode == MODE_SP)
     ))
     else $error("init_start raised without owning the channel %0d", c);
 
@@ -120,9 +122,9 @@ endmodule
 bind pdc_maint pdc_maint_chk u_pdc_maint_chk (
     .clk              (clk),
     .rst_n            (rst_n),
-    .l_own            (l_own),
-    .l_mode           (l_mode),
-    .l_state          (l_state),
+    .lst_own          (lst_own),
+    .lst_mode         (lst_mode),
+    .lst_state        (lst_state),
     .fc_list_start    (fc_list_start),
     .arb_gfree        (arb_gfree),
     .ch_drained       (ch_drained),
