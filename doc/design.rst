@@ -22,32 +22,33 @@ controller cycle on the channel data bus and one full AXI beat.
 Units
 -----
 
-================  ==============================================  =========
-Module            Job                                             Instances
-================  ==============================================  =========
-pdc_port_rd       AR, outstanding limit, burst split, slot            4
-                  reservation, DECERR and SLVERR bursts
-pdc_port_wr       AW, W merge into granules, B in AW order            4
-pdc_addr_map      channel, bank, row and column of a granule          8
-pdc_rd_return     read data buffers, burst tracker, R channel         4
-pdc_admit         per-port holding registers, class and               2
-                  round-robin arbitration, admission age
-pdc_rd_queue      48 read entries, row-hit CAM, hazard lookup         2
-pdc_wr_queue      32 write entries, row-hit CAM, hazard lookup        2
-pdc_sched         picks, read/write mode, precharge policy            2
-pdc_bank_timing   bank machines, timers in nCK, phase readiness       2
-pdc_refresh       debt counter, per-bank and all-bank requests        2
-pdc_power         idle-timer power states and deep sleep              2
-pdc_chan_arb      channel ownership among traffic and sequences       2
-pdc_wr_buf        write data RAMs (fetch and forward), forwards       2
-pdc_dfi_if        PHY command slots, data alignment, read tags        2
-pdc_channel       channel wiring                                      2
-pdc_apb_cdc       APB slave and four-phase crossing                   1
-pdc_regs          register file, timing banks and active copy         1
-pdc_maint         command-list engine, periodic maintenance           1
-pdc_freq_chg      set-point switch                                    1
-pdc_top           top wiring                                          1
-================  ==============================================  =========
+==================  ==============================================  =========
+Module              Job                                             Instances
+==================  ==============================================  =========
+pdc_port_rd         AR, outstanding limit, burst split, slot            4
+                    reservation, DECERR and SLVERR bursts
+pdc_port_wr         AW, W merge into granules, B in AW order            4
+pdc_addr_map        channel, bank, row and column of a granule          8
+pdc_rd_return       read data buffers, burst tracker, R channel         4
+pdc_admit           per-port holding registers, class and               2
+                    round-robin arbitration, admission age
+pdc_rd_queue        48 read entries, row-hit CAM, hazard lookup         2
+pdc_wr_queue        32 write entries, row-hit CAM, hazard lookup        2
+pdc_sched           picks, read/write mode, precharge policy            2
+pdc_bank_timing     bank machines, timers in nCK, phase readiness       2
+pdc_refresh         debt counter, per-bank and all-bank requests        2
+pdc_power           idle-timer power states and deep sleep              2
+pdc_chan_arb        channel ownership among traffic and sequences       2
+pdc_wr_buf          write data RAMs (fetch and forward), forwards       2
+pdc_dfi_if          PHY command slots, data alignment, read tags        2
+pdc_channel         channel wiring                                      2
+pdc_apb_cdc         APB slave and four-phase crossing                   1
+pdc_regs            register file, timing banks and active copy         1
+pdc_maint           command-list engine, interval timers                1
+pdc_maint_periodic  ZQ, MR4 and oscillator readouts of one channel      2
+pdc_freq_chg        set-point switch                                    1
+pdc_top             top wiring                                          1
+==================  ==============================================  =========
 
 Shared buses
 ------------
@@ -702,7 +703,7 @@ cases the tag list of pdc_dfi_if is out of step from that MRR on, which is why n
 sent until reset.
 
 ``ch_run`` also falls from a ``RESET_PIN`` entry that drives the pin low until the END of a list
-that leaves it high (``l_pin_hold``), so a pulse inside a retraining list or a switch's MR list
+that leaves it high (``lst_pin_hold``), so a pulse inside a retraining list or a switch's MR list
 holds traffic and refresh until that list has ended, and pdc_refresh restarts its debt from zero
 at that END. pdc_freq_chg remembers which channels saw the pin low while it owned them and sends
 its final SRX only to the others, because a reset device is not in self-refresh. pdc_power gets

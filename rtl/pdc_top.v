@@ -113,8 +113,6 @@ module pdc_top (
   `include "pdc_params.vh"
   `include "pdc_regmap.vh"
 
-  localparam integer P = PDC_NUM_PORTS;
-
   // resets
   wire ctrl_rst_n;
   wire apb_rst_n;
@@ -418,10 +416,16 @@ module pdc_top (
 
   genvar gc;
   generate
-    for (gc = 0; gc < 2; gc = gc + 1) begin : g_gseq_mux
-      assign gseq_cmd_op[gc*5+:5] = fc_cmd_valid[gc] ? fc_cmd_op[gc*5+:5] : maint_cmd_op[gc*5+:5];
-      assign gseq_cmd_bank[gc*4 +: 4]  = fc_cmd_valid[gc] ? fc_cmd_bank[gc*4 +: 4] : maint_cmd_bank[gc*4 +: 4];
-      assign gseq_cmd_arg[gc*18 +: 18] = fc_cmd_valid[gc] ? fc_cmd_arg[gc*18 +: 18] : maint_cmd_arg[gc*18 +: 18];
+    for (gc = 0; gc < PDC_NUM_CH; gc = gc + 1) begin : g_gseq_mux
+      assign gseq_cmd_op[gc*`PDC_OP_W+:`PDC_OP_W] =
+          fc_cmd_valid[gc] ? fc_cmd_op[gc*`PDC_OP_W+:`PDC_OP_W]
+                           : maint_cmd_op[gc*`PDC_OP_W+:`PDC_OP_W];
+      assign gseq_cmd_bank[gc*PDC_BANK_W+:PDC_BANK_W] =
+          fc_cmd_valid[gc] ? fc_cmd_bank[gc*PDC_BANK_W+:PDC_BANK_W]
+                           : maint_cmd_bank[gc*PDC_BANK_W+:PDC_BANK_W];
+      assign gseq_cmd_arg[gc*PDC_ROW_W+:PDC_ROW_W] =
+          fc_cmd_valid[gc] ? fc_cmd_arg[gc*PDC_ROW_W+:PDC_ROW_W]
+                           : maint_cmd_arg[gc*PDC_ROW_W+:PDC_ROW_W];
     end
   endgenerate
 
@@ -430,46 +434,46 @@ module pdc_top (
   assign dfi_frequency  = maint_phy_busy ? {PDC_NUM_CH{maint_frequency}} : {PDC_NUM_CH{fc_frequency}};
 
   // port side
-  wire [P-1:0]            prt_rd_valid;
-  wire [P-1:0]            prt_rd_ready;
-  wire [P-1:0]            prt_rd_ch;
-  wire [P*PDC_BANK_W-1:0] prt_rd_bank;
-  wire [P*PDC_ROW_W-1:0]  prt_rd_row;
-  wire [P*PDC_COL_W-1:0]  prt_rd_col;
-  wire [P*PDC_SLOT_W-1:0] prt_rd_slot;
-  wire [P*PDC_URG_W-1:0]  prt_rd_urg;
-  wire [P-1:0]            prt_rd_disp;
-  wire [P-1:0]            prt_wr_valid;
-  wire [P-1:0]            prt_wr_ready;
-  wire [P-1:0]            prt_wr_ch;
-  wire [P*PDC_BANK_W-1:0] prt_wr_bank;
-  wire [P*PDC_ROW_W-1:0]  prt_wr_row;
-  wire [P*PDC_COL_W-1:0]  prt_wr_col;
-  wire [P*PDC_GRAN_W-1:0] prt_wr_data;
-  wire [P*PDC_MASK_W-1:0] prt_wr_strb;
-  wire [P*PDC_URG_W-1:0]  prt_wr_urg;
+  wire [PDC_NUM_PORTS-1:0]            prt_rd_valid;
+  wire [PDC_NUM_PORTS-1:0]            prt_rd_ready;
+  wire [PDC_NUM_PORTS-1:0]            prt_rd_ch;
+  wire [PDC_NUM_PORTS*PDC_BANK_W-1:0] prt_rd_bank;
+  wire [PDC_NUM_PORTS*PDC_ROW_W-1:0]  prt_rd_row;
+  wire [PDC_NUM_PORTS*PDC_COL_W-1:0]  prt_rd_col;
+  wire [PDC_NUM_PORTS*PDC_SLOT_W-1:0] prt_rd_slot;
+  wire [PDC_NUM_PORTS*PDC_URG_W-1:0]  prt_rd_urg;
+  wire [PDC_NUM_PORTS-1:0]            prt_rd_disp;
+  wire [PDC_NUM_PORTS-1:0]            prt_wr_valid;
+  wire [PDC_NUM_PORTS-1:0]            prt_wr_ready;
+  wire [PDC_NUM_PORTS-1:0]            prt_wr_ch;
+  wire [PDC_NUM_PORTS*PDC_BANK_W-1:0] prt_wr_bank;
+  wire [PDC_NUM_PORTS*PDC_ROW_W-1:0]  prt_wr_row;
+  wire [PDC_NUM_PORTS*PDC_COL_W-1:0]  prt_wr_col;
+  wire [PDC_NUM_PORTS*PDC_GRAN_W-1:0] prt_wr_data;
+  wire [PDC_NUM_PORTS*PDC_MASK_W-1:0] prt_wr_strb;
+  wire [PDC_NUM_PORTS*PDC_URG_W-1:0]  prt_wr_urg;
 
   // channel side, channel c in [c*W +: W]
-  wire [PDC_NUM_CH*P-1:0]          ch_rd_valid;
-  wire [PDC_NUM_CH*P-1:0]          ch_rd_ready;
-  wire [PDC_NUM_CH*P-1:0]          ch_wr_valid;
-  wire [PDC_NUM_CH*P-1:0]          ch_wr_ready;
-  wire [PDC_NUM_CH*P-1:0]          ch_wr_done;
-  wire [PDC_NUM_CH*P-1:0]          ch_rd_done;
-  wire [PDC_NUM_CH*P-1:0]          ch_fwd_ready;
-  wire [PDC_NUM_CH-1:0]            ch_rdata_valid;
-  wire [PDC_NUM_CH*PDC_PORT_W-1:0] ch_rdata_port;
-  wire [PDC_NUM_CH*PDC_SLOT_W-1:0] ch_rdata_slot;
-  wire [PDC_NUM_CH*PDC_GRAN_W-1:0] ch_rdata_data;
-  wire [PDC_NUM_CH-1:0]            ch_fwd_valid;
-  wire [PDC_NUM_CH*PDC_PORT_W-1:0] ch_fwd_port;
-  wire [PDC_NUM_CH*PDC_SLOT_W-1:0] ch_fwd_slot;
-  wire [PDC_NUM_CH*PDC_GRAN_W-1:0] ch_fwd_data;
-  wire [P-1:0]                     qos_over;
+  wire [PDC_NUM_CH*PDC_NUM_PORTS-1:0] ch_rd_valid;
+  wire [PDC_NUM_CH*PDC_NUM_PORTS-1:0] ch_rd_ready;
+  wire [PDC_NUM_CH*PDC_NUM_PORTS-1:0] ch_wr_valid;
+  wire [PDC_NUM_CH*PDC_NUM_PORTS-1:0] ch_wr_ready;
+  wire [PDC_NUM_CH*PDC_NUM_PORTS-1:0] ch_wr_done;
+  wire [PDC_NUM_CH*PDC_NUM_PORTS-1:0] ch_rd_done;
+  wire [PDC_NUM_CH*PDC_NUM_PORTS-1:0] ch_fwd_ready;
+  wire [PDC_NUM_CH-1:0]               ch_rdata_valid;
+  wire [PDC_NUM_CH*PDC_PORT_W-1:0]    ch_rdata_port;
+  wire [PDC_NUM_CH*PDC_SLOT_W-1:0]    ch_rdata_slot;
+  wire [PDC_NUM_CH*PDC_GRAN_W-1:0]    ch_rdata_data;
+  wire [PDC_NUM_CH-1:0]               ch_fwd_valid;
+  wire [PDC_NUM_CH*PDC_PORT_W-1:0]    ch_fwd_port;
+  wire [PDC_NUM_CH*PDC_SLOT_W-1:0]    ch_fwd_slot;
+  wire [PDC_NUM_CH*PDC_GRAN_W-1:0]    ch_fwd_data;
+  wire [PDC_NUM_PORTS-1:0]            qos_over;
 
   genvar gp;
   generate
-    for (gp = 0; gp < P; gp = gp + 1) begin : g_port
+    for (gp = 0; gp < PDC_NUM_PORTS; gp = gp + 1) begin : g_port
       wire [PDC_AXI_ADDR_W-1:0]        rdp_map_addr;
       wire [PDC_AXI_ADDR_W-1:0]        rdp_chk_addr;
       wire                             rd_map_ch;
@@ -613,7 +617,7 @@ module pdc_top (
           .prt_wr_strb   (prt_wr_strb[gp*PDC_MASK_W +: PDC_MASK_W]),
           .prt_wr_urg    (prt_wr_urg[gp*PDC_URG_W +: PDC_URG_W]),
           .prt_wr_ready  (prt_wr_ready[gp]),
-          .adm_wr_done   ({ch_wr_done[P+gp], ch_wr_done[gp]})
+          .adm_wr_done   ({ch_wr_done[PDC_NUM_PORTS+gp], ch_wr_done[gp]})
       );
 
       pdc_rd_return #(
@@ -656,14 +660,14 @@ module pdc_top (
       );
 
       // requests go to the channel named by ch, ready comes back from it
-      assign ch_rd_valid[gp]    = prt_rd_valid[gp] && !prt_rd_ch[gp];
-      assign ch_rd_valid[P+gp]  = prt_rd_valid[gp] && prt_rd_ch[gp];
-      assign ch_wr_valid[gp]    = prt_wr_valid[gp] && !prt_wr_ch[gp];
-      assign ch_wr_valid[P+gp]  = prt_wr_valid[gp] && prt_wr_ch[gp];
-      assign prt_rd_ready[gp]   = prt_rd_ch[gp] ? ch_rd_ready[P+gp] : ch_rd_ready[gp];
-      assign prt_wr_ready[gp]   = prt_wr_ch[gp] ? ch_wr_ready[P+gp] : ch_wr_ready[gp];
-      assign ch_fwd_ready[gp]   = port_fwd_ready[0];
-      assign ch_fwd_ready[P+gp] = port_fwd_ready[1];
+      assign ch_rd_valid[gp]                = prt_rd_valid[gp] && !prt_rd_ch[gp];
+      assign ch_rd_valid[PDC_NUM_PORTS+gp]  = prt_rd_valid[gp] && prt_rd_ch[gp];
+      assign ch_wr_valid[gp]                = prt_wr_valid[gp] && !prt_wr_ch[gp];
+      assign ch_wr_valid[PDC_NUM_PORTS+gp]  = prt_wr_valid[gp] && prt_wr_ch[gp];
+      assign prt_rd_ready[gp] = prt_rd_ch[gp] ? ch_rd_ready[PDC_NUM_PORTS+gp] : ch_rd_ready[gp];
+      assign prt_wr_ready[gp] = prt_wr_ch[gp] ? ch_wr_ready[PDC_NUM_PORTS+gp] : ch_wr_ready[gp];
+      assign ch_fwd_ready[gp]               = port_fwd_ready[0];
+      assign ch_fwd_ready[PDC_NUM_PORTS+gp] = port_fwd_ready[1];
     end
   endgenerate
 
@@ -684,30 +688,30 @@ module pdc_top (
           .rst_n               (ctrl_rst_n),
           .cfg                 (cfg),
           .tim                 (tim),
-          .ch_rd_valid         (ch_rd_valid[gc*P+:P]),
-          .ch_rd_ready         (ch_rd_ready[gc*P+:P]),
+          .ch_rd_valid         (ch_rd_valid[gc*PDC_NUM_PORTS+:PDC_NUM_PORTS]),
+          .ch_rd_ready         (ch_rd_ready[gc*PDC_NUM_PORTS+:PDC_NUM_PORTS]),
           .ch_rd_bank          (prt_rd_bank),
           .ch_rd_row           (prt_rd_row),
           .ch_rd_col           (prt_rd_col),
           .ch_rd_slot          (prt_rd_slot),
           .ch_rd_urg           (prt_rd_urg),
           .ch_rd_disp          (prt_rd_disp),
-          .ch_wr_valid         (ch_wr_valid[gc*P+:P]),
-          .ch_wr_ready         (ch_wr_ready[gc*P+:P]),
+          .ch_wr_valid         (ch_wr_valid[gc*PDC_NUM_PORTS+:PDC_NUM_PORTS]),
+          .ch_wr_ready         (ch_wr_ready[gc*PDC_NUM_PORTS+:PDC_NUM_PORTS]),
           .ch_wr_bank          (prt_wr_bank),
           .ch_wr_row           (prt_wr_row),
           .ch_wr_col           (prt_wr_col),
           .ch_wr_data          (prt_wr_data),
           .ch_wr_strb          (prt_wr_strb),
           .ch_wr_urg           (prt_wr_urg),
-          .ch_wr_done          (ch_wr_done[gc*P+:P]),
-          .ch_rd_done          (ch_rd_done[gc*P+:P]),
+          .ch_wr_done          (ch_wr_done[gc*PDC_NUM_PORTS+:PDC_NUM_PORTS]),
+          .ch_rd_done          (ch_rd_done[gc*PDC_NUM_PORTS+:PDC_NUM_PORTS]),
           .ch_rdata_valid      (ch_rdata_valid[gc]),
           .ch_rdata_port       (ch_rdata_port[gc*2+:2]),
           .ch_rdata_slot       (ch_rdata_slot[gc*5+:5]),
           .ch_rdata_data       (ch_rdata_data[gc*256+:256]),
           .ch_fwd_valid        (ch_fwd_valid[gc]),
-          .ch_fwd_ready        (ch_fwd_ready[gc*P+:P]),
+          .ch_fwd_ready        (ch_fwd_ready[gc*PDC_NUM_PORTS+:PDC_NUM_PORTS]),
           .ch_fwd_port         (ch_fwd_port[gc*2+:2]),
           .ch_fwd_slot         (ch_fwd_slot[gc*5+:5]),
           .ch_fwd_data         (ch_fwd_data[gc*256+:256]),
