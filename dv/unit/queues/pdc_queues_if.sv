@@ -1,7 +1,7 @@
 // Signals around admission and the two command queues
 interface pdc_queues_if #(
-  parameter int N = 48,
-  parameter int M = 32
+  parameter int RDQ_DEPTH = 48,
+  parameter int WRQ_DEPTH = 32
 ) (
   input logic clk
 );
@@ -36,17 +36,17 @@ interface pdc_queues_if #(
 
   // write buffer side
   logic            adm_wb_we;
-  logic [$clog2(M)-1:0] adm_wb_idx;
+  logic [$clog2(WRQ_DEPTH)-1:0] adm_wb_idx;
   logic [255:0]    adm_wb_data;
   logic [31:0]     adm_wb_strb;
   logic            adm_fwd_valid;
-  logic [$clog2(M)-1:0] adm_fwd_idx;
+  logic [$clog2(WRQ_DEPTH)-1:0] adm_fwd_idx;
   logic [6:0]      adm_fwd_tag;
-  logic [M-1:0]    wbf_free;
+  logic [WRQ_DEPTH-1:0]    wbf_free;
 
   // scheduler side
-  logic [N-1:0]    sch_rd_issue;
-  logic [M-1:0]    sch_wr_issue;
+  logic [RDQ_DEPTH-1:0]    sch_rd_issue;
+  logic [WRQ_DEPTH-1:0]    sch_wr_issue;
   logic            sch_act_valid;
   logic [3:0]      sch_act_bank;
   logic [17:0]     sch_act_row;
@@ -55,30 +55,30 @@ interface pdc_queues_if #(
   logic            sch_pre_all;
 
   // queue state
-  logic [N-1:0]    rdq_vld;
-  logic [N-1:0]    rdq_dep_clr;
-  logic [N*4-1:0]  rdq_bank;
-  logic [N*18-1:0] rdq_row;
-  logic [N*6-1:0]  rdq_col;
-  logic [N*7-1:0]  rdq_tag;
-  logic [N-1:0]    rdq_hit;
-  logic [N-1:0]    rdq_crit;
-  logic [N-1:0]    rdq_prom;
-  logic [N*2-1:0]  rdq_urg;
-  logic [N*N-1:0]  rdq_older;
-  logic [$clog2(N+1)-1:0] rdq_count;
-  logic [M-1:0]    wrq_vld;
-  logic [M-1:0]    wrq_dep_clr;
-  logic [M*4-1:0]  wrq_bank;
-  logic [M*18-1:0] wrq_row;
-  logic [M*6-1:0]  wrq_col;
-  logic [M-1:0]    wrq_hit;
-  logic [M-1:0]    wrq_prom;
-  logic [M*2-1:0]  wrq_urg;
-  logic [M-1:0]    wrq_full;
-  logic [M-1:0]    wrq_flush;
-  logic [M*M-1:0]  wrq_older;
-  logic [$clog2(M+1)-1:0] wrq_count;
+  logic [RDQ_DEPTH-1:0]    rdq_vld;
+  logic [RDQ_DEPTH-1:0]    rdq_dep_clr;
+  logic [RDQ_DEPTH*4-1:0]  rdq_bank;
+  logic [RDQ_DEPTH*18-1:0] rdq_row;
+  logic [RDQ_DEPTH*6-1:0]  rdq_col;
+  logic [RDQ_DEPTH*7-1:0]  rdq_tag;
+  logic [RDQ_DEPTH-1:0]    rdq_hit;
+  logic [RDQ_DEPTH-1:0]    rdq_crit;
+  logic [RDQ_DEPTH-1:0]    rdq_prom;
+  logic [RDQ_DEPTH*2-1:0]  rdq_urg;
+  logic [RDQ_DEPTH*RDQ_DEPTH-1:0]  rdq_older;
+  logic [$clog2(RDQ_DEPTH+1)-1:0] rdq_count;
+  logic [WRQ_DEPTH-1:0]    wrq_vld;
+  logic [WRQ_DEPTH-1:0]    wrq_dep_clr;
+  logic [WRQ_DEPTH*4-1:0]  wrq_bank;
+  logic [WRQ_DEPTH*18-1:0] wrq_row;
+  logic [WRQ_DEPTH*6-1:0]  wrq_col;
+  logic [WRQ_DEPTH-1:0]    wrq_hit;
+  logic [WRQ_DEPTH-1:0]    wrq_prom;
+  logic [WRQ_DEPTH*2-1:0]  wrq_urg;
+  logic [WRQ_DEPTH-1:0]    wrq_full;
+  logic [WRQ_DEPTH-1:0]    wrq_flush;
+  logic [WRQ_DEPTH*WRQ_DEPTH-1:0]  wrq_older;
+  logic [$clog2(WRQ_DEPTH+1)-1:0] wrq_count;
 
   // admission view used by the arbitration check
   logic            rdq_alloc_vld;

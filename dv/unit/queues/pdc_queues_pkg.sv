@@ -85,8 +85,8 @@ package pdc_queues_pkg;
 
   // Ports, scheduler and write-buffer stand-ins, and the reference, stepped once a cycle
   class queues_test #(
-    int N = 48,
-    int M = 32
+    int RDQ_DEPTH = 48,
+    int WRQ_DEPTH = 32
   );
     localparam int ADMIT_AGE = 20;
     localparam int AGE_CAP   = 300;
@@ -96,7 +96,7 @@ package pdc_queues_pkg;
     localparam int INIT_WAIT = 40;
     localparam int WATCHDOG  = 3000;
 
-    virtual pdc_queues_if #(.N(N), .M(M)) vif;
+    virtual pdc_queues_if #(.RDQ_DEPTH(RDQ_DEPTH), .WRQ_DEPTH(WRQ_DEPTH)) vif;
     int     rdq_crit;
     string  test_name;
     int     row_base;
@@ -127,10 +127,10 @@ package pdc_queues_pkg;
     int     device_reads;
 
     // write-buffer stand-in
-    bit [255:0] wb_data[M];
-    bit [31:0]  wb_strb[M];
-    bit         wb_busy[M];
-    longint     wb_free_at[M];
+    bit [255:0] wb_data[WRQ_DEPTH];
+    bit [31:0]  wb_strb[WRQ_DEPTH];
+    bit         wb_busy[WRQ_DEPTH];
+    longint     wb_free_at[WRQ_DEPTH];
 
     // scheduler stand-in
     bit     rd_enable;
@@ -159,7 +159,7 @@ package pdc_queues_pkg;
     bit [3:0] exp_elig[2];
     int       exp_best[2];
 
-    function new(virtual pdc_queues_if #(.N(N), .M(M)) vif, int rdq_crit);
+    function new(virtual pdc_queues_if #(.RDQ_DEPTH(RDQ_DEPTH), .WRQ_DEPTH(WRQ_DEPTH)) vif, int rdq_crit);
       this.vif      = vif;
       this.rdq_crit = rdq_crit;
       if (!$value$plusargs("test=%s", test_name)) test_name = "queues_random";
@@ -167,7 +167,7 @@ package pdc_queues_pkg;
       void'($urandom(seed));
       // Row 0 is what the open-row table holds before its first ACT.
       row_base = (test_name == "queues_row_zero") ? 0 : 1;
-      for (int i = 0; i < M; i++) wb_free_at[i] = -1;
+      for (int i = 0; i < WRQ_DEPTH; i++) wb_free_at[i] = -1;
       for (int b = 0; b < 16; b++) begin
         bank_event[b] = -100;
         ref_pre_at[b] = -100;
@@ -350,7 +350,7 @@ package pdc_queues_pkg;
     function void check_state();
       int thr_prom = AGE_CAP - AGE_LEAD;
       int thr_crit = CRIT_AGE - WAKE_LAT;
-      for (int e = 0; e < N; e++) begin
+      for (int e = 0; e < RDQ_DEPTH; e++) begin
         if (vif.rdq_vld[e]) begin
           int  tag = int'(vif.rdq_tag[e*7+:7]);
           gran g;
@@ -372,7 +372,7 @@ package pdc_queues_pkg;
           check_hit(vif.rdq_hit[e], g);
         end
       end
-      for (int i = 0; i < M; i++) begin
+      for (int i = 0; i < WRQ_DEPTH; i++) begin
         if (vif.wrq_vld[i]) begin
           gran g;
           longint age;
@@ -467,12 +467,12 @@ package pdc_queues_pkg;
     // The scheduler stand-in issues at most one column command a cycle, picked at random among
     // entries without dependencies, and sends random ACT and PRE for the row-hit bits.
     task drive_sched();
-      bit [N-1:0] rd_issue = '0;
-      bit [M-1:0] wr_issue = '0;
+      bit [RDQ_DEPTH-1:0] rd_issue = '0;
+      bit [WRQ_DEPTH-1:0] wr_issue = '0;
       int rd_pick[$];
       int wr_pick[$];
-      for (int e = 0; e < N; e++) if (vif.rdq_vld[e] && vif.rdq_dep_clr[e]) rd_pick.push_back(e);
-      for (int i = 0; i < M; i++) if (vif.wrq_vld[i] && vif.wrq_dep_clr[i]) wr_pick.push_back(i);
+      for (int e = 0; e < RDQ_DEPTH; e++) if (vif.rdq_vld[e] && vif.rdq_dep_clr[e]) rd_pick.push_back(e);
+      for (int i = 0; i < WRQ_DEPTH; i++) if (vif.wrq_vld[i] && vif.wrq_dep_clr[i]) wr_pick.push_back(i);
       if (trig_kind >= 0 && trig_at == cycle) begin
         // a target given as a request is looked up when the trigger fires
         if (trig_gran != null) trig_target = trig_kind ? read_entry(trig_gran) : write_entry(trig_gran);
@@ -544,15 +544,15 @@ package pdc_queues_pkg;
     function int youngest(int picks[$]);
       int best = picks[0];
       foreach (picks[k]) begin
-        if (vif.wrq_older[picks[k]*M+best]) best = picks[k];
+        if (vif.wrq_older[picks[k]*WRQ_DEPTH+best]) best = picks[k];
       end
       return best;
     endfunction
 
     // the write-buffer stand-in frees an entry a few cycles after its WR
     task drive_wbuf();
-      bit [M-1:0] free = '0;
-      for (int i = 0; i < M; i++) begin
+      bit [WRQ_DEPTH-1:0] free = '0;
+      for (int i = 0; i < WRQ_DEPTH; i++) begin
         if (wb_free_at[i] == cycle) begin
           free[i]       = 1'b1;
           wb_busy[i]    = 1'b0;
@@ -602,7 +602,7 @@ package pdc_queues_pkg;
 
     // device effects of this cycle's issues
     function void apply_issues();
-      for (int e = 0; e < N; e++) begin
+      for (int e = 0; e < RDQ_DEPTH; e++) begin
         if (vif.sch_rd_issue[e]) begin
           int  tag = int'(vif.rdq_tag[e*7+:7]);
           gran g;
@@ -617,7 +617,7 @@ package pdc_queues_pkg;
           device_reads++;
         end
       end
-      for (int i = 0; i < M; i++) begin
+      for (int i = 0; i < WRQ_DEPTH; i++) begin
         if (vif.sch_wr_issue[i]) begin
           gran g;
           int  a;
@@ -659,7 +659,7 @@ package pdc_queues_pkg;
         if (rd_todo[p].size() || wr_todo[p].size() || rd_cur[p] != null || wr_cur[p] != null ||
             rd_hold[p].size() || wr_hold[p].size()) return 1'b0;
       end
-      for (int i = 0; i < M; i++) if (wb_busy[i]) return 1'b0;
+      for (int i = 0; i < WRQ_DEPTH; i++) if (wb_busy[i]) return 1'b0;
       return reads_open == 0 && writes_open == 0;
     endfunction
 
@@ -691,7 +691,7 @@ package pdc_queues_pkg;
     endtask
 
     function int read_entry(gran g);
-      for (int e = 0; e < N; e++) begin
+      for (int e = 0; e < RDQ_DEPTH; e++) begin
         if (vif.rdq_vld[e] && int'(vif.rdq_tag[e*7+:7]) == int'({g.port[1:0], g.slot})) return e;
       end
       return -1;

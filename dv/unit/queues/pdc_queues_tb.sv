@@ -6,22 +6,20 @@ module pdc_queues_tb #(
 );
   import pdc_queues_pkg::*;
 
-  localparam int RI = $clog2(RDQ_DEPTH);
-  localparam int WI = $clog2(WRQ_DEPTH);
-  localparam int N  = RDQ_DEPTH;
-  localparam int M  = WRQ_DEPTH;
+  localparam int RDQ_IDX_W = $clog2(RDQ_DEPTH);
+  localparam int WRQ_IDX_W = $clog2(WRQ_DEPTH);
 
   logic clk = 1'b0;
 
   always #5 clk = ~clk;
 
-  pdc_queues_if #(.N(N), .M(M)) vif (.clk(clk));
+  pdc_queues_if #(.RDQ_DEPTH(RDQ_DEPTH), .WRQ_DEPTH(WRQ_DEPTH)) vif (.clk(clk));
 
   // between admission and the queues
   logic          adm_rd_take_s0;
   logic          adm_wr_take_s0;
-  logic [RI-1:0] rdq_alloc_idx;
-  logic [WI-1:0] wrq_alloc_idx;
+  logic [RDQ_IDX_W-1:0] rdq_alloc_idx;
+  logic [WRQ_IDX_W-1:0] wrq_alloc_idx;
   logic          adm_rd_valid_s1;
   logic [3:0]    adm_rd_bank_s1;
   logic [17:0]   adm_rd_row_s1;
@@ -30,13 +28,13 @@ module pdc_queues_tb #(
   logic [3:0]    adm_wr_bank_s1;
   logic [17:0]   adm_wr_row_s1;
   logic [5:0]    adm_wr_col_s1;
-  logic [N-1:0]  rdq_lkp_wr_s2;
-  logic [M-1:0]  wrq_lkp_rd_s2;
+  logic [RDQ_DEPTH-1:0]  rdq_lkp_wr_s2;
+  logic [WRQ_DEPTH-1:0]  wrq_lkp_rd_s2;
   logic          wrq_lkp_rd_full_s2;
-  logic [M-1:0]  wrq_lkp_wr_s2;
+  logic [WRQ_DEPTH-1:0]  wrq_lkp_wr_s2;
   logic          adm_rd_valid_s2;
   logic          adm_rd_release_s2;
-  logic [RI-1:0] adm_rd_idx_s2;
+  logic [RDQ_IDX_W-1:0] adm_rd_idx_s2;
   logic [3:0]    adm_rd_bank_s2;
   logic [17:0]   adm_rd_row_s2;
   logic [5:0]    adm_rd_col_s2;
@@ -45,20 +43,20 @@ module pdc_queues_tb #(
   logic          adm_rd_disp_s2;
   logic [15:0]   adm_rd_age_s2;
   logic          adm_rd_dep_vld_s2;
-  logic [WI-1:0] adm_rd_dep_idx_s2;
+  logic [WRQ_IDX_W-1:0] adm_rd_dep_idx_s2;
   logic          adm_wr_valid_s2;
-  logic [WI-1:0] adm_wr_idx_s2;
+  logic [WRQ_IDX_W-1:0] adm_wr_idx_s2;
   logic [3:0]    adm_wr_bank_s2;
   logic [17:0]   adm_wr_row_s2;
   logic [5:0]    adm_wr_col_s2;
   logic [1:0]    adm_wr_urg_s2;
   logic          adm_wr_full_s2;
   logic [15:0]   adm_wr_age_s2;
-  logic [N-1:0]  adm_wr_dep_rd_s2;
+  logic [RDQ_DEPTH-1:0]  adm_wr_dep_rd_s2;
   logic          adm_wr_dep_vld_s2;
-  logic [WI-1:0] adm_wr_dep_idx_s2;
+  logic [WRQ_IDX_W-1:0] adm_wr_dep_idx_s2;
   logic          adm_flush_valid_s2;
-  logic [WI-1:0] adm_flush_idx_s2;
+  logic [WRQ_IDX_W-1:0] adm_flush_idx_s2;
 
   pdc_admit #(
     .RDQ_DEPTH(RDQ_DEPTH),
@@ -258,10 +256,10 @@ module pdc_queues_tb #(
 
   // The links between the two queues are checked here, because neither queue sees both sides.
   pdc_queue_link_chk #(
-    .N (N),
-    .M (M),
-    .RI(RI),
-    .WI(WI)
+    .RDQ_ENTRIES(RDQ_DEPTH),
+    .WRQ_ENTRIES(WRQ_DEPTH),
+    .RDQ_IDX_W  (RDQ_IDX_W),
+    .WRQ_IDX_W  (WRQ_IDX_W)
   ) u_link_chk (
     .clk              (clk),
     .rst_n            (vif.rst_n),
@@ -285,7 +283,7 @@ module pdc_queues_tb #(
   );
 
   initial begin
-    queues_test #(N, M) test;
+    queues_test #(RDQ_DEPTH, WRQ_DEPTH) test;
     test = new(vif, RDQ_CRIT);
     test.run();
     $finish;
