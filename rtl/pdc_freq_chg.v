@@ -60,16 +60,16 @@ module pdc_freq_chg (
   `include "pdc_regmap.vh"
   `include "pdc_dfi.vh"
 
-  localparam [3:0] F_IDLE = 4'd0;
-  localparam [3:0] F_REQ = 4'd1;
-  localparam [3:0] F_PREAB = 4'd2;
-  localparam [3:0] F_SRE = 4'd3;
-  localparam [3:0] F_LIST = 4'd4;
-  localparam [3:0] F_PHY = 4'd5;
-  localparam [3:0] F_LOAD = 4'd6;
-  localparam [3:0] F_SRX = 4'd7;
-  localparam [3:0] F_DONE = 4'd8;
-  localparam [3:0] F_BLOCKED = 4'd9;
+  localparam [3:0] FC_IDLE = 4'd0;
+  localparam [3:0] FC_REQ = 4'd1;
+  localparam [3:0] FC_PREAB = 4'd2;
+  localparam [3:0] FC_SRE = 4'd3;
+  localparam [3:0] FC_LIST = 4'd4;
+  localparam [3:0] FC_PHY = 4'd5;
+  localparam [3:0] FC_LOAD = 4'd6;
+  localparam [3:0] FC_SRX = 4'd7;
+  localparam [3:0] FC_DONE = 4'd8;
+  localparam [3:0] FC_BLOCKED = 4'd9;
 
   localparam integer NUM_CH = PDC_NUM_CH;
   localparam integer FREQ_W = `PDC_FREQ_W;
@@ -107,7 +107,7 @@ module pdc_freq_chg (
   // request check
   wire                fc_accept = (freq_target != SETPOINT_NONE)
                                && !fc_pending
-                               && (fc_state == F_IDLE)
+                               && (fc_state == FC_IDLE)
                                && !maint_busy
                                && (&ch_init_done);
 
@@ -131,7 +131,7 @@ module pdc_freq_chg (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fc_state         <= F_IDLE;
+      fc_state         <= FC_IDLE;
       fc_pending       <= 1'b0;
       fc_target        <= {FREQ_W{1'b0}};
       fc_current       <= {FREQ_W{1'b0}};
@@ -172,57 +172,57 @@ module pdc_freq_chg (
 
       case (fc_state)
         // A list may have started in the cycle the request was taken
-        F_IDLE: begin
+        FC_IDLE: begin
           if (fc_pending && !maint_busy) begin
             fc_pending <= 1'b0;
             fc_req     <= 1'b1;
-            fc_state   <= F_REQ;
+            fc_state   <= FC_REQ;
           end
         end
 
         // Refresh near its limit runs here, because the channel keeps arb_gfree low until
         // the debt leaves room for the sequence.
-        F_REQ: begin
+        FC_REQ: begin
           if ((&arb_gfree) && (&ch_drained)) begin
             fc_own        <= 1'b1;
             fc_awake      <= fc_ch_awake;
             fc_reset_seen <= {NUM_CH{1'b0}};
-            fc_state      <= F_PREAB;
+            fc_state      <= FC_PREAB;
           end
         end
 
-        F_PREAB: begin
+        FC_PREAB: begin
           fc_cmd_valid <= fc_awake;
           fc_cmd_op    <= PDC_OP_PREAB;
-          fc_state     <= F_SRE;
+          fc_state     <= FC_SRE;
         end
 
-        F_SRE: begin
+        FC_SRE: begin
           if (fc_cmd_idle) begin
             if (fc_cmd_op == PDC_OP_PREAB) begin
               fc_cmd_valid <= fc_awake;
               fc_cmd_op    <= PDC_OP_SRE;
             end else begin
               fc_list_start <= 1'b1;
-              fc_state      <= F_LIST;
+              fc_state      <= FC_LIST;
             end
           end
         end
 
-        F_LIST: begin
+        FC_LIST: begin
           fc_count <= 24'd0;
           if (list_done) begin
             fc_init_seen_low <= {NUM_CH{1'b0}};
             fc_init_done     <= {NUM_CH{1'b0}};
-            fc_state         <= F_PHY;
+            fc_state         <= FC_PHY;
           end else if (list_err) begin
-            fc_state <= F_BLOCKED;
+            fc_state <= FC_BLOCKED;
           end
         end
 
         // The target set is loaded as the last handshake completes, two cycles ahead of SRX,
         // because the arbiters compare the SRX spacing against TXSR of the registered set.
-        F_PHY: begin
+        FC_PHY: begin
           fc_count         <= fc_count + 24'd1;
           fc_init_start    <= ~fc_init_done;
           fc_init_seen_low <= fc_init_seen_low | (fc_init_start & ~dfi_init_complete);
@@ -230,47 +230,47 @@ module pdc_freq_chg (
           fc_tim_load      <= (&fc_init_done_next) && !(&fc_init_done) && !fc_tim_load && !fc_timed_out;
           if (&fc_init_done) begin
             fc_init_start <= {NUM_CH{1'b0}};
-            fc_state      <= F_LOAD;
+            fc_state      <= FC_LOAD;
           end else if (fc_timed_out) begin
             fc_init_start <= {NUM_CH{1'b0}};
             fc_timeout_q  <= 1'b1;
-            fc_state      <= F_BLOCKED;
+            fc_state      <= FC_BLOCKED;
           end
         end
 
-        F_LOAD: begin
+        FC_LOAD: begin
           fc_current   <= fc_target;
           fc_cmd_valid <= ~fc_reset_seen;
           fc_cmd_op    <= PDC_OP_SRX;
-          fc_state     <= F_SRX;
+          fc_state     <= FC_SRX;
         end
 
-        F_SRX: begin
+        FC_SRX: begin
           if (fc_cmd_idle) begin
-            fc_state <= F_DONE;
+            fc_state <= FC_DONE;
           end
         end
 
-        F_DONE: begin
+        FC_DONE: begin
           fc_own    <= 1'b0;
           fc_req    <= 1'b0;
           fc_done_q <= 1'b1;
-          fc_state  <= F_IDLE;
+          fc_state  <= FC_IDLE;
         end
 
         // The channels stay owned, so they stay in self-refresh until the next reset.
-        F_BLOCKED: begin
+        FC_BLOCKED: begin
           fc_blocked <= 1'b1;
         end
 
         default: begin
-          fc_state <= F_IDLE;
+          fc_state <= FC_IDLE;
         end
       endcase
     end
   end
 
-  assign fc_active      = fc_pending || (fc_state != F_IDLE);
+  assign fc_active      = fc_pending || (fc_state != FC_IDLE);
   assign gseq_req       = {NUM_CH{fc_req}};
   assign gseq_freq      = {NUM_CH{fc_req}};
   assign gseq_stop      = {NUM_CH{fc_req}};
@@ -282,11 +282,11 @@ module pdc_freq_chg (
   assign list_start     = fc_list_start;
   assign list_sel       = fc_target;
   assign dfi_init_start = fc_init_start;
-  assign dfi_frequency  = (fc_state == F_PHY || fc_state == F_LOAD) ? fc_target : fc_current;
+  assign dfi_frequency  = (fc_state == FC_PHY || fc_state == FC_LOAD) ? fc_target : fc_current;
   assign tim_load       = fc_tim_load;
   assign tim_bank       = fc_target;
   assign cur_setpoint   = fc_current;
-  assign freq_busy      = (fc_state != F_IDLE) && (fc_state != F_BLOCKED);
+  assign freq_busy      = (fc_state != FC_IDLE) && (fc_state != FC_BLOCKED);
   assign ch_blocked     = fc_blocked;
   assign ev_freq_done   = fc_done_q;
   assign ev_freq_err    = fc_err_q;

@@ -61,20 +61,20 @@ module pdc_power #(
   localparam integer RDQ_COUNT_W = $clog2(RDQ_DEPTH + 1);
   localparam integer WRQ_COUNT_W = $clog2(WRQ_DEPTH + 1);
 
-  localparam [3:0] P_ACTIVE     = 4'd0;
-  localparam [3:0] P_PREAB      = 4'd1;
-  localparam [3:0] P_REFAB      = 4'd2;
-  localparam [3:0] P_ENTER      = 4'd3;
-  localparam [3:0] P_SETTLE     = 4'd4;
-  localparam [3:0] P_RESIDENT   = 4'd5;
-  localparam [3:0] P_CLK_STOP   = 4'd6;
-  localparam [3:0] P_LP_RELEASE = 4'd7;
-  localparam [3:0] P_CLK_START  = 4'd8;
-  localparam [3:0] P_DSE        = 4'd9;
-  localparam [3:0] P_DS_LP      = 4'd10;
-  localparam [3:0] P_DSX        = 4'd11;
-  localparam [3:0] P_EXIT       = 4'd12;
-  localparam [3:0] P_BLOCKED    = 4'd13;
+  localparam [3:0] PWR_ACTIVE     = 4'd0;
+  localparam [3:0] PWR_PREAB      = 4'd1;
+  localparam [3:0] PWR_REFAB      = 4'd2;
+  localparam [3:0] PWR_ENTER      = 4'd3;
+  localparam [3:0] PWR_SETTLE     = 4'd4;
+  localparam [3:0] PWR_RESIDENT   = 4'd5;
+  localparam [3:0] PWR_CLK_STOP   = 4'd6;
+  localparam [3:0] PWR_LP_RELEASE = 4'd7;
+  localparam [3:0] PWR_CLK_START  = 4'd8;
+  localparam [3:0] PWR_DSE        = 4'd9;
+  localparam [3:0] PWR_DS_LP      = 4'd10;
+  localparam [3:0] PWR_DSX        = 4'd11;
+  localparam [3:0] PWR_EXIT       = 4'd12;
+  localparam [3:0] PWR_BLOCKED    = 4'd13;
 
   localparam [1:0] DEV_ACTIVE = 2'd0;
   localparam [1:0] DEV_PD     = 2'd1;
@@ -304,9 +304,9 @@ module pdc_power #(
                         && !pwr_deep_wanted;
 
   // lp handshake limit
-  assign pwr_lp_waiting = (pwr_state == P_CLK_STOP)
-                   || (pwr_state == P_LP_RELEASE)
-                   || ((pwr_state == P_DS_LP) && pwr_lp_req_q);
+  assign pwr_lp_waiting = (pwr_state == PWR_CLK_STOP)
+                   || (pwr_state == PWR_LP_RELEASE)
+                   || ((pwr_state == PWR_DS_LP) && pwr_lp_req_q);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -326,7 +326,7 @@ module pdc_power #(
   // sequence
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pwr_state         <= P_ACTIVE;
+      pwr_state         <= PWR_ACTIVE;
       pwr_dev           <= DEV_ACTIVE;
       pwr_clk_stopped   <= 1'b0;
       pwr_target_sr     <= 1'b0;
@@ -348,83 +348,83 @@ module pdc_power #(
       end
 
       case (pwr_state)
-        P_ACTIVE: begin
+        PWR_ACTIVE: begin
           if (arb_pwr_gnt && (pwr_want_sr || pwr_want_pd)) begin
-            pwr_state     <= P_PREAB;
+            pwr_state     <= PWR_PREAB;
             pwr_target_sr <= pwr_want_sr;
           end
         end
 
         // entry
-        P_PREAB: begin
+        PWR_PREAB: begin
           if (pwr_cmd_ready) begin
             if (pwr_entry_abort) begin
-              pwr_state <= P_ACTIVE;
+              pwr_state <= PWR_ACTIVE;
             end else if (pwr_target_sr && !ref_seq_ok) begin
-              pwr_state <= P_REFAB;
+              pwr_state <= PWR_REFAB;
             end else begin
-              pwr_state <= P_ENTER;
+              pwr_state <= PWR_ENTER;
             end
           end
         end
 
-        P_REFAB: begin
+        PWR_REFAB: begin
           if (pwr_cmd_ready) begin
-            pwr_state <= pwr_entry_abort ? P_ACTIVE : P_ENTER;
+            pwr_state <= pwr_entry_abort ? PWR_ACTIVE : PWR_ENTER;
           end
         end
 
         // The minimum stay (TSR, TCKE, TXDSM) is waited out here rather than in the
         // scheduler, so a PHY update arriving meanwhile still finds us resident.
-        P_ENTER: begin
+        PWR_ENTER: begin
           if (pwr_cmd_ready) begin
-            pwr_state <= P_SETTLE;
+            pwr_state <= PWR_SETTLE;
             pwr_dev   <= pwr_target_sr ? DEV_SR : DEV_PD;
             pwr_timer <= SETTLE_CYCLES;
             pwr_hold  <= (pwr_target_sr ? pwr_half_tsr : pwr_half_tcke) + 18'd1;
           end
         end
 
-        P_SETTLE: begin
+        PWR_SETTLE: begin
           if (pwr_timer == 2'd0) begin
-            pwr_state <= P_RESIDENT;
+            pwr_state <= PWR_RESIDENT;
           end
         end
 
         // A frequency change takes over a settled self-refresh and leaves the device awake.
         // A device under the reset pin is in no low-power state, so we drop ours without an
         // exit command once the clock runs and the lp handshake is released.
-        P_RESIDENT: begin
+        PWR_RESIDENT: begin
           if (gseq_own) begin
-            pwr_state <= P_ACTIVE;
+            pwr_state <= PWR_ACTIVE;
             pwr_dev   <= DEV_ACTIVE;
           end else if (pwr_upd_hold || (pwr_hold != 18'd0)) begin
-            pwr_state <= P_RESIDENT;
+            pwr_state <= PWR_RESIDENT;
           end else if (!dram_reset_n) begin
             if (pwr_clk_stopped || (pwr_dev == DEV_DS)) begin
-              pwr_state    <= P_LP_RELEASE;
+              pwr_state    <= PWR_LP_RELEASE;
               pwr_lp_req_q <= 1'b0;
             end else begin
-              pwr_state <= P_ACTIVE;
+              pwr_state <= PWR_ACTIVE;
               pwr_dev   <= DEV_ACTIVE;
             end
           end else if (pwr_exit_needed) begin
             pwr_reenter <= !pwr_wake && pwr_allowed_now && (pwr_dev == DEV_PD);
             if (pwr_clk_stopped || (pwr_dev == DEV_DS)) begin
-              pwr_state    <= P_LP_RELEASE;
+              pwr_state    <= PWR_LP_RELEASE;
               pwr_lp_req_q <= 1'b0;
             end else begin
-              pwr_state <= P_EXIT;
+              pwr_state <= PWR_EXIT;
             end
           end else if ((pwr_freq_hold && (pwr_clk_stopped || (pwr_dev == DEV_DS)))
                     || ((pwr_dev == DEV_DS) && !ch_deep_sleep_req)
                     || (pwr_deep_wanted && pwr_clk_stopped)) begin
-            pwr_state    <= P_LP_RELEASE;
+            pwr_state    <= PWR_LP_RELEASE;
             pwr_lp_req_q <= 1'b0;
           end else if (pwr_deep_wanted) begin
-            pwr_state <= P_DSE;
+            pwr_state <= PWR_DSE;
           end else if (pwr_stop_wanted) begin
-            pwr_state         <= P_CLK_STOP;
+            pwr_state         <= PWR_CLK_STOP;
             pwr_clk_disable_q <= 1'b1;
             pwr_lp_req_q      <= 1'b1;
             pwr_lp_wakeup_q   <= LP_WAKE_CLOCK;
@@ -432,92 +432,92 @@ module pdc_power #(
         end
 
         // clock stop and deep sleep handshakes
-        P_CLK_STOP: begin
+        PWR_CLK_STOP: begin
           if (pwr_lp_late) begin
-            pwr_state       <= P_BLOCKED;
+            pwr_state       <= PWR_BLOCKED;
             pwr_clk_stopped <= 1'b1;
             pwr_lp_req_q    <= 1'b0;
           end else if (dfi_lp_ack) begin
-            pwr_state       <= P_RESIDENT;
+            pwr_state       <= PWR_RESIDENT;
             pwr_clk_stopped <= 1'b1;
           end
         end
 
-        P_LP_RELEASE: begin
+        PWR_LP_RELEASE: begin
           if (pwr_lp_late) begin
-            pwr_state <= P_BLOCKED;
+            pwr_state <= PWR_BLOCKED;
           end else if (!dfi_lp_ack) begin
             if (pwr_clk_stopped) begin
-              pwr_state         <= P_CLK_START;
+              pwr_state         <= PWR_CLK_START;
               pwr_clk_stopped   <= 1'b0;
               pwr_clk_disable_q <= 1'b0;
               pwr_timer         <= SETTLE_CYCLES;
             end else if (!dram_reset_n) begin
-              pwr_state <= P_RESIDENT;
+              pwr_state <= PWR_RESIDENT;
               pwr_dev   <= DEV_SR;
             end else begin
-              pwr_state <= P_DSX;
+              pwr_state <= PWR_DSX;
             end
           end
         end
 
-        P_CLK_START: begin
+        PWR_CLK_START: begin
           if (pwr_timer == 2'd0) begin
-            pwr_state <= P_RESIDENT;
+            pwr_state <= PWR_RESIDENT;
           end
         end
 
-        P_DSE: begin
+        PWR_DSE: begin
           if (pwr_cmd_ready) begin
-            pwr_state <= P_DS_LP;
+            pwr_state <= PWR_DS_LP;
             pwr_dev   <= DEV_DS;
             pwr_timer <= SETTLE_CYCLES;
           end
         end
 
-        P_DS_LP: begin
+        PWR_DS_LP: begin
           if ((pwr_timer == 2'd0) && !pwr_lp_req_q) begin
             pwr_lp_req_q    <= 1'b1;
             pwr_lp_wakeup_q <= LP_WAKE_DEEP;
           end
           if (pwr_lp_late) begin
-            pwr_state    <= P_BLOCKED;
+            pwr_state    <= PWR_BLOCKED;
             pwr_lp_req_q <= 1'b0;
           end else if (pwr_lp_req_q && dfi_lp_ack) begin
-            pwr_state <= P_RESIDENT;
+            pwr_state <= PWR_RESIDENT;
           end
         end
 
         // The device is already in power-down, self-refresh or deep sleep here. We keep the
         // channel from the arbiter until the next controller reset, so nothing reaches a
         // device whose PHY stopped answering.
-        P_BLOCKED: begin
-          pwr_state <= P_BLOCKED;
+        PWR_BLOCKED: begin
+          pwr_state <= PWR_BLOCKED;
         end
 
-        P_DSX: begin
+        PWR_DSX: begin
           if (pwr_cmd_ready) begin
-            pwr_state <= P_RESIDENT;
+            pwr_state <= PWR_RESIDENT;
             pwr_dev   <= DEV_SR;
             pwr_hold  <= pwr_half_txdsm + 18'd1;
           end
         end
 
         // exit, or straight on into self-refresh from power-down
-        P_EXIT: begin
+        PWR_EXIT: begin
           if (pwr_cmd_ready) begin
             pwr_dev <= DEV_ACTIVE;
             if (pwr_reenter) begin
-              pwr_state     <= P_PREAB;
+              pwr_state     <= PWR_PREAB;
               pwr_target_sr <= 1'b1;
             end else begin
-              pwr_state <= P_ACTIVE;
+              pwr_state <= PWR_ACTIVE;
             end
           end
         end
 
         default: begin
-          pwr_state <= P_ACTIVE;
+          pwr_state <= PWR_ACTIVE;
         end
       endcase
     end
@@ -526,12 +526,12 @@ module pdc_power #(
   // commands
   always @(*) begin
     case (pwr_state)
-      P_PREAB: pwr_op = PDC_OP_PREAB;
-      P_REFAB: pwr_op = PDC_OP_REFAB;
-      P_ENTER: pwr_op = pwr_target_sr ? PDC_OP_SRE : PDC_OP_PDE;
-      P_DSE:   pwr_op = PDC_OP_DSE;
-      P_DSX:   pwr_op = PDC_OP_DSX;
-      P_EXIT:  pwr_op = (pwr_dev == DEV_PD) ? PDC_OP_PDX : PDC_OP_SRX;
+      PWR_PREAB: pwr_op = PDC_OP_PREAB;
+      PWR_REFAB: pwr_op = PDC_OP_REFAB;
+      PWR_ENTER: pwr_op = pwr_target_sr ? PDC_OP_SRE : PDC_OP_PDE;
+      PWR_DSE:   pwr_op = PDC_OP_DSE;
+      PWR_DSX:   pwr_op = PDC_OP_DSX;
+      PWR_EXIT:  pwr_op = (pwr_dev == DEV_PD) ? PDC_OP_PDX : PDC_OP_SRX;
       default: pwr_op = PDC_OP_NOP;
     endcase
   end
@@ -540,14 +540,14 @@ module pdc_power #(
   assign pwr_cmd_op    = pwr_op;
 
   // arbiter side
-  assign pwr_req      = (pwr_state != P_ACTIVE) || pwr_want_sr || pwr_want_pd;
-  assign pwr_lowpower = ((pwr_state == P_RESIDENT) && !(gseq_req && gseq_freq))
-                     || (pwr_state == P_BLOCKED);
-  assign pwr_sr_ready = (pwr_state == P_RESIDENT)
+  assign pwr_req      = (pwr_state != PWR_ACTIVE) || pwr_want_sr || pwr_want_pd;
+  assign pwr_lowpower = ((pwr_state == PWR_RESIDENT) && !(gseq_req && gseq_freq))
+                     || (pwr_state == PWR_BLOCKED);
+  assign pwr_sr_ready = (pwr_state == PWR_RESIDENT)
                      && (pwr_dev == DEV_SR)
                      && !pwr_clk_stopped
                      && !dfi_phyupd_ack;
-  assign pwr_awake    = (pwr_state == P_ACTIVE);
+  assign pwr_awake    = (pwr_state == PWR_ACTIVE);
 
   // A frequency change keeps the device in self-refresh while it owns the channel, so we show
   // state 2 for the whole switch, including its first PREAB and SRE and its final SRX. The
@@ -578,7 +578,7 @@ module pdc_power #(
 
   assign ch_pwr_state = pwr_status;
   assign wake_lat     = pwr_wake_lat;
-  assign pwr_timeout  = (pwr_state == P_BLOCKED);
+  assign pwr_timeout  = (pwr_state == PWR_BLOCKED);
 
   assign dfi_lp_req           = pwr_lp_req_q;
   assign dfi_lp_wakeup        = pwr_lp_wakeup_q;

@@ -21,8 +21,8 @@ module pdc_power_chk (
 
   localparam logic [4:0] OP_SRX = 5'd16;
   localparam logic [4:0] OP_PDX = 5'd18;
-  localparam logic [3:0] P_RESIDENT = 4'd5;
-  localparam logic [3:0] P_BLOCKED = 4'd13;
+  localparam logic [3:0] PWR_RESIDENT = 4'd5;
+  localparam logic [3:0] PWR_BLOCKED = 4'd13;
   localparam logic [1:0] DEV_SR = 2'd2;
 
   // commands
@@ -49,7 +49,7 @@ module pdc_power_chk (
 
   // low-power handshake
   a_lp_release_after_ack: assert property (@(posedge clk) disable iff (!rst_n)
-    $fell(dfi_lp_req) && (pwr_state != P_BLOCKED) |-> $past(dfi_lp_ack))
+    $fell(dfi_lp_req) && (pwr_state != PWR_BLOCKED) |-> $past(dfi_lp_ack))
     else $error("lp request dropped before the PHY acknowledged it");
 
   a_lp_raise_after_release: assert property (@(posedge clk) disable iff (!rst_n)
@@ -58,11 +58,11 @@ module pdc_power_chk (
 
   // A PHY_TIMEOUT abort is the one place where lp_req falls without an acknowledge.
   a_blocked_sticky: assert property (@(posedge clk) disable iff (!rst_n)
-    pwr_state == P_BLOCKED |=> pwr_state == P_BLOCKED)
+    pwr_state == PWR_BLOCKED |=> pwr_state == PWR_BLOCKED)
     else $error("power manager left the blocked state without a reset");
 
   a_blocked_quiet: assert property (@(posedge clk) disable iff (!rst_n)
-    pwr_state == P_BLOCKED |-> !pwr_cmd_valid && !dfi_lp_req)
+    pwr_state == PWR_BLOCKED |-> !pwr_cmd_valid && !dfi_lp_req)
     else $error("command or lp request after a PHY timeout");
 
   // states
@@ -75,7 +75,7 @@ module pdc_power_chk (
     else $error("deep sleep entered from a state other than self-refresh");
 
   a_handover_in_sr: assert property (@(posedge clk) disable iff (!rst_n)
-    gseq_own && (pwr_state == P_RESIDENT) |-> (pwr_dev == DEV_SR) && !pwr_clk_stopped)
+    gseq_own && (pwr_state == PWR_RESIDENT) |-> (pwr_dev == DEV_SR) && !pwr_clk_stopped)
     else $error("global sequence took over a low-power state other than self-refresh");
 
 endmodule
