@@ -75,6 +75,7 @@ module pdc_power #(
   localparam [3:0] PWR_DSX        = 4'd11;
   localparam [3:0] PWR_EXIT       = 4'd12;
   localparam [3:0] PWR_BLOCKED    = 4'd13;
+  localparam [3:0] PWR_GAP        = 4'd14;
 
   localparam [1:0] DEV_ACTIVE = 2'd0;
   localparam [1:0] DEV_PD     = 2'd1;
@@ -111,6 +112,8 @@ module pdc_power #(
   reg  [17:0]                   pwr_half_txdsm;
   reg  [17:0]                   pwr_half_tsr;
   reg  [17:0]                   pwr_half_tcke;
+  reg  [17:0]                   pwr_half_trpab;
+  reg  [17:0]                   pwr_half_trfcab;
   reg  [17:0]                   pwr_hold;
   reg  [11:0]                   pwr_lat_pd;
   reg  [11:0]                   pwr_lat_pd_stop;
@@ -138,12 +141,16 @@ module pdc_power #(
   wire [15:0]                   tim_txdsm;
   wire [7:0]                    tim_tsr;
   wire [7:0]                    tim_tcke;
+  wire [7:0]                    tim_trpab;
+  wire [15:0]                   tim_trfcab;
 
   wire [17:0]                   pwr_half_txp_next;
   wire [17:0]                   pwr_half_txsr_next;
   wire [17:0]                   pwr_half_txdsm_next;
   wire [17:0]                   pwr_half_tsr_next;
   wire [17:0]                   pwr_half_tcke_next;
+  wire [17:0]                   pwr_half_trpab_next;
+  wire [17:0]                   pwr_half_trfcab_next;
   wire [11:0]                   pwr_lat_pd_next;
   wire [11:0]                   pwr_lat_pd_stop_next;
   wire [11:0]                   pwr_lat_sr_next;
@@ -176,6 +183,8 @@ module pdc_power #(
   assign tim_txdsm       = tim[PDC_TV_TXDSM_MSB:PDC_TV_TXDSM_LSB];
   assign tim_tsr         = tim[PDC_TV_TSR_MSB:PDC_TV_TSR_LSB];
   assign tim_tcke        = tim[PDC_TV_TCKE_MSB:PDC_TV_TCKE_LSB];
+  assign tim_trpab       = tim[PDC_TV_TRPAB_MSB:PDC_TV_TRPAB_LSB];
+  assign tim_trfcab      = tim[PDC_TV_TRFCAB_MSB:PDC_TV_TRFCAB_LSB];
 
   // wake latencies in cycles, saturated to 12 bits
   function [17:0] half_up;
@@ -197,6 +206,8 @@ module pdc_power #(
   assign pwr_half_txdsm_next  = half_up(tim_txdsm);
   assign pwr_half_tsr_next    = half_up({8'd0, tim_tsr});
   assign pwr_half_tcke_next   = half_up({8'd0, tim_tcke});
+  assign pwr_half_trpab_next  = half_up({8'd0, tim_trpab});
+  assign pwr_half_trfcab_next = half_up(tim_trfcab);
   assign pwr_lat_pd_next      = saturate(pwr_half_txp);
   assign pwr_lat_pd_stop_next = saturate(pwr_half_txp + CLK_WAKE);
   assign pwr_lat_sr_next      = saturate(pwr_half_txsr);
@@ -212,6 +223,8 @@ module pdc_power #(
       pwr_half_txdsm  <= 18'd0;
       pwr_half_tsr    <= 18'd0;
       pwr_half_tcke   <= 18'd0;
+      pwr_half_trpab  <= 18'd0;
+      pwr_half_trfcab <= 18'd0;
       pwr_lat_pd      <= 12'd0;
       pwr_lat_pd_stop <= 12'd0;
       pwr_lat_sr      <= 12'd0;
@@ -228,6 +241,8 @@ module pdc_power #(
       pwr_half_txdsm  <= pwr_half_txdsm_next;
       pwr_half_tsr    <= pwr_half_tsr_next;
       pwr_half_tcke   <= pwr_half_tcke_next;
+      pwr_half_trpab  <= pwr_half_trpab_next;
+      pwr_half_trfcab <= pwr_half_trfcab_next;
       pwr_lat_pd      <= pwr_lat_pd_next;
       pwr_lat_pd_stop <= pwr_lat_pd_stop_next;
       pwr_lat_sr      <= pwr_lat_sr_next;
@@ -363,14 +378,27 @@ module pdc_power #(
             end else if (pwr_target_sr && !ref_seq_ok) begin
               pwr_state <= PWR_REFAB;
             end else begin
-              pwr_state <= PWR_ENTER;
+              pwr_state <= PWR_GAP;
+              pwr_hold  <= pwr_half_trpab;
             end
           end
         end
 
         PWR_REFAB: begin
           if (pwr_cmd_ready) begin
-            pwr_state <= pwr_entry_abort ? PWR_ACTIVE : PWR_ENTER;
+            pwr_state <= pwr_entry_abort ? PWR_ACTIVE : PWR_GAP;
+            pwr_hold  <= pwr_half_trfcab;
+          end
+        end
+
+        // We wait out TRPAB or TRFCAB here and offer PDE or SRE only once it can go out. A
+        // request that arrives meanwhile still aborts the entry, whereas an offered command
+        // cannot be taken back.
+        PWR_GAP: begin
+          if (pwr_entry_abort) begin
+            pwr_state <= PWR_ACTIVE;
+          end else if (pwr_hold == 18'd0) begin
+            pwr_state <= PWR_ENTER;
           end
         end
 

@@ -27,6 +27,7 @@ package pdc_power_tb_pkg;
   localparam int TIM_TXDSM         = 8 * 32 + 16;
   localparam int TIM_TCKE          = 7 * 32 + 16;
   localparam int TIM_TSR           = 7 * 32 + 24;
+  localparam int TIM_TRPAB         = 0 * 32 + 16;
 
   // wake latency added for a stopped clock (restart, 2 cycles, and the lp handshake)
   localparam int CLOCK_WAKE = 4;
@@ -715,6 +716,39 @@ package pdc_power_tb_pkg;
           "traffic owns the channel %0d nCK after SRX, TXSR 200", 2 * (first - d_at[srx])));
     endtask
 
+    // With TRPAB of 20 nCK, PDE is not offered within 10 cycles of the PREAB, and a request
+    // in that gap sends the channel back to traffic without PDE.
+    task d_entry_gap();
+      int preab;
+      int pde;
+      d_setup(20, 0, 60);
+      vif.tim[TIM_TRPAB+:8] = 8'd20;
+      while (d_find(OP_PDE, 0) < 0 && d_cycle < 300) d_step();
+      preab = d_find(OP_PREAB, 0);
+      pde = d_find(OP_PDE, 0);
+      if (preab < 0 || pde < 0) error(d_cycle, "no PREAB and PDE after the idle time");
+      else if (d_at[pde] - d_at[preab] < 10) error(d_cycle, $sformatf(
+          "PDE %0d cycles after PREAB, TRPAB 20 nCK", d_at[pde] - d_at[preab]));
+      vif.adm_pending = 1'b1;
+      vif.rdq_count = 6'd1;
+      vif.sched_idle = 1'b0;
+      while (d_find(OP_PDX, 0) < 0 && d_cycle < 400) d_step();
+      vif.adm_pending = 1'b0;
+      vif.rdq_count = 6'd0;
+      vif.sched_idle = 1'b1;
+      d_op.delete();
+      d_at.delete();
+      while (d_find(OP_PREAB, 0) < 0 && d_cycle < 700) d_step();
+      d_steps(4);
+      vif.adm_pending = 1'b1;
+      vif.rdq_count = 6'd1;
+      vif.sched_idle = 1'b0;
+      d_steps(30);
+      if (d_find(OP_PREAB, 0) < 0) error(d_cycle, "no second entry");
+      if (d_find(OP_PDE, 0) >= 0) error(d_cycle, "PDE sent after a request arrived in the TRPAB gap");
+      if (!vif.own_traffic) error(d_cycle, "traffic not resumed after an entry aborted in the gap");
+    endtask
+
     task run_directed(string which);
       case (which)
         "pd_to_sr": d_pd_to_sr();
@@ -723,6 +757,7 @@ package pdc_power_tb_pkg;
         "txsr_load": d_txsr_load();
         "reset_pin": d_reset_pin();
         "txsr_traffic": d_txsr_traffic();
+        "entry_gap": d_entry_gap();
         default: error(-1, {"unknown directed case ", which});
       endcase
       if (errors == 0) $display("TEST PASSED");
