@@ -254,7 +254,7 @@ column command after any WCK stop. The periodic engine takes two separate grants
 and latch, and for oscillator start and readout, so traffic runs during TZQCAL and TOSCRUN. An
 MR4 read or an oscillator readout keeps its grant (``pseq_req`` high) until its MRR data has come
 back or ``MAINT_MRR.CYCLES`` has passed, because a port read issued behind a lost MRR would take
-the next burst. After a timeout the engine drops the grant and stays in ``P_STUCK``, which
+the next burst. After a timeout the engine drops the grant and stays in ``PER_STUCK``, which
 takes ``ch_run`` low, so the channel gets neither traffic nor refresh until reset.
 
 Memories

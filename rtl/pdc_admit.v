@@ -150,14 +150,14 @@ module pdc_admit #(
   reg  [          NUM_PORTS-1:0] wr_done_q;
 
   // lookup stage
-  reg                    rd_v_s1;
+  reg                    rd_valid_s1;
   reg  [         RDQ_IDX_W-1:0] rd_idx_s1;
   reg  [         ADDR_W-1:0] rd_addr_s1;
   reg  [         TAG_W-1:0] rd_tag_s1;
   reg  [  PDC_URG_W-1:0] rd_urg_s1;
   reg                    rd_disp_s1;
   reg  [  PDC_AGE_W-1:0] rd_age_s1;
-  reg                    wr_v_s1;
+  reg                    wr_valid_s1;
   reg  [         WRQ_IDX_W-1:0] wr_idx_s1;
   reg  [         ADDR_W-1:0] wr_addr_s1;
   reg  [ PDC_GRAN_W-1:0] wr_data_s1;
@@ -166,7 +166,7 @@ module pdc_admit #(
   reg  [  PDC_AGE_W-1:0] wr_age_s1;
 
   // queue write stage
-  reg                    rd_v_s2;
+  reg                    rd_valid_s2;
   reg  [         RDQ_IDX_W-1:0] rd_idx_s2;
   reg  [         ADDR_W-1:0] rd_addr_s2;
   reg  [         TAG_W-1:0] rd_tag_s2;
@@ -177,7 +177,7 @@ module pdc_admit #(
   reg  [         WRQ_IDX_W-1:0] rd_near_idx_s2;
   reg  [  WRQ_DEPTH-1:0] rd_near_sel_s2;
   reg                    rd_near_full_s2;
-  reg                    wr_v_s2;
+  reg                    wr_valid_s2;
   reg  [         WRQ_IDX_W-1:0] wr_idx_s2;
   reg  [         ADDR_W-1:0] wr_addr_s2;
   reg                    wr_full_s2;
@@ -316,11 +316,11 @@ module pdc_admit #(
   // lookup stage
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rd_v_s1 <= 1'b0;
-      wr_v_s1 <= 1'b0;
+      rd_valid_s1 <= 1'b0;
+      wr_valid_s1 <= 1'b0;
     end else begin
-      rd_v_s1 <= rd_take;
-      wr_v_s1 <= wr_take;
+      rd_valid_s1 <= rd_take;
+      wr_valid_s1 <= wr_take;
     end
   end
 
@@ -343,17 +343,17 @@ module pdc_admit #(
     end
   end
 
-  assign adm_rd_valid_s1 = rd_v_s1;
+  assign adm_rd_valid_s1 = rd_valid_s1;
   assign adm_rd_bank_s1 = rd_addr_s1[PDC_BANK_W-1:0];
   assign adm_rd_row_s1 = rd_addr_s1[PDC_BANK_W+:PDC_ROW_W];
   assign adm_rd_col_s1 = rd_addr_s1[PDC_BANK_W+PDC_ROW_W+:PDC_COL_W];
-  assign adm_wr_valid_s1 = wr_v_s1;
+  assign adm_wr_valid_s1 = wr_valid_s1;
   assign adm_wr_bank_s1 = wr_addr_s1[PDC_BANK_W-1:0];
   assign adm_wr_row_s1 = wr_addr_s1[PDC_BANK_W+:PDC_ROW_W];
   assign adm_wr_col_s1 = wr_addr_s1[PDC_BANK_W+PDC_ROW_W+:PDC_COL_W];
 
   // write data goes to the buffer as soon as the index is known
-  assign adm_wb_we = wr_v_s1;
+  assign adm_wb_we = wr_valid_s1;
   assign adm_wb_idx = wr_idx_s1;
   assign adm_wb_data = wr_data_s1;
   assign adm_wb_strb = wr_strb_s1;
@@ -361,22 +361,22 @@ module pdc_admit #(
   // Granules picked one cycle earlier sit in _s2 and are not in the queues yet, so the queue
   // lookup cannot see them. We compare with them here and carry a match on their reserved
   // index. The read picked together with a write is older than it and is compared too.
-  assign rd_s2_sel = {{(RDQ_DEPTH - 1) {1'b0}}, rd_v_s2 && !rd_fwd} << rd_idx_s2;
+  assign rd_s2_sel = {{(RDQ_DEPTH - 1) {1'b0}}, rd_valid_s2 && !rd_fwd} << rd_idx_s2;
   assign wr_s2_sel = {{(WRQ_DEPTH - 1) {1'b0}}, 1'b1} << wr_idx_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rd_v_s2    <= 1'b0;
-      rd_near_s2 <= 1'b0;
-      wr_v_s2    <= 1'b0;
-      wr_near_s2 <= 1'b0;
-      wr_pair_s2 <= 1'b0;
+      rd_valid_s2 <= 1'b0;
+      rd_near_s2  <= 1'b0;
+      wr_valid_s2 <= 1'b0;
+      wr_near_s2  <= 1'b0;
+      wr_pair_s2  <= 1'b0;
     end else begin
-      rd_v_s2    <= rd_v_s1;
-      rd_near_s2 <= rd_v_s1 && wr_v_s2 && (rd_addr_s1 == wr_addr_s2);
-      wr_v_s2    <= wr_v_s1;
-      wr_near_s2 <= wr_v_s1 && wr_v_s2 && (wr_addr_s1 == wr_addr_s2);
-      wr_pair_s2 <= wr_v_s1 && rd_v_s1 && (wr_addr_s1 == rd_addr_s1);
+      rd_valid_s2 <= rd_valid_s1;
+      rd_near_s2  <= rd_valid_s1 && wr_valid_s2 && (rd_addr_s1 == wr_addr_s2);
+      wr_valid_s2 <= wr_valid_s1;
+      wr_near_s2  <= wr_valid_s1 && wr_valid_s2 && (wr_addr_s1 == wr_addr_s2);
+      wr_pair_s2  <= wr_valid_s1 && rd_valid_s1 && (wr_addr_s1 == rd_addr_s1);
     end
   end
 
@@ -397,7 +397,7 @@ module pdc_admit #(
     wr_age_s2       <= age_next(wr_age_s1);
     wr_near_idx_s2  <= wr_idx_s2;
     wr_near_sel_s2  <= wr_s2_sel;
-    wr_near_rd_s2   <= (wr_v_s1 && (wr_addr_s1 == rd_addr_s2)) ? rd_s2_sel : {RDQ_DEPTH{1'b0}};
+    wr_near_rd_s2   <= (wr_valid_s1 && (wr_addr_s1 == rd_addr_s2)) ? rd_s2_sel : {RDQ_DEPTH{1'b0}};
   end
 
   // A new read follows the youngest unissued write of its granule: forward from it when its
@@ -409,11 +409,11 @@ module pdc_admit #(
   assign rd_cand_idx = rd_near_s2 ? rd_near_idx_s2 : rd_queue_idx;
   assign rd_cand_full = rd_near_s2 ? rd_near_full_s2 : wrq_lkp_rd_full_s2;
   assign rd_cand_issued = |((rd_near_s2 ? rd_near_sel_s2 : wrq_lkp_rd_s2) & sch_wr_issue);
-  assign rd_cand_live = rd_v_s2 && (rd_near_s2 || rd_queue_any) && !rd_cand_issued;
+  assign rd_cand_live = rd_valid_s2 && (rd_near_s2 || rd_queue_any) && !rd_cand_issued;
   assign rd_fwd = rd_cand_live && rd_cand_full;
   assign rd_dep = rd_cand_live && !rd_cand_full;
 
-  assign adm_rd_valid_s2 = rd_v_s2 && !rd_fwd;
+  assign adm_rd_valid_s2 = rd_valid_s2 && !rd_fwd;
   assign adm_rd_release_s2 = rd_fwd;
   assign adm_rd_idx_s2 = rd_idx_s2;
   assign adm_rd_bank_s2 = rd_addr_s2[PDC_BANK_W-1:0];
@@ -438,10 +438,10 @@ module pdc_admit #(
   assign wr_queue_any = |wrq_lkp_wr_s2;
   assign wr_cand_idx = wr_near_s2 ? wr_near_idx_s2 : index_of(wrq_lkp_wr_s2);
   assign wr_cand_issued = |((wr_near_s2 ? wr_near_sel_s2 : wrq_lkp_wr_s2) & sch_wr_issue);
-  assign wr_cand_live = wr_v_s2 && (wr_near_s2 || wr_queue_any) && !wr_cand_issued;
+  assign wr_cand_live = wr_valid_s2 && (wr_near_s2 || wr_queue_any) && !wr_cand_issued;
   assign wr_pair_sel = wr_pair_s2 ? rd_s2_sel : {RDQ_DEPTH{1'b0}};
 
-  assign adm_wr_valid_s2 = wr_v_s2;
+  assign adm_wr_valid_s2 = wr_valid_s2;
   assign adm_wr_idx_s2 = wr_idx_s2;
   assign adm_wr_bank_s2 = wr_addr_s2[PDC_BANK_W-1:0];
   assign adm_wr_row_s2 = wr_addr_s2[PDC_BANK_W+:PDC_ROW_W];
@@ -449,12 +449,14 @@ module pdc_admit #(
   assign adm_wr_urg_s2 = wr_urg_s2;
   assign adm_wr_full_s2 = wr_full_s2;
   assign adm_wr_age_s2 = wr_age_s2;
-  assign adm_wr_dep_rd_s2  = wr_v_s2 ? (rdq_lkp_wr_s2 | wr_near_rd_s2 | wr_pair_sel) & ~sch_rd_issue :
-                                       {RDQ_DEPTH{1'b0}};
+  assign adm_wr_dep_rd_s2  = wr_valid_s2
+                           ? (rdq_lkp_wr_s2 | wr_near_rd_s2 | wr_pair_sel) & ~sch_rd_issue
+                           : {RDQ_DEPTH{1'b0}};
   assign adm_wr_dep_vld_s2 = wr_cand_live;
   assign adm_wr_dep_idx_s2 = wr_cand_idx;
 
-  assign adm_pending = (|rd_hold_valid) || (|wr_hold_valid) || rd_v_s1 || wr_v_s1 || rd_v_s2 || wr_v_s2;
+  assign adm_pending = (|rd_hold_valid) || (|wr_hold_valid)
+                     || rd_valid_s1 || wr_valid_s1 || rd_valid_s2 || wr_valid_s2;
 
   // oldest class first, round-robin after the last grant
   function automatic [NUM_PORTS-1:0] pick_port;

@@ -257,10 +257,14 @@ module pdc_dfi_if #(
   assign dfi_cmd_ap_ph1    = cmd_ap_ph1_q;
 
   // column commands and their due cycles
-  assign col_rd_ph0 = sch_cmd_valid_ph0 && ((sch_cmd_op_ph0 == PDC_OP_RD) || (sch_cmd_op_ph0 == PDC_OP_MRR));
-  assign col_rd_ph1 = sch_cmd_valid_ph1 && ((sch_cmd_op_ph1 == PDC_OP_RD) || (sch_cmd_op_ph1 == PDC_OP_MRR));
-  assign col_wr_ph0 = sch_cmd_valid_ph0 && ((sch_cmd_op_ph0 == PDC_OP_WR) || (sch_cmd_op_ph0 == PDC_OP_MWR));
-  assign col_wr_ph1 = sch_cmd_valid_ph1 && ((sch_cmd_op_ph1 == PDC_OP_WR) || (sch_cmd_op_ph1 == PDC_OP_MWR));
+  assign col_rd_ph0 = sch_cmd_valid_ph0
+                    && ((sch_cmd_op_ph0 == PDC_OP_RD) || (sch_cmd_op_ph0 == PDC_OP_MRR));
+  assign col_rd_ph1 = sch_cmd_valid_ph1
+                    && ((sch_cmd_op_ph1 == PDC_OP_RD) || (sch_cmd_op_ph1 == PDC_OP_MRR));
+  assign col_wr_ph0 = sch_cmd_valid_ph0
+                    && ((sch_cmd_op_ph0 == PDC_OP_WR) || (sch_cmd_op_ph0 == PDC_OP_MWR));
+  assign col_wr_ph1 = sch_cmd_valid_ph1
+                    && ((sch_cmd_op_ph1 == PDC_OP_WR) || (sch_cmd_op_ph1 == PDC_OP_MWR));
 
   assign rd_push = col_rd_ph0 || col_rd_ph1;
   assign wr_push = col_wr_ph0 || col_wr_ph1;
@@ -286,7 +290,8 @@ module pdc_dfi_if #(
   always @(posedge clk) begin
     if (wr_push) begin
       wr_idx_q[wr_push_ptr] <= col_wr_ph0 ? sch_cmd_widx_ph0 : sch_cmd_widx_ph1;
-      wr_mwr_q[wr_push_ptr] <= col_wr_ph0 ? (sch_cmd_op_ph0 == PDC_OP_MWR) : (sch_cmd_op_ph1 == PDC_OP_MWR);
+      wr_mwr_q[wr_push_ptr] <= col_wr_ph0 ? (sch_cmd_op_ph0 == PDC_OP_MWR)
+                                          : (sch_cmd_op_ph1 == PDC_OP_MWR);
       wr_odd_q[wr_push_ptr] <= wr_offset[0];
       wr_due_q[wr_push_ptr] <= wr_due;
     end
@@ -296,7 +301,8 @@ module pdc_dfi_if #(
   // at the head then, which is the incoming command when the list runs empty.
   assign wr_second_ptr = (wr_fetch_ptr == WR_LAST) ? {WRQ_IDX_W{1'b0}} : wr_fetch_ptr + 1'b1;
   assign wr_head_due   = wr_due_q[wr_fetch_ptr];
-  assign wr_more       = wr_fire_q ? (wr_count > {{(WRQ_COUNT_W-1){1'b0}}, 1'b1}) : (wr_count != {WRQ_COUNT_W{1'b0}});
+  assign wr_more       = wr_fire_q ? (wr_count > {{(WRQ_COUNT_W-1){1'b0}}, 1'b1})
+                                   : (wr_count != {WRQ_COUNT_W{1'b0}});
   assign wr_fire_next  = wr_more ? ((wr_fire_q ? wr_due_q[wr_second_ptr] : wr_head_due) == dfi_next)
                                  : (wr_push && (wr_offset[8:1] == 8'd2));
   assign wr_fire       = wr_fire_q;
@@ -315,7 +321,8 @@ module pdc_dfi_if #(
       if (wr_fire) begin
         wr_fetch_ptr <= wr_second_ptr;
       end
-      wr_count <= wr_count + {{(WRQ_COUNT_W-1){1'b0}}, wr_push} - {{(WRQ_COUNT_W-1){1'b0}}, wr_fire};
+      wr_count <= wr_count + {{(WRQ_COUNT_W-1){1'b0}}, wr_push}
+                  - {{(WRQ_COUNT_W-1){1'b0}}, wr_fire};
     end
   end
 
@@ -386,7 +393,8 @@ module pdc_dfi_if #(
 
   assign rd_second_ptr = (rd_en_ptr == TAG_LAST) ? {TAG_IDX_W{1'b0}} : rd_en_ptr + 1'b1;
   assign rd_head_due   = rd_due_q[rd_en_ptr];
-  assign rd_more       = rd_fire_q ? (rd_en_count > {{(TAG_COUNT_W-1){1'b0}}, 1'b1}) : (rd_en_count != {TAG_COUNT_W{1'b0}});
+  assign rd_more       = rd_fire_q ? (rd_en_count > {{(TAG_COUNT_W-1){1'b0}}, 1'b1})
+                                   : (rd_en_count != {TAG_COUNT_W{1'b0}});
   assign rd_fire_next  = rd_more ? ((rd_fire_q ? rd_due_q[rd_second_ptr] : rd_head_due) == dfi_next)
                                  : (rd_push && (rd_offset[8:1] == 8'd1));
   assign rd_fire       = rd_fire_q;
@@ -413,8 +421,10 @@ module pdc_dfi_if #(
       if (rd_complete) begin
         rd_pop_ptr <= (rd_pop_ptr == TAG_LAST) ? {TAG_IDX_W{1'b0}} : rd_pop_ptr + 1'b1;
       end
-      rd_count    <= rd_count + {{(TAG_COUNT_W-1){1'b0}}, rd_push} - {{(TAG_COUNT_W-1){1'b0}}, rd_complete};
-      rd_en_count <= rd_en_count + {{(TAG_COUNT_W-1){1'b0}}, rd_push} - {{(TAG_COUNT_W-1){1'b0}}, rd_fire};
+      rd_count    <= rd_count + {{(TAG_COUNT_W-1){1'b0}}, rd_push}
+                     - {{(TAG_COUNT_W-1){1'b0}}, rd_complete};
+      rd_en_count <= rd_en_count + {{(TAG_COUNT_W-1){1'b0}}, rd_push}
+                     - {{(TAG_COUNT_W-1){1'b0}}, rd_fire};
 
       // read enables, carried into phase 0 on an odd start
       rd_en_ph0_q <= rd_en_carry || (rd_fire && !rd_odd_q[rd_en_ptr]);

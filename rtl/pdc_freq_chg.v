@@ -76,7 +76,8 @@ module pdc_freq_chg (
   localparam integer STATE_W = `PDC_PWR_STATE_W;
   localparam [FREQ_W-1:0] SETPOINT_NONE = {FREQ_W{1'b1}};
 
-  wire [23:0]         fc_phy_limit = cfg[PDC_CFG_PHY_TIMEOUT_CYCLES_MSB:PDC_CFG_PHY_TIMEOUT_CYCLES_LSB];
+  wire [23:0]         fc_phy_limit =
+      cfg[PDC_CFG_PHY_TIMEOUT_CYCLES_MSB:PDC_CFG_PHY_TIMEOUT_CYCLES_LSB];
 
   reg  [3:0]          fc_state;
   reg                 fc_pending;
@@ -227,7 +228,8 @@ module pdc_freq_chg (
           fc_init_start    <= ~fc_init_done;
           fc_init_seen_low <= fc_init_seen_low | (fc_init_start & ~dfi_init_complete);
           fc_init_done     <= fc_init_done_next;
-          fc_tim_load      <= (&fc_init_done_next) && !(&fc_init_done) && !fc_tim_load && !fc_timed_out;
+          fc_tim_load      <= (&fc_init_done_next) && !(&fc_init_done)
+                              && !fc_tim_load && !fc_timed_out;
           if (&fc_init_done) begin
             fc_init_start <= {NUM_CH{1'b0}};
             fc_state      <= FC_LOAD;

@@ -334,8 +334,8 @@ module pdc_maint (
             PDC_CL_TYPE_CMD: begin
               if (entry_op_ok) begin
                 lst_cmd_valid <= entry_ch;
-                lst_cmd_op <= entry_op;
-                lst_cmd_bank <= lst_entry[PDC_CL_BANK_MSB:PDC_CL_BANK_LSB];
+                lst_cmd_op    <= entry_op;
+                lst_cmd_bank  <= lst_entry[PDC_CL_BANK_MSB:PDC_CL_BANK_LSB];
                 lst_cmd_arg <= {
                   2'b00,
                   lst_entry[PDC_CL_MA_MSB:PDC_CL_MA_LSB],
@@ -394,7 +394,7 @@ module pdc_maint (
           end else if (mrr_timed_out) begin
             lst_err_code <= ERR_MRR;
             lst_mrr_late <= 1'b1;
-            sp_err_q   <= (lst_mode == MODE_SP);
+            sp_err_q     <= (lst_mode == MODE_SP);
             lst_state    <= LST_BLOCKED;
           end
         end
@@ -408,10 +408,10 @@ module pdc_maint (
 
         // PHY init: frequency first, then init_start until init_complete has fallen and risen
         LST_PHY: begin
-          lst_count <= lst_count + 24'd1;
-          lst_init_start <= ~lst_init_done;
+          lst_count         <= lst_count + 24'd1;
+          lst_init_start    <= ~lst_init_done;
           lst_init_seen_low <= lst_init_seen_low | (lst_init_start & ~dfi_init_complete);
-          lst_init_done <= lst_init_done | (lst_init_start & lst_init_seen_low & dfi_init_complete);
+          lst_init_done     <= lst_init_done | (lst_init_start & lst_init_seen_low & dfi_init_complete);
           if (&lst_init_done) begin
             lst_init_start <= 2'b00;
             lst_state      <= LST_NEXT;
@@ -464,7 +464,7 @@ module pdc_maint (
             end
             default: begin
               lst_pin_hold <= !lst_reset_n;
-              sp_done_q <= 1'b1;
+              sp_done_q    <= 1'b1;
             end
           endcase
           lst_own   <= 1'b0;

@@ -124,6 +124,8 @@ module pdc_port_wr (
   wire                        wrp_w_fire;
   wire                        wrp_merge_load;
   wire [4:0]                  wrp_merge_size_mask;
+  wire [4:0]                  wrp_merge_beat_base;
+  wire [5:0]                  wrp_merge_beat_bytes;
   wire [5:0]                  wrp_merge_step;
   wire [PDC_MASK_W-1:0]       wrp_merge_window;
   wire [PDC_MASK_W-1:0]       wrp_merge_lanes;
@@ -262,7 +264,7 @@ module pdc_port_wr (
       wrp_queue_fixed[wrp_queue_wr] <= wrp_is_fixed_s0;
       wrp_queue_small[wrp_queue_wr] <= wrp_wrap_small_s0;
       wrp_queue_wmask[wrp_queue_wr] <= wrp_wmask_s0;
-      wrp_queue_wrap[wrp_queue_wr] <= wrp_wrap_s0;
+      wrp_queue_wrap[wrp_queue_wr]  <= wrp_wrap_s0;
       wrp_queue_urg[wrp_queue_wr]   <= wrp_urg_s0;
       wrp_queue_id[wrp_queue_wr]    <= wrp_id_s0;
       wrp_queue_resp[wrp_queue_wr]  <= wrp_resp_s0;
@@ -281,72 +283,93 @@ module pdc_port_wr (
       if (wrp_queue_pop) begin
         wrp_queue_rd <= wrp_queue_rd + 1'b1;
       end
-      wrp_queue_count <= wrp_queue_count + {{QUEUE_W{1'b0}}, wrp_vld_s0} - {{QUEUE_W{1'b0}}, wrp_queue_pop};
+      wrp_queue_count <= wrp_queue_count + {{QUEUE_W{1'b0}}, wrp_vld_s0}
+                         - {{QUEUE_W{1'b0}}, wrp_queue_pop};
     end
   end
 
   // beat lanes and granule boundary
-  assign wrp_merge_err       = wrp_merge_resp != PDC_RESP_OKAY;
-  assign s_wready         = wrp_merge_vld && wrp_free_s1;
-  assign wrp_w_fire       = s_wvalid && s_wready;
-  assign wrp_merge_last      = wrp_merge_left == 9'd1;
-  assign wrp_merge_size_mask = ~(5'h1F << wrp_merge_size);
-  assign wrp_merge_step      = {1'b0, wrp_merge_offset & ~wrp_merge_size_mask} + (6'd1 << wrp_merge_size);
-  assign wrp_merge_window    = ~({PDC_MASK_W{1'b1}} << (6'd1 << wrp_merge_size)) << (wrp_merge_offset & ~wrp_merge_size_mask);
-  assign wrp_merge_lanes     = wrp_merge_err ? {PDC_MASK_W{1'b0}} :
-                            (({PDC_MASK_W{1'b1}} << wrp_merge_offset) & wrp_merge_window & s_wstrb);
-  assign wrp_merge_strb_next = wrp_merge_strb | wrp_merge_lanes;
+  assign wrp_merge_err          = (wrp_merge_resp != PDC_RESP_OKAY);
+  assign s_wready               = wrp_merge_vld && wrp_free_s1;
+  assign wrp_w_fire             = s_wvalid && s_wready;
+  assign wrp_merge_last         = (wrp_merge_left == 9'd1);
+  assign wrp_merge_size_mask    = ~(5'h1F << wrp_merge_size);
+  assign wrp_merge_beat_base    = wrp_merge_offset & ~wrp_merge_size_mask;
+  assign wrp_merge_beat_bytes   = 6'd1 << wrp_merge_size;
+  assign wrp_merge_step         = {1'b0, wrp_merge_beat_base} + wrp_merge_beat_bytes;
+  assign wrp_merge_window       = ~({PDC_MASK_W{1'b1}} << wrp_merge_beat_bytes)
+                                  << wrp_merge_beat_base;
+  assign wrp_merge_lanes        = wrp_merge_err ? {PDC_MASK_W{1'b0}}
+                                : (({PDC_MASK_W{1'b1}} << wrp_merge_offset)
+                                   & wrp_merge_window & s_wstrb);
+  assign wrp_merge_strb_next    = wrp_merge_strb | wrp_merge_lanes;
+
   // A FIXED burst never leaves its granule, so all its beats merge into one write and the
   // later beat wins per byte.
-  assign wrp_merge_gran_end  = wrp_merge_last
-                             || (!wrp_merge_err && !wrp_merge_fixed && !wrp_merge_small && wrp_merge_step[5]);
-  assign wrp_merge_offset_next  = wrp_merge_fixed ? wrp_merge_offset :
-                            (wrp_merge_offset & ~wrp_merge_wmask) | (wrp_merge_step[4:0] & wrp_merge_wmask);
-  assign wrp_merge_granule_next     = (wrp_merge_granule[11:5] & ~wrp_merge_wrap) | ((wrp_merge_granule[11:5] + 7'd1) & wrp_merge_wrap);
-  assign wrp_merge_load      = (!wrp_merge_vld || (wrp_w_fire && wrp_merge_last)) && wrp_queue_count != 0;
-  assign wrp_queue_pop        = wrp_merge_load;
-  assign wrp_map_addr     = {wrp_merge_granule, 5'd0};
+  assign wrp_merge_gran_end     = wrp_merge_last
+                                || (!wrp_merge_err && !wrp_merge_fixed && !wrp_merge_small
+                                    && wrp_merge_step[5]);
+  assign wrp_merge_offset_next  = wrp_merge_fixed ? wrp_merge_offset
+                                : (wrp_merge_offset & ~wrp_merge_wmask)
+                                  | (wrp_merge_step[4:0] & wrp_merge_wmask);
+  assign wrp_merge_granule_next = (wrp_merge_granule[11:5] & ~wrp_merge_wrap)
+                                | ((wrp_merge_granule[11:5] + 7'd1) & wrp_merge_wrap);
+  assign wrp_merge_load         = (!wrp_merge_vld || (wrp_w_fire && wrp_merge_last))
+                                && (wrp_queue_count != 0);
+  assign wrp_queue_pop          = wrp_merge_load;
+  assign wrp_map_addr           = {wrp_merge_granule, 5'd0};
 
   always @(*) begin
     for (lane = 0; lane < PDC_MASK_W; lane = lane + 1) begin
-      wrp_merge_data_next[lane*8 +: 8] = wrp_merge_lanes[lane] ? s_wdata[lane*8 +: 8] : wrp_merge_data[lane*8 +: 8];
-      wrp_merge_data_out[lane*8 +: 8]  = wrp_merge_strb_next[lane] ? wrp_merge_data_next[lane*8 +: 8] : 8'd0;
+      wrp_merge_data_next[lane*8+:8] = wrp_merge_lanes[lane] ? s_wdata[lane*8+:8]
+                                                             : wrp_merge_data[lane*8+:8];
+      wrp_merge_data_out[lane*8+:8]  = wrp_merge_strb_next[lane] ? wrp_merge_data_next[lane*8+:8]
+                                                                 : 8'd0;
     end
   end
 
+  // Granule-number bits that advance within the burst. A WRAP burst keeps those above its
+  // window, an INCR burst advances all of them and a FIXED burst none.
+  wire [3:0] wrp_head_wrap;
+  wire [6:0] wrp_load_wrap;
+
+  assign wrp_head_wrap = wrp_queue_wrap[wrp_queue_rd];
+  assign wrp_load_wrap = wrp_queue_fixed[wrp_queue_rd] ? 7'h00
+                       : (wrp_head_wrap != 4'h0)       ? {3'd0, wrp_head_wrap}
+                       :                                 7'h7F;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wrp_merge_vld   <= 1'b0;
+      wrp_merge_vld     <= 1'b0;
       wrp_merge_granule <= {(PDC_AXI_ADDR_W-5){1'b0}};
-      wrp_merge_offset   <= 5'd0;
-      wrp_merge_left   <= 9'd0;
-      wrp_merge_size  <= 3'd0;
-      wrp_merge_fixed <= 1'b0;
-      wrp_merge_small <= 1'b0;
-      wrp_merge_wmask <= 5'd0;
-      wrp_merge_wrap <= 7'd0;
-      wrp_merge_urg   <= {PDC_URG_W{1'b0}};
-      wrp_merge_id    <= {PDC_AXI_ID_W{1'b0}};
-      wrp_merge_resp  <= 2'd0;
-      wrp_merge_strb  <= {PDC_MASK_W{1'b0}};
+      wrp_merge_offset  <= 5'd0;
+      wrp_merge_left    <= 9'd0;
+      wrp_merge_size    <= 3'd0;
+      wrp_merge_fixed   <= 1'b0;
+      wrp_merge_small   <= 1'b0;
+      wrp_merge_wmask   <= 5'd0;
+      wrp_merge_wrap    <= 7'd0;
+      wrp_merge_urg     <= {PDC_URG_W{1'b0}};
+      wrp_merge_id      <= {PDC_AXI_ID_W{1'b0}};
+      wrp_merge_resp    <= 2'd0;
+      wrp_merge_strb    <= {PDC_MASK_W{1'b0}};
     end else if (wrp_merge_load) begin
-      wrp_merge_vld   <= 1'b1;
+      wrp_merge_vld     <= 1'b1;
       wrp_merge_granule <= wrp_queue_addr[wrp_queue_rd][PDC_AXI_ADDR_W-1:5];
-      wrp_merge_offset   <= wrp_queue_addr[wrp_queue_rd][4:0];
-      wrp_merge_left   <= {1'b0, wrp_queue_len[wrp_queue_rd]} + 9'd1;
-      wrp_merge_size  <= wrp_queue_size[wrp_queue_rd];
-      wrp_merge_fixed <= wrp_queue_fixed[wrp_queue_rd];
-      wrp_merge_small <= wrp_queue_small[wrp_queue_rd];
-      wrp_merge_wmask <= wrp_queue_wmask[wrp_queue_rd];
-      wrp_merge_wrap <= wrp_queue_fixed[wrp_queue_rd] ? 7'h00 :
-                      (wrp_queue_wrap[wrp_queue_rd] != 4'h0) ? {3'd0, wrp_queue_wrap[wrp_queue_rd]} : 7'h7F;
-      wrp_merge_urg   <= wrp_queue_urg[wrp_queue_rd];
-      wrp_merge_id    <= wrp_queue_id[wrp_queue_rd];
-      wrp_merge_resp  <= wrp_queue_resp[wrp_queue_rd];
-      wrp_merge_strb  <= {PDC_MASK_W{1'b0}};
+      wrp_merge_offset  <= wrp_queue_addr[wrp_queue_rd][4:0];
+      wrp_merge_left    <= {1'b0, wrp_queue_len[wrp_queue_rd]} + 9'd1;
+      wrp_merge_size    <= wrp_queue_size[wrp_queue_rd];
+      wrp_merge_fixed   <= wrp_queue_fixed[wrp_queue_rd];
+      wrp_merge_small   <= wrp_queue_small[wrp_queue_rd];
+      wrp_merge_wmask   <= wrp_queue_wmask[wrp_queue_rd];
+      wrp_merge_wrap    <= wrp_load_wrap;
+      wrp_merge_urg     <= wrp_queue_urg[wrp_queue_rd];
+      wrp_merge_id      <= wrp_queue_id[wrp_queue_rd];
+      wrp_merge_resp    <= wrp_queue_resp[wrp_queue_rd];
+      wrp_merge_strb    <= {PDC_MASK_W{1'b0}};
     end else if (wrp_w_fire) begin
-      wrp_merge_vld <= !wrp_merge_last;
-      wrp_merge_left <= wrp_merge_left - 9'd1;
+      wrp_merge_vld    <= !wrp_merge_last;
+      wrp_merge_left   <= wrp_merge_left - 9'd1;
       wrp_merge_offset <= wrp_merge_offset_next;
       if (wrp_merge_gran_end) begin
         wrp_merge_strb <= {PDC_MASK_W{1'b0}};
@@ -430,8 +453,8 @@ module pdc_port_wr (
     if (wrp_b_push) begin
       wrp_b_mark_ch0[wrp_b_wr] <= wrp_handed_ch0 + {{(MARK_W-1){1'b0}}, wrp_hand_ch0};
       wrp_b_mark_ch1[wrp_b_wr] <= wrp_handed_ch1 + {{(MARK_W-1){1'b0}}, wrp_hand_ch1};
-      wrp_b_id[wrp_b_wr]   <= wrp_id_s1;
-      wrp_b_resp[wrp_b_wr] <= wrp_resp_s1;
+      wrp_b_id[wrp_b_wr]       <= wrp_id_s1;
+      wrp_b_resp[wrp_b_wr]     <= wrp_resp_s1;
     end
   end
 
@@ -441,12 +464,12 @@ module pdc_port_wr (
       wrp_handed_ch1   <= {MARK_W{1'b0}};
       wrp_admitted_ch0 <= {MARK_W{1'b0}};
       wrp_admitted_ch1 <= {MARK_W{1'b0}};
-      wrp_b_wr     <= {QUEUE_W{1'b0}};
-      wrp_b_rd     <= {QUEUE_W{1'b0}};
-      wrp_b_count  <= {(QUEUE_W+1){1'b0}};
-      wrp_bvalid   <= 1'b0;
-      wrp_bid      <= {PDC_AXI_ID_W{1'b0}};
-      wrp_bresp    <= 2'd0;
+      wrp_b_wr         <= {QUEUE_W{1'b0}};
+      wrp_b_rd         <= {QUEUE_W{1'b0}};
+      wrp_b_count      <= {(QUEUE_W+1){1'b0}};
+      wrp_bvalid       <= 1'b0;
+      wrp_bid          <= {PDC_AXI_ID_W{1'b0}};
+      wrp_bresp        <= 2'd0;
     end else begin
       wrp_handed_ch0   <= wrp_handed_ch0 + {{(MARK_W-1){1'b0}}, wrp_hand_ch0};
       wrp_handed_ch1   <= wrp_handed_ch1 + {{(MARK_W-1){1'b0}}, wrp_hand_ch1};

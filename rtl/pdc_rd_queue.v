@@ -153,7 +153,8 @@ module pdc_rd_queue #(
   // index allocation
   assign offer_sel = {{(NUM_ENTRIES - 1) {1'b0}}, offer_vld_q} << offer_idx_q;
   assign take_sel = {{(NUM_ENTRIES - 1) {1'b0}}, adm_rd_take_s0} << offer_idx_q;
-  assign release_sel = sch_rd_issue | ({{(NUM_ENTRIES - 1) {1'b0}}, adm_rd_release_s2} << adm_rd_idx_s2);
+  assign release_sel = sch_rd_issue
+                     | ({{(NUM_ENTRIES - 1) {1'b0}}, adm_rd_release_s2} << adm_rd_idx_s2);
   assign spare = ~busy_q & ~offer_sel;
   assign issue_any = |sch_rd_issue;
   assign free_kept = free_cnt_q + {{(RDQ_COUNT_W - 1) {1'b0}}, issue_any} +
@@ -283,7 +284,8 @@ module pdc_rd_queue #(
       hit_q     <= hit_d;
       crit_q    <= crit_d;
       prom_q    <= prom_d;
-      count_q   <= count_q + {{(RDQ_COUNT_W - 1) {1'b0}}, adm_rd_valid_s2} - {{(RDQ_COUNT_W - 1) {1'b0}}, issue_any};
+      count_q   <= count_q + {{(RDQ_COUNT_W - 1) {1'b0}}, adm_rd_valid_s2}
+                   - {{(RDQ_COUNT_W - 1) {1'b0}}, issue_any};
     end
   end
 

@@ -431,7 +431,8 @@ module pdc_top (
 
   // PHY init and frequency handshakes
   assign dfi_init_start = maint_init_start | fc_init_start;
-  assign dfi_frequency  = maint_phy_busy ? {PDC_NUM_CH{maint_frequency}} : {PDC_NUM_CH{fc_frequency}};
+  assign dfi_frequency  = maint_phy_busy ? {PDC_NUM_CH{maint_frequency}}
+                                         : {PDC_NUM_CH{fc_frequency}};
 
   // port side
   wire [PDC_NUM_PORTS-1:0]            prt_rd_valid;

@@ -127,16 +127,18 @@ module pdc_wr_buf #(
   // per-port forward FIFOs
   generate
     for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_fwd
-      reg  [FWD_W-1:0] wbf_fifo_mem[0:FWD_DEPTH-1];
-      reg  [FWD_IDX_W-1:0] wbf_fifo_wr_ptr;
-      reg  [FWD_IDX_W-1:0] wbf_fifo_rd_ptr;
+      reg  [      FWD_W-1:0] wbf_fifo_mem       [0:FWD_DEPTH-1];
+      reg  [  FWD_IDX_W-1:0] wbf_fifo_wr_ptr;
+      reg  [  FWD_IDX_W-1:0] wbf_fifo_rd_ptr;
       reg  [FWD_COUNT_W-1:0] wbf_fifo_count;
-      reg           wbf_fifo_afull;
+      reg                    wbf_fifo_afull;
       wire [FWD_COUNT_W-1:0] wbf_fifo_count_next;
+      wire [FWD_COUNT_W-1:0] wbf_port_fwd_count;
 
       assign wbf_fwd_push[port]    = adm_fwd_valid && adm_fwd_tag[TAG_W-1:PDC_SLOT_W] == port;
       assign wbf_fwd_pop[port]     = wbf_fwd_grant[port];
-      assign wbf_fwd_request[port] = ch_fwd_ready[port] && wbf_fwd_count[port*FWD_COUNT_W +: FWD_COUNT_W] != {FWD_COUNT_W{1'b0}};
+      assign wbf_port_fwd_count    = wbf_fwd_count[port*FWD_COUNT_W+:FWD_COUNT_W];
+      assign wbf_fwd_request[port] = ch_fwd_ready[port] && (wbf_port_fwd_count != 0);
 
       assign wbf_fwd_heads[port*FWD_W +: FWD_W] = wbf_fifo_mem[wbf_fifo_rd_ptr];
       assign wbf_fwd_count[port*FWD_COUNT_W +: FWD_COUNT_W] = wbf_fifo_count;
@@ -160,10 +162,12 @@ module pdc_wr_buf #(
           wbf_fifo_afull  <= 1'b0;
         end else begin
           if (wbf_fwd_push[port]) begin
-            wbf_fifo_wr_ptr <= (wbf_fifo_wr_ptr == FWD_LAST) ? {FWD_IDX_W{1'b0}} : wbf_fifo_wr_ptr + 1'b1;
+            wbf_fifo_wr_ptr <= (wbf_fifo_wr_ptr == FWD_LAST) ? {FWD_IDX_W{1'b0}}
+                                                             : wbf_fifo_wr_ptr + 1'b1;
           end
           if (wbf_fwd_pop[port]) begin
-            wbf_fifo_rd_ptr <= (wbf_fifo_rd_ptr == FWD_LAST) ? {FWD_IDX_W{1'b0}} : wbf_fifo_rd_ptr + 1'b1;
+            wbf_fifo_rd_ptr <= (wbf_fifo_rd_ptr == FWD_LAST) ? {FWD_IDX_W{1'b0}}
+                                                             : wbf_fifo_rd_ptr + 1'b1;
           end
           wbf_fifo_count <= wbf_fifo_count_next;
           wbf_fifo_afull <= wbf_fifo_count_next >= FWD_AFULL;

@@ -209,7 +209,8 @@ module pdc_wr_queue #(
   // entry write, issue and flush
   assign write_sel = {{(NUM_ENTRIES - 1) {1'b0}}, adm_wr_valid_s2} << adm_wr_idx_s2;
   assign flush_sel = {{(NUM_ENTRIES - 1) {1'b0}}, adm_flush_valid_s2} << adm_flush_idx_s2;
-  assign older_sel = {{(NUM_ENTRIES - 1) {1'b0}}, adm_wr_valid_s2 && adm_wr_dep_vld_s2} << adm_wr_dep_idx_s2;
+  assign older_sel = {{(NUM_ENTRIES - 1) {1'b0}}, adm_wr_valid_s2 && adm_wr_dep_vld_s2}
+                     << adm_wr_dep_idx_s2;
   assign issue_any = |sch_wr_issue;
   assign issue_idx = index_of(sch_wr_issue);
 
@@ -230,7 +231,8 @@ module pdc_wr_queue #(
         prom_d[i]        = prom_zero_q || (adm_wr_age_s2 >= prom_m1_q);
       end else begin
         dep_rd_d[i*RDQ_ENTRIES+:RDQ_ENTRIES] = dep_rd_q[i*RDQ_ENTRIES+:RDQ_ENTRIES] & ~sch_rd_issue;
-        dep_wr_vld_d[i]  = dep_wr_vld_q[i] && !(issue_any && (dep_wr_idx_q[i*WRQ_IDX_W+:WRQ_IDX_W] == issue_idx));
+        dep_wr_vld_d[i]  = dep_wr_vld_q[i]
+                           && !(issue_any && (dep_wr_idx_q[i*WRQ_IDX_W+:WRQ_IDX_W] == issue_idx));
         if (sch_wr_issue[i]) begin
           vld_d[i]   = 1'b0;
           flush_d[i] = 1'b0;
@@ -271,7 +273,8 @@ module pdc_wr_queue #(
       dep_clr_q <= dep_clr_d;
       hit_q <= hit_d;
       prom_q <= prom_d;
-      count_q <= count_q + {{(WRQ_COUNT_W - 1) {1'b0}}, adm_wr_valid_s2} - {{(WRQ_COUNT_W - 1) {1'b0}}, issue_any};
+      count_q <= count_q + {{(WRQ_COUNT_W - 1) {1'b0}}, adm_wr_valid_s2}
+                 - {{(WRQ_COUNT_W - 1) {1'b0}}, issue_any};
     end
   end
 
