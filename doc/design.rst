@@ -582,9 +582,12 @@ no new grant, and the global owner can take over a settled self-refresh for a fr
 The idle counter runs while both queue counts are zero and nothing waits at admission. We do not
 use ``sched_idle`` for it, because that also falls for every refresh, and at set point 2 (TREFIPB
 of 49 nCK) a REFpb every 25 cycles would keep a 40-cycle ``PWR_PD_IDLE`` from ever expiring. The
-entry itself still waits for ``sched_idle``. A request seen while PREAB or REFAB is out turns the
-entry back to traffic. Once PDE or SRE is presented it is sent, and the exit follows after the
-minimum stay.
+entry itself still waits for ``sched_idle``. After PREAB (or REFAB on the way into
+self-refresh) we count ``ceil(TRPAB / 2)`` or ``ceil(TRFCAB / 2)`` cycles before we present PDE
+or SRE, so the entry command goes out as soon as it is offered. A request seen before then turns
+the entry back to traffic. An offered command cannot be withdrawn, because the scheduler may
+already have granted it, so once PDE or SRE is presented it is sent, and the exit follows after
+the minimum stay.
 We wait out TSR, TCKE and TXDSM ourselves before sending an exit, which keeps the channel
 resident (and a PHY update acknowledged at once) while the device may not leave yet. The wake
 latency of a stopped clock adds 4 cycles (clock restart plus an lp handshake of two cycles).
