@@ -75,7 +75,6 @@
 `define PDC_MR4_CODE_W 3
 
 // register file, command list and interrupt events
-`define PDC_LIST_DEPTH 64
 `define PDC_LIST_IDX_W 6
 `define PDC_LIST_ENTRY_W 32
 `define PDC_LIST_ERR_W 4
