@@ -22,32 +22,33 @@ controller cycle on the channel data bus and one full AXI beat.
 Units
 -----
 
-================  ==============================================  =========
-Module            Job                                             Instances
-================  ==============================================  =========
-pdc_port_rd       AR, outstanding limit, burst split, slot            4
-                  reservation, DECERR and SLVERR bursts
-pdc_port_wr       AW, W merge into granules, B in AW order            4
-pdc_addr_map      channel, bank, row and column of a granule          8
-pdc_rd_return     read data buffers, burst tracker, R channel         4
-pdc_admit         per-port holding registers, class and               2
-                  round-robin arbitration, admission age
-pdc_rd_queue      48 read entries, row-hit CAM, hazard lookup         2
-pdc_wr_queue      32 write entries, row-hit CAM, hazard lookup        2
-pdc_sched         picks, read/write mode, precharge policy            2
-pdc_bank_timing   bank machines, timers in nCK, phase readiness       2
-pdc_refresh       debt counter, per-bank and all-bank requests        2
-pdc_power         idle-timer power states and deep sleep              2
-pdc_chan_arb      channel ownership among traffic and sequences       2
-pdc_wr_buf        write data RAMs (fetch and forward), forwards       2
-pdc_dfi_if        PHY command slots, data alignment, read tags        2
-pdc_channel       channel wiring                                      2
-pdc_apb_cdc       APB slave and four-phase crossing                   1
-pdc_regs          register file, timing banks and active copy         1
-pdc_maint         command-list engine, periodic maintenance           1
-pdc_freq_chg      set-point switch                                    1
-pdc_top           top wiring                                          1
-================  ==============================================  =========
+==================  ==============================================  =========
+Module              Job                                             Instances
+==================  ==============================================  =========
+pdc_port_rd         AR, outstanding limit, burst split, slot            4
+                    reservation, DECERR and SLVERR bursts
+pdc_port_wr         AW, W merge into granules, B in AW order            4
+pdc_addr_map        channel, bank, row and column of a granule          8
+pdc_rd_return       read data buffers, burst tracker, R channel         4
+pdc_admit           per-port holding registers, class and               2
+                    round-robin arbitration, admission age
+pdc_rd_queue        48 read entries, row-hit CAM, hazard lookup         2
+pdc_wr_queue        32 write entries, row-hit CAM, hazard lookup        2
+pdc_sched           picks, read/write mode, precharge policy            2
+pdc_bank_timing     bank machines, timers in nCK, phase readiness       2
+pdc_refresh         debt counter, per-bank and all-bank requests        2
+pdc_power           idle-timer power states and deep sleep              2
+pdc_chan_arb        channel ownership among traffic and sequences       2
+pdc_wr_buf          write data RAMs (fetch and forward), forwards       2
+pdc_dfi_if          PHY command slots, data alignment, read tags        2
+pdc_channel         channel wiring                                      2
+pdc_apb_cdc         APB slave and four-phase crossing                   1
+pdc_regs            register file, timing banks and active copy         1
+pdc_maint           command-list engine, interval timers                1
+pdc_maint_periodic  ZQ, MR4 and oscillator readouts of one channel      2
+pdc_freq_chg        set-point switch                                    1
+pdc_top             top wiring                                          1
+==================  ==============================================  =========
 
 Shared buses
 ------------
@@ -253,7 +254,7 @@ column command after any WCK stop. The periodic engine takes two separate grants
 and latch, and for oscillator start and readout, so traffic runs during TZQCAL and TOSCRUN. An
 MR4 read or an oscillator readout keeps its grant (``pseq_req`` high) until its MRR data has come
 back or ``MAINT_MRR.CYCLES`` has passed, because a port read issued behind a lost MRR would take
-the next burst. After a timeout the engine drops the grant and stays in ``P_STUCK``, which
+the next burst. After a timeout the engine drops the grant and stays in ``PER_STUCK``, which
 takes ``ch_run`` low, so the channel gets neither traffic nor refresh until reset.
 
 Memories
@@ -564,11 +565,12 @@ cycles since the last SRX on the sequencer port and hold every sequencer command
 ``2 * age + 1`` reaches TXSR of the active set. The flag is registered and cleared in the cycle
 of the SRX ready pulse. pdc_freq_chg pulses its timing load in the cycle in which the last PHY
 handshake completes, two cycles before it shows SRX, so the flag has seen the new set by then
-and the switch takes no longer than before. Only sequencer commands are held this way, so traffic
-after a ``TIMING_LOAD`` that lands within TXSR of a power exit still relies on the set that was
-active at the SRX. A power entry is not granted before the spacing has passed either. Otherwise
-the power manager could decide on an entry right after an exit, while the queues are briefly
-empty, and send a PREAB some 100 cycles later into traffic that has arrived meanwhile.
+and the switch takes no longer than before. ``own_traffic`` and ``own_refresh`` wait for the
+same flag, so a ``TIMING_LOAD`` that lands within TXSR of a power exit holds traffic and refresh
+to the TXSR of the new set as well. A power entry is not granted before the spacing has passed
+either. Otherwise the power manager could decide on an entry right after an exit, while the
+queues are briefly empty, and send a PREAB some 100 cycles later into traffic that has arrived
+meanwhile.
 
 pdc_dfi_if times an acknowledged PHY update against ``PHY_TIMEOUT.CYCLES``. Past the limit it
 moves to a state that keeps ``dfi_phyupd_ack`` and its arbiter request high until reset and
@@ -580,9 +582,12 @@ no new grant, and the global owner can take over a settled self-refresh for a fr
 The idle counter runs while both queue counts are zero and nothing waits at admission. We do not
 use ``sched_idle`` for it, because that also falls for every refresh, and at set point 2 (TREFIPB
 of 49 nCK) a REFpb every 25 cycles would keep a 40-cycle ``PWR_PD_IDLE`` from ever expiring. The
-entry itself still waits for ``sched_idle``. A request seen while PREAB or REFAB is out turns the
-entry back to traffic. Once PDE or SRE is presented it is sent, and the exit follows after the
-minimum stay.
+entry itself still waits for ``sched_idle``. After PREAB (or REFAB on the way into
+self-refresh) we count ``ceil(TRPAB / 2)`` or ``ceil(TRFCAB / 2)`` cycles before we present PDE
+or SRE, so the entry command goes out as soon as it is offered. A request seen before then turns
+the entry back to traffic. An offered command cannot be withdrawn, because the scheduler may
+already have granted it, so once PDE or SRE is presented it is sent, and the exit follows after
+the minimum stay.
 We wait out TSR, TCKE and TXDSM ourselves before sending an exit, which keeps the channel
 resident (and a PHY update acknowledged at once) while the device may not leave yet. The wake
 latency of a stopped clock adds 4 cycles (clock restart plus an lp handshake of two cycles).
@@ -700,8 +705,23 @@ its bit of ``ch_run``, so pdc_top gives that channel no traffic, refresh or gran
 cases the tag list of pdc_dfi_if is out of step from that MRR on, which is why nothing more is
 sent until reset.
 
-``ch_run`` also falls while ``dfi_reset_n`` is low and after a list that ended with the pin low
-(``l_pin_hold``). The hold clears at the next list that ends with the pin high.
+``ch_run`` also falls from a ``RESET_PIN`` entry that drives the pin low until the END of a list
+that leaves it high (``lst_pin_hold``), so a pulse inside a retraining list or a switch's MR list
+holds traffic and refresh until that list has ended, and pdc_refresh restarts its debt from zero
+at that END. pdc_freq_chg remembers which channels saw the pin low while it owned them and sends
+its final SRX only to the others, because a reset device is not in self-refresh. pdc_power gets
+the pin as well and leaves any low-power state without PDX or SRX while it is low.
+
+Each periodic engine keeps the oscillator baseline of its channel. The END of an init or
+retraining list clears it, and the next readout becomes the new baseline. A run whose start
+went out before that END (the engine between its two grants, or waiting for the second) is marked
+stale and is neither stored nor compared, so a baseline never mixes counts from before and after
+the training.
+
+pdc_regs checks every write to ``REF_CTRL`` and ``REF_CTRL2`` against the other word as it is
+held, on the write path itself. A write that would leave a global sequence without refresh room
+(see the specification, "Controller refresh") is dropped and raises an internal event one cycle
+later, which sets ``INT_STATUS.CFG_ERR``.
 
 The periodic engine takes a separate grant for each half of ZQ calibration and of the oscillator
 run, so traffic goes on during TZQCAL and TOSCRUN. Its MR4 and oscillator reads are told apart

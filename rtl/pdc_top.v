@@ -113,8 +113,6 @@ module pdc_top (
   `include "pdc_params.vh"
   `include "pdc_regmap.vh"
 
-  localparam integer P = PDC_NUM_PORTS;
-
   // resets
   wire ctrl_rst_n;
   wire apb_rst_n;
@@ -132,23 +130,23 @@ module pdc_top (
   );
 
   // register block
-  wire [PDC_CFG_W-1:0] cfg;
-  wire [ PDC_TV_W-1:0] tim;
-  wire                 reg_req;
-  wire                 reg_write;
-  wire [         11:0] reg_addr;
-  wire [         31:0] reg_wdata;
-  wire                 reg_ack;
-  wire [         31:0] reg_rdata;
-  wire [          5:0] list_addr;
-  wire [         31:0] list_data;
-  wire                 ctrl_init_start;
-  wire                 ctrl_freq_req;
-  wire [          1:0] ctrl_freq_target;
-  wire                 ctrl_retrain_req;
-  wire                 ctrl_deep_sleep;
-  wire                 ctrl_sr_req;
-  wire [         12:0] int_event;
+  wire [PDC_CFG_W-1:0]         cfg;
+  wire [ PDC_TV_W-1:0]         tim;
+  wire                         reg_req;
+  wire                         reg_write;
+  wire [`PDC_APB_ADDR_W-1:0]   reg_addr;
+  wire [`PDC_APB_DATA_W-1:0]   reg_wdata;
+  wire                         reg_ack;
+  wire [`PDC_APB_DATA_W-1:0]   reg_rdata;
+  wire [`PDC_LIST_IDX_W-1:0]   list_addr;
+  wire [`PDC_LIST_ENTRY_W-1:0] list_data;
+  wire                         ctrl_init_start;
+  wire                         ctrl_freq_req;
+  wire [`PDC_FREQ_W-1:0]       ctrl_freq_target;
+  wire                         ctrl_retrain_req;
+  wire                         ctrl_deep_sleep;
+  wire                         ctrl_sr_req;
+  wire [`PDC_INT_EVENT_W-1:0]  int_event;
 
   pdc_apb_cdc u_apb_cdc (
       .pclk     (pclk),
@@ -172,84 +170,84 @@ module pdc_top (
   );
 
   // channel state
-  wire [ 1:0] ch_idle;
-  wire [23:0] unused_wake_lat;
-  wire [ 7:0] ch_pwr_state;
-  wire [ 1:0] ch_ref_overflow;
-  wire [ 1:0] ch_mr4_alarm;
-  wire [ 1:0] ch_phy_timeout;
-  reg  [ 1:0] ch_phy_timeout_seen;
-  wire        ch_lp_timeout_event;
-  wire [ 1:0] ch_init_done;
-  wire [ 1:0] ch_run;
-  wire [ 1:0] arb_gfree;
-  wire [ 1:0] ch_drained;
-  wire [ 1:0] gseq_cmd_ready;
-  wire [ 1:0] ch_mrr_valid;
-  wire [15:0] ch_mrr_data;
-  wire [ 1:0] ch_mr4_valid;
-  wire [ 5:0] ch_mr4_code;
+  wire [`PDC_NUM_CH-1:0]                  ch_idle;
+  wire [`PDC_NUM_CH*`PDC_WAKE_LAT_W-1:0]  unused_wake_lat;
+  wire [`PDC_NUM_CH*`PDC_PWR_STATE_W-1:0] ch_pwr_state;
+  wire [`PDC_NUM_CH-1:0]                  ch_ref_overflow;
+  wire [`PDC_NUM_CH-1:0]                  ch_mr4_alarm;
+  wire [`PDC_NUM_CH-1:0]                  ch_phy_timeout;
+  reg  [`PDC_NUM_CH-1:0]                  ch_phy_timeout_seen;
+  wire                                    ch_lp_timeout_event;
+  wire [`PDC_NUM_CH-1:0]                  ch_init_done;
+  wire [`PDC_NUM_CH-1:0]                  ch_run;
+  wire [`PDC_NUM_CH-1:0]                  arb_gfree;
+  wire [`PDC_NUM_CH-1:0]                  ch_drained;
+  wire [`PDC_NUM_CH-1:0]                  gseq_cmd_ready;
+  wire [`PDC_NUM_CH-1:0]                  ch_mrr_valid;
+  wire [`PDC_NUM_CH*`PDC_MRR_DATA_W-1:0]  ch_mrr_data;
+  wire [`PDC_NUM_CH-1:0]                  ch_mr4_valid;
+  wire [`PDC_NUM_CH*`PDC_MR4_CODE_W-1:0]  ch_mr4_code;
 
   // sequencers
-  wire        maint_tim_load;
-  wire        fc_active;
-  wire        fc_list_start;
-  wire [ 1:0] fc_list_sel;
-  wire        fc_list_done;
-  wire        fc_list_err;
-  wire [ 1:0] maint_gseq_req;
-  wire [ 1:0] maint_gseq_stop;
-  wire [ 1:0] maint_gseq_own;
-  wire [ 1:0] maint_cmd_valid;
-  wire [ 9:0] maint_cmd_op;
-  wire [ 7:0] maint_cmd_bank;
-  wire [35:0] maint_cmd_arg;
-  wire [ 1:0] pseq_req;
-  wire [ 1:0] pseq_gnt;
-  wire [ 1:0] pseq_cmd_valid;
-  wire [ 9:0] pseq_cmd_op;
-  wire [ 7:0] pseq_cmd_bank;
-  wire [35:0] pseq_cmd_arg;
-  wire [ 1:0] pseq_cmd_ready;
-  wire [ 1:0] maint_init_start;
-  wire [ 1:0] maint_frequency;
-  wire        maint_phy_busy;
-  wire        list_busy;
-  wire        maint_blocked;
-  wire [ 5:0] list_pc;
-  wire [ 3:0] list_err_code;
-  wire [ 1:0] mrr_valid;
-  wire [15:0] mrr_ma;
-  wire [15:0] mrr_data;
-  wire        ev_list_done;
-  wire        ev_list_err;
-  wire        maint_ev_timeout;
-  wire        maint_ev_mrr_timeout;
-  wire        ev_retrain_done;
-  wire [ 1:0] ev_osc_drift;
+  wire                                   maint_tim_load;
+  wire                                   fc_active;
+  wire                                   fc_list_start;
+  wire [`PDC_FREQ_W-1:0]                 fc_list_sel;
+  wire                                   fc_list_done;
+  wire                                   fc_list_err;
+  wire [`PDC_NUM_CH-1:0]                 maint_gseq_req;
+  wire [`PDC_NUM_CH-1:0]                 maint_gseq_stop;
+  wire [`PDC_NUM_CH-1:0]                 maint_gseq_own;
+  wire [`PDC_NUM_CH-1:0]                 maint_cmd_valid;
+  wire [`PDC_NUM_CH*`PDC_OP_W-1:0]       maint_cmd_op;
+  wire [`PDC_NUM_CH*`PDC_BANK_W-1:0]     maint_cmd_bank;
+  wire [`PDC_NUM_CH*`PDC_ROW_W-1:0]      maint_cmd_arg;
+  wire [`PDC_NUM_CH-1:0]                 pseq_req;
+  wire [`PDC_NUM_CH-1:0]                 pseq_gnt;
+  wire [`PDC_NUM_CH-1:0]                 pseq_cmd_valid;
+  wire [`PDC_NUM_CH*`PDC_OP_W-1:0]       pseq_cmd_op;
+  wire [`PDC_NUM_CH*`PDC_BANK_W-1:0]     pseq_cmd_bank;
+  wire [`PDC_NUM_CH*`PDC_ROW_W-1:0]      pseq_cmd_arg;
+  wire [`PDC_NUM_CH-1:0]                 pseq_cmd_ready;
+  wire [`PDC_NUM_CH-1:0]                 maint_init_start;
+  wire [`PDC_FREQ_W-1:0]                 maint_frequency;
+  wire                                   maint_phy_busy;
+  wire                                   list_busy;
+  wire                                   maint_blocked;
+  wire [`PDC_LIST_IDX_W-1:0]             list_pc;
+  wire [`PDC_LIST_ERR_W-1:0]             list_err_code;
+  wire [`PDC_NUM_CH-1:0]                 mrr_valid;
+  wire [`PDC_NUM_CH*`PDC_MR_ADDR_W-1:0]  mrr_ma;
+  wire [`PDC_NUM_CH*`PDC_MRR_DATA_W-1:0] mrr_data;
+  wire                                   ev_list_done;
+  wire                                   ev_list_err;
+  wire                                   maint_ev_timeout;
+  wire                                   maint_ev_mrr_timeout;
+  wire                                   ev_retrain_done;
+  wire [`PDC_NUM_CH-1:0]                 ev_osc_drift;
 
-  wire [ 1:0] fc_gseq_req;
-  wire [ 1:0] fc_gseq_freq;
-  wire [ 1:0] fc_gseq_stop;
-  wire [ 1:0] fc_gseq_own;
-  wire [ 1:0] fc_cmd_valid;
-  wire [ 9:0] fc_cmd_op;
-  wire [ 7:0] fc_cmd_bank;
-  wire [35:0] fc_cmd_arg;
-  wire [ 1:0] fc_init_start;
-  wire [ 1:0] fc_frequency;
-  wire        fc_tim_load;
-  wire [ 1:0] fc_tim_bank;
-  wire [ 1:0] cur_setpoint;
-  wire        freq_busy;
-  wire        fc_blocked;
-  wire        ev_freq_done;
-  wire        ev_freq_err;
-  wire        fc_ev_timeout;
+  wire [`PDC_NUM_CH-1:0]             fc_gseq_req;
+  wire [`PDC_NUM_CH-1:0]             fc_gseq_freq;
+  wire [`PDC_NUM_CH-1:0]             fc_gseq_stop;
+  wire [`PDC_NUM_CH-1:0]             fc_gseq_own;
+  wire [`PDC_NUM_CH-1:0]             fc_cmd_valid;
+  wire [`PDC_NUM_CH*`PDC_OP_W-1:0]   fc_cmd_op;
+  wire [`PDC_NUM_CH*`PDC_BANK_W-1:0] fc_cmd_bank;
+  wire [`PDC_NUM_CH*`PDC_ROW_W-1:0]  fc_cmd_arg;
+  wire [`PDC_NUM_CH-1:0]             fc_init_start;
+  wire [`PDC_FREQ_W-1:0]             fc_frequency;
+  wire                               fc_tim_load;
+  wire [`PDC_FREQ_W-1:0]             fc_tim_bank;
+  wire [`PDC_FREQ_W-1:0]             cur_setpoint;
+  wire                               freq_busy;
+  wire                               fc_blocked;
+  wire                               ev_freq_done;
+  wire                               ev_freq_err;
+  wire                               fc_ev_timeout;
 
   // low-power handshake timeouts of the channels
   always @(posedge clk or negedge ctrl_rst_n) begin
-    if (!ctrl_rst_n) ch_phy_timeout_seen <= 2'b00;
+    if (!ctrl_rst_n) ch_phy_timeout_seen <= {PDC_NUM_CH{1'b0}};
     else ch_phy_timeout_seen <= ch_phy_timeout;
   end
 
@@ -346,9 +344,9 @@ module pdc_top (
       .dfi_frequency    (maint_frequency),
       .phy_init_busy    (maint_phy_busy),
       .dfi_init_complete(dfi_init_complete),
+      .dfi_reset_n      (dfi_reset_n),
       .dfi_ctrlupd_req  (dfi_ctrlupd_req),
       .dfi_ctrlupd_ack  (dfi_ctrlupd_ack),
-      .dfi_reset_n      (dfi_reset_n),
       .ch_init_done     (ch_init_done),
       .ch_run           (ch_run),
       .list_busy        (list_busy),
@@ -394,6 +392,7 @@ module pdc_top (
       .dfi_init_start   (fc_init_start),
       .dfi_frequency    (fc_frequency),
       .dfi_init_complete(dfi_init_complete),
+      .dfi_reset_n      (dfi_reset_n),
       .tim_load         (fc_tim_load),
       .tim_bank         (fc_tim_bank),
       .cur_setpoint     (cur_setpoint),
@@ -406,101 +405,108 @@ module pdc_top (
 
   // One global owner at a time, so the two sequencers share the channel ports by OR, and the
   // frequency change wins the command fields while its own valid is up.
-  wire [ 1:0] gseq_req = maint_gseq_req | fc_gseq_req;
-  wire [ 1:0] gseq_freq = fc_gseq_freq;
-  wire [ 1:0] gseq_stop = maint_gseq_stop | fc_gseq_stop;
-  wire [ 1:0] gseq_own = maint_gseq_own | fc_gseq_own;
-  wire [ 1:0] gseq_cmd_valid = maint_cmd_valid | fc_cmd_valid;
-  wire [ 9:0] gseq_cmd_op;
-  wire [ 7:0] gseq_cmd_bank;
-  wire [35:0] gseq_cmd_arg;
+  wire [`PDC_NUM_CH-1:0] gseq_req = maint_gseq_req | fc_gseq_req;
+  wire [`PDC_NUM_CH-1:0] gseq_freq = fc_gseq_freq;
+  wire [`PDC_NUM_CH-1:0] gseq_stop = maint_gseq_stop | fc_gseq_stop;
+  wire [`PDC_NUM_CH-1:0] gseq_own = maint_gseq_own | fc_gseq_own;
+  wire [`PDC_NUM_CH-1:0] gseq_cmd_valid = maint_cmd_valid | fc_cmd_valid;
+  wire [`PDC_NUM_CH*`PDC_OP_W-1:0]   gseq_cmd_op;
+  wire [`PDC_NUM_CH*`PDC_BANK_W-1:0] gseq_cmd_bank;
+  wire [`PDC_NUM_CH*`PDC_ROW_W-1:0]  gseq_cmd_arg;
 
   genvar gc;
   generate
-    for (gc = 0; gc < 2; gc = gc + 1) begin : g_gseq_mux
-      assign gseq_cmd_op[gc*5+:5] = fc_cmd_valid[gc] ? fc_cmd_op[gc*5+:5] : maint_cmd_op[gc*5+:5];
-      assign gseq_cmd_bank[gc*4 +: 4]  = fc_cmd_valid[gc] ? fc_cmd_bank[gc*4 +: 4] : maint_cmd_bank[gc*4 +: 4];
-      assign gseq_cmd_arg[gc*18 +: 18] = fc_cmd_valid[gc] ? fc_cmd_arg[gc*18 +: 18] : maint_cmd_arg[gc*18 +: 18];
+    for (gc = 0; gc < PDC_NUM_CH; gc = gc + 1) begin : g_gseq_mux
+      assign gseq_cmd_op[gc*`PDC_OP_W+:`PDC_OP_W] =
+          fc_cmd_valid[gc] ? fc_cmd_op[gc*`PDC_OP_W+:`PDC_OP_W]
+                           : maint_cmd_op[gc*`PDC_OP_W+:`PDC_OP_W];
+      assign gseq_cmd_bank[gc*PDC_BANK_W+:PDC_BANK_W] =
+          fc_cmd_valid[gc] ? fc_cmd_bank[gc*PDC_BANK_W+:PDC_BANK_W]
+                           : maint_cmd_bank[gc*PDC_BANK_W+:PDC_BANK_W];
+      assign gseq_cmd_arg[gc*PDC_ROW_W+:PDC_ROW_W] =
+          fc_cmd_valid[gc] ? fc_cmd_arg[gc*PDC_ROW_W+:PDC_ROW_W]
+                           : maint_cmd_arg[gc*PDC_ROW_W+:PDC_ROW_W];
     end
   endgenerate
 
   // PHY init and frequency handshakes
   assign dfi_init_start = maint_init_start | fc_init_start;
-  assign dfi_frequency  = maint_phy_busy ? {2{maint_frequency}} : {2{fc_frequency}};
+  assign dfi_frequency  = maint_phy_busy ? {PDC_NUM_CH{maint_frequency}}
+                                         : {PDC_NUM_CH{fc_frequency}};
 
   // port side
-  wire [P-1:0]                       prt_rd_valid;
-  wire [P-1:0]                       prt_rd_ready;
-  wire [P-1:0]                       prt_rd_ch;
-  wire [P*PDC_BANK_W-1:0]            prt_rd_bank;
-  wire [P*PDC_ROW_W-1:0]             prt_rd_row;
-  wire [P*PDC_COL_W-1:0]             prt_rd_col;
-  wire [P*PDC_SLOT_W-1:0]            prt_rd_slot;
-  wire [P*PDC_URG_W-1:0]             prt_rd_urg;
-  wire [P-1:0]                       prt_rd_disp;
-  wire [P-1:0]                       prt_wr_valid;
-  wire [P-1:0]                       prt_wr_ready;
-  wire [P-1:0]                       prt_wr_ch;
-  wire [P*PDC_BANK_W-1:0]            prt_wr_bank;
-  wire [P*PDC_ROW_W-1:0]             prt_wr_row;
-  wire [P*PDC_COL_W-1:0]             prt_wr_col;
-  wire [P*PDC_GRAN_W-1:0]            prt_wr_data;
-  wire [P*PDC_MASK_W-1:0]            prt_wr_strb;
-  wire [P*PDC_URG_W-1:0]             prt_wr_urg;
+  wire [PDC_NUM_PORTS-1:0]            prt_rd_valid;
+  wire [PDC_NUM_PORTS-1:0]            prt_rd_ready;
+  wire [PDC_NUM_PORTS-1:0]            prt_rd_ch;
+  wire [PDC_NUM_PORTS*PDC_BANK_W-1:0] prt_rd_bank;
+  wire [PDC_NUM_PORTS*PDC_ROW_W-1:0]  prt_rd_row;
+  wire [PDC_NUM_PORTS*PDC_COL_W-1:0]  prt_rd_col;
+  wire [PDC_NUM_PORTS*PDC_SLOT_W-1:0] prt_rd_slot;
+  wire [PDC_NUM_PORTS*PDC_URG_W-1:0]  prt_rd_urg;
+  wire [PDC_NUM_PORTS-1:0]            prt_rd_disp;
+  wire [PDC_NUM_PORTS-1:0]            prt_wr_valid;
+  wire [PDC_NUM_PORTS-1:0]            prt_wr_ready;
+  wire [PDC_NUM_PORTS-1:0]            prt_wr_ch;
+  wire [PDC_NUM_PORTS*PDC_BANK_W-1:0] prt_wr_bank;
+  wire [PDC_NUM_PORTS*PDC_ROW_W-1:0]  prt_wr_row;
+  wire [PDC_NUM_PORTS*PDC_COL_W-1:0]  prt_wr_col;
+  wire [PDC_NUM_PORTS*PDC_GRAN_W-1:0] prt_wr_data;
+  wire [PDC_NUM_PORTS*PDC_MASK_W-1:0] prt_wr_strb;
+  wire [PDC_NUM_PORTS*PDC_URG_W-1:0]  prt_wr_urg;
 
   // channel side, channel c in [c*W +: W]
-  wire [PDC_NUM_CH*P-1:0]            ch_rd_valid;
-  wire [PDC_NUM_CH*P-1:0]            ch_rd_ready;
-  wire [PDC_NUM_CH*P-1:0]            ch_wr_valid;
-  wire [PDC_NUM_CH*P-1:0]            ch_wr_ready;
-  wire [PDC_NUM_CH*P-1:0]            ch_wr_done;
-  wire [PDC_NUM_CH*P-1:0]            ch_rd_done;
-  wire [PDC_NUM_CH*P-1:0]            ch_fwd_ready;
-  wire [PDC_NUM_CH-1:0]              ch_rdata_valid;
-  wire [PDC_NUM_CH*PDC_PORT_W-1:0]   ch_rdata_port;
-  wire [PDC_NUM_CH*PDC_SLOT_W-1:0]   ch_rdata_slot;
-  wire [PDC_NUM_CH*PDC_GRAN_W-1:0]   ch_rdata_data;
-  wire [PDC_NUM_CH-1:0]              ch_fwd_valid;
-  wire [PDC_NUM_CH*PDC_PORT_W-1:0]   ch_fwd_port;
-  wire [PDC_NUM_CH*PDC_SLOT_W-1:0]   ch_fwd_slot;
-  wire [PDC_NUM_CH*PDC_GRAN_W-1:0]   ch_fwd_data;
-  wire [P-1:0]                       qos_over;
+  wire [PDC_NUM_CH*PDC_NUM_PORTS-1:0] ch_rd_valid;
+  wire [PDC_NUM_CH*PDC_NUM_PORTS-1:0] ch_rd_ready;
+  wire [PDC_NUM_CH*PDC_NUM_PORTS-1:0] ch_wr_valid;
+  wire [PDC_NUM_CH*PDC_NUM_PORTS-1:0] ch_wr_ready;
+  wire [PDC_NUM_CH*PDC_NUM_PORTS-1:0] ch_wr_done;
+  wire [PDC_NUM_CH*PDC_NUM_PORTS-1:0] ch_rd_done;
+  wire [PDC_NUM_CH*PDC_NUM_PORTS-1:0] ch_fwd_ready;
+  wire [PDC_NUM_CH-1:0]               ch_rdata_valid;
+  wire [PDC_NUM_CH*PDC_PORT_W-1:0]    ch_rdata_port;
+  wire [PDC_NUM_CH*PDC_SLOT_W-1:0]    ch_rdata_slot;
+  wire [PDC_NUM_CH*PDC_GRAN_W-1:0]    ch_rdata_data;
+  wire [PDC_NUM_CH-1:0]               ch_fwd_valid;
+  wire [PDC_NUM_CH*PDC_PORT_W-1:0]    ch_fwd_port;
+  wire [PDC_NUM_CH*PDC_SLOT_W-1:0]    ch_fwd_slot;
+  wire [PDC_NUM_CH*PDC_GRAN_W-1:0]    ch_fwd_data;
+  wire [PDC_NUM_PORTS-1:0]            qos_over;
 
   genvar gp;
   generate
-    for (gp = 0; gp < P; gp = gp + 1) begin : g_port
-      wire [PDC_AXI_ADDR_W-1:0]          rdp_map_addr;
-      wire [PDC_AXI_ADDR_W-1:0]          rdp_chk_addr;
-      wire                               rd_map_ch;
-      wire [PDC_BANK_W-1:0]              rd_map_bank;
-      wire [PDC_ROW_W-1:0]               rd_map_row;
-      wire [PDC_COL_W-1:0]               rd_map_col;
-      wire                               rd_map_decerr;
-      wire [PDC_AXI_ADDR_W-1:0]          wrp_map_addr;
-      wire [PDC_AXI_ADDR_W-1:0]          wrp_chk_addr;
-      wire                               wr_map_ch;
-      wire [PDC_BANK_W-1:0]              wr_map_bank;
-      wire [PDC_ROW_W-1:0]               wr_map_row;
-      wire [PDC_COL_W-1:0]               wr_map_col;
-      wire                               wr_map_decerr;
-      wire                               rdp_alloc_valid;
-      wire [PDC_AXI_ID_W-1:0]            rdp_alloc_id;
-      wire [PDC_AXI_LEN_W-1:0]           rdp_alloc_len;
-      wire [2:0]                         rdp_alloc_size;
-      wire [4:0]                         rdp_alloc_wmask;
-      wire [1:0]                         rdp_alloc_resp;
-      wire [4:0]                         rrt_alloc_idx;
-      wire                               rdp_resv_valid;
-      wire                               rdp_resv_ch;
-      wire [PDC_SLOT_W-1:0]              rdp_resv_slot;
-      wire [4:0]                         rdp_resv_burst;
-      wire [4:0]                         rdp_resv_off;
-      wire [5:0]                         rdp_resv_beats;
-      wire                               rdp_resv_last;
-      wire [PDC_NUM_CH-1:0]              rrt_slot_vld;
-      wire [PDC_NUM_CH*PDC_SLOT_W-1:0]   rrt_slot_idx;
-      wire                               rrt_retire;
-      wire [PDC_NUM_CH-1:0]              port_fwd_ready;
+    for (gp = 0; gp < PDC_NUM_PORTS; gp = gp + 1) begin : g_port
+      wire [PDC_AXI_ADDR_W-1:0]        rdp_map_addr;
+      wire [PDC_AXI_ADDR_W-1:0]        rdp_chk_addr;
+      wire                             rd_map_ch;
+      wire [PDC_BANK_W-1:0]            rd_map_bank;
+      wire [PDC_ROW_W-1:0]             rd_map_row;
+      wire [PDC_COL_W-1:0]             rd_map_col;
+      wire                             rd_map_decerr;
+      wire [PDC_AXI_ADDR_W-1:0]        wrp_map_addr;
+      wire [PDC_AXI_ADDR_W-1:0]        wrp_chk_addr;
+      wire                             wr_map_ch;
+      wire [PDC_BANK_W-1:0]            wr_map_bank;
+      wire [PDC_ROW_W-1:0]             wr_map_row;
+      wire [PDC_COL_W-1:0]             wr_map_col;
+      wire                             wr_map_decerr;
+      wire                             rdp_alloc_valid;
+      wire [PDC_AXI_ID_W-1:0]          rdp_alloc_id;
+      wire [PDC_AXI_LEN_W-1:0]         rdp_alloc_len;
+      wire [2:0]                       rdp_alloc_size;
+      wire [4:0]                       rdp_alloc_wmask;
+      wire [`PDC_NUM_CH-1:0]           rdp_alloc_resp;
+      wire [4:0]                       rrt_alloc_idx;
+      wire                             rdp_resv_valid;
+      wire                             rdp_resv_ch;
+      wire [PDC_SLOT_W-1:0]            rdp_resv_slot;
+      wire [4:0]                       rdp_resv_burst;
+      wire [4:0]                       rdp_resv_off;
+      wire [5:0]                       rdp_resv_beats;
+      wire                             rdp_resv_last;
+      wire [PDC_NUM_CH-1:0]            rrt_slot_vld;
+      wire [PDC_NUM_CH*PDC_SLOT_W-1:0] rrt_slot_idx;
+      wire                             rrt_retire;
+      wire [PDC_NUM_CH-1:0]            port_fwd_ready;
 
       pdc_addr_map u_rd_map (
           .cfg           (cfg),
@@ -612,7 +618,7 @@ module pdc_top (
           .prt_wr_strb   (prt_wr_strb[gp*PDC_MASK_W +: PDC_MASK_W]),
           .prt_wr_urg    (prt_wr_urg[gp*PDC_URG_W +: PDC_URG_W]),
           .prt_wr_ready  (prt_wr_ready[gp]),
-          .adm_wr_done   ({ch_wr_done[P+gp], ch_wr_done[gp]})
+          .adm_wr_done   ({ch_wr_done[PDC_NUM_PORTS+gp], ch_wr_done[gp]})
       );
 
       pdc_rd_return #(
@@ -655,14 +661,14 @@ module pdc_top (
       );
 
       // requests go to the channel named by ch, ready comes back from it
-      assign ch_rd_valid[gp]    = prt_rd_valid[gp] && !prt_rd_ch[gp];
-      assign ch_rd_valid[P+gp]  = prt_rd_valid[gp] && prt_rd_ch[gp];
-      assign ch_wr_valid[gp]    = prt_wr_valid[gp] && !prt_wr_ch[gp];
-      assign ch_wr_valid[P+gp]  = prt_wr_valid[gp] && prt_wr_ch[gp];
-      assign prt_rd_ready[gp]   = prt_rd_ch[gp] ? ch_rd_ready[P+gp] : ch_rd_ready[gp];
-      assign prt_wr_ready[gp]   = prt_wr_ch[gp] ? ch_wr_ready[P+gp] : ch_wr_ready[gp];
-      assign ch_fwd_ready[gp]   = port_fwd_ready[0];
-      assign ch_fwd_ready[P+gp] = port_fwd_ready[1];
+      assign ch_rd_valid[gp]                = prt_rd_valid[gp] && !prt_rd_ch[gp];
+      assign ch_rd_valid[PDC_NUM_PORTS+gp]  = prt_rd_valid[gp] && prt_rd_ch[gp];
+      assign ch_wr_valid[gp]                = prt_wr_valid[gp] && !prt_wr_ch[gp];
+      assign ch_wr_valid[PDC_NUM_PORTS+gp]  = prt_wr_valid[gp] && prt_wr_ch[gp];
+      assign prt_rd_ready[gp] = prt_rd_ch[gp] ? ch_rd_ready[PDC_NUM_PORTS+gp] : ch_rd_ready[gp];
+      assign prt_wr_ready[gp] = prt_wr_ch[gp] ? ch_wr_ready[PDC_NUM_PORTS+gp] : ch_wr_ready[gp];
+      assign ch_fwd_ready[gp]               = port_fwd_ready[0];
+      assign ch_fwd_ready[PDC_NUM_PORTS+gp] = port_fwd_ready[1];
     end
   endgenerate
 
@@ -683,30 +689,30 @@ module pdc_top (
           .rst_n               (ctrl_rst_n),
           .cfg                 (cfg),
           .tim                 (tim),
-          .ch_rd_valid         (ch_rd_valid[gc*P+:P]),
-          .ch_rd_ready         (ch_rd_ready[gc*P+:P]),
+          .ch_rd_valid         (ch_rd_valid[gc*PDC_NUM_PORTS+:PDC_NUM_PORTS]),
+          .ch_rd_ready         (ch_rd_ready[gc*PDC_NUM_PORTS+:PDC_NUM_PORTS]),
           .ch_rd_bank          (prt_rd_bank),
           .ch_rd_row           (prt_rd_row),
           .ch_rd_col           (prt_rd_col),
           .ch_rd_slot          (prt_rd_slot),
           .ch_rd_urg           (prt_rd_urg),
           .ch_rd_disp          (prt_rd_disp),
-          .ch_wr_valid         (ch_wr_valid[gc*P+:P]),
-          .ch_wr_ready         (ch_wr_ready[gc*P+:P]),
+          .ch_wr_valid         (ch_wr_valid[gc*PDC_NUM_PORTS+:PDC_NUM_PORTS]),
+          .ch_wr_ready         (ch_wr_ready[gc*PDC_NUM_PORTS+:PDC_NUM_PORTS]),
           .ch_wr_bank          (prt_wr_bank),
           .ch_wr_row           (prt_wr_row),
           .ch_wr_col           (prt_wr_col),
           .ch_wr_data          (prt_wr_data),
           .ch_wr_strb          (prt_wr_strb),
           .ch_wr_urg           (prt_wr_urg),
-          .ch_wr_done          (ch_wr_done[gc*P+:P]),
-          .ch_rd_done          (ch_rd_done[gc*P+:P]),
+          .ch_wr_done          (ch_wr_done[gc*PDC_NUM_PORTS+:PDC_NUM_PORTS]),
+          .ch_rd_done          (ch_rd_done[gc*PDC_NUM_PORTS+:PDC_NUM_PORTS]),
           .ch_rdata_valid      (ch_rdata_valid[gc]),
           .ch_rdata_port       (ch_rdata_port[gc*2+:2]),
           .ch_rdata_slot       (ch_rdata_slot[gc*5+:5]),
           .ch_rdata_data       (ch_rdata_data[gc*256+:256]),
           .ch_fwd_valid        (ch_fwd_valid[gc]),
-          .ch_fwd_ready        (ch_fwd_ready[gc*P+:P]),
+          .ch_fwd_ready        (ch_fwd_ready[gc*PDC_NUM_PORTS+:PDC_NUM_PORTS]),
           .ch_fwd_port         (ch_fwd_port[gc*2+:2]),
           .ch_fwd_slot         (ch_fwd_slot[gc*5+:5]),
           .ch_fwd_data         (ch_fwd_data[gc*256+:256]),

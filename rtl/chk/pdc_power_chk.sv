@@ -1,25 +1,28 @@
+`include "pdc_widths.vh"
+
 // Command, clock stop and low-power handshake rules of pdc_power
 module pdc_power_chk (
-  input logic       clk,
-  input logic       rst_n,
-  input logic       arb_pwr_gnt,
-  input logic       pwr_cmd_valid,
-  input logic [4:0] pwr_cmd_op,
-  input logic       pwr_cmd_ready,
-  input logic       gseq_own,
-  input logic [3:0] ch_pwr_state,
-  input logic       dfi_lp_req,
-  input logic       dfi_lp_ack,
-  input logic       dfi_dram_clk_disable,
-  input logic [3:0] pwr_state,
-  input logic [1:0] pwr_dev,
-  input logic       pwr_clk_stopped
+  input logic                        clk,
+  input logic                        rst_n,
+  input logic                        dram_reset_n,
+  input logic                        arb_pwr_gnt,
+  input logic                        pwr_cmd_valid,
+  input logic [`PDC_OP_W-1:0]        pwr_cmd_op,
+  input logic                        pwr_cmd_ready,
+  input logic                        gseq_own,
+  input logic [`PDC_PWR_STATE_W-1:0] ch_pwr_state,
+  input logic                        dfi_lp_req,
+  input logic                        dfi_lp_ack,
+  input logic                        dfi_dram_clk_disable,
+  input logic [3:0]                  pwr_state,
+  input logic [1:0]                  pwr_dev,
+  input logic                        pwr_clk_stopped
 );
 
   localparam logic [4:0] OP_SRX = 5'd16;
   localparam logic [4:0] OP_PDX = 5'd18;
-  localparam logic [3:0] P_RESIDENT = 4'd5;
-  localparam logic [3:0] P_BLOCKED = 4'd13;
+  localparam logic [3:0] PWR_RESIDENT = 4'd5;
+  localparam logic [3:0] PWR_BLOCKED = 4'd13;
   localparam logic [1:0] DEV_SR = 2'd2;
 
   // commands
@@ -30,6 +33,10 @@ module pdc_power_chk (
   a_cmd_held: assert property (@(posedge clk) disable iff (!rst_n)
     pwr_cmd_valid && !pwr_cmd_ready |=> pwr_cmd_valid && $stable(pwr_cmd_op))
     else $error("power command withdrawn before it was issued");
+
+  a_no_exit_under_reset: assert property (@(posedge clk) disable iff (!rst_n)
+    pwr_cmd_valid && (pwr_cmd_op inside {OP_SRX, OP_PDX}) |-> dram_reset_n)
+    else $error("exit command to a device under the reset pin");
 
   a_cmd_clock_running: assert property (@(posedge clk) disable iff (!rst_n)
     pwr_cmd_valid |-> !dfi_dram_clk_disable)
@@ -42,7 +49,7 @@ module pdc_power_chk (
 
   // low-power handshake
   a_lp_release_after_ack: assert property (@(posedge clk) disable iff (!rst_n)
-    $fell(dfi_lp_req) && (pwr_state != P_BLOCKED) |-> $past(dfi_lp_ack))
+    $fell(dfi_lp_req) && (pwr_state != PWR_BLOCKED) |-> $past(dfi_lp_ack))
     else $error("lp request dropped before the PHY acknowledged it");
 
   a_lp_raise_after_release: assert property (@(posedge clk) disable iff (!rst_n)
@@ -51,11 +58,11 @@ module pdc_power_chk (
 
   // A PHY_TIMEOUT abort is the one place where lp_req falls without an acknowledge.
   a_blocked_sticky: assert property (@(posedge clk) disable iff (!rst_n)
-    pwr_state == P_BLOCKED |=> pwr_state == P_BLOCKED)
+    pwr_state == PWR_BLOCKED |=> pwr_state == PWR_BLOCKED)
     else $error("power manager left the blocked state without a reset");
 
   a_blocked_quiet: assert property (@(posedge clk) disable iff (!rst_n)
-    pwr_state == P_BLOCKED |-> !pwr_cmd_valid && !dfi_lp_req)
+    pwr_state == PWR_BLOCKED |-> !pwr_cmd_valid && !dfi_lp_req)
     else $error("command or lp request after a PHY timeout");
 
   // states
@@ -68,7 +75,7 @@ module pdc_power_chk (
     else $error("deep sleep entered from a state other than self-refresh");
 
   a_handover_in_sr: assert property (@(posedge clk) disable iff (!rst_n)
-    gseq_own && (pwr_state == P_RESIDENT) |-> (pwr_dev == DEV_SR) && !pwr_clk_stopped)
+    gseq_own && (pwr_state == PWR_RESIDENT) |-> (pwr_dev == DEV_SR) && !pwr_clk_stopped)
     else $error("global sequence took over a low-power state other than self-refresh");
 
 endmodule
@@ -76,6 +83,7 @@ endmodule
 bind pdc_power pdc_power_chk u_pdc_power_chk (
   .clk                 (clk),
   .rst_n               (rst_n),
+  .dram_reset_n        (dram_reset_n),
   .arb_pwr_gnt         (arb_pwr_gnt),
   .pwr_cmd_valid       (pwr_cmd_valid),
   .pwr_cmd_op          (pwr_cmd_op),
