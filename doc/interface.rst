@@ -795,6 +795,27 @@ error. ``INT_STATUS.LIST_ERR`` is set instead of ``LIST_DONE`` or ``RETRAIN_DONE
 list raises the pin and ends cleanly. ``STATUS.CH_INIT_DONE`` still reads ``2'b11`` after an
 init list that ended this way.
 
+A reset pulse in any list leaves the device uninitialized, also when the list put it in
+self-refresh first. Traffic and refresh stay off both channels from the fall of the pin until
+the END of the list that raised it again, and the refresh debt restarts at zero from that END.
+The power manager leaves a low-power state of a device under the pin without PDX or SRX, and a
+switch whose MR list pulses the pin sends no final SRX to it.
+
+Periodic maintenance
+~~~~~~~~~~~~~~~~~~~~
+
+Each channel runs ZQ calibration (``MAINT_ZQ``), MR4 reads (``MAINT_MR4``) and oscillator
+readouts (``MAINT_OSC``) on their own intervals, counted from the end of the init list. A
+readout starts the oscillator, waits ``TOSCRUN``, stops it and reads MR35 and MR36.
+
+The drift baseline of a channel is the first readout whose run starts after the end of the last
+init or retraining list. Every later periodic readout is compared with that baseline, and
+none of them moves it. A run that a list interrupts is neither the baseline nor compared. When a
+readout differs from the baseline by more than ``MAINT_OSC_CTRL.THRESH``,
+``INT_STATUS.OSC_DRIFT`` of that channel is set, and with ``RETRAIN_EN`` the retraining list is
+run. For example, with a threshold of 100 and readouts of 4096, 4156 and 4216, the third
+readout is flagged although it is only 60 away from the second.
+
 MRR timeout
 ~~~~~~~~~~~
 

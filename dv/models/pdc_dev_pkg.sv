@@ -65,6 +65,7 @@ package pdc_dev_pkg;
     pdc_config cfg;
     int sp;
     int sp_pending;
+    pdc_timing loaded;
 
     // test knobs
     bit [2:0] rate_code;
@@ -174,7 +175,12 @@ package pdc_dev_pkg;
     endfunction
 
     function pdc_timing t();
-      return tset[sp];
+      return (loaded != null) ? loaded : tset[sp];
+    endfunction
+
+    // A TIMING_LOAD puts a set in force without a handshake. The next handshake ends it.
+    function void load_timing(pdc_timing set);
+      loaded = set;
     endfunction
 
     // one refresh round in nCK at the set point and rate code in force
@@ -405,6 +411,7 @@ package pdc_dev_pkg;
       end else if (vif.dfi_init_start !== 1'b1 && in_handshake) begin
         in_handshake = 0;
         if (sp_pending <= 2) sp = sp_pending;
+        loaded = null;
         wck_stop(2 * cy);
         if (switches.size() != 0 && switches[$].end_cycle < 0) begin
           switches[$].end_cycle = cy;

@@ -127,6 +127,7 @@ package pdc_top_env_pkg;
           bit found = 0;
           run_lp_test(test_name, found);
           if (!found) run_data_test(test_name, found);
+          if (!found) run_weak_test(test_name, found);
           if (!found) pdc_report::error("env", "unknown test", test_name);
         end
       endcase
@@ -1164,6 +1165,7 @@ package pdc_top_env_pkg;
 
     // frequency change, power and maintenance tests
     `include "pdc_top_tests_lp.svh"
+    `include "pdc_top_tests_weak.svh"
 
     // data path, reset and throughput tests
     `include "pdc_top_tests_data.svh"
