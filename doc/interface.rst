@@ -567,6 +567,16 @@ reaches ``AB_THRESH``, or before self-refresh entry with the debt at ``POSTPONE`
 would pass ``POSTPONE`` sets ``INT_STATUS.REF_OVERFLOW``. An MR4 code above
 ``REF_CTRL2.ALARM_CODE`` sets ``INT_STATUS.MR4_ALARM``.
 
+A global sequence waits until the debt plus ``REF_CTRL2.SEQ_DEBT`` is at most ``POSTPONE``, so
+refresh must be able to bring the debt that low. With ``PB_EN`` set it catches up to minus
+``PULLIN``, and with ``PB_EN`` clear it stops below ``URGENT``. While ``REF_CTRL.EN`` is set, a
+write to ``REF_CTRL`` or ``REF_CTRL2`` is therefore refused when, with the other register as it
+is held, ``SEQ_DEBT`` is above ``POSTPONE + PULLIN``, or ``PB_EN`` is clear and
+``URGENT + SEQ_DEBT`` is above ``POSTPONE``. A refused write completes with OKAY, changes nothing
+and sets ``INT_STATUS.CFG_ERR``. With ``EN`` clear every value is taken, so firmware programs
+``REF_CTRL2`` before it sets ``EN``. For example, ``POSTPONE`` 96, ``URGENT`` 88 and ``SEQ_DEBT``
+16 are taken with ``PB_EN`` set and refused with it clear.
+
 Read and write batches
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -692,8 +702,9 @@ STATUS             0x008  RO    CH_INIT_DONE[1:0], CUR_SETPOINT[3:2], LIST_BUSY[
                                 CH0_POWER[11:8], CH1_POWER[15:12]
 INT_STATUS         0x00C  W1C   LIST_DONE[0], LIST_ERR[1], FREQ_DONE[2], PHY_TIMEOUT[3],
                                 REF_OVERFLOW[5:4], MR4_ALARM[7:6], OSC_DRIFT[9:8],
-                                RETRAIN_DONE[10], FREQ_ERR[11], MRR_TIMEOUT[12]
-INT_ENABLE         0x010  RW    MASK[12:0], one bit per INT_STATUS bit
+                                RETRAIN_DONE[10], FREQ_ERR[11], MRR_TIMEOUT[12],
+                                CFG_ERR[13]
+INT_ENABLE         0x010  RW    MASK[13:0], one bit per INT_STATUS bit
 MRR_DATA0, 1       0x014  RO    DATA[7:0], MA[15:8], VALID[31]: last MRR of channel 0, 1
 LIST_STATUS        0x01C  RO    PC[5:0] of the last entry run, ERR_CODE[11:8] (1 illegal
                                 type, 2 illegal opcode, 3 handshake timeout, 4 list ended
@@ -757,7 +768,8 @@ T10    TZQCAL[15:0], TOSCRUN[31:16]
 Fields that span data, such as write-to-read, include the latencies, because every spacing is
 measured between the two command clocks. The active set is loaded from bank ``FREQ_TARGET`` at a
 switch, or from ``LOAD_SEL`` by ``TIMING_LOAD``, and set point 0's bank is loaded by INIT_START
-before the list runs.
+before the list runs. A ``TIMING_LOAD`` that lands within ``TXSR`` of an SRX holds traffic,
+refresh and sequences until ``TXSR`` of the newly loaded set has passed since that SRX.
 
 Command list
 ~~~~~~~~~~~~
