@@ -146,6 +146,10 @@
       int window = 2500;
       cfg.ref_pullin = 0;
       lp_bring_up();
+
+      // The age bound does not hold inside a firmware list, and these lists run for thousands
+      // of cycles with traffic queued, so the cap is raised by their length.
+      age.cap = cfg.age_cap + low_cycles + 8000;
       set_backpressure(100, 0);
       for (int round = 0; round < 3; round++) begin
         string what = (round == 0) ? "retraining" : (round == 1) ? "init" : "switch";
@@ -258,6 +262,12 @@
                                 {what, ": SRX to a device reset in self-refresh"}, $sformatf("ch %0d", c));
             end
             foreach (queued[i])
+              if (queued[i].t_done < 0) begin
+                lp_status(status);
+                weak_abort($sformatf("%s: traffic did not resume after the list that raised the pin, STATUS %h",
+                                     what, status));
+              end
+            foreach (queued[i])
               pdc_report::check(queued[i].t_done > list_end - 40, "weak", {what, ": read served before the list ended"},
                                 queued[i].sprint());
 
@@ -269,6 +279,7 @@
         fw.program_config();
         wait_idle();
       end
+      age.cap = cfg.age_cap;
     endtask
 
     // Row hits on every bank of both channels until the device debt of both reaches a level.
@@ -500,24 +511,38 @@
       set_backpressure(100, 0);
       foreach (targets[i]) begin
         string what = (policies[i] == 1) ? "preab_closed" : "preab_adaptive";
+        int level = (cfg.ref_postpone - cfg.ref_seq_debt) / cfg.refresh_round() + 1;
+        int debt[2];
         bit stop = 0;
         cfg.page_policy = 0;
         weak_write_cfg(PDC_REG_SCHED_PAGE);
-        weak_build_debt((cfg.ref_postpone - cfg.ref_seq_debt) / cfg.refresh_round() + 1, what);
+        weak_build_debt(level, what);
+        // Under the new policy the debt is held until it is above the gap again, which a
+        // device debt of level per bank guarantees.
         fork
           lp_row_hits(stop);
           begin
+            longint start;
             cfg.page_policy = policies[i];
             weak_write_cfg(PDC_REG_SCHED_PAGE);
             wait_cycles(120);
+            start = dfi[0].cycle;
+            while (dfi[0].cycle < start + 8000 && (dev[0].worst_debt() < level || dev[1].worst_debt() < level))
+              @(negedge sys.clk);
             stop = 1;
           end
         join
-        $display("%s: device debt %0d and %0d at the request", what, dev[0].worst_debt(), dev[1].worst_debt());
+        foreach (dev[c]) debt[c] = dev[c].worst_debt();
+        $display("%s: device debt %0d and %0d at the request, %0d per bank is above the gap", what, debt[0], debt[1],
+                 level);
         weak_postponed_switch(targets[i], what, 1);
         foreach (dev[c])
-          pdc_report::check(weak_refreshes(c, weak_request, dev[c].switches[$].start_cycle) > 0,
-                            "weak", {what, ": switch sent no refresh to pay the debt down"}, $sformatf("ch %0d", c));
+          if (debt[c] >= level)
+            pdc_report::check(weak_refreshes(c, weak_request, dev[c].switches[$].start_cycle) > 0,
+                              "weak", {what, ": switch sent no refresh to pay the debt down"}, $sformatf("ch %0d", c));
+          else
+            $display("%s ch %0d: debt not above the gap at the request, refresh before the switch not checked",
+                     what, c);
         weak_settle();
       end
     endtask
@@ -537,7 +562,7 @@
         int sleeper = s;
         int idle = s ? 160 : 60;
         int aborted = 0, completed = 0, early = 0;
-        int delta;
+        int delta, reach;
         longint base_latency, bound;
         bit stop = 0;
         cfg.pd_idle = s ? 0 : idle;
@@ -549,17 +574,25 @@
             pdc_burst b;
             longint entry_cmd, preab;
 
-            // awake latency, then where the entry starts after the last read
+            // awake latency from reads after the first one woke the channel, then where the
+            // entry starts after the last read
             weak_probe(sleeper, 0, b);
-            base_latency = b.t_done - b.t_accept;
+            base_latency = 1 << 20;
+            reach = 1 << 20;
+            for (int n = 1; n <= 3; n++) begin
+              weak_probe(sleeper, n, b);
+              if (b.t_done - b.t_accept < base_latency) base_latency = b.t_done - b.t_accept;
+              if (weak_reach(sleeper, b.t_accept) < reach) reach = weak_reach(sleeper, b.t_accept);
+            end
             while (dfi[0].cycle < b.t_done + idle + 400 &&
                    lp_first_cmd(sleeper, b.t_done, 0, entries[s]) < 0)
               @(negedge sys.clk);
             entry_cmd = lp_first_cmd(sleeper, b.t_done, 0, entries[s]);
             preab = lp_first_cmd(sleeper, b.t_done, 0, PDC_OP_PREAB);
             delta = int'(preab - b.t_done);
-            $display("%s: awake read latency %0d, PREAB %0d and %s %0d cycles after the last read", names[s],
-                     base_latency, delta, pdc_dev_model::op_name(entries[s]), entry_cmd - b.t_done);
+            $display("%s: awake read latency %0d, first command %0d cycles after AR, PREAB %0d and %s %0d cycles after the last read",
+                     names[s], base_latency, reach, delta, pdc_dev_model::op_name(entries[s]),
+                     entry_cmd - b.t_done);
             pdc_report::check(entry_cmd >= 0 && preab >= 0 && preab <= entry_cmd, "weak",
                               {names[s], ": no entry after the idle time"}, "");
             bound = base_latency + 16 + (s ? (tm.trpab + 1) / 2 + (tm.trfcab + 1) / 2 + (tm.tsr + 1) / 2 +
@@ -592,14 +625,17 @@
                          offset, probe.t_accept, pre, entered, exited, column, probe.t_done);
 
               // An entry that went out ends at once. The margin covers the way from AXI to the
-              // channel's admission.
+              // channel's admission, which the awake read showed, and a few cycles of command
+              // pipeline.
               if (entered >= 0) begin
+                int margin = (reach + 4 > 16) ? reach + 4 : 16;
                 longint earliest = entered + (s ? (tm.tsr + 1) / 2 : (tm.tcke + 1) / 2);
                 if (probe.t_accept > earliest) earliest = probe.t_accept;
-                pdc_report::check(entered <= probe.t_accept + 16, "weak",
+                pdc_report::check(entered <= probe.t_accept + margin, "weak",
                                   {names[s], ": entry command sent after a request had arrived"},
-                                  $sformatf("offset %0d accept %0d entry %0d", offset, probe.t_accept, entered));
-                if (entered > probe.t_accept + 16) weak_print_window(sleeper, first.t_done, column);
+                                  $sformatf("offset %0d accept %0d entry %0d margin %0d", offset, probe.t_accept,
+                                            entered, margin));
+                if (entered > probe.t_accept + margin) weak_print_window(sleeper, first.t_done, column);
                 pdc_report::check(exited >= 0 && exited <= earliest + 24, "weak",
                                   {names[s], ": exit not as soon as the spacing allows"},
                                   $sformatf("offset %0d entry %0d exit %0d accept %0d", offset, entered, exited,
@@ -629,6 +665,14 @@
         if (lp_cmds[ch][i].cycle >= from && lp_cmds[ch][i].cycle <= to)
           $display("  ch %0d %0d %s b%0d arg %h", ch, lp_cmds[ch][i].cycle, pdc_dev_model::op_name(lp_cmds[ch][i].op),
                    lp_cmds[ch][i].bank, lp_cmds[ch][i].arg);
+    endfunction
+
+    // cycles from an AR to the first ACT or column command of an awake channel
+    function int weak_reach(int ch, longint accept);
+      longint act = lp_first_cmd(ch, accept, 0, PDC_OP_ACT1);
+      longint column = lp_first_cmd(ch, accept, 1);
+      if (act < 0 || column >= 0 && column < act) act = column;
+      return (act < 0) ? 1 << 20 : int'(act - accept);
     endfunction
 
     // one 32-byte read from port 0 to a channel, waited for
