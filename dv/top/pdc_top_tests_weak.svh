@@ -220,6 +220,11 @@
             if (round < 2) begin
               lp_wait_int(round ? PDC_INT_STATUS_LIST_DONE_LSB : PDC_INT_STATUS_RETRAIN_DONE_LSB, low_cycles + 8000,
                           {what, ": list with the pin pulse done"}, seen);
+              if (!seen) begin
+                fw.read(PDC_REG_LIST_STATUS, status);
+                weak_abort($sformatf("%s: list with the pin pulse did not end, LIST_STATUS %h, pin %b, ch 0 %s, ch 1 %s",
+                                     what, status, dfi[0].dfi_reset_n, dev[0].state.name(), dev[1].state.name()));
+              end
               list_end = dfi[0].cycle;
               foreach (dev[c]) dev[c].set_initialized();
             end else begin
