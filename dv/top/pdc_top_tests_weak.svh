@@ -801,12 +801,15 @@
     endfunction
 
     // Oscillator drift baseline
-    // The test hands the device a readout value per periodic readout. Channel 0 drifts by 40
-    // a readout against THRESH 100, so it passes the threshold only against the baseline.
-    // Channel 1 swings by 180 between readouts while staying within 90 of its baseline.
-    // A training restarts both sequences with a new baseline.
+    // The test hands the device a value per oscillator run, set when the run starts. Channel 0
+    // drifts by 40 a run against THRESH 100, so it passes the threshold only against the
+    // baseline. Channel 1 swings by 180 between runs while staying within 90 of its baseline.
+    // A training restarts both sequences far from the old values, so a run that started
+    // before the list ended reads a value that is flagged if it is used as the baseline or
+    // compared with it.
     int weak_osc_index[2];
     int weak_osc_epoch[2];
+    int weak_osc_first[2];
 
     function logic [15:0] weak_osc_value(int ch, int n);
       int base = ch ? 'h0900 : 'h0800;
@@ -814,20 +817,19 @@
         if (ch == 0) return 16'(base + 40 * n);
         return 16'(base + ((n == 0) ? 0 : (n % 2) ? 90 : -90));
       end
-      // A run that the list cut may come back first and counts for nothing, so the first two
-      // readouts after a training both read the new baseline.
-      base += ch ? -200 : 300;
-      if (n < 2) return 16'(base);
-      if (ch == 0) return 16'(base + 30 * ((n > 4) ? 3 : n - 1));
-      return 16'(base + ((n % 2) ? 90 : -90));
+      base += weak_osc_epoch[ch] * (ch ? -600 : 1000);
+      if (ch == 0) return 16'(base + 30 * ((n > 3) ? 3 : n));
+      return 16'(base + ((n == 0) ? 0 : (n % 2) ? 90 : -90));
     endfunction
 
+    // weak_osc_index counts the readouts completed since the last training
     task weak_osc_feed(ref bit stop);
-      int readouts[2], trainings[2];
+      int readouts[2], trainings[2], starts[2];
       foreach (dev[c]) begin
         readouts[c] = (dev[c].mrr_count[PDC_MR_OSC_MSB] < dev[c].mrr_count[PDC_MR_OSC_LSB]) ?
                       dev[c].mrr_count[PDC_MR_OSC_MSB] : dev[c].mrr_count[PDC_MR_OSC_LSB];
         trainings[c] = phy[c].ctrlupd_count;
+        starts[c] = dev[c].osc_start_count;
       end
       while (!stop) begin
         @(negedge sys.clk);
@@ -839,12 +841,18 @@
             readouts[c] = done;
             weak_osc_index[c] = 0;
             weak_osc_epoch[c]++;
-            dev[c].osc_count = weak_osc_value(c, 0);
-          end else if (done != readouts[c]) begin
-            if (trace) $display("ch %0d oscillator readout %0d was %h", c, weak_osc_index[c], dev[c].osc_count);
+            weak_osc_first[c] = dev[c].osc_start_count;
+          end
+          if (dev[c].osc_start_count != starts[c]) begin
+            starts[c] = dev[c].osc_start_count;
+            dev[c].osc_count = weak_osc_value(c, starts[c] - 1 - weak_osc_first[c]);
+            if (trace) $display("ch %0d oscillator run %0d of epoch %0d at %0d reads %h", c,
+                                starts[c] - 1 - weak_osc_first[c], weak_osc_epoch[c], dfi[0].cycle,
+                                dev[c].osc_count);
+          end
+          if (done != readouts[c]) begin
             readouts[c] = done;
             weak_osc_index[c]++;
-            dev[c].osc_count = weak_osc_value(c, weak_osc_index[c]);
           end
         end
       end
@@ -861,6 +869,7 @@
       foreach (dev[c]) begin
         weak_osc_index[c] = 0;
         weak_osc_epoch[c] = 0;
+        weak_osc_first[c] = dev[c].osc_start_count;
         dev[c].osc_step = 0;
         dev[c].osc_count = weak_osc_value(c, 0);
       end
@@ -913,6 +922,30 @@
                             "drift measured from a baseline before the retraining",
                             $sformatf("INT_STATUS %h", status));
           fw.clear_interrupts(status);
+
+          // a retraining requested as a run of channel 0 starts, so the list can cut that run
+          begin
+            int started = dev[0].osc_start_count;
+            int read = dev[0].mrr_count[PDC_MR_OSC_MSB];
+            bit cut;
+            while (dev[0].osc_start_count == started) @(negedge sys.clk);
+            fw.write(PDC_REG_CTRL, 32'(1 << PDC_CTRL_RETRAIN_REQ_LSB));
+            while (phy[0].ctrlupd_count == trainings) @(negedge sys.clk);
+            cut = dev[0].mrr_count[PDC_MR_OSC_MSB] == read;
+            lp_wait_int(PDC_INT_STATUS_RETRAIN_DONE_LSB, 4000, "requested retraining", seen);
+            fw.clear_interrupts(status);
+            trainings = phy[0].ctrlupd_count;
+            while (weak_osc_index[0] < 6 || weak_osc_index[1] < 6) wait_cycles(100);
+            lp_int_status(status);
+            $display("retraining during a run (%s): INT_STATUS %h after %0d and %0d readouts, %0d more trainings",
+                     cut ? "run cut by the list" : "run ended before the list", status, weak_osc_index[0],
+                     weak_osc_index[1], phy[0].ctrlupd_count - trainings);
+            pdc_report::check(status[PDC_INT_STATUS_OSC_DRIFT_MSB:PDC_INT_STATUS_OSC_DRIFT_LSB] == 0 &&
+                              phy[0].ctrlupd_count == trainings, "weak",
+                              "drift measured from a run that started before the retraining ended",
+                              $sformatf("INT_STATUS %h", status));
+            fw.clear_interrupts(status);
+          end
           stop = 1;
           stop_feed = 1;
         end
