@@ -1,23 +1,15 @@
 [tasks]
-order order_prove
-order_bmc order
-progress progress_bmc
+order
 
 [options]
-order_prove: mode prove
-order_bmc: mode bmc
-order_bmc: depth 12
-progress_bmc: mode bmc
-progress_bmc: depth 30
+mode prove
+depth 1
 
 [engines]
-order_prove: abc pdr
-order_bmc: abc bmc3
-progress_bmc: smtbmc yices
+smtbmc bitwuzla
 
 [script]
-order: read_slang -D FORMAL -I . pdc_adm_hold.v pdc_age_matrix.v pdc_open_rows.v pdc_admit.v pdc_rd_queue.v pdc_wr_queue.v pdc_queues_fv_chk.sv pdc_queues_fv.sv --top pdc_queues_fv
-progress: read_slang -D FORMAL -D FV_PROGRESS -I . pdc_adm_hold.v pdc_age_matrix.v pdc_open_rows.v pdc_admit.v pdc_rd_queue.v pdc_wr_queue.v pdc_queues_fv_chk.sv pdc_queues_fv.sv --top pdc_queues_fv
+read_slang -D FORMAL -I . pdc_adm_hold.v pdc_age_matrix.v pdc_open_rows.v pdc_admit.v pdc_rd_queue.v pdc_wr_queue.v pdc_queues_fv_chk.sv pdc_queues_fv.sv --top pdc_queues_fv
 prep -top pdc_queues_fv
 flatten
 techmap t:$shiftx

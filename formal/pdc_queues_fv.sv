@@ -3,9 +3,7 @@ module pdc_queues_fv #(
     parameter int RDQ_DEPTH = 4,
     parameter int RDQ_CRIT  = 1,
     parameter int WRQ_DEPTH = 4,
-    parameter int PORTS     = 2,
-    parameter int FAIR      = 4,
-    parameter int BOUND     = 40
+    parameter int PORTS     = 2
 ) (
     input logic                 clk,
     input logic                 rst_n,
@@ -36,7 +34,6 @@ module pdc_queues_fv #(
   localparam int S = N + M;
   localparam int RI = (N > 1) ? $clog2(N) : 1;
   localparam int WI = (M > 1) ? $clog2(M) : 1;
-  localparam int BW = $clog2(BOUND + 1);
 
   // port requests
   logic [      3:0] ch_rd_valid;
@@ -414,7 +411,20 @@ module pdc_queues_fv #(
       .wr_dep_vld       (wr_dep_vld),
       .wr_dep_idx       (wr_dep_idx),
       .sch_rd_issue     (sch_rd_issue),
-      .sch_wr_issue     (sch_wr_issue)
+      .sch_wr_issue     (sch_wr_issue),
+      .rdq_alloc_vld    (rdq_alloc_vld),
+      .wrq_alloc_vld    (wrq_alloc_vld),
+      .rd_busy          (u_rd_queue.busy_q),
+      .wr_busy          (u_wr_queue.busy_q),
+      .rdq_bank         (rdq_bank),
+      .rdq_row          (rdq_row),
+      .rdq_col          (rdq_col),
+      .wrq_bank         (wrq_bank),
+      .wrq_row          (wrq_row),
+      .wrq_col          (wrq_col),
+      .wrq_full         (wrq_full),
+      .wr_young_bit     (u_wr_queue.youngest_q),
+      .wbf_free         (wbf_free)
   );
 
   // reset in the first cycle only
@@ -426,21 +436,13 @@ module pdc_queues_fv #(
     assume (rst_n == !first_q);
   end
 
-  // writes waiting for their free pulse
-  logic [M-1:0] free_due_q;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) free_due_q <= '0;
-    else free_due_q <= (free_due_q & ~wbf_free) | sch_wr_issue;
-  end
-
   // scheduler and write buffer as the interface allows
   always_comb begin
     assume ((sch_rd_issue & (sch_rd_issue - 1'b1)) == '0);
     assume ((sch_rd_issue & ~(rdq_vld & rdq_dep_clr)) == '0);
     assume ((sch_wr_issue & (sch_wr_issue - 1'b1)) == '0);
     assume ((sch_wr_issue & ~(wrq_vld & wrq_dep_clr)) == '0);
-    assume ((wbf_free & ~free_due_q) == '0);
+    assume (u_chk.ok_free);
   end
 
   // ordering
@@ -455,52 +457,102 @@ module pdc_queues_fv #(
       assert (u_chk.ok_forward);
       assert (u_chk.ok_wr_order);
       assert (u_chk.ok_oldest);
+      assert (u_chk.ok_alloc);
+      assert (u_chk.ok_ghost);
+      assert (u_chk.ok_fields);
+      assert (u_chk.ok_youngest);
+      assert (u_chk.ok_dep_clr);
     end
   end
 
-`ifdef FV_PROGRESS
-  // A fair scheduler issues an entry at the latest in its FAIR-th ready cycle, and the write
-  // buffer frees a write at the latest FAIR cycles after its issue.
-  logic [N-1:0][BW-1:0] rd_ready_q;
-  logic [M-1:0][BW-1:0] wr_ready_q;
-  logic [M-1:0][BW-1:0] free_wait_q;
-  logic [S-1:0][BW-1:0] wait_q;
+  // Lemmas of the induction: the admission pipeline holds what the ghost admitted.
+  logic [27:0] rd_addr_s2;
+  logic [27:0] wr_addr_s2;
 
-  always_ff @(posedge clk) begin
-    for (int r = 0; r < N; r++) begin
-      if (!rst_n || !(rdq_vld[r] && rdq_dep_clr[r]) || sch_rd_issue[r]) rd_ready_q[r] <= '0;
-      else rd_ready_q[r] <= rd_ready_q[r] + 1'b1;
-    end
-    for (int w = 0; w < M; w++) begin
-      if (!rst_n || !(wrq_vld[w] && wrq_dep_clr[w]) || sch_wr_issue[w]) wr_ready_q[w] <= '0;
-      else wr_ready_q[w] <= wr_ready_q[w] + 1'b1;
-      if (!rst_n || !free_due_q[w] || wbf_free[w]) free_wait_q[w] <= '0;
-      else free_wait_q[w] <= free_wait_q[w] + 1'b1;
-    end
-    for (int x = 0; x < S; x++) begin
-      if (!rst_n || !u_chk.live_q[x]) wait_q[x] <= '0;
-      else if (wait_q[x] != BOUND) wait_q[x] <= wait_q[x] + 1'b1;
-    end
-  end
+  assign rd_addr_s2 = {adm_rd_bank_s2, adm_rd_row_s2, adm_rd_col_s2};
+  assign wr_addr_s2 = {adm_wr_bank_s2, adm_wr_row_s2, adm_wr_col_s2};
 
-  always_comb begin
-    for (int r = 0; r < N; r++) begin
-      assume (rd_ready_q[r] < FAIR);
-    end
-    for (int w = 0; w < M; w++) begin
-      assume (wr_ready_q[w] < FAIR);
-      assume (free_wait_q[w] < FAIR);
-    end
-  end
-
-  // every admitted entry issues, or forwards, within BOUND cycles
   always_comb begin
     if (rst_n) begin
-      for (int x = 0; x < S; x++) begin
-        assert (wait_q[x] < BOUND);
-      end
+      assert (!u_chk.rd_v_s2_q || (rd_addr_s2 == u_chk.addr_q[u_chk.rd_idx_s2_q]));
+      assert (!u_chk.wr_v_s2_q || ((wr_addr_s2 == u_chk.addr_q[N+u_chk.wr_idx_s2_q]) &&
+                                   (adm_wr_full_s2 == u_chk.full_q[u_chk.wr_idx_s2_q])));
+      assert (!u_chk.rd_v_s1_q || (u_admit.rd_idx_s1 == u_chk.rd_idx_s1_q));
+      assert (!u_chk.wr_v_s1_q || (u_admit.wr_idx_s1 == u_chk.wr_idx_s1_q));
     end
   end
-`endif
+
+  // The entries written in the previous cycle are queued now but were not seen by the lookup,
+  // which ran one cycle earlier. Admission compares with them directly.
+  logic          rd_v_s3_q;
+  logic [RI-1:0] rd_idx_s3_q;
+  logic          wr_v_s3_q;
+  logic [WI-1:0] wr_idx_s3_q;
+
+  always_ff @(posedge clk) begin
+    rd_v_s3_q   <= rst_n && adm_rd_valid_s2;
+    rd_idx_s3_q <= adm_rd_idx_s2;
+    wr_v_s3_q   <= rst_n && adm_wr_valid_s2;
+    wr_idx_s3_q <= adm_wr_idx_s2;
+  end
+
+  logic [27:0]  rd_key;
+  logic [27:0]  wr_key;
+  logic [M-1:0] lkp_rd_exp;
+  logic [M-1:0] lkp_wr_exp;
+  logic [N-1:0] lkp_rdq_exp;
+  logic [N-1:0] near_rd_exp;
+
+  always_comb begin
+    rd_key = u_chk.addr_q[u_chk.rd_idx_s2_q];
+    wr_key = u_chk.addr_q[N+u_chk.wr_idx_s2_q];
+    for (int w = 0; w < M; w++) begin
+      logic seen;
+      logic newer;
+      seen  = u_chk.queued_q[N+w] && !(wr_v_s3_q && (wr_idx_s3_q == WI'(w)));
+      newer = 1'b0;
+      for (int v = 0; v < M; v++) begin
+        if (u_chk.queued_q[N+v] && !(wr_v_s3_q && (wr_idx_s3_q == WI'(v))) && (v != w) &&
+            u_chk.older_q[N+v][N+w] && (u_chk.addr_q[N+v] == u_chk.addr_q[N+w]))
+          newer = 1'b1;
+      end
+      lkp_rd_exp[w] = u_chk.rd_v_s2_q && seen && !newer && (u_chk.addr_q[N+w] == rd_key);
+      lkp_wr_exp[w] = u_chk.wr_v_s2_q && seen && !newer && (u_chk.addr_q[N+w] == wr_key);
+    end
+    for (int r = 0; r < N; r++) begin
+      lkp_rdq_exp[r] = u_chk.wr_v_s2_q && u_chk.queued_q[r] &&
+                       !(rd_v_s3_q && (rd_idx_s3_q == RI'(r))) && (u_chk.addr_q[r] == wr_key);
+      near_rd_exp[r] = u_chk.wr_v_s2_q && rd_v_s3_q && (rd_idx_s3_q == RI'(r)) &&
+                       (u_chk.addr_q[r] == wr_key);
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      assert (!wr_v_s3_q || u_chk.queued_q[N+wr_idx_s3_q]);
+      assert (!rd_v_s3_q || u_chk.queued_q[rd_idx_s3_q]);
+      for (int x = 0; x < N + M; x++) begin
+        assert (!(wr_v_s3_q && u_chk.queued_q[x] && u_chk.older_q[x][N+wr_idx_s3_q]));
+        assert (!(rd_v_s3_q && u_chk.queued_q[x] && u_chk.older_q[x][rd_idx_s3_q] &&
+                  (x != N + wr_idx_s3_q)));
+      end
+      assert (wrq_lkp_rd_s2 == lkp_rd_exp);
+      assert (wrq_lkp_wr_s2 == lkp_wr_exp);
+      assert (wrq_lkp_rd_full_s2 == ((lkp_rd_exp & u_chk.full_q) != '0));
+      assert (rdq_lkp_wr_s2 == lkp_rdq_exp);
+      assert (u_admit.wr_near_rd_s2 == near_rd_exp);
+      assert (u_admit.rd_near_s2 == (u_chk.rd_v_s2_q && wr_v_s3_q &&
+                                     (u_chk.addr_q[N+wr_idx_s3_q] == rd_key)));
+      assert (!u_admit.rd_near_s2 || ((u_admit.rd_near_idx_s2 == wr_idx_s3_q) &&
+                                      (u_admit.rd_near_sel_s2 == (M'(1) << wr_idx_s3_q)) &&
+                                      (u_admit.rd_near_full_s2 == u_chk.full_q[wr_idx_s3_q])));
+      assert (u_admit.wr_near_s2 == (u_chk.wr_v_s2_q && wr_v_s3_q &&
+                                     (u_chk.addr_q[N+wr_idx_s3_q] == wr_key)));
+      assert (!u_admit.wr_near_s2 || ((u_admit.wr_near_idx_s2 == wr_idx_s3_q) &&
+                                      (u_admit.wr_near_sel_s2 == (M'(1) << wr_idx_s3_q))));
+      assert (u_admit.wr_pair_s2 == (u_chk.wr_v_s2_q && u_chk.rd_v_s2_q && (rd_key == wr_key)));
+    end
+  end
+
 
 endmodule

@@ -38,7 +38,20 @@ module pdc_queues_fv_chk #(
     input logic [   M-1:0] wr_dep_vld,
     input logic [M*WI-1:0] wr_dep_idx,
     input logic [   N-1:0] sch_rd_issue,
-    input logic [   M-1:0] sch_wr_issue
+    input logic [   M-1:0] sch_wr_issue,
+    input logic            rdq_alloc_vld,
+    input logic            wrq_alloc_vld,
+    input logic [   N-1:0] rd_busy,
+    input logic [   M-1:0] wr_busy,
+    input logic [ N*4-1:0] rdq_bank,
+    input logic [N*18-1:0] rdq_row,
+    input logic [ N*6-1:0] rdq_col,
+    input logic [ M*4-1:0] wrq_bank,
+    input logic [M*18-1:0] wrq_row,
+    input logic [ M*6-1:0] wrq_col,
+    input logic [   M-1:0] wrq_full,
+    input logic [   M-1:0] wr_young_bit,
+    input logic [   M-1:0] wbf_free
 );
 
   // Slots 0..N-1 are read entries and N..N+M-1 write entries, each from its _s1 admission
@@ -131,6 +144,14 @@ module pdc_queues_fv_chk #(
     end
   end
 
+  // issued writes waiting for their free pulse
+  logic [M-1:0] free_due_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) free_due_q <= '0;
+    else free_due_q <= (free_due_q & ~wbf_free) | sch_wr_issue;
+  end
+
   // order relations
   logic [S-1:0][M-1:0] wr_before;
   logic [S-1:0][M-1:0] wr_youngest;
@@ -174,6 +195,13 @@ module pdc_queues_fv_chk #(
   logic ok_forward;
   logic ok_wr_order;
   logic ok_oldest;
+  logic ok_free;
+  logic ok_alloc;
+  logic ok_ghost;
+  logic ok_fields;
+  logic ok_youngest;
+  logic ok_dep_clr;
+  logic [M-1:0] wr_newer;
 
   always_comb begin
     ok_pipe = (adm_rd_valid_s1 == rd_v_s1_q) && (adm_wr_valid_s1 == wr_v_s1_q) &&
@@ -226,6 +254,80 @@ module pdc_queues_fv_chk #(
     for (int x = 0; x < S; x++) begin
       if (queued_q[x] && !has_older[x] && !dep_clr[x]) ok_oldest = 1'b0;
     end
+
+    // the write buffer frees only issued writes
+    ok_free = (wbf_free & ~free_due_q) == '0;
+  end
+
+  // Invariants below tie the queue state to the ghost entries. They make the ordering proof
+  // inductive, and in simulation they catch a corrupted entry before it reorders anything.
+  always_comb begin
+    // an index is busy from its take until it leaves, and the offered index is free
+    ok_alloc = !(rd_v_s1_q && live_q[rd_slot(rd_idx_s1_q)]) &&
+               !(wr_v_s1_q && live_q[wr_slot(wr_idx_s1_q)]) &&
+               !(wr_v_s1_q && free_due_q[wr_idx_s1_q]) &&
+               !(rdq_alloc_vld && rd_busy[rdq_alloc_idx]) &&
+               !(wrq_alloc_vld && wr_busy[wrq_alloc_idx]) &&
+               ((live_q[S-1:N] & free_due_q) == '0);
+    for (int r = 0; r < N; r++) begin
+      if (rd_busy[r] != (live_q[r] || (rd_v_s1_q && (int'(rd_idx_s1_q) == r)))) ok_alloc = 1'b0;
+    end
+    for (int w = 0; w < M; w++) begin
+      if (wr_busy[w] != (live_q[N+w] || free_due_q[w] || (wr_v_s1_q && (int'(wr_idx_s1_q) == w))))
+        ok_alloc = 1'b0;
+    end
+
+    // queued entries are live, the one in _s2 is live and not queued yet, and live entries
+    // are in a strict order
+    ok_ghost = ((queued_q & ~live_q) == '0);
+    for (int r = 0; r < N; r++) begin
+      if ((live_q[r] && !queued_q[r]) != (rd_v_s2_q && (int'(rd_idx_s2_q) == r))) ok_ghost = 1'b0;
+    end
+    for (int w = 0; w < M; w++) begin
+      if ((live_q[N+w] && !queued_q[N+w]) != (wr_v_s2_q && (int'(wr_idx_s2_q) == w)))
+        ok_ghost = 1'b0;
+    end
+    if (rd_v_s2_q && wr_v_s2_q && !older_q[wr_slot(wr_idx_s2_q)][rd_slot(rd_idx_s2_q)])
+      ok_ghost = 1'b0;
+    for (int x = 0; x < S; x++) begin
+      if (live_q[x] && !queued_q[x] && ((queued_q & ~older_q[x]) != '0)) ok_ghost = 1'b0;
+      if (live_q[x] && older_q[x][x]) ok_ghost = 1'b0;
+      for (int y = 0; y < S; y++) begin
+        if (live_q[x] && live_q[y] && (x != y) && (older_q[x][y] == older_q[y][x])) ok_ghost = 1'b0;
+        if (live_q[x] && live_q[y] && older_q[x][y] && ((older_q[y] & live_q & ~older_q[x]) != '0))
+          ok_ghost = 1'b0;
+      end
+    end
+
+    // queued fields match the admitted granule
+    ok_fields = 1'b1;
+    for (int r = 0; r < N; r++) begin
+      if (queued_q[r] && ({rdq_bank[r*4+:4], rdq_row[r*18+:18], rdq_col[r*6+:6]} != addr_q[r]))
+        ok_fields = 1'b0;
+    end
+    for (int w = 0; w < M; w++) begin
+      if (queued_q[N+w] &&
+          (({wrq_bank[w*4+:4], wrq_row[w*18+:18], wrq_col[w*6+:6]} != addr_q[N+w]) ||
+           (wrq_full[w] != full_q[w])))
+        ok_fields = 1'b0;
+    end
+
+    // a queued write is the youngest of its granule unless a younger one is queued
+    ok_youngest = 1'b1;
+    for (int w = 0; w < M; w++) begin
+      wr_newer[w] = 1'b0;
+      for (int v = 0; v < M; v++) begin
+        if (queued_q[N+v] && (v != w) && older_q[N+v][N+w] && (addr_q[N+v] == addr_q[N+w]))
+          wr_newer[w] = 1'b1;
+      end
+      if (queued_q[N+w] && (wr_young_bit[w] == wr_newer[w])) ok_youngest = 1'b0;
+    end
+
+    // the registered ready bit of a write follows its dependencies
+    ok_dep_clr = 1'b1;
+    for (int w = 0; w < M; w++) begin
+      if (wrq_dep_clr[w] != ((wr_dep_rd[w*N+:N] == '0) && !wr_dep_vld[w])) ok_dep_clr = 1'b0;
+    end
   end
 
 `ifndef FORMAL
@@ -264,6 +366,30 @@ module pdc_queues_fv_chk #(
   a_fv_oldest :
   assert property (@(posedge clk) disable iff (!rst_n) ok_oldest)
   else $error("the oldest queued entry has a dependency");
+
+  a_fv_free :
+  assert property (@(posedge clk) disable iff (!rst_n) ok_free)
+  else $error("write buffer frees an index that has not issued");
+
+  a_fv_alloc :
+  assert property (@(posedge clk) disable iff (!rst_n) ok_alloc)
+  else $error("queue index allocation differs from the ghost entries");
+
+  a_fv_ghost :
+  assert property (@(posedge clk) disable iff (!rst_n) ok_ghost)
+  else $error("ghost admission state is inconsistent");
+
+  a_fv_fields :
+  assert property (@(posedge clk) disable iff (!rst_n) ok_fields)
+  else $error("a queued entry holds another granule than the one admitted");
+
+  a_fv_youngest :
+  assert property (@(posedge clk) disable iff (!rst_n) ok_youngest)
+  else $error("youngest-write bit differs from the ghost order");
+
+  a_fv_dep_clr :
+  assert property (@(posedge clk) disable iff (!rst_n) ok_dep_clr)
+  else $error("registered write ready bit differs from its dependencies");
 `endif
 
 endmodule
@@ -308,6 +434,19 @@ bind pdc_channel pdc_queues_fv_chk #(
     .wr_dep_vld       (u_wr_queue.dep_wr_vld_q),
     .wr_dep_idx       (u_wr_queue.dep_wr_idx_q),
     .sch_rd_issue     (sch_rd_issue),
-    .sch_wr_issue     (sch_wr_issue)
+    .sch_wr_issue     (sch_wr_issue),
+    .rdq_alloc_vld    (rdq_alloc_vld),
+    .wrq_alloc_vld    (wrq_alloc_vld),
+    .rd_busy          (u_rd_queue.busy_q),
+    .wr_busy          (u_wr_queue.busy_q),
+    .rdq_bank         (rdq_bank),
+    .rdq_row          (rdq_row),
+    .rdq_col          (rdq_col),
+    .wrq_bank         (wrq_bank),
+    .wrq_row          (wrq_row),
+    .wrq_col          (wrq_col),
+    .wrq_full         (wrq_full),
+    .wr_young_bit     (u_wr_queue.youngest_q),
+    .wbf_free         (wbf_free)
 );
 `endif
