@@ -1,0 +1,177 @@
+// Read slots of one port against a ghost scoreboard: every reserved slot is read out exactly once
+module pdc_rd_return_fv_chk #(
+    parameter int PORT  = 0,
+    parameter int SEQ_W = 9
+) (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       rdp_alloc_valid,
+    input logic [4:0] rrt_alloc_idx,
+    input logic       rdp_resv_valid,
+    input logic       rdp_resv_ch,
+    input logic [4:0] rdp_resv_slot,
+    input logic [4:0] rdp_resv_burst,
+    input logic       rdp_resv_last,
+    input logic [1:0] ch_rdata_valid,
+    input logic [3:0] ch_rdata_port,
+    input logic [9:0] ch_rdata_slot,
+    input logic [1:0] ch_fwd_valid,
+    input logic [1:0] ch_fwd_ready,
+    input logic [3:0] ch_fwd_port,
+    input logic [9:0] ch_fwd_slot,
+    input logic       rd_issue,
+    input logic [5:0] rd_slot,
+    input logic [4:0] rd_burst,
+    input logic       rd_slot_end,
+    input logic       rd_last
+);
+
+  // Slot s is held from its reservation until the last beat of its granule is read from the
+  // RAM, and filled once its data (device or forward) has arrived. Each slot keeps its burst
+  // and its place in the burst, and each burst counts its reserved and its read granules.
+  logic [63:0]      held_q;
+  logic [63:0]      filled_q;
+  logic [63:0][4:0] slot_burst_q;
+  logic [63:0][SEQ_W-1:0] slot_seq_q;
+  logic [31:0][SEQ_W-1:0] resv_cnt_q;
+  logic [31:0][SEQ_W-1:0] read_cnt_q;
+  logic [31:0]      resv_end_q;
+  logic [1:0]       fwd_ready_q;
+
+  logic [5:0]       resv_slot;
+  logic [1:0]       dev_hit;
+  logic [1:0]       fwd_hit;
+  logic [1:0][5:0]  dev_slot;
+  logic [1:0][5:0]  fwd_slot;
+
+  always_comb begin
+    resv_slot = {rdp_resv_ch, rdp_resv_slot};
+    for (int c = 0; c < 2; c++) begin
+      dev_hit[c]  = ch_rdata_valid[c] && (int'(ch_rdata_port[c*2+:2]) == PORT);
+      fwd_hit[c]  = ch_fwd_valid[c] && (int'(ch_fwd_port[c*2+:2]) == PORT);
+      dev_slot[c] = {1'(c), ch_rdata_slot[c*5+:5]};
+      fwd_slot[c] = {1'(c), ch_fwd_slot[c*5+:5]};
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_q      <= '0;
+      filled_q    <= '0;
+      resv_cnt_q  <= '0;
+      read_cnt_q  <= '0;
+      resv_end_q  <= '0;
+      fwd_ready_q <= '0;
+    end else begin
+      fwd_ready_q <= ch_fwd_ready;
+
+      // burst start
+      if (rdp_alloc_valid) begin
+        resv_cnt_q[rrt_alloc_idx] <= '0;
+        read_cnt_q[rrt_alloc_idx] <= '0;
+        resv_end_q[rrt_alloc_idx] <= 1'b0;
+      end
+
+      // granule read out
+      if (rd_issue && rd_slot_end) begin
+        held_q[rd_slot]     <= 1'b0;
+        filled_q[rd_slot]   <= 1'b0;
+        read_cnt_q[rd_burst] <= read_cnt_q[rd_burst] + 1'b1;
+      end
+
+      // data in
+      for (int c = 0; c < 2; c++) begin
+        if (dev_hit[c]) filled_q[dev_slot[c]] <= 1'b1;
+        if (fwd_hit[c]) filled_q[fwd_slot[c]] <= 1'b1;
+      end
+
+      // reservation
+      if (rdp_resv_valid) begin
+        held_q[resv_slot]           <= 1'b1;
+        filled_q[resv_slot]         <= 1'b0;
+        slot_burst_q[resv_slot]     <= rdp_resv_burst;
+        slot_seq_q[resv_slot]       <= resv_cnt_q[rdp_resv_burst];
+        resv_cnt_q[rdp_resv_burst]  <= resv_cnt_q[rdp_resv_burst] + 1'b1;
+        if (rdp_resv_last) resv_end_q[rdp_resv_burst] <= 1'b1;
+      end
+    end
+  end
+
+  // properties
+  logic ok_resv;
+  logic ok_fill;
+  logic ok_read;
+  logic ok_finish;
+
+  always_comb begin
+    // the slot offered and reserved is free
+    ok_resv = !(rdp_resv_valid && held_q[resv_slot]);
+
+    // Data arrives once for a held slot, and a forward only after ready. This is the channel
+    // side of the contract.
+    ok_fill = 1'b1;
+    for (int c = 0; c < 2; c++) begin
+      if (dev_hit[c] && (!held_q[dev_slot[c]] || filled_q[dev_slot[c]])) ok_fill = 1'b0;
+      if (fwd_hit[c] && (!held_q[fwd_slot[c]] || filled_q[fwd_slot[c]] || !fwd_ready_q[c]))
+        ok_fill = 1'b0;
+      if (dev_hit[c] && fwd_hit[c] && (ch_rdata_slot[c*5+:5] == ch_fwd_slot[c*5+:5])) ok_fill = 1'b0;
+    end
+
+    // a beat is read from a held and filled slot of its burst, in reservation order
+    ok_read = !rd_issue ||
+              (held_q[rd_slot] && filled_q[rd_slot] && (slot_burst_q[rd_slot] == rd_burst) &&
+               (slot_seq_q[rd_slot] == read_cnt_q[rd_burst]));
+
+    // the last beat of a burst reads its last reserved granule, so no slot is left behind
+    ok_finish = !(rd_issue && rd_last) ||
+                (rd_slot_end && resv_end_q[rd_burst] &&
+                 (read_cnt_q[rd_burst] + 1'b1 == resv_cnt_q[rd_burst]));
+  end
+
+`ifndef FORMAL
+  a_fv_resv :
+  assert property (@(posedge clk) disable iff (!rst_n) ok_resv)
+  else $error("slot %0d reserved while held", resv_slot);
+
+  a_fv_fill :
+  assert property (@(posedge clk) disable iff (!rst_n) ok_fill)
+  else $error("read data for a slot that is not waiting for it");
+
+  a_fv_read :
+  assert property (@(posedge clk) disable iff (!rst_n) ok_read)
+  else $error("slot %0d read out empty, twice or out of order", rd_slot);
+
+  a_fv_finish :
+  assert property (@(posedge clk) disable iff (!rst_n) ok_finish)
+  else $error("burst %0d ended with reserved slots unread", rd_burst);
+`endif
+
+endmodule
+
+`ifndef FORMAL
+bind pdc_rd_return pdc_rd_return_fv_chk #(
+    .PORT(PORT)
+) u_rd_return_fv_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .rdp_alloc_valid(rdp_alloc_valid),
+    .rrt_alloc_idx  (rrt_alloc_idx),
+    .rdp_resv_valid (rdp_resv_valid),
+    .rdp_resv_ch    (rdp_resv_ch),
+    .rdp_resv_slot  (rdp_resv_slot),
+    .rdp_resv_burst (rdp_resv_burst),
+    .rdp_resv_last  (rdp_resv_last),
+    .ch_rdata_valid (ch_rdata_valid),
+    .ch_rdata_port  (ch_rdata_port),
+    .ch_rdata_slot  (ch_rdata_slot),
+    .ch_fwd_valid   (ch_fwd_valid),
+    .ch_fwd_ready   (ch_fwd_ready),
+    .ch_fwd_port    (ch_fwd_port),
+    .ch_fwd_slot    (ch_fwd_slot),
+    .rd_issue       (rrt_issue && !rrt_cur_err),
+    .rd_slot        (rrt_cur_head),
+    .rd_burst       (rrt_cur_idx),
+    .rd_slot_end    (rrt_slot_end),
+    .rd_last        (rrt_last_beat)
+);
+`endif
