@@ -113,22 +113,47 @@ mutants:
 model:
 	$(MAKE) -C model
 
-# Each entry is sby file:task:engine:depth. An error, a timeout or an undecided proof fails.
-FORMAL_PROOFS  := pdc_queues:order_bmc:abc-bmc3:12
-FORMAL_TIMEOUT ?= 2400
+# Each entry is sby file:task:engine:result:expect. The result is "unbounded" or the depth of a
+# bounded proof. The expectation is "pass", or "known" for a proof whose counterexample is a
+# known design fault: it must end in a counterexample (KNOWN) and does not fail the target, and
+# if it passes it is reported as XPASS. FORMAL_JOBS proofs run at a time, the longest first. An
+# error, a time-out, an undecided proof or a missing log fails the target.
+FORMAL_PROOFS  := pdc_sched:progress:abc-bmc3:40:known \
+                  pdc_queues:order:smtbmc-bitwuzla:unbounded:pass \
+                  pdc_rd_return:slots:abc-bmc3:11:pass \
+                  pdc_rd_return:reach:smtbmc-yices-cover:12:pass
+FORMAL_TIMEOUT ?= 1800
+FORMAL_JOBS    ?= 2
 
 formal:
-	@mkdir -p build/formal
-	@fail=0; for proof in $(FORMAL_PROOFS); do \
-	  IFS=: read -r file task engine depth <<< "$$proof"; \
-	  log=build/formal/$$file.$$task.log; \
-	  if (cd formal && TMPDIR=/tmp timeout $(FORMAL_TIMEOUT) \
-	        sby -f -d ../build/formal/$$file.$$task $$file.sby $$task) > $$log 2>&1 && \
-	     grep -q 'DONE (PASS' $$log; then \
-	    echo "formal: PASS $$file $$task ($$engine, depth $$depth)"; \
+	@mkdir -p build/formal && rm -f build/formal/*.status
+	@printf '%s\n' $(FORMAL_PROOFS) | xargs -P $(FORMAL_JOBS) -I '{}' bash -c ' \
+	  IFS=: read -r file task engine result expect <<< "{}"; \
+	  start=$$(date +%s); \
+	  (cd formal && TMPDIR=/tmp TERM=xterm timeout $(FORMAL_TIMEOUT) \
+	     sby -f -d ../build/formal/$$file.$$task $$file.sby $$task) \
+	     > build/formal/$$file.$$task.log 2>&1 || true; \
+	  if grep -q "DONE (PASS, rc=0)" build/formal/$$file.$$task.log; then \
+	    status=PASS; \
+	  elif grep -q "DONE (FAIL, rc=2)" build/formal/$$file.$$task.log && \
+	       grep -q "counterexample trace" build/formal/$$file.$$task.log; then \
+	    status=CEX; \
 	  else \
-	    echo "formal: FAIL $$file $$task ($$engine, depth $$depth), see $$log"; fail=1; \
+	    status=ERROR; \
 	  fi; \
+	  echo "$$status $$(( $$(date +%s) - start ))" > build/formal/$$file.$$task.status'
+	@fail=0; for proof in $(FORMAL_PROOFS); do \
+	  IFS=: read -r file task engine result expect <<< "$$proof"; \
+	  if [ "$$result" != unbounded ]; then result="depth $$result"; fi; \
+	  log=build/formal/$$file.$$task.log; \
+	  read -r status seconds < build/formal/$$file.$$task.status || status=ERROR; \
+	  case "$$expect:$$status" in \
+	    pass:PASS) verdict=PASS ;; \
+	    known:PASS) verdict=XPASS ;; \
+	    known:CEX) verdict=KNOWN ;; \
+	    *) verdict=FAIL; fail=1 ;; \
+	  esac; \
+	  echo "formal: $$verdict $$file $$task ($$engine, $$result, $$status, $${seconds:-?} s), log $$log"; \
 	done; exit $$fail
 
 # Flow outputs stay in build/syn. Override DESIGN_NAME to synthesize a single unit, and give

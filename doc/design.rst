@@ -711,6 +711,65 @@ A handshake timeout in a list or a switch leaves both channels owned by the sequ
 traffic or refresh is granted until the next controller reset. During retraining the device is
 first put in self-refresh, because refresh stops with the channels held.
 
+Formal
+------
+
+``make formal`` runs three SymbiYosys proofs and one cover run side by side. It fails on an
+error, a time-out, an undecided proof or an unexpected counterexample. Each proof wraps a few
+units with two ports, four read and four write entries and a small address set, and drives the
+rest of the channel only as the specification allows. Every property is computed once, as a
+flag in a checker of its own (the ``*_fv_chk`` modules among the bound checkers). The formal
+wrapper asserts the flag as an immediate assertion, and the same checker is bound as a
+concurrent assertion into every channel and the top in simulation, and for ordering into the
+queue testbenches too.
+
+===========  ===================================  =====================================  ===============  ============
+Proof        Units                                Property                               Engine           Result
+===========  ===================================  =====================================  ===============  ============
+Ordering     admission, read and write queues     same-granule order, forwards, the      smtbmc bitwuzla  unbounded
+                                                  oldest entry free to go
+Progress     admission, queues, scheduler (pick,  every queued entry sends its RD or WR  abc bmc3         fails at 38
+             issue, bank timing, refresh)         within ``SCHED_AGE.CAP`` cycles
+Read return  pdc_rd_return of one port, fed by    every reserved slot is read out once,  abc bmc3         depth 11
+             both channels                        in split order, and R carries it
+===========  ===================================  =====================================  ===============  ============
+
+The ordering checker keeps a ghost copy of the admission order. Each entry records its granule
+and the entries admitted before it from the lookup stage (``_s1``) until its issue, and the
+checker asks that every read waits for exactly the youngest older write of its granule, every
+write for its older reads and its youngest older write, and that forwards come only from that
+write. The address set is three bits, one each in bank, row and column, so every field of the
+compare decides a collision somewhere. On its own the property is not inductive, so the
+checker also ties the queues to the ghost: index allocation, queued fields, the youngest-write
+bits, the registered ready bits and the lookup results of the pipeline. With them the proof
+closes by induction at depth 1, in about a minute, and holds for runs of any length.
+
+The progress wrapper uses a small timing set (tRC 4 nCK, tRCD 2, tRFCpb 4, tREFIpb 16) with
+per-bank refresh, pull-in and the open-page policy, so refreshes come every eight cycles. LEAD
+is set by the rule of the specification to 27 (S = 0, R = 3, Q = 8, C = 3) and CAP to 32. The
+write buffer frees a written entry within four cycles, no sequence runs and the PHY always
+owns the traffic. The count starts when the entry is written into its queue, not when the
+request is presented, so it misses the admission wait.
+
+The progress proof runs to depth 40. The cap can first be reached at cycle 38, by an entry
+written at cycle 6, the earliest, and the proof finds a counterexample there. A promoted read
+and a promoted write to one bank and different rows close each other's row, so bank 9 is
+opened and closed three times without a column command, and both entries are still queued
+after 32 cycles. The formal target expects this counterexample until the fault is fixed (it is
+listed among the known issues), and reports the proof as passing once it is gone. Note that a
+pass to depth 40 would still be a bounded result, which follows for the whole cap only the
+entries written up to cycle 8.
+
+The read-return wrapper drives pdc_rd_return as pdc_port_rd and the channels may: up to 32
+bursts of one to four granules, slots reserved in split order, and device data or a forward
+arriving once per reserved slot on either channel, in any order. Each beat's data names its
+slot and how often that slot was reserved, and R must return those tags in the order the
+granules were read out. The cover run shows that the first R beat and a second reservation of
+a slot can come in cycle 10 after reset and the first two-beat burst can end in cycle 11. The
+proof runs to depth 11, so it covers those, but not the second read-out of a slot, and each
+further cycle costs several minutes. The unit has 32 burst trackers and 64 slots, set by
+project-wide widths, and cannot be made smaller for the proof without changing it.
+
 Synthesis and timing
 --------------------
 

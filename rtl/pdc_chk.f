@@ -20,3 +20,5 @@ rtl/chk/pdc_port_rd_chk.sv
 rtl/chk/pdc_port_wr_chk.sv
 rtl/chk/pdc_rd_return_chk.sv
 rtl/chk/pdc_queues_fv_chk.sv
+rtl/chk/pdc_rd_return_fv_chk.sv
+rtl/chk/pdc_sched_fv_chk.sv

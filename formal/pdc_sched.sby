@@ -1,0 +1,36 @@
+[tasks]
+progress
+
+[options]
+mode bmc
+depth 40
+
+[engines]
+abc bmc3
+
+[script]
+read_slang -D FORMAL -I . pdc_adm_hold.v pdc_age_matrix.v pdc_open_rows.v pdc_admit.v pdc_rd_queue.v pdc_wr_queue.v pdc_sched_pick.v pdc_sched_issue.v pdc_bank_timing.v pdc_refresh.v pdc_sched.v pdc_sched_fv_chk.sv pdc_sched_fv.sv --top pdc_sched_fv
+prep -top pdc_sched_fv
+flatten
+techmap t:$shiftx
+opt -fast
+setundef -anyseq
+
+[files]
+../rtl/include/pdc_widths.vh
+../rtl/include/pdc_params.vh
+../rtl/include/pdc_regmap.vh
+../rtl/include/pdc_dfi.vh
+../rtl/pdc_adm_hold.v
+../rtl/pdc_age_matrix.v
+../rtl/pdc_open_rows.v
+../rtl/pdc_admit.v
+../rtl/pdc_rd_queue.v
+../rtl/pdc_wr_queue.v
+../rtl/pdc_sched_pick.v
+../rtl/pdc_sched_issue.v
+../rtl/pdc_bank_timing.v
+../rtl/pdc_refresh.v
+../rtl/pdc_sched.v
+../rtl/chk/pdc_sched_fv_chk.sv
+pdc_sched_fv.sv
