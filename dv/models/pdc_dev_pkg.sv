@@ -55,6 +55,16 @@ package pdc_dev_pkg;
     bit     masked;
   } wr_slot_t;
 
+  // one command as the device saw it, for directed tests
+  typedef struct {
+    longint clock;
+    int     op;
+    int     bank;
+    int     row;
+    int     col;
+    bit     ap;
+  } dev_cmd_t;
+
   class pdc_dev_model;
     string name;
     virtual pdc_dfi_ch_if vif;
@@ -74,12 +84,22 @@ package pdc_dev_pkg;
     bit log_reads = 1;
     longint trace_from = -1;
     longint trace_to = -1;
+    bit log_cmds;
+    // The exact placement of ACT2 one cycle after its ACT1 is checked only with
+    // +dev_act2_exact, because the scheduler still sends ACT2 in the next free phase. Make it
+    // the default once the scheduler places ACT2 as specified.
+    bit act2_exact;
 
     // statistics and logs for the scoreboards
     int op_count[32];
     int row_phase[2];
     int pre_after_column;
     int col_phase[2];
+    int ap_count;
+    int run_count[2];
+    int run_columns[2];
+    int run_dir = -1;
+    dev_cmd_t cmd_log[$];
     dev_write_t wr_log[$];
     dev_read_t rd_log[$];
     int debt_max;
@@ -125,13 +145,14 @@ package pdc_dev_pkg;
     longint acc_interval;
 
     // last command clocks
-    longint act_start, act_end[16], last_pre[16], last_rd[16], last_wr[16], last_mwr[16];
+    longint act_start, act1_at[16], act_end[16], last_pre[16], last_rd[16], last_wr[16], last_mwr[16];
     longint last_refpb_bank[16];
     longint last_rd_bg[4], last_wr_bg[4];
     longint last_rd_any, last_refpb_any, last_preab, last_refab;
     longint last_mrw_end, mrw_start, last_mrr, last_mpc, last_zq_start, last_zq_latch;
     longint last_sre, last_srx, last_pde, last_pdx, last_dsx, last_cas, last_wck_stop;
-    longint faw[$];
+    longint faw_act1[$];
+    longint faw_act2[$];
     longint refpb_clock[$];
     logic [15:0] refpb_mask[$];
     bit act_pending;
@@ -148,6 +169,7 @@ package pdc_dev_pkg;
       this.name = name;
       this.vif = vif;
       this.seed = seed;
+      if ($test$plusargs("dev_act2_exact")) act2_exact = 1;
       for (int i = 0; i < 3; i++) tset[i] = pdc_timing::set_point(i);
       cfg = new();
       clear_history();
@@ -186,6 +208,7 @@ package pdc_dev_pkg;
     function void clear_history();
       act_start = NEVER;
       foreach (act_end[b]) begin
+        act1_at[b] = NEVER;
         act_end[b] = NEVER;
         last_pre[b] = NEVER;
         last_rd[b] = NEVER;
@@ -216,7 +239,8 @@ package pdc_dev_pkg;
       last_dsx = NEVER;
       last_cas = NEVER;
       last_wck_stop = NEVER;
-      faw.delete();
+      faw_act1.delete();
+      faw_act2.delete();
       refpb_clock.delete();
       refpb_mask.delete();
       act_pending = 0;
@@ -496,6 +520,8 @@ package pdc_dev_pkg;
       op_count[op[4:0]]++;
       if (is_column(op)) col_phase[now_phase]++;
       else row_phase[now_phase]++;
+      if (log_cmds) cmd_log.push_back('{k, op, bank, row, col, ap});
+      count_run(op, ap);
       if (now_cycle >= trace_from && now_cycle <= trace_to)
         $display("%s: cycle %0d phase %0d %s", name, now_cycle, now_phase, now_op);
       pdc_report::checks++;
@@ -552,8 +578,8 @@ package pdc_dev_pkg;
         PDC_OP_ACT1: begin
           if (open[bank]) fail("ACT to an open bank");
           need(k, act_end[bank], tm.trc, "TRC");
-          foreach (act_end[b]) if (b != bank) need(k, act_end[b], tm.trrd, "TRRD");
-          if (faw.size() == 4) need(k, faw[0], tm.tfaw, "TFAW");
+          foreach (act1_at[b]) if (b != bank) need(k, act1_at[b], tm.trrd, "TRRD between ACT1s");
+          if (faw_act1.size() == 4) need(k, faw_act1[0], tm.tfaw, "TFAW between ACT1s");
           need(k, last_pre[bank], tm.trppb, "TRPPB");
           need(k, last_preab, tm.trpab, "TRPAB");
           need(k, last_refpb_bank[bank], tm.trfcpb, "TRFCPB");
@@ -563,6 +589,9 @@ package pdc_dev_pkg;
           act_bank = bank;
           act_row = row;
           act_start = k;
+          act1_at[bank] = k;
+          faw_act1.push_back(k);
+          if (faw_act1.size() > 4) void'(faw_act1.pop_front());
         end
 
         PDC_OP_ACT2: begin
@@ -570,12 +599,16 @@ package pdc_dev_pkg;
           else begin
             if (bank != act_bank || row != act_row) fail("ACT2 bank or row differs from ACT1");
             if (k - act_start > tm.taad) fail("TAAD", $sformatf("ACT2 %0d nCK after ACT1", k - act_start));
+            else if (act2_exact && k - act_start != 2)
+              fail("ACT2 not one cycle after ACT1", $sformatf("%0d nCK after it", k - act_start));
+            foreach (act_end[b]) if (b != bank) need(k, act_end[b], tm.trrd, "TRRD between ACT2s");
+            if (faw_act2.size() == 4) need(k, faw_act2[0], tm.tfaw, "TFAW between ACT2s");
             act_pending = 0;
             open[bank] = 1;
             open_row[bank] = row;
             act_end[bank] = k;
-            faw.push_back(k);
-            if (faw.size() > 4) void'(faw.pop_front());
+            faw_act2.push_back(k);
+            if (faw_act2.size() > 4) void'(faw_act2.pop_front());
           end
         end
 
@@ -687,6 +720,8 @@ package pdc_dev_pkg;
           else begin
             if (row[15:0] != mrw_arg[15:0]) fail("MRW2 register or operand differs from MRW1");
             if (k - mrw_start > tm.taad) fail("TAAD", $sformatf("MRW2 %0d nCK after MRW1", k - mrw_start));
+            else if (k - mrw_start != 2)
+              fail("MRW2 not one cycle after MRW1", $sformatf("%0d nCK after it", k - mrw_start));
             mrw_pending = 0;
             mr[row[15:8]] = row[7:0];
             last_mrw_end = k;
@@ -760,6 +795,31 @@ package pdc_dev_pkg;
 
         default: ;
       endcase
+    endfunction
+
+    // Runs of reads and of writes in the column stream. A run is counted when it starts.
+    function void count_run(int op, bit ap);
+      int dir;
+      if (ap && (op == PDC_OP_RD || op == PDC_OP_WR || op == PDC_OP_MWR)) ap_count++;
+      if (op == PDC_OP_RD) dir = 0;
+      else if (op == PDC_OP_WR || op == PDC_OP_MWR) dir = 1;
+      else return;
+      if (dir != run_dir) run_count[dir]++;
+      run_columns[dir]++;
+      run_dir = dir;
+    endfunction
+
+    // restart the command counts, for a measurement window
+    function void clear_counts();
+      foreach (op_count[i]) op_count[i] = 0;
+      ap_count = 0;
+      run_count = '{0, 0};
+      run_columns = '{0, 0};
+      run_dir = -1;
+    endfunction
+
+    function real mean_run(int dir);
+      return run_count[dir] == 0 ? 0.0 : real'(run_columns[dir]) / real'(run_count[dir]);
     endfunction
 
     function void wck_column(longint k);
@@ -869,9 +929,9 @@ package pdc_dev_pkg;
     endfunction
 
     function string sprint_stats();
-      return $sformatf("%s: ACT %0d RD %0d WR %0d MWR %0d PREPB %0d PREAB %0d REFPB %0d REFAB %0d CAS %0d debt %0d..%0d",
+      return $sformatf("%s: ACT %0d RD %0d WR %0d MWR %0d PREPB %0d PREAB %0d AP %0d REFPB %0d REFAB %0d CAS %0d debt %0d..%0d",
                        name, op_count[PDC_OP_ACT1], op_count[PDC_OP_RD], op_count[PDC_OP_WR],
-                       op_count[PDC_OP_MWR], op_count[PDC_OP_PREPB], op_count[PDC_OP_PREAB],
+                       op_count[PDC_OP_MWR], op_count[PDC_OP_PREPB], op_count[PDC_OP_PREAB], ap_count,
                        op_count[PDC_OP_REFPB], op_count[PDC_OP_REFAB], op_count[PDC_OP_CAS],
                        debt_min, debt_max);
     endfunction

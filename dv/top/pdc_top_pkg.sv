@@ -828,8 +828,8 @@ package pdc_top_pkg;
       end
       begin
         bit spaced = 0;
-        foreach (d.act_end[b]) if (b != bank && k - d.act_end[b] < t.trrd) spaced = 1;
-        if (d.faw.size() == 4 && k - d.faw[0] < t.tfaw) spaced = 1;
+        foreach (d.act1_at[b]) if (b != bank && k - d.act1_at[b] < t.trrd) spaced = 1;
+        if (d.faw_act1.size() == 4 && k - d.faw_act1[0] < t.tfaw) spaced = 1;
         foreach (d.refpb_clock[i])
           if (!d.refpb_mask[i][bank] && k - d.refpb_clock[i] < t.tpbr2act) spaced = 1;
         if (spaced) act_spaced = 1;
