@@ -3,7 +3,8 @@ Design review
 
 The plan was reviewed before design work by reviewers who had only the requirements and the
 plan. They worked concrete cases through it and reported the faults they could show. A second
-review of the plan added cases R15 to R19. Each row gives the failing case, its severity, the fix
+review of the plan added cases R15 to R19, and a review of the activation cadence and the
+batch budget added R20 to R23. Each row gives the failing case, its severity, the fix
 in the design and the test or run that covers it. The last column says whether that test exists
 and passes on the current design; the known-issues list of the README carries every row that is
 not covered yet.
@@ -162,6 +163,47 @@ not covered yet.
        synchronized to pclk, not from presetn, so an interrupted access finishes whole, its
        response is dropped, and the next access waits for it.
      - regs_apb_reset, top_apb_reset (both pass)
+   * - R20
+     - ACT2 went in the next free phase. At a change of direction one ACT2 came 2 nCK after its
+       ACT1 and the next one 1 nCK after its own, so the two ACT2s were 4 nCK apart while their
+       ACT1s kept tRRD of 5. Reads streaming in phase 0 also won every phase conflict, so each
+       ACT1 slipped to phase 1 and a spacing of 5 nCK became 6.
+     - High
+     - ACT2 goes exactly one cycle after its ACT1, in the same phase, so the spacing between
+       ACT1s equals the spacing between ACT2s. An ACT1 takes the phase in which its spacing
+       expires and the column command moves to the other phase. The device model checks tRRD
+       and tFAW between ACT1s and, separately, between ACT2s.
+     - Device model in every channel and top test (passes). ch_act_cadence checks every ACT1
+       against the tRRD and tFAW limits and the exact placement of ACT2 (fails, known issue)
+   * - R21
+     - The pick counted tRRD from its own grant but could not know the phase the issue stage
+       would choose, so a released ACT1 could break tRRD or find no legal phase.
+     - High
+     - The pick assigns the phase of every grant and keeps the channel-wide spacings (tCCD_S,
+       tRRD, tFAW and the second-part slot) as counters loaded from the phases it assigned. The
+       issue stage never moves a command, and every drop is counted.
+     - Device model under random traffic (passes). The cycle account of the performance tests
+       has a category for drops, which stays empty until the drop count is wired (known issue)
+   * - R22
+     - The budget for random traffic took a change of direction as about 30 nCK. It is 36 nCK
+       (32 write to read and 4 read to write), so a round of 20 write and 40 read granules has a
+       ceiling of 77%, not 80%.
+     - Low
+     - The budget uses the 77% ceiling. The specification recommends ``WR_HI`` 28 and ``WR_LO``
+       8, because write batches shorter than about 16 granules cannot reach the target.
+     - ch_wr_watermark checks where write batches start and end. The performance tests program
+       the recommended values and print the mean batch length in each direction
+   * - R23
+     - With tRRD of 5 nCK an activation every 2.5 cycles takes 0.8 row slots per cycle for ACT1
+       and ACT2, so a PREPB per row miss does not fit and the activations slip to one every
+       3 cycles. Column commands to one bank group are tCCD_L (4 nCK) apart, so a column stream
+       that stays in one bank group reaches only half the data rate.
+     - High
+     - A column command to a row that no queued entry hits carries auto-precharge, which needs
+       no row slot. The pick alternates bank groups between consecutive column commands.
+     - ch_act_cadence prints PREPB and auto-precharge counts next to the ACT1 spacing, and the
+       performance tests print ACT, PREPB and auto-precharge counts and the tCCD share of the
+       cycle account (ch_act_cadence fails, known issue)
 
 Faults found by tests after the review
 --------------------------------------

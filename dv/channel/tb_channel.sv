@@ -212,6 +212,195 @@ module tb_channel;
 
   int power_updates;
 
+  // Row misses over all sixteen banks, one granule per row. Consecutive requests change bank
+  // group, and each bank sees a new row on every visit.
+  task automatic row_miss_traffic(int count);
+    for (int i = 0; i < count; i++) begin
+      int bank = ((i % 4) << 2) | ((i / 4) % 4);
+      void'(env.make(i % 4, 0, bank, 18'h100 + i / 16, i % 64));
+    end
+  endtask
+
+  // ACT1 clocks from the device log. In steady state every ACT1 must come at the earliest clock
+  // that tRRD and tFAW allow after the ACT1s before it, so the gaps between ACT1s alternate
+  // 2 and 3 cycles when tRRD is 5 nCK. An ACT1 with a refresh, PREAB or mode-register command
+  // near its four-activate window is left out, because that command holds the row slot or
+  // delays activations for reasons of its own. A PREPB is traffic and is never left out.
+  function automatic void check_act_cadence();
+    longint act[$];
+    longint other[$];
+    int checked = 0, late = 0, early = 0, skipped = 0, prepb = 0, autopre = 0;
+    int gap_cycles[int];
+    int phase_count[2];
+    foreach (dev.cmd_log[i]) begin
+      int op = dev.cmd_log[i].op;
+      if (op == PDC_OP_ACT1) act.push_back(dev.cmd_log[i].clock);
+      else if (op == PDC_OP_PREPB) prepb++;
+      else if (op != PDC_OP_ACT2 && !pdc_dev_model::is_column(op)) other.push_back(dev.cmd_log[i].clock);
+      if (dev.cmd_log[i].ap && (op == PDC_OP_RD || op == PDC_OP_WR || op == PDC_OP_MWR)) autopre++;
+    end
+    phase_count = '{0, 0};
+    for (int i = 32; i < act.size() - 32; i++) begin
+      longint expected = act[i-1] + tm.trrd;
+      bit disturbed = 0;
+      if (act[i-4] + tm.tfaw > expected) expected = act[i-4] + tm.tfaw;
+      foreach (other[j]) if (other[j] > act[i-4] - tm.tpbr2act && other[j] < act[i]) disturbed = 1;
+      if (disturbed) begin
+        skipped++;
+        continue;
+      end
+      checked++;
+      phase_count[act[i] & 1]++;
+      gap_cycles[int'((act[i] >> 1) - (act[i-1] >> 1))]++;
+      if (act[i] > expected) begin
+        late++;
+        if (late <= 10)
+          pdc_report::error("tb", "ACT1 later than tRRD and tFAW allow",
+                            $sformatf("cycle %0d phase %0d, expected clock %0d, seen %0d (previous ACT1 at cycle %0d phase %0d)",
+                                      act[i] >> 1, act[i] & 1, expected, act[i], act[i-1] >> 1,
+                                      act[i-1] & 1));
+      end else if (act[i] < expected) begin
+        early++;
+        pdc_report::error("tb", "ACT1 earlier than tRRD and tFAW allow",
+                          $sformatf("cycle %0d, expected clock %0d, seen %0d", act[i] >> 1, expected, act[i]));
+      end
+    end
+    $display("ACT1 %0d, checked %0d, at the limit %0d, late %0d, early %0d, left out near refresh or maintenance %0d",
+             act.size(), checked, checked - late - early, late, early, skipped);
+    $display("ACT1 in phase 0 %0d, phase 1 %0d, PREPB %0d, auto-precharge %0d", phase_count[0],
+             phase_count[1], prepb, autopre);
+    foreach (gap_cycles[g]) $display("ACT1 to ACT1 %0d cycles: %0d", g, gap_cycles[g]);
+    pdc_report::check(checked >= act.size() / 2, "tb", "too few ACT1s in steady state",
+                      $sformatf("%0d of %0d", checked, act.size()));
+    pdc_report::check(late == 0, "tb", "ACT1s later than tRRD and tFAW allow",
+                      $sformatf("%0d of %0d checked", late, checked));
+  endfunction
+
+  // Reads stream as row hits over banks 0 to 7 while writes to banks 8 to 15 arrive one every
+  // three cycles, so a write batch should start only at the high watermark.
+  ch_granule watermark_reads[$];
+  ch_granule watermark_writes[$];
+  longint watermark_reads_end;
+
+  task automatic watermark_traffic(int reads, int writes);
+    for (int i = 0; i < reads; i++)
+      watermark_reads.push_back(env.make(i % 3, 0, i % 8, 18'h300 + i % 8, $urandom_range(63)));
+    for (int i = 0; i < writes; i++)
+      watermark_writes.push_back(env.make(3, 1, 8 + i % 8, 18'h380 + i % 8, $urandom_range(63),
+                                          env.random_data(), '1, 0, 100 + 3 * i));
+  endtask
+
+  // The write count is the number of admitted writes less the write commands sent. The count
+  // seen by a column command takes the admissions up to the cycle before it.
+  function automatic void check_watermarks();
+    localparam int START_LATENCY = 20;
+    longint admits[$];
+    longint read_admits[$];
+    longint col_cycle[$];
+    bit col_write[$];
+    int count_before[$];
+    int issued_before[$];
+    longint all_bank[$];
+    int issued = 0, admitted = 0;
+    int batches = 0, checked = 0, skipped = 0, reads_empty = 0;
+    int latency_worst = 0, end_low = 99, end_high = -99;
+
+    foreach (watermark_writes[i])
+      if (watermark_writes[i].admit >= 0) admits.push_back(watermark_writes[i].admit);
+    admits.sort();
+    foreach (watermark_reads[i])
+      if (watermark_reads[i].admit >= 0) read_admits.push_back(watermark_reads[i].admit);
+    read_admits.sort();
+    foreach (dev.cmd_log[i]) begin
+      int op = dev.cmd_log[i].op;
+      if (op == PDC_OP_RD || op == PDC_OP_WR || op == PDC_OP_MWR) begin
+        col_cycle.push_back(dev.cmd_log[i].clock >> 1);
+        col_write.push_back(op != PDC_OP_RD);
+      end
+      if (op == PDC_OP_REFAB || op == PDC_OP_PREAB) all_bank.push_back(dev.cmd_log[i].clock >> 1);
+    end
+    foreach (col_cycle[i]) begin
+      while (admitted < admits.size() && admits[admitted] < col_cycle[i]) admitted++;
+      count_before.push_back(admitted - issued);
+      issued_before.push_back(issued);
+      if (col_write[i]) issued++;
+    end
+
+    for (int first = 0; first < col_cycle.size(); first++) begin
+      int last = first, after, needed;
+      longint reached = -1, run_start = 0;
+      bit quiet = 1;
+      if (!col_write[first] || (first > 0 && col_write[first-1])) continue;
+      while (last + 1 < col_cycle.size() && col_write[last+1]) last++;
+      batches++;
+      if (col_cycle[first] < 400 || col_cycle[last] > watermark_reads_end - 100) continue;
+      foreach (all_bank[j])
+        if (all_bank[j] > col_cycle[first] - 64 && all_bank[j] <= col_cycle[last]) quiet = 0;
+      if (!quiet) begin
+        skipped++;
+        continue;
+      end
+
+      // A write batch may start early when the read queue runs empty, so such a batch is left
+      // out when reads were empty at any cycle of the start window.
+      begin
+        int admitted_reads = 0, issued_reads = 0, column = 0;
+        bit empty = 0;
+        for (longint c = col_cycle[first] - START_LATENCY; c < col_cycle[first]; c++) begin
+          while (admitted_reads < read_admits.size() && read_admits[admitted_reads] < c)
+            admitted_reads++;
+          while (column < col_cycle.size() && col_cycle[column] < c) begin
+            if (!col_write[column]) issued_reads++;
+            column++;
+          end
+          if (admitted_reads == issued_reads) empty = 1;
+        end
+        if (empty) begin
+          reads_empty++;
+          continue;
+        end
+      end
+      checked++;
+
+      // start: at or above WR_HI, and soon after the count got there
+      for (int j = first - 1; j >= 0; j--) begin
+        if (col_write[j]) begin
+          run_start = col_cycle[j] + 1;
+          break;
+        end
+      end
+      needed = cfg.wr_hi + issued_before[first];
+      if (needed <= admits.size()) begin
+        reached = admits[needed-1] + 1;
+        if (reached < run_start) reached = run_start;
+      end
+      if (count_before[first] < cfg.wr_hi)
+        pdc_report::error("tb", "write batch started below WR_HI",
+                          $sformatf("cycle %0d, write count %0d, WR_HI %0d", col_cycle[first],
+                                    count_before[first], cfg.wr_hi));
+      else if (col_cycle[first] - reached > START_LATENCY)
+        pdc_report::error("tb", "write batch started late",
+                          $sformatf("count at WR_HI %0d from cycle %0d, first WR at cycle %0d",
+                                    cfg.wr_hi, reached, col_cycle[first]));
+      if (reached >= 0 && col_cycle[first] - reached > latency_worst)
+        latency_worst = int'(col_cycle[first] - reached);
+
+      // end: the last write leaves WR_LO, or up to two fewer for writes already granted
+      after = count_before[last] - 1;
+      if (after < end_low) end_low = after;
+      if (after > end_high) end_high = after;
+      if (after > cfg.wr_lo || after < cfg.wr_lo - 2)
+        pdc_report::error("tb", "write batch did not end at WR_LO",
+                          $sformatf("last WR of the batch at cycle %0d leaves %0d writes, WR_LO %0d",
+                                    col_cycle[last], after, cfg.wr_lo));
+    end
+    $display("write batches %0d, checked %0d, left out near an all-bank command %0d, started with reads empty %0d",
+             batches, checked, skipped, reads_empty);
+    $display("worst start after WR_HI %0d cycles, writes left after a batch %0d..%0d",
+             latency_worst, end_low, end_high);
+    pdc_report::check(checked >= 20, "tb", "too few write batches checked", $sformatf("%0d", checked));
+  endfunction
+
   // hits on one row with two requests to another row of the same bank queued behind them
   task automatic agecap_traffic();
     int row_hit = 18'h321;
@@ -257,6 +446,16 @@ module tb_channel;
         tm.trc = 59;
       end
       "ch_openpage": cfg.page_policy = 0;
+      "ch_act_cadence": cfg.page_policy = 1;
+      "ch_wr_watermark": begin
+        cfg.page_policy = 0;
+        cfg.wr_hi = 28;
+        cfg.wr_lo = 8;
+        // A promoted write may start a batch below WR_HI. Promotion is moved past the run so
+        // that every batch start is decided by the watermarks.
+        cfg.age_cap = 30000;
+        cfg.age_lead = 22000;
+      end
       "ch_power": begin
         cfg.pd_idle = 40;
         cfg.sr_idle = 500;
@@ -394,6 +593,20 @@ module tb_channel;
           end
         join_none
       end
+      "ch_act_cadence": begin
+        dev.log_cmds = 1;
+        env.gap_pct = 0;
+        env.fwd_bp_pct = 0;
+        env.urg_max = 0;
+        row_miss_traffic(scaled(2000));
+      end
+      "ch_wr_watermark": begin
+        dev.log_cmds = 1;
+        env.gap_pct = 0;
+        env.fwd_bp_pct = 0;
+        env.urg_max = 0;
+        watermark_traffic(scaled(9000), scaled(3000));
+      end
       "ch_linear_util": begin
         env.mode = ADDR_LINEAR;
         env.rd_pct = 100;
@@ -414,6 +627,13 @@ module tb_channel;
       $display("data-bus utilization %0.1f%% over %0d cycles", 100.0 * util, dfi.cycle - window_start);
       pdc_report::check(util >= 0.90, "tb", "linear read utilization below 90%",
                         $sformatf("%0.3f", util));
+    end
+
+    // the cycle the last read was presented, the end of the watermark window
+    if (test == "ch_wr_watermark") begin
+      while (env.todo.size() != 0 || env.rd_q[0].size() + env.rd_q[1].size() + env.rd_q[2].size() != 0)
+        @(negedge clk);
+      watermark_reads_end = dfi.cycle;
     end
 
     env.drain_limit = 20000 + 40 * env.next_id + (test == "ch_power" ? 60000 : 0);
@@ -450,6 +670,8 @@ module tb_channel;
         pdc_report::check(power_updates == 4, "tb", "PHY updates in power-down and self-refresh",
                           $sformatf("%0d of 4", power_updates));
       end
+      "ch_act_cadence": check_act_cadence();
+      "ch_wr_watermark": check_watermarks();
       "ch_openpage": begin
         $display("PREPB within a phase of its bank's last column command spacing: %0d", dev.pre_after_column);
         pdc_report::check(dev.pre_after_column > 0, "tb", "PRE meeting a column command", "");

@@ -809,19 +809,6 @@ package pdc_dev_pkg;
       run_dir = dir;
     endfunction
 
-    // restart the command counts, for a measurement window
-    function void clear_counts();
-      foreach (op_count[i]) op_count[i] = 0;
-      ap_count = 0;
-      run_count = '{0, 0};
-      run_columns = '{0, 0};
-      run_dir = -1;
-    endfunction
-
-    function real mean_run(int dir);
-      return run_count[dir] == 0 ? 0.0 : real'(run_columns[dir]) / real'(run_count[dir]);
-    endfunction
-
     function void wck_column(longint k);
       if (wck_synced) return;
       if (last_cas <= last_wck_stop) fail("column command after a WCK stop without CAS");

@@ -482,6 +482,12 @@ package pdc_top_env_pkg;
       cfg.bg_hash1 = 'h08888;
     endfunction
 
+    // recommended write watermarks for mixed traffic
+    function void perf_watermarks();
+      cfg.wr_hi = 28;
+      cfg.wr_lo = 8;
+    endfunction
+
     task test_random();
       case (seed % 3)
         1: ;
@@ -819,6 +825,7 @@ package pdc_top_env_pkg;
     task test_perf_linear();
       bit stop = 0;
       perf_settings();
+      perf_watermarks();
       bring_up();
       set_backpressure(100, 0);
       foreach (master[p]) master[p].rd_limit = 4;
@@ -855,6 +862,7 @@ package pdc_top_env_pkg;
     task test_perf_random();
       bit stop = 0;
       perf_settings();
+      perf_watermarks();
       bring_up();
       set_backpressure(100, 0);
       fork
@@ -877,6 +885,7 @@ package pdc_top_env_pkg;
     task test_perf_display();
       bit stop = 0;
       perf_settings();
+      perf_watermarks();
       bring_up();
       cfg.disp_ports = 1;
       cfg.disp_crit_age = 150;
@@ -925,6 +934,7 @@ package pdc_top_env_pkg;
       bit stop = 0;
       int targets[3] = '{1, 2, 0};
       perf_settings();
+      perf_watermarks();
       bring_up();
       set_backpressure(100, 0);
       fork

@@ -653,12 +653,28 @@ package pdc_top_pkg;
     ACC_REFRESH,
     ACC_ROW_SLOT,
     ACC_POWER,
-    ACC_ACTIVATE,
+    ACC_BANK_BUSY,
     ACC_TCCD,
     ACC_NOT_PICKED,
+    ACC_DROPPED,
     ACC_OTHER,
     ACC_REASONS
   } acc_reason_t;
+
+  // Commands dropped by the issue stage of each channel in this cycle, driven from the bench.
+  // Until the bench sets issue_drop_wired the account prints no figure for drops.
+  bit issue_drop_wired;
+  int issue_drops[2];
+
+  // device command counts at the start of a window
+  typedef struct {
+    int act;
+    int prepb;
+    int preab;
+    int ap;
+    int runs[2];
+    int columns[2];
+  } dev_counts_t;
 
   class pdc_cycle_account;
     pdc_dev_model dev[2];
@@ -669,6 +685,8 @@ package pdc_top_pkg;
     longint cycles[2];
     longint data_cycles[2];
     longint count[2][ACC_REASONS];
+    longint drops[2];
+    dev_counts_t start[2];
 
     function new(pdc_dev_model dev0, pdc_dev_model dev1, virtual pdc_dfi_ch_if vif0,
                  virtual pdc_dfi_ch_if vif1, pdc_age_monitor age);
@@ -679,11 +697,24 @@ package pdc_top_pkg;
       this.age = age;
     endfunction
 
+    function dev_counts_t counts(int c);
+      dev_counts_t now;
+      now.act = dev[c].op_count[PDC_OP_ACT1];
+      now.prepb = dev[c].op_count[PDC_OP_PREPB];
+      now.preab = dev[c].op_count[PDC_OP_PREAB];
+      now.ap = dev[c].ap_count;
+      now.runs = dev[c].run_count;
+      now.columns = dev[c].run_columns;
+      return now;
+    endfunction
+
     function void reset();
       for (int c = 0; c < 2; c++) begin
         cycles[c] = 0;
         data_cycles[c] = 0;
         for (int r = 0; r < ACC_REASONS; r++) count[c][r] = 0;
+        drops[c] = 0;
+        start[c] = counts(c);
       end
       enabled = 1;
     endfunction
@@ -696,9 +727,10 @@ package pdc_top_pkg;
         ACC_REFRESH: return "refresh";
         ACC_ROW_SLOT: return "row_slot";
         ACC_POWER: return "power";
-        ACC_ACTIVATE: return "activate";
+        ACC_BANK_BUSY: return "bank_busy";
         ACC_TCCD: return "tccd";
         ACC_NOT_PICKED: return "not_picked";
+        ACC_DROPPED: return "dropped";
         default: return "other";
       endcase
     endfunction
@@ -711,7 +743,9 @@ package pdc_top_pkg;
         op_seen(c, 0, column, row);
         op_seen(c, 1, column, row);
         cycles[c]++;
+        drops[c] += issue_drops[c];
         if (column) data_cycles[c]++;
+        else if (issue_drops[c] != 0) count[c][ACC_DROPPED] += 2;
         else count[c][classify(c, now, row)] += 2;
       end
     endfunction
@@ -751,10 +785,10 @@ package pdc_top_pkg;
       if (ready) return ACC_NOT_PICKED;
       if (turn) return ACC_TURNAROUND;
       if (ccd) return ACC_TCCD;
-      if (activating) return ACC_ACTIVATE;
+      if (activating) return ACC_BANK_BUSY;
       if (act_legal) return row_used || d.act_pending ? ACC_ROW_SLOT : ACC_NOT_PICKED;
       if (act_spaced) return ACC_TRRD_TFAW;
-      if (bank_busy) return ACC_ACTIVATE;
+      if (bank_busy) return ACC_BANK_BUSY;
       if (refreshing) return ACC_REFRESH;
       return ACC_OTHER;
     endfunction
@@ -837,18 +871,37 @@ package pdc_top_pkg;
       end
     endfunction
 
+    // The mean batch length counts column commands per run of one direction.
     function void print(string what);
       for (int c = 0; c < 2; c++) begin
         string line = $sformatf("PERF account %s ch%0d", what, c);
         longint idle = 0;
+        dev_counts_t now = counts(c);
+        real mean[2];
         for (int r = 0; r < ACC_REASONS; r++) begin
-          line = {line, $sformatf(" %s %0d", reason_name(r), count[c][r])};
+          if (r == ACC_DROPPED && !issue_drop_wired) line = {line, " dropped n/a"};
+          else line = {line, $sformatf(" %s %0d", reason_name(r), count[c][r])};
           idle += count[c][r];
         end
         $display("%s", line);
         $display("PERF account %s ch%0d clocks %0d with_data %0d without %0d", what, c,
                  2 * cycles[c], 2 * data_cycles[c], idle);
+        if (issue_drop_wired)
+          $display("PERF drops %s ch%0d commands_dropped %0d", what, c, drops[c]);
+        for (int dir = 0; dir < 2; dir++) begin
+          int runs = now.runs[dir] - start[c].runs[dir];
+          mean[dir] = runs == 0 ? 0.0 : real'(now.columns[dir] - start[c].columns[dir]) / runs;
+        end
+        $display("PERF commands %s ch%0d ACT %0d PREPB %0d PREAB %0d auto_precharge %0d", what, c,
+                 now.act - start[c].act, now.prepb - start[c].prepb, now.preab - start[c].preab,
+                 now.ap - start[c].ap);
+        $display("PERF batches %s ch%0d read_runs %0d mean_read %0.1f write_runs %0d mean_write %0.1f",
+                 what, c, now.runs[0] - start[c].runs[0], mean[0], now.runs[1] - start[c].runs[1],
+                 mean[1]);
       end
+      if (!issue_drop_wired)
+        $display("PERF account %s: the issue-drop pulse is not connected, drops are not counted",
+                 what);
     endfunction
   endclass
 

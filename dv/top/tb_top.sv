@@ -217,6 +217,16 @@ module tb_top;
   `PDC_TB_DFI_OUT(1, dfi1)
   `undef PDC_TB_DFI_OUT
 
+  // Issue-stage drops for the cycle account. The bench is built with +define+PDC_TB_ISSUE_DROP
+  // only where the scheduler has the drop count.
+`ifdef PDC_TB_ISSUE_DROP
+  always @* begin
+    pdc_top_pkg::issue_drop_wired = 1;
+    pdc_top_pkg::issue_drops[0] = int'(dut.g_channel[0].u_channel.u_sched.iss_drop_count);
+    pdc_top_pkg::issue_drops[1] = int'(dut.g_channel[1].u_channel.u_sched.iss_drop_count);
+  end
+`endif
+
   initial begin
     pdc_top_env env;
     env = new(sys, apb, '{axi0, axi1, axi2, axi3}, dfi0, dfi1);
