@@ -110,6 +110,19 @@ elab:
 mutants:
 	python3 scripts/mutants.py --timeout $(TEST_TIMEOUT)
 
+# Coverage builds of every bench in build/cov and the whole test list once more, with line,
+# branch and user cover points, merged and checked against the targets by scripts/coverage.py.
+# Exclusions with their reasons are in dv/coverage_exclusions.tsv, accepted misses in
+# dv/coverage_known.tsv.
+.PHONY: coverage
+
+coverage:
+	@rm -rf build/cov/data build/cov/test
+	@status=0; \
+	python3 scripts/run_tests.py --coverage --timeout $(TEST_TIMEOUT) || status=1; \
+	python3 scripts/coverage.py || status=1; \
+	exit $$status
+
 model:
 	$(MAKE) -C model
 

@@ -25,6 +25,11 @@ VERILATOR_FLAGS = [
     "+incdir+rtl/include", "+incdir+dv/common", "+incdir+dv/top",
 ]
 C_FLAGS = ["-CFLAGS", "-O1"]
+
+# --coverage builds into build/cov with line, branch and user cover points, and each test
+# writes its own coverage file, which scripts/coverage.py merges.
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
+BUILD_DIR = "build"
 FAIL_MARKS = ("TEST FAILED", "%Error", "Assertion failed")
 DEFAULT_TIMEOUT = 300
 TIMES_FILE = "scripts/run_times.tsv"
@@ -122,7 +127,7 @@ def use_ccache(root):
 
 
 def binary_path(root, bench):
-    return root / "build/bench" / bench["name"] / f"V{bench['top']}"
+    return root / BUILD_DIR / "bench" / bench["name"] / f"V{bench['top']}"
 
 
 class JobServer:
@@ -220,13 +225,13 @@ def build_bench(root, bench, server):
     """Verilate and compile one bench on one job of the server, and more for the make. The
     machine-wide build slot comes first, so that no job waits on it. Returns (ok, seconds,
     log path)."""
-    mdir = root / "build/bench" / bench["name"]
+    mdir = root / BUILD_DIR / "bench" / bench["name"]
     mdir.mkdir(parents=True, exist_ok=True)
     binary = binary_path(root, bench)
     if binary.exists():
         binary.unlink()
     command = ["verilator", *VERILATOR_FLAGS, "--top-module", bench["top"],
-               "-Mdir", f"build/bench/{bench['name']}", *C_FLAGS]
+               "-Mdir", str(mdir.relative_to(root)), *C_FLAGS]
     for item in bench["files"]:
         command += ["-f", item] if item.endswith(".f") else [item]
     makefile = f"V{bench['top']}.mk"
@@ -253,7 +258,7 @@ def build_bench(root, bench, server):
 
 def run_test(root, bench, test, timeout):
     """Run one test. Returns (verdict, reason, seconds, log path), verdict pass, fail or timeout."""
-    log_dir = root / "build/test"
+    log_dir = root / BUILD_DIR / "test"
     log_dir.mkdir(parents=True, exist_ok=True)
     log = log_dir / f"{test['name']}_{test['seed']}.log"
     command = [str(binary_path(root, bench)),
@@ -262,6 +267,11 @@ def run_test(root, bench, test, timeout):
                f"+seed={test['seed']}",
                f"+test={test['name']}",
                *test["plusargs"]]
+    if BUILD_DIR != "build":
+        data = root / BUILD_DIR / "data" / f"{test['name']}_{test['seed']}.dat"
+        data.parent.mkdir(parents=True, exist_ok=True)
+        data.unlink(missing_ok=True)
+        command.append(f"+verilator+coverage+file+{data}")
     start = time.monotonic()
     with open(log, "w") as out:
         process = subprocess.Popen(command, cwd=root, stdout=out, stderr=subprocess.STDOUT,
@@ -409,11 +419,17 @@ def main():
     parser.add_argument("--timeout", type=int, default=DEFAULT_TIMEOUT, help="seconds per test")
     parser.add_argument("--root", default=".", help="project root")
     parser.add_argument("--jobs", type=int, default=0, help="processes at a time")
+    parser.add_argument("--coverage", action="store_true",
+                        help="coverage builds and runs in build/cov")
     parser.add_argument("--save-times", action="store_true",
                         help=f"write the measured times into {TIMES_FILE}")
     args = parser.parse_args()
     root = Path(args.root).resolve()
     start = time.monotonic()
+    if args.coverage:
+        global BUILD_DIR
+        BUILD_DIR = "build/cov"
+        VERILATOR_FLAGS.extend(COVERAGE_FLAGS)
 
     try:
         benches = read_benches(root)

@@ -127,6 +127,7 @@ package pdc_top_env_pkg;
           bit found = 0;
           run_lp_test(test_name, found);
           if (!found) run_data_test(test_name, found);
+          if (!found) run_cov_test(test_name, found);
           if (!found) pdc_report::error("env", "unknown test", test_name);
         end
       endcase
@@ -1167,6 +1168,9 @@ package pdc_top_env_pkg;
 
     // data path, reset and throughput tests
     `include "pdc_top_tests_data.svh"
+
+    // coverage closure tests
+    `include "pdc_top_tests_cov.svh"
   endclass
 
 endpackage

@@ -1,0 +1,371 @@
+// Cover points of the top bench, read back from the coverage database by scripts/coverage.py
+module pdc_top_cov;
+
+  `include "pdc_params.vh"
+  `include "pdc_regmap.vh"
+
+  localparam [4:0] OP_ACT1 = 5'd1;
+  localparam [4:0] OP_WR = 5'd8;
+  localparam [4:0] OP_MWR = 5'd9;
+  localparam [4:0] OP_SRE = 5'd15;
+  localparam [4:0] OP_SRX = 5'd16;
+  localparam [4:0] OP_PDE = 5'd17;
+  localparam [4:0] OP_PDX = 5'd18;
+  localparam [4:0] OP_DSE = 5'd19;
+  localparam [4:0] OP_DSX = 5'd20;
+
+  localparam [1:0] DEV_ACTIVE = 2'd0;
+  localparam [1:0] DEV_PD = 2'd1;
+  localparam [1:0] DEV_SR = 2'd2;
+  localparam [1:0] DEV_DS = 2'd3;
+
+  // granules of a partial write that has left the controller stay interesting this long
+  localparam integer GONE_WINDOW = 64;
+  // a queue counts as full at a reset when it was full this recently
+  localparam integer FULL_WINDOW = 256;
+  // a switch requested this soon after an SRX counts as straight out of self-refresh
+  localparam integer SRX_WINDOW = 64;
+
+  typedef struct packed {
+    logic [27:0] key;
+    logic masked;
+  } write_t;
+
+  wire clk = tb_top.clk;
+  wire rst_n = tb_top.sys.rst_n;
+
+  `define PDC_COVER(name, expr) name: cover property (@(posedge clk) (expr));
+
+  // command kinds per phase, both channels
+  wire [20:0] cmd_ph0;
+  wire [20:0] cmd_ph1;
+
+  genvar op;
+  generate
+    for (op = 0; op <= 20; op = op + 1) begin : g_op
+      assign cmd_ph0[op] = (tb_top.dfi_cmd_valid_ph0[0] && tb_top.dfi_cmd_op_ph0[4:0] == op) ||
+                           (tb_top.dfi_cmd_valid_ph0[1] && tb_top.dfi_cmd_op_ph0[9:5] == op);
+      assign cmd_ph1[op] = (tb_top.dfi_cmd_valid_ph1[0] && tb_top.dfi_cmd_op_ph1[4:0] == op) ||
+                           (tb_top.dfi_cmd_valid_ph1[1] && tb_top.dfi_cmd_op_ph1[9:5] == op);
+    end
+  endgenerate
+
+  `define PDC_COVER_CMD(name, code) \
+    `PDC_COVER(cmd_``name``_ph0, cmd_ph0[code]) \
+    `PDC_COVER(cmd_``name``_ph1, cmd_ph1[code])
+
+  `PDC_COVER_CMD(ACT1, 1)
+  `PDC_COVER_CMD(ACT2, 2)
+  `PDC_COVER_CMD(PREPB, 3)
+  `PDC_COVER_CMD(PREAB, 4)
+  `PDC_COVER_CMD(REFPB, 5)
+  `PDC_COVER_CMD(REFAB, 6)
+  `PDC_COVER_CMD(RD, 7)
+  `PDC_COVER_CMD(WR, 8)
+  `PDC_COVER_CMD(MWR, 9)
+  `PDC_COVER_CMD(MRW1, 10)
+  `PDC_COVER_CMD(MRW2, 11)
+  `PDC_COVER_CMD(MRR, 12)
+  `PDC_COVER_CMD(CAS, 13)
+  `PDC_COVER_CMD(MPC, 14)
+  `PDC_COVER_CMD(SRE, 15)
+  `PDC_COVER_CMD(SRX, 16)
+  `PDC_COVER_CMD(PDE, 17)
+  `PDC_COVER_CMD(PDX, 18)
+  `PDC_COVER_CMD(DSE, 19)
+  `PDC_COVER_CMD(DSX, 20)
+
+  // AXI error responses of every port
+  wire [3:0] r_beat = tb_top.s_rvalid & tb_top.s_rready;
+  wire [3:0] b_beat = tb_top.s_bvalid & tb_top.s_bready;
+  reg [3:0] r_slverr;
+  reg [3:0] r_decerr;
+  reg [3:0] b_slverr;
+  reg [3:0] b_decerr;
+  integer port;
+
+  always @(*) begin
+    for (port = 0; port < 4; port = port + 1) begin
+      r_slverr[port] = r_beat[port] && tb_top.s_rresp[2*port+:2] == PDC_RESP_SLVERR;
+      r_decerr[port] = r_beat[port] && tb_top.s_rresp[2*port+:2] == PDC_RESP_DECERR;
+      b_slverr[port] = b_beat[port] && tb_top.s_bresp[2*port+:2] == PDC_RESP_SLVERR;
+      b_decerr[port] = b_beat[port] && tb_top.s_bresp[2*port+:2] == PDC_RESP_DECERR;
+    end
+  end
+
+  `PDC_COVER(axi_read_slverr, |r_slverr)
+  `PDC_COVER(axi_read_decerr, |r_decerr)
+  `PDC_COVER(axi_write_slverr, |b_slverr)
+  `PDC_COVER(axi_write_decerr, |b_decerr)
+
+  // interrupt sources as read from INT_STATUS
+  wire apb_int_read = tb_top.apb.psel && tb_top.apb.penable && tb_top.apb.pready &&
+                      !tb_top.apb.pwrite && tb_top.apb.paddr[11:0] == PDC_REG_INT_STATUS;
+  wire [12:0] int_seen = apb_int_read ? tb_top.apb.prdata[12:0] : 13'd0;
+
+  int_list_done: cover property (@(posedge tb_top.pclk) int_seen[0]);
+  int_list_err: cover property (@(posedge tb_top.pclk) int_seen[1]);
+  int_freq_done: cover property (@(posedge tb_top.pclk) int_seen[2]);
+  int_phy_timeout: cover property (@(posedge tb_top.pclk) int_seen[3]);
+  int_ref_overflow_ch0: cover property (@(posedge tb_top.pclk) int_seen[4]);
+  int_ref_overflow_ch1: cover property (@(posedge tb_top.pclk) int_seen[5]);
+  int_mr4_alarm_ch0: cover property (@(posedge tb_top.pclk) int_seen[6]);
+  int_mr4_alarm_ch1: cover property (@(posedge tb_top.pclk) int_seen[7]);
+  int_osc_drift_ch0: cover property (@(posedge tb_top.pclk) int_seen[8]);
+  int_osc_drift_ch1: cover property (@(posedge tb_top.pclk) int_seen[9]);
+  int_retrain_done: cover property (@(posedge tb_top.pclk) int_seen[10]);
+  int_freq_err: cover property (@(posedge tb_top.pclk) int_seen[11]);
+  int_mrr_timeout: cover property (@(posedge tb_top.pclk) int_seen[12]);
+
+  // A switch is the only state not visible on the PHY bundle, so we take it from the
+  // frequency-change unit.
+  wire freq_busy = tb_top.dut.freq_busy;
+  reg freq_busy_q;
+
+  always @(posedge clk) freq_busy_q <= freq_busy;
+
+  wire switch_start = freq_busy && !freq_busy_q;
+
+  // per channel: device state from the commands, data in flight, switches, PHY update
+  genvar ch;
+  generate
+    for (ch = 0; ch < 2; ch = ch + 1) begin : g_ch
+      wire [4:0] op_ph0 = tb_top.dfi_cmd_op_ph0[ch*5+:5];
+      wire [4:0] op_ph1 = tb_top.dfi_cmd_op_ph1[ch*5+:5];
+      wire valid_ph0 = tb_top.dfi_cmd_valid_ph0[ch];
+      wire valid_ph1 = tb_top.dfi_cmd_valid_ph1[ch];
+      wire [27:0] key_ph0 = {tb_top.dfi_cmd_col_ph0[ch*6+:6], tb_top.dfi_cmd_row_ph0[ch*18+:18],
+                             tb_top.dfi_cmd_bank_ph0[ch*4+:4]};
+      wire [27:0] key_ph1 = {tb_top.dfi_cmd_col_ph1[ch*6+:6], tb_top.dfi_cmd_row_ph1[ch*18+:18],
+                             tb_top.dfi_cmd_bank_ph1[ch*4+:4]};
+      wire wrdata_ph0 = tb_top.dfi_wrdata_en_ph0[ch];
+      wire wrdata_ph1 = tb_top.dfi_wrdata_en_ph1[ch];
+      wire rddata_en_ph0 = tb_top.dfi_rddata_en_ph0[ch];
+      wire rddata_en_ph1 = tb_top.dfi_rddata_en_ph1[ch];
+      wire rddata_valid_ph0 = (ch == 0) ? tb_top.dfi0.dfi_rddata_valid_ph0 :
+                                          tb_top.dfi1.dfi_rddata_valid_ph0;
+      wire rddata_valid_ph1 = (ch == 0) ? tb_top.dfi0.dfi_rddata_valid_ph1 :
+                                          tb_top.dfi1.dfi_rddata_valid_ph1;
+      wire phyupd_req = (ch == 0) ? tb_top.dfi0.dfi_phyupd_req : tb_top.dfi1.dfi_phyupd_req;
+      wire clk_disable = tb_top.dfi_dram_clk_disable[ch];
+      wire init_start = tb_top.dfi_init_start[ch];
+      wire [1:0] frequency = tb_top.dfi_frequency[ch*2+:2];
+      wire reset_pin = tb_top.dfi_reset_n[ch];
+
+      wire [5:0] op_seen;
+      assign op_seen[0] = (valid_ph0 && op_ph0 == OP_SRE) || (valid_ph1 && op_ph1 == OP_SRE);
+      assign op_seen[1] = (valid_ph0 && op_ph0 == OP_SRX) || (valid_ph1 && op_ph1 == OP_SRX);
+      assign op_seen[2] = (valid_ph0 && op_ph0 == OP_PDE) || (valid_ph1 && op_ph1 == OP_PDE);
+      assign op_seen[3] = (valid_ph0 && op_ph0 == OP_PDX) || (valid_ph1 && op_ph1 == OP_PDX);
+      assign op_seen[4] = (valid_ph0 && op_ph0 == OP_DSE) || (valid_ph1 && op_ph1 == OP_DSE);
+      assign op_seen[5] = (valid_ph0 && op_ph0 == OP_DSX) || (valid_ph1 && op_ph1 == OP_DSX);
+
+      // device power state
+      reg [1:0] dev_state;
+      reg clk_disable_q;
+      reg init_start_q;
+      reg phyupd_req_q;
+      reg [1:0] last_frequency;
+      longint srx_cycle;
+      longint cycle;
+
+      always @(posedge clk) begin
+        cycle <= cycle + 1;
+        clk_disable_q <= clk_disable;
+        init_start_q <= init_start;
+        phyupd_req_q <= phyupd_req;
+        if (init_start && !init_start_q) last_frequency <= frequency;
+        if (!rst_n || !reset_pin) begin
+          dev_state <= DEV_ACTIVE;
+        end else if (op_seen[0] || op_seen[5]) begin
+          dev_state <= DEV_SR;
+        end else if (op_seen[1] || op_seen[3]) begin
+          dev_state <= DEV_ACTIVE;
+        end else if (op_seen[2]) begin
+          dev_state <= DEV_PD;
+        end else if (op_seen[4]) begin
+          dev_state <= DEV_DS;
+        end
+        if (op_seen[1]) srx_cycle <= cycle;
+        if (!rst_n) begin
+          last_frequency <= 2'd0;
+          srx_cycle <= -1;
+        end
+      end
+
+      initial begin
+        cycle = 0;
+        dev_state = DEV_ACTIVE;
+        last_frequency = 2'd0;
+        srx_cycle = -1;
+      end
+
+      `PDC_COVER(power_pd_entry, op_seen[2])
+      `PDC_COVER(power_pd_exit, op_seen[3])
+      `PDC_COVER(power_pd_clock_stop_entry, dev_state == DEV_PD && clk_disable && !clk_disable_q)
+      `PDC_COVER(power_pd_clock_stop_exit, dev_state == DEV_PD && !clk_disable && clk_disable_q)
+      `PDC_COVER(power_sr_entry, op_seen[0])
+      `PDC_COVER(power_sr_exit, op_seen[1])
+      `PDC_COVER(power_sr_clock_stop_entry, dev_state == DEV_SR && clk_disable && !clk_disable_q)
+      `PDC_COVER(power_sr_clock_stop_exit, dev_state == DEV_SR && !clk_disable && clk_disable_q)
+      `PDC_COVER(power_ds_entry, op_seen[4])
+      `PDC_COVER(power_ds_exit, op_seen[5])
+
+      // set-point switches, a frequency handshake with the device in self-refresh
+      wire handshake = init_start && !init_start_q && dev_state == DEV_SR;
+
+      `PDC_COVER(setpoint_0_to_1, handshake && last_frequency == 2'd0 && frequency == 2'd1)
+      `PDC_COVER(setpoint_0_to_2, handshake && last_frequency == 2'd0 && frequency == 2'd2)
+      `PDC_COVER(setpoint_1_to_0, handshake && last_frequency == 2'd1 && frequency == 2'd0)
+      `PDC_COVER(setpoint_1_to_2, handshake && last_frequency == 2'd1 && frequency == 2'd2)
+      `PDC_COVER(setpoint_2_to_0, handshake && last_frequency == 2'd2 && frequency == 2'd0)
+      `PDC_COVER(setpoint_2_to_1, handshake && last_frequency == 2'd2 && frequency == 2'd1)
+
+      // Data in flight. The PHY drops the read data it owes while the reset pin is low.
+      integer read_phases_owed;
+
+      always @(posedge clk) begin
+        if (!rst_n || !reset_pin) begin
+          read_phases_owed <= 0;
+        end else begin
+          read_phases_owed <= read_phases_owed + rddata_en_ph0 + rddata_en_ph1 -
+                              rddata_valid_ph0 - rddata_valid_ph1;
+        end
+      end
+
+      // writes sent and not yet through the data path, oldest first
+      write_t writes_pending[$];
+      write_t writes_gone[$];
+      longint gone_cycle[$];
+      integer data_phases;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          writes_pending.delete();
+          writes_gone.delete();
+          gone_cycle.delete();
+          data_phases = 0;
+        end else begin
+          if (valid_ph0 && (op_ph0 == OP_WR || op_ph0 == OP_MWR))
+            writes_pending.push_back('{key: key_ph0, masked: op_ph0 == OP_MWR});
+          if (valid_ph1 && (op_ph1 == OP_WR || op_ph1 == OP_MWR))
+            writes_pending.push_back('{key: key_ph1, masked: op_ph1 == OP_MWR});
+          data_phases = data_phases + wrdata_ph0 + wrdata_ph1;
+          while (data_phases >= 2 && writes_pending.size() > 0) begin
+            writes_gone.push_back(writes_pending.pop_front());
+            gone_cycle.push_back(cycle);
+            data_phases = data_phases - 2;
+          end
+          while (gone_cycle.size() > 0 && gone_cycle[0] + GONE_WINDOW < cycle) begin
+            void'(writes_gone.pop_front());
+            void'(gone_cycle.pop_front());
+          end
+        end
+      end
+
+      reg in_flight;
+
+      always @(*) in_flight = read_phases_owed > 0 || 2 * writes_pending.size() > data_phases;
+
+      // PHY update in each channel state, and in the middle of a data burst
+      wire phyupd_rise = phyupd_req && !phyupd_req_q && rst_n;
+
+      `PDC_COVER(phyupd_active, phyupd_rise && !freq_busy && dev_state == DEV_ACTIVE && !clk_disable)
+      `PDC_COVER(phyupd_powerdown, phyupd_rise && !freq_busy && dev_state == DEV_PD)
+      `PDC_COVER(phyupd_selfrefresh, phyupd_rise && !freq_busy && dev_state == DEV_SR)
+      `PDC_COVER(phyupd_switch, phyupd_rise && freq_busy)
+      `PDC_COVER(corner_phyupd_midburst, phyupd_rise && in_flight)
+
+      // Queue levels, refresh debt and admission results are not visible on the bundles, so
+      // these points look into the channel.
+      wire [5:0] rdq_count = tb_top.dut.g_channel[ch].u_channel.rdq_count;
+      wire [5:0] wrq_count = tb_top.dut.g_channel[ch].u_channel.wrq_count;
+      wire [`PDC_CFG_W-1:0] cfg = tb_top.dut.g_channel[ch].u_channel.cfg;
+      wire signed [10:0] ref_debt = tb_top.dut.g_channel[ch].u_channel.u_sched.u_refresh.ref_debt;
+      wire signed [10:0] postpone = $signed({3'd0, cfg[PDC_CFG_REF_CTRL_POSTPONE_MSB:PDC_CFG_REF_CTRL_POSTPONE_LSB]});
+      wire signed [10:0] pullin = $signed({3'd0, cfg[PDC_CFG_REF_CTRL_PULLIN_MSB:PDC_CFG_REF_CTRL_PULLIN_LSB]});
+      wire signed [10:0] seq_debt = $signed({3'd0, cfg[PDC_CFG_REF_CTRL2_SEQ_DEBT_MSB:PDC_CFG_REF_CTRL2_SEQ_DEBT_LSB]});
+      wire [5:0] wr_hi = cfg[PDC_CFG_SCHED_WM_WR_HI_MSB:PDC_CFG_SCHED_WM_WR_HI_LSB];
+      wire rdq_full = rdq_count == 6'(PDC_RDQ_DEPTH);
+      wire wrq_full = wrq_count == 6'(PDC_WRQ_DEPTH);
+
+      `PDC_COVER(read_queue_full, rst_n && rdq_full)
+      `PDC_COVER(write_queue_full, rst_n && wrq_full)
+      `PDC_COVER(refresh_debt_at_postpone, rst_n && postpone != 0 && ref_debt == postpone)
+      `PDC_COVER(refresh_debt_at_pullin, rst_n && pullin != 0 && ref_debt == -pullin)
+
+      // a read admitted against a partial write of its granule
+      wire read_admitted = tb_top.dut.g_channel[ch].u_channel.adm_rd_valid_s2;
+      wire read_flush = tb_top.dut.g_channel[ch].u_channel.adm_flush_valid_s2;
+      wire [27:0] read_key = {tb_top.dut.g_channel[ch].u_channel.adm_rd_col_s2,
+                              tb_top.dut.g_channel[ch].u_channel.adm_rd_row_s2,
+                              tb_top.dut.g_channel[ch].u_channel.adm_rd_bank_s2};
+      reg read_hits_issued;
+      reg read_hits_gone;
+      integer index;
+
+      always @(*) begin
+        read_hits_issued = 1'b0;
+        read_hits_gone = 1'b0;
+        for (index = 0; index < writes_pending.size(); index = index + 1)
+          if (writes_pending[index].masked && writes_pending[index].key == read_key)
+            read_hits_issued = 1'b1;
+        for (index = 0; index < writes_gone.size(); index = index + 1)
+          if (writes_gone[index].masked && writes_gone[index].key == read_key)
+            read_hits_gone = 1'b1;
+      end
+
+      `PDC_COVER(partial_hit_queued, read_admitted && read_flush)
+      `PDC_COVER(partial_hit_issued, read_admitted && !read_flush && read_hits_issued)
+      `PDC_COVER(partial_hit_gone, read_admitted && !read_flush && !read_hits_issued && read_hits_gone)
+
+      // switch requested with refresh postponed past what the switch may carry, and writes
+      // above the high watermark before the device is put in self-refresh
+      reg switch_in_debt;
+
+      always @(posedge clk) begin
+        if (!rst_n || !freq_busy || op_seen[0]) switch_in_debt <= 1'b0;
+        else if (switch_start && ref_debt + seq_debt > postpone) switch_in_debt <= 1'b1;
+      end
+
+      `PDC_COVER(corner_switch_postponed_writes, switch_in_debt && wrq_count > wr_hi)
+
+      // switch requested while the channel sleeps in self-refresh or has just left it
+      `PDC_COVER(corner_sr_exit_into_switch, switch_start && (dev_state == DEV_SR ||
+                                              (srx_cycle >= 0 && srx_cycle + SRX_WINDOW >= cycle)))
+
+      `PDC_COVER(corner_partial_hit_in_buffer, read_admitted && (read_flush || read_hits_issued))
+
+      // recent fullness for the reset corner
+      longint rdq_full_cycle;
+      longint wrq_full_cycle;
+
+      always @(posedge clk) begin
+        if (rdq_full) rdq_full_cycle <= cycle;
+        if (wrq_full) wrq_full_cycle <= cycle;
+      end
+
+      initial begin
+        rdq_full_cycle = -FULL_WINDOW - 1;
+        wrq_full_cycle = -FULL_WINDOW - 1;
+      end
+
+      wire all_full_recently = rdq_full_cycle + FULL_WINDOW >= cycle &&
+                               wrq_full_cycle + FULL_WINDOW >= cycle;
+    end
+  endgenerate
+
+  // controller reset with every queue of both channels full
+  reg rst_n_q;
+
+  always @(posedge clk) rst_n_q <= rst_n;
+
+  `PDC_COVER(corner_reset_all_full, !rst_n && rst_n_q && g_ch[0].all_full_recently &&
+                                    g_ch[1].all_full_recently)
+
+  `undef PDC_COVER_CMD
+  `undef PDC_COVER
+
+endmodule
+
+bind tb_top pdc_top_cov u_pdc_top_cov ();
