@@ -15,6 +15,7 @@
 #   make test             all tests, or make test TESTS=<regex on test names>
 #   make elab             Yosys elaboration, no latch, loop, undriven or multiply driven net
 #   make mutants          faults with ci=yes in dv/mutants.tsv
+#   make coverage         line, branch and cover-point coverage over the whole test list
 #   make model            protocol models in model/
 #   make formal           SymbiYosys proofs in formal/, PASS or FAIL per proof
 #   make synth            ORFS synthesis for ASAP7 into build/syn, outside CI
@@ -110,10 +111,10 @@ elab:
 mutants:
 	python3 scripts/mutants.py --timeout $(TEST_TIMEOUT)
 
-# Coverage builds of every bench in build/cov and the whole test list once more, with line,
-# branch and user cover points, merged and checked against the targets by scripts/coverage.py.
-# Exclusions with their reasons are in dv/coverage_exclusions.tsv, accepted misses in
-# dv/coverage_known.tsv.
+# Coverage builds of every bench in build/cov and the whole test list once more, with line and
+# branch coverage and the covergroups of the top bench, merged and checked against the targets
+# by scripts/coverage.py. Exclusions with their reasons are in dv/coverage_exclusions.tsv,
+# accepted misses in dv/coverage_known.tsv. The run also gives every test verdict of make test.
 .PHONY: coverage
 
 coverage:

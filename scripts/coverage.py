@@ -34,7 +34,7 @@ def read_points(path):
         if not match:
             raise CoverageError(f"{path}:{number}: cannot parse '{line[:80]}'")
         fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01") if item)
-        for name in ("f", "l", "t", "o"):
+        for name in ("f", "l", "t"):
             if name not in fields:
                 raise CoverageError(f"{path}:{number}: point without '{name}'")
         points.append((fields, int(match.group(2))))
@@ -84,10 +84,15 @@ def main():
         if not (build / "bench" / name / f"V{bench['top']}").exists():
             errors.append(f"bench {name} was not built")
     files = []
+    notes = []
     for test in tests:
         data = build / "data" / f"{test['name']}_{test['seed']}.dat"
         if data.exists():
             files.append(data)
+        elif test["expect"] == "known":
+            # a known failure that stops at an assertion writes no file
+            notes.append(f"known failing test {test['name']} seed {test['seed']} wrote no "
+                         f"coverage file")
         else:
             errors.append(f"test {test['name']} seed {test['seed']} wrote no coverage file")
     if not files:
@@ -121,11 +126,13 @@ def main():
     user = {}
     summed = {}
     for fields, count in points:
-        key = tuple(fields.get(name) for name in ("f", "l", "n", "t", "o", "S"))
+        key = tuple(fields.get(name) for name in ("f", "l", "n", "t", "o", "S", "h"))
         summed[key] = summed.get(key, 0) + count
-    for (file, line, column, kind, label, span), count in summed.items():
-        if kind == "user" and file == COVER_FILE:
-            user[label] = user.get(label, 0) + count
+    for (file, line, column, kind, label, span, hierarchy), count in summed.items():
+        if kind == "covergroup" and file == COVER_FILE:
+            # group.point.bin, the instances of a group share their points
+            name = hierarchy.split(".")[-2]
+            user[name] = user.get(name, 0) + count
             continue
         if file not in units:
             continue
@@ -142,33 +149,49 @@ def main():
         if not used[index]:
             errors.append(f"exclusion {' '.join(row[:3])} matches no point")
 
-    # per unit and whole design
+    # per unit and whole design, and the missed lines and arms for reading
     print(f"{'unit':<24} {'lines':>15} {'branches':>15}")
     totals = [0, 0, 0, 0]
+    missed = []
     for file, (lines, branches) in units.items():
         figures = [sum(1 for count in lines.values() if count), len(lines),
                    sum(1 for count in branches.values() if count), len(branches)]
         totals = [total + figure for total, figure in zip(totals, figures)]
-        if not lines:
-            errors.append(f"unit {file} has no coverage points")
+        missed += [f"{file}:{line}: line" for line in sorted(lines) if not lines[line]]
+        missed += [f"{file}:{key[0]}: branch {key[2]} at column {key[1]}"
+                   for key in sorted(branches, key=lambda key: int(key[0])) if not branches[key]]
+        if not lines and not branches:
+            # continuous assignments and instances carry no line points
+            print(f"{Path(file).stem:<24} {'no points':>15} {'no points':>15}")
+            continue
         flag = "" if (percent(*figures[0:2]) >= LINE_TARGET and
                       percent(*figures[2:4]) >= BRANCH_TARGET) else "  below 90%"
         print(f"{Path(file).stem:<24} {figures[0]:>5}/{figures[1]:<5} {percent(*figures[0:2]):5.1f}%"
               f" {figures[2]:>5}/{figures[3]:<5} {percent(*figures[2:4]):5.1f}%{flag}")
+    (build / "missed.txt").write_text("".join(line + "\n" for line in missed))
     design_lines = percent(*totals[0:2])
     design_branches = percent(*totals[2:4])
     print(f"{'design':<24} {totals[0]:>5}/{totals[1]:<5} {design_lines:5.1f}%"
           f" {totals[2]:>5}/{totals[3]:<5} {design_branches:5.1f}%")
 
-    # cover points of the top bench
+    # cover points of the top bench, every point of the source in the database
+    source = (root / COVER_FILE).read_text()
+    declared = set(re.findall(r"`PDC_POINT\((\w+),", source))
+    for kind in re.findall(r"`PDC_POINTS_CMD\((\w+),", source):
+        declared |= {f"cmd_{kind}_ph0", f"cmd_{kind}_ph1"}
     if not user:
         errors.append(f"no cover points of {COVER_FILE} in the coverage files")
+    for name in sorted(declared - set(user)):
+        errors.append(f"cover point {name} is not in the coverage files")
     print(f"\n{'cover point':<36} {'hits':>8}")
     for name in sorted(user):
         print(f"{name:<36} {user[name]:>8}{'' if user[name] else '  MISSED'}")
+    missed_points = [name for name in sorted(user) if not user[name]]
+    print(f"{len(user) - len(missed_points)} of {len(user)} cover points hit, "
+          f"{len(missed_points)} missed")
 
     # below target, unless that exact figure is a known miss
-    known = {(kind, name): figure for kind, name, figure, _ in read_ranges(root, KNOWN, 4)}
+    known = {(kind, name): (figure, reason) for kind, name, figure, reason in read_ranges(root, KNOWN, 4)}
     misses = []
     if design_lines < LINE_TARGET:
         misses.append(("design", "lines", f"{design_lines:.1f}"))
@@ -176,16 +199,18 @@ def main():
         misses.append(("design", "branches", f"{design_branches:.1f}"))
     misses += [("point", name, "0") for name in sorted(user) if not user[name]]
     for kind, name, figure in misses:
-        if known.get((kind, name)) == figure:
-            print(f"known miss: {kind} {name} at {figure}")
+        if (kind, name) in known and known[(kind, name)][0] == figure:
+            print(f"known miss: {kind} {name} at {figure}, {known[(kind, name)][1]}")
         else:
             errors.append(f"{kind} {name} at {figure} is below target")
     for kind, name in known:
         if (kind, name) not in [(miss[0], miss[1]) for miss in misses]:
             print(f"note: known miss {kind} {name} is met now")
 
-    print(f"\n{len(files)} coverage files, annotated sources in "
-          f"{(build / 'annotated').relative_to(root)}")
+    print(f"\n{len(files)} coverage files, misses in {(build / 'missed.txt').relative_to(root)}, "
+          f"annotated sources in {(build / 'annotated').relative_to(root)}")
+    for note in notes:
+        print(f"note: {note}")
     for error in errors:
         print(f"error: {error}")
     print("coverage: " + ("FAILED" if errors else "passed"))

@@ -26,8 +26,8 @@ VERILATOR_FLAGS = [
 ]
 C_FLAGS = ["-CFLAGS", "-O1"]
 
-# --coverage builds into build/cov with line, branch and user cover points, and each test
-# writes its own coverage file, which scripts/coverage.py merges.
+# --coverage builds into build/cov with line and branch coverage and the covergroups, and
+# each test writes its own coverage file, which scripts/coverage.py merges.
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 BUILD_DIR = "build"
 FAIL_MARKS = ("TEST FAILED", "%Error", "Assertion failed")
