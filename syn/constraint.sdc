@@ -51,6 +51,12 @@ proc pdc_reference_pin {clock} {
   return [lindex [lsort $pins] 0]
 }
 
+# Inputs that the neighbouring unit drives straight from its registers, with no cell between
+# (the write data of pdc_admit into the write-buffer macros). Their earliest arrival is that
+# register's clock-to-output, so they get a minimum delay of 0. The 5 % would hide, on the
+# unit alone, the macro hold miss that pdc_top has.
+set pdc_registered_inputs {adm_wb_we adm_wb_idx adm_wb_data adm_wb_strb}
+
 # port delays, 30 % of the period at most and 5 % at least
 foreach {clock period apb} [list clk $clk_period 0 pclk $pclk_period 1] {
   set inputs  [pdc_port_group [all_inputs] $apb]
@@ -63,6 +69,12 @@ foreach {clock period apb} [list clk $clk_period 0 pclk $pclk_period 1] {
   if {[llength $inputs] > 0} {
     set_input_delay -max [expr {0.30 * $period}] -clock $clock {*}$reference $inputs
     set_input_delay -min [expr {0.05 * $period}] -clock $clock {*}$reference $inputs
+    foreach port $inputs {
+      regsub {\[[0-9]+\]$} [get_property $port name] {} bus
+      if {$bus in $pdc_registered_inputs} {
+        set_input_delay -min 0 -clock $clock {*}$reference $port
+      }
+    }
   }
   if {[llength $outputs] > 0} {
     set_output_delay -max [expr {0.30 * $period}] -clock $clock {*}$reference $outputs
