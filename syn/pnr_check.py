@@ -2,8 +2,9 @@
 """Check the figures of routed units and print one table row a unit.
 
 A missing report, a missing key or a line that does not parse is an error. A unit passes
-when every net is routed, the router left no DRC violation and no setup or hold slack is
-negative at WC or BC.
+when every net is routed, the router left no DRC violation, no setup or hold slack is
+negative at WC or BC, and every port but a clock has a minimum and a maximum delay in the
+constraints of the routed design.
 """
 
 import argparse
@@ -34,6 +35,8 @@ for _corner in CORNERS:
         SUMMARY_KEYS[f"{_check}_failing_{_corner}"] = int
 
 PATH_COLUMNS = ["corner", "check", "slack_ps", "levels", "startpoint", "endpoint"]
+DELAY_LINE = re.compile(r"^set_(input|output)_delay\s+\S+\s+(.*)\[get_ports \{([^}]+)\}\]\s*$")
+CLOCK_PORT = re.compile(r"^create_clock\s.*\[get_ports \{([^}]+)\}\]\s*$")
 DRC_LINE = re.compile(r"\[INFO DRT-0199\]\s+Number of violations = (\d+)\.?\s*$")
 ELAPSED_LINE = re.compile(r"^Total\s+(\d+)\s+(\d+)\s*$")
 
@@ -93,6 +96,64 @@ def read_paths(path):
     return rows
 
 
+def read_ports(path):
+    lines = read_lines(path)
+    if not lines or lines[0] != "port\tdirection":
+        raise ReportError(f"{path}: header is not port direction")
+    ports = {}
+    for line_number, line in enumerate(lines[1:], 2):
+        parts = line.split("\t")
+        if len(parts) != 2 or parts[1] not in ("input", "output", "inout"):
+            raise ReportError(f"{path}:{line_number}: cannot parse '{line}'")
+        ports[parts[0]] = parts[1]
+    if not ports:
+        raise ReportError(f"{path}: no port")
+    return ports
+
+
+def read_port_delays(sdc):
+    """Clock ports, and for every other port the set of input_min, input_max, output_min
+    and output_max delays that the constraints give it."""
+    text = "\n".join(read_lines(sdc)).replace("\\\n", " ")
+    clocks = set()
+    delays = {}
+    for line_number, line in enumerate(text.splitlines(), 1):
+        where = f"{sdc}:{line_number}"
+        if line.startswith("create_clock"):
+            match = CLOCK_PORT.match(line)
+            if match:
+                clocks.update(match.group(1).split())
+            elif "get_ports" in line:
+                raise ReportError(f"{where}: cannot parse '{line}'")
+            continue
+        if not re.match(r"^set_(input|output)_delay\b", line):
+            continue
+        match = DELAY_LINE.match(line)
+        if not match:
+            raise ReportError(f"{where}: cannot parse '{line}'")
+        kind, options, names = match.groups()
+        options = options.split()
+        bounds = [bound for bound in ("min", "max") if f"-{bound}" in options] or ["min", "max"]
+        for name in names.split():
+            delays.setdefault(name, set()).update(f"{kind}_{bound}" for bound in bounds)
+    if not clocks and not delays:
+        raise ReportError(f"{sdc}: no clock port and no port delay")
+    return clocks, delays
+
+
+def ports_without_delays(ports, clocks, delays):
+    """Ports that lack a minimum or a maximum delay, clock ports aside."""
+    missing = []
+    for name, direction in ports.items():
+        if name in clocks:
+            continue
+        kinds = ["input", "output"] if direction == "inout" else [direction]
+        needed = {f"{kind}_{bound}" for kind in kinds for bound in ("min", "max")}
+        if not needed <= delays.get(name, set()):
+            missing.append(f"{name} ({', '.join(sorted(needed - delays.get(name, set())))})")
+    return missing
+
+
 def read_drc(log):
     """Violations left by the last iteration of the detailed router."""
     counts = [int(match.group(1)) for line in read_lines(log) if (match := DRC_LINE.search(line))]
@@ -115,6 +176,9 @@ def check_unit(work, unit):
     paths = read_paths(reports / "pnr/paths.tsv")
     drc = read_drc(work / "logs/asap7/pdc" / unit / "5_2_route.log")
     seconds, memory = read_elapsed(reports / "pnr/elapsed.txt")
+    ports = read_ports(reports / "pnr/ports.tsv")
+    clocks, delays = read_port_delays(work / "results/asap7/pdc" / unit / "6_final.sdc")
+    undelayed = ports_without_delays(ports, clocks, delays)
 
     if summary["design"] != unit:
         raise ReportError(f"{reports}/pnr/pnr.summary: design is {summary['design']}")
@@ -139,6 +203,9 @@ def check_unit(work, unit):
         problems.append(f"{drc} DRC violations")
     if negative:
         problems.append("negative slack: " + ", ".join(negative))
+    if undelayed:
+        problems.append(f"{len(undelayed)} ports without a min and a max delay, first "
+                        + ", ".join(undelayed[:4]))
     row = [unit, summary["cells"], summary["macros"],
            f"{summary['cell_area_um2'] + summary['macro_area_um2']:.1f}",
            f"{summary['utilization_pct']:.1f}",

@@ -53,6 +53,17 @@ foreach net [$block getNets] {
   }
 }
 
+# Ports, for the check of their delays against 6_final.sdc
+set ports_file [open $out_dir/ports.tsv w]
+puts $ports_file "port\tdirection"
+foreach bterm [$block getBTerms] {
+  if {[$bterm getSigType] in {POWER GROUND}} {
+    continue
+  }
+  puts $ports_file "[$bterm getName]\t[string tolower [$bterm getIoType]]"
+}
+close $ports_file
+
 # Cells on a path, without the launching flop
 proc path_levels {path_end} {
   set levels 0
