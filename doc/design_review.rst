@@ -191,8 +191,8 @@ not covered yet.
      - Low
      - The budget uses the 77% ceiling. The specification recommends ``WR_HI`` 28 and ``WR_LO``
        8, because write batches shorter than about 16 granules cannot reach the target.
-     - ch_wr_watermark checks where write batches start and end. The performance tests program
-       the recommended values and print the mean batch length in each direction
+     - ch_wr_watermark checks where write batches start and end (passes). The performance
+       tests program the recommended values and print the mean batch length in each direction
    * - R23
      - With tRRD of 5 nCK an activation every 2.5 cycles takes 0.8 row slots per cycle for ACT1
        and ACT2, so a PREPB per row miss does not fit and the activations slip to one every
