@@ -218,12 +218,12 @@ module tb_top;
   `undef PDC_TB_DFI_OUT
 
   // Issue-stage drops for the cycle account. The bench is built with +define+PDC_TB_ISSUE_DROP
-  // only where the scheduler has the drop count.
+  // only where the scheduler keeps the running drop count.
 `ifdef PDC_TB_ISSUE_DROP
   always @* begin
     pdc_top_pkg::issue_drop_wired = 1;
-    pdc_top_pkg::issue_drops[0] = int'(dut.g_channel[0].u_channel.u_sched.iss_drop_count);
-    pdc_top_pkg::issue_drops[1] = int'(dut.g_channel[1].u_channel.u_sched.iss_drop_count);
+    pdc_top_pkg::issue_drop_total[0] = longint'(dut.g_channel[0].u_channel.u_sched.iss_drop_count);
+    pdc_top_pkg::issue_drop_total[1] = longint'(dut.g_channel[1].u_channel.u_sched.iss_drop_count);
   end
 `endif
 
