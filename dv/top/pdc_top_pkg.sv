@@ -661,10 +661,10 @@ package pdc_top_pkg;
     ACC_REASONS
   } acc_reason_t;
 
-  // Running count of the commands dropped by the issue stage of each channel, driven from the
-  // bench. Until the bench sets issue_drop_wired the account prints no figure for drops.
+  // Commands dropped by the issue stage of each channel in this cycle, driven from the bench.
+  // Until the bench sets issue_drop_wired the account prints no figure for drops.
   bit issue_drop_wired;
-  longint issue_drop_total[2];
+  int issue_drops[2];
 
   // device command counts at the start of a window
   typedef struct {
@@ -686,7 +686,6 @@ package pdc_top_pkg;
     longint data_cycles[2];
     longint count[2][ACC_REASONS];
     longint drops[2];
-    longint drop_seen[2];
     dev_counts_t start[2];
 
     function new(pdc_dev_model dev0, pdc_dev_model dev1, virtual pdc_dfi_ch_if vif0,
@@ -715,7 +714,6 @@ package pdc_top_pkg;
         data_cycles[c] = 0;
         for (int r = 0; r < ACC_REASONS; r++) count[c][r] = 0;
         drops[c] = 0;
-        drop_seen[c] = issue_drop_total[c];
         start[c] = counts(c);
       end
       enabled = 1;
@@ -742,14 +740,12 @@ package pdc_top_pkg;
       if (!enabled) return;
       for (int c = 0; c < 2; c++) begin
         bit column = 0, row = 0;
-        longint dropped = issue_drop_total[c] - drop_seen[c];
         op_seen(c, 0, column, row);
         op_seen(c, 1, column, row);
         cycles[c]++;
-        drops[c] += dropped;
-        drop_seen[c] = issue_drop_total[c];
+        drops[c] += issue_drops[c];
         if (column) data_cycles[c]++;
-        else if (dropped != 0) count[c][ACC_DROPPED] += 2;
+        else if (issue_drops[c] != 0) count[c][ACC_DROPPED] += 2;
         else count[c][classify(c, now, row)] += 2;
       end
     endfunction
