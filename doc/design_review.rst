@@ -183,7 +183,8 @@ not covered yet.
        tRRD, tFAW and the second-part slot) as counters loaded from the phases it assigned. The
        issue stage never moves a command, and every drop is counted.
      - Device model under random traffic (passes). The cycle account of the performance tests
-       has a category for drops, which stays empty until the drop count is wired (known issue)
+       counts the drops of the scheduler's per-cycle drop count, which the top testbench reads
+       only with ``PDC_TB_ISSUE_DROP`` defined (not yet by default, known issue)
    * - R22
      - The budget for random traffic took a change of direction as about 30 nCK. It is 36 nCK
        (32 write to read and 4 read to write), so a round of 20 write and 40 read granules has a
