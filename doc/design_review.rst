@@ -183,7 +183,8 @@ not covered yet.
        tRRD, tFAW and the second-part slot) as counters loaded from the phases it assigned. The
        issue stage never moves a command, and every drop is counted.
      - Device model under random traffic (passes). The cycle account of the performance tests
-       has a category for drops, which stays empty until the drop count is wired (known issue)
+       counts the drops of the scheduler's per-cycle drop count, which the top testbench reads
+       only with ``PDC_TB_ISSUE_DROP`` defined (not yet by default, known issue)
    * - R22
      - The budget for random traffic took a change of direction as about 30 nCK. It is 36 nCK
        (32 write to read and 4 read to write), so a round of 20 write and 40 read granules has a
@@ -191,8 +192,8 @@ not covered yet.
      - Low
      - The budget uses the 77% ceiling. The specification recommends ``WR_HI`` 28 and ``WR_LO``
        8, because write batches shorter than about 16 granules cannot reach the target.
-     - ch_wr_watermark checks where write batches start and end. The performance tests program
-       the recommended values and print the mean batch length in each direction
+     - ch_wr_watermark checks where write batches start and end (passes). The performance
+       tests program the recommended values and print the mean batch length in each direction
    * - R23
      - With tRRD of 5 nCK an activation every 2.5 cycles takes 0.8 row slots per cycle for ACT1
        and ACT2, so a PREPB per row miss does not fit and the activations slip to one every

@@ -217,8 +217,8 @@ module tb_top;
   `PDC_TB_DFI_OUT(1, dfi1)
   `undef PDC_TB_DFI_OUT
 
-  // Issue-stage drops for the cycle account. The bench is built with +define+PDC_TB_ISSUE_DROP
-  // only where the scheduler has the drop count.
+  // Issue-stage drops for the cycle account, counted per cycle by the scheduler. The bench is
+  // built with PDC_TB_ISSUE_DROP defined only where the scheduler has that count.
 `ifdef PDC_TB_ISSUE_DROP
   always @* begin
     pdc_top_pkg::issue_drop_wired = 1;
