@@ -4,7 +4,9 @@
       found = 1;
       case (name)
         "top_weak_apb_ready_reset": test_weak_apb_ready_reset();
-        "top_weak_pin_selfrefresh": test_weak_pin_selfrefresh();
+        "top_weak_pin_selfrefresh": test_weak_pin_selfrefresh(0, 2);
+        "top_weak_pin_init": test_weak_pin_selfrefresh(1, 1);
+        "top_weak_pin_switch": test_weak_pin_selfrefresh(2, 2);
         "top_weak_switch_urgent": test_weak_switch_urgent();
         "top_weak_switch_preab": test_weak_switch_preab();
         "top_weak_entry_abort": test_weak_entry_abort();
@@ -140,8 +142,9 @@
     // MR list pulses the pin (round 2). The pin stays low for a long wait and refresh has
     // fallen behind before, so a controller that kept its debt, or kept counting under the
     // pin, pays it off after the list. One that still takes the channel for self-refresh sends
-    // an SRX or lets the device debt run past 8.
-    task test_weak_pin_selfrefresh();
+    // an SRX or lets the device debt run past 8. The init and switch rounds also run alone, so
+    // a stall in an earlier round does not hide them.
+    task test_weak_pin_selfrefresh(int first, int last);
       int low_cycles = 4000;
       int window = 2500;
       cfg.ref_pullin = 0;
@@ -151,7 +154,7 @@
       // of cycles with traffic queued, so the cap is raised by their length.
       age.cap = cfg.age_cap + low_cycles + 8000;
       set_backpressure(100, 0);
-      for (int round = 0; round < 3; round++) begin
+      for (int round = first; round <= last; round++) begin
         string what = (round == 0) ? "retraining" : (round == 1) ? "init" : "switch";
         int target = (set_point + 1) % 3;
         int zq_wait = (sets[set_point].tzqcal + 1) / 2 + 8;
