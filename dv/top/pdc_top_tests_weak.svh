@@ -704,7 +704,7 @@
       set_backpressure(100, 0);
       for (int round = 0; round < 4; round++) begin
         logic [31:0] status, data;
-        longint landed, srx;
+        longint landed, srx, pending_seen, cleared;
         bit by_switch = (round % 2 == 0);
         int target = by_switch ? (set_point + 1) % 3 : set_point;
         int bank = by_switch ? 3 - set_point - target : (set_point + 1) % 3;
@@ -734,8 +734,15 @@
           fw.write(PDC_REG_CTRL, 32'(1 << PDC_CTRL_RETRAIN_REQ_LSB));
           fw.write(PDC_REG_CTRL, load);
         end
+        // The model takes the set only once a read shows it, so the load is also placed
+        // between the last poll that saw it pending and the end of the first that did not.
+        pending_seen = -1;
+        cleared = -1;
         for (int polls = 0; polls < 4000; polls++) begin
+          longint asked = dfi[0].cycle;
           lp_status(status);
+          if (status[PDC_STATUS_LOAD_PENDING_LSB]) pending_seen = asked;
+          else if (cleared < 0) cleared = dfi[0].cycle;
           if (!status[PDC_STATUS_LOAD_PENDING_LSB] && !status[PDC_STATUS_FREQ_BUSY_LSB] &&
               !status[PDC_STATUS_LIST_BUSY_LSB])
             break;
@@ -754,8 +761,13 @@
         wait_idle();
         foreach (dev[c]) begin
           longint first = lp_first_cmd(c, srx + 1);
-          $display("round %0d ch %0d: first command %0d cycles after the SRX, TXSR %0d nCK in force", round, c,
-                   first - srx, longer.txsr);
+          longint hold_end = srx + (longer.txsr + 1) / 2;
+          int early = (cleared >= 0) ? lp_count_all(c, cleared, hold_end - 1) : 0;
+          $display("round %0d ch %0d: first command %0d cycles after the SRX, TXSR %0d nCK in force, load between %0d and %0d",
+                   round, c, first - srx, longer.txsr, pending_seen, cleared);
+          pdc_report::check(early == 0, "weak", "command within TXSR of the loaded set after the load had landed",
+                            $sformatf("ch %0d SRX %0d load by %0d, %0d commands before %0d", c, srx, cleared, early,
+                                      hold_end));
         end
 
         // the plain bank and set back
