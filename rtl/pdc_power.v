@@ -32,6 +32,12 @@ module pdc_power #(
     input  wire                             dfi_phyupd_req,
     input  wire                             dfi_phyupd_ack,
 
+    // issued commands, for the refresh that is still running
+    input  wire                             sch_cmd_valid_ph0,
+    input  wire [`PDC_OP_W-1:0]             sch_cmd_op_ph0,
+    input  wire                             sch_cmd_valid_ph1,
+    input  wire [`PDC_OP_W-1:0]             sch_cmd_op_ph1,
+
     // arbiter
     output wire                             pwr_req,
     input  wire                             arb_pwr_gnt,
@@ -90,6 +96,7 @@ module pdc_power #(
   // plus the PHY's lp handshake, which we take as two cycles.
   localparam [1:0]  SETTLE_CYCLES = 2'd2;
   localparam [17:0] CLK_WAKE      = 18'd4;
+  localparam [17:0] ENTRY_LEAD    = 18'd3;
 
   reg  [3:0]                    pwr_state;
   reg  [1:0]                    pwr_dev;
@@ -114,6 +121,8 @@ module pdc_power #(
   reg  [17:0]                   pwr_half_tcke;
   reg  [17:0]                   pwr_half_trpab;
   reg  [17:0]                   pwr_half_trfcab;
+  reg  [17:0]                   pwr_half_trfcpb;
+  reg  [17:0]                   pwr_ref_busy;
   reg  [17:0]                   pwr_hold;
   reg  [11:0]                   pwr_lat_pd;
   reg  [11:0]                   pwr_lat_pd_stop;
@@ -143,6 +152,7 @@ module pdc_power #(
   wire [7:0]                    tim_tcke;
   wire [7:0]                    tim_trpab;
   wire [15:0]                   tim_trfcab;
+  wire [15:0]                   tim_trfcpb;
 
   wire [17:0]                   pwr_half_txp_next;
   wire [17:0]                   pwr_half_txsr_next;
@@ -151,6 +161,9 @@ module pdc_power #(
   wire [17:0]                   pwr_half_tcke_next;
   wire [17:0]                   pwr_half_trpab_next;
   wire [17:0]                   pwr_half_trfcab_next;
+  wire [17:0]                   pwr_half_trfcpb_next;
+  wire                          pwr_refpb_sent;
+  wire                          pwr_refab_sent;
   wire [11:0]                   pwr_lat_pd_next;
   wire [11:0]                   pwr_lat_pd_stop_next;
   wire [11:0]                   pwr_lat_sr_next;
@@ -185,6 +198,7 @@ module pdc_power #(
   assign tim_tcke        = tim[PDC_TV_TCKE_MSB:PDC_TV_TCKE_LSB];
   assign tim_trpab       = tim[PDC_TV_TRPAB_MSB:PDC_TV_TRPAB_LSB];
   assign tim_trfcab      = tim[PDC_TV_TRFCAB_MSB:PDC_TV_TRFCAB_LSB];
+  assign tim_trfcpb      = tim[PDC_TV_TRFCPB_MSB:PDC_TV_TRFCPB_LSB];
 
   // wake latencies in cycles, saturated to 12 bits
   function [17:0] half_up;
@@ -208,6 +222,7 @@ module pdc_power #(
   assign pwr_half_tcke_next   = half_up({8'd0, tim_tcke});
   assign pwr_half_trpab_next  = half_up({8'd0, tim_trpab});
   assign pwr_half_trfcab_next = half_up(tim_trfcab);
+  assign pwr_half_trfcpb_next = half_up(tim_trfcpb);
   assign pwr_lat_pd_next      = saturate(pwr_half_txp);
   assign pwr_lat_pd_stop_next = saturate(pwr_half_txp + CLK_WAKE);
   assign pwr_lat_sr_next      = saturate(pwr_half_txsr);
@@ -225,6 +240,7 @@ module pdc_power #(
       pwr_half_tcke   <= 18'd0;
       pwr_half_trpab  <= 18'd0;
       pwr_half_trfcab <= 18'd0;
+      pwr_half_trfcpb <= 18'd0;
       pwr_lat_pd      <= 12'd0;
       pwr_lat_pd_stop <= 12'd0;
       pwr_lat_sr      <= 12'd0;
@@ -243,6 +259,7 @@ module pdc_power #(
       pwr_half_tcke   <= pwr_half_tcke_next;
       pwr_half_trpab  <= pwr_half_trpab_next;
       pwr_half_trfcab <= pwr_half_trfcab_next;
+      pwr_half_trfcpb <= pwr_half_trfcpb_next;
       pwr_lat_pd      <= pwr_lat_pd_next;
       pwr_lat_pd_stop <= pwr_lat_pd_stop_next;
       pwr_lat_sr      <= pwr_lat_sr_next;
@@ -289,6 +306,25 @@ module pdc_power #(
                         || (wrq_count != {WRQ_COUNT_W{1'b0}})
                         || pseq_req
                         || gseq_req;
+
+  // The scheduler holds PDE and SRE while a refresh runs, so the entry gap also waits for
+  // TRFCPB or TRFCAB from the last refresh the channel sent.
+  assign pwr_refpb_sent = (sch_cmd_valid_ph0 && (sch_cmd_op_ph0 == PDC_OP_REFPB))
+                       || (sch_cmd_valid_ph1 && (sch_cmd_op_ph1 == PDC_OP_REFPB));
+  assign pwr_refab_sent = (sch_cmd_valid_ph0 && (sch_cmd_op_ph0 == PDC_OP_REFAB))
+                       || (sch_cmd_valid_ph1 && (sch_cmd_op_ph1 == PDC_OP_REFAB));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pwr_ref_busy <= 18'd0;
+    end else if (pwr_refab_sent) begin
+      pwr_ref_busy <= pwr_half_trfcab;
+    end else if (pwr_refpb_sent) begin
+      pwr_ref_busy <= pwr_half_trfcpb;
+    end else if (pwr_ref_busy != 18'd0) begin
+      pwr_ref_busy <= pwr_ref_busy - 1'b1;
+    end
+  end
 
   // reasons to move while resident
   assign pwr_freq_hold = gseq_req && gseq_freq && (pwr_dev != DEV_PD);
@@ -391,13 +427,15 @@ module pdc_power #(
           end
         end
 
-        // We wait out TRPAB or TRFCAB here and offer PDE or SRE only once it can go out. A
-        // request that arrives meanwhile still aborts the entry, whereas an offered command
-        // cannot be taken back.
+        // We wait out TRPAB or TRFCAB, and any refresh still running, here and offer PDE or
+        // SRE only once it can go out. A request that arrives meanwhile still aborts the
+        // entry, whereas an offered command cannot be taken back. The offer leads by the
+        // cycles from our state change through the scheduler's pick to the issue, so the
+        // command leaves at its earliest cycle.
         PWR_GAP: begin
           if (pwr_entry_abort) begin
             pwr_state <= PWR_ACTIVE;
-          end else if (pwr_hold == 18'd0) begin
+          end else if ((pwr_hold <= ENTRY_LEAD) && (pwr_ref_busy <= ENTRY_LEAD)) begin
             pwr_state <= PWR_ENTER;
           end
         end

@@ -20,6 +20,7 @@ interface pdc_power_tb_if (
   logic          seq_valid;
   logic [4:0]    seq_op;
   logic          seq_ready;
+  logic          refpb_sent;
   logic          own_traffic;
   logic          own_refresh;
 

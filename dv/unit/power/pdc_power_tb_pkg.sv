@@ -3,6 +3,7 @@ package pdc_power_tb_pkg;
 
   // opcodes as numbered in the interface specification
   localparam bit [4:0] OP_PREAB = 5'd4;
+  localparam bit [4:0] OP_REFPB = 5'd5;
   localparam bit [4:0] OP_REFAB = 5'd6;
   localparam bit [4:0] OP_MRW1  = 5'd10;
   localparam bit [4:0] OP_MRR   = 5'd12;
@@ -28,6 +29,7 @@ package pdc_power_tb_pkg;
   localparam int TIM_TCKE          = 7 * 32 + 16;
   localparam int TIM_TSR           = 7 * 32 + 24;
   localparam int TIM_TRPAB         = 0 * 32 + 16;
+  localparam int TIM_TRFCPB        = 5 * 32;
 
   // wake latency added for a stopped clock (restart, 2 cycles, and the lp handshake)
   localparam int CLOCK_WAKE = 4;
@@ -530,6 +532,7 @@ package pdc_power_tb_pkg;
       vif.ref_seq_ok = 1'b1;
       vif.pipe_busy = 1'b0;
       vif.seq_ready = 1'b0;
+      vif.refpb_sent = 1'b0;
       vif.sr_req = 1'b0;
       vif.deep_req = 1'b0;
       vif.pseq_req = 1'b0;
@@ -716,8 +719,9 @@ package pdc_power_tb_pkg;
           "traffic owns the channel %0d nCK after SRX, TXSR 200", 2 * (first - d_at[srx])));
     endtask
 
-    // With TRPAB of 20 nCK, PDE is not offered within 10 cycles of the PREAB, and a request
-    // in that gap sends the channel back to traffic without PDE.
+    // With TRPAB of 20 nCK, PDE is offered no earlier than 10 cycles after the PREAB less the
+    // 3-cycle lead for the scheduler, and a request in that gap sends the channel back to
+    // traffic without PDE. The stand-in scheduler takes every command at once.
     task d_entry_gap();
       int preab;
       int pde;
@@ -727,7 +731,7 @@ package pdc_power_tb_pkg;
       preab = d_find(OP_PREAB, 0);
       pde = d_find(OP_PDE, 0);
       if (preab < 0 || pde < 0) error(d_cycle, "no PREAB and PDE after the idle time");
-      else if (d_at[pde] - d_at[preab] < 10) error(d_cycle, $sformatf(
+      else if (d_at[pde] - d_at[preab] < 7) error(d_cycle, $sformatf(
           "PDE %0d cycles after PREAB, TRPAB 20 nCK", d_at[pde] - d_at[preab]));
       vif.adm_pending = 1'b1;
       vif.rdq_count = 6'd1;
@@ -749,6 +753,47 @@ package pdc_power_tb_pkg;
       if (!vif.own_traffic) error(d_cycle, "traffic not resumed after an entry aborted in the gap");
     endtask
 
+    // A REFpb sent just before the entry holds PDE for TRFCPB (60 nCK) from that REFpb, less
+    // the 3-cycle lead, and a request in that time still aborts the entry.
+    task d_entry_refresh();
+      int ref_at;
+      int pde;
+      d_setup(20, 0, 60);
+      vif.tim[TIM_TRFCPB+:16] = 16'd60;
+      d_steps(15);
+      vif.refpb_sent = 1'b1;
+      d_step();
+      vif.refpb_sent = 1'b0;
+      ref_at = d_cycle;
+      while (d_find(OP_PDE, 0) < 0 && d_cycle < 300) d_step();
+      pde = d_find(OP_PDE, 0);
+      if (d_find(OP_PREAB, 0) < 0 || pde < 0) error(d_cycle, "no PREAB and PDE after the idle time");
+      else if (d_at[pde] - ref_at < 26) error(d_cycle, $sformatf(
+          "PDE %0d cycles after a REFpb, TRFCPB 60 nCK", d_at[pde] - ref_at));
+      vif.adm_pending = 1'b1;
+      vif.rdq_count = 6'd1;
+      vif.sched_idle = 1'b0;
+      while (d_find(OP_PDX, 0) < 0 && d_cycle < 400) d_step();
+      vif.adm_pending = 1'b0;
+      vif.rdq_count = 6'd0;
+      vif.sched_idle = 1'b1;
+      d_op.delete();
+      d_at.delete();
+      d_steps(10);
+      vif.refpb_sent = 1'b1;
+      d_step();
+      vif.refpb_sent = 1'b0;
+      while (d_find(OP_PREAB, 0) < 0 && d_cycle < 700) d_step();
+      d_steps(2);
+      vif.adm_pending = 1'b1;
+      vif.rdq_count = 6'd1;
+      vif.sched_idle = 1'b0;
+      d_steps(40);
+      if (d_find(OP_PREAB, 0) < 0) error(d_cycle, "no second entry");
+      if (d_find(OP_PDE, 0) >= 0) error(d_cycle, "PDE sent after a request arrived during a REFpb");
+      if (!vif.own_traffic) error(d_cycle, "traffic not resumed after an entry aborted during a REFpb");
+    endtask
+
     task run_directed(string which);
       case (which)
         "pd_to_sr": d_pd_to_sr();
@@ -758,6 +803,7 @@ package pdc_power_tb_pkg;
         "reset_pin": d_reset_pin();
         "txsr_traffic": d_txsr_traffic();
         "entry_gap": d_entry_gap();
+        "entry_refresh": d_entry_refresh();
         default: error(-1, {"unknown directed case ", which});
       endcase
       if (errors == 0) $display("TEST PASSED");
@@ -781,6 +827,7 @@ package pdc_power_tb_pkg;
       vif.ref_seq_ok = 1'b1;
       vif.pipe_busy = 1'b0;
       vif.seq_ready = 1'b0;
+      vif.refpb_sent = 1'b0;
       vif.sr_req = 1'b0;
       vif.deep_req = 1'b0;
       vif.pseq_req = 1'b0;
