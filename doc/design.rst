@@ -583,11 +583,13 @@ The idle counter runs while both queue counts are zero and nothing waits at admi
 use ``sched_idle`` for it, because that also falls for every refresh, and at set point 2 (TREFIPB
 of 49 nCK) a REFpb every 25 cycles would keep a 40-cycle ``PWR_PD_IDLE`` from ever expiring. The
 entry itself still waits for ``sched_idle``. After PREAB (or REFAB on the way into
-self-refresh) we count ``ceil(TRPAB / 2)`` or ``ceil(TRFCAB / 2)`` cycles before we present PDE
-or SRE, so the entry command goes out as soon as it is offered. A request seen before then turns
-the entry back to traffic. An offered command cannot be withdrawn, because the scheduler may
-already have granted it, so once PDE or SRE is presented it is sent, and the exit follows after
-the minimum stay.
+self-refresh) we count ``ceil(TRPAB / 2)`` or ``ceil(TRFCAB / 2)`` cycles, and also
+``ceil(TRFCPB / 2)`` from the last REFpb the channel sent, because the scheduler holds PDE and
+SRE while a refresh runs. PDE or SRE is presented three cycles before that count ends, the time
+from our state change through the pick to the issue, so it goes out at its earliest cycle. A
+request seen before then turns the entry back to traffic. An offered command cannot be
+withdrawn, because the scheduler may already have granted it, so once PDE or SRE is presented it
+is sent, and the exit follows after the minimum stay.
 We wait out TSR, TCKE and TXDSM ourselves before sending an exit, which keeps the channel
 resident (and a PHY update acknowledged at once) while the device may not leave yet. The wake
 latency of a stopped clock adds 4 cycles (clock restart plus an lp handshake of two cycles).
