@@ -121,7 +121,7 @@ model:
 FORMAL_PROOFS  := pdc_sched:progress:abc-bmc3:40:known \
                   pdc_queues:order:smtbmc-bitwuzla:unbounded:pass \
                   pdc_rd_return:slots:abc-bmc3:11:pass \
-                  pdc_rd_return:reach:smtbmc-yices-cover:12:pass
+                  pdc_rd_return:reach:smtbmc-yices-cover:16:pass
 FORMAL_TIMEOUT ?= 1800
 FORMAL_JOBS    ?= 2
 

@@ -765,9 +765,9 @@ bursts of one to four granules, slots reserved in split order, and device data o
 arriving once per reserved slot on either channel, in any order. Each beat's data names its
 slot and how often that slot was reserved, and R must return those tags in the order the
 granules were read out. The cover run shows that the first R beat and a second reservation of
-a slot can come in cycle 10 after reset and the first two-beat burst can end in cycle 11. The
-proof runs to depth 11, so it covers those, but not the second read-out of a slot, and each
-further cycle costs several minutes. The unit has 32 burst trackers and 64 slots, set by
+a slot can come in cycle 10 after reset, the first two-beat burst can end in cycle 11, and a
+slot can be returned on R for the second time in cycle 15. The proof runs to depth 11, so it
+covers the first three but not a slot's second return, and each further cycle costs minutes. The unit has 32 burst trackers and 64 slots, set by
 project-wide widths, and cannot be made smaller for the proof without changing it.
 
 Synthesis and timing

@@ -6,7 +6,7 @@ reach
 slots: mode bmc
 reach: mode cover
 slots: depth 11
-reach: depth 12
+reach: depth 16
 
 [engines]
 slots: abc bmc3

@@ -198,7 +198,7 @@ module pdc_rd_return_fv #(
   end
 
   // Reach of the proof depth: a burst of two beats ends on R, and a slot is reserved again
-  // after its first granule was read out.
+  // after its first granule was read out, and returned again on R.
   logic [2:0] beats_q;
 
   always_ff @(posedge clk) begin
@@ -211,6 +211,7 @@ module pdc_rd_return_fv #(
       cover (s_rvalid && s_rready);
       cover (s_rvalid && s_rready && s_rlast && (beats_q != '0));
       cover (resv_valid && (gen_q[{resv_ch, resv_slot}] != '0));
+      cover (s_rvalid && s_rready && (s_rdata[7:6] == 2'd2));
     end
   end
 
