@@ -395,42 +395,72 @@ candidacy  Every entry is compared with registered per-bank readiness and become
            when its class is higher, or the same and *j* is older (age matrix).
 pick       The registered candidates lose what the grant in the issue stage makes stale. The
            winner of each queue is the candidate that no other live candidate beats, and its
-           bank is muxed out. Refresh, idle closes, auto-CAS and the sequencer are ranked
-           against the queue winners, and the grants are registered with kind and bank.
-issue      The grants mux the entry fields (AND-OR over the one-hot grants), are placed in a
-           phase with the engine's per-phase readiness of this cycle and drive the command
-           slots, the issue vectors and the ACT and PRE reports. A grant that fits no phase
-           is dropped and picked again.
-engine     One down-counter per constraint and bank, loaded from both command slots.
-           Readiness is registered per phase for the issue stage, two cycles ahead for the
-           pick and three cycles ahead for candidacy.
+           bank and phase-0 readiness are muxed out. Refresh, idle closes, auto-CAS and the
+           sequencer are ranked against the queue winners. Each grant gets its phase
+           (``pdc_sched_phase``) and is registered with kind, bank and phase.
+issue      The grants mux the entry fields (AND-OR over the one-hot grants), check the
+           engine's readiness of this cycle in their own phase and drive the command slots,
+           the issue vectors and the ACT and PRE reports. A grant that is not ready is
+           dropped, counted and picked again. It is never moved to the other phase.
+engine     One down-counter per constraint and bank, loaded from the granted commands.
+           Readiness is registered per phase for the issue stage, for the next cycle for the
+           pick and for two cycles ahead for candidacy.
 =========  ==================================================================================
 
 Candidacy and pick cannot see the commands in the issue stage through the registered
 readiness, so both mask them with the registered grant. Candidacy drops the granted entries,
 every bank the issue stage touches for row candidates, the banks of row commands and of a
 column command that will likely auto-precharge for column candidates, and all ACT candidates
-while an ACT2 or REFpb is sent or the next row slot belongs to an ACT2. The pick drops the granted entries, column
-candidates in the bank group of the column grant (tCCD_L) or in the bank of the row grant,
-row candidates in the bank of either grant, and ACT candidates while an ACT2 or REFpb is sent. Conflicts that are left over
-(for example a column candidate in a bank that a PREpb of the issue stage closes) are caught
-by the exact readiness in the issue stage, so a stale view only costs a slot.
+while a REFpb is sent (tPBR2ACT). The pick drops the granted entries, column candidates in the
+bank group of the column grant (tCCD_L) or in the bank of the row grant, row candidates in the
+bank of either grant, and ACT candidates while a REFpb is sent or tRRD and the four-activate
+window allow no ACT1 in the next cycle. Conflicts that are left over (for example a column
+candidate in a bank that a PREpb of the issue stage closes) are caught by the exact readiness
+in the issue stage, so a stale view only costs a slot and one count in ``iss_drop_count``.
 
 The row grant goes to the queue of the current direction when it has a candidate, unless an
 urgent refresh is pending or a due refresh meets no promoted or critical entry. Next comes the
 other queue while no refresh is due, then refresh, and the idle close comes last. The column grant goes to the
 auto-CAS or to the queue of the current direction. Sequencer commands go alone.
 
-ACT and MRW take two row slots, and the second part owns the row slot of the next cycle. A
-column and a row command to one bank are never placed in one cycle, and the column wins.
+ACT and MRW take two row slots. The second part goes exactly one cycle after its first part,
+in the same phase, so ACT1 to ACT2 is always 2 nCK. A column and a row command to one bank are
+never placed in one cycle, and the column wins.
 
-The column goes in its earliest legal phase and the row command in the other one. Note that
-ACT candidates are held back while an ACT2 is sent, and candidacy runs two cycles ahead, so
-the next ACT1 comes four cycles after the last one at best.
+The pick places every command at command-clock granularity, because tRRD of 5 nCK is 2.5
+cycles. ``pdc_sched_phase`` keeps tRRD, the window of the last four ACT1s and tCCD_S (per
+direction) as counters, loaded from the registered grants of the issue stage as if they all
+went. Early in the cycle they tell the pick in which phases of the next cycle an ACT1 or a
+column command may go, and the picks add whether the winner's bank is ready in phase 0. Then:
+
+- A second part keeps the phase of its first part, and the column takes the other phase.
+- An ACT1 takes the first phase that its spacing and its bank allow, even when the column
+  wants it, and the column takes the other phase.
+- Any other row command takes the phase that the column leaves.
+
+A command that cannot have the phase left to it waits for the next pick. For example, with
+tRRD of 5 nCK and reads streaming in phase 0, ACT1s go in cycles 0 (phase 0), 2 (phase 1), 5
+(phase 0) and so on. The reads move to phase 1 at the first ACT1 and back to phase 0 one
+cycle after the second, so every activation costs the data bus 1 nCK. The pick also keeps
+the bank group of the column issued two cycles earlier out of phase 0 when tCCD_L needs it,
+because candidacy cannot see that column yet.
 
 The engine keeps its counters in nCK left from phase 0 of the current cycle. A command in
 phase q with a spacing of t loads t + q - 2, because the counter is first seen one cycle
-later. For example, tRCD of 18 nCK after an ACT2 in phase 1 loads 17.
+later. For example, tRCD of 18 nCK after an ACT2 in phase 1 loads 17. tRRD and the
+four-activate window count from ACT1 to ACT1, and since every ACT2 follows its ACT1 by 2 nCK
+the ACT2s are spaced the same. tRCD, tRAS, tRC and the other row timings start at ACT2.
+
+The counters load the granted commands, not the sent ones, so the loads sit behind the
+registered grants and not behind the drop decision. A dropped command then only holds later
+commands back. The bank, power and WCK state follow the commands that went. Each counter is
+two registers, the count for commands up to two cycles back and the load of the last cycle,
+which are merged with a maximum one cycle later. A count is within a limit when each of its
+parts is, so readiness compares the parts and the loads of this cycle separately and needs no
+maximum. The load values per phase (t - 2 and t - 1) are registered, because the timing fields
+are quasi-static. A read or write also loads the close of tRTP or tWRPRE plus tRPpb into the
+bank's ACT counter, whether or not it carries auto-precharge, which is safe because a later
+PREpb can only allow an ACT later still.
 
 Reads and writes are served in batches. Write mode starts on the write high watermark after a
 read batch, on a flush or promoted write, or when no read can issue, and ends on the low
@@ -470,8 +500,9 @@ column hit. For an MRR from the sequencer it sends the CAS in place of the MRR, 
 follows when ``TWCKS`` has passed.
 
 A device whose reset pin is low closes every bank and stops WCK. We register
-``dfi_reset_n`` in ``pdc_sched`` and, while the registered pin is low, hold every bank idle and
-the WCK bit clear. The same register drives ``sch_pre_valid`` and ``sch_pre_all``, so the
+``dfi_reset_n`` in ``pdc_sched`` and, while the registered pin is low, hold every bank idle,
+the WCK bit clear and the power state active, because the device leaves any low-power state
+when its pin goes low. The same register drives ``sch_pre_valid`` and ``sch_pre_all``, so the
 queues and the open-row tables drop every row hit as if a PREab had gone out. For example,
 after a list that pulses the pin, a read to the row that was open before the list needs an
 ACT and a CAS again. The bank counters keep running, which is safe because no command may

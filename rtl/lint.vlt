@@ -17,3 +17,7 @@ lint_off -rule SYNCASYNCNET -file "*" -match "*presetn*"
 // The same for the APB crossing's control reset, which Verilator reports by its own name once
 // the data-flow optimizer is off.
 lint_off -rule SYNCASYNCNET -file "*" -match "*ctrl_rst_p_n*"
+
+// The drop count of the scheduler's issue stage is read by the testbench's cycle account, by
+// its hierarchical name, and by nothing in the design.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/pdc_sched.v" -match "*'iss_drop_count'*"

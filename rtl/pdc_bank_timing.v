@@ -1,203 +1,293 @@
 // Bank machines and device timers of one channel
 //
-// We watch both command slots of every cycle and keep one down-counter per constraint, in nCK
-// left from phase 0 of the current cycle. A command in phase q with a spacing of t loads
-// t + q - 2, because the counter is first seen one cycle later. Readiness is taken from the next
-// counter values and registered twice over: per phase for the issue stage, and two cycles
-// ahead for the pick, which masks the command issued in between itself.
+// We keep one down-counter per constraint, in nCK left from phase 0 of the current cycle, and
+// load it from the commands that the pick placed in this cycle's slots. A command in phase q
+// with a spacing of t loads t + q - 2, because the counter is first seen one cycle later.
+// The loads take every granted command as sent, so a command that the issue stage drops only
+// holds later ones back, while the bank, power and WCK state follow the commands that went.
+// Readiness is registered for six points, from phase 0 of the next cycle to phase 1 three
+// cycles ahead, for the issue stage, the pick and candidacy.
+`include "pdc_widths.vh"
+
 module pdc_bank_timing (
-  input  wire          clk,
-  input  wire          rst_n,
-  input  wire [351:0]  tim,
-  input  wire          pwr_clk_stop,
-  input  wire          device_reset,
+  input  wire                       clk,
+  input  wire                       rst_n,
+  input  wire [`PDC_TV_W-1:0]       tim,
+  input  wire                       pwr_clk_stop,
+  input  wire                       device_reset,
 
-  // commands on the bus this cycle
-  input  wire          cmd_valid_ph0,
-  input  wire [4:0]    cmd_op_ph0,
-  input  wire [3:0]    cmd_bank_ph0,
-  input  wire [17:0]   cmd_row_ph0,
-  input  wire          cmd_ap_ph0,
-  input  wire          cmd_valid_ph1,
-  input  wire [4:0]    cmd_op_ph1,
-  input  wire [3:0]    cmd_bank_ph1,
-  input  wire [17:0]   cmd_row_ph1,
-  input  wire          cmd_ap_ph1,
+  // granted commands in this cycle's slots, and whether each went
+  input  wire                       cmd_valid_ph0,
+  input  wire                       cmd_go_ph0,
+  input  wire [`PDC_OP_W-1:0]       cmd_op_ph0,
+  input  wire [`PDC_BANK_W-1:0]     cmd_bank_ph0,
+  input  wire [`PDC_ROW_W-1:0]      cmd_row_ph0,
+  input  wire                       cmd_ap_ph0,
+  input  wire                       cmd_pair_ph0,
+  input  wire                       cmd_valid_ph1,
+  input  wire                       cmd_go_ph1,
+  input  wire [`PDC_OP_W-1:0]       cmd_op_ph1,
+  input  wire [`PDC_BANK_W-1:0]     cmd_bank_ph1,
+  input  wire [`PDC_ROW_W-1:0]      cmd_row_ph1,
+  input  wire                       cmd_ap_ph1,
+  input  wire                       cmd_pair_ph1,
 
-  // per-bank readiness for the pick (either phase of the cycle after next)
-  output reg  [15:0]   bt_pre_rdy,
-  output reg  [15:0]   bt_ref_rdy,
+  // per-bank readiness for the pick, each phase of the next cycle
+  output reg  [`PDC_NUM_BANKS-1:0]  bt_pre_rdy_ph0,
+  output reg  [`PDC_NUM_BANKS-1:0]  bt_pre_rdy,
+  output reg  [`PDC_NUM_BANKS-1:0]  bt_ref_rdy_ph0,
+  output reg  [`PDC_NUM_BANKS-1:0]  bt_ref_rdy,
 
-  // per-bank readiness for candidacy (either phase two cycles after next)
-  output reg  [15:0]   bt_act_cnd,
-  output reg  [15:0]   bt_pre_cnd,
-  output reg  [15:0]   bt_rd_cnd,
-  output reg  [15:0]   bt_wr_cnd,
-  output reg  [15:0]   bt_mwr_cnd,
-  output reg           bt_wck_cnd,
+  // per-bank readiness for candidacy, each phase two cycles after the next
+  output reg  [`PDC_NUM_BANKS-1:0]  bt_act_cnd_ph0,
+  output reg  [`PDC_NUM_BANKS-1:0]  bt_act_cnd,
+  output reg  [`PDC_NUM_BANKS-1:0]  bt_pre_cnd_ph0,
+  output reg  [`PDC_NUM_BANKS-1:0]  bt_pre_cnd,
+  output reg  [`PDC_NUM_BANKS-1:0]  bt_rd_cnd_ph0,
+  output reg  [`PDC_NUM_BANKS-1:0]  bt_rd_cnd,
+  output reg  [`PDC_NUM_BANKS-1:0]  bt_wr_cnd_ph0,
+  output reg  [`PDC_NUM_BANKS-1:0]  bt_wr_cnd,
+  output reg  [`PDC_NUM_BANKS-1:0]  bt_mwr_cnd_ph0,
+  output reg  [`PDC_NUM_BANKS-1:0]  bt_mwr_cnd,
+  output reg                        bt_wck_cnd_ph0,
+  output reg                        bt_wck_cnd,
 
   // per-bank readiness in this cycle
-  output reg  [15:0]   bt_act_ph0,
-  output reg  [15:0]   bt_act_ph1,
-  output reg  [15:0]   bt_pre_ph0,
-  output reg  [15:0]   bt_pre_ph1,
-  output reg  [15:0]   bt_ref_ph0,
-  output reg  [15:0]   bt_ref_ph1,
-  output reg  [15:0]   bt_rd_ph0,
-  output reg  [15:0]   bt_rd_ph1,
-  output reg  [15:0]   bt_wr_ph0,
-  output reg  [15:0]   bt_wr_ph1,
-  output reg  [15:0]   bt_mwr_ph0,
-  output reg  [15:0]   bt_mwr_ph1,
-  output reg  [15:0]   bt_rdap_ph0,
-  output reg  [15:0]   bt_rdap_ph1,
-  output reg  [15:0]   bt_wrap_ph0,
-  output reg  [15:0]   bt_wrap_ph1,
+  output reg  [`PDC_NUM_BANKS-1:0]  bt_act_ph0,
+  output reg  [`PDC_NUM_BANKS-1:0]  bt_act_ph1,
+  output reg  [`PDC_NUM_BANKS-1:0]  bt_pre_ph0,
+  output reg  [`PDC_NUM_BANKS-1:0]  bt_pre_ph1,
+  output reg  [`PDC_NUM_BANKS-1:0]  bt_ref_ph0,
+  output reg  [`PDC_NUM_BANKS-1:0]  bt_ref_ph1,
+  output reg  [`PDC_NUM_BANKS-1:0]  bt_rd_ph0,
+  output reg  [`PDC_NUM_BANKS-1:0]  bt_rd_ph1,
+  output reg  [`PDC_NUM_BANKS-1:0]  bt_wr_ph0,
+  output reg  [`PDC_NUM_BANKS-1:0]  bt_wr_ph1,
+  output reg  [`PDC_NUM_BANKS-1:0]  bt_mwr_ph0,
+  output reg  [`PDC_NUM_BANKS-1:0]  bt_mwr_ph1,
+  output reg  [`PDC_NUM_BANKS-1:0]  bt_rdap_ph0,
+  output reg  [`PDC_NUM_BANKS-1:0]  bt_rdap_ph1,
+  output reg  [`PDC_NUM_BANKS-1:0]  bt_wrap_ph0,
+  output reg  [`PDC_NUM_BANKS-1:0]  bt_wrap_ph1,
 
-  // channel commands by opcode, pick and this cycle
-  output reg  [31:0]   bt_op_rdy,
-  output reg  [31:0]   bt_op_ph0,
-  output reg  [31:0]   bt_op_ph1,
-  output reg           bt_zql_rdy,
-  output reg           bt_zql_ph0,
-  output reg           bt_zql_ph1,
+  // channel commands by opcode, for the pick and in this cycle
+  output reg  [(1<<`PDC_OP_W)-1:0]  bt_op_rdy_ph0,
+  output reg  [(1<<`PDC_OP_W)-1:0]  bt_op_rdy,
+  output reg  [(1<<`PDC_OP_W)-1:0]  bt_op_ph0,
+  output reg  [(1<<`PDC_OP_W)-1:0]  bt_op_ph1,
+  output reg                        bt_zql_rdy_ph0,
+  output reg                        bt_zql_rdy,
+  output reg                        bt_zql_ph0,
+  output reg                        bt_zql_ph1,
 
   // WCK sync for RD, WR, MWR and MRR
-  output reg           bt_wck_on,
-  output reg           bt_wck_ph0,
-  output reg           bt_wck_ph1,
+  output reg                        bt_wck_on,
+  output reg                        bt_wck_ph0,
+  output reg                        bt_wck_ph1,
 
   // state
-  output reg  [15:0]   bt_open,
-  output reg           bt_banks_idle,
-  output reg  [1:0]    bt_pwr_state
+  output reg  [`PDC_NUM_BANKS-1:0]  bt_open,
+  output reg                        bt_banks_idle,
+  output reg  [1:0]                 bt_pwr_state
 );
 
 `include "pdc_params.vh"
 `include "pdc_dfi.vh"
 `include "pdc_regmap.vh"
 
+  localparam integer NCK_W = `PDC_NCK_W;
+  localparam integer NUM_BANKS = `PDC_NUM_BANKS;
+  localparam integer NUM_GROUPS = 1 << `PDC_BG_W;
+  localparam integer NUM_OPS = 1 << `PDC_OP_W;
+
+  // readiness points, in nCK from phase 0 of the next cycle
+  localparam integer AT_PH0 = 0;
+  localparam integer AT_PH1 = 1;
+  localparam integer AT_PICK_PH0 = 2;
+  localparam integer AT_PICK_PH1 = 3;
+  localparam integer AT_CND_PH0 = 4;
+  localparam integer AT_CND_PH1 = 5;
+  localparam integer NUM_AT = 6;
+
   localparam [1:0] ST_ACTIVE = 2'd0;
   localparam [1:0] ST_PD = 2'd1;
   localparam [1:0] ST_SR = 2'd2;
   localparam [1:0] ST_DS = 2'd3;
 
+  localparam [NCK_W-1:0] NCK_ZERO = {NCK_W{1'b0}};
+  localparam [NCK_W-1:0] NCK_TWO = 2;
+
   // counter helpers
-  function automatic [15:0] max2;
-    input [15:0] first;
-    input [15:0] second;
+  function automatic [NCK_W-1:0] count_down;
+    input [NCK_W-1:0] count;
     begin
-      max2 = (first > second) ? first : second;
+      count_down = (count > NCK_TWO) ? count - NCK_TWO : NCK_ZERO;
     end
   endfunction
 
-  function automatic [15:0] load_value;
-    input [15:0] spacing;
-    input        phase;
+  function automatic [NCK_W-1:0] load_of;
+    input [NCK_W-1:0] spacing;
+    input             phase;
     begin
-      load_value = ({1'b0, spacing} + {16'd0, phase} > 17'd2) ?
-                   spacing + {15'd0, phase} - 16'd2 : 16'd0;
-    end
-  endfunction
-
-  function automatic [15:0] count_down;
-    input [15:0] count;
-    begin
-      count_down = (count > 16'd2) ? count - 16'd2 : 16'd0;
-    end
-  endfunction
-
-  function automatic [15:0] next_count;
-    input [15:0] count;
-    input [15:0] load0;
-    input [15:0] load1;
-    begin
-      next_count = max2(max2(load0, load1), count_down(count));
+      load_of = ({1'b0, spacing} + {{NCK_W{1'b0}}, phase} > {1'b0, NCK_TWO}) ?
+                spacing + {{(NCK_W-1){1'b0}}, phase} - NCK_TWO : NCK_ZERO;
     end
   endfunction
 
   // timing fields
-  wire [15:0] t_rcd    = {8'd0, tim[PDC_TV_TRCD_MSB:PDC_TV_TRCD_LSB]};
-  wire [15:0] t_rppb   = {8'd0, tim[PDC_TV_TRPPB_MSB:PDC_TV_TRPPB_LSB]};
-  wire [15:0] t_rpab   = {8'd0, tim[PDC_TV_TRPAB_MSB:PDC_TV_TRPAB_LSB]};
-  wire [15:0] t_ras    = {8'd0, tim[PDC_TV_TRAS_MSB:PDC_TV_TRAS_LSB]};
-  wire [15:0] t_rc     = {8'd0, tim[PDC_TV_TRC_MSB:PDC_TV_TRC_LSB]};
-  wire [15:0] t_rrd    = {8'd0, tim[PDC_TV_TRRD_MSB:PDC_TV_TRRD_LSB]};
-  wire [15:0] t_faw    = {8'd0, tim[PDC_TV_TFAW_MSB:PDC_TV_TFAW_LSB]};
-  wire [15:0] t_ccds   = {8'd0, tim[PDC_TV_TCCDS_MSB:PDC_TV_TCCDS_LSB]};
-  wire [15:0] t_ccdl   = {8'd0, tim[PDC_TV_TCCDL_MSB:PDC_TV_TCCDL_LSB]};
-  wire [15:0] t_ccdmw  = {8'd0, tim[PDC_TV_TCCDMW_MSB:PDC_TV_TCCDMW_LSB]};
-  wire [15:0] t_rtp    = {8'd0, tim[PDC_TV_TRTP_MSB:PDC_TV_TRTP_LSB]};
-  wire [15:0] t_wtrs   = {8'd0, tim[PDC_TV_TWTRS_MSB:PDC_TV_TWTRS_LSB]};
-  wire [15:0] t_wtrl   = {8'd0, tim[PDC_TV_TWTRL_MSB:PDC_TV_TWTRL_LSB]};
-  wire [15:0] t_rtw    = {8'd0, tim[PDC_TV_TRTW_MSB:PDC_TV_TRTW_LSB]};
-  wire [15:0] t_wrpre  = {8'd0, tim[PDC_TV_TWRPRE_MSB:PDC_TV_TWRPRE_LSB]};
-  wire [15:0] t_pbr2pbr = {8'd0, tim[PDC_TV_TPBR2PBR_MSB:PDC_TV_TPBR2PBR_LSB]};
-  wire [15:0] t_pbr2act = {8'd0, tim[PDC_TV_TPBR2ACT_MSB:PDC_TV_TPBR2ACT_LSB]};
-  wire [15:0] t_rfcpb  = tim[PDC_TV_TRFCPB_MSB:PDC_TV_TRFCPB_LSB];
-  wire [15:0] t_rfcab  = tim[PDC_TV_TRFCAB_MSB:PDC_TV_TRFCAB_LSB];
-  wire [15:0] t_mrw    = {8'd0, tim[PDC_TV_TMRW_MSB:PDC_TV_TMRW_LSB]};
-  wire [15:0] t_mrd    = {8'd0, tim[PDC_TV_TMRD_MSB:PDC_TV_TMRD_LSB]};
-  wire [15:0] t_mrr    = {8'd0, tim[PDC_TV_TMRR_MSB:PDC_TV_TMRR_LSB]};
-  wire [15:0] t_mpc    = {8'd0, tim[PDC_TV_TMPC_MSB:PDC_TV_TMPC_LSB]};
-  wire [15:0] t_wcks   = {8'd0, tim[PDC_TV_TWCKS_MSB:PDC_TV_TWCKS_LSB]};
-  wire [15:0] t_xp     = {8'd0, tim[PDC_TV_TXP_MSB:PDC_TV_TXP_LSB]};
-  wire [15:0] t_cke    = {8'd0, tim[PDC_TV_TCKE_MSB:PDC_TV_TCKE_LSB]};
-  wire [15:0] t_sr     = {8'd0, tim[PDC_TV_TSR_MSB:PDC_TV_TSR_LSB]};
-  wire [15:0] t_xsr    = tim[PDC_TV_TXSR_MSB:PDC_TV_TXSR_LSB];
-  wire [15:0] t_xdsm   = tim[PDC_TV_TXDSM_MSB:PDC_TV_TXDSM_LSB];
-  wire [15:0] t_zqlat  = {8'd0, tim[PDC_TV_TZQLAT_MSB:PDC_TV_TZQLAT_LSB]};
-  wire [15:0] t_zqcal  = tim[PDC_TV_TZQCAL_MSB:PDC_TV_TZQCAL_LSB];
+  wire [NCK_W-1:0] t_rcd     = {8'd0, tim[PDC_TV_TRCD_MSB:PDC_TV_TRCD_LSB]};
+  wire [NCK_W-1:0] t_rppb    = {8'd0, tim[PDC_TV_TRPPB_MSB:PDC_TV_TRPPB_LSB]};
+  wire [NCK_W-1:0] t_rpab    = {8'd0, tim[PDC_TV_TRPAB_MSB:PDC_TV_TRPAB_LSB]};
+  wire [NCK_W-1:0] t_ras     = {8'd0, tim[PDC_TV_TRAS_MSB:PDC_TV_TRAS_LSB]};
+  wire [NCK_W-1:0] t_rc      = {8'd0, tim[PDC_TV_TRC_MSB:PDC_TV_TRC_LSB]};
+  wire [NCK_W-1:0] t_rrd     = {8'd0, tim[PDC_TV_TRRD_MSB:PDC_TV_TRRD_LSB]};
+  wire [NCK_W-1:0] t_faw     = {8'd0, tim[PDC_TV_TFAW_MSB:PDC_TV_TFAW_LSB]};
+  wire [NCK_W-1:0] t_ccds    = {8'd0, tim[PDC_TV_TCCDS_MSB:PDC_TV_TCCDS_LSB]};
+  wire [NCK_W-1:0] t_ccdl    = {8'd0, tim[PDC_TV_TCCDL_MSB:PDC_TV_TCCDL_LSB]};
+  wire [NCK_W-1:0] t_ccdmw   = {8'd0, tim[PDC_TV_TCCDMW_MSB:PDC_TV_TCCDMW_LSB]};
+  wire [NCK_W-1:0] t_rtp     = {8'd0, tim[PDC_TV_TRTP_MSB:PDC_TV_TRTP_LSB]};
+  wire [NCK_W-1:0] t_wtrs    = {8'd0, tim[PDC_TV_TWTRS_MSB:PDC_TV_TWTRS_LSB]};
+  wire [NCK_W-1:0] t_wtrl    = {8'd0, tim[PDC_TV_TWTRL_MSB:PDC_TV_TWTRL_LSB]};
+  wire [NCK_W-1:0] t_rtw     = {8'd0, tim[PDC_TV_TRTW_MSB:PDC_TV_TRTW_LSB]};
+  wire [NCK_W-1:0] t_wrpre   = {8'd0, tim[PDC_TV_TWRPRE_MSB:PDC_TV_TWRPRE_LSB]};
+  wire [NCK_W-1:0] t_pbr2pbr = {8'd0, tim[PDC_TV_TPBR2PBR_MSB:PDC_TV_TPBR2PBR_LSB]};
+  wire [NCK_W-1:0] t_pbr2act = {8'd0, tim[PDC_TV_TPBR2ACT_MSB:PDC_TV_TPBR2ACT_LSB]};
+  wire [NCK_W-1:0] t_rfcpb   = tim[PDC_TV_TRFCPB_MSB:PDC_TV_TRFCPB_LSB];
+  wire [NCK_W-1:0] t_rfcab   = tim[PDC_TV_TRFCAB_MSB:PDC_TV_TRFCAB_LSB];
+  wire [NCK_W-1:0] t_mrw     = {8'd0, tim[PDC_TV_TMRW_MSB:PDC_TV_TMRW_LSB]};
+  wire [NCK_W-1:0] t_mrd     = {8'd0, tim[PDC_TV_TMRD_MSB:PDC_TV_TMRD_LSB]};
+  wire [NCK_W-1:0] t_mrr     = {8'd0, tim[PDC_TV_TMRR_MSB:PDC_TV_TMRR_LSB]};
+  wire [NCK_W-1:0] t_mpc     = {8'd0, tim[PDC_TV_TMPC_MSB:PDC_TV_TMPC_LSB]};
+  wire [NCK_W-1:0] t_wcks    = {8'd0, tim[PDC_TV_TWCKS_MSB:PDC_TV_TWCKS_LSB]};
+  wire [NCK_W-1:0] t_xp      = {8'd0, tim[PDC_TV_TXP_MSB:PDC_TV_TXP_LSB]};
+  wire [NCK_W-1:0] t_cke     = {8'd0, tim[PDC_TV_TCKE_MSB:PDC_TV_TCKE_LSB]};
+  wire [NCK_W-1:0] t_sr      = {8'd0, tim[PDC_TV_TSR_MSB:PDC_TV_TSR_LSB]};
+  wire [NCK_W-1:0] t_xsr     = tim[PDC_TV_TXSR_MSB:PDC_TV_TXSR_LSB];
+  wire [NCK_W-1:0] t_xdsm    = tim[PDC_TV_TXDSM_MSB:PDC_TV_TXDSM_LSB];
+  wire [NCK_W-1:0] t_zqlat   = {8'd0, tim[PDC_TV_TZQLAT_MSB:PDC_TV_TZQLAT_LSB]};
+  wire [NCK_W-1:0] t_zqcal   = tim[PDC_TV_TZQCAL_MSB:PDC_TV_TZQCAL_LSB];
 
-  // auto-precharge thresholds, registered because the fields are quasi-static
-  reg  [15:0] rtp_pick;
-  reg  [15:0] rtp_ph1;
-  reg  [15:0] wrpre_pick;
-  reg  [15:0] wrpre_ph1;
-  reg  [15:0] rtp_cnd;
-  reg  [15:0] wrpre_cnd;
-  reg  [15:0] rtp_rp;
-  reg  [15:0] wrpre_rp;
-  reg  [15:0] mpc_latch;
+  // Load values per phase and auto-precharge limits, registered because the fields are
+  // quasi-static. This keeps the adders out of the paths from the command slots.
+  localparam integer LD_RCD = 0;
+  localparam integer LD_RPPB = 1;
+  localparam integer LD_RPAB = 2;
+  localparam integer LD_RAS = 3;
+  localparam integer LD_RC = 4;
+  localparam integer LD_RRD = 5;
+  localparam integer LD_FAW = 6;
+  localparam integer LD_CCDS = 7;
+  localparam integer LD_CCDL = 8;
+  localparam integer LD_CCDMW = 9;
+  localparam integer LD_RTP = 10;
+  localparam integer LD_WTRS = 11;
+  localparam integer LD_WTRL = 12;
+  localparam integer LD_RTW = 13;
+  localparam integer LD_WRPRE = 14;
+  localparam integer LD_PBR2PBR = 15;
+  localparam integer LD_PBR2ACT = 16;
+  localparam integer LD_RFCPB = 17;
+  localparam integer LD_RFCAB = 18;
+  localparam integer LD_MRW = 19;
+  localparam integer LD_MRD = 20;
+  localparam integer LD_MRR = 21;
+  localparam integer LD_MPC = 22;
+  localparam integer LD_WCKS = 23;
+  localparam integer LD_XP = 24;
+  localparam integer LD_CKE = 25;
+  localparam integer LD_SR = 26;
+  localparam integer LD_XSR = 27;
+  localparam integer LD_XDSM = 28;
+  localparam integer LD_ZQLAT = 29;
+  localparam integer LD_ZQCAL = 30;
+  localparam integer LD_RTP_RP = 31;
+  localparam integer LD_WRPRE_RP = 32;
+  localparam integer NUM_LD = 33;
 
+  reg [NCK_W-1:0] spacing_of [0:NUM_LD-1];
+
+  always @(*) begin
+    spacing_of[LD_RCD]      = t_rcd;
+    spacing_of[LD_RPPB]     = t_rppb;
+    spacing_of[LD_RPAB]     = t_rpab;
+    spacing_of[LD_RAS]      = t_ras;
+    spacing_of[LD_RC]       = t_rc;
+    spacing_of[LD_RRD]      = t_rrd;
+    spacing_of[LD_FAW]      = t_faw;
+    spacing_of[LD_CCDS]     = t_ccds;
+    spacing_of[LD_CCDL]     = t_ccdl;
+    spacing_of[LD_CCDMW]    = t_ccdmw;
+    spacing_of[LD_RTP]      = t_rtp;
+    spacing_of[LD_WTRS]     = t_wtrs;
+    spacing_of[LD_WTRL]     = t_wtrl;
+    spacing_of[LD_RTW]      = t_rtw;
+    spacing_of[LD_WRPRE]    = t_wrpre;
+    spacing_of[LD_PBR2PBR]  = t_pbr2pbr;
+    spacing_of[LD_PBR2ACT]  = t_pbr2act;
+    spacing_of[LD_RFCPB]    = t_rfcpb;
+    spacing_of[LD_RFCAB]    = t_rfcab;
+    spacing_of[LD_MRW]      = t_mrw;
+    spacing_of[LD_MRD]      = t_mrd;
+    spacing_of[LD_MRR]      = t_mrr;
+    spacing_of[LD_MPC]      = t_mpc;
+    spacing_of[LD_WCKS]     = t_wcks;
+    spacing_of[LD_XP]       = t_xp;
+    spacing_of[LD_CKE]      = t_cke;
+    spacing_of[LD_SR]       = t_sr;
+    spacing_of[LD_XSR]      = t_xsr;
+    spacing_of[LD_XDSM]     = t_xdsm;
+    spacing_of[LD_ZQLAT]    = (t_mpc > t_zqlat) ? t_mpc : t_zqlat;
+    spacing_of[LD_ZQCAL]    = t_zqcal;
+    spacing_of[LD_RTP_RP]   = t_rtp + t_rppb;
+    spacing_of[LD_WRPRE_RP] = t_wrpre + t_rppb;
+  end
+
+  reg [NCK_W-1:0] ld_val [0:1][0:NUM_LD-1];
+  reg [NCK_W-1:0] rtp_lim [0:3];
+  reg [NCK_W-1:0] wrpre_lim [0:3];
+
+  integer v;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rtp_pick   <= 16'd0;
-      rtp_ph1    <= 16'd0;
-      wrpre_pick <= 16'd0;
-      wrpre_ph1  <= 16'd0;
-      rtp_cnd    <= 16'd0;
-      wrpre_cnd  <= 16'd0;
-      rtp_rp     <= 16'd0;
-      wrpre_rp   <= 16'd0;
-      mpc_latch  <= 16'd0;
+      for (v = 0; v < NUM_LD; v = v + 1) begin
+        ld_val[0][v] <= NCK_ZERO;
+        ld_val[1][v] <= NCK_ZERO;
+      end
+      for (v = 0; v < 4; v = v + 1) begin
+        rtp_lim[v]   <= NCK_ZERO;
+        wrpre_lim[v] <= NCK_ZERO;
+      end
     end else begin
-      rtp_pick   <= t_rtp + 16'd3;
-      rtp_ph1    <= t_rtp + 16'd1;
-      wrpre_pick <= t_wrpre + 16'd3;
-      wrpre_ph1  <= t_wrpre + 16'd1;
-      rtp_cnd    <= t_rtp + 16'd5;
-      wrpre_cnd  <= t_wrpre + 16'd5;
-      rtp_rp     <= t_rtp + t_rppb;
-      wrpre_rp   <= t_wrpre + t_rppb;
-      mpc_latch  <= (t_mpc > t_zqlat) ? t_mpc : t_zqlat;
+      for (v = 0; v < NUM_LD; v = v + 1) begin
+        ld_val[0][v] <= load_of(spacing_of[v], 1'b0);
+        ld_val[1][v] <= load_of(spacing_of[v], 1'b1);
+      end
+      for (v = 0; v < 4; v = v + 1) begin
+        rtp_lim[v]   <= t_rtp + v[NCK_W-1:0];
+        wrpre_lim[v] <= t_wrpre + v[NCK_W-1:0];
+      end
     end
   end
 
   // command decode per slot
-  wire [1:0]  slot_valid = {cmd_valid_ph1, cmd_valid_ph0};
-  wire [4:0]  slot_op [0:1];
-  wire [3:0]  slot_bank [0:1];
-  wire [17:0] slot_row [0:1];
-  wire [1:0]  slot_ap = {cmd_ap_ph1, cmd_ap_ph0};
+  wire [1:0]             slot_valid = {cmd_valid_ph1, cmd_valid_ph0};
+  wire [1:0]             slot_go = {cmd_go_ph1, cmd_go_ph0};
+  wire [`PDC_OP_W-1:0]   slot_op [0:1];
+  wire [`PDC_BANK_W-1:0] slot_bank [0:1];
+  wire [7:0]             slot_arg [0:1];
+  wire [1:0]             slot_ap = {cmd_ap_ph1, cmd_ap_ph0};
+  wire [1:0]             slot_pair = {cmd_pair_ph1, cmd_pair_ph0};
 
-  assign slot_op[0] = cmd_op_ph0;
-  assign slot_op[1] = cmd_op_ph1;
+  assign slot_op[0]   = cmd_op_ph0;
+  assign slot_op[1]   = cmd_op_ph1;
   assign slot_bank[0] = cmd_bank_ph0;
   assign slot_bank[1] = cmd_bank_ph1;
-  assign slot_row[0] = cmd_row_ph0;
-  assign slot_row[1] = cmd_row_ph1;
+  assign slot_arg[0]  = cmd_row_ph0[7:0];
+  assign slot_arg[1]  = cmd_row_ph1[7:0];
 
+  wire unused_row = ^{cmd_row_ph0[`PDC_ROW_W-1:8], cmd_row_ph1[`PDC_ROW_W-1:8]};
+
+  reg [1:0] is_act1;
   reg [1:0] is_act2;
   reg [1:0] is_prepb;
   reg [1:0] is_preab;
@@ -222,6 +312,7 @@ module pdc_bank_timing (
   integer s;
   always @(*) begin
     for (s = 0; s < 2; s = s + 1) begin
+      is_act1[s]     = slot_valid[s] && (slot_op[s] == PDC_OP_ACT1);
       is_act2[s]     = slot_valid[s] && (slot_op[s] == PDC_OP_ACT2);
       is_prepb[s]    = slot_valid[s] && (slot_op[s] == PDC_OP_PREPB);
       is_preab[s]    = slot_valid[s] && (slot_op[s] == PDC_OP_PREAB);
@@ -234,8 +325,8 @@ module pdc_bank_timing (
       is_mrr[s]      = slot_valid[s] && (slot_op[s] == PDC_OP_MRR);
       is_cas[s]      = slot_valid[s] && (slot_op[s] == PDC_OP_CAS);
       is_mpc[s]      = slot_valid[s] && (slot_op[s] == PDC_OP_MPC);
-      is_zq_start[s] = is_mpc[s] && (slot_row[s][7:0] == PDC_MPC_ZQ_START);
-      is_zq_latch[s] = is_mpc[s] && (slot_row[s][7:0] == PDC_MPC_ZQ_LATCH);
+      is_zq_start[s] = is_mpc[s] && (slot_arg[s] == PDC_MPC_ZQ_START);
+      is_zq_latch[s] = is_mpc[s] && (slot_arg[s] == PDC_MPC_ZQ_LATCH);
       is_sre[s]      = slot_valid[s] && (slot_op[s] == PDC_OP_SRE);
       is_srx[s]      = slot_valid[s] && (slot_op[s] == PDC_OP_SRX);
       is_pde[s]      = slot_valid[s] && (slot_op[s] == PDC_OP_PDE);
@@ -245,195 +336,144 @@ module pdc_bank_timing (
     end
   end
 
-  // channel loads per slot
-  reg [15:0] ld_rd [0:1];
-  reg [15:0] ld_wr [0:1];
-  reg [15:0] ld_rrd [0:1];
-  reg [15:0] ld_faw [0:1];
-  reg [15:0] ld_pbr [0:1];
-  reg [15:0] ld_any [0:1];
-  reg [15:0] ld_nmrw [0:1];
-  reg [15:0] ld_mrw [0:1];
-  reg [15:0] ld_zq [0:1];
-  reg [15:0] ld_cas [0:1];
-  reg [15:0] ld_sr [0:1];
-  reg [15:0] ld_pd [0:1];
-  reg [15:0] ld_ck;
+  // Counters, one per constraint: channel, per bank group and per bank. Every counter is
+  // kept as two registers, the count for the commands up to two cycles back and the load of the
+  // commands of the last cycle, which are merged a cycle later. Readiness needs no maximum
+  // either, because a count is within a limit when each of its parts is.
+  localparam integer CT_RD = 0;
+  localparam integer CT_WR = 1;
+  localparam integer CT_RRD = 2;
+  localparam integer CT_PBR = 3;
+  localparam integer CT_ANY = 4;
+  localparam integer CT_NMRW = 5;
+  localparam integer CT_MRW = 6;
+  localparam integer CT_ZQ = 7;
+  localparam integer CT_CAS = 8;
+  localparam integer CT_SR = 9;
+  localparam integer CT_PD = 10;
+  localparam integer CT_CK = 11;
+  localparam integer CT_BG_RD = 12;
+  localparam integer CT_BG_WR = CT_BG_RD + NUM_GROUPS;
+  localparam integer CT_ACT = CT_BG_WR + NUM_GROUPS;
+  localparam integer CT_PRE = CT_ACT + NUM_BANKS;
+  localparam integer CT_COL = CT_PRE + NUM_BANKS;
+  localparam integer CT_MWR = CT_COL + NUM_BANKS;
+  localparam integer NUM_CT = CT_MWR + NUM_BANKS;
+
+  // Loads of this cycle. The pick grants one row and one column command, never to one bank,
+  // so at most one slot loads any counter and the slots are ORed. tRRD and the four-activate
+  // window count from ACT1, so the second parts, which follow their first parts by exactly
+  // 2 nCK, are spaced the same. A read or write loads the auto-precharge close of tRTP or
+  // tWRPRE plus tRPpb for ACT whether or not it carried auto-precharge, because a later PREPB
+  // cannot allow an earlier ACT.
+  reg [NCK_W-1:0] load [0:NUM_CT-1];
+  reg             hit;
+  reg             pair_hit;
+  reg             in_group;
 
   integer c;
+  integer b;
+  integer g;
   always @(*) begin
+    for (c = 0; c < NUM_CT; c = c + 1) begin
+      load[c] = NCK_ZERO;
+    end
     for (c = 0; c < 2; c = c + 1) begin
-      ld_rd[c]   = is_rd[c] ? load_value(t_ccds, c[0]) :
-                   (is_wr[c] || is_mwr[c]) ? load_value(t_wtrs, c[0]) : 16'd0;
-      ld_wr[c]   = (is_wr[c] || is_mwr[c]) ? load_value(t_ccds, c[0]) :
-                   is_rd[c] ? load_value(t_rtw, c[0]) : 16'd0;
-      ld_rrd[c]  = is_act2[c] ? load_value(t_rrd, c[0]) :
-                   is_refpb[c] ? load_value(t_pbr2act, c[0]) : 16'd0;
-      ld_faw[c]  = load_value(t_faw, c[0]);
-      ld_pbr[c]  = is_refpb[c] ? load_value(t_pbr2pbr, c[0]) : 16'd0;
-      ld_any[c]  = is_refab[c] ? load_value(t_rfcab, c[0]) :
-                   is_mrr[c] ? load_value(t_mrr, c[0]) :
-                   is_zq_latch[c] ? load_value(mpc_latch, c[0]) :
-                   is_mpc[c] ? load_value(t_mpc, c[0]) :
-                   is_srx[c] ? load_value(t_xsr, c[0]) :
-                   is_pdx[c] ? load_value(t_xp, c[0]) :
-                   is_dsx[c] ? load_value(t_xdsm, c[0]) : 16'd0;
-      ld_nmrw[c] = is_mrw2[c] ? load_value(t_mrd, c[0]) : 16'd0;
-      ld_mrw[c]  = is_mrw2[c] ? load_value(t_mrw, c[0]) : 16'd0;
-      ld_zq[c]   = is_zq_start[c] ? load_value(t_zqcal, c[0]) : 16'd0;
-      ld_cas[c]  = is_cas[c] ? load_value(t_wcks, c[0]) : 16'd0;
-      ld_sr[c]   = is_sre[c] ? load_value(t_sr, c[0]) : 16'd0;
-      ld_pd[c]   = is_pde[c] ? load_value(t_cke, c[0]) : 16'd0;
+      load[CT_RD]   = load[CT_RD] | (is_rd[c] ? ld_val[c][LD_CCDS] :
+                                     (is_wr[c] || is_mwr[c]) ? ld_val[c][LD_WTRS] : NCK_ZERO);
+      load[CT_WR]   = load[CT_WR] | ((is_wr[c] || is_mwr[c]) ? ld_val[c][LD_CCDS] :
+                                     is_rd[c] ? ld_val[c][LD_RTW] : NCK_ZERO);
+      load[CT_RRD]  = load[CT_RRD] | (is_act1[c] ? ld_val[c][LD_RRD] :
+                                      is_refpb[c] ? ld_val[c][LD_PBR2ACT] : NCK_ZERO);
+      load[CT_PBR]  = load[CT_PBR] | (is_refpb[c] ? ld_val[c][LD_PBR2PBR] : NCK_ZERO);
+      load[CT_ANY]  = load[CT_ANY] | (is_refab[c] ? ld_val[c][LD_RFCAB] :
+                                      is_mrr[c] ? ld_val[c][LD_MRR] :
+                                      is_zq_latch[c] ? ld_val[c][LD_ZQLAT] :
+                                      is_mpc[c] ? ld_val[c][LD_MPC] :
+                                      is_srx[c] ? ld_val[c][LD_XSR] :
+                                      is_pdx[c] ? ld_val[c][LD_XP] :
+                                      is_dsx[c] ? ld_val[c][LD_XDSM] : NCK_ZERO);
+      load[CT_NMRW] = load[CT_NMRW] | (is_mrw2[c] ? ld_val[c][LD_MRD] : NCK_ZERO);
+      load[CT_MRW]  = load[CT_MRW] | (is_mrw2[c] ? ld_val[c][LD_MRW] : NCK_ZERO);
+      load[CT_ZQ]   = load[CT_ZQ] | (is_zq_start[c] ? ld_val[c][LD_ZQCAL] : NCK_ZERO);
+      load[CT_CAS]  = load[CT_CAS] | (is_cas[c] ? ld_val[c][LD_WCKS] : NCK_ZERO);
+      load[CT_SR]   = load[CT_SR] | (is_sre[c] ? ld_val[c][LD_SR] : NCK_ZERO);
+      load[CT_PD]   = load[CT_PD] | (is_pde[c] ? ld_val[c][LD_CKE] : NCK_ZERO);
+
+      for (g = 0; g < NUM_GROUPS; g = g + 1) begin
+        in_group = (slot_bank[c][`PDC_BANK_W-1 -: `PDC_BG_W] == g[`PDC_BG_W-1:0]);
+        load[CT_BG_RD+g] = load[CT_BG_RD+g] |
+                           (!in_group ? NCK_ZERO :
+                            is_rd[c] ? ld_val[c][LD_CCDL] :
+                            (is_wr[c] || is_mwr[c]) ? ld_val[c][LD_WTRL] : NCK_ZERO);
+        load[CT_BG_WR+g] = load[CT_BG_WR+g] |
+                           ((in_group && (is_wr[c] || is_mwr[c])) ? ld_val[c][LD_CCDL] : NCK_ZERO);
+      end
+
+      for (b = 0; b < NUM_BANKS; b = b + 1) begin
+        hit = (slot_bank[c] == b[`PDC_BANK_W-1:0]);
+        pair_hit = hit || (slot_pair[c] && (slot_bank[c] == (b[`PDC_BANK_W-1:0] ^ 4'd8)));
+        load[CT_ACT+b] = load[CT_ACT+b] |
+                         ((is_act2[c] && hit) ? ld_val[c][LD_RC] :
+                          (is_prepb[c] && hit) ? ld_val[c][LD_RPPB] :
+                          is_preab[c] ? ld_val[c][LD_RPAB] :
+                          (is_refpb[c] && pair_hit) ? ld_val[c][LD_RFCPB] :
+                          is_refab[c] ? ld_val[c][LD_RFCAB] :
+                          (is_rd[c] && hit) ? ld_val[c][LD_RTP_RP] :
+                          ((is_wr[c] || is_mwr[c]) && hit) ? ld_val[c][LD_WRPRE_RP] : NCK_ZERO);
+        load[CT_PRE+b] = load[CT_PRE+b] |
+                         ((is_act2[c] && hit) ? ld_val[c][LD_RAS] :
+                          (is_rd[c] && hit) ? ld_val[c][LD_RTP] :
+                          ((is_wr[c] || is_mwr[c]) && hit) ? ld_val[c][LD_WRPRE] : NCK_ZERO);
+        load[CT_COL+b] = load[CT_COL+b] | ((is_act2[c] && hit) ? ld_val[c][LD_RCD] : NCK_ZERO);
+        load[CT_MWR+b] = load[CT_MWR+b] | ((is_mwr[c] && hit) ? ld_val[c][LD_CCDMW] : NCK_ZERO);
+      end
     end
 
     // The clock-stop hold keeps every command off for two cycles after the clock restarts.
-    ld_ck = pwr_clk_stop ? 16'd5 : 16'd0;
+    load[CT_CK] = pwr_clk_stop ? 16'd5 : NCK_ZERO;
   end
 
-  // channel counters
-  reg [15:0] cnt_rd;
-  reg [15:0] cnt_wr;
-  reg [15:0] cnt_rrd;
-  reg [15:0] cnt_faw [0:3];
-  reg [15:0] cnt_pbr;
-  reg [15:0] cnt_any;
-  reg [15:0] cnt_nmrw;
-  reg [15:0] cnt_mrw;
-  reg [15:0] cnt_zq;
-  reg [15:0] cnt_cas;
-  reg [15:0] cnt_sr;
-  reg [15:0] cnt_pd;
-  reg [15:0] cnt_ck;
+  reg [NCK_W-1:0] cnt [0:NUM_CT-1];
+  reg [NCK_W-1:0] cnt_last [0:NUM_CT-1];
 
-  wire [15:0] nxt_rd   = next_count(cnt_rd, ld_rd[0], ld_rd[1]);
-  wire [15:0] nxt_wr   = next_count(cnt_wr, ld_wr[0], ld_wr[1]);
-  wire [15:0] nxt_rrd  = next_count(cnt_rrd, ld_rrd[0], ld_rrd[1]);
-  wire [15:0] nxt_pbr  = next_count(cnt_pbr, ld_pbr[0], ld_pbr[1]);
-  wire [15:0] nxt_any  = next_count(cnt_any, ld_any[0], ld_any[1]);
-  wire [15:0] nxt_nmrw = next_count(cnt_nmrw, ld_nmrw[0], ld_nmrw[1]);
-  wire [15:0] nxt_mrw  = next_count(cnt_mrw, ld_mrw[0], ld_mrw[1]);
-  wire [15:0] nxt_zq   = next_count(cnt_zq, ld_zq[0], ld_zq[1]);
-  wire [15:0] nxt_cas  = next_count(cnt_cas, ld_cas[0], ld_cas[1]);
-  wire [15:0] nxt_sr   = next_count(cnt_sr, ld_sr[0], ld_sr[1]);
-  wire [15:0] nxt_pd   = next_count(cnt_pd, ld_pd[0], ld_pd[1]);
-  wire [15:0] nxt_ck   = next_count(cnt_ck, ld_ck, 16'd0);
+  // four-activate window of ACT1s, newest first, loaded in the cycle of the ACT1
+  reg  [NCK_W-1:0] cnt_faw [0:3];
+  wire             act1_any = |is_act1;
+  wire [NCK_W-1:0] faw_new  = is_act1[1] ? ld_val[1][LD_FAW] : ld_val[0][LD_FAW];
 
-  // four-activate window, newest first
-  wire        act2_any = |is_act2;
-  wire [15:0] faw_new = is_act2[1] ? ld_faw[1] : ld_faw[0];
-  wire [15:0] nxt_faw0 = act2_any ? faw_new : next_count(cnt_faw[0], 16'd0, 16'd0);
-  wire [15:0] nxt_faw1 = next_count(act2_any ? cnt_faw[0] : cnt_faw[1], 16'd0, 16'd0);
-  wire [15:0] nxt_faw2 = next_count(act2_any ? cnt_faw[1] : cnt_faw[2], 16'd0, 16'd0);
-  wire [15:0] nxt_faw3 = next_count(act2_any ? cnt_faw[2] : cnt_faw[3], 16'd0, 16'd0);
+  // open rows, from the commands that went, slot 1 after slot 0
+  reg [NUM_BANKS-1:0] open_nxt;
+  reg                 open_hit;
 
-  // bank group counters
-  reg [15:0] cnt_bg_rd [0:3];
-  reg [15:0] cnt_bg_wr [0:3];
-  reg [15:0] nxt_bg_rd [0:3];
-  reg [15:0] nxt_bg_wr [0:3];
-
-  integer g;
-  always @(*) begin
-    for (g = 0; g < 4; g = g + 1) begin
-      nxt_bg_rd[g] = next_count(cnt_bg_rd[g],
-        (slot_bank[0][3:2] == g[1:0]) ? (is_rd[0] ? load_value(t_ccdl, 1'b0) :
-          (is_wr[0] || is_mwr[0]) ? load_value(t_wtrl, 1'b0) : 16'd0) : 16'd0,
-        (slot_bank[1][3:2] == g[1:0]) ? (is_rd[1] ? load_value(t_ccdl, 1'b1) :
-          (is_wr[1] || is_mwr[1]) ? load_value(t_wtrl, 1'b1) : 16'd0) : 16'd0);
-      nxt_bg_wr[g] = next_count(cnt_bg_wr[g],
-        ((slot_bank[0][3:2] == g[1:0]) && (is_wr[0] || is_mwr[0])) ?
-          load_value(t_ccdl, 1'b0) : 16'd0,
-        ((slot_bank[1][3:2] == g[1:0]) && (is_wr[1] || is_mwr[1])) ?
-          load_value(t_ccdl, 1'b1) : 16'd0);
-    end
-  end
-
-  // bank counters and state
-  reg [15:0] cnt_act [0:15];
-  reg [15:0] cnt_pre [0:15];
-  reg [15:0] cnt_col [0:15];
-  reg [15:0] cnt_mwr [0:15];
-  reg [15:0] nxt_act [0:15];
-  reg [15:0] nxt_pre [0:15];
-  reg [15:0] nxt_col [0:15];
-  reg [15:0] nxt_mwr [0:15];
-  reg [15:0] open_nxt;
-  reg [15:0] ld_bank_act [0:1];
-  reg [15:0] ld_bank_pre [0:1];
-  reg [15:0] ld_bank_col [0:1];
-  reg [15:0] ld_bank_mwr [0:1];
-  reg        hit;
-  reg        pair_hit;
-
-  integer b;
   integer k;
+  integer ob;
   always @(*) begin
     open_nxt = bt_open;
-    for (b = 0; b < 16; b = b + 1) begin
+    for (ob = 0; ob < NUM_BANKS; ob = ob + 1) begin
       for (k = 0; k < 2; k = k + 1) begin
-        hit = (slot_bank[k] == b[3:0]);
-        pair_hit = hit || (slot_ap[k] && (slot_bank[k] == (b[3:0] ^ 4'd8)));
-        ld_bank_act[k] = 16'd0;
-        ld_bank_pre[k] = 16'd0;
-        ld_bank_col[k] = 16'd0;
-        ld_bank_mwr[k] = 16'd0;
-        if (is_act2[k] && hit) begin
-          ld_bank_act[k] = load_value(t_rc, k[0]);
-          ld_bank_pre[k] = load_value(t_ras, k[0]);
-          ld_bank_col[k] = load_value(t_rcd, k[0]);
-        end
-        if (is_prepb[k] && hit) begin
-          ld_bank_act[k] = load_value(t_rppb, k[0]);
-        end
-        if (is_preab[k]) begin
-          ld_bank_act[k] = load_value(t_rpab, k[0]);
-        end
-        if (is_refpb[k] && pair_hit) begin
-          ld_bank_act[k] = load_value(t_rfcpb, k[0]);
-        end
-        if (is_refab[k]) begin
-          ld_bank_act[k] = load_value(t_rfcab, k[0]);
-        end
-        if (is_rd[k] && hit) begin
-          ld_bank_pre[k] = load_value(t_rtp, k[0]);
-          if (slot_ap[k]) begin
-            ld_bank_act[k] = load_value(rtp_rp, k[0]);
+        open_hit = (slot_bank[k] == ob[`PDC_BANK_W-1:0]);
+        if (slot_go[k]) begin
+          if (is_act2[k] && open_hit) begin
+            open_nxt[ob] = 1'b1;
           end
-        end
-        if ((is_wr[k] || is_mwr[k]) && hit) begin
-          ld_bank_pre[k] = load_value(t_wrpre, k[0]);
-          if (slot_ap[k]) begin
-            ld_bank_act[k] = load_value(wrpre_rp, k[0]);
+          if ((is_prepb[k] && open_hit) || is_preab[k]) begin
+            open_nxt[ob] = 1'b0;
           end
-        end
-        if (is_mwr[k] && hit) begin
-          ld_bank_mwr[k] = load_value(t_ccdmw, k[0]);
-        end
-
-        // open row tracking, slot 1 after slot 0
-        if (is_act2[k] && hit) begin
-          open_nxt[b] = 1'b1;
-        end
-        if ((is_prepb[k] && hit) || is_preab[k]) begin
-          open_nxt[b] = 1'b0;
-        end
-        if ((is_rd[k] || is_wr[k] || is_mwr[k]) && hit && slot_ap[k]) begin
-          open_nxt[b] = 1'b0;
+          if ((is_rd[k] || is_wr[k] || is_mwr[k]) && open_hit && slot_ap[k]) begin
+            open_nxt[ob] = 1'b0;
+          end
         end
       end
-      nxt_act[b] = next_count(cnt_act[b], ld_bank_act[0], ld_bank_act[1]);
-      nxt_pre[b] = next_count(cnt_pre[b], ld_bank_pre[0], ld_bank_pre[1]);
-      nxt_col[b] = next_count(cnt_col[b], ld_bank_col[0], ld_bank_col[1]);
-      nxt_mwr[b] = next_count(cnt_mwr[b], ld_bank_mwr[0], ld_bank_mwr[1]);
     end
 
     // reset pin low
     if (device_reset) begin
-      open_nxt = 16'd0;
+      open_nxt = {NUM_BANKS{1'b0}};
     end
   end
 
-  // power and WCK state
+  // power and WCK state, from the commands that went
   reg [1:0] pwr_nxt;
   reg       wck_nxt;
 
@@ -442,166 +482,140 @@ module pdc_bank_timing (
     pwr_nxt = bt_pwr_state;
     wck_nxt = bt_wck_on;
     for (q = 0; q < 2; q = q + 1) begin
-      if (is_cas[q]) begin
-        wck_nxt = 1'b1;
-      end
-      if (is_pde[q] || is_sre[q] || is_dse[q]) begin
-        wck_nxt = 1'b0;
-      end
-      if (is_pde[q]) begin
-        pwr_nxt = ST_PD;
-      end
-      if (is_sre[q] || is_dsx[q]) begin
-        pwr_nxt = ST_SR;
-      end
-      if (is_dse[q]) begin
-        pwr_nxt = ST_DS;
-      end
-      if (is_pdx[q] || is_srx[q]) begin
-        pwr_nxt = ST_ACTIVE;
+      if (slot_go[q]) begin
+        if (is_cas[q]) begin
+          wck_nxt = 1'b1;
+        end
+        if (is_pde[q] || is_sre[q] || is_dse[q]) begin
+          wck_nxt = 1'b0;
+        end
+        if (is_pde[q]) begin
+          pwr_nxt = ST_PD;
+        end
+        if (is_sre[q] || is_dsx[q]) begin
+          pwr_nxt = ST_SR;
+        end
+        if (is_dse[q]) begin
+          pwr_nxt = ST_DS;
+        end
+        if (is_pdx[q] || is_srx[q]) begin
+          pwr_nxt = ST_ACTIVE;
+        end
       end
     end
+    // A device whose reset pin is low leaves any low-power state and needs the init list again.
     if (device_reset) begin
       wck_nxt = 1'b0;
+      pwr_nxt = ST_ACTIVE;
     end
   end
 
-  // readiness from next counts: phase 0, phase 1, the pick, and candidacy
-  function automatic ok_ph0;
-    input [15:0] count;
-    begin
-      ok_ph0 = (count == 16'd0);
-    end
-  endfunction
-
-  function automatic ok_ph1;
-    input [15:0] count;
-    begin
-      ok_ph1 = (count <= 16'd1);
-    end
-  endfunction
-
-  function automatic ok_pick;
-    input [15:0] count;
-    begin
-      ok_pick = (count <= 16'd3);
-    end
-  endfunction
-
-  function automatic ok_cnd;
-    input [15:0] count;
-    begin
-      ok_cnd = (count <= 16'd5);
-    end
-  endfunction
-
+  // Readiness at each point. A count of c nCK from phase 0 of this cycle allows point p of
+  // the next cycle when c <= p + 2, and a load of this cycle when it is at most p.
   function automatic ok_at;
-    input [15:0] count;
-    input integer at;
+    input [NCK_W-1:0] count;
+    input [NCK_W-1:0] last;
+    input [NCK_W-1:0] loaded;
+    input [2:0]       at;
     begin
-      ok_at = (at == 0) ? ok_ph0(count) : (at == 1) ? ok_ph1(count) :
-              (at == 2) ? ok_pick(count) : ok_cnd(count);
+      ok_at = (count <= {{(NCK_W-3){1'b0}}, at} + NCK_TWO) &&
+              (last <= {{(NCK_W-3){1'b0}}, at} + NCK_TWO) &&
+              (loaded <= {{(NCK_W-3){1'b0}}, at});
     end
   endfunction
 
-  reg [3:0]  gen_ok;
-  reg [3:0]  mrw_ok;
-  reg [3:0]  row_ok;
-  reg [3:0]  act_ch_ok;
-  reg [3:0]  rd_ch_ok;
-  reg [3:0]  wr_ch_ok;
-  reg [3:0]  pbr_ok;
-  reg [3:0]  zq_ok;
-  wire       unused_zq_cnd;
-  reg [3:0]  cas_ok;
-  reg [3:0]  sr_ok;
-  reg [3:0]  pd_ok;
-  reg [3:0]  all_pre_ok;
-  reg [3:0]  all_act_ok;
-  reg        act_state;
-  reg        all_closed;
-  reg [15:0] b_act [0:3];
-  reg [15:0] b_pre [0:3];
-  reg [15:0] b_ref [0:3];
-  reg [15:0] b_rd [0:3];
-  reg [15:0] b_wr [0:3];
-  reg [15:0] b_mwr [0:3];
-  reg [15:0] b_rdap [0:3];
-  reg [15:0] b_wrap [0:3];
-  reg [31:0] op_ok [0:3];
-  reg [15:0] rtp_limit [0:3];
-  reg [15:0] wrpre_limit [0:3];
-  reg [15:0] col_ok;
-  reg [15:0] act_ok;
-  reg [15:0] pre_ok;
-  reg [15:0] mwr_ok;
-
-  assign unused_zq_cnd = zq_ok[3];
+  reg [NUM_AT-1:0]    ct_ok [0:NUM_CT-1];
+  reg [NUM_AT-1:0]    faw_ok;
+  reg [NUM_AT-1:0]    gen_ok;
+  reg [NUM_AT-1:0]    row_ok;
+  reg [NUM_AT-1:0]    act_ch_ok;
+  reg [NUM_AT-1:0]    rd_ch_ok;
+  reg [NUM_AT-1:0]    wr_ch_ok;
+  reg [NUM_AT-1:0]    cas_ok;
+  reg [NUM_AT-1:0]    all_pre_ok;
+  reg [NUM_AT-1:0]    all_act_ok;
+  reg                 act_state;
+  reg                 all_closed;
+  reg [NUM_BANKS-1:0] b_act [0:NUM_AT-1];
+  reg [NUM_BANKS-1:0] b_pre [0:NUM_AT-1];
+  reg [NUM_BANKS-1:0] b_ref [0:NUM_AT-1];
+  reg [NUM_BANKS-1:0] b_rd [0:NUM_AT-1];
+  reg [NUM_BANKS-1:0] b_wr [0:NUM_AT-1];
+  reg [NUM_BANKS-1:0] b_mwr [0:NUM_AT-1];
+  reg [NUM_BANKS-1:0] b_rdap [0:1];
+  reg [NUM_BANKS-1:0] b_wrap [0:1];
+  reg [NUM_OPS-1:0]   op_ok [0:NUM_AT-1];
+  reg [NUM_BANKS-1:0] act_ok;
+  reg [NUM_BANKS-1:0] pre_ok;
+  reg [NUM_BANKS-1:0] col_ok;
 
   integer p;
   integer n;
   always @(*) begin
     act_state = (pwr_nxt == ST_ACTIVE);
-    all_closed = (open_nxt == 16'd0);
-    rtp_limit[0] = t_rtp;
-    rtp_limit[1] = rtp_ph1;
-    rtp_limit[2] = rtp_pick;
-    wrpre_limit[0] = t_wrpre;
-    wrpre_limit[1] = wrpre_ph1;
-    wrpre_limit[2] = wrpre_pick;
+    all_closed = (open_nxt == {NUM_BANKS{1'b0}});
 
-    rtp_limit[3] = rtp_cnd;
-    wrpre_limit[3] = wrpre_cnd;
+    for (n = 0; n < NUM_CT; n = n + 1) begin
+      for (p = 0; p < NUM_AT; p = p + 1) begin
+        ct_ok[n][p] = ok_at(cnt[n], cnt_last[n], load[n], p[2:0]);
+      end
+    end
 
-    for (p = 0; p < 4; p = p + 1) begin
-      gen_ok[p]    = ok_at(nxt_any, p) && ok_at(nxt_ck, p);
-      mrw_ok[p]    = ok_at(nxt_mrw, p);
-      row_ok[p]    = gen_ok[p] && ok_at(nxt_nmrw, p);
-      act_ch_ok[p] = ok_at(nxt_rrd, p) && ok_at(nxt_faw3, p);
-      rd_ch_ok[p]  = ok_at(nxt_rd, p);
-      wr_ch_ok[p]  = ok_at(nxt_wr, p);
-      pbr_ok[p]    = ok_at(nxt_pbr, p);
-      zq_ok[p]     = ok_at(nxt_zq, p);
-      cas_ok[p]    = wck_nxt && ok_at(nxt_cas, p);
-      sr_ok[p]     = ok_at(nxt_sr, p);
-      pd_ok[p]     = ok_at(nxt_pd, p);
+    for (p = 0; p < NUM_AT; p = p + 1) begin
+      faw_ok[p]    = act1_any ? (cnt_faw[2] <= p[NCK_W-1:0] + NCK_TWO) :
+                                (cnt_faw[3] <= p[NCK_W-1:0] + NCK_TWO);
+      gen_ok[p]    = ct_ok[CT_ANY][p] && ct_ok[CT_CK][p];
+      row_ok[p]    = gen_ok[p] && ct_ok[CT_NMRW][p];
+      act_ch_ok[p] = ct_ok[CT_RRD][p] && faw_ok[p];
+      cas_ok[p]    = wck_nxt && ct_ok[CT_CAS][p];
 
-      for (n = 0; n < 16; n = n + 1) begin
-        act_ok[n] = ok_at(nxt_act[n], p);
-        pre_ok[n] = ok_at(nxt_pre[n], p);
-        col_ok[n] = ok_at(nxt_col[n], p);
-        mwr_ok[n] = ok_at(nxt_mwr[n], p);
+      rd_ch_ok[p]  = ct_ok[CT_RD][p];
+      wr_ch_ok[p]  = ct_ok[CT_WR][p];
+      for (n = 0; n < NUM_BANKS; n = n + 1) begin
+        act_ok[n] = ct_ok[CT_ACT+n][p];
+        pre_ok[n] = ct_ok[CT_PRE+n][p];
+        col_ok[n] = ct_ok[CT_COL+n][p];
       end
       all_pre_ok[p] = &pre_ok;
       all_act_ok[p] = &act_ok;
 
-      for (n = 0; n < 16; n = n + 1) begin
+      for (n = 0; n < NUM_BANKS; n = n + 1) begin
         b_act[p][n] = act_state && row_ok[p] && !open_nxt[n] && act_ok[n] && act_ch_ok[p];
         b_pre[p][n] = act_state && row_ok[p] && pre_ok[n];
-        b_ref[p][n] = act_state && row_ok[p] && !open_nxt[n] && act_ok[n] && pbr_ok[p];
+        b_ref[p][n] = act_state && row_ok[p] && !open_nxt[n] && act_ok[n] && ct_ok[CT_PBR][p];
         b_rd[p][n]  = act_state && row_ok[p] && open_nxt[n] && col_ok[n] && rd_ch_ok[p] &&
-                      ok_at(nxt_bg_rd[n/4], p);
+                      ct_ok[CT_BG_RD+n/4][p];
         b_wr[p][n]  = act_state && row_ok[p] && open_nxt[n] && col_ok[n] && wr_ch_ok[p] &&
-                      ok_at(nxt_bg_wr[n/4], p);
-        b_mwr[p][n] = b_wr[p][n] && mwr_ok[n];
-        b_rdap[p][n] = (nxt_pre[n] <= rtp_limit[p]);
-        b_wrap[p][n] = (nxt_pre[n] <= wrpre_limit[p]);
+                      ct_ok[CT_BG_WR+n/4][p];
+        b_mwr[p][n] = b_wr[p][n] && ct_ok[CT_MWR+n][p];
       end
 
-      op_ok[p] = 32'd0;
+      op_ok[p] = {NUM_OPS{1'b0}};
       op_ok[p][PDC_OP_PREAB] = act_state && row_ok[p] && all_pre_ok[p];
       op_ok[p][PDC_OP_REFAB] = act_state && row_ok[p] && all_closed && all_act_ok[p];
       op_ok[p][PDC_OP_MRW1]  = ((pwr_nxt == ST_ACTIVE) || (pwr_nxt == ST_SR)) && gen_ok[p] &&
-                               mrw_ok[p];
+                               ct_ok[CT_MRW][p];
       op_ok[p][PDC_OP_MRR]   = act_state && row_ok[p] && cas_ok[p];
       op_ok[p][PDC_OP_CAS]   = act_state && row_ok[p];
       op_ok[p][PDC_OP_MPC]   = act_state && row_ok[p];
       op_ok[p][PDC_OP_SRE]   = act_state && row_ok[p] && all_closed && all_act_ok[p];
       op_ok[p][PDC_OP_PDE]   = act_state && row_ok[p] && all_closed && all_act_ok[p];
-      op_ok[p][PDC_OP_SRX]   = (pwr_nxt == ST_SR) && row_ok[p] && sr_ok[p];
+      op_ok[p][PDC_OP_SRX]   = (pwr_nxt == ST_SR) && row_ok[p] && ct_ok[CT_SR][p];
       op_ok[p][PDC_OP_DSE]   = (pwr_nxt == ST_SR) && row_ok[p];
-      op_ok[p][PDC_OP_PDX]   = (pwr_nxt == ST_PD) && row_ok[p] && pd_ok[p];
+      op_ok[p][PDC_OP_PDX]   = (pwr_nxt == ST_PD) && row_ok[p] && ct_ok[CT_PD][p];
       op_ok[p][PDC_OP_DSX]   = (pwr_nxt == ST_DS) && row_ok[p];
+    end
+
+    // auto-precharge allowed where the bank's close would be legal anyway
+    for (n = 0; n < NUM_BANKS; n = n + 1) begin
+      b_rdap[0][n] = (cnt[CT_PRE+n] <= rtp_lim[2]) && (cnt_last[CT_PRE+n] <= rtp_lim[2]) &&
+                     (load[CT_PRE+n] <= rtp_lim[0]);
+      b_rdap[1][n] = (cnt[CT_PRE+n] <= rtp_lim[3]) && (cnt_last[CT_PRE+n] <= rtp_lim[3]) &&
+                     (load[CT_PRE+n] <= rtp_lim[1]);
+      b_wrap[0][n] = (cnt[CT_PRE+n] <= wrpre_lim[2]) && (cnt_last[CT_PRE+n] <= wrpre_lim[2]) &&
+                     (load[CT_PRE+n] <= wrpre_lim[0]);
+      b_wrap[1][n] = (cnt[CT_PRE+n] <= wrpre_lim[3]) && (cnt_last[CT_PRE+n] <= wrpre_lim[3]) &&
+                     (load[CT_PRE+n] <= wrpre_lim[1]);
     end
   end
 
@@ -609,128 +623,114 @@ module pdc_bank_timing (
   integer r;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cnt_rd   <= 16'd0;
-      cnt_wr   <= 16'd0;
-      cnt_rrd  <= 16'd0;
-      cnt_pbr  <= 16'd0;
-      cnt_any  <= 16'd0;
-      cnt_nmrw <= 16'd0;
-      cnt_mrw  <= 16'd0;
-      cnt_zq   <= 16'd0;
-      cnt_cas  <= 16'd0;
-      cnt_sr   <= 16'd0;
-      cnt_pd   <= 16'd0;
-      cnt_ck   <= 16'd0;
+      for (r = 0; r < NUM_CT; r = r + 1) begin
+        cnt[r]      <= NCK_ZERO;
+        cnt_last[r] <= NCK_ZERO;
+      end
       for (r = 0; r < 4; r = r + 1) begin
-        cnt_faw[r]   <= 16'd0;
-        cnt_bg_rd[r] <= 16'd0;
-        cnt_bg_wr[r] <= 16'd0;
+        cnt_faw[r] <= NCK_ZERO;
       end
-      for (r = 0; r < 16; r = r + 1) begin
-        cnt_act[r] <= 16'd0;
-        cnt_pre[r] <= 16'd0;
-        cnt_col[r] <= 16'd0;
-        cnt_mwr[r] <= 16'd0;
-      end
-      bt_open       <= 16'd0;
-      bt_pwr_state  <= ST_ACTIVE;
-      bt_wck_on     <= 1'b0;
-      bt_banks_idle <= 1'b0;
-      bt_pre_rdy    <= 16'd0;
-      bt_ref_rdy    <= 16'd0;
-      bt_act_cnd    <= 16'd0;
-      bt_pre_cnd    <= 16'd0;
-      bt_rd_cnd     <= 16'd0;
-      bt_wr_cnd     <= 16'd0;
-      bt_mwr_cnd    <= 16'd0;
-      bt_wck_cnd    <= 1'b0;
-      bt_act_ph0    <= 16'd0;
-      bt_act_ph1    <= 16'd0;
-      bt_pre_ph0    <= 16'd0;
-      bt_pre_ph1    <= 16'd0;
-      bt_ref_ph0    <= 16'd0;
-      bt_ref_ph1    <= 16'd0;
-      bt_rd_ph0     <= 16'd0;
-      bt_rd_ph1     <= 16'd0;
-      bt_wr_ph0     <= 16'd0;
-      bt_wr_ph1     <= 16'd0;
-      bt_mwr_ph0    <= 16'd0;
-      bt_mwr_ph1    <= 16'd0;
-      bt_rdap_ph0   <= 16'd0;
-      bt_rdap_ph1   <= 16'd0;
-      bt_wrap_ph0   <= 16'd0;
-      bt_wrap_ph1   <= 16'd0;
-      bt_op_rdy     <= 32'd0;
-      bt_op_ph0     <= 32'd0;
-      bt_op_ph1     <= 32'd0;
-      bt_zql_rdy    <= 1'b0;
-      bt_zql_ph0    <= 1'b0;
-      bt_zql_ph1    <= 1'b0;
-      bt_wck_ph0    <= 1'b0;
-      bt_wck_ph1    <= 1'b0;
+      bt_open        <= {NUM_BANKS{1'b0}};
+      bt_pwr_state   <= ST_ACTIVE;
+      bt_wck_on      <= 1'b0;
+      bt_banks_idle  <= 1'b0;
+      bt_pre_rdy_ph0 <= {NUM_BANKS{1'b0}};
+      bt_pre_rdy     <= {NUM_BANKS{1'b0}};
+      bt_ref_rdy_ph0 <= {NUM_BANKS{1'b0}};
+      bt_ref_rdy     <= {NUM_BANKS{1'b0}};
+      bt_act_cnd_ph0 <= {NUM_BANKS{1'b0}};
+      bt_act_cnd     <= {NUM_BANKS{1'b0}};
+      bt_pre_cnd_ph0 <= {NUM_BANKS{1'b0}};
+      bt_pre_cnd     <= {NUM_BANKS{1'b0}};
+      bt_rd_cnd_ph0  <= {NUM_BANKS{1'b0}};
+      bt_rd_cnd      <= {NUM_BANKS{1'b0}};
+      bt_wr_cnd_ph0  <= {NUM_BANKS{1'b0}};
+      bt_wr_cnd      <= {NUM_BANKS{1'b0}};
+      bt_mwr_cnd_ph0 <= {NUM_BANKS{1'b0}};
+      bt_mwr_cnd     <= {NUM_BANKS{1'b0}};
+      bt_wck_cnd_ph0 <= 1'b0;
+      bt_wck_cnd     <= 1'b0;
+      bt_act_ph0     <= {NUM_BANKS{1'b0}};
+      bt_act_ph1     <= {NUM_BANKS{1'b0}};
+      bt_pre_ph0     <= {NUM_BANKS{1'b0}};
+      bt_pre_ph1     <= {NUM_BANKS{1'b0}};
+      bt_ref_ph0     <= {NUM_BANKS{1'b0}};
+      bt_ref_ph1     <= {NUM_BANKS{1'b0}};
+      bt_rd_ph0      <= {NUM_BANKS{1'b0}};
+      bt_rd_ph1      <= {NUM_BANKS{1'b0}};
+      bt_wr_ph0      <= {NUM_BANKS{1'b0}};
+      bt_wr_ph1      <= {NUM_BANKS{1'b0}};
+      bt_mwr_ph0     <= {NUM_BANKS{1'b0}};
+      bt_mwr_ph1     <= {NUM_BANKS{1'b0}};
+      bt_rdap_ph0    <= {NUM_BANKS{1'b0}};
+      bt_rdap_ph1    <= {NUM_BANKS{1'b0}};
+      bt_wrap_ph0    <= {NUM_BANKS{1'b0}};
+      bt_wrap_ph1    <= {NUM_BANKS{1'b0}};
+      bt_op_rdy_ph0  <= {NUM_OPS{1'b0}};
+      bt_op_rdy      <= {NUM_OPS{1'b0}};
+      bt_op_ph0      <= {NUM_OPS{1'b0}};
+      bt_op_ph1      <= {NUM_OPS{1'b0}};
+      bt_zql_rdy_ph0 <= 1'b0;
+      bt_zql_rdy     <= 1'b0;
+      bt_zql_ph0     <= 1'b0;
+      bt_zql_ph1     <= 1'b0;
+      bt_wck_ph0     <= 1'b0;
+      bt_wck_ph1     <= 1'b0;
     end else begin
-      cnt_rd   <= nxt_rd;
-      cnt_wr   <= nxt_wr;
-      cnt_rrd  <= nxt_rrd;
-      cnt_pbr  <= nxt_pbr;
-      cnt_any  <= nxt_any;
-      cnt_nmrw <= nxt_nmrw;
-      cnt_mrw  <= nxt_mrw;
-      cnt_zq   <= nxt_zq;
-      cnt_cas  <= nxt_cas;
-      cnt_sr   <= nxt_sr;
-      cnt_pd   <= nxt_pd;
-      cnt_ck   <= nxt_ck;
-      cnt_faw[0] <= nxt_faw0;
-      cnt_faw[1] <= nxt_faw1;
-      cnt_faw[2] <= nxt_faw2;
-      cnt_faw[3] <= nxt_faw3;
-      for (r = 0; r < 4; r = r + 1) begin
-        cnt_bg_rd[r] <= nxt_bg_rd[r];
-        cnt_bg_wr[r] <= nxt_bg_wr[r];
+      for (r = 0; r < NUM_CT; r = r + 1) begin
+        cnt[r]      <= count_down((cnt[r] > cnt_last[r]) ? cnt[r] : cnt_last[r]);
+        cnt_last[r] <= load[r];
       end
-      for (r = 0; r < 16; r = r + 1) begin
-        cnt_act[r] <= nxt_act[r];
-        cnt_pre[r] <= nxt_pre[r];
-        cnt_col[r] <= nxt_col[r];
-        cnt_mwr[r] <= nxt_mwr[r];
-      end
-      bt_open       <= open_nxt;
-      bt_pwr_state  <= pwr_nxt;
-      bt_wck_on     <= wck_nxt;
-      bt_banks_idle <= all_closed && all_act_ok[0];
-      bt_pre_rdy    <= b_pre[2];
-      bt_ref_rdy    <= b_ref[2];
-      bt_act_cnd    <= b_act[3];
-      bt_pre_cnd    <= b_pre[3];
-      bt_rd_cnd     <= b_rd[3];
-      bt_wr_cnd     <= b_wr[3];
-      bt_mwr_cnd    <= b_mwr[3];
-      bt_wck_cnd    <= cas_ok[3];
-      bt_act_ph0    <= b_act[0];
-      bt_act_ph1    <= b_act[1];
-      bt_pre_ph0    <= b_pre[0];
-      bt_pre_ph1    <= b_pre[1];
-      bt_ref_ph0    <= b_ref[0];
-      bt_ref_ph1    <= b_ref[1];
-      bt_rd_ph0     <= b_rd[0];
-      bt_rd_ph1     <= b_rd[1];
-      bt_wr_ph0     <= b_wr[0];
-      bt_wr_ph1     <= b_wr[1];
-      bt_mwr_ph0    <= b_mwr[0];
-      bt_mwr_ph1    <= b_mwr[1];
-      bt_rdap_ph0   <= b_rdap[0];
-      bt_rdap_ph1   <= b_rdap[1];
-      bt_wrap_ph0   <= b_wrap[0];
-      bt_wrap_ph1   <= b_wrap[1];
-      bt_op_rdy     <= op_ok[2];
-      bt_op_ph0     <= op_ok[0];
-      bt_op_ph1     <= op_ok[1];
-      bt_zql_rdy    <= zq_ok[2];
-      bt_zql_ph0    <= zq_ok[0];
-      bt_zql_ph1    <= zq_ok[1];
-      bt_wck_ph0    <= cas_ok[0];
-      bt_wck_ph1    <= cas_ok[1];
+      cnt_faw[0] <= act1_any ? faw_new : count_down(cnt_faw[0]);
+      cnt_faw[1] <= count_down(act1_any ? cnt_faw[0] : cnt_faw[1]);
+      cnt_faw[2] <= count_down(act1_any ? cnt_faw[1] : cnt_faw[2]);
+      cnt_faw[3] <= count_down(act1_any ? cnt_faw[2] : cnt_faw[3]);
+      bt_open        <= open_nxt;
+      bt_pwr_state   <= pwr_nxt;
+      bt_wck_on      <= wck_nxt;
+      bt_banks_idle  <= all_closed && all_act_ok[AT_PH0];
+      bt_pre_rdy_ph0 <= b_pre[AT_PICK_PH0];
+      bt_pre_rdy     <= b_pre[AT_PICK_PH1];
+      bt_ref_rdy_ph0 <= b_ref[AT_PICK_PH0];
+      bt_ref_rdy     <= b_ref[AT_PICK_PH1];
+      bt_act_cnd_ph0 <= b_act[AT_CND_PH0];
+      bt_act_cnd     <= b_act[AT_CND_PH1];
+      bt_pre_cnd_ph0 <= b_pre[AT_CND_PH0];
+      bt_pre_cnd     <= b_pre[AT_CND_PH1];
+      bt_rd_cnd_ph0  <= b_rd[AT_CND_PH0];
+      bt_rd_cnd      <= b_rd[AT_CND_PH1];
+      bt_wr_cnd_ph0  <= b_wr[AT_CND_PH0];
+      bt_wr_cnd      <= b_wr[AT_CND_PH1];
+      bt_mwr_cnd_ph0 <= b_mwr[AT_CND_PH0];
+      bt_mwr_cnd     <= b_mwr[AT_CND_PH1];
+      bt_wck_cnd_ph0 <= cas_ok[AT_CND_PH0];
+      bt_wck_cnd     <= cas_ok[AT_CND_PH1];
+      bt_act_ph0     <= b_act[AT_PH0];
+      bt_act_ph1     <= b_act[AT_PH1];
+      bt_pre_ph0     <= b_pre[AT_PH0];
+      bt_pre_ph1     <= b_pre[AT_PH1];
+      bt_ref_ph0     <= b_ref[AT_PH0];
+      bt_ref_ph1     <= b_ref[AT_PH1];
+      bt_rd_ph0      <= b_rd[AT_PH0];
+      bt_rd_ph1      <= b_rd[AT_PH1];
+      bt_wr_ph0      <= b_wr[AT_PH0];
+      bt_wr_ph1      <= b_wr[AT_PH1];
+      bt_mwr_ph0     <= b_mwr[AT_PH0];
+      bt_mwr_ph1     <= b_mwr[AT_PH1];
+      bt_rdap_ph0    <= b_rdap[0];
+      bt_rdap_ph1    <= b_rdap[1];
+      bt_wrap_ph0    <= b_wrap[0];
+      bt_wrap_ph1    <= b_wrap[1];
+      bt_op_rdy_ph0  <= op_ok[AT_PICK_PH0];
+      bt_op_rdy      <= op_ok[AT_PICK_PH1];
+      bt_op_ph0      <= op_ok[AT_PH0];
+      bt_op_ph1      <= op_ok[AT_PH1];
+      bt_zql_rdy_ph0 <= ct_ok[CT_ZQ][AT_PICK_PH0];
+      bt_zql_rdy     <= ct_ok[CT_ZQ][AT_PICK_PH1];
+      bt_zql_ph0     <= ct_ok[CT_ZQ][AT_PH0];
+      bt_zql_ph1     <= ct_ok[CT_ZQ][AT_PH1];
+      bt_wck_ph0     <= cas_ok[AT_PH0];
+      bt_wck_ph1     <= cas_ok[AT_PH1];
     end
   end
 

@@ -4,96 +4,74 @@
 // a column candidate (row hit) or a row candidate (ACT or PRE for a miss), and we register the
 // candidates together with a "beats" matrix that folds the class into the age order. In the
 // second cycle the pick only masks the candidates that the grant now in the issue stage makes
-// stale, takes the one that nobody beats, and muxes out its bank.
+// stale, takes the one that nobody beats, and muxes out its bank and whether its bank is
+// ready in phase 0 of the issue cycle, from which the grant's phase is chosen.
+`include "pdc_widths.vh"
+
 module pdc_sched_pick #(
   parameter integer DEPTH = 48
 ) (
-  clk,
-  rst_n,
-  ent_vld,
-  ent_dep_clr,
-  ent_bank,
-  ent_hit,
-  ent_crit,
-  ent_prom,
-  ent_urg,
-  ent_older,
-  ent_sel,
-  cnd_col_ok_sel_s0,
-  cnd_col_ok_other_s0,
-  cnd_act_ok_s0,
-  cnd_pre_plain_s0,
-  cnd_pre_forced_s0,
-  cnd_ent_mask_s0,
-  cnd_col_en_s0,
-  cnd_row_en_s0,
-  pck_ent_mask_s1,
-  pck_col_bg_vld_s1,
-  pck_col_bg_s1,
-  pck_col_bank_s1,
-  pck_row_bank_vld_s1,
-  pck_row_bank_s1,
-  pck_act_mask_s1,
-  pck_row_base_s1,
-  pck_col_win_s1,
-  pck_col_any_s1,
-  pck_col_bank_win_s1,
-  pck_row_win_s1,
-  pck_row_any_s1,
-  pck_row_forced_s1,
-  pck_row_bank_win_s1
+  input  wire                                clk,
+  input  wire                                rst_n,
+
+  // entry state
+  input  wire [DEPTH-1:0]                    ent_vld,
+  input  wire [DEPTH-1:0]                    ent_dep_clr,
+  input  wire [DEPTH*`PDC_BANK_W-1:0]        ent_bank,
+  input  wire [DEPTH-1:0]                    ent_hit,
+  input  wire [DEPTH-1:0]                    ent_crit,
+  input  wire [DEPTH-1:0]                    ent_prom,
+  input  wire [DEPTH*`PDC_URG_W-1:0]         ent_urg,
+  input  wire [DEPTH*DEPTH-1:0]              ent_older,
+  input  wire [DEPTH-1:0]                    ent_sel,
+
+  // candidacy, from registered bank state, ready in phase 1 or already in phase 0
+  input  wire [`PDC_NUM_BANKS-1:0]           cnd_col_ok_sel_s0,
+  input  wire [`PDC_NUM_BANKS-1:0]           cnd_col_ok_other_s0,
+  input  wire [`PDC_NUM_BANKS-1:0]           cnd_act_ok_s0,
+  input  wire [`PDC_NUM_BANKS-1:0]           cnd_pre_plain_s0,
+  input  wire [`PDC_NUM_BANKS-1:0]           cnd_pre_forced_s0,
+  input  wire [`PDC_NUM_BANKS-1:0]           cnd_col_ph0_sel_s0,
+  input  wire [`PDC_NUM_BANKS-1:0]           cnd_col_ph0_other_s0,
+  input  wire [`PDC_NUM_BANKS-1:0]           cnd_act_ph0_s0,
+  input  wire [`PDC_NUM_BANKS-1:0]           cnd_pre_ph0_s0,
+  input  wire [DEPTH-1:0]                    cnd_ent_mask_s0,
+  input  wire                                cnd_col_en_s0,
+  input  wire                                cnd_row_en_s0,
+
+  // pick masks, from the grant registers
+  input  wire [DEPTH-1:0]                    pck_ent_mask_s1,
+  input  wire                                pck_col_bg_vld_s1,
+  input  wire [`PDC_BG_W-1:0]                pck_col_bg_s1,
+  input  wire [`PDC_BANK_W-1:0]              pck_col_bank_s1,
+  input  wire                                pck_row_bank_vld_s1,
+  input  wire [`PDC_BANK_W-1:0]              pck_row_bank_s1,
+  input  wire                                pck_act_mask_s1,
+  input  wire                                pck_row_base_s1,
+  input  wire                                pck_ph0_bg_vld_s1,
+  input  wire [`PDC_BG_W-1:0]                pck_ph0_bg_s1,
+
+  // picks
+  output reg  [DEPTH-1:0]                    pck_col_win_s1,
+  output reg                                 pck_col_any_s1,
+  output reg  [`PDC_BANK_W-1:0]              pck_col_bank_win_s1,
+  output reg                                 pck_col_ph0_win_s1,
+  output reg  [DEPTH-1:0]                    pck_row_win_s1,
+  output reg                                 pck_row_any_s1,
+  output reg                                 pck_row_forced_s1,
+  output reg  [`PDC_BANK_W-1:0]              pck_row_bank_win_s1,
+  output reg                                 pck_row_act_win_s1,
+  output reg                                 pck_row_ph0_win_s1
 );
 
 `include "pdc_params.vh"
-
-  input                                  clk;
-  input                                  rst_n;
-
-  // entry state
-  input       [DEPTH-1:0]                ent_vld;
-  input       [DEPTH-1:0]                ent_dep_clr;
-  input       [DEPTH*PDC_BANK_W-1:0]     ent_bank;
-  input       [DEPTH-1:0]                ent_hit;
-  input       [DEPTH-1:0]                ent_crit;
-  input       [DEPTH-1:0]                ent_prom;
-  input       [DEPTH*PDC_URG_W-1:0]      ent_urg;
-  input       [DEPTH*DEPTH-1:0]          ent_older;
-  input       [DEPTH-1:0]                ent_sel;
-
-  // candidacy, from registered bank state
-  input       [PDC_NUM_BANKS-1:0]        cnd_col_ok_sel_s0;
-  input       [PDC_NUM_BANKS-1:0]        cnd_col_ok_other_s0;
-  input       [PDC_NUM_BANKS-1:0]        cnd_act_ok_s0;
-  input       [PDC_NUM_BANKS-1:0]        cnd_pre_plain_s0;
-  input       [PDC_NUM_BANKS-1:0]        cnd_pre_forced_s0;
-  input       [DEPTH-1:0]                cnd_ent_mask_s0;
-  input                                  cnd_col_en_s0;
-  input                                  cnd_row_en_s0;
-
-  // pick masks, from the grant registers
-  input       [DEPTH-1:0]                pck_ent_mask_s1;
-  input                                  pck_col_bg_vld_s1;
-  input       [PDC_BG_W-1:0]             pck_col_bg_s1;
-  input       [PDC_BANK_W-1:0]           pck_col_bank_s1;
-  input                                  pck_row_bank_vld_s1;
-  input       [PDC_BANK_W-1:0]           pck_row_bank_s1;
-  input                                  pck_act_mask_s1;
-  input                                  pck_row_base_s1;
-
-  // picks
-  output reg  [DEPTH-1:0]                pck_col_win_s1;
-  output reg                             pck_col_any_s1;
-  output reg  [PDC_BANK_W-1:0]           pck_col_bank_win_s1;
-  output reg  [DEPTH-1:0]                pck_row_win_s1;
-  output reg                             pck_row_any_s1;
-  output reg                             pck_row_forced_s1;
-  output reg  [PDC_BANK_W-1:0]           pck_row_bank_win_s1;
-
 
   // candidacy
   reg [DEPTH-1:0] col_cand_s0;
   reg [DEPTH-1:0] act_cand_s0;
   reg [DEPTH-1:0] pre_cand_s0;
+  reg [DEPTH-1:0] col_ph0_s0;
+  reg [DEPTH-1:0] row_ph0_s0;
   reg [2:0]       ent_class [0:DEPTH-1];
   reg             eligible;
   reg [PDC_BANK_W-1:0] ent_bank_now;
@@ -110,6 +88,9 @@ module pdc_sched_pick #(
       pre_cand_s0[i] = cnd_row_en_s0 && eligible && !ent_hit[i] &&
                        ((ent_crit[i] || ent_prom[i]) ? cnd_pre_forced_s0[ent_bank_now] :
                                                        cnd_pre_plain_s0[ent_bank_now]);
+      col_ph0_s0[i] = ent_sel[i] ? cnd_col_ph0_sel_s0[ent_bank_now] :
+                                   cnd_col_ph0_other_s0[ent_bank_now];
+      row_ph0_s0[i] = act_cand_s0[i] ? cnd_act_ph0_s0[ent_bank_now] : cnd_pre_ph0_s0[ent_bank_now];
       ent_class[i] = ent_crit[i] ? 3'd5 : ent_prom[i] ? 3'd4 :
                      {1'b0, ent_urg[i*PDC_URG_W +: PDC_URG_W]};
     end
@@ -133,6 +114,8 @@ module pdc_sched_pick #(
   reg [DEPTH-1:0]       act_cand_s1;
   reg [DEPTH-1:0]       pre_cand_s1;
   reg [DEPTH-1:0]       forced_s1;
+  reg [DEPTH-1:0]       col_ph0_s1;
+  reg [DEPTH-1:0]       row_ph0_s1;
   reg [DEPTH*DEPTH-1:0] beats_s1;
 
   always @(posedge clk or negedge rst_n) begin
@@ -141,20 +124,26 @@ module pdc_sched_pick #(
       act_cand_s1 <= {DEPTH{1'b0}};
       pre_cand_s1 <= {DEPTH{1'b0}};
       forced_s1   <= {DEPTH{1'b0}};
+      col_ph0_s1  <= {DEPTH{1'b0}};
+      row_ph0_s1  <= {DEPTH{1'b0}};
       beats_s1    <= {DEPTH*DEPTH{1'b0}};
     end else begin
       col_cand_s1 <= col_cand_s0;
       act_cand_s1 <= act_cand_s0;
       pre_cand_s1 <= pre_cand_s0;
       forced_s1   <= ent_crit | ent_prom;
+      col_ph0_s1  <= col_ph0_s0;
+      row_ph0_s1  <= row_ph0_s0;
       beats_s1    <= beats_s0;
     end
   end
 
   // Masks for the grant in the issue stage. A column grant blocks its bank group (TCCD_L) for
-  // columns and its bank for rows, a row grant its bank.
+  // columns and its bank for rows, a row grant its bank. The column issued the cycle before
+  // that can still keep its bank group out of phase 0.
   reg [DEPTH-1:0] col_live_s1;
   reg [DEPTH-1:0] row_live_s1;
+  reg [DEPTH-1:0] col_ph0_live_s1;
   reg [PDC_BANK_W-1:0] bank_s1;
 
   integer k;
@@ -164,6 +153,8 @@ module pdc_sched_pick #(
       col_live_s1[k] = col_cand_s1[k] && !pck_ent_mask_s1[k] &&
                        !(pck_col_bg_vld_s1 && (bank_s1[PDC_BANK_W-1 -: PDC_BG_W] == pck_col_bg_s1)) &&
                        !(pck_row_bank_vld_s1 && (bank_s1 == pck_row_bank_s1));
+      col_ph0_live_s1[k] = col_ph0_s1[k] &&
+                           !(pck_ph0_bg_vld_s1 && (bank_s1[PDC_BANK_W-1 -: PDC_BG_W] == pck_ph0_bg_s1));
       row_live_s1[k] = (pre_cand_s1[k] || (act_cand_s1[k] && !pck_act_mask_s1)) &&
                        !pck_ent_mask_s1[k] &&
                        !(pck_col_bg_vld_s1 && (bank_s1 == pck_col_bank_s1)) &&
@@ -192,6 +183,9 @@ module pdc_sched_pick #(
     pck_col_any_s1 = |col_live_s1;
     pck_row_any_s1 = |row_live_s1;
     pck_row_forced_s1 = |(row_live_s1 & forced_s1);
+    pck_col_ph0_win_s1 = |(pck_col_win_s1 & col_ph0_live_s1);
+    pck_row_act_win_s1 = |(pck_row_win_s1 & act_cand_s1);
+    pck_row_ph0_win_s1 = |(pck_row_win_s1 & row_ph0_s1);
     pck_col_bank_win_s1 = {PDC_BANK_W{1'b0}};
     pck_row_bank_win_s1 = {PDC_BANK_W{1'b0}};
     for (w = 0; w < DEPTH; w = w + 1) begin

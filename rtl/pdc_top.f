@@ -15,6 +15,7 @@ rtl/pdc_rd_queue.v
 rtl/pdc_wr_queue.v
 rtl/pdc_sched_pick.v
 rtl/pdc_sched_issue.v
+rtl/pdc_sched_phase.v
 rtl/pdc_bank_timing.v
 rtl/pdc_refresh.v
 rtl/pdc_sched.v

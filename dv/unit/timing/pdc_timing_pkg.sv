@@ -1,4 +1,6 @@
 // Timing set, device rule checker and bookkeeping for the scheduler unit tests
+`include "pdc_widths.vh"
+
 package pdc_timing_pkg;
 
   `include "pdc_dfi.vh"
@@ -77,8 +79,8 @@ package pdc_timing_pkg;
       toscrun  = 100;
     endfunction
 
-    function logic [351:0] pack();
-      logic [351:0] v;
+    function logic [`PDC_TV_W-1:0] pack();
+      logic [`PDC_TV_W-1:0] v;
       v = '0;
       v[31:0]    = {8'(tras), 8'(trpab), 8'(trppb), 8'(trcd)};
       v[63:32]   = {8'(taad), 8'(tfaw), 8'(trrd), 8'(trc)};
@@ -115,7 +117,9 @@ package pdc_timing_pkg;
     longint    close_at[16];
 
     // channel
+    longint    act1_hist[$];
     longint    act2_hist[$];
+    longint    last_act1;
     longint    last_act2;
     longint    last_rd[4];
     longint    last_wr[4];
@@ -170,6 +174,7 @@ package pdc_timing_pkg;
         last_rd[g] = never;
         last_wr[g] = never;
       end
+      last_act1 = never;
       last_act2 = never;
       last_rd_any = never;
       last_wr_any = never;
@@ -312,9 +317,9 @@ package pdc_timing_pkg;
         PDC_OP_ACT1: begin
           sched_log::check(bank_idle(b, now), $sformatf("ACT to busy bank %0d", b));
           spacing(now, act2[b], t.trc, "ACT to ACT same bank");
-          spacing(now, last_act2, t.trrd, "ACT to ACT");
-          if (act2_hist.size() >= 4) begin
-            spacing(now, act2_hist[act2_hist.size() - 4], t.tfaw, "four-activate window");
+          spacing(now, last_act1, t.trrd, "ACT1 to ACT1");
+          if (act1_hist.size() >= 4) begin
+            spacing(now, act1_hist[act1_hist.size() - 4], t.tfaw, "four-activate window of ACT1");
           end
           spacing(now, pre_at[b], t.trppb, "PREPB to ACT");
           spacing(now, last_preab, t.trpab, "PREAB to ACT");
@@ -325,6 +330,11 @@ package pdc_timing_pkg;
           first_bank = b;
           first_row = row;
           first_clock = now;
+          last_act1 = now;
+          act1_hist.push_back(now);
+          if (act1_hist.size() > 4) begin
+            void'(act1_hist.pop_front());
+          end
         end
         PDC_OP_ACT2, PDC_OP_MRW2: begin
           sched_log::check(first_open && (op == first_op + 1) && (b == first_bank || op ==
@@ -333,6 +343,10 @@ package pdc_timing_pkg;
           sched_log::check(now - first_clock <= t.taad, "second part later than TAAD");
           first_open = 0;
           if (op == PDC_OP_ACT2) begin
+            spacing(now, last_act2, t.trrd, "ACT2 to ACT2");
+            if (act2_hist.size() >= 4) begin
+              spacing(now, act2_hist[act2_hist.size() - 4], t.tfaw, "four-activate window of ACT2");
+            end
             act2[b] = now;
             last_act2 = now;
             act2_hist.push_back(now);
