@@ -217,7 +217,6 @@ module pdc_sched #(
   wire [5:0] cfg_wr_lo    = cfg[PDC_CFG_SCHED_WM_WR_LO_MSB:PDC_CFG_SCHED_WM_WR_LO_LSB];
   wire [5:0] cfg_rd_batch = cfg[PDC_CFG_SCHED_WM_RD_BATCH_MSB:PDC_CFG_SCHED_WM_RD_BATCH_LSB];
   wire [5:0] cfg_wr_batch = cfg[PDC_CFG_SCHED_WM_WR_BATCH_MSB:PDC_CFG_SCHED_WM_WR_BATCH_LSB];
-  wire [7:0] t_ccds       = tim[PDC_TV_TCCDS_MSB:PDC_TV_TCCDS_LSB];
   wire [7:0] t_aad        = tim[PDC_TV_TAAD_MSB:PDC_TV_TAAD_LSB];
 
   //--------------------------------------------------------------------------------------------
@@ -237,42 +236,68 @@ module pdc_sched #(
     end
   end
 
-  wire [15:0] bt_pre_rdy;
-  wire [15:0] bt_ref_rdy;
-  wire [15:0] bt_act_cnd;
-  wire [15:0] bt_pre_cnd;
-  wire [15:0] bt_rd_cnd;
-  wire [15:0] bt_wr_cnd;
-  wire [15:0] bt_mwr_cnd;
-  wire        bt_wck_cnd;
-  wire [15:0] bt_act_ph0;
-  wire [15:0] bt_act_ph1;
-  wire [15:0] bt_pre_ph0;
-  wire [15:0] bt_pre_ph1;
-  wire [15:0] bt_ref_ph0;
-  wire [15:0] bt_ref_ph1;
-  wire [15:0] bt_rd_ph0;
-  wire [15:0] bt_rd_ph1;
-  wire [15:0] bt_wr_ph0;
-  wire [15:0] bt_wr_ph1;
-  wire [15:0] bt_mwr_ph0;
-  wire [15:0] bt_mwr_ph1;
-  wire [15:0] bt_rdap_ph0;
-  wire [15:0] bt_rdap_ph1;
-  wire [15:0] bt_wrap_ph0;
-  wire [15:0] bt_wrap_ph1;
-  wire [31:0] bt_op_rdy;
-  wire [31:0] bt_op_ph0;
-  wire [31:0] bt_op_ph1;
-  wire        bt_zql_rdy;
-  wire        bt_zql_ph0;
-  wire        bt_zql_ph1;
-  wire        bt_wck_on;
-  wire        bt_wck_ph0;
-  wire        bt_wck_ph1;
-  wire [15:0] bt_open;
-  wire        bt_banks_idle;
+  wire [PDC_NUM_BANKS-1:0] bt_pre_rdy_ph0;
+  wire [PDC_NUM_BANKS-1:0] bt_pre_rdy;
+  wire [PDC_NUM_BANKS-1:0] bt_ref_rdy_ph0;
+  wire [PDC_NUM_BANKS-1:0] bt_ref_rdy;
+  wire [PDC_NUM_BANKS-1:0] bt_act_cnd_ph0;
+  wire [PDC_NUM_BANKS-1:0] bt_act_cnd;
+  wire [PDC_NUM_BANKS-1:0] bt_pre_cnd_ph0;
+  wire [PDC_NUM_BANKS-1:0] bt_pre_cnd;
+  wire [PDC_NUM_BANKS-1:0] bt_rd_cnd_ph0;
+  wire [PDC_NUM_BANKS-1:0] bt_rd_cnd;
+  wire [PDC_NUM_BANKS-1:0] bt_wr_cnd_ph0;
+  wire [PDC_NUM_BANKS-1:0] bt_wr_cnd;
+  wire [PDC_NUM_BANKS-1:0] bt_mwr_cnd_ph0;
+  wire [PDC_NUM_BANKS-1:0] bt_mwr_cnd;
+  wire                     bt_wck_cnd_ph0;
+  wire                     bt_wck_cnd;
+  wire [PDC_NUM_BANKS-1:0] bt_act_ph0;
+  wire [PDC_NUM_BANKS-1:0] bt_act_ph1;
+  wire [PDC_NUM_BANKS-1:0] bt_pre_ph0;
+  wire [PDC_NUM_BANKS-1:0] bt_pre_ph1;
+  wire [PDC_NUM_BANKS-1:0] bt_ref_ph0;
+  wire [PDC_NUM_BANKS-1:0] bt_ref_ph1;
+  wire [PDC_NUM_BANKS-1:0] bt_rd_ph0;
+  wire [PDC_NUM_BANKS-1:0] bt_rd_ph1;
+  wire [PDC_NUM_BANKS-1:0] bt_wr_ph0;
+  wire [PDC_NUM_BANKS-1:0] bt_wr_ph1;
+  wire [PDC_NUM_BANKS-1:0] bt_mwr_ph0;
+  wire [PDC_NUM_BANKS-1:0] bt_mwr_ph1;
+  wire [PDC_NUM_BANKS-1:0] bt_rdap_ph0;
+  wire [PDC_NUM_BANKS-1:0] bt_rdap_ph1;
+  wire [PDC_NUM_BANKS-1:0] bt_wrap_ph0;
+  wire [PDC_NUM_BANKS-1:0] bt_wrap_ph1;
+  wire [(1<<PDC_OP_W)-1:0] bt_op_rdy_ph0;
+  wire [(1<<PDC_OP_W)-1:0] bt_op_rdy;
+  wire [(1<<PDC_OP_W)-1:0] bt_op_ph0;
+  wire [(1<<PDC_OP_W)-1:0] bt_op_ph1;
+  wire                     bt_zql_rdy_ph0;
+  wire                     bt_zql_rdy;
+  wire                     bt_zql_ph0;
+  wire                     bt_zql_ph1;
+  wire                     bt_wck_on;
+  wire                     bt_wck_ph0;
+  wire                     bt_wck_ph1;
+  wire [PDC_NUM_BANKS-1:0] bt_open;
+  wire                     bt_banks_idle;
   wire [1:0]  bt_pwr_state;
+
+  // granted commands of the issue stage by phase, for the timer loads
+  wire                   iss_grant_valid_ph0;
+  wire                   iss_grant_go_ph0;
+  wire [PDC_OP_W-1:0]    iss_grant_op_ph0;
+  wire [PDC_BANK_W-1:0]  iss_grant_bank_ph0;
+  wire [PDC_ROW_W-1:0]   iss_grant_row_ph0;
+  wire                   iss_grant_ap_ph0;
+  wire                   iss_grant_pair_ph0;
+  wire                   iss_grant_valid_ph1;
+  wire                   iss_grant_go_ph1;
+  wire [PDC_OP_W-1:0]    iss_grant_op_ph1;
+  wire [PDC_BANK_W-1:0]  iss_grant_bank_ph1;
+  wire [PDC_ROW_W-1:0]   iss_grant_row_ph1;
+  wire                   iss_grant_ap_ph1;
+  wire                   iss_grant_pair_ph1;
 
   pdc_bank_timing u_bank_timing (
     .clk          (clk),
@@ -280,24 +305,36 @@ module pdc_sched #(
     .tim          (tim),
     .pwr_clk_stop (pwr_clk_stop),
     .device_reset (device_reset_q),
-    .cmd_valid_ph0(sch_cmd_valid_ph0),
-    .cmd_op_ph0   (sch_cmd_op_ph0),
-    .cmd_bank_ph0 (sch_cmd_bank_ph0),
-    .cmd_row_ph0  (sch_cmd_row_ph0),
-    .cmd_ap_ph0   (sch_cmd_ap_ph0),
-    .cmd_valid_ph1(sch_cmd_valid_ph1),
-    .cmd_op_ph1   (sch_cmd_op_ph1),
-    .cmd_bank_ph1 (sch_cmd_bank_ph1),
-    .cmd_row_ph1  (sch_cmd_row_ph1),
-    .cmd_ap_ph1   (sch_cmd_ap_ph1),
-    .bt_pre_rdy   (bt_pre_rdy),
-    .bt_ref_rdy   (bt_ref_rdy),
-    .bt_act_cnd   (bt_act_cnd),
-    .bt_pre_cnd   (bt_pre_cnd),
-    .bt_rd_cnd    (bt_rd_cnd),
-    .bt_wr_cnd    (bt_wr_cnd),
-    .bt_mwr_cnd   (bt_mwr_cnd),
-    .bt_wck_cnd   (bt_wck_cnd),
+    .cmd_valid_ph0 (iss_grant_valid_ph0),
+    .cmd_go_ph0    (iss_grant_go_ph0),
+    .cmd_op_ph0    (iss_grant_op_ph0),
+    .cmd_bank_ph0  (iss_grant_bank_ph0),
+    .cmd_row_ph0   (iss_grant_row_ph0),
+    .cmd_ap_ph0    (iss_grant_ap_ph0),
+    .cmd_pair_ph0  (iss_grant_pair_ph0),
+    .cmd_valid_ph1 (iss_grant_valid_ph1),
+    .cmd_go_ph1    (iss_grant_go_ph1),
+    .cmd_op_ph1    (iss_grant_op_ph1),
+    .cmd_bank_ph1  (iss_grant_bank_ph1),
+    .cmd_row_ph1   (iss_grant_row_ph1),
+    .cmd_ap_ph1    (iss_grant_ap_ph1),
+    .cmd_pair_ph1  (iss_grant_pair_ph1),
+    .bt_pre_rdy_ph0(bt_pre_rdy_ph0),
+    .bt_pre_rdy    (bt_pre_rdy),
+    .bt_ref_rdy_ph0(bt_ref_rdy_ph0),
+    .bt_ref_rdy    (bt_ref_rdy),
+    .bt_act_cnd_ph0(bt_act_cnd_ph0),
+    .bt_act_cnd    (bt_act_cnd),
+    .bt_pre_cnd_ph0(bt_pre_cnd_ph0),
+    .bt_pre_cnd    (bt_pre_cnd),
+    .bt_rd_cnd_ph0 (bt_rd_cnd_ph0),
+    .bt_rd_cnd     (bt_rd_cnd),
+    .bt_wr_cnd_ph0 (bt_wr_cnd_ph0),
+    .bt_wr_cnd     (bt_wr_cnd),
+    .bt_mwr_cnd_ph0(bt_mwr_cnd_ph0),
+    .bt_mwr_cnd    (bt_mwr_cnd),
+    .bt_wck_cnd_ph0(bt_wck_cnd_ph0),
+    .bt_wck_cnd    (bt_wck_cnd),
     .bt_act_ph0   (bt_act_ph0),
     .bt_act_ph1   (bt_act_ph1),
     .bt_pre_ph0   (bt_pre_ph0),
@@ -314,9 +351,11 @@ module pdc_sched #(
     .bt_rdap_ph1  (bt_rdap_ph1),
     .bt_wrap_ph0  (bt_wrap_ph0),
     .bt_wrap_ph1  (bt_wrap_ph1),
+    .bt_op_rdy_ph0(bt_op_rdy_ph0),
     .bt_op_rdy    (bt_op_rdy),
     .bt_op_ph0    (bt_op_ph0),
     .bt_op_ph1    (bt_op_ph1),
+    .bt_zql_rdy_ph0(bt_zql_rdy_ph0),
     .bt_zql_rdy   (bt_zql_rdy),
     .bt_zql_ph0   (bt_zql_ph0),
     .bt_zql_ph1   (bt_zql_ph1),
@@ -544,6 +583,8 @@ module pdc_sched #(
   reg  [17:0]  g_seq_arg;
   reg          g_seq_ap;
   reg  [7:0]   g_seq_tag;
+  reg          g_col_phase;
+  reg          g_row_phase;
 
   // second part of ACT or MRW
   reg          p2_valid;
@@ -566,6 +607,9 @@ module pdc_sched #(
   wire [3:0]  r_bank;
   wire [17:0] r_row;
   wire        r_phase;
+  wire        iss_col_drop;
+  wire        iss_row_drop;
+  wire [1:0]  iss_drop_count = {1'b0, iss_col_drop} + {1'b0, iss_row_drop};
   wire        iss_pre_valid;
   wire        iss_pre_all;
   wire        iss_ref_pb_done;
@@ -583,6 +627,7 @@ module pdc_sched #(
     .g_col_rd         (g_col_rd),
     .g_col_wr         (g_col_wr),
     .g_col_bank       (g_col_bank),
+    .g_col_phase      (g_col_phase),
     .g_row_kind       (g_row_kind),
     .g_row_rd         (g_row_rd),
     .g_row_wr         (g_row_wr),
@@ -590,6 +635,7 @@ module pdc_sched #(
     .g_op_hot         (g_op_hot),
     .g_row_bank       (g_row_bank),
     .g_row_ap         (g_row_ap),
+    .g_row_phase      (g_row_phase),
     .g_seq_op         (g_seq_op),
     .g_seq_bank       (g_seq_bank),
     .g_seq_arg        (g_seq_arg),
@@ -632,7 +678,6 @@ module pdc_sched #(
     .bt_wck_ph1       (bt_wck_ph1),
     .ap_policy        (ap_policy),
     .hitmulti_r       (hitmulti_r),
-    .t_aad            (t_aad),
     .c_go             (c_go),
     .c_bank           (c_bank),
     .c_traffic        (c_traffic),
@@ -642,6 +687,22 @@ module pdc_sched #(
     .r_bank           (r_bank),
     .r_row            (r_row),
     .r_phase          (r_phase),
+    .iss_col_drop     (iss_col_drop),
+    .iss_row_drop     (iss_row_drop),
+    .iss_grant_valid_ph0(iss_grant_valid_ph0),
+    .iss_grant_go_ph0 (iss_grant_go_ph0),
+    .iss_grant_op_ph0 (iss_grant_op_ph0),
+    .iss_grant_bank_ph0(iss_grant_bank_ph0),
+    .iss_grant_row_ph0(iss_grant_row_ph0),
+    .iss_grant_ap_ph0 (iss_grant_ap_ph0),
+    .iss_grant_pair_ph0(iss_grant_pair_ph0),
+    .iss_grant_valid_ph1(iss_grant_valid_ph1),
+    .iss_grant_go_ph1 (iss_grant_go_ph1),
+    .iss_grant_op_ph1 (iss_grant_op_ph1),
+    .iss_grant_bank_ph1(iss_grant_bank_ph1),
+    .iss_grant_row_ph1(iss_grant_row_ph1),
+    .iss_grant_ap_ph1 (iss_grant_ap_ph1),
+    .iss_grant_pair_ph1(iss_grant_pair_ph1),
     .sch_cmd_valid_ph0(sch_cmd_valid_ph0),
     .sch_cmd_op_ph0   (sch_cmd_op_ph0),
     .sch_cmd_bank_ph0 (sch_cmd_bank_ph0),
@@ -738,7 +799,6 @@ module pdc_sched #(
   reg        col_dir_rd;
   reg        col_dir_wr;
 
-  wire       ccds_short  = (t_ccds <= 8'd2);
   wire       g_col_data  = (g_col_kind == COL_RD) || (g_col_kind == COL_WR);
   wire       g_row_queue = (g_row_kind == ROW_RDQ) || (g_row_kind == ROW_WRQ);
 
@@ -758,8 +818,8 @@ module pdc_sched #(
 
     if (g_col_data) begin
       busy_bank[g_col_bank] = 1'b1;
-      col_dir_rd = (g_col_kind == COL_RD) && ccds_short;
-      col_dir_wr = (g_col_kind == COL_WR) && ccds_short;
+      col_dir_rd = (g_col_kind == COL_RD);
+      col_dir_wr = (g_col_kind == COL_WR);
     end
     if (g_col_kind == COL_CAS) begin
       col_dir_rd = 1'b0;
@@ -785,7 +845,6 @@ module pdc_sched #(
     end
     if (p2_valid) begin
       row_bank_now[p2_bank] = 1'b1;
-      mask_act = 1'b1;
       if (p2_op == PDC_OP_MRW2) begin
         mask_all = 1'b1;
       end
@@ -899,7 +958,7 @@ module pdc_sched #(
                           (16'd1 << g_col_bank) : 16'd0;
   wire [15:0] col_block = row_bank_now | closing | ap_close;
   wire [15:0] col_busy  = wmode ? wrhit_r : rdhit_r;
-  wire        act_hold  = row_slot_taken || mask_act;
+  wire        act_hold  = mask_act;
 
   wire [15:0] cnd_rd_ok     = bt_rd_cnd & {16{bt_wck_cnd}} & ~col_block;
   wire [15:0] cnd_wr_ok     = bt_wr_cnd & {16{bt_wck_cnd}} & ~col_block;
@@ -908,6 +967,27 @@ module pdc_sched #(
   wire [15:0] cnd_pre_plain = bt_pre_cnd & bt_open & ~busy_bank & ~col_busy;
   wire [15:0] cnd_pre_force = bt_pre_cnd & bt_open & ~busy_bank & closing;
   wire        cnd_row_en    = traffic_en && !mask_all;
+  wire [PDC_NUM_BANKS-1:0] cnd_rd_ph0  = bt_rd_cnd_ph0 & {PDC_NUM_BANKS{bt_wck_cnd_ph0}};
+  wire [PDC_NUM_BANKS-1:0] cnd_wr_ph0  = bt_wr_cnd_ph0 & {PDC_NUM_BANKS{bt_wck_cnd_ph0}};
+  wire [PDC_NUM_BANKS-1:0] cnd_mwr_ph0 = bt_mwr_cnd_ph0 & {PDC_NUM_BANKS{bt_wck_cnd_ph0}};
+
+  // channel spacings and phases of the pick
+  wire        phs_act_ph0;
+  wire        phs_act_ph1;
+  wire        phs_rd_ph0;
+  wire        phs_rd_ph1;
+  wire        phs_wr_ph0;
+  wire        phs_wr_ph1;
+  wire        phs_ph0_bg_vld;
+  wire [PDC_BG_W-1:0] phs_ph0_bg;
+  wire        phs_row_phase;
+  wire        phs_row_kill;
+  wire        phs_col_phase;
+  wire        phs_col_kill;
+  reg         n_row_act;
+  reg         n_row_ph0;
+  reg         n_col_ph0;
+  wire        pck_act_mask = mask_act || !phs_act_ph1;
 
   wire [N-1:0] rd_col_win;
   wire         rd_col_any;
@@ -916,6 +996,12 @@ module pdc_sched #(
   wire         rd_row_any;
   wire         rd_row_forced;
   wire [3:0]   rd_row_bank;
+  wire         rd_col_ph0;
+  wire         rd_row_act;
+  wire         rd_row_ph0;
+  wire         wr_col_ph0;
+  wire         wr_row_act;
+  wire         wr_row_ph0;
   wire [M-1:0] wr_col_win;
   wire         wr_col_any;
   wire [3:0]   wr_col_bank;
@@ -943,6 +1029,10 @@ module pdc_sched #(
     .cnd_act_ok_s0      (cnd_act_ok),
     .cnd_pre_plain_s0   (cnd_pre_plain),
     .cnd_pre_forced_s0  (cnd_pre_force),
+    .cnd_col_ph0_sel_s0 (cnd_rd_ph0),
+    .cnd_col_ph0_other_s0(16'd0),
+    .cnd_act_ph0_s0     (bt_act_cnd_ph0),
+    .cnd_pre_ph0_s0     (bt_pre_cnd_ph0),
     .cnd_ent_mask_s0    (g_col_rd | g_row_rd),
     .cnd_col_en_s0      (cnd_row_en && !wmode),
     .cnd_row_en_s0      (cnd_row_en),
@@ -952,15 +1042,20 @@ module pdc_sched #(
     .pck_col_bank_s1    (g_col_bank),
     .pck_row_bank_vld_s1(g_row_queue || (g_row_kind == ROW_CMD)),
     .pck_row_bank_s1    (g_row_bank),
-    .pck_act_mask_s1    (mask_act),
+    .pck_act_mask_s1    (pck_act_mask),
     .pck_row_base_s1    (!wmode),
+    .pck_ph0_bg_vld_s1  (phs_ph0_bg_vld),
+    .pck_ph0_bg_s1      (phs_ph0_bg),
     .pck_col_win_s1     (rd_col_win),
     .pck_col_any_s1     (rd_col_any),
     .pck_col_bank_win_s1(rd_col_bank),
+    .pck_col_ph0_win_s1 (rd_col_ph0),
     .pck_row_win_s1     (rd_row_win),
     .pck_row_any_s1     (rd_row_any),
     .pck_row_forced_s1  (rd_row_forced),
-    .pck_row_bank_win_s1(rd_row_bank)
+    .pck_row_bank_win_s1(rd_row_bank),
+    .pck_row_act_win_s1 (rd_row_act),
+    .pck_row_ph0_win_s1 (rd_row_ph0)
   );
 
   pdc_sched_pick #(
@@ -982,6 +1077,10 @@ module pdc_sched #(
     .cnd_act_ok_s0      (cnd_act_ok),
     .cnd_pre_plain_s0   (cnd_pre_plain),
     .cnd_pre_forced_s0  (cnd_pre_force),
+    .cnd_col_ph0_sel_s0 (cnd_wr_ph0),
+    .cnd_col_ph0_other_s0(cnd_mwr_ph0),
+    .cnd_act_ph0_s0     (bt_act_cnd_ph0),
+    .cnd_pre_ph0_s0     (bt_pre_cnd_ph0),
     .cnd_ent_mask_s0    (g_col_wr | g_row_wr),
     .cnd_col_en_s0      (cnd_row_en && wmode),
     .cnd_row_en_s0      (cnd_row_en),
@@ -991,15 +1090,20 @@ module pdc_sched #(
     .pck_col_bank_s1    (g_col_bank),
     .pck_row_bank_vld_s1(g_row_queue || (g_row_kind == ROW_CMD)),
     .pck_row_bank_s1    (g_row_bank),
-    .pck_act_mask_s1    (mask_act),
+    .pck_act_mask_s1    (pck_act_mask),
     .pck_row_base_s1    (wmode),
+    .pck_ph0_bg_vld_s1  (phs_ph0_bg_vld),
+    .pck_ph0_bg_s1      (phs_ph0_bg),
     .pck_col_win_s1     (wr_col_win),
     .pck_col_any_s1     (wr_col_any),
     .pck_col_bank_win_s1(wr_col_bank),
+    .pck_col_ph0_win_s1 (wr_col_ph0),
     .pck_row_win_s1     (wr_row_win),
     .pck_row_any_s1     (wr_row_any),
     .pck_row_forced_s1  (wr_row_forced),
-    .pck_row_bank_win_s1(wr_row_bank)
+    .pck_row_bank_win_s1(wr_row_bank),
+    .pck_row_act_win_s1 (wr_row_act),
+    .pck_row_ph0_win_s1 (wr_row_ph0)
   );
 
   // sequencer command readiness
@@ -1106,11 +1210,11 @@ module pdc_sched #(
       // column: auto CAS, then the queue of the current direction
       if (auto_cas) begin
         n_col_kind = COL_CAS;
-      end else if (col_en && !wmode && col_dir_rd && rd_col_any) begin
+      end else if (col_en && !wmode && col_dir_rd && phs_rd_ph1 && rd_col_any) begin
         n_col_kind = COL_RD;
         n_col_rd   = rd_col_win;
         n_col_bank = rd_col_bank;
-      end else if (col_en && wmode && col_dir_wr && wr_col_any) begin
+      end else if (col_en && wmode && col_dir_wr && phs_wr_ph1 && wr_col_any) begin
         n_col_kind = COL_WR;
         n_col_wr   = wr_col_win;
         n_col_bank = wr_col_bank;
@@ -1122,6 +1226,103 @@ module pdc_sched #(
         n_col_rd   = {N{1'b0}};
         n_col_wr   = {M{1'b0}};
       end
+    end
+  end
+
+  //--------------------------------------------------------------------------------------------
+  // Phases of the grants
+  //--------------------------------------------------------------------------------------------
+
+  // Phase 0 readiness of each grant, from the bank state and the channel spacings. Every grant
+  // is ready in phase 1.
+  reg seq_rdy_ph0;
+
+  always @(*) begin
+    case (seq_cmd_op)
+      PDC_OP_PREPB: seq_rdy_ph0 = bt_pre_rdy_ph0[seq_cmd_bank];
+      PDC_OP_REFPB: seq_rdy_ph0 = bt_ref_rdy_ph0[seq_cmd_bank] &&
+                                  (!seq_cmd_ap || bt_ref_rdy_ph0[seq_cmd_bank ^ 4'd8]);
+      PDC_OP_MPC:   seq_rdy_ph0 = bt_op_rdy_ph0[PDC_OP_MPC] &&
+                                  ((seq_cmd_arg[7:0] != PDC_MPC_ZQ_LATCH) || bt_zql_rdy_ph0);
+      default:      seq_rdy_ph0 = bt_op_rdy_ph0[seq_cmd_op];
+    endcase
+
+    case (n_col_kind)
+      COL_RD:  n_col_ph0 = rd_col_ph0 && phs_rd_ph0;
+      COL_WR:  n_col_ph0 = wr_col_ph0 && phs_wr_ph0;
+      COL_CAS: n_col_ph0 = bt_op_rdy_ph0[PDC_OP_CAS];
+      COL_SEQ: n_col_ph0 = seq_rdy_ph0;
+      default: n_col_ph0 = 1'b0;
+    endcase
+
+    n_row_act = 1'b0;
+    case (n_row_kind)
+      ROW_RDQ: begin
+        n_row_act = rd_row_act;
+        n_row_ph0 = rd_row_ph0 && (!rd_row_act || phs_act_ph0);
+      end
+      ROW_WRQ: begin
+        n_row_act = wr_row_act;
+        n_row_ph0 = wr_row_ph0 && (!wr_row_act || phs_act_ph0);
+      end
+      ROW_CMD: begin
+        case (n_row_op)
+          PDC_OP_REFPB: n_row_ph0 = bt_ref_rdy_ph0[n_row_bank] &&
+                                    (!n_row_ap || bt_ref_rdy_ph0[n_row_bank ^ 4'd8]);
+          PDC_OP_PREPB: n_row_ph0 = bt_pre_rdy_ph0[n_row_bank];
+          default:      n_row_ph0 = bt_op_rdy_ph0[n_row_op];
+        endcase
+      end
+      ROW_SEQ: n_row_ph0 = seq_rdy_ph0;
+      default: n_row_ph0 = 1'b0;
+    endcase
+  end
+
+  pdc_sched_phase u_phase (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .tim              (tim),
+    .iss_act1_s2      (g_row_queue && !bt_open[g_row_bank]),
+    .iss_two_part_s2  (row_slot_taken),
+    .iss_row_phase_s2 (g_row_phase),
+    .iss_rd_s2        (g_col_kind == COL_RD),
+    .iss_wr_s2        (g_col_kind == COL_WR),
+    .iss_col_bg_s2    (g_col_bank[3:2]),
+    .iss_col_phase_s2 (g_col_phase),
+    .phs_act_ph0_s1   (phs_act_ph0),
+    .phs_act_ph1_s1   (phs_act_ph1),
+    .phs_rd_ph0_s1    (phs_rd_ph0),
+    .phs_rd_ph1_s1    (phs_rd_ph1),
+    .phs_wr_ph0_s1    (phs_wr_ph0),
+    .phs_wr_ph1_s1    (phs_wr_ph1),
+    .phs_ph0_bg_vld_s1(phs_ph0_bg_vld),
+    .phs_ph0_bg_s1    (phs_ph0_bg),
+    .pck_row_vld_s1   (n_row_kind != ROW_NONE),
+    .pck_row_act_s1   (n_row_act),
+    .pck_row_ph0_s1   (n_row_ph0),
+    .pck_col_vld_s1   (n_col_kind != COL_NONE),
+    .pck_col_ph0_s1   (n_col_ph0),
+    .phs_row_phase_s1 (phs_row_phase),
+    .phs_row_kill_s1  (phs_row_kill),
+    .phs_col_phase_s1 (phs_col_phase),
+    .phs_col_kill_s1  (phs_col_kill)
+  );
+
+  // a grant without a phase waits
+  wire [2:0]   fin_col_kind = phs_col_kill ? COL_NONE : n_col_kind;
+  wire [N-1:0] fin_col_rd   = phs_col_kill ? {N{1'b0}} : n_col_rd;
+  wire [M-1:0] fin_col_wr   = phs_col_kill ? {M{1'b0}} : n_col_wr;
+  wire [2:0]   fin_row_kind = phs_row_kill ? ROW_NONE : n_row_kind;
+  wire [N-1:0] fin_row_rd   = phs_row_kill ? {N{1'b0}} : n_row_rd;
+  wire [M-1:0] fin_row_wr   = phs_row_kill ? {M{1'b0}} : n_row_wr;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      g_col_phase <= 1'b0;
+      g_row_phase <= 1'b0;
+    end else begin
+      g_col_phase <= phs_col_phase;
+      g_row_phase <= phs_row_phase;
     end
   end
 
@@ -1179,13 +1380,13 @@ module pdc_sched #(
       p2_phase   <= 1'b0;
       p2_seq     <= 1'b0;
     end else begin
-      g_col_kind <= n_col_kind;
-      g_col_rd   <= n_col_rd;
-      g_col_wr   <= n_col_wr;
+      g_col_kind <= fin_col_kind;
+      g_col_rd   <= fin_col_rd;
+      g_col_wr   <= fin_col_wr;
       g_col_bank <= n_col_bank;
-      g_row_kind <= n_row_kind;
-      g_row_rd   <= n_row_rd;
-      g_row_wr   <= n_row_wr;
+      g_row_kind <= fin_row_kind;
+      g_row_rd   <= fin_row_rd;
+      g_row_wr   <= fin_row_wr;
       g_row_op   <= n_row_op;
       g_op_hot   <= 32'd1 << ((seq_go || seq_cas) ? seq_cmd_op : n_row_op);
       g_row_bank <= n_row_bank;

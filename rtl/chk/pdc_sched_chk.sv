@@ -1,56 +1,70 @@
 // Command bus rules and grant invariants of pdc_sched
+`include "pdc_widths.vh"
+
 module pdc_sched_chk #(
-  parameter int N = 48,
-  parameter int M = 32
+  parameter int RDQ_DEPTH = 48,
+  parameter int WRQ_DEPTH = 32
 ) (
-  input logic          clk,
-  input logic          rst_n,
-  input logic [7:0]    t_aad,
-  input logic          v0,
-  input logic [4:0]    op0,
-  input logic [3:0]    bank0,
-  input logic [17:0]   row0,
-  input logic          v1,
-  input logic [4:0]    op1,
-  input logic [3:0]    bank1,
-  input logic [17:0]   row1,
-  input logic [N-1:0]  rd_issue,
-  input logic [M-1:0]  wr_issue,
-  input logic [N-1:0]  g_col_rd,
-  input logic [M-1:0]  g_col_wr,
-  input logic [N-1:0]  g_row_rd,
-  input logic [M-1:0]  g_row_wr,
-  input logic [N-1:0]  rdq_vld,
-  input logic [M-1:0]  wrq_vld,
-  input logic [15:0]   bt_open,
-  input logic [15:0]   bt_rd_ph0,
-  input logic [15:0]   bt_rd_ph1,
-  input logic [15:0]   bt_wr_ph0,
-  input logic [15:0]   bt_wr_ph1,
-  input logic [15:0]   bt_mwr_ph0,
-  input logic [15:0]   bt_mwr_ph1,
-  input logic [15:0]   bt_act_ph0,
-  input logic [15:0]   bt_act_ph1,
-  input logic [15:0]   bt_pre_ph0,
-  input logic [15:0]   bt_pre_ph1,
-  input logic          bt_wck_ph0,
-  input logic          bt_wck_ph1,
-  input logic          seq_cmd_valid,
-  input logic          seq_cmd_ready
+  input logic                         clk,
+  input logic                         rst_n,
+  input logic [7:0]                   t_aad,
+  input logic                         v0,
+  input logic [`PDC_OP_W-1:0]         op0,
+  input logic [`PDC_BANK_W-1:0]       bank0,
+  input logic [`PDC_ROW_W-1:0]        row0,
+  input logic                         v1,
+  input logic [`PDC_OP_W-1:0]         op1,
+  input logic [`PDC_BANK_W-1:0]       bank1,
+  input logic [`PDC_ROW_W-1:0]        row1,
+  input logic [RDQ_DEPTH-1:0]         rd_issue,
+  input logic [WRQ_DEPTH-1:0]         wr_issue,
+  input logic [RDQ_DEPTH-1:0]         g_col_rd,
+  input logic [WRQ_DEPTH-1:0]         g_col_wr,
+  input logic [RDQ_DEPTH-1:0]         g_row_rd,
+  input logic [WRQ_DEPTH-1:0]         g_row_wr,
+  input logic                         grant_v0,
+  input logic [`PDC_OP_W-1:0]         grant_op0,
+  input logic [`PDC_BANK_W-1:0]       grant_bank0,
+  input logic                         grant_v1,
+  input logic [`PDC_OP_W-1:0]         grant_op1,
+  input logic [`PDC_BANK_W-1:0]       grant_bank1,
+  input logic                         col_grant,
+  input logic                         col_phase,
+  input logic                         row_grant,
+  input logic                         row_phase,
+  input logic                         col_drop,
+  input logic                         row_drop,
+  input logic [RDQ_DEPTH-1:0]         rdq_vld,
+  input logic [WRQ_DEPTH-1:0]         wrq_vld,
+  input logic [`PDC_NUM_BANKS-1:0]    bt_open,
+  input logic [`PDC_NUM_BANKS-1:0]    bt_rd_ph0,
+  input logic [`PDC_NUM_BANKS-1:0]    bt_rd_ph1,
+  input logic [`PDC_NUM_BANKS-1:0]    bt_wr_ph0,
+  input logic [`PDC_NUM_BANKS-1:0]    bt_wr_ph1,
+  input logic [`PDC_NUM_BANKS-1:0]    bt_mwr_ph0,
+  input logic [`PDC_NUM_BANKS-1:0]    bt_mwr_ph1,
+  input logic [`PDC_NUM_BANKS-1:0]    bt_act_ph0,
+  input logic [`PDC_NUM_BANKS-1:0]    bt_act_ph1,
+  input logic [`PDC_NUM_BANKS-1:0]    bt_pre_ph0,
+  input logic [`PDC_NUM_BANKS-1:0]    bt_pre_ph1,
+  input logic                         bt_wck_ph0,
+  input logic                         bt_wck_ph1,
+  input logic                         seq_cmd_valid,
+  input logic                         seq_cmd_ready
 );
 
   `include "pdc_dfi.vh"
 
-  function automatic logic is_col(input logic [4:0] op);
+  function automatic logic is_col(input logic [`PDC_OP_W-1:0] op);
     return (op == PDC_OP_RD) || (op == PDC_OP_WR) || (op == PDC_OP_MWR) ||
            (op == PDC_OP_MRR) || (op == PDC_OP_CAS);
   endfunction
 
-  function automatic logic is_data(input logic [4:0] op);
+  function automatic logic is_data(input logic [`PDC_OP_W-1:0] op);
     return (op == PDC_OP_RD) || (op == PDC_OP_WR) || (op == PDC_OP_MWR);
   endfunction
 
-  function automatic logic is_bank_row(input logic [4:0] op);
+  function automatic logic is_bank_row(input logic [`PDC_OP_W-1:0] op);
     return (op == PDC_OP_ACT1) || (op == PDC_OP_ACT2) || (op == PDC_OP_PREPB) ||
            (op == PDC_OP_REFPB);
   endfunction
@@ -119,12 +133,34 @@ module pdc_sched_chk #(
     ((v1 && op1 == PDC_OP_PREPB) |-> bt_pre_ph1[bank1]))
     else $error("PREPB placed before it was ready");
 
-  // two-part commands: the second part comes next cycle, same bank and row, within TAAD
-  logic       first_valid;
-  logic [4:0] first_op;
-  logic [3:0] first_bank;
-  logic [17:0] first_row;
-  logic       first_phase;
+  // The timing engine ORs the loads of its two slots, so two granted commands never load the
+  // counters of one bank.
+  function automatic logic is_bank_load(input logic [`PDC_OP_W-1:0] op);
+    return (op == PDC_OP_ACT2) || (op == PDC_OP_PREPB) || (op == PDC_OP_REFPB) ||
+           (op == PDC_OP_RD) || (op == PDC_OP_WR) || (op == PDC_OP_MWR);
+  endfunction
+
+  a_one_load_per_bank: assert property (@(posedge clk) disable iff (!rst_n)
+    (grant_v0 && grant_v1 && is_bank_load(grant_op0) && is_bank_load(grant_op1)) |->
+    (grant_bank0 != grant_bank1))
+    else $error("two granted commands to bank %0d in one cycle", grant_bank0);
+
+  // the pick gives the row and the column command of one cycle different phases
+  a_grant_phases: assert property (@(posedge clk) disable iff (!rst_n)
+    (col_grant && row_grant) |-> (col_phase != row_phase))
+    else $error("row and column grant in one phase");
+  a_col_drop: assert property (@(posedge clk) disable iff (!rst_n) col_drop |-> col_grant)
+    else $error("column drop without a column grant");
+  a_row_drop: assert property (@(posedge clk) disable iff (!rst_n) row_drop |-> row_grant)
+    else $error("row drop without a row grant");
+
+  // Two-part commands: the second part comes in the next cycle and the same phase, to the same
+  // bank and row, within TAAD.
+  logic                     first_valid;
+  logic [`PDC_OP_W-1:0]     first_op;
+  logic [`PDC_BANK_W-1:0]   first_bank;
+  logic [`PDC_ROW_W-1:0]    first_row;
+  logic                     first_phase;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -149,13 +185,10 @@ module pdc_sched_chk #(
   assign second1 = v1 && (op1 == first_op + 5'd1) && (bank1 == first_bank) && (row1 == first_row);
 
   a_second_part: assert property (@(posedge clk) disable iff (!rst_n)
-    first_valid |-> (second0 || second1))
-    else $error("second part of op %0d missing", first_op);
+    first_valid |-> (first_phase ? second1 : second0))
+    else $error("second part of op %0d missing or not in the phase of its first part", first_op);
   a_second_taad: assert property (@(posedge clk) disable iff (!rst_n)
-    (first_valid && second0) |-> (32'd2 - 32'(first_phase) <= 32'(t_aad)))
-    else $error("second part later than TAAD");
-  a_second_taad_1: assert property (@(posedge clk) disable iff (!rst_n)
-    (first_valid && second1) |-> (32'd3 - 32'(first_phase) <= 32'(t_aad)))
+    first_valid |-> (8'd2 <= t_aad))
     else $error("second part later than TAAD");
   a_no_row_between: assert property (@(posedge clk) disable iff (!rst_n)
     first_valid |-> !((v0 && !is_col(op0) && !second0) || (v1 && !is_col(op1) && !second1)))
@@ -173,8 +206,8 @@ module pdc_sched_chk #(
 endmodule
 
 bind pdc_sched pdc_sched_chk #(
-  .N(RDQ_DEPTH),
-  .M(WRQ_DEPTH)
+  .RDQ_DEPTH(RDQ_DEPTH),
+  .WRQ_DEPTH(WRQ_DEPTH)
 ) u_pdc_sched_chk (
   .clk          (clk),
   .rst_n        (rst_n),
@@ -193,6 +226,18 @@ bind pdc_sched pdc_sched_chk #(
   .g_col_wr     (g_col_wr),
   .g_row_rd     (g_row_rd),
   .g_row_wr     (g_row_wr),
+  .grant_v0     (iss_grant_valid_ph0),
+  .grant_op0    (iss_grant_op_ph0),
+  .grant_bank0  (iss_grant_bank_ph0),
+  .grant_v1     (iss_grant_valid_ph1),
+  .grant_op1    (iss_grant_op_ph1),
+  .grant_bank1  (iss_grant_bank_ph1),
+  .col_grant    (g_col_kind != 3'd0),
+  .col_phase    (g_col_phase),
+  .row_grant    ((g_row_kind != 3'd0) || p2_valid),
+  .row_phase    (r_phase),
+  .col_drop     (iss_col_drop),
+  .row_drop     (iss_row_drop),
   .rdq_vld      (rdq_vld),
   .wrq_vld      (wrq_vld),
   .bt_open      (bt_open),
