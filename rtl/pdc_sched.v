@@ -462,7 +462,7 @@ module pdc_sched #(
           forced_hit_c = forced_hit_c | hot;
         end
       end
-      if (rdq_vld[e] && !rdq_hit[e] && (rdq_crit[e] || rdq_prom[e])) begin
+      if (rdq_vld[e] && rdq_dep_clr[e] && !rdq_hit[e] && (rdq_crit[e] || rdq_prom[e])) begin
         forced_c = forced_c | hot;
       end
       if (rdq_vld[e] && !rdq_hit[e] && rdq_crit[e]) begin
@@ -480,7 +480,7 @@ module pdc_sched #(
       if (wrq_vld[e] && wrq_dep_clr[e] && wrq_hit[e] && wrq_prom[e]) begin
         wr_forced_hit_c = wr_forced_hit_c | hot;
       end
-      if (wrq_vld[e] && !wrq_hit[e] && wrq_prom[e]) begin
+      if (wrq_vld[e] && wrq_dep_clr[e] && !wrq_hit[e] && wrq_prom[e]) begin
         wr_forced_c = wr_forced_c | hot;
       end
     end
