@@ -402,9 +402,10 @@ issue      The grants mux the entry fields (AND-OR over the one-hot grants), che
            engine's readiness of this cycle in their own phase and drive the command slots,
            the issue vectors and the ACT and PRE reports. A grant that is not ready is
            dropped, counted and picked again. It is never moved to the other phase.
-engine     One down-counter per constraint and bank, loaded from the granted commands.
-           Readiness is registered per phase for the issue stage, for the next cycle for the
-           pick and for two cycles ahead for candidacy.
+engine     One down-counter per constraint and bank, loaded one cycle after the issue stage
+           from its registered granted commands. Readiness is registered per phase for the
+           issue stage, for the next cycle for the pick and for two cycles ahead for
+           candidacy.
 =========  ==================================================================================
 
 Candidacy and pick cannot see the commands in the issue stage through the registered
@@ -413,10 +414,13 @@ every bank the issue stage touches for row candidates, the banks of row commands
 column command that will likely auto-precharge for column candidates, and all ACT candidates
 while a REFpb is sent (tPBR2ACT). The pick drops the granted entries, column candidates in the
 bank group of the column grant (tCCD_L) or in the bank of the row grant, row candidates in the
-bank of either grant, and ACT candidates while a REFpb is sent or tRRD and the four-activate
-window allow no ACT1 in the next cycle. Conflicts that are left over (for example a column
+bank of either grant, ACT candidates while a REFpb is sent or tRRD and the four-activate
+window allow no ACT1 in the next cycle, and every row candidate while a command that spaces
+all others (REFab, PREab, MRW2, a sequencer command) is sent. Conflicts that are left over (for example a column
 candidate in a bank that a PREpb of the issue stage closes) are caught by the exact readiness
-in the issue stage, so a stale view only costs a slot and one count in ``iss_drop_count``.
+in the issue stage, so a stale view only costs a slot and one drop. The issue stage gives the
+drops of each cycle (``iss_drop_count`` in pdc_sched, 0 to 2) and a saturating 16-bit total
+(``iss_drop_total_q`` in pdc_sched_issue), which the testbenches read by name.
 
 The row grant goes to the queue of the current direction when it has a candidate, unless an
 urgent refresh is pending or a due refresh meets no promoted or critical entry. Next comes the
@@ -438,22 +442,35 @@ column command may go, and the picks add whether the winner's bank is ready in p
   wants it, and the column takes the other phase.
 - Any other row command takes the phase that the column leaves.
 
-A command that cannot have the phase left to it waits for the next pick. For example, with
+A command that cannot have the phase left to it waits for the next pick. There is one
+exception. An ACT1 that is held out of phase 0 by its own bank (tRPpb or tRC), and not by tRRD
+or the four-activate window, waits for the next cycle when the column cannot move to phase 0.
+Its phase 0 there is only 1 nCK later, and the column keeps its slot. In linear traffic this
+saves one column slot for nearly every ACT1 that would otherwise have gone in phase 1.
+
+For example, with
 tRRD of 5 nCK and reads streaming in phase 0, ACT1s go in cycles 0 (phase 0), 2 (phase 1), 5
 (phase 0) and so on. The reads move to phase 1 at the first ACT1 and back to phase 0 one
 cycle after the second, so every activation costs the data bus 1 nCK. The pick also keeps
 the bank group of the column issued two cycles earlier out of phase 0 when tCCD_L needs it,
 because candidacy cannot see that column yet.
 
-The engine keeps its counters in nCK left from phase 0 of the current cycle. A command in
-phase q with a spacing of t loads t + q - 2, because the counter is first seen one cycle
-later. For example, tRCD of 18 nCK after an ACT2 in phase 1 loads 17. tRRD and the
+The engine keeps its counters in nCK left from phase 0 of the current cycle. The commands of
+the issue stage are decoded and registered first, and a command in phase q with a spacing of t
+loads t + q - 4 one cycle later, because the counter is first seen two cycles after the
+command. For example, tRCD of 18 nCK after an ACT2 in phase 1 loads 15. The register takes
+the slot decode and the drop decision out of the paths into the counters. It also means that
+the readiness of a cycle does not yet know the commands of the cycle before. The pick covers
+them, since it masks the banks and bank group of the grants in the issue stage and keeps
+tRRD, the four-activate window and tCCD_S itself, so the issue stage only drops what an
+older command forbids. tRRD and the
 four-activate window count from ACT1 to ACT1, and since every ACT2 follows its ACT1 by 2 nCK
 the ACT2s are spaced the same. tRCD, tRAS, tRC and the other row timings start at ACT2.
 
-The counters load the granted commands, not the sent ones, so the loads sit behind the
-registered grants and not behind the drop decision. A dropped command then only holds later
-commands back. The bank, power and WCK state follow the commands that went. Each counter is
+The counters load the granted commands, not the sent ones, so a dropped command only holds
+later commands back. The bank, power and WCK state follow the commands that went. They are
+updated at once, and the readiness reads them one cycle later, together with the loads of the
+same commands. Each counter is
 two registers, the count for commands up to two cycles back and the load of the last cycle,
 which are merged with a maximum one cycle later. A count is within a limit when each of its
 parts is, so readiness compares the parts and the loads of this cycle separately and needs no
@@ -916,3 +933,27 @@ pdc_chan_arb     218     28     763.0   1668.5   5       arb_srx_age[2] to arb_s
 pdc_power        1,545   218    679.8   1491.7   9       half_txdsm[3] to pwr_hold[16]
 pdc_dfi_if       15,708  2,114  810.4   1315.3   10      upd_count[0] to upd_count[23]
 ===============  ======  =====  ======  =======  ======  ==================================================
+
+The scheduler units were synthesized alone again once the phases moved into the pick and the
+engine loads from registered commands (``make synth sta DESIGN_NAME=u FLOW_VARIANT=u``, WC).
+A unit alone sees the port budgets on every port, so the port paths below are pessimistic.
+
+===============  ======  ======  ======  =======  ======  =============================================
+Unit             Cells   Regs    WNS     Reg WNS  Levels  Worst path
+===============  ======  ======  ======  =======  ======  =============================================
+pdc_bank_timing  35,499  3,763   871.2   1268.8   15      tim[305] to ld_val[581]
+pdc_sched_phase  1,035   115     427.5   1557.7   10      seq_cmd_op[0] to phs_row_kill_s1 (ports)
+pdc_sched_issue  3,503   16      247.9   1662.9   15      gnt_col_phase_s2 to sch_cmd_row_ph1[17] (ports)
+pdc_sched_pick   43,102  2,592   129.7   -        14      pck_col_bank_s1[0] to pck_row_act_win_s1 (ports)
+===============  ======  ======  ======  =======  ======  =============================================
+
+The worst register path of pdc_bank_timing is now 14 levels, from the registered slot decode
+to the readiness registers, and no path from the issue stage reaches the counters. In
+pdc_sched the issue stage (15 levels from the grant registers to the slot outputs) now ends
+in the slot decode registers of the engine after about 4 more levels, against 36 levels into
+the counters before. The longest chain left is the pick, the grant choice of pdc_sched and
+the phase choice, about 14 plus 10 levels. These in-context figures are estimates from the
+units alone. pdc_sched and pdc_top were not synthesized again. ``make sta`` of pdc_sched_pick
+alone ends in an error of its report check, because the unit has registers but no path from
+one register to another (its candidates are registered from ports and feed only outputs), and
+the check takes that for a disagreement. The timing reports themselves are complete.

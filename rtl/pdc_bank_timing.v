@@ -1,13 +1,14 @@
+`include "pdc_widths.vh"
+
 // Bank machines and device timers of one channel
 //
-// We keep one down-counter per constraint, in nCK left from phase 0 of the current cycle, and
-// load it from the commands that the pick placed in this cycle's slots. A command in phase q
-// with a spacing of t loads t + q - 2, because the counter is first seen one cycle later.
-// The loads take every granted command as sent, so a command that the issue stage drops only
+// We keep one down-counter per constraint, in nCK left from phase 0 of the current cycle. The
+// granted commands of the issue stage are decoded and registered, and a command in phase q
+// with a spacing of t loads t + q - 4 in the next cycle, because the counter is first seen two
+// cycles after the command. Every granted command loads as if sent, so a dropped one only
 // holds later ones back, while the bank, power and WCK state follow the commands that went.
 // Readiness is registered for six points, from phase 0 of the next cycle to phase 1 three
 // cycles ahead, for the issue stage, the pick and candidacy.
-`include "pdc_widths.vh"
 
 module pdc_bank_timing (
   input  wire                       clk,
@@ -51,6 +52,8 @@ module pdc_bank_timing (
   output reg  [`PDC_NUM_BANKS-1:0]  bt_mwr_cnd,
   output reg                        bt_wck_cnd_ph0,
   output reg                        bt_wck_cnd,
+  output reg  [`PDC_NUM_BANKS-1:0]  bt_rdap_cnd,
+  output reg  [`PDC_NUM_BANKS-1:0]  bt_wrap_cnd,
 
   // per-bank readiness in this cycle
   output reg  [`PDC_NUM_BANKS-1:0]  bt_act_ph0,
@@ -116,6 +119,7 @@ module pdc_bank_timing (
 
   localparam [NCK_W-1:0] NCK_ZERO = {NCK_W{1'b0}};
   localparam [NCK_W-1:0] NCK_TWO = 2;
+  localparam [NCK_W-1:0] NCK_FOUR = 4;
 
   // counter helpers
   function automatic [NCK_W-1:0] count_down;
@@ -129,8 +133,8 @@ module pdc_bank_timing (
     input [NCK_W-1:0] spacing;
     input             phase;
     begin
-      load_of = ({1'b0, spacing} + {{NCK_W{1'b0}}, phase} > {1'b0, NCK_TWO}) ?
-                spacing + {{(NCK_W-1){1'b0}}, phase} - NCK_TWO : NCK_ZERO;
+      load_of = ({1'b0, spacing} + {{NCK_W{1'b0}}, phase} > {1'b0, NCK_FOUR}) ?
+                spacing + {{(NCK_W-1){1'b0}}, phase} - NCK_FOUR : NCK_ZERO;
     end
   endfunction
 
@@ -243,8 +247,8 @@ module pdc_bank_timing (
   end
 
   reg [NCK_W-1:0] ld_val [0:1][0:NUM_LD-1];
-  reg [NCK_W-1:0] rtp_lim [0:3];
-  reg [NCK_W-1:0] wrpre_lim [0:3];
+  reg [NCK_W-1:0] rtp_lim [0:NUM_AT+1];
+  reg [NCK_W-1:0] wrpre_lim [0:NUM_AT+1];
 
   integer v;
   always @(posedge clk or negedge rst_n) begin
@@ -253,7 +257,7 @@ module pdc_bank_timing (
         ld_val[0][v] <= NCK_ZERO;
         ld_val[1][v] <= NCK_ZERO;
       end
-      for (v = 0; v < 4; v = v + 1) begin
+      for (v = 0; v < NUM_AT + 2; v = v + 1) begin
         rtp_lim[v]   <= NCK_ZERO;
         wrpre_lim[v] <= NCK_ZERO;
       end
@@ -262,7 +266,7 @@ module pdc_bank_timing (
         ld_val[0][v] <= load_of(spacing_of[v], 1'b0);
         ld_val[1][v] <= load_of(spacing_of[v], 1'b1);
       end
-      for (v = 0; v < 4; v = v + 1) begin
+      for (v = 0; v < NUM_AT + 2; v = v + 1) begin
         rtp_lim[v]   <= t_rtp + v[NCK_W-1:0];
         wrpre_lim[v] <= t_wrpre + v[NCK_W-1:0];
       end
@@ -287,6 +291,61 @@ module pdc_bank_timing (
 
   wire unused_row = ^{cmd_row_ph0[`PDC_ROW_W-1:8], cmd_row_ph1[`PDC_ROW_W-1:8]};
 
+  reg [1:0] dec_act1;
+  reg [1:0] dec_act2;
+  reg [1:0] dec_prepb;
+  reg [1:0] dec_preab;
+  reg [1:0] dec_refpb;
+  reg [1:0] dec_refab;
+  reg [1:0] dec_rd;
+  reg [1:0] dec_wr;
+  reg [1:0] dec_mwr;
+  reg [1:0] dec_mrw2;
+  reg [1:0] dec_mrr;
+  reg [1:0] dec_cas;
+  reg [1:0] dec_mpc;
+  reg [1:0] dec_zq_start;
+  reg [1:0] dec_zq_latch;
+  reg [1:0] dec_sre;
+  reg [1:0] dec_srx;
+  reg [1:0] dec_pde;
+  reg [1:0] dec_pdx;
+  reg [1:0] dec_dse;
+  reg [1:0] dec_dsx;
+
+  integer s;
+  always @(*) begin
+    for (s = 0; s < 2; s = s + 1) begin
+      dec_act1[s]     = slot_valid[s] && (slot_op[s] == PDC_OP_ACT1);
+      dec_act2[s]     = slot_valid[s] && (slot_op[s] == PDC_OP_ACT2);
+      dec_prepb[s]    = slot_valid[s] && (slot_op[s] == PDC_OP_PREPB);
+      dec_preab[s]    = slot_valid[s] && (slot_op[s] == PDC_OP_PREAB);
+      dec_refpb[s]    = slot_valid[s] && (slot_op[s] == PDC_OP_REFPB);
+      dec_refab[s]    = slot_valid[s] && (slot_op[s] == PDC_OP_REFAB);
+      dec_rd[s]       = slot_valid[s] && (slot_op[s] == PDC_OP_RD);
+      dec_wr[s]       = slot_valid[s] && (slot_op[s] == PDC_OP_WR);
+      dec_mwr[s]      = slot_valid[s] && (slot_op[s] == PDC_OP_MWR);
+      dec_mrw2[s]     = slot_valid[s] && (slot_op[s] == PDC_OP_MRW2);
+      dec_mrr[s]      = slot_valid[s] && (slot_op[s] == PDC_OP_MRR);
+      dec_cas[s]      = slot_valid[s] && (slot_op[s] == PDC_OP_CAS);
+      dec_mpc[s]      = slot_valid[s] && (slot_op[s] == PDC_OP_MPC);
+      dec_zq_start[s] = dec_mpc[s] && (slot_arg[s] == PDC_MPC_ZQ_START);
+      dec_zq_latch[s] = dec_mpc[s] && (slot_arg[s] == PDC_MPC_ZQ_LATCH);
+      dec_sre[s]      = slot_valid[s] && (slot_op[s] == PDC_OP_SRE);
+      dec_srx[s]      = slot_valid[s] && (slot_op[s] == PDC_OP_SRX);
+      dec_pde[s]      = slot_valid[s] && (slot_op[s] == PDC_OP_PDE);
+      dec_pdx[s]      = slot_valid[s] && (slot_op[s] == PDC_OP_PDX);
+      dec_dse[s]      = slot_valid[s] && (slot_op[s] == PDC_OP_DSE);
+      dec_dsx[s]      = slot_valid[s] && (slot_op[s] == PDC_OP_DSX);
+    end
+  end
+
+
+  // The decoded commands are registered before they load the counters, so the counters
+  // and the state see a command one cycle after it was sent. The loads are 2 nCK shorter to
+  // make up for it. The pick keeps the spacings to the command of the last cycle itself.
+  reg [1:0]             slot_pair_q;
+  reg [`PDC_BANK_W-1:0] slot_bank_q [0:1];
   reg [1:0] is_act1;
   reg [1:0] is_act2;
   reg [1:0] is_prepb;
@@ -306,33 +365,60 @@ module pdc_bank_timing (
   reg [1:0] is_srx;
   reg [1:0] is_pde;
   reg [1:0] is_pdx;
-  reg [1:0] is_dse;
   reg [1:0] is_dsx;
 
-  integer s;
-  always @(*) begin
-    for (s = 0; s < 2; s = s + 1) begin
-      is_act1[s]     = slot_valid[s] && (slot_op[s] == PDC_OP_ACT1);
-      is_act2[s]     = slot_valid[s] && (slot_op[s] == PDC_OP_ACT2);
-      is_prepb[s]    = slot_valid[s] && (slot_op[s] == PDC_OP_PREPB);
-      is_preab[s]    = slot_valid[s] && (slot_op[s] == PDC_OP_PREAB);
-      is_refpb[s]    = slot_valid[s] && (slot_op[s] == PDC_OP_REFPB);
-      is_refab[s]    = slot_valid[s] && (slot_op[s] == PDC_OP_REFAB);
-      is_rd[s]       = slot_valid[s] && (slot_op[s] == PDC_OP_RD);
-      is_wr[s]       = slot_valid[s] && (slot_op[s] == PDC_OP_WR);
-      is_mwr[s]      = slot_valid[s] && (slot_op[s] == PDC_OP_MWR);
-      is_mrw2[s]     = slot_valid[s] && (slot_op[s] == PDC_OP_MRW2);
-      is_mrr[s]      = slot_valid[s] && (slot_op[s] == PDC_OP_MRR);
-      is_cas[s]      = slot_valid[s] && (slot_op[s] == PDC_OP_CAS);
-      is_mpc[s]      = slot_valid[s] && (slot_op[s] == PDC_OP_MPC);
-      is_zq_start[s] = is_mpc[s] && (slot_arg[s] == PDC_MPC_ZQ_START);
-      is_zq_latch[s] = is_mpc[s] && (slot_arg[s] == PDC_MPC_ZQ_LATCH);
-      is_sre[s]      = slot_valid[s] && (slot_op[s] == PDC_OP_SRE);
-      is_srx[s]      = slot_valid[s] && (slot_op[s] == PDC_OP_SRX);
-      is_pde[s]      = slot_valid[s] && (slot_op[s] == PDC_OP_PDE);
-      is_pdx[s]      = slot_valid[s] && (slot_op[s] == PDC_OP_PDX);
-      is_dse[s]      = slot_valid[s] && (slot_op[s] == PDC_OP_DSE);
-      is_dsx[s]      = slot_valid[s] && (slot_op[s] == PDC_OP_DSX);
+  integer sq;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_pair_q <= 2'b00;
+      for (sq = 0; sq < 2; sq = sq + 1) begin
+        slot_bank_q[sq] <= {`PDC_BANK_W{1'b0}};
+      end
+      is_act1 <= 2'b00;
+      is_act2 <= 2'b00;
+      is_prepb <= 2'b00;
+      is_preab <= 2'b00;
+      is_refpb <= 2'b00;
+      is_refab <= 2'b00;
+      is_rd <= 2'b00;
+      is_wr <= 2'b00;
+      is_mwr <= 2'b00;
+      is_mrw2 <= 2'b00;
+      is_mrr <= 2'b00;
+      is_cas <= 2'b00;
+      is_mpc <= 2'b00;
+      is_zq_start <= 2'b00;
+      is_zq_latch <= 2'b00;
+      is_sre <= 2'b00;
+      is_srx <= 2'b00;
+      is_pde <= 2'b00;
+      is_pdx <= 2'b00;
+      is_dsx <= 2'b00;
+    end else begin
+      slot_pair_q <= slot_pair;
+      for (sq = 0; sq < 2; sq = sq + 1) begin
+        slot_bank_q[sq] <= slot_bank[sq];
+      end
+      is_act1 <= dec_act1;
+      is_act2 <= dec_act2;
+      is_prepb <= dec_prepb;
+      is_preab <= dec_preab;
+      is_refpb <= dec_refpb;
+      is_refab <= dec_refab;
+      is_rd <= dec_rd;
+      is_wr <= dec_wr;
+      is_mwr <= dec_mwr;
+      is_mrw2 <= dec_mrw2;
+      is_mrr <= dec_mrr;
+      is_cas <= dec_cas;
+      is_mpc <= dec_mpc;
+      is_zq_start <= dec_zq_start;
+      is_zq_latch <= dec_zq_latch;
+      is_sre <= dec_sre;
+      is_srx <= dec_srx;
+      is_pde <= dec_pde;
+      is_pdx <= dec_pdx;
+      is_dsx <= dec_dsx;
     end
   end
 
@@ -401,7 +487,7 @@ module pdc_bank_timing (
       load[CT_PD]   = load[CT_PD] | (is_pde[c] ? ld_val[c][LD_CKE] : NCK_ZERO);
 
       for (g = 0; g < NUM_GROUPS; g = g + 1) begin
-        in_group = (slot_bank[c][`PDC_BANK_W-1 -: `PDC_BG_W] == g[`PDC_BG_W-1:0]);
+        in_group = (slot_bank_q[c][`PDC_BANK_W-1 -: `PDC_BG_W] == g[`PDC_BG_W-1:0]);
         load[CT_BG_RD+g] = load[CT_BG_RD+g] |
                            (!in_group ? NCK_ZERO :
                             is_rd[c] ? ld_val[c][LD_CCDL] :
@@ -411,8 +497,8 @@ module pdc_bank_timing (
       end
 
       for (b = 0; b < NUM_BANKS; b = b + 1) begin
-        hit = (slot_bank[c] == b[`PDC_BANK_W-1:0]);
-        pair_hit = hit || (slot_pair[c] && (slot_bank[c] == (b[`PDC_BANK_W-1:0] ^ 4'd8)));
+        hit = (slot_bank_q[c] == b[`PDC_BANK_W-1:0]);
+        pair_hit = hit || (slot_pair_q[c] && (slot_bank_q[c] == (b[`PDC_BANK_W-1:0] ^ 4'd8)));
         load[CT_ACT+b] = load[CT_ACT+b] |
                          ((is_act2[c] && hit) ? ld_val[c][LD_RC] :
                           (is_prepb[c] && hit) ? ld_val[c][LD_RPPB] :
@@ -442,7 +528,8 @@ module pdc_bank_timing (
   wire             act1_any = |is_act1;
   wire [NCK_W-1:0] faw_new  = is_act1[1] ? ld_val[1][LD_FAW] : ld_val[0][LD_FAW];
 
-  // open rows, from the commands that went, slot 1 after slot 0
+  // Open rows, from the commands that went, slot 1 after slot 0. The state is updated at once
+  // and read by the readiness one cycle later, together with the loads of the same commands.
   reg [NUM_BANKS-1:0] open_nxt;
   reg                 open_hit;
 
@@ -454,13 +541,13 @@ module pdc_bank_timing (
       for (k = 0; k < 2; k = k + 1) begin
         open_hit = (slot_bank[k] == ob[`PDC_BANK_W-1:0]);
         if (slot_go[k]) begin
-          if (is_act2[k] && open_hit) begin
+          if (dec_act2[k] && open_hit) begin
             open_nxt[ob] = 1'b1;
           end
-          if ((is_prepb[k] && open_hit) || is_preab[k]) begin
+          if ((dec_prepb[k] && open_hit) || dec_preab[k]) begin
             open_nxt[ob] = 1'b0;
           end
-          if ((is_rd[k] || is_wr[k] || is_mwr[k]) && open_hit && slot_ap[k]) begin
+          if ((dec_rd[k] || dec_wr[k] || dec_mwr[k]) && open_hit && slot_ap[k]) begin
             open_nxt[ob] = 1'b0;
           end
         end
@@ -483,22 +570,22 @@ module pdc_bank_timing (
     wck_nxt = bt_wck_on;
     for (q = 0; q < 2; q = q + 1) begin
       if (slot_go[q]) begin
-        if (is_cas[q]) begin
+        if (dec_cas[q]) begin
           wck_nxt = 1'b1;
         end
-        if (is_pde[q] || is_sre[q] || is_dse[q]) begin
+        if (dec_pde[q] || dec_sre[q] || dec_dse[q]) begin
           wck_nxt = 1'b0;
         end
-        if (is_pde[q]) begin
+        if (dec_pde[q]) begin
           pwr_nxt = ST_PD;
         end
-        if (is_sre[q] || is_dsx[q]) begin
+        if (dec_sre[q] || dec_dsx[q]) begin
           pwr_nxt = ST_SR;
         end
-        if (is_dse[q]) begin
+        if (dec_dse[q]) begin
           pwr_nxt = ST_DS;
         end
-        if (is_pdx[q] || is_srx[q]) begin
+        if (dec_pdx[q] || dec_srx[q]) begin
           pwr_nxt = ST_ACTIVE;
         end
       end
@@ -542,8 +629,8 @@ module pdc_bank_timing (
   reg [NUM_BANKS-1:0] b_rd [0:NUM_AT-1];
   reg [NUM_BANKS-1:0] b_wr [0:NUM_AT-1];
   reg [NUM_BANKS-1:0] b_mwr [0:NUM_AT-1];
-  reg [NUM_BANKS-1:0] b_rdap [0:1];
-  reg [NUM_BANKS-1:0] b_wrap [0:1];
+  reg [NUM_BANKS-1:0] b_rdap [0:NUM_AT-1];
+  reg [NUM_BANKS-1:0] b_wrap [0:NUM_AT-1];
   reg [NUM_OPS-1:0]   op_ok [0:NUM_AT-1];
   reg [NUM_BANKS-1:0] act_ok;
   reg [NUM_BANKS-1:0] pre_ok;
@@ -552,8 +639,8 @@ module pdc_bank_timing (
   integer p;
   integer n;
   always @(*) begin
-    act_state = (pwr_nxt == ST_ACTIVE);
-    all_closed = (open_nxt == {NUM_BANKS{1'b0}});
+    act_state = (bt_pwr_state == ST_ACTIVE);
+    all_closed = (bt_open == {NUM_BANKS{1'b0}});
 
     for (n = 0; n < NUM_CT; n = n + 1) begin
       for (p = 0; p < NUM_AT; p = p + 1) begin
@@ -567,7 +654,7 @@ module pdc_bank_timing (
       gen_ok[p]    = ct_ok[CT_ANY][p] && ct_ok[CT_CK][p];
       row_ok[p]    = gen_ok[p] && ct_ok[CT_NMRW][p];
       act_ch_ok[p] = ct_ok[CT_RRD][p] && faw_ok[p];
-      cas_ok[p]    = wck_nxt && ct_ok[CT_CAS][p];
+      cas_ok[p]    = bt_wck_on && ct_ok[CT_CAS][p];
 
       rd_ch_ok[p]  = ct_ok[CT_RD][p];
       wr_ch_ok[p]  = ct_ok[CT_WR][p];
@@ -580,12 +667,12 @@ module pdc_bank_timing (
       all_act_ok[p] = &act_ok;
 
       for (n = 0; n < NUM_BANKS; n = n + 1) begin
-        b_act[p][n] = act_state && row_ok[p] && !open_nxt[n] && act_ok[n] && act_ch_ok[p];
+        b_act[p][n] = act_state && row_ok[p] && !bt_open[n] && act_ok[n] && act_ch_ok[p];
         b_pre[p][n] = act_state && row_ok[p] && pre_ok[n];
-        b_ref[p][n] = act_state && row_ok[p] && !open_nxt[n] && act_ok[n] && ct_ok[CT_PBR][p];
-        b_rd[p][n]  = act_state && row_ok[p] && open_nxt[n] && col_ok[n] && rd_ch_ok[p] &&
+        b_ref[p][n] = act_state && row_ok[p] && !bt_open[n] && act_ok[n] && ct_ok[CT_PBR][p];
+        b_rd[p][n]  = act_state && row_ok[p] && bt_open[n] && col_ok[n] && rd_ch_ok[p] &&
                       ct_ok[CT_BG_RD+n/4][p];
-        b_wr[p][n]  = act_state && row_ok[p] && open_nxt[n] && col_ok[n] && wr_ch_ok[p] &&
+        b_wr[p][n]  = act_state && row_ok[p] && bt_open[n] && col_ok[n] && wr_ch_ok[p] &&
                       ct_ok[CT_BG_WR+n/4][p];
         b_mwr[p][n] = b_wr[p][n] && ct_ok[CT_MWR+n][p];
       end
@@ -593,29 +680,27 @@ module pdc_bank_timing (
       op_ok[p] = {NUM_OPS{1'b0}};
       op_ok[p][PDC_OP_PREAB] = act_state && row_ok[p] && all_pre_ok[p];
       op_ok[p][PDC_OP_REFAB] = act_state && row_ok[p] && all_closed && all_act_ok[p];
-      op_ok[p][PDC_OP_MRW1]  = ((pwr_nxt == ST_ACTIVE) || (pwr_nxt == ST_SR)) && gen_ok[p] &&
+      op_ok[p][PDC_OP_MRW1]  = ((bt_pwr_state == ST_ACTIVE) || (bt_pwr_state == ST_SR)) && gen_ok[p] &&
                                ct_ok[CT_MRW][p];
       op_ok[p][PDC_OP_MRR]   = act_state && row_ok[p] && cas_ok[p];
       op_ok[p][PDC_OP_CAS]   = act_state && row_ok[p];
       op_ok[p][PDC_OP_MPC]   = act_state && row_ok[p];
       op_ok[p][PDC_OP_SRE]   = act_state && row_ok[p] && all_closed && all_act_ok[p];
       op_ok[p][PDC_OP_PDE]   = act_state && row_ok[p] && all_closed && all_act_ok[p];
-      op_ok[p][PDC_OP_SRX]   = (pwr_nxt == ST_SR) && row_ok[p] && ct_ok[CT_SR][p];
-      op_ok[p][PDC_OP_DSE]   = (pwr_nxt == ST_SR) && row_ok[p];
-      op_ok[p][PDC_OP_PDX]   = (pwr_nxt == ST_PD) && row_ok[p] && ct_ok[CT_PD][p];
-      op_ok[p][PDC_OP_DSX]   = (pwr_nxt == ST_DS) && row_ok[p];
+      op_ok[p][PDC_OP_SRX]   = (bt_pwr_state == ST_SR) && row_ok[p] && ct_ok[CT_SR][p];
+      op_ok[p][PDC_OP_DSE]   = (bt_pwr_state == ST_SR) && row_ok[p];
+      op_ok[p][PDC_OP_PDX]   = (bt_pwr_state == ST_PD) && row_ok[p] && ct_ok[CT_PD][p];
+      op_ok[p][PDC_OP_DSX]   = (bt_pwr_state == ST_DS) && row_ok[p];
     end
 
     // auto-precharge allowed where the bank's close would be legal anyway
-    for (n = 0; n < NUM_BANKS; n = n + 1) begin
-      b_rdap[0][n] = (cnt[CT_PRE+n] <= rtp_lim[2]) && (cnt_last[CT_PRE+n] <= rtp_lim[2]) &&
-                     (load[CT_PRE+n] <= rtp_lim[0]);
-      b_rdap[1][n] = (cnt[CT_PRE+n] <= rtp_lim[3]) && (cnt_last[CT_PRE+n] <= rtp_lim[3]) &&
-                     (load[CT_PRE+n] <= rtp_lim[1]);
-      b_wrap[0][n] = (cnt[CT_PRE+n] <= wrpre_lim[2]) && (cnt_last[CT_PRE+n] <= wrpre_lim[2]) &&
-                     (load[CT_PRE+n] <= wrpre_lim[0]);
-      b_wrap[1][n] = (cnt[CT_PRE+n] <= wrpre_lim[3]) && (cnt_last[CT_PRE+n] <= wrpre_lim[3]) &&
-                     (load[CT_PRE+n] <= wrpre_lim[1]);
+    for (p = 0; p < NUM_AT; p = p + 1) begin
+      for (n = 0; n < NUM_BANKS; n = n + 1) begin
+        b_rdap[p][n] = (cnt[CT_PRE+n] <= rtp_lim[p+2]) && (cnt_last[CT_PRE+n] <= rtp_lim[p+2]) &&
+                       (load[CT_PRE+n] <= rtp_lim[p]);
+        b_wrap[p][n] = (cnt[CT_PRE+n] <= wrpre_lim[p+2]) &&
+                       (cnt_last[CT_PRE+n] <= wrpre_lim[p+2]) && (load[CT_PRE+n] <= wrpre_lim[p]);
+      end
     end
   end
 
@@ -650,6 +735,8 @@ module pdc_bank_timing (
       bt_mwr_cnd     <= {NUM_BANKS{1'b0}};
       bt_wck_cnd_ph0 <= 1'b0;
       bt_wck_cnd     <= 1'b0;
+      bt_rdap_cnd    <= {NUM_BANKS{1'b0}};
+      bt_wrap_cnd    <= {NUM_BANKS{1'b0}};
       bt_act_ph0     <= {NUM_BANKS{1'b0}};
       bt_act_ph1     <= {NUM_BANKS{1'b0}};
       bt_pre_ph0     <= {NUM_BANKS{1'b0}};
@@ -688,7 +775,7 @@ module pdc_bank_timing (
       bt_open        <= open_nxt;
       bt_pwr_state   <= pwr_nxt;
       bt_wck_on      <= wck_nxt;
-      bt_banks_idle  <= all_closed && all_act_ok[AT_PH0];
+      bt_banks_idle  <= (open_nxt == {NUM_BANKS{1'b0}}) && all_act_ok[AT_PH0];
       bt_pre_rdy_ph0 <= b_pre[AT_PICK_PH0];
       bt_pre_rdy     <= b_pre[AT_PICK_PH1];
       bt_ref_rdy_ph0 <= b_ref[AT_PICK_PH0];
@@ -705,6 +792,8 @@ module pdc_bank_timing (
       bt_mwr_cnd     <= b_mwr[AT_CND_PH1];
       bt_wck_cnd_ph0 <= cas_ok[AT_CND_PH0];
       bt_wck_cnd     <= cas_ok[AT_CND_PH1];
+      bt_rdap_cnd    <= b_rdap[AT_CND_PH1];
+      bt_wrap_cnd    <= b_wrap[AT_CND_PH1];
       bt_act_ph0     <= b_act[AT_PH0];
       bt_act_ph1     <= b_act[AT_PH1];
       bt_pre_ph0     <= b_pre[AT_PH0];
@@ -717,10 +806,10 @@ module pdc_bank_timing (
       bt_wr_ph1      <= b_wr[AT_PH1];
       bt_mwr_ph0     <= b_mwr[AT_PH0];
       bt_mwr_ph1     <= b_mwr[AT_PH1];
-      bt_rdap_ph0    <= b_rdap[0];
-      bt_rdap_ph1    <= b_rdap[1];
-      bt_wrap_ph0    <= b_wrap[0];
-      bt_wrap_ph1    <= b_wrap[1];
+      bt_rdap_ph0    <= b_rdap[AT_PH0];
+      bt_rdap_ph1    <= b_rdap[AT_PH1];
+      bt_wrap_ph0    <= b_wrap[AT_PH0];
+      bt_wrap_ph1    <= b_wrap[AT_PH1];
       bt_op_rdy_ph0  <= op_ok[AT_PICK_PH0];
       bt_op_rdy      <= op_ok[AT_PICK_PH1];
       bt_op_ph0      <= op_ok[AT_PH0];

@@ -1,55 +1,82 @@
-// Channel spacings and phase choice of the pick
-//
-// The pick gives every grant its phase, so it has to know the channel-wide spacings exactly.
-// We keep tRRD, the four-activate window and tCCD_S as counters in nCK from phase 0 of the
-// current cycle, loaded from the registered grants of the issue stage as if they all went,
-// and derive from them early in the cycle the phases that an ACT1 or a column command may take
-// in the next cycle. Late in the cycle the row and column grants get their phases: a second
-// part or an ACT1 keeps its phase, and the column takes the other one or waits.
 `include "pdc_widths.vh"
 
-module pdc_sched_phase (
-  input  wire                   clk,
-  input  wire                   rst_n,
-  input  wire [`PDC_TV_W-1:0]   tim,
+// Channel spacings and phase choice of the pick
+//
+// The pick gives every grant its phase, so it keeps tRRD, the four-activate window and tCCD_S
+// as counters of its own, loaded from the grants of the issue stage and the phases they were
+// given. Early in the cycle these tell in which phases of the next cycle an ACT1 or a column
+// may go. Late in the cycle the new grants get their phases: a second part or an ACT1 keeps
+// its phase, and the column takes the other one or waits.
+module pdc_sched_phase #(
+  parameter integer KIND_W = 3
+) (
+  input  wire                         clk,
+  input  wire                         rst_n,
+  input  wire [`PDC_TV_W-1:0]         tim,
 
-  // grants in the issue stage, with the phases given to them a cycle ago
-  input  wire                   iss_act1_s2,
-  input  wire                   iss_two_part_s2,
-  input  wire                   iss_row_phase_s2,
-  input  wire                   iss_rd_s2,
-  input  wire                   iss_wr_s2,
-  input  wire [`PDC_BG_W-1:0]   iss_col_bg_s2,
-  input  wire                   iss_col_phase_s2,
+  // grants in the issue stage
+  input  wire                         iss_act1_s2,
+  input  wire                         iss_two_part_s2,
+  input  wire                         iss_rd_s2,
+  input  wire                         iss_wr_s2,
+  input  wire [`PDC_BG_W-1:0]         iss_col_bg_s2,
 
   // what the next cycle allows, early in the cycle
-  output wire                   phs_act_ph0_s1,
-  output wire                   phs_act_ph1_s1,
-  output wire                   phs_rd_ph0_s1,
-  output wire                   phs_rd_ph1_s1,
-  output wire                   phs_wr_ph0_s1,
-  output wire                   phs_wr_ph1_s1,
-  output wire                   phs_ph0_bg_vld_s1,
-  output wire [`PDC_BG_W-1:0]   phs_ph0_bg_s1,
+  output wire                         phs_act_ph1_s1,
+  output wire                         phs_rd_ph1_s1,
+  output wire                         phs_wr_ph1_s1,
+  output wire                         phs_ph0_bg_vld_s1,
+  output wire [`PDC_BG_W-1:0]         phs_ph0_bg_s1,
 
-  // grants of the pick, late in the cycle
-  input  wire                   pck_row_vld_s1,
-  input  wire                   pck_row_act_s1,
-  input  wire                   pck_row_ph0_s1,
-  input  wire                   pck_col_vld_s1,
-  input  wire                   pck_col_ph0_s1,
-  output reg                    phs_row_phase_s1,
-  output reg                    phs_row_kill_s1,
-  output reg                    phs_col_phase_s1,
-  output reg                    phs_col_kill_s1
+  // new grants and their phase-0 readiness
+  input  wire [KIND_W-1:0]           pck_col_kind_s1,
+  input  wire [KIND_W-1:0]           pck_row_kind_s1,
+  input  wire [`PDC_OP_W-1:0]         pck_row_op_s1,
+  input  wire [`PDC_BANK_W-1:0]       pck_row_bank_s1,
+  input  wire                         pck_row_ap_s1,
+  input  wire                         pck_rd_col_ph0_s1,
+  input  wire                         pck_wr_col_ph0_s1,
+  input  wire                         pck_rd_row_act_s1,
+  input  wire                         pck_rd_row_ph0_s1,
+  input  wire                         pck_wr_row_act_s1,
+  input  wire                         pck_wr_row_ph0_s1,
+  input  wire [`PDC_OP_W-1:0]         seq_cmd_op,
+  input  wire [`PDC_BANK_W-1:0]       seq_cmd_bank,
+  input  wire [7:0]                   seq_cmd_arg,
+  input  wire                         seq_cmd_ap,
+  input  wire [`PDC_NUM_BANKS-1:0]    bt_pre_rdy_ph0,
+  input  wire [`PDC_NUM_BANKS-1:0]    bt_ref_rdy_ph0,
+  input  wire [(1<<`PDC_OP_W)-1:0]    bt_op_rdy_ph0,
+  input  wire                         bt_zql_rdy_ph0,
+
+  // phases, and grants that get none
+  output reg                          phs_row_kill_s1,
+  output reg                          phs_col_kill_s1,
+  output reg                          phs_row_phase_s2,
+  output reg                          phs_col_phase_s2
 );
 
+`include "pdc_params.vh"
+`include "pdc_dfi.vh"
 `include "pdc_regmap.vh"
 
   localparam integer NCK_W = 8;
+  localparam integer FAW_DEPTH = 4;
+
+  localparam [KIND_W-1:0] COL_RD  = 1;
+  localparam [KIND_W-1:0] COL_WR  = 2;
+  localparam [KIND_W-1:0] COL_CAS = 3;
+  localparam [KIND_W-1:0] COL_SEQ = 4;
+  localparam [KIND_W-1:0] ROW_RDQ = 1;
+  localparam [KIND_W-1:0] ROW_WRQ = 2;
+  localparam [KIND_W-1:0] ROW_CMD = 3;
+  localparam [KIND_W-1:0] ROW_SEQ = 4;
 
   localparam [NCK_W-1:0] NCK_ZERO = {NCK_W{1'b0}};
+  localparam [NCK_W-1:0] NCK_ONE = 1;
   localparam [NCK_W-1:0] NCK_TWO = 2;
+  localparam [NCK_W-1:0] NCK_THREE = 3;
+  localparam [NCK_W-1:0] NCK_FOUR = 4;
 
   function automatic [NCK_W-1:0] count_down;
     input [NCK_W-1:0] count;
@@ -72,131 +99,196 @@ module pdc_sched_phase (
   wire [NCK_W-1:0] t_ccds = tim[PDC_TV_TCCDS_MSB:PDC_TV_TCCDS_LSB];
   wire [NCK_W-1:0] t_ccdl = tim[PDC_TV_TCCDL_MSB:PDC_TV_TCCDL_LSB];
 
-  // load values and short-spacing flags, registered because the fields are quasi-static
-  reg [NCK_W-1:0] rrd_ld_ph0;
-  reg [NCK_W-1:0] rrd_ld_ph1;
-  reg [NCK_W-1:0] faw_ld_ph0;
-  reg [NCK_W-1:0] faw_ld_ph1;
-  reg [NCK_W-1:0] ccds_ld_ph0;
-  reg [NCK_W-1:0] ccds_ld_ph1;
-  reg [1:0]       ccds_gap_ph0;
-  reg [1:0]       ccds_gap_ph1;
-  reg [1:0]       ccdl_late;
+  // Load values and short-spacing flags, registered because the fields are quasi-static
+  reg [NCK_W-1:0] phs_rrd_ld_ph0_q;
+  reg [NCK_W-1:0] phs_rrd_ld_ph1_q;
+  reg [NCK_W-1:0] phs_faw_ld_ph0_q;
+  reg [NCK_W-1:0] phs_faw_ld_ph1_q;
+  reg [NCK_W-1:0] phs_ccds_ld_ph0_q;
+  reg [NCK_W-1:0] phs_ccds_ld_ph1_q;
+  reg [1:0]       phs_ccds_gap_ph0_q;
+  reg [1:0]       phs_ccds_gap_ph1_q;
+  reg [1:0]       phs_ccdl_late_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rrd_ld_ph0   <= NCK_ZERO;
-      rrd_ld_ph1   <= NCK_ZERO;
-      faw_ld_ph0   <= NCK_ZERO;
-      faw_ld_ph1   <= NCK_ZERO;
-      ccds_ld_ph0  <= NCK_ZERO;
-      ccds_ld_ph1  <= NCK_ZERO;
-      ccds_gap_ph0 <= 2'b00;
-      ccds_gap_ph1 <= 2'b00;
-      ccdl_late    <= 2'b00;
+      phs_rrd_ld_ph0_q   <= NCK_ZERO;
+      phs_rrd_ld_ph1_q   <= NCK_ZERO;
+      phs_faw_ld_ph0_q   <= NCK_ZERO;
+      phs_faw_ld_ph1_q   <= NCK_ZERO;
+      phs_ccds_ld_ph0_q  <= NCK_ZERO;
+      phs_ccds_ld_ph1_q  <= NCK_ZERO;
+      phs_ccds_gap_ph0_q <= 2'b00;
+      phs_ccds_gap_ph1_q <= 2'b00;
+      phs_ccdl_late_q    <= 2'b00;
     end else begin
-      rrd_ld_ph0   <= load_of(t_rrd, 1'b0);
-      rrd_ld_ph1   <= load_of(t_rrd, 1'b1);
-      faw_ld_ph0   <= load_of(t_faw, 1'b0);
-      faw_ld_ph1   <= load_of(t_faw, 1'b1);
-      ccds_ld_ph0  <= load_of(t_ccds, 1'b0);
-      ccds_ld_ph1  <= load_of(t_ccds, 1'b1);
+      phs_rrd_ld_ph0_q   <= load_of(t_rrd, 1'b0);
+      phs_rrd_ld_ph1_q   <= load_of(t_rrd, 1'b1);
+      phs_faw_ld_ph0_q   <= load_of(t_faw, 1'b0);
+      phs_faw_ld_ph1_q   <= load_of(t_faw, 1'b1);
+      phs_ccds_ld_ph0_q  <= load_of(t_ccds, 1'b0);
+      phs_ccds_ld_ph1_q  <= load_of(t_ccds, 1'b1);
       // A column in phase q of this cycle lets one in phase p of the next go when
-      // tCCD_S <= 2 + p - q, shown here per q and p.
-      ccds_gap_ph0 <= {t_ccds <= 8'd3, t_ccds <= 8'd2};
-      ccds_gap_ph1 <= {t_ccds <= 8'd2, t_ccds <= 8'd1};
-      // a column in phase q keeps phase 0 of its bank group two cycles later when tCCD_L > 4 - q
-      ccdl_late    <= {t_ccdl > 8'd3, t_ccdl > 8'd4};
+      // tCCD_S <= 2 + p - q, here per q and p.
+      phs_ccds_gap_ph0_q <= {t_ccds <= NCK_THREE, t_ccds <= NCK_TWO};
+      phs_ccds_gap_ph1_q <= {t_ccds <= NCK_TWO, t_ccds <= NCK_ONE};
+      // a column in phase q bars its group from phase 0 two cycles later when tCCD_L > 4 - q
+      phs_ccdl_late_q    <= {t_ccdl > NCK_THREE, t_ccdl > NCK_FOUR};
     end
   end
 
-  // Counters in nCK from phase 0 of this cycle, for grants up to the last cycle. The grant in
-  // the issue stage is added into the next value and, for columns, into this cycle's answer.
-  reg [NCK_W-1:0] cnt_rrd;
-  reg [NCK_W-1:0] cnt_faw [0:3];
-  reg [NCK_W-1:0] cnt_rd;
-  reg [NCK_W-1:0] cnt_wr;
+  // Counters in nCK from phase 0 of this cycle, for the grants up to the last cycle. The
+  // grant in the issue stage goes into the next value and, for columns, into this cycle's
+  // answer. An ACT1 now leaves the next row slot to its second part, so only the older ACT1s
+  // count for the next one.
+  reg [NCK_W-1:0] phs_rrd_q;
+  reg [NCK_W-1:0] phs_faw_q [0:FAW_DEPTH-1];
+  reg [NCK_W-1:0] phs_rd_q;
+  reg [NCK_W-1:0] phs_wr_q;
 
-  wire [NCK_W-1:0] act_ld = iss_row_phase_s2 ? rrd_ld_ph1 : rrd_ld_ph0;
-  wire [NCK_W-1:0] faw_ld = iss_row_phase_s2 ? faw_ld_ph1 : faw_ld_ph0;
-  wire [NCK_W-1:0] col_ld = iss_col_phase_s2 ? ccds_ld_ph1 : ccds_ld_ph0;
+  wire [NCK_W-1:0] phs_act_ld_s2  = phs_row_phase_s2 ? phs_rrd_ld_ph1_q : phs_rrd_ld_ph0_q;
+  wire [NCK_W-1:0] phs_faw_ld_s2  = phs_row_phase_s2 ? phs_faw_ld_ph1_q : phs_faw_ld_ph0_q;
+  wire [NCK_W-1:0] phs_col_ld_s2  = phs_col_phase_s2 ? phs_ccds_ld_ph1_q : phs_ccds_ld_ph0_q;
+  wire [NCK_W-1:0] phs_rrd_dn_s2  = count_down(phs_rrd_q);
+  wire [NCK_W-1:0] phs_rd_dn_s2   = count_down(phs_rd_q);
+  wire [NCK_W-1:0] phs_wr_dn_s2   = count_down(phs_wr_q);
+  wire [1:0]       phs_col_gap_s2 = phs_col_phase_s2 ? phs_ccds_gap_ph1_q : phs_ccds_gap_ph0_q;
 
-  wire [NCK_W-1:0] rrd_down = count_down(cnt_rrd);
-  wire [NCK_W-1:0] rd_down  = count_down(cnt_rd);
-  wire [NCK_W-1:0] wr_down  = count_down(cnt_wr);
+  wire phs_act_ph0_s1 = (phs_rrd_q <= NCK_TWO) && (phs_faw_q[FAW_DEPTH-1] <= NCK_TWO);
+  assign phs_act_ph1_s1 = (phs_rrd_q <= NCK_THREE) && (phs_faw_q[FAW_DEPTH-1] <= NCK_THREE);
 
-  wire [NCK_W-1:0] nxt_rrd  = (iss_act1_s2 && (act_ld > rrd_down)) ? act_ld : rrd_down;
-  wire [NCK_W-1:0] nxt_rd   = (iss_rd_s2 && (col_ld > rd_down)) ? col_ld : rd_down;
-  wire [NCK_W-1:0] nxt_wr   = (iss_wr_s2 && (col_ld > wr_down)) ? col_ld : wr_down;
+  wire phs_rd_ph0_s1 = (phs_rd_q <= NCK_TWO) && (!iss_rd_s2 || phs_col_gap_s2[0]);
+  wire phs_wr_ph0_s1 = (phs_wr_q <= NCK_TWO) && (!iss_wr_s2 || phs_col_gap_s2[0]);
 
-  // early answers for the next cycle. An ACT1 now leaves the next row slot to its second
-  // part, so only the older ACT1s count for the next one.
-  wire [1:0] col_gap = iss_col_phase_s2 ? ccds_gap_ph1 : ccds_gap_ph0;
-
-  assign phs_act_ph0_s1 = (cnt_rrd <= 8'd2) && (cnt_faw[3] <= 8'd2);
-  assign phs_act_ph1_s1 = (cnt_rrd <= 8'd3) && (cnt_faw[3] <= 8'd3);
-  assign phs_rd_ph0_s1  = (cnt_rd <= 8'd2) && (!iss_rd_s2 || col_gap[0]);
-  assign phs_rd_ph1_s1  = (cnt_rd <= 8'd3) && (!iss_rd_s2 || col_gap[1]);
-  assign phs_wr_ph0_s1  = (cnt_wr <= 8'd2) && (!iss_wr_s2 || col_gap[0]);
-  assign phs_wr_ph1_s1  = (cnt_wr <= 8'd3) && (!iss_wr_s2 || col_gap[1]);
+  assign phs_rd_ph1_s1 = (phs_rd_q <= NCK_THREE) && (!iss_rd_s2 || phs_col_gap_s2[1]);
+  assign phs_wr_ph1_s1 = (phs_wr_q <= NCK_THREE) && (!iss_wr_s2 || phs_col_gap_s2[1]);
 
   // the column of the last cycle, for its bank group's phase 0 two cycles later
-  reg                 last_col_vld;
-  reg [`PDC_BG_W-1:0] last_col_bg;
-  reg                 last_col_phase;
+  reg                 phs_last_col_q;
+  reg [`PDC_BG_W-1:0] phs_last_bg_q;
+  reg                 phs_last_phase_q;
 
-  assign phs_ph0_bg_vld_s1 = last_col_vld && ccdl_late[last_col_phase];
-  assign phs_ph0_bg_s1     = last_col_bg;
+  assign phs_ph0_bg_vld_s1 = phs_last_col_q && phs_ccdl_late_q[phs_last_phase_q];
+  assign phs_ph0_bg_s1     = phs_last_bg_q;
 
-  integer w;
+  integer slot;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cnt_rrd        <= NCK_ZERO;
-      cnt_rd         <= NCK_ZERO;
-      cnt_wr         <= NCK_ZERO;
-      for (w = 0; w < 4; w = w + 1) begin
-        cnt_faw[w] <= NCK_ZERO;
+      phs_rrd_q        <= NCK_ZERO;
+      phs_rd_q         <= NCK_ZERO;
+      phs_wr_q         <= NCK_ZERO;
+      for (slot = 0; slot < FAW_DEPTH; slot = slot + 1) begin
+        phs_faw_q[slot] <= NCK_ZERO;
       end
-      last_col_vld   <= 1'b0;
-      last_col_bg    <= {`PDC_BG_W{1'b0}};
-      last_col_phase <= 1'b0;
+      phs_last_col_q   <= 1'b0;
+      phs_last_bg_q    <= {`PDC_BG_W{1'b0}};
+      phs_last_phase_q <= 1'b0;
     end else begin
-      cnt_rrd <= nxt_rrd;
-      cnt_rd  <= nxt_rd;
-      cnt_wr  <= nxt_wr;
+      phs_rrd_q <= (iss_act1_s2 && (phs_act_ld_s2 > phs_rrd_dn_s2)) ? phs_act_ld_s2 : phs_rrd_dn_s2;
+      phs_rd_q  <= (iss_rd_s2 && (phs_col_ld_s2 > phs_rd_dn_s2)) ? phs_col_ld_s2 : phs_rd_dn_s2;
+      phs_wr_q  <= (iss_wr_s2 && (phs_col_ld_s2 > phs_wr_dn_s2)) ? phs_col_ld_s2 : phs_wr_dn_s2;
       if (iss_act1_s2) begin
-        cnt_faw[0] <= faw_ld;
-        cnt_faw[1] <= count_down(cnt_faw[0]);
-        cnt_faw[2] <= count_down(cnt_faw[1]);
-        cnt_faw[3] <= count_down(cnt_faw[2]);
+        phs_faw_q[0] <= phs_faw_ld_s2;
+        for (slot = 1; slot < FAW_DEPTH; slot = slot + 1) begin
+          phs_faw_q[slot] <= count_down(phs_faw_q[slot-1]);
+        end
       end else begin
-        for (w = 0; w < 4; w = w + 1) begin
-          cnt_faw[w] <= count_down(cnt_faw[w]);
+        for (slot = 0; slot < FAW_DEPTH; slot = slot + 1) begin
+          phs_faw_q[slot] <= count_down(phs_faw_q[slot]);
         end
       end
-      last_col_vld   <= iss_rd_s2 || iss_wr_s2;
-      last_col_bg    <= iss_col_bg_s2;
-      last_col_phase <= iss_col_phase_s2;
+      phs_last_col_q   <= iss_rd_s2 || iss_wr_s2;
+      phs_last_bg_q    <= iss_col_bg_s2;
+      phs_last_phase_q <= phs_col_phase_s2;
     end
+  end
+
+  // phase-0 readiness of each new grant
+  reg phs_seq_ph0_s1;
+  reg phs_col_ph0_s1;
+  reg phs_row_ph0_s1;
+  reg phs_row_act_s1;
+
+  always @(*) begin
+    case (seq_cmd_op)
+      PDC_OP_PREPB: phs_seq_ph0_s1 = bt_pre_rdy_ph0[seq_cmd_bank];
+      PDC_OP_REFPB: phs_seq_ph0_s1 = bt_ref_rdy_ph0[seq_cmd_bank] &&
+                                     (!seq_cmd_ap || bt_ref_rdy_ph0[seq_cmd_bank ^ 4'd8]);
+      PDC_OP_MPC:   phs_seq_ph0_s1 = bt_op_rdy_ph0[PDC_OP_MPC] &&
+                                     ((seq_cmd_arg[7:0] != PDC_MPC_ZQ_LATCH) || bt_zql_rdy_ph0);
+      default:      phs_seq_ph0_s1 = bt_op_rdy_ph0[seq_cmd_op];
+    endcase
+
+    case (pck_col_kind_s1)
+      COL_RD:  phs_col_ph0_s1 = pck_rd_col_ph0_s1 && phs_rd_ph0_s1;
+      COL_WR:  phs_col_ph0_s1 = pck_wr_col_ph0_s1 && phs_wr_ph0_s1;
+      COL_CAS: phs_col_ph0_s1 = bt_op_rdy_ph0[PDC_OP_CAS];
+      COL_SEQ: phs_col_ph0_s1 = phs_seq_ph0_s1;
+      default: phs_col_ph0_s1 = 1'b0;
+    endcase
+
+    phs_row_act_s1 = 1'b0;
+    case (pck_row_kind_s1)
+      ROW_RDQ: begin
+        phs_row_act_s1 = pck_rd_row_act_s1;
+        phs_row_ph0_s1 = pck_rd_row_ph0_s1 && (!pck_rd_row_act_s1 || phs_act_ph0_s1);
+      end
+      ROW_WRQ: begin
+        phs_row_act_s1 = pck_wr_row_act_s1;
+        phs_row_ph0_s1 = pck_wr_row_ph0_s1 && (!pck_wr_row_act_s1 || phs_act_ph0_s1);
+      end
+      ROW_CMD: begin
+        case (pck_row_op_s1)
+          PDC_OP_REFPB: phs_row_ph0_s1 = bt_ref_rdy_ph0[pck_row_bank_s1] &&
+                                         (!pck_row_ap_s1 || bt_ref_rdy_ph0[pck_row_bank_s1 ^ 4'd8]);
+          PDC_OP_PREPB: phs_row_ph0_s1 = bt_pre_rdy_ph0[pck_row_bank_s1];
+          default:      phs_row_ph0_s1 = bt_op_rdy_ph0[pck_row_op_s1];
+        endcase
+      end
+      ROW_SEQ: phs_row_ph0_s1 = phs_seq_ph0_s1;
+      default: phs_row_ph0_s1 = 1'b0;
+    endcase
   end
 
   // Phases of the new grants. A second part of the grant in the issue stage or an ACT1 keeps
   // its phase and the column takes the other one, or waits when that one is not ready. Any
   // other row command yields its phase to the column and waits in the same way.
+  //
+  // An ACT1 held out of phase 0 by its own bank rather than by tRRD or the four-activate
+  // window waits for the next cycle when the column cannot move to phase 0. Taking phase 1
+  // would cost the column its slot, and the next cycle's phase 0 is only 1 nCK later.
+  wire phs_row_vld_s1 = (pck_row_kind_s1 != {KIND_W{1'b0}});
+  wire phs_col_vld_s1 = (pck_col_kind_s1 != {KIND_W{1'b0}});
+  reg  phs_row_phase_s1;
+  reg  phs_col_phase_s1;
+
   always @(*) begin
-    phs_row_phase_s1 = !pck_row_ph0_s1;
+    phs_row_phase_s1 = !phs_row_ph0_s1;
     phs_row_kill_s1  = 1'b0;
-    phs_col_phase_s1 = !pck_col_ph0_s1;
+    phs_col_phase_s1 = !phs_col_ph0_s1;
     phs_col_kill_s1  = 1'b0;
     if (iss_two_part_s2) begin
-      phs_col_phase_s1 = !iss_row_phase_s2;
-      phs_col_kill_s1  = iss_row_phase_s2 && !pck_col_ph0_s1;
-    end else if (pck_row_vld_s1 && pck_row_act_s1) begin
-      phs_col_phase_s1 = pck_row_ph0_s1;
-      phs_col_kill_s1  = !pck_row_ph0_s1 && !pck_col_ph0_s1;
-    end else if (pck_row_vld_s1 && pck_col_vld_s1) begin
-      phs_row_phase_s1 = pck_col_ph0_s1;
-      phs_row_kill_s1  = !pck_col_ph0_s1 && !pck_row_ph0_s1;
+      phs_col_phase_s1 = !phs_row_phase_s2;
+      phs_col_kill_s1  = phs_row_phase_s2 && !phs_col_ph0_s1;
+    end else if (phs_row_vld_s1 && phs_row_act_s1 && phs_col_vld_s1 && !phs_row_ph0_s1 &&
+                 !phs_col_ph0_s1 && phs_act_ph0_s1) begin
+      phs_row_kill_s1  = 1'b1;
+    end else if (phs_row_vld_s1 && phs_row_act_s1) begin
+      phs_col_phase_s1 = phs_row_ph0_s1;
+      phs_col_kill_s1  = !phs_row_ph0_s1 && !phs_col_ph0_s1;
+    end else if (phs_row_vld_s1 && phs_col_vld_s1) begin
+      phs_row_phase_s1 = phs_col_ph0_s1;
+      phs_row_kill_s1  = !phs_col_ph0_s1 && !phs_row_ph0_s1;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phs_row_phase_s2 <= 1'b0;
+      phs_col_phase_s2 <= 1'b0;
+    end else begin
+      phs_row_phase_s2 <= phs_row_phase_s1;
+      phs_col_phase_s2 <= phs_col_phase_s1;
     end
   end
 

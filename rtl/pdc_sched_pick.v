@@ -47,6 +47,7 @@ module pdc_sched_pick #(
   input  wire                                pck_row_bank_vld_s1,
   input  wire [`PDC_BANK_W-1:0]              pck_row_bank_s1,
   input  wire                                pck_act_mask_s1,
+  input  wire                                pck_row_mask_s1,
   input  wire                                pck_row_base_s1,
   input  wire                                pck_ph0_bg_vld_s1,
   input  wire [`PDC_BG_W-1:0]                pck_ph0_bg_s1,
@@ -139,8 +140,10 @@ module pdc_sched_pick #(
   end
 
   // Masks for the grant in the issue stage. A column grant blocks its bank group (TCCD_L) for
-  // columns and its bank for rows, a row grant its bank. The column issued the cycle before
-  // that can still keep its bank group out of phase 0.
+  // columns and its bank for rows, a row grant its bank, and a command that spaces all others
+  // every row. The column issued the cycle before that can still keep its bank group out of
+  // phase 0. The engine sees the grant in the issue stage only one cycle later, so these masks
+  // must be exact and not only save slots.
   reg [DEPTH-1:0] col_live_s1;
   reg [DEPTH-1:0] row_live_s1;
   reg [DEPTH-1:0] col_ph0_live_s1;
@@ -156,7 +159,7 @@ module pdc_sched_pick #(
       col_ph0_live_s1[k] = col_ph0_s1[k] &&
                            !(pck_ph0_bg_vld_s1 && (bank_s1[PDC_BANK_W-1 -: PDC_BG_W] == pck_ph0_bg_s1));
       row_live_s1[k] = (pre_cand_s1[k] || (act_cand_s1[k] && !pck_act_mask_s1)) &&
-                       !pck_ent_mask_s1[k] &&
+                       !pck_row_mask_s1 && !pck_ent_mask_s1[k] &&
                        !(pck_col_bg_vld_s1 && (bank_s1 == pck_col_bank_s1)) &&
                        !(pck_row_bank_vld_s1 && (bank_s1 == pck_row_bank_s1));
     end

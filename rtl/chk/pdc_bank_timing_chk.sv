@@ -21,12 +21,23 @@ module pdc_bank_timing_chk (
   input logic [`PDC_NUM_BANKS-1:0] bt_act_ph0
 );
 
-  // readiness follows the bank and power state
+  // Readiness follows the bank state of the cycle before, which it is computed from together
+  // with the loads of the same commands.
+  logic [`PDC_NUM_BANKS-1:0] open_before;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_before <= '0;
+    end else begin
+      open_before <= bt_open;
+    end
+  end
+
   a_rd_open: assert property (@(posedge clk) disable iff (!rst_n)
-    ((bt_rd_cnd | bt_wr_cnd | bt_rd_ph0 | bt_rd_ph1) & ~bt_open) == '0)
+    ((bt_rd_cnd | bt_wr_cnd | bt_rd_ph0 | bt_rd_ph1) & ~open_before) == '0)
     else $error("column readiness on a closed bank");
   a_act_closed: assert property (@(posedge clk) disable iff (!rst_n)
-    ((bt_act_cnd | bt_act_ph0 | bt_act_ph1) & bt_open) == '0)
+    ((bt_act_cnd | bt_act_ph0 | bt_act_ph1) & open_before) == '0)
     else $error("ACT readiness on an open bank");
   a_phase_order: assert property (@(posedge clk) disable iff (!rst_n)
     ((bt_rd_ph0 & ~bt_rd_ph1) == '0) && ((bt_act_ph0 & ~bt_act_ph1) == '0))

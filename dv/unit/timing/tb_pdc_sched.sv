@@ -661,6 +661,7 @@ module tb_pdc_sched;
 
     $display("reads %0d writes %0d refreshes %0d oldest %0d cycles", env.rd_issued,
              env.wr_issued, env.dev.refresh_count, env.max_age);
+    $display("issue-stage drops %0d", dut.u_issue.iss_drop_total_q);
     sched_log::check(env.dev.refresh_count > 0, "no refresh was sent");
     if (test == "seq" || test == "reset_pin") begin
       $display("sequences %0d", env.seq_runs);
