@@ -217,7 +217,6 @@ module pdc_sched #(
   wire [5:0] cfg_wr_lo    = cfg[PDC_CFG_SCHED_WM_WR_LO_MSB:PDC_CFG_SCHED_WM_WR_LO_LSB];
   wire [5:0] cfg_rd_batch = cfg[PDC_CFG_SCHED_WM_RD_BATCH_MSB:PDC_CFG_SCHED_WM_RD_BATCH_LSB];
   wire [5:0] cfg_wr_batch = cfg[PDC_CFG_SCHED_WM_WR_BATCH_MSB:PDC_CFG_SCHED_WM_WR_BATCH_LSB];
-  wire [7:0] t_aad        = tim[PDC_TV_TAAD_MSB:PDC_TV_TAAD_LSB];
 
   //--------------------------------------------------------------------------------------------
   // Timing engine and refresh
@@ -252,6 +251,9 @@ module pdc_sched #(
   wire [PDC_NUM_BANKS-1:0] bt_mwr_cnd;
   wire                     bt_wck_cnd_ph0;
   wire                     bt_wck_cnd;
+  wire [PDC_NUM_BANKS-1:0] bt_rdap_cnd;
+  wire [PDC_NUM_BANKS-1:0] bt_wrap_cnd;
+  wire                     unused_ap_cnd = ^{bt_rdap_cnd, bt_wrap_cnd};
   wire [PDC_NUM_BANKS-1:0] bt_act_ph0;
   wire [PDC_NUM_BANKS-1:0] bt_act_ph1;
   wire [PDC_NUM_BANKS-1:0] bt_pre_ph0;
@@ -335,6 +337,8 @@ module pdc_sched #(
     .bt_mwr_cnd    (bt_mwr_cnd),
     .bt_wck_cnd_ph0(bt_wck_cnd_ph0),
     .bt_wck_cnd    (bt_wck_cnd),
+    .bt_rdap_cnd   (bt_rdap_cnd),
+    .bt_wrap_cnd   (bt_wrap_cnd),
     .bt_act_ph0   (bt_act_ph0),
     .bt_act_ph1   (bt_act_ph1),
     .bt_pre_ph0   (bt_pre_ph0),
@@ -583,8 +587,8 @@ module pdc_sched #(
   reg  [17:0]  g_seq_arg;
   reg          g_seq_ap;
   reg  [7:0]   g_seq_tag;
-  reg          g_col_phase;
-  reg          g_row_phase;
+  wire         g_col_phase;
+  wire         g_row_phase;
 
   // second part of ACT or MRW
   reg          p2_valid;
@@ -610,6 +614,7 @@ module pdc_sched #(
   wire        iss_col_drop;
   wire        iss_row_drop;
   wire [1:0]  iss_drop_count = {1'b0, iss_col_drop} + {1'b0, iss_row_drop};
+  wire [15:0] iss_drop_total;
   wire        iss_pre_valid;
   wire        iss_pre_all;
   wire        iss_ref_pb_done;
@@ -623,114 +628,117 @@ module pdc_sched #(
     .RDQ_DEPTH(N),
     .WRQ_DEPTH(M)
   ) u_issue (
-    .g_col_kind       (g_col_kind),
-    .g_col_rd         (g_col_rd),
-    .g_col_wr         (g_col_wr),
-    .g_col_bank       (g_col_bank),
-    .g_col_phase      (g_col_phase),
-    .g_row_kind       (g_row_kind),
-    .g_row_rd         (g_row_rd),
-    .g_row_wr         (g_row_wr),
-    .g_row_op         (g_row_op),
-    .g_op_hot         (g_op_hot),
-    .g_row_bank       (g_row_bank),
-    .g_row_ap         (g_row_ap),
-    .g_row_phase      (g_row_phase),
-    .g_seq_op         (g_seq_op),
-    .g_seq_bank       (g_seq_bank),
-    .g_seq_arg        (g_seq_arg),
-    .g_seq_ap         (g_seq_ap),
-    .g_seq_tag        (g_seq_tag),
-    .p2_valid         (p2_valid),
-    .p2_op            (p2_op),
-    .p2_bank          (p2_bank),
-    .p2_row           (p2_row),
-    .p2_phase         (p2_phase),
-    .p2_seq           (p2_seq),
-    .rdq_row          (rdq_row),
-    .rdq_col          (rdq_col),
-    .rdq_tag          (rdq_tag),
-    .wrq_row          (wrq_row),
-    .wrq_col          (wrq_col),
-    .wrq_full         (wrq_full),
-    .bt_open          (bt_open),
-    .bt_act_ph0       (bt_act_ph0),
-    .bt_act_ph1       (bt_act_ph1),
-    .bt_pre_ph0       (bt_pre_ph0),
-    .bt_pre_ph1       (bt_pre_ph1),
-    .bt_ref_ph0       (bt_ref_ph0),
-    .bt_ref_ph1       (bt_ref_ph1),
-    .bt_rd_ph0        (bt_rd_ph0),
-    .bt_rd_ph1        (bt_rd_ph1),
-    .bt_wr_ph0        (bt_wr_ph0),
-    .bt_wr_ph1        (bt_wr_ph1),
-    .bt_mwr_ph0       (bt_mwr_ph0),
-    .bt_mwr_ph1       (bt_mwr_ph1),
-    .bt_rdap_ph0      (bt_rdap_ph0),
-    .bt_rdap_ph1      (bt_rdap_ph1),
-    .bt_wrap_ph0      (bt_wrap_ph0),
-    .bt_wrap_ph1      (bt_wrap_ph1),
-    .bt_op_ph0        (bt_op_ph0),
-    .bt_op_ph1        (bt_op_ph1),
-    .bt_zql_ph0       (bt_zql_ph0),
-    .bt_zql_ph1       (bt_zql_ph1),
-    .bt_wck_ph0       (bt_wck_ph0),
-    .bt_wck_ph1       (bt_wck_ph1),
-    .ap_policy        (ap_policy),
-    .hitmulti_r       (hitmulti_r),
-    .c_go             (c_go),
-    .c_bank           (c_bank),
-    .c_traffic        (c_traffic),
-    .c_ap             (c_ap),
-    .r_go             (r_go),
-    .r_op             (r_op),
-    .r_bank           (r_bank),
-    .r_row            (r_row),
-    .r_phase          (r_phase),
-    .iss_col_drop     (iss_col_drop),
-    .iss_row_drop     (iss_row_drop),
-    .iss_grant_valid_ph0(iss_grant_valid_ph0),
-    .iss_grant_go_ph0 (iss_grant_go_ph0),
-    .iss_grant_op_ph0 (iss_grant_op_ph0),
-    .iss_grant_bank_ph0(iss_grant_bank_ph0),
-    .iss_grant_row_ph0(iss_grant_row_ph0),
-    .iss_grant_ap_ph0 (iss_grant_ap_ph0),
-    .iss_grant_pair_ph0(iss_grant_pair_ph0),
-    .iss_grant_valid_ph1(iss_grant_valid_ph1),
-    .iss_grant_go_ph1 (iss_grant_go_ph1),
-    .iss_grant_op_ph1 (iss_grant_op_ph1),
-    .iss_grant_bank_ph1(iss_grant_bank_ph1),
-    .iss_grant_row_ph1(iss_grant_row_ph1),
-    .iss_grant_ap_ph1 (iss_grant_ap_ph1),
-    .iss_grant_pair_ph1(iss_grant_pair_ph1),
-    .sch_cmd_valid_ph0(sch_cmd_valid_ph0),
-    .sch_cmd_op_ph0   (sch_cmd_op_ph0),
-    .sch_cmd_bank_ph0 (sch_cmd_bank_ph0),
-    .sch_cmd_row_ph0  (sch_cmd_row_ph0),
-    .sch_cmd_col_ph0  (sch_cmd_col_ph0),
-    .sch_cmd_ap_ph0   (sch_cmd_ap_ph0),
-    .sch_cmd_tag_ph0  (sch_cmd_tag_ph0),
-    .sch_cmd_widx_ph0 (sch_cmd_widx_ph0),
-    .sch_cmd_valid_ph1(sch_cmd_valid_ph1),
-    .sch_cmd_op_ph1   (sch_cmd_op_ph1),
-    .sch_cmd_bank_ph1 (sch_cmd_bank_ph1),
-    .sch_cmd_row_ph1  (sch_cmd_row_ph1),
-    .sch_cmd_col_ph1  (sch_cmd_col_ph1),
-    .sch_cmd_ap_ph1   (sch_cmd_ap_ph1),
-    .sch_cmd_tag_ph1  (sch_cmd_tag_ph1),
-    .sch_cmd_widx_ph1 (sch_cmd_widx_ph1),
-    .sch_rd_issue     (sch_rd_issue),
-    .sch_wr_issue     (sch_wr_issue),
-    .sch_act_valid    (sch_act_valid),
-    .sch_act_bank     (sch_act_bank),
-    .sch_act_row      (sch_act_row),
-    .sch_pre_valid    (iss_pre_valid),
-    .sch_pre_bank     (sch_pre_bank),
-    .sch_pre_all      (iss_pre_all),
-    .seq_cmd_ready    (seq_cmd_ready),
-    .ref_pb_done      (iss_ref_pb_done),
-    .ref_pb_bank      (iss_ref_pb_bank),
-    .ref_ab_done      (iss_ref_ab_done)
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .gnt_col_kind_s2     (g_col_kind),
+    .gnt_col_rd_s2       (g_col_rd),
+    .gnt_col_wr_s2       (g_col_wr),
+    .gnt_col_bank_s2     (g_col_bank),
+    .gnt_col_phase_s2    (g_col_phase),
+    .gnt_row_kind_s2     (g_row_kind),
+    .gnt_row_rd_s2       (g_row_rd),
+    .gnt_row_wr_s2       (g_row_wr),
+    .gnt_row_op_s2       (g_row_op),
+    .gnt_op_hot_s2       (g_op_hot),
+    .gnt_row_bank_s2     (g_row_bank),
+    .gnt_row_ap_s2       (g_row_ap),
+    .gnt_row_phase_s2    (g_row_phase),
+    .gnt_seq_op_s2       (g_seq_op),
+    .gnt_seq_bank_s2     (g_seq_bank),
+    .gnt_seq_arg_s2      (g_seq_arg),
+    .gnt_seq_ap_s2       (g_seq_ap),
+    .gnt_seq_tag_s2      (g_seq_tag),
+    .gnt_p2_valid_s2     (p2_valid),
+    .gnt_p2_op_s2        (p2_op),
+    .gnt_p2_bank_s2      (p2_bank),
+    .gnt_p2_row_s2       (p2_row),
+    .gnt_p2_phase_s2     (p2_phase),
+    .gnt_p2_seq_s2       (p2_seq),
+    .rdq_row             (rdq_row),
+    .rdq_col             (rdq_col),
+    .rdq_tag             (rdq_tag),
+    .wrq_row             (wrq_row),
+    .wrq_col             (wrq_col),
+    .wrq_full            (wrq_full),
+    .bt_open             (bt_open),
+    .bt_act_ph0          (bt_act_ph0),
+    .bt_act_ph1          (bt_act_ph1),
+    .bt_pre_ph0          (bt_pre_ph0),
+    .bt_pre_ph1          (bt_pre_ph1),
+    .bt_ref_ph0          (bt_ref_ph0),
+    .bt_ref_ph1          (bt_ref_ph1),
+    .bt_rd_ph0           (bt_rd_ph0),
+    .bt_rd_ph1           (bt_rd_ph1),
+    .bt_wr_ph0           (bt_wr_ph0),
+    .bt_wr_ph1           (bt_wr_ph1),
+    .bt_mwr_ph0          (bt_mwr_ph0),
+    .bt_mwr_ph1          (bt_mwr_ph1),
+    .bt_rdap_ph0         (bt_rdap_ph0),
+    .bt_rdap_ph1         (bt_rdap_ph1),
+    .bt_wrap_ph0         (bt_wrap_ph0),
+    .bt_wrap_ph1         (bt_wrap_ph1),
+    .bt_op_ph0           (bt_op_ph0),
+    .bt_op_ph1           (bt_op_ph1),
+    .bt_zql_ph0          (bt_zql_ph0),
+    .bt_zql_ph1          (bt_zql_ph1),
+    .bt_wck_ph0          (bt_wck_ph0),
+    .bt_wck_ph1          (bt_wck_ph1),
+    .page_ap_policy_s1   (ap_policy),
+    .sum_hit_multi_s1    (hitmulti_r),
+    .iss_col_go_s2       (c_go),
+    .iss_col_bank_s2     (c_bank),
+    .iss_col_traffic_s2  (c_traffic),
+    .iss_col_ap_s2       (c_ap),
+    .iss_row_go_s2       (r_go),
+    .iss_row_op_s2       (r_op),
+    .iss_row_bank_s2     (r_bank),
+    .iss_row_row_s2      (r_row),
+    .iss_row_phase_s2    (r_phase),
+    .iss_col_drop_s2     (iss_col_drop),
+    .iss_row_drop_s2     (iss_row_drop),
+    .iss_drop_total_q    (iss_drop_total),
+    .iss_grant_valid_ph0 (iss_grant_valid_ph0),
+    .iss_grant_go_ph0    (iss_grant_go_ph0),
+    .iss_grant_op_ph0    (iss_grant_op_ph0),
+    .iss_grant_bank_ph0  (iss_grant_bank_ph0),
+    .iss_grant_row_ph0   (iss_grant_row_ph0),
+    .iss_grant_ap_ph0    (iss_grant_ap_ph0),
+    .iss_grant_pair_ph0  (iss_grant_pair_ph0),
+    .iss_grant_valid_ph1 (iss_grant_valid_ph1),
+    .iss_grant_go_ph1    (iss_grant_go_ph1),
+    .iss_grant_op_ph1    (iss_grant_op_ph1),
+    .iss_grant_bank_ph1  (iss_grant_bank_ph1),
+    .iss_grant_row_ph1   (iss_grant_row_ph1),
+    .iss_grant_ap_ph1    (iss_grant_ap_ph1),
+    .iss_grant_pair_ph1  (iss_grant_pair_ph1),
+    .sch_cmd_valid_ph0   (sch_cmd_valid_ph0),
+    .sch_cmd_op_ph0      (sch_cmd_op_ph0),
+    .sch_cmd_bank_ph0    (sch_cmd_bank_ph0),
+    .sch_cmd_row_ph0     (sch_cmd_row_ph0),
+    .sch_cmd_col_ph0     (sch_cmd_col_ph0),
+    .sch_cmd_ap_ph0      (sch_cmd_ap_ph0),
+    .sch_cmd_tag_ph0     (sch_cmd_tag_ph0),
+    .sch_cmd_widx_ph0    (sch_cmd_widx_ph0),
+    .sch_cmd_valid_ph1   (sch_cmd_valid_ph1),
+    .sch_cmd_op_ph1      (sch_cmd_op_ph1),
+    .sch_cmd_bank_ph1    (sch_cmd_bank_ph1),
+    .sch_cmd_row_ph1     (sch_cmd_row_ph1),
+    .sch_cmd_col_ph1     (sch_cmd_col_ph1),
+    .sch_cmd_ap_ph1      (sch_cmd_ap_ph1),
+    .sch_cmd_tag_ph1     (sch_cmd_tag_ph1),
+    .sch_cmd_widx_ph1    (sch_cmd_widx_ph1),
+    .sch_rd_issue        (sch_rd_issue),
+    .sch_wr_issue        (sch_wr_issue),
+    .sch_act_valid       (sch_act_valid),
+    .sch_act_bank        (sch_act_bank),
+    .sch_act_row         (sch_act_row),
+    .sch_pre_valid       (iss_pre_valid),
+    .sch_pre_bank        (sch_pre_bank),
+    .sch_pre_all         (iss_pre_all),
+    .seq_cmd_ready       (seq_cmd_ready),
+    .ref_pb_done         (iss_ref_pb_done),
+    .ref_pb_bank         (iss_ref_pb_bank),
+    .ref_ab_done         (iss_ref_ab_done)
   );
 
   assign sch_pre_valid = iss_pre_valid || device_reset_q;
@@ -972,21 +980,13 @@ module pdc_sched #(
   wire [PDC_NUM_BANKS-1:0] cnd_mwr_ph0 = bt_mwr_cnd_ph0 & {PDC_NUM_BANKS{bt_wck_cnd_ph0}};
 
   // channel spacings and phases of the pick
-  wire        phs_act_ph0;
   wire        phs_act_ph1;
-  wire        phs_rd_ph0;
   wire        phs_rd_ph1;
-  wire        phs_wr_ph0;
   wire        phs_wr_ph1;
   wire        phs_ph0_bg_vld;
   wire [PDC_BG_W-1:0] phs_ph0_bg;
-  wire        phs_row_phase;
   wire        phs_row_kill;
-  wire        phs_col_phase;
   wire        phs_col_kill;
-  reg         n_row_act;
-  reg         n_row_ph0;
-  reg         n_col_ph0;
   wire        pck_act_mask = mask_act || !phs_act_ph1;
 
   wire [N-1:0] rd_col_win;
@@ -1043,6 +1043,7 @@ module pdc_sched #(
     .pck_row_bank_vld_s1(g_row_queue || (g_row_kind == ROW_CMD)),
     .pck_row_bank_s1    (g_row_bank),
     .pck_act_mask_s1    (pck_act_mask),
+    .pck_row_mask_s1    (mask_all),
     .pck_row_base_s1    (!wmode),
     .pck_ph0_bg_vld_s1  (phs_ph0_bg_vld),
     .pck_ph0_bg_s1      (phs_ph0_bg),
@@ -1091,6 +1092,7 @@ module pdc_sched #(
     .pck_row_bank_vld_s1(g_row_queue || (g_row_kind == ROW_CMD)),
     .pck_row_bank_s1    (g_row_bank),
     .pck_act_mask_s1    (pck_act_mask),
+    .pck_row_mask_s1    (mask_all),
     .pck_row_base_s1    (wmode),
     .pck_ph0_bg_vld_s1  (phs_ph0_bg_vld),
     .pck_ph0_bg_s1      (phs_ph0_bg),
@@ -1233,79 +1235,43 @@ module pdc_sched #(
   // Phases of the grants
   //--------------------------------------------------------------------------------------------
 
-  // Phase 0 readiness of each grant, from the bank state and the channel spacings. Every grant
-  // is ready in phase 1.
-  reg seq_rdy_ph0;
-
-  always @(*) begin
-    case (seq_cmd_op)
-      PDC_OP_PREPB: seq_rdy_ph0 = bt_pre_rdy_ph0[seq_cmd_bank];
-      PDC_OP_REFPB: seq_rdy_ph0 = bt_ref_rdy_ph0[seq_cmd_bank] &&
-                                  (!seq_cmd_ap || bt_ref_rdy_ph0[seq_cmd_bank ^ 4'd8]);
-      PDC_OP_MPC:   seq_rdy_ph0 = bt_op_rdy_ph0[PDC_OP_MPC] &&
-                                  ((seq_cmd_arg[7:0] != PDC_MPC_ZQ_LATCH) || bt_zql_rdy_ph0);
-      default:      seq_rdy_ph0 = bt_op_rdy_ph0[seq_cmd_op];
-    endcase
-
-    case (n_col_kind)
-      COL_RD:  n_col_ph0 = rd_col_ph0 && phs_rd_ph0;
-      COL_WR:  n_col_ph0 = wr_col_ph0 && phs_wr_ph0;
-      COL_CAS: n_col_ph0 = bt_op_rdy_ph0[PDC_OP_CAS];
-      COL_SEQ: n_col_ph0 = seq_rdy_ph0;
-      default: n_col_ph0 = 1'b0;
-    endcase
-
-    n_row_act = 1'b0;
-    case (n_row_kind)
-      ROW_RDQ: begin
-        n_row_act = rd_row_act;
-        n_row_ph0 = rd_row_ph0 && (!rd_row_act || phs_act_ph0);
-      end
-      ROW_WRQ: begin
-        n_row_act = wr_row_act;
-        n_row_ph0 = wr_row_ph0 && (!wr_row_act || phs_act_ph0);
-      end
-      ROW_CMD: begin
-        case (n_row_op)
-          PDC_OP_REFPB: n_row_ph0 = bt_ref_rdy_ph0[n_row_bank] &&
-                                    (!n_row_ap || bt_ref_rdy_ph0[n_row_bank ^ 4'd8]);
-          PDC_OP_PREPB: n_row_ph0 = bt_pre_rdy_ph0[n_row_bank];
-          default:      n_row_ph0 = bt_op_rdy_ph0[n_row_op];
-        endcase
-      end
-      ROW_SEQ: n_row_ph0 = seq_rdy_ph0;
-      default: n_row_ph0 = 1'b0;
-    endcase
-  end
-
   pdc_sched_phase u_phase (
     .clk              (clk),
     .rst_n            (rst_n),
     .tim              (tim),
     .iss_act1_s2      (g_row_queue && !bt_open[g_row_bank]),
     .iss_two_part_s2  (row_slot_taken),
-    .iss_row_phase_s2 (g_row_phase),
     .iss_rd_s2        (g_col_kind == COL_RD),
     .iss_wr_s2        (g_col_kind == COL_WR),
     .iss_col_bg_s2    (g_col_bank[3:2]),
-    .iss_col_phase_s2 (g_col_phase),
-    .phs_act_ph0_s1   (phs_act_ph0),
     .phs_act_ph1_s1   (phs_act_ph1),
-    .phs_rd_ph0_s1    (phs_rd_ph0),
     .phs_rd_ph1_s1    (phs_rd_ph1),
-    .phs_wr_ph0_s1    (phs_wr_ph0),
     .phs_wr_ph1_s1    (phs_wr_ph1),
     .phs_ph0_bg_vld_s1(phs_ph0_bg_vld),
     .phs_ph0_bg_s1    (phs_ph0_bg),
-    .pck_row_vld_s1   (n_row_kind != ROW_NONE),
-    .pck_row_act_s1   (n_row_act),
-    .pck_row_ph0_s1   (n_row_ph0),
-    .pck_col_vld_s1   (n_col_kind != COL_NONE),
-    .pck_col_ph0_s1   (n_col_ph0),
-    .phs_row_phase_s1 (phs_row_phase),
+    .pck_col_kind_s1  (n_col_kind),
+    .pck_row_kind_s1  (n_row_kind),
+    .pck_row_op_s1    (n_row_op),
+    .pck_row_bank_s1  (n_row_bank),
+    .pck_row_ap_s1    (n_row_ap),
+    .pck_rd_col_ph0_s1(rd_col_ph0),
+    .pck_wr_col_ph0_s1(wr_col_ph0),
+    .pck_rd_row_act_s1(rd_row_act),
+    .pck_rd_row_ph0_s1(rd_row_ph0),
+    .pck_wr_row_act_s1(wr_row_act),
+    .pck_wr_row_ph0_s1(wr_row_ph0),
+    .seq_cmd_op       (seq_cmd_op),
+    .seq_cmd_bank     (seq_cmd_bank),
+    .seq_cmd_arg      (seq_cmd_arg[7:0]),
+    .seq_cmd_ap       (seq_cmd_ap),
+    .bt_pre_rdy_ph0   (bt_pre_rdy_ph0),
+    .bt_ref_rdy_ph0   (bt_ref_rdy_ph0),
+    .bt_op_rdy_ph0    (bt_op_rdy_ph0),
+    .bt_zql_rdy_ph0   (bt_zql_rdy_ph0),
     .phs_row_kill_s1  (phs_row_kill),
-    .phs_col_phase_s1 (phs_col_phase),
-    .phs_col_kill_s1  (phs_col_kill)
+    .phs_col_kill_s1  (phs_col_kill),
+    .phs_row_phase_s2 (g_row_phase),
+    .phs_col_phase_s2 (g_col_phase)
   );
 
   // a grant without a phase waits
@@ -1315,16 +1281,6 @@ module pdc_sched #(
   wire [2:0]   fin_row_kind = phs_row_kill ? ROW_NONE : n_row_kind;
   wire [N-1:0] fin_row_rd   = phs_row_kill ? {N{1'b0}} : n_row_rd;
   wire [M-1:0] fin_row_wr   = phs_row_kill ? {M{1'b0}} : n_row_wr;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      g_col_phase <= 1'b0;
-      g_row_phase <= 1'b0;
-    end else begin
-      g_col_phase <= phs_col_phase;
-      g_row_phase <= phs_row_phase;
-    end
-  end
 
   //--------------------------------------------------------------------------------------------
   // Registers
