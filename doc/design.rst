@@ -442,16 +442,16 @@ column command may go, and the picks add whether the winner's bank is ready in p
   wants it, and the column takes the other phase.
 - Any other row command takes the phase that the column leaves.
 
-A command that cannot have the phase left to it waits for the next pick. There is one
-exception. An ACT1 that is held out of phase 0 by its own bank (tRPpb or tRC), and not by tRRD
-or the four-activate window, waits for the next cycle when the column cannot move to phase 0.
-Its phase 0 there is only 1 nCK later, and the column keeps its slot. In linear traffic this
-saves one column slot for nearly every ACT1 that would otherwise have gone in phase 1.
+A command that cannot have the phase left to it waits for the next pick. The one exception
+is an ACT1 that can only take phase 1 while the column cannot move to phase 0 (because the
+column before it went in phase 1 and tCCD_S is 2 nCK). Then the ACT1 waits for the next
+cycle, whose phase 0 is only 1 nCK later, and the column keeps its slot. With this rule the
+linear read utilization of ``make test TESTS=top_perf_linear`` went from 85.2% to 91.5%, and
+the random one of ``make test TESTS=top_perf_random`` from 45.4% to 45.5%.
 
-For example, with
-tRRD of 5 nCK and reads streaming in phase 0, ACT1s go in cycles 0 (phase 0), 2 (phase 1), 5
-(phase 0) and so on. The reads move to phase 1 at the first ACT1 and back to phase 0 one
-cycle after the second, so every activation costs the data bus 1 nCK. The pick also keeps
+For example, with tRRD of 5 nCK and no column command, ACT1s go in cycles 0 (phase 0), 2
+(phase 1), 5 (phase 0) and so on. While reads stream, an ACT1 in phase 0 moves them to phase 1,
+where they stay, so the following ACT1s go in phase 0, three cycles apart. The pick also keeps
 the bank group of the column issued two cycles earlier out of phase 0 when tCCD_L needs it,
 because candidacy cannot see that column yet.
 
@@ -463,7 +463,13 @@ the slot decode and the drop decision out of the paths into the counters. It als
 the readiness of a cycle does not yet know the commands of the cycle before. The pick covers
 them, since it masks the banks and bank group of the grants in the issue stage and keeps
 tRRD, the four-activate window and tCCD_S itself, so the issue stage only drops what an
-older command forbids. tRRD and the
+older command forbids. The readiness for the pick and for candidacy is used one and two
+cycles later still, when the pick masks no longer cover that command, so the engine holds
+back for one cycle what it could forbid. The banks of a row command or a column lose their
+row readiness, the banks of a row command their column readiness, a read or a write holds
+back the other direction, an MWR the MWR of its bank and a REFpb every ACT, and a command that
+goes alone holds back everything. In the scheduler unit tests (``make test TESTS=sched_``)
+these terms took the drops of a random or sequencer run from 2,800 to 5,400 down to 50 to 270. tRRD and the
 four-activate window count from ACT1 to ACT1, and since every ACT2 follows its ACT1 by 2 nCK
 the ACT2s are spaced the same. tRCD, tRAS, tRC and the other row timings start at ACT2.
 

@@ -704,6 +704,52 @@ module pdc_bank_timing (
     end
   end
 
+  // Commands of this cycle that the readiness for the pick and for candidacy cannot see yet,
+  // because their loads come one cycle later. We hold back what they could forbid, a bank
+  // at a time, for that one cycle. The issue stage needs no such term, because the pick masks
+  // the grant before it exactly.
+  reg [NUM_BANKS-1:0] now_row_bank;
+  reg [NUM_BANKS-1:0] now_col_bank;
+  reg [NUM_BANKS-1:0] now_mwr_bank;
+  reg                 now_refpb;
+  reg                 now_rd;
+  reg                 now_wr;
+  reg                 now_alone;
+  reg                 now_any;
+
+  integer nb;
+  integer ns;
+  always @(*) begin
+    now_row_bank = {NUM_BANKS{1'b0}};
+    now_col_bank = {NUM_BANKS{1'b0}};
+    now_mwr_bank = {NUM_BANKS{1'b0}};
+    now_refpb    = |dec_refpb;
+    now_rd       = |dec_rd;
+    now_wr       = |(dec_wr | dec_mwr);
+    now_alone    = |(dec_refab | dec_preab | dec_mrw2 | dec_mrr | dec_cas | dec_mpc | dec_sre |
+                     dec_srx | dec_pde | dec_pdx | dec_dsx);
+    now_any      = |slot_valid;
+    for (nb = 0; nb < NUM_BANKS; nb = nb + 1) begin
+      for (ns = 0; ns < 2; ns = ns + 1) begin
+        if (slot_bank[ns] == nb[`PDC_BANK_W-1:0]) begin
+          now_row_bank[nb] = now_row_bank[nb] | dec_act2[ns] | dec_prepb[ns] | dec_refpb[ns];
+          now_col_bank[nb] = now_col_bank[nb] | dec_rd[ns] | dec_wr[ns] | dec_mwr[ns];
+          now_mwr_bank[nb] = now_mwr_bank[nb] | dec_mwr[ns];
+        end
+        if (slot_pair[ns] && (slot_bank[ns] == (nb[`PDC_BANK_W-1:0] ^ 4'd8))) begin
+          now_row_bank[nb] = now_row_bank[nb] | dec_refpb[ns];
+        end
+      end
+    end
+  end
+
+  wire [NUM_BANKS-1:0] keep_row = ~(now_row_bank | now_col_bank) & {NUM_BANKS{!now_alone}};
+  wire [NUM_BANKS-1:0] keep_act = keep_row & {NUM_BANKS{!now_refpb}};
+  wire [NUM_BANKS-1:0] keep_rd  = ~now_row_bank & {NUM_BANKS{!now_alone && !now_wr}};
+  wire [NUM_BANKS-1:0] keep_wr  = ~now_row_bank & {NUM_BANKS{!now_alone && !now_rd}};
+  wire [NUM_BANKS-1:0] keep_mwr = keep_wr & ~now_mwr_bank;
+  wire [NUM_OPS-1:0]   keep_op  = {NUM_OPS{!now_any}};
+
   // registers
   integer r;
   always @(posedge clk or negedge rst_n) begin
@@ -776,22 +822,22 @@ module pdc_bank_timing (
       bt_pwr_state   <= pwr_nxt;
       bt_wck_on      <= wck_nxt;
       bt_banks_idle  <= (open_nxt == {NUM_BANKS{1'b0}}) && all_act_ok[AT_PH0];
-      bt_pre_rdy_ph0 <= b_pre[AT_PICK_PH0];
-      bt_pre_rdy     <= b_pre[AT_PICK_PH1];
-      bt_ref_rdy_ph0 <= b_ref[AT_PICK_PH0];
-      bt_ref_rdy     <= b_ref[AT_PICK_PH1];
-      bt_act_cnd_ph0 <= b_act[AT_CND_PH0];
-      bt_act_cnd     <= b_act[AT_CND_PH1];
-      bt_pre_cnd_ph0 <= b_pre[AT_CND_PH0];
-      bt_pre_cnd     <= b_pre[AT_CND_PH1];
-      bt_rd_cnd_ph0  <= b_rd[AT_CND_PH0];
-      bt_rd_cnd      <= b_rd[AT_CND_PH1];
-      bt_wr_cnd_ph0  <= b_wr[AT_CND_PH0];
-      bt_wr_cnd      <= b_wr[AT_CND_PH1];
-      bt_mwr_cnd_ph0 <= b_mwr[AT_CND_PH0];
-      bt_mwr_cnd     <= b_mwr[AT_CND_PH1];
-      bt_wck_cnd_ph0 <= cas_ok[AT_CND_PH0];
-      bt_wck_cnd     <= cas_ok[AT_CND_PH1];
+      bt_pre_rdy_ph0 <= b_pre[AT_PICK_PH0] & keep_row;
+      bt_pre_rdy     <= b_pre[AT_PICK_PH1] & keep_row;
+      bt_ref_rdy_ph0 <= b_ref[AT_PICK_PH0] & keep_act;
+      bt_ref_rdy     <= b_ref[AT_PICK_PH1] & keep_act;
+      bt_act_cnd_ph0 <= b_act[AT_CND_PH0] & keep_act;
+      bt_act_cnd     <= b_act[AT_CND_PH1] & keep_act;
+      bt_pre_cnd_ph0 <= b_pre[AT_CND_PH0] & keep_row;
+      bt_pre_cnd     <= b_pre[AT_CND_PH1] & keep_row;
+      bt_rd_cnd_ph0  <= b_rd[AT_CND_PH0] & keep_rd;
+      bt_rd_cnd      <= b_rd[AT_CND_PH1] & keep_rd;
+      bt_wr_cnd_ph0  <= b_wr[AT_CND_PH0] & keep_wr;
+      bt_wr_cnd      <= b_wr[AT_CND_PH1] & keep_wr;
+      bt_mwr_cnd_ph0 <= b_mwr[AT_CND_PH0] & keep_mwr;
+      bt_mwr_cnd     <= b_mwr[AT_CND_PH1] & keep_mwr;
+      bt_wck_cnd_ph0 <= cas_ok[AT_CND_PH0] && !now_alone;
+      bt_wck_cnd     <= cas_ok[AT_CND_PH1] && !now_alone;
       bt_rdap_cnd    <= b_rdap[AT_CND_PH1];
       bt_wrap_cnd    <= b_wrap[AT_CND_PH1];
       bt_act_ph0     <= b_act[AT_PH0];
@@ -810,12 +856,12 @@ module pdc_bank_timing (
       bt_rdap_ph1    <= b_rdap[AT_PH1];
       bt_wrap_ph0    <= b_wrap[AT_PH0];
       bt_wrap_ph1    <= b_wrap[AT_PH1];
-      bt_op_rdy_ph0  <= op_ok[AT_PICK_PH0];
-      bt_op_rdy      <= op_ok[AT_PICK_PH1];
+      bt_op_rdy_ph0  <= op_ok[AT_PICK_PH0] & keep_op;
+      bt_op_rdy      <= op_ok[AT_PICK_PH1] & keep_op;
       bt_op_ph0      <= op_ok[AT_PH0];
       bt_op_ph1      <= op_ok[AT_PH1];
-      bt_zql_rdy_ph0 <= ct_ok[CT_ZQ][AT_PICK_PH0];
-      bt_zql_rdy     <= ct_ok[CT_ZQ][AT_PICK_PH1];
+      bt_zql_rdy_ph0 <= ct_ok[CT_ZQ][AT_PICK_PH0] && !now_any;
+      bt_zql_rdy     <= ct_ok[CT_ZQ][AT_PICK_PH1] && !now_any;
       bt_zql_ph0     <= ct_ok[CT_ZQ][AT_PH0];
       bt_zql_ph1     <= ct_ok[CT_ZQ][AT_PH1];
       bt_wck_ph0     <= cas_ok[AT_PH0];

@@ -254,9 +254,9 @@ module pdc_sched_phase #(
   // its phase and the column takes the other one, or waits when that one is not ready. Any
   // other row command yields its phase to the column and waits in the same way.
   //
-  // An ACT1 held out of phase 0 by its own bank rather than by tRRD or the four-activate
-  // window waits for the next cycle when the column cannot move to phase 0. Taking phase 1
-  // would cost the column its slot, and the next cycle's phase 0 is only 1 nCK later.
+  // An ACT1 that can only take phase 1 waits for the next cycle when the column cannot move to
+  // phase 0. Taking phase 1 would cost the column its slot, and the next cycle's phase 0 is
+  // only 1 nCK later.
   wire phs_row_vld_s1 = (pck_row_kind_s1 != {KIND_W{1'b0}});
   wire phs_col_vld_s1 = (pck_col_kind_s1 != {KIND_W{1'b0}});
   reg  phs_row_phase_s1;
@@ -271,7 +271,7 @@ module pdc_sched_phase #(
       phs_col_phase_s1 = !phs_row_phase_s2;
       phs_col_kill_s1  = phs_row_phase_s2 && !phs_col_ph0_s1;
     end else if (phs_row_vld_s1 && phs_row_act_s1 && phs_col_vld_s1 && !phs_row_ph0_s1 &&
-                 !phs_col_ph0_s1 && phs_act_ph0_s1) begin
+                 !phs_col_ph0_s1) begin
       phs_row_kill_s1  = 1'b1;
     end else if (phs_row_vld_s1 && phs_row_act_s1) begin
       phs_col_phase_s1 = phs_row_ph0_s1;
