@@ -375,8 +375,8 @@ module pdc_queues_fv #(
 
   // ghost admission state
   pdc_queues_fv_chk #(
-      .N(N),
-      .M(M)
+      .RDQ_DEPTH(N),
+      .WRQ_DEPTH(M)
   ) u_chk (
       .clk              (clk),
       .rst_n            (rst_n),

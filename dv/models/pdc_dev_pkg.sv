@@ -86,11 +86,6 @@ package pdc_dev_pkg;
     longint trace_from = -1;
     longint trace_to = -1;
     bit log_cmds;
-    // The exact placement of ACT2 one cycle after its ACT1 is checked only with
-    // +dev_act2_exact, because the scheduler still sends ACT2 in the next free phase. Make it
-    // the default once the scheduler places ACT2 as specified.
-    bit act2_exact;
-
     // statistics and logs for the scoreboards
     int op_count[32];
     int row_phase[2];
@@ -170,7 +165,6 @@ package pdc_dev_pkg;
       this.name = name;
       this.vif = vif;
       this.seed = seed;
-      if ($test$plusargs("dev_act2_exact")) act2_exact = 1;
       for (int i = 0; i < 3; i++) tset[i] = pdc_timing::set_point(i);
       cfg = new();
       clear_history();
@@ -606,7 +600,7 @@ package pdc_dev_pkg;
           else begin
             if (bank != act_bank || row != act_row) fail("ACT2 bank or row differs from ACT1");
             if (k - act_start > tm.taad) fail("TAAD", $sformatf("ACT2 %0d nCK after ACT1", k - act_start));
-            else if (act2_exact && k - act_start != 2)
+            else if (k - act_start != 2)
               fail("ACT2 not one cycle after ACT1", $sformatf("%0d nCK after it", k - act_start));
             foreach (act_end[b]) if (b != bank) need(k, act_end[b], tm.trrd, "TRRD between ACT2s");
             if (faw_act2.size() == 4) need(k, faw_act2[0], tm.tfaw, "TFAW between ACT2s");

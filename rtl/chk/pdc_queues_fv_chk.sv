@@ -1,15 +1,15 @@
 // Same-address ordering of admission and the command queues against a ghost admission order
 module pdc_queues_fv_chk #(
-    parameter int N  = 48,
-    parameter int M  = 32,
-    parameter int RI = (N > 1) ? $clog2(N) : 1,
-    parameter int WI = (M > 1) ? $clog2(M) : 1
+    parameter int RDQ_DEPTH = 48,
+    parameter int WRQ_DEPTH = 32,
+    parameter int RDQ_IDX_W = (RDQ_DEPTH > 1) ? $clog2(RDQ_DEPTH) : 1,
+    parameter int WRQ_IDX_W = (WRQ_DEPTH > 1) ? $clog2(WRQ_DEPTH) : 1
 ) (
     input logic            clk,
     input logic            rst_n,
-    input logic [  RI-1:0] rdq_alloc_idx,
+    input logic [  RDQ_IDX_W-1:0] rdq_alloc_idx,
     input logic            adm_rd_take_s0,
-    input logic [  WI-1:0] wrq_alloc_idx,
+    input logic [  WRQ_IDX_W-1:0] wrq_alloc_idx,
     input logic            adm_wr_take_s0,
     input logic            adm_rd_valid_s1,
     input logic [     3:0] adm_rd_bank_s1,
@@ -23,73 +23,73 @@ module pdc_queues_fv_chk #(
     input logic [    31:0] adm_wb_strb,
     input logic            adm_rd_valid_s2,
     input logic            adm_rd_release_s2,
-    input logic [  RI-1:0] adm_rd_idx_s2,
+    input logic [  RDQ_IDX_W-1:0] adm_rd_idx_s2,
     input logic            adm_wr_valid_s2,
-    input logic [  WI-1:0] adm_wr_idx_s2,
+    input logic [  WRQ_IDX_W-1:0] adm_wr_idx_s2,
     input logic            adm_fwd_valid,
-    input logic [  WI-1:0] adm_fwd_idx,
-    input logic [   N-1:0] rdq_vld,
-    input logic [   N-1:0] rdq_dep_clr,
-    input logic [   M-1:0] wrq_vld,
-    input logic [   M-1:0] wrq_dep_clr,
-    input logic [   N-1:0] rd_dep_vld,
-    input logic [N*WI-1:0] rd_dep_idx,
-    input logic [ M*N-1:0] wr_dep_rd,
-    input logic [   M-1:0] wr_dep_vld,
-    input logic [M*WI-1:0] wr_dep_idx,
-    input logic [   N-1:0] sch_rd_issue,
-    input logic [   M-1:0] sch_wr_issue,
+    input logic [  WRQ_IDX_W-1:0] adm_fwd_idx,
+    input logic [   RDQ_DEPTH-1:0] rdq_vld,
+    input logic [   RDQ_DEPTH-1:0] rdq_dep_clr,
+    input logic [   WRQ_DEPTH-1:0] wrq_vld,
+    input logic [   WRQ_DEPTH-1:0] wrq_dep_clr,
+    input logic [   RDQ_DEPTH-1:0] rd_dep_vld,
+    input logic [RDQ_DEPTH*WRQ_IDX_W-1:0] rd_dep_idx,
+    input logic [ WRQ_DEPTH*RDQ_DEPTH-1:0] wr_dep_rd,
+    input logic [   WRQ_DEPTH-1:0] wr_dep_vld,
+    input logic [WRQ_DEPTH*WRQ_IDX_W-1:0] wr_dep_idx,
+    input logic [   RDQ_DEPTH-1:0] sch_rd_issue,
+    input logic [   WRQ_DEPTH-1:0] sch_wr_issue,
     input logic            rdq_alloc_vld,
     input logic            wrq_alloc_vld,
-    input logic [   N-1:0] rd_busy,
-    input logic [   M-1:0] wr_busy,
-    input logic [ N*4-1:0] rdq_bank,
-    input logic [N*18-1:0] rdq_row,
-    input logic [ N*6-1:0] rdq_col,
-    input logic [ M*4-1:0] wrq_bank,
-    input logic [M*18-1:0] wrq_row,
-    input logic [ M*6-1:0] wrq_col,
-    input logic [   M-1:0] wrq_full,
-    input logic [   M-1:0] wr_young_bit,
-    input logic [   M-1:0] wbf_free
+    input logic [   RDQ_DEPTH-1:0] rd_busy,
+    input logic [   WRQ_DEPTH-1:0] wr_busy,
+    input logic [ RDQ_DEPTH*4-1:0] rdq_bank,
+    input logic [RDQ_DEPTH*18-1:0] rdq_row,
+    input logic [ RDQ_DEPTH*6-1:0] rdq_col,
+    input logic [ WRQ_DEPTH*4-1:0] wrq_bank,
+    input logic [WRQ_DEPTH*18-1:0] wrq_row,
+    input logic [ WRQ_DEPTH*6-1:0] wrq_col,
+    input logic [   WRQ_DEPTH-1:0] wrq_full,
+    input logic [   WRQ_DEPTH-1:0] wr_young_bit,
+    input logic [   WRQ_DEPTH-1:0] wbf_free
 );
 
-  // Slots 0..N-1 are read entries and N..N+M-1 write entries, each from its _s1 admission
+  // Slots 0..RDQ_DEPTH-1 are read entries and RDQ_DEPTH..RDQ_DEPTH+WRQ_DEPTH-1 write entries, each from its _s1 admission
   // until its issue, or until its forward for a read.
-  localparam int S = N + M;
-  localparam int SI = $clog2(S);
+  localparam int NUM_SLOTS = RDQ_DEPTH + WRQ_DEPTH;
+  localparam int SLOT_IDX_W = $clog2(NUM_SLOTS);
   localparam int AW = 28;
 
-  function automatic logic [SI-1:0] rd_slot(input logic [RI-1:0] idx);
-    return SI'(idx);
+  function automatic logic [SLOT_IDX_W-1:0] rd_slot(input logic [RDQ_IDX_W-1:0] idx);
+    return SLOT_IDX_W'(idx);
   endfunction
 
-  function automatic logic [SI-1:0] wr_slot(input logic [WI-1:0] idx);
-    return SI'(N) + SI'(idx);
+  function automatic logic [SLOT_IDX_W-1:0] wr_slot(input logic [WRQ_IDX_W-1:0] idx);
+    return SLOT_IDX_W'(RDQ_DEPTH) + SLOT_IDX_W'(idx);
   endfunction
 
   // ghost pipeline
   logic                  rd_v_s1_q;
-  logic [          RI-1:0] rd_idx_s1_q;
+  logic [          RDQ_IDX_W-1:0] rd_idx_s1_q;
   logic                  rd_v_s2_q;
-  logic [          RI-1:0] rd_idx_s2_q;
+  logic [          RDQ_IDX_W-1:0] rd_idx_s2_q;
   logic                  wr_v_s1_q;
-  logic [          WI-1:0] wr_idx_s1_q;
+  logic [          WRQ_IDX_W-1:0] wr_idx_s1_q;
   logic                  wr_v_s2_q;
-  logic [          WI-1:0] wr_idx_s2_q;
+  logic [          WRQ_IDX_W-1:0] wr_idx_s2_q;
 
   // ghost entries
-  logic [         S-1:0] live_q;
-  logic [         S-1:0] queued_q;
-  logic [S-1:0][S-1:0] older_q;
-  logic [S-1:0][AW-1:0] addr_q;
-  logic [         M-1:0] full_q;
-  logic [         S-1:0] live_d;
-  logic [         S-1:0] queued_d;
-  logic [S-1:0][S-1:0] older_d;
-  logic [         S-1:0] gone;
-  logic [         S-1:0] rd_new;
-  logic [         S-1:0] wr_new;
+  logic [         NUM_SLOTS-1:0] live_q;
+  logic [         NUM_SLOTS-1:0] queued_q;
+  logic [NUM_SLOTS-1:0][NUM_SLOTS-1:0] older_q;
+  logic [NUM_SLOTS-1:0][AW-1:0] addr_q;
+  logic [         WRQ_DEPTH-1:0] full_q;
+  logic [         NUM_SLOTS-1:0] live_d;
+  logic [         NUM_SLOTS-1:0] queued_d;
+  logic [NUM_SLOTS-1:0][NUM_SLOTS-1:0] older_d;
+  logic [         NUM_SLOTS-1:0] gone;
+  logic [         NUM_SLOTS-1:0] rd_new;
+  logic [         NUM_SLOTS-1:0] wr_new;
 
   always_comb begin
     gone = {sch_wr_issue, sch_rd_issue};
@@ -105,7 +105,7 @@ module pdc_queues_fv_chk #(
     if (adm_wr_valid_s2) queued_d[wr_slot(adm_wr_idx_s2)] = 1'b1;
 
     // A new slot is younger than every live one, and the read of the same cycle comes first.
-    for (int x = 0; x < S; x++) begin
+    for (int x = 0; x < NUM_SLOTS; x++) begin
       older_d[x] = older_q[x] & ~(rd_new | wr_new);
       if (rd_new[x]) older_d[x] = live_q;
       if (wr_new[x]) older_d[x] = live_q | rd_new;
@@ -145,7 +145,7 @@ module pdc_queues_fv_chk #(
   end
 
   // issued writes waiting for their free pulse
-  logic [M-1:0] free_due_q;
+  logic [WRQ_DEPTH-1:0] free_due_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) free_due_q <= '0;
@@ -153,33 +153,33 @@ module pdc_queues_fv_chk #(
   end
 
   // order relations
-  logic [S-1:0][M-1:0] wr_before;
-  logic [S-1:0][M-1:0] wr_youngest;
-  logic [M-1:0][M-1:0] wr_younger;
-  logic [S-1:0][S-1:0] conflict;
-  logic [S-1:0]        has_older;
-  logic [S-1:0]        dep_clr;
+  logic [NUM_SLOTS-1:0][WRQ_DEPTH-1:0] wr_before;
+  logic [NUM_SLOTS-1:0][WRQ_DEPTH-1:0] wr_youngest;
+  logic [WRQ_DEPTH-1:0][WRQ_DEPTH-1:0] wr_younger;
+  logic [NUM_SLOTS-1:0][NUM_SLOTS-1:0] conflict;
+  logic [NUM_SLOTS-1:0]        has_older;
+  logic [NUM_SLOTS-1:0]        dep_clr;
 
   assign dep_clr = {wrq_dep_clr, rdq_dep_clr};
 
   always_comb begin
-    for (int x = 0; x < S; x++) begin
-      for (int y = 0; y < S; y++) begin
+    for (int x = 0; x < NUM_SLOTS; x++) begin
+      for (int y = 0; y < NUM_SLOTS; y++) begin
         conflict[x][y] = live_q[y] && older_q[x][y] && (addr_q[x] == addr_q[y]) &&
-                         ((x >= N) || (y >= N));
+                         ((x >= RDQ_DEPTH) || (y >= RDQ_DEPTH));
       end
-      for (int w = 0; w < M; w++) begin
-        wr_before[x][w] = conflict[x][N+w];
+      for (int w = 0; w < WRQ_DEPTH; w++) begin
+        wr_before[x][w] = conflict[x][RDQ_DEPTH+w];
       end
       has_older[x] = |(older_q[x] & live_q);
     end
-    for (int w = 0; w < M; w++) begin
-      for (int v = 0; v < M; v++) begin
-        wr_younger[w][v] = older_q[N+v][N+w];
+    for (int w = 0; w < WRQ_DEPTH; w++) begin
+      for (int v = 0; v < WRQ_DEPTH; v++) begin
+        wr_younger[w][v] = older_q[RDQ_DEPTH+v][RDQ_DEPTH+w];
       end
     end
-    for (int x = 0; x < S; x++) begin
-      for (int w = 0; w < M; w++) begin
+    for (int x = 0; x < NUM_SLOTS; x++) begin
+      for (int w = 0; w < WRQ_DEPTH; w++) begin
         wr_youngest[x][w] = wr_before[x][w] && ((wr_before[x] & wr_younger[w]) == '0);
       end
     end
@@ -201,7 +201,7 @@ module pdc_queues_fv_chk #(
   logic ok_fields;
   logic ok_youngest;
   logic ok_dep_clr;
-  logic [M-1:0] wr_newer;
+  logic [WRQ_DEPTH-1:0] wr_newer;
 
   always_comb begin
     ok_pipe = (adm_rd_valid_s1 == rd_v_s1_q) && (adm_wr_valid_s1 == wr_v_s1_q) &&
@@ -211,16 +211,16 @@ module pdc_queues_fv_chk #(
               (!rd_v_s2_q || (adm_rd_idx_s2 == rd_idx_s2_q)) &&
               (adm_wr_valid_s2 == wr_v_s2_q) &&
               (!wr_v_s2_q || (adm_wr_idx_s2 == wr_idx_s2_q));
-    ok_queued = (rdq_vld == queued_q[N-1:0]) && (wrq_vld == queued_q[S-1:N]);
+    ok_queued = (rdq_vld == queued_q[RDQ_DEPTH-1:0]) && (wrq_vld == queued_q[NUM_SLOTS-1:RDQ_DEPTH]);
 
     // a queued read waits exactly for the youngest older write of its granule
     ok_rd_dep = 1'b1;
     ok_rd_ready = 1'b1;
-    for (int r = 0; r < N; r++) begin
+    for (int r = 0; r < RDQ_DEPTH; r++) begin
       if (rdq_vld[r]) begin
         if (rd_dep_vld[r] != (wr_youngest[r] != '0)) ok_rd_dep = 1'b0;
-        if (rd_dep_vld[r] && !(wrq_vld[rd_dep_idx[r*WI+:WI]] &&
-                               wr_youngest[r][rd_dep_idx[r*WI+:WI]])) ok_rd_dep = 1'b0;
+        if (rd_dep_vld[r] && !(wrq_vld[rd_dep_idx[r*WRQ_IDX_W+:WRQ_IDX_W]] &&
+                               wr_youngest[r][rd_dep_idx[r*WRQ_IDX_W+:WRQ_IDX_W]])) ok_rd_dep = 1'b0;
         if (rdq_dep_clr[r] && (wr_before[r] != '0)) ok_rd_ready = 1'b0;
       end
     end
@@ -228,14 +228,14 @@ module pdc_queues_fv_chk #(
     // a queued write waits for every older read and the youngest older write of its granule
     ok_wr_dep = 1'b1;
     ok_wr_ready = 1'b1;
-    for (int w = 0; w < M; w++) begin
+    for (int w = 0; w < WRQ_DEPTH; w++) begin
       if (wrq_vld[w]) begin
-        if (wr_dep_rd[w*N+:N] != conflict[N+w][N-1:0]) ok_wr_dep = 1'b0;
-        if ((wr_dep_rd[w*N+:N] & ~rdq_vld) != '0) ok_wr_dep = 1'b0;
-        if (wr_dep_vld[w] != (wr_youngest[N+w] != '0)) ok_wr_dep = 1'b0;
-        if (wr_dep_vld[w] && !(wrq_vld[wr_dep_idx[w*WI+:WI]] &&
-                               wr_youngest[N+w][wr_dep_idx[w*WI+:WI]])) ok_wr_dep = 1'b0;
-        if (wrq_dep_clr[w] && (conflict[N+w] != '0)) ok_wr_ready = 1'b0;
+        if (wr_dep_rd[w*RDQ_DEPTH+:RDQ_DEPTH] != conflict[RDQ_DEPTH+w][RDQ_DEPTH-1:0]) ok_wr_dep = 1'b0;
+        if ((wr_dep_rd[w*RDQ_DEPTH+:RDQ_DEPTH] & ~rdq_vld) != '0) ok_wr_dep = 1'b0;
+        if (wr_dep_vld[w] != (wr_youngest[RDQ_DEPTH+w] != '0)) ok_wr_dep = 1'b0;
+        if (wr_dep_vld[w] && !(wrq_vld[wr_dep_idx[w*WRQ_IDX_W+:WRQ_IDX_W]] &&
+                               wr_youngest[RDQ_DEPTH+w][wr_dep_idx[w*WRQ_IDX_W+:WRQ_IDX_W]])) ok_wr_dep = 1'b0;
+        if (wrq_dep_clr[w] && (conflict[RDQ_DEPTH+w] != '0)) ok_wr_ready = 1'b0;
       end
     end
 
@@ -245,13 +245,13 @@ module pdc_queues_fv_chk #(
                   !sch_wr_issue[adm_fwd_idx]);
 
     ok_wr_order = 1'b1;
-    for (int w = 0; w < M; w++) begin
-      if (sch_wr_issue[w] && (wr_before[N+w] != '0)) ok_wr_order = 1'b0;
+    for (int w = 0; w < WRQ_DEPTH; w++) begin
+      if (sch_wr_issue[w] && (wr_before[RDQ_DEPTH+w] != '0)) ok_wr_order = 1'b0;
     end
 
     // the oldest queued entry is free to go
     ok_oldest = 1'b1;
-    for (int x = 0; x < S; x++) begin
+    for (int x = 0; x < NUM_SLOTS; x++) begin
       if (queued_q[x] && !has_older[x] && !dep_clr[x]) ok_oldest = 1'b0;
     end
 
@@ -268,31 +268,31 @@ module pdc_queues_fv_chk #(
                !(wr_v_s1_q && free_due_q[wr_idx_s1_q]) &&
                !(rdq_alloc_vld && rd_busy[rdq_alloc_idx]) &&
                !(wrq_alloc_vld && wr_busy[wrq_alloc_idx]) &&
-               ((live_q[S-1:N] & free_due_q) == '0);
-    for (int r = 0; r < N; r++) begin
+               ((live_q[NUM_SLOTS-1:RDQ_DEPTH] & free_due_q) == '0);
+    for (int r = 0; r < RDQ_DEPTH; r++) begin
       if (rd_busy[r] != (live_q[r] || (rd_v_s1_q && (int'(rd_idx_s1_q) == r)))) ok_alloc = 1'b0;
     end
-    for (int w = 0; w < M; w++) begin
-      if (wr_busy[w] != (live_q[N+w] || free_due_q[w] || (wr_v_s1_q && (int'(wr_idx_s1_q) == w))))
+    for (int w = 0; w < WRQ_DEPTH; w++) begin
+      if (wr_busy[w] != (live_q[RDQ_DEPTH+w] || free_due_q[w] || (wr_v_s1_q && (int'(wr_idx_s1_q) == w))))
         ok_alloc = 1'b0;
     end
 
     // queued entries are live, the one in _s2 is live and not queued yet, and live entries
     // are in a strict order
     ok_ghost = ((queued_q & ~live_q) == '0);
-    for (int r = 0; r < N; r++) begin
+    for (int r = 0; r < RDQ_DEPTH; r++) begin
       if ((live_q[r] && !queued_q[r]) != (rd_v_s2_q && (int'(rd_idx_s2_q) == r))) ok_ghost = 1'b0;
     end
-    for (int w = 0; w < M; w++) begin
-      if ((live_q[N+w] && !queued_q[N+w]) != (wr_v_s2_q && (int'(wr_idx_s2_q) == w)))
+    for (int w = 0; w < WRQ_DEPTH; w++) begin
+      if ((live_q[RDQ_DEPTH+w] && !queued_q[RDQ_DEPTH+w]) != (wr_v_s2_q && (int'(wr_idx_s2_q) == w)))
         ok_ghost = 1'b0;
     end
     if (rd_v_s2_q && wr_v_s2_q && !older_q[wr_slot(wr_idx_s2_q)][rd_slot(rd_idx_s2_q)])
       ok_ghost = 1'b0;
-    for (int x = 0; x < S; x++) begin
+    for (int x = 0; x < NUM_SLOTS; x++) begin
       if (live_q[x] && !queued_q[x] && ((queued_q & ~older_q[x]) != '0)) ok_ghost = 1'b0;
       if (live_q[x] && older_q[x][x]) ok_ghost = 1'b0;
-      for (int y = 0; y < S; y++) begin
+      for (int y = 0; y < NUM_SLOTS; y++) begin
         if (live_q[x] && live_q[y] && (x != y) && (older_q[x][y] == older_q[y][x])) ok_ghost = 1'b0;
         if (live_q[x] && live_q[y] && older_q[x][y] && ((older_q[y] & live_q & ~older_q[x]) != '0))
           ok_ghost = 1'b0;
@@ -301,32 +301,32 @@ module pdc_queues_fv_chk #(
 
     // queued fields match the admitted granule
     ok_fields = 1'b1;
-    for (int r = 0; r < N; r++) begin
+    for (int r = 0; r < RDQ_DEPTH; r++) begin
       if (queued_q[r] && ({rdq_bank[r*4+:4], rdq_row[r*18+:18], rdq_col[r*6+:6]} != addr_q[r]))
         ok_fields = 1'b0;
     end
-    for (int w = 0; w < M; w++) begin
-      if (queued_q[N+w] &&
-          (({wrq_bank[w*4+:4], wrq_row[w*18+:18], wrq_col[w*6+:6]} != addr_q[N+w]) ||
+    for (int w = 0; w < WRQ_DEPTH; w++) begin
+      if (queued_q[RDQ_DEPTH+w] &&
+          (({wrq_bank[w*4+:4], wrq_row[w*18+:18], wrq_col[w*6+:6]} != addr_q[RDQ_DEPTH+w]) ||
            (wrq_full[w] != full_q[w])))
         ok_fields = 1'b0;
     end
 
     // a queued write is the youngest of its granule unless a younger one is queued
     ok_youngest = 1'b1;
-    for (int w = 0; w < M; w++) begin
+    for (int w = 0; w < WRQ_DEPTH; w++) begin
       wr_newer[w] = 1'b0;
-      for (int v = 0; v < M; v++) begin
-        if (queued_q[N+v] && (v != w) && older_q[N+v][N+w] && (addr_q[N+v] == addr_q[N+w]))
+      for (int v = 0; v < WRQ_DEPTH; v++) begin
+        if (queued_q[RDQ_DEPTH+v] && (v != w) && older_q[RDQ_DEPTH+v][RDQ_DEPTH+w] && (addr_q[RDQ_DEPTH+v] == addr_q[RDQ_DEPTH+w]))
           wr_newer[w] = 1'b1;
       end
-      if (queued_q[N+w] && (wr_young_bit[w] == wr_newer[w])) ok_youngest = 1'b0;
+      if (queued_q[RDQ_DEPTH+w] && (wr_young_bit[w] == wr_newer[w])) ok_youngest = 1'b0;
     end
 
     // the registered ready bit of a write follows its dependencies
     ok_dep_clr = 1'b1;
-    for (int w = 0; w < M; w++) begin
-      if (wrq_dep_clr[w] != ((wr_dep_rd[w*N+:N] == '0) && !wr_dep_vld[w])) ok_dep_clr = 1'b0;
+    for (int w = 0; w < WRQ_DEPTH; w++) begin
+      if (wrq_dep_clr[w] != ((wr_dep_rd[w*RDQ_DEPTH+:RDQ_DEPTH] == '0) && !wr_dep_vld[w])) ok_dep_clr = 1'b0;
     end
   end
 
@@ -396,10 +396,10 @@ endmodule
 
 `ifndef FORMAL
 bind pdc_channel pdc_queues_fv_chk #(
-    .N (RDQ_DEPTH),
-    .M (WRQ_DEPTH),
-    .RI(RI),
-    .WI(WI)
+    .RDQ_DEPTH(RDQ_DEPTH),
+    .WRQ_DEPTH(WRQ_DEPTH),
+    .RDQ_IDX_W(RI),
+    .WRQ_IDX_W(WI)
 ) u_queues_fv_chk (
     .clk              (clk),
     .rst_n            (rst_n),

@@ -1,9 +1,9 @@
 // Ordering checker of the formal proof, bound into the queue testbench
 bind pdc_queues_tb pdc_queues_fv_chk #(
-    .N (N),
-    .M (M),
-    .RI(RI),
-    .WI(WI)
+    .RDQ_DEPTH(RDQ_DEPTH),
+    .WRQ_DEPTH(WRQ_DEPTH),
+    .RDQ_IDX_W(RDQ_IDX_W),
+    .WRQ_IDX_W(WRQ_IDX_W)
 ) u_queues_fv_chk (
     .clk              (clk),
     .rst_n            (vif.rst_n),
