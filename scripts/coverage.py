@@ -177,12 +177,12 @@ def main():
     # cover points of the top bench, every point of the source in the database
     source = (root / COVER_FILE).read_text()
     declared = set(re.findall(r"`PDC_POINT\((\w+),", source))
-    for kind in re.findall(r"`PDC_POINTS_CMD\((\w+),", source):
-        declared |= {f"cmd_{kind}_ph0", f"cmd_{kind}_ph1"}
     if not user:
         errors.append(f"no cover points of {COVER_FILE} in the coverage files")
     for name in sorted(declared - set(user)):
         errors.append(f"cover point {name} is not in the coverage files")
+    for name in sorted(set(user) - declared):
+        errors.append(f"cover point {name} of the coverage files is not declared, points merged")
     print(f"\n{'cover point':<36} {'hits':>8}")
     for name in sorted(user):
         print(f"{name:<36} {user[name]:>8}{'' if user[name] else '  MISSED'}")

@@ -1,4 +1,4 @@
-// Cover points of the top bench, read back from the coverage database by scripts/coverage.py
+// Cover points of the top bench as covergroups, read back from the coverage database
 module pdc_top_cov;
 
   `include "pdc_params.vh"
@@ -34,7 +34,8 @@ module pdc_top_cov;
   wire clk = tb_top.clk;
   wire rst_n = tb_top.sys.rst_n;
 
-  `define PDC_COVER(name, expr) name: cover property (@(posedge clk) (expr));
+  // one bin per point, hit in every sampled cycle where the condition holds
+  `define PDC_POINT(name, expr) name: coverpoint (expr) {bins hit = {1'b1};}
 
   // command kinds per phase, both channels
   wire [20:0] cmd_ph0;
@@ -50,30 +51,51 @@ module pdc_top_cov;
     end
   endgenerate
 
-  `define PDC_COVER_CMD(name, code) \
-    `PDC_COVER(cmd_``name``_ph0, cmd_ph0[code]) \
-    `PDC_COVER(cmd_``name``_ph1, cmd_ph1[code])
+  // one point a line, because points of one source line share a key in the database
+  covergroup cg_command @(posedge clk);
+    `PDC_POINT(cmd_ACT1_ph0, cmd_ph0[1])
+    `PDC_POINT(cmd_ACT1_ph1, cmd_ph1[1])
+    `PDC_POINT(cmd_ACT2_ph0, cmd_ph0[2])
+    `PDC_POINT(cmd_ACT2_ph1, cmd_ph1[2])
+    `PDC_POINT(cmd_PREPB_ph0, cmd_ph0[3])
+    `PDC_POINT(cmd_PREPB_ph1, cmd_ph1[3])
+    `PDC_POINT(cmd_PREAB_ph0, cmd_ph0[4])
+    `PDC_POINT(cmd_PREAB_ph1, cmd_ph1[4])
+    `PDC_POINT(cmd_REFPB_ph0, cmd_ph0[5])
+    `PDC_POINT(cmd_REFPB_ph1, cmd_ph1[5])
+    `PDC_POINT(cmd_REFAB_ph0, cmd_ph0[6])
+    `PDC_POINT(cmd_REFAB_ph1, cmd_ph1[6])
+    `PDC_POINT(cmd_RD_ph0, cmd_ph0[7])
+    `PDC_POINT(cmd_RD_ph1, cmd_ph1[7])
+    `PDC_POINT(cmd_WR_ph0, cmd_ph0[8])
+    `PDC_POINT(cmd_WR_ph1, cmd_ph1[8])
+    `PDC_POINT(cmd_MWR_ph0, cmd_ph0[9])
+    `PDC_POINT(cmd_MWR_ph1, cmd_ph1[9])
+    `PDC_POINT(cmd_MRW1_ph0, cmd_ph0[10])
+    `PDC_POINT(cmd_MRW1_ph1, cmd_ph1[10])
+    `PDC_POINT(cmd_MRW2_ph0, cmd_ph0[11])
+    `PDC_POINT(cmd_MRW2_ph1, cmd_ph1[11])
+    `PDC_POINT(cmd_MRR_ph0, cmd_ph0[12])
+    `PDC_POINT(cmd_MRR_ph1, cmd_ph1[12])
+    `PDC_POINT(cmd_CAS_ph0, cmd_ph0[13])
+    `PDC_POINT(cmd_CAS_ph1, cmd_ph1[13])
+    `PDC_POINT(cmd_MPC_ph0, cmd_ph0[14])
+    `PDC_POINT(cmd_MPC_ph1, cmd_ph1[14])
+    `PDC_POINT(cmd_SRE_ph0, cmd_ph0[15])
+    `PDC_POINT(cmd_SRE_ph1, cmd_ph1[15])
+    `PDC_POINT(cmd_SRX_ph0, cmd_ph0[16])
+    `PDC_POINT(cmd_SRX_ph1, cmd_ph1[16])
+    `PDC_POINT(cmd_PDE_ph0, cmd_ph0[17])
+    `PDC_POINT(cmd_PDE_ph1, cmd_ph1[17])
+    `PDC_POINT(cmd_PDX_ph0, cmd_ph0[18])
+    `PDC_POINT(cmd_PDX_ph1, cmd_ph1[18])
+    `PDC_POINT(cmd_DSE_ph0, cmd_ph0[19])
+    `PDC_POINT(cmd_DSE_ph1, cmd_ph1[19])
+    `PDC_POINT(cmd_DSX_ph0, cmd_ph0[20])
+    `PDC_POINT(cmd_DSX_ph1, cmd_ph1[20])
+  endgroup
 
-  `PDC_COVER_CMD(ACT1, 1)
-  `PDC_COVER_CMD(ACT2, 2)
-  `PDC_COVER_CMD(PREPB, 3)
-  `PDC_COVER_CMD(PREAB, 4)
-  `PDC_COVER_CMD(REFPB, 5)
-  `PDC_COVER_CMD(REFAB, 6)
-  `PDC_COVER_CMD(RD, 7)
-  `PDC_COVER_CMD(WR, 8)
-  `PDC_COVER_CMD(MWR, 9)
-  `PDC_COVER_CMD(MRW1, 10)
-  `PDC_COVER_CMD(MRW2, 11)
-  `PDC_COVER_CMD(MRR, 12)
-  `PDC_COVER_CMD(CAS, 13)
-  `PDC_COVER_CMD(MPC, 14)
-  `PDC_COVER_CMD(SRE, 15)
-  `PDC_COVER_CMD(SRX, 16)
-  `PDC_COVER_CMD(PDE, 17)
-  `PDC_COVER_CMD(PDX, 18)
-  `PDC_COVER_CMD(DSE, 19)
-  `PDC_COVER_CMD(DSX, 20)
+  cg_command command_points = new;
 
   // AXI error responses of every port
   wire [3:0] r_beat = tb_top.s_rvalid & tb_top.s_rready;
@@ -93,29 +115,37 @@ module pdc_top_cov;
     end
   end
 
-  `PDC_COVER(axi_read_slverr, |r_slverr)
-  `PDC_COVER(axi_read_decerr, |r_decerr)
-  `PDC_COVER(axi_write_slverr, |b_slverr)
-  `PDC_COVER(axi_write_decerr, |b_decerr)
+  covergroup cg_axi_error @(posedge clk);
+    `PDC_POINT(axi_read_slverr, |r_slverr)
+    `PDC_POINT(axi_read_decerr, |r_decerr)
+    `PDC_POINT(axi_write_slverr, |b_slverr)
+    `PDC_POINT(axi_write_decerr, |b_decerr)
+  endgroup
+
+  cg_axi_error axi_error_points = new;
 
   // interrupt sources as read from INT_STATUS
   wire apb_int_read = tb_top.apb.psel && tb_top.apb.penable && tb_top.apb.pready &&
                       !tb_top.apb.pwrite && tb_top.apb.paddr[11:0] == PDC_REG_INT_STATUS;
   wire [12:0] int_seen = apb_int_read ? tb_top.apb.prdata[12:0] : 13'd0;
 
-  int_list_done: cover property (@(posedge tb_top.pclk) int_seen[0]);
-  int_list_err: cover property (@(posedge tb_top.pclk) int_seen[1]);
-  int_freq_done: cover property (@(posedge tb_top.pclk) int_seen[2]);
-  int_phy_timeout: cover property (@(posedge tb_top.pclk) int_seen[3]);
-  int_ref_overflow_ch0: cover property (@(posedge tb_top.pclk) int_seen[4]);
-  int_ref_overflow_ch1: cover property (@(posedge tb_top.pclk) int_seen[5]);
-  int_mr4_alarm_ch0: cover property (@(posedge tb_top.pclk) int_seen[6]);
-  int_mr4_alarm_ch1: cover property (@(posedge tb_top.pclk) int_seen[7]);
-  int_osc_drift_ch0: cover property (@(posedge tb_top.pclk) int_seen[8]);
-  int_osc_drift_ch1: cover property (@(posedge tb_top.pclk) int_seen[9]);
-  int_retrain_done: cover property (@(posedge tb_top.pclk) int_seen[10]);
-  int_freq_err: cover property (@(posedge tb_top.pclk) int_seen[11]);
-  int_mrr_timeout: cover property (@(posedge tb_top.pclk) int_seen[12]);
+  covergroup cg_interrupt @(posedge tb_top.pclk);
+    `PDC_POINT(int_list_done, int_seen[0])
+    `PDC_POINT(int_list_err, int_seen[1])
+    `PDC_POINT(int_freq_done, int_seen[2])
+    `PDC_POINT(int_phy_timeout, int_seen[3])
+    `PDC_POINT(int_ref_overflow_ch0, int_seen[4])
+    `PDC_POINT(int_ref_overflow_ch1, int_seen[5])
+    `PDC_POINT(int_mr4_alarm_ch0, int_seen[6])
+    `PDC_POINT(int_mr4_alarm_ch1, int_seen[7])
+    `PDC_POINT(int_osc_drift_ch0, int_seen[8])
+    `PDC_POINT(int_osc_drift_ch1, int_seen[9])
+    `PDC_POINT(int_retrain_done, int_seen[10])
+    `PDC_POINT(int_freq_err, int_seen[11])
+    `PDC_POINT(int_mrr_timeout, int_seen[12])
+  endgroup
+
+  cg_interrupt interrupt_points = new;
 
   // A switch is the only state not visible on the PHY bundle, so we take it from the
   // frequency-change unit.
@@ -200,26 +230,8 @@ module pdc_top_cov;
         srx_cycle = -1;
       end
 
-      `PDC_COVER(power_pd_entry, op_seen[2])
-      `PDC_COVER(power_pd_exit, op_seen[3])
-      `PDC_COVER(power_pd_clock_stop_entry, dev_state == DEV_PD && clk_disable && !clk_disable_q)
-      `PDC_COVER(power_pd_clock_stop_exit, dev_state == DEV_PD && !clk_disable && clk_disable_q)
-      `PDC_COVER(power_sr_entry, op_seen[0])
-      `PDC_COVER(power_sr_exit, op_seen[1])
-      `PDC_COVER(power_sr_clock_stop_entry, dev_state == DEV_SR && clk_disable && !clk_disable_q)
-      `PDC_COVER(power_sr_clock_stop_exit, dev_state == DEV_SR && !clk_disable && clk_disable_q)
-      `PDC_COVER(power_ds_entry, op_seen[4])
-      `PDC_COVER(power_ds_exit, op_seen[5])
-
       // set-point switches, a frequency handshake with the device in self-refresh
       wire handshake = init_start && !init_start_q && dev_state == DEV_SR;
-
-      `PDC_COVER(setpoint_0_to_1, handshake && last_frequency == 2'd0 && frequency == 2'd1)
-      `PDC_COVER(setpoint_0_to_2, handshake && last_frequency == 2'd0 && frequency == 2'd2)
-      `PDC_COVER(setpoint_1_to_0, handshake && last_frequency == 2'd1 && frequency == 2'd0)
-      `PDC_COVER(setpoint_1_to_2, handshake && last_frequency == 2'd1 && frequency == 2'd2)
-      `PDC_COVER(setpoint_2_to_0, handshake && last_frequency == 2'd2 && frequency == 2'd0)
-      `PDC_COVER(setpoint_2_to_1, handshake && last_frequency == 2'd2 && frequency == 2'd1)
 
       // Data in flight. The PHY drops the read data it owes while the reset pin is low.
       integer read_phases_owed;
@@ -270,29 +282,21 @@ module pdc_top_cov;
       // PHY update in each channel state, and in the middle of a data burst
       wire phyupd_rise = phyupd_req && !phyupd_req_q && rst_n;
 
-      `PDC_COVER(phyupd_active, phyupd_rise && !freq_busy && dev_state == DEV_ACTIVE && !clk_disable)
-      `PDC_COVER(phyupd_powerdown, phyupd_rise && !freq_busy && dev_state == DEV_PD)
-      `PDC_COVER(phyupd_selfrefresh, phyupd_rise && !freq_busy && dev_state == DEV_SR)
-      `PDC_COVER(phyupd_switch, phyupd_rise && freq_busy)
-      `PDC_COVER(corner_phyupd_midburst, phyupd_rise && in_flight)
-
       // Queue levels, refresh debt and admission results are not visible on the bundles, so
       // these points look into the channel.
       wire [5:0] rdq_count = tb_top.dut.g_channel[ch].u_channel.rdq_count;
       wire [5:0] wrq_count = tb_top.dut.g_channel[ch].u_channel.wrq_count;
       wire [`PDC_CFG_W-1:0] cfg = tb_top.dut.g_channel[ch].u_channel.cfg;
       wire signed [10:0] ref_debt = tb_top.dut.g_channel[ch].u_channel.u_sched.u_refresh.ref_debt;
-      wire signed [10:0] postpone = $signed({3'd0, cfg[PDC_CFG_REF_CTRL_POSTPONE_MSB:PDC_CFG_REF_CTRL_POSTPONE_LSB]});
-      wire signed [10:0] pullin = $signed({3'd0, cfg[PDC_CFG_REF_CTRL_PULLIN_MSB:PDC_CFG_REF_CTRL_PULLIN_LSB]});
-      wire signed [10:0] seq_debt = $signed({3'd0, cfg[PDC_CFG_REF_CTRL2_SEQ_DEBT_MSB:PDC_CFG_REF_CTRL2_SEQ_DEBT_LSB]});
+      wire signed [10:0] postpone =
+          $signed({3'd0, cfg[PDC_CFG_REF_CTRL_POSTPONE_MSB:PDC_CFG_REF_CTRL_POSTPONE_LSB]});
+      wire signed [10:0] pullin =
+          $signed({3'd0, cfg[PDC_CFG_REF_CTRL_PULLIN_MSB:PDC_CFG_REF_CTRL_PULLIN_LSB]});
+      wire signed [10:0] seq_debt =
+          $signed({3'd0, cfg[PDC_CFG_REF_CTRL2_SEQ_DEBT_MSB:PDC_CFG_REF_CTRL2_SEQ_DEBT_LSB]});
       wire [5:0] wr_hi = cfg[PDC_CFG_SCHED_WM_WR_HI_MSB:PDC_CFG_SCHED_WM_WR_HI_LSB];
       wire rdq_full = rdq_count == 6'(PDC_RDQ_DEPTH);
       wire wrq_full = wrq_count == 6'(PDC_WRQ_DEPTH);
-
-      `PDC_COVER(read_queue_full, rst_n && rdq_full)
-      `PDC_COVER(write_queue_full, rst_n && wrq_full)
-      `PDC_COVER(refresh_debt_at_postpone, rst_n && postpone != 0 && ref_debt == postpone)
-      `PDC_COVER(refresh_debt_at_pullin, rst_n && pullin != 0 && ref_debt == -pullin)
 
       // a read admitted against a partial write of its granule
       wire read_admitted = tb_top.dut.g_channel[ch].u_channel.adm_rd_valid_s2;
@@ -315,10 +319,6 @@ module pdc_top_cov;
             read_hits_gone = 1'b1;
       end
 
-      `PDC_COVER(partial_hit_queued, read_admitted && read_flush)
-      `PDC_COVER(partial_hit_issued, read_admitted && !read_flush && read_hits_issued)
-      `PDC_COVER(partial_hit_gone, read_admitted && !read_flush && !read_hits_issued && read_hits_gone)
-
       // switch requested with refresh postponed past what the switch may carry, and writes
       // above the high watermark before the device is put in self-refresh
       reg switch_in_debt;
@@ -328,13 +328,15 @@ module pdc_top_cov;
         else if (switch_start && ref_debt + seq_debt > postpone) switch_in_debt <= 1'b1;
       end
 
-      `PDC_COVER(corner_switch_postponed_writes, switch_in_debt && wrq_count > wr_hi)
-
       // switch requested while the channel sleeps in self-refresh or has just left it
-      `PDC_COVER(corner_sr_exit_into_switch, switch_start && (dev_state == DEV_SR ||
-                                              (srx_cycle >= 0 && srx_cycle + SRX_WINDOW >= cycle)))
+      wire sr_exit_into_switch = switch_start &&
+                                 (dev_state == DEV_SR ||
+                                  (srx_cycle >= 0 && srx_cycle + SRX_WINDOW >= cycle));
 
-      `PDC_COVER(corner_partial_hit_in_buffer, read_admitted && (read_flush || read_hits_issued))
+      wire [1:0] setpoint_from = last_frequency;
+      wire pd_clock_change = dev_state == DEV_PD && clk_disable != clk_disable_q;
+      wire sr_clock_change = dev_state == DEV_SR && clk_disable != clk_disable_q;
+      wire phyupd_idle = phyupd_rise && !freq_busy;
 
       // recent fullness for the reset corner
       longint rdq_full_cycle;
@@ -352,6 +354,54 @@ module pdc_top_cov;
 
       wire all_full_recently = rdq_full_cycle + FULL_WINDOW >= cycle &&
                                wrq_full_cycle + FULL_WINDOW >= cycle;
+
+      covergroup cg_channel @(posedge clk);
+        // power states
+        `PDC_POINT(power_pd_entry, op_seen[2])
+        `PDC_POINT(power_pd_exit, op_seen[3])
+        `PDC_POINT(power_pd_clock_stop_entry, pd_clock_change && clk_disable)
+        `PDC_POINT(power_pd_clock_stop_exit, pd_clock_change && !clk_disable)
+        `PDC_POINT(power_sr_entry, op_seen[0])
+        `PDC_POINT(power_sr_exit, op_seen[1])
+        `PDC_POINT(power_sr_clock_stop_entry, sr_clock_change && clk_disable)
+        `PDC_POINT(power_sr_clock_stop_exit, sr_clock_change && !clk_disable)
+        `PDC_POINT(power_ds_entry, op_seen[4])
+        `PDC_POINT(power_ds_exit, op_seen[5])
+
+        // set-point switches
+        `PDC_POINT(setpoint_0_to_1, handshake && setpoint_from == 2'd0 && frequency == 2'd1)
+        `PDC_POINT(setpoint_0_to_2, handshake && setpoint_from == 2'd0 && frequency == 2'd2)
+        `PDC_POINT(setpoint_1_to_0, handshake && setpoint_from == 2'd1 && frequency == 2'd0)
+        `PDC_POINT(setpoint_1_to_2, handshake && setpoint_from == 2'd1 && frequency == 2'd2)
+        `PDC_POINT(setpoint_2_to_0, handshake && setpoint_from == 2'd2 && frequency == 2'd0)
+        `PDC_POINT(setpoint_2_to_1, handshake && setpoint_from == 2'd2 && frequency == 2'd1)
+
+        // PHY update per channel state
+        `PDC_POINT(phyupd_active, phyupd_idle && dev_state == DEV_ACTIVE && !clk_disable)
+        `PDC_POINT(phyupd_powerdown, phyupd_idle && dev_state == DEV_PD)
+        `PDC_POINT(phyupd_selfrefresh, phyupd_idle && dev_state == DEV_SR)
+        `PDC_POINT(phyupd_switch, phyupd_rise && freq_busy)
+
+        // queues and refresh debt
+        `PDC_POINT(read_queue_full, rst_n && rdq_full)
+        `PDC_POINT(write_queue_full, rst_n && wrq_full)
+        `PDC_POINT(refresh_debt_at_postpone, rst_n && postpone != 0 && ref_debt == postpone)
+        `PDC_POINT(refresh_debt_at_pullin, rst_n && pullin != 0 && ref_debt == -pullin)
+
+        // read against a partial write
+        `PDC_POINT(partial_hit_queued, read_admitted && read_flush)
+        `PDC_POINT(partial_hit_issued, read_admitted && !read_flush && read_hits_issued)
+        `PDC_POINT(partial_hit_gone,
+                   read_admitted && !read_flush && !read_hits_issued && read_hits_gone)
+
+        // corner cases
+        `PDC_POINT(corner_phyupd_midburst, phyupd_rise && in_flight)
+        `PDC_POINT(corner_switch_postponed_writes, switch_in_debt && wrq_count > wr_hi)
+        `PDC_POINT(corner_sr_exit_into_switch, sr_exit_into_switch)
+        `PDC_POINT(corner_partial_hit_in_buffer, read_admitted && (read_flush || read_hits_issued))
+      endgroup
+
+      cg_channel channel_points = new;
     end
   endgenerate
 
@@ -360,11 +410,14 @@ module pdc_top_cov;
 
   always @(posedge clk) rst_n_q <= rst_n;
 
-  `PDC_COVER(corner_reset_all_full, !rst_n && rst_n_q && g_ch[0].all_full_recently &&
-                                    g_ch[1].all_full_recently)
+  covergroup cg_reset @(posedge clk);
+    `PDC_POINT(corner_reset_all_full,
+               !rst_n && rst_n_q && g_ch[0].all_full_recently && g_ch[1].all_full_recently)
+  endgroup
 
-  `undef PDC_COVER_CMD
-  `undef PDC_COVER
+  cg_reset reset_points = new;
+
+  `undef PDC_POINT
 
 endmodule
 

@@ -4,6 +4,417 @@
     task run_cov_test(string name, output bit found);
       found = 1;
       case (name)
+        "top_cov_sp_list_err": test_cov_sp_list_err();
+        "top_cov_mr4_alarm_ch0": test_cov_mr4_alarm_ch0();
+        "top_cov_osc_drift_ch1": test_cov_osc_drift_ch1();
+        "top_cov_ref_overflow": test_cov_ref_overflow();
+        "top_cov_list_phases": test_cov_list_phases();
+        "top_cov_list_one_refab": test_cov_list_one_refab();
+        "top_cov_pd_churn": test_cov_pd_churn();
+        "top_cov_reset_all_full": test_cov_reset_all_full();
         default: found = 0;
       endcase
     endtask
+
+    // An illegal entry in the target's MR list stops the switch with both channels blocked in
+    // self-refresh until the next controller reset.
+    task test_cov_sp_list_err();
+      logic [31:0] status, list_status;
+      longint stop_cycle;
+      int entry;
+      int exits[2];
+      bit stop = 0, seen;
+      lp_bring_up();
+      set_backpressure(100, 0);
+      entry = cfg.list_sp_start[1] + 1;
+      fw.write(PDC_REG_CMD_LIST + 12'(4 * entry), {4'd6, 28'h0});
+      fork
+        lp_traffic(stop, 3, 3);
+        begin
+          wait_cycles(1500);
+          fw.freq_request(1);
+          lp_wait_int(PDC_INT_STATUS_LIST_ERR_LSB, 10000, "LIST_ERR after an illegal MR list entry",
+                      seen);
+          stop_cycle = dfi[0].cycle;
+          foreach (dev[c]) exits[c] = dev[c].op_count[PDC_OP_SRX];
+          stop = 1;
+        end
+      join
+      fw.read(PDC_REG_LIST_STATUS, list_status);
+      lp_status(status);
+      $display("illegal MR list entry: STATUS %h LIST_STATUS %h at cycle %0d", status, list_status,
+               stop_cycle);
+      pdc_report::check(list_status[PDC_LIST_STATUS_ERR_CODE_MSB:PDC_LIST_STATUS_ERR_CODE_LSB] == 1
+                        && list_status[PDC_LIST_STATUS_PC_MSB:PDC_LIST_STATUS_PC_LSB] == entry,
+                        "cov",
+                        "LIST_STATUS after an illegal MR list entry",
+                        $sformatf("LIST_STATUS %h, expected code 1 at %0d", list_status, entry));
+      pdc_report::check(status[PDC_STATUS_CH_BLOCKED_LSB] &&
+                        status[PDC_STATUS_CUR_SETPOINT_MSB:PDC_STATUS_CUR_SETPOINT_LSB] == 0, "cov",
+                        "STATUS after an illegal MR list entry", $sformatf("STATUS %h", status));
+      wait_cycles(3000);
+      foreach (dev[c]) begin
+        pdc_report::check(dev[c].state == DEV_SR, "cov",
+                          "device not in self-refresh after the error",
+                          $sformatf("ch %0d state %s", c, dev[c].state.name()));
+        pdc_report::check(dev[c].op_count[PDC_OP_SRX] == exits[c] &&
+                          lp_count_all(c, stop_cycle + 20, dfi[0].cycle) == 0, "cov",
+                          "commands on a blocked channel", $sformatf("ch %0d", c));
+      end
+
+      // recovery by controller reset and init list, then traffic again
+      lp_recover();
+      random_traffic(40);
+      wait_idle();
+    endtask
+
+    // MR4 alarm of channel 0 alone, with channel 1 at a code below the alarm
+    task test_cov_mr4_alarm_ch0();
+      logic [31:0] status;
+      bit stop = 0, seen;
+      cfg.mr4_interval = 800;
+      cfg.ref_alarm_code = 5;
+      cfg.ref_rate = 32'h0222_1000;
+      foreach (dev[c]) dev[c].rate_code = 1;
+      lp_bring_up();
+      set_backpressure(100, 0);
+      fork
+        lp_traffic(stop, 3, 3);
+        begin
+          wait_cycles(4000);
+          dev[0].rate_code = 6;
+          lp_wait_int(PDC_INT_STATUS_MR4_ALARM_LSB, 5000, "MR4_ALARM of channel 0", seen);
+          lp_int_status(status);
+          pdc_report::check(!status[PDC_INT_STATUS_MR4_ALARM_LSB + 1], "cov",
+                            "MR4 alarm on channel 1",
+                            $sformatf("INT_STATUS %h", status));
+          pdc_report::check(sys.irq === 1'b1, "cov", "irq low with MR4_ALARM", "");
+          dev[0].rate_code = 1;
+          wait_cycles(3 * cfg.mr4_interval);
+          fw.clear_interrupts(status);
+          stop = 1;
+        end
+      join
+      wait_idle();
+    endtask
+
+    // oscillator readouts drifting past the threshold on channel 1 and stable on channel 0
+    task test_cov_osc_drift_ch1();
+      logic [31:0] status;
+      int trainings;
+      bit stop = 0, seen;
+      cfg.osc_interval = 2000;
+      cfg.osc_thresh = 100;
+      cfg.retrain_en = 1;
+      lp_bring_up();
+      lp_program_retrain('{lp_train(), lp_end()});
+      set_backpressure(100, 0);
+      dev[0].osc_count = 16'h0800;
+      dev[1].osc_count = 16'h0900;
+      fork
+        lp_traffic(stop, 3, 3);
+        begin
+          wait_cycles(7000);
+          trainings = phy[1].ctrlupd_count;
+          dev[1].osc_count = 16'h0900 + 16'd300;
+          lp_wait_int(PDC_INT_STATUS_RETRAIN_DONE_LSB, 8000, "retraining after oscillator drift",
+                      seen);
+          lp_int_status(status);
+          pdc_report::check(status[PDC_INT_STATUS_OSC_DRIFT_LSB + 1] &&
+                            !status[PDC_INT_STATUS_OSC_DRIFT_LSB], "cov",
+                            "OSC_DRIFT bits after drift on channel 1",
+                            $sformatf("INT_STATUS %h", status));
+          pdc_report::check(phy[1].ctrlupd_count > trainings, "cov",
+                            "no training handshake after drift", "");
+          fw.clear_interrupts(status);
+          stop = 1;
+        end
+      join
+      wait_idle();
+    endtask
+
+    // Row hits on every bank keep refresh from going out until the debt would pass a low
+    // POSTPONE. URGENT is above POSTPONE, so nothing forces a refresh before the overflow.
+    // A non-urgent refresh waits for its bank to close, and the open policy leaves the rows
+    // open after the traffic, so we bring URGENT below POSTPONE to have the debt paid.
+    task test_cov_ref_overflow();
+      logic [31:0] status;
+      bit stop = 0;
+      longint start;
+      cfg.ref_pullin = 0;
+      cfg.ref_postpone = 24;
+      cfg.ref_urgent = 200;
+      cfg.ref_ab_thresh = 0;
+      lp_bring_up();
+      set_backpressure(100, 0);
+      fork
+        lp_row_hits(stop);
+        begin
+          start = dfi[0].cycle;
+          status = '0;
+          while (dfi[0].cycle < start + 40000 &&
+                 status[PDC_INT_STATUS_REF_OVERFLOW_MSB:PDC_INT_STATUS_REF_OVERFLOW_LSB] != 2'b11)
+            lp_int_status(status);
+          $display("REF_OVERFLOW %b after %0d cycles of row hits, device debt %0d and %0d",
+                   status[PDC_INT_STATUS_REF_OVERFLOW_MSB:PDC_INT_STATUS_REF_OVERFLOW_LSB],
+                   dfi[0].cycle - start, dev[0].worst_debt(), dev[1].worst_debt());
+          pdc_report::check(status[PDC_INT_STATUS_REF_OVERFLOW_MSB:PDC_INT_STATUS_REF_OVERFLOW_LSB]
+                            == 2'b11,
+                            "cov", "REF_OVERFLOW with refresh postponed past POSTPONE",
+                            $sformatf("INT_STATUS %h", status));
+          stop = 1;
+        end
+      join
+      wait_idle();
+      fw.write(PDC_REG_REF_CTRL2,
+               {8'd0, 8'(cfg.ref_seq_debt), 5'd0, 3'(cfg.ref_alarm_code), 8'd16});
+      wait_cycles(2000);
+      fw.clear_interrupts(status);
+      wait_cycles(2000);
+      lp_int_status(status);
+      pdc_report::check(status[PDC_INT_STATUS_REF_OVERFLOW_MSB:PDC_INT_STATUS_REF_OVERFLOW_LSB]
+                        == 2'b00,
+                        "cov", "REF_OVERFLOW again with URGENT below POSTPONE",
+                        $sformatf("INT_STATUS %h", status));
+    endtask
+
+    // A REFAB holds every command for TRFCAB, which is odd at set point 0, so the command after
+    // it goes in the other phase. The retraining list puts an MRW, an MPC and an SRE and SRX
+    // pair (TSR is odd too) in phase 1, and the REFABs after a PREAB or a wait in phase 0.
+    task test_cov_list_phases();
+      logic [31:0] status, list_status;
+      int zq_wait = (sets[0].tzqcal + 1) / 2 + 8;
+      int zq_lat = (sets[0].tzqlat + 1) / 2 + 4;
+      int refabs[2], sres[2], srxs[2];
+      longint start;
+      bit seen;
+      lp_bring_up();
+      set_backpressure(100, 0);
+      random_traffic(10);
+      wait_idle();
+      lp_program_retrain('{fw.cl_cmd(PDC_OP_PREAB, 0, 0), fw.cl_cmd(PDC_OP_REFAB, 0, 0),
+                           fw.cl_cmd(PDC_OP_MRW1, 13, 8'h00), fw.cl_wait(40),
+                           fw.cl_cmd(PDC_OP_REFAB, 0, 0),
+                           fw.cl_cmd(PDC_OP_MPC, 0, PDC_MPC_ZQ_START), fw.cl_wait(zq_wait),
+                           fw.cl_cmd(PDC_OP_MPC, 0, PDC_MPC_ZQ_LATCH), fw.cl_wait(zq_lat),
+                           fw.cl_cmd(PDC_OP_SRE, 0, 0), fw.cl_cmd(PDC_OP_SRX, 0, 0), lp_end()});
+      foreach (dev[c]) begin
+        refabs[c] = dev[c].op_count[PDC_OP_REFAB];
+        sres[c] = dev[c].op_count[PDC_OP_SRE];
+        srxs[c] = dev[c].op_count[PDC_OP_SRX];
+      end
+      start = dfi[0].cycle;
+      fw.write(PDC_REG_CTRL, 32'(1 << PDC_CTRL_RETRAIN_REQ_LSB));
+      lp_wait_int(PDC_INT_STATUS_RETRAIN_DONE_LSB, 20000, "RETRAIN_DONE after the list", seen);
+      fw.read(PDC_REG_LIST_STATUS, list_status);
+      lp_int_status(status);
+      pdc_report::check(!status[PDC_INT_STATUS_LIST_ERR_LSB] &&
+                        list_status[PDC_LIST_STATUS_ERR_CODE_MSB:PDC_LIST_STATUS_ERR_CODE_LSB] == 0,
+                        "cov", "list error in the retraining list",
+                        $sformatf("INT_STATUS %h LIST_STATUS %h", status, list_status));
+      foreach (dev[c]) begin
+        $display("ch %0d: list from cycle %0d, %0d REFAB, %0d SRE, %0d SRX", c, start,
+                 dev[c].op_count[PDC_OP_REFAB] - refabs[c], dev[c].op_count[PDC_OP_SRE] - sres[c],
+                 dev[c].op_count[PDC_OP_SRX] - srxs[c]);
+        pdc_report::check(dev[c].op_count[PDC_OP_REFAB] - refabs[c] >= 2 &&
+                          dev[c].op_count[PDC_OP_SRE] - sres[c] == 1 &&
+                          dev[c].op_count[PDC_OP_SRX] - srxs[c] == 1, "cov",
+                          "list commands missing on the device", $sformatf("ch %0d", c));
+      end
+      fw.clear_interrupts(status);
+      random_traffic(20);
+      wait_idle();
+    endtask
+
+    // The same phases with one REFAB. MRW and MPC keep the phase after it because TMRW and
+    // TMRD are even, and a wait puts SRE back in phase 0, so SRX follows TSR into phase 1.
+    task test_cov_list_one_refab();
+      logic [31:0] status, list_status;
+      longint mrw1_clock[2][$], mrw2_clock[2][$];
+      bit list_done = 0;
+      int zq_wait = (sets[0].tzqcal + 1) / 2 + 8;
+      int zq_lat = (sets[0].tzqlat + 1) / 2 + 4;
+      int refabs[2], mpcs[2], srxs[2];
+      bit seen;
+      lp_bring_up();
+      set_backpressure(100, 0);
+      random_traffic(10);
+      wait_idle();
+      lp_program_retrain('{fw.cl_cmd(PDC_OP_PREAB, 0, 0), fw.cl_cmd(PDC_OP_REFAB, 0, 0),
+                           fw.cl_cmd(PDC_OP_MRW1, 13, 8'h00), fw.cl_cmd(PDC_OP_MRW1, 13, 8'h00),
+                           fw.cl_cmd(PDC_OP_MPC, 0, PDC_MPC_ZQ_START), fw.cl_wait(zq_wait),
+                           fw.cl_cmd(PDC_OP_MPC, 0, PDC_MPC_ZQ_LATCH), fw.cl_wait(zq_lat),
+                           fw.cl_cmd(PDC_OP_SRE, 0, 0), fw.cl_cmd(PDC_OP_SRX, 0, 0), lp_end()});
+      foreach (dev[c]) begin
+        refabs[c] = dev[c].op_count[PDC_OP_REFAB];
+        mpcs[c] = dev[c].op_count[PDC_OP_MPC];
+        srxs[c] = dev[c].op_count[PDC_OP_SRX];
+      end
+
+      // both parts of every MRW by clock, cycle * 2 + phase
+      fork
+        while (!list_done) begin
+          @(negedge sys.clk);
+          for (int c = 0; c < 2; c++) begin
+            if (dfi[c].dfi_cmd_valid_ph0 === 1'b1 && dfi[c].dfi_cmd_op_ph0 == PDC_OP_MRW1)
+              mrw1_clock[c].push_back(2 * dfi[c].cycle);
+            if (dfi[c].dfi_cmd_valid_ph1 === 1'b1 && dfi[c].dfi_cmd_op_ph1 == PDC_OP_MRW1)
+              mrw1_clock[c].push_back(2 * dfi[c].cycle + 1);
+            if (dfi[c].dfi_cmd_valid_ph0 === 1'b1 && dfi[c].dfi_cmd_op_ph0 == PDC_OP_MRW2)
+              mrw2_clock[c].push_back(2 * dfi[c].cycle);
+            if (dfi[c].dfi_cmd_valid_ph1 === 1'b1 && dfi[c].dfi_cmd_op_ph1 == PDC_OP_MRW2)
+              mrw2_clock[c].push_back(2 * dfi[c].cycle + 1);
+          end
+        end
+      join_none
+
+      fw.write(PDC_REG_CTRL, 32'(1 << PDC_CTRL_RETRAIN_REQ_LSB));
+      lp_wait_int(PDC_INT_STATUS_RETRAIN_DONE_LSB, 20000, "RETRAIN_DONE after the list", seen);
+      list_done = 1;
+
+      // The second part goes exactly two nCK after the first.
+      foreach (dev[c]) begin
+        pdc_report::check(mrw1_clock[c].size() == 2 && mrw2_clock[c].size() == 2, "cov",
+                          "MRW parts of the list", $sformatf("ch %0d: %0d MRW1 and %0d MRW2", c,
+                                                             mrw1_clock[c].size(),
+                                                             mrw2_clock[c].size()));
+        foreach (mrw1_clock[c][i]) begin
+          $display("ch %0d: MRW1 at cycle %0d phase %0d, MRW2 at cycle %0d phase %0d", c,
+                   mrw1_clock[c][i] / 2, mrw1_clock[c][i] % 2,
+                   (i < mrw2_clock[c].size()) ? mrw2_clock[c][i] / 2 : -1,
+                   (i < mrw2_clock[c].size()) ? mrw2_clock[c][i] % 2 : -1);
+          if (i < mrw2_clock[c].size())
+            pdc_report::check(mrw2_clock[c][i] - mrw1_clock[c][i] == 2, "cov",
+                              "MRW2 not two nCK after MRW1",
+                              $sformatf("ch %0d: MRW1 at nCK %0d, MRW2 at nCK %0d", c,
+                                        mrw1_clock[c][i], mrw2_clock[c][i]));
+        end
+      end
+      fw.read(PDC_REG_LIST_STATUS, list_status);
+      lp_int_status(status);
+      pdc_report::check(!status[PDC_INT_STATUS_LIST_ERR_LSB] &&
+                        list_status[PDC_LIST_STATUS_ERR_CODE_MSB:PDC_LIST_STATUS_ERR_CODE_LSB] == 0,
+                        "cov", "list error in the retraining list",
+                        $sformatf("INT_STATUS %h LIST_STATUS %h", status, list_status));
+      foreach (dev[c])
+        pdc_report::check(dev[c].op_count[PDC_OP_REFAB] - refabs[c] >= 1 &&
+                          dev[c].op_count[PDC_OP_MPC] - mpcs[c] >= 2 &&
+                          dev[c].op_count[PDC_OP_SRX] - srxs[c] == 1, "cov",
+                          "list commands missing on the device", $sformatf("ch %0d", c));
+      fw.clear_interrupts(status);
+      random_traffic(20);
+      wait_idle();
+    endtask
+
+    // Power-down after a single idle cycle, with single reads arriving at random gaps, so
+    // that PDE and PDX meet the spacing of the commands before them at every set point.
+    task test_cov_pd_churn();
+      longint first_cmd, first_column;
+      lp_bring_up();
+      set_backpressure(100, 0);
+      cfg.pd_idle = 1;
+      cfg.sr_idle = 0;
+      fw.program_config();
+      for (int sp = 0; sp < 3; sp++) begin
+        if (sp > 0) begin
+          wait_idle();
+          lp_switch(sp, $sformatf("switch to set point %0d", sp), first_cmd, first_column);
+        end
+        for (int n = 0; n < 120; n++) begin
+          int p = $urandom_range(3);
+          pdc_burst b = make(0, channel_address($urandom_range(1)), 0);
+          b.qos = 0;
+          b.lock = 0;
+          master[p].queue(b);
+          wait_cycles($urandom_range(24));
+        end
+        wait_idle();
+        $display("set point %0d: PDE %0d and %0d, PDX %0d and %0d", sp,
+                 dev[0].op_count[PDC_OP_PDE], dev[1].op_count[PDC_OP_PDE],
+                 dev[0].op_count[PDC_OP_PDX], dev[1].op_count[PDC_OP_PDX]);
+      end
+      cfg.pd_idle = 0;
+      fw.program_config();
+      wait_idle();
+    endtask
+
+    // Both channels stopped by a held PHY update, single-beat reads and one-granule writes
+    // until every queue is full, then a controller reset and the init list. The reads stop
+    // short of a full read queue there, so a second round fills the queues while both
+    // channels wake from deep sleep, which takes TXDSM.
+    task test_cov_reset_all_full();
+      int waiting_rd[2], waiting_wr[2];
+      bit seen;
+      lp_bring_up();
+      set_backpressure(100, 0);
+      foreach (master[p]) begin
+        master[p].hold_rready = 1;
+        master[p].hold_bready = 1;
+        master[p].ar_gap_pct = 0;
+        master[p].aw_gap_pct = 0;
+        master[p].w_gap_pct = 0;
+      end
+      for (int c = 0; c < 2; c++) begin
+        phy[c].phyupd_hold_min = 1000000;
+        phy[c].phyupd_hold_max = 1000000;
+        phy[c].request_update_now();
+      end
+      for (int n = 0; n < 3000; n++) begin
+        if (phy[0].upd_state == pdc_phy_model::UPD_HOLD &&
+            phy[1].upd_state == pdc_phy_model::UPD_HOLD)
+          break;
+        @(negedge sys.clk);
+      end
+      foreach (master[p]) begin
+        for (int i = 0; i < 32; i++)
+          master[p].queue(make(0, lp_address(i % 2, i / 2, 40 + p, 2 * (i % 8)), 0));
+        for (int i = 0; i < 16; i++)
+          master[p].queue(make(1, lp_address(i % 2, i / 2, 80 + p, 2 * (i % 8)), 1));
+      end
+      wait_cycles(800);
+      waiting_rd = '{0, 0};
+      waiting_wr = '{0, 0};
+      foreach (age.rd_wait[key]) waiting_rd[key >> 28] += age.rd_wait[key].size();
+      foreach (age.wr_wait[key]) waiting_wr[key >> 28] += age.wr_wait[key].size();
+      for (int c = 0; c < 2; c++)
+        $display("fill: ch%0d %0d reads and %0d writes wait for the device", c, waiting_rd[c],
+                 waiting_wr[c]);
+
+      // the update ends and the reset follows while the queues are still full
+      for (int c = 0; c < 2; c++) begin
+        phy[c].phyupd_hold_min = 4;
+        phy[c].phyupd_hold_max = 40;
+        phy[c].upd_hold = 0;
+      end
+      wait_cycles($urandom_range(40, 10));
+      lp_recover();
+      release_hold();
+      random_traffic(30);
+      wait_idle();
+
+      // deep sleep on both channels, then traffic and a reset in the middle of the wake
+      cfg.sr_idle = 300;
+      fw.program_config();
+      fw.write(PDC_REG_CTRL, 32'(1 << PDC_CTRL_DEEP_SLEEP_LSB));
+      for (int c = 0; c < 2; c++) lp_wait_power(c, 4, 20000, "deep sleep before the fill", seen);
+      fw.write(PDC_REG_CTRL, 32'h0);
+      foreach (master[p]) begin
+        master[p].hold_rready = 1;
+        master[p].hold_bready = 1;
+      end
+      random_traffic(40);
+      wait_cycles(300);
+      waiting_rd = '{0, 0};
+      waiting_wr = '{0, 0};
+      foreach (age.rd_wait[key]) waiting_rd[key >> 28] += age.rd_wait[key].size();
+      foreach (age.wr_wait[key]) waiting_wr[key >> 28] += age.wr_wait[key].size();
+      for (int c = 0; c < 2; c++)
+        $display("wake: ch%0d %0d reads and %0d writes wait for the device", c, waiting_rd[c],
+                 waiting_wr[c]);
+      cfg.sr_idle = 0;
+      lp_recover();
+      release_hold();
+      random_traffic(30);
+      wait_idle();
+    endtask
+
