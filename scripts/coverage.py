@@ -126,7 +126,9 @@ def main():
     user = {}
     summed = {}
     for fields, count in points:
-        key = tuple(fields.get(name) for name in ("f", "l", "n", "t", "o", "S", "h"))
+        # Instances of a unit share a key, covergroup points are told apart by their names.
+        key = tuple(fields.get(name) for name in ("f", "l", "n", "t", "o", "S"))
+        key += (fields.get("h") if fields.get("t") == "covergroup" else None,)
         summed[key] = summed.get(key, 0) + count
     for (file, line, column, kind, label, span, hierarchy), count in summed.items():
         if kind == "covergroup" and file == COVER_FILE:
