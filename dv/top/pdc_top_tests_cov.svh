@@ -10,6 +10,7 @@
         "top_cov_ref_overflow": test_cov_ref_overflow();
         "top_cov_list_phases": test_cov_list_phases();
         "top_cov_list_one_refab": test_cov_list_one_refab();
+        "top_cov_list_mpc": test_cov_list_mpc();
         "top_cov_pd_churn": test_cov_pd_churn();
         "top_cov_reset_all_full": test_cov_reset_all_full();
         default: found = 0;
@@ -301,6 +302,33 @@
                           dev[c].op_count[PDC_OP_MPC] - mpcs[c] >= 2 &&
                           dev[c].op_count[PDC_OP_SRX] - srxs[c] == 1, "cov",
                           "list commands missing on the device", $sformatf("ch %0d", c));
+      fw.clear_interrupts(status);
+      random_traffic(20);
+      wait_idle();
+    endtask
+
+    // A ZQ start right after a REFAB, so TRFCAB puts it in phase 1
+    task test_cov_list_mpc();
+      logic [31:0] status, list_status;
+      int zq_wait = (sets[0].tzqcal + 1) / 2 + 8;
+      int zq_lat = (sets[0].tzqlat + 1) / 2 + 4;
+      bit seen;
+      lp_bring_up();
+      set_backpressure(100, 0);
+      random_traffic(10);
+      wait_idle();
+      lp_program_retrain('{fw.cl_cmd(PDC_OP_PREAB, 0, 0), fw.cl_cmd(PDC_OP_REFAB, 0, 0),
+                           fw.cl_cmd(PDC_OP_MPC, 0, PDC_MPC_ZQ_START), fw.cl_wait(zq_wait),
+                           fw.cl_cmd(PDC_OP_MPC, 0, PDC_MPC_ZQ_LATCH), fw.cl_wait(zq_lat),
+                           lp_end()});
+      fw.write(PDC_REG_CTRL, 32'(1 << PDC_CTRL_RETRAIN_REQ_LSB));
+      lp_wait_int(PDC_INT_STATUS_RETRAIN_DONE_LSB, 20000, "RETRAIN_DONE after the list", seen);
+      fw.read(PDC_REG_LIST_STATUS, list_status);
+      lp_int_status(status);
+      pdc_report::check(!status[PDC_INT_STATUS_LIST_ERR_LSB] &&
+                        list_status[PDC_LIST_STATUS_ERR_CODE_MSB:PDC_LIST_STATUS_ERR_CODE_LSB] == 0,
+                        "cov", "list error in the retraining list",
+                        $sformatf("INT_STATUS %h LIST_STATUS %h", status, list_status));
       fw.clear_interrupts(status);
       random_traffic(20);
       wait_idle();
