@@ -126,7 +126,9 @@ def main():
     user = {}
     summed = {}
     for fields, count in points:
-        key = tuple(fields.get(name) for name in ("f", "l", "n", "t", "o", "S", "h"))
+        # Instances of a unit share a key, covergroup points are told apart by their names.
+        key = tuple(fields.get(name) for name in ("f", "l", "n", "t", "o", "S"))
+        key += (fields.get("h") if fields.get("t") == "covergroup" else None,)
         summed[key] = summed.get(key, 0) + count
     for (file, line, column, kind, label, span, hierarchy), count in summed.items():
         if kind == "covergroup" and file == COVER_FILE:
@@ -177,12 +179,12 @@ def main():
     # cover points of the top bench, every point of the source in the database
     source = (root / COVER_FILE).read_text()
     declared = set(re.findall(r"`PDC_POINT\((\w+),", source))
-    for kind in re.findall(r"`PDC_POINTS_CMD\((\w+),", source):
-        declared |= {f"cmd_{kind}_ph0", f"cmd_{kind}_ph1"}
     if not user:
         errors.append(f"no cover points of {COVER_FILE} in the coverage files")
     for name in sorted(declared - set(user)):
         errors.append(f"cover point {name} is not in the coverage files")
+    for name in sorted(set(user) - declared):
+        errors.append(f"cover point {name} of the coverage files is not declared, points merged")
     print(f"\n{'cover point':<36} {'hits':>8}")
     for name in sorted(user):
         print(f"{name:<36} {user[name]:>8}{'' if user[name] else '  MISSED'}")
