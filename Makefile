@@ -261,7 +261,16 @@ GATE_RTL_FILES   = $(filter-out rtl/$(GATE_UNIT).v rtl/chk/$(GATE_UNIT)_chk.sv, 
 GATE_BENCH    = $(if $(filter pdc_top,$(GATE_UNIT)),$(filter-out rtl/%,$(GATE_BENCH_FILES)), \
                   $(GATE_RTL_FILES) $(filter-out rtl/%,$(GATE_BENCH_FILES)) $(GATE_WORK)/wrapper.v)
 
-.PHONY: gate-reset gate-smoke
+.PHONY: gate-reset gate-smoke gate-reset-units
+
+# gate-reset of every unit in GATE_UNITS, each from the netlist of its own flow variant
+GATE_UNITS ?= $(shell awk '!/^\#/ && NF {print $$1}' dv/gate/control_outputs.tsv)
+
+gate-reset-units:
+	@fail=0; for unit in $(GATE_UNITS); do \
+	  $(MAKE) --no-print-directory gate-reset GATE_UNIT=$$unit GATE_STAGE=$(GATE_STAGE) \
+	    || { echo "gate-reset-units: $$unit FAILED"; fail=1; }; \
+	done; exit $$fail
 
 gate-reset:
 	@test -n "$${FLOW_HOME:-}" || { echo "gate-reset: FLOW_HOME is not set"; exit 1; }
