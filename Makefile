@@ -238,9 +238,10 @@ pnr-one:
 # gate-smoke runs one top-level test in Verilator. The platform's cell models are built on
 # sequential UDPs that Verilator does not take, so every cell is replaced by the function of
 # its Liberty view (dv/gate/flatten.tcl). For a unit, the netlist takes the place of the
-# unit's RTL inside pdc_top, behind a wrapper that keeps the RTL name and parameters, and the
-# unit's own bound checker is left out because it reads RTL signals. Both targets use the
-# macro model of dv/unit/lib.
+# unit's RTL inside pdc_top, behind a wrapper that keeps the RTL name and parameters. The
+# unit's own bound checker and every checker that reads into its instance (u_<unit> without
+# the prefix) are left out, because they read RTL signals. Both targets use the macro model
+# of dv/unit/lib.
 GATE_UNIT    ?= pdc_top
 GATE_STAGE   ?= synth
 GATE_VARIANT  = $(if $(filter pdc_top,$(GATE_UNIT)),$(FLOW_VARIANT),$(GATE_UNIT))
@@ -256,7 +257,9 @@ GATE_RESET_TB = $(if $(filter pdc_top,$(GATE_UNIT)),dv/gate/gate_reset_tb.v,$(GA
 # The top bench without the RTL and the bound checkers for pdc_top. For a unit, the RTL and
 # checkers stay but for the unit's own file and checker.
 GATE_BENCH_FILES = $(shell awk '$$1 == "top" {$$1 = $$2 = ""; print}' dv/benches.tsv)
-GATE_RTL_FILES   = $(filter-out rtl/$(GATE_UNIT).v rtl/chk/$(GATE_UNIT)_chk.sv, \
+GATE_INSTANCE    = u_$(patsubst pdc_%,%,$(GATE_UNIT))
+GATE_RTL_FILES   = $(filter-out rtl/$(GATE_UNIT).v rtl/chk/$(GATE_UNIT)_chk.sv \
+                     $(shell grep -l '$(GATE_INSTANCE)\.' $$(cat $(CHECK_F))), \
                      $(shell cat $(DESIGN_F) $(CHECK_F)))
 GATE_BENCH    = $(if $(filter pdc_top,$(GATE_UNIT)),$(filter-out rtl/%,$(GATE_BENCH_FILES)), \
                   $(GATE_RTL_FILES) $(filter-out rtl/%,$(GATE_BENCH_FILES)) $(GATE_WORK)/wrapper.v)
