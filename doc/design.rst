@@ -729,7 +729,8 @@ Constraint          Value
 ==================  ==========================================================================
 ``clk``             2.133 ns (468.75 MHz)
 ``pclk``            10 ns, asynchronous to ``clk``
-Input delay         30 % of the period (max), 5 % (min)
+Input delay         30 % of the period (max), 5 % (min), 0 (min) on the write-data inputs
+                    of pdc_wr_buf
 Output delay        30 % of the period (max), 0 (min)
 Resets              no timing from ``rst_n`` and ``presetn``
 ==================  ==========================================================================
@@ -761,6 +762,9 @@ Target                                              Result
 ``make synth sta DESIGN_NAME=u FLOW_VARIANT=u``     one unit ``u`` alone
 ``make syn-units``                                  every unit alone, table in
                                                     ``build/syn/units.tsv``
+``make pnr UNIT=u``                                 placement and routing of unit ``u``, checked
+``make gate-reset GATE_UNIT=u``                     netlist of ``u`` from unknown state in Icarus
+``make gate-smoke GATE_UNIT=u``                     top_smoke with the netlist of ``u`` in pdc_top
 ==================================================  ============================================
 
 ``make sta`` writes, for each corner, a summary, the worst paths, every failing endpoint, the
@@ -803,8 +807,9 @@ next grant, after 39 to 47 levels. With registered candidacy and a registered gr
 worst path is now the issue stage into the bank-timing load (36 levels, +107.2 ps), and the
 pick units sit at about +1,000 ps. Every failing hold endpoint is a write-data pin of a write-buffer macro, driven
 straight from the ``adm_wb_data`` flops of pdc_admit with no cell in between. The macro asks
-for slightly more hold time than the flop's fastest clock-to-output, which is a case for the
-hold repair of the placement flow (not run here) rather than for the RTL.
+for slightly more hold time than the flop's fastest clock-to-output, which is a case for hold
+repair rather than for the RTL. The layout of pdc_wr_buf below checks that hold repair
+removes it.
 
 The worst path of each unit inside pdc_top in the second run (``make sta``,
 ``build/syn/reports/asap7/pdc/base/sta``)
@@ -885,3 +890,78 @@ pdc_chan_arb     218     28     763.0   1668.5   5       arb_srx_age[2] to arb_s
 pdc_power        1,545   218    679.8   1491.7   9       half_txdsm[3] to pwr_hold[16]
 pdc_dfi_if       15,708  2,114  810.4   1315.3   10      upd_count[0] to upd_count[23]
 ===============  ======  =====  ======  =======  ======  ==================================================
+
+Layout
+~~~~~~
+
+Each unit is placed and routed alone with ``make pnr UNIT=u``, in the flow variant of its
+synthesis. The core is sized for 40 % utilization and global placement aims at 60 % density.
+After clock-tree synthesis and again after global routing, setup and hold are repaired
+against both corners. Hold is repaired to 5 ps over zero, because the repair sees
+global-route parasitics and the figures below come from the extracted ones.
+
+After routing, ``syn/pnr_report.tcl`` reads the extracted parasitics and times the unit at WC
+and BC with propagated clocks, and ``syn/pnr_check.py`` checks the result. A unit passes when
+every net with two or more pins is routed, the detailed router leaves no violation, no setup
+or hold slack is negative at either corner, and every port but a clock has both a minimum and
+a maximum delay in the routed constraints. A missing report, a missing key or a line that does
+not parse fails the target. The reset of a unit alone comes from a port with no timing, so
+recovery and removal are not checked here.
+
+A unit alone has no neighbours, so its ports carry the budgets of the constraint table. The
+port delays are measured from the clock pin of one of the unit's own registers rather than
+from the clock port. A port path then starts and ends at the latency of the unit's clock
+tree, as it does between two units of pdc_top. Measured from the clock port, every input would
+arrive a whole insertion delay (about 150 ps at BC) ahead of the registers, and hold repair
+would pad inputs for paths that the chip does not have.
+
+The write data of pdc_admit goes into the write-buffer macros with no cell in between, and in
+pdc_top those macro pins missed hold at BC by 1.7 ps before placement. With a 5 % minimum
+input delay, pdc_wr_buf alone never shows that miss, so its write-data inputs (``adm_wb_we``,
+``adm_wb_idx``, ``adm_wb_data`` and ``adm_wb_strb``) get a minimum delay of 0. This is tighter
+than the chip, where the admission register's clock-to-output comes on top. Before placement
+it gives -50 ps on 622 macro pins, which hold repair has to remove.
+
+Gate-level checks
+~~~~~~~~~~~~~~~~~
+
+``make gate-reset`` starts a netlist from unknown state in Icarus, with the platform's Verilog
+cell models and our model of the register-file macro. Every data input is held at zero, the
+resets are asserted for 16 cycles and released, and the control outputs must be 0 or 1 in
+reset and for 200 cycles after it. For pdc_top the bench is ``dv/gate/gate_reset_tb.v``. For a
+unit, ``dv/gate/gate_bench.py`` generates the bench from the netlist's port list, and the
+control outputs (valid, ready, enable, request and count outputs) are listed in
+``dv/gate/control_outputs.tsv``. Payload that is read only while its entry is valid is not a
+control output, so the full-granule flags of the write queue (``wrq_full``, never reset) are
+left out. ``make gate-reset-units`` runs every unit of that table.
+
+``make gate-smoke`` runs top_smoke on a netlist in Verilator. The platform's cell models are
+built on sequential UDPs that Verilator does not accept, so each cell is replaced by the
+function of its Liberty view (``dv/gate/flatten.tcl``) and the macros keep our model. With
+``GATE_UNIT=u`` the netlist of ``u`` takes the place of its RTL inside pdc_top, behind a
+wrapper with the RTL name and parameters, which stops the run if an instance asks for other
+parameters than the netlist was built with. The rest of pdc_top keeps its RTL and its bound
+checkers, except the checkers that read signals inside ``u``. ``GATE_STAGE=final`` takes the
+routed netlist instead of the synthesized one. To make sure the check sees the netlist, we
+swapped two read-data bits of one write-buffer macro in a copy of the pdc_wr_buf netlist, and
+top_smoke failed on it with scoreboard errors.
+
+==============  ===========  ==========  ===========================================
+Netlist         Stage        gate-reset  gate-smoke (top_smoke, seed 1)
+==============  ===========  ==========  ===========================================
+pdc_wr_buf      synthesized  pass        pass, 2,147 checks
+pdc_wr_buf      routed       pass        pass, 2,147 checks
+pdc_dfi_if      synthesized  pass        pass, 2,147 checks
+pdc_admit       synthesized  pass        pass, 2,147 checks
+pdc_wr_queue    synthesized  pass        pass, 2,147 checks
+pdc_rd_queue    synthesized  pass        pass, 2,147 checks
+pdc_apb_cdc     synthesized  pass        pass, 2,147 checks
+pdc_addr_map    synthesized  pass        pass, 2,147 checks
+pdc_port_rd     synthesized  pass        not run, the netlist holds port 0 only
+pdc_port_wr     synthesized  pass        pass, 2,147 checks
+pdc_rd_return   synthesized  pass        not run, the netlist holds port 0 only
+pdc_top         none         not run     not run
+==============  ===========  ==========  ===========================================
+
+The whole pdc_top was not synthesized for these checks, because the run takes 44 minutes of
+all eight cores and the machine was shared with other builds at the time.
