@@ -33,9 +33,15 @@ export GDS_ALLOW_EMPTY  = fake.*
 # no adder map
 export ADDER_MAP_FILE :=
 
-# floorplan and placement
+# Floorplan and placement. pdc_addr_map has 1,378 pins and about 330 cells, so a core sized by
+# utilization leaves too little edge for the pins, and its die is sized by the pins instead.
+ifeq ($(DESIGN_NAME),pdc_addr_map)
+export DIE_AREA  = 0 0 45 45
+export CORE_AREA = 1.08 1.08 43.92 43.92
+else
 export CORE_UTILIZATION ?= 40
-export PLACE_DENSITY    ?= 0.60
+endif
+export PLACE_DENSITY ?= 0.60
 
 # Hold is repaired after clock tree synthesis and again after global route, against both
 # corners. We ask for 5 ps over zero because the repair sees global-route parasitics and the
