@@ -922,6 +922,29 @@ input delay, pdc_wr_buf alone never shows that miss, so its write-data inputs (`
 than the chip, where the admission register's clock-to-output comes on top. Before placement
 it gives -50 ps on 622 macro pins, which hold repair has to remove.
 
+The units below were laid out with ``make pnr UNIT=u`` at 468.75 MHz. Cells are standard cells
+without tap and fill cells, area includes the macros and is in um\ :sup:`2`, slack is in ps
+after extraction, and the time is the wall-clock time of the flow on three threads.
+
+==============  =====  ======  =====  ===========  ===========  ===========  ===  =======  ======
+Unit            Cells  Macros  Area   Utilization  Setup WNS    Hold WNS     DRC  Time     Result
+                                                   at WC        at BC
+==============  =====  ======  =====  ===========  ===========  ===========  ===  =======  ======
+pdc_wr_buf      8,356  13      2,388  44.5 %       +626.0       +5.4         0    53 min   pass
+pdc_apb_cdc     738    0       92     49.8 %       +1,191.6     +28.5        0    4 min    pass
+==============  =====  ======  =====  ===========  ===========  ===========  ===  =======  ======
+
+Every signal net of these units is routed (9,158 of 9,158 in pdc_wr_buf, 812 of 812 in
+pdc_apb_cdc). The core is sized for 40 % of the synthesized area, and the clock tree, tie
+cells and repair buffers added during layout raise the utilization above it. pdc_addr_map has 1,378 pins and
+about 330 cells, so its die is sized by the pins (45 um square) rather than by utilization. In pdc_wr_buf, hold
+repair after clock-tree synthesis found 518 endpoints below the 5 ps margin, all of them
+write-data, strobe and address pins of the macros, with -47 ps the worst, and inserted 1,039
+hold buffers (3.3 % more area). The worst hold paths left at BC are those macro pins, at
++5.4 ps. The worst setup path runs from the ``ch_fwd_ready`` port into the forward pending
+flags (13 levels). An earlier run with the 5 % minimum on every input gave 7,290 cells, no hold
+buffer and +37.7 ps of hold slack, which shows how far the zero minimum is from that budget.
+
 Gate-level checks
 ~~~~~~~~~~~~~~~~~
 
