@@ -945,6 +945,9 @@ hold buffers (3.3 % more area). The worst hold paths left at BC are those macro 
 flags (13 levels). An earlier run with the 5 % minimum on every input gave 7,290 cells, no hold
 buffer and +37.7 ps of hold slack, which shows how far the zero minimum is from that budget.
 
+The other units and pdc_top have not been laid out yet. The first layout of pdc_addr_map
+stopped at pin placement, before its die was sized by the pins.
+
 Gate-level checks
 ~~~~~~~~~~~~~~~~~
 
