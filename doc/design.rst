@@ -1030,7 +1030,7 @@ The scheduler units were synthesized alone again once the phases moved into the 
 engine loads from registered commands (``make synth sta DESIGN_NAME=u FLOW_VARIANT=u``, WC).
 A unit alone sees the port budgets on every port, so the port paths below are pessimistic.
 
-===============  ======  ======  ======  =======  ======  ======================================
+===============  ======  ======  ======  =======  ======  =============================================
 Unit             Cells   Regs    WNS     Reg WNS  Levels  Worst path
 ===============  ======  ======  ======  =======  ======  =============================================
 pdc_bank_timing  35,499  3,763   871.2   1268.8   15      tim[305] to ld_val[581]
@@ -1049,7 +1049,6 @@ units alone. pdc_sched and pdc_top were not synthesized again. ``make sta`` of p
 alone ends in an error of its report check, because the unit has registers but no path from
 one register to another (its candidates are registered from ports and feed only outputs), and
 the check takes that for a disagreement. The timing reports themselves are complete.
-=======
 Layout
 ~~~~~~
 
