@@ -170,7 +170,8 @@ sta:
 # Each unit alone through synth and sta, in its own flow variant, then one table of all of
 # them in build/syn/units.tsv. A unit that fails to synthesize or time fails the target.
 SYN_UNITS ?= pdc_addr_map pdc_adm_hold pdc_admit pdc_qos pdc_age_matrix pdc_open_rows \
-             pdc_rd_queue pdc_wr_queue pdc_bank_timing pdc_refresh pdc_sched pdc_port_rd \
+             pdc_rd_queue pdc_wr_queue pdc_bank_timing pdc_refresh pdc_sched_summary pdc_sched_mode \
+             pdc_sched_page pdc_sched_grant pdc_sched pdc_port_rd \
              pdc_port_wr pdc_rd_return pdc_wr_buf pdc_apb_cdc pdc_regs pdc_maint pdc_freq_chg \
              pdc_chan_arb pdc_power pdc_dfi_if
 

@@ -22,32 +22,36 @@ controller cycle on the channel data bus and one full AXI beat.
 Units
 -----
 
-================  ==============================================  =========
-Module            Job                                             Instances
-================  ==============================================  =========
-pdc_port_rd       AR, outstanding limit, burst split, slot            4
-                  reservation, DECERR and SLVERR bursts
-pdc_port_wr       AW, W merge into granules, B in AW order            4
-pdc_addr_map      channel, bank, row and column of a granule          8
-pdc_rd_return     read data buffers, burst tracker, R channel         4
-pdc_admit         per-port holding registers, class and               2
-                  round-robin arbitration, admission age
-pdc_rd_queue      48 read entries, row-hit CAM, hazard lookup         2
-pdc_wr_queue      32 write entries, row-hit CAM, hazard lookup        2
-pdc_sched         picks, read/write mode, precharge policy            2
-pdc_bank_timing   bank machines, timers in nCK, phase readiness       2
-pdc_refresh       debt counter, per-bank and all-bank requests        2
-pdc_power         idle-timer power states and deep sleep              2
-pdc_chan_arb      channel ownership among traffic and sequences       2
-pdc_wr_buf        write data RAMs (fetch and forward), forwards       2
-pdc_dfi_if        PHY command slots, data alignment, read tags        2
-pdc_channel       channel wiring                                      2
-pdc_apb_cdc       APB slave and four-phase crossing                   1
-pdc_regs          register file, timing banks and active copy         1
-pdc_maint         command-list engine, periodic maintenance           1
-pdc_freq_chg      set-point switch                                    1
-pdc_top           top wiring                                          1
-================  ==============================================  =========
+==================  ==============================================  =========
+Module              Job                                             Instances
+==================  ==============================================  =========
+pdc_port_rd         AR, outstanding limit, burst split, slot            4
+                    reservation, DECERR and SLVERR bursts
+pdc_port_wr         AW, W merge into granules, B in AW order            4
+pdc_addr_map        channel, bank, row and column of a granule          8
+pdc_rd_return       read data buffers, burst tracker, R channel         4
+pdc_admit           per-port holding registers, class and               2
+                    round-robin arbitration, admission age
+pdc_rd_queue        48 read entries, row-hit CAM, hazard lookup         2
+pdc_wr_queue        32 write entries, row-hit CAM, hazard lookup        2
+pdc_sched           scheduler wiring, candidacy masks                   2
+pdc_sched_summary   per-bank queue summaries and hit counts             2
+pdc_sched_mode      read/write mode and batches                         2
+pdc_sched_page      refresh candidates, idle close, page timers         2
+pdc_sched_grant     grant choice, grant registers                       2
+pdc_bank_timing     bank machines, timers in nCK, phase readiness       2
+pdc_refresh         debt counter, per-bank and all-bank requests        2
+pdc_power           idle-timer power states and deep sleep              2
+pdc_chan_arb        channel ownership among traffic and sequences       2
+pdc_wr_buf          write data RAMs (fetch and forward), forwards       2
+pdc_dfi_if          PHY command slots, data alignment, read tags        2
+pdc_channel         channel wiring                                      2
+pdc_apb_cdc         APB slave and four-phase crossing                   1
+pdc_regs            register file, timing banks and active copy         1
+pdc_maint           command-list engine, periodic maintenance           1
+pdc_freq_chg        set-point switch                                    1
+pdc_top             top wiring                                          1
+==================  ==============================================  =========
 
 Shared buses
 ------------
@@ -410,15 +414,33 @@ Candidacy and pick cannot see the commands in the issue stage through the regist
 readiness, so both mask them with the registered grant. Candidacy drops the granted entries,
 every bank the issue stage touches for row candidates, the banks of row commands and of a
 column command that will likely auto-precharge for column candidates, and all ACT candidates
-while an ACT2 or REFpb is sent or the next row slot belongs to an ACT2. The pick drops the granted entries, column
-candidates in the bank group of the column grant (tCCD_L) or in the bank of the row grant,
-row candidates in the bank of either grant, and ACT candidates while an ACT2 or REFpb is sent. Conflicts that are left over
-(for example a column candidate in a bank that a PREpb of the issue stage closes) are caught
-by the exact readiness in the issue stage, so a stale view only costs a slot.
+while an ACT2 or REFpb is sent or the next row slot belongs to an ACT2. The pick drops the
+granted entries, column candidates in the bank group of the column grant (tCCD_L) or in the
+bank of the row grant, row candidates in the bank of either grant, and ACT candidates while an
+ACT2 or REFpb is sent. Conflicts that are left over (for example a column candidate in a bank
+that a PREpb of the issue stage closes) are caught by the exact readiness in the issue stage,
+so a stale view only costs a slot.
+
+Candidacy also shapes the traffic in two ways. Under an auto-precharge policy the last queued
+hit of a bank waits until its auto-precharge meets tRAS (``bt_rdap_cnd``, ``bt_wrap_cnd``).
+Random reads reach their row at tRCD, about 12 nCK before tRAS allows the close, and a read
+sent that early leaves the row open for a PREpb that takes a row slot. The bank could not be
+activated again earlier anyway. Second, while fewer than two bank groups hold open hits of the
+current direction, ACT candidates in those groups are held back if another group has one, so
+column commands can alternate groups and tCCD_L does not set the pace. Promoted and critical
+entries and the last part of a batch lift this rule.
+
+The per-bank queue summaries (``pdc_sched_summary``) are registered one cycle old. The hit
+counts per bank (two or more, three or more) leave out the column grant of the issue stage,
+whose entry is still valid while it goes out. Candidacy then knows that a bank's next column
+command is its last hit, and the issue stage sets auto-precharge on it.
 
 The row grant goes to the queue of the current direction when it has a candidate, unless an
 urgent refresh is pending or a due refresh meets no promoted or critical entry. Next comes the
-other queue while no refresh is due, then refresh, and the idle close comes last. The column grant goes to the
+other queue while no refresh is due, then refresh, and the idle close comes last. In the last
+part of a batch the other queue's ACT goes first, unless the current direction has a forced
+close. A PREpb is held for a cycle when the column grant of the same cycle is expected to
+auto-precharge, because only one close can be reported per cycle. The column grant goes to the
 auto-CAS or to the queue of the current direction. Sequencer commands go alone.
 
 ACT and MRW take two row slots, and the second part owns the row slot of the next cycle. A
@@ -432,24 +454,39 @@ The engine keeps its counters in nCK left from phase 0 of the current cycle. A c
 phase q with a spacing of t loads t + q - 2, because the counter is first seen one cycle
 later. For example, tRCD of 18 nCK after an ACT2 in phase 1 loads 17.
 
-Reads and writes are served in batches. Write mode starts on the write high watermark after a
-read batch, on a flush or promoted write, or when no read can issue, and ends on the low
-watermark after a write batch. Only the queue of the current direction sends column commands,
-but row commands of both queues go on during a batch. The batch count, the adaptive page
-timers and the refresh debt see the issued commands one cycle late, from registers.
+Reads and writes are served in batches (``pdc_sched_mode``). A write batch starts when the
+write queue reaches the high watermark after at least ``RD_BATCH`` reads, and runs until the
+write count falls to the low watermark after at least ``WR_BATCH`` writes. Write mode also
+starts when no read can issue and writes are pending, and on a flush. A critical or promoted
+read ends a write batch, and a promoted write a read batch, once the minimum batch is done.
+With the recommended watermarks of 28 and 8 a write batch is 20 granules and the read batch
+that refills the queue about 40.
+
+Only the queue of the current direction sends column commands, but row commands of both
+queues go on during a batch. The last part of a batch is the last two write granules before
+the high watermark in read mode and the last four above the low watermark in write mode. In
+it the next direction's ACTs go first and a plain PREpb may not close a row with hits of
+either direction, so the first column commands after the turnaround find their rows open. For
+example, with the watermarks of 28 and 8 the reads get the row slot once the write count is
+down to 12, and their rows open during the 32 nCK of write-to-read gap. The batch count, the
+adaptive page timers and the refresh debt see the issued commands one cycle late, from
+registers.
 
 Page policy
 ~~~~~~~~~~~
 
 With the open policy a row is closed only by a conflicting entry (PREpb) or by refresh. The
 closed policy sets auto-precharge on the last queued hit to a row, which needs a per-bank
-count of "two or more hits". We build that count as pairs in groups of eight entries, because
-a running count over all 80 entries was 83 gate levels. The adaptive policy closes a row with
-PREpb after a per-bank idle time that grows when a row closed by the policy (idle PREpb or
-auto-precharge) is opened again and shrinks on conflicts, and at its minimum it behaves as the
-closed policy. Note that streaming over many rows with the open policy spends three row slots
-(PREpb, ACT1, ACT2) per activation, so the closed or adaptive policy is needed for the linear
-and random throughput figures.
+count of hits up to three. We build that count from saturating counts of groups of eight
+entries summed in a tree, because a running count over all 80 entries was 83 gate levels. The
+adaptive policy closes a row with PREpb after a per-bank idle time that grows when a row closed
+by the policy (idle PREpb or auto-precharge) is opened again and shrinks on conflicts, and at
+its minimum it behaves as the closed policy. Under random traffic nearly every row is then
+closed by auto-precharge. Note that streaming over many rows with the open policy spends three
+row slots (PREpb, ACT1, ACT2) per activation, so the closed or adaptive policy is needed for the
+linear and random throughput figures. Refresh candidates, the idle close and the adaptive
+timers are in ``pdc_sched_page``, and the grant choice with the grant registers in
+``pdc_sched_grant``.
 
 Refresh
 ~~~~~~~
@@ -494,8 +531,8 @@ placement, command slots)                  phase placement and the auto-precharg
 Timer load in pdc_bank_timing              57 levels, from the timing fields through the
                                            load arithmetic and the counter maximum
 Interval clock in pdc_refresh              34 levels through the 19-bit reload adder
-One close report per cycle                 An auto-precharge in the cycle of a PREpb is
-                                           not reported, so its hit bits clear late
+One close report per cycle                 A PREpb waits a cycle behind a column
+                                           command that is expected to auto-precharge
 Sequencer commands                         At most one every other cycle
 ACT cadence                                One ACT1 every four cycles at best, so scattered
                                            64-byte traffic stays near 41 % of the data bus.

@@ -35,6 +35,8 @@ module pdc_bank_timing (
   output reg  [15:0]   bt_wr_cnd,
   output reg  [15:0]   bt_mwr_cnd,
   output reg           bt_wck_cnd,
+  output reg  [15:0]   bt_rdap_cnd,
+  output reg  [15:0]   bt_wrap_cnd,
 
   // per-bank readiness in this cycle
   output reg  [15:0]   bt_act_ph0,
@@ -644,6 +646,8 @@ module pdc_bank_timing (
       bt_wr_cnd     <= 16'd0;
       bt_mwr_cnd    <= 16'd0;
       bt_wck_cnd    <= 1'b0;
+      bt_rdap_cnd   <= 16'd0;
+      bt_wrap_cnd   <= 16'd0;
       bt_act_ph0    <= 16'd0;
       bt_act_ph1    <= 16'd0;
       bt_pre_ph0    <= 16'd0;
@@ -707,6 +711,8 @@ module pdc_bank_timing (
       bt_wr_cnd     <= b_wr[3];
       bt_mwr_cnd    <= b_mwr[3];
       bt_wck_cnd    <= cas_ok[3];
+      bt_rdap_cnd   <= b_rdap[3];
+      bt_wrap_cnd   <= b_wrap[3];
       bt_act_ph0    <= b_act[0];
       bt_act_ph1    <= b_act[1];
       bt_pre_ph0    <= b_pre[0];

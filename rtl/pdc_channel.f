@@ -12,6 +12,10 @@ rtl/pdc_sched_pick.v
 rtl/pdc_sched_issue.v
 rtl/pdc_bank_timing.v
 rtl/pdc_refresh.v
+rtl/pdc_sched_summary.v
+rtl/pdc_sched_mode.v
+rtl/pdc_sched_page.v
+rtl/pdc_sched_grant.v
 rtl/pdc_sched.v
 rtl/pdc_power.v
 rtl/pdc_chan_arb.v

@@ -34,7 +34,7 @@ endmodule
 bind pdc_refresh pdc_refresh_chk u_pdc_refresh_chk (
   .clk         (clk),
   .rst_n       (rst_n),
-  .running     (running),
+  .running     (ref_running),
   .ref_debt    (ref_debt),
   .cfg_postpone(cfg_postpone),
   .cfg_pullin  (cfg_pullin),

@@ -1,0 +1,311 @@
+`include "pdc_widths.vh"
+
+// Grant choice of one channel
+//
+// We rank the queue picks against refresh, the idle close, the auto-CAS and the sequencer and
+// register at most one column grant and one row grant with their kind and bank. The queue of
+// the current direction gets the row slot first, except in the last part of a batch, when the
+// next direction's activations go first so that its first column commands find rows open.
+// The second part of an ACT or MRW is registered from what the issue stage sent.
+module pdc_sched_grant #(
+  parameter integer RDQ_DEPTH = 48,
+  parameter integer WRQ_DEPTH = 32
+) (
+  input  wire                                  clk,
+  input  wire                                  rst_n,
+
+  // sequencer port
+  input  wire                                  seq_cmd_valid,
+  input  wire [`PDC_OP_W-1:0]                  seq_cmd_op,
+  input  wire [`PDC_BANK_W-1:0]                seq_cmd_bank,
+  input  wire [`PDC_ROW_W-1:0]                 seq_cmd_arg,
+  input  wire                                  seq_cmd_ap,
+  input  wire [`PDC_TAG_W-1:0]                 seq_cmd_tag,
+
+  // engine readiness
+  input  wire [`PDC_NUM_BANKS-1:0]             bt_pre_rdy,
+  input  wire [`PDC_NUM_BANKS-1:0]             bt_ref_rdy,
+  input  wire [(1<<`PDC_OP_W)-1:0]             bt_op_rdy,
+  input  wire                                  bt_zql_rdy,
+  input  wire                                  bt_wck_on,
+
+  // enables and masks for the issue stage
+  input  wire                                  gnt_traffic_en_s1,
+  input  wire                                  msk_all_s2,
+  input  wire                                  msk_any_issue_s2,
+  input  wire                                  msk_row_slot_s2,
+  input  wire                                  msk_col_rd_s2,
+  input  wire                                  msk_col_wr_s2,
+  input  wire                                  mode_wr_s2,
+  input  wire                                  mode_prep_s2,
+  input  wire [`PDC_NUM_BANKS-1:0]             sum_col_hit_s1,
+  input  wire [`PDC_NUM_BANKS-1:0]             cnd_ap_last_s1,
+  input  wire [`PDC_NUM_BANKS-1:0]             bt_open,
+
+  // queue picks
+  input  wire [RDQ_DEPTH-1:0]                  pck_rd_col_win_s1,
+  input  wire                                  pck_rd_col_any_s1,
+  input  wire [`PDC_BANK_W-1:0]                pck_rd_col_bank_s1,
+  input  wire [RDQ_DEPTH-1:0]                  pck_rd_row_win_s1,
+  input  wire                                  pck_rd_row_any_s1,
+  input  wire                                  pck_rd_row_forced_s1,
+  input  wire [`PDC_BANK_W-1:0]                pck_rd_row_bank_s1,
+  input  wire [WRQ_DEPTH-1:0]                  pck_wr_col_win_s1,
+  input  wire                                  pck_wr_col_any_s1,
+  input  wire [`PDC_BANK_W-1:0]                pck_wr_col_bank_s1,
+  input  wire [WRQ_DEPTH-1:0]                  pck_wr_row_win_s1,
+  input  wire                                  pck_wr_row_any_s1,
+  input  wire                                  pck_wr_row_forced_s1,
+  input  wire [`PDC_BANK_W-1:0]                pck_wr_row_bank_s1,
+
+  // refresh and idle close
+  input  wire                                  page_ref_cand_s1,
+  input  wire [`PDC_OP_W-1:0]                  page_ref_op_s1,
+  input  wire [`PDC_BANK_W-1:0]                page_ref_bank_s1,
+  input  wire                                  page_ref_pair_s1,
+  input  wire                                  page_ref_urgent_s1,
+  input  wire                                  page_ref_due_s1,
+  input  wire                                  page_idle_cand_s1,
+  input  wire [`PDC_BANK_W-1:0]                page_idle_bank_s1,
+
+  // row command that the issue stage sends
+  input  wire                                  iss_row_go_s2,
+  input  wire [`PDC_OP_W-1:0]                  iss_row_op_s2,
+  input  wire [`PDC_BANK_W-1:0]                iss_row_bank_s2,
+  input  wire [`PDC_ROW_W-1:0]                 iss_row_row_s2,
+  input  wire                                  iss_row_phase_s2,
+
+  // nothing granted this cycle
+  output wire                                  gnt_none_s1,
+
+  // grants
+  output reg  [2:0]                            gnt_col_kind_s2,
+  output reg  [RDQ_DEPTH-1:0]                  gnt_col_rd_s2,
+  output reg  [WRQ_DEPTH-1:0]                  gnt_col_wr_s2,
+  output reg  [`PDC_BANK_W-1:0]                gnt_col_bank_s2,
+  output reg  [2:0]                            gnt_row_kind_s2,
+  output reg  [RDQ_DEPTH-1:0]                  gnt_row_rd_s2,
+  output reg  [WRQ_DEPTH-1:0]                  gnt_row_wr_s2,
+  output reg  [`PDC_OP_W-1:0]                  gnt_row_op_s2,
+  output reg  [(1<<`PDC_OP_W)-1:0]             gnt_op_hot_s2,
+  output reg  [`PDC_BANK_W-1:0]                gnt_row_bank_s2,
+  output reg                                   gnt_row_ap_s2,
+  output reg  [`PDC_OP_W-1:0]                  gnt_seq_op_s2,
+  output reg  [`PDC_BANK_W-1:0]                gnt_seq_bank_s2,
+  output reg  [`PDC_ROW_W-1:0]                 gnt_seq_arg_s2,
+  output reg                                   gnt_seq_ap_s2,
+  output reg  [`PDC_TAG_W-1:0]                 gnt_seq_tag_s2,
+
+  // second part of ACT or MRW
+  output reg                                   gnt_p2_valid_s2,
+  output reg  [`PDC_OP_W-1:0]                  gnt_p2_op_s2,
+  output reg  [`PDC_BANK_W-1:0]                gnt_p2_bank_s2,
+  output reg  [`PDC_ROW_W-1:0]                 gnt_p2_row_s2,
+  output reg                                   gnt_p2_phase_s2,
+  output reg                                   gnt_p2_seq_s2
+);
+
+`include "pdc_params.vh"
+`include "pdc_dfi.vh"
+`include "pdc_sched_kinds.vh"
+
+  localparam integer OPS = 1 << PDC_OP_W;
+
+  // sequencer command readiness
+  reg gnt_seq_rdy_s1;
+  reg gnt_seq_is_col_s1;
+
+  always @(*) begin
+    gnt_seq_is_col_s1 = (seq_cmd_op == PDC_OP_MRR) || (seq_cmd_op == PDC_OP_CAS);
+    case (seq_cmd_op)
+      PDC_OP_PREPB: gnt_seq_rdy_s1 = bt_pre_rdy[seq_cmd_bank];
+      PDC_OP_REFPB: gnt_seq_rdy_s1 = bt_ref_rdy[seq_cmd_bank] &&
+                                     (!seq_cmd_ap || bt_ref_rdy[seq_cmd_bank ^ PDC_SCH_PAIR_XOR]);
+      PDC_OP_MPC:   gnt_seq_rdy_s1 = bt_op_rdy[PDC_OP_MPC] &&
+                                     ((seq_cmd_arg[7:0] != PDC_MPC_ZQ_LATCH) || bt_zql_rdy);
+      default:      gnt_seq_rdy_s1 = bt_op_rdy[seq_cmd_op];
+    endcase
+  end
+
+  wire gnt_seq_go_s1  = seq_cmd_valid && !msk_any_issue_s2 && gnt_seq_rdy_s1;
+  wire gnt_seq_cas_s1 = seq_cmd_valid && !msk_any_issue_s2 && (seq_cmd_op == PDC_OP_MRR) &&
+                        !bt_wck_on && bt_op_rdy[PDC_OP_CAS];
+  wire gnt_auto_cas_s1 = gnt_traffic_en_s1 && !msk_all_s2 && !bt_wck_on &&
+                         (sum_col_hit_s1 != {PDC_NUM_BANKS{1'b0}}) &&
+                         (gnt_col_kind_s2 != PDC_SCH_COL_CAS) && bt_op_rdy[PDC_OP_CAS];
+
+  // The queue of the current direction ranks its row commands by class, above every refresh
+  // but an urgent one and, for promoted or critical entries, above a due one. The other queue
+  // gets the row slot when the first has nothing and refresh is not due, and in the last part
+  // of a batch its activations go first unless the current direction has a forced close.
+  wire gnt_ref_low_s1     = !page_ref_cand_s1 || (!page_ref_urgent_s1 && !page_ref_due_s1);
+  wire gnt_base_any_s1    = mode_wr_s2 ? pck_wr_row_any_s1 : pck_rd_row_any_s1;
+  wire gnt_base_forced_s1 = mode_wr_s2 ? pck_wr_row_forced_s1 : pck_rd_row_forced_s1;
+  wire gnt_other_any_s1   = mode_wr_s2 ? pck_rd_row_any_s1 : pck_wr_row_any_s1;
+  wire gnt_base_wins_s1   = gnt_base_any_s1 &&
+                            (gnt_ref_low_s1 || (page_ref_due_s1 && gnt_base_forced_s1));
+  wire gnt_other_wins_s1  = gnt_other_any_s1 && gnt_ref_low_s1;
+  wire gnt_other_act_s1   = mode_wr_s2 ? !bt_open[pck_rd_row_bank_s1] : !bt_open[pck_wr_row_bank_s1];
+  wire gnt_other_first_s1 = mode_prep_s2 && gnt_other_wins_s1 && gnt_other_act_s1 &&
+                            !gnt_base_forced_s1;
+  wire gnt_col_en_s1      = gnt_traffic_en_s1 && !msk_all_s2;
+
+  reg  [2:0]             gnt_col_kind_s1;
+  reg  [RDQ_DEPTH-1:0]   gnt_col_rd_s1;
+  reg  [WRQ_DEPTH-1:0]   gnt_col_wr_s1;
+  reg  [PDC_BANK_W-1:0]  gnt_col_bank_s1;
+  reg  [2:0]             gnt_row_kind_s1;
+  reg  [RDQ_DEPTH-1:0]   gnt_row_rd_s1;
+  reg  [WRQ_DEPTH-1:0]   gnt_row_wr_s1;
+  reg  [PDC_OP_W-1:0]    gnt_row_op_s1;
+  reg  [PDC_BANK_W-1:0]  gnt_row_bank_s1;
+  reg                    gnt_row_ap_s1;
+  reg                    gnt_row_rdq_s1;
+  reg                    gnt_row_wrq_s1;
+
+  always @(*) begin
+    gnt_col_kind_s1 = PDC_SCH_COL_NONE;
+    gnt_col_rd_s1   = {RDQ_DEPTH{1'b0}};
+    gnt_col_wr_s1   = {WRQ_DEPTH{1'b0}};
+    gnt_col_bank_s1 = {PDC_BANK_W{1'b0}};
+    gnt_row_kind_s1 = PDC_SCH_ROW_NONE;
+    gnt_row_rd_s1   = {RDQ_DEPTH{1'b0}};
+    gnt_row_wr_s1   = {WRQ_DEPTH{1'b0}};
+    gnt_row_op_s1   = PDC_OP_NOP;
+    gnt_row_bank_s1 = {PDC_BANK_W{1'b0}};
+    gnt_row_ap_s1   = 1'b0;
+    gnt_row_rdq_s1  = 1'b0;
+    gnt_row_wrq_s1  = 1'b0;
+
+    if (gnt_seq_cas_s1) begin
+      gnt_col_kind_s1 = PDC_SCH_COL_CAS;
+    end else if (gnt_seq_go_s1) begin
+      if (gnt_seq_is_col_s1) begin
+        gnt_col_kind_s1 = PDC_SCH_COL_SEQ;
+      end else begin
+        gnt_row_kind_s1 = PDC_SCH_ROW_SEQ;
+        gnt_row_bank_s1 = seq_cmd_bank;
+      end
+    end else begin
+      // row: next direction in the last part of a batch, entries, refresh, idle close
+      if (!msk_row_slot_s2) begin
+        if (gnt_other_first_s1) begin
+          gnt_row_rdq_s1 = mode_wr_s2;
+          gnt_row_wrq_s1 = !mode_wr_s2;
+        end else if (gnt_base_wins_s1) begin
+          gnt_row_rdq_s1 = !mode_wr_s2;
+          gnt_row_wrq_s1 = mode_wr_s2;
+        end else if (gnt_other_wins_s1) begin
+          gnt_row_rdq_s1 = mode_wr_s2;
+          gnt_row_wrq_s1 = !mode_wr_s2;
+        end else if (page_ref_cand_s1) begin
+          gnt_row_kind_s1 = PDC_SCH_ROW_CMD;
+          gnt_row_op_s1   = page_ref_op_s1;
+          gnt_row_bank_s1 = page_ref_bank_s1;
+          gnt_row_ap_s1   = page_ref_pair_s1;
+        end else if (page_idle_cand_s1) begin
+          gnt_row_kind_s1 = PDC_SCH_ROW_CMD;
+          gnt_row_op_s1   = PDC_OP_PREPB;
+          gnt_row_bank_s1 = page_idle_bank_s1;
+        end
+        if (gnt_row_rdq_s1) begin
+          gnt_row_kind_s1 = PDC_SCH_ROW_RDQ;
+          gnt_row_rd_s1   = pck_rd_row_win_s1;
+          gnt_row_bank_s1 = pck_rd_row_bank_s1;
+        end
+        if (gnt_row_wrq_s1) begin
+          gnt_row_kind_s1 = PDC_SCH_ROW_WRQ;
+          gnt_row_wr_s1   = pck_wr_row_win_s1;
+          gnt_row_bank_s1 = pck_wr_row_bank_s1;
+        end
+      end
+
+      // column: auto-CAS, then the queue of the current direction
+      if (gnt_auto_cas_s1) begin
+        gnt_col_kind_s1 = PDC_SCH_COL_CAS;
+      end else if (gnt_col_en_s1 && !mode_wr_s2 && msk_col_rd_s2 && pck_rd_col_any_s1) begin
+        gnt_col_kind_s1 = PDC_SCH_COL_RD;
+        gnt_col_rd_s1   = pck_rd_col_win_s1;
+        gnt_col_bank_s1 = pck_rd_col_bank_s1;
+      end else if (gnt_col_en_s1 && mode_wr_s2 && msk_col_wr_s2 && pck_wr_col_any_s1) begin
+        gnt_col_kind_s1 = PDC_SCH_COL_WR;
+        gnt_col_wr_s1   = pck_wr_col_win_s1;
+        gnt_col_bank_s1 = pck_wr_col_bank_s1;
+      end
+
+      // all-bank commands go alone
+      if ((gnt_row_kind_s1 == PDC_SCH_ROW_CMD) &&
+          ((gnt_row_op_s1 == PDC_OP_REFAB) || (gnt_row_op_s1 == PDC_OP_PREAB))) begin
+        gnt_col_kind_s1 = PDC_SCH_COL_NONE;
+        gnt_col_rd_s1   = {RDQ_DEPTH{1'b0}};
+        gnt_col_wr_s1   = {WRQ_DEPTH{1'b0}};
+      end
+    end
+  end
+
+  // A column command with auto-precharge and a PREpb cannot both report their close in one
+  // cycle, so a PREpb that would meet an expected auto-precharge waits a cycle.
+  wire gnt_col_ap_s1  = ((gnt_col_kind_s1 == PDC_SCH_COL_RD) || (gnt_col_kind_s1 == PDC_SCH_COL_WR)) &&
+                        cnd_ap_last_s1[gnt_col_bank_s1];
+  wire gnt_row_pre_s1 = ((gnt_row_rdq_s1 || gnt_row_wrq_s1) && bt_open[gnt_row_bank_s1]) ||
+                        ((gnt_row_kind_s1 == PDC_SCH_ROW_CMD) && (gnt_row_op_s1 == PDC_OP_PREPB) &&
+                         !page_ref_urgent_s1);
+  wire gnt_row_hold_s1 = gnt_col_ap_s1 && gnt_row_pre_s1;
+
+  assign gnt_none_s1 = (gnt_col_kind_s1 == PDC_SCH_COL_NONE) &&
+                       ((gnt_row_kind_s1 == PDC_SCH_ROW_NONE) || gnt_row_hold_s1);
+
+  // grants and second parts
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gnt_col_kind_s2 <= PDC_SCH_COL_NONE;
+      gnt_col_rd_s2   <= {RDQ_DEPTH{1'b0}};
+      gnt_col_wr_s2   <= {WRQ_DEPTH{1'b0}};
+      gnt_col_bank_s2 <= {PDC_BANK_W{1'b0}};
+      gnt_row_kind_s2 <= PDC_SCH_ROW_NONE;
+      gnt_row_rd_s2   <= {RDQ_DEPTH{1'b0}};
+      gnt_row_wr_s2   <= {WRQ_DEPTH{1'b0}};
+      gnt_row_op_s2   <= PDC_OP_NOP;
+      gnt_op_hot_s2   <= {OPS{1'b0}};
+      gnt_row_bank_s2 <= {PDC_BANK_W{1'b0}};
+      gnt_row_ap_s2   <= 1'b0;
+      gnt_seq_op_s2   <= PDC_OP_NOP;
+      gnt_seq_bank_s2 <= {PDC_BANK_W{1'b0}};
+      gnt_seq_arg_s2  <= {PDC_ROW_W{1'b0}};
+      gnt_seq_ap_s2   <= 1'b0;
+      gnt_seq_tag_s2  <= {PDC_TAG_W{1'b0}};
+      gnt_p2_valid_s2 <= 1'b0;
+      gnt_p2_op_s2    <= PDC_OP_NOP;
+      gnt_p2_bank_s2  <= {PDC_BANK_W{1'b0}};
+      gnt_p2_row_s2   <= {PDC_ROW_W{1'b0}};
+      gnt_p2_phase_s2 <= 1'b0;
+      gnt_p2_seq_s2   <= 1'b0;
+    end else begin
+      gnt_col_kind_s2 <= gnt_col_kind_s1;
+      gnt_col_rd_s2   <= gnt_col_rd_s1;
+      gnt_col_wr_s2   <= gnt_col_wr_s1;
+      gnt_col_bank_s2 <= gnt_col_bank_s1;
+      gnt_row_kind_s2 <= gnt_row_hold_s1 ? PDC_SCH_ROW_NONE : gnt_row_kind_s1;
+      gnt_row_rd_s2   <= gnt_row_hold_s1 ? {RDQ_DEPTH{1'b0}} : gnt_row_rd_s1;
+      gnt_row_wr_s2   <= gnt_row_hold_s1 ? {WRQ_DEPTH{1'b0}} : gnt_row_wr_s1;
+      gnt_row_op_s2   <= gnt_row_op_s1;
+      gnt_op_hot_s2   <= {{(OPS-1){1'b0}}, 1'b1} <<
+                         ((gnt_seq_go_s1 || gnt_seq_cas_s1) ? seq_cmd_op : gnt_row_op_s1);
+      gnt_row_bank_s2 <= gnt_row_bank_s1;
+      gnt_row_ap_s2   <= gnt_row_ap_s1;
+      gnt_seq_op_s2   <= seq_cmd_op;
+      gnt_seq_bank_s2 <= seq_cmd_bank;
+      gnt_seq_arg_s2  <= seq_cmd_arg;
+      gnt_seq_ap_s2   <= seq_cmd_ap;
+      gnt_seq_tag_s2  <= seq_cmd_tag;
+      gnt_p2_valid_s2 <= iss_row_go_s2 &&
+                         ((iss_row_op_s2 == PDC_OP_ACT1) || (iss_row_op_s2 == PDC_OP_MRW1));
+      gnt_p2_op_s2    <= (iss_row_op_s2 == PDC_OP_MRW1) ? PDC_OP_MRW2 : PDC_OP_ACT2;
+      gnt_p2_bank_s2  <= iss_row_bank_s2;
+      gnt_p2_row_s2   <= iss_row_row_s2;
+      gnt_p2_phase_s2 <= iss_row_phase_s2;
+      gnt_p2_seq_s2   <= (gnt_row_kind_s2 == PDC_SCH_ROW_SEQ);
+    end
+  end
+
+endmodule

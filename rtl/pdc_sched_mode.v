@@ -1,0 +1,99 @@
+`include "pdc_widths.vh"
+
+// Read and write mode of one channel
+//
+// Reads and writes are served in batches. A write batch starts at the high watermark and ends
+// at the low one, a read batch lasts until the writes reach the high watermark again, and a
+// critical read, a promoted entry, a flush or an empty queue may end a batch early once its
+// minimum length is done. We also flag the last part of each batch, in which the row slot
+// prefers the next direction's activations so that its first column commands find rows open.
+module pdc_sched_mode #(
+  parameter integer WRQ_DEPTH = 32
+) (
+  input  wire                                  clk,
+  input  wire                                  rst_n,
+  input  wire [`PDC_CFG_W-1:0]                 cfg,
+
+  // queue state
+  input  wire [$clog2(WRQ_DEPTH+1)-1:0]        wrq_count,
+  input  wire                                  sum_rd_any_s1,
+  input  wire                                  sum_wr_any_s1,
+  input  wire                                  sum_crit_wait_s1,
+  input  wire                                  sum_prom_rd_s1,
+  input  wire                                  sum_prom_wr_s1,
+  input  wire                                  sum_flush_s1,
+
+  // column commands that went out, one cycle late
+  input  wire                                  iss_rd_s3,
+  input  wire                                  iss_wr_s3,
+
+  // mode
+  output reg                                   mode_wr_s2,
+  output reg                                   mode_prep_s2
+);
+
+`include "pdc_params.vh"
+`include "pdc_regmap.vh"
+
+  localparam integer WM_W    = PDC_CFG_SCHED_WM_WR_HI_MSB - PDC_CFG_SCHED_WM_WR_HI_LSB + 1;
+  localparam integer COUNT_W = $clog2(WRQ_DEPTH + 1);
+  localparam integer CMP_W   = (COUNT_W > WM_W ? COUNT_W : WM_W) + 1;
+
+  // Granules before the end of a batch in which the next direction's activations go first.
+  // Writes need fewer, because the read-to-write gap is short and the write count grows by
+  // about one granule in three cycles.
+  localparam integer PREP_WR_GRANULES = 2;
+  localparam integer PREP_RD_GRANULES = 4;
+
+  wire [WM_W-1:0] cfg_wr_hi    = cfg[PDC_CFG_SCHED_WM_WR_HI_MSB:PDC_CFG_SCHED_WM_WR_HI_LSB];
+  wire [WM_W-1:0] cfg_wr_lo    = cfg[PDC_CFG_SCHED_WM_WR_LO_MSB:PDC_CFG_SCHED_WM_WR_LO_LSB];
+  wire [WM_W-1:0] cfg_rd_batch = cfg[PDC_CFG_SCHED_WM_RD_BATCH_MSB:PDC_CFG_SCHED_WM_RD_BATCH_LSB];
+  wire [WM_W-1:0] cfg_wr_batch = cfg[PDC_CFG_SCHED_WM_WR_BATCH_MSB:PDC_CFG_SCHED_WM_WR_BATCH_LSB];
+
+  wire [CMP_W-1:0] mode_count_s1 = {{(CMP_W-COUNT_W){1'b0}}, wrq_count};
+  wire [CMP_W-1:0] mode_hi_s1    = {{(CMP_W-WM_W){1'b0}}, cfg_wr_hi};
+  wire [CMP_W-1:0] mode_lo_s1    = {{(CMP_W-WM_W){1'b0}}, cfg_wr_lo};
+
+  reg  [WM_W-1:0] mode_batch_s2;
+
+  // watermarks and minimum batches
+  wire mode_wr_hi_s1   = (mode_count_s1 >= mode_hi_s1) && (cfg_wr_hi != {WM_W{1'b0}});
+  wire mode_wr_lo_s1   = (mode_count_s1 <= mode_lo_s1);
+  wire mode_rd_done_s1 = (mode_batch_s2 >= cfg_rd_batch);
+  wire mode_wr_done_s1 = (mode_batch_s2 >= cfg_wr_batch);
+
+  // ends of a batch
+  wire mode_to_write_s1 = !mode_wr_s2 && sum_wr_any_s1 &&
+                          (!sum_rd_any_s1 || sum_flush_s1 ||
+                           (mode_rd_done_s1 &&
+                            (mode_wr_hi_s1 || sum_prom_wr_s1)));
+  wire mode_to_read_s1  = mode_wr_s2 &&
+                          (!sum_wr_any_s1 ||
+                           (sum_rd_any_s1 && !sum_flush_s1 && mode_wr_done_s1 &&
+                            (mode_wr_lo_s1 || sum_crit_wait_s1 || sum_prom_rd_s1)));
+
+  // last part of a batch
+  wire mode_prep_wr_s1 = !mode_wr_s2 && mode_rd_done_s1 && sum_wr_any_s1 &&
+                         (mode_count_s1 + PREP_WR_GRANULES[CMP_W-1:0] >= mode_hi_s1) &&
+                         (cfg_wr_hi != {WM_W{1'b0}});
+  wire mode_prep_rd_s1 = mode_wr_s2 && mode_wr_done_s1 && sum_rd_any_s1 &&
+                         (mode_count_s1 <= mode_lo_s1 + PREP_RD_GRANULES[CMP_W-1:0]);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mode_wr_s2    <= 1'b0;
+      mode_prep_s2  <= 1'b0;
+      mode_batch_s2 <= {WM_W{1'b0}};
+    end else begin
+      mode_prep_s2 <= (mode_prep_wr_s1 || mode_prep_rd_s1) &&
+                      !mode_to_write_s1 && !mode_to_read_s1;
+      if (mode_to_write_s1 || mode_to_read_s1) begin
+        mode_wr_s2    <= !mode_wr_s2;
+        mode_batch_s2 <= {WM_W{1'b0}};
+      end else if ((iss_rd_s3 || iss_wr_s3) && (mode_batch_s2 != {WM_W{1'b1}})) begin
+        mode_batch_s2 <= mode_batch_s2 + {{(WM_W-1){1'b0}}, 1'b1};
+      end
+    end
+  end
+
+endmodule

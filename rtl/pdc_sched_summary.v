@@ -1,0 +1,230 @@
+`include "pdc_widths.vh"
+
+// Per-bank summaries of the command queues
+//
+// We fold the entries of both queues into per-bank vectors (row hits, forced closes, two and
+// three or more hits) and a few queue-wide flags, and register them, so the candidacy,
+// the page policy and the read/write mode read them one cycle old. The hit counts leave out
+// the column grant of the issue stage, because that entry is still valid in the queue while
+// it goes out and would otherwise keep auto-precharge off for the last granule of a line.
+module pdc_sched_summary #(
+  parameter integer RDQ_DEPTH = 48,
+  parameter integer WRQ_DEPTH = 32
+) (
+  input  wire                                  clk,
+  input  wire                                  rst_n,
+
+  // read queue
+  input  wire [RDQ_DEPTH-1:0]                  rdq_vld,
+  input  wire [RDQ_DEPTH-1:0]                  rdq_dep_clr,
+  input  wire [RDQ_DEPTH*`PDC_BANK_W-1:0]      rdq_bank,
+  input  wire [RDQ_DEPTH-1:0]                  rdq_hit,
+  input  wire [RDQ_DEPTH-1:0]                  rdq_crit,
+  input  wire [RDQ_DEPTH-1:0]                  rdq_prom,
+
+  // write queue
+  input  wire [WRQ_DEPTH-1:0]                  wrq_vld,
+  input  wire [WRQ_DEPTH-1:0]                  wrq_dep_clr,
+  input  wire [WRQ_DEPTH*`PDC_BANK_W-1:0]      wrq_bank,
+  input  wire [WRQ_DEPTH-1:0]                  wrq_hit,
+  input  wire [WRQ_DEPTH-1:0]                  wrq_prom,
+  input  wire [WRQ_DEPTH-1:0]                  wrq_flush,
+
+  // column grant of the issue stage and the current direction
+  input  wire [RDQ_DEPTH-1:0]                  gnt_col_rd_s2,
+  input  wire [WRQ_DEPTH-1:0]                  gnt_col_wr_s2,
+  input  wire                                  mode_wr_s2,
+
+  // summaries
+  output reg  [`PDC_NUM_BANKS-1:0]             sum_col_hit_s1,
+  output reg  [`PDC_NUM_BANKS-1:0]             sum_rd_hit_s1,
+  output reg  [`PDC_NUM_BANKS-1:0]             sum_wr_hit_s1,
+  output reg  [`PDC_NUM_BANKS-1:0]             sum_rd_miss_s1,
+  output reg  [`PDC_NUM_BANKS-1:0]             sum_wr_miss_s1,
+  output reg  [`PDC_NUM_BANKS-1:0]             sum_hit_multi_s1,
+  output reg  [`PDC_NUM_BANKS-1:0]             sum_hit_three_s1,
+  output reg  [`PDC_NUM_BANKS-1:0]             sum_forced_s1,
+  output reg                                   sum_rd_any_s1,
+  output reg                                   sum_wr_any_s1,
+  output reg                                   sum_crit_wait_s1,
+  output reg                                   sum_prom_rd_s1,
+  output reg                                   sum_prom_wr_s1,
+  output reg                                   sum_flush_s1
+);
+
+`include "pdc_params.vh"
+
+  localparam integer BANKS = PDC_NUM_BANKS;
+
+  // per-bank vectors
+  reg [BANKS-1:0] sum_rd_hit_s0;
+  reg [BANKS-1:0] sum_wr_hit_s0;
+  reg [BANKS-1:0] sum_rd_miss_s0;
+  reg [BANKS-1:0] sum_wr_miss_s0;
+  reg [BANKS-1:0] sum_rd_forced_s0;
+  reg [BANKS-1:0] sum_rd_forced_hit_s0;
+  reg [BANKS-1:0] sum_crit_miss_s0;
+  reg [BANKS-1:0] sum_crit_hit_s0;
+  reg [BANKS-1:0] sum_wr_forced_s0;
+  reg [BANKS-1:0] sum_wr_forced_hit_s0;
+  reg [BANKS-1:0] sum_bank_hot_s0;
+
+  integer entry;
+  always @(*) begin
+    sum_rd_hit_s0        = {BANKS{1'b0}};
+    sum_rd_miss_s0       = {BANKS{1'b0}};
+    sum_rd_forced_s0     = {BANKS{1'b0}};
+    sum_rd_forced_hit_s0 = {BANKS{1'b0}};
+    sum_crit_miss_s0     = {BANKS{1'b0}};
+    sum_crit_hit_s0      = {BANKS{1'b0}};
+    for (entry = 0; entry < RDQ_DEPTH; entry = entry + 1) begin
+      sum_bank_hot_s0 = {{(BANKS-1){1'b0}}, 1'b1} << rdq_bank[entry*PDC_BANK_W +: PDC_BANK_W];
+      if (rdq_vld[entry] && rdq_dep_clr[entry] && rdq_hit[entry]) begin
+        sum_rd_hit_s0 = sum_rd_hit_s0 | sum_bank_hot_s0;
+        if (rdq_crit[entry]) begin
+          sum_crit_hit_s0 = sum_crit_hit_s0 | sum_bank_hot_s0;
+        end
+        if (rdq_crit[entry] || rdq_prom[entry]) begin
+          sum_rd_forced_hit_s0 = sum_rd_forced_hit_s0 | sum_bank_hot_s0;
+        end
+      end
+      if (rdq_vld[entry] && rdq_dep_clr[entry] && !rdq_hit[entry]) begin
+        sum_rd_miss_s0 = sum_rd_miss_s0 | sum_bank_hot_s0;
+      end
+      if (rdq_vld[entry] && !rdq_hit[entry] && (rdq_crit[entry] || rdq_prom[entry])) begin
+        sum_rd_forced_s0 = sum_rd_forced_s0 | sum_bank_hot_s0;
+      end
+      if (rdq_vld[entry] && !rdq_hit[entry] && rdq_crit[entry]) begin
+        sum_crit_miss_s0 = sum_crit_miss_s0 | sum_bank_hot_s0;
+      end
+    end
+
+    sum_wr_hit_s0        = {BANKS{1'b0}};
+    sum_wr_miss_s0       = {BANKS{1'b0}};
+    sum_wr_forced_s0     = {BANKS{1'b0}};
+    sum_wr_forced_hit_s0 = {BANKS{1'b0}};
+    for (entry = 0; entry < WRQ_DEPTH; entry = entry + 1) begin
+      sum_bank_hot_s0 = {{(BANKS-1){1'b0}}, 1'b1} << wrq_bank[entry*PDC_BANK_W +: PDC_BANK_W];
+      if (wrq_vld[entry] && wrq_dep_clr[entry] && wrq_hit[entry]) begin
+        sum_wr_hit_s0 = sum_wr_hit_s0 | sum_bank_hot_s0;
+        if (wrq_prom[entry]) begin
+          sum_wr_forced_hit_s0 = sum_wr_forced_hit_s0 | sum_bank_hot_s0;
+        end
+      end
+      if (wrq_vld[entry] && wrq_dep_clr[entry] && !wrq_hit[entry]) begin
+        sum_wr_miss_s0 = sum_wr_miss_s0 | sum_bank_hot_s0;
+      end
+      if (wrq_vld[entry] && !wrq_hit[entry] && wrq_prom[entry]) begin
+        sum_wr_forced_s0 = sum_wr_forced_s0 | sum_bank_hot_s0;
+      end
+    end
+  end
+
+  // Hits per bank, counted up to three, as saturating counts of groups of eight summed in a
+  // tree. A running count over the entries would be a chain of 80 stages.
+  localparam integer HIT_GROUPS = (RDQ_DEPTH + WRQ_DEPTH + 7) / 8;
+
+  reg [BANKS-1:0] sum_hit_multi_s0;
+  reg [BANKS-1:0] sum_hit_three_s0;
+
+  // saturating sum of two counts of up to three
+  function automatic [1:0] sat_add;
+    input [1:0] left;
+    input [1:0] right;
+    reg   [2:0] total;
+    begin
+      total   = {1'b0, left} + {1'b0, right};
+      sat_add = total[2] ? 2'd3 : total[1:0];
+    end
+  endfunction
+
+  genvar bank;
+  generate
+    for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_hit_bank
+      reg [HIT_GROUPS*8-1:0] hit_bank;
+      reg [1:0]              group_count [0:HIT_GROUPS-1];
+      reg [1:0]              pair_count  [0:HIT_GROUPS-1];
+      reg [1:0]              bank_count;
+
+      integer group;
+      integer slot;
+      always @(*) begin
+        hit_bank = {HIT_GROUPS*8{1'b0}};
+        for (slot = 0; slot < RDQ_DEPTH; slot = slot + 1) begin
+          hit_bank[slot] = rdq_vld[slot] && rdq_dep_clr[slot] && rdq_hit[slot] &&
+                           !gnt_col_rd_s2[slot] &&
+                           (rdq_bank[slot*PDC_BANK_W +: PDC_BANK_W] == bank);
+        end
+        for (slot = 0; slot < WRQ_DEPTH; slot = slot + 1) begin
+          hit_bank[RDQ_DEPTH + slot] = wrq_vld[slot] && wrq_dep_clr[slot] && wrq_hit[slot] &&
+                                       !gnt_col_wr_s2[slot] &&
+                                       (wrq_bank[slot*PDC_BANK_W +: PDC_BANK_W] == bank);
+        end
+
+        // count per group of eight, as four pairs
+        for (group = 0; group < HIT_GROUPS; group = group + 1) begin
+          group_count[group] = 2'd0;
+          for (slot = 0; slot < 8; slot = slot + 2) begin
+            group_count[group] = sat_add(group_count[group],
+                                         {hit_bank[group*8 + slot] & hit_bank[group*8 + slot + 1],
+                                          hit_bank[group*8 + slot] ^ hit_bank[group*8 + slot + 1]});
+          end
+        end
+
+        // tree over the groups
+        for (group = 0; group < HIT_GROUPS; group = group + 1) begin
+          pair_count[group] = group_count[group];
+        end
+        for (slot = 1; slot < HIT_GROUPS; slot = slot * 2) begin
+          for (group = 0; group + slot < HIT_GROUPS; group = group + 2 * slot) begin
+            pair_count[group] = sat_add(pair_count[group], pair_count[group + slot]);
+          end
+        end
+        bank_count = pair_count[0];
+      end
+
+      always @(*) begin
+        sum_hit_multi_s0[bank] = bank_count[1];
+        sum_hit_three_s0[bank] = &bank_count;
+      end
+    end
+  endgenerate
+
+  // registers
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sum_col_hit_s1   <= {BANKS{1'b0}};
+      sum_rd_hit_s1    <= {BANKS{1'b0}};
+      sum_wr_hit_s1    <= {BANKS{1'b0}};
+      sum_rd_miss_s1   <= {BANKS{1'b0}};
+      sum_wr_miss_s1   <= {BANKS{1'b0}};
+      sum_hit_multi_s1 <= {BANKS{1'b0}};
+      sum_hit_three_s1 <= {BANKS{1'b0}};
+      sum_forced_s1    <= {BANKS{1'b0}};
+      sum_rd_any_s1    <= 1'b0;
+      sum_wr_any_s1    <= 1'b0;
+      sum_crit_wait_s1 <= 1'b0;
+      sum_prom_rd_s1   <= 1'b0;
+      sum_prom_wr_s1   <= 1'b0;
+      sum_flush_s1     <= 1'b0;
+    end else begin
+      sum_col_hit_s1   <= sum_rd_hit_s0 | sum_wr_hit_s0;
+      sum_rd_hit_s1    <= sum_rd_hit_s0;
+      sum_wr_hit_s1    <= sum_wr_hit_s0;
+      sum_rd_miss_s1   <= sum_rd_miss_s0;
+      sum_wr_miss_s1   <= sum_wr_miss_s0;
+      sum_hit_multi_s1 <= sum_hit_multi_s0;
+      sum_hit_three_s1 <= sum_hit_three_s0;
+      sum_forced_s1    <= mode_wr_s2 ? (sum_wr_forced_s0 & ~sum_wr_forced_hit_s0) :
+                          ((sum_crit_miss_s0 & ~sum_crit_hit_s0) |
+                           (sum_rd_forced_s0 & ~sum_rd_forced_hit_s0));
+      sum_rd_any_s1    <= |(rdq_vld & rdq_dep_clr);
+      sum_wr_any_s1    <= |(wrq_vld & wrq_dep_clr);
+      sum_crit_wait_s1 <= |(rdq_vld & rdq_crit);
+      sum_prom_rd_s1   <= |(rdq_vld & rdq_prom);
+      sum_prom_wr_s1   <= |(wrq_vld & wrq_prom);
+      sum_flush_s1     <= |(wrq_vld & wrq_flush);
+    end
+  end
+
+endmodule
