@@ -116,11 +116,9 @@ module pdc_sched #(
   localparam integer OPS    = 1 << PDC_OP_W;
   localparam integer REF_DEBT_W = 11;
 
-  localparam integer TCCDS_W = PDC_TV_TCCDS_MSB - PDC_TV_TCCDS_LSB + 1;
-  localparam integer TAAD_W  = PDC_TV_TAAD_MSB - PDC_TV_TAAD_LSB + 1;
+  localparam integer TAAD_W = PDC_TV_TAAD_MSB - PDC_TV_TAAD_LSB + 1;
 
-  wire [TCCDS_W-1:0] tim_ccds = tim[PDC_TV_TCCDS_MSB:PDC_TV_TCCDS_LSB];
-  wire [TAAD_W-1:0]  tim_aad  = tim[PDC_TV_TAAD_MSB:PDC_TV_TAAD_LSB];
+  wire [TAAD_W-1:0] tim_aad = tim[PDC_TV_TAAD_MSB:PDC_TV_TAAD_LSB];
 
   //--------------------------------------------------------------------------------------------
   // Timing engine and refresh
@@ -139,13 +137,21 @@ module pdc_sched #(
     end
   end
 
+  wire [BANKS-1:0]  bt_pre_rdy_ph0;
   wire [BANKS-1:0]  bt_pre_rdy;
+  wire [BANKS-1:0]  bt_ref_rdy_ph0;
   wire [BANKS-1:0]  bt_ref_rdy;
+  wire [BANKS-1:0]  bt_act_cnd_ph0;
   wire [BANKS-1:0]  bt_act_cnd;
+  wire [BANKS-1:0]  bt_pre_cnd_ph0;
   wire [BANKS-1:0]  bt_pre_cnd;
+  wire [BANKS-1:0]  bt_rd_cnd_ph0;
   wire [BANKS-1:0]  bt_rd_cnd;
+  wire [BANKS-1:0]  bt_wr_cnd_ph0;
   wire [BANKS-1:0]  bt_wr_cnd;
+  wire [BANKS-1:0]  bt_mwr_cnd_ph0;
   wire [BANKS-1:0]  bt_mwr_cnd;
+  wire              bt_wck_cnd_ph0;
   wire              bt_wck_cnd;
   wire [BANKS-1:0]  bt_rdap_cnd;
   wire [BANKS-1:0]  bt_wrap_cnd;
@@ -165,9 +171,11 @@ module pdc_sched #(
   wire [BANKS-1:0]  bt_rdap_ph1;
   wire [BANKS-1:0]  bt_wrap_ph0;
   wire [BANKS-1:0]  bt_wrap_ph1;
+  wire [OPS-1:0]    bt_op_rdy_ph0;
   wire [OPS-1:0]    bt_op_rdy;
   wire [OPS-1:0]    bt_op_ph0;
   wire [OPS-1:0]    bt_op_ph1;
+  wire              bt_zql_rdy_ph0;
   wire              bt_zql_rdy;
   wire              bt_zql_ph0;
   wire              bt_zql_ph1;
@@ -178,32 +186,60 @@ module pdc_sched #(
   wire              bt_banks_idle;
   wire [1:0]        bt_pwr_state;
 
+  // granted commands of the issue stage by phase, for the timer loads
+  wire                  iss_grant_valid_ph0;
+  wire                  iss_grant_go_ph0;
+  wire [PDC_OP_W-1:0]   iss_grant_op_ph0;
+  wire [PDC_BANK_W-1:0] iss_grant_bank_ph0;
+  wire [PDC_ROW_W-1:0]  iss_grant_row_ph0;
+  wire                  iss_grant_ap_ph0;
+  wire                  iss_grant_pair_ph0;
+  wire                  iss_grant_valid_ph1;
+  wire                  iss_grant_go_ph1;
+  wire [PDC_OP_W-1:0]   iss_grant_op_ph1;
+  wire [PDC_BANK_W-1:0] iss_grant_bank_ph1;
+  wire [PDC_ROW_W-1:0]  iss_grant_row_ph1;
+  wire                  iss_grant_ap_ph1;
+  wire                  iss_grant_pair_ph1;
+
   pdc_bank_timing u_bank_timing (
     .clk          (clk),
     .rst_n        (rst_n),
     .tim          (tim),
     .pwr_clk_stop (pwr_clk_stop),
     .device_reset (sch_device_reset_s1),
-    .cmd_valid_ph0(sch_cmd_valid_ph0),
-    .cmd_op_ph0   (sch_cmd_op_ph0),
-    .cmd_bank_ph0 (sch_cmd_bank_ph0),
-    .cmd_row_ph0  (sch_cmd_row_ph0),
-    .cmd_ap_ph0   (sch_cmd_ap_ph0),
-    .cmd_valid_ph1(sch_cmd_valid_ph1),
-    .cmd_op_ph1   (sch_cmd_op_ph1),
-    .cmd_bank_ph1 (sch_cmd_bank_ph1),
-    .cmd_row_ph1  (sch_cmd_row_ph1),
-    .cmd_ap_ph1   (sch_cmd_ap_ph1),
-    .bt_pre_rdy   (bt_pre_rdy),
-    .bt_ref_rdy   (bt_ref_rdy),
-    .bt_act_cnd   (bt_act_cnd),
-    .bt_pre_cnd   (bt_pre_cnd),
-    .bt_rd_cnd    (bt_rd_cnd),
-    .bt_wr_cnd    (bt_wr_cnd),
-    .bt_mwr_cnd   (bt_mwr_cnd),
-    .bt_wck_cnd   (bt_wck_cnd),
-    .bt_rdap_cnd  (bt_rdap_cnd),
-    .bt_wrap_cnd  (bt_wrap_cnd),
+    .cmd_valid_ph0 (iss_grant_valid_ph0),
+    .cmd_go_ph0    (iss_grant_go_ph0),
+    .cmd_op_ph0    (iss_grant_op_ph0),
+    .cmd_bank_ph0  (iss_grant_bank_ph0),
+    .cmd_row_ph0   (iss_grant_row_ph0),
+    .cmd_ap_ph0    (iss_grant_ap_ph0),
+    .cmd_pair_ph0  (iss_grant_pair_ph0),
+    .cmd_valid_ph1 (iss_grant_valid_ph1),
+    .cmd_go_ph1    (iss_grant_go_ph1),
+    .cmd_op_ph1    (iss_grant_op_ph1),
+    .cmd_bank_ph1  (iss_grant_bank_ph1),
+    .cmd_row_ph1   (iss_grant_row_ph1),
+    .cmd_ap_ph1    (iss_grant_ap_ph1),
+    .cmd_pair_ph1  (iss_grant_pair_ph1),
+    .bt_pre_rdy_ph0(bt_pre_rdy_ph0),
+    .bt_pre_rdy    (bt_pre_rdy),
+    .bt_ref_rdy_ph0(bt_ref_rdy_ph0),
+    .bt_ref_rdy    (bt_ref_rdy),
+    .bt_act_cnd_ph0(bt_act_cnd_ph0),
+    .bt_act_cnd    (bt_act_cnd),
+    .bt_pre_cnd_ph0(bt_pre_cnd_ph0),
+    .bt_pre_cnd    (bt_pre_cnd),
+    .bt_rd_cnd_ph0 (bt_rd_cnd_ph0),
+    .bt_rd_cnd     (bt_rd_cnd),
+    .bt_wr_cnd_ph0 (bt_wr_cnd_ph0),
+    .bt_wr_cnd     (bt_wr_cnd),
+    .bt_mwr_cnd_ph0(bt_mwr_cnd_ph0),
+    .bt_mwr_cnd    (bt_mwr_cnd),
+    .bt_wck_cnd_ph0(bt_wck_cnd_ph0),
+    .bt_wck_cnd    (bt_wck_cnd),
+    .bt_rdap_cnd   (bt_rdap_cnd),
+    .bt_wrap_cnd   (bt_wrap_cnd),
     .bt_act_ph0   (bt_act_ph0),
     .bt_act_ph1   (bt_act_ph1),
     .bt_pre_ph0   (bt_pre_ph0),
@@ -220,9 +256,11 @@ module pdc_sched #(
     .bt_rdap_ph1  (bt_rdap_ph1),
     .bt_wrap_ph0  (bt_wrap_ph0),
     .bt_wrap_ph1  (bt_wrap_ph1),
+    .bt_op_rdy_ph0(bt_op_rdy_ph0),
     .bt_op_rdy    (bt_op_rdy),
     .bt_op_ph0    (bt_op_ph0),
     .bt_op_ph1    (bt_op_ph1),
+    .bt_zql_rdy_ph0(bt_zql_rdy_ph0),
     .bt_zql_rdy   (bt_zql_rdy),
     .bt_zql_ph0   (bt_zql_ph0),
     .bt_zql_ph1   (bt_zql_ph1),
@@ -365,6 +403,8 @@ module pdc_sched #(
   //--------------------------------------------------------------------------------------------
 
   wire [PDC_BANK_W-1:0] gnt_col_bank_s2;
+  wire                  gnt_col_phase_s2;
+  wire                  gnt_row_phase_s2;
   wire [2:0]            gnt_row_kind_s2;
   wire [RDQ_DEPTH-1:0]  gnt_row_rd_s2;
   wire [WRQ_DEPTH-1:0]  gnt_row_wr_s2;
@@ -392,6 +432,9 @@ module pdc_sched #(
   wire [PDC_BANK_W-1:0] iss_col_bank_s2;
   wire                  iss_col_traffic_s2;
   wire                  iss_col_ap_s2;
+  wire                  iss_col_drop_s2;
+  wire                  iss_row_drop_s2;
+  wire [1:0]            iss_drop_count = {1'b0, iss_col_drop_s2} + {1'b0, iss_row_drop_s2};
   wire                  iss_row_go_s2;
   wire [PDC_OP_W-1:0]   iss_row_op_s2;
   wire [PDC_BANK_W-1:0] iss_row_bank_s2;
@@ -412,6 +455,7 @@ module pdc_sched #(
     .g_col_rd         (gnt_col_rd_s2),
     .g_col_wr         (gnt_col_wr_s2),
     .g_col_bank       (gnt_col_bank_s2),
+    .g_col_phase      (gnt_col_phase_s2),
     .g_row_kind       (gnt_row_kind_s2),
     .g_row_rd         (gnt_row_rd_s2),
     .g_row_wr         (gnt_row_wr_s2),
@@ -419,6 +463,7 @@ module pdc_sched #(
     .g_op_hot         (gnt_op_hot_s2),
     .g_row_bank       (gnt_row_bank_s2),
     .g_row_ap         (gnt_row_ap_s2),
+    .g_row_phase      (gnt_row_phase_s2),
     .g_seq_op         (gnt_seq_op_s2),
     .g_seq_bank       (gnt_seq_bank_s2),
     .g_seq_arg        (gnt_seq_arg_s2),
@@ -461,7 +506,6 @@ module pdc_sched #(
     .bt_wck_ph1       (bt_wck_ph1),
     .ap_policy        (page_ap_policy_s1),
     .hitmulti_r       (sum_hit_multi_s1),
-    .t_aad            (tim_aad),
     .c_go             (iss_col_go_s2),
     .c_bank           (iss_col_bank_s2),
     .c_traffic        (iss_col_traffic_s2),
@@ -471,6 +515,22 @@ module pdc_sched #(
     .r_bank           (iss_row_bank_s2),
     .r_row            (iss_row_row_s2),
     .r_phase          (iss_row_phase_s2),
+    .iss_col_drop     (iss_col_drop_s2),
+    .iss_row_drop     (iss_row_drop_s2),
+    .iss_grant_valid_ph0(iss_grant_valid_ph0),
+    .iss_grant_go_ph0 (iss_grant_go_ph0),
+    .iss_grant_op_ph0 (iss_grant_op_ph0),
+    .iss_grant_bank_ph0(iss_grant_bank_ph0),
+    .iss_grant_row_ph0(iss_grant_row_ph0),
+    .iss_grant_ap_ph0 (iss_grant_ap_ph0),
+    .iss_grant_pair_ph0(iss_grant_pair_ph0),
+    .iss_grant_valid_ph1(iss_grant_valid_ph1),
+    .iss_grant_go_ph1 (iss_grant_go_ph1),
+    .iss_grant_op_ph1 (iss_grant_op_ph1),
+    .iss_grant_bank_ph1(iss_grant_bank_ph1),
+    .iss_grant_row_ph1(iss_grant_row_ph1),
+    .iss_grant_ap_ph1 (iss_grant_ap_ph1),
+    .iss_grant_pair_ph1(iss_grant_pair_ph1),
     .sch_cmd_valid_ph0(sch_cmd_valid_ph0),
     .sch_cmd_op_ph0   (sch_cmd_op_ph0),
     .sch_cmd_bank_ph0 (sch_cmd_bank_ph0),
@@ -567,7 +627,6 @@ module pdc_sched #(
   reg             msk_col_rd_s2;
   reg             msk_col_wr_s2;
 
-  wire msk_ccds_short_s2 = (tim_ccds <= 2);
   wire msk_col_data_s2   = (gnt_col_kind_s2 == PDC_SCH_COL_RD) ||
                            (gnt_col_kind_s2 == PDC_SCH_COL_WR);
   wire msk_row_queue_s2  = (gnt_row_kind_s2 == PDC_SCH_ROW_RDQ) ||
@@ -589,8 +648,8 @@ module pdc_sched #(
 
     if (msk_col_data_s2) begin
       msk_busy_bank_s2[gnt_col_bank_s2] = 1'b1;
-      msk_col_rd_s2 = (gnt_col_kind_s2 == PDC_SCH_COL_RD) && msk_ccds_short_s2;
-      msk_col_wr_s2 = (gnt_col_kind_s2 == PDC_SCH_COL_WR) && msk_ccds_short_s2;
+      msk_col_rd_s2 = (gnt_col_kind_s2 == PDC_SCH_COL_RD);
+      msk_col_wr_s2 = (gnt_col_kind_s2 == PDC_SCH_COL_WR);
     end
     if (gnt_col_kind_s2 == PDC_SCH_COL_CAS) begin
       msk_col_rd_s2 = 1'b0;
@@ -617,7 +676,6 @@ module pdc_sched #(
     end
     if (gnt_p2_valid_s2) begin
       msk_row_bank_s2[gnt_p2_bank_s2] = 1'b1;
-      msk_act_s2 = 1'b1;
       if (gnt_p2_op_s2 == PDC_OP_MRW2) begin
         msk_all_s2 = 1'b1;
       end
@@ -702,7 +760,7 @@ module pdc_sched #(
     (msk_col_data_s2 && page_ap_policy_s1[gnt_col_bank_s2] && !sum_hit_multi_s1[gnt_col_bank_s2]) ?
     ({{(BANKS-1){1'b0}}, 1'b1} << gnt_col_bank_s2) : {BANKS{1'b0}};
   wire [BANKS-1:0] cnd_col_block_s0 = msk_row_bank_s2 | page_closing_s1 | cnd_ap_close_s0;
-  wire             cnd_act_hold_s0  = msk_row_slot_s2 || msk_act_s2;
+  wire             cnd_act_hold_s0  = msk_act_s2;
 
   // Banks whose next column command is the last queued hit, after the one in the issue stage.
   // Under an auto-precharge policy that hit waits until its auto-precharge meets tRAS, because
@@ -758,6 +816,24 @@ module pdc_sched #(
   wire [BANKS-1:0] cnd_pre_plain_s0  = bt_pre_cnd & bt_open & ~msk_busy_bank_s2 & ~cnd_col_busy_s0;
   wire [BANKS-1:0] cnd_pre_forced_s0 = bt_pre_cnd & bt_open & ~msk_busy_bank_s2 & page_closing_s1;
   wire             cnd_row_en_s0     = page_traffic_en_s1 && !msk_all_s2;
+  wire [BANKS-1:0] cnd_rd_ph0_s0     = bt_rd_cnd_ph0 & {BANKS{bt_wck_cnd_ph0}};
+  wire [BANKS-1:0] cnd_wr_ph0_s0     = bt_wr_cnd_ph0 & {BANKS{bt_wck_cnd_ph0}};
+  wire [BANKS-1:0] cnd_mwr_ph0_s0    = bt_mwr_cnd_ph0 & {BANKS{bt_wck_cnd_ph0}};
+
+  // channel spacings and phases of the pick
+  wire                phs_act_ph0_s1;
+  wire                phs_act_ph1_s1;
+  wire                phs_rd_ph0_s1;
+  wire                phs_rd_ph1_s1;
+  wire                phs_wr_ph0_s1;
+  wire                phs_wr_ph1_s1;
+  wire                phs_ph0_bg_vld_s1;
+  wire [PDC_BG_W-1:0] phs_ph0_bg_s1;
+  wire                phs_row_phase_s1;
+  wire                phs_row_kill_s1;
+  wire                phs_col_phase_s1;
+  wire                phs_col_kill_s1;
+  wire                pck_act_mask_s1 = msk_act_s2 || !phs_act_ph1_s1;
 
   wire [RDQ_DEPTH-1:0]  pck_rd_col_win_s1;
   wire                  pck_rd_col_any_s1;
@@ -773,6 +849,12 @@ module pdc_sched #(
   wire                  pck_wr_row_any_s1;
   wire                  pck_wr_row_forced_s1;
   wire [PDC_BANK_W-1:0] pck_wr_row_bank_s1;
+  wire                  pck_rd_col_ph0_s1;
+  wire                  pck_rd_row_act_s1;
+  wire                  pck_rd_row_ph0_s1;
+  wire                  pck_wr_col_ph0_s1;
+  wire                  pck_wr_row_act_s1;
+  wire                  pck_wr_row_ph0_s1;
 
   pdc_sched_pick #(
     .DEPTH(RDQ_DEPTH)
@@ -793,6 +875,10 @@ module pdc_sched #(
     .cnd_act_ok_s0      (cnd_act_ok_s0),
     .cnd_pre_plain_s0   (cnd_pre_plain_s0),
     .cnd_pre_forced_s0  (cnd_pre_forced_s0),
+    .cnd_col_ph0_sel_s0 (cnd_rd_ph0_s0),
+    .cnd_col_ph0_other_s0({PDC_NUM_BANKS{1'b0}}),
+    .cnd_act_ph0_s0     (bt_act_cnd_ph0),
+    .cnd_pre_ph0_s0     (bt_pre_cnd_ph0),
     .cnd_ent_mask_s0    (gnt_col_rd_s2 | gnt_row_rd_s2),
     .cnd_col_en_s0      (cnd_row_en_s0 && !mode_wr_s2),
     .cnd_row_en_s0      (cnd_row_en_s0),
@@ -802,15 +888,20 @@ module pdc_sched #(
     .pck_col_bank_s1    (gnt_col_bank_s2),
     .pck_row_bank_vld_s1(msk_row_queue_s2 || (gnt_row_kind_s2 == PDC_SCH_ROW_CMD)),
     .pck_row_bank_s1    (gnt_row_bank_s2),
-    .pck_act_mask_s1    (msk_act_s2),
+    .pck_act_mask_s1    (pck_act_mask_s1),
+    .pck_ph0_bg_vld_s1  (phs_ph0_bg_vld_s1),
+    .pck_ph0_bg_s1      (phs_ph0_bg_s1),
     .pck_row_base_s1    (!mode_wr_s2),
     .pck_col_win_s1     (pck_rd_col_win_s1),
     .pck_col_any_s1     (pck_rd_col_any_s1),
     .pck_col_bank_win_s1(pck_rd_col_bank_s1),
+    .pck_col_ph0_win_s1 (pck_rd_col_ph0_s1),
     .pck_row_win_s1     (pck_rd_row_win_s1),
     .pck_row_any_s1     (pck_rd_row_any_s1),
     .pck_row_forced_s1  (pck_rd_row_forced_s1),
-    .pck_row_bank_win_s1(pck_rd_row_bank_s1)
+    .pck_row_bank_win_s1(pck_rd_row_bank_s1),
+    .pck_row_act_win_s1 (pck_rd_row_act_s1),
+    .pck_row_ph0_win_s1 (pck_rd_row_ph0_s1)
   );
 
   pdc_sched_pick #(
@@ -832,6 +923,10 @@ module pdc_sched #(
     .cnd_act_ok_s0      (cnd_act_ok_s0),
     .cnd_pre_plain_s0   (cnd_pre_plain_s0),
     .cnd_pre_forced_s0  (cnd_pre_forced_s0),
+    .cnd_col_ph0_sel_s0 (cnd_wr_ph0_s0),
+    .cnd_col_ph0_other_s0(cnd_mwr_ph0_s0),
+    .cnd_act_ph0_s0     (bt_act_cnd_ph0),
+    .cnd_pre_ph0_s0     (bt_pre_cnd_ph0),
     .cnd_ent_mask_s0    (gnt_col_wr_s2 | gnt_row_wr_s2),
     .cnd_col_en_s0      (cnd_row_en_s0 && mode_wr_s2),
     .cnd_row_en_s0      (cnd_row_en_s0),
@@ -841,15 +936,20 @@ module pdc_sched #(
     .pck_col_bank_s1    (gnt_col_bank_s2),
     .pck_row_bank_vld_s1(msk_row_queue_s2 || (gnt_row_kind_s2 == PDC_SCH_ROW_CMD)),
     .pck_row_bank_s1    (gnt_row_bank_s2),
-    .pck_act_mask_s1    (msk_act_s2),
+    .pck_act_mask_s1    (pck_act_mask_s1),
+    .pck_ph0_bg_vld_s1  (phs_ph0_bg_vld_s1),
+    .pck_ph0_bg_s1      (phs_ph0_bg_s1),
     .pck_row_base_s1    (mode_wr_s2),
     .pck_col_win_s1     (pck_wr_col_win_s1),
     .pck_col_any_s1     (pck_wr_col_any_s1),
     .pck_col_bank_win_s1(pck_wr_col_bank_s1),
+    .pck_col_ph0_win_s1 (pck_wr_col_ph0_s1),
     .pck_row_win_s1     (pck_wr_row_win_s1),
     .pck_row_any_s1     (pck_wr_row_any_s1),
     .pck_row_forced_s1  (pck_wr_row_forced_s1),
-    .pck_row_bank_win_s1(pck_wr_row_bank_s1)
+    .pck_row_bank_win_s1(pck_wr_row_bank_s1),
+    .pck_row_act_win_s1 (pck_wr_row_act_s1),
+    .pck_row_ph0_win_s1 (pck_wr_row_ph0_s1)
   );
 
   //--------------------------------------------------------------------------------------------
@@ -857,6 +957,11 @@ module pdc_sched #(
   //--------------------------------------------------------------------------------------------
 
   wire gnt_none_s1;
+  wire gnt_row_vld_s1;
+  wire gnt_row_act_s1;
+  wire gnt_row_ph0_s1;
+  wire gnt_col_vld_s1;
+  wire gnt_col_ph0_s1;
 
   pdc_sched_grant #(
     .RDQ_DEPTH(RDQ_DEPTH),
@@ -875,6 +980,10 @@ module pdc_sched #(
     .bt_op_rdy           (bt_op_rdy),
     .bt_zql_rdy          (bt_zql_rdy),
     .bt_wck_on           (bt_wck_on),
+    .bt_pre_rdy_ph0      (bt_pre_rdy_ph0),
+    .bt_ref_rdy_ph0      (bt_ref_rdy_ph0),
+    .bt_op_rdy_ph0       (bt_op_rdy_ph0),
+    .bt_zql_rdy_ph0      (bt_zql_rdy_ph0),
     .gnt_traffic_en_s1   (page_traffic_en_s1),
     .msk_all_s2          (msk_all_s2),
     .msk_any_issue_s2    (msk_any_issue_s2),
@@ -900,6 +1009,21 @@ module pdc_sched #(
     .pck_wr_row_any_s1   (pck_wr_row_any_s1),
     .pck_wr_row_forced_s1(pck_wr_row_forced_s1),
     .pck_wr_row_bank_s1  (pck_wr_row_bank_s1),
+    .pck_rd_col_ph0_s1   (pck_rd_col_ph0_s1),
+    .pck_rd_row_act_s1   (pck_rd_row_act_s1),
+    .pck_rd_row_ph0_s1   (pck_rd_row_ph0_s1),
+    .pck_wr_col_ph0_s1   (pck_wr_col_ph0_s1),
+    .pck_wr_row_act_s1   (pck_wr_row_act_s1),
+    .pck_wr_row_ph0_s1   (pck_wr_row_ph0_s1),
+    .phs_act_ph0_s1      (phs_act_ph0_s1),
+    .phs_rd_ph0_s1       (phs_rd_ph0_s1),
+    .phs_rd_ph1_s1       (phs_rd_ph1_s1),
+    .phs_wr_ph0_s1       (phs_wr_ph0_s1),
+    .phs_wr_ph1_s1       (phs_wr_ph1_s1),
+    .phs_row_phase_s1    (phs_row_phase_s1),
+    .phs_row_kill_s1     (phs_row_kill_s1),
+    .phs_col_phase_s1    (phs_col_phase_s1),
+    .phs_col_kill_s1     (phs_col_kill_s1),
     .page_ref_cand_s1    (page_ref_cand_s1),
     .page_ref_op_s1      (page_ref_op_s1),
     .page_ref_bank_s1    (page_ref_bank_s1),
@@ -914,10 +1038,16 @@ module pdc_sched #(
     .iss_row_row_s2      (iss_row_row_s2),
     .iss_row_phase_s2    (iss_row_phase_s2),
     .gnt_none_s1         (gnt_none_s1),
+    .gnt_row_vld_s1      (gnt_row_vld_s1),
+    .gnt_row_act_s1      (gnt_row_act_s1),
+    .gnt_row_ph0_s1      (gnt_row_ph0_s1),
+    .gnt_col_vld_s1      (gnt_col_vld_s1),
+    .gnt_col_ph0_s1      (gnt_col_ph0_s1),
     .gnt_col_kind_s2     (gnt_col_kind_s2),
     .gnt_col_rd_s2       (gnt_col_rd_s2),
     .gnt_col_wr_s2       (gnt_col_wr_s2),
     .gnt_col_bank_s2     (gnt_col_bank_s2),
+    .gnt_col_phase_s2    (gnt_col_phase_s2),
     .gnt_row_kind_s2     (gnt_row_kind_s2),
     .gnt_row_rd_s2       (gnt_row_rd_s2),
     .gnt_row_wr_s2       (gnt_row_wr_s2),
@@ -925,6 +1055,7 @@ module pdc_sched #(
     .gnt_op_hot_s2       (gnt_op_hot_s2),
     .gnt_row_bank_s2     (gnt_row_bank_s2),
     .gnt_row_ap_s2       (gnt_row_ap_s2),
+    .gnt_row_phase_s2    (gnt_row_phase_s2),
     .gnt_seq_op_s2       (gnt_seq_op_s2),
     .gnt_seq_bank_s2     (gnt_seq_bank_s2),
     .gnt_seq_arg_s2      (gnt_seq_arg_s2),
@@ -936,6 +1067,40 @@ module pdc_sched #(
     .gnt_p2_row_s2       (gnt_p2_row_s2),
     .gnt_p2_phase_s2     (gnt_p2_phase_s2),
     .gnt_p2_seq_s2       (gnt_p2_seq_s2)
+  );
+
+  //--------------------------------------------------------------------------------------------
+  // Phases of the grants
+  //--------------------------------------------------------------------------------------------
+
+  pdc_sched_phase u_phase (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .tim              (tim),
+    .iss_act1_s2      (msk_row_queue_s2 && !bt_open[gnt_row_bank_s2]),
+    .iss_two_part_s2  (msk_row_slot_s2),
+    .iss_row_phase_s2 (gnt_row_phase_s2),
+    .iss_rd_s2        (gnt_col_kind_s2 == PDC_SCH_COL_RD),
+    .iss_wr_s2        (gnt_col_kind_s2 == PDC_SCH_COL_WR),
+    .iss_col_bg_s2    (gnt_col_bank_s2[PDC_BANK_W-1 -: PDC_BG_W]),
+    .iss_col_phase_s2 (gnt_col_phase_s2),
+    .phs_act_ph0_s1   (phs_act_ph0_s1),
+    .phs_act_ph1_s1   (phs_act_ph1_s1),
+    .phs_rd_ph0_s1    (phs_rd_ph0_s1),
+    .phs_rd_ph1_s1    (phs_rd_ph1_s1),
+    .phs_wr_ph0_s1    (phs_wr_ph0_s1),
+    .phs_wr_ph1_s1    (phs_wr_ph1_s1),
+    .phs_ph0_bg_vld_s1(phs_ph0_bg_vld_s1),
+    .phs_ph0_bg_s1    (phs_ph0_bg_s1),
+    .pck_row_vld_s1   (gnt_row_vld_s1),
+    .pck_row_act_s1   (gnt_row_act_s1),
+    .pck_row_ph0_s1   (gnt_row_ph0_s1),
+    .pck_col_vld_s1   (gnt_col_vld_s1),
+    .pck_col_ph0_s1   (gnt_col_ph0_s1),
+    .phs_row_phase_s1 (phs_row_phase_s1),
+    .phs_row_kill_s1  (phs_row_kill_s1),
+    .phs_col_phase_s1 (phs_col_phase_s1),
+    .phs_col_kill_s1  (phs_col_kill_s1)
   );
 
   // idle report

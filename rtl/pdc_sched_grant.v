@@ -6,7 +6,8 @@
 // register at most one column grant and one row grant with their kind and bank. The queue of
 // the current direction gets the row slot first, except in the last part of a batch, when the
 // next direction's activations go first so that its first column commands find rows open.
-// The second part of an ACT or MRW is registered from what the issue stage sent.
+// Each grant also gets its phase-0 readiness for the phase unit, which may withhold it. The
+// second part of an ACT or MRW is registered from what the issue stage sent.
 module pdc_sched_grant #(
   parameter integer RDQ_DEPTH = 48,
   parameter integer WRQ_DEPTH = 32
@@ -28,6 +29,10 @@ module pdc_sched_grant #(
   input  wire [(1<<`PDC_OP_W)-1:0]             bt_op_rdy,
   input  wire                                  bt_zql_rdy,
   input  wire                                  bt_wck_on,
+  input  wire [`PDC_NUM_BANKS-1:0]             bt_pre_rdy_ph0,
+  input  wire [`PDC_NUM_BANKS-1:0]             bt_ref_rdy_ph0,
+  input  wire [(1<<`PDC_OP_W)-1:0]             bt_op_rdy_ph0,
+  input  wire                                  bt_zql_rdy_ph0,
 
   // enables and masks for the issue stage
   input  wire                                  gnt_traffic_en_s1,
@@ -57,6 +62,23 @@ module pdc_sched_grant #(
   input  wire                                  pck_wr_row_any_s1,
   input  wire                                  pck_wr_row_forced_s1,
   input  wire [`PDC_BANK_W-1:0]                pck_wr_row_bank_s1,
+  input  wire                                  pck_rd_col_ph0_s1,
+  input  wire                                  pck_rd_row_act_s1,
+  input  wire                                  pck_rd_row_ph0_s1,
+  input  wire                                  pck_wr_col_ph0_s1,
+  input  wire                                  pck_wr_row_act_s1,
+  input  wire                                  pck_wr_row_ph0_s1,
+
+  // channel spacings and the phase unit's answer
+  input  wire                                  phs_act_ph0_s1,
+  input  wire                                  phs_rd_ph0_s1,
+  input  wire                                  phs_rd_ph1_s1,
+  input  wire                                  phs_wr_ph0_s1,
+  input  wire                                  phs_wr_ph1_s1,
+  input  wire                                  phs_row_phase_s1,
+  input  wire                                  phs_row_kill_s1,
+  input  wire                                  phs_col_phase_s1,
+  input  wire                                  phs_col_kill_s1,
 
   // refresh and idle close
   input  wire                                  page_ref_cand_s1,
@@ -78,11 +100,19 @@ module pdc_sched_grant #(
   // nothing granted this cycle
   output wire                                  gnt_none_s1,
 
+  // new grants and their phase-0 readiness, to the phase unit
+  output wire                                  gnt_row_vld_s1,
+  output reg                                   gnt_row_act_s1,
+  output reg                                   gnt_row_ph0_s1,
+  output wire                                  gnt_col_vld_s1,
+  output reg                                   gnt_col_ph0_s1,
+
   // grants
   output reg  [2:0]                            gnt_col_kind_s2,
   output reg  [RDQ_DEPTH-1:0]                  gnt_col_rd_s2,
   output reg  [WRQ_DEPTH-1:0]                  gnt_col_wr_s2,
   output reg  [`PDC_BANK_W-1:0]                gnt_col_bank_s2,
+  output reg                                   gnt_col_phase_s2,
   output reg  [2:0]                            gnt_row_kind_s2,
   output reg  [RDQ_DEPTH-1:0]                  gnt_row_rd_s2,
   output reg  [WRQ_DEPTH-1:0]                  gnt_row_wr_s2,
@@ -90,6 +120,7 @@ module pdc_sched_grant #(
   output reg  [(1<<`PDC_OP_W)-1:0]             gnt_op_hot_s2,
   output reg  [`PDC_BANK_W-1:0]                gnt_row_bank_s2,
   output reg                                   gnt_row_ap_s2,
+  output reg                                   gnt_row_phase_s2,
   output reg  [`PDC_OP_W-1:0]                  gnt_seq_op_s2,
   output reg  [`PDC_BANK_W-1:0]                gnt_seq_bank_s2,
   output reg  [`PDC_ROW_W-1:0]                 gnt_seq_arg_s2,
@@ -223,11 +254,13 @@ module pdc_sched_grant #(
       // column: auto-CAS, then the queue of the current direction
       if (gnt_auto_cas_s1) begin
         gnt_col_kind_s1 = PDC_SCH_COL_CAS;
-      end else if (gnt_col_en_s1 && !mode_wr_s2 && msk_col_rd_s2 && pck_rd_col_any_s1) begin
+      end else if (gnt_col_en_s1 && !mode_wr_s2 && msk_col_rd_s2 && phs_rd_ph1_s1 &&
+                   pck_rd_col_any_s1) begin
         gnt_col_kind_s1 = PDC_SCH_COL_RD;
         gnt_col_rd_s1   = pck_rd_col_win_s1;
         gnt_col_bank_s1 = pck_rd_col_bank_s1;
-      end else if (gnt_col_en_s1 && mode_wr_s2 && msk_col_wr_s2 && pck_wr_col_any_s1) begin
+      end else if (gnt_col_en_s1 && mode_wr_s2 && msk_col_wr_s2 && phs_wr_ph1_s1 &&
+                   pck_wr_col_any_s1) begin
         gnt_col_kind_s1 = PDC_SCH_COL_WR;
         gnt_col_wr_s1   = pck_wr_col_win_s1;
         gnt_col_bank_s1 = pck_wr_col_bank_s1;
@@ -255,6 +288,58 @@ module pdc_sched_grant #(
   assign gnt_none_s1 = (gnt_col_kind_s1 == PDC_SCH_COL_NONE) &&
                        ((gnt_row_kind_s1 == PDC_SCH_ROW_NONE) || gnt_row_hold_s1);
 
+  // Phase-0 readiness of each grant, from the bank state and the channel spacings. Every
+  // grant is ready in phase 1.
+  reg gnt_seq_ph0_s1;
+
+  always @(*) begin
+    case (seq_cmd_op)
+      PDC_OP_PREPB: gnt_seq_ph0_s1 = bt_pre_rdy_ph0[seq_cmd_bank];
+      PDC_OP_REFPB: gnt_seq_ph0_s1 = bt_ref_rdy_ph0[seq_cmd_bank] &&
+                                     (!seq_cmd_ap || bt_ref_rdy_ph0[seq_cmd_bank ^ PDC_SCH_PAIR_XOR]);
+      PDC_OP_MPC:   gnt_seq_ph0_s1 = bt_op_rdy_ph0[PDC_OP_MPC] &&
+                                     ((seq_cmd_arg[7:0] != PDC_MPC_ZQ_LATCH) || bt_zql_rdy_ph0);
+      default:      gnt_seq_ph0_s1 = bt_op_rdy_ph0[seq_cmd_op];
+    endcase
+
+    case (gnt_col_kind_s1)
+      PDC_SCH_COL_RD:  gnt_col_ph0_s1 = pck_rd_col_ph0_s1 && phs_rd_ph0_s1;
+      PDC_SCH_COL_WR:  gnt_col_ph0_s1 = pck_wr_col_ph0_s1 && phs_wr_ph0_s1;
+      PDC_SCH_COL_CAS: gnt_col_ph0_s1 = bt_op_rdy_ph0[PDC_OP_CAS];
+      PDC_SCH_COL_SEQ: gnt_col_ph0_s1 = gnt_seq_ph0_s1;
+      default:         gnt_col_ph0_s1 = 1'b0;
+    endcase
+
+    gnt_row_act_s1 = 1'b0;
+    case (gnt_row_kind_s1)
+      PDC_SCH_ROW_RDQ: begin
+        gnt_row_act_s1 = pck_rd_row_act_s1;
+        gnt_row_ph0_s1 = pck_rd_row_ph0_s1 && (!pck_rd_row_act_s1 || phs_act_ph0_s1);
+      end
+      PDC_SCH_ROW_WRQ: begin
+        gnt_row_act_s1 = pck_wr_row_act_s1;
+        gnt_row_ph0_s1 = pck_wr_row_ph0_s1 && (!pck_wr_row_act_s1 || phs_act_ph0_s1);
+      end
+      PDC_SCH_ROW_CMD: begin
+        case (gnt_row_op_s1)
+          PDC_OP_REFPB: gnt_row_ph0_s1 =
+            bt_ref_rdy_ph0[gnt_row_bank_s1] &&
+            (!gnt_row_ap_s1 || bt_ref_rdy_ph0[gnt_row_bank_s1 ^ PDC_SCH_PAIR_XOR]);
+          PDC_OP_PREPB: gnt_row_ph0_s1 = bt_pre_rdy_ph0[gnt_row_bank_s1];
+          default:      gnt_row_ph0_s1 = bt_op_rdy_ph0[gnt_row_op_s1];
+        endcase
+      end
+      PDC_SCH_ROW_SEQ: gnt_row_ph0_s1 = gnt_seq_ph0_s1;
+      default:         gnt_row_ph0_s1 = 1'b0;
+    endcase
+  end
+
+  assign gnt_row_vld_s1 = (gnt_row_kind_s1 != PDC_SCH_ROW_NONE) && !gnt_row_hold_s1;
+  assign gnt_col_vld_s1 = (gnt_col_kind_s1 != PDC_SCH_COL_NONE);
+
+  // a grant without a phase waits
+  wire gnt_row_drop_s1 = gnt_row_hold_s1 || phs_row_kill_s1;
+
   // grants and second parts
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -262,6 +347,7 @@ module pdc_sched_grant #(
       gnt_col_rd_s2   <= {RDQ_DEPTH{1'b0}};
       gnt_col_wr_s2   <= {WRQ_DEPTH{1'b0}};
       gnt_col_bank_s2 <= {PDC_BANK_W{1'b0}};
+      gnt_col_phase_s2 <= 1'b0;
       gnt_row_kind_s2 <= PDC_SCH_ROW_NONE;
       gnt_row_rd_s2   <= {RDQ_DEPTH{1'b0}};
       gnt_row_wr_s2   <= {WRQ_DEPTH{1'b0}};
@@ -269,6 +355,7 @@ module pdc_sched_grant #(
       gnt_op_hot_s2   <= {OPS{1'b0}};
       gnt_row_bank_s2 <= {PDC_BANK_W{1'b0}};
       gnt_row_ap_s2   <= 1'b0;
+      gnt_row_phase_s2 <= 1'b0;
       gnt_seq_op_s2   <= PDC_OP_NOP;
       gnt_seq_bank_s2 <= {PDC_BANK_W{1'b0}};
       gnt_seq_arg_s2  <= {PDC_ROW_W{1'b0}};
@@ -281,18 +368,20 @@ module pdc_sched_grant #(
       gnt_p2_phase_s2 <= 1'b0;
       gnt_p2_seq_s2   <= 1'b0;
     end else begin
-      gnt_col_kind_s2 <= gnt_col_kind_s1;
-      gnt_col_rd_s2   <= gnt_col_rd_s1;
-      gnt_col_wr_s2   <= gnt_col_wr_s1;
+      gnt_col_kind_s2 <= phs_col_kill_s1 ? PDC_SCH_COL_NONE : gnt_col_kind_s1;
+      gnt_col_rd_s2   <= phs_col_kill_s1 ? {RDQ_DEPTH{1'b0}} : gnt_col_rd_s1;
+      gnt_col_wr_s2   <= phs_col_kill_s1 ? {WRQ_DEPTH{1'b0}} : gnt_col_wr_s1;
       gnt_col_bank_s2 <= gnt_col_bank_s1;
-      gnt_row_kind_s2 <= gnt_row_hold_s1 ? PDC_SCH_ROW_NONE : gnt_row_kind_s1;
-      gnt_row_rd_s2   <= gnt_row_hold_s1 ? {RDQ_DEPTH{1'b0}} : gnt_row_rd_s1;
-      gnt_row_wr_s2   <= gnt_row_hold_s1 ? {WRQ_DEPTH{1'b0}} : gnt_row_wr_s1;
+      gnt_col_phase_s2 <= phs_col_phase_s1;
+      gnt_row_kind_s2 <= gnt_row_drop_s1 ? PDC_SCH_ROW_NONE : gnt_row_kind_s1;
+      gnt_row_rd_s2   <= gnt_row_drop_s1 ? {RDQ_DEPTH{1'b0}} : gnt_row_rd_s1;
+      gnt_row_wr_s2   <= gnt_row_drop_s1 ? {WRQ_DEPTH{1'b0}} : gnt_row_wr_s1;
       gnt_row_op_s2   <= gnt_row_op_s1;
       gnt_op_hot_s2   <= {{(OPS-1){1'b0}}, 1'b1} <<
                          ((gnt_seq_go_s1 || gnt_seq_cas_s1) ? seq_cmd_op : gnt_row_op_s1);
       gnt_row_bank_s2 <= gnt_row_bank_s1;
       gnt_row_ap_s2   <= gnt_row_ap_s1;
+      gnt_row_phase_s2 <= phs_row_phase_s1;
       gnt_seq_op_s2   <= seq_cmd_op;
       gnt_seq_bank_s2 <= seq_cmd_bank;
       gnt_seq_arg_s2  <= seq_cmd_arg;

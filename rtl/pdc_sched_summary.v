@@ -91,7 +91,8 @@ module pdc_sched_summary #(
       if (rdq_vld[entry] && rdq_dep_clr[entry] && !rdq_hit[entry]) begin
         sum_rd_miss_s0 = sum_rd_miss_s0 | sum_bank_hot_s0;
       end
-      if (rdq_vld[entry] && !rdq_hit[entry] && (rdq_crit[entry] || rdq_prom[entry])) begin
+      if (rdq_vld[entry] && rdq_dep_clr[entry] && !rdq_hit[entry] &&
+          (rdq_crit[entry] || rdq_prom[entry])) begin
         sum_rd_forced_s0 = sum_rd_forced_s0 | sum_bank_hot_s0;
       end
       if (rdq_vld[entry] && !rdq_hit[entry] && rdq_crit[entry]) begin
@@ -114,7 +115,7 @@ module pdc_sched_summary #(
       if (wrq_vld[entry] && wrq_dep_clr[entry] && !wrq_hit[entry]) begin
         sum_wr_miss_s0 = sum_wr_miss_s0 | sum_bank_hot_s0;
       end
-      if (wrq_vld[entry] && !wrq_hit[entry] && wrq_prom[entry]) begin
+      if (wrq_vld[entry] && wrq_dep_clr[entry] && !wrq_hit[entry] && wrq_prom[entry]) begin
         sum_wr_forced_s0 = sum_wr_forced_s0 | sum_bank_hot_s0;
       end
     end
