@@ -491,15 +491,20 @@ read ends a write batch, and a promoted write a read batch, once the minimum bat
 With the recommended watermarks of 28 and 8 a write batch is 20 granules and the read batch
 that refills the queue about 40.
 
-Only the queue of the current direction sends column commands, but row commands of both
-queues go on during a batch. The last part of a batch is the last two write granules before
-the high watermark in read mode and the last four above the low watermark in write mode. In
-it the next direction's ACTs go first and a plain PREpb may not close a row with hits of
-either direction, so the first column commands after the turnaround find their rows open. For
-example, with the watermarks of 28 and 8 the reads get the row slot once the write count is
-down to 12, and their rows open during the 32 nCK of write-to-read gap. The batch count, the
-adaptive page timers and the refresh debt see the issued commands one cycle late, from
-registers.
+Only the queue of the current direction sends column commands and PREpb. The other queue
+may activate closed banks during a batch, but it never closes a row, because a promoted read
+and a promoted write to two rows of one bank would otherwise close each other's row before
+either column command could go. The last part of a batch is the last two write granules
+before the high watermark in read mode and the last four above the low watermark in write
+mode. In it the next direction's ACTs go first, until four of its rows are open, and a plain
+PREpb may not close a row with hits of either direction. The first column commands after the
+turnaround then find their rows open. For example, with the watermarks of 28 and 8 the reads
+get the row slot once the write count is down to 12, and their rows open during the 32 nCK of
+write-to-read gap. We stop at four rows because every further ACT of the next direction takes
+a row slot from the current one, whose data bus is still busy. Without that bound the write
+ACTs held the row slot for most of each read batch, and random throughput fell well below
+that of no early ACTs at all. The batch count, the adaptive page timers and the refresh debt
+see the issued commands one cycle late, from registers.
 
 Page policy
 ~~~~~~~~~~~
@@ -526,6 +531,14 @@ REFpb waits until its bank (or pair) is closed and idle, and an urgent one close
 itself and blocks its activations. REFab is used when per-bank refresh is off or the debt
 passes the all-bank threshold.
 
+A REFpb reaches the debt three cycles after its grant, so the request is withdrawn while one
+is in the issue stage or being reported. Otherwise a pull-in could pass ``PULLIN`` by one, and
+with a short tPBR2PBR the next REFpb would go to the same bank before the round-robin target
+moved. The urgent level does not keep the scheduler busy in self-refresh or deep sleep, where
+the debt is frozen. A debt that reached it during the entry (the interval clock still runs
+until SRE) used to wake the channel right after SRE, and the channel then looped through SRX,
+two REFpb and SRE without ever reaching deep sleep.
+
 WCK and the reset pin
 ~~~~~~~~~~~~~~~~~~~~~
 
@@ -544,7 +557,6 @@ after a list that pulses the pin, a read to the row that was open before the lis
 ACT and a CAS again. The bank counters keep running, which is safe because no command may
 be sent until the list has raised the pin and ended.
 
-Known limits
 Known limits
 ~~~~~~~~~~~~
 

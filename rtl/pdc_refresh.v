@@ -22,6 +22,7 @@ module pdc_refresh #(
 
   // refreshes on the command bus
   input  wire                          ref_pb_done,
+  input  wire                          ref_pb_issue,
   input  wire [`PDC_BANK_W-1:0]        ref_pb_bank,
   input  wire                          ref_ab_done,
 
@@ -174,7 +175,7 @@ module pdc_refresh #(
       ref_due      <= 1'b0;
     end else begin
       ref_pb_want  <= ref_running && ref_active && !ref_ab_mode &&
-                      (ref_debt - DEBT_ONE >= ref_pullin) && !ref_pb_done;
+                      (ref_debt - DEBT_ONE >= ref_pullin) && !ref_pb_done && !ref_pb_issue;
       ref_ab_want  <= ref_running && ref_active && ref_ab_mode && !ref_ab_done &&
                       ((ref_debt - ref_round >= ref_pullin) || ref_ab_hit ||
                        (ref_debt >= ref_urgent_at));

@@ -297,6 +297,7 @@ module pdc_sched #(
     .ch_mr4_valid(ch_mr4_valid),
     .ch_mr4_code (ch_mr4_code),
     .ref_pb_done (iss_ref_pb_done_s3),
+    .ref_pb_issue(iss_ref_pb_done_s2),
     .ref_pb_bank (iss_ref_pb_bank_s3),
     .ref_ab_done (iss_ref_ab_done_s3),
     .ref_pb_want (ref_pb_want),
@@ -391,6 +392,9 @@ module pdc_sched #(
     .sum_prom_rd_s1  (sum_prom_rd_s1),
     .sum_prom_wr_s1  (sum_prom_wr_s1),
     .sum_flush_s1    (sum_flush_s1),
+    .sum_rd_hit_s1   (sum_rd_hit_s1),
+    .sum_wr_hit_s1   (sum_wr_hit_s1),
+    .bt_open         (bt_open),
     .iss_rd_s3       (iss_rd_s3),
     .iss_wr_s3       (iss_wr_s3),
     .mode_wr_s2      (mode_wr_s2),
@@ -1103,15 +1107,22 @@ module pdc_sched #(
     .phs_col_kill_s1  (phs_col_kill_s1)
   );
 
-  // idle report
+  // Idle report. An urgent refresh debt does not count in self-refresh or deep sleep, where
+  // the debt is frozen and the device refreshes itself. Counted there, a debt that reached the
+  // urgent level during the entry woke the channel at once, over and over.
+  localparam [1:0] PWR_SR = 2'd2;
+  localparam [1:0] PWR_DS = 2'd3;
+
+  wire sch_self_refresh_s1 = (bt_pwr_state == PWR_SR) || (bt_pwr_state == PWR_DS);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sched_idle <= 1'b0;
     end else begin
       sched_idle <= (rdq_count == {$clog2(RDQ_DEPTH+1){1'b0}}) &&
                     (wrq_count == {$clog2(WRQ_DEPTH+1){1'b0}}) &&
-                    !msk_any_issue_s2 && gnt_none_s1 && !msk_row_slot_s2 && !ref_urgent &&
-                    !dfi_inflight;
+                    !msk_any_issue_s2 && gnt_none_s1 && !msk_row_slot_s2 &&
+                    (!ref_urgent || sch_self_refresh_s1) && !dfi_inflight;
     end
   end
 

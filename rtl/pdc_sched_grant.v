@@ -167,18 +167,19 @@ module pdc_sched_grant #(
 
   // The queue of the current direction ranks its row commands by class, above every refresh
   // but an urgent one and, for promoted or critical entries, above a due one. The other queue
-  // gets the row slot when the first has nothing and refresh is not due, and in the last part
-  // of a batch its activations go first unless the current direction has a forced close.
+  // gets the row slot for an ACT when the first has nothing and refresh is not due, and in the
+  // last part of a batch its ACTs go first unless the current direction has a forced close. It
+  // never sends a PREpb, so two directions cannot close each other's rows.
   wire gnt_ref_low_s1     = !page_ref_cand_s1 || (!page_ref_urgent_s1 && !page_ref_due_s1);
   wire gnt_base_any_s1    = mode_wr_s2 ? pck_wr_row_any_s1 : pck_rd_row_any_s1;
   wire gnt_base_forced_s1 = mode_wr_s2 ? pck_wr_row_forced_s1 : pck_rd_row_forced_s1;
   wire gnt_other_any_s1   = mode_wr_s2 ? pck_rd_row_any_s1 : pck_wr_row_any_s1;
   wire gnt_base_wins_s1   = gnt_base_any_s1 &&
                             (gnt_ref_low_s1 || (page_ref_due_s1 && gnt_base_forced_s1));
-  wire gnt_other_wins_s1  = gnt_other_any_s1 && gnt_ref_low_s1;
-  wire gnt_other_act_s1   = mode_wr_s2 ? !bt_open[pck_rd_row_bank_s1] : !bt_open[pck_wr_row_bank_s1];
-  wire gnt_other_first_s1 = mode_prep_s2 && gnt_other_wins_s1 && gnt_other_act_s1 &&
-                            !gnt_base_forced_s1;
+  wire gnt_other_act_s1   = mode_wr_s2 ? !bt_open[pck_rd_row_bank_s1] :
+                                         !bt_open[pck_wr_row_bank_s1];
+  wire gnt_other_wins_s1  = gnt_other_any_s1 && gnt_other_act_s1 && gnt_ref_low_s1;
+  wire gnt_other_first_s1 = mode_prep_s2 && gnt_other_wins_s1 && !gnt_base_forced_s1;
   wire gnt_col_en_s1      = gnt_traffic_en_s1 && !msk_all_s2;
 
   reg  [2:0]             gnt_col_kind_s1;

@@ -22,6 +22,9 @@ module pdc_sched_mode #(
   input  wire                                  sum_prom_rd_s1,
   input  wire                                  sum_prom_wr_s1,
   input  wire                                  sum_flush_s1,
+  input  wire [`PDC_NUM_BANKS-1:0]             sum_rd_hit_s1,
+  input  wire [`PDC_NUM_BANKS-1:0]             sum_wr_hit_s1,
+  input  wire [`PDC_NUM_BANKS-1:0]             bt_open,
 
   // column commands that went out, one cycle late
   input  wire                                  iss_rd_s3,
@@ -44,6 +47,11 @@ module pdc_sched_mode #(
   // about one granule in three cycles.
   localparam integer PREP_WR_GRANULES = 2;
   localparam integer PREP_RD_GRANULES = 4;
+
+  // The next direction's activations go first only until this many of its rows are open.
+  // More only take row slots from the current direction, whose data bus is still busy.
+  localparam integer PREP_OPEN_BANKS = 4;
+  localparam integer OPEN_W          = 3;
 
   wire [WM_W-1:0] cfg_wr_hi    = cfg[PDC_CFG_SCHED_WM_WR_HI_MSB:PDC_CFG_SCHED_WM_WR_HI_LSB];
   wire [WM_W-1:0] cfg_wr_lo    = cfg[PDC_CFG_SCHED_WM_WR_LO_MSB:PDC_CFG_SCHED_WM_WR_LO_LSB];
@@ -72,6 +80,29 @@ module pdc_sched_mode #(
                            (sum_rd_any_s1 && !sum_flush_s1 && mode_wr_done_s1 &&
                             (mode_wr_lo_s1 || sum_crit_wait_s1 || sum_prom_rd_s1)));
 
+  // next direction's open rows, counted by groups of four and saturated at PREP_OPEN_BANKS
+  wire [PDC_NUM_BANKS-1:0] mode_next_open_s1 = bt_open &
+                                              (mode_wr_s2 ? sum_rd_hit_s1 : sum_wr_hit_s1);
+  reg  [OPEN_W-1:0]        mode_group_count_s1;
+  reg  [OPEN_W:0]          mode_sum_s1;
+  reg  [OPEN_W-1:0]        mode_next_count_s1;
+
+  integer group;
+  always @(*) begin
+    mode_next_count_s1 = {OPEN_W{1'b0}};
+    for (group = 0; group < PDC_NUM_BANKS / 4; group = group + 1) begin
+      mode_group_count_s1 = {{(OPEN_W-1){1'b0}}, mode_next_open_s1[4*group]} +
+                            {{(OPEN_W-1){1'b0}}, mode_next_open_s1[4*group+1]} +
+                            {{(OPEN_W-1){1'b0}}, mode_next_open_s1[4*group+2]} +
+                            {{(OPEN_W-1){1'b0}}, mode_next_open_s1[4*group+3]};
+      mode_sum_s1 = {1'b0, mode_next_count_s1} + {1'b0, mode_group_count_s1};
+      mode_next_count_s1 = (mode_sum_s1 >= PREP_OPEN_BANKS[OPEN_W:0]) ?
+                           PREP_OPEN_BANKS[OPEN_W-1:0] : mode_sum_s1[OPEN_W-1:0];
+    end
+  end
+
+  wire mode_next_short_s1 = (mode_next_count_s1 != PREP_OPEN_BANKS[OPEN_W-1:0]);
+
   // last part of a batch
   wire mode_prep_wr_s1 = !mode_wr_s2 && mode_rd_done_s1 && sum_wr_any_s1 &&
                          (mode_count_s1 + PREP_WR_GRANULES[CMP_W-1:0] >= mode_hi_s1) &&
@@ -85,7 +116,7 @@ module pdc_sched_mode #(
       mode_prep_s2  <= 1'b0;
       mode_batch_s2 <= {WM_W{1'b0}};
     end else begin
-      mode_prep_s2 <= (mode_prep_wr_s1 || mode_prep_rd_s1) &&
+      mode_prep_s2 <= (mode_prep_wr_s1 || mode_prep_rd_s1) && mode_next_short_s1 &&
                       !mode_to_write_s1 && !mode_to_read_s1;
       if (mode_to_write_s1 || mode_to_read_s1) begin
         mode_wr_s2    <= !mode_wr_s2;
