@@ -964,3 +964,36 @@ pdc_chan_arb     218     28     763.0   1668.5   5       arb_srx_age[2] to arb_s
 pdc_power        1,545   218    679.8   1491.7   9       half_txdsm[3] to pwr_hold[16]
 pdc_dfi_if       15,708  2,114  810.4   1315.3   10      upd_count[0] to upd_count[23]
 ===============  ======  =====  ======  =======  ======  ==================================================
+
+Scheduler units
+~~~~~~~~~~~~~~~
+
+The scheduler with its units was synthesized alone after the split and the merge of the pick
+phases (``make synth sta DESIGN_NAME=pdc_sched FLOW_VARIANT=pdc_sched``). Every setup
+endpoint meets the clock at WC, also with the port budgets, and hold is met at BC (+34.1 ps).
+The worst register-to-register path has +514.2 ps and 30 levels, from the row grant kind
+through the issue stage into the timer loads of pdc_bank_timing. The worst path of each unit
+is given below, in mapped cells and including the input budget where it starts at a port.
+
+=============  ======  ======  ========================================================
+Instance       Slack   Levels  Worst path
+=============  ======  ======  ========================================================
+u_grant        10.8    31      rdq_bank (port) through the pick's winner bank to
+                               ``gnt_row_rd_s2``
+(top)          152.0   28      rdq_bank (port) through the grant choice to ``sched_idle``
+u_pick_wr      365.6   25      cfg (port) to the column candidates
+u_pick_rd      366.0   24      cfg (port) to the column candidates
+u_bank_timing  234.8   24      wrq_full (port) through the issue stage to ``bt_mwr_ph0``
+u_summary      416.6   24      rdq_bank (port) to ``sum_hit_three_s1``
+u_page         507.4   23      cfg (port) to the adaptive limit ``page_limit_s2``
+u_refresh      596.6   21      cfg (port) to ``ref_debt``
+u_phase        1144.2  21      ``gnt_col_phase_s2`` to the read spacing counter
+u_mode         1002.9  11      wrq_count (port) to ``mode_prep_s2``
+=============  ======  ======  ========================================================
+
+The grant path and the idle report are above the 25 levels that we aim for. Both run from the
+bank field of a queue entry through the winner mux of the pick into the grant choice, whose
+row hold and phase readiness come after it. In pdc_top the bank field comes from a queue
+register rather than a port, so the path gains the input budget of 640 ps. After this run the
+grant stopped looking up ``bt_open`` by the winner's bank and takes the pick's registered ACT
+flag instead. That change has not been synthesized yet.

@@ -998,7 +998,6 @@ module pdc_sched #(
     .mode_prep_s2        (mode_prep_s2),
     .sum_col_hit_s1      (sum_col_hit_s1),
     .cnd_ap_last_s1      (cnd_ap_last_s0),
-    .bt_open             (bt_open),
     .pck_rd_col_win_s1   (pck_rd_col_win_s1),
     .pck_rd_col_any_s1   (pck_rd_col_any_s1),
     .pck_rd_col_bank_s1  (pck_rd_col_bank_s1),

@@ -45,7 +45,6 @@ module pdc_sched_grant #(
   input  wire                                  mode_prep_s2,
   input  wire [`PDC_NUM_BANKS-1:0]             sum_col_hit_s1,
   input  wire [`PDC_NUM_BANKS-1:0]             cnd_ap_last_s1,
-  input  wire [`PDC_NUM_BANKS-1:0]             bt_open,
 
   // queue picks
   input  wire [RDQ_DEPTH-1:0]                  pck_rd_col_win_s1,
@@ -176,8 +175,7 @@ module pdc_sched_grant #(
   wire gnt_other_any_s1   = mode_wr_s2 ? pck_rd_row_any_s1 : pck_wr_row_any_s1;
   wire gnt_base_wins_s1   = gnt_base_any_s1 &&
                             (gnt_ref_low_s1 || (page_ref_due_s1 && gnt_base_forced_s1));
-  wire gnt_other_act_s1   = mode_wr_s2 ? !bt_open[pck_rd_row_bank_s1] :
-                                         !bt_open[pck_wr_row_bank_s1];
+  wire gnt_other_act_s1   = mode_wr_s2 ? pck_rd_row_act_s1 : pck_wr_row_act_s1;
   wire gnt_other_wins_s1  = gnt_other_any_s1 && gnt_other_act_s1 && gnt_ref_low_s1;
   wire gnt_other_first_s1 = mode_prep_s2 && gnt_other_wins_s1 && !gnt_base_forced_s1;
   wire gnt_col_en_s1      = gnt_traffic_en_s1 && !msk_all_s2;
@@ -281,7 +279,8 @@ module pdc_sched_grant #(
   // cycle, so a PREpb that would meet an expected auto-precharge waits a cycle.
   wire gnt_col_ap_s1  = ((gnt_col_kind_s1 == PDC_SCH_COL_RD) || (gnt_col_kind_s1 == PDC_SCH_COL_WR)) &&
                         cnd_ap_last_s1[gnt_col_bank_s1];
-  wire gnt_row_pre_s1 = ((gnt_row_rdq_s1 || gnt_row_wrq_s1) && bt_open[gnt_row_bank_s1]) ||
+  wire gnt_row_pre_s1 = (gnt_row_rdq_s1 && !pck_rd_row_act_s1) ||
+                        (gnt_row_wrq_s1 && !pck_wr_row_act_s1) ||
                         ((gnt_row_kind_s1 == PDC_SCH_ROW_CMD) && (gnt_row_op_s1 == PDC_OP_PREPB) &&
                          !page_ref_urgent_s1);
   wire gnt_row_hold_s1 = gnt_col_ap_s1 && gnt_row_pre_s1;
