@@ -117,6 +117,7 @@ module pdc_sched #(
   localparam integer REF_DEBT_W = 11;
 
   localparam integer TAAD_W = PDC_TV_TAAD_MSB - PDC_TV_TAAD_LSB + 1;
+  localparam integer DROP_TOTAL_W = 16;
 
   wire [TAAD_W-1:0] tim_aad = tim[PDC_TV_TAAD_MSB:PDC_TV_TAAD_LSB];
 
@@ -439,6 +440,7 @@ module pdc_sched #(
   wire                  iss_col_drop_s2;
   wire                  iss_row_drop_s2;
   wire [1:0]            iss_drop_count = {1'b0, iss_col_drop_s2} + {1'b0, iss_row_drop_s2};
+  wire [DROP_TOTAL_W-1:0] iss_drop_total;
   wire                  iss_row_go_s2;
   wire [PDC_OP_W-1:0]   iss_row_op_s2;
   wire [PDC_BANK_W-1:0] iss_row_bank_s2;
@@ -455,30 +457,32 @@ module pdc_sched #(
     .RDQ_DEPTH(RDQ_DEPTH),
     .WRQ_DEPTH(WRQ_DEPTH)
   ) u_issue (
-    .g_col_kind       (gnt_col_kind_s2),
-    .g_col_rd         (gnt_col_rd_s2),
-    .g_col_wr         (gnt_col_wr_s2),
-    .g_col_bank       (gnt_col_bank_s2),
-    .g_col_phase      (gnt_col_phase_s2),
-    .g_row_kind       (gnt_row_kind_s2),
-    .g_row_rd         (gnt_row_rd_s2),
-    .g_row_wr         (gnt_row_wr_s2),
-    .g_row_op         (gnt_row_op_s2),
-    .g_op_hot         (gnt_op_hot_s2),
-    .g_row_bank       (gnt_row_bank_s2),
-    .g_row_ap         (gnt_row_ap_s2),
-    .g_row_phase      (gnt_row_phase_s2),
-    .g_seq_op         (gnt_seq_op_s2),
-    .g_seq_bank       (gnt_seq_bank_s2),
-    .g_seq_arg        (gnt_seq_arg_s2),
-    .g_seq_ap         (gnt_seq_ap_s2),
-    .g_seq_tag        (gnt_seq_tag_s2),
-    .p2_valid         (gnt_p2_valid_s2),
-    .p2_op            (gnt_p2_op_s2),
-    .p2_bank          (gnt_p2_bank_s2),
-    .p2_row           (gnt_p2_row_s2),
-    .p2_phase         (gnt_p2_phase_s2),
-    .p2_seq           (gnt_p2_seq_s2),
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .gnt_col_kind_s2       (gnt_col_kind_s2),
+    .gnt_col_rd_s2         (gnt_col_rd_s2),
+    .gnt_col_wr_s2         (gnt_col_wr_s2),
+    .gnt_col_bank_s2       (gnt_col_bank_s2),
+    .gnt_col_phase_s2      (gnt_col_phase_s2),
+    .gnt_row_kind_s2       (gnt_row_kind_s2),
+    .gnt_row_rd_s2         (gnt_row_rd_s2),
+    .gnt_row_wr_s2         (gnt_row_wr_s2),
+    .gnt_row_op_s2         (gnt_row_op_s2),
+    .gnt_op_hot_s2         (gnt_op_hot_s2),
+    .gnt_row_bank_s2       (gnt_row_bank_s2),
+    .gnt_row_ap_s2         (gnt_row_ap_s2),
+    .gnt_row_phase_s2      (gnt_row_phase_s2),
+    .gnt_seq_op_s2         (gnt_seq_op_s2),
+    .gnt_seq_bank_s2       (gnt_seq_bank_s2),
+    .gnt_seq_arg_s2        (gnt_seq_arg_s2),
+    .gnt_seq_ap_s2         (gnt_seq_ap_s2),
+    .gnt_seq_tag_s2        (gnt_seq_tag_s2),
+    .gnt_p2_valid_s2         (gnt_p2_valid_s2),
+    .gnt_p2_op_s2            (gnt_p2_op_s2),
+    .gnt_p2_bank_s2          (gnt_p2_bank_s2),
+    .gnt_p2_row_s2           (gnt_p2_row_s2),
+    .gnt_p2_phase_s2         (gnt_p2_phase_s2),
+    .gnt_p2_seq_s2           (gnt_p2_seq_s2),
     .rdq_row          (rdq_row),
     .rdq_col          (rdq_col),
     .rdq_tag          (rdq_tag),
@@ -508,19 +512,20 @@ module pdc_sched #(
     .bt_zql_ph1       (bt_zql_ph1),
     .bt_wck_ph0       (bt_wck_ph0),
     .bt_wck_ph1       (bt_wck_ph1),
-    .ap_policy        (page_ap_policy_s1),
-    .hitmulti_r       (sum_hit_multi_s1),
-    .c_go             (iss_col_go_s2),
-    .c_bank           (iss_col_bank_s2),
-    .c_traffic        (iss_col_traffic_s2),
-    .c_ap             (iss_col_ap_s2),
-    .r_go             (iss_row_go_s2),
-    .r_op             (iss_row_op_s2),
-    .r_bank           (iss_row_bank_s2),
-    .r_row            (iss_row_row_s2),
-    .r_phase          (iss_row_phase_s2),
-    .iss_col_drop     (iss_col_drop_s2),
-    .iss_row_drop     (iss_row_drop_s2),
+    .page_ap_policy_s1        (page_ap_policy_s1),
+    .sum_hit_multi_s1       (sum_hit_multi_s1),
+    .iss_col_go_s2             (iss_col_go_s2),
+    .iss_col_bank_s2           (iss_col_bank_s2),
+    .iss_col_traffic_s2        (iss_col_traffic_s2),
+    .iss_col_ap_s2             (iss_col_ap_s2),
+    .iss_row_go_s2             (iss_row_go_s2),
+    .iss_row_op_s2             (iss_row_op_s2),
+    .iss_row_bank_s2           (iss_row_bank_s2),
+    .iss_row_row_s2            (iss_row_row_s2),
+    .iss_row_phase_s2          (iss_row_phase_s2),
+    .iss_col_drop_s2     (iss_col_drop_s2),
+    .iss_drop_total_q    (iss_drop_total),
+    .iss_row_drop_s2     (iss_row_drop_s2),
     .iss_grant_valid_ph0(iss_grant_valid_ph0),
     .iss_grant_go_ph0 (iss_grant_go_ph0),
     .iss_grant_op_ph0 (iss_grant_op_ph0),
@@ -825,17 +830,12 @@ module pdc_sched #(
   wire [BANKS-1:0] cnd_mwr_ph0_s0    = bt_mwr_cnd_ph0 & {BANKS{bt_wck_cnd_ph0}};
 
   // channel spacings and phases of the pick
-  wire                phs_act_ph0_s1;
   wire                phs_act_ph1_s1;
-  wire                phs_rd_ph0_s1;
   wire                phs_rd_ph1_s1;
-  wire                phs_wr_ph0_s1;
   wire                phs_wr_ph1_s1;
   wire                phs_ph0_bg_vld_s1;
   wire [PDC_BG_W-1:0] phs_ph0_bg_s1;
-  wire                phs_row_phase_s1;
   wire                phs_row_kill_s1;
-  wire                phs_col_phase_s1;
   wire                phs_col_kill_s1;
   wire                pck_act_mask_s1 = msk_act_s2 || !phs_act_ph1_s1;
 
@@ -893,6 +893,7 @@ module pdc_sched #(
     .pck_row_bank_vld_s1(msk_row_queue_s2 || (gnt_row_kind_s2 == PDC_SCH_ROW_CMD)),
     .pck_row_bank_s1    (gnt_row_bank_s2),
     .pck_act_mask_s1    (pck_act_mask_s1),
+    .pck_row_mask_s1    (msk_all_s2),
     .pck_ph0_bg_vld_s1  (phs_ph0_bg_vld_s1),
     .pck_ph0_bg_s1      (phs_ph0_bg_s1),
     .pck_row_base_s1    (!mode_wr_s2),
@@ -941,6 +942,7 @@ module pdc_sched #(
     .pck_row_bank_vld_s1(msk_row_queue_s2 || (gnt_row_kind_s2 == PDC_SCH_ROW_CMD)),
     .pck_row_bank_s1    (gnt_row_bank_s2),
     .pck_act_mask_s1    (pck_act_mask_s1),
+    .pck_row_mask_s1    (msk_all_s2),
     .pck_ph0_bg_vld_s1  (phs_ph0_bg_vld_s1),
     .pck_ph0_bg_s1      (phs_ph0_bg_s1),
     .pck_row_base_s1    (mode_wr_s2),
@@ -961,11 +963,11 @@ module pdc_sched #(
   //--------------------------------------------------------------------------------------------
 
   wire gnt_none_s1;
-  wire gnt_row_vld_s1;
-  wire gnt_row_act_s1;
-  wire gnt_row_ph0_s1;
-  wire gnt_col_vld_s1;
-  wire gnt_col_ph0_s1;
+  wire [2:0]            gnt_new_col_kind_s1;
+  wire [2:0]            gnt_new_row_kind_s1;
+  wire [PDC_OP_W-1:0]   gnt_new_row_op_s1;
+  wire [PDC_BANK_W-1:0] gnt_new_row_bank_s1;
+  wire                  gnt_new_row_ap_s1;
 
   pdc_sched_grant #(
     .RDQ_DEPTH(RDQ_DEPTH),
@@ -984,10 +986,6 @@ module pdc_sched #(
     .bt_op_rdy           (bt_op_rdy),
     .bt_zql_rdy          (bt_zql_rdy),
     .bt_wck_on           (bt_wck_on),
-    .bt_pre_rdy_ph0      (bt_pre_rdy_ph0),
-    .bt_ref_rdy_ph0      (bt_ref_rdy_ph0),
-    .bt_op_rdy_ph0       (bt_op_rdy_ph0),
-    .bt_zql_rdy_ph0      (bt_zql_rdy_ph0),
     .gnt_traffic_en_s1   (page_traffic_en_s1),
     .msk_all_s2          (msk_all_s2),
     .msk_any_issue_s2    (msk_any_issue_s2),
@@ -1012,20 +1010,11 @@ module pdc_sched #(
     .pck_wr_row_any_s1   (pck_wr_row_any_s1),
     .pck_wr_row_forced_s1(pck_wr_row_forced_s1),
     .pck_wr_row_bank_s1  (pck_wr_row_bank_s1),
-    .pck_rd_col_ph0_s1   (pck_rd_col_ph0_s1),
     .pck_rd_row_act_s1   (pck_rd_row_act_s1),
-    .pck_rd_row_ph0_s1   (pck_rd_row_ph0_s1),
-    .pck_wr_col_ph0_s1   (pck_wr_col_ph0_s1),
     .pck_wr_row_act_s1   (pck_wr_row_act_s1),
-    .pck_wr_row_ph0_s1   (pck_wr_row_ph0_s1),
-    .phs_act_ph0_s1      (phs_act_ph0_s1),
-    .phs_rd_ph0_s1       (phs_rd_ph0_s1),
     .phs_rd_ph1_s1       (phs_rd_ph1_s1),
-    .phs_wr_ph0_s1       (phs_wr_ph0_s1),
     .phs_wr_ph1_s1       (phs_wr_ph1_s1),
-    .phs_row_phase_s1    (phs_row_phase_s1),
     .phs_row_kill_s1     (phs_row_kill_s1),
-    .phs_col_phase_s1    (phs_col_phase_s1),
     .phs_col_kill_s1     (phs_col_kill_s1),
     .page_ref_cand_s1    (page_ref_cand_s1),
     .page_ref_op_s1      (page_ref_op_s1),
@@ -1041,16 +1030,15 @@ module pdc_sched #(
     .iss_row_row_s2      (iss_row_row_s2),
     .iss_row_phase_s2    (iss_row_phase_s2),
     .gnt_none_s1         (gnt_none_s1),
-    .gnt_row_vld_s1      (gnt_row_vld_s1),
-    .gnt_row_act_s1      (gnt_row_act_s1),
-    .gnt_row_ph0_s1      (gnt_row_ph0_s1),
-    .gnt_col_vld_s1      (gnt_col_vld_s1),
-    .gnt_col_ph0_s1      (gnt_col_ph0_s1),
+    .gnt_new_col_kind_s1 (gnt_new_col_kind_s1),
+    .gnt_new_row_kind_s1 (gnt_new_row_kind_s1),
+    .gnt_new_row_op_s1   (gnt_new_row_op_s1),
+    .gnt_new_row_bank_s1 (gnt_new_row_bank_s1),
+    .gnt_new_row_ap_s1   (gnt_new_row_ap_s1),
     .gnt_col_kind_s2     (gnt_col_kind_s2),
     .gnt_col_rd_s2       (gnt_col_rd_s2),
     .gnt_col_wr_s2       (gnt_col_wr_s2),
     .gnt_col_bank_s2     (gnt_col_bank_s2),
-    .gnt_col_phase_s2    (gnt_col_phase_s2),
     .gnt_row_kind_s2     (gnt_row_kind_s2),
     .gnt_row_rd_s2       (gnt_row_rd_s2),
     .gnt_row_wr_s2       (gnt_row_wr_s2),
@@ -1058,7 +1046,6 @@ module pdc_sched #(
     .gnt_op_hot_s2       (gnt_op_hot_s2),
     .gnt_row_bank_s2     (gnt_row_bank_s2),
     .gnt_row_ap_s2       (gnt_row_ap_s2),
-    .gnt_row_phase_s2    (gnt_row_phase_s2),
     .gnt_seq_op_s2       (gnt_seq_op_s2),
     .gnt_seq_bank_s2     (gnt_seq_bank_s2),
     .gnt_seq_arg_s2      (gnt_seq_arg_s2),
@@ -1082,28 +1069,37 @@ module pdc_sched #(
     .tim              (tim),
     .iss_act1_s2      (msk_row_queue_s2 && !bt_open[gnt_row_bank_s2]),
     .iss_two_part_s2  (msk_row_slot_s2),
-    .iss_row_phase_s2 (gnt_row_phase_s2),
     .iss_rd_s2        (gnt_col_kind_s2 == PDC_SCH_COL_RD),
     .iss_wr_s2        (gnt_col_kind_s2 == PDC_SCH_COL_WR),
     .iss_col_bg_s2    (gnt_col_bank_s2[PDC_BANK_W-1 -: PDC_BG_W]),
-    .iss_col_phase_s2 (gnt_col_phase_s2),
-    .phs_act_ph0_s1   (phs_act_ph0_s1),
     .phs_act_ph1_s1   (phs_act_ph1_s1),
-    .phs_rd_ph0_s1    (phs_rd_ph0_s1),
     .phs_rd_ph1_s1    (phs_rd_ph1_s1),
-    .phs_wr_ph0_s1    (phs_wr_ph0_s1),
     .phs_wr_ph1_s1    (phs_wr_ph1_s1),
     .phs_ph0_bg_vld_s1(phs_ph0_bg_vld_s1),
     .phs_ph0_bg_s1    (phs_ph0_bg_s1),
-    .pck_row_vld_s1   (gnt_row_vld_s1),
-    .pck_row_act_s1   (gnt_row_act_s1),
-    .pck_row_ph0_s1   (gnt_row_ph0_s1),
-    .pck_col_vld_s1   (gnt_col_vld_s1),
-    .pck_col_ph0_s1   (gnt_col_ph0_s1),
-    .phs_row_phase_s1 (phs_row_phase_s1),
+    .pck_col_kind_s1  (gnt_new_col_kind_s1),
+    .pck_row_kind_s1  (gnt_new_row_kind_s1),
+    .pck_row_op_s1    (gnt_new_row_op_s1),
+    .pck_row_bank_s1  (gnt_new_row_bank_s1),
+    .pck_row_ap_s1    (gnt_new_row_ap_s1),
+    .pck_rd_col_ph0_s1(pck_rd_col_ph0_s1),
+    .pck_wr_col_ph0_s1(pck_wr_col_ph0_s1),
+    .pck_rd_row_act_s1(pck_rd_row_act_s1),
+    .pck_rd_row_ph0_s1(pck_rd_row_ph0_s1),
+    .pck_wr_row_act_s1(pck_wr_row_act_s1),
+    .pck_wr_row_ph0_s1(pck_wr_row_ph0_s1),
+    .seq_cmd_op       (seq_cmd_op),
+    .seq_cmd_bank     (seq_cmd_bank),
+    .seq_cmd_arg      (seq_cmd_arg[7:0]),
+    .seq_cmd_ap       (seq_cmd_ap),
+    .bt_pre_rdy_ph0   (bt_pre_rdy_ph0),
+    .bt_ref_rdy_ph0   (bt_ref_rdy_ph0),
+    .bt_op_rdy_ph0    (bt_op_rdy_ph0),
+    .bt_zql_rdy_ph0   (bt_zql_rdy_ph0),
     .phs_row_kill_s1  (phs_row_kill_s1),
-    .phs_col_phase_s1 (phs_col_phase_s1),
-    .phs_col_kill_s1  (phs_col_kill_s1)
+    .phs_col_kill_s1  (phs_col_kill_s1),
+    .phs_row_phase_s2 (gnt_row_phase_s2),
+    .phs_col_phase_s2 (gnt_col_phase_s2)
   );
 
   // Idle report. An urgent refresh debt does not count in self-refresh or deep sleep, where
