@@ -34,7 +34,11 @@ pdc_admit           per-port holding registers, class and               2
                     round-robin arbitration, admission age
 pdc_rd_queue        48 read entries, row-hit CAM, hazard lookup         2
 pdc_wr_queue        32 write entries, row-hit CAM, hazard lookup        2
-pdc_sched           picks, read/write mode, precharge policy            2
+pdc_sched           scheduler wiring, candidacy masks                   2
+pdc_sched_summary   per-bank queue summaries and hit counts             2
+pdc_sched_mode      read/write mode and batches                         2
+pdc_sched_page      refresh candidates, idle close, page timers         2
+pdc_sched_grant     grant choice, grant registers                       2
 pdc_bank_timing     bank machines, timers in nCK, phase readiness       2
 pdc_refresh         debt counter, per-bank and all-bank requests        2
 pdc_power           idle-timer power states and deep sleep              2
@@ -423,9 +427,26 @@ in the issue stage, so a stale view only costs a slot and one drop. The issue st
 drops of each cycle (``iss_drop_count`` in pdc_sched, 0 to 2) and a saturating 16-bit total
 (``iss_drop_total_q`` in pdc_sched_issue), which the testbenches read by name.
 
+Candidacy also shapes the traffic in two ways. Under an auto-precharge policy the last queued
+hit of a bank waits until its auto-precharge meets tRAS (``bt_rdap_cnd``, ``bt_wrap_cnd``).
+Random reads reach their row at tRCD, about 12 nCK before tRAS allows the close, and a read
+sent that early leaves the row open for a PREpb that takes a row slot. The bank could not be
+activated again earlier anyway. Second, while fewer than two bank groups hold open hits of the
+current direction, ACT candidates in those groups are held back if another group has one, so
+column commands can alternate groups and tCCD_L does not set the pace. Promoted and critical
+entries and the last part of a batch lift this rule.
+
+The per-bank queue summaries (``pdc_sched_summary``) are registered one cycle old. The hit
+counts per bank (two or more, three or more) leave out the column grant of the issue stage,
+whose entry is still valid while it goes out. Candidacy then knows that a bank's next column
+command is its last hit, and the issue stage sets auto-precharge on it.
+
 The row grant goes to the queue of the current direction when it has a candidate, unless an
 urgent refresh is pending or a due refresh meets no promoted or critical entry. Next comes the
-other queue while no refresh is due, then refresh, and the idle close comes last. The column grant goes to the
+other queue while no refresh is due, then refresh, and the idle close comes last. In the last
+part of a batch the other queue's ACT goes first, unless the current direction has a forced
+close. A PREpb is held for a cycle when the column grant of the same cycle is expected to
+auto-precharge, because only one close can be reported per cycle. The column grant goes to the
 auto-CAS or to the queue of the current direction. Sequencer commands go alone.
 
 ACT and MRW take two row slots. The second part goes exactly one cycle after its first part,
@@ -486,24 +507,44 @@ are quasi-static. A read or write also loads the close of tRTP or tWRPRE plus tR
 bank's ACT counter, whether or not it carries auto-precharge, which is safe because a later
 PREpb can only allow an ACT later still.
 
-Reads and writes are served in batches. Write mode starts on the write high watermark after a
-read batch, on a flush or promoted write, or when no read can issue, and ends on the low
-watermark after a write batch. Only the queue of the current direction sends column commands,
-but row commands of both queues go on during a batch. The batch count, the adaptive page
-timers and the refresh debt see the issued commands one cycle late, from registers.
+Reads and writes are served in batches (``pdc_sched_mode``). A write batch starts when the
+write queue reaches the high watermark after at least ``RD_BATCH`` reads, and runs until the
+write count falls to the low watermark after at least ``WR_BATCH`` writes. Write mode also
+starts when no read can issue and writes are pending, and on a flush. A critical or promoted
+read ends a write batch, and a promoted write a read batch, once the minimum batch is done.
+With the recommended watermarks of 28 and 8 a write batch is 20 granules and the read batch
+that refills the queue about 40.
+
+Only the queue of the current direction sends column commands and PREpb. The other queue
+may activate closed banks during a batch, but it never closes a row, because a promoted read
+and a promoted write to two rows of one bank would otherwise close each other's row before
+either column command could go. The last part of a batch is the last two write granules
+before the high watermark in read mode and the last four above the low watermark in write
+mode. In it the next direction's ACTs go first, until four of its rows are open, and a plain
+PREpb may not close a row with hits of either direction. The first column commands after the
+turnaround then find their rows open. For example, with the watermarks of 28 and 8 the reads
+get the row slot once the write count is down to 12, and their rows open during the 32 nCK of
+write-to-read gap. We stop at four rows because every further ACT of the next direction takes
+a row slot from the current one, whose data bus is still busy. Without that bound the write
+ACTs held the row slot for most of each read batch, and random throughput fell well below
+that of no early ACTs at all. The batch count, the adaptive page timers and the refresh debt
+see the issued commands one cycle late, from registers.
 
 Page policy
 ~~~~~~~~~~~
 
 With the open policy a row is closed only by a conflicting entry (PREpb) or by refresh. The
 closed policy sets auto-precharge on the last queued hit to a row, which needs a per-bank
-count of "two or more hits". We build that count as pairs in groups of eight entries, because
-a running count over all 80 entries was 83 gate levels. The adaptive policy closes a row with
-PREpb after a per-bank idle time that grows when a row closed by the policy (idle PREpb or
-auto-precharge) is opened again and shrinks on conflicts, and at its minimum it behaves as the
-closed policy. Note that streaming over many rows with the open policy spends three row slots
-(PREpb, ACT1, ACT2) per activation, so the closed or adaptive policy is needed for the linear
-and random throughput figures.
+count of hits up to three. We build that count from saturating counts of groups of eight
+entries summed in a tree, because a running count over all 80 entries was 83 gate levels. The
+adaptive policy closes a row with PREpb after a per-bank idle time that grows when a row closed
+by the policy (idle PREpb or auto-precharge) is opened again and shrinks on conflicts, and at
+its minimum it behaves as the closed policy. Under random traffic nearly every row is then
+closed by auto-precharge. Note that streaming over many rows with the open policy spends three
+row slots (PREpb, ACT1, ACT2) per activation, so the closed or adaptive policy is needed for the
+linear and random throughput figures. Refresh candidates, the idle close and the adaptive
+timers are in ``pdc_sched_page``, and the grant choice with the grant registers in
+``pdc_sched_grant``.
 
 Refresh
 ~~~~~~~
@@ -513,6 +554,14 @@ The refresh controller keeps a signed debt of per-bank refreshes, gaining one ev
 REFpb waits until its bank (or pair) is closed and idle, and an urgent one closes the bank
 itself and blocks its activations. REFab is used when per-bank refresh is off or the debt
 passes the all-bank threshold.
+
+A REFpb reaches the debt three cycles after its grant, so the request is withdrawn while one
+is in the issue stage or being reported. Otherwise a pull-in could pass ``PULLIN`` by one, and
+with a short tPBR2PBR the next REFpb would go to the same bank before the round-robin target
+moved. The urgent level does not keep the scheduler busy in self-refresh or deep sleep, where
+the debt is frozen. A debt that reached it during the entry (the interval clock still runs
+until SRE) used to wake the channel right after SRE, and the channel then looped through SRX,
+two REFpb and SRE without ever reaching deep sleep.
 
 WCK and the reset pin
 ~~~~~~~~~~~~~~~~~~~~~
@@ -533,7 +582,6 @@ ACT and a CAS again. The bank counters keep running, which is safe because no co
 be sent until the list has raised the pin and ended.
 
 Known limits
-Known limits
 ~~~~~~~~~~~~
 
 Logic depths are counted as levels of two-input AND, OR and XOR gates after Yosys synthesis of
@@ -549,8 +597,8 @@ placement, command slots)                  phase placement and the auto-precharg
 Timer load in pdc_bank_timing              57 levels, from the timing fields through the
                                            load arithmetic and the counter maximum
 Interval clock in pdc_refresh              34 levels through the 19-bit reload adder
-One close report per cycle                 An auto-precharge in the cycle of a PREpb is
-                                           not reported, so its hit bits clear late
+One close report per cycle                 A PREpb waits a cycle behind a column
+                                           command that is expected to auto-precharge
 Sequencer commands                         At most one every other cycle
 ACT cadence                                One ACT1 every four cycles at best, so scattered
                                            64-byte traffic stays near 41 % of the data bus.
@@ -1025,6 +1073,40 @@ pdc_chan_arb     218     28     763.0   1668.5   5       arb_srx_age[2] to arb_s
 pdc_power        1,545   218    679.8   1491.7   9       half_txdsm[3] to pwr_hold[16]
 pdc_dfi_if       15,708  2,114  810.4   1315.3   10      upd_count[0] to upd_count[23]
 ===============  ======  =====  ======  =======  ======  ==================================================
+
+Scheduler units
+~~~~~~~~~~~~~~~
+
+The scheduler with its units was synthesized alone after the split and the first merge of the
+pick phases, before the engine loaded from registered commands (``make synth sta
+DESIGN_NAME=pdc_sched FLOW_VARIANT=pdc_sched``). Every setup
+endpoint meets the clock at WC, also with the port budgets, and hold is met at BC (+34.1 ps).
+The worst register-to-register path has +514.2 ps and 30 levels, from the row grant kind
+through the issue stage into the timer loads of pdc_bank_timing. The worst path of each unit
+is given below, in mapped cells and including the input budget where it starts at a port.
+
+=============  ======  ======  =================================================
+Instance       Slack   Levels  Worst path
+=============  ======  ======  ========================================================
+u_grant        10.8    31      rdq_bank (port) through the pick's winner bank to
+                               ``gnt_row_rd_s2``
+(top)          152.0   28      rdq_bank (port) through the grant choice to ``sched_idle``
+u_pick_wr      365.6   25      cfg (port) to the column candidates
+u_pick_rd      366.0   24      cfg (port) to the column candidates
+u_bank_timing  234.8   24      wrq_full (port) through the issue stage to ``bt_mwr_ph0``
+u_summary      416.6   24      rdq_bank (port) to ``sum_hit_three_s1``
+u_page         507.4   23      cfg (port) to the adaptive limit ``page_limit_s2``
+u_refresh      596.6   21      cfg (port) to ``ref_debt``
+u_phase        1144.2  21      ``gnt_col_phase_s2`` to the read spacing counter
+u_mode         1002.9  11      wrq_count (port) to ``mode_prep_s2``
+=============  ======  ======  ========================================================
+
+The grant path and the idle report are above the 25 levels that we aim for. Both run from the
+bank field of a queue entry through the winner mux of the pick into the grant choice, whose
+row hold and phase readiness come after it. In pdc_top the bank field comes from a queue
+register rather than a port, so the path gains the input budget of 640 ps. After this run the
+grant stopped looking up ``bt_open`` by the winner's bank and takes the pick's registered ACT
+flag instead. That change has not been synthesized yet.
 
 The scheduler units were synthesized alone again once the phases moved into the pick and the
 engine loads from registered commands (``make synth sta DESIGN_NAME=u FLOW_VARIANT=u``, WC).
