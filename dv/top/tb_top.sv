@@ -217,15 +217,12 @@ module tb_top;
   `PDC_TB_DFI_OUT(1, dfi1)
   `undef PDC_TB_DFI_OUT
 
-  // Issue-stage drops for the cycle account, counted per cycle by the scheduler. The bench is
-  // built with PDC_TB_ISSUE_DROP defined only where the scheduler has that count.
-`ifdef PDC_TB_ISSUE_DROP
+  // issue-stage drops for the cycle account
   always @* begin
     pdc_top_pkg::issue_drop_wired = 1;
     pdc_top_pkg::issue_drops[0] = int'(dut.g_channel[0].u_channel.u_sched.iss_drop_count);
     pdc_top_pkg::issue_drops[1] = int'(dut.g_channel[1].u_channel.u_sched.iss_drop_count);
   end
-`endif
 
   initial begin
     pdc_top_env env;
