@@ -173,8 +173,8 @@ not covered yet.
        ACT1s equals the spacing between ACT2s. An ACT1 takes the phase in which its spacing
        expires and the column command moves to the other phase. The device model checks tRRD
        and tFAW between ACT1s and, separately, between ACT2s.
-     - Device model in every channel and top test (passes). ch_act_cadence checks every ACT1
-       against the tRRD and tFAW limits and the exact placement of ACT2 (fails, known issue)
+     - Device model in every channel and top test, with the exact placement of ACT2 (passes).
+       ch_act_cadence checks every ACT1 against the tRRD and tFAW limits (fails, known issue)
    * - R21
      - The pick counted tRRD from its own grant but could not know the phase the issue stage
        would choose, so a released ACT1 could break tRRD or find no legal phase.
@@ -183,8 +183,8 @@ not covered yet.
        tRRD, tFAW and the second-part slot) as counters loaded from the phases it assigned. The
        issue stage never moves a command, and every drop is counted.
      - Device model under random traffic (passes). The cycle account of the performance tests
-       counts the drops of the scheduler's per-cycle drop count, which the top testbench reads
-       only with ``PDC_TB_ISSUE_DROP`` defined (not yet by default, known issue)
+       counts the drops of the scheduler's per-cycle drop count (3 commands dropped in the
+       random window of top_perf_random)
    * - R22
      - The budget for random traffic took a change of direction as about 30 nCK. It is 36 nCK
        (32 write to read and 4 read to write), so a round of 20 write and 40 read granules has a
