@@ -514,9 +514,9 @@ module pdc_sched_fv #(
   );
 
   pdc_sched_fv_chk #(
-      .N (N),
-      .M (M),
-      .CW(16)
+      .RDQ_DEPTH(N),
+      .WRQ_DEPTH(M),
+      .COUNT_W  (16)
   ) u_chk (
       .clk         (clk),
       .rst_n       (rst_n),

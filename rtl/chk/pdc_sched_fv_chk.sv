@@ -1,34 +1,34 @@
 // Progress of the command queues: every queued entry sends its column command in time
 module pdc_sched_fv_chk #(
-    parameter int N  = 48,
-    parameter int M  = 32,
-    parameter int CW = 16
+    parameter int RDQ_DEPTH = 48,
+    parameter int WRQ_DEPTH = 32,
+    parameter int COUNT_W   = 16
 ) (
-    input logic          clk,
-    input logic          rst_n,
-    input logic          stall,
-    input logic [CW-1:0] bound,
-    input logic [ N-1:0] rdq_vld,
-    input logic [ M-1:0] wrq_vld,
-    input logic [ N-1:0] sch_rd_issue,
-    input logic [ M-1:0] sch_wr_issue
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic                 stall,
+    input logic [  COUNT_W-1:0] bound,
+    input logic [RDQ_DEPTH-1:0] rdq_vld,
+    input logic [WRQ_DEPTH-1:0] wrq_vld,
+    input logic [RDQ_DEPTH-1:0] sch_rd_issue,
+    input logic [WRQ_DEPTH-1:0] sch_wr_issue
 );
 
   // Each entry counts the cycles from its write into the queue to its RD or WR. A cycle in
   // which the channel does not own its traffic (a sequence, a PHY update) restarts the count.
-  logic [N-1:0][CW-1:0] rd_wait_q;
-  logic [M-1:0][CW-1:0] wr_wait_q;
+  logic [RDQ_DEPTH-1:0][COUNT_W-1:0] rd_wait_q;
+  logic [WRQ_DEPTH-1:0][COUNT_W-1:0] wr_wait_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rd_wait_q <= '0;
       wr_wait_q <= '0;
     end else begin
-      for (int r = 0; r < N; r++) begin
+      for (int r = 0; r < RDQ_DEPTH; r++) begin
         if (!rdq_vld[r] || sch_rd_issue[r] || stall) rd_wait_q[r] <= '0;
         else if (rd_wait_q[r] != '1) rd_wait_q[r] <= rd_wait_q[r] + 1'b1;
       end
-      for (int w = 0; w < M; w++) begin
+      for (int w = 0; w < WRQ_DEPTH; w++) begin
         if (!wrq_vld[w] || sch_wr_issue[w] || stall) wr_wait_q[w] <= '0;
         else if (wr_wait_q[w] != '1) wr_wait_q[w] <= wr_wait_q[w] + 1'b1;
       end
@@ -40,11 +40,11 @@ module pdc_sched_fv_chk #(
 
   always_comb begin
     ok_rd_wait = 1'b1;
-    for (int r = 0; r < N; r++) begin
+    for (int r = 0; r < RDQ_DEPTH; r++) begin
       if (rdq_vld[r] && (rd_wait_q[r] >= bound)) ok_rd_wait = 1'b0;
     end
     ok_wr_wait = 1'b1;
-    for (int w = 0; w < M; w++) begin
+    for (int w = 0; w < WRQ_DEPTH; w++) begin
       if (wrq_vld[w] && (wr_wait_q[w] >= bound)) ok_wr_wait = 1'b0;
     end
   end
@@ -63,9 +63,9 @@ endmodule
 
 `ifndef FORMAL
 bind pdc_channel pdc_sched_fv_chk #(
-    .N (RDQ_DEPTH),
-    .M (WRQ_DEPTH),
-    .CW(16)
+    .RDQ_DEPTH(RDQ_DEPTH),
+    .WRQ_DEPTH(WRQ_DEPTH),
+    .COUNT_W  (16)
 ) u_sched_fv_chk (
     .clk         (clk),
     .rst_n       (rst_n),
