@@ -1077,39 +1077,66 @@ pdc_dfi_if       15,708  2,114  810.4   1315.3   10      upd_count[0] to upd_cou
 Scheduler units
 ~~~~~~~~~~~~~~~
 
-The scheduler with its units was synthesized alone after the split and the first merge of the
-pick phases, before the engine loaded from registered commands (``make synth sta
-DESIGN_NAME=pdc_sched FLOW_VARIANT=pdc_sched``). Every setup
-endpoint meets the clock at WC, also with the port budgets, and hold is met at BC (+34.1 ps).
-The worst register-to-register path has +514.2 ps and 30 levels, from the row grant kind
-through the issue stage into the timer loads of pdc_bank_timing. The worst path of each unit
-is given below, in mapped cells and including the input budget where it starts at a port.
+The scheduler with its units was synthesized and timed as one unit with ``make synth sta
+DESIGN_NAME=pdc_sched FLOW_VARIANT=pdc_sched``, on the design that includes the row mask of
+the picks while traffic is stopped. This is a unit run before placement, so every port carries
+the budgets of the constraint table. Every setup endpoint meets the clock at WC (worst
++160.2 ps, 0 of 9,247 failing) and hold is met at BC (+34.3 ps). The run has 123,416 cells,
+9,244 registers and 15,047 um\ :sup:`2`, and it took about 15 min with three cores, 12.6 min
+of it in Yosys.
 
-=============  ======  ======  =================================================
-Instance       Slack   Levels  Worst path
-=============  ======  ======  ========================================================
-u_grant        10.8    31      rdq_bank (port) through the pick's winner bank to
-                               ``gnt_row_rd_s2``
-(top)          152.0   28      rdq_bank (port) through the grant choice to ``sched_idle``
-u_pick_wr      365.6   25      cfg (port) to the column candidates
-u_pick_rd      366.0   24      cfg (port) to the column candidates
-u_bank_timing  234.8   24      wrq_full (port) through the issue stage to ``bt_mwr_ph0``
-u_summary      416.6   24      rdq_bank (port) to ``sum_hit_three_s1``
-u_page         507.4   23      cfg (port) to the adaptive limit ``page_limit_s2``
-u_refresh      596.6   21      cfg (port) to ``ref_debt``
-u_phase        1144.2  21      ``gnt_col_phase_s2`` to the read spacing counter
-u_mode         1002.9  11      wrq_count (port) to ``mode_prep_s2``
-=============  ======  ======  ========================================================
+The table gives, for each instance, the worst path into its registers and the worst of those
+paths that starts at a register. Slack is in ps at WC and levels are mapped cells.
 
-The grant path and the idle report are above the 25 levels that we aim for. Both run from the
-bank field of a queue entry through the winner mux of the pick into the grant choice, whose
-row hold and phase readiness come after it. In pdc_top the bank field comes from a queue
-register rather than a port, so the path gains the input budget of 640 ps. After this run the
-grant stopped looking up ``bt_open`` by the winner's bank and takes the pick's registered ACT
-flag instead. That change has not been synthesized yet.
+=============  ======  ======  ===============================  ======  ======  ====================================
+Instance       Slack   Levels  Worst path                       Reg     Levels  Worst register path
+=============  ======  ======  ===============================  ======  ======  ====================================
+u_grant        221.3   26      wrq_bank (port) to               706.3   29      ``gnt_row_kind_s2`` to
+                               ``gnt_row_rd_s2``                                ``gnt_row_rd_s2``
+u_phase        306.2   24      wrq_bank (port) to               791.1   27      ``gnt_row_kind_s2`` to
+                               ``phs_col_phase_s2``                             ``phs_col_phase_s2``
+(top)          432.8   24      rdq_bank (port) to               824.2   27      ``gnt_row_kind_s2`` to
+                               ``sched_idle``                                   ``sched_idle``
+u_summary      466.7   21      rdq_bank (port) to               1088.6  21      ``gnt_col_wr_s2`` to
+                               ``sum_hit_three_s1``                             ``sum_hit_three_s1``
+u_pick_wr      506.8   22      cfg (port) to ``col_cand_s1``    751.1   27      ``mode_wr_s2`` to ``row_ph0_s1``
+u_pick_rd      523.7   22      cfg (port) to ``col_cand_s1``    761.9   25      ``mode_wr_s2`` to ``row_ph0_s1``
+u_page         543.0   21      cfg (port) to ``page_limit_s2``  1084.4  21      ``page_limit_eff_s2`` to
+                                                                                ``page_limit_s2``
+u_bank_timing  545.3   22      cfg (port) to ``bt_banks_idle``  796.2   28      ``gnt_row_kind_s2`` to
+                                                                                ``bt_banks_idle``
+u_refresh      631.0   19      cfg (port) to ``ref_debt``       1080.0  20      ``ref_remain_q`` to itself
+u_mode         940.2   15      wrq_count (port) to              1019.0  21      ``mode_wr_s2`` to ``mode_prep_s2``
+                               ``mode_prep_s2``
+u_issue        160.2   17      cfg (port) to                    561.5   20      ``gnt_row_bank_s2`` to
+                               ``sch_cmd_ap_ph0`` (output)                      ``sch_pre_bank`` (output)
+=============  ======  ======  ===============================  ======  ======  ====================================
 
-The scheduler units were synthesized alone again once the phases moved into the pick and the
-engine loads from registered commands (``make synth sta DESIGN_NAME=u FLOW_VARIANT=u``, WC).
+The issue stage keeps no register inside pdc_sched, because its drop total has no load there
+and is removed, so its row gives the worst path into the command outputs and the deepest
+path from a register to them. The worst register
+path of the whole unit is the grant loop (+706.3 ps, 29 levels), which runs from the row grant
+kind back into the next row grant. The paths above about 25 levels all start at
+``gnt_row_kind_s2`` of the grant or at ``mode_wr_s2`` of the mode unit. They end in the grant
+(29), the engine's idle flag ``bt_banks_idle`` (28), the phase choice and ``sched_idle`` (27)
+and the row phase candidates of the picks (27 levels in u_pick_wr, and 29 and 28 levels at
++787.8 and +763.0 ps on the deepest endpoint of each pick). Counted over the worst path of
+every endpoint, 110 endpoints of u_grant, 69 of u_pick_rd and 38 of u_pick_wr are above 25
+levels. ``make sta`` reports the register paths of the whole unit only (the grant loop here),
+so the register path of each instance and the endpoint counts were read from the same netlist
+with the same OpenSTA query, limited to the registers of that instance.
+
+Alone, pdc_sched_grant (``make synth sta DESIGN_NAME=pdc_sched_grant
+FLOW_VARIANT=pdc_sched_grant``) meets WC with +232.0 ps (13 levels, seq_cmd_bank to
+``gnt_new_row_kind_s1``), its worst register path has +1,541.5 ps and 11 levels, and hold is
+met at BC (+38.5 ps). Most of the depth of the grant loop in pdc_sched therefore comes from
+outside the grant. pdc_sched_summary alone meets WC with +634.9 ps (18 levels, rdq_bank to
+``sum_hit_three_s1``), but its ``make sta`` stops with the same report-check error as
+pdc_sched_pick, because its registers feed only outputs. BC was therefore not timed for it.
+
+In an earlier run, the scheduler units were synthesized alone once the phases moved
+into the pick and the engine loaded from registered commands (``make synth sta
+DESIGN_NAME=u FLOW_VARIANT=u``, WC).
 A unit alone sees the port budgets on every port, so the port paths below are pessimistic.
 
 ===============  ======  ======  ======  =======  ======  =============================================
@@ -1127,10 +1154,11 @@ pdc_sched the issue stage (15 levels from the grant registers to the slot output
 in the slot decode registers of the engine after about 4 more levels, against 36 levels into
 the counters before. The longest chain left is the pick, the grant choice of pdc_sched and
 the phase choice, about 14 plus 10 levels. These in-context figures are estimates from the
-units alone. pdc_sched and pdc_top were not synthesized again. ``make sta`` of pdc_sched_pick
+units alone, and pdc_top was not synthesized again. ``make sta`` of pdc_sched_pick
 alone ends in an error of its report check, because the unit has registers but no path from
 one register to another (its candidates are registered from ports and feed only outputs), and
 the check takes that for a disagreement. The timing reports themselves are complete.
+
 Layout
 ~~~~~~
 
