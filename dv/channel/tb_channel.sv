@@ -276,6 +276,56 @@ module tb_channel;
                       $sformatf("%0d of %0d checked", late, checked));
   endfunction
 
+  // Pairs of masked writes to bank 0 (bank group 0), two in every 24 granules, between full
+  // writes that alternate banks 4 and 8 (bank groups 1 and 2), all row hits once the rows are
+  // open. The second masked write of a pair waits tCCDMW (8 cycles) for the first, and the full
+  // writes can fill those cycles, because consecutive column commands change bank group and
+  // tCCDS is one cycle. A column command therefore fits in every cycle.
+  ch_granule mwr_mix[$];
+
+  task automatic mwr_mix_traffic(int count);
+    for (int i = 0; i < count; i++) begin
+      if (i % 24 < 2)
+        mwr_mix.push_back(env.make(i % 4, 1, 0, 18'h2A5, (2 * (i / 24) + i % 24) % 64,
+                                   env.random_data(), 32'h00FF_FF00));
+      else
+        mwr_mix.push_back(env.make(i % 4, 1, (i % 2 == 1) ? 4 : 8, 18'h2A5, (i / 2) % 64,
+                                   env.random_data(), '1));
+    end
+  endtask
+
+  // Column commands per cycle over the steady state of the run, from the device log. The
+  // traffic allows one in every cycle, and the check leaves 5% for refresh and pick losses.
+  function automatic void check_column_rate();
+    longint col[$];
+    int mwr = 0, first, last;
+    int gap_cycles[int];
+    int admitted = 0;
+    real rate;
+    foreach (dev.cmd_log[i]) begin
+      int op = dev.cmd_log[i].op;
+      if (op == PDC_OP_WR || op == PDC_OP_MWR) col.push_back(dev.cmd_log[i].clock >> 1);
+      if (op == PDC_OP_MWR) mwr++;
+    end
+    if (col.size() < 400) begin
+      pdc_report::error("tb", "too few column commands", $sformatf("%0d", col.size()));
+      return;
+    end
+    first = 100;
+    last = col.size() - 100;
+    rate = real'(last - first) / real'(col[last] - col[first]);
+    for (int i = first + 1; i <= last; i++) gap_cycles[int'(col[i] - col[i-1])]++;
+    foreach (gap_cycles[g]) $display("column to column %0d cycles: %0d", g, gap_cycles[g]);
+    foreach (mwr_mix[i])
+      if (mwr_mix[i].accept >= col[first] && mwr_mix[i].accept < col[last]) admitted++;
+    $display("writes admitted in the window %0d", admitted);
+    $display("WR and MWR %0d, MWR %0d, column commands per cycle %0.3f over cycles %0d to %0d",
+             col.size(), mwr, rate, col[first], col[last]);
+    pdc_report::check(rate >= 0.95, "tb",
+                      "column commands per cycle below 0.95 with masked writes queued",
+                      $sformatf("%0.3f", rate));
+  endfunction
+
   // Reads stream as row hits over banks 0 to 7 while writes to banks 8 to 15 arrive one every
   // three cycles, so a write batch should start only at the high watermark.
   ch_granule watermark_reads[$];
@@ -447,6 +497,7 @@ module tb_channel;
       end
       "ch_openpage": cfg.page_policy = 0;
       "ch_act_cadence": cfg.page_policy = 1;
+      "ch_mwr_rate": cfg.page_policy = 0;
       "ch_wr_watermark": begin
         cfg.page_policy = 0;
         cfg.wr_hi = 28;
@@ -600,6 +651,13 @@ module tb_channel;
         env.urg_max = 0;
         row_miss_traffic(scaled(2000));
       end
+      "ch_mwr_rate": begin
+        dev.log_cmds = 1;
+        env.gap_pct = 0;
+        env.fwd_bp_pct = 0;
+        env.urg_max = 0;
+        mwr_mix_traffic(scaled(4000));
+      end
       "ch_wr_watermark": begin
         dev.log_cmds = 1;
         env.gap_pct = 0;
@@ -671,6 +729,7 @@ module tb_channel;
                           $sformatf("%0d of 4", power_updates));
       end
       "ch_act_cadence": check_act_cadence();
+      "ch_mwr_rate": check_column_rate();
       "ch_wr_watermark": check_watermarks();
       "ch_openpage": begin
         $display("PREPB within a phase of its bank's last column command spacing: %0d", dev.pre_after_column);

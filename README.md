@@ -105,6 +105,7 @@ Each item is exercised by the tests named in `dv/tests.tsv` and passes there.
 | Switch with refresh postponed to its limit and writes above the high watermark (0 to 1, 1 to 2, 2 to 0) | at most 1,200 cycles | 61, 40, 138 cycles | `make test TESTS=top_lp_switch_postponed` |
 | Display read to a bank streamed by another port | at most 400 cycles | 204 cycles | `make test TESTS=top_display_stream` |
 | Linear row hits over two bank groups, one channel | one column command per cycle | 98.1% | `make test TESTS=ch_linear_util` |
+| Pairs of masked writes between full writes over two other bank groups, one channel | one column command per cycle | 95.8% | `make test TESTS=ch_mwr_rate` |
 | Clock on ASAP7, whole pdc_top, setup at WC before placement | 468.75 MHz (2.133 ns) | +107.2 ps worst slack, no failing endpoint | `make synth sta` |
 | Hold at BC before placement | no negative slack | -1.7 ps on 64 write-buffer macro data pins | `make synth sta` |
 
@@ -130,7 +131,8 @@ and timing".
 The 30 deliberate test bugs of `dv/mutants.tsv` (15 in control logic) were each applied to a
 copy of the tree and run against the test named in their row (`make mutants`): 26 are killed,
 2 are waived as equivalent with their reasons, and 2 survive as test gaps that the table notes
-and the known-issues list below carries.
+and the known-issues list below carries. One of the survivors, a pick readiness mask for masked
+writes (m015), has since been run alone against `ch_mwr_rate` and is killed there.
 
 The formal run proves no counterexample to the ordering properties within 12 cycles from reset
 (abc bmc3) for two ports, four read and four write entries and a three-bit address set. It is a
@@ -150,8 +152,8 @@ as concurrent assertions, are bound into every channel in simulation.
   load, 36 levels deep, so it is the first to fail once wires are added. The write-buffer macro
   inputs miss hold at BC by 1.7 ps before clock-tree synthesis. Placement and routing were not
   run.
-- Two mutants survive their tests (`dv/mutants.tsv` rows with a `known:` note): the write high
-  watermark (m004) and a pick readiness mask (m015).
+- The write high watermark mutant (m004) survives its test (`dv/mutants.tsv` row with a
+  `known:` note).
 - A `TIMING_LOAD` that lands within TXSR of a power exit holds sequencer commands to the new
   TXSR but not traffic.
 - `top_fwd_isolation` needs write watermarks of 31 and 28 to keep enough writes queued. At 30
