@@ -441,6 +441,13 @@ counts per bank (two or more, three or more) leave out the column grant of the i
 whose entry is still valid while it goes out. Candidacy then knows that a bank's next column
 command is its last hit, and the issue stage sets auto-precharge on it.
 
+A newly opened row reaches the summaries only in the third cycle after its ACT-2, because the
+queues mark its hits two cycles after the ACT goes. For those two cycles the bank takes no
+idle close and no PREpb from a queue, except for an urgent refresh (``page_fresh_s1`` in
+pdc_sched_page). Without the hold, two promoted reads to different rows of one bank closed
+each other's row over and over, since the older one won every ACT and the other's forced close
+came before its column command.
+
 The row grant goes to the queue of the current direction when it has a candidate, unless an
 urgent refresh is pending or a due refresh meets no promoted or critical entry. Next comes the
 other queue while no refresh is due, then refresh, and the idle close comes last. In the last

@@ -9,7 +9,7 @@ depth 40
 abc bmc3
 
 [script]
-read_slang -D FORMAL -I . pdc_adm_hold.v pdc_age_matrix.v pdc_open_rows.v pdc_admit.v pdc_rd_queue.v pdc_wr_queue.v pdc_sched_pick.v pdc_sched_issue.v pdc_bank_timing.v pdc_refresh.v pdc_sched.v pdc_sched_fv_chk.sv pdc_sched_fv.sv --top pdc_sched_fv
+read_slang -D FORMAL -I . pdc_adm_hold.v pdc_age_matrix.v pdc_open_rows.v pdc_admit.v pdc_rd_queue.v pdc_wr_queue.v pdc_sched_summary.v pdc_sched_mode.v pdc_sched_page.v pdc_sched_grant.v pdc_sched_phase.v pdc_sched_pick.v pdc_sched_issue.v pdc_bank_timing.v pdc_refresh.v pdc_sched.v pdc_sched_fv_chk.sv pdc_sched_fv.sv --top pdc_sched_fv
 prep -top pdc_sched_fv
 flatten
 techmap t:$shiftx
@@ -21,12 +21,18 @@ setundef -anyseq
 ../rtl/include/pdc_params.vh
 ../rtl/include/pdc_regmap.vh
 ../rtl/include/pdc_dfi.vh
+../rtl/include/pdc_sched_kinds.vh
 ../rtl/pdc_adm_hold.v
 ../rtl/pdc_age_matrix.v
 ../rtl/pdc_open_rows.v
 ../rtl/pdc_admit.v
 ../rtl/pdc_rd_queue.v
 ../rtl/pdc_wr_queue.v
+../rtl/pdc_sched_summary.v
+../rtl/pdc_sched_mode.v
+../rtl/pdc_sched_page.v
+../rtl/pdc_sched_grant.v
+../rtl/pdc_sched_phase.v
 ../rtl/pdc_sched_pick.v
 ../rtl/pdc_sched_issue.v
 ../rtl/pdc_bank_timing.v

@@ -284,6 +284,7 @@ module pdc_sched #(
   wire                        ref_urgent;
   wire                        ref_positive;
   wire signed [REF_DEBT_W-1:0] ref_debt;
+  wire                        iss_ref_pb_done_s2;
   reg                         iss_ref_pb_done_s3;
   reg  [PDC_BANK_W-1:0]       iss_ref_pb_bank_s3;
   reg                         iss_ref_ab_done_s3;
@@ -448,7 +449,6 @@ module pdc_sched #(
   wire                  iss_row_phase_s2;
   wire                  iss_pre_valid_s2;
   wire                  iss_pre_all_s2;
-  wire                  iss_ref_pb_done_s2;
   wire [PDC_BANK_W-1:0] iss_ref_pb_bank_s2;
   wire                  iss_ref_ab_done_s2;
   wire [BANKS-1:0]      page_ap_policy_s1;
@@ -705,6 +705,7 @@ module pdc_sched #(
   wire                  page_refresh_en_s1 = own_refresh && !seq_cmd_valid;
   wire [BANKS-1:0]      page_closing_s1;
   wire [BANKS-1:0]      page_act_block_s1;
+  wire [BANKS-1:0]      page_fresh_s1;
   wire                  page_ref_cand_s1;
   wire [PDC_OP_W-1:0]   page_ref_op_s1;
   wire [PDC_BANK_W-1:0] page_ref_bank_s1;
@@ -748,6 +749,7 @@ module pdc_sched #(
     .iss_pre_queue_s3  (iss_pre_queue_s3),
     .page_closing_s1   (page_closing_s1),
     .page_act_block_s1 (page_act_block_s1),
+    .page_fresh_s1     (page_fresh_s1),
     .page_ref_cand_s1  (page_ref_cand_s1),
     .page_ref_op_s1    (page_ref_op_s1),
     .page_ref_bank_s1  (page_ref_bank_s1),
@@ -822,7 +824,8 @@ module pdc_sched #(
                                        ~cnd_wr_ap_hold_s0;
   wire [BANKS-1:0] cnd_act_ok_s0     = cnd_act_base_s0 & {BANKS{!cnd_act_hold_s0}} &
                                        ~({BANKS{cnd_bg_pref_s0}} & cnd_bg_avoid_s0);
-  wire [BANKS-1:0] cnd_pre_plain_s0  = bt_pre_cnd & bt_open & ~msk_busy_bank_s2 & ~cnd_col_busy_s0;
+  wire [BANKS-1:0] cnd_pre_plain_s0  = bt_pre_cnd & bt_open & ~msk_busy_bank_s2 & ~cnd_col_busy_s0 &
+                                       ~page_fresh_s1;
   wire [BANKS-1:0] cnd_pre_forced_s0 = bt_pre_cnd & bt_open & ~msk_busy_bank_s2 & page_closing_s1;
   wire             cnd_row_en_s0     = page_traffic_en_s1 && !msk_all_s2;
   wire [BANKS-1:0] cnd_rd_ph0_s0     = bt_rd_cnd_ph0 & {BANKS{bt_wck_cnd_ph0}};

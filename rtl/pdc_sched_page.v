@@ -51,6 +51,7 @@ module pdc_sched_page (
   // closes and activation blocks
   output reg  [`PDC_NUM_BANKS-1:0]             page_closing_s1,
   output reg  [`PDC_NUM_BANKS-1:0]             page_act_block_s1,
+  output wire [`PDC_NUM_BANKS-1:0]             page_fresh_s1,
 
   // refresh candidate
   output reg                                   page_ref_cand_s1,
@@ -99,9 +100,27 @@ module pdc_sched_page (
   wire page_ab_urgent_s1  = ref_ab_want && ref_urgent;
   wire page_pb_urgent_s1  = ref_pb_want && ref_urgent;
 
+  // Rows opened in the last two cycles. Their hits reach the summary only in the third cycle
+  // after the ACT, so until then a close would be decided from the old row's entries. We hold
+  // every queue and idle close of such a row, because two promoted misses to one bank would
+  // otherwise close each other's new row before its column command, for ever.
+  reg  [BANKS-1:0] page_opened_s2;
+  wire [BANKS-1:0] page_act_hot_s1 =
+    iss_act_s3 ? ({{(BANKS-1){1'b0}}, 1'b1} << iss_act_bank_s3) : {BANKS{1'b0}};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      page_opened_s2 <= {BANKS{1'b0}};
+    end else begin
+      page_opened_s2 <= page_act_hot_s1;
+    end
+  end
+
+  assign page_fresh_s1 = page_act_hot_s1 | page_opened_s2;
+
   // forced closes
   always @(*) begin
-    page_closing_s1   = sum_forced_s1 & bt_open;
+    page_closing_s1   = sum_forced_s1 & bt_open & ~page_fresh_s1;
     page_act_block_s1 = {BANKS{1'b0}};
     if (page_pb_urgent_s1) begin
       page_closing_s1   = page_closing_s1 | (page_ref_hot_s1 & bt_open);
@@ -171,7 +190,7 @@ module pdc_sched_page (
                                ((cfg_policy == POLICY_CLOSED) ||
                                 (page_idle_cnt_s2[bank] >= page_limit_eff_s2[bank])) &&
                                bt_pre_rdy[bank] && !msk_busy_bank_s2[bank] &&
-                               !page_closing_s1[bank];
+                               !page_closing_s1[bank] && !page_fresh_s1[bank];
     end
     for (bank = BANKS - 1; bank >= 0; bank = bank - 1) begin
       if (page_idle_due_s1[bank]) begin
