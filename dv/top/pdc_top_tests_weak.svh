@@ -381,6 +381,7 @@
                           int target);
       logic [11:0] last = ctrl_last ? PDC_REG_REF_CTRL : PDC_REG_REF_CTRL2;
       logic [31:0] data, status;
+      logic [1:0] overflow;
       bit held_pb_en;
       int held_postpone, held_urgent, held_seq_debt, limit, level;
       bit refused;
@@ -463,6 +464,29 @@
                dev[0].worst_debt(), dev[1].worst_debt(), limit);
       weak_postponed_switch(target, name, 0);
       weak_settle();
+
+      // overflow of the round
+      // With PB_EN set a URGENT above POSTPONE is taken, and below URGENT refresh is only
+      // opportunistic, so under traffic the debt may pass POSTPONE and REF_OVERFLOW is then
+      // correct. Such a round pays its debt off while idle and clears the flag, so that the
+      // end of the test still checks the others.
+      lp_int_status(status);
+      overflow = status[PDC_INT_STATUS_REF_OVERFLOW_MSB:PDC_INT_STATUS_REF_OVERFLOW_LSB];
+      if (cfg.ref_urgent <= cfg.ref_postpone) begin
+        pdc_report::check(overflow == 0, "weak", {name, ": REF_OVERFLOW with URGENT at or below POSTPONE"},
+                          $sformatf("INT_STATUS %h", status));
+      end else begin
+        $display("%s: URGENT %0d above POSTPONE %0d in force, REF_OVERFLOW %b allowed", name, cfg.ref_urgent,
+                 cfg.ref_postpone, overflow);
+        wait_idle();
+        for (int waited = 0; waited < 200 && (dev[0].worst_debt() > 0 || dev[1].worst_debt() > 0); waited++)
+          wait_cycles(100);
+        pdc_report::check(dev[0].worst_debt() <= 0 && dev[1].worst_debt() <= 0, "weak",
+                          {name, ": refresh debt not paid off with idle banks after REF_OVERFLOW"},
+                          $sformatf("device debt %0d %0d, cycle %0d", dev[0].worst_debt(), dev[1].worst_debt(),
+                                    dfi[0].cycle));
+        fw.write(PDC_REG_INT_STATUS, 32'(overflow) << PDC_INT_STATUS_REF_OVERFLOW_LSB);
+      end
     endtask
 
     task weak_settle();

@@ -167,6 +167,10 @@ as concurrent assertions, are bound into every channel in simulation.
   `REF_CTRL2.URGENT` lies above `POSTPONE` less `SEQ_DEBT`. The PREAB that a switch sends to
   hurry refresh was measured with the open page policy only, and the power-entry abort has a
   unit test but no top-level test.
+- `top_weak_switch_urgent` fails. Its last round runs with `URGENT` 48 above `POSTPONE` 32,
+  which is taken with `PB_EN` set, and traffic after the switch takes the debt past
+  `POSTPONE` (`REF_OVERFLOW` is correct there). Once that has happened, no refresh goes out
+  while the banks are idle, and the device debt climbs past 8.
 - The specification does not say whether the oscillator drift is measured from the first
   readout after training or from the previous one, and `top_lp_osc_retrain` sets both.
 - Forwards read a second 32 x 256 copy of the write data in each channel, which costs six
