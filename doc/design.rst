@@ -883,10 +883,12 @@ owns the traffic. The count starts when the entry is written into its queue, not
 request is presented, so it misses the admission wait.
 
 The progress proof runs to depth 40. The cap can first be reached at cycle 38, by an entry
-written at cycle 6, the earliest, and the proof finds a counterexample there. A promoted read
-and a promoted write to one bank and different rows close each other's row, so bank 9 is
-opened and closed three times without a column command, and both entries are still queued
-after 32 cycles. The formal target expects this counterexample until the fault is fixed (it is
+written at cycle 6, the earliest, and the proof finds a counterexample there. On the first
+scheduler it was a promoted read and a promoted write to one bank and different rows that closed
+each other's row. That case is gone, because the queue of the other direction may now only
+activate, never precharge. The counterexample on the current scheduler involves bank 8 and a
+change from write to read mode, with promoted read and write entries still queued, and has not
+been analysed yet. The formal target expects a counterexample until the fault is fixed (it is
 listed among the known issues), and reports the proof as passing once it is gone. Note that a
 pass to depth 40 would still be a bounded result, which follows for the whole cap only the
 entries written up to cycle 8.

@@ -561,8 +561,9 @@ Controller refresh
 The controller keeps its own debt counter per channel in per-bank refreshes. It adds one every
 ``TREFIPB`` nCK (shifted by the table for the last MR4 code), subtracts one per REFPB and one
 round per REFAB. It refreshes opportunistically while the debt is positive, or above minus
-``REF_CTRL.PULLIN`` while banks are idle. At ``REF_CTRL2.URGENT`` it blocks new activations to
-the target bank, closes it and refreshes it. It uses REFAB when ``PB_EN`` is clear, when the debt
+``REF_CTRL.PULLIN`` while banks are idle. At ``REF_CTRL2.URGENT``, or at ``POSTPONE`` when
+``URGENT`` lies above it, it blocks new activations to the target bank, closes it and refreshes
+it. It uses REFAB when ``PB_EN`` is clear, when the debt
 reaches ``AB_THRESH``, or before self-refresh entry with the debt at ``POSTPONE``. A debt that
 would pass ``POSTPONE`` sets ``INT_STATUS.REF_OVERFLOW``. An MR4 code above
 ``REF_CTRL2.ALARM_CODE`` sets ``INT_STATUS.MR4_ALARM``.

@@ -112,6 +112,7 @@ module pdc_refresh #(
   end
 
   // debt
+  localparam signed [DEBT_W-1:0] DEBT_ZERO = 0;
   localparam signed [DEBT_W-1:0] DEBT_ONE = 1;
   localparam signed [DEBT_W-1:0] ROUND_PAIR = DEBT_ONE <<< (PDC_BANK_W - 1);
   localparam signed [DEBT_W-1:0] ROUND_FULL = DEBT_ONE <<< PDC_BANK_W;
@@ -122,9 +123,9 @@ module pdc_refresh #(
   wire signed [DEBT_W-1:0] ref_urgent_at = $signed({{(DEBT_W-CREDIT_W){1'b0}}, cfg_urgent});
   wire signed [DEBT_W-1:0] ref_ab_at    = $signed({{(DEBT_W-CREDIT_W){1'b0}}, cfg_ab_thr});
   wire signed [DEBT_W-1:0] ref_seq_debt = $signed({{(DEBT_W-CREDIT_W){1'b0}}, cfg_seq_debt});
-  wire signed [DEBT_W-1:0] ref_paid     = (ref_ab_done ? ref_round : {DEBT_W{1'b0}}) +
-                                          (ref_pb_done ? DEBT_ONE : {DEBT_W{1'b0}});
-  wire signed [DEBT_W-1:0] ref_debt_sum = ref_debt + (ref_tick ? DEBT_ONE : {DEBT_W{1'b0}}) -
+  wire signed [DEBT_W-1:0] ref_paid     = (ref_ab_done ? ref_round : DEBT_ZERO) +
+                                          (ref_pb_done ? DEBT_ONE : DEBT_ZERO);
+  wire signed [DEBT_W-1:0] ref_debt_sum = ref_debt + (ref_tick ? DEBT_ONE : DEBT_ZERO) -
                                           ref_paid;
   wire                     ref_over     = ref_debt_sum > ref_postpone;
   wire signed [DEBT_W-1:0] ref_debt_nxt = ref_over ? ref_postpone : ref_debt_sum;
@@ -160,6 +161,10 @@ module pdc_refresh #(
 
   // requests
   wire ref_ab_hit  = (cfg_ab_thr != {CREDIT_W{1'b0}}) && (ref_debt >= ref_ab_at);
+
+  // Firmware may set URGENT above POSTPONE. The debt then stops at POSTPONE, so we also
+  // count a debt at POSTPONE as urgent, or an open idle bank would never be refreshed.
+  wire ref_at_urgent = (ref_debt >= ref_urgent_at) || (ref_debt >= ref_postpone);
   wire ref_ab_mode = !cfg_pb_en || ref_ab_hit;
   wire ref_active  = (pwr_state == ST_ACTIVE);
 
@@ -178,14 +183,14 @@ module pdc_refresh #(
                       (ref_debt - DEBT_ONE >= ref_pullin) && !ref_pb_done && !ref_pb_issue;
       ref_ab_want  <= ref_running && ref_active && ref_ab_mode && !ref_ab_done &&
                       ((ref_debt - ref_round >= ref_pullin) || ref_ab_hit ||
-                       (ref_debt >= ref_urgent_at));
+                       ref_at_urgent);
       ref_bank     <= (ref_pb_done && (ref_pb_bank == ref_target_q)) ? ref_target_nxt :
                                                                         ref_target_q;
       ref_pair     <= cfg_pair;
-      ref_urgent   <= ref_running && ((ref_debt >= ref_urgent_at) || ref_ab_hit);
-      ref_positive <= ref_debt > {DEBT_W{1'b0}};
+      ref_urgent   <= ref_running && (ref_at_urgent || ref_ab_hit);
+      ref_positive <= ref_debt > DEBT_ZERO;
       ref_seq_ok   <= !ref_running || (ref_debt + ref_seq_debt <= ref_postpone);
-      ref_due      <= ref_running && (ref_debt >= ref_urgent_at);
+      ref_due      <= ref_running && ref_at_urgent;
     end
   end
 

@@ -116,10 +116,7 @@ module pdc_sched #(
   localparam integer OPS    = 1 << PDC_OP_W;
   localparam integer REF_DEBT_W = 11;
 
-  localparam integer TAAD_W = PDC_TV_TAAD_MSB - PDC_TV_TAAD_LSB + 1;
   localparam integer DROP_TOTAL_W = 16;
-
-  wire [TAAD_W-1:0] tim_aad = tim[PDC_TV_TAAD_MSB:PDC_TV_TAAD_LSB];
 
   //--------------------------------------------------------------------------------------------
   // Timing engine and refresh

@@ -211,7 +211,7 @@ bind pdc_sched pdc_sched_chk #(
 ) u_pdc_sched_chk (
   .clk          (clk),
   .rst_n        (rst_n),
-  .t_aad        (tim_aad),
+  .t_aad        (tim[PDC_TV_TAAD_MSB:PDC_TV_TAAD_LSB]),
   .v0           (sch_cmd_valid_ph0),
   .op0          (sch_cmd_op_ph0),
   .bank0        (sch_cmd_bank_ph0),
