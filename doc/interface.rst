@@ -138,8 +138,10 @@ QoS
 
 The urgency of a request is the number of thresholds ``QOS_URGENCY.THR1..THR3`` that its AxQOS
 reaches or passes (0 to 3, thresholds programmed in increasing order). Ports whose bit is set in
-``QOS_DISPLAY.PORTS`` form the display class. A display read becomes critical when its age plus
-the wake latency of its channel's power state reaches ``QOS_DISPLAY.CRIT_AGE``. Each port has a
+``QOS_DISPLAY.PORTS`` form the display class. Four of the 48 read entries of each channel are
+kept for display reads, so reads of other ports fill at most 44. A display read becomes critical
+when its age plus the wake latency of its channel's power state reaches
+``QOS_DISPLAY.CRIT_AGE``. Each port has a
 token regulator (``QOS_REGn``): every 256 cycles it gains ``RATE`` tokens up to ``LIMIT``, each
 admitted granule takes one token, and a port with no token is treated as urgency 0 until it has
 one again. A disabled regulator never demotes its port.

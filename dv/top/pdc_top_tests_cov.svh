@@ -134,10 +134,10 @@
       wait_idle();
     endtask
 
-    // Row hits on every bank keep refresh from going out until the debt would pass a low
-    // POSTPONE. URGENT is above POSTPONE, so nothing forces a refresh before the overflow.
-    // A non-urgent refresh waits for its bank to close, and the open policy leaves the rows
-    // open after the traffic, so we bring URGENT below POSTPONE to have the debt paid.
+    // Row hits on every bank keep refresh from going out while the debt is below a low
+    // POSTPONE. URGENT is above POSTPONE, so the specification makes the debt urgent at POSTPONE
+    // and the controller closes the bank and refreshes it. The debt never passes POSTPONE and
+    // REF_OVERFLOW stays clear. Then URGENT goes below POSTPONE and nothing changes either.
     task test_cov_ref_overflow();
       logic [31:0] status;
       bit stop = 0;
@@ -153,16 +153,18 @@
         begin
           start = dfi[0].cycle;
           status = '0;
-          while (dfi[0].cycle < start + 40000 &&
-                 status[PDC_INT_STATUS_REF_OVERFLOW_MSB:PDC_INT_STATUS_REF_OVERFLOW_LSB] != 2'b11)
-            lp_int_status(status);
+          while (dfi[0].cycle < start + 20000) lp_int_status(status);
           $display("REF_OVERFLOW %b after %0d cycles of row hits, device debt %0d and %0d",
                    status[PDC_INT_STATUS_REF_OVERFLOW_MSB:PDC_INT_STATUS_REF_OVERFLOW_LSB],
                    dfi[0].cycle - start, dev[0].worst_debt(), dev[1].worst_debt());
           pdc_report::check(status[PDC_INT_STATUS_REF_OVERFLOW_MSB:PDC_INT_STATUS_REF_OVERFLOW_LSB]
-                            == 2'b11,
-                            "cov", "REF_OVERFLOW with refresh postponed past POSTPONE",
+                            == 2'b00,
+                            "cov", "REF_OVERFLOW with URGENT above POSTPONE",
                             $sformatf("INT_STATUS %h", status));
+          pdc_report::check(dev[0].worst_debt() <= 2 && dev[1].worst_debt() <= 2, "cov",
+                            "device debt above POSTPONE with URGENT above it",
+                            $sformatf("%0d and %0d rounds", dev[0].worst_debt(),
+                                      dev[1].worst_debt()));
           stop = 1;
         end
       join
@@ -175,7 +177,7 @@
       lp_int_status(status);
       pdc_report::check(status[PDC_INT_STATUS_REF_OVERFLOW_MSB:PDC_INT_STATUS_REF_OVERFLOW_LSB]
                         == 2'b00,
-                        "cov", "REF_OVERFLOW again with URGENT below POSTPONE",
+                        "cov", "REF_OVERFLOW with URGENT below POSTPONE",
                         $sformatf("INT_STATUS %h", status));
     endtask
 
