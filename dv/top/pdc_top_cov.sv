@@ -33,6 +33,11 @@ module pdc_top_cov;
 
   wire clk = tb_top.clk;
   wire rst_n = tb_top.sys.rst_n;
+  reg rst_n_q;
+
+  initial rst_n_q = 1'b0;
+
+  always @(posedge clk) rst_n_q <= rst_n;
 
   // one bin per point, hit in every sampled cycle where the condition holds
   `define PDC_POINT(name, expr) name: coverpoint (expr) {bins hit = {1'b1};}
@@ -355,6 +360,36 @@ module pdc_top_cov;
       wire all_full_recently = rdq_full_cycle + FULL_WINDOW >= cycle &&
                                wrq_full_cycle + FULL_WINDOW >= cycle;
 
+      // queue levels in the log at every controller reset, and on request every 64 cycles
+      bit queue_trace;
+
+      initial queue_trace = $test$plusargs("queue_trace");
+
+      reg [5:0] rdq_peak;
+      reg [5:0] wrq_peak;
+
+      initial begin
+        rdq_peak = 0;
+        wrq_peak = 0;
+      end
+
+      always @(posedge clk) begin
+        if (!rst_n && rst_n_q) begin
+          $display("[%0d] ch%0d reset: peaks %0d reads and %0d writes, full last at %0d and %0d",
+                   cycle, ch, rdq_peak, wrq_peak, rdq_full_cycle, wrq_full_cycle);
+          rdq_peak <= 0;
+          wrq_peak <= 0;
+        end else if (queue_trace && rst_n && (cycle & 63) == 0) begin
+          $display("[%0d] ch%0d queues: %0d reads, %0d writes, peaks %0d and %0d", cycle, ch,
+                   rdq_count, wrq_count, rdq_peak, wrq_peak);
+          rdq_peak <= 0;
+          wrq_peak <= 0;
+        end else if (rst_n) begin
+          if (rdq_count > rdq_peak) rdq_peak <= rdq_count;
+          if (wrq_count > wrq_peak) wrq_peak <= wrq_count;
+        end
+      end
+
       covergroup cg_channel @(posedge clk);
         // power states
         `PDC_POINT(power_pd_entry, op_seen[2])
@@ -406,10 +441,6 @@ module pdc_top_cov;
   endgenerate
 
   // controller reset with every queue of both channels full
-  reg rst_n_q;
-
-  always @(posedge clk) rst_n_q <= rst_n;
-
   covergroup cg_reset @(posedge clk);
     `PDC_POINT(corner_reset_all_full,
                !rst_n && rst_n_q && g_ch[0].all_full_recently && g_ch[1].all_full_recently)

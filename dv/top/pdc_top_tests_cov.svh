@@ -13,6 +13,7 @@
         "top_cov_list_mpc": test_cov_list_mpc();
         "top_cov_pd_churn": test_cov_pd_churn();
         "top_cov_reset_all_full": test_cov_reset_all_full();
+        "top_cov_reset_queues_full": test_cov_reset_queues_full();
         default: found = 0;
       endcase
     endtask
@@ -444,5 +445,139 @@
       release_hold();
       random_traffic(30);
       wait_idle();
+    endtask
+
+    // Both channels held by a PHY update while every port keeps 32 two-granule reads and 16
+    // two-granule writes outstanding over both channels, which is more than the queues hold.
+    // The update ends, and the controller reset comes while the queues drain.
+    task test_cov_reset_queues_full();
+      logic [31:0] data;
+      longint accepted_rd, accepted_wr;
+      int release_gap;
+      int waiting_rd[2], waiting_wr[2];
+
+      apb_watch_on = 1;
+      lp_bring_up();
+      set_backpressure(100, 0);
+      foreach (master[p]) begin
+        master[p].hold_rready = 1;
+        master[p].hold_bready = 1;
+        master[p].ar_gap_pct = 0;
+        master[p].aw_gap_pct = 0;
+        master[p].w_gap_pct = 0;
+        master[p].rd_limit = PDC_RD_OUTSTANDING;
+        master[p].wr_limit = PDC_WR_OUTSTANDING;
+      end
+
+      // both channels stopped
+      for (int c = 0; c < 2; c++) begin
+        phy[c].phyupd_hold_min = 1000000;
+        phy[c].phyupd_hold_max = 1000000;
+        phy[c].request_update_now();
+      end
+      for (int n = 0; n < 3000; n++) begin
+        if (phy[0].upd_state == pdc_phy_model::UPD_HOLD &&
+            phy[1].upd_state == pdc_phy_model::UPD_HOLD)
+          break;
+        @(negedge sys.clk);
+      end
+      pdc_report::check(phy[0].upd_state == pdc_phy_model::UPD_HOLD &&
+                        phy[1].upd_state == pdc_phy_model::UPD_HOLD, "reset",
+                        "PHY update not acknowledged", "");
+
+      // granule i of a port goes to channel i % 2, in its own row of bank i / 2 % 16
+      foreach (master[p]) begin
+        for (int i = 0; i < 40; i++)
+          master[p].queue(make(0, lp_address(i % 2, (i / 2) % 16, 200 + 4 * p + i / 32, 0), 1));
+        for (int i = 0; i < 24; i++)
+          master[p].queue(make(1, lp_address(i % 2, (i / 2) % 16, 300 + 4 * p + i / 32, 4), 1));
+      end
+      for (int n = 0; n < 3000; n++) begin
+        bit limits = 1;
+        foreach (master[p])
+          limits &= master[p].rd_out == PDC_RD_OUTSTANDING &&
+                    master[p].wr_out == PDC_WR_OUTSTANDING;
+        if (limits) break;
+        @(negedge sys.clk);
+      end
+      wait_cycles(200);
+
+      waiting_rd = '{0, 0};
+      waiting_wr = '{0, 0};
+      foreach (age.rd_wait[key]) waiting_rd[key >> 28] += age.rd_wait[key].size();
+      foreach (age.wr_wait[key]) waiting_wr[key >> 28] += age.wr_wait[key].size();
+      foreach (master[p]) begin
+        $display("fill: %s %0d reads, %0d writes outstanding", master[p].name, master[p].rd_out,
+                 master[p].wr_out);
+        pdc_report::check(master[p].rd_out == PDC_RD_OUTSTANDING &&
+                          master[p].wr_out == PDC_WR_OUTSTANDING, "reset",
+                          "port not at its outstanding limits", master[p].name);
+      end
+      for (int c = 0; c < 2; c++) begin
+        $display("fill: ch%0d %0d read and %0d write granules wait for the device", c,
+                 waiting_rd[c], waiting_wr[c]);
+        pdc_report::check(waiting_rd[c] >= PDC_RDQ_DEPTH && waiting_wr[c] >= PDC_WRQ_DEPTH,
+                          "reset", "fill left room in the queues",
+                          $sformatf("ch%0d reads %0d writes %0d", c, waiting_rd[c], waiting_wr[c]));
+      end
+
+      // the update ends, traffic resumes and the reset follows
+      for (int c = 0; c < 2; c++) begin
+        phy[c].phyupd_hold_min = 4;
+        phy[c].phyupd_hold_max = 40;
+        phy[c].upd_hold = 0;
+      end
+      release_gap = $urandom_range(40, 10);
+      wait_cycles(release_gap);
+      $display("controller reset %0d cycles after the update ended", release_gap);
+      @(negedge sys.clk);
+      sys.rst_n = 0;
+      check_quiet = 1;
+      foreach (master[p]) master[p].reset();
+      wait_cycles(2);
+      drain_device_logs();
+      sb.controller_reset();
+      age.clear();
+      dev_initialized = 0;
+      fw.read(PDC_REG_ID, data);
+      pdc_report::check(fw.last_slverr, "reset", "APB access in controller reset without PSLVERR",
+                        $sformatf("ID %h", data));
+      release_hold();
+      foreach (master[p]) begin
+        master[p].rd_limit = 40;
+        master[p].wr_limit = 24;
+      end
+      master[0].queue(make(0, lp_address(0, 3, 500, 2), 1));
+      master[1].queue(make(1, lp_address(1, 5, 501, 6), 1));
+      wait_cycles(4);
+
+      // first cycle after the release
+      sys.rst_n = 1;
+      reset_release = dfi[0].cycle;
+      while ((master[0].rd_out == 0 || master[1].wr_out == 0) &&
+             dfi[0].cycle < reset_release + 50)
+        @(negedge sys.clk);
+      accepted_rd = master[0].rd_out ? master[0].rd_id_q[0][0].t_accept : -1;
+      accepted_wr = master[1].wr_out ? master[1].b_q[0].t_accept : -1;
+      $display("controller reset released at %0d: AR accepted at %0d, AW at %0d", reset_release,
+               accepted_rd, accepted_wr);
+      pdc_report::check(accepted_rd >= 0 && accepted_rd <= reset_release + 4 &&
+                        accepted_wr >= 0 && accepted_wr <= reset_release + 4, "reset",
+                        "request not accepted in the first cycle after reset",
+                        $sformatf("release %0d AR %0d AW %0d", reset_release, accepted_rd,
+                                  accepted_wr));
+      for (int c = 0; c < 2; c++)
+        pdc_report::check(dfi[c].dfi_reset_n !== 1'b1, "reset", "dfi_reset_n high after reset",
+                          $sformatf("ch %0d", c));
+
+      // init list, then the two requests and fresh traffic complete
+      init_firmware();
+      fw.write(PDC_REG_INT_ENABLE, LP_INT_ALL);
+      lp_list_free = fw.list_len;
+      random_traffic(30);
+      wait_idle();
+      foreach (master[p])
+        pdc_report::check(master[p].rd_out == 0 && master[p].wr_out == 0, "reset",
+                          "requests left after the reset", master[p].sprint_stats());
     endtask
 
