@@ -13,7 +13,8 @@
         "top_cov_list_mpc": test_cov_list_mpc();
         "top_cov_pd_churn": test_cov_pd_churn();
         "top_cov_reset_all_full": test_cov_reset_all_full();
-        "top_cov_reset_queues_full": test_cov_reset_queues_full();
+        "top_cov_reset_queues_full": test_cov_reset_queues_full(0);
+        "top_cov_reset_queues_full_display": test_cov_reset_queues_full(1);
         default: found = 0;
       endcase
     endtask
@@ -449,8 +450,10 @@
 
     // Both channels held by a PHY update while every port keeps 32 two-granule reads and 16
     // two-granule writes outstanding over both channels, which is more than the queues hold.
-    // The update ends, and the controller reset comes while the queues drain.
-    task test_cov_reset_queues_full();
+    // The update ends, and the controller reset comes while the queues drain. Without a
+    // display port the read queues stop four entries short of full, so the display variant
+    // puts every port in the display class to fill them.
+    task test_cov_reset_queues_full(bit display);
       logic [31:0] data;
       longint accepted_rd, accepted_wr;
       int release_gap;
@@ -458,6 +461,10 @@
 
       apb_watch_on = 1;
       lp_bring_up();
+      if (display) begin
+        cfg.disp_ports = 4'hf;
+        fw.program_config();
+      end
       set_backpressure(100, 0);
       foreach (master[p]) begin
         master[p].hold_rready = 1;
