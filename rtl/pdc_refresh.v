@@ -188,7 +188,7 @@ module pdc_refresh #(
                                                                         ref_target_q;
       ref_pair     <= cfg_pair;
       ref_urgent   <= ref_running && (ref_at_urgent || ref_ab_hit);
-      ref_positive <= ref_debt > DEBT_ZERO;
+      ref_positive <= ref_debt != DEBT_ZERO;
       ref_seq_ok   <= !ref_running || (ref_debt + ref_seq_debt <= ref_postpone);
       ref_due      <= ref_running && ref_at_urgent;
     end

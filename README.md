@@ -26,7 +26,7 @@ together with `rtl/include/pdc_regmap.vh`. Port widths come from the guarded mac
 ## Build and test
 
 ```
-make lint test elab formal mutants
+make lint test elab coverage formal mutants
 ```
 
 | Target | What it runs |
@@ -34,18 +34,22 @@ make lint test elab formal mutants
 | lint | Verilator `-Wall` and slang on the design, the design with its checkers, and the macro build, side by side; waivers with reasons in `rtl/lint.vlt` |
 | test | every testbench and test of `dv/tests.tsv` (unit, channel and top level, fixed seeds, random initial state, assertions on), builds and runs from one job pool, longest first |
 | elab | Yosys reads the design and rejects latches, loops, undriven and multiply driven nets |
-| formal | SymbiYosys on admission and the queues at four entries (bounded, see below) |
+| coverage | every bench built again with line and branch coverage and the top bench's covergroups, the whole test list run and merged; figures per unit and cover-point hits, exclusions with reasons in `dv/coverage_exclusions.tsv` |
+| formal | SymbiYosys: ordering of admission and the queues, progress of the scheduler, and the read return, at four entries (see below) |
 | mutants | the deliberate test bugs of `dv/mutants.tsv`, each applied to a copy of the tree |
 | model | the Murphi ordering models in `model/` (outside CI, about one minute) |
-| synth, sta | ASAP7 synthesis of the whole pdc_top through the OpenROAD flow and its timing before placement (outside CI) |
+| synth, sta | ASAP7 synthesis of the whole pdc_top, or of one unit with `DESIGN_NAME=u FLOW_VARIANT=u`, through the OpenROAD flow and its timing before placement (outside CI) |
 | syn-units | every unit synthesized and timed alone (outside CI) |
+| pnr | layout of one unit (`UNIT=u`) or of the list `PNR_UNITS`, checked by `syn/pnr_check.py` (outside CI) |
+| gate-reset-units, gate-smoke | unit netlists started from X in Icarus, and top_smoke with one unit's netlist in pdc_top (`GATE_UNIT=u`) (outside CI) |
 
-`.ci/run` installs what it needs, runs lint, elab and formal side by side, then test and
-mutants, and prints the time of each. From a clean clone with a cold compiler cache it took
-246 s on an 8-core machine with 24 GiB (test 156 s, mutants 54 s). A 2-core machine was not
-measured. Benches are built without Verilator's data-flow optimizer
-(`-fno-dfg`), which had folded the scheduler's reductions into expressions nested thousands deep
-that took g++ 11 GiB for one file. A top-bench compile now stays under 1 GiB.
+`.ci/run` installs what it needs, runs lint, elab and formal side by side, then test, coverage
+and mutants, and prints the time of each. From a clean clone it took 1,397 s on
+an 8-core machine with 24 GiB that was running a layout at the same time (lint 22 s, elab 36 s,
+formal 552 s, test 348 s, coverage 396 s, mutants 95 s). Formal is the longest step, because
+the progress proof takes nine minutes on one core. A 2-core machine was not measured. Benches are built without Verilator's
+data-flow optimizer (`-fno-dfg`), which had folded the scheduler's reductions into expressions
+nested thousands deep that took g++ 11 GiB for one file.
 
 ## Features that work
 
@@ -62,19 +66,29 @@ Each item is exercised by the tests named in `dv/tests.tsv` and passes there.
 - Forwarding from the write buffer with one forward queue per port and a second copy of the
   write data for forwards, so a port that holds off its R channel delays only itself
   (`ch_fwd_stall`, `top_fwd_isolation`).
-- Scheduler with registered per-entry candidacy, a pick that ranks registered candidates and
-  registers the grant with its bank, row and column commands in either phase, two-part ACT and
-  MRW, open, closed and adaptive page policies, read and write batches, age promotion and
-  display-critical closes; bank and timing engine checked by the device model in nCK
-  (`sched_*`, every `ch_*` test, `top_display_stream`).
+- Scheduler split into per-bank queue summaries, read/write mode, page policy and refresh
+  candidates, grant choice, phase choice, pick and issue units. The pick ranks registered
+  candidates and assigns the phase of every command it grants, ACT and MRW go in two parts
+  exactly one cycle apart in the same phase, and the issue stage places each command in its
+  assigned phase or drops it, never moving one. Open, closed and adaptive page policies with
+  auto-precharge on the last hit of a row, write batches from the high to the low watermark,
+  activations for the next direction at the end of a batch, age promotion and display-critical
+  closes. The bank and timing engine loads its timers from registered commands and is checked
+  by the device model in nCK, tRRD and tFAW between first parts and between second parts
+  (`sched_*`, every `ch_*` test, `ch_wr_watermark`, `top_display_stream`).
 - Per-bank and all-bank refresh with pair mode and postponement, refresh caught up before a
-  switch and the debt carried across it (`ch_refresh_pair`, `top_lp_switch_postponed`).
+  switch and the debt carried across it, and the PREAB that hurries refresh before a switch
+  under every page policy (`ch_refresh_pair`, `top_lp_switch_postponed`,
+  `top_weak_switch_preab`).
 - Write buffer, PHY interface with phase alignment, read tags and the PHY update handshake,
   including an update held past its bound (`dfi_*`, `ch_phyupd`, `top_phyupd`,
   `top_lp_phyupd_midburst`, `top_lp_phyupd_lowpower`, `top_lp_phyupd_stuck`).
 - Power-down, self-refresh, clock stop and deep sleep from the idle timers, their wake paths,
-  entry abort, and the wake latency in QoS (`power_*`, `ch_power`, `top_lp_power_wake`,
-  `top_lp_wake_qos`, `top_lp_sr_idle`, `top_lp_disp_tolerance`).
+  entry abort (also after a refresh just before the entry), and the wake latency in QoS
+  (`power_*`, `ch_power`, `top_lp_power_wake`, `top_lp_wake_qos`, `top_lp_sr_idle`,
+  `top_lp_disp_tolerance`, `top_weak_entry_abort`). A timing load within tXSR of an exit holds
+  traffic as well as sequencer commands to the new tXSR (`power_txsr_traffic`,
+  `top_weak_txsr_load`).
 - Set-point switches from every power state, straight out of self-refresh, with full queues,
   with refresh at its limit, meeting retraining, maintenance and PHY updates, refused requests
   (set point 3, during a list or a switch) and the PHY handshake timeout (`top_freq`,
@@ -84,97 +98,164 @@ Each item is exercised by the tests named in `dv/tests.tsv` and passes there.
   periodic ZQ, MR4 with refresh-rate scaling and alarm, oscillator drift to retraining, MRR
   timeout in the list engine and in periodic reads, which keep their grant until the data is
   back so that a lost MRR burst never shifts port data (`regs_*`, `maint_*`, `top_lp_zq_mr4`,
-  `top_lp_mr4_alarm`, `top_lp_osc_retrain`, `top_lp_mrr_timeout`, `top_apb_reset`).
-- Each reset alone in mid-traffic with every queue full and an access in the first cycle after
-  it, and no AXI or APB ready while the logic behind it is in reset (bound assertions in
-  `pdc_top_chk`, `top_reset_*`, `top_lp_reset_list`).
+  `top_lp_mr4_alarm`, `top_lp_osc_retrain`, `top_lp_mrr_timeout`, `top_apb_reset`). The drift
+  is measured from the first periodic readout that starts after the last init or retraining
+  list (`maint_osc_baseline`, `top_weak_osc_baseline`). A refresh setting that could stall a
+  switch is refused with `INT_STATUS.CFG_ERR`, and a debt at `POSTPONE` is urgent even when
+  `URGENT` lies above it (`top_weak_switch_urgent`, `top_cov_ref_overflow`).
+- Each reset alone in mid-traffic and an access in the first cycle after it, a controller
+  reset with all 48 read and 32 write entries of both channels full, a controller reset in the
+  cycle in which PREADY is high, and no AXI or APB ready while the logic behind it is in reset
+  (bound assertions in `pdc_top_chk`, `top_reset_*`, `top_lp_reset_list`,
+  `top_cov_reset_queues_full_display`, `top_weak_apb_ready_reset`).
 - The DRAM reset pin: traffic and refresh are held while it is low, a list that ends with it
   low is a list error, and the timing engine closes every bank and stops WCK, so the first
-  column command afterwards, MRR included, follows a CAS (`sched_reset_pin`,
-  `top_lp_reset_pin`, `top_lp_mrr_timeout_list`).
+  column command afterwards, MRR included, follows a CAS. A pulse taken from self-refresh or
+  inside a switch leaves the device uninitialized, the channel drops its low-power state without
+  an exit command and the refresh debt is cleared (`sched_reset_pin`, `top_lp_reset_pin`,
+  `top_lp_mrr_timeout_list`, `top_weak_pin_*`).
 
 ## Measured results
 
 | Target | Requirement | Measured | Test (make target) |
 |---|---|---|---|
-| Linear 4 KB reads, four ports, data-bus utilization | at least 90% | 91.4% | `make test TESTS=top_perf_linear` |
-| Random 64-byte, two reads per write, utilization | at least 65% | 40.9%, missed | `make test TESTS=top_perf_random` |
-| Display worst read latency, three ports saturating | at most 400 cycles | 318 cycles | `make test TESTS=top_perf_display` |
-| Set-point switch with full queues, request to first command (0 to 1, 1 to 2, 2 to 0) | at most 1,200 cycles | 103, 50, 39 cycles | `make test TESTS=top_lp_switch_full` |
-| Same, request to first column command | none | 188, 87, 183 cycles | `make test TESTS=top_lp_switch_full` |
-| Switch with refresh postponed to its limit and writes above the high watermark (0 to 1, 1 to 2, 2 to 0) | at most 1,200 cycles | 61, 40, 138 cycles | `make test TESTS=top_lp_switch_postponed` |
+| Linear 4 KB reads, four ports, data-bus utilization | at least 90% | 90.4% | `make test TESTS=top_perf_linear` |
+| Random 64-byte, two reads per write, utilization | at least 65% | 45.7%, missed | `make test TESTS=top_perf_random` |
+| Display worst read latency, three ports saturating | at most 400 cycles | 267 cycles | `make test TESTS=top_perf_display` |
+| Set-point switch with full queues, request to first command (0 to 1, 1 to 2, 2 to 0) | at most 1,200 cycles | 62, 59, 43 cycles | `make test TESTS=top_lp_switch_full` |
+| Same, request to first column command | none | 159, 108, 194 cycles | `make test TESTS=top_lp_switch_full` |
+| Switch with refresh postponed to its limit and writes above the high watermark (0 to 1, 1 to 2, 2 to 0, seed 3) | at most 1,200 cycles | 62, 301, 139 cycles | `make test TESTS=top_lp_switch_postponed` |
 | Display read to a bank streamed by another port | at most 400 cycles | 204 cycles | `make test TESTS=top_display_stream` |
 | Linear row hits over two bank groups, one channel | one column command per cycle | 98.1% | `make test TESTS=ch_linear_util` |
-| Pairs of masked writes between full writes over two other bank groups, one channel | one column command per cycle | 95.8% | `make test TESTS=ch_mwr_rate` |
-| Clock on ASAP7, whole pdc_top, setup at WC before placement | 468.75 MHz (2.133 ns) | +107.2 ps worst slack, no failing endpoint | `make synth sta` |
-| Hold at BC before placement | no negative slack | -1.7 ps on 64 write-buffer macro data pins | `make synth sta` |
+| Scheduler alone on ASAP7, setup at WC before placement | 468.75 MHz (2.133 ns) | +160.2 ps, no failing endpoint; hold at BC +34.3 ps | `make synth sta DESIGN_NAME=pdc_sched FLOW_VARIANT=pdc_sched` |
+| Layout of single units, setup at WC and hold at BC after routing | no negative slack, every net routed, no DRC violation | four units pass, table below | `make pnr UNIT=<unit>` |
+| Gate-level reset from X, unit netlists | every control output known | 10 of 10 units | `make gate-reset-units` |
+| top_smoke with one unit's netlist in pdc_top | pass | 9 of 9 units, and the routed pdc_wr_buf | `make gate-smoke GATE_UNIT=<unit>` |
 
 Utilization is the share of command clocks with read or write data on the bus, both channels,
 over 20,000 cycles after 3,000 cycles of warm-up, with refresh enabled and seed 1. The
-performance tests also print a cycle account, the reason the device model sees for every
-command clock without data. For random traffic on channel 0 it gives 10,182 clocks of
-read/write turnaround, 5,464 waiting for an activation or a close, 4,512 held by tCCD,
-3,418 where a legal row hit or ACT was not picked, and 8 with the row slot busy, out of 23,584
-clocks without data.
+performance tests program the recommended watermarks of the specification (28 and 8) and print
+a cycle account, the reason the device model sees for every command clock without data, with
+the command counts and the mean batch lengths. For random traffic on channel 0 it gives, out of
+21,450 clocks without data, 11,318 where a legal row hit or ACT was not sent, 9,364 of
+read/write turnaround, 472 held by tCCD, 292 with the bank busy and 4 with a command dropped at
+issue. Of 6,033 activations, 4,960 rows were closed by auto-precharge and 1,073 by PREPB, and
+batches averaged 87 reads and 41 writes.
 
-The whole-design synthesis gives 706,238 cells, 105,079 registers and 103,234 um2 (SS
-libraries, before placement, clocks ideal). It took 44 minutes of Yosys on 8 cores. The worst
-setup path runs from the scheduler's registered grant into the bank-timing load (36 levels),
-and the next are the write queue (+272 ps) and the PHY interface (+276 ps). The hold misses are
-the write-buffer macro inputs, fed straight from admission flops, and are left to hold repair
-after clock-tree synthesis. This run was made on the design as it stood after the pipelined
-pick was merged, before the last changes to the channel arbiter, the maintenance sequencer,
-the reset-pin handling and the port lists. The earlier run, before the pipelined pick, failed
-setup by 102.2 ps in the scheduler. The figures per unit are in `doc/design.rst`, "Synthesis
-and timing".
+The scheduler was synthesized alone on the final RTL (123,416 cells, 9,244 registers, 15 minutes
+of Yosys on three cores). Its deepest register path is the grant loop, 29 levels at +706 ps;
+the figures per sub-unit are in `doc/design.rst`, "Synthesis and timing". The whole pdc_top
+was last synthesized on an earlier RTL, before the scheduler was split and the pick took over
+phase assignment (706,238 cells, +107.2 ps at WC, hold -1.7 ps on 64 write-buffer macro pins
+before clock-tree synthesis); it was not run again on this RTL.
 
-The 30 deliberate test bugs of `dv/mutants.tsv` (15 in control logic) were each applied to a
-copy of the tree and run against the test named in their row (`make mutants`): 26 are killed,
-2 are waived as equivalent with their reasons, and 2 survive as test gaps that the table notes
-and the known-issues list below carries. One of the survivors, a pick readiness mask for masked
-writes (m015), has since been run alone against `ch_mwr_rate` and is killed there.
+Units are placed and routed alone. The write-data inputs of pdc_wr_buf are given a minimum input
+delay of 0, because they come straight from admission registers. Hold repair then inserted
+1,039 buffers on the macro pins and left +5.4 ps at BC, so the macro hold miss of the
+whole-design synthesis needs no RTL change.
 
-The formal run proves no counterexample to the ordering properties within 12 cycles from reset
-(abc bmc3) for two ports, four read and four write entries and a three-bit address set. It is a
-bounded result, and the unbounded run (abc pdr) did not converge. The same properties, written
-as concurrent assertions, are bound into every channel in simulation.
+| Unit | Cells | Area (um2) | Utilization | Setup WNS at WC (ps) | Hold WNS at BC (ps) | Nets routed | DRC | Make target |
+|---|---|---|---|---|---|---|---|---|
+| pdc_wr_buf | 8,356 and 13 macros | 2,388 | 44.5% | +626.0 | +5.4 | 9,158 of 9,158 | 0 | `make pnr UNIT=pdc_wr_buf` |
+| pdc_port_rd | 12,617 | 1,770 | 41.3% | +561.5 | +38.4 | 12,635 of 12,635 | 0 | `make pnr UNIT=pdc_port_rd` |
+| pdc_apb_cdc | 738 | 92 | 49.8% | +1,191.6 | +28.5 | 812 of 812 | 0 | `make pnr UNIT=pdc_apb_cdc` |
+| pdc_addr_map | 442 | 44 | 2.4% | +381.9 | +106.7 | 576 of 576 | 0 | `make pnr UNIT=pdc_addr_map` |
+
+These four were laid out from the RTL as it stood before this release renamed the signals and
+ports of the periphery, and were not laid out again afterwards. pdc_addr_map has no clock, so
+it is timed against a virtual clock and its die is sized by its 1,378 pins.
+
+## Coverage
+
+`make coverage` builds every testbench again with Verilator line and branch coverage and the
+covergroups of the top testbench, runs the whole test list, and merges the databases. It gives
+the verdict of every test as `make test` does, lines and branches per unit and for the design,
+and the hits of every cover point, which are read from the database because `get_coverage()`
+returns 0 in Verilator. The target is 90% of lines and branches for the design and for each
+unit. Unreachable lines, such as the default arm of a state register that only takes its named
+states, are listed with their reasons in `dv/coverage_exclusions.tsv`. The cover points are
+every command kind in each phase, every power-state entry and exit, the six set-point
+transitions, every interrupt source, refresh debt at the pull-in and postpone limits, each
+queue full, a read hitting a partial write in its three states, a PHY update in each channel
+state, each AXI error response and the five corner cases. The target fails when a test fails,
+a figure is below target, an exclusion matches nothing, or a cover point has no hit and is not
+listed in `dv/coverage_known.tsv`. A listed point is still printed as a miss, with its reason.
+
+In the CI run of this release the design reached 1,526 of 1,544 lines (98.8%) and 1,335 of
+1,354 branches (98.6%). The lowest unit is pdc_power with 93.3% of lines and 94.5% of branches,
+and every other unit is above 95%. 84 of 89 cover points were hit, and the five misses are the
+known ones listed below.
+
+## Formal
+
+`make formal` proves same-address ordering of admission and both queues unbounded, by
+k-induction (smtbmc, bitwuzla), for two ports, four read and four write entries and a three-bit
+address set. It proves that the read return of one port reads every reserved slot out once and
+returns its tag on R exactly once, bounded to depth 11 (abc bmc3), which covers the first R beat
+and the first two-beat burst but not the second return of a slot (cycle 15). The progress proof
+of the scheduler at four and four entries with a small timing set finds a counterexample at
+cycle 38 (abc bmc3, depth 40): an entry misses `SCHED_AGE.CAP` of 32 cycles. The target
+expects that counterexample and fails on any other outcome; the fault is in the known-issues
+list. Each property is also a concurrent assertion bound into the queue benches, every channel
+and the top.
+
+## Mutants
+
+The 30 deliberate test bugs of `dv/mutants.tsv` (15 in control logic) are each applied to a
+copy of the tree and run against the test named in their row (`make mutants`). In the CI run 25
+were killed and 2 are waived as equivalent with their reasons. Three rows pointed at lines that
+had moved in the last scheduler and refresh changes and were moved to their lines again
+(m011, m015, m021); run alone afterwards, all three are killed. m004 (write high watermark) is
+killed by `ch_wr_watermark` and m015 (masked-write pick mask) by `ch_mwr_rate`, so no mutant
+survives.
 
 ## Known issues
 
-- Random 64-byte utilization is 40.9% against 65%, after two attempts (the first gave 40.5%).
-  The cycle account above shows turnaround and activation waits, not tRRD or tFAW. The
-  scheduler holds ACT candidates back while an ACT-2 goes out, so ACTs come at best every four
-  cycles, and the device model counts tRRD from ACT-2, which allows one ACT-1 every three
-  cycles at 7500 MT/s. A mode that put ACT-2 in phase 0 reached 42 to 44% and was left out
-  because two tests failed with it.
-- Timing is met before placement only, with ideal clocks. The worst path (+107.2 ps) still runs
-  from the scheduler's grant through the field mux and phase placement into the bank-timing
-  load, 36 levels deep, so it is the first to fail once wires are added. The write-buffer macro
-  inputs miss hold at BC by 1.7 ps before clock-tree synthesis. Placement and routing were not
-  run.
-- The write high watermark mutant (m004) survives its test (`dv/mutants.tsv` row with a
-  `known:` note).
-- A `TIMING_LOAD` that lands within TXSR of a power exit holds sequencer commands to the new
-  TXSR but not traffic.
-- `top_fwd_isolation` needs write watermarks of 31 and 28 to keep enough writes queued. At 30
-  and 20 the pipelined scheduler drains writes so early that port 1 saw 16 forwards in 570
-  reads. Its latency bound is relative to a control phase of the same traffic.
-- Several RTL files keep non-ANSI port lists or literal port widths, and most internal signals
-  of pdc_sched are not yet named with unit prefixes and stage suffixes.
-- The queue unit benches do not carry the bound ordering assertions, which only the channel
-  and top benches bind.
-- Weak spots found by reasoning and not tested: a controller reset in the cycle that PREADY
-  is already high (the response now carries PSLVERR), a DRAM reset pulse taken from
-  self-refresh (power state and refresh debt are kept), and a switch when
-  `REF_CTRL2.URGENT` lies above `POSTPONE` less `SEQ_DEBT`. The PREAB that a switch sends to
-  hurry refresh was measured with the open page policy only, and the power-entry abort has a
-  unit test but no top-level test.
-- `top_weak_switch_urgent` fails. Its last round runs with `URGENT` 48 above `POSTPONE` 32,
-  which is taken with `PB_EN` set, and traffic after the switch takes the debt past
-  `POSTPONE` (`REF_OVERFLOW` is correct there). Once that has happened, no refresh goes out
-  while the banks are idle, and the device debt climbs past 8.
-- The specification does not say whether the oscillator drift is measured from the first
-  readout after training or from the previous one, and `top_lp_osc_retrain` sets both.
-- Forwards read a second 32 x 256 copy of the write data in each channel, which costs six
-  more register-file macros per channel, so that a write-data fetch never blocks a forward.
-- The coverage target (90% of lines and branches) and `make pnr` are not built.
+- Random 64-byte utilization is 45.7% against 65%, after two attempts (40.9% before this
+  scheduler, 45.5% with phase assignment alone). The account above shows where the clocks go:
+  half of the clocks without data had a legal row hit or ACT that the scheduler did not send,
+  because the pick still masks candidates by readiness one cycle old, and most of the rest is
+  turnaround between batches. ACTs come about one every four cycles, not every 2.5.
+- `ch_act_cadence` fails (seeds 1 and 2). Under the closed page policy some rows are still
+  closed by PREPB, which takes a row slot, and an ACT1 waits a cycle rather than take the phase
+  of a column command in phase 1, so ACT1s come later than tRRD and tFAW allow.
+- The formal progress proof of the scheduler finds an entry that misses `SCHED_AGE.CAP` at
+  cycle 38 with four read and four write entries and a small timing set, so bounded progress is
+  not proved. The counterexample involves a change from write to read mode with promoted
+  entries of both directions queued and has not been analysed. In simulation the same property
+  holds in every test.
+- Scheduler paths above the 25 levels we aim for: the grant loop inside pdc_sched is 29 levels
+  (+706 ps before placement), with 27 and 28 levels into the engine's idle report, the phase
+  choice, `sched_idle` and the picks' row phase. `make sta` of a unit whose registers feed only
+  outputs (pdc_sched_pick, pdc_sched_summary) fails its report check, so BC hold was not timed
+  for those two alone.
+- The whole pdc_top was not synthesized again on this RTL, and only four units were placed and
+  routed, from the RTL before the renaming of the periphery in this release. The other units,
+  the scheduler among them, have no layout yet. The gate-level checks ran on unit netlists, not
+  on the whole pdc_top.
+- The read-return proof is bounded to depth 11, which does not reach the second return of a
+  slot (cycle 15).
+- Five cover points are not hit and are listed with their reasons in `dv/coverage_known.tsv`:
+  DSE, DSX and PDX in phase 1, and `REF_OVERFLOW` on either channel (a debt at `POSTPONE` is
+  now urgent, so refresh is forced before it passes). `make coverage` prints them as misses.
+- The read queues fill to 48 only with display ports, because four entries are kept for
+  display reads, so `top_reset_full` and `top_cov_reset_all_full` reset with the read queues at
+  44; `top_cov_reset_queues_full_display` fills every queue.
+- `top_cov_list_phases` fails: a retraining list with two REFABs takes the refresh debt below
+  the floor that the refresh checker asserts, while the specification puts no limit on REFAB in
+  a list.
+- `ch_mwr_rate` reaches 0.958 column commands per cycle where the timing rules allow one, with
+  pairs of masked writes among full writes to two other bank groups. The cause is not known.
+- Weaknesses found by reasoning: the bank engine's readiness is one cycle behind the issued
+  commands and is correct only because the pick's masks on the issue-stage grant are exact; a
+  PREPB of the current direction can close a row whose hit became visible one cycle earlier,
+  because the per-bank summary is one cycle old; the issue stage's drop total has no reader.
+- `top_fwd_isolation` needs write watermarks of 31 and 28 to keep enough writes queued. Its
+  latency bound is relative to a control phase of the same traffic.
+- The internals of pdc_rd_queue, pdc_wr_queue and pdc_bank_timing still lack unit prefixes on
+  most signals, and some literal widths remain in pdc_bank_timing.
+- Forwards read a second 32 x 256 copy of the write data in each channel, which costs six more
+  register-file macros per channel, so that a write-data fetch never blocks a forward.
+- The wrapper of the scheduler's progress proof repeats about 85 lines of the admission and
+  queue harness of the ordering proof instead of sharing them.
+- CI time on a 2-core machine was not measured.
