@@ -44,10 +44,9 @@ make lint test elab coverage formal mutants
 | gate-reset-units, gate-smoke | unit netlists started from X in Icarus, and top_smoke with one unit's netlist in pdc_top (`GATE_UNIT=u`) (outside CI) |
 
 `.ci/run` installs what it needs, runs lint, elab and formal side by side, then test, coverage
-and mutants, and prints the time of each. From a clean clone it took 1,397 s on
-an 8-core machine with 24 GiB that was running a layout at the same time (lint 22 s, elab 36 s,
-formal 552 s, test 348 s, coverage 396 s, mutants 95 s). Formal is the longest step, because
-the progress proof takes nine minutes on one core. A 2-core machine was not measured. Benches are built without Verilator's
+and mutants, and prints the time of each. From a clean clone it took 962 s on an 8-core
+machine with 24 GiB (lint 18 s, elab 31 s, formal 234 s, test 285 s, coverage 379 s, mutants
+62 s). A 2-core machine was not measured. Benches are built without Verilator's
 data-flow optimizer (`-fno-dfg`), which had folded the scheduler's reductions into expressions
 nested thousands deep that took g++ 11 GiB for one file.
 
@@ -128,7 +127,7 @@ Each item is exercised by the tests named in `dv/tests.tsv` and passes there.
 | Display read to a bank streamed by another port | at most 400 cycles | 204 cycles | `make test TESTS=top_display_stream` |
 | Linear row hits over two bank groups, one channel | one column command per cycle | 98.1% | `make test TESTS=ch_linear_util` |
 | Scheduler alone on ASAP7, setup at WC before placement | 468.75 MHz (2.133 ns) | +160.2 ps, no failing endpoint; hold at BC +34.3 ps | `make synth sta DESIGN_NAME=pdc_sched FLOW_VARIANT=pdc_sched` |
-| Layout of single units, setup at WC and hold at BC after routing | no negative slack, every net routed, no DRC violation | four units pass, table below | `make pnr UNIT=<unit>` |
+| Layout of single units, setup at WC and hold at BC after routing | no negative slack, every net routed, no DRC violation | five units pass, table below | `make pnr UNIT=<unit>` |
 | Gate-level reset from X, unit netlists | every control output known | 10 of 10 units | `make gate-reset-units` |
 | top_smoke with one unit's netlist in pdc_top | pass | 9 of 9 units, and the routed pdc_wr_buf | `make gate-smoke GATE_UNIT=<unit>` |
 
@@ -158,10 +157,11 @@ whole-design synthesis needs no RTL change.
 |---|---|---|---|---|---|---|---|---|
 | pdc_wr_buf | 8,356 and 13 macros | 2,388 | 44.5% | +626.0 | +5.4 | 9,158 of 9,158 | 0 | `make pnr UNIT=pdc_wr_buf` |
 | pdc_port_rd | 12,617 | 1,770 | 41.3% | +561.5 | +38.4 | 12,635 of 12,635 | 0 | `make pnr UNIT=pdc_port_rd` |
+| pdc_port_wr | 14,273 | 2,021 | 42.3% | +583.3 | +36.7 | 14,542 of 14,542 | 0 | `make pnr UNIT=pdc_port_wr` |
 | pdc_apb_cdc | 738 | 92 | 49.8% | +1,191.6 | +28.5 | 812 of 812 | 0 | `make pnr UNIT=pdc_apb_cdc` |
 | pdc_addr_map | 442 | 44 | 2.4% | +381.9 | +106.7 | 576 of 576 | 0 | `make pnr UNIT=pdc_addr_map` |
 
-These four were laid out from the RTL as it stood before this release renamed the signals and
+These five were laid out from the RTL as it stood before this release renamed the signals and
 ports of the periphery, and were not laid out again afterwards. pdc_addr_map has no clock, so
 it is timed against a virtual clock and its die is sized by its 1,378 pins.
 
@@ -181,10 +181,10 @@ state, each AXI error response and the five corner cases. The target fails when 
 a figure is below target, an exclusion matches nothing, or a cover point has no hit and is not
 listed in `dv/coverage_known.tsv`. A listed point is still printed as a miss, with its reason.
 
-In the CI run of this release the design reached 1,526 of 1,544 lines (98.8%) and 1,335 of
-1,354 branches (98.6%). The lowest unit is pdc_power with 93.3% of lines and 94.5% of branches,
-and every other unit is above 95%. 84 of 89 cover points were hit, and the five misses are the
-known ones listed below.
+In the CI run of this release the design reached 1,527 of 1,536 lines (99.4%) and 1,335 of
+1,350 branches (98.9%). The lowest units are pdc_dfi_if with 95.0% of lines and pdc_power with
+95.1% of lines and 95.3% of branches. 84 of 89 cover points were hit, and the five misses are
+the known ones listed below.
 
 ## Formal
 
@@ -195,27 +195,26 @@ returns its tag on R exactly once, bounded to depth 11 (abc bmc3), which covers 
 and the first two-beat burst but not the second return of a slot (cycle 15). The progress proof
 of the scheduler at four and four entries with a small timing set finds a counterexample at
 cycle 38 (abc bmc3, depth 40): an entry misses `SCHED_AGE.CAP` of 32 cycles. The target
-expects that counterexample and fails on any other outcome; the fault is in the known-issues
-list. Each property is also a concurrent assertion bound into the queue benches, every channel
+expects that counterexample (it would report a pass as XPASS) and fails on an error, a
+time-out or an undecided proof; the fault is in the known-issues list. Each property is also a concurrent assertion bound into the queue benches, every channel
 and the top.
 
 ## Mutants
 
 The 30 deliberate test bugs of `dv/mutants.tsv` (15 in control logic) are each applied to a
-copy of the tree and run against the test named in their row (`make mutants`). In the CI run 25
-were killed and 2 are waived as equivalent with their reasons. Three rows pointed at lines that
-had moved in the last scheduler and refresh changes and were moved to their lines again
-(m011, m015, m021); run alone afterwards, all three are killed. m004 (write high watermark) is
-killed by `ch_wr_watermark` and m015 (masked-write pick mask) by `ch_mwr_rate`, so no mutant
-survives.
+copy of the tree and run against the test named in their row (`make mutants`). In the CI run
+28 were killed and 2 are waived as equivalent with their reasons, so none survives. m004 (write
+high watermark) is killed by `ch_wr_watermark` and m015 (masked-write pick mask) by
+`ch_mwr_rate`.
 
 ## Known issues
 
 - Random 64-byte utilization is 45.7% against 65%, after two attempts (40.9% before this
   scheduler, 45.5% with phase assignment alone). The account above shows where the clocks go:
   half of the clocks without data had a legal row hit or ACT that the scheduler did not send,
-  because the pick still masks candidates by readiness one cycle old, and most of the rest is
-  turnaround between batches. ACTs come about one every four cycles, not every 2.5.
+  and most of the rest is turnaround between batches. The account does not yet separate hits of
+  the direction that a batch holds back from candidates held back by the pick's masks, which use
+  readiness one cycle old. ACTs come about one every four cycles, not every 2.5.
 - `ch_act_cadence` fails (seeds 1 and 2). Under the closed page policy some rows are still
   closed by PREPB, which takes a row slot, and an ACT1 waits a cycle rather than take the phase
   of a column command in phase 1, so ACT1s come later than tRRD and tFAW allow.
@@ -229,7 +228,7 @@ survives.
   choice, `sched_idle` and the picks' row phase. `make sta` of a unit whose registers feed only
   outputs (pdc_sched_pick, pdc_sched_summary) fails its report check, so BC hold was not timed
   for those two alone.
-- The whole pdc_top was not synthesized again on this RTL, and only four units were placed and
+- The whole pdc_top was not synthesized again on this RTL, and only five units were placed and
   routed, from the RTL before the renaming of the periphery in this release. The other units,
   the scheduler among them, have no layout yet. The gate-level checks ran on unit netlists, not
   on the whole pdc_top.
