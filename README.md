@@ -248,7 +248,10 @@ high watermark) is killed by `ch_wr_watermark` and m015 (masked-write pick mask)
 - Weaknesses found by reasoning: the bank engine's readiness is one cycle behind the issued
   commands and is correct only because the pick's masks on the issue-stage grant are exact; a
   PREPB of the current direction can close a row whose hit became visible one cycle earlier,
-  because the per-bank summary is one cycle old; the issue stage's drop total has no reader.
+  because the per-bank summary is one cycle old; the issue stage's drop total has no reader;
+  the refresh engine's due flag is set for any debt off zero, so a pulled-in REFpb (negative
+  debt) gets the priority of a due one. Making it strictly positive cost top_perf_linear 0.7
+  points and top_perf_display 146 cycles of latency, which is not understood yet.
 - `top_fwd_isolation` needs write watermarks of 31 and 28 to keep enough writes queued. Its
   latency bound is relative to a control phase of the same traffic.
 - The internals of pdc_rd_queue, pdc_wr_queue and pdc_bank_timing still lack unit prefixes on
