@@ -1065,8 +1065,8 @@ pdc_admit        18,850  2,884  235.9   1160.7   18      g_port[1].u_wr_hold.hol
 pdc_qos          1,662   192    568.4   1070.0   21      qos_refill_q to g_port[2].tokens_q[6]
 pdc_age_matrix   10,439  1,511  1144.1  1904.5   4       age_older[1501] to age_older[1501]
 pdc_open_rows    1,879   262    559.1   1663.2   8       open_row_q[6][15] to hit_s2_q
-pdc_rd_queue     33,621  4,846  925.8   1446.3   14      crit_m1_q[1] to rdq_crit[45]
-pdc_wr_queue     26,689  4,029  911.1   1469.9   13      prom_m1_q[0] to wrq_prom[2]
+pdc_rd_queue     33,621  4,846  925.8   1446.3   14      rdq_crit_thr_m1_q[1] to rdq_crit[45]
+pdc_wr_queue     26,689  4,029  911.1   1469.9   13      wrq_prom_thr_m1_q[0] to wrq_prom[2]
 pdc_bank_timing  26,532  3,221  21.3    640.2    28      rtp_rp[1] to bt_op_ph1[17]
 pdc_refresh      1,097   131    845.6   1388.9   14      remain[11] to ref_debt[0]
 pdc_sched        65,084  7,509  -595.7  -27.2    43      g_col_wr[30] to u_bank_timing.bt_op_ph0[17]

@@ -367,11 +367,11 @@ module pdc_queues_fv #(
   logic [  M-1:0] wr_dep_vld;
   logic [M*WI-1:0] wr_dep_idx;
 
-  assign rd_dep_vld = u_rd_queue.dep_vld_q;
-  assign rd_dep_idx = u_rd_queue.dep_idx_q;
-  assign wr_dep_rd  = u_wr_queue.dep_rd_q;
-  assign wr_dep_vld = u_wr_queue.dep_wr_vld_q;
-  assign wr_dep_idx = u_wr_queue.dep_wr_idx_q;
+  assign rd_dep_vld = u_rd_queue.rdq_dep_vld_q;
+  assign rd_dep_idx = u_rd_queue.rdq_dep_idx_q;
+  assign wr_dep_rd  = u_wr_queue.wrq_dep_rd_q;
+  assign wr_dep_vld = u_wr_queue.wrq_dep_wr_vld_q;
+  assign wr_dep_idx = u_wr_queue.wrq_dep_wr_idx_q;
 
   // ghost admission state
   pdc_queues_fv_chk #(
@@ -414,8 +414,8 @@ module pdc_queues_fv #(
       .sch_wr_issue     (sch_wr_issue),
       .rdq_alloc_vld    (rdq_alloc_vld),
       .wrq_alloc_vld    (wrq_alloc_vld),
-      .rd_busy          (u_rd_queue.busy_q),
-      .wr_busy          (u_wr_queue.busy_q),
+      .rd_busy          (u_rd_queue.rdq_busy_q),
+      .wr_busy          (u_wr_queue.wrq_busy_q),
       .rdq_bank         (rdq_bank),
       .rdq_row          (rdq_row),
       .rdq_col          (rdq_col),
@@ -423,7 +423,7 @@ module pdc_queues_fv #(
       .wrq_row          (wrq_row),
       .wrq_col          (wrq_col),
       .wrq_full         (wrq_full),
-      .wr_young_bit     (u_wr_queue.youngest_q),
+      .wr_young_bit     (u_wr_queue.wrq_youngest_q),
       .wbf_free         (wbf_free)
   );
 

@@ -15,10 +15,10 @@ module pdc_rd_queue_chk #(
     input logic                           adm_rd_release_s2,
     input logic [RDQ_IDX_W-1:0]           adm_rd_idx_s2,
     input logic [RDQ_DEPTH-1:0]           sch_rd_issue,
-    input logic [RDQ_DEPTH-1:0]           busy_q,
-    input logic [RDQ_DEPTH-1:0]           vld_q,
-    input logic [RDQ_COUNT_W-1:0]         free_cnt_q,
-    input logic [RDQ_COUNT_W-1:0]         count_q,
+    input logic [RDQ_DEPTH-1:0]           rdq_busy_q,
+    input logic [RDQ_DEPTH-1:0]           rdq_vld_q,
+    input logic [RDQ_COUNT_W-1:0]         rdq_free_count_q,
+    input logic [RDQ_COUNT_W-1:0]         rdq_count_q,
     input logic [RDQ_DEPTH-1:0]           rdq_lkp_wr_s2,
     input logic [RDQ_DEPTH*RDQ_DEPTH-1:0] rdq_older
 );
@@ -41,36 +41,38 @@ module pdc_rd_queue_chk #(
   else $error("read index taken while none is offered");
 
   a_offer_free :
-  assert property (@(posedge clk) disable iff (!rst_n) rdq_alloc_vld |-> !busy_q[rdq_alloc_idx])
+  assert property (@(posedge clk) disable iff (!rst_n) rdq_alloc_vld |-> !rdq_busy_q[rdq_alloc_idx])
   else $error("offered read index %0d is in use", rdq_alloc_idx);
 
   a_norm_margin :
   assert property (@(posedge clk) disable iff (!rst_n)
-    rdq_alloc_norm |-> (int'(free_cnt_q) > RDQ_CRIT))
-  else $error("normal read allowed with %0d free entries", free_cnt_q);
+    rdq_alloc_norm |-> (int'(rdq_free_count_q) > RDQ_CRIT))
+  else $error("normal read allowed with %0d free entries", rdq_free_count_q);
 
   a_free_count :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(free_cnt_q) == NUM_ENTRIES - $countones(busy_q))
-  else $error("free count %0d does not match occupancy", free_cnt_q);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    int'(rdq_free_count_q) == NUM_ENTRIES - $countones(rdq_busy_q))
+  else $error("free count %0d does not match occupancy", rdq_free_count_q);
 
   // entry write and release
   a_write_reserved :
   assert property (@(posedge clk) disable iff (!rst_n)
-    adm_rd_valid_s2 |-> (busy_q[adm_rd_idx_s2] && !vld_q[adm_rd_idx_s2]))
+    adm_rd_valid_s2 |-> (rdq_busy_q[adm_rd_idx_s2] && !rdq_vld_q[adm_rd_idx_s2]))
   else $error("read entry %0d written twice or without reservation", adm_rd_idx_s2);
 
   a_release_reserved :
   assert property (@(posedge clk) disable iff (!rst_n)
-    adm_rd_release_s2 |-> (busy_q[adm_rd_idx_s2] && !vld_q[adm_rd_idx_s2] && !adm_rd_valid_s2))
+    adm_rd_release_s2 |-> (rdq_busy_q[adm_rd_idx_s2] && !rdq_vld_q[adm_rd_idx_s2] &&
+                           !adm_rd_valid_s2))
   else $error("released read index %0d was not a reservation", adm_rd_idx_s2);
 
   a_vld_reserved :
-  assert property (@(posedge clk) disable iff (!rst_n) (vld_q & ~busy_q) == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) (rdq_vld_q & ~rdq_busy_q) == '0)
   else $error("valid read entry outside the reserved set");
 
   a_count :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(count_q) == $countones(vld_q))
-  else $error("rdq_count %0d does not match valid entries", count_q);
+  assert property (@(posedge clk) disable iff (!rst_n) int'(rdq_count_q) == $countones(rdq_vld_q))
+  else $error("rdq_count %0d does not match valid entries", rdq_count_q);
 
   // issue
   a_issue_onehot :
@@ -78,16 +80,16 @@ module pdc_rd_queue_chk #(
   else $error("more than one read issued in a cycle");
 
   a_issue_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) (sch_rd_issue & ~vld_q) == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) (sch_rd_issue & ~rdq_vld_q) == '0)
   else $error("issue of an empty read entry");
 
   // lookup and order
   a_lookup_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) (rdq_lkp_wr_s2 & ~vld_q) == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) (rdq_lkp_wr_s2 & ~rdq_vld_q) == '0)
   else $error("lookup result names an empty read entry");
 
   a_age_order :
-  assert property (@(posedge clk) disable iff (!rst_n) order_ok(rdq_older, vld_q))
+  assert property (@(posedge clk) disable iff (!rst_n) order_ok(rdq_older, rdq_vld_q))
   else $error("read age matrix is not a strict order of the valid entries");
 
 endmodule

@@ -1,3 +1,5 @@
+`include "pdc_widths.vh"
+
 // Invariants of pdc_wr_queue
 module pdc_wr_queue_chk #(
     parameter int RDQ_DEPTH   = 48,
@@ -5,47 +7,54 @@ module pdc_wr_queue_chk #(
     parameter int WRQ_IDX_W   = 5,
     parameter int WRQ_COUNT_W = 6
 ) (
-    input logic                           clk,
-    input logic                           rst_n,
-    input logic                           wrq_alloc_vld,
-    input logic [WRQ_IDX_W-1:0]           wrq_alloc_idx,
-    input logic                           adm_wr_take_s0,
-    input logic                           adm_wr_valid_s2,
-    input logic [WRQ_IDX_W-1:0]           adm_wr_idx_s2,
-    input logic                           adm_wr_dep_vld_s2,
-    input logic [WRQ_IDX_W-1:0]           adm_wr_dep_idx_s2,
-    input logic                           adm_flush_valid_s2,
-    input logic [WRQ_IDX_W-1:0]           adm_flush_idx_s2,
-    input logic [WRQ_DEPTH-1:0]           wbf_free,
-    input logic [WRQ_DEPTH-1:0]           sch_wr_issue,
-    input logic [WRQ_DEPTH-1:0]           busy_q,
-    input logic [WRQ_DEPTH-1:0]           vld_q,
-    input logic [WRQ_DEPTH-1:0]           youngest_q,
-    input logic [WRQ_DEPTH-1:0]           full_q,
-    input logic [WRQ_DEPTH-1:0]           flush_q,
-    input logic [WRQ_DEPTH-1:0]           dep_wr_vld_q,
-    input logic [WRQ_DEPTH*WRQ_IDX_W-1:0] dep_wr_idx_q,
-    input logic [WRQ_DEPTH*RDQ_DEPTH-1:0] dep_rd_q,
-    input logic [WRQ_DEPTH-1:0]           dep_clr_q,
-    input logic [WRQ_DEPTH*4-1:0]         bank_q,
-    input logic [WRQ_DEPTH*18-1:0]        row_q,
-    input logic [WRQ_DEPTH*6-1:0]         col_q,
-    input logic [WRQ_COUNT_W-1:0]         count_q,
-    input logic [WRQ_DEPTH-1:0]           wrq_lkp_rd_s2,
-    input logic [WRQ_DEPTH-1:0]           wrq_lkp_wr_s2,
-    input logic [WRQ_DEPTH*WRQ_DEPTH-1:0] wrq_older
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic                             wrq_alloc_vld,
+    input logic [WRQ_IDX_W-1:0]             wrq_alloc_idx,
+    input logic                             adm_wr_take_s0,
+    input logic                             adm_wr_valid_s2,
+    input logic [WRQ_IDX_W-1:0]             adm_wr_idx_s2,
+    input logic                             adm_wr_dep_vld_s2,
+    input logic [WRQ_IDX_W-1:0]             adm_wr_dep_idx_s2,
+    input logic                             adm_flush_valid_s2,
+    input logic [WRQ_IDX_W-1:0]             adm_flush_idx_s2,
+    input logic [WRQ_DEPTH-1:0]             wbf_free,
+    input logic [WRQ_DEPTH-1:0]             sch_wr_issue,
+    input logic [WRQ_DEPTH-1:0]             wrq_busy_q,
+    input logic [WRQ_DEPTH-1:0]             wrq_vld_q,
+    input logic [WRQ_DEPTH-1:0]             wrq_youngest_q,
+    input logic [WRQ_DEPTH-1:0]             wrq_full_q,
+    input logic [WRQ_DEPTH-1:0]             wrq_flush_q,
+    input logic [WRQ_DEPTH-1:0]             wrq_dep_wr_vld_q,
+    input logic [WRQ_DEPTH*WRQ_IDX_W-1:0]   wrq_dep_wr_idx_q,
+    input logic [WRQ_DEPTH*RDQ_DEPTH-1:0]   wrq_dep_rd_q,
+    input logic [WRQ_DEPTH-1:0]             wrq_dep_clr_q,
+    input logic [WRQ_DEPTH*`PDC_BANK_W-1:0] wrq_bank_q,
+    input logic [WRQ_DEPTH*`PDC_ROW_W-1:0]  wrq_row_q,
+    input logic [WRQ_DEPTH*`PDC_COL_W-1:0]  wrq_col_q,
+    input logic [WRQ_COUNT_W-1:0]           wrq_count_q,
+    input logic [WRQ_DEPTH-1:0]             wrq_lkp_rd_s2,
+    input logic [WRQ_DEPTH-1:0]             wrq_lkp_wr_s2,
+    input logic [WRQ_DEPTH*WRQ_DEPTH-1:0]   wrq_older
 );
 
   localparam int NUM_ENTRIES = WRQ_DEPTH;
   localparam int RDQ_ENTRIES = RDQ_DEPTH;
 
+  localparam int BANK_W = `PDC_BANK_W;
+  localparam int ROW_W = `PDC_ROW_W;
+  localparam int COL_W = `PDC_COL_W;
+
   function automatic bit youngest_unique(logic [NUM_ENTRIES-1:0] vld, logic [NUM_ENTRIES-1:0] young,
-                                         logic [NUM_ENTRIES*4-1:0] bank, logic [NUM_ENTRIES*18-1:0] row,
-                                         logic [NUM_ENTRIES*6-1:0] col);
+                                         logic [NUM_ENTRIES*BANK_W-1:0] bank,
+                                         logic [NUM_ENTRIES*ROW_W-1:0] row,
+                                         logic [NUM_ENTRIES*COL_W-1:0] col);
     for (int i = 0; i < NUM_ENTRIES; i++) begin
       for (int j = i + 1; j < NUM_ENTRIES; j++) begin
-        if (vld[i] && vld[j] && young[i] && young[j] && (bank[i*4+:4] == bank[j*4+:4]) &&
-            (row[i*18+:18] == row[j*18+:18]) && (col[i*6+:6] == col[j*6+:6]))
+        if (vld[i] && vld[j] && young[i] && young[j] &&
+            (bank[i*BANK_W+:BANK_W] == bank[j*BANK_W+:BANK_W]) &&
+            (row[i*ROW_W+:ROW_W] == row[j*ROW_W+:ROW_W]) &&
+            (col[i*COL_W+:COL_W] == col[j*COL_W+:COL_W]))
           return 1'b0;
       end
     end
@@ -77,25 +86,26 @@ module pdc_wr_queue_chk #(
   else $error("write index taken while none is offered");
 
   a_offer_free :
-  assert property (@(posedge clk) disable iff (!rst_n) wrq_alloc_vld |-> !busy_q[wrq_alloc_idx])
+  assert property (@(posedge clk) disable iff (!rst_n) wrq_alloc_vld |-> !wrq_busy_q[wrq_alloc_idx])
   else $error("offered write index %0d is in use", wrq_alloc_idx);
 
   a_write_reserved :
   assert property (@(posedge clk) disable iff (!rst_n)
-    adm_wr_valid_s2 |-> (busy_q[adm_wr_idx_s2] && !vld_q[adm_wr_idx_s2]))
+    adm_wr_valid_s2 |-> (wrq_busy_q[adm_wr_idx_s2] && !wrq_vld_q[adm_wr_idx_s2]))
   else $error("write entry %0d written twice or without reservation", adm_wr_idx_s2);
 
   a_free_issued :
-  assert property (@(posedge clk) disable iff (!rst_n) (wbf_free & ~(busy_q & ~vld_q)) == '0)
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (wbf_free & ~(wrq_busy_q & ~wrq_vld_q)) == '0)
   else $error("write buffer freed an entry that is not issued");
 
   a_vld_reserved :
-  assert property (@(posedge clk) disable iff (!rst_n) (vld_q & ~busy_q) == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) (wrq_vld_q & ~wrq_busy_q) == '0)
   else $error("valid write entry outside the reserved set");
 
   a_count :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(count_q) == $countones(vld_q))
-  else $error("wrq_count %0d does not match valid entries", count_q);
+  assert property (@(posedge clk) disable iff (!rst_n) int'(wrq_count_q) == $countones(wrq_vld_q))
+  else $error("wrq_count %0d does not match valid entries", wrq_count_q);
 
   // issue
   a_issue_onehot :
@@ -103,13 +113,13 @@ module pdc_wr_queue_chk #(
   else $error("more than one write issued in a cycle");
 
   a_issue_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) (sch_wr_issue & ~vld_q) == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) (sch_wr_issue & ~wrq_vld_q) == '0)
   else $error("issue of an empty write entry");
 
   // hazard state
   a_youngest_unique :
   assert property (@(posedge clk) disable iff (!rst_n) youngest_unique(
-      vld_q, youngest_q, bank_q, row_q, col_q
+      wrq_vld_q, wrq_youngest_q, wrq_bank_q, wrq_row_q, wrq_col_q
   ))
   else $error("two unissued youngest writes to one granule");
 
@@ -123,30 +133,30 @@ module pdc_wr_queue_chk #(
 
   a_dep_older :
   assert property (@(posedge clk) disable iff (!rst_n) write_deps_ok(
-      vld_q, dep_wr_vld_q, dep_wr_idx_q, wrq_older
+      wrq_vld_q, wrq_dep_wr_vld_q, wrq_dep_wr_idx_q, wrq_older
   ))
   else $error("write waits for an entry that is empty or not older");
 
   a_dep_clr :
   assert property (@(posedge clk) disable iff (!rst_n) dep_clr_ok(
-      dep_clr_q, dep_rd_q, dep_wr_vld_q
+      wrq_dep_clr_q, wrq_dep_rd_q, wrq_dep_wr_vld_q
   ))
   else $error("wrq_dep_clr does not match the dependencies");
 
   a_new_dep_live :
   assert property (@(posedge clk) disable iff (!rst_n)
     (adm_wr_valid_s2 && adm_wr_dep_vld_s2) |->
-      (vld_q[adm_wr_dep_idx_s2] && !sch_wr_issue[adm_wr_dep_idx_s2]))
+      (wrq_vld_q[adm_wr_dep_idx_s2] && !sch_wr_issue[adm_wr_dep_idx_s2]))
   else $error("new write waits for write %0d that is not queued", adm_wr_dep_idx_s2);
 
   a_flush_partial :
   assert property (@(posedge clk) disable iff (!rst_n)
-    adm_flush_valid_s2 |-> (vld_q[adm_flush_idx_s2] && !full_q[adm_flush_idx_s2] &&
+    adm_flush_valid_s2 |-> (wrq_vld_q[adm_flush_idx_s2] && !wrq_full_q[adm_flush_idx_s2] &&
                             !sch_wr_issue[adm_flush_idx_s2]))
   else $error("flush of write %0d that is not a queued partial write", adm_flush_idx_s2);
 
   a_flush_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) (flush_q & ~vld_q) == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) (wrq_flush_q & ~wrq_vld_q) == '0)
   else $error("flush flag on an entry that is not waiting");
 
 endmodule
