@@ -3,8 +3,8 @@
 // Write command queue of one channel. Admission reserves an index at _s0 and writes the entry
 // at _s2, the entry leaves the scheduler's view when its WR issues, and the index is reused only
 // after the write buffer frees it. Every entry holds the reads and the one older write it waits
-// for, and a youngest bit per granule so that the lookups of _s1 find at most one write for the
-// new read and at most one for the new write.
+// for, and a bit that marks the youngest write of its granule, so the lookups of _s1 find at
+// most one write for the new read and at most one for the new write.
 module pdc_wr_queue #(
     parameter RDQ_DEPTH = 48,
     parameter WRQ_DEPTH = 32
