@@ -109,8 +109,10 @@ def check_corner(directory, corner):
         raise ReportError(f"{base}.units.tsv: endpoint counts do not add up to the summary")
     if not worst or abs(worst[0]["slack_ps"] - summary["worst_slack_ps"]) > 0.05:
         raise ReportError(f"{base}.worst.tsv: first row does not match worst_slack_ps")
+    # A unit whose registers feed only its outputs (its candidates registered from ports) has
+    # registers but no register-to-register path, so only the rows and the summary must agree.
     if summary["internal_slack_ps"] is None:
-        if internal or summary["registers"] > 0:
+        if internal:
             raise ReportError(f"{base}.internal.tsv: register paths and summary disagree")
     elif not internal or abs(internal[0]["slack_ps"] - summary["internal_slack_ps"]) > 0.05:
         raise ReportError(f"{base}.internal.tsv: first row does not match internal_slack_ps")
@@ -142,6 +144,8 @@ def main():
         path = internal[0]
         print(f"sta: worst register path {path['slack_ps']:.1f} ps, {path['levels']} levels, "
               f"{path['startpoint']} -> {path['endpoint']}")
+    else:
+        print("sta: no path from one register to another")
     print("sta: worst slack per unit (ps, levels, failing/endpoints)")
     for unit in sorted(units, key=lambda row: row["slack_ps"]):
         print(f"sta:   {unit['unit']:<40} {unit['slack_ps']:9.1f} {unit['levels']:4d} "
