@@ -265,3 +265,12 @@ in the design with the test kept.
        queues drop their row hits, so the first access is an ACT and the first column command
        follows a CAS.
      - sched_reset_pin, top_lp_reset_pin, top_lp_mrr_timeout_list (pass)
+   * - T7
+     - A retraining list holds two REFABs. Each pays one refresh per bank, so the debt falls a
+       round below the pull-in floor that the controller's own refresh keeps, and a list with
+       nine or more REFABs would take every bank below the device's limit of -8.
+     - High
+     - A list REFAB waits on its channel until the debt left after it is at least seven rounds
+       below zero. The missing round covers the spread of the round robin and the phase of the
+       controller's interval against the device's.
+     - top_cov_list_phases, top_cov_list_refabs (pass)

@@ -580,6 +580,16 @@ and sets ``INT_STATUS.CFG_ERR``. With ``EN`` clear every value is taken, so firm
 ``REF_CTRL2`` before it sets ``EN``. For example, ``POSTPONE`` 96, ``URGENT`` 88 and ``SEQ_DEBT``
 16 are taken with ``PB_EN`` set and refused with it clear.
 
+A REFAB of a command list pays a round like any other, and it may take the debt below minus
+``PULLIN``. It is sent on a channel only when the debt left after it is at least seven rounds below
+zero (-112, or -56 in pair mode), and otherwise waits until the debt has grown enough. The round
+short of the device's limit covers the spread of the round robin over the banks and the phase of
+the controller's interval against the device's, so every bank stays at or above -8 whatever the
+list holds. For example, from a debt of 2 a list sends seven REFABs without waiting for room, and
+an eighth waits until the debt is back at -96, about one ``TREFI`` later. The controller's own
+refresh resumes once the debt is above minus ``PULLIN`` again. While ``REF_CTRL.EN`` is clear, and
+during the init list, no debt is kept and list REFABs do not wait.
+
 Read and write batches
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -799,7 +809,8 @@ An MRR result of a list goes to ``MRR_DATAn`` of its channel. The periodic MR4 a
 reads do not change ``MRR_DATAn``. A handshake timeout in a list or in a switch, and an
 illegal entry in a set point's MR list, leave both channels blocked (in self-refresh during a
 switch) until the next controller reset. A CMD with an opcode not in the allowed
-list stops the list with code 2. A list also stops after LEN entries without an END, which counts as its END (at the end of
+list stops the list with code 2. A REFAB waits on each channel of its mask for refresh room, as
+given in "Controller refresh", so a list may hold any number of them. A list also stops after LEN entries without an END, which counts as its END (at the end of
 LIST_INIT the channels become initialized), and an END ends any list early. INIT_START or
 RETRAIN_REQ written while another global sequence runs waits until that sequence has ended. While the init list runs,
 neither channel accepts traffic into its queues.

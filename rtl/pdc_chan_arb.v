@@ -13,6 +13,7 @@ module pdc_chan_arb (
     input  wire [`PDC_TV_W-1:0]   tim,
     input  wire                   ch_init_done,
     input  wire                   ref_seq_ok,
+    input  wire                   ref_list_room,
     input  wire                   dfi_inflight,
     input  wire                   sch_pipe_busy,
 
@@ -235,7 +236,8 @@ module pdc_chan_arb (
         arb_cmd_op    = PDC_OP_PREAB;
       end
       OWN_GLOBAL: begin
-        arb_cmd_valid = gseq_cmd_valid;
+        // a list REFab waits for refresh room
+        arb_cmd_valid = gseq_cmd_valid && ((gseq_cmd_op != PDC_OP_REFAB) || ref_list_room);
         arb_cmd_op    = gseq_cmd_op;
         arb_cmd_bank  = gseq_cmd_bank;
         arb_cmd_arg   = gseq_cmd_arg;

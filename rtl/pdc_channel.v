@@ -254,6 +254,7 @@ module pdc_channel (
   wire                          sch_pipe_busy;
   wire                          ref_seq_ok;
   wire                          ref_due;
+  wire                          ref_list_room;
   wire [1:0]                    unused_sch_pwr_state;
   wire                          unused_sch_wck_on;
   wire                          unused_sch_banks_idle;
@@ -557,6 +558,7 @@ module pdc_channel (
     .ch_mr4_code      (ch_mr4_code),
     .ref_seq_ok       (ref_seq_ok),
     .ref_due          (ref_due),
+    .ref_list_room    (ref_list_room),
     .ref_overflow     (ch_ref_overflow),
     .mr4_alarm        (ch_mr4_alarm),
     .sched_idle       (sched_idle),
@@ -578,6 +580,7 @@ module pdc_channel (
     .tim           (tim),
     .ch_init_done  (ch_init_done),
     .ref_seq_ok    (ref_seq_ok),
+    .ref_list_room (ref_list_room),
     .dfi_inflight  (dfi_inflight),
     .sch_pipe_busy (sch_pipe_busy),
     .dfi_upd_req   (dfi_upd_req),

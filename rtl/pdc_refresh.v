@@ -5,7 +5,8 @@
 // The debt counts per-bank refreshes owed. It gains one every TREFIPB nCK, scaled by the
 // REF_RATE entry of the last MR4 code, and loses one per REFpb and a round per REFab seen on
 // the command bus, whoever sent it. Requests go to the scheduler with the round-robin target
-// bank and an urgency, and the debt is carried while the device refreshes itself.
+// bank and an urgency, and the debt is carried while the device refreshes itself. A REFab of a
+// command list waits for ref_list_room, which keeps every bank of the device at or above -8.
 module pdc_refresh #(
   parameter integer DEBT_W = 11
 ) (
@@ -24,6 +25,7 @@ module pdc_refresh #(
   input  wire                          ref_pb_done,
   input  wire                          ref_pb_issue,
   input  wire [`PDC_BANK_W-1:0]        ref_pb_bank,
+  input  wire                          ref_ab_issue,
   input  wire                          ref_ab_done,
 
   // requests to the pick
@@ -33,6 +35,7 @@ module pdc_refresh #(
   output reg                           ref_pair,
   output reg                           ref_urgent,
   output reg                           ref_positive,
+  output reg                           ref_list_room,
 
   // status
   output reg                           ref_seq_ok,
@@ -156,6 +159,24 @@ module pdc_refresh #(
       ref_target_q <= {PDC_BANK_W{1'b0}};
     end else if (ref_pb_done && (ref_pb_bank == ref_target_q)) begin
       ref_target_q <= ref_target_nxt;
+    end
+  end
+
+  // room for a list REFab
+  // A list REFab may take the debt down to seven rounds below zero. The eighth round covers the
+  // spread of the round robin and the phase of our interval clock against the device's, so no
+  // bank falls below -8. Refreshes still in the pipe close the room until the debt has them.
+  localparam signed [DEBT_W-1:0] ROOM_PAIR = -(ROUND_PAIR * 6);
+  localparam signed [DEBT_W-1:0] ROOM_FULL = -(ROUND_FULL * 6);
+
+  wire signed [DEBT_W-1:0] ref_room_at = cfg_pair ? ROOM_PAIR : ROOM_FULL;
+  wire ref_in_flight = ref_ab_issue || ref_ab_done || ref_pb_issue || ref_pb_done;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_list_room <= 1'b1;
+    end else begin
+      ref_list_room <= !ref_running || (!ref_in_flight && (ref_debt >= ref_room_at));
     end
   end
 

@@ -95,6 +95,7 @@ module pdc_sched #(
   input  wire [`PDC_MR4_CODE_W-1:0]              ch_mr4_code,
   output wire                                    ref_seq_ok,
   output wire                                    ref_due,
+  output wire                                    ref_list_room,
   output wire                                    ref_overflow,
   output wire                                    mr4_alarm,
 
@@ -282,6 +283,7 @@ module pdc_sched #(
   wire                        ref_positive;
   wire signed [REF_DEBT_W-1:0] ref_debt;
   wire                        iss_ref_pb_done_s2;
+  wire                        iss_ref_ab_done_s2;
   reg                         iss_ref_pb_done_s3;
   reg  [PDC_BANK_W-1:0]       iss_ref_pb_bank_s3;
   reg                         iss_ref_ab_done_s3;
@@ -298,6 +300,7 @@ module pdc_sched #(
     .ref_pb_done (iss_ref_pb_done_s3),
     .ref_pb_issue(iss_ref_pb_done_s2),
     .ref_pb_bank (iss_ref_pb_bank_s3),
+    .ref_ab_issue(iss_ref_ab_done_s2),
     .ref_ab_done (iss_ref_ab_done_s3),
     .ref_pb_want (ref_pb_want),
     .ref_ab_want (ref_ab_want),
@@ -305,6 +308,7 @@ module pdc_sched #(
     .ref_pair    (ref_pair),
     .ref_urgent  (ref_urgent),
     .ref_positive(ref_positive),
+    .ref_list_room(ref_list_room),
     .ref_seq_ok  (ref_seq_ok),
     .ref_due     (ref_due),
     .ref_overflow(ref_overflow),
@@ -447,7 +451,6 @@ module pdc_sched #(
   wire                  iss_pre_valid_s2;
   wire                  iss_pre_all_s2;
   wire [PDC_BANK_W-1:0] iss_ref_pb_bank_s2;
-  wire                  iss_ref_ab_done_s2;
   wire [BANKS-1:0]      page_ap_policy_s1;
 
   pdc_sched_issue #(

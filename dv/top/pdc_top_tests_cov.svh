@@ -10,6 +10,7 @@
         "top_cov_ref_overflow": test_cov_ref_overflow();
         "top_cov_list_phases": test_cov_list_phases();
         "top_cov_list_one_refab": test_cov_list_one_refab();
+        "top_cov_list_refabs": test_cov_list_refabs();
         "top_cov_list_mpc": test_cov_list_mpc();
         "top_cov_pd_churn": test_cov_pd_churn();
         "top_cov_reset_all_full": test_cov_reset_all_full();
@@ -225,6 +226,43 @@
                           dev[c].op_count[PDC_OP_SRE] - sres[c] == 1 &&
                           dev[c].op_count[PDC_OP_SRX] - srxs[c] == 1, "cov",
                           "list commands missing on the device", $sformatf("ch %0d", c));
+      end
+      fw.clear_interrupts(status);
+      random_traffic(20);
+      wait_idle();
+    endtask
+
+    // Nine REFABs in a retraining list. The first seven take the debt to seven rounds below
+    // zero, and the last two each wait about one TREFI for room, so every bank of the device
+    // stays at or above -8 (the device model fails below it) and the list still completes.
+    task test_cov_list_refabs();
+      logic [31:0] status, list_status;
+      logic [31:0] refab = fw.cl_cmd(PDC_OP_REFAB, 0, 0);
+      int refabs[2];
+      bit seen;
+      lp_bring_up();
+      set_backpressure(100, 0);
+      random_traffic(10);
+      wait_idle();
+      lp_program_retrain('{fw.cl_cmd(PDC_OP_PREAB, 0, 0), refab, refab, refab, refab, refab, refab,
+                           refab, refab, refab, lp_end()});
+      foreach (dev[c]) refabs[c] = dev[c].op_count[PDC_OP_REFAB];
+      fw.write(PDC_REG_CTRL, 32'(1 << PDC_CTRL_RETRAIN_REQ_LSB));
+      lp_wait_int(PDC_INT_STATUS_RETRAIN_DONE_LSB, 20000, "RETRAIN_DONE after nine REFABs", seen);
+      fw.read(PDC_REG_LIST_STATUS, list_status);
+      lp_int_status(status);
+      pdc_report::check(!status[PDC_INT_STATUS_LIST_ERR_LSB] &&
+                        list_status[PDC_LIST_STATUS_ERR_CODE_MSB:PDC_LIST_STATUS_ERR_CODE_LSB] == 0,
+                        "cov", "list error in the retraining list",
+                        $sformatf("INT_STATUS %h LIST_STATUS %h", status, list_status));
+      foreach (dev[c]) begin
+        $display("ch %0d: %0d REFAB, device debt %0d..%0d", c,
+                 dev[c].op_count[PDC_OP_REFAB] - refabs[c], dev[c].debt_min, dev[c].debt_max);
+        pdc_report::check(dev[c].op_count[PDC_OP_REFAB] - refabs[c] == 9, "cov",
+                          "list REFABs missing on the device", $sformatf("ch %0d", c));
+        pdc_report::check(dev[c].debt_min >= -8 && dev[c].debt_min <= -6, "cov",
+                          "list REFABs did not reach the floor of -8 per bank",
+                          $sformatf("ch %0d device debt down to %0d", c, dev[c].debt_min));
       end
       fw.clear_interrupts(status);
       random_traffic(20);

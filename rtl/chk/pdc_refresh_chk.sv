@@ -3,22 +3,40 @@ module pdc_refresh_chk (
   input logic               clk,
   input logic               rst_n,
   input logic               running,
+  input logic               pair,
   input logic signed [10:0] ref_debt,
   input logic [7:0]         cfg_postpone,
   input logic [7:0]         cfg_pullin,
   input logic               ref_pb_want,
   input logic               ref_ab_want,
   input logic               ref_pb_done,
-  input logic               ref_ab_done
+  input logic               ref_ab_done,
+  input logic               ref_list_room
 );
 
-  // The floor allows one REFab below the pull-in credit.
+  // pull-in floor of our own refreshes, one REFab below PULLIN
+  logic signed [10:0] pullin_floor;
+  assign pullin_floor = -$signed({3'd0, cfg_pullin}) - 11'sd16;
+
+  // list floor, seven rounds below zero
+  logic signed [10:0] list_floor;
+  assign list_floor = pair ? -11'sd56 : -11'sd112;
+
   a_debt_high: assert property (@(posedge clk) disable iff (!rst_n)
     ref_debt <= $signed({3'd0, cfg_postpone}))
     else $error("refresh debt %0d above postpone", ref_debt);
+
+  // Only a list REFab may go below the pull-in floor, and never below the list floor.
   a_debt_low: assert property (@(posedge clk) disable iff (!rst_n)
-    ref_debt >= -$signed({3'd0, cfg_pullin}) - 11'sd16)
-    else $error("refresh debt %0d below pull-in", ref_debt);
+    (ref_debt >= pullin_floor) || (ref_debt >= list_floor))
+    else $error("refresh debt %0d below pull-in and list floor", ref_debt);
+  a_pb_low: assert property (@(posedge clk) disable iff (!rst_n)
+    ref_pb_done |=> (ref_debt >= pullin_floor))
+    else $error("REFpb took the refresh debt to %0d, below pull-in", ref_debt);
+  a_ab_room: assert property (@(posedge clk) disable iff (!rst_n)
+    ref_ab_done && running && (ref_debt < pullin_floor + 11'sd16) |-> $past(ref_list_room, 2))
+    else $error("REFab at debt %0d without list room", ref_debt);
+
   a_held: assert property (@(posedge clk) disable iff (!rst_n)
     !running |=> (ref_debt == 11'sd0))
     else $error("refresh debt moved while refresh is held");
@@ -32,14 +50,16 @@ module pdc_refresh_chk (
 endmodule
 
 bind pdc_refresh pdc_refresh_chk u_pdc_refresh_chk (
-  .clk         (clk),
-  .rst_n       (rst_n),
-  .running     (ref_running),
-  .ref_debt    (ref_debt),
-  .cfg_postpone(cfg_postpone),
-  .cfg_pullin  (cfg_pullin),
-  .ref_pb_want (ref_pb_want),
-  .ref_ab_want (ref_ab_want),
-  .ref_pb_done (ref_pb_done),
-  .ref_ab_done (ref_ab_done)
+  .clk          (clk),
+  .rst_n        (rst_n),
+  .running      (ref_running),
+  .pair         (cfg_pair),
+  .ref_debt     (ref_debt),
+  .cfg_postpone (cfg_postpone),
+  .cfg_pullin   (cfg_pullin),
+  .ref_pb_want  (ref_pb_want),
+  .ref_ab_want  (ref_ab_want),
+  .ref_pb_done  (ref_pb_done),
+  .ref_ab_done  (ref_ab_done),
+  .ref_list_room(ref_list_room)
 );

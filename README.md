@@ -78,7 +78,9 @@ Each item is exercised by the tests named in `dv/tests.tsv` and passes there.
 - Per-bank and all-bank refresh with pair mode and postponement, refresh caught up before a
   switch and the debt carried across it, and the PREAB that hurries refresh before a switch
   under every page policy (`ch_refresh_pair`, `top_lp_switch_postponed`,
-  `top_weak_switch_preab`).
+  `top_weak_switch_preab`). A REFAB of a command list waits until it leaves the debt at least
+  seven rounds below zero, so no bank of the device falls below -8 whatever the list holds
+  (`top_cov_list_phases`, `top_cov_list_refabs`).
 - Write buffer, PHY interface with phase alignment, read tags and the PHY update handshake,
   including an update held past its bound (`dfi_*`, `ch_phyupd`, `top_phyupd`,
   `top_lp_phyupd_midburst`, `top_lp_phyupd_lowpower`, `top_lp_phyupd_stuck`).
@@ -240,9 +242,6 @@ high watermark) is killed by `ch_wr_watermark` and m015 (masked-write pick mask)
 - The read queues fill to 48 only with display ports, because four entries are kept for
   display reads, so `top_reset_full` and `top_cov_reset_all_full` reset with the read queues at
   44; `top_cov_reset_queues_full_display` fills every queue.
-- `top_cov_list_phases` fails: a retraining list with two REFABs takes the refresh debt below
-  the floor that the refresh checker asserts, while the specification puts no limit on REFAB in
-  a list.
 - `ch_mwr_rate` reaches 0.958 column commands per cycle where the timing rules allow one, with
   pairs of masked writes among full writes to two other bank groups. The cause is not known.
 - Weaknesses found by reasoning: the bank engine's readiness is one cycle behind the issued
