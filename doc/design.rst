@@ -570,6 +570,23 @@ the debt is frozen. A debt that reached it during the entry (the interval clock 
 until SRE) used to wake the channel right after SRE, and the channel then looped through SRX,
 two REFpb and SRE without ever reaching deep sleep.
 
+The due flag of a REFpb (``ref_positive``) is set for any debt other than zero, not only for a
+positive one. A pulled-in REFpb therefore takes the row slot ahead of ordinary row commands once
+its bank is closed, as an owed one does, and only a REFpb at a debt of exactly zero waits for a
+slot the queues leave free. We keep it that way because the strictly positive flag measured
+worse. Over seeds 1 to 8 top_perf_linear averaged 87.45% with it against 88.95%, and was lower
+at six of the eight seeds. The display figure moved from 267 to 413 cycles at seed 1, but over six seeds its
+worst read moved only from 416 to 413 cycles, so that part is the spread of one seed.
+
+The number of refreshes does not change (about 210 REFpb per channel in a linear run at seed 1,
+none urgent and no forced close). What changes is the resting debt, about -7 with the
+current flag and about 0 with the strict one. At 0 a pull-in is wanted in 98% of the cycles
+instead of 59%, and it goes in row slots that the queues leave empty. The adaptive page timers
+learn only from idle closes made while no REFpb is wanted (``iss_pre_idle_s3`` in pdc_sched),
+so with the strict flag they learn almost nothing, and linear reads made 21% more ACTs (3,528
+against 2,911 on channel 0). Counting every idle close did not bring the loss back (88.7% at
+seed 1 with the strict flag, 82.2% with the current one), so this is not the whole mechanism.
+
 WCK and the reset pin
 ~~~~~~~~~~~~~~~~~~~~~
 

@@ -249,8 +249,17 @@ high watermark) is killed by `ch_wr_watermark` and m015 (masked-write pick mask)
   PREPB of the current direction can close a row whose hit became visible one cycle earlier,
   because the per-bank summary is one cycle old; the issue stage's drop total has no reader;
   the refresh engine's due flag is set for any debt off zero, so a pulled-in REFpb (negative
-  debt) gets the priority of a due one. Making it strictly positive cost top_perf_linear 0.7
-  points and top_perf_display 146 cycles of latency, which is not understood yet.
+  debt) gets the priority of a due one. A strictly positive flag lowered `top_perf_linear` at six
+  of seeds 1 to 8 (mean 87.45% against 88.95%), with the same number of refreshes, none urgent.
+  The debt then rests near zero, a pull-in is wanted in almost every cycle, and the adaptive page
+  timers, which skip idle closes made while a REFpb is wanted, learn almost nothing (21% more
+  ACTs). Counting those closes did not recover the loss, so the flag stays until the page
+  timers' learning is understood (microarchitecture, "Refresh").
+- The performance figures depend on the seed. With the RTL of this release `top_perf_linear`
+  reads 90.4%, 89.9%, 86.3%, 89.4%, 90.2%, 89.5%, 85.9% and 90.0% at seeds 1 to 8, and
+  `top_perf_display` 267, 315, 416, 358, 338 and 343 cycles at seeds 1 to 6, so the linear target
+  is met at three of eight seeds and the display target at five of six. Seeds 2 and 3 of the
+  linear test and seed 3 of the display test are listed as known in `dv/tests.tsv`.
 - `top_fwd_isolation` needs write watermarks of 31 and 28 to keep enough writes queued. Its
   latency bound is relative to a control phase of the same traffic.
 - The internals of pdc_rd_queue, pdc_wr_queue and pdc_bank_timing still lack unit prefixes on
