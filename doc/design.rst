@@ -570,6 +570,14 @@ the debt is frozen. A debt that reached it during the entry (the interval clock 
 until SRE) used to wake the channel right after SRE, and the channel then looped through SRX,
 two REFpb and SRE without ever reaching deep sleep.
 
+A REFab from a command list is held in the channel arbiter while ``ref_list_room`` is low, so the
+list engine simply sees its command accepted later. The flag is registered from the debt and
+drops while a refresh is between the issue stage and the debt, because the debt only shows a
+REFab two cycles after it is sent and the list's next REFab can be granted before that. The
+floor of seven rounds below zero leaves one round for the round robin, which can have refreshed
+some banks once more than others, and for our interval clock running up to one tick ahead of
+the device's.
+
 The due flag of a REFpb (``ref_positive``) is set for any debt other than zero, not only for a
 positive one. A pulled-in REFpb therefore takes the row slot ahead of ordinary row commands once
 its bank is closed, as an owed one does, and only a REFpb at a debt of exactly zero waits for a
