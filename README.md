@@ -78,7 +78,9 @@ Each item is exercised by the tests named in `dv/tests.tsv` and passes there.
 - Per-bank and all-bank refresh with pair mode and postponement, refresh caught up before a
   switch and the debt carried across it, and the PREAB that hurries refresh before a switch
   under every page policy (`ch_refresh_pair`, `top_lp_switch_postponed`,
-  `top_weak_switch_preab`).
+  `top_weak_switch_preab`). A REFAB of a command list waits until it leaves the debt at least
+  seven rounds below zero, so no bank of the device falls below -8 whatever the list holds
+  (`top_cov_list_phases`, `top_cov_list_refabs`).
 - Write buffer, PHY interface with phase alignment, read tags and the PHY update handshake,
   including an update held past its bound (`dfi_*`, `ch_phyupd`, `top_phyupd`,
   `top_lp_phyupd_midburst`, `top_lp_phyupd_lowpower`, `top_lp_phyupd_stuck`).
@@ -240,9 +242,6 @@ high watermark) is killed by `ch_wr_watermark` and m015 (masked-write pick mask)
 - The read queues fill to 48 only with display ports, because four entries are kept for
   display reads, so `top_reset_full` and `top_cov_reset_all_full` reset with the read queues at
   44; `top_cov_reset_queues_full_display` fills every queue.
-- `top_cov_list_phases` fails: a retraining list with two REFABs takes the refresh debt below
-  the floor that the refresh checker asserts, while the specification puts no limit on REFAB in
-  a list.
 - `ch_mwr_rate` reaches 0.958 column commands per cycle where the timing rules allow one, with
   pairs of masked writes among full writes to two other bank groups. The cause is not known.
 - Weaknesses found by reasoning: the bank engine's readiness is one cycle behind the issued
@@ -250,8 +249,17 @@ high watermark) is killed by `ch_wr_watermark` and m015 (masked-write pick mask)
   PREPB of the current direction can close a row whose hit became visible one cycle earlier,
   because the per-bank summary is one cycle old; the issue stage's drop total has no reader;
   the refresh engine's due flag is set for any debt off zero, so a pulled-in REFpb (negative
-  debt) gets the priority of a due one. Making it strictly positive cost top_perf_linear 0.7
-  points and top_perf_display 146 cycles of latency, which is not understood yet.
+  debt) gets the priority of a due one. A strictly positive flag lowered `top_perf_linear` at six
+  of seeds 1 to 8 (mean 87.45% against 88.95%), with the same number of refreshes, none urgent.
+  The debt then rests near zero, a pull-in is wanted in almost every cycle, and the adaptive page
+  timers, which skip idle closes made while a REFpb is wanted, learn almost nothing (21% more
+  ACTs). Counting those closes did not recover the loss, so the flag stays until the page
+  timers' learning is understood (microarchitecture, "Refresh").
+- The performance figures depend on the seed. With the RTL of this release `top_perf_linear`
+  reads 90.4%, 89.9%, 86.3%, 89.4%, 90.2%, 89.5%, 85.9% and 90.0% at seeds 1 to 8, and
+  `top_perf_display` 267, 315, 416, 358, 338 and 343 cycles at seeds 1 to 6, so the linear target
+  is met at three of eight seeds and the display target at five of six. Seeds 2 and 3 of the
+  linear test and seed 3 of the display test are listed as known in `dv/tests.tsv`.
 - `top_fwd_isolation` needs write watermarks of 31 and 28 to keep enough writes queued. Its
   latency bound is relative to a control phase of the same traffic.
 - The internals of pdc_rd_queue, pdc_wr_queue and pdc_bank_timing still lack unit prefixes on
