@@ -10,7 +10,7 @@
       endcase
     endtask
 
-    // PDE, PDX, DSE and DSX of both channels by command clock, 2 * cycle + phase
+    // power commands of both channels by command clock, 2 * cycle + phase
     longint cover_clock[2][int][$];
     bit cover_monitor_on;
 
@@ -106,7 +106,6 @@
       int tcke = 101;
       int rounds = 120;
       int exact = 0, late = 0;
-      bit stop = 0;
       sets[0].tcke = tcke;
       lp_bring_up();
       cover_start_monitor();

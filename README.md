@@ -186,6 +186,17 @@ In the CI run of this release the design reached 1,527 of 1,536 lines (99.4%) an
 95.1% of lines and 95.3% of branches. 84 of 89 cover points were hit, and the five misses are
 the known ones listed below.
 
+Three top tests were added after that run for the misses. `top_cov_ref_overflow_update` holds
+a PHY update on both channels with `PHY_TIMEOUT` at 0 and `POSTPONE` at 32, so refresh stops
+while the debt grows, and `REF_OVERFLOW` of each channel is set after about 3,800 cycles with
+the device's debt at 3 rounds. PDX and DSE in phase 1 need a wait that ends on an odd clock, so
+`top_cov_pdx_phase` lengthens `TCKE` to 101 nCK and `top_cov_deep_sleep_phase` lengthens `TXDSM`
+to 2813 nCK, which any device takes. The controller sends both commands 9 nCK after their first
+legal clock, always in phase 0, so the two tests are known and the points stay listed. DSX in
+phase 1 cannot be reached by a controller that sends each command at its first legal clock,
+because no timing rule ends at DSX. The reasons are given with each point in
+`dv/coverage_known.tsv`.
+
 ## Formal
 
 `make formal` proves same-address ordering of admission and both queues unbounded, by
