@@ -27,4 +27,5 @@ setundef -anyseq
 ../rtl/pdc_rd_queue.v
 ../rtl/pdc_wr_queue.v
 ../rtl/chk/pdc_queues_fv_chk.sv
+pdc_fv_queues.svh
 pdc_queues_fv.sv

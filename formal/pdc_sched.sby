@@ -39,4 +39,5 @@ setundef -anyseq
 ../rtl/pdc_refresh.v
 ../rtl/pdc_sched.v
 ../rtl/chk/pdc_sched_fv_chk.sv
+pdc_fv_queues.svh
 pdc_sched_fv.sv

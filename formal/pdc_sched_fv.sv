@@ -29,6 +29,8 @@ module pdc_sched_fv #(
   localparam int RI = (N > 1) ? $clog2(N) : 1;
   localparam int WI = (M > 1) ? $clog2(M) : 1;
 
+  localparam int ADDR_W = 4;
+
   // Small timing set in nCK, so that the age cap fits the proof depth. Refresh is on, per bank,
   // with a short interval so that REFpb and its catching up fall inside the depth too.
   // LEAD follows the rule of the specification for this set: no sequence (S = 0), R = 2 + 1,
@@ -97,54 +99,6 @@ module pdc_sched_fv #(
     cfg[PDC_CFG_REF_CTRL2_SEQ_DEBT_MSB:PDC_CFG_REF_CTRL2_SEQ_DEBT_LSB]     = 8'd8;
   end
 
-  // port requests
-  logic [      3:0] ch_rd_valid;
-  logic [      3:0] ch_rd_ready;
-  logic [   4*4-1:0] ch_rd_bank;
-  logic [  4*18-1:0] ch_rd_row;
-  logic [   4*6-1:0] ch_rd_col;
-  logic [   4*2-1:0] ch_rd_urg;
-  logic [      3:0] ch_rd_disp;
-  logic [      3:0] ch_rd_done;
-  logic [      3:0] ch_wr_valid;
-  logic [      3:0] ch_wr_ready;
-  logic [   4*4-1:0] ch_wr_bank;
-  logic [  4*18-1:0] ch_wr_row;
-  logic [   4*6-1:0] ch_wr_col;
-  logic [  4*32-1:0] ch_wr_strb;
-  logic [   4*2-1:0] ch_wr_urg;
-  logic [      3:0] ch_wr_done;
-
-  // The address set is four bits: banks 0, 1, 8 and 9 (two bank groups), one row bit and one
-  // column bit.
-  always_comb begin
-    ch_rd_valid = '0;
-    ch_rd_bank  = '0;
-    ch_rd_row   = '0;
-    ch_rd_col   = '0;
-    ch_rd_urg   = '0;
-    ch_rd_disp  = '0;
-    ch_wr_valid = '0;
-    ch_wr_bank  = '0;
-    ch_wr_row   = '0;
-    ch_wr_col   = '0;
-    ch_wr_strb  = '0;
-    ch_wr_urg   = '0;
-    for (int p = 0; p < PORTS; p++) begin
-      ch_rd_valid[p]       = rd_valid[p];
-      ch_rd_bank[p*4+:4]   = {rd_addr[p*4+1], 2'b00, rd_addr[p*4]};
-      ch_rd_row[p*18]      = rd_addr[p*4+2];
-      ch_rd_col[p*6]       = rd_addr[p*4+3];
-      ch_rd_urg[p*2+:2]    = rd_urg[p*2+:2];
-      ch_wr_valid[p]       = wr_valid[p];
-      ch_wr_bank[p*4+:4]   = {wr_addr[p*4+1], 2'b00, wr_addr[p*4]};
-      ch_wr_row[p*18]      = wr_addr[p*4+2];
-      ch_wr_col[p*6]       = wr_addr[p*4+3];
-      ch_wr_strb[p*32+:32] = wr_full[p] ? 32'hffff_ffff : 32'h0000_ffff;
-      ch_wr_urg[p*2+:2]    = wr_urg[p*2+:2];
-    end
-  end
-
   // scheduler to the queues
   logic                 sch_act_valid;
   logic [          3:0] sch_act_bank;
@@ -155,281 +109,15 @@ module pdc_sched_fv #(
   logic [        N-1:0] sch_rd_issue;
   logic [        M-1:0] sch_wr_issue;
 
-  // between admission and the queues
-  logic                 rdq_alloc_vld;
-  logic                 rdq_alloc_norm;
-  logic [       RI-1:0] rdq_alloc_idx;
-  logic                 adm_rd_take_s0;
-  logic                 wrq_alloc_vld;
-  logic [       WI-1:0] wrq_alloc_idx;
-  logic                 adm_wr_take_s0;
-  logic                 adm_rd_valid_s1;
-  logic [          3:0] adm_rd_bank_s1;
-  logic [         17:0] adm_rd_row_s1;
-  logic [          5:0] adm_rd_col_s1;
-  logic                 adm_wr_valid_s1;
-  logic [          3:0] adm_wr_bank_s1;
-  logic [         17:0] adm_wr_row_s1;
-  logic [          5:0] adm_wr_col_s1;
-  logic [        N-1:0] rdq_lkp_wr_s2;
-  logic [        M-1:0] wrq_lkp_rd_s2;
-  logic                 wrq_lkp_rd_full_s2;
-  logic [        M-1:0] wrq_lkp_wr_s2;
-  logic                 adm_rd_valid_s2;
-  logic                 adm_rd_release_s2;
-  logic [       RI-1:0] adm_rd_idx_s2;
-  logic [          3:0] adm_rd_bank_s2;
-  logic [         17:0] adm_rd_row_s2;
-  logic [          5:0] adm_rd_col_s2;
-  logic [          6:0] adm_rd_tag_s2;
-  logic [          1:0] adm_rd_urg_s2;
-  logic                 adm_rd_disp_s2;
-  logic [         15:0] adm_rd_age_s2;
-  logic                 adm_rd_dep_vld_s2;
-  logic [       WI-1:0] adm_rd_dep_idx_s2;
-  logic                 adm_wr_valid_s2;
-  logic [       WI-1:0] adm_wr_idx_s2;
-  logic [          3:0] adm_wr_bank_s2;
-  logic [         17:0] adm_wr_row_s2;
-  logic [          5:0] adm_wr_col_s2;
-  logic [          1:0] adm_wr_urg_s2;
-  logic                 adm_wr_full_s2;
-  logic [         15:0] adm_wr_age_s2;
-  logic [        N-1:0] adm_wr_dep_rd_s2;
-  logic                 adm_wr_dep_vld_s2;
-  logic [       WI-1:0] adm_wr_dep_idx_s2;
-  logic                 adm_flush_valid_s2;
-  logic [       WI-1:0] adm_flush_idx_s2;
-  logic                 adm_wb_we;
-  logic [       WI-1:0] adm_wb_idx;
-  logic [        255:0] adm_wb_data;
-  logic [         31:0] adm_wb_strb;
-  logic                 adm_fwd_valid;
-  logic [       WI-1:0] adm_fwd_idx;
-  logic [          6:0] adm_fwd_tag;
-  logic                 adm_pending;
+  logic             ch_init_done;
+  logic             wbf_fwd_afull;
+  logic [PORTS-1:0] rd_disp;
 
-  // queue state seen by the scheduler
-  logic [        N-1:0] rdq_vld;
-  logic [        N-1:0] rdq_dep_clr;
-  logic [      N*4-1:0] rdq_bank;
-  logic [     N*18-1:0] rdq_row;
-  logic [      N*6-1:0] rdq_col;
-  logic [      N*7-1:0] rdq_tag;
-  logic [        N-1:0] rdq_hit;
-  logic [        N-1:0] rdq_crit;
-  logic [        N-1:0] rdq_prom;
-  logic [      N*2-1:0] rdq_urg;
-  logic [      N*N-1:0] rdq_older;
-  logic [$clog2(N+1)-1:0] rdq_count;
-  logic [        M-1:0] wrq_vld;
-  logic [        M-1:0] wrq_dep_clr;
-  logic [      M*4-1:0] wrq_bank;
-  logic [     M*18-1:0] wrq_row;
-  logic [      M*6-1:0] wrq_col;
-  logic [        M-1:0] wrq_hit;
-  logic [        M-1:0] wrq_prom;
-  logic [      M*2-1:0] wrq_urg;
-  logic [        M-1:0] wrq_full;
-  logic [        M-1:0] wrq_flush;
-  logic [      M*M-1:0] wrq_older;
-  logic [$clog2(M+1)-1:0] wrq_count;
+  assign ch_init_done  = 1'b1;
+  assign wbf_fwd_afull = 1'b0;
+  assign rd_disp       = '0;
 
-  pdc_admit #(
-      .RDQ_DEPTH(N),
-      .WRQ_DEPTH(M)
-  ) u_admit (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .cfg               (cfg),
-      .ch_init_done      (1'b1),
-      .qos_over          (qos_over),
-      .wbf_fwd_afull     (4'b0000),
-      .ch_rd_valid       (ch_rd_valid),
-      .ch_rd_ready       (ch_rd_ready),
-      .ch_rd_bank        (ch_rd_bank),
-      .ch_rd_row         (ch_rd_row),
-      .ch_rd_col         (ch_rd_col),
-      .ch_rd_slot        ('0),
-      .ch_rd_urg         (ch_rd_urg),
-      .ch_rd_disp        (ch_rd_disp),
-      .ch_rd_done        (ch_rd_done),
-      .ch_wr_valid       (ch_wr_valid),
-      .ch_wr_ready       (ch_wr_ready),
-      .ch_wr_bank        (ch_wr_bank),
-      .ch_wr_row         (ch_wr_row),
-      .ch_wr_col         (ch_wr_col),
-      .ch_wr_data        ('0),
-      .ch_wr_strb        (ch_wr_strb),
-      .ch_wr_urg         (ch_wr_urg),
-      .ch_wr_done        (ch_wr_done),
-      .adm_pending       (adm_pending),
-      .rdq_alloc_vld     (rdq_alloc_vld),
-      .rdq_alloc_norm    (rdq_alloc_norm),
-      .rdq_alloc_idx     (rdq_alloc_idx),
-      .adm_rd_take_s0    (adm_rd_take_s0),
-      .wrq_alloc_vld     (wrq_alloc_vld),
-      .wrq_alloc_idx     (wrq_alloc_idx),
-      .adm_wr_take_s0    (adm_wr_take_s0),
-      .adm_rd_valid_s1   (adm_rd_valid_s1),
-      .adm_rd_bank_s1    (adm_rd_bank_s1),
-      .adm_rd_row_s1     (adm_rd_row_s1),
-      .adm_rd_col_s1     (adm_rd_col_s1),
-      .adm_wr_valid_s1   (adm_wr_valid_s1),
-      .adm_wr_bank_s1    (adm_wr_bank_s1),
-      .adm_wr_row_s1     (adm_wr_row_s1),
-      .adm_wr_col_s1     (adm_wr_col_s1),
-      .rdq_lkp_wr_s2     (rdq_lkp_wr_s2),
-      .wrq_lkp_rd_s2     (wrq_lkp_rd_s2),
-      .wrq_lkp_rd_full_s2(wrq_lkp_rd_full_s2),
-      .wrq_lkp_wr_s2     (wrq_lkp_wr_s2),
-      .adm_rd_valid_s2   (adm_rd_valid_s2),
-      .adm_rd_release_s2 (adm_rd_release_s2),
-      .adm_rd_idx_s2     (adm_rd_idx_s2),
-      .adm_rd_bank_s2    (adm_rd_bank_s2),
-      .adm_rd_row_s2     (adm_rd_row_s2),
-      .adm_rd_col_s2     (adm_rd_col_s2),
-      .adm_rd_tag_s2     (adm_rd_tag_s2),
-      .adm_rd_urg_s2     (adm_rd_urg_s2),
-      .adm_rd_disp_s2    (adm_rd_disp_s2),
-      .adm_rd_age_s2     (adm_rd_age_s2),
-      .adm_rd_dep_vld_s2 (adm_rd_dep_vld_s2),
-      .adm_rd_dep_idx_s2 (adm_rd_dep_idx_s2),
-      .adm_wr_valid_s2   (adm_wr_valid_s2),
-      .adm_wr_idx_s2     (adm_wr_idx_s2),
-      .adm_wr_bank_s2    (adm_wr_bank_s2),
-      .adm_wr_row_s2     (adm_wr_row_s2),
-      .adm_wr_col_s2     (adm_wr_col_s2),
-      .adm_wr_urg_s2     (adm_wr_urg_s2),
-      .adm_wr_full_s2    (adm_wr_full_s2),
-      .adm_wr_age_s2     (adm_wr_age_s2),
-      .adm_wr_dep_rd_s2  (adm_wr_dep_rd_s2),
-      .adm_wr_dep_vld_s2 (adm_wr_dep_vld_s2),
-      .adm_wr_dep_idx_s2 (adm_wr_dep_idx_s2),
-      .adm_flush_valid_s2(adm_flush_valid_s2),
-      .adm_flush_idx_s2  (adm_flush_idx_s2),
-      .adm_wb_we         (adm_wb_we),
-      .adm_wb_idx        (adm_wb_idx),
-      .adm_wb_data       (adm_wb_data),
-      .adm_wb_strb       (adm_wb_strb),
-      .adm_fwd_valid     (adm_fwd_valid),
-      .adm_fwd_idx       (adm_fwd_idx),
-      .adm_fwd_tag       (adm_fwd_tag),
-      .sch_rd_issue      (sch_rd_issue),
-      .sch_wr_issue      (sch_wr_issue)
-  );
-
-  pdc_rd_queue #(
-      .RDQ_DEPTH(N),
-      .RDQ_CRIT (RDQ_CRIT),
-      .WRQ_DEPTH(M)
-  ) u_rd_queue (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .cfg              (cfg),
-      .wake_lat         ('0),
-      .rdq_alloc_vld    (rdq_alloc_vld),
-      .rdq_alloc_norm   (rdq_alloc_norm),
-      .rdq_alloc_idx    (rdq_alloc_idx),
-      .adm_rd_take_s0   (adm_rd_take_s0),
-      .adm_rd_valid_s1  (adm_rd_valid_s1),
-      .adm_rd_bank_s1   (adm_rd_bank_s1),
-      .adm_rd_row_s1    (adm_rd_row_s1),
-      .adm_wr_valid_s1  (adm_wr_valid_s1),
-      .adm_wr_bank_s1   (adm_wr_bank_s1),
-      .adm_wr_row_s1    (adm_wr_row_s1),
-      .adm_wr_col_s1    (adm_wr_col_s1),
-      .rdq_lkp_wr_s2    (rdq_lkp_wr_s2),
-      .adm_rd_valid_s2  (adm_rd_valid_s2),
-      .adm_rd_release_s2(adm_rd_release_s2),
-      .adm_rd_idx_s2    (adm_rd_idx_s2),
-      .adm_rd_bank_s2   (adm_rd_bank_s2),
-      .adm_rd_row_s2    (adm_rd_row_s2),
-      .adm_rd_col_s2    (adm_rd_col_s2),
-      .adm_rd_tag_s2    (adm_rd_tag_s2),
-      .adm_rd_urg_s2    (adm_rd_urg_s2),
-      .adm_rd_disp_s2   (adm_rd_disp_s2),
-      .adm_rd_age_s2    (adm_rd_age_s2),
-      .adm_rd_dep_vld_s2(adm_rd_dep_vld_s2),
-      .adm_rd_dep_idx_s2(adm_rd_dep_idx_s2),
-      .sch_rd_issue     (sch_rd_issue),
-      .sch_wr_issue     (sch_wr_issue),
-      .sch_act_valid    (sch_act_valid),
-      .sch_act_bank     (sch_act_bank),
-      .sch_act_row      (sch_act_row),
-      .sch_pre_valid    (sch_pre_valid),
-      .sch_pre_bank     (sch_pre_bank),
-      .sch_pre_all      (sch_pre_all),
-      .rdq_vld          (rdq_vld),
-      .rdq_dep_clr      (rdq_dep_clr),
-      .rdq_bank         (rdq_bank),
-      .rdq_row          (rdq_row),
-      .rdq_col          (rdq_col),
-      .rdq_tag          (rdq_tag),
-      .rdq_hit          (rdq_hit),
-      .rdq_crit         (rdq_crit),
-      .rdq_prom         (rdq_prom),
-      .rdq_urg          (rdq_urg),
-      .rdq_older        (rdq_older),
-      .rdq_count        (rdq_count)
-  );
-
-  pdc_wr_queue #(
-      .RDQ_DEPTH(N),
-      .WRQ_DEPTH(M)
-  ) u_wr_queue (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .cfg               (cfg),
-      .wrq_alloc_vld     (wrq_alloc_vld),
-      .wrq_alloc_idx     (wrq_alloc_idx),
-      .adm_wr_take_s0    (adm_wr_take_s0),
-      .adm_rd_valid_s1   (adm_rd_valid_s1),
-      .adm_rd_bank_s1    (adm_rd_bank_s1),
-      .adm_rd_row_s1     (adm_rd_row_s1),
-      .adm_rd_col_s1     (adm_rd_col_s1),
-      .adm_wr_valid_s1   (adm_wr_valid_s1),
-      .adm_wr_bank_s1    (adm_wr_bank_s1),
-      .adm_wr_row_s1     (adm_wr_row_s1),
-      .adm_wr_col_s1     (adm_wr_col_s1),
-      .wrq_lkp_rd_s2     (wrq_lkp_rd_s2),
-      .wrq_lkp_rd_full_s2(wrq_lkp_rd_full_s2),
-      .wrq_lkp_wr_s2     (wrq_lkp_wr_s2),
-      .adm_wr_valid_s2   (adm_wr_valid_s2),
-      .adm_wr_idx_s2     (adm_wr_idx_s2),
-      .adm_wr_bank_s2    (adm_wr_bank_s2),
-      .adm_wr_row_s2     (adm_wr_row_s2),
-      .adm_wr_col_s2     (adm_wr_col_s2),
-      .adm_wr_urg_s2     (adm_wr_urg_s2),
-      .adm_wr_full_s2    (adm_wr_full_s2),
-      .adm_wr_age_s2     (adm_wr_age_s2),
-      .adm_wr_dep_rd_s2  (adm_wr_dep_rd_s2),
-      .adm_wr_dep_vld_s2 (adm_wr_dep_vld_s2),
-      .adm_wr_dep_idx_s2 (adm_wr_dep_idx_s2),
-      .adm_flush_valid_s2(adm_flush_valid_s2),
-      .adm_flush_idx_s2  (adm_flush_idx_s2),
-      .wbf_free          (wbf_free),
-      .sch_rd_issue      (sch_rd_issue),
-      .sch_wr_issue      (sch_wr_issue),
-      .sch_act_valid     (sch_act_valid),
-      .sch_act_bank      (sch_act_bank),
-      .sch_act_row       (sch_act_row),
-      .sch_pre_valid     (sch_pre_valid),
-      .sch_pre_bank      (sch_pre_bank),
-      .sch_pre_all       (sch_pre_all),
-      .wrq_vld           (wrq_vld),
-      .wrq_dep_clr       (wrq_dep_clr),
-      .wrq_bank          (wrq_bank),
-      .wrq_row           (wrq_row),
-      .wrq_col           (wrq_col),
-      .wrq_hit           (wrq_hit),
-      .wrq_prom          (wrq_prom),
-      .wrq_urg           (wrq_urg),
-      .wrq_full          (wrq_full),
-      .wrq_flush         (wrq_flush),
-      .wrq_older         (wrq_older),
-      .wrq_count         (wrq_count)
-  );
+`include "pdc_fv_queues.svh"
 
   pdc_sched #(
       .RDQ_DEPTH(N),
@@ -527,15 +215,6 @@ module pdc_sched_fv #(
       .sch_rd_issue(sch_rd_issue),
       .sch_wr_issue(sch_wr_issue)
   );
-
-  // reset in the first cycle only
-  logic first_q = 1'b1;
-
-  always_ff @(posedge clk) first_q <= 1'b0;
-
-  always_comb begin
-    assume (rst_n == !first_q);
-  end
 
   // The write buffer frees a write at the latest FREE_LAT cycles after its WR.
   logic [M-1:0]      free_due_q;
