@@ -71,14 +71,19 @@ module pdc_sched_mode #(
   wire mode_wr_done_s1 = (mode_batch_s2 >= cfg_wr_batch);
 
   // ends of a batch
+  wire mode_rd_forced_s1 = sum_crit_wait_s1 || sum_prom_rd_s1;
+
+  // A flush starts a write batch at once, unless a promoted or critical read waits. Then the
+  // read batch first sends its minimum, and that read may end the write batch the flush
+  // holds, because a stream of flushes would otherwise keep the channel writing past the cap.
   wire mode_to_write_s1 = !mode_wr_s2 && sum_wr_any_s1 &&
-                          (!sum_rd_any_s1 || sum_flush_s1 ||
-                           (mode_rd_done_s1 &&
-                            (mode_wr_hi_s1 || sum_prom_wr_s1)));
+                          (!sum_rd_any_s1 ||
+                           (sum_flush_s1 && (!mode_rd_forced_s1 || mode_rd_done_s1)) ||
+                           (mode_rd_done_s1 && (mode_wr_hi_s1 || sum_prom_wr_s1)));
   wire mode_to_read_s1  = mode_wr_s2 &&
                           (!sum_wr_any_s1 ||
-                           (sum_rd_any_s1 && !sum_flush_s1 && mode_wr_done_s1 &&
-                            (mode_wr_lo_s1 || sum_crit_wait_s1 || sum_prom_rd_s1)));
+                           (sum_rd_any_s1 && mode_wr_done_s1 &&
+                            (mode_rd_forced_s1 || (mode_wr_lo_s1 && !sum_flush_s1))));
 
   // next direction's open rows, counted by groups of four and saturated at PREP_OPEN_BANKS
   wire [PDC_NUM_BANKS-1:0] mode_next_open_s1 = bt_open &
@@ -121,7 +126,7 @@ module pdc_sched_mode #(
       if (mode_to_write_s1 || mode_to_read_s1) begin
         mode_wr_s2    <= !mode_wr_s2;
         mode_batch_s2 <= {WM_W{1'b0}};
-      end else if ((iss_rd_s3 || iss_wr_s3) && (mode_batch_s2 != {WM_W{1'b1}})) begin
+      end else if ((mode_wr_s2 ? iss_wr_s3 : iss_rd_s3) && (mode_batch_s2 != {WM_W{1'b1}})) begin
         mode_batch_s2 <= mode_batch_s2 + {{(WM_W-1){1'b0}}, 1'b1};
       end
     end

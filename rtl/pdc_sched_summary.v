@@ -221,9 +221,9 @@ module pdc_sched_summary #(
                            (sum_rd_forced_s0 & ~sum_rd_forced_hit_s0));
       sum_rd_any_s1    <= |(rdq_vld & rdq_dep_clr);
       sum_wr_any_s1    <= |(wrq_vld & wrq_dep_clr);
-      sum_crit_wait_s1 <= |(rdq_vld & rdq_crit);
-      sum_prom_rd_s1   <= |(rdq_vld & rdq_prom);
-      sum_prom_wr_s1   <= |(wrq_vld & wrq_prom);
+      sum_crit_wait_s1 <= |(rdq_vld & rdq_dep_clr & rdq_crit);
+      sum_prom_rd_s1   <= |(rdq_vld & rdq_dep_clr & rdq_prom);
+      sum_prom_wr_s1   <= |(wrq_vld & wrq_dep_clr & wrq_prom);
       sum_flush_s1     <= |(wrq_vld & wrq_flush);
     end
   end
