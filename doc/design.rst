@@ -448,6 +448,13 @@ pdc_sched_page). Without the hold, two promoted reads to different rows of one b
 each other's row over and over, since the older one won every ACT and the other's forced close
 came before its column command.
 
+A promoted or critical miss closes the row of its bank (a forced close), unless a promoted or
+critical entry of the current direction still hits that row. Younger hits that keep arriving
+would then hold the miss back for ever, so ``pdc_sched_summary`` counts the column grants of
+the current direction to a bank that has a forced miss. After two of them the miss closes the
+row all the same. The count restarts once the bank has no hits of the current direction left,
+which is the case after the close.
+
 The row grant goes to the queue of the current direction when it has a candidate, unless an
 urgent refresh is pending or a due refresh meets no promoted or critical entry. Next comes the
 other queue while no refresh is due, then refresh, and the idle close comes last. In the last
@@ -519,6 +526,12 @@ write queue reaches the high watermark after at least ``RD_BATCH`` reads, and ru
 write count falls to the low watermark after at least ``WR_BATCH`` writes. Write mode also
 starts when no read can issue and writes are pending, and on a flush. A critical or promoted
 read ends a write batch, and a promoted write a read batch, once the minimum batch is done.
+This holds for a write batch that a flush keeps too. While such a read waits, a flush starts
+a write batch only after the minimum read batch, because otherwise a run of reads to partly
+written granules kept the channel writing while an older read waited past the cap. Only
+entries whose dependencies are clear count as promoted or critical here, and a batch counts
+only the column commands of its own direction, so a command of the previous batch that is
+still in the pipeline does not complete the minimum of the new one.
 With the recommended watermarks of 28 and 8 a write batch is 20 granules and the read batch
 that refills the queue about 40.
 

@@ -191,6 +191,63 @@ module pdc_sched_summary #(
     end
   endgenerate
 
+  // Hit streaks behind a forced miss. A forced hit keeps its row open against a forced miss
+  // of the same bank, but younger hits that keep arriving would then hold the miss for ever.
+  // We count the column grants of the current direction to a bank while it has a forced miss,
+  // and after STREAK_MAX of them the miss closes the row all the same. The count restarts
+  // once the bank has no hits left, that is after the close.
+  localparam integer STREAK_MAX = 2;
+  localparam integer STREAK_W   = 2;
+
+  reg [BANKS-1:0]    sum_forced_miss_s0;
+  reg [BANKS-1:0]    sum_dir_hit_s0;
+  reg [BANKS-1:0]    sum_grant_hot_s0;
+  reg [STREAK_W-1:0] sum_streak_s1 [0:BANKS-1];
+  reg [BANKS-1:0]    sum_streak_full_s1;
+
+  integer grant;
+  always @(*) begin
+    sum_forced_miss_s0 = mode_wr_s2 ? sum_wr_forced_s0 : (sum_crit_miss_s0 | sum_rd_forced_s0);
+    sum_dir_hit_s0     = mode_wr_s2 ? sum_wr_hit_s0 : sum_rd_hit_s0;
+    sum_grant_hot_s0   = {BANKS{1'b0}};
+    for (grant = 0; grant < RDQ_DEPTH; grant = grant + 1) begin
+      if (gnt_col_rd_s2[grant] && !mode_wr_s2) begin
+        sum_grant_hot_s0 = sum_grant_hot_s0 |
+                           ({{(BANKS-1){1'b0}}, 1'b1} << rdq_bank[grant*PDC_BANK_W +: PDC_BANK_W]);
+      end
+    end
+    for (grant = 0; grant < WRQ_DEPTH; grant = grant + 1) begin
+      if (gnt_col_wr_s2[grant] && mode_wr_s2) begin
+        sum_grant_hot_s0 = sum_grant_hot_s0 |
+                           ({{(BANKS-1){1'b0}}, 1'b1} << wrq_bank[grant*PDC_BANK_W +: PDC_BANK_W]);
+      end
+    end
+  end
+
+  integer streak;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (streak = 0; streak < BANKS; streak = streak + 1) begin
+        sum_streak_s1[streak] <= {STREAK_W{1'b0}};
+      end
+    end else begin
+      for (streak = 0; streak < BANKS; streak = streak + 1) begin
+        if (!sum_forced_miss_s0[streak] || !sum_dir_hit_s0[streak]) begin
+          sum_streak_s1[streak] <= {STREAK_W{1'b0}};
+        end else if (sum_grant_hot_s0[streak] && !sum_streak_full_s1[streak]) begin
+          sum_streak_s1[streak] <= sum_streak_s1[streak] + {{(STREAK_W-1){1'b0}}, 1'b1};
+        end
+      end
+    end
+  end
+
+  integer full;
+  always @(*) begin
+    for (full = 0; full < BANKS; full = full + 1) begin
+      sum_streak_full_s1[full] = (sum_streak_s1[full] >= STREAK_MAX[STREAK_W-1:0]);
+    end
+  end
+
   // registers
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -216,9 +273,10 @@ module pdc_sched_summary #(
       sum_wr_miss_s1   <= sum_wr_miss_s0;
       sum_hit_multi_s1 <= sum_hit_multi_s0;
       sum_hit_three_s1 <= sum_hit_three_s0;
-      sum_forced_s1    <= mode_wr_s2 ? (sum_wr_forced_s0 & ~sum_wr_forced_hit_s0) :
-                          ((sum_crit_miss_s0 & ~sum_crit_hit_s0) |
-                           (sum_rd_forced_s0 & ~sum_rd_forced_hit_s0));
+      sum_forced_s1    <= (mode_wr_s2 ? (sum_wr_forced_s0 & ~sum_wr_forced_hit_s0) :
+                           ((sum_crit_miss_s0 & ~sum_crit_hit_s0) |
+                            (sum_rd_forced_s0 & ~sum_rd_forced_hit_s0))) |
+                          (sum_forced_miss_s0 & sum_streak_full_s1);
       sum_rd_any_s1    <= |(rdq_vld & rdq_dep_clr);
       sum_wr_any_s1    <= |(wrq_vld & wrq_dep_clr);
       sum_crit_wait_s1 <= |(rdq_vld & rdq_dep_clr & rdq_crit);
