@@ -872,7 +872,7 @@ Proof        Units                                Property                      
 ===========  ===================================  =====================================  ===============  ============
 Ordering     admission, read and write queues     same-granule order, forwards, the      smtbmc bitwuzla  unbounded
                                                   oldest entry free to go
-Progress     admission, queues, scheduler (pick,  every queued entry sends its RD or WR  abc bmc3         fails at 38
+Progress     admission, queues, scheduler (pick,  every queued entry sends its RD or WR  smtbmc yices     fails at 38
              issue, bank timing, refresh)         within ``SCHED_AGE.CAP`` cycles
 Read return  pdc_rd_return of one port, fed by    every reserved slot is read out once,  abc bmc3         depth 11
              both channels                        in split order, and R carries it
@@ -896,15 +896,41 @@ owns the traffic. The count starts when the entry is written into its queue, not
 request is presented, so it misses the admission wait.
 
 The progress proof runs to depth 40. The cap can first be reached at cycle 38, by an entry
-written at cycle 6, the earliest, and the proof finds a counterexample there. On the first
-scheduler it was a promoted read and a promoted write to one bank and different rows that closed
-each other's row. That case is gone, because the queue of the other direction may now only
-activate, never precharge. The counterexample on the current scheduler involves bank 8 and a
-change from write to read mode, with promoted read and write entries still queued, and has not
-been analysed yet. The formal target expects a counterexample until the fault is fixed (it is
-listed among the known issues), and reports the proof as passing once it is gone. Note that a
-pass to depth 40 would still be a bounded result, which follows for the whole cap only the
-entries written up to cycle 8.
+written at cycle 6, the earliest. On the first scheduler the counterexample there was a
+promoted read and a promoted write to one bank and different rows that closed each other's
+row, which is gone because the queue of the other direction may only activate. Three more
+counterexamples at cycle 38 followed, each with an entry written at cycle 6:
+
+- Read 0 (bank 8, row 1) hit its row from cycle 14. Read 3 waited for two partial writes, so
+  they were flagged for flush and the channel turned to writes at cycle 14. A flush kept write
+  mode against promoted reads, so the channel wrote until both flushed writes had gone at
+  cycle 37, and a promoted write to row 0 closed the read's row on the way. This was a design
+  fault, since a run of such flushes could hold a read for ever. It is fixed in pdc_sched_mode
+  (see Scheduler, timing engine and refresh).
+- Write 0 (bank 1, row 1) waited while row 0 of bank 1 served two reads and then two younger
+  promoted writes that hit it. A forced close gave way to every promoted hit of its bank, so
+  hits that kept arriving could hold the miss for ever. This was a design fault too, fixed by
+  the streak count in pdc_sched_summary.
+- Write 0 (bank 1, row 0) waits on the current design. No column command goes before cycle
+  24, because the first one after reset waits for the WCK start (CAS in cycle 20), and the
+  read batch must send its one read before the write can turn the channel. In write mode a
+  promoted hit to row 1 goes first (cycle 30), the PREpb for the write follows at 34, and at 37
+  a promoted read ends the write batch before the ACT.
+
+No rule in the last trace can hold an entry for ever. The wait is the sum of the scheduler's
+own latencies, which the rule for LEAD does not count. In these traces the first read came ten
+cycles after its row hit because of the WCK start, a PREpb was followed by the column command
+in the new row about nine cycles later (cycles 26 to 35 in the first trace), and a change of
+direction cost three to four cycles without a column command. The rule gives C = 3 cycles for
+each entry with this timing set, so a cap of 32 is too tight for it. With the 7500 MT/s set C
+is about 35 cycles, and the DRAM timings cover those latencies. A timing set that covered them
+here would need C of about 13 and a cap above 100 cycles, far beyond the depth that bounded
+model checking reaches on this wrapper. The formal target therefore still expects a
+counterexample (it is listed among the known issues) and would report a pass as XPASS. smtbmc
+with yices finds it in about nine minutes of CPU time. abc bmc3 found the first two in four
+and sixteen minutes and had not finished step 38 of the last after eleven. Note that even a
+pass to depth 40 would be a bounded result, which covers the whole cap only for the entries
+written up to cycle 8.
 
 The read-return wrapper drives pdc_rd_return as pdc_port_rd and the channels may: up to 32
 bursts of one to four granules, slots reserved in split order, and device data or a forward

@@ -209,8 +209,8 @@ not covered yet.
 Faults found by tests after the review
 --------------------------------------
 
-These faults were not found by the review. Tests of the design showed them, and each was fixed
-in the design with the test kept.
+These faults were not found by the review. Tests of the design or the formal progress proof
+showed them, and each was fixed in the design with the test kept.
 
 .. list-table::
    :header-rows: 1
@@ -265,3 +265,21 @@ in the design with the test kept.
        queues drop their row hits, so the first access is an ACT and the first column command
        follows a CAS.
      - sched_reset_pin, top_lp_reset_pin, top_lp_mrr_timeout_list (pass)
+   * - T7
+     - A read waits for a partial write, which is flagged for flush. The flush keeps the channel
+       in write mode, against promoted reads too, until every flushed write has gone, so a run
+       of reads to partly written granules holds an older read past ``SCHED_AGE.CAP``.
+     - High
+     - A promoted or critical read with clear dependencies ends a write batch after its minimum
+       even while a flush is pending, and while such a read waits a flush starts a write batch
+       only after the minimum read batch.
+     - progress proof of ``make formal`` (that counterexample is gone; the proof still fails,
+       see the known issues), sched_* and ch_* tests (pass)
+   * - T8
+     - A promoted miss waits for the row of its bank to close, but the forced close gives way to
+       every promoted hit of the bank, so younger hits that keep arriving hold the miss for ever.
+     - High
+     - The forced close goes ahead after two column grants to the bank while it has a forced
+       miss.
+     - progress proof of ``make formal`` (that counterexample is gone; the proof still fails,
+       see the known issues), sched_* and ch_* tests (pass)

@@ -119,8 +119,8 @@ Each item is exercised by the tests named in `dv/tests.tsv` and passes there.
 | Target | Requirement | Measured | Test (make target) |
 |---|---|---|---|
 | Linear 4 KB reads, four ports, data-bus utilization | at least 90% | 90.4% | `make test TESTS=top_perf_linear` |
-| Random 64-byte, two reads per write, utilization | at least 65% | 45.7%, missed | `make test TESTS=top_perf_random` |
-| Display worst read latency, three ports saturating | at most 400 cycles | 267 cycles | `make test TESTS=top_perf_display` |
+| Random 64-byte, two reads per write, utilization | at least 65% | 45.8%, missed | `make test TESTS=top_perf_random` |
+| Display worst read latency, three ports saturating | at most 400 cycles | 295 cycles | `make test TESTS=top_perf_display` |
 | Set-point switch with full queues, request to first command (0 to 1, 1 to 2, 2 to 0) | at most 1,200 cycles | 62, 59, 43 cycles | `make test TESTS=top_lp_switch_full` |
 | Same, request to first column command | none | 159, 108, 194 cycles | `make test TESTS=top_lp_switch_full` |
 | Switch with refresh postponed to its limit and writes above the high watermark (0 to 1, 1 to 2, 2 to 0, seed 3) | at most 1,200 cycles | 62, 301, 139 cycles | `make test TESTS=top_lp_switch_postponed` |
@@ -193,11 +193,16 @@ k-induction (smtbmc, bitwuzla), for two ports, four read and four write entries 
 address set. It proves that the read return of one port reads every reserved slot out once and
 returns its tag on R exactly once, bounded to depth 11 (abc bmc3), which covers the first R beat
 and the first two-beat burst but not the second return of a slot (cycle 15). The progress proof
-of the scheduler at four and four entries with a small timing set finds a counterexample at
-cycle 38 (abc bmc3, depth 40): an entry misses `SCHED_AGE.CAP` of 32 cycles. The target
-expects that counterexample (it would report a pass as XPASS) and fails on an error, a
-time-out or an undecided proof; the fault is in the known-issues list. Each property is also a concurrent assertion bound into the queue benches, every channel
-and the top.
+of the scheduler (every queued entry sends its column command within `SCHED_AGE.CAP`) runs at
+four and four entries with a small timing set, a cap of 32 and a lead of 27 cycles, to depth 40
+(smtbmc, yices). Its counterexamples led to two fixes in the scheduler: a flush no longer keeps
+write mode against a promoted or critical read, and a forced miss closes its row after two
+column grants to it even when promoted hits remain. It still ends in a counterexample at cycle
+38, which now comes from the scheduler's own latencies (WCK start, row change, change of
+direction) that the rule for `LEAD` does not count, so the cap is too tight for this timing
+set. The target expects that counterexample (it would report a pass as XPASS) and fails on an
+error, a time-out or an undecided proof. Each property is also a concurrent assertion bound
+into the queue benches, every channel and the top.
 
 ## Mutants
 
@@ -209,7 +214,7 @@ high watermark) is killed by `ch_wr_watermark` and m015 (masked-write pick mask)
 
 ## Known issues
 
-- Random 64-byte utilization is 45.7% against 65%, after two attempts (40.9% before this
+- Random 64-byte utilization is 45.8% against 65%, after two attempts (40.9% before this
   scheduler, 45.5% with phase assignment alone). The account above shows where the clocks go:
   half of the clocks without data had a legal row hit or ACT that the scheduler did not send,
   and most of the rest is turnaround between batches. The account does not yet separate hits of
@@ -218,11 +223,15 @@ high watermark) is killed by `ch_wr_watermark` and m015 (masked-write pick mask)
 - `ch_act_cadence` fails (seeds 1 and 2). Under the closed page policy some rows are still
   closed by PREPB, which takes a row slot, and an ACT1 waits a cycle rather than take the phase
   of a column command in phase 1, so ACT1s come later than tRRD and tFAW allow.
-- The formal progress proof of the scheduler finds an entry that misses `SCHED_AGE.CAP` at
-  cycle 38 with four read and four write entries and a small timing set, so bounded progress is
-  not proved. The counterexample involves a change from write to read mode with promoted
-  entries of both directions queued and has not been analysed. In simulation the same property
-  holds in every test.
+- The formal progress proof of the scheduler still finds an entry that misses `SCHED_AGE.CAP`
+  at cycle 38 with four read and four write entries and a small timing set, so bounded progress
+  is not proved. The wait is made of the scheduler's own latencies (about ten cycles of WCK
+  start after reset, about nine from a PREpb to the column command in the new row, three to
+  four per change of direction), which the rule for `LEAD` in the specification does not count.
+  With this timing set the rule gives 3 cycles per entry, so a cap of 32 cannot be met, while
+  with the 7500 MT/s set the DRAM timings cover these latencies. The rule needs a term for them,
+  or the proof a timing set that covers them, which puts the cap above 100 cycles and out of
+  reach of bounded model checking. In simulation the property holds in every test.
 - Scheduler paths above the 25 levels we aim for: the grant loop inside pdc_sched is 29 levels
   (+706 ps before placement), with 27 and 28 levels into the engine's idle report, the phase
   choice, `sched_idle` and the picks' row phase. `make sta` of a unit whose registers feed only
@@ -258,6 +267,4 @@ high watermark) is killed by `ch_wr_watermark` and m015 (masked-write pick mask)
   most signals, and some literal widths remain in pdc_bank_timing.
 - Forwards read a second 32 x 256 copy of the write data in each channel, which costs six more
   register-file macros per channel, so that a write-data fetch never blocks a forward.
-- The wrapper of the scheduler's progress proof repeats about 85 lines of the admission and
-  queue harness of the ordering proof instead of sharing them.
 - CI time on a 2-core machine was not measured.
