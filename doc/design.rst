@@ -529,9 +529,12 @@ read ends a write batch, and a promoted write a read batch, once the minimum bat
 This holds for a write batch that a flush keeps too. While such a read waits, a flush starts
 a write batch only after the minimum read batch, because otherwise a run of reads to partly
 written granules kept the channel writing while an older read waited past the cap. Only
-entries whose dependencies are clear count as promoted or critical here, and a batch counts
-only the column commands of its own direction, so a command of the previous batch that is
-still in the pipeline does not complete the minimum of the new one.
+entries whose dependencies are clear count as promoted or critical here. The minimum batch
+counts every column command that leaves after the change, those of the previous batch still in
+the pipeline included, but a batch ends only after one command of its own. Otherwise, with a
+small minimum, two directions with promoted entries could hand the channel to each other
+without either sending anything. Counting only the batch's own commands instead raised the
+worst latency of ``make test TESTS=top_perf_display`` from 267 to 295 cycles.
 With the recommended watermarks of 28 and 8 a write batch is 20 granules and the read batch
 that refills the queue about 40.
 
@@ -911,24 +914,26 @@ counterexamples at cycle 38 followed, each with an entry written at cycle 6:
   promoted writes that hit it. A forced close gave way to every promoted hit of its bank, so
   hits that kept arriving could hold the miss for ever. This was a design fault too, fixed by
   the streak count in pdc_sched_summary.
-- Write 0 (bank 1, row 0) waits on the current design. No column command goes before cycle
-  24, because the first one after reset waits for the WCK start (CAS in cycle 20), and the
-  read batch must send its one read before the write can turn the channel. In write mode a
-  promoted hit to row 1 goes first (cycle 30), the PREpb for the write follows at 34, and at 37
-  a promoted read ends the write batch before the ACT.
+- Write 0 (bank 9, row 0) waits on the current design. A read opened row 1 of bank 9 at cycle
+  12, and no column command goes before cycle 22, because the first one after reset waits for
+  the WCK start (CAS in cycle 18). The write turns the channel after one read, and its PREpb
+  goes at 26, but the ACT of row 0 comes only at 32, behind two older ACTs of both queues.
+  Promoted reads take the channel back at 30 and hold it until 36 (with a batch minimum of
+  one, every promoted entry of the other direction ends a batch), so the write has no column
+  slot before cycle 38.
 
 No rule in the last trace can hold an entry for ever. The wait is the sum of the scheduler's
-own latencies, which the rule for LEAD does not count. In these traces the first read came ten
-cycles after its row hit because of the WCK start, a PREpb was followed by the column command
-in the new row about nine cycles later (cycles 26 to 35 in the first trace), and a change of
-direction cost three to four cycles without a column command. The rule gives C = 3 cycles for
+own latencies, which the rule for LEAD does not count. In these traces the first read came
+eight to ten cycles after its row hit because of the WCK start, the column command in a new row
+came about nine cycles after the PREpb of the old one (cycles 26 to 35 in the first trace), and
+a change of direction cost three to four cycles without a column command. The rule gives C = 3 cycles for
 each entry with this timing set, so a cap of 32 is too tight for it. With the 7500 MT/s set C
 is about 35 cycles, and the DRAM timings cover those latencies. A timing set that covered them
 here would need C of about 13 and a cap above 100 cycles, far beyond the depth that bounded
 model checking reaches on this wrapper. The formal target therefore still expects a
 counterexample (it is listed among the known issues) and would report a pass as XPASS. smtbmc
-with yices finds it in about nine minutes of CPU time. abc bmc3 found the first two in four
-and sixteen minutes and had not finished step 38 of the last after eleven. Note that even a
+with yices finds it in about six minutes of CPU time. abc bmc3 found the first two in four and
+sixteen minutes, but on the later designs had not finished step 38 after eleven. Note that even a
 pass to depth 40 would be a bounded result, which covers the whole cap only for the entries
 written up to cycle 8.
 

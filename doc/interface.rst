@@ -589,8 +589,8 @@ holds ``SCHED_WM.WR_HI`` granules, when reads are empty or blocked and writes ar
 write is flagged for flush, or during a drain. It runs until the write count falls to
 ``WR_LO``. A read batch then runs until the write count reaches ``WR_HI`` again. A
 display-critical read or a promoted entry may cut a batch short once it has sent at least
-``WR_BATCH`` (or ``RD_BATCH``) column commands. While such a read waits, a flush starts a write
-batch only once the read batch has sent ``RD_BATCH`` reads.
+``WR_BATCH`` (or ``RD_BATCH``) column commands, at least one of its own direction. While such a
+read waits, a flush starts a write batch only once the read batch has reached that minimum.
 
 For mixed traffic at set point 0 we recommend ``WR_HI`` 28 and ``WR_LO`` 8. A write batch of 20
 granules is then 40 nCK of data against about 36 nCK of turnaround (32 write-to-read and 4

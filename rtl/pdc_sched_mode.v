@@ -63,12 +63,18 @@ module pdc_sched_mode #(
   wire [CMP_W-1:0] mode_lo_s1    = {{(CMP_W-WM_W){1'b0}}, cfg_wr_lo};
 
   reg  [WM_W-1:0] mode_batch_s2;
+  reg             mode_own_s2;
 
-  // watermarks and minimum batches
+  // Watermarks and minimum batches. The count includes the column commands of the previous
+  // batch that leave after the change, but a batch also needs one command of its own, because
+  // with a small minimum two promoted directions could otherwise hand the channel to
+  // each other without either sending anything.
   wire mode_wr_hi_s1   = (mode_count_s1 >= mode_hi_s1) && (cfg_wr_hi != {WM_W{1'b0}});
   wire mode_wr_lo_s1   = (mode_count_s1 <= mode_lo_s1);
-  wire mode_rd_done_s1 = (mode_batch_s2 >= cfg_rd_batch);
-  wire mode_wr_done_s1 = (mode_batch_s2 >= cfg_wr_batch);
+  wire mode_rd_done_s1 = (mode_batch_s2 >= cfg_rd_batch) &&
+                         (mode_own_s2 || (cfg_rd_batch == {WM_W{1'b0}}));
+  wire mode_wr_done_s1 = (mode_batch_s2 >= cfg_wr_batch) &&
+                         (mode_own_s2 || (cfg_wr_batch == {WM_W{1'b0}}));
 
   // ends of a batch
   wire mode_rd_forced_s1 = sum_crit_wait_s1 || sum_prom_rd_s1;
@@ -120,14 +126,21 @@ module pdc_sched_mode #(
       mode_wr_s2    <= 1'b0;
       mode_prep_s2  <= 1'b0;
       mode_batch_s2 <= {WM_W{1'b0}};
+      mode_own_s2   <= 1'b0;
     end else begin
       mode_prep_s2 <= (mode_prep_wr_s1 || mode_prep_rd_s1) && mode_next_short_s1 &&
                       !mode_to_write_s1 && !mode_to_read_s1;
       if (mode_to_write_s1 || mode_to_read_s1) begin
         mode_wr_s2    <= !mode_wr_s2;
         mode_batch_s2 <= {WM_W{1'b0}};
-      end else if ((mode_wr_s2 ? iss_wr_s3 : iss_rd_s3) && (mode_batch_s2 != {WM_W{1'b1}})) begin
-        mode_batch_s2 <= mode_batch_s2 + {{(WM_W-1){1'b0}}, 1'b1};
+        mode_own_s2   <= 1'b0;
+      end else begin
+        if ((iss_rd_s3 || iss_wr_s3) && (mode_batch_s2 != {WM_W{1'b1}})) begin
+          mode_batch_s2 <= mode_batch_s2 + {{(WM_W-1){1'b0}}, 1'b1};
+        end
+        if (mode_wr_s2 ? iss_wr_s3 : iss_rd_s3) begin
+          mode_own_s2 <= 1'b1;
+        end
       end
     end
   end

@@ -119,8 +119,8 @@ Each item is exercised by the tests named in `dv/tests.tsv` and passes there.
 | Target | Requirement | Measured | Test (make target) |
 |---|---|---|---|
 | Linear 4 KB reads, four ports, data-bus utilization | at least 90% | 90.4% | `make test TESTS=top_perf_linear` |
-| Random 64-byte, two reads per write, utilization | at least 65% | 45.8%, missed | `make test TESTS=top_perf_random` |
-| Display worst read latency, three ports saturating | at most 400 cycles | 295 cycles | `make test TESTS=top_perf_display` |
+| Random 64-byte, two reads per write, utilization | at least 65% | 45.7%, missed | `make test TESTS=top_perf_random` |
+| Display worst read latency, three ports saturating | at most 400 cycles | 267 cycles | `make test TESTS=top_perf_display` |
 | Set-point switch with full queues, request to first command (0 to 1, 1 to 2, 2 to 0) | at most 1,200 cycles | 62, 59, 43 cycles | `make test TESTS=top_lp_switch_full` |
 | Same, request to first column command | none | 159, 108, 194 cycles | `make test TESTS=top_lp_switch_full` |
 | Switch with refresh postponed to its limit and writes above the high watermark (0 to 1, 1 to 2, 2 to 0, seed 3) | at most 1,200 cycles | 62, 301, 139 cycles | `make test TESTS=top_lp_switch_postponed` |
@@ -201,7 +201,8 @@ column grants to it even when promoted hits remain. It still ends in a counterex
 38, which now comes from the scheduler's own latencies (WCK start, row change, change of
 direction) that the rule for `LEAD` does not count, so the cap is too tight for this timing
 set. The target expects that counterexample (it would report a pass as XPASS) and fails on an
-error, a time-out or an undecided proof. Each property is also a concurrent assertion bound
+error, a time-out or an undecided proof. On a busy shared machine `make formal` took 902 s, of
+which the progress proof took 362 s of CPU time. Each property is also a concurrent assertion bound
 into the queue benches, every channel and the top.
 
 ## Mutants
@@ -214,7 +215,7 @@ high watermark) is killed by `ch_wr_watermark` and m015 (masked-write pick mask)
 
 ## Known issues
 
-- Random 64-byte utilization is 45.8% against 65%, after two attempts (40.9% before this
+- Random 64-byte utilization is 45.7% against 65%, after two attempts (40.9% before this
   scheduler, 45.5% with phase assignment alone). The account above shows where the clocks go:
   half of the clocks without data had a legal row hit or ACT that the scheduler did not send,
   and most of the rest is turnaround between batches. The account does not yet separate hits of
