@@ -226,7 +226,7 @@ high watermark) is killed by `ch_wr_watermark` and m015 (masked-write pick mask)
   of a column command in phase 1, so ACT1s come later than tRRD and tFAW allow.
 - The formal progress proof of the scheduler still finds an entry that misses `SCHED_AGE.CAP`
   at cycle 38 with four read and four write entries and a small timing set, so bounded progress
-  is not proved. The wait is made of the scheduler's own latencies (about ten cycles of WCK
+  is not proved. The wait is made of the scheduler's own latencies (eight to ten cycles of WCK
   start after reset, about nine from a PREpb to the column command in the new row, three to
   four per change of direction), which the rule for `LEAD` in the specification does not count.
   With this timing set the rule gives 3 cycles per entry, so a cap of 32 cannot be met, while
