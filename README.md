@@ -233,6 +233,10 @@ high watermark) is killed by `ch_wr_watermark` and m015 (masked-write pick mask)
   with the 7500 MT/s set the DRAM timings cover these latencies. The rule needs a term for them,
   or the proof a timing set that covers them, which puts the cap above 100 cycles and out of
   reach of bounded model checking. In simulation the property holds in every test.
+- A forced miss closes its row after two column grants to that bank even when promoted hits
+  remain, because the scheduler does not know whether those hits are older than the miss. An
+  older hit that loses its row this way opens it again first, which costs a row cycle. The
+  limit of two is a constant and was not tuned.
 - Scheduler paths above the 25 levels we aim for: the grant loop inside pdc_sched is 29 levels
   (+706 ps before placement), with 27 and 28 levels into the engine's idle report, the phase
   choice, `sched_idle` and the picks' row phase. `make sta` of a unit whose registers feed only
