@@ -448,6 +448,13 @@ pdc_sched_page). Without the hold, two promoted reads to different rows of one b
 each other's row over and over, since the older one won every ACT and the other's forced close
 came before its column command.
 
+A promoted or critical miss closes the row of its bank (a forced close), unless a promoted or
+critical entry of the current direction still hits that row. Younger hits that keep arriving
+would then hold the miss back for ever, so ``pdc_sched_summary`` counts the column grants of
+the current direction to a bank that has a forced miss. After two of them the miss closes the
+row all the same. The count restarts once the bank has no hits of the current direction left,
+which is the case after the close.
+
 The row grant goes to the queue of the current direction when it has a candidate, unless an
 urgent refresh is pending or a due refresh meets no promoted or critical entry. Next comes the
 other queue while no refresh is due, then refresh, and the idle close comes last. In the last
@@ -519,6 +526,15 @@ write queue reaches the high watermark after at least ``RD_BATCH`` reads, and ru
 write count falls to the low watermark after at least ``WR_BATCH`` writes. Write mode also
 starts when no read can issue and writes are pending, and on a flush. A critical or promoted
 read ends a write batch, and a promoted write a read batch, once the minimum batch is done.
+This holds for a write batch that a flush keeps too. While such a read waits, a flush starts
+a write batch only after the minimum read batch, because otherwise a run of reads to partly
+written granules kept the channel writing while an older read waited past the cap. Only
+entries whose dependencies are clear count as promoted or critical here. The minimum batch
+counts every column command that leaves after the change, those of the previous batch still in
+the pipeline included, but a batch ends only after one command of its own. Otherwise, with a
+small minimum, two directions with promoted entries could hand the channel to each other
+without either sending anything. Counting only the batch's own commands instead raised the
+worst latency of ``make test TESTS=top_perf_display`` from 267 to 295 cycles.
 With the recommended watermarks of 28 and 8 a write batch is 20 granules and the read batch
 that refills the queue about 40.
 
@@ -884,7 +900,7 @@ Proof        Units                                Property                      
 ===========  ===================================  =====================================  ===============  ============
 Ordering     admission, read and write queues     same-granule order, forwards, the      smtbmc bitwuzla  unbounded
                                                   oldest entry free to go
-Progress     admission, queues, scheduler (pick,  every queued entry sends its RD or WR  abc bmc3         fails at 38
+Progress     admission, queues, scheduler (pick,  every queued entry sends its RD or WR  smtbmc yices     fails at 38
              issue, bank timing, refresh)         within ``SCHED_AGE.CAP`` cycles
 Read return  pdc_rd_return of one port, fed by    every reserved slot is read out once,  abc bmc3         depth 11
              both channels                        in split order, and R carries it
@@ -908,15 +924,43 @@ owns the traffic. The count starts when the entry is written into its queue, not
 request is presented, so it misses the admission wait.
 
 The progress proof runs to depth 40. The cap can first be reached at cycle 38, by an entry
-written at cycle 6, the earliest, and the proof finds a counterexample there. On the first
-scheduler it was a promoted read and a promoted write to one bank and different rows that closed
-each other's row. That case is gone, because the queue of the other direction may now only
-activate, never precharge. The counterexample on the current scheduler involves bank 8 and a
-change from write to read mode, with promoted read and write entries still queued, and has not
-been analysed yet. The formal target expects a counterexample until the fault is fixed (it is
-listed among the known issues), and reports the proof as passing once it is gone. Note that a
-pass to depth 40 would still be a bounded result, which follows for the whole cap only the
-entries written up to cycle 8.
+written at cycle 6, the earliest. On the first scheduler the counterexample there was a
+promoted read and a promoted write to one bank and different rows that closed each other's
+row, which is gone because the queue of the other direction may only activate. Three more
+counterexamples at cycle 38 followed, each with an entry written at cycle 6:
+
+- Read 0 (bank 8, row 1) hit its row from cycle 14. Read 3 waited for two partial writes, so
+  they were flagged for flush and the channel turned to writes at cycle 14. A flush kept write
+  mode against promoted reads, so the channel wrote until both flushed writes had gone at
+  cycle 37, and a promoted write to row 0 closed the read's row on the way. This was a design
+  fault, since a run of such flushes could hold a read for ever. It is fixed in pdc_sched_mode
+  (see Scheduler, timing engine and refresh).
+- Write 0 (bank 1, row 1) waited while row 0 of bank 1 served two reads and then two younger
+  promoted writes that hit it. A forced close gave way to every promoted hit of its bank, so
+  hits that kept arriving could hold the miss for ever. This was a design fault too, fixed by
+  the streak count in pdc_sched_summary.
+- Write 0 (bank 9, row 0) waits on the current design. A read opened row 1 of bank 9 at cycle
+  12, and no column command goes before cycle 22, because the first one after reset waits for
+  the WCK start (CAS in cycle 18). The write turns the channel after one read, and its PREpb
+  goes at 26, but the ACT of row 0 comes only at 32, behind two older ACTs of both queues.
+  Promoted reads take the channel back at 30 and hold it until 36 (with a batch minimum of
+  one, every promoted entry of the other direction ends a batch), so the write has no column
+  slot before cycle 38.
+
+No rule in the last trace can hold an entry for ever. The wait is the sum of the scheduler's
+own latencies, which the rule for LEAD does not count. In these traces the first read came
+eight to ten cycles after its row hit because of the WCK start, the column command in a new row
+came about nine cycles after the PREpb of the old one (cycles 26 to 35 in the first trace), and
+a change of direction cost three to four cycles without a column command. The rule gives C = 3 cycles for
+each entry with this timing set, so a cap of 32 is too tight for it. With the 7500 MT/s set C
+is about 35 cycles, and the DRAM timings cover those latencies. A timing set that covered them
+here would need C of about 13 and a cap above 100 cycles, far beyond the depth that bounded
+model checking reaches on this wrapper. The formal target therefore still expects a
+counterexample (it is listed among the known issues) and would report a pass as XPASS. smtbmc
+with yices finds it in about six minutes of CPU time. abc bmc3 found the first two in four and
+sixteen minutes, but on the later designs had not finished step 38 after eleven. Note that even a
+pass to depth 40 would be a bounded result, which covers the whole cap only for the entries
+written up to cycle 8.
 
 The read-return wrapper drives pdc_rd_return as pdc_port_rd and the channels may: up to 32
 bursts of one to four granules, slots reserved in split order, and device data or a forward
