@@ -129,6 +129,7 @@ package pdc_top_env_pkg;
           if (!found) run_data_test(test_name, found);
           if (!found) run_weak_test(test_name, found);
           if (!found) run_cov_test(test_name, found);
+          if (!found) run_soak_test(test_name, found);
           if (!found) pdc_report::error("env", "unknown test", test_name);
         end
       endcase
@@ -1183,6 +1184,9 @@ package pdc_top_env_pkg;
 
     // coverage closure tests
     `include "pdc_top_tests_cov.svh"
+
+    // long mixed-traffic soak tests
+    `include "pdc_top_tests_soak.svh"
   endclass
 
 endpackage

@@ -1,0 +1,952 @@
+// Long mixed-traffic soak tests, included in pdc_top_env
+
+    typedef enum int {
+      SOAK_MIXED,
+      SOAK_POWER,
+      SOAK_REFRESH
+    } soak_profile_t;
+
+    typedef enum int {
+      SOAK_SWITCH,
+      SOAK_IDLE,
+      SOAK_SELF_REFRESH,
+      SOAK_DEEP_SLEEP,
+      SOAK_LIST,
+      SOAK_CONFIG,
+      SOAK_PHY_UPDATE,
+      SOAK_RATE_CODE,
+      SOAK_OSC_DRIFT,
+      SOAK_APB_RESET,
+      SOAK_CONTROLLER_RESET
+    } soak_op_t;
+
+    task run_soak_test(string name, output bit found);
+      found = 1;
+      case (name)
+        "top_soak_mixed": test_soak(SOAK_MIXED);
+        "top_soak_power": test_soak(SOAK_POWER);
+        "top_soak_refresh": test_soak(SOAK_REFRESH);
+        "top_soak_zq_switch": test_soak_zq_switch();
+        "top_soak_pd_to_sr": test_soak_pd_to_sr();
+        "top_soak_deep_switch": test_soak_deep_switch();
+        default: found = 0;
+      endcase
+    endtask
+
+    // INT_STATUS bits that no soak step sets on purpose: LIST_ERR, PHY_TIMEOUT, REF_OVERFLOW,
+    // MR4_ALARM, OSC_DRIFT, FREQ_ERR, MRR_TIMEOUT and CFG_ERR
+    localparam logic [31:0] SOAK_INT_ERRORS = 32'h3bfa;
+    localparam logic [31:0] SOAK_INT_ALL = 32'h3fff;
+
+    soak_profile_t soak_profile;
+    soak_op_t soak_current;
+    bit soak_traffic_on;
+    bit soak_done;
+    bit soak_stopped;
+    logic [31:0] soak_levels;
+    int soak_ops[string];
+    int soak_visits[3];
+    longint soak_cycles = 80000;
+    longint soak_switch_worst;
+    int soak_hang_cycles = 20000;
+
+    // traffic mix
+    int soak_display_port = -1;
+    int soak_depth = 12;
+    int soak_error_pct = 3;
+    int soak_write_pct = 45;
+    int soak_pause_per_mille;
+    int soak_pause_max;
+    int soak_gap_min = 800;
+    int soak_gap_max = 3000;
+    int soak_rate_codes;
+
+    // settings of the run
+    task soak_setup(soak_profile_t profile);
+      soak_profile = profile;
+      case (seed % 3)
+        0: perf_settings();
+        1: ;
+        default: begin
+          cfg.page_policy = 1;
+          cfg.ba_hash0 = 'h00101;
+          cfg.bg_hash1 = 'h00022;
+        end
+      endcase
+      cfg.ch_bit = (seed % 2 == 0) ? 2 : 3 + $urandom_range(4);
+      cfg.capacity_mib = (seed % 2 == 0) ? 4096 : 8192;
+      cfg.zq_interval = $urandom_range(6000, 3000);
+      cfg.mr4_interval = $urandom_range(2000, 800);
+      cfg.phy_timeout = 6000;
+      soak_depth = $urandom_range(36, 8);
+      soak_write_pct = $urandom_range(60, 30);
+
+      case (profile)
+        SOAK_MIXED: begin
+          cfg.pd_idle = $urandom_range(300, 60);
+          cfg.sr_idle = $urandom_range(2000, 600);
+          cfg.clk_stop_en = seed % 2;
+          cfg.ref_pair = (seed % 3 == 2);
+          cfg.osc_interval = $urandom_range(5000, 2500);
+          cfg.osc_thresh = 200;
+          foreach (phy[c]) phy[c].phyupd_rate = 4;
+        end
+        SOAK_POWER: begin
+          // display reads on port 0 at a quarter of the cycles, so the lead of the age cap holds
+          soak_display_port = 0;
+          cfg.disp_ports = 1;
+          cfg.disp_crit_age = $urandom_range(400, 150);
+          cfg.reg_en[0] = 1;
+          cfg.reg_rate[0] = 64;
+          cfg.reg_limit[0] = 64;
+          cfg.pd_idle = $urandom_range(60, 8);
+          cfg.sr_idle = $urandom_range(900, 300);
+          cfg.clk_stop_en = (seed % 3 != 1);
+          cfg.ref_pair = (seed % 2 == 1);
+          soak_pause_per_mille = 4;
+          soak_pause_max = 1500;
+          soak_gap_min = 500;
+          soak_gap_max = 2000;
+        end
+        default: begin
+          // code 1 nominal, code 3 half the interval, code 0 twice the interval
+          cfg.ref_rate = 32'h0000_1009;
+          soak_rate_codes = 1;
+          foreach (dev[c]) dev[c].rate_code = 1;
+          cfg.osc_interval = $urandom_range(4000, 2000);
+          cfg.osc_thresh = 150;
+          cfg.pd_idle = $urandom_range(200, 40);
+          cfg.sr_idle = (seed % 2 == 0) ? $urandom_range(1500, 500) : 0;
+          case (seed % 3)
+            0: begin
+              cfg.ref_postpone = 96;
+              cfg.ref_urgent = 80;
+              cfg.ref_pullin = 16;
+              cfg.ref_seq_debt = 16;
+            end
+            1: cfg.ref_pair = 1;
+            default: cfg.ref_pb_en = 0;
+          endcase
+          foreach (phy[c]) phy[c].phyupd_rate = 2;
+        end
+      endcase
+      void'($value$plusargs("soak_cycles=%d", soak_cycles));
+      $display("soak: profile %s, page policy %0d, CH_BIT %0d, capacity %0d MiB, PD %0d SR %0d clock stop %0d, refresh PB_EN %0d PAIR %0d POSTPONE %0d URGENT %0d, depth %0d, writes %0d%%",
+               profile.name(), cfg.page_policy, cfg.ch_bit, cfg.capacity_mib, cfg.pd_idle,
+               cfg.sr_idle, cfg.clk_stop_en, cfg.ref_pb_en, cfg.ref_pair, cfg.ref_postpone,
+               cfg.ref_urgent, soak_depth, soak_write_pct);
+    endtask
+
+    task soak_after_init();
+      fw.write(PDC_REG_INT_ENABLE, SOAK_INT_ALL);
+      lp_list_free = fw.list_len;
+      soak_levels = '0;
+      set_point = 0;
+    endtask
+
+    // CTRL keeps DEEP_SLEEP and SR_REQ as levels, so every write carries them along
+    task soak_ctrl(logic [31:0] pulse);
+      fw.write(PDC_REG_CTRL, soak_levels | pulse);
+    endtask
+
+    function void soak_count(string what);
+      if (soak_ops.exists(what)) soak_ops[what]++;
+      else soak_ops[what] = 1;
+    endfunction
+
+    // stimulus
+    function pdc_burst soak_burst(int p);
+      bit write = $urandom_range(99) < soak_write_pct;
+      int kind = $urandom_range(99);
+      logic [33:0] page;
+      if (kind < soak_error_pct)
+        return error_burst(write, 34'(p + 1) << 20, $urandom_range(6), 8'($urandom_range(3)));
+      if (kind < 12) return random_burst(write, 34'h0, 1024);
+      if (kind < 35) return random_burst(write, 34'h0, 16 * 1024);
+      if (kind < 80) return random_burst(write, 34'(p + 1) << 20, 256 * 1024);
+      page = 34'({$urandom()} % (32'(cfg.capacity_mib) << 8)) << 12;
+      return random_burst(write, page, 4096);
+    endfunction
+
+    function pdc_burst soak_display_burst(ref logic [33:0] stream);
+      pdc_burst b = make(0, stream, $urandom_range(1) ? 1 : 3, 5, PDC_BURST_INCR,
+                         8'($urandom_range(1)));
+      stream += 34'h80;
+      if (stream >= (34'(cfg.capacity_mib) << 20)) stream = 34'h1000_0000;
+      return b;
+    endfunction
+
+    task soak_traffic();
+      logic [33:0] stream = 34'h1000_0000;
+      int pause = 0;
+      while (!soak_done) begin
+        @(negedge sys.clk);
+        if (!soak_traffic_on) continue;
+        if (pause > 0) begin
+          pause--;
+          continue;
+        end
+        if (soak_pause_per_mille != 0 && $urandom_range(999) < soak_pause_per_mille)
+          pause = $urandom_range(soak_pause_max);
+        foreach (master[p]) begin
+          if (master[p].pending() >= soak_depth) continue;
+          if (p == soak_display_port) master[p].queue(soak_display_burst(stream));
+          else master[p].queue(soak_burst(p));
+        end
+      end
+    endtask
+
+    // A hang shows as requests outstanding with no AXI response for soak_hang_cycles.
+    task soak_watch();
+      int last_total = -1;
+      longint last_change = dfi[0].cycle;
+      while (!soak_done) begin
+        int total = 0;
+        bit busy = 0;
+        wait_cycles(256);
+        foreach (master[p]) begin
+          total += master[p].reads_done + master[p].writes_done;
+          busy |= master[p].busy();
+        end
+        if (total != last_total || !busy) begin
+          last_total = total;
+          last_change = dfi[0].cycle;
+        end else if (dfi[0].cycle - last_change > soak_hang_cycles) begin
+          pdc_report::error("soak", "hang",
+                            $sformatf("no AXI response for %0d cycles at cycle %0d, during %s",
+                                      soak_hang_cycles, dfi[0].cycle, soak_current.name()));
+          print_state();
+          foreach (dev[c]) begin
+            $display("  %s state %s, %s", dev[c].name, dev[c].state.name(), dev[c].sprint_stats());
+            $display("  phy%0d update state %s", c, phy[c].upd_state.name());
+          end
+          void'(pdc_report::finish());
+          $finish;
+        end
+      end
+    endtask
+
+    // status after every step
+    task soak_check_state();
+      logic [31:0] status, events;
+      fw.read(PDC_REG_STATUS, status);
+      pdc_report::check(status[PDC_STATUS_CH_INIT_DONE_LSB+:2] == 2'b11 &&
+                        !status[PDC_STATUS_CH_BLOCKED_LSB], "soak",
+                        "channels not initialized or blocked",
+                        $sformatf("STATUS %h at cycle %0d after %s", status, dfi[0].cycle,
+                                  soak_current.name()));
+      cov.state(status[11:8], status[3:2]);
+      cov.state(status[15:12], status[3:2]);
+      fw.read(PDC_REG_INT_STATUS, events);
+      if ((events & SOAK_INT_ERRORS) != 0) begin
+        pdc_report::error("soak", "error interrupt",
+                          $sformatf("INT_STATUS %h at cycle %0d after %s", events, dfi[0].cycle,
+                                    soak_current.name()));
+        fw.write(PDC_REG_INT_STATUS, events & SOAK_INT_ERRORS);
+      end
+    endtask
+
+    function bit soak_command_seen(int ch);
+      return dfi[ch].dfi_cmd_valid_ph0 === 1'b1 || dfi[ch].dfi_cmd_valid_ph1 === 1'b1;
+    endfunction
+
+    function int soak_power_state(logic [31:0] status, int ch);
+      return int'((status >> (ch ? PDC_STATUS_CH1_POWER_LSB : PDC_STATUS_CH0_POWER_LSB)) & 15);
+    endfunction
+
+    // polls STATUS until both channels are at least in the given power state
+    task soak_wait_power(int state, int max_cycles, string what, output bit reached);
+      logic [31:0] status;
+      longint start = dfi[0].cycle;
+      bit seen[2] = '{0, 0};
+      reached = 0;
+      while (dfi[0].cycle < start + max_cycles) begin
+        fw.read(PDC_REG_STATUS, status);
+        for (int c = 0; c < 2; c++) if (soak_power_state(status, c) >= state) seen[c] = 1;
+        if (seen[0] && seen[1]) begin
+          reached = 1;
+          break;
+        end
+      end
+      cov.state(status[11:8], status[3:2]);
+      cov.state(status[15:12], status[3:2]);
+      pdc_report::check(reached, "soak", what,
+                        $sformatf("power state %0d not reached within %0d cycles from cycle %0d, STATUS %h",
+                                  state, max_cycles, start, status));
+    endtask
+
+    // traffic off and every request answered
+    task soak_drain();
+      soak_traffic_on = 0;
+      wait_idle(soak_hang_cycles);
+      foreach (master[p]) if (master[p].busy()) soak_stopped = 1;
+    endtask
+
+    task soak_wait_update(int ch);
+      longint start = dfi[0].cycle;
+      while ((phy[ch].upd_state != pdc_phy_model::UPD_IDLE || phy[ch].upd_force) &&
+             dfi[0].cycle < start + 6000)
+        @(negedge sys.clk);
+      phy[ch].upd_force = 0;
+    endtask
+
+    function void soak_hold(bit hold);
+      foreach (master[p]) begin
+        master[p].hold_rready = hold;
+        master[p].hold_bready = hold;
+      end
+    endfunction
+
+    // steps
+    function int soak_next_target();
+      for (int sp = 0; sp < 3; sp++) if (sp != set_point && soak_visits[sp] == 0) return sp;
+      return (set_point + 1 + $urandom_range(1)) % 3;
+    endfunction
+
+    // A switch, its span from the request to the first command after the PHY handshake, and
+    // FREQ_DONE. A channel in deep sleep may add its wake latency (TXDSM after the DSX).
+    task soak_switch(int target = -1, bit may_hold = 1);
+      int prior[2];
+      longint request, first[2], span[2], allowance = 0;
+      logic [31:0] status;
+      if (target < 0) target = soak_next_target();
+      foreach (dev[c]) begin
+        prior[c] = dev[c].switches.size();
+        first[c] = -1;
+        if (dev[c].state == DEV_DS)
+          allowance = (sets[set_point].txsr + 1) / 2 + (sets[set_point].txdsm + 1) / 2 + 4;
+      end
+      // sometimes the responses are held first, so the switch meets full queues
+      if (may_hold && soak_traffic_on && $urandom_range(2) == 0) begin
+        soak_hold(1);
+        wait_cycles($urandom_range(800, 200));
+        soak_count("switch with full queues");
+      end
+      request = dfi[0].cycle;
+      soak_ctrl(32'(1 << PDC_CTRL_FREQ_REQ_LSB) | 32'(target << PDC_CTRL_FREQ_TARGET_LSB));
+      soak_hold(0);
+      while (dfi[0].cycle < request + 20000 && (first[0] < 0 || first[1] < 0)) begin
+        @(negedge sys.clk);
+        foreach (dev[c])
+          if (first[c] < 0 && dev[c].switches.size() > prior[c] &&
+              dev[c].switches[prior[c]].end_cycle >= 0 && soak_command_seen(c))
+            first[c] = dfi[c].cycle;
+      end
+      if (first[0] < 0 || first[1] < 0) begin
+        fw.read(PDC_REG_STATUS, status);
+        pdc_report::error("soak", "switch did not finish",
+                          $sformatf("target %0d requested at cycle %0d, STATUS %h, first commands %0d %0d",
+                                    target, request, status, first[0], first[1]));
+        soak_stopped = 1;
+        return;
+      end
+      foreach (dev[c]) begin
+        dev_switch_t entry = dev[c].switches[prior[c]];
+        span[c] = first[c] - request - (entry.end_cycle - entry.start_cycle);
+        $display("[%0d] soak: switch %0d->%0d ch %0d, handshake %0d..%0d, first command %0d, span %0d (allowance %0d)",
+                 dfi[0].cycle, set_point, target, c, entry.start_cycle, entry.end_cycle, first[c],
+                 span[c], allowance);
+        if (span[c] > soak_switch_worst) soak_switch_worst = span[c];
+        pdc_report::check(span[c] <= 1200 + allowance, "soak", "switch above 1200 cycles",
+                          $sformatf("ch %0d to set point %0d requested at cycle %0d: %0d cycles",
+                                    c, target, request, span[c]));
+      end
+      fw.wait_status(PDC_STATUS_FREQ_BUSY_LSB, 1, 0, "FREQ_BUSY low after a switch");
+      fw.read(PDC_REG_STATUS, status);
+      pdc_report::check(status[PDC_STATUS_CUR_SETPOINT_LSB+:2] == target, "soak",
+                        "CUR_SETPOINT after a switch",
+                        $sformatf("STATUS %h, target %0d, cycle %0d", status, target, dfi[0].cycle));
+      fw.read(PDC_REG_INT_STATUS, status);
+      pdc_report::check(status[PDC_INT_STATUS_FREQ_DONE_LSB], "soak", "FREQ_DONE not set",
+                        $sformatf("INT_STATUS %h, cycle %0d", status, dfi[0].cycle));
+      fw.write(PDC_REG_INT_STATUS, 32'(1) << PDC_INT_STATUS_FREQ_DONE_LSB);
+      set_point = target;
+      soak_visits[target]++;
+    endtask
+
+    // Scheduler fields and TIMING_LOAD are only changed with the traffic drained.
+    task soak_idle_config();
+      logic [31:0] data;
+      case ($urandom_range(2))
+        0: begin
+          cfg.wr_hi = $urandom_range(30, 16);
+          cfg.wr_lo = $urandom_range(cfg.wr_hi - 8, 2);
+          soak_write_config(PDC_REG_SCHED_WM);
+        end
+        1: begin
+          cfg.page_policy = $urandom_range(2);
+          cfg.adapt_min = 0;
+          cfg.adapt_max = 64;
+          cfg.adapt_step = 4;
+          soak_write_config(PDC_REG_SCHED_PAGE);
+        end
+        default: begin
+          soak_ctrl(32'(1 << PDC_CTRL_TIMING_LOAD_LSB) | 32'(set_point << PDC_CTRL_LOAD_SEL_LSB));
+          fw.wait_status(PDC_STATUS_LOAD_PENDING_LSB, 1, 0, "LOAD_PENDING low");
+          for (int i = 0; i < PDC_TIMING_WORDS; i++)
+            fw.expect_reg(PDC_REG_TACTIVE + 12'(4 * i), sets[set_point].word(i),
+                          "active timing word after TIMING_LOAD");
+          soak_count("timing load");
+        end
+      endcase
+    endtask
+
+    // Traffic drained, then the idle timers, a PHY update or a switch in the low-power state.
+    task soak_idle();
+      bit reached;
+      soak_drain();
+      if (soak_stopped) return;
+      if ($urandom_range(2) == 0) soak_idle_config();
+      if (cfg.sr_idle != 0 && $urandom_range(1)) begin
+        soak_wait_power(2, cfg.sr_idle + 3000, "self-refresh after PWR_SR_IDLE", reached);
+        soak_count("idle to self-refresh");
+      end else if (cfg.pd_idle != 0) begin
+        wait_cycles(cfg.pd_idle + $urandom_range(200));
+        sample_status();
+        soak_count("idle to power-down");
+      end else begin
+        wait_cycles($urandom_range(500));
+      end
+      soak_low_power_extra();
+      soak_traffic_on = 1;
+    endtask
+
+    task soak_low_power_extra();
+      case ($urandom_range(3))
+        0: begin
+          // the PHY raises no update during its own low-power handshake (clock stop, deep sleep)
+          int c = $urandom_range(1);
+          if (!phy[c].lp_on) begin
+            phy[c].request_update_now();
+            soak_wait_update(c);
+            soak_count("PHY update in low power");
+          end
+        end
+        1: begin
+          soak_switch();
+          soak_count("switch from low power");
+        end
+        default: ;
+      endcase
+    endtask
+
+    task soak_self_refresh(bit deep);
+      bit reached;
+      soak_drain();
+      if (soak_stopped) return;
+      soak_levels = 32'(1 << PDC_CTRL_SR_REQ_LSB);
+      soak_ctrl('0);
+      soak_wait_power(2, 5000, "self-refresh after SR_REQ", reached);
+      if (deep && reached) begin
+        soak_levels |= 32'(1 << PDC_CTRL_DEEP_SLEEP_LSB);
+        soak_ctrl('0);
+        soak_wait_power(4, 5000, "deep sleep after DEEP_SLEEP", reached);
+      end
+      wait_cycles($urandom_range(1500, 100));
+      soak_low_power_extra();
+
+      // traffic wakes the channels with the levels still set, then they are cleared
+      soak_traffic_on = 1;
+      wait_cycles($urandom_range(300));
+      soak_levels = '0;
+      soak_ctrl('0);
+    endtask
+
+    // a retraining list of random entries, with an MRR that must read back the MRW before it
+    task soak_list();
+      logic [31:0] entries[$];
+      logic [31:0] status, data;
+      logic [7:0] value = 8'($urandom());
+      bit mrr = $urandom_range(1);
+      int zq_wait = (sets[set_point].tzqcal + 1) / 2 + 8;
+      int zq_latch = (sets[set_point].tzqlat + 1) / 2 + 4;
+      longint start;
+      bit ended = 0;
+      if ($urandom_range(1)) entries.push_back(lp_train());
+      if ($urandom_range(3) == 0) begin
+        entries.push_back(pdc_firmware::cl_cmd(PDC_OP_PREAB, 0, 0));
+        entries.push_back(pdc_firmware::cl_cmd(PDC_OP_SRE, 0, 0));
+        entries.push_back(pdc_firmware::cl_wait($urandom_range(100, 10)));
+        entries.push_back(pdc_firmware::cl_cmd(PDC_OP_SRX, 0, 0));
+      end
+      entries.push_back(pdc_firmware::cl_cmd(PDC_OP_MRW1, 13, value));
+      if (mrr) entries.push_back(pdc_firmware::cl_cmd(PDC_OP_MRR, 13, 0));
+      if ($urandom_range(1)) begin
+        entries.push_back(pdc_firmware::cl_cmd(PDC_OP_MPC, 0, PDC_MPC_ZQ_START));
+        entries.push_back(pdc_firmware::cl_wait(zq_wait));
+        entries.push_back(pdc_firmware::cl_cmd(PDC_OP_MPC, 0, PDC_MPC_ZQ_LATCH));
+        entries.push_back(pdc_firmware::cl_wait(zq_latch));
+      end
+      if ($urandom_range(1)) entries.push_back(pdc_firmware::cl_wait($urandom_range(200)));
+      entries.push_back(lp_end());
+      lp_program_retrain(entries);
+
+      start = dfi[0].cycle;
+      soak_ctrl(32'(1 << PDC_CTRL_RETRAIN_REQ_LSB));
+      while (dfi[0].cycle < start + 20000) begin
+        fw.read(PDC_REG_INT_STATUS, status);
+        if (status[PDC_INT_STATUS_RETRAIN_DONE_LSB] || status[PDC_INT_STATUS_LIST_ERR_LSB]) begin
+          ended = 1;
+          break;
+        end
+      end
+      pdc_report::check(ended && status[PDC_INT_STATUS_RETRAIN_DONE_LSB] &&
+                        !status[PDC_INT_STATUS_LIST_ERR_LSB], "soak", "retraining list",
+                        $sformatf("%0d entries requested at cycle %0d, INT_STATUS %h at cycle %0d",
+                                  entries.size(), start, status, dfi[0].cycle));
+      if (!ended) begin
+        soak_stopped = 1;
+        return;
+      end
+      fw.write(PDC_REG_INT_STATUS, 32'(1) << PDC_INT_STATUS_RETRAIN_DONE_LSB);
+      if (mrr) begin
+        for (int c = 0; c < 2; c++) begin
+          fw.read(PDC_REG_MRR_DATA0 + 12'(4 * c), data);
+          pdc_report::check(data[31] && data[15:8] == 8'd13 && data[7:0] == value, "soak",
+                            "MRR_DATA after a list MRR",
+                            $sformatf("ch %0d MRR_DATA %h, expected MR13 = %h, list at cycle %0d",
+                                      c, data, value, start));
+        end
+      end
+    endtask
+
+    task soak_write_config(logic [11:0] addr);
+      int index = int'((addr - 12'h020) >> 2);
+      fw.write(addr, cfg.word(index));
+      fw.expect_reg(addr, cfg.word(index), "configuration word written under traffic");
+    endtask
+
+    // A register write allowed with traffic running, read back
+    task soak_config();
+      logic [31:0] status, data, old_value;
+      int port;
+      case ($urandom_range(8))
+        0: begin
+          cfg.urg_thr1 = $urandom_range(5, 1);
+          cfg.urg_thr2 = cfg.urg_thr1 + $urandom_range(5, 1);
+          cfg.urg_thr3 = cfg.urg_thr2 + $urandom_range(15 - cfg.urg_thr2, 1);
+          soak_write_config(PDC_REG_QOS_URGENCY);
+          soak_count("config QOS_URGENCY");
+        end
+        1: begin
+          cfg.admit_age = $urandom_range(1024, 64);
+          soak_write_config(PDC_REG_QOS_ADMIT_AGE);
+          soak_count("config QOS_ADMIT_AGE");
+        end
+        2: begin
+          port = $urandom_range(3);
+          if (port == soak_display_port) port = (port + 1) % 4;
+          cfg.reg_en[port] = $urandom_range(1);
+          cfg.reg_rate[port] = $urandom_range(128, 16);
+          cfg.reg_limit[port] = $urandom_range(256, 16);
+          soak_write_config(PDC_REG_QOS_REG0 + 12'(4 * port));
+          soak_count("config QOS_REG");
+        end
+        3: begin
+          if (soak_profile == SOAK_POWER) begin
+            cfg.pd_idle = $urandom_range(3) == 0 ? 0 : $urandom_range(60, 4);
+            cfg.sr_idle = $urandom_range(900, 300);
+          end else begin
+            cfg.pd_idle = $urandom_range(3) == 0 ? 0 : $urandom_range(300, 40);
+            cfg.sr_idle = $urandom_range(2) == 0 ? 0 : $urandom_range(2000, 500);
+          end
+          cfg.clk_stop_en = $urandom_range(1);
+          soak_write_config(PDC_REG_PWR_PD_IDLE);
+          soak_write_config(PDC_REG_PWR_SR_IDLE);
+          soak_write_config(PDC_REG_PWR_CTRL);
+          soak_count("config power timers");
+        end
+        4: begin
+          cfg.zq_interval = $urandom_range(8000, 2500);
+          cfg.mr4_interval = $urandom_range(2000, 600);
+          soak_write_config(PDC_REG_MAINT_ZQ);
+          soak_write_config(PDC_REG_MAINT_MR4);
+          soak_count("config maintenance intervals");
+        end
+        5: begin
+          cfg.ref_alarm_code = $urandom_range(7, 4);
+          soak_write_config(PDC_REG_REF_CTRL2);
+          soak_count("config REF_CTRL2");
+        end
+        6: begin
+          // SEQ_DEBT above POSTPONE + PULLIN is refused in either refresh mode
+          old_value = cfg.word((PDC_REG_REF_CTRL2 - 12'h020) >> 2);
+          data = old_value;
+          data[23:16] = 8'(cfg.ref_postpone + cfg.ref_pullin + 1 + $urandom_range(20));
+          fw.write(PDC_REG_REF_CTRL2, data);
+          fw.expect_reg(PDC_REG_REF_CTRL2, old_value, "REF_CTRL2 after a refused write");
+          fw.read(PDC_REG_INT_STATUS, status);
+          pdc_report::check(status[PDC_INT_STATUS_CFG_ERR_LSB], "soak",
+                            "CFG_ERR not set by a refused REF_CTRL2 write",
+                            $sformatf("wrote %h, INT_STATUS %h, cycle %0d", data, status,
+                                      dfi[0].cycle));
+          fw.write(PDC_REG_INT_STATUS, 32'(1) << PDC_INT_STATUS_CFG_ERR_LSB);
+          soak_count("refused REF_CTRL2");
+        end
+        7: begin
+          // a timing bank written again with its own values
+          int bank = $urandom_range(2);
+          for (int i = 0; i < PDC_TIMING_WORDS; i++)
+            fw.write(PDC_REG_TBANK0 + 12'(PDC_TIMING_STRIDE * bank + 4 * i), sets[bank].word(i));
+          for (int i = 0; i < PDC_TIMING_WORDS; i++)
+            fw.expect_reg(PDC_REG_TBANK0 + 12'(PDC_TIMING_STRIDE * bank + 4 * i),
+                          sets[bank].word(i), "timing word");
+          soak_count("config TBANK");
+        end
+        default: begin
+          fw.check_config();
+          fw.expect_reg(PDC_REG_INT_ENABLE, SOAK_INT_ALL, "INT_ENABLE");
+          soak_count("config read-back");
+        end
+      endcase
+    endtask
+
+    task soak_phy_update();
+      int c = $urandom_range(1);
+      phy[c].request_update();
+      soak_wait_update(c);
+    endtask
+
+    task soak_rate_code();
+      int codes[3] = '{0, 1, 3};
+      foreach (dev[c]) dev[c].rate_code = 3'(codes[$urandom_range(2)]);
+      $display("[%0d] soak: MR4 codes %0d and %0d", dfi[0].cycle, dev[0].rate_code,
+               dev[1].rate_code);
+    endtask
+
+    // One channel's oscillator count moves past the threshold, so a later readout is flagged.
+    task soak_osc_drift();
+      logic [31:0] status;
+      int c = $urandom_range(1);
+      int saved = dev[c].osc_count;
+      longint start = dfi[0].cycle;
+      bit seen = 0;
+      dev[c].osc_count = 16'(saved + cfg.osc_thresh + 64);
+      while (dfi[0].cycle < start + 3 * cfg.osc_interval + 4000) begin
+        fw.read(PDC_REG_INT_STATUS, status);
+        if (status[PDC_INT_STATUS_OSC_DRIFT_LSB + c]) begin
+          seen = 1;
+          break;
+        end
+        wait_cycles(50);
+      end
+      pdc_report::check(seen && !status[PDC_INT_STATUS_OSC_DRIFT_LSB + 1 - c], "soak",
+                        "OSC_DRIFT after an oscillator step",
+                        $sformatf("ch %0d stepped at cycle %0d, INT_STATUS %h at cycle %0d", c,
+                                  start, status, dfi[0].cycle));
+      dev[c].osc_count = 16'(saved);
+
+      // a readout already running may still see the step
+      wait_cycles(cfg.osc_interval + (sets[set_point].toscrun + 1) / 2 + 200);
+      fw.write(PDC_REG_INT_STATUS, 32'(3) << PDC_INT_STATUS_OSC_DRIFT_LSB);
+    endtask
+
+    // presetn pulse in the middle of a write, with traffic running
+    task soak_apb_reset();
+      logic [31:0] data;
+      int old_value = cfg.admit_age;
+      int new_value = $urandom_range(1024, 64);
+      int delay = $urandom_range(5, 1);
+      fork
+        fw.write(PDC_REG_QOS_ADMIT_AGE, new_value);
+        begin
+          repeat (delay) @(negedge apb.pclk);
+          apb.presetn = 0;
+          repeat ($urandom_range(5, 2)) @(negedge apb.pclk);
+          apb.presetn = 1;
+        end
+      join
+      fw.read(PDC_REG_ID, data);
+      pdc_report::check(data == PDC_ID_VALUE && !fw.last_slverr, "soak",
+                        "first access after an APB reset",
+                        $sformatf("ID %h, cycle %0d", data, dfi[0].cycle));
+      fw.read(PDC_REG_QOS_ADMIT_AGE, data);
+      pdc_report::check(data == old_value || data == new_value, "soak",
+                        "write cut by an APB reset neither old nor new",
+                        $sformatf("QOS_ADMIT_AGE %h, old %h new %h", data, old_value, new_value));
+      cfg.admit_age = data;
+    endtask
+
+    // Requests in flight are lost, then the init list runs again with the current settings.
+    // The reset falls in plain traffic, in a switch, in a retraining list or in deep sleep.
+    task soak_controller_reset();
+      int where = $urandom_range(3);
+      case (where)
+        1: begin
+          soak_ctrl(32'(1 << PDC_CTRL_FREQ_REQ_LSB) | 32'(soak_next_target() << PDC_CTRL_FREQ_TARGET_LSB));
+          wait_cycles($urandom_range(600));
+        end
+        2: begin
+          int zq_wait = (sets[set_point].tzqcal + 1) / 2 + 8;
+          lp_program_retrain('{lp_train(), pdc_firmware::cl_cmd(PDC_OP_MPC, 0, PDC_MPC_ZQ_START),
+                               pdc_firmware::cl_wait(zq_wait),
+                               pdc_firmware::cl_cmd(PDC_OP_MPC, 0, PDC_MPC_ZQ_LATCH), lp_end()});
+          soak_ctrl(32'(1 << PDC_CTRL_RETRAIN_REQ_LSB));
+          wait_cycles($urandom_range(600));
+        end
+        3: begin
+          bit reached;
+          soak_drain();
+          if (soak_stopped) return;
+          soak_levels = 32'(1 << PDC_CTRL_SR_REQ_LSB);
+          soak_ctrl('0);
+          soak_wait_power(2, 5000, "self-refresh after SR_REQ", reached);
+          soak_levels |= 32'(1 << PDC_CTRL_DEEP_SLEEP_LSB);
+          soak_ctrl('0);
+          soak_wait_power(4, 5000, "deep sleep after DEEP_SLEEP", reached);
+          soak_traffic_on = 1;
+          wait_cycles($urandom_range(100));
+        end
+        default: wait_cycles($urandom_range(40));
+      endcase
+      soak_traffic_on = 0;
+      soak_count($sformatf("controller reset %s",
+                           where == 1 ? "in a switch" : where == 2 ? "in a list" :
+                           where == 3 ? "after deep sleep" : "in traffic"));
+      $display("[%0d] soak: controller reset with %0d reads and %0d writes outstanding",
+               dfi[0].cycle, master[0].rd_out + master[1].rd_out + master[2].rd_out +
+               master[3].rd_out, master[0].wr_out + master[1].wr_out + master[2].wr_out +
+               master[3].wr_out);
+
+      // The PHY model flags an init handshake cut short, which a reset may do.
+      foreach (phy[c]) phy[c].init_withhold = 1;
+      reset_controller($urandom_range(20, 3));
+      foreach (phy[c]) phy[c].init_withhold = 0;
+      init_firmware();
+      soak_after_init();
+      soak_traffic_on = 1;
+    endtask
+
+    task soak_run(soak_op_t op);
+      soak_current = op;
+      soak_count(op.name());
+      case (op)
+        SOAK_SWITCH: soak_switch();
+        SOAK_IDLE: soak_idle();
+        SOAK_SELF_REFRESH: soak_self_refresh(0);
+        SOAK_DEEP_SLEEP: soak_self_refresh(1);
+        SOAK_LIST: soak_list();
+        SOAK_CONFIG: soak_config();
+        SOAK_PHY_UPDATE: soak_phy_update();
+        SOAK_RATE_CODE: soak_rate_code();
+        SOAK_OSC_DRIFT: soak_osc_drift();
+        SOAK_APB_RESET: soak_apb_reset();
+        default: soak_controller_reset();
+      endcase
+    endtask
+
+    function void soak_shuffle(ref soak_op_t list[$]);
+      for (int i = list.size() - 1; i > 0; i--) begin
+        int j = $urandom_range(i);
+        soak_op_t held = list[i];
+        list[i] = list[j];
+        list[j] = held;
+      end
+    endfunction
+
+    // Every kind of step at least once or twice in random order, the controller reset away
+    // from both ends of the run, then random steps until the run length is reached.
+    function void soak_plan(ref soak_op_t plan[$]);
+      soak_op_t steps[$];
+      repeat (4) steps.push_back(SOAK_SWITCH);
+      repeat (2) steps.push_back(SOAK_IDLE);
+      steps.push_back(SOAK_SELF_REFRESH);
+      repeat (2) steps.push_back(SOAK_LIST);
+      repeat (4) steps.push_back(SOAK_CONFIG);
+      repeat (2) steps.push_back(SOAK_PHY_UPDATE);
+      steps.push_back(SOAK_APB_RESET);
+      if (soak_profile == SOAK_POWER) begin
+        repeat (2) steps.push_back(SOAK_DEEP_SLEEP);
+        repeat (2) steps.push_back(SOAK_IDLE);
+      end
+      if (soak_rate_codes) repeat (3) steps.push_back(SOAK_RATE_CODE);
+      if (cfg.osc_interval != 0) steps.push_back(SOAK_OSC_DRIFT);
+      soak_shuffle(steps);
+      plan.delete();
+      foreach (steps[i]) begin
+        if (i == steps.size() / 2) plan.push_back(SOAK_CONTROLLER_RESET);
+        plan.push_back(steps[i]);
+      end
+      plan.push_back(SOAK_SWITCH);
+    endfunction
+
+    function soak_op_t soak_pick();
+      int roll = $urandom_range(99);
+      if (roll < 20) return SOAK_SWITCH;
+      if (roll < 35) return SOAK_CONFIG;
+      if (roll < 45) return SOAK_PHY_UPDATE;
+      if (roll < 55) return SOAK_LIST;
+      if (roll < 65) return soak_profile == SOAK_POWER ? SOAK_DEEP_SLEEP : SOAK_SELF_REFRESH;
+      if (roll < 80) return SOAK_IDLE;
+      if (roll < 88 && soak_rate_codes) return SOAK_RATE_CODE;
+      if (roll < 92) return SOAK_APB_RESET;
+      if (roll < 95) return SOAK_CONTROLLER_RESET;
+      return SOAK_CONFIG;
+    endfunction
+
+    task soak_operations();
+      soak_op_t plan[$];
+      longint end_cycle = dfi[0].cycle + soak_cycles;
+      soak_plan(plan);
+      while (!soak_stopped && (plan.size() != 0 || dfi[0].cycle < end_cycle)) begin
+        soak_op_t op;
+        wait_cycles($urandom_range(soak_gap_max, soak_gap_min));
+        op = (plan.size() != 0) ? plan.pop_front() : soak_pick();
+        $display("[%0d] soak: %s", dfi[0].cycle, op.name());
+        soak_run(op);
+        soak_check_state();
+      end
+    endtask
+
+    task test_soak(soak_profile_t profile);
+      soak_setup(profile);
+      bring_up();
+      soak_after_init();
+      apb_watch_on = 1;
+      set_backpressure($urandom_range(100, 40), $urandom_range(25));
+      foreach (master[p]) master[p].w_lead = $urandom_range(3);
+      soak_traffic_on = 1;
+      fork
+        soak_traffic();
+        soak_watch();
+        begin
+          soak_operations();
+          soak_done = 1;
+        end
+      join
+      soak_final();
+    endtask
+
+    // every response in, the scoreboard empty and every kind of step exercised
+    task soak_final();
+      int resets = 0;
+      wait_idle(soak_hang_cycles);
+      soak_check_state();
+      foreach (master[p]) begin
+        pdc_report::check(master[p].b_q.size() == 0 && master[p].rd_out == 0 &&
+                          master[p].wr_out == 0, "soak", "responses missing at the end",
+                          master[p].sprint_stats());
+      end
+      pdc_report::check(sb.rd_cover.size() == 0, "soak", "reads left in the scoreboard",
+                        $sformatf("%0d granules", sb.rd_cover.size()));
+      foreach (soak_ops[what]) $display("soak: %6d  %s", soak_ops[what], what);
+      $display("soak: %0d cycles, switches into set points %0d %0d %0d, worst switch %0d cycles",
+               dfi[0].cycle, soak_visits[0], soak_visits[1], soak_visits[2], soak_switch_worst);
+      if (soak_stopped) return;
+      for (int sp = 0; sp < 3; sp++)
+        pdc_report::check(soak_visits[sp] != 0, "soak", "set point never reached",
+                          $sformatf("set point %0d", sp));
+      pdc_report::check(soak_ops.exists("SOAK_CONTROLLER_RESET"), "soak", "no controller reset", "");
+      foreach (dev[c]) begin
+        string name = dev[c].name;
+        pdc_report::check(dev[c].op_count[PDC_OP_SRE] != 0, "soak", "no self-refresh entry", name);
+        pdc_report::check(dev[c].op_count[PDC_OP_PDE] != 0 || cfg.pd_idle == 0, "soak",
+                          "no power-down entry", name);
+        pdc_report::check(dev[c].op_count[PDC_OP_REFPB] + dev[c].op_count[PDC_OP_REFAB] != 0,
+                          "soak", "no refresh", name);
+        pdc_report::check(dev[c].zq_start_count != 0, "soak", "no ZQ calibration", name);
+        pdc_report::check(dev[c].mrr_count[PDC_MR_REFRESH_RATE] != 0, "soak", "no MR4 read", name);
+        pdc_report::check(phy[c].phyupd_count != 0, "soak", "no PHY update", name);
+        if (soak_profile == SOAK_POWER)
+          pdc_report::check(dev[c].op_count[PDC_OP_DSE] != 0, "soak", "no deep-sleep entry", name);
+      end
+    endtask
+
+    function bit soak_zq_start_seen(int ch);
+      return (dfi[ch].dfi_cmd_valid_ph0 === 1'b1 && dfi[ch].dfi_cmd_op_ph0 == PDC_OP_MPC &&
+              dfi[ch].dfi_cmd_row_ph0[7:0] == PDC_MPC_ZQ_START) ||
+             (dfi[ch].dfi_cmd_valid_ph1 === 1'b1 && dfi[ch].dfi_cmd_op_ph1 == PDC_OP_MPC &&
+              dfi[ch].dfi_cmd_row_ph1[7:0] == PDC_MPC_ZQ_START);
+    endfunction
+
+    // Switches requested as soon as a periodic ZQ calibration has started, so the latch falls
+    // after the switch. Set point 0 has the longest TZQCAL, so every target comes in turn.
+    task test_soak_zq_switch();
+      int targets[6] = '{2, 0, 1, 0, 2, 1};
+      cfg.zq_interval = 2500;
+      cfg.mr4_interval = 0;
+      bring_up();
+      soak_after_init();
+      set_backpressure(100, 0);
+      soak_depth = 6;
+      soak_traffic_on = 1;
+      fork
+        soak_traffic();
+        begin
+          foreach (targets[i]) begin
+            longint start = dfi[0].cycle;
+            while (!soak_zq_start_seen(0) && dfi[0].cycle < start + 3 * cfg.zq_interval)
+              @(negedge sys.clk);
+            $display("[%0d] soak: ZQ start on channel 0, switch to set point %0d", dfi[0].cycle,
+                     targets[i]);
+            soak_switch(targets[i], 0);
+            soak_check_state();
+            if (soak_stopped) break;
+          end
+          soak_done = 1;
+        end
+      join
+      wait_idle(soak_hang_cycles);
+      pdc_report::check(dev[0].zq_start_count >= $size(targets), "soak", "too few ZQ calibrations",
+                        $sformatf("%0d", dev[0].zq_start_count));
+    endtask
+
+    // Both idle timers set, so the channel is in power-down when PWR_SR_IDLE runs out. The last
+    // round has power-down off and shows the self-refresh timer alone.
+    task test_soak_pd_to_sr();
+      int pd_idle[5] = '{40, 100, 160, 300, 0};
+      int sr_idle[5] = '{600, 900, 1200, 1600, 900};
+      bring_up();
+      soak_after_init();
+      set_backpressure(100, 0);
+      foreach (pd_idle[i]) begin
+        longint start;
+        bit reached;
+        int entries[2];
+        cfg.pd_idle = pd_idle[i];
+        cfg.sr_idle = sr_idle[i];
+        soak_write_config(PDC_REG_PWR_PD_IDLE);
+        soak_write_config(PDC_REG_PWR_SR_IDLE);
+        random_traffic(10);
+        wait_idle();
+        start = dfi[0].cycle;
+        foreach (dev[c]) entries[c] = dev[c].op_count[PDC_OP_PDE];
+        soak_wait_power(2, cfg.sr_idle + 3000, "self-refresh after PWR_SR_IDLE", reached);
+        $display("[%0d] soak: PD %0d SR %0d, idle from %0d, self-refresh %s, PDE %0d and %0d since",
+                 dfi[0].cycle, cfg.pd_idle, cfg.sr_idle, start, reached ? "reached" : "not reached",
+                 dev[0].op_count[PDC_OP_PDE] - entries[0], dev[1].op_count[PDC_OP_PDE] - entries[1]);
+      end
+      random_traffic(10);
+      wait_idle();
+    endtask
+
+    // Switches out of deep sleep into a set point with a longer TXDSM, with SR_REQ and
+    // DEEP_SLEEP still set as the soak leaves them.
+    task test_soak_deep_switch();
+      int sources[3] = '{2, 2, 1};
+      int targets[3] = '{0, 1, 0};
+      bring_up();
+      soak_after_init();
+      set_backpressure(100, 0);
+      foreach (sources[i]) begin
+        bit reached;
+        if (set_point != sources[i]) soak_switch(sources[i], 0);
+        random_traffic(10);
+        wait_idle();
+        soak_levels = 32'(1 << PDC_CTRL_SR_REQ_LSB);
+        soak_ctrl('0);
+        soak_wait_power(2, 5000, "self-refresh after SR_REQ", reached);
+        soak_levels |= 32'(1 << PDC_CTRL_DEEP_SLEEP_LSB);
+        soak_ctrl('0);
+        soak_wait_power(4, 5000, "deep sleep after DEEP_SLEEP", reached);
+        $display("[%0d] soak: deep sleep at set point %0d, switch to %0d", dfi[0].cycle, set_point,
+                 targets[i]);
+        soak_switch(targets[i], 0);
+        soak_levels = '0;
+        soak_ctrl('0);
+        soak_check_state();
+        if (soak_stopped) break;
+        random_traffic(10);
+        wait_idle();
+      end
+    endtask
