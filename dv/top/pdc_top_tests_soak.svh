@@ -700,9 +700,12 @@
         default: wait_cycles($urandom_range(40));
       endcase
       soak_traffic_on = 0;
-      soak_count($sformatf("controller reset %s",
-                           where == 1 ? "in a switch" : where == 2 ? "in a list" :
-                           where == 3 ? "after deep sleep" : "in traffic"));
+      case (where)
+        1: soak_count("controller reset in a switch");
+        2: soak_count("controller reset in a list");
+        3: soak_count("controller reset after deep sleep");
+        default: soak_count("controller reset in traffic");
+      endcase
       $display("[%0d] soak: controller reset with %0d reads and %0d writes outstanding",
                dfi[0].cycle, master[0].rd_out + master[1].rd_out + master[2].rd_out +
                master[3].rd_out, master[0].wr_out + master[1].wr_out + master[2].wr_out +
@@ -891,11 +894,13 @@
                         $sformatf("%0d", dev[0].zq_start_count));
     endtask
 
-    // Both idle timers set, so the channel is in power-down when PWR_SR_IDLE runs out. The last
-    // round has power-down off and shows the self-refresh timer alone.
+    // Self-refresh from the idle timer, with power-down on the way, periodic MR4 reads more
+    // often than PWR_SR_IDLE and the device clock stopped, each alone and together.
     task test_soak_pd_to_sr();
-      int pd_idle[5] = '{40, 100, 160, 300, 0};
-      int sr_idle[5] = '{600, 900, 1200, 1600, 900};
+      int pd_idle[7] = '{40, 160, 0, 100, 100, 0, 300};
+      int sr_idle[7] = '{600, 1200, 900, 900, 900, 900, 1600};
+      int mr4[7] = '{0, 0, 0, 0, 700, 700, 1000};
+      bit clock_stop[7] = '{0, 1, 0, 0, 0, 0, 1};
       bring_up();
       soak_after_init();
       set_backpressure(100, 0);
@@ -905,16 +910,21 @@
         int entries[2];
         cfg.pd_idle = pd_idle[i];
         cfg.sr_idle = sr_idle[i];
+        cfg.mr4_interval = mr4[i];
+        cfg.clk_stop_en = clock_stop[i];
         soak_write_config(PDC_REG_PWR_PD_IDLE);
         soak_write_config(PDC_REG_PWR_SR_IDLE);
+        soak_write_config(PDC_REG_PWR_CTRL);
+        soak_write_config(PDC_REG_MAINT_MR4);
         random_traffic(10);
         wait_idle();
         start = dfi[0].cycle;
         foreach (dev[c]) entries[c] = dev[c].op_count[PDC_OP_PDE];
         soak_wait_power(2, cfg.sr_idle + 3000, "self-refresh after PWR_SR_IDLE", reached);
-        $display("[%0d] soak: PD %0d SR %0d, idle from %0d, self-refresh %s, PDE %0d and %0d since",
-                 dfi[0].cycle, cfg.pd_idle, cfg.sr_idle, start, reached ? "reached" : "not reached",
-                 dev[0].op_count[PDC_OP_PDE] - entries[0], dev[1].op_count[PDC_OP_PDE] - entries[1]);
+        $display("[%0d] soak: PD %0d SR %0d MR4 %0d clock stop %0d, idle from %0d, self-refresh %s, PDE %0d and %0d since",
+                 dfi[0].cycle, cfg.pd_idle, cfg.sr_idle, cfg.mr4_interval, cfg.clk_stop_en, start,
+                 reached ? "reached" : "not reached", dev[0].op_count[PDC_OP_PDE] - entries[0],
+                 dev[1].op_count[PDC_OP_PDE] - entries[1]);
       end
       random_traffic(10);
       wait_idle();
