@@ -29,6 +29,7 @@
         "top_soak_zq_switch": test_soak_zq_switch();
         "top_soak_pd_to_sr": test_soak_pd_to_sr();
         "top_soak_deep_switch": test_soak_deep_switch();
+        "top_soak_seq_debt": test_soak_seq_debt();
         default: found = 0;
       endcase
     endtask
@@ -122,15 +123,28 @@
               cfg.ref_postpone = 96;
               cfg.ref_urgent = 80;
               cfg.ref_pullin = 16;
-              cfg.ref_seq_debt = 16;
             end
             1: cfg.ref_pair = 1;
-            default: cfg.ref_pb_en = 0;
+            default: begin
+              cfg.ref_pb_en = 0;
+              cfg.ref_urgent = 40;
+            end
           endcase
           foreach (phy[c]) phy[c].phyupd_rate = 2;
         end
       endcase
+      // A pair round is 8 refreshes, so POSTPONE 64 would let a bank pair owe 8 refreshes, the
+      // device limit, and one more while the round is under way. We keep two in hand.
+      if (cfg.ref_pair) begin
+        cfg.ref_postpone = 48;
+        cfg.ref_urgent = 40;
+      end
+
+      // SEQ_DEBT covers the longest retraining list of the soak, about 14 refreshes at set
+      // point 1 with MR4 code 3, so no list takes the debt past POSTPONE.
+      cfg.ref_seq_debt = 24;
       void'($value$plusargs("soak_cycles=%d", soak_cycles));
+      void'($value$plusargs("max_print=%d", pdc_report::max_print));
       $display("soak: profile %s, page policy %0d, CH_BIT %0d, capacity %0d MiB, PD %0d SR %0d clock stop %0d, refresh PB_EN %0d PAIR %0d POSTPONE %0d URGENT %0d, depth %0d, writes %0d%%",
                profile.name(), cfg.page_policy, cfg.ch_bit, cfg.capacity_mib, cfg.pd_idle,
                cfg.sr_idle, cfg.clk_stop_en, cfg.ref_pb_en, cfg.ref_pair, cfg.ref_postpone,
@@ -466,18 +480,19 @@
       if ($urandom_range(3) == 0) begin
         entries.push_back(pdc_firmware::cl_cmd(PDC_OP_PREAB, 0, 0));
         entries.push_back(pdc_firmware::cl_cmd(PDC_OP_SRE, 0, 0));
-        entries.push_back(pdc_firmware::cl_wait($urandom_range(100, 10)));
+        entries.push_back(pdc_firmware::cl_wait($urandom_range(40, 10)));
         entries.push_back(pdc_firmware::cl_cmd(PDC_OP_SRX, 0, 0));
       end
       entries.push_back(pdc_firmware::cl_cmd(PDC_OP_MRW1, 13, value));
       if (mrr) entries.push_back(pdc_firmware::cl_cmd(PDC_OP_MRR, 13, 0));
-      if ($urandom_range(1)) begin
+      // ZQ only where refresh is slow enough for SEQ_DEBT
+      if (set_point != 2 && $urandom_range(1)) begin
         entries.push_back(pdc_firmware::cl_cmd(PDC_OP_MPC, 0, PDC_MPC_ZQ_START));
         entries.push_back(pdc_firmware::cl_wait(zq_wait));
         entries.push_back(pdc_firmware::cl_cmd(PDC_OP_MPC, 0, PDC_MPC_ZQ_LATCH));
         entries.push_back(pdc_firmware::cl_wait(zq_latch));
       end
-      if ($urandom_range(1)) entries.push_back(pdc_firmware::cl_wait($urandom_range(200)));
+      if ($urandom_range(1)) entries.push_back(pdc_firmware::cl_wait($urandom_range(40)));
       entries.push_back(lp_end());
       lp_program_retrain(entries);
 
@@ -602,14 +617,17 @@
     endtask
 
     task soak_phy_update();
-      int c = $urandom_range(1);
-      phy[c].request_update();
-      soak_wait_update(c);
+      foreach (phy[c]) phy[c].request_update();
+      foreach (phy[c]) soak_wait_update(c);
     endtask
 
+    // The code moves one step of the table at a time (twice or half the interval), because the
+    // controller only learns it at the next MR4 read and a larger step outruns the debt limits.
     task soak_rate_code();
-      int codes[3] = '{0, 1, 3};
-      foreach (dev[c]) dev[c].rate_code = 3'(codes[$urandom_range(2)]);
+      foreach (dev[c]) begin
+        if (dev[c].rate_code != 1) dev[c].rate_code = 1;
+        else dev[c].rate_code = $urandom_range(1) ? 3'd3 : 3'd0;
+      end
       $display("[%0d] soak: MR4 codes %0d and %0d", dfi[0].cycle, dev[0].rate_code,
                dev[1].rate_code);
     endtask
@@ -959,4 +977,47 @@
         random_traffic(10);
         wait_idle();
       end
+    endtask
+
+    // SEQ_DEBT 24 with POSTPONE 64 and URGENT 48, so a sequence waits for the debt to fall to 40
+    // while urgent refresh holds it only below 48. Under steady traffic a PHY update on each
+    // channel and then a retraining list are asked for.
+    task test_soak_seq_debt();
+      logic [31:0] status;
+      longint start;
+      bit ended = 0;
+      cfg.ref_seq_debt = 24;
+      bring_up();
+      soak_after_init();
+      set_backpressure(100, 0);
+      soak_traffic_on = 1;
+      fork
+        soak_traffic();
+        begin
+          wait_cycles(4000);
+          start = dfi[0].cycle;
+          foreach (phy[c]) phy[c].request_update_now();
+          foreach (phy[c]) soak_wait_update(c);
+          foreach (phy[c])
+            $display("[%0d] soak: ch %0d PHY update requested at %0d, acknowledged at %0d", dfi[0].cycle,
+                     c, phy[c].upd_req_cycle, phy[c].upd_ack_cycle);
+          lp_program_retrain('{lp_train(), lp_end()});
+          start = dfi[0].cycle;
+          soak_ctrl(32'(1 << PDC_CTRL_RETRAIN_REQ_LSB));
+          while (dfi[0].cycle < start + 10000) begin
+            fw.read(PDC_REG_INT_STATUS, status);
+            if (status[PDC_INT_STATUS_RETRAIN_DONE_LSB]) begin
+              ended = 1;
+              break;
+            end
+          end
+          $display("[%0d] soak: retraining requested at %0d, %s", dfi[0].cycle, start,
+                   ended ? "done" : "not done");
+          pdc_report::check(ended, "soak", "retraining list under traffic",
+                            $sformatf("requested at cycle %0d, INT_STATUS %h at cycle %0d", start,
+                                      status, dfi[0].cycle));
+          soak_done = 1;
+        end
+      join
+      wait_idle(soak_hang_cycles);
     endtask
