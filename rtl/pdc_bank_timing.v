@@ -90,13 +90,14 @@ module pdc_bank_timing (
 
   // state
   output reg  [`PDC_NUM_BANKS-1:0]  bt_open,
-  output reg                        bt_banks_idle,
-  output reg  [1:0]                 bt_pwr_state
+  output wire                       bt_banks_idle,
+  output reg  [`PDC_DEV_STATE_W-1:0] bt_pwr_state
 );
 
 `include "pdc_params.vh"
 `include "pdc_dfi.vh"
 `include "pdc_regmap.vh"
+`include "pdc_sched_kinds.vh"
 
   localparam integer NCK_W = `PDC_NCK_W;
   localparam integer NUM_BANKS = `PDC_NUM_BANKS;
@@ -112,10 +113,27 @@ module pdc_bank_timing (
   localparam integer AT_CND_PH1 = 5;
   localparam integer NUM_AT = 6;
 
-  localparam [1:0] ST_ACTIVE = 2'd0;
-  localparam [1:0] ST_PD = 2'd1;
-  localparam [1:0] ST_SR = 2'd2;
-  localparam [1:0] ST_DS = 2'd3;
+  localparam integer STATE_W = `PDC_DEV_STATE_W;
+
+  localparam [STATE_W-1:0] ST_ACTIVE = 0;
+  localparam [STATE_W-1:0] ST_PD     = 1;
+  localparam [STATE_W-1:0] ST_SR     = 2;
+  localparam [STATE_W-1:0] ST_DS     = 3;
+
+  // two command slots a cycle, one per phase
+  localparam integer SLOTS = 2;
+
+  // readiness points and the MPC argument
+  localparam integer AT_W      = 3;
+  localparam integer MPC_ARG_W = 8;
+
+  // Most timing fields are one byte wide and are widened to the counter width.
+  localparam integer TV_BYTE_W = 8;
+
+  // The clock-stop hold keeps every command off for two cycles after the clock restarts.
+  localparam [NCK_W-1:0] CK_STOP_LOAD = 5;
+
+  localparam integer BANKS_PER_GROUP = NUM_BANKS / NUM_GROUPS;
 
   localparam [NCK_W-1:0] NCK_ZERO = {NCK_W{1'b0}};
   localparam [NCK_W-1:0] NCK_TWO = 2;
@@ -138,38 +156,53 @@ module pdc_bank_timing (
     end
   endfunction
 
+  function automatic [NCK_W-1:0] byte_field;
+    input [TV_BYTE_W-1:0] field;
+    begin
+      byte_field = {{(NCK_W-TV_BYTE_W){1'b0}}, field};
+    end
+  endfunction
+
+  function automatic [NCK_W-1:0] load_if;
+    input             cond;
+    input [NCK_W-1:0] value;
+    begin
+      load_if = cond ? value : NCK_ZERO;
+    end
+  endfunction
+
   // timing fields
-  wire [NCK_W-1:0] t_rcd     = {8'd0, tim[PDC_TV_TRCD_MSB:PDC_TV_TRCD_LSB]};
-  wire [NCK_W-1:0] t_rppb    = {8'd0, tim[PDC_TV_TRPPB_MSB:PDC_TV_TRPPB_LSB]};
-  wire [NCK_W-1:0] t_rpab    = {8'd0, tim[PDC_TV_TRPAB_MSB:PDC_TV_TRPAB_LSB]};
-  wire [NCK_W-1:0] t_ras     = {8'd0, tim[PDC_TV_TRAS_MSB:PDC_TV_TRAS_LSB]};
-  wire [NCK_W-1:0] t_rc      = {8'd0, tim[PDC_TV_TRC_MSB:PDC_TV_TRC_LSB]};
-  wire [NCK_W-1:0] t_rrd     = {8'd0, tim[PDC_TV_TRRD_MSB:PDC_TV_TRRD_LSB]};
-  wire [NCK_W-1:0] t_faw     = {8'd0, tim[PDC_TV_TFAW_MSB:PDC_TV_TFAW_LSB]};
-  wire [NCK_W-1:0] t_ccds    = {8'd0, tim[PDC_TV_TCCDS_MSB:PDC_TV_TCCDS_LSB]};
-  wire [NCK_W-1:0] t_ccdl    = {8'd0, tim[PDC_TV_TCCDL_MSB:PDC_TV_TCCDL_LSB]};
-  wire [NCK_W-1:0] t_ccdmw   = {8'd0, tim[PDC_TV_TCCDMW_MSB:PDC_TV_TCCDMW_LSB]};
-  wire [NCK_W-1:0] t_rtp     = {8'd0, tim[PDC_TV_TRTP_MSB:PDC_TV_TRTP_LSB]};
-  wire [NCK_W-1:0] t_wtrs    = {8'd0, tim[PDC_TV_TWTRS_MSB:PDC_TV_TWTRS_LSB]};
-  wire [NCK_W-1:0] t_wtrl    = {8'd0, tim[PDC_TV_TWTRL_MSB:PDC_TV_TWTRL_LSB]};
-  wire [NCK_W-1:0] t_rtw     = {8'd0, tim[PDC_TV_TRTW_MSB:PDC_TV_TRTW_LSB]};
-  wire [NCK_W-1:0] t_wrpre   = {8'd0, tim[PDC_TV_TWRPRE_MSB:PDC_TV_TWRPRE_LSB]};
-  wire [NCK_W-1:0] t_pbr2pbr = {8'd0, tim[PDC_TV_TPBR2PBR_MSB:PDC_TV_TPBR2PBR_LSB]};
-  wire [NCK_W-1:0] t_pbr2act = {8'd0, tim[PDC_TV_TPBR2ACT_MSB:PDC_TV_TPBR2ACT_LSB]};
-  wire [NCK_W-1:0] t_rfcpb   = tim[PDC_TV_TRFCPB_MSB:PDC_TV_TRFCPB_LSB];
-  wire [NCK_W-1:0] t_rfcab   = tim[PDC_TV_TRFCAB_MSB:PDC_TV_TRFCAB_LSB];
-  wire [NCK_W-1:0] t_mrw     = {8'd0, tim[PDC_TV_TMRW_MSB:PDC_TV_TMRW_LSB]};
-  wire [NCK_W-1:0] t_mrd     = {8'd0, tim[PDC_TV_TMRD_MSB:PDC_TV_TMRD_LSB]};
-  wire [NCK_W-1:0] t_mrr     = {8'd0, tim[PDC_TV_TMRR_MSB:PDC_TV_TMRR_LSB]};
-  wire [NCK_W-1:0] t_mpc     = {8'd0, tim[PDC_TV_TMPC_MSB:PDC_TV_TMPC_LSB]};
-  wire [NCK_W-1:0] t_wcks    = {8'd0, tim[PDC_TV_TWCKS_MSB:PDC_TV_TWCKS_LSB]};
-  wire [NCK_W-1:0] t_xp      = {8'd0, tim[PDC_TV_TXP_MSB:PDC_TV_TXP_LSB]};
-  wire [NCK_W-1:0] t_cke     = {8'd0, tim[PDC_TV_TCKE_MSB:PDC_TV_TCKE_LSB]};
-  wire [NCK_W-1:0] t_sr      = {8'd0, tim[PDC_TV_TSR_MSB:PDC_TV_TSR_LSB]};
-  wire [NCK_W-1:0] t_xsr     = tim[PDC_TV_TXSR_MSB:PDC_TV_TXSR_LSB];
-  wire [NCK_W-1:0] t_xdsm    = tim[PDC_TV_TXDSM_MSB:PDC_TV_TXDSM_LSB];
-  wire [NCK_W-1:0] t_zqlat   = {8'd0, tim[PDC_TV_TZQLAT_MSB:PDC_TV_TZQLAT_LSB]};
-  wire [NCK_W-1:0] t_zqcal   = tim[PDC_TV_TZQCAL_MSB:PDC_TV_TZQCAL_LSB];
+  wire [NCK_W-1:0] bt_trcd     = byte_field(tim[PDC_TV_TRCD_MSB:PDC_TV_TRCD_LSB]);
+  wire [NCK_W-1:0] bt_trppb    = byte_field(tim[PDC_TV_TRPPB_MSB:PDC_TV_TRPPB_LSB]);
+  wire [NCK_W-1:0] bt_trpab    = byte_field(tim[PDC_TV_TRPAB_MSB:PDC_TV_TRPAB_LSB]);
+  wire [NCK_W-1:0] bt_tras     = byte_field(tim[PDC_TV_TRAS_MSB:PDC_TV_TRAS_LSB]);
+  wire [NCK_W-1:0] bt_trc      = byte_field(tim[PDC_TV_TRC_MSB:PDC_TV_TRC_LSB]);
+  wire [NCK_W-1:0] bt_trrd     = byte_field(tim[PDC_TV_TRRD_MSB:PDC_TV_TRRD_LSB]);
+  wire [NCK_W-1:0] bt_tfaw     = byte_field(tim[PDC_TV_TFAW_MSB:PDC_TV_TFAW_LSB]);
+  wire [NCK_W-1:0] bt_tccds    = byte_field(tim[PDC_TV_TCCDS_MSB:PDC_TV_TCCDS_LSB]);
+  wire [NCK_W-1:0] bt_tccdl    = byte_field(tim[PDC_TV_TCCDL_MSB:PDC_TV_TCCDL_LSB]);
+  wire [NCK_W-1:0] bt_tccdmw   = byte_field(tim[PDC_TV_TCCDMW_MSB:PDC_TV_TCCDMW_LSB]);
+  wire [NCK_W-1:0] bt_trtp     = byte_field(tim[PDC_TV_TRTP_MSB:PDC_TV_TRTP_LSB]);
+  wire [NCK_W-1:0] bt_twtrs    = byte_field(tim[PDC_TV_TWTRS_MSB:PDC_TV_TWTRS_LSB]);
+  wire [NCK_W-1:0] bt_twtrl    = byte_field(tim[PDC_TV_TWTRL_MSB:PDC_TV_TWTRL_LSB]);
+  wire [NCK_W-1:0] bt_trtw     = byte_field(tim[PDC_TV_TRTW_MSB:PDC_TV_TRTW_LSB]);
+  wire [NCK_W-1:0] bt_twrpre   = byte_field(tim[PDC_TV_TWRPRE_MSB:PDC_TV_TWRPRE_LSB]);
+  wire [NCK_W-1:0] bt_tpbr2pbr = byte_field(tim[PDC_TV_TPBR2PBR_MSB:PDC_TV_TPBR2PBR_LSB]);
+  wire [NCK_W-1:0] bt_tpbr2act = byte_field(tim[PDC_TV_TPBR2ACT_MSB:PDC_TV_TPBR2ACT_LSB]);
+  wire [NCK_W-1:0] bt_trfcpb   = tim[PDC_TV_TRFCPB_MSB:PDC_TV_TRFCPB_LSB];
+  wire [NCK_W-1:0] bt_trfcab   = tim[PDC_TV_TRFCAB_MSB:PDC_TV_TRFCAB_LSB];
+  wire [NCK_W-1:0] bt_tmrw     = byte_field(tim[PDC_TV_TMRW_MSB:PDC_TV_TMRW_LSB]);
+  wire [NCK_W-1:0] bt_tmrd     = byte_field(tim[PDC_TV_TMRD_MSB:PDC_TV_TMRD_LSB]);
+  wire [NCK_W-1:0] bt_tmrr     = byte_field(tim[PDC_TV_TMRR_MSB:PDC_TV_TMRR_LSB]);
+  wire [NCK_W-1:0] bt_tmpc     = byte_field(tim[PDC_TV_TMPC_MSB:PDC_TV_TMPC_LSB]);
+  wire [NCK_W-1:0] bt_twcks    = byte_field(tim[PDC_TV_TWCKS_MSB:PDC_TV_TWCKS_LSB]);
+  wire [NCK_W-1:0] bt_txp      = byte_field(tim[PDC_TV_TXP_MSB:PDC_TV_TXP_LSB]);
+  wire [NCK_W-1:0] bt_tcke     = byte_field(tim[PDC_TV_TCKE_MSB:PDC_TV_TCKE_LSB]);
+  wire [NCK_W-1:0] bt_tsr      = byte_field(tim[PDC_TV_TSR_MSB:PDC_TV_TSR_LSB]);
+  wire [NCK_W-1:0] bt_txsr     = tim[PDC_TV_TXSR_MSB:PDC_TV_TXSR_LSB];
+  wire [NCK_W-1:0] bt_txdsm    = tim[PDC_TV_TXDSM_MSB:PDC_TV_TXDSM_LSB];
+  wire [NCK_W-1:0] bt_tzqlat   = byte_field(tim[PDC_TV_TZQLAT_MSB:PDC_TV_TZQLAT_LSB]);
+  wire [NCK_W-1:0] bt_tzqcal   = tim[PDC_TV_TZQCAL_MSB:PDC_TV_TZQCAL_LSB];
 
   // Load values per phase and auto-precharge limits, registered because the fields are
   // quasi-static. This keeps the adders out of the paths from the command slots.
@@ -208,135 +241,135 @@ module pdc_bank_timing (
   localparam integer LD_WRPRE_RP = 32;
   localparam integer NUM_LD = 33;
 
-  reg [NCK_W-1:0] spacing_of [0:NUM_LD-1];
+  reg [NCK_W-1:0] bt_spacing [0:NUM_LD-1];
 
   always @(*) begin
-    spacing_of[LD_RCD]      = t_rcd;
-    spacing_of[LD_RPPB]     = t_rppb;
-    spacing_of[LD_RPAB]     = t_rpab;
-    spacing_of[LD_RAS]      = t_ras;
-    spacing_of[LD_RC]       = t_rc;
-    spacing_of[LD_RRD]      = t_rrd;
-    spacing_of[LD_FAW]      = t_faw;
-    spacing_of[LD_CCDS]     = t_ccds;
-    spacing_of[LD_CCDL]     = t_ccdl;
-    spacing_of[LD_CCDMW]    = t_ccdmw;
-    spacing_of[LD_RTP]      = t_rtp;
-    spacing_of[LD_WTRS]     = t_wtrs;
-    spacing_of[LD_WTRL]     = t_wtrl;
-    spacing_of[LD_RTW]      = t_rtw;
-    spacing_of[LD_WRPRE]    = t_wrpre;
-    spacing_of[LD_PBR2PBR]  = t_pbr2pbr;
-    spacing_of[LD_PBR2ACT]  = t_pbr2act;
-    spacing_of[LD_RFCPB]    = t_rfcpb;
-    spacing_of[LD_RFCAB]    = t_rfcab;
-    spacing_of[LD_MRW]      = t_mrw;
-    spacing_of[LD_MRD]      = t_mrd;
-    spacing_of[LD_MRR]      = t_mrr;
-    spacing_of[LD_MPC]      = t_mpc;
-    spacing_of[LD_WCKS]     = t_wcks;
-    spacing_of[LD_XP]       = t_xp;
-    spacing_of[LD_CKE]      = t_cke;
-    spacing_of[LD_SR]       = t_sr;
-    spacing_of[LD_XSR]      = t_xsr;
-    spacing_of[LD_XDSM]     = t_xdsm;
-    spacing_of[LD_ZQLAT]    = (t_mpc > t_zqlat) ? t_mpc : t_zqlat;
-    spacing_of[LD_ZQCAL]    = t_zqcal;
-    spacing_of[LD_RTP_RP]   = t_rtp + t_rppb;
-    spacing_of[LD_WRPRE_RP] = t_wrpre + t_rppb;
+    bt_spacing[LD_RCD]      = bt_trcd;
+    bt_spacing[LD_RPPB]     = bt_trppb;
+    bt_spacing[LD_RPAB]     = bt_trpab;
+    bt_spacing[LD_RAS]      = bt_tras;
+    bt_spacing[LD_RC]       = bt_trc;
+    bt_spacing[LD_RRD]      = bt_trrd;
+    bt_spacing[LD_FAW]      = bt_tfaw;
+    bt_spacing[LD_CCDS]     = bt_tccds;
+    bt_spacing[LD_CCDL]     = bt_tccdl;
+    bt_spacing[LD_CCDMW]    = bt_tccdmw;
+    bt_spacing[LD_RTP]      = bt_trtp;
+    bt_spacing[LD_WTRS]     = bt_twtrs;
+    bt_spacing[LD_WTRL]     = bt_twtrl;
+    bt_spacing[LD_RTW]      = bt_trtw;
+    bt_spacing[LD_WRPRE]    = bt_twrpre;
+    bt_spacing[LD_PBR2PBR]  = bt_tpbr2pbr;
+    bt_spacing[LD_PBR2ACT]  = bt_tpbr2act;
+    bt_spacing[LD_RFCPB]    = bt_trfcpb;
+    bt_spacing[LD_RFCAB]    = bt_trfcab;
+    bt_spacing[LD_MRW]      = bt_tmrw;
+    bt_spacing[LD_MRD]      = bt_tmrd;
+    bt_spacing[LD_MRR]      = bt_tmrr;
+    bt_spacing[LD_MPC]      = bt_tmpc;
+    bt_spacing[LD_WCKS]     = bt_twcks;
+    bt_spacing[LD_XP]       = bt_txp;
+    bt_spacing[LD_CKE]      = bt_tcke;
+    bt_spacing[LD_SR]       = bt_tsr;
+    bt_spacing[LD_XSR]      = bt_txsr;
+    bt_spacing[LD_XDSM]     = bt_txdsm;
+    bt_spacing[LD_ZQLAT]    = (bt_tmpc > bt_tzqlat) ? bt_tmpc : bt_tzqlat;
+    bt_spacing[LD_ZQCAL]    = bt_tzqcal;
+    bt_spacing[LD_RTP_RP]   = bt_trtp + bt_trppb;
+    bt_spacing[LD_WRPRE_RP] = bt_twrpre + bt_trppb;
   end
 
-  reg [NCK_W-1:0] ld_val [0:1][0:NUM_LD-1];
-  reg [NCK_W-1:0] rtp_lim [0:NUM_AT+1];
-  reg [NCK_W-1:0] wrpre_lim [0:NUM_AT+1];
+  reg [NCK_W-1:0] bt_load_val_q [0:SLOTS-1][0:NUM_LD-1];
+  reg [NCK_W-1:0] bt_rtp_limit_q [0:NUM_AT+1];
+  reg [NCK_W-1:0] bt_wrpre_limit_q [0:NUM_AT+1];
 
   integer v;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (v = 0; v < NUM_LD; v = v + 1) begin
-        ld_val[0][v] <= NCK_ZERO;
-        ld_val[1][v] <= NCK_ZERO;
+        bt_load_val_q[0][v] <= NCK_ZERO;
+        bt_load_val_q[1][v] <= NCK_ZERO;
       end
       for (v = 0; v < NUM_AT + 2; v = v + 1) begin
-        rtp_lim[v]   <= NCK_ZERO;
-        wrpre_lim[v] <= NCK_ZERO;
+        bt_rtp_limit_q[v]   <= NCK_ZERO;
+        bt_wrpre_limit_q[v] <= NCK_ZERO;
       end
     end else begin
       for (v = 0; v < NUM_LD; v = v + 1) begin
-        ld_val[0][v] <= load_of(spacing_of[v], 1'b0);
-        ld_val[1][v] <= load_of(spacing_of[v], 1'b1);
+        bt_load_val_q[0][v] <= load_of(bt_spacing[v], 1'b0);
+        bt_load_val_q[1][v] <= load_of(bt_spacing[v], 1'b1);
       end
       for (v = 0; v < NUM_AT + 2; v = v + 1) begin
-        rtp_lim[v]   <= t_rtp + v[NCK_W-1:0];
-        wrpre_lim[v] <= t_wrpre + v[NCK_W-1:0];
+        bt_rtp_limit_q[v]   <= bt_trtp + v[NCK_W-1:0];
+        bt_wrpre_limit_q[v] <= bt_twrpre + v[NCK_W-1:0];
       end
     end
   end
 
   // command decode per slot
-  wire [1:0]             slot_valid = {cmd_valid_ph1, cmd_valid_ph0};
-  wire [1:0]             slot_go = {cmd_go_ph1, cmd_go_ph0};
-  wire [`PDC_OP_W-1:0]   slot_op [0:1];
-  wire [`PDC_BANK_W-1:0] slot_bank [0:1];
-  wire [7:0]             slot_arg [0:1];
-  wire [1:0]             slot_ap = {cmd_ap_ph1, cmd_ap_ph0};
-  wire [1:0]             slot_pair = {cmd_pair_ph1, cmd_pair_ph0};
+  wire [SLOTS-1:0]       bt_valid_s2 = {cmd_valid_ph1, cmd_valid_ph0};
+  wire [SLOTS-1:0]       bt_go_s2 = {cmd_go_ph1, cmd_go_ph0};
+  wire [`PDC_OP_W-1:0]   bt_op_s2 [0:SLOTS-1];
+  wire [`PDC_BANK_W-1:0] bt_bank_s2 [0:SLOTS-1];
+  wire [MPC_ARG_W-1:0]   bt_arg_s2 [0:SLOTS-1];
+  wire [SLOTS-1:0]       bt_ap_s2 = {cmd_ap_ph1, cmd_ap_ph0};
+  wire [SLOTS-1:0]       bt_pair_s2 = {cmd_pair_ph1, cmd_pair_ph0};
 
-  assign slot_op[0]   = cmd_op_ph0;
-  assign slot_op[1]   = cmd_op_ph1;
-  assign slot_bank[0] = cmd_bank_ph0;
-  assign slot_bank[1] = cmd_bank_ph1;
-  assign slot_arg[0]  = cmd_row_ph0[7:0];
-  assign slot_arg[1]  = cmd_row_ph1[7:0];
+  assign bt_op_s2[0]   = cmd_op_ph0;
+  assign bt_op_s2[1]   = cmd_op_ph1;
+  assign bt_bank_s2[0] = cmd_bank_ph0;
+  assign bt_bank_s2[1] = cmd_bank_ph1;
+  assign bt_arg_s2[0]  = cmd_row_ph0[MPC_ARG_W-1:0];
+  assign bt_arg_s2[1]  = cmd_row_ph1[MPC_ARG_W-1:0];
 
-  wire unused_row = ^{cmd_row_ph0[`PDC_ROW_W-1:8], cmd_row_ph1[`PDC_ROW_W-1:8]};
+  wire unused_row_msb = ^{cmd_row_ph0[`PDC_ROW_W-1:MPC_ARG_W], cmd_row_ph1[`PDC_ROW_W-1:MPC_ARG_W]};
 
-  reg [1:0] dec_act1;
-  reg [1:0] dec_act2;
-  reg [1:0] dec_prepb;
-  reg [1:0] dec_preab;
-  reg [1:0] dec_refpb;
-  reg [1:0] dec_refab;
-  reg [1:0] dec_rd;
-  reg [1:0] dec_wr;
-  reg [1:0] dec_mwr;
-  reg [1:0] dec_mrw2;
-  reg [1:0] dec_mrr;
-  reg [1:0] dec_cas;
-  reg [1:0] dec_mpc;
-  reg [1:0] dec_zq_start;
-  reg [1:0] dec_zq_latch;
-  reg [1:0] dec_sre;
-  reg [1:0] dec_srx;
-  reg [1:0] dec_pde;
-  reg [1:0] dec_pdx;
-  reg [1:0] dec_dse;
-  reg [1:0] dec_dsx;
+  reg [SLOTS-1:0] bt_act1_s2;
+  reg [SLOTS-1:0] bt_act2_s2;
+  reg [SLOTS-1:0] bt_prepb_s2;
+  reg [SLOTS-1:0] bt_preab_s2;
+  reg [SLOTS-1:0] bt_refpb_s2;
+  reg [SLOTS-1:0] bt_refab_s2;
+  reg [SLOTS-1:0] bt_rd_s2;
+  reg [SLOTS-1:0] bt_wr_s2;
+  reg [SLOTS-1:0] bt_mwr_s2;
+  reg [SLOTS-1:0] bt_mrw2_s2;
+  reg [SLOTS-1:0] bt_mrr_s2;
+  reg [SLOTS-1:0] bt_cas_s2;
+  reg [SLOTS-1:0] bt_mpc_s2;
+  reg [SLOTS-1:0] bt_zq_start_s2;
+  reg [SLOTS-1:0] bt_zq_latch_s2;
+  reg [SLOTS-1:0] bt_sre_s2;
+  reg [SLOTS-1:0] bt_srx_s2;
+  reg [SLOTS-1:0] bt_pde_s2;
+  reg [SLOTS-1:0] bt_pdx_s2;
+  reg [SLOTS-1:0] bt_dse_s2;
+  reg [SLOTS-1:0] bt_dsx_s2;
 
   integer s;
   always @(*) begin
-    for (s = 0; s < 2; s = s + 1) begin
-      dec_act1[s]     = slot_valid[s] && (slot_op[s] == PDC_OP_ACT1);
-      dec_act2[s]     = slot_valid[s] && (slot_op[s] == PDC_OP_ACT2);
-      dec_prepb[s]    = slot_valid[s] && (slot_op[s] == PDC_OP_PREPB);
-      dec_preab[s]    = slot_valid[s] && (slot_op[s] == PDC_OP_PREAB);
-      dec_refpb[s]    = slot_valid[s] && (slot_op[s] == PDC_OP_REFPB);
-      dec_refab[s]    = slot_valid[s] && (slot_op[s] == PDC_OP_REFAB);
-      dec_rd[s]       = slot_valid[s] && (slot_op[s] == PDC_OP_RD);
-      dec_wr[s]       = slot_valid[s] && (slot_op[s] == PDC_OP_WR);
-      dec_mwr[s]      = slot_valid[s] && (slot_op[s] == PDC_OP_MWR);
-      dec_mrw2[s]     = slot_valid[s] && (slot_op[s] == PDC_OP_MRW2);
-      dec_mrr[s]      = slot_valid[s] && (slot_op[s] == PDC_OP_MRR);
-      dec_cas[s]      = slot_valid[s] && (slot_op[s] == PDC_OP_CAS);
-      dec_mpc[s]      = slot_valid[s] && (slot_op[s] == PDC_OP_MPC);
-      dec_zq_start[s] = dec_mpc[s] && (slot_arg[s] == PDC_MPC_ZQ_START);
-      dec_zq_latch[s] = dec_mpc[s] && (slot_arg[s] == PDC_MPC_ZQ_LATCH);
-      dec_sre[s]      = slot_valid[s] && (slot_op[s] == PDC_OP_SRE);
-      dec_srx[s]      = slot_valid[s] && (slot_op[s] == PDC_OP_SRX);
-      dec_pde[s]      = slot_valid[s] && (slot_op[s] == PDC_OP_PDE);
-      dec_pdx[s]      = slot_valid[s] && (slot_op[s] == PDC_OP_PDX);
-      dec_dse[s]      = slot_valid[s] && (slot_op[s] == PDC_OP_DSE);
-      dec_dsx[s]      = slot_valid[s] && (slot_op[s] == PDC_OP_DSX);
+    for (s = 0; s < SLOTS; s = s + 1) begin
+      bt_act1_s2[s]     = bt_valid_s2[s] && (bt_op_s2[s] == PDC_OP_ACT1);
+      bt_act2_s2[s]     = bt_valid_s2[s] && (bt_op_s2[s] == PDC_OP_ACT2);
+      bt_prepb_s2[s]    = bt_valid_s2[s] && (bt_op_s2[s] == PDC_OP_PREPB);
+      bt_preab_s2[s]    = bt_valid_s2[s] && (bt_op_s2[s] == PDC_OP_PREAB);
+      bt_refpb_s2[s]    = bt_valid_s2[s] && (bt_op_s2[s] == PDC_OP_REFPB);
+      bt_refab_s2[s]    = bt_valid_s2[s] && (bt_op_s2[s] == PDC_OP_REFAB);
+      bt_rd_s2[s]       = bt_valid_s2[s] && (bt_op_s2[s] == PDC_OP_RD);
+      bt_wr_s2[s]       = bt_valid_s2[s] && (bt_op_s2[s] == PDC_OP_WR);
+      bt_mwr_s2[s]      = bt_valid_s2[s] && (bt_op_s2[s] == PDC_OP_MWR);
+      bt_mrw2_s2[s]     = bt_valid_s2[s] && (bt_op_s2[s] == PDC_OP_MRW2);
+      bt_mrr_s2[s]      = bt_valid_s2[s] && (bt_op_s2[s] == PDC_OP_MRR);
+      bt_cas_s2[s]      = bt_valid_s2[s] && (bt_op_s2[s] == PDC_OP_CAS);
+      bt_mpc_s2[s]      = bt_valid_s2[s] && (bt_op_s2[s] == PDC_OP_MPC);
+      bt_zq_start_s2[s] = bt_mpc_s2[s] && (bt_arg_s2[s] == PDC_MPC_ZQ_START);
+      bt_zq_latch_s2[s] = bt_mpc_s2[s] && (bt_arg_s2[s] == PDC_MPC_ZQ_LATCH);
+      bt_sre_s2[s]      = bt_valid_s2[s] && (bt_op_s2[s] == PDC_OP_SRE);
+      bt_srx_s2[s]      = bt_valid_s2[s] && (bt_op_s2[s] == PDC_OP_SRX);
+      bt_pde_s2[s]      = bt_valid_s2[s] && (bt_op_s2[s] == PDC_OP_PDE);
+      bt_pdx_s2[s]      = bt_valid_s2[s] && (bt_op_s2[s] == PDC_OP_PDX);
+      bt_dse_s2[s]      = bt_valid_s2[s] && (bt_op_s2[s] == PDC_OP_DSE);
+      bt_dsx_s2[s]      = bt_valid_s2[s] && (bt_op_s2[s] == PDC_OP_DSX);
     end
   end
 
@@ -344,81 +377,81 @@ module pdc_bank_timing (
   // The decoded commands are registered before they load the counters, so the counters
   // and the state see a command one cycle after it was sent. The loads are 2 nCK shorter to
   // make up for it. The pick keeps the spacings to the command of the last cycle itself.
-  reg [1:0]             slot_pair_q;
-  reg [`PDC_BANK_W-1:0] slot_bank_q [0:1];
-  reg [1:0] is_act1;
-  reg [1:0] is_act2;
-  reg [1:0] is_prepb;
-  reg [1:0] is_preab;
-  reg [1:0] is_refpb;
-  reg [1:0] is_refab;
-  reg [1:0] is_rd;
-  reg [1:0] is_wr;
-  reg [1:0] is_mwr;
-  reg [1:0] is_mrw2;
-  reg [1:0] is_mrr;
-  reg [1:0] is_cas;
-  reg [1:0] is_mpc;
-  reg [1:0] is_zq_start;
-  reg [1:0] is_zq_latch;
-  reg [1:0] is_sre;
-  reg [1:0] is_srx;
-  reg [1:0] is_pde;
-  reg [1:0] is_pdx;
-  reg [1:0] is_dsx;
+  reg [SLOTS-1:0]       bt_pair_s3;
+  reg [`PDC_BANK_W-1:0] bt_bank_s3 [0:SLOTS-1];
+  reg [SLOTS-1:0] bt_act1_s3;
+  reg [SLOTS-1:0] bt_act2_s3;
+  reg [SLOTS-1:0] bt_prepb_s3;
+  reg [SLOTS-1:0] bt_preab_s3;
+  reg [SLOTS-1:0] bt_refpb_s3;
+  reg [SLOTS-1:0] bt_refab_s3;
+  reg [SLOTS-1:0] bt_rd_s3;
+  reg [SLOTS-1:0] bt_wr_s3;
+  reg [SLOTS-1:0] bt_mwr_s3;
+  reg [SLOTS-1:0] bt_mrw2_s3;
+  reg [SLOTS-1:0] bt_mrr_s3;
+  reg [SLOTS-1:0] bt_cas_s3;
+  reg [SLOTS-1:0] bt_mpc_s3;
+  reg [SLOTS-1:0] bt_zq_start_s3;
+  reg [SLOTS-1:0] bt_zq_latch_s3;
+  reg [SLOTS-1:0] bt_sre_s3;
+  reg [SLOTS-1:0] bt_srx_s3;
+  reg [SLOTS-1:0] bt_pde_s3;
+  reg [SLOTS-1:0] bt_pdx_s3;
+  reg [SLOTS-1:0] bt_dsx_s3;
 
   integer sq;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      slot_pair_q <= 2'b00;
-      for (sq = 0; sq < 2; sq = sq + 1) begin
-        slot_bank_q[sq] <= {`PDC_BANK_W{1'b0}};
+      bt_pair_s3 <= {SLOTS{1'b0}};
+      for (sq = 0; sq < SLOTS; sq = sq + 1) begin
+        bt_bank_s3[sq] <= {`PDC_BANK_W{1'b0}};
       end
-      is_act1 <= 2'b00;
-      is_act2 <= 2'b00;
-      is_prepb <= 2'b00;
-      is_preab <= 2'b00;
-      is_refpb <= 2'b00;
-      is_refab <= 2'b00;
-      is_rd <= 2'b00;
-      is_wr <= 2'b00;
-      is_mwr <= 2'b00;
-      is_mrw2 <= 2'b00;
-      is_mrr <= 2'b00;
-      is_cas <= 2'b00;
-      is_mpc <= 2'b00;
-      is_zq_start <= 2'b00;
-      is_zq_latch <= 2'b00;
-      is_sre <= 2'b00;
-      is_srx <= 2'b00;
-      is_pde <= 2'b00;
-      is_pdx <= 2'b00;
-      is_dsx <= 2'b00;
+      bt_act1_s3 <= {SLOTS{1'b0}};
+      bt_act2_s3 <= {SLOTS{1'b0}};
+      bt_prepb_s3 <= {SLOTS{1'b0}};
+      bt_preab_s3 <= {SLOTS{1'b0}};
+      bt_refpb_s3 <= {SLOTS{1'b0}};
+      bt_refab_s3 <= {SLOTS{1'b0}};
+      bt_rd_s3 <= {SLOTS{1'b0}};
+      bt_wr_s3 <= {SLOTS{1'b0}};
+      bt_mwr_s3 <= {SLOTS{1'b0}};
+      bt_mrw2_s3 <= {SLOTS{1'b0}};
+      bt_mrr_s3 <= {SLOTS{1'b0}};
+      bt_cas_s3 <= {SLOTS{1'b0}};
+      bt_mpc_s3 <= {SLOTS{1'b0}};
+      bt_zq_start_s3 <= {SLOTS{1'b0}};
+      bt_zq_latch_s3 <= {SLOTS{1'b0}};
+      bt_sre_s3 <= {SLOTS{1'b0}};
+      bt_srx_s3 <= {SLOTS{1'b0}};
+      bt_pde_s3 <= {SLOTS{1'b0}};
+      bt_pdx_s3 <= {SLOTS{1'b0}};
+      bt_dsx_s3 <= {SLOTS{1'b0}};
     end else begin
-      slot_pair_q <= slot_pair;
-      for (sq = 0; sq < 2; sq = sq + 1) begin
-        slot_bank_q[sq] <= slot_bank[sq];
+      bt_pair_s3 <= bt_pair_s2;
+      for (sq = 0; sq < SLOTS; sq = sq + 1) begin
+        bt_bank_s3[sq] <= bt_bank_s2[sq];
       end
-      is_act1 <= dec_act1;
-      is_act2 <= dec_act2;
-      is_prepb <= dec_prepb;
-      is_preab <= dec_preab;
-      is_refpb <= dec_refpb;
-      is_refab <= dec_refab;
-      is_rd <= dec_rd;
-      is_wr <= dec_wr;
-      is_mwr <= dec_mwr;
-      is_mrw2 <= dec_mrw2;
-      is_mrr <= dec_mrr;
-      is_cas <= dec_cas;
-      is_mpc <= dec_mpc;
-      is_zq_start <= dec_zq_start;
-      is_zq_latch <= dec_zq_latch;
-      is_sre <= dec_sre;
-      is_srx <= dec_srx;
-      is_pde <= dec_pde;
-      is_pdx <= dec_pdx;
-      is_dsx <= dec_dsx;
+      bt_act1_s3 <= bt_act1_s2;
+      bt_act2_s3 <= bt_act2_s2;
+      bt_prepb_s3 <= bt_prepb_s2;
+      bt_preab_s3 <= bt_preab_s2;
+      bt_refpb_s3 <= bt_refpb_s2;
+      bt_refab_s3 <= bt_refab_s2;
+      bt_rd_s3 <= bt_rd_s2;
+      bt_wr_s3 <= bt_wr_s2;
+      bt_mwr_s3 <= bt_mwr_s2;
+      bt_mrw2_s3 <= bt_mrw2_s2;
+      bt_mrr_s3 <= bt_mrr_s2;
+      bt_cas_s3 <= bt_cas_s2;
+      bt_mpc_s3 <= bt_mpc_s2;
+      bt_zq_start_s3 <= bt_zq_start_s2;
+      bt_zq_latch_s3 <= bt_zq_latch_s2;
+      bt_sre_s3 <= bt_sre_s2;
+      bt_srx_s3 <= bt_srx_s2;
+      bt_pde_s3 <= bt_pde_s2;
+      bt_pdx_s3 <= bt_pdx_s2;
+      bt_dsx_s3 <= bt_dsx_s2;
     end
   end
 
@@ -452,103 +485,125 @@ module pdc_bank_timing (
   // 2 nCK, are spaced the same. A read or write loads the auto-precharge close of tRTP or
   // tWRPRE plus tRPpb for ACT whether or not it carried auto-precharge, because a later PREPB
   // cannot allow an earlier ACT.
-  reg [NCK_W-1:0] load [0:NUM_CT-1];
-  reg             hit;
-  reg             pair_hit;
-  reg             in_group;
+  reg [NCK_W-1:0] bt_load_s3 [0:NUM_CT-1];
+  reg             bt_hit_s3;
+  reg             bt_pair_hit_s3;
+  reg             bt_in_group_s3;
+  reg [SLOTS-1:0] bt_wr_any_s3;
 
   integer c;
   integer b;
   integer g;
   always @(*) begin
     for (c = 0; c < NUM_CT; c = c + 1) begin
-      load[c] = NCK_ZERO;
+      bt_load_s3[c] = NCK_ZERO;
     end
-    for (c = 0; c < 2; c = c + 1) begin
-      load[CT_RD]   = load[CT_RD] | (is_rd[c] ? ld_val[c][LD_CCDS] :
-                                     (is_wr[c] || is_mwr[c]) ? ld_val[c][LD_WTRS] : NCK_ZERO);
-      load[CT_WR]   = load[CT_WR] | ((is_wr[c] || is_mwr[c]) ? ld_val[c][LD_CCDS] :
-                                     is_rd[c] ? ld_val[c][LD_RTW] : NCK_ZERO);
-      load[CT_RRD]  = load[CT_RRD] | (is_act1[c] ? ld_val[c][LD_RRD] :
-                                      is_refpb[c] ? ld_val[c][LD_PBR2ACT] : NCK_ZERO);
-      load[CT_PBR]  = load[CT_PBR] | (is_refpb[c] ? ld_val[c][LD_PBR2PBR] : NCK_ZERO);
-      load[CT_ANY]  = load[CT_ANY] | (is_refab[c] ? ld_val[c][LD_RFCAB] :
-                                      is_mrr[c] ? ld_val[c][LD_MRR] :
-                                      is_zq_latch[c] ? ld_val[c][LD_ZQLAT] :
-                                      is_mpc[c] ? ld_val[c][LD_MPC] :
-                                      is_srx[c] ? ld_val[c][LD_XSR] :
-                                      is_pdx[c] ? ld_val[c][LD_XP] :
-                                      is_dsx[c] ? ld_val[c][LD_XDSM] : NCK_ZERO);
-      load[CT_NMRW] = load[CT_NMRW] | (is_mrw2[c] ? ld_val[c][LD_MRD] : NCK_ZERO);
-      load[CT_MRW]  = load[CT_MRW] | (is_mrw2[c] ? ld_val[c][LD_MRW] : NCK_ZERO);
-      load[CT_ZQ]   = load[CT_ZQ] | (is_zq_start[c] ? ld_val[c][LD_ZQCAL] : NCK_ZERO);
-      load[CT_CAS]  = load[CT_CAS] | (is_cas[c] ? ld_val[c][LD_WCKS] : NCK_ZERO);
-      load[CT_SR]   = load[CT_SR] | (is_sre[c] ? ld_val[c][LD_SR] : NCK_ZERO);
-      load[CT_PD]   = load[CT_PD] | (is_pde[c] ? ld_val[c][LD_CKE] : NCK_ZERO);
 
+    // A slot holds one command, so the terms of one slot never overlap.
+    for (c = 0; c < SLOTS; c = c + 1) begin
+      bt_wr_any_s3[c] = bt_wr_s3[c] || bt_mwr_s3[c];
+
+      // channel
+      bt_load_s3[CT_RD]   = bt_load_s3[CT_RD] |
+                            load_if(bt_rd_s3[c], bt_load_val_q[c][LD_CCDS]) |
+                            load_if(bt_wr_any_s3[c], bt_load_val_q[c][LD_WTRS]);
+      bt_load_s3[CT_WR]   = bt_load_s3[CT_WR] |
+                            load_if(bt_wr_any_s3[c], bt_load_val_q[c][LD_CCDS]) |
+                            load_if(bt_rd_s3[c], bt_load_val_q[c][LD_RTW]);
+      bt_load_s3[CT_RRD]  = bt_load_s3[CT_RRD] |
+                            load_if(bt_act1_s3[c], bt_load_val_q[c][LD_RRD]) |
+                            load_if(bt_refpb_s3[c], bt_load_val_q[c][LD_PBR2ACT]);
+      bt_load_s3[CT_PBR]  = bt_load_s3[CT_PBR] |
+                            load_if(bt_refpb_s3[c], bt_load_val_q[c][LD_PBR2PBR]);
+      bt_load_s3[CT_ANY]  = bt_load_s3[CT_ANY] |
+                            load_if(bt_refab_s3[c], bt_load_val_q[c][LD_RFCAB]) |
+                            load_if(bt_mrr_s3[c], bt_load_val_q[c][LD_MRR]) |
+                            load_if(bt_zq_latch_s3[c], bt_load_val_q[c][LD_ZQLAT]) |
+                            load_if(bt_mpc_s3[c] && !bt_zq_latch_s3[c], bt_load_val_q[c][LD_MPC]) |
+                            load_if(bt_srx_s3[c], bt_load_val_q[c][LD_XSR]) |
+                            load_if(bt_pdx_s3[c], bt_load_val_q[c][LD_XP]) |
+                            load_if(bt_dsx_s3[c], bt_load_val_q[c][LD_XDSM]);
+      bt_load_s3[CT_NMRW] = bt_load_s3[CT_NMRW] | load_if(bt_mrw2_s3[c], bt_load_val_q[c][LD_MRD]);
+      bt_load_s3[CT_MRW]  = bt_load_s3[CT_MRW] | load_if(bt_mrw2_s3[c], bt_load_val_q[c][LD_MRW]);
+      bt_load_s3[CT_ZQ]   = bt_load_s3[CT_ZQ] |
+                            load_if(bt_zq_start_s3[c], bt_load_val_q[c][LD_ZQCAL]);
+      bt_load_s3[CT_CAS]  = bt_load_s3[CT_CAS] | load_if(bt_cas_s3[c], bt_load_val_q[c][LD_WCKS]);
+      bt_load_s3[CT_SR]   = bt_load_s3[CT_SR] | load_if(bt_sre_s3[c], bt_load_val_q[c][LD_SR]);
+      bt_load_s3[CT_PD]   = bt_load_s3[CT_PD] | load_if(bt_pde_s3[c], bt_load_val_q[c][LD_CKE]);
+
+      // bank groups
       for (g = 0; g < NUM_GROUPS; g = g + 1) begin
-        in_group = (slot_bank_q[c][`PDC_BANK_W-1 -: `PDC_BG_W] == g[`PDC_BG_W-1:0]);
-        load[CT_BG_RD+g] = load[CT_BG_RD+g] |
-                           (!in_group ? NCK_ZERO :
-                            is_rd[c] ? ld_val[c][LD_CCDL] :
-                            (is_wr[c] || is_mwr[c]) ? ld_val[c][LD_WTRL] : NCK_ZERO);
-        load[CT_BG_WR+g] = load[CT_BG_WR+g] |
-                           ((in_group && (is_wr[c] || is_mwr[c])) ? ld_val[c][LD_CCDL] : NCK_ZERO);
+        bt_in_group_s3 = (bt_bank_s3[c][`PDC_BANK_W-1 -: `PDC_BG_W] == g[`PDC_BG_W-1:0]);
+        bt_load_s3[CT_BG_RD+g] = bt_load_s3[CT_BG_RD+g] |
+                                 load_if(bt_in_group_s3 && bt_rd_s3[c],
+                                         bt_load_val_q[c][LD_CCDL]) |
+                                 load_if(bt_in_group_s3 && bt_wr_any_s3[c],
+                                         bt_load_val_q[c][LD_WTRL]);
+        bt_load_s3[CT_BG_WR+g] = bt_load_s3[CT_BG_WR+g] |
+                                 load_if(bt_in_group_s3 && bt_wr_any_s3[c],
+                                         bt_load_val_q[c][LD_CCDL]);
       end
 
+      // banks
       for (b = 0; b < NUM_BANKS; b = b + 1) begin
-        hit = (slot_bank_q[c] == b[`PDC_BANK_W-1:0]);
-        pair_hit = hit || (slot_pair_q[c] && (slot_bank_q[c] == (b[`PDC_BANK_W-1:0] ^ 4'd8)));
-        load[CT_ACT+b] = load[CT_ACT+b] |
-                         ((is_act2[c] && hit) ? ld_val[c][LD_RC] :
-                          (is_prepb[c] && hit) ? ld_val[c][LD_RPPB] :
-                          is_preab[c] ? ld_val[c][LD_RPAB] :
-                          (is_refpb[c] && pair_hit) ? ld_val[c][LD_RFCPB] :
-                          is_refab[c] ? ld_val[c][LD_RFCAB] :
-                          (is_rd[c] && hit) ? ld_val[c][LD_RTP_RP] :
-                          ((is_wr[c] || is_mwr[c]) && hit) ? ld_val[c][LD_WRPRE_RP] : NCK_ZERO);
-        load[CT_PRE+b] = load[CT_PRE+b] |
-                         ((is_act2[c] && hit) ? ld_val[c][LD_RAS] :
-                          (is_rd[c] && hit) ? ld_val[c][LD_RTP] :
-                          ((is_wr[c] || is_mwr[c]) && hit) ? ld_val[c][LD_WRPRE] : NCK_ZERO);
-        load[CT_COL+b] = load[CT_COL+b] | ((is_act2[c] && hit) ? ld_val[c][LD_RCD] : NCK_ZERO);
-        load[CT_MWR+b] = load[CT_MWR+b] | ((is_mwr[c] && hit) ? ld_val[c][LD_CCDMW] : NCK_ZERO);
+        bt_hit_s3      = (bt_bank_s3[c] == b[`PDC_BANK_W-1:0]);
+        bt_pair_hit_s3 = bt_hit_s3 ||
+                         (bt_pair_s3[c] &&
+                          (bt_bank_s3[c] == (b[`PDC_BANK_W-1:0] ^ PDC_SCH_PAIR_XOR)));
+        bt_load_s3[CT_ACT+b] = bt_load_s3[CT_ACT+b] |
+                               load_if(bt_act2_s3[c] && bt_hit_s3, bt_load_val_q[c][LD_RC]) |
+                               load_if(bt_prepb_s3[c] && bt_hit_s3, bt_load_val_q[c][LD_RPPB]) |
+                               load_if(bt_preab_s3[c], bt_load_val_q[c][LD_RPAB]) |
+                               load_if(bt_refpb_s3[c] && bt_pair_hit_s3,
+                                       bt_load_val_q[c][LD_RFCPB]) |
+                               load_if(bt_refab_s3[c], bt_load_val_q[c][LD_RFCAB]) |
+                               load_if(bt_rd_s3[c] && bt_hit_s3, bt_load_val_q[c][LD_RTP_RP]) |
+                               load_if(bt_wr_any_s3[c] && bt_hit_s3,
+                                       bt_load_val_q[c][LD_WRPRE_RP]);
+        bt_load_s3[CT_PRE+b] = bt_load_s3[CT_PRE+b] |
+                               load_if(bt_act2_s3[c] && bt_hit_s3, bt_load_val_q[c][LD_RAS]) |
+                               load_if(bt_rd_s3[c] && bt_hit_s3, bt_load_val_q[c][LD_RTP]) |
+                               load_if(bt_wr_any_s3[c] && bt_hit_s3, bt_load_val_q[c][LD_WRPRE]);
+        bt_load_s3[CT_COL+b] = bt_load_s3[CT_COL+b] |
+                               load_if(bt_act2_s3[c] && bt_hit_s3, bt_load_val_q[c][LD_RCD]);
+        bt_load_s3[CT_MWR+b] = bt_load_s3[CT_MWR+b] |
+                               load_if(bt_mwr_s3[c] && bt_hit_s3, bt_load_val_q[c][LD_CCDMW]);
       end
     end
 
-    // The clock-stop hold keeps every command off for two cycles after the clock restarts.
-    load[CT_CK] = pwr_clk_stop ? 16'd5 : NCK_ZERO;
+    bt_load_s3[CT_CK] = pwr_clk_stop ? CK_STOP_LOAD : NCK_ZERO;
   end
 
-  reg [NCK_W-1:0] cnt [0:NUM_CT-1];
-  reg [NCK_W-1:0] cnt_last [0:NUM_CT-1];
+  reg [NCK_W-1:0] bt_count_q [0:NUM_CT-1];
+  reg [NCK_W-1:0] bt_load_q [0:NUM_CT-1];
 
   // four-activate window of ACT1s, newest first, loaded in the cycle of the ACT1
-  reg  [NCK_W-1:0] cnt_faw [0:3];
-  wire             act1_any = |is_act1;
-  wire [NCK_W-1:0] faw_new  = is_act1[1] ? ld_val[1][LD_FAW] : ld_val[0][LD_FAW];
+  reg  [NCK_W-1:0] bt_faw_q [0:3];
+  wire             bt_act1_any_s3 = |bt_act1_s3;
+  wire [NCK_W-1:0] bt_faw_load_s3 = bt_act1_s3[1] ? bt_load_val_q[1][LD_FAW] :
+                                                    bt_load_val_q[0][LD_FAW];
 
   // Open rows, from the commands that went, slot 1 after slot 0. The state is updated at once
   // and read by the readiness one cycle later, together with the loads of the same commands.
-  reg [NUM_BANKS-1:0] open_nxt;
-  reg                 open_hit;
+  reg [NUM_BANKS-1:0] bt_open_next_s2;
+  reg                 bt_open_hit_s2;
 
   integer k;
   integer ob;
   always @(*) begin
-    open_nxt = bt_open;
+    bt_open_next_s2 = bt_open;
     for (ob = 0; ob < NUM_BANKS; ob = ob + 1) begin
-      for (k = 0; k < 2; k = k + 1) begin
-        open_hit = (slot_bank[k] == ob[`PDC_BANK_W-1:0]);
-        if (slot_go[k]) begin
-          if (dec_act2[k] && open_hit) begin
-            open_nxt[ob] = 1'b1;
+      for (k = 0; k < SLOTS; k = k + 1) begin
+        bt_open_hit_s2 = (bt_bank_s2[k] == ob[`PDC_BANK_W-1:0]);
+        if (bt_go_s2[k]) begin
+          if (bt_act2_s2[k] && bt_open_hit_s2) begin
+            bt_open_next_s2[ob] = 1'b1;
           end
-          if ((dec_prepb[k] && open_hit) || dec_preab[k]) begin
-            open_nxt[ob] = 1'b0;
+          if ((bt_prepb_s2[k] && bt_open_hit_s2) || bt_preab_s2[k]) begin
+            bt_open_next_s2[ob] = 1'b0;
           end
-          if ((dec_rd[k] || dec_wr[k] || dec_mwr[k]) && open_hit && slot_ap[k]) begin
-            open_nxt[ob] = 1'b0;
+          if ((bt_rd_s2[k] || bt_wr_s2[k] || bt_mwr_s2[k]) && bt_open_hit_s2 && bt_ap_s2[k]) begin
+            bt_open_next_s2[ob] = 1'b0;
           end
         end
       end
@@ -556,44 +611,44 @@ module pdc_bank_timing (
 
     // reset pin low
     if (device_reset) begin
-      open_nxt = {NUM_BANKS{1'b0}};
+      bt_open_next_s2 = {NUM_BANKS{1'b0}};
     end
   end
 
   // power and WCK state, from the commands that went
-  reg [1:0] pwr_nxt;
-  reg       wck_nxt;
+  reg [STATE_W-1:0] bt_pwr_next_s2;
+  reg       bt_wck_next_s2;
 
   integer q;
   always @(*) begin
-    pwr_nxt = bt_pwr_state;
-    wck_nxt = bt_wck_on;
-    for (q = 0; q < 2; q = q + 1) begin
-      if (slot_go[q]) begin
-        if (dec_cas[q]) begin
-          wck_nxt = 1'b1;
+    bt_pwr_next_s2 = bt_pwr_state;
+    bt_wck_next_s2 = bt_wck_on;
+    for (q = 0; q < SLOTS; q = q + 1) begin
+      if (bt_go_s2[q]) begin
+        if (bt_cas_s2[q]) begin
+          bt_wck_next_s2 = 1'b1;
         end
-        if (dec_pde[q] || dec_sre[q] || dec_dse[q]) begin
-          wck_nxt = 1'b0;
+        if (bt_pde_s2[q] || bt_sre_s2[q] || bt_dse_s2[q]) begin
+          bt_wck_next_s2 = 1'b0;
         end
-        if (dec_pde[q]) begin
-          pwr_nxt = ST_PD;
+        if (bt_pde_s2[q]) begin
+          bt_pwr_next_s2 = ST_PD;
         end
-        if (dec_sre[q] || dec_dsx[q]) begin
-          pwr_nxt = ST_SR;
+        if (bt_sre_s2[q] || bt_dsx_s2[q]) begin
+          bt_pwr_next_s2 = ST_SR;
         end
-        if (dec_dse[q]) begin
-          pwr_nxt = ST_DS;
+        if (bt_dse_s2[q]) begin
+          bt_pwr_next_s2 = ST_DS;
         end
-        if (dec_pdx[q] || dec_srx[q]) begin
-          pwr_nxt = ST_ACTIVE;
+        if (bt_pdx_s2[q] || bt_srx_s2[q]) begin
+          bt_pwr_next_s2 = ST_ACTIVE;
         end
       end
     end
     // A device whose reset pin is low leaves any low-power state and needs the init list again.
     if (device_reset) begin
-      wck_nxt = 1'b0;
-      pwr_nxt = ST_ACTIVE;
+      bt_wck_next_s2 = 1'b0;
+      bt_pwr_next_s2 = ST_ACTIVE;
     end
   end
 
@@ -603,103 +658,113 @@ module pdc_bank_timing (
     input [NCK_W-1:0] count;
     input [NCK_W-1:0] last;
     input [NCK_W-1:0] loaded;
-    input [2:0]       at;
+    input [AT_W-1:0]  at;
     begin
-      ok_at = (count <= {{(NCK_W-3){1'b0}}, at} + NCK_TWO) &&
-              (last <= {{(NCK_W-3){1'b0}}, at} + NCK_TWO) &&
-              (loaded <= {{(NCK_W-3){1'b0}}, at});
+      ok_at = (count <= {{(NCK_W-AT_W){1'b0}}, at} + NCK_TWO) &&
+              (last <= {{(NCK_W-AT_W){1'b0}}, at} + NCK_TWO) &&
+              (loaded <= {{(NCK_W-AT_W){1'b0}}, at});
     end
   endfunction
 
-  reg [NUM_AT-1:0]    ct_ok [0:NUM_CT-1];
-  reg [NUM_AT-1:0]    faw_ok;
-  reg [NUM_AT-1:0]    gen_ok;
-  reg [NUM_AT-1:0]    row_ok;
-  reg [NUM_AT-1:0]    act_ch_ok;
-  reg [NUM_AT-1:0]    rd_ch_ok;
-  reg [NUM_AT-1:0]    wr_ch_ok;
-  reg [NUM_AT-1:0]    cas_ok;
-  reg [NUM_AT-1:0]    all_pre_ok;
-  reg [NUM_AT-1:0]    all_act_ok;
-  reg                 act_state;
-  reg                 all_closed;
-  reg [NUM_BANKS-1:0] b_act [0:NUM_AT-1];
-  reg [NUM_BANKS-1:0] b_pre [0:NUM_AT-1];
-  reg [NUM_BANKS-1:0] b_ref [0:NUM_AT-1];
-  reg [NUM_BANKS-1:0] b_rd [0:NUM_AT-1];
-  reg [NUM_BANKS-1:0] b_wr [0:NUM_AT-1];
-  reg [NUM_BANKS-1:0] b_mwr [0:NUM_AT-1];
-  reg [NUM_BANKS-1:0] b_rdap [0:NUM_AT-1];
-  reg [NUM_BANKS-1:0] b_wrap [0:NUM_AT-1];
-  reg [NUM_OPS-1:0]   op_ok [0:NUM_AT-1];
-  reg [NUM_BANKS-1:0] act_ok;
-  reg [NUM_BANKS-1:0] pre_ok;
-  reg [NUM_BANKS-1:0] col_ok;
+  reg [NUM_AT-1:0]    bt_count_ok_s3 [0:NUM_CT-1];
+  reg [NUM_AT-1:0]    bt_faw_ok_s3;
+  reg [NUM_AT-1:0]    bt_any_ok_s3;
+  reg [NUM_AT-1:0]    bt_row_ok_s3;
+  reg [NUM_AT-1:0]    bt_cmd_ok_s3;
+  reg [NUM_AT-1:0]    bt_act_chan_ok_s3;
+  reg [NUM_AT-1:0]    bt_rd_chan_ok_s3;
+  reg [NUM_AT-1:0]    bt_wr_chan_ok_s3;
+  reg [NUM_AT-1:0]    bt_cas_ok_s3;
+  reg [NUM_AT-1:0]    bt_all_pre_ok_s3;
+  reg [NUM_AT-1:0]    bt_all_act_ok_s3;
+  reg                 bt_active_s3;
+  reg                 bt_all_closed_s3;
+  reg [NUM_BANKS-1:0] bt_bank_act_s3 [0:NUM_AT-1];
+  reg [NUM_BANKS-1:0] bt_bank_pre_s3 [0:NUM_AT-1];
+  reg [NUM_BANKS-1:0] bt_bank_ref_s3 [0:NUM_AT-1];
+  reg [NUM_BANKS-1:0] bt_bank_rd_s3 [0:NUM_AT-1];
+  reg [NUM_BANKS-1:0] bt_bank_wr_s3 [0:NUM_AT-1];
+  reg [NUM_BANKS-1:0] bt_bank_mwr_s3 [0:NUM_AT-1];
+  reg [NUM_BANKS-1:0] bt_bank_rdap_s3 [0:NUM_AT-1];
+  reg [NUM_BANKS-1:0] bt_bank_wrap_s3 [0:NUM_AT-1];
+  reg [NUM_OPS-1:0]   bt_op_ok_s3 [0:NUM_AT-1];
+  reg [NUM_BANKS-1:0] bt_act_ok_s3;
+  reg [NUM_BANKS-1:0] bt_pre_ok_s3;
+  reg [NUM_BANKS-1:0] bt_col_ok_s3;
 
   integer p;
   integer n;
   always @(*) begin
-    act_state = (bt_pwr_state == ST_ACTIVE);
-    all_closed = (bt_open == {NUM_BANKS{1'b0}});
+    bt_active_s3     = (bt_pwr_state == ST_ACTIVE);
+    bt_all_closed_s3 = (bt_open == {NUM_BANKS{1'b0}});
 
     for (n = 0; n < NUM_CT; n = n + 1) begin
       for (p = 0; p < NUM_AT; p = p + 1) begin
-        ct_ok[n][p] = ok_at(cnt[n], cnt_last[n], load[n], p[2:0]);
+        bt_count_ok_s3[n][p] = ok_at(bt_count_q[n], bt_load_q[n], bt_load_s3[n], p[AT_W-1:0]);
       end
     end
 
     for (p = 0; p < NUM_AT; p = p + 1) begin
-      faw_ok[p]    = act1_any ? (cnt_faw[2] <= p[NCK_W-1:0] + NCK_TWO) :
-                                (cnt_faw[3] <= p[NCK_W-1:0] + NCK_TWO);
-      gen_ok[p]    = ct_ok[CT_ANY][p] && ct_ok[CT_CK][p];
-      row_ok[p]    = gen_ok[p] && ct_ok[CT_NMRW][p];
-      act_ch_ok[p] = ct_ok[CT_RRD][p] && faw_ok[p];
-      cas_ok[p]    = bt_wck_on && ct_ok[CT_CAS][p];
-
-      rd_ch_ok[p]  = ct_ok[CT_RD][p];
-      wr_ch_ok[p]  = ct_ok[CT_WR][p];
-      for (n = 0; n < NUM_BANKS; n = n + 1) begin
-        act_ok[n] = ct_ok[CT_ACT+n][p];
-        pre_ok[n] = ct_ok[CT_PRE+n][p];
-        col_ok[n] = ct_ok[CT_COL+n][p];
-      end
-      all_pre_ok[p] = &pre_ok;
-      all_act_ok[p] = &act_ok;
+      bt_faw_ok_s3[p]      = bt_act1_any_s3 ? (bt_faw_q[2] <= p[NCK_W-1:0] + NCK_TWO) :
+                                              (bt_faw_q[3] <= p[NCK_W-1:0] + NCK_TWO);
+      bt_any_ok_s3[p]      = bt_count_ok_s3[CT_ANY][p] && bt_count_ok_s3[CT_CK][p];
+      bt_row_ok_s3[p]      = bt_any_ok_s3[p] && bt_count_ok_s3[CT_NMRW][p];
+      bt_cmd_ok_s3[p]      = bt_active_s3 && bt_row_ok_s3[p];
+      bt_act_chan_ok_s3[p] = bt_count_ok_s3[CT_RRD][p] && bt_faw_ok_s3[p];
+      bt_cas_ok_s3[p]      = bt_wck_on && bt_count_ok_s3[CT_CAS][p];
+      bt_rd_chan_ok_s3[p]  = bt_count_ok_s3[CT_RD][p];
+      bt_wr_chan_ok_s3[p]  = bt_count_ok_s3[CT_WR][p];
 
       for (n = 0; n < NUM_BANKS; n = n + 1) begin
-        b_act[p][n] = act_state && row_ok[p] && !bt_open[n] && act_ok[n] && act_ch_ok[p];
-        b_pre[p][n] = act_state && row_ok[p] && pre_ok[n];
-        b_ref[p][n] = act_state && row_ok[p] && !bt_open[n] && act_ok[n] && ct_ok[CT_PBR][p];
-        b_rd[p][n]  = act_state && row_ok[p] && bt_open[n] && col_ok[n] && rd_ch_ok[p] &&
-                      ct_ok[CT_BG_RD+n/4][p];
-        b_wr[p][n]  = act_state && row_ok[p] && bt_open[n] && col_ok[n] && wr_ch_ok[p] &&
-                      ct_ok[CT_BG_WR+n/4][p];
-        b_mwr[p][n] = b_wr[p][n] && ct_ok[CT_MWR+n][p];
+        bt_act_ok_s3[n] = bt_count_ok_s3[CT_ACT+n][p];
+        bt_pre_ok_s3[n] = bt_count_ok_s3[CT_PRE+n][p];
+        bt_col_ok_s3[n] = bt_count_ok_s3[CT_COL+n][p];
+      end
+      bt_all_pre_ok_s3[p] = &bt_pre_ok_s3;
+      bt_all_act_ok_s3[p] = &bt_act_ok_s3;
+
+      // banks
+      for (n = 0; n < NUM_BANKS; n = n + 1) begin
+        bt_bank_act_s3[p][n] = bt_cmd_ok_s3[p] && !bt_open[n] && bt_act_ok_s3[n] &&
+                               bt_act_chan_ok_s3[p];
+        bt_bank_pre_s3[p][n] = bt_cmd_ok_s3[p] && bt_pre_ok_s3[n];
+        bt_bank_ref_s3[p][n] = bt_cmd_ok_s3[p] && !bt_open[n] && bt_act_ok_s3[n] &&
+                               bt_count_ok_s3[CT_PBR][p];
+        bt_bank_rd_s3[p][n] = bt_cmd_ok_s3[p] && bt_open[n] && bt_col_ok_s3[n] && bt_rd_chan_ok_s3[p] &&
+                              bt_count_ok_s3[CT_BG_RD+n/BANKS_PER_GROUP][p];
+        bt_bank_wr_s3[p][n] = bt_cmd_ok_s3[p] && bt_open[n] && bt_col_ok_s3[n] && bt_wr_chan_ok_s3[p] &&
+                              bt_count_ok_s3[CT_BG_WR+n/BANKS_PER_GROUP][p];
+        bt_bank_mwr_s3[p][n] = bt_bank_wr_s3[p][n] && bt_count_ok_s3[CT_MWR+n][p];
       end
 
-      op_ok[p] = {NUM_OPS{1'b0}};
-      op_ok[p][PDC_OP_PREAB] = act_state && row_ok[p] && all_pre_ok[p];
-      op_ok[p][PDC_OP_REFAB] = act_state && row_ok[p] && all_closed && all_act_ok[p];
-      op_ok[p][PDC_OP_MRW1]  = ((bt_pwr_state == ST_ACTIVE) || (bt_pwr_state == ST_SR)) && gen_ok[p] &&
-                               ct_ok[CT_MRW][p];
-      op_ok[p][PDC_OP_MRR]   = act_state && row_ok[p] && cas_ok[p];
-      op_ok[p][PDC_OP_CAS]   = act_state && row_ok[p];
-      op_ok[p][PDC_OP_MPC]   = act_state && row_ok[p];
-      op_ok[p][PDC_OP_SRE]   = act_state && row_ok[p] && all_closed && all_act_ok[p];
-      op_ok[p][PDC_OP_PDE]   = act_state && row_ok[p] && all_closed && all_act_ok[p];
-      op_ok[p][PDC_OP_SRX]   = (bt_pwr_state == ST_SR) && row_ok[p] && ct_ok[CT_SR][p];
-      op_ok[p][PDC_OP_DSE]   = (bt_pwr_state == ST_SR) && row_ok[p];
-      op_ok[p][PDC_OP_PDX]   = (bt_pwr_state == ST_PD) && row_ok[p] && ct_ok[CT_PD][p];
-      op_ok[p][PDC_OP_DSX]   = (bt_pwr_state == ST_DS) && row_ok[p];
+      // channel commands
+      bt_op_ok_s3[p] = {NUM_OPS{1'b0}};
+      bt_op_ok_s3[p][PDC_OP_PREAB] = bt_cmd_ok_s3[p] && bt_all_pre_ok_s3[p];
+      bt_op_ok_s3[p][PDC_OP_REFAB] = bt_cmd_ok_s3[p] && bt_all_closed_s3 && bt_all_act_ok_s3[p];
+      bt_op_ok_s3[p][PDC_OP_MRW1]  = ((bt_pwr_state == ST_ACTIVE) || (bt_pwr_state == ST_SR)) &&
+                                     bt_any_ok_s3[p] && bt_count_ok_s3[CT_MRW][p];
+      bt_op_ok_s3[p][PDC_OP_MRR]   = bt_cmd_ok_s3[p] && bt_cas_ok_s3[p];
+      bt_op_ok_s3[p][PDC_OP_CAS]   = bt_cmd_ok_s3[p];
+      bt_op_ok_s3[p][PDC_OP_MPC]   = bt_cmd_ok_s3[p];
+      bt_op_ok_s3[p][PDC_OP_SRE]   = bt_cmd_ok_s3[p] && bt_all_closed_s3 && bt_all_act_ok_s3[p];
+      bt_op_ok_s3[p][PDC_OP_PDE]   = bt_cmd_ok_s3[p] && bt_all_closed_s3 && bt_all_act_ok_s3[p];
+      bt_op_ok_s3[p][PDC_OP_SRX]   = (bt_pwr_state == ST_SR) && bt_row_ok_s3[p] &&
+                                     bt_count_ok_s3[CT_SR][p];
+      bt_op_ok_s3[p][PDC_OP_DSE]   = (bt_pwr_state == ST_SR) && bt_row_ok_s3[p];
+      bt_op_ok_s3[p][PDC_OP_PDX]   = (bt_pwr_state == ST_PD) && bt_row_ok_s3[p] &&
+                                     bt_count_ok_s3[CT_PD][p];
+      bt_op_ok_s3[p][PDC_OP_DSX]   = (bt_pwr_state == ST_DS) && bt_row_ok_s3[p];
     end
 
     // auto-precharge allowed where the bank's close would be legal anyway
     for (p = 0; p < NUM_AT; p = p + 1) begin
       for (n = 0; n < NUM_BANKS; n = n + 1) begin
-        b_rdap[p][n] = (cnt[CT_PRE+n] <= rtp_lim[p+2]) && (cnt_last[CT_PRE+n] <= rtp_lim[p+2]) &&
-                       (load[CT_PRE+n] <= rtp_lim[p]);
-        b_wrap[p][n] = (cnt[CT_PRE+n] <= wrpre_lim[p+2]) &&
-                       (cnt_last[CT_PRE+n] <= wrpre_lim[p+2]) && (load[CT_PRE+n] <= wrpre_lim[p]);
+        bt_bank_rdap_s3[p][n] = (bt_count_q[CT_PRE+n] <= bt_rtp_limit_q[p+2]) &&
+                                (bt_load_q[CT_PRE+n] <= bt_rtp_limit_q[p+2]) &&
+                                (bt_load_s3[CT_PRE+n] <= bt_rtp_limit_q[p]);
+        bt_bank_wrap_s3[p][n] = (bt_count_q[CT_PRE+n] <= bt_wrpre_limit_q[p+2]) &&
+                                (bt_load_q[CT_PRE+n] <= bt_wrpre_limit_q[p+2]) &&
+                                (bt_load_s3[CT_PRE+n] <= bt_wrpre_limit_q[p]);
       end
     end
   end
@@ -708,63 +773,74 @@ module pdc_bank_timing (
   // because their loads come one cycle later. We hold back what they could forbid, a bank
   // at a time, for that one cycle. The issue stage needs no such term, because the pick masks
   // the grant before it exactly.
-  reg [NUM_BANKS-1:0] now_row_bank;
-  reg [NUM_BANKS-1:0] now_col_bank;
-  reg [NUM_BANKS-1:0] now_mwr_bank;
-  reg                 now_refpb;
-  reg                 now_rd;
-  reg                 now_wr;
-  reg                 now_alone;
-  reg                 now_any;
+  reg [NUM_BANKS-1:0] bt_now_row_bank_s2;
+  reg [NUM_BANKS-1:0] bt_now_col_bank_s2;
+  reg [NUM_BANKS-1:0] bt_now_mwr_bank_s2;
+  reg                 bt_now_refpb_s2;
+  reg                 bt_now_rd_s2;
+  reg                 bt_now_wr_s2;
+  reg                 bt_now_alone_s2;
+  reg                 bt_now_any_s2;
 
   integer nb;
   integer ns;
   always @(*) begin
-    now_row_bank = {NUM_BANKS{1'b0}};
-    now_col_bank = {NUM_BANKS{1'b0}};
-    now_mwr_bank = {NUM_BANKS{1'b0}};
-    now_refpb    = |dec_refpb;
-    now_rd       = |dec_rd;
-    now_wr       = |(dec_wr | dec_mwr);
-    now_alone    = |(dec_refab | dec_preab | dec_mrw2 | dec_mrr | dec_cas | dec_mpc | dec_sre |
-                     dec_srx | dec_pde | dec_pdx | dec_dsx);
-    now_any      = |slot_valid;
+    bt_now_row_bank_s2 = {NUM_BANKS{1'b0}};
+    bt_now_col_bank_s2 = {NUM_BANKS{1'b0}};
+    bt_now_mwr_bank_s2 = {NUM_BANKS{1'b0}};
+    bt_now_refpb_s2    = |bt_refpb_s2;
+    bt_now_rd_s2       = |bt_rd_s2;
+    bt_now_wr_s2       = |(bt_wr_s2 | bt_mwr_s2);
+    bt_now_alone_s2    = |(bt_refab_s2 | bt_preab_s2 | bt_mrw2_s2 | bt_mrr_s2 | bt_cas_s2 |
+                           bt_mpc_s2 | bt_sre_s2 | bt_srx_s2 | bt_pde_s2 | bt_pdx_s2 | bt_dsx_s2);
+    bt_now_any_s2      = |bt_valid_s2;
     for (nb = 0; nb < NUM_BANKS; nb = nb + 1) begin
-      for (ns = 0; ns < 2; ns = ns + 1) begin
-        if (slot_bank[ns] == nb[`PDC_BANK_W-1:0]) begin
-          now_row_bank[nb] = now_row_bank[nb] | dec_act2[ns] | dec_prepb[ns] | dec_refpb[ns];
-          now_col_bank[nb] = now_col_bank[nb] | dec_rd[ns] | dec_wr[ns] | dec_mwr[ns];
-          now_mwr_bank[nb] = now_mwr_bank[nb] | dec_mwr[ns];
+      for (ns = 0; ns < SLOTS; ns = ns + 1) begin
+        if (bt_bank_s2[ns] == nb[`PDC_BANK_W-1:0]) begin
+          bt_now_row_bank_s2[nb] = bt_now_row_bank_s2[nb] | bt_act2_s2[ns] | bt_prepb_s2[ns] |
+                                   bt_refpb_s2[ns];
+          bt_now_col_bank_s2[nb] = bt_now_col_bank_s2[nb] | bt_rd_s2[ns] | bt_wr_s2[ns] |
+                                   bt_mwr_s2[ns];
+          bt_now_mwr_bank_s2[nb] = bt_now_mwr_bank_s2[nb] | bt_mwr_s2[ns];
         end
-        if (slot_pair[ns] && (slot_bank[ns] == (nb[`PDC_BANK_W-1:0] ^ 4'd8))) begin
-          now_row_bank[nb] = now_row_bank[nb] | dec_refpb[ns];
+        if (bt_pair_s2[ns] && (bt_bank_s2[ns] == (nb[`PDC_BANK_W-1:0] ^ PDC_SCH_PAIR_XOR))) begin
+          bt_now_row_bank_s2[nb] = bt_now_row_bank_s2[nb] | bt_refpb_s2[ns];
         end
       end
     end
   end
 
-  wire [NUM_BANKS-1:0] keep_row = ~(now_row_bank | now_col_bank) & {NUM_BANKS{!now_alone}};
-  wire [NUM_BANKS-1:0] keep_act = keep_row & {NUM_BANKS{!now_refpb}};
-  wire [NUM_BANKS-1:0] keep_rd  = ~now_row_bank & {NUM_BANKS{!now_alone && !now_wr}};
-  wire [NUM_BANKS-1:0] keep_wr  = ~now_row_bank & {NUM_BANKS{!now_alone && !now_rd}};
-  wire [NUM_BANKS-1:0] keep_mwr = keep_wr & ~now_mwr_bank;
-  wire [NUM_OPS-1:0]   keep_op  = {NUM_OPS{!now_any}};
+  wire [NUM_BANKS-1:0] bt_keep_row_s2 = ~(bt_now_row_bank_s2 | bt_now_col_bank_s2) &
+                                        {NUM_BANKS{!bt_now_alone_s2}};
+  wire [NUM_BANKS-1:0] bt_keep_act_s2 = bt_keep_row_s2 & {NUM_BANKS{!bt_now_refpb_s2}};
+  wire [NUM_BANKS-1:0] bt_keep_rd_s2  = ~bt_now_row_bank_s2 &
+                                        {NUM_BANKS{!bt_now_alone_s2 && !bt_now_wr_s2}};
+  wire [NUM_BANKS-1:0] bt_keep_wr_s2  = ~bt_now_row_bank_s2 &
+                                        {NUM_BANKS{!bt_now_alone_s2 && !bt_now_rd_s2}};
+  wire [NUM_BANKS-1:0] bt_keep_mwr_s2 = bt_keep_wr_s2 & ~bt_now_mwr_bank_s2;
+  wire [NUM_OPS-1:0]   bt_keep_op_s2  = {NUM_OPS{!bt_now_any_s2}};
+
+  // The idle flag is taken from the registered open state, which is what the closes of this
+  // cycle's commands load.
+  reg bt_all_act_ok_q;
+
+  assign bt_banks_idle = (bt_open == {NUM_BANKS{1'b0}}) && bt_all_act_ok_q;
 
   // registers
   integer r;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (r = 0; r < NUM_CT; r = r + 1) begin
-        cnt[r]      <= NCK_ZERO;
-        cnt_last[r] <= NCK_ZERO;
+        bt_count_q[r] <= NCK_ZERO;
+        bt_load_q[r]  <= NCK_ZERO;
       end
       for (r = 0; r < 4; r = r + 1) begin
-        cnt_faw[r] <= NCK_ZERO;
+        bt_faw_q[r] <= NCK_ZERO;
       end
       bt_open        <= {NUM_BANKS{1'b0}};
       bt_pwr_state   <= ST_ACTIVE;
       bt_wck_on      <= 1'b0;
-      bt_banks_idle  <= 1'b0;
+      bt_all_act_ok_q <= 1'b0;
       bt_pre_rdy_ph0 <= {NUM_BANKS{1'b0}};
       bt_pre_rdy     <= {NUM_BANKS{1'b0}};
       bt_ref_rdy_ph0 <= {NUM_BANKS{1'b0}};
@@ -811,61 +887,61 @@ module pdc_bank_timing (
       bt_wck_ph1     <= 1'b0;
     end else begin
       for (r = 0; r < NUM_CT; r = r + 1) begin
-        cnt[r]      <= count_down((cnt[r] > cnt_last[r]) ? cnt[r] : cnt_last[r]);
-        cnt_last[r] <= load[r];
+        bt_count_q[r] <= count_down((bt_count_q[r] > bt_load_q[r]) ? bt_count_q[r] : bt_load_q[r]);
+        bt_load_q[r]  <= bt_load_s3[r];
       end
-      cnt_faw[0] <= act1_any ? faw_new : count_down(cnt_faw[0]);
-      cnt_faw[1] <= count_down(act1_any ? cnt_faw[0] : cnt_faw[1]);
-      cnt_faw[2] <= count_down(act1_any ? cnt_faw[1] : cnt_faw[2]);
-      cnt_faw[3] <= count_down(act1_any ? cnt_faw[2] : cnt_faw[3]);
-      bt_open        <= open_nxt;
-      bt_pwr_state   <= pwr_nxt;
-      bt_wck_on      <= wck_nxt;
-      bt_banks_idle  <= (open_nxt == {NUM_BANKS{1'b0}}) && all_act_ok[AT_PH0];
-      bt_pre_rdy_ph0 <= b_pre[AT_PICK_PH0] & keep_row;
-      bt_pre_rdy     <= b_pre[AT_PICK_PH1] & keep_row;
-      bt_ref_rdy_ph0 <= b_ref[AT_PICK_PH0] & keep_act;
-      bt_ref_rdy     <= b_ref[AT_PICK_PH1] & keep_act;
-      bt_act_cnd_ph0 <= b_act[AT_CND_PH0] & keep_act;
-      bt_act_cnd     <= b_act[AT_CND_PH1] & keep_act;
-      bt_pre_cnd_ph0 <= b_pre[AT_CND_PH0] & keep_row;
-      bt_pre_cnd     <= b_pre[AT_CND_PH1] & keep_row;
-      bt_rd_cnd_ph0  <= b_rd[AT_CND_PH0] & keep_rd;
-      bt_rd_cnd      <= b_rd[AT_CND_PH1] & keep_rd;
-      bt_wr_cnd_ph0  <= b_wr[AT_CND_PH0] & keep_wr;
-      bt_wr_cnd      <= b_wr[AT_CND_PH1] & keep_wr;
-      bt_mwr_cnd_ph0 <= b_mwr[AT_CND_PH0] & keep_mwr;
-      bt_mwr_cnd     <= b_mwr[AT_CND_PH1] & keep_mwr;
-      bt_wck_cnd_ph0 <= cas_ok[AT_CND_PH0] && !now_alone;
-      bt_wck_cnd     <= cas_ok[AT_CND_PH1] && !now_alone;
-      bt_rdap_cnd    <= b_rdap[AT_CND_PH1];
-      bt_wrap_cnd    <= b_wrap[AT_CND_PH1];
-      bt_act_ph0     <= b_act[AT_PH0];
-      bt_act_ph1     <= b_act[AT_PH1];
-      bt_pre_ph0     <= b_pre[AT_PH0];
-      bt_pre_ph1     <= b_pre[AT_PH1];
-      bt_ref_ph0     <= b_ref[AT_PH0];
-      bt_ref_ph1     <= b_ref[AT_PH1];
-      bt_rd_ph0      <= b_rd[AT_PH0];
-      bt_rd_ph1      <= b_rd[AT_PH1];
-      bt_wr_ph0      <= b_wr[AT_PH0];
-      bt_wr_ph1      <= b_wr[AT_PH1];
-      bt_mwr_ph0     <= b_mwr[AT_PH0];
-      bt_mwr_ph1     <= b_mwr[AT_PH1];
-      bt_rdap_ph0    <= b_rdap[AT_PH0];
-      bt_rdap_ph1    <= b_rdap[AT_PH1];
-      bt_wrap_ph0    <= b_wrap[AT_PH0];
-      bt_wrap_ph1    <= b_wrap[AT_PH1];
-      bt_op_rdy_ph0  <= op_ok[AT_PICK_PH0] & keep_op;
-      bt_op_rdy      <= op_ok[AT_PICK_PH1] & keep_op;
-      bt_op_ph0      <= op_ok[AT_PH0];
-      bt_op_ph1      <= op_ok[AT_PH1];
-      bt_zql_rdy_ph0 <= ct_ok[CT_ZQ][AT_PICK_PH0] && !now_any;
-      bt_zql_rdy     <= ct_ok[CT_ZQ][AT_PICK_PH1] && !now_any;
-      bt_zql_ph0     <= ct_ok[CT_ZQ][AT_PH0];
-      bt_zql_ph1     <= ct_ok[CT_ZQ][AT_PH1];
-      bt_wck_ph0     <= cas_ok[AT_PH0];
-      bt_wck_ph1     <= cas_ok[AT_PH1];
+      bt_faw_q[0] <= bt_act1_any_s3 ? bt_faw_load_s3 : count_down(bt_faw_q[0]);
+      bt_faw_q[1] <= count_down(bt_act1_any_s3 ? bt_faw_q[0] : bt_faw_q[1]);
+      bt_faw_q[2] <= count_down(bt_act1_any_s3 ? bt_faw_q[1] : bt_faw_q[2]);
+      bt_faw_q[3] <= count_down(bt_act1_any_s3 ? bt_faw_q[2] : bt_faw_q[3]);
+      bt_open        <= bt_open_next_s2;
+      bt_pwr_state   <= bt_pwr_next_s2;
+      bt_wck_on      <= bt_wck_next_s2;
+      bt_all_act_ok_q <= bt_all_act_ok_s3[AT_PH0];
+      bt_pre_rdy_ph0 <= bt_bank_pre_s3[AT_PICK_PH0] & bt_keep_row_s2;
+      bt_pre_rdy     <= bt_bank_pre_s3[AT_PICK_PH1] & bt_keep_row_s2;
+      bt_ref_rdy_ph0 <= bt_bank_ref_s3[AT_PICK_PH0] & bt_keep_act_s2;
+      bt_ref_rdy     <= bt_bank_ref_s3[AT_PICK_PH1] & bt_keep_act_s2;
+      bt_act_cnd_ph0 <= bt_bank_act_s3[AT_CND_PH0] & bt_keep_act_s2;
+      bt_act_cnd     <= bt_bank_act_s3[AT_CND_PH1] & bt_keep_act_s2;
+      bt_pre_cnd_ph0 <= bt_bank_pre_s3[AT_CND_PH0] & bt_keep_row_s2;
+      bt_pre_cnd     <= bt_bank_pre_s3[AT_CND_PH1] & bt_keep_row_s2;
+      bt_rd_cnd_ph0  <= bt_bank_rd_s3[AT_CND_PH0] & bt_keep_rd_s2;
+      bt_rd_cnd      <= bt_bank_rd_s3[AT_CND_PH1] & bt_keep_rd_s2;
+      bt_wr_cnd_ph0  <= bt_bank_wr_s3[AT_CND_PH0] & bt_keep_wr_s2;
+      bt_wr_cnd      <= bt_bank_wr_s3[AT_CND_PH1] & bt_keep_wr_s2;
+      bt_mwr_cnd_ph0 <= bt_bank_mwr_s3[AT_CND_PH0] & bt_keep_mwr_s2;
+      bt_mwr_cnd     <= bt_bank_mwr_s3[AT_CND_PH1] & bt_keep_mwr_s2;
+      bt_wck_cnd_ph0 <= bt_cas_ok_s3[AT_CND_PH0] && !bt_now_alone_s2;
+      bt_wck_cnd     <= bt_cas_ok_s3[AT_CND_PH1] && !bt_now_alone_s2;
+      bt_rdap_cnd    <= bt_bank_rdap_s3[AT_CND_PH1];
+      bt_wrap_cnd    <= bt_bank_wrap_s3[AT_CND_PH1];
+      bt_act_ph0     <= bt_bank_act_s3[AT_PH0];
+      bt_act_ph1     <= bt_bank_act_s3[AT_PH1];
+      bt_pre_ph0     <= bt_bank_pre_s3[AT_PH0];
+      bt_pre_ph1     <= bt_bank_pre_s3[AT_PH1];
+      bt_ref_ph0     <= bt_bank_ref_s3[AT_PH0];
+      bt_ref_ph1     <= bt_bank_ref_s3[AT_PH1];
+      bt_rd_ph0      <= bt_bank_rd_s3[AT_PH0];
+      bt_rd_ph1      <= bt_bank_rd_s3[AT_PH1];
+      bt_wr_ph0      <= bt_bank_wr_s3[AT_PH0];
+      bt_wr_ph1      <= bt_bank_wr_s3[AT_PH1];
+      bt_mwr_ph0     <= bt_bank_mwr_s3[AT_PH0];
+      bt_mwr_ph1     <= bt_bank_mwr_s3[AT_PH1];
+      bt_rdap_ph0    <= bt_bank_rdap_s3[AT_PH0];
+      bt_rdap_ph1    <= bt_bank_rdap_s3[AT_PH1];
+      bt_wrap_ph0    <= bt_bank_wrap_s3[AT_PH0];
+      bt_wrap_ph1    <= bt_bank_wrap_s3[AT_PH1];
+      bt_op_rdy_ph0  <= bt_op_ok_s3[AT_PICK_PH0] & bt_keep_op_s2;
+      bt_op_rdy      <= bt_op_ok_s3[AT_PICK_PH1] & bt_keep_op_s2;
+      bt_op_ph0      <= bt_op_ok_s3[AT_PH0];
+      bt_op_ph1      <= bt_op_ok_s3[AT_PH1];
+      bt_zql_rdy_ph0 <= bt_count_ok_s3[CT_ZQ][AT_PICK_PH0] && !bt_now_any_s2;
+      bt_zql_rdy     <= bt_count_ok_s3[CT_ZQ][AT_PICK_PH1] && !bt_now_any_s2;
+      bt_zql_ph0     <= bt_count_ok_s3[CT_ZQ][AT_PH0];
+      bt_zql_ph1     <= bt_count_ok_s3[CT_ZQ][AT_PH1];
+      bt_wck_ph0     <= bt_cas_ok_s3[AT_PH0];
+      bt_wck_ph1     <= bt_cas_ok_s3[AT_PH1];
     end
   end
 

@@ -334,6 +334,7 @@ module pdc_sched #(
   wire                 sum_flush_s1;
   wire                 mode_wr_s2;
   wire                 mode_prep_s2;
+  wire                 mode_switch_s1;
   wire [2:0]           gnt_col_kind_s2;
   wire [RDQ_DEPTH-1:0] gnt_col_rd_s2;
   wire [WRQ_DEPTH-1:0] gnt_col_wr_s2;
@@ -397,8 +398,25 @@ module pdc_sched #(
     .iss_rd_s3       (iss_rd_s3),
     .iss_wr_s3       (iss_wr_s3),
     .mode_wr_s2      (mode_wr_s2),
-    .mode_prep_s2    (mode_prep_s2)
+    .mode_prep_s2    (mode_prep_s2),
+    .mode_switch_s1  (mode_switch_s1)
   );
+
+  // Each pick ranks its row commands by class in its own direction and by age in the other,
+  // and that select fans out to every pair of entries. We keep a copy of the mode for each
+  // pick so that the candidacy sees mode_wr_s2 without the buffer tree in front of it.
+  reg  sch_rd_rank_s2;
+  reg  sch_wr_rank_s2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sch_rd_rank_s2 <= 1'b1;
+      sch_wr_rank_s2 <= 1'b0;
+    end else begin
+      sch_rd_rank_s2 <= mode_switch_s1 ? mode_wr_s2 : !mode_wr_s2;
+      sch_wr_rank_s2 <= mode_switch_s1 ? !mode_wr_s2 : mode_wr_s2;
+    end
+  end
 
 
   //--------------------------------------------------------------------------------------------
@@ -625,69 +643,29 @@ module pdc_sched #(
   // Masks for what the issue stage sends now
   //--------------------------------------------------------------------------------------------
 
-  reg [BANKS-1:0] msk_busy_bank_s2;
-  reg [BANKS-1:0] msk_row_bank_s2;
-  reg             msk_all_s2;
-  reg             msk_act_s2;
-  reg             msk_ref_s2;
-  reg             msk_col_rd_s2;
-  reg             msk_col_wr_s2;
+  // The grant unit registers the decoded grants, so each mask here is at most one gate.
+  wire             gnt_col_data_s2;
+  wire [BANKS-1:0] gnt_col_bank_hot_s2;
+  wire             gnt_row_queue_s2;
+  wire             gnt_row_bank_vld_s2;
+  wire             gnt_row_refpb_s2;
+  wire             gnt_row_mrw1_s2;
+  wire             gnt_all_s2;
+  wire [BANKS-1:0] gnt_row_bank_hot_s2;
+  wire [BANKS-1:0] gnt_p2_bank_hot_s2;
 
-  wire msk_col_data_s2   = (gnt_col_kind_s2 == PDC_SCH_COL_RD) ||
-                           (gnt_col_kind_s2 == PDC_SCH_COL_WR);
-  wire msk_row_queue_s2  = (gnt_row_kind_s2 == PDC_SCH_ROW_RDQ) ||
-                           (gnt_row_kind_s2 == PDC_SCH_ROW_WRQ);
+  wire [BANKS-1:0] msk_row_bank_s2  = gnt_row_bank_hot_s2 | gnt_p2_bank_hot_s2;
+  wire [BANKS-1:0] msk_busy_bank_s2 = msk_row_bank_s2 | gnt_col_bank_hot_s2;
+  wire             msk_all_s2       = gnt_all_s2;
+  wire             msk_act_s2       = gnt_row_refpb_s2;
+  wire             msk_ref_s2       = gnt_row_refpb_s2;
+  wire             msk_col_data_s2  = gnt_col_data_s2;
+  wire             msk_row_queue_s2 = gnt_row_queue_s2;
 
   // The second part of ACT or MRW owns the row slot of the next cycle. We assume the first part
   // goes, so a dropped ACT1 costs one row slot.
-  wire msk_row_slot_s2 = (msk_row_queue_s2 && !bt_open[gnt_row_bank_s2]) ||
-                         ((gnt_row_kind_s2 == PDC_SCH_ROW_SEQ) && (gnt_seq_op_s2 == PDC_OP_MRW1));
-
-  always @(*) begin
-    msk_busy_bank_s2 = {BANKS{1'b0}};
-    msk_row_bank_s2  = {BANKS{1'b0}};
-    msk_all_s2       = 1'b0;
-    msk_act_s2       = 1'b0;
-    msk_ref_s2       = 1'b0;
-    msk_col_rd_s2    = 1'b1;
-    msk_col_wr_s2    = 1'b1;
-
-    if (msk_col_data_s2) begin
-      msk_busy_bank_s2[gnt_col_bank_s2] = 1'b1;
-      msk_col_rd_s2 = (gnt_col_kind_s2 == PDC_SCH_COL_RD);
-      msk_col_wr_s2 = (gnt_col_kind_s2 == PDC_SCH_COL_WR);
-    end
-    if (gnt_col_kind_s2 == PDC_SCH_COL_CAS) begin
-      msk_col_rd_s2 = 1'b0;
-      msk_col_wr_s2 = 1'b0;
-    end
-    if ((gnt_col_kind_s2 == PDC_SCH_COL_SEQ) || (gnt_row_kind_s2 == PDC_SCH_ROW_SEQ)) begin
-      msk_all_s2 = 1'b1;
-    end
-    if (msk_row_queue_s2) begin
-      msk_row_bank_s2[gnt_row_bank_s2] = 1'b1;
-    end
-    if (gnt_row_kind_s2 == PDC_SCH_ROW_CMD) begin
-      if (gnt_row_op_s2 == PDC_OP_REFPB) begin
-        msk_row_bank_s2[gnt_row_bank_s2] = 1'b1;
-        msk_row_bank_s2[gnt_row_bank_s2 ^ PDC_SCH_PAIR_XOR] =
-          msk_row_bank_s2[gnt_row_bank_s2 ^ PDC_SCH_PAIR_XOR] | gnt_row_ap_s2;
-        msk_ref_s2 = 1'b1;
-        msk_act_s2 = 1'b1;
-      end else if (gnt_row_op_s2 == PDC_OP_PREPB) begin
-        msk_row_bank_s2[gnt_row_bank_s2] = 1'b1;
-      end else begin
-        msk_all_s2 = 1'b1;
-      end
-    end
-    if (gnt_p2_valid_s2) begin
-      msk_row_bank_s2[gnt_p2_bank_s2] = 1'b1;
-      if (gnt_p2_op_s2 == PDC_OP_MRW2) begin
-        msk_all_s2 = 1'b1;
-      end
-    end
-    msk_busy_bank_s2 = msk_busy_bank_s2 | msk_row_bank_s2;
-  end
+  wire msk_act1_s2     = msk_row_queue_s2 && !bt_open[gnt_row_bank_s2];
+  wire msk_row_slot_s2 = msk_act1_s2 || gnt_row_mrw1_s2;
 
   wire msk_any_issue_s2 = (gnt_col_kind_s2 != PDC_SCH_COL_NONE) ||
                           (gnt_row_kind_s2 != PDC_SCH_ROW_NONE) || gnt_p2_valid_s2;
@@ -764,9 +742,7 @@ module pdc_sched #(
 
   // A column command now closes its bank when auto-precharge is expected, and its entries
   // must not be column candidates two cycles later.
-  wire [BANKS-1:0] cnd_ap_close_s0 =
-    (msk_col_data_s2 && page_ap_policy_s1[gnt_col_bank_s2] && !sum_hit_multi_s1[gnt_col_bank_s2]) ?
-    ({{(BANKS-1){1'b0}}, 1'b1} << gnt_col_bank_s2) : {BANKS{1'b0}};
+  wire [BANKS-1:0] cnd_ap_close_s0  = gnt_col_bank_hot_s2 & page_ap_policy_s1 & ~sum_hit_multi_s1;
   wire [BANKS-1:0] cnd_col_block_s0 = msk_row_bank_s2 | page_closing_s1 | cnd_ap_close_s0;
   wire             cnd_act_hold_s0  = msk_act_s2;
 
@@ -774,9 +750,7 @@ module pdc_sched #(
   // Under an auto-precharge policy that hit waits until its auto-precharge meets tRAS, because
   // sent earlier it would leave the row open for a PREpb, which costs a row slot. The bank
   // cannot be activated again before that time anyway.
-  wire [BANKS-1:0] cnd_col_now_s0   = msk_col_data_s2 ?
-                                      ({{(BANKS-1){1'b0}}, 1'b1} << gnt_col_bank_s2) :
-                                      {BANKS{1'b0}};
+  wire [BANKS-1:0] cnd_col_now_s0   = gnt_col_bank_hot_s2;
   wire [BANKS-1:0] cnd_last_hit_s0  = ~((cnd_col_now_s0 & sum_hit_three_s1) |
                                        (~cnd_col_now_s0 & sum_hit_multi_s1));
   wire [BANKS-1:0] cnd_ap_last_s0   = page_ap_policy_s1 & cnd_last_hit_s0;
@@ -890,13 +864,13 @@ module pdc_sched #(
     .pck_col_bg_vld_s1  (msk_col_data_s2),
     .pck_col_bg_s1      (gnt_col_bank_s2[PDC_BANK_W-1 -: PDC_BG_W]),
     .pck_col_bank_s1    (gnt_col_bank_s2),
-    .pck_row_bank_vld_s1(msk_row_queue_s2 || (gnt_row_kind_s2 == PDC_SCH_ROW_CMD)),
+    .pck_row_bank_vld_s1(gnt_row_bank_vld_s2),
     .pck_row_bank_s1    (gnt_row_bank_s2),
     .pck_act_mask_s1    (pck_act_mask_s1),
     .pck_row_mask_s1    (msk_all_s2 || !page_traffic_en_s1),
     .pck_ph0_bg_vld_s1  (phs_ph0_bg_vld_s1),
     .pck_ph0_bg_s1      (phs_ph0_bg_s1),
-    .pck_row_base_s1    (!mode_wr_s2),
+    .pck_row_base_s1    (sch_rd_rank_s2),
     .pck_col_win_s1     (pck_rd_col_win_s1),
     .pck_col_any_s1     (pck_rd_col_any_s1),
     .pck_col_bank_win_s1(pck_rd_col_bank_s1),
@@ -939,13 +913,13 @@ module pdc_sched #(
     .pck_col_bg_vld_s1  (msk_col_data_s2),
     .pck_col_bg_s1      (gnt_col_bank_s2[PDC_BANK_W-1 -: PDC_BG_W]),
     .pck_col_bank_s1    (gnt_col_bank_s2),
-    .pck_row_bank_vld_s1(msk_row_queue_s2 || (gnt_row_kind_s2 == PDC_SCH_ROW_CMD)),
+    .pck_row_bank_vld_s1(gnt_row_bank_vld_s2),
     .pck_row_bank_s1    (gnt_row_bank_s2),
     .pck_act_mask_s1    (pck_act_mask_s1),
     .pck_row_mask_s1    (msk_all_s2 || !page_traffic_en_s1),
     .pck_ph0_bg_vld_s1  (phs_ph0_bg_vld_s1),
     .pck_ph0_bg_s1      (phs_ph0_bg_s1),
-    .pck_row_base_s1    (mode_wr_s2),
+    .pck_row_base_s1    (sch_wr_rank_s2),
     .pck_col_win_s1     (pck_wr_col_win_s1),
     .pck_col_any_s1     (pck_wr_col_any_s1),
     .pck_col_bank_win_s1(pck_wr_col_bank_s1),
@@ -962,12 +936,18 @@ module pdc_sched #(
   // Grant choice
   //--------------------------------------------------------------------------------------------
 
-  wire gnt_none_s1;
-  wire [2:0]            gnt_new_col_kind_s1;
-  wire [2:0]            gnt_new_row_kind_s1;
-  wire [PDC_OP_W-1:0]   gnt_new_row_op_s1;
-  wire [PDC_BANK_W-1:0] gnt_new_row_bank_s1;
-  wire                  gnt_new_row_ap_s1;
+  wire                  gnt_none_s1;
+  wire                  gnt_new_col_rd_s1;
+  wire                  gnt_new_col_wr_s1;
+  wire                  gnt_new_col_cas_s1;
+  wire                  gnt_new_col_seq_s1;
+  wire                  gnt_new_row_rdq_s1;
+  wire                  gnt_new_row_wrq_s1;
+  wire                  gnt_new_row_cmd_s1;
+  wire                  gnt_new_row_seq_s1;
+  wire [PDC_OP_W-1:0]   gnt_cmd_op_s1;
+  wire [PDC_BANK_W-1:0] gnt_cmd_bank_s1;
+  wire                  gnt_cmd_ap_s1;
 
   pdc_sched_grant #(
     .RDQ_DEPTH(RDQ_DEPTH),
@@ -987,11 +967,8 @@ module pdc_sched #(
     .bt_zql_rdy          (bt_zql_rdy),
     .bt_wck_on           (bt_wck_on),
     .gnt_traffic_en_s1   (page_traffic_en_s1),
-    .msk_all_s2          (msk_all_s2),
     .msk_any_issue_s2    (msk_any_issue_s2),
     .msk_row_slot_s2     (msk_row_slot_s2),
-    .msk_col_rd_s2       (msk_col_rd_s2),
-    .msk_col_wr_s2       (msk_col_wr_s2),
     .mode_wr_s2          (mode_wr_s2),
     .mode_prep_s2        (mode_prep_s2),
     .sum_col_hit_s1      (sum_col_hit_s1),
@@ -1030,11 +1007,17 @@ module pdc_sched #(
     .iss_row_row_s2      (iss_row_row_s2),
     .iss_row_phase_s2    (iss_row_phase_s2),
     .gnt_none_s1         (gnt_none_s1),
-    .gnt_new_col_kind_s1 (gnt_new_col_kind_s1),
-    .gnt_new_row_kind_s1 (gnt_new_row_kind_s1),
-    .gnt_new_row_op_s1   (gnt_new_row_op_s1),
-    .gnt_new_row_bank_s1 (gnt_new_row_bank_s1),
-    .gnt_new_row_ap_s1   (gnt_new_row_ap_s1),
+    .gnt_new_col_rd_s1   (gnt_new_col_rd_s1),
+    .gnt_new_col_wr_s1   (gnt_new_col_wr_s1),
+    .gnt_new_col_cas_s1  (gnt_new_col_cas_s1),
+    .gnt_new_col_seq_s1  (gnt_new_col_seq_s1),
+    .gnt_new_row_rdq_s1  (gnt_new_row_rdq_s1),
+    .gnt_new_row_wrq_s1  (gnt_new_row_wrq_s1),
+    .gnt_new_row_cmd_s1  (gnt_new_row_cmd_s1),
+    .gnt_new_row_seq_s1  (gnt_new_row_seq_s1),
+    .gnt_cmd_op_s1       (gnt_cmd_op_s1),
+    .gnt_cmd_bank_s1     (gnt_cmd_bank_s1),
+    .gnt_cmd_ap_s1       (gnt_cmd_ap_s1),
     .gnt_col_kind_s2     (gnt_col_kind_s2),
     .gnt_col_rd_s2       (gnt_col_rd_s2),
     .gnt_col_wr_s2       (gnt_col_wr_s2),
@@ -1056,7 +1039,16 @@ module pdc_sched #(
     .gnt_p2_bank_s2      (gnt_p2_bank_s2),
     .gnt_p2_row_s2       (gnt_p2_row_s2),
     .gnt_p2_phase_s2     (gnt_p2_phase_s2),
-    .gnt_p2_seq_s2       (gnt_p2_seq_s2)
+    .gnt_p2_seq_s2       (gnt_p2_seq_s2),
+    .gnt_col_data_s2     (gnt_col_data_s2),
+    .gnt_col_bank_hot_s2 (gnt_col_bank_hot_s2),
+    .gnt_row_queue_s2    (gnt_row_queue_s2),
+    .gnt_row_bank_vld_s2 (gnt_row_bank_vld_s2),
+    .gnt_row_refpb_s2    (gnt_row_refpb_s2),
+    .gnt_row_mrw1_s2     (gnt_row_mrw1_s2),
+    .gnt_all_s2          (gnt_all_s2),
+    .gnt_row_bank_hot_s2 (gnt_row_bank_hot_s2),
+    .gnt_p2_bank_hot_s2  (gnt_p2_bank_hot_s2)
   );
 
   //--------------------------------------------------------------------------------------------
@@ -1067,7 +1059,7 @@ module pdc_sched #(
     .clk              (clk),
     .rst_n            (rst_n),
     .tim              (tim),
-    .iss_act1_s2      (msk_row_queue_s2 && !bt_open[gnt_row_bank_s2]),
+    .iss_act1_s2      (msk_act1_s2),
     .iss_two_part_s2  (msk_row_slot_s2),
     .iss_rd_s2        (gnt_col_kind_s2 == PDC_SCH_COL_RD),
     .iss_wr_s2        (gnt_col_kind_s2 == PDC_SCH_COL_WR),
@@ -1077,11 +1069,17 @@ module pdc_sched #(
     .phs_wr_ph1_s1    (phs_wr_ph1_s1),
     .phs_ph0_bg_vld_s1(phs_ph0_bg_vld_s1),
     .phs_ph0_bg_s1    (phs_ph0_bg_s1),
-    .pck_col_kind_s1  (gnt_new_col_kind_s1),
-    .pck_row_kind_s1  (gnt_new_row_kind_s1),
-    .pck_row_op_s1    (gnt_new_row_op_s1),
-    .pck_row_bank_s1  (gnt_new_row_bank_s1),
-    .pck_row_ap_s1    (gnt_new_row_ap_s1),
+    .gnt_new_col_rd_s1 (gnt_new_col_rd_s1),
+    .gnt_new_col_wr_s1 (gnt_new_col_wr_s1),
+    .gnt_new_col_cas_s1(gnt_new_col_cas_s1),
+    .gnt_new_col_seq_s1(gnt_new_col_seq_s1),
+    .gnt_new_row_rdq_s1(gnt_new_row_rdq_s1),
+    .gnt_new_row_wrq_s1(gnt_new_row_wrq_s1),
+    .gnt_new_row_cmd_s1(gnt_new_row_cmd_s1),
+    .gnt_new_row_seq_s1(gnt_new_row_seq_s1),
+    .gnt_cmd_op_s1     (gnt_cmd_op_s1),
+    .gnt_cmd_bank_s1   (gnt_cmd_bank_s1),
+    .gnt_cmd_ap_s1     (gnt_cmd_ap_s1),
     .pck_rd_col_ph0_s1(pck_rd_col_ph0_s1),
     .pck_wr_col_ph0_s1(pck_wr_col_ph0_s1),
     .pck_rd_row_act_s1(pck_rd_row_act_s1),

@@ -32,7 +32,8 @@ module pdc_sched_mode #(
 
   // mode
   output reg                                   mode_wr_s2,
-  output reg                                   mode_prep_s2
+  output reg                                   mode_prep_s2,
+  output wire                                  mode_switch_s1
 );
 
 `include "pdc_params.vh"
@@ -126,5 +127,7 @@ module pdc_sched_mode #(
       end
     end
   end
+
+  assign mode_switch_s1 = mode_to_write_s1 || mode_to_read_s1;
 
 endmodule

@@ -7,9 +7,7 @@
 // given. Early in the cycle these tell in which phases of the next cycle an ACT1 or a column
 // may go. Late in the cycle the new grants get their phases: a second part or an ACT1 keeps
 // its phase, and the column takes the other one or waits.
-module pdc_sched_phase #(
-  parameter integer KIND_W = 3
-) (
+module pdc_sched_phase (
   input  wire                         clk,
   input  wire                         rst_n,
   input  wire [`PDC_TV_W-1:0]         tim,
@@ -29,11 +27,17 @@ module pdc_sched_phase #(
   output wire [`PDC_BG_W-1:0]         phs_ph0_bg_s1,
 
   // new grants and their phase-0 readiness
-  input  wire [KIND_W-1:0]           pck_col_kind_s1,
-  input  wire [KIND_W-1:0]           pck_row_kind_s1,
-  input  wire [`PDC_OP_W-1:0]         pck_row_op_s1,
-  input  wire [`PDC_BANK_W-1:0]       pck_row_bank_s1,
-  input  wire                         pck_row_ap_s1,
+  input  wire                         gnt_new_col_rd_s1,
+  input  wire                         gnt_new_col_wr_s1,
+  input  wire                         gnt_new_col_cas_s1,
+  input  wire                         gnt_new_col_seq_s1,
+  input  wire                         gnt_new_row_rdq_s1,
+  input  wire                         gnt_new_row_wrq_s1,
+  input  wire                         gnt_new_row_cmd_s1,
+  input  wire                         gnt_new_row_seq_s1,
+  input  wire [`PDC_OP_W-1:0]         gnt_cmd_op_s1,
+  input  wire [`PDC_BANK_W-1:0]       gnt_cmd_bank_s1,
+  input  wire                         gnt_cmd_ap_s1,
   input  wire                         pck_rd_col_ph0_s1,
   input  wire                         pck_wr_col_ph0_s1,
   input  wire                         pck_rd_row_act_s1,
@@ -63,14 +67,7 @@ module pdc_sched_phase #(
   localparam integer NCK_W = 8;
   localparam integer FAW_DEPTH = 4;
 
-  localparam [KIND_W-1:0] COL_RD  = 1;
-  localparam [KIND_W-1:0] COL_WR  = 2;
-  localparam [KIND_W-1:0] COL_CAS = 3;
-  localparam [KIND_W-1:0] COL_SEQ = 4;
-  localparam [KIND_W-1:0] ROW_RDQ = 1;
-  localparam [KIND_W-1:0] ROW_WRQ = 2;
-  localparam [KIND_W-1:0] ROW_CMD = 3;
-  localparam [KIND_W-1:0] ROW_SEQ = 4;
+  localparam [`PDC_BANK_W-1:0] PAIR_XOR = {1'b1, {(`PDC_BANK_W-1){1'b0}}};
 
   localparam [NCK_W-1:0] NCK_ZERO = {NCK_W{1'b0}};
   localparam [NCK_W-1:0] NCK_ONE = 1;
@@ -203,52 +200,42 @@ module pdc_sched_phase #(
     end
   end
 
-  // phase-0 readiness of each new grant
+  // Phase-0 readiness of every source, ahead of the grant, which arrives late and only
+  // selects among them.
   reg phs_seq_ph0_s1;
-  reg phs_col_ph0_s1;
-  reg phs_row_ph0_s1;
-  reg phs_row_act_s1;
+  reg phs_cmd_ph0_s1;
 
   always @(*) begin
     case (seq_cmd_op)
       PDC_OP_PREPB: phs_seq_ph0_s1 = bt_pre_rdy_ph0[seq_cmd_bank];
       PDC_OP_REFPB: phs_seq_ph0_s1 = bt_ref_rdy_ph0[seq_cmd_bank] &&
-                                     (!seq_cmd_ap || bt_ref_rdy_ph0[seq_cmd_bank ^ 4'd8]);
+                                     (!seq_cmd_ap || bt_ref_rdy_ph0[seq_cmd_bank ^ PAIR_XOR]);
       PDC_OP_MPC:   phs_seq_ph0_s1 = bt_op_rdy_ph0[PDC_OP_MPC] &&
                                      ((seq_cmd_arg[7:0] != PDC_MPC_ZQ_LATCH) || bt_zql_rdy_ph0);
       default:      phs_seq_ph0_s1 = bt_op_rdy_ph0[seq_cmd_op];
     endcase
 
-    case (pck_col_kind_s1)
-      COL_RD:  phs_col_ph0_s1 = pck_rd_col_ph0_s1 && phs_rd_ph0_s1;
-      COL_WR:  phs_col_ph0_s1 = pck_wr_col_ph0_s1 && phs_wr_ph0_s1;
-      COL_CAS: phs_col_ph0_s1 = bt_op_rdy_ph0[PDC_OP_CAS];
-      COL_SEQ: phs_col_ph0_s1 = phs_seq_ph0_s1;
-      default: phs_col_ph0_s1 = 1'b0;
-    endcase
-
-    phs_row_act_s1 = 1'b0;
-    case (pck_row_kind_s1)
-      ROW_RDQ: begin
-        phs_row_act_s1 = pck_rd_row_act_s1;
-        phs_row_ph0_s1 = pck_rd_row_ph0_s1 && (!pck_rd_row_act_s1 || phs_act_ph0_s1);
-      end
-      ROW_WRQ: begin
-        phs_row_act_s1 = pck_wr_row_act_s1;
-        phs_row_ph0_s1 = pck_wr_row_ph0_s1 && (!pck_wr_row_act_s1 || phs_act_ph0_s1);
-      end
-      ROW_CMD: begin
-        case (pck_row_op_s1)
-          PDC_OP_REFPB: phs_row_ph0_s1 = bt_ref_rdy_ph0[pck_row_bank_s1] &&
-                                         (!pck_row_ap_s1 || bt_ref_rdy_ph0[pck_row_bank_s1 ^ 4'd8]);
-          PDC_OP_PREPB: phs_row_ph0_s1 = bt_pre_rdy_ph0[pck_row_bank_s1];
-          default:      phs_row_ph0_s1 = bt_op_rdy_ph0[pck_row_op_s1];
-        endcase
-      end
-      ROW_SEQ: phs_row_ph0_s1 = phs_seq_ph0_s1;
-      default: phs_row_ph0_s1 = 1'b0;
+    case (gnt_cmd_op_s1)
+      PDC_OP_REFPB: phs_cmd_ph0_s1 = bt_ref_rdy_ph0[gnt_cmd_bank_s1] &&
+                                     (!gnt_cmd_ap_s1 || bt_ref_rdy_ph0[gnt_cmd_bank_s1 ^ PAIR_XOR]);
+      PDC_OP_PREPB: phs_cmd_ph0_s1 = bt_pre_rdy_ph0[gnt_cmd_bank_s1];
+      default:      phs_cmd_ph0_s1 = bt_op_rdy_ph0[gnt_cmd_op_s1];
     endcase
   end
+
+  wire phs_rd_row_ph0_s1 = pck_rd_row_ph0_s1 && (!pck_rd_row_act_s1 || phs_act_ph0_s1);
+  wire phs_wr_row_ph0_s1 = pck_wr_row_ph0_s1 && (!pck_wr_row_act_s1 || phs_act_ph0_s1);
+
+  wire phs_col_ph0_s1 = (gnt_new_col_rd_s1 && pck_rd_col_ph0_s1 && phs_rd_ph0_s1) ||
+                        (gnt_new_col_wr_s1 && pck_wr_col_ph0_s1 && phs_wr_ph0_s1) ||
+                        (gnt_new_col_cas_s1 && bt_op_rdy_ph0[PDC_OP_CAS]) ||
+                        (gnt_new_col_seq_s1 && phs_seq_ph0_s1);
+  wire phs_row_ph0_s1 = (gnt_new_row_rdq_s1 && phs_rd_row_ph0_s1) ||
+                        (gnt_new_row_wrq_s1 && phs_wr_row_ph0_s1) ||
+                        (gnt_new_row_cmd_s1 && phs_cmd_ph0_s1) ||
+                        (gnt_new_row_seq_s1 && phs_seq_ph0_s1);
+  wire phs_row_act_s1 = (gnt_new_row_rdq_s1 && pck_rd_row_act_s1) ||
+                        (gnt_new_row_wrq_s1 && pck_wr_row_act_s1);
 
   // Phases of the new grants. A second part of the grant in the issue stage or an ACT1 keeps
   // its phase and the column takes the other one, or waits when that one is not ready. Any
@@ -257,8 +244,10 @@ module pdc_sched_phase #(
   // An ACT1 that can only take phase 1 waits for the next cycle when the column cannot move to
   // phase 0. Taking phase 1 would cost the column its slot, and the next cycle's phase 0 is
   // only 1 nCK later.
-  wire phs_row_vld_s1 = (pck_row_kind_s1 != {KIND_W{1'b0}});
-  wire phs_col_vld_s1 = (pck_col_kind_s1 != {KIND_W{1'b0}});
+  wire phs_row_vld_s1 = gnt_new_row_rdq_s1 || gnt_new_row_wrq_s1 || gnt_new_row_cmd_s1 ||
+                        gnt_new_row_seq_s1;
+  wire phs_col_vld_s1 = gnt_new_col_rd_s1 || gnt_new_col_wr_s1 || gnt_new_col_cas_s1 ||
+                        gnt_new_col_seq_s1;
   reg  phs_row_phase_s1;
   reg  phs_col_phase_s1;
 

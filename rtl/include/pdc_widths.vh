@@ -70,6 +70,7 @@
 
 // channel state and mode-register data
 `define PDC_PWR_STATE_W 4
+`define PDC_DEV_STATE_W 2
 `define PDC_WAKE_LAT_W 12
 `define PDC_MRR_DATA_W 8
 `define PDC_MR4_CODE_W 3
