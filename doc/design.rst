@@ -1087,12 +1087,39 @@ Scheduler units
 ~~~~~~~~~~~~~~~
 
 The scheduler with its units was synthesized and timed as one unit with ``make synth sta
-DESIGN_NAME=pdc_sched FLOW_VARIANT=pdc_sched``, on the design that includes the row mask of
-the picks while traffic is stopped. This is a unit run before placement, so every port carries
-the budgets of the constraint table. Every setup endpoint meets the clock at WC (worst
-+160.2 ps, 0 of 9,247 failing) and hold is met at BC (+34.3 ps). The run has 123,416 cells,
-9,244 registers and 15,047 um\ :sup:`2`, and it took about 15 min with three cores, 12.6 min
-of it in Yosys.
+DESIGN_NAME=pdc_sched FLOW_VARIANT=pdc_sched``. This is a unit run before placement, so every
+port carries the budgets of the constraint table. Every setup endpoint meets the clock at WC
+(worst +155.4 ps, 0 of 9,321 failing) and hold is met at BC (+34.5 ps). The run has 125,331
+cells, 9,318 registers and 15,203 um\ :sup:`2`, and Yosys took 22 min with three cores on a
+busy machine.
+
+Every register path is now at most 24 levels, and the worst one by slack (+945.7 ps, 22
+levels) lies inside the grant. The loop that runs from the grant registers through the picks,
+the grant choice and the phase choice back into the grant registers was 29 levels, and we
+shortened it in four places without adding a cycle:
+
+- The masks that the picks and candidacy apply for the grants in the issue stage are decoded
+  from the new grants and registered with them in pdc_sched_grant (``gnt_row_bank_vld_s2``,
+  ``gnt_row_bank_hot_s2``, ``gnt_col_bank_hot_s2``, ``gnt_all_s2`` and a few flags). Each mask
+  in pdc_sched is then one gate after its flop, where it used to be a decode of the grant kind
+  and bank.
+- The grant choice is written as one-hot selects, with the picks' winners and ACT flags in the
+  last levels. The phase unit takes those selects and the opcode and bank of the refresh or
+  idle close, which are known early, so no path runs from a pick's winning bank into the phase
+  choice.
+- The queue entry vectors of the row grant are registered without the phase unit's answer,
+  which comes last, and a registered keep flag masks them after the flop
+  (``gnt_row_keep_s2``). The answer then drives a few flops instead of 80 and their buffers.
+- Each pick ranks its row candidates with its own registered copy of the mode
+  (``sch_rd_rank_s2`` and ``sch_wr_rank_s2`` in pdc_sched, from ``mode_switch_s1`` of
+  pdc_sched_mode). That select reaches every pair of entries, and ABC had buffered
+  ``mode_wr_s2`` as a chain of eleven buffers with candidacy at its end.
+
+The engine's idle report ``bt_banks_idle`` is now formed from the registered open state and a
+registered copy of the all-banks ACT readiness. It has the same value in the same cycle, and
+the issue stage no longer lies in front of it. The throughput figures did not change
+(``top_perf_linear`` 90.4 %, ``top_perf_random`` 45.7 %, ``top_perf_display`` 267 cycles,
+``ch_linear_util`` 98.1 %).
 
 The table gives, for each instance, the worst path into its registers and the worst of those
 paths that starts at a register. Slack is in ps at WC and levels are mapped cells.
@@ -1100,48 +1127,56 @@ paths that starts at a register. Slack is in ps at WC and levels are mapped cell
 =============  ======  ======  ===============================  ======  ======  ====================================
 Instance       Slack   Levels  Worst path                       Reg     Levels  Worst register path
 =============  ======  ======  ===============================  ======  ======  ====================================
-u_grant        221.3   26      wrq_bank (port) to               706.3   29      ``gnt_row_kind_s2`` to
-                               ``gnt_row_rd_s2``                                ``gnt_row_rd_s2``
-u_phase        306.2   24      wrq_bank (port) to               791.1   27      ``gnt_row_kind_s2`` to
+u_grant        422.1   21      rdq_bank (port) to               945.7   22      ``gnt_row_bank_vld_s2`` to
+                               ``gnt_col_bank_hot_s2``                          ``gnt_col_bank_hot_s2``
+u_phase        507.8   20      rdq_bank (port) to               1031.5  21      ``gnt_row_bank_vld_s2`` to
                                ``phs_col_phase_s2``                             ``phs_col_phase_s2``
-(top)          432.8   24      rdq_bank (port) to               824.2   27      ``gnt_row_kind_s2`` to
+(top)          569.2   19      rdq_bank (port) to               1092.8  20      ``gnt_row_bank_vld_s2`` to
                                ``sched_idle``                                   ``sched_idle``
-u_summary      466.7   21      rdq_bank (port) to               1088.6  21      ``gnt_col_wr_s2`` to
+u_summary      599.3   19      wrq_bank (port) to               1146.7  20      ``gnt_col_wr_s2`` to
                                ``sum_hit_three_s1``                             ``sum_hit_three_s1``
-u_pick_wr      506.8   22      cfg (port) to ``col_cand_s1``    751.1   27      ``mode_wr_s2`` to ``row_ph0_s1``
-u_pick_rd      523.7   22      cfg (port) to ``col_cand_s1``    761.9   25      ``mode_wr_s2`` to ``row_ph0_s1``
-u_page         543.0   21      cfg (port) to ``page_limit_s2``  1084.4  21      ``page_limit_eff_s2`` to
+u_pick_wr      629.0   19      cfg (port) to ``col_cand_s1``    1031.9  23      ``mode_wr_s2`` to ``row_ph0_s1``
+u_pick_rd      633.6   20      cfg (port) to ``col_cand_s1``    1007.0  23      ``mode_wr_s2`` to ``row_ph0_s1``
+u_page         666.6   18      cfg (port) to ``page_limit_s2``  1265.1  19      ``page_limit_eff_s2`` to
                                                                                 ``page_limit_s2``
-u_bank_timing  545.3   22      cfg (port) to ``bt_banks_idle``  796.2   28      ``gnt_row_kind_s2`` to
-                                                                                ``bt_banks_idle``
-u_refresh      631.0   19      cfg (port) to ``ref_debt``       1080.0  20      ``ref_remain_q`` to itself
-u_mode         940.2   15      wrq_count (port) to              1019.0  21      ``mode_wr_s2`` to ``mode_prep_s2``
-                               ``mode_prep_s2``
-u_issue        160.2   17      cfg (port) to                    561.5   20      ``gnt_row_bank_s2`` to
-                               ``sch_cmd_ap_ph0`` (output)                      ``sch_pre_bank`` (output)
+u_bank_timing  672.2   20      cfg (port) to ``bt_open``        1000.0  23      ``gnt_row_bank_s2`` to
+                                                                                ``bt_act_cnd``
+u_refresh      690.7   20      cfg (port) to ``ref_debt``       1185.8  19      ``gnt_row_bank_s2`` to
+                                                                                ``ref_pb_want``
+u_mode         959.1   15      cfg (port) to ``mode_batch_s2``  1235.2  19      ``mode_wr_s2`` to ``mode_prep_s2``
+u_issue        155.4   18      cfg (port) to                    476.6   21      ``gnt_row_bank_s2`` to
+                               ``sch_cmd_ap_ph0`` (output)                      ``sch_cmd_ap_ph0`` (output)
 =============  ======  ======  ===============================  ======  ======  ====================================
 
 The issue stage keeps no register inside pdc_sched, because its drop total has no load there
 and is removed, so its row gives the worst path into the command outputs and the deepest
-path from a register to them. The worst register
-path of the whole unit is the grant loop (+706.3 ps, 29 levels), which runs from the row grant
-kind back into the next row grant. The paths above about 25 levels all start at
-``gnt_row_kind_s2`` of the grant or at ``mode_wr_s2`` of the mode unit. They end in the grant
-(29), the engine's idle flag ``bt_banks_idle`` (28), the phase choice and ``sched_idle`` (27)
-and the row phase candidates of the picks (27 levels in u_pick_wr, and 29 and 28 levels at
-+787.8 and +763.0 ps on the deepest endpoint of each pick). Counted over the worst path of
-every endpoint, 110 endpoints of u_grant, 69 of u_pick_rd and 38 of u_pick_wr are above 25
-levels. ``make sta`` reports the register paths of the whole unit only (the grant loop here),
-so the register path of each instance and the endpoint counts were read from the same netlist
-with the same OpenSTA query, limited to the registers of that instance.
+path from a register to them. ``make sta`` reports the register paths of the whole unit only,
+so the register path of each instance was read from the same netlist with an OpenSTA query
+limited to the registers of that instance. The same query counts, over the worst register
+path of every endpoint, how deep the instance goes and how many endpoints lie above 25
+levels. On the netlist of the earlier run, before these changes, it gives the left columns
+below.
 
-Alone, pdc_sched_grant (``make synth sta DESIGN_NAME=pdc_sched_grant
-FLOW_VARIANT=pdc_sched_grant``) meets WC with +232.0 ps (13 levels, seq_cmd_bank to
-``gnt_new_row_kind_s1``), its worst register path has +1,541.5 ps and 11 levels, and hold is
-met at BC (+38.5 ps). Most of the depth of the grant loop in pdc_sched therefore comes from
-outside the grant. pdc_sched_summary alone meets WC with +634.9 ps (18 levels, rdq_bank to
+=============  ==============  =============  ===============  ==============
+Instance       Deepest before  Deepest after  Above 25 before  Above 25 after
+=============  ==============  =============  ===============  ==============
+u_grant        29              22             164              0
+u_phase        27              21             2                0
+(top)          27              20             1                0
+u_summary      22              20             0                0
+u_pick_wr      28              24             38               0
+u_pick_rd      29              23             69               0
+u_page         22              19             0                0
+u_bank_timing  29              23             220              0
+u_refresh      20              21             0                0
+u_mode         21              19             0                0
+=============  ==============  =============  ===============  ==============
+
+pdc_sched_summary alone meets WC with +634.9 ps (18 levels, rdq_bank to
 ``sum_hit_three_s1``), but its ``make sta`` stops with the same report-check error as
 pdc_sched_pick, because its registers feed only outputs. BC was therefore not timed for it.
+That run and the run of pdc_sched_grant alone (13 levels) were made on the RTL before these
+changes, and the grant was not synthesized alone again.
 
 In an earlier run, the scheduler units were synthesized alone once the phases moved
 into the pick and the engine loaded from registered commands (``make synth sta
@@ -1151,7 +1186,7 @@ A unit alone sees the port budgets on every port, so the port paths below are pe
 ===============  ======  ======  ======  =======  ======  =============================================
 Unit             Cells   Regs    WNS     Reg WNS  Levels  Worst path
 ===============  ======  ======  ======  =======  ======  =============================================
-pdc_bank_timing  35,499  3,763   871.2   1268.8   15      tim[305] to ld_val[581]
+pdc_bank_timing  35,499  3,763   871.2   1268.8   15      tim[305] to bt_load_val_q[581]
 pdc_sched_phase  1,035   115     427.5   1557.7   10      seq_cmd_op[0] to phs_row_kill_s1 (ports)
 pdc_sched_issue  3,503   16      247.9   1662.9   15      gnt_col_phase_s2 to sch_cmd_row_ph1[17] (ports)
 pdc_sched_pick   43,102  2,592   129.7   -        14      pck_col_bank_s1[0] to pck_row_act_win_s1 (ports)

@@ -306,7 +306,7 @@ module pdc_bank_timing (
     end
   end
 
-  // command decode per slot
+  // command decode per slot, in the issue stage (_s2)
   wire [SLOTS-1:0]       bt_valid_s2 = {cmd_valid_ph1, cmd_valid_ph0};
   wire [SLOTS-1:0]       bt_go_s2 = {cmd_go_ph1, cmd_go_ph0};
   wire [`PDC_OP_W-1:0]   bt_op_s2 [0:SLOTS-1];
@@ -374,9 +374,9 @@ module pdc_bank_timing (
   end
 
 
-  // The decoded commands are registered before they load the counters, so the counters
-  // and the state see a command one cycle after it was sent. The loads are 2 nCK shorter to
-  // make up for it. The pick keeps the spacings to the command of the last cycle itself.
+  // The decoded commands are registered (_s3) before they load the counters, so the counters
+  // see a command one cycle after it was sent, and the loads are 2 nCK shorter to make up for
+  // it. The pick keeps the spacings to the command of the last cycle itself.
   reg [SLOTS-1:0]       bt_pair_s3;
   reg [`PDC_BANK_W-1:0] bt_bank_s3 [0:SLOTS-1];
   reg [SLOTS-1:0] bt_act1_s3;
