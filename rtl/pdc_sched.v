@@ -936,6 +936,11 @@ module pdc_sched #(
   // Grant choice
   //--------------------------------------------------------------------------------------------
 
+  // ZQ latch among the sequencer's MPC commands, which the engine spaces apart
+  localparam integer MPC_ARG_W = 8;
+
+  wire sch_seq_zq_latch = (seq_cmd_arg[MPC_ARG_W-1:0] == PDC_MPC_ZQ_LATCH);
+
   wire                  gnt_none_s1;
   wire                  gnt_new_col_rd_s1;
   wire                  gnt_new_col_wr_s1;
@@ -960,6 +965,7 @@ module pdc_sched #(
     .seq_cmd_bank        (seq_cmd_bank),
     .seq_cmd_arg         (seq_cmd_arg),
     .seq_cmd_ap          (seq_cmd_ap),
+    .seq_cmd_zq_latch    (sch_seq_zq_latch),
     .seq_cmd_tag         (seq_cmd_tag),
     .bt_pre_rdy          (bt_pre_rdy),
     .bt_ref_rdy          (bt_ref_rdy),
@@ -1088,7 +1094,7 @@ module pdc_sched #(
     .pck_wr_row_ph0_s1(pck_wr_row_ph0_s1),
     .seq_cmd_op       (seq_cmd_op),
     .seq_cmd_bank     (seq_cmd_bank),
-    .seq_cmd_arg      (seq_cmd_arg[7:0]),
+    .seq_cmd_zq_latch (sch_seq_zq_latch),
     .seq_cmd_ap       (seq_cmd_ap),
     .bt_pre_rdy_ph0   (bt_pre_rdy_ph0),
     .bt_ref_rdy_ph0   (bt_ref_rdy_ph0),

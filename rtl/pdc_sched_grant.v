@@ -21,6 +21,7 @@ module pdc_sched_grant #(
   input  wire [`PDC_BANK_W-1:0]                seq_cmd_bank,
   input  wire [`PDC_ROW_W-1:0]                 seq_cmd_arg,
   input  wire                                  seq_cmd_ap,
+  input  wire                                  seq_cmd_zq_latch,
   input  wire [`PDC_TAG_W-1:0]                 seq_cmd_tag,
 
   // engine readiness
@@ -155,7 +156,7 @@ module pdc_sched_grant #(
       PDC_OP_REFPB: gnt_seq_rdy_s1 = bt_ref_rdy[seq_cmd_bank] &&
                                      (!seq_cmd_ap || bt_ref_rdy[seq_cmd_bank ^ PDC_SCH_PAIR_XOR]);
       PDC_OP_MPC:   gnt_seq_rdy_s1 = bt_op_rdy[PDC_OP_MPC] &&
-                                     ((seq_cmd_arg[7:0] != PDC_MPC_ZQ_LATCH) || bt_zql_rdy);
+                                     (!seq_cmd_zq_latch || bt_zql_rdy);
       default:      gnt_seq_rdy_s1 = bt_op_rdy[seq_cmd_op];
     endcase
   end

@@ -46,7 +46,7 @@ module pdc_sched_phase (
   input  wire                         pck_wr_row_ph0_s1,
   input  wire [`PDC_OP_W-1:0]         seq_cmd_op,
   input  wire [`PDC_BANK_W-1:0]       seq_cmd_bank,
-  input  wire [7:0]                   seq_cmd_arg,
+  input  wire                         seq_cmd_zq_latch,
   input  wire                         seq_cmd_ap,
   input  wire [`PDC_NUM_BANKS-1:0]    bt_pre_rdy_ph0,
   input  wire [`PDC_NUM_BANKS-1:0]    bt_ref_rdy_ph0,
@@ -211,7 +211,7 @@ module pdc_sched_phase (
       PDC_OP_REFPB: phs_seq_ph0_s1 = bt_ref_rdy_ph0[seq_cmd_bank] &&
                                      (!seq_cmd_ap || bt_ref_rdy_ph0[seq_cmd_bank ^ PAIR_XOR]);
       PDC_OP_MPC:   phs_seq_ph0_s1 = bt_op_rdy_ph0[PDC_OP_MPC] &&
-                                     ((seq_cmd_arg[7:0] != PDC_MPC_ZQ_LATCH) || bt_zql_rdy_ph0);
+                                     (!seq_cmd_zq_latch || bt_zql_rdy_ph0);
       default:      phs_seq_ph0_s1 = bt_op_rdy_ph0[seq_cmd_op];
     endcase
 
