@@ -50,10 +50,36 @@ module pdc_sched_chk #(
   input logic                         bt_wck_ph0,
   input logic                         bt_wck_ph1,
   input logic                         seq_cmd_valid,
-  input logic                         seq_cmd_ready
+  input logic                         seq_cmd_ready,
+
+  // grant registers and the masks registered with them
+  input logic [2:0]                   col_kind,
+  input logic [`PDC_BANK_W-1:0]       col_bank,
+  input logic [2:0]                   row_kind,
+  input logic [`PDC_OP_W-1:0]         row_op,
+  input logic [`PDC_BANK_W-1:0]       row_bank,
+  input logic                         row_ap,
+  input logic [`PDC_OP_W-1:0]         seq_op,
+  input logic                         p2_valid,
+  input logic [`PDC_OP_W-1:0]         p2_op,
+  input logic [`PDC_BANK_W-1:0]       p2_bank,
+  input logic                         col_data,
+  input logic [`PDC_NUM_BANKS-1:0]    col_bank_hot,
+  input logic                         row_queue,
+  input logic                         row_bank_vld,
+  input logic                         row_refpb,
+  input logic                         row_mrw1,
+  input logic                         all_hold,
+  input logic [`PDC_NUM_BANKS-1:0]    row_bank_hot,
+  input logic [`PDC_NUM_BANKS-1:0]    p2_bank_hot,
+  input logic                         mode_wr,
+  input logic                         rd_rank,
+  input logic                         wr_rank
 );
 
+  `include "pdc_params.vh"
   `include "pdc_dfi.vh"
+  `include "pdc_sched_kinds.vh"
 
   function automatic logic is_col(input logic [`PDC_OP_W-1:0] op);
     return (op == PDC_OP_RD) || (op == PDC_OP_WR) || (op == PDC_OP_MWR) ||
@@ -203,6 +229,50 @@ module pdc_sched_chk #(
     seq_cmd_ready |-> seq_cmd_valid)
     else $error("seq_cmd_ready without a command");
 
+  // The grant unit registers the masks with the grants. Each must equal the decode of the
+  // grant registers that the masks replace.
+  logic                       exp_col_data;
+  logic                       exp_row_queue;
+  logic                       exp_row_pb;
+  logic                       exp_all;
+  logic [`PDC_NUM_BANKS-1:0]  exp_row_bank_hot;
+
+  always_comb begin
+    exp_col_data     = (col_kind == PDC_SCH_COL_RD) || (col_kind == PDC_SCH_COL_WR);
+    exp_row_queue    = (row_kind == PDC_SCH_ROW_RDQ) || (row_kind == PDC_SCH_ROW_WRQ);
+    exp_row_pb       = (row_kind == PDC_SCH_ROW_CMD) &&
+                       ((row_op == PDC_OP_REFPB) || (row_op == PDC_OP_PREPB));
+    exp_all          = (col_kind == PDC_SCH_COL_SEQ) || (row_kind == PDC_SCH_ROW_SEQ) ||
+                       ((row_kind == PDC_SCH_ROW_CMD) && !exp_row_pb) ||
+                       (p2_valid && (p2_op == PDC_OP_MRW2));
+    exp_row_bank_hot = '0;
+    if (exp_row_queue || exp_row_pb) begin
+      exp_row_bank_hot[row_bank] = 1'b1;
+    end
+    if ((row_kind == PDC_SCH_ROW_CMD) && (row_op == PDC_OP_REFPB) && row_ap) begin
+      exp_row_bank_hot[row_bank ^ PDC_SCH_PAIR_XOR] = 1'b1;
+    end
+  end
+
+  a_mask_col: assert property (@(posedge clk) disable iff (!rst_n)
+    (col_data == exp_col_data) &&
+    (col_bank_hot == (exp_col_data ? (`PDC_NUM_BANKS'(1) << col_bank) : '0)))
+    else $error("registered column mask differs from the column grant");
+  a_mask_row: assert property (@(posedge clk) disable iff (!rst_n)
+    (row_queue == exp_row_queue) &&
+    (row_bank_vld == (exp_row_queue || (row_kind == PDC_SCH_ROW_CMD))) &&
+    (row_refpb == ((row_kind == PDC_SCH_ROW_CMD) && (row_op == PDC_OP_REFPB))) &&
+    (row_mrw1 == ((row_kind == PDC_SCH_ROW_SEQ) && (seq_op == PDC_OP_MRW1))) &&
+    (row_bank_hot == exp_row_bank_hot))
+    else $error("registered row mask differs from the row grant");
+  a_mask_p2: assert property (@(posedge clk) disable iff (!rst_n)
+    (all_hold == exp_all) &&
+    (p2_bank_hot == (p2_valid ? (`PDC_NUM_BANKS'(1) << p2_bank) : '0)))
+    else $error("registered second-part or all-bank mask differs from the grants");
+  a_rank_copy: assert property (@(posedge clk) disable iff (!rst_n)
+    (rd_rank == !mode_wr) && (wr_rank == mode_wr))
+    else $error("rank copy of the mode differs from the mode");
+
 endmodule
 
 bind pdc_sched pdc_sched_chk #(
@@ -254,5 +324,27 @@ bind pdc_sched pdc_sched_chk #(
   .bt_wck_ph0   (bt_wck_ph0),
   .bt_wck_ph1   (bt_wck_ph1),
   .seq_cmd_valid(seq_cmd_valid),
-  .seq_cmd_ready(seq_cmd_ready)
+  .seq_cmd_ready(seq_cmd_ready),
+  .col_kind     (gnt_col_kind_s2),
+  .col_bank     (gnt_col_bank_s2),
+  .row_kind     (gnt_row_kind_s2),
+  .row_op       (gnt_row_op_s2),
+  .row_bank     (gnt_row_bank_s2),
+  .row_ap       (gnt_row_ap_s2),
+  .seq_op       (gnt_seq_op_s2),
+  .p2_valid     (gnt_p2_valid_s2),
+  .p2_op        (gnt_p2_op_s2),
+  .p2_bank      (gnt_p2_bank_s2),
+  .col_data     (gnt_col_data_s2),
+  .col_bank_hot (gnt_col_bank_hot_s2),
+  .row_queue    (gnt_row_queue_s2),
+  .row_bank_vld (gnt_row_bank_vld_s2),
+  .row_refpb    (gnt_row_refpb_s2),
+  .row_mrw1     (gnt_row_mrw1_s2),
+  .all_hold     (gnt_all_s2),
+  .row_bank_hot (gnt_row_bank_hot_s2),
+  .p2_bank_hot  (gnt_p2_bank_hot_s2),
+  .mode_wr      (mode_wr_s2),
+  .rd_rank      (sch_rd_rank_s2),
+  .wr_rank      (sch_wr_rank_s2)
 );
