@@ -1089,14 +1089,15 @@ Scheduler units
 The scheduler with its units was synthesized and timed as one unit with ``make synth sta
 DESIGN_NAME=pdc_sched FLOW_VARIANT=pdc_sched``. This is a unit run before placement, so every
 port carries the budgets of the constraint table. Every setup endpoint meets the clock at WC
-(worst +155.4 ps, 0 of 9,321 failing) and hold is met at BC (+34.5 ps). The run has 125,331
-cells, 9,318 registers and 15,203 um\ :sup:`2`, and Yosys took 22 min with three cores on a
-busy machine.
+(worst +138.1 ps, 0 of 9,321 failing, from ``cfg`` through the issue stage to
+``sch_cmd_ap_ph0``) and hold is met at BC (+34.5 ps). The run has 121,889 cells, 9,318
+registers and 14,911 um\ :sup:`2`, and Yosys took 31 min with three cores on a busy machine.
 
-Every register path is now at most 24 levels, and the worst one by slack (+945.7 ps, 22
-levels) lies inside the grant. The loop that runs from the grant registers through the picks,
-the grant choice and the phase choice back into the grant registers was 29 levels, and we
-shortened it in four places without adding a cycle:
+The worst register path by slack is now +891.2 ps at 24 levels, inside the grant, and only two
+endpoints of u_pick_rd lie above 25 levels (26, from ``mode_wr_s2`` through candidacy to
+``row_ph0_s1``). The loop that runs from the grant registers through the picks, the grant
+choice and the phase choice back into the grant registers was 29 levels, and we shortened it in
+four places without adding a cycle:
 
 - The masks that the picks and candidacy apply for the grants in the issue stage are decoded
   from the new grants and registered with them in pdc_sched_grant (``gnt_row_bank_vld_s2``,
@@ -1127,24 +1128,25 @@ paths that starts at a register. Slack is in ps at WC and levels are mapped cell
 =============  ======  ======  ===============================  ======  ======  ====================================
 Instance       Slack   Levels  Worst path                       Reg     Levels  Worst register path
 =============  ======  ======  ===============================  ======  ======  ====================================
-u_grant        422.1   21      rdq_bank (port) to               945.7   22      ``gnt_row_bank_vld_s2`` to
+u_grant        373.0   25      rdq_bank (port) to               891.2   24      ``gnt_row_bank_s2`` to
                                ``gnt_col_bank_hot_s2``                          ``gnt_col_bank_hot_s2``
-u_phase        507.8   20      rdq_bank (port) to               1031.5  21      ``gnt_row_bank_vld_s2`` to
-                               ``phs_col_phase_s2``                             ``phs_col_phase_s2``
-(top)          569.2   19      rdq_bank (port) to               1092.8  20      ``gnt_row_bank_vld_s2`` to
-                               ``sched_idle``                                   ``sched_idle``
-u_summary      599.3   19      wrq_bank (port) to               1146.7  20      ``gnt_col_wr_s2`` to
+u_phase        431.3   22      rdq_bank (port) to               909.4   23      ``gnt_row_bank_vld_s2`` to
+                               ``phs_row_phase_s2``                             ``phs_row_phase_s2``
+u_summary      559.9   21      wrq_bank (port) to               1119.4  19      ``gnt_col_wr_s2`` to
                                ``sum_hit_three_s1``                             ``sum_hit_three_s1``
-u_pick_wr      629.0   19      cfg (port) to ``col_cand_s1``    1031.9  23      ``mode_wr_s2`` to ``row_ph0_s1``
-u_pick_rd      633.6   20      cfg (port) to ``col_cand_s1``    1007.0  23      ``mode_wr_s2`` to ``row_ph0_s1``
-u_page         666.6   18      cfg (port) to ``page_limit_s2``  1265.1  19      ``page_limit_eff_s2`` to
+u_pick_wr      571.6   20      cfg (port) to ``col_cand_s1``    954.8   24      ``mode_wr_s2`` to ``row_ph0_s1``
+(top)          571.9   18      rdq_bank (port) to               1092.4  18      ``gnt_row_bank_s2`` to
+                               ``sched_idle``                                   ``sched_idle``
+u_pick_rd      600.7   20      cfg (port) to ``col_cand_s1``    968.1   24      ``mode_wr_s2`` to ``row_ph0_s1``
+u_bank_timing  603.0   20      cfg (port) to ``bt_open``        924.5   24      ``gnt_row_bank_s2`` to
+                                                                                ``bt_act_cnd_ph0``
+u_page         643.3   20      cfg (port) to ``page_limit_s2``  1269.6  19      ``page_limit_eff_s2`` to
                                                                                 ``page_limit_s2``
-u_bank_timing  672.2   20      cfg (port) to ``bt_open``        1000.0  23      ``gnt_row_bank_s2`` to
-                                                                                ``bt_act_cnd``
-u_refresh      690.7   20      cfg (port) to ``ref_debt``       1185.8  19      ``gnt_row_bank_s2`` to
+u_refresh      731.3   17      cfg (port) to ``ref_debt``       1105.0  21      ``gnt_row_bank_s2`` to
                                                                                 ``ref_pb_want``
-u_mode         959.1   15      cfg (port) to ``mode_batch_s2``  1235.2  19      ``mode_wr_s2`` to ``mode_prep_s2``
-u_issue        155.4   18      cfg (port) to                    476.6   21      ``gnt_row_bank_s2`` to
+u_mode         970.5   13      wrq_count (port) to              1146.5  19      ``mode_wr_s2`` to ``mode_prep_s2``
+                               ``mode_batch_s2``
+u_issue        138.1   17      cfg (port) to                    424.7   21      ``gnt_row_bank_s2`` to
                                ``sch_cmd_ap_ph0`` (output)                      ``sch_cmd_ap_ph0`` (output)
 =============  ======  ======  ===============================  ======  ======  ====================================
 
@@ -1160,17 +1162,24 @@ below.
 =============  ==============  =============  ===============  ==============
 Instance       Deepest before  Deepest after  Above 25 before  Above 25 after
 =============  ==============  =============  ===============  ==============
-u_grant        29              22             164              0
-u_phase        27              21             2                0
-(top)          27              20             1                0
-u_summary      22              20             0                0
-u_pick_wr      28              24             38               0
-u_pick_rd      29              23             69               0
-u_page         22              19             0                0
-u_bank_timing  29              23             220              0
-u_refresh      20              21             0                0
+u_grant        29              25             164              0
+u_phase        27              23             2                0
+(top)          27              21             1                0
+u_summary      22              21             0                0
+u_pick_wr      28              25             38               0
+u_pick_rd      29              26             69               2
+u_page         22              20             0                0
+u_bank_timing  29              25             220              0
+u_refresh      20              22             0                0
 u_mode         21              19             0                0
 =============  ==============  =============  ===============  ==============
+
+A first run of the same scheduler logic, made before the bank engine was brought to the house
+conventions, gave +945.7 ps and 22 levels for the worst register path, at most 24 levels on
+any endpoint and none above 25. ABC recovers area on paths that have slack, so the depth of a
+path can move by one or two levels from one run to the next. The last candidacy path that
+still starts at ``mode_wr_s2`` (the direction select of candidacy and the bank-group rule) is
+the next one to take from a registered copy if the two endpoints at 26 levels stay.
 
 pdc_sched_summary alone meets WC with +634.9 ps (18 levels, rdq_bank to
 ``sum_hit_three_s1``), but its ``make sta`` stops with the same report-check error as
