@@ -751,6 +751,10 @@ LIST_SP0..2        0x0A4  RW    START[5:0], LEN[14:8] of each set point's MR lis
 LIST_RETRAIN       0x0B0  RW    START[5:0], LEN[14:8]
 PHY_TIMEOUT        0x0B4  RW    CYCLES[23:0]
 MAINT_MRR          0x0B8  RW    CYCLES[15:0], MRR data limit, 0 disables
+SCHED_DROP         0x0C0  RO    CH0[15:0], CH1[31:16], commands of that channel that the
+                                scheduler granted and then dropped at issue instead of
+                                sending, counted from the controller reset and saturating
+                                at 0xFFFF
 TBANK0..2          0x100  RW    timing set n at 0x100 + 0x40 * n, eleven words
 TACTIVE            0x1C0  RO    the active timing set, same layout
 CMD_LIST           0x200  RW    64 entries of 32 bits

@@ -18,7 +18,6 @@ lint_off -rule SYNCASYNCNET -file "*" -match "*presetn*"
 // the data-flow optimizer is off.
 lint_off -rule SYNCASYNCNET -file "*" -match "*ctrl_rst_p_n*"
 
-// The drop count of the scheduler's issue stage, per cycle and in total, is read by the
-// testbenches by its hierarchical name and by nothing in the design.
+// The per-cycle drop count of the scheduler's issue stage is read by the testbenches by its
+// hierarchical name and by nothing in the design.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pdc_sched.v" -match "*'iss_drop_count'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/pdc_sched.v" -match "*'iss_drop_total'*"

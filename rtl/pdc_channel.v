@@ -53,6 +53,7 @@ module pdc_channel (
   output wire                                  ch_ref_overflow,
   output wire                                  ch_mr4_alarm,
   output wire                                  ch_phy_timeout,
+  output wire [`PDC_DROP_CNT_W-1:0]            ch_drop_total,
   input  wire                                  ch_deep_sleep_req,
   input  wire                                  ch_sr_req,
 
@@ -565,7 +566,8 @@ module pdc_channel (
     .sch_pipe_busy    (sch_pipe_busy),
     .sch_pwr_state    (unused_sch_pwr_state),
     .sch_wck_on       (unused_sch_wck_on),
-    .sch_banks_idle   (unused_sch_banks_idle)
+    .sch_banks_idle   (unused_sch_banks_idle),
+    .sch_drop_total   (ch_drop_total)
   );
 
   // ownership and power

@@ -47,6 +47,7 @@ module pdc_regs (
     input  wire [`PDC_NUM_CH*`PDC_PWR_STATE_W-1:0] ch_pwr_state,
     input  wire [`PDC_LIST_IDX_W-1:0]              list_pc,
     input  wire [`PDC_LIST_ERR_W-1:0]              list_err_code,
+    input  wire [`PDC_NUM_CH*`PDC_DROP_CNT_W-1:0]  sched_drop,
 
     // interrupt events, one pulse per INT_STATUS bit below CFG_ERR
     input  wire [`PDC_INT_EVENT_W-1:0]             int_event,
@@ -193,6 +194,7 @@ module pdc_regs (
   wire          aligned = (reg_addr[1:0] == 2'b00);
   wire          wr_en = reg_req && reg_write && aligned;
   wire          hit_misc = (word_idx[9:3] == 7'd0);
+  wire          hit_drop = (word_idx == PDC_REG_SCHED_DROP[11:2]);
   wire [   5:0] cfg_idx = word_idx[5:0] - 6'd8;
   wire          hit_cfg = (word_idx >= CFG_FIRST_WORD) && (word_idx < CFG_FIRST_WORD + CFG_WORDS);
   wire          hit_tim = (word_idx[9:6] == 4'b0001) && (word_idx[3:0] < TIM_WORDS);
@@ -436,6 +438,12 @@ module pdc_regs (
 
   wire [31:0] list_status_word = {20'd0, list_err_code, 2'd0, list_pc};
 
+  wire [31:0] drop_word;
+
+  assign drop_word[PDC_SCHED_DROP_CH0_MSB:PDC_SCHED_DROP_CH0_LSB] = sched_drop[0+:`PDC_DROP_CNT_W];
+  assign drop_word[PDC_SCHED_DROP_CH1_MSB:PDC_SCHED_DROP_CH1_LSB] =
+      sched_drop[`PDC_DROP_CNT_W+:`PDC_DROP_CNT_W];
+
   // read stage 1: one word per region
   reg rd_valid_s1;
   reg [1:0] rd_region_s1;
@@ -481,7 +489,7 @@ module pdc_regs (
       end else if (reg_req) begin
         rd_region_s1 <= hit_cfg ? REGION_CFG : hit_tim ? REGION_TIM : hit_list ? REGION_LIST
                                                                               : REGION_MISC;
-        rd_misc_s1 <= hit_misc ? misc_word : 32'd0;
+        rd_misc_s1 <= hit_misc ? misc_word : hit_drop ? drop_word : 32'd0;
         rd_cfg_s1 <= hit_cfg ? cfg_q[cfg_idx*32+:32] : 32'd0;
         rd_tim_s1 <= hit_tim ? tim_set[tim_word*32+:32] : 32'd0;
         rd_list_s1 <= list_q[list_idx*32+:32];

@@ -104,7 +104,10 @@ module pdc_sched #(
   output wire                                    sch_pipe_busy,
   output wire [1:0]                              sch_pwr_state,
   output wire                                    sch_wck_on,
-  output wire                                    sch_banks_idle
+  output wire                                    sch_banks_idle,
+
+  // commands dropped at issue since reset, saturating
+  output wire [`PDC_DROP_CNT_W-1:0]              sch_drop_total
 );
 
 `include "pdc_params.vh"
@@ -572,6 +575,7 @@ module pdc_sched #(
 
   assign sch_pre_valid = iss_pre_valid_s2 || sch_device_reset_s1;
   assign sch_pre_all   = iss_pre_all_s2 || sch_device_reset_s1;
+  assign sch_drop_total = iss_drop_total;
 
   // What went out is registered before the refresh debt, the batch count and the page timers
   // see it, because those updates would not fit behind the phase placement.

@@ -176,6 +176,7 @@ module pdc_top (
   wire [`PDC_NUM_CH-1:0]                  ch_ref_overflow;
   wire [`PDC_NUM_CH-1:0]                  ch_mr4_alarm;
   wire [`PDC_NUM_CH-1:0]                  ch_phy_timeout;
+  wire [`PDC_NUM_CH*`PDC_DROP_CNT_W-1:0]  ch_drop_total;
   reg  [`PDC_NUM_CH-1:0]                  ch_phy_timeout_seen;
   wire                                    ch_lp_timeout_event;
   wire [`PDC_NUM_CH-1:0]                  ch_init_done;
@@ -297,6 +298,7 @@ module pdc_top (
       .ch_pwr_state    (ch_pwr_state),
       .list_pc         (list_pc),
       .list_err_code   (list_err_code),
+      .sched_drop      (ch_drop_total),
       .int_event       (int_event),
       .irq             (irq),
       .mrr_valid       (mrr_valid),
@@ -725,6 +727,7 @@ module pdc_top (
           .ch_ref_overflow     (ch_ref_overflow[gc]),
           .ch_mr4_alarm        (ch_mr4_alarm[gc]),
           .ch_phy_timeout      (ch_phy_timeout[gc]),
+          .ch_drop_total       (ch_drop_total[gc*`PDC_DROP_CNT_W+:`PDC_DROP_CNT_W]),
           .ch_deep_sleep_req   (ctrl_deep_sleep),
           .ch_sr_req           (ctrl_sr_req),
           .gseq_req            (gseq_req[gc]),

@@ -70,6 +70,7 @@ REGS = [
     ("LIST_RETRAIN", 0x0B0, "rw", [("START", 5, 0), ("LEN", 14, 8)]),
     ("PHY_TIMEOUT", 0x0B4, "rw", [("CYCLES", 23, 0)]),
     ("MAINT_MRR", 0x0B8, "rw", [("CYCLES", 15, 0)]),
+    ("SCHED_DROP", 0x0C0, "ro", [("CH0", 15, 0), ("CH1", 31, 16)]),
 ]
 TIMING_BANKS = [("TBANK0", 0x100, "rw"), ("TBANK1", 0x140, "rw"), ("TBANK2", 0x180, "rw"),
                 ("TACTIVE", 0x1C0, "ro")]

@@ -1,9 +1,15 @@
 // Access timing and interrupt rules of pdc_regs
+`include "pdc_widths.vh"
+
 module pdc_regs_chk (
     input logic        clk,
     input logic        rst_n,
     input logic        reg_req,
+    input logic        reg_write,
+    input logic [11:0] reg_addr,
     input logic        reg_ack,
+    input logic [31:0] reg_rdata,
+    input logic [`PDC_NUM_CH*`PDC_DROP_CNT_W-1:0] sched_drop,
     input logic [13:0] int_status,
     input logic [13:0] int_enable,
     input logic [13:0] int_event,
@@ -21,6 +27,14 @@ module pdc_regs_chk (
   a_ack_needs_req :
   assert property (@(posedge clk) disable iff (!rst_n) reg_ack |-> $past(reg_req, 2))
   else $error("register answer without a request");
+
+  `include "pdc_regmap.vh"
+
+  a_drop_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   reg_req && !reg_write && reg_addr == PDC_REG_SCHED_DROP
+                   |-> ##2 reg_rdata == $past(sched_drop, 2))
+  else $error("SCHED_DROP does not read the drop counts of its request cycle");
 
   a_irq_level :
   assert property (@(posedge clk) disable iff (!rst_n) irq == |(int_status & int_enable))
@@ -48,7 +62,11 @@ bind pdc_regs pdc_regs_chk u_pdc_regs_chk (
     .clk         (clk),
     .rst_n       (rst_n),
     .reg_req     (reg_req),
+    .reg_write   (reg_write),
+    .reg_addr    (reg_addr),
     .reg_ack     (reg_ack),
+    .reg_rdata   (reg_rdata),
+    .sched_drop  (sched_drop),
     .int_status  (int_status),
     .int_enable  (int_enable),
     .int_event   (int_event_all),

@@ -42,6 +42,7 @@ localparam [11:0] PDC_REG_LIST_SP2 = 12'hAC;
 localparam [11:0] PDC_REG_LIST_RETRAIN = 12'hB0;
 localparam [11:0] PDC_REG_PHY_TIMEOUT = 12'hB4;
 localparam [11:0] PDC_REG_MAINT_MRR = 12'hB8;
+localparam [11:0] PDC_REG_SCHED_DROP = 12'hC0;
 localparam [11:0] PDC_REG_TBANK0 = 12'h100;
 localparam [11:0] PDC_REG_TBANK1 = 12'h140;
 localparam [11:0] PDC_REG_TBANK2 = 12'h180;
@@ -263,6 +264,10 @@ localparam integer PDC_PHY_TIMEOUT_CYCLES_MSB = 23;
 localparam integer PDC_PHY_TIMEOUT_CYCLES_LSB = 0;
 localparam integer PDC_MAINT_MRR_CYCLES_MSB = 15;
 localparam integer PDC_MAINT_MRR_CYCLES_LSB = 0;
+localparam integer PDC_SCHED_DROP_CH0_MSB = 15;
+localparam integer PDC_SCHED_DROP_CH0_LSB = 0;
+localparam integer PDC_SCHED_DROP_CH1_MSB = 31;
+localparam integer PDC_SCHED_DROP_CH1_LSB = 16;
 
 // timing bank words and fields
 localparam [11:0] PDC_TIM_T0 = 12'h0;

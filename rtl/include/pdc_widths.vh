@@ -82,6 +82,9 @@
 `define PDC_INT_EVENT_W 13
 `define PDC_ADMIT_AGE_W 12
 
+// saturating count of commands dropped at issue, per channel
+`define PDC_DROP_CNT_W 16
+
 // index into a table of the given depth, one bit at least
 `define PDC_IDX_W(depth) (((depth) > 1) ? $clog2(depth) : 1)
 
