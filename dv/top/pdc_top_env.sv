@@ -129,6 +129,7 @@ package pdc_top_env_pkg;
           if (!found) run_data_test(test_name, found);
           if (!found) run_weak_test(test_name, found);
           if (!found) run_cov_test(test_name, found);
+          if (!found) run_regs_test(test_name, found);
           if (!found) pdc_report::error("env", "unknown test", test_name);
         end
       endcase
@@ -1183,6 +1184,9 @@ package pdc_top_env_pkg;
 
     // coverage closure tests
     `include "pdc_top_tests_cov.svh"
+
+    // status register tests
+    `include "pdc_top_tests_regs.svh"
   endclass
 
 endpackage
