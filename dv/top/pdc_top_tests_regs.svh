@@ -87,7 +87,7 @@
       init_firmware();
       check_drops("after a controller reset");
 
-      random_drops(5000);
+      random_drops(10000);
       check_drops("after more traffic");
       if (drops_seen[0] + drops_seen[1] == 0)
         $display("SCHED_DROP: no command was dropped after the reset, so only zero was checked");
