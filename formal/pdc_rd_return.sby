@@ -1,19 +1,36 @@
 [tasks]
 slots
 reach
+props prove
+track prove
+burst prove
+slot prove
+link prove
+fill prove
+skid prove
+cur prove
+out prove
 
 [options]
 slots: mode bmc
-reach: mode cover
 slots: depth 11
+reach: mode cover
 reach: depth 16
+prove: mode prove
+prove: depth 1
 
 [engines]
 slots: abc bmc3
 reach: smtbmc yices
+prove: smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL -I . pdc_ram_1r1w_model.v pdc_ram_1r1w.v pdc_rd_return.v pdc_rd_return_fv_chk.sv pdc_rd_return_fv.sv --top pdc_rd_return_fv
+--pycode-begin--
+parts = ["props", "track", "burst", "slot", "link", "fill", "skid", "cur", "out"]
+check = f"-G CHECK={1 << parts.index(task)} -G INDUCTION=1 " if task in parts else ""
+output(f"read_slang -D FORMAL -I . {check}pdc_ram_1r1w_model.v pdc_ram_1r1w.v "
+       "pdc_rd_return.v pdc_rd_return_fv_chk.sv pdc_rd_return_fv.sv --top pdc_rd_return_fv")
+--pycode-end--
 prep -top pdc_rd_return_fv
 flatten
 memory_map
