@@ -190,14 +190,35 @@ the known ones listed below.
 
 `make formal` proves same-address ordering of admission and both queues unbounded, by
 k-induction (smtbmc, bitwuzla), for two ports, four read and four write entries and a three-bit
-address set. It proves that the read return of one port reads every reserved slot out once and
-returns its tag on R exactly once, bounded to depth 11 (abc bmc3), which covers the first R beat
-and the first two-beat burst but not the second return of a slot (cycle 15). The progress proof
-of the scheduler at four and four entries with a small timing set finds a counterexample at
-cycle 38 (abc bmc3, depth 40): an entry misses `SCHED_AGE.CAP` of 32 cycles. The target
-expects that counterexample (it would report a pass as XPASS) and fails on an error, a
-time-out or an undecided proof; the fault is in the known-issues list. Each property is also a concurrent assertion bound into the queue benches, every channel
-and the top.
+address set. It checks the read return of one port to depth 11 (abc bmc3), as described below.
+The progress proof of the scheduler at four and four entries with a small timing set finds a
+counterexample at cycle 38 (abc bmc3, depth 40): an entry misses `SCHED_AGE.CAP` of 32 cycles.
+The target expects that counterexample (it would report a pass as XPASS) and fails on an error,
+a time-out or an undecided proof; the fault is in the known-issues list. Each property is also a
+concurrent assertion bound into the queue benches, every channel and the top.
+
+The read-return wrapper drives pdc_rd_return at full size (32 burst trackers and 32 slots per
+channel) with bursts of one to four full granules (SIZE 5, so one beat per slot), OKAY responses
+and two ID bits, and with device data or a forward once per reserved slot on either channel.
+Each beat's data names its slot and how often the slot was reserved. The properties are that
+every reserved slot is read out exactly once and in split order, and that R returns each tag
+exactly once and in read order. The bounded run covers the first R beat and the first
+two-beat burst. The cover run (smtbmc yices, depth 16) reaches the second return of a slot at
+cycle 15, which depth 11 does not.
+
+For an unbounded proof the wrapper ties the unit's state to the checker's ghost scoreboard with
+lemmas in nine parts: the properties, the burst trackers and their age order, the reservations
+of a live burst with its head and tail slot, the held slots, the slot lists, the filled slots
+with their RAM contents, the skid buffers, the current and next burst, and the R output queue.
+Each part is a task of its own in formal/pdc_rd_return.sby (`props` to `out`). It asserts its
+lemmas and assumes the other parts as they held one cycle earlier, so the nine tasks together
+are one induction at depth 1 (smtbmc, bitwuzla). We split the lemmas because a single induction
+over all of them gave no answer within 20 minutes. On a machine loaded well beyond its 8 cores,
+seven parts closed: `props`, `fill`, `skid`, `cur` and `out` within 8 minutes each, `track` in
+29 minutes and `burst` in 52 minutes of solver time (about 10 and 13 minutes of CPU time).
+`slot` and `link` gave no answer within an hour (about 26 minutes of CPU time each) and were
+stopped, and none was disproved. The induction is therefore not complete, and the nine tasks do
+not run in `make formal`. They run by hand with `sby -f pdc_rd_return.sby <part>` in `formal/`.
 
 ## Mutants
 
@@ -232,8 +253,12 @@ high watermark) is killed by `ch_wr_watermark` and m015 (masked-write pick mask)
   routed, from the RTL before the renaming of the periphery in this release. The other units,
   the scheduler among them, have no layout yet. The gate-level checks ran on unit netlists, not
   on the whole pdc_top.
-- The read-return proof is bounded to depth 11, which does not reach the second return of a
-  slot (cycle 15).
+- The read-return proof in `make formal` is still bounded to depth 11, which does not reach the
+  second return of a slot (cycle 15). The induction lemmas close for seven of nine parts, and
+  `slot` and `link` were undecided after an hour, so no unbounded result is claimed. The closed
+  parts took up to 52 minutes, far beyond the CI budget. The wrapper drives only full-granule
+  OKAY bursts of up to four granules, so narrow beats, several beats per slot and error
+  responses are covered by simulation alone.
 - Five cover points are not hit and are listed with their reasons in `dv/coverage_known.tsv`:
   DSE, DSX and PDX in phase 1, and `REF_OVERFLOW` on either channel (a debt at `POSTPONE` is
   now urgent, so refresh is forced before it passes). `make coverage` prints them as misses.
