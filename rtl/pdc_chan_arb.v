@@ -88,6 +88,7 @@ module pdc_chan_arb (
   reg  [PDC_ROW_W-1:0]          arb_cmd_arg;
 
   reg  [15:0]                   arb_srx_age;
+  reg  [15:0]                   arb_dsx_age;
   reg                           arb_xsr_ok;
 
   wire                          arb_may_grant;
@@ -95,7 +96,9 @@ module pdc_chan_arb (
   wire                          arb_close_sent;
   wire                          arb_gfree_next;
   wire                          arb_srx_sent;
+  wire                          arb_dsx_sent;
   wire [15:0]                   arb_txsr;
+  wire [15:0]                   arb_txdsm;
 
   // owner
   assign arb_may_grant = ch_init_done && ref_seq_ok && !gseq_req;
@@ -193,13 +196,17 @@ module pdc_chan_arb (
   // force has passed since the last SRX. The command is picked at the earliest in the cycle it
   // is shown and placed a cycle later, hence 2 * age + 1 nCK. A power entry is granted only
   // after this spacing too, so the power manager decides on the queues as they are when its
-  // PREAB can go out, rather than sending a PREAB it then aborts.
+  // PREAB can go out, rather than sending a PREAB it then aborts. TXDSM after a DSX is kept
+  // the same way, for a switch that takes over a channel just out of deep sleep.
   assign arb_srx_sent = seq_cmd_ready && (arb_cmd_op == PDC_OP_SRX);
+  assign arb_dsx_sent = seq_cmd_ready && (arb_cmd_op == PDC_OP_DSX);
   assign arb_txsr     = tim[PDC_TV_TXSR_MSB:PDC_TV_TXSR_LSB];
+  assign arb_txdsm    = tim[PDC_TV_TXDSM_MSB:PDC_TV_TXDSM_LSB];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       arb_srx_age <= 16'hFFFF;
+      arb_dsx_age <= 16'hFFFF;
       arb_xsr_ok  <= 1'b1;
     end else begin
       if (arb_srx_sent) begin
@@ -207,9 +214,16 @@ module pdc_chan_arb (
       end else if (arb_srx_age != 16'hFFFF) begin
         arb_srx_age <= arb_srx_age + 16'd1;
       end
-      arb_xsr_ok <= !arb_srx_sent
+      if (arb_dsx_sent) begin
+        arb_dsx_age <= 16'd1;
+      end else if (arb_dsx_age != 16'hFFFF) begin
+        arb_dsx_age <= arb_dsx_age + 16'd1;
+      end
+      arb_xsr_ok <= !arb_srx_sent && !arb_dsx_sent
                  && (({1'b0, arb_srx_age[14:0], 1'b1} >= {1'b0, arb_txsr})
-                  || arb_srx_age[15]);
+                  || arb_srx_age[15])
+                 && (({1'b0, arb_dsx_age[14:0], 1'b1} >= {1'b0, arb_txdsm})
+                  || arb_dsx_age[15]);
     end
   end
 

@@ -65,7 +65,7 @@ module pdc_maint_periodic (
   reg per_valid;
   reg [`PDC_OP_W-1:0] per_op;
   reg [`PDC_ROW_W-1:0] per_arg;
-  reg [15:0] per_wait;
+  reg [15:0] per_elapsed;
   reg [1:0] per_expect;
   reg per_got;
   reg [15:0] per_osc;
@@ -81,6 +81,12 @@ module pdc_maint_periodic (
   reg retrain_q;
   reg [15:0] per_count;
   reg per_late_q;
+
+  // A switch can fall between the two halves, so the wait is compared with the set in force
+  // rather than loaded at the first half. The timing engine still counts TZQCAL of the set at
+  // the ZQ start, so the latch waits for the longer of the two.
+  wire [15:0] per_wait = (per_task == TASK_ZQ) ? zq_wait : osc_wait;
+  wire per_waited = (per_elapsed >= per_wait);
 
   wire [15:0] drift = (per_osc >= per_base) ? (per_osc - per_base) : (per_base - per_osc);
   wire last_cmd = (per_task != TASK_OSC) || !per_phase || (per_step == 2'd2);
@@ -126,7 +132,7 @@ module pdc_maint_periodic (
       per_valid     <= 1'b0;
       per_op        <= PDC_OP_NOP;
       per_arg       <= {`PDC_ROW_W{1'b0}};
-      per_wait      <= 16'd0;
+      per_elapsed   <= 16'd0;
       per_expect    <= 2'd0;
       per_got       <= 1'b0;
       per_osc       <= 16'd0;
@@ -147,6 +153,10 @@ module pdc_maint_periodic (
       drift_q     <= 1'b0;
       retrain_q   <= 1'b0;
       per_late_q  <= 1'b0;
+
+      if (per_elapsed != 16'hFFFF) begin
+        per_elapsed <= per_elapsed + 16'd1;
+      end
 
       if (!per_run) begin
         zq_due  <= 1'b0;
@@ -203,8 +213,12 @@ module pdc_maint_periodic (
           end
         end
 
+        // A timing load while we wait for the grant can lengthen the wait again
         PER_REQ: begin
-          if (pseq_gnt) begin
+          if (per_phase && (per_step == 2'd0) && !per_waited) begin
+            per_req   <= 1'b0;
+            per_state <= PER_WAIT;
+          end else if (pseq_gnt) begin
             per_valid <= 1'b1;
             per_op    <= step_op;
             per_arg   <= step_arg;
@@ -219,7 +233,7 @@ module pdc_maint_periodic (
               per_step  <= per_step + 2'd1;
               per_state <= PER_REQ;
             end else begin
-              per_wait <= (per_task == TASK_ZQ) ? zq_wait : osc_wait;
+              per_elapsed <= 16'd0;
               if ((per_task == TASK_MR4) || (per_task == TASK_OSC && per_phase)) begin
                 per_state <= PER_DATA;
               end else if (per_phase) begin
@@ -236,13 +250,11 @@ module pdc_maint_periodic (
         // Between the two halves of ZQ and of the oscillator run the channel goes back
         // to traffic.
         PER_WAIT: begin
-          if (per_wait == 16'd0) begin
+          if (per_waited) begin
             per_phase <= 1'b1;
             per_step  <= 2'd0;
             per_req   <= 1'b1;
             per_state <= PER_REQ;
-          end else begin
-            per_wait <= per_wait - 16'd1;
           end
         end
 

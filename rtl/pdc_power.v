@@ -273,8 +273,9 @@ module pdc_power #(
     end
   end
 
-  // Idle time counts cycles with empty queues. Refresh is left out on purpose, because at a
-  // slow set point a REFpb comes more often than PWR_PD_IDLE and would keep the count at zero.
+  // Idle time counts cycles with empty queues. Refresh and maintenance are left out on
+  // purpose, because at a slow set point a REFpb, and with a short MAINT_MR4 an MR4 read, comes
+  // more often than the idle time and would keep the count at zero. They only delay the entry.
   assign pwr_queues_empty = (rdq_count == {RDQ_COUNT_W{1'b0}})
                          && (wrq_count == {WRQ_COUNT_W{1'b0}})
                          && !adm_pending;
@@ -286,7 +287,7 @@ module pdc_power #(
       pwr_pd_due     <= 1'b0;
       pwr_sr_due     <= 1'b0;
     end else begin
-      if (!pwr_idle) begin
+      if (!(ch_init_done && pwr_queues_empty)) begin
         pwr_idle_count <= 24'd0;
       end else if (pwr_idle_count != 24'hFFFFFF) begin
         pwr_idle_count <= pwr_idle_count + 1'b1;
