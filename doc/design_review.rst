@@ -265,3 +265,28 @@ in the design with the test kept.
        queues drop their row hits, so the first access is an ACT and the first column command
        follows a CAS.
      - sched_reset_pin, top_lp_reset_pin, top_lp_mrr_timeout_list (pass)
+   * - T7
+     - ``MAINT_MR4`` is 700 and ``PWR_SR_IDLE`` 900. Every periodic MR4 read restarted the power
+       manager's idle count, so an idle channel never reached self-refresh, and with power-down
+       on it went in and out of power-down for each read.
+     - Medium
+     - The idle count looks only at the queues and admission. Maintenance and global sequences
+       hold the entry back while they run but leave the count running.
+     - top_soak_pd_to_sr, top_soak_mixed seed 1 (pass)
+   * - T8
+     - A ZQ start goes out at set point 2 and a switch to set point 0 follows at once. The latch
+       came 438 nCK after the start, timed with TZQCAL of set point 2, while set point 0 needs
+       938 nCK.
+     - High
+     - The periodic engine counts the time since the ZQ start and compares it with TZQCAL of
+       the set in force, also while it waits for the grant. The timing engine still keeps
+       TZQCAL of the start, so the latch waits for the longer of the two.
+     - top_soak_zq_switch, top_soak_power seed 2 (pass)
+   * - T9
+     - Both channels are in deep sleep at set point 2 when a switch to set point 0 is requested.
+       The power manager waited TXDSM of set point 2 after the DSX and handed the channel over,
+       and the switch's SRX came 716 nCK after the DSX against 2812 nCK at set point 0.
+     - High
+     - Sequencer commands, traffic and refresh wait TXDSM of the set point in force after a DSX,
+       as they wait TXSR after an SRX.
+     - top_soak_deep_switch, top_soak_power seed 1 (pass)

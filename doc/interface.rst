@@ -602,7 +602,8 @@ Power
 
 After ``PWR_PD_IDLE`` cycles with empty queues the channel enters power-down (PDE) and after
 ``PWR_SR_IDLE`` cycles self-refresh (REFAB if needed, PREAB, SRE). The idle count only looks at
-the read and write queues and admission, so refresh commands do not restart it. With
+the read and write queues and admission, so refresh commands, periodic maintenance and global
+sequences do not restart it. They only delay the entry while they run. With
 ``CLK_STOP_EN`` the device clock is stopped in either state. ``CTRL.DEEP_SLEEP`` moves a channel
 in self-refresh to deep sleep with the PHY low-power handshake. ``CTRL.SR_REQ`` puts an idle
 channel into self-refresh without waiting for ``PWR_SR_IDLE``, and traffic still wakes it. A
@@ -659,6 +660,9 @@ the debt down to the limit above before SRE, and starts the new set point with t
 The final SRX keeps ``TXSR`` of the new set point from the last SRX before it. This matters
 when a channel left self-refresh just before the switch and the new set point needs a longer
 ``TXSR``. Any command after an SRX waits at least ``TXSR`` of the set point in force.
+``TZQCAL`` and ``TXDSM`` are kept the same way across a switch. A ZQ latch waits ``TZQCAL`` of
+the set point in force at the latch from its ZQ start, and a switch out of deep sleep sends its
+final SRX no earlier than ``TXDSM`` of the new set point after the DSX.
 
 A channel in power-down is woken for the switch, and a stopped clock is restarted. A channel in
 self-refresh or deep sleep is taken over in self-refresh (deep sleep is left with DSX first), so
