@@ -261,3 +261,11 @@ high watermark) is killed by `ch_wr_watermark` and m015 (masked-write pick mask)
 - The wrapper of the scheduler's progress proof repeats about 85 lines of the admission and
   queue harness of the ordering proof instead of sharing them.
 - CI time on a 2-core machine was not measured.
+- A REFAB that goes out just before a switch's SRE is timed with TRFCAB of the old set point,
+  so the switch's SRX can come inside TRFCAB of the new one (230 nCK against 263 in a soak run
+  from set point 2 to 0). The arbiter holds the SRX for TXSR and TXDSM of the set in force, but
+  not for TRFCAB. No test in the list shows it yet.
+- In soak runs with `REF_CTRL2.SEQ_DEBT` above `POSTPONE - URGENT`, a PHY update waited more than
+  3000 cycles for its acknowledge while traffic went on, and oscillator readouts stopped. A
+  directed run with `SEQ_DEBT` 24, steady traffic and a PHY update on both channels did not
+  reproduce it, and the cause is not known.
