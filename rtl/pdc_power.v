@@ -273,9 +273,9 @@ module pdc_power #(
     end
   end
 
-  // Idle time counts cycles with empty queues. Refresh and maintenance are left out on
-  // purpose, because at a slow set point a REFpb, and with a short MAINT_MR4 an MR4 read, comes
-  // more often than the idle time and would keep the count at zero. They only delay the entry.
+  // Idle time counts cycles with empty queues. Refresh, maintenance and global sequences are
+  // left out on purpose, because a REFpb at a slow set point or an MR4 read with a short
+  // MAINT_MR4 comes more often than the idle time and would keep the count at zero.
   assign pwr_queues_empty = (rdq_count == {RDQ_COUNT_W{1'b0}})
                          && (wrq_count == {WRQ_COUNT_W{1'b0}})
                          && !adm_pending;
