@@ -425,7 +425,7 @@ all others (REFab, PREab, MRW2, a sequencer command) is sent. Conflicts that are
 candidate in a bank that a PREpb of the issue stage closes) are caught by the exact readiness
 in the issue stage, so a stale view only costs a slot and one drop. The issue stage gives the
 drops of each cycle (``iss_drop_count`` in pdc_sched, 0 to 2) and a saturating 16-bit total
-(``iss_drop_total_q`` in pdc_sched_issue), which the testbenches read by name.
+(``iss_drop_total_q`` in pdc_sched_issue), which software reads in ``SCHED_DROP``.
 
 Candidacy also shapes the traffic in two ways. Under an auto-precharge policy the last queued
 hit of a bank waits until its auto-precharge meets tRAS (``bt_rdap_cnd``, ``bt_wrap_cnd``).
@@ -1219,8 +1219,8 @@ u_issue        138.1   17      cfg (port) to                    424.7   21      
                                ``sch_cmd_ap_ph0`` (output)                      ``sch_cmd_ap_ph0`` (output)
 =============  ======  ======  ===============================  ======  ======  ====================================
 
-The issue stage keeps no register inside pdc_sched, because its drop total has no load there
-and is removed, so its row gives the worst path into the command outputs and the deepest
+In that run the drop total of the issue stage still had no load inside pdc_sched and was
+removed, so the row of u_issue gives the worst path into the command outputs and the deepest
 path from a register to them. ``make sta`` reports the register paths of the whole unit only,
 so the register path of each instance was read from the same netlist with an OpenSTA query
 limited to the registers of that instance. The same query counts, over the worst register
@@ -1251,8 +1251,9 @@ still starts at ``mode_wr_s2`` (the direction select of candidacy and the bank-g
 the next one to take from a registered copy if the two endpoints at 26 levels stay.
 
 pdc_sched_summary alone meets WC with +634.9 ps (18 levels, rdq_bank to
-``sum_hit_three_s1``), but its ``make sta`` stops with the same report-check error as
-pdc_sched_pick, because its registers feed only outputs. BC was therefore not timed for it.
+``sum_hit_three_s1``). Its registers feed only outputs, and in that run the report check of
+``make sta`` took the missing register-to-register path for an error, as for pdc_sched_pick,
+so BC was not timed for it. The check now accepts such a unit.
 That run and the run of pdc_sched_grant alone (13 levels) were made on the RTL before these
 changes, and the grant was not synthesized alone again.
 
@@ -1276,10 +1277,11 @@ pdc_sched the issue stage (15 levels from the grant registers to the slot output
 in the slot decode registers of the engine after about 4 more levels, against 36 levels into
 the counters before. The longest chain left is the pick, the grant choice of pdc_sched and
 the phase choice, about 14 plus 10 levels. These in-context figures are estimates from the
-units alone, and pdc_top was not synthesized again. ``make sta`` of pdc_sched_pick
-alone ends in an error of its report check, because the unit has registers but no path from
-one register to another (its candidates are registered from ports and feed only outputs), and
-the check takes that for a disagreement. The timing reports themselves are complete.
+units alone. ``make sta`` of pdc_sched_pick alone ended in an error of its report check,
+because the unit has registers but no path from one register to another (its candidates are
+registered from ports and feed only outputs), and the check took that for a disagreement. The
+check now accepts a unit without such a path and prints that it has none; pdc_sched_pick was
+not timed again with it.
 
 Layout
 ~~~~~~
