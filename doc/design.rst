@@ -1045,19 +1045,28 @@ Results
 The whole controller was synthesized with ``make synth`` and timed with ``make sta``. Slack
 is in ps and area in um\ :sup:`2`, both before placement.
 
-=========================  =====================  ====================
-Figure                     Before pipelined pick  After pipelined pick
-=========================  =====================  ====================
-Cells                      621,806                706,238
-Registers                  94,959                 105,079
-Area                       91,423                 103,234
-Setup WNS at WC            -102.2                 +107.2
-Setup TNS at WC            -11,429                0
-Failing setup endpoints    447 of 100,168         0 of 110,930
-Hold WNS at BC             -1.9                   -1.7
-Failing hold endpoints     576 of 100,168         64 of 110,930
-Yosys run time             1 h 23 min (loaded)    44 min
-=========================  =====================  ====================
+=========================  =====================  ====================  ====================
+Figure                     Before pipelined pick  After pipelined pick  Split scheduler
+=========================  =====================  ====================  ====================
+Cells                      621,806                706,238               750,766
+Registers                  94,959                 105,079               109,476
+Area                       91,423                 103,234               108,954
+Setup WNS at WC            -102.2                 +107.2                +660.1
+Setup TNS at WC            -11,429                0                     0
+Failing setup endpoints    447 of 100,168         0 of 110,930          0 of 115,116
+Hold WNS at BC             -1.9                   -1.7                  -1.7
+Failing hold endpoints     576 of 100,168         64 of 110,930         64 of 115,116
+Yosys run time             1 h 23 min (loaded)    44 min                2 h 11 min (loaded)
+=========================  =====================  ====================  ====================
+
+The third run was made on the design with the split scheduler, the phase assignment in the
+pick and the renamed periphery. It does not contain the later changes: the cuts in depth of
+the grant, the phase choice and the bank engine (see "Scheduler units" below), the progress
+fixes of the mode and summary units, the refresh room for list REFABs, the ``SCHED_DROP``
+register, and the power, maintenance and arbiter fixes that the soak tests led to. Its worst path is
+the grant loop of the scheduler at 29 levels with +660.1 ps, and every unit meets setup at WC
+with at least that slack. The 64 hold endpoints are again the write-data pins of the
+write-buffer macros, which hold repair fixes in layout.
 
 The second run was made on the design as it stood once the pipelined pick, the per-port
 forward path and the first low-power changes were in. Later changes to the channel arbiter,
