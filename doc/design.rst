@@ -436,12 +436,10 @@ ready there as well. The engine gives that readiness for phase 1 only, so candid
 phase-1 readiness of the cycle before, which is 1 nCK earlier. Without this check the pick
 placed the hit in phase 0, the issue stage sent it without auto-precharge, and under row-miss
 traffic 900 of 2,000 rows were closed by PREpb, whose row slots delayed the next ACT1s
-(``make test TESTS=ch_act_cadence``).
-
-Second, while fewer than two bank groups hold open hits of the current direction, ACT
-candidates in those groups are held back if another group has one, so column commands can
-alternate groups and tCCD_L does not set the pace. Promoted and critical entries and the last
-part of a batch lift this rule.
+(``make test TESTS=ch_act_cadence``). Second, while fewer than two bank groups hold open hits of the
+current direction, ACT candidates in those groups are held back if another group has one, so
+column commands can alternate groups and tCCD_L does not set the pace. Promoted and critical
+entries and the last part of a batch lift this rule.
 
 The per-bank queue summaries (``pdc_sched_summary``) are registered one cycle old. The hit
 counts per bank (two or more, three or more) leave out the column grant of the issue stage,
