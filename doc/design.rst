@@ -431,12 +431,7 @@ Candidacy also shapes the traffic in two ways. Under an auto-precharge policy th
 hit of a bank waits until its auto-precharge meets tRAS (``bt_rdap_cnd``, ``bt_wrap_cnd``).
 Random reads reach their row at tRCD, about 12 nCK before tRAS allows the close, and a read
 sent that early leaves the row open for a PREpb that takes a row slot. The bank could not be
-activated again earlier anyway. Such a hit may only take phase 0 when its auto-precharge is
-ready there as well. The engine gives that readiness for phase 1 only, so candidacy uses the
-phase-1 readiness of the cycle before, which is 1 nCK earlier. Without this check the pick
-placed the hit in phase 0, the issue stage sent it without auto-precharge, and under row-miss
-traffic 900 of 2,000 rows were closed by PREpb, whose row slots delayed the next ACT1s
-(``make test TESTS=ch_act_cadence``). Second, while fewer than two bank groups hold open hits of the
+activated again earlier anyway. Second, while fewer than two bank groups hold open hits of the
 current direction, ACT candidates in those groups are held back if another group has one, so
 column commands can alternate groups and tCCD_L does not set the pace. Promoted and critical
 entries and the last part of a batch lift this rule.

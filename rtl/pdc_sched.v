@@ -764,25 +764,6 @@ module pdc_sched #(
   wire [BANKS-1:0] cnd_rd_ap_hold_s0 = cnd_ap_last_s0 & ~bt_rdap_cnd;
   wire [BANKS-1:0] cnd_wr_ap_hold_s0 = cnd_ap_last_s0 & ~bt_wrap_cnd;
 
-  // Such a hit must not take phase 0 unless its auto-precharge is ready there too, or the issue
-  // stage sends it without one and a PREpb takes a row slot later. We have no phase-0 view of
-  // that readiness, so we use the phase-1 one of the cycle before, which is 1 nCK earlier.
-  reg [BANKS-1:0] cnd_rdap_early_q;
-  reg [BANKS-1:0] cnd_wrap_early_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cnd_rdap_early_q <= {BANKS{1'b0}};
-      cnd_wrap_early_q <= {BANKS{1'b0}};
-    end else begin
-      cnd_rdap_early_q <= bt_rdap_cnd;
-      cnd_wrap_early_q <= bt_wrap_cnd;
-    end
-  end
-
-  wire [BANKS-1:0] cnd_rd_ap_late_s0 = cnd_ap_last_s0 & ~cnd_rdap_early_q;
-  wire [BANKS-1:0] cnd_wr_ap_late_s0 = cnd_ap_last_s0 & ~cnd_wrap_early_q;
-
   // A plain PREpb may not close a row with hits of the current direction, and in the last part
   // of a batch not one with hits of the next direction either, which are opened ahead.
   wire [BANKS-1:0] cnd_dir_hit_s0  = mode_wr_s2 ? sum_wr_hit_s1 : sum_rd_hit_s1;
@@ -825,12 +806,9 @@ module pdc_sched #(
                                        ~page_fresh_s1;
   wire [BANKS-1:0] cnd_pre_forced_s0 = bt_pre_cnd & bt_open & ~msk_busy_bank_s2 & page_closing_s1;
   wire             cnd_row_en_s0     = page_traffic_en_s1 && !msk_all_s2;
-  wire [BANKS-1:0] cnd_rd_ph0_s0     = bt_rd_cnd_ph0 & {BANKS{bt_wck_cnd_ph0}} &
-                                       ~cnd_rd_ap_late_s0;
-  wire [BANKS-1:0] cnd_wr_ph0_s0     = bt_wr_cnd_ph0 & {BANKS{bt_wck_cnd_ph0}} &
-                                       ~cnd_wr_ap_late_s0;
-  wire [BANKS-1:0] cnd_mwr_ph0_s0    = bt_mwr_cnd_ph0 & {BANKS{bt_wck_cnd_ph0}} &
-                                       ~cnd_wr_ap_late_s0;
+  wire [BANKS-1:0] cnd_rd_ph0_s0     = bt_rd_cnd_ph0 & {BANKS{bt_wck_cnd_ph0}};
+  wire [BANKS-1:0] cnd_wr_ph0_s0     = bt_wr_cnd_ph0 & {BANKS{bt_wck_cnd_ph0}};
+  wire [BANKS-1:0] cnd_mwr_ph0_s0    = bt_mwr_cnd_ph0 & {BANKS{bt_wck_cnd_ph0}};
 
   // channel spacings and phases of the pick
   wire                phs_act_ph1_s1;

@@ -234,6 +234,9 @@ high watermark) is killed by `ch_wr_watermark` and m015 (masked-write pick mask)
   and most of the rest is turnaround between batches. The account does not yet separate hits of
   the direction that a batch holds back from candidates held back by the pick's masks, which use
   readiness one cycle old. ACTs come about one every four cycles, not every 2.5.
+- `ch_act_cadence` fails (seeds 1 and 2). Under the closed page policy some rows are still
+  closed by PREPB, which takes a row slot, and an ACT1 waits a cycle rather than take the phase
+  of a column command in phase 1, so ACT1s come later than tRRD and tFAW allow.
 - The formal progress proof of the scheduler still finds an entry that misses `SCHED_AGE.CAP`
   at cycle 38 with four read and four write entries and a small timing set, so bounded progress
   is not proved. The wait is made of the scheduler's own latencies (eight to ten cycles of WCK
