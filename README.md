@@ -234,9 +234,14 @@ high watermark) is killed by `ch_wr_watermark` and m015 (masked-write pick mask)
   and most of the rest is turnaround between batches. The account does not yet separate hits of
   the direction that a batch holds back from candidates held back by the pick's masks, which use
   readiness one cycle old. ACTs come about one every four cycles, not every 2.5.
-- `ch_act_cadence` fails (seeds 1 and 2). Under the closed page policy some rows are still
-  closed by PREPB, which takes a row slot, and an ACT1 waits a cycle rather than take the phase
-  of a column command in phase 1, so ACT1s come later than tRRD and tFAW allow.
+- `ch_act_cadence` fails (seeds 1 and 2), with 33 of 1,734 ACT1s later than tRRD and tFAW
+  allow. Candidacy holds the last hit of a row until its auto-precharge meets tRAS in phase 1,
+  but the pick may place it in phase 0, where the issue stage finds the auto-precharge not yet
+  allowed and sends the read without it. 900 of 2,000 rows are then closed by PREPB, whose row
+  slots delay the next ACT1s. Keeping such hits out of phase 0 (with the phase-1 readiness of
+  the cycle before) removed every PREPB and every late ACT1, but lowered `top_perf_linear` from
+  90.4% to 81.8% and raised the worst `top_perf_display` latency from 267 to 299 cycles, so it
+  was not kept. Preferring phase 1 only where the row slot leaves it free kept 794 PREPBs.
 - The formal progress proof of the scheduler still finds an entry that misses `SCHED_AGE.CAP`
   at cycle 38 with four read and four write entries and a small timing set, so bounded progress
   is not proved. The wait is made of the scheduler's own latencies (eight to ten cycles of WCK
@@ -268,7 +273,10 @@ high watermark) is killed by `ch_wr_watermark` and m015 (masked-write pick mask)
   display reads, so `top_reset_full` and `top_cov_reset_all_full` reset with the read queues at
   44; `top_cov_reset_queues_full_display` fills every queue.
 - `ch_mwr_rate` reaches 0.958 column commands per cycle where the timing rules allow one, with
-  pairs of masked writes among full writes to two other bank groups. The cause is not known.
+  pairs of masked writes among full writes to two other bank groups. Every pair loses one
+  cycle: the second MWR is picked two cycles after the first, because neither candidacy nor the
+  pick masks the MWR of the issue stage's bank, and the issue stage drops it for tCCDMW. A
+  candidacy mask of MWR candidates in the bank of an MWR grant would avoid the drop.
 - Weaknesses found by reasoning: the bank engine's readiness is one cycle behind the issued
   commands and is correct only because the pick's masks on the issue-stage grant are exact; a
   PREPB of the current direction can close a row whose hit became visible one cycle earlier,
