@@ -416,8 +416,8 @@ engine     One down-counter per constraint and bank, loaded one cycle after the 
 Candidacy and pick cannot see the commands in the issue stage through the registered
 readiness, so both mask them with the registered grant. Candidacy drops the granted entries,
 every bank the issue stage touches for row candidates, the banks of row commands and of a
-column command that will likely auto-precharge for column candidates, and all ACT candidates
-while a REFpb is sent (tPBR2ACT). The pick drops the granted entries, column candidates in the
+column command that will likely auto-precharge for column candidates, MWR candidates in the
+bank of an MWR (tCCDMW), and all ACT candidates while a REFpb is sent (tPBR2ACT). The pick drops the granted entries, column candidates in the
 bank group of the column grant (tCCD_L) or in the bank of the row grant, row candidates in the
 bank of either grant, ACT candidates while a REFpb is sent or tRRD and the four-activate
 window allow no ACT1 in the next cycle, and every row candidate while a command that spaces

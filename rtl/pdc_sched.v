@@ -794,12 +794,18 @@ module pdc_sched #(
                      !mode_prep_s2 && !sum_prom_rd_s1 && !sum_prom_wr_s1 && !sum_crit_wait_s1;
   end
 
+  // The engine learns of an MWR in the issue stage a cycle too late to space the next MWR to
+  // its bank by tCCDMW, so we hold that bank's MWR candidates here. Otherwise the pick grants
+  // one two cycles later and the issue stage drops it.
+  wire             cnd_mwr_gnt_s0 = |(gnt_col_wr_s2 & ~wrq_full);
+  wire [BANKS-1:0] cnd_mwr_now_s0 = gnt_col_bank_hot_s2 & {BANKS{cnd_mwr_gnt_s0}};
+
   wire [BANKS-1:0] cnd_rd_ok_s0      = bt_rd_cnd & {BANKS{bt_wck_cnd}} & ~cnd_col_block_s0 &
                                        ~cnd_rd_ap_hold_s0;
   wire [BANKS-1:0] cnd_wr_ok_s0      = bt_wr_cnd & {BANKS{bt_wck_cnd}} & ~cnd_col_block_s0 &
                                        ~cnd_wr_ap_hold_s0;
   wire [BANKS-1:0] cnd_mwr_ok_s0     = bt_mwr_cnd & {BANKS{bt_wck_cnd}} & ~cnd_col_block_s0 &
-                                       ~cnd_wr_ap_hold_s0;
+                                       ~cnd_wr_ap_hold_s0 & ~cnd_mwr_now_s0;
   wire [BANKS-1:0] cnd_act_ok_s0     = cnd_act_base_s0 & {BANKS{!cnd_act_hold_s0}} &
                                        ~({BANKS{cnd_bg_pref_s0}} & cnd_bg_avoid_s0);
   wire [BANKS-1:0] cnd_pre_plain_s0  = bt_pre_cnd & bt_open & ~msk_busy_bank_s2 & ~cnd_col_busy_s0 &
