@@ -417,10 +417,13 @@ Candidacy and pick cannot see the commands in the issue stage through the regist
 readiness, so both mask them with the registered grant. Candidacy drops the granted entries,
 every bank the issue stage touches for row candidates, the banks of row commands and of a
 column command that will likely auto-precharge for column candidates, MWR candidates in the
-bank of an MWR (tCCDMW), and all ACT candidates while a REFpb is sent (tPBR2ACT). The pick drops the granted entries, column candidates in the
-bank group of the column grant (tCCD_L) or in the bank of the row grant, row candidates in the
-bank of either grant, ACT candidates while a REFpb is sent or tRRD and the four-activate
-window allow no ACT1 in the next cycle, and every row candidate while a command that spaces
+bank of an MWR (tCCDMW), and all ACT candidates while a REFpb is sent (tPBR2ACT). Without the
+MWR term the second MWR of a pair was granted two cycles after the first and dropped, and
+``make test TESTS=ch_mwr_rate`` reached 0.958 column commands per cycle instead of 1.000.
+The pick drops the granted entries, column candidates in the bank group of the column grant
+(tCCD_L) or in the bank of the row grant, row candidates in the bank of either grant, ACT
+candidates while a REFpb is sent or tRRD and the four-activate window allow no ACT1 in the
+next cycle, and every row candidate while a command that spaces
 all others (REFab, PREab, MRW2, a sequencer command) is sent. Conflicts that are left over (for example a column
 candidate in a bank that a PREpb of the issue stage closes) are caught by the exact readiness
 in the issue stage, so a stale view only costs a slot and one drop. The issue stage gives the

@@ -272,11 +272,6 @@ high watermark) is killed by `ch_wr_watermark` and m015 (masked-write pick mask)
 - The read queues fill to 48 only with display ports, because four entries are kept for
   display reads, so `top_reset_full` and `top_cov_reset_all_full` reset with the read queues at
   44; `top_cov_reset_queues_full_display` fills every queue.
-- `ch_mwr_rate` reaches 0.958 column commands per cycle where the timing rules allow one, with
-  pairs of masked writes among full writes to two other bank groups. Every pair loses one
-  cycle: the second MWR is picked two cycles after the first, because neither candidacy nor the
-  pick masks the MWR of the issue stage's bank, and the issue stage drops it for tCCDMW. A
-  candidacy mask of MWR candidates in the bank of an MWR grant would avoid the drop.
 - Weaknesses found by reasoning: the bank engine's readiness is one cycle behind the issued
   commands and is correct only because the pick's masks on the issue-stage grant are exact; a
   PREPB of the current direction can close a row whose hit became visible one cycle earlier,
