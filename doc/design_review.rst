@@ -299,7 +299,7 @@ showed them, and each was fixed in the design with the test kept.
      - Medium
      - The idle count looks only at the queues and admission. Maintenance and global sequences
        hold the entry back while they run but leave the count running.
-     - top_soak_pd_to_sr, top_soak_mixed seed 1 (pass)
+     - top_soak_pd_to_sr (pass), top_soak_mixed seed 3 (pass)
    * - T11
      - A ZQ start goes out at set point 2 and a switch to set point 0 follows at once. The latch
        came 438 nCK after the start, timed with TZQCAL of set point 2, while set point 0 needs
