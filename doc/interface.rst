@@ -580,6 +580,10 @@ and sets ``INT_STATUS.CFG_ERR``. With ``EN`` clear every value is taken, so firm
 ``REF_CTRL2`` before it sets ``EN``. For example, ``POSTPONE`` 96, ``URGENT`` 88 and ``SEQ_DEBT``
 16 are taken with ``PB_EN`` set and refused with it clear.
 
+A PHY update, periodic maintenance or power transition waits for the same room. While one of
+them waits, refresh treats its target bank as urgent until the sum is at most ``POSTPONE``, which
+takes at most ``SEQ_DEBT`` refreshes plus those that fall due meanwhile.
+
 A REFAB of a command list pays a round like any other, and it may take the debt below minus
 ``PULLIN``. It is sent on a channel only when the debt left after it is at least seven rounds below
 zero (-112, or -56 in pair mode), and otherwise waits until the debt has grown enough. The round

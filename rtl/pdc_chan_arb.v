@@ -6,7 +6,7 @@
 // reach the scheduler through the sequencer port. New per-channel grants wait while a global
 // request is pending and while the refresh debt leaves no room for a sequence. A global request
 // that finds no room closes the banks early so refresh can catch up, and refresh then stops at
-// the room the sequence needs.
+// the room the sequence needs. A channel request that finds no room makes refresh urgent.
 module pdc_chan_arb (
     input  wire                   clk,
     input  wire                   rst_n,
@@ -14,6 +14,7 @@ module pdc_chan_arb (
     input  wire                   ch_init_done,
     input  wire                   ref_seq_ok,
     input  wire                   ref_list_room,
+    output reg                    arb_ref_hurry,
     input  wire                   dfi_inflight,
     input  wire                   sch_pipe_busy,
 
@@ -109,6 +110,17 @@ module pdc_chan_arb (
   // once per request, so the debt falls at the REFpb rate instead of one per tREFIpb.
   assign arb_need_close = gseq_req && !gseq_own && !arb_closed && !ref_seq_ok && ch_init_done
                        && pwr_awake && ch_drained;
+
+  // A channel request waiting for room hurries refresh until the debt leaves it. A single
+  // PREAB as for a global request would not help, because traffic goes on and reopens banks.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arb_ref_hurry <= 1'b0;
+    end else begin
+      arb_ref_hurry <= (arb_owner == OWN_TRAFFIC) && ch_init_done && !ref_seq_ok
+                    && (dfi_upd_req || pseq_req || (pwr_req && arb_xsr_ok));
+    end
+  end
 
   always @(*) begin
     arb_owner_next = arb_owner;

@@ -254,6 +254,7 @@ module pdc_channel (
   wire                          sched_idle;
   wire                          sch_pipe_busy;
   wire                          ref_seq_ok;
+  wire                          arb_ref_hurry;
   wire                          ref_due;
   wire                          ref_list_room;
   wire [1:0]                    unused_sch_pwr_state;
@@ -557,6 +558,7 @@ module pdc_channel (
     .seq_cmd_ready    (seq_cmd_ready),
     .ch_mr4_valid     (ch_mr4_valid),
     .ch_mr4_code      (ch_mr4_code),
+    .ref_hurry        (arb_ref_hurry),
     .ref_seq_ok       (ref_seq_ok),
     .ref_due          (ref_due),
     .ref_list_room    (ref_list_room),
@@ -583,6 +585,7 @@ module pdc_channel (
     .ch_init_done  (ch_init_done),
     .ref_seq_ok    (ref_seq_ok),
     .ref_list_room (ref_list_room),
+    .arb_ref_hurry (arb_ref_hurry),
     .dfi_inflight  (dfi_inflight),
     .sch_pipe_busy (sch_pipe_busy),
     .dfi_upd_req   (dfi_upd_req),

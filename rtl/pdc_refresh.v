@@ -16,6 +16,7 @@ module pdc_refresh #(
   input  wire [`PDC_TV_W-1:0]          tim,
   input  wire                          ch_init_done,
   input  wire [1:0]                    pwr_state,
+  input  wire                          ref_hurry,
 
   // temperature
   input  wire                          ch_mr4_valid,
@@ -189,6 +190,12 @@ module pdc_refresh #(
   wire ref_ab_mode = !cfg_pb_en || ref_ab_hit;
   wire ref_active  = (pwr_state == ST_ACTIVE);
 
+  // A sequence waiting for room (ref_hurry) makes refresh urgent. With SEQ_DEBT above
+  // POSTPONE - URGENT the debt can otherwise rest short of the room under traffic for ever. We
+  // test the room on the debt of this cycle to end the urgency with the refresh that makes it.
+  wire ref_no_room = ref_debt + ref_seq_debt > ref_postpone;
+  wire ref_hurried = ref_hurry && ref_no_room;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ref_pb_want  <= 1'b0;
@@ -208,9 +215,9 @@ module pdc_refresh #(
       ref_bank     <= (ref_pb_done && (ref_pb_bank == ref_target_q)) ? ref_target_nxt :
                                                                         ref_target_q;
       ref_pair     <= cfg_pair;
-      ref_urgent   <= ref_running && (ref_at_urgent || ref_ab_hit);
+      ref_urgent   <= ref_running && (ref_at_urgent || ref_ab_hit || ref_hurried);
       ref_positive <= ref_debt != DEBT_ZERO;
-      ref_seq_ok   <= !ref_running || (ref_debt + ref_seq_debt <= ref_postpone);
+      ref_seq_ok   <= !ref_running || !ref_no_room;
       ref_due      <= ref_running && ref_at_urgent;
     end
   end

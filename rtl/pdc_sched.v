@@ -93,6 +93,7 @@ module pdc_sched #(
   // refresh and temperature
   input  wire                                    ch_mr4_valid,
   input  wire [`PDC_MR4_CODE_W-1:0]              ch_mr4_code,
+  input  wire                                    ref_hurry,
   output wire                                    ref_seq_ok,
   output wire                                    ref_due,
   output wire                                    ref_list_room,
@@ -298,6 +299,7 @@ module pdc_sched #(
     .tim         (tim),
     .ch_init_done(ch_init_done),
     .pwr_state   (bt_pwr_state),
+    .ref_hurry   (ref_hurry),
     .ch_mr4_valid(ch_mr4_valid),
     .ch_mr4_code (ch_mr4_code),
     .ref_pb_done (iss_ref_pb_done_s3),

@@ -3,6 +3,7 @@ module pdc_chan_arb_chk (
   input logic       clk,
   input logic       rst_n,
   input logic       ref_seq_ok,
+  input logic       arb_ref_hurry,
   input logic       dfi_upd_req,
   input logic       arb_upd_gnt,
   input logic       pwr_req,
@@ -59,6 +60,11 @@ module pdc_chan_arb_chk (
     gseq_own |-> !arb_upd_gnt && !pseq_gnt)
     else $error("global sequence owns the channel during a PHY update or maintenance");
 
+  // refresh hurry
+  a_hurry_for_waiting: assert property (@(posedge clk) disable iff (!rst_n)
+    arb_ref_hurry |-> $past(!ref_seq_ok && !local_gnt && (dfi_upd_req || pseq_req || pwr_req)))
+    else $error("refresh hurried with no channel request waiting for room");
+
   // sequencer port
   a_seq_from_owner: assert property (@(posedge clk) disable iff (!rst_n)
     seq_cmd_valid |-> (arb_pwr_gnt && pwr_cmd_valid) || (pseq_gnt && pseq_cmd_valid)
@@ -76,6 +82,7 @@ bind pdc_chan_arb pdc_chan_arb_chk u_pdc_chan_arb_chk (
   .clk           (clk),
   .rst_n         (rst_n),
   .ref_seq_ok    (ref_seq_ok),
+  .arb_ref_hurry (arb_ref_hurry),
   .dfi_upd_req   (dfi_upd_req),
   .arb_upd_gnt   (arb_upd_gnt),
   .pwr_req       (pwr_req),
