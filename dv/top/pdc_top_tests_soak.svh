@@ -30,6 +30,7 @@
         "top_soak_pd_to_sr": test_soak_pd_to_sr();
         "top_soak_deep_switch": test_soak_deep_switch();
         "top_soak_seq_debt": test_soak_seq_debt();
+        "top_soak_seq_room": test_soak_seq_room();
         default: found = 0;
       endcase
     endtask
@@ -636,9 +637,15 @@
     task soak_osc_drift();
       logic [31:0] status;
       int c = $urandom_range(1);
-      int saved = dev[c].osc_count;
-      longint start = dfi[0].cycle;
+      int saved;
+      longint start;
       bit seen = 0;
+
+      // The first readout after a list sets the baseline, so a step taken before it would
+      // become the baseline. We let one readout run before the step.
+      wait_cycles(cfg.osc_interval + (sets[set_point].toscrun + 1) / 2 + 1000);
+      saved = dev[c].osc_count;
+      start = dfi[0].cycle;
       dev[c].osc_count = 16'(saved + cfg.osc_thresh + 64);
       while (dfi[0].cycle < start + 3 * cfg.osc_interval + 4000) begin
         fw.read(PDC_REG_INT_STATUS, status);
@@ -1016,6 +1023,41 @@
           pdc_report::check(ended, "soak", "retraining list under traffic",
                             $sformatf("requested at cycle %0d, INT_STATUS %h at cycle %0d", start,
                                       status, dfi[0].cycle));
+          soak_done = 1;
+        end
+      join
+      wait_idle(soak_hang_cycles);
+    endtask
+
+    // SEQ_DEBT 24 with POSTPONE 64 and URGENT 48 under deep queues on every port. The banks stay
+    // busy, so the debt climbs to URGENT and rests above the room a PHY update needs. We ask for
+    // an update on both channels at random gaps, and the PHY model fails any acknowledge that
+    // takes 3000 cycles.
+    task test_soak_seq_room();
+      int updates = 12;
+      cfg.ref_seq_debt = 24;
+      bring_up();
+      soak_after_init();
+      set_backpressure(100, 0);
+      soak_depth = 36;
+      soak_error_pct = 0;
+      soak_traffic_on = 1;
+      fork
+        soak_traffic();
+        begin
+          wait_cycles(8000);
+          for (int i = 0; i < updates; i++) begin
+            foreach (phy[c]) phy[c].request_update_now();
+            foreach (phy[c]) soak_wait_update(c);
+            foreach (phy[c]) begin
+              $display("[%0d] soak: ch %0d PHY update %0d requested at %0d, acknowledged at %0d",
+                       dfi[0].cycle, c, i, phy[c].upd_req_cycle, phy[c].upd_ack_cycle);
+              pdc_report::check(phy[c].upd_ack_cycle > phy[c].upd_req_cycle, "soak",
+                                "PHY update under traffic not acknowledged",
+                                $sformatf("ch %0d requested at cycle %0d", c, phy[c].upd_req_cycle));
+            end
+            wait_cycles($urandom_range(3000, 1000));
+          end
           soak_done = 1;
         end
       join
