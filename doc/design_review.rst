@@ -317,3 +317,13 @@ showed them, and each was fixed in the design with the test kept.
      - Sequencer commands, traffic and refresh wait TXDSM of the set point in force after a DSX,
        as they wait TXSR after an SRX.
      - top_soak_deep_switch, top_soak_power seed 1 (pass)
+   * - T13
+     - ``REF_CTRL2.SEQ_DEBT`` is 24 with ``POSTPONE`` 64 and ``URGENT`` 48, a setting the register
+       rules take with ``PB_EN`` set. Under traffic the debt rests between 40 and 48, because
+       refresh pulls in only on idle banks and turns urgent only at 48. A PHY update waited for
+       room for more than 3000 cycles and oscillator readouts stopped.
+     - High
+     - While a PHY update, maintenance or power request waits only for room, the arbiter flags
+       it to the refresh engine, which treats its target bank as urgent until the debt plus
+       ``SEQ_DEBT`` is at most ``POSTPONE``.
+     - top_soak_seq_room, top_soak_mixed seeds 1 and 2, top_soak_refresh seed 3 (pass)
