@@ -597,6 +597,14 @@ floor of seven rounds below zero leaves one round for the round robin, which can
 some banks once more than others, and for our interval clock running up to one tick ahead of
 the device's.
 
+A PHY update, a periodic maintenance read or a power request waits in the channel arbiter until
+the debt plus ``SEQ_DEBT`` is at most ``POSTPONE``. Under steady traffic a REFpb only pulls in
+when its bank is idle, so with ``SEQ_DEBT`` above ``POSTPONE - URGENT`` the debt could rest in
+the band where the request waits and refresh is not yet urgent. While such a request waits, the
+arbiter therefore raises ``arb_ref_hurry`` (registered), and the refresh controller treats its
+target as urgent until the debt leaves room. With the reset ``SEQ_DEBT`` of 8 the debt is
+already urgent whenever there is no room, so traffic sees no change.
+
 The due flag of a REFpb (``ref_positive``) is set for any debt other than zero, not only for a
 positive one. A pulled-in REFpb therefore takes the row slot ahead of ordinary row commands once
 its bank is closed, as an owed one does, and only a REFpb at a debt of exactly zero waits for a
