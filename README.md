@@ -41,7 +41,7 @@ make lint test elab coverage formal mutants
 | synth, sta | ASAP7 synthesis of the whole pdc_top, or of one unit with `DESIGN_NAME=u FLOW_VARIANT=u`, through the OpenROAD flow and its timing before placement (outside CI) |
 | syn-units | every unit synthesized and timed alone (outside CI) |
 | pnr | layout of one unit (`UNIT=u`) or of the list `PNR_UNITS`, checked by `syn/pnr_check.py` (outside CI) |
-| gate-reset-units, gate-smoke | unit netlists started from X in Icarus, and top_smoke with one unit's netlist in pdc_top (`GATE_UNIT=u`) (outside CI) |
+| gate-reset, gate-reset-units, gate-smoke | the whole pdc_top netlist or unit netlists started from X in Icarus, and top_smoke with the whole netlist or one unit's netlist in pdc_top (`GATE_UNIT=u`) (outside CI) |
 
 `.ci/run` installs what it needs, runs lint, elab and formal side by side, then test, coverage
 and mutants, and prints the time of each. From a clean clone it took 962 s on an 8-core
@@ -89,12 +89,14 @@ Each item is exercised by the tests named in `dv/tests.tsv` and passes there.
   (`power_*`, `ch_power`, `top_lp_power_wake`, `top_lp_wake_qos`, `top_lp_sr_idle`,
   `top_lp_disp_tolerance`, `top_weak_entry_abort`). A timing load within tXSR of an exit holds
   traffic as well as sequencer commands to the new tXSR (`power_txsr_traffic`,
-  `top_weak_txsr_load`).
+  `top_weak_txsr_load`). The self-refresh idle count looks only at the queues and admission, so
+  periodic MR4 reads do not keep an idle channel out of self-refresh (`top_soak_pd_to_sr`).
 - Set-point switches from every power state, straight out of self-refresh, with full queues,
   with refresh at its limit, meeting retraining, maintenance and PHY updates, refused requests
   (set point 3, during a list or a switch) and the PHY handshake timeout (`top_freq`,
   `top_sr_switch`, `top_freq_powerdown`, `top_lp_switch_*`, `top_lp_setpoint3`,
-  `top_lp_freq_timeout`).
+  `top_lp_freq_timeout`). A ZQ latch and the exit from deep sleep that span a switch are timed
+  with the new set point (`top_soak_zq_switch`, `top_soak_deep_switch`).
 - APB crossing that survives an APB reset in mid-write, register file, command-list engine,
   periodic ZQ, MR4 with refresh-rate scaling and alarm, oscillator drift to retraining, MRR
   timeout in the list engine and in periodic reads, which keep their grant until the data is
@@ -103,7 +105,16 @@ Each item is exercised by the tests named in `dv/tests.tsv` and passes there.
   is measured from the first periodic readout that starts after the last init or retraining
   list (`maint_osc_baseline`, `top_weak_osc_baseline`). A refresh setting that could stall a
   switch is refused with `INT_STATUS.CFG_ERR`, and a debt at `POSTPONE` is urgent even when
-  `URGENT` lies above it (`top_weak_switch_urgent`, `top_cov_ref_overflow`).
+  `URGENT` lies above it (`top_weak_switch_urgent`, `top_cov_ref_overflow`). A REFAB in a list
+  waits until it leaves every bank at -8 or above (`top_cov_list_phases`,
+  `top_cov_list_refabs`), and a PHY update, maintenance or power request that waits for
+  sequence room makes refresh urgent until the room is there (`top_soak_seq_room`).
+- `SCHED_DROP` counts the commands that each channel's issue stage dropped since the
+  controller reset (`top_regs_drop`).
+- Long mixed runs of about 85,000 cycles with random traffic on every port, switches, power
+  states, refresh, maintenance, PHY updates, retraining lists, register writes, an APB reset and
+  a controller reset (`top_soak_mixed`, `top_soak_power`, `top_soak_refresh`, eight of nine
+  seeds pass).
 - Each reset alone in mid-traffic and an access in the first cycle after it, a controller
   reset with all 48 read and 32 write entries of both channels full, a controller reset in the
   cycle in which PREADY is high, and no AXI or APB ready while the logic behind it is in reset
@@ -120,16 +131,18 @@ Each item is exercised by the tests named in `dv/tests.tsv` and passes there.
 
 | Target | Requirement | Measured | Test (make target) |
 |---|---|---|---|
-| Linear 4 KB reads, four ports, data-bus utilization | at least 90% | 90.4% | `make test TESTS=top_perf_linear` |
+| Linear 4 KB reads, four ports, data-bus utilization | at least 90% | 90.4% at seed 1, 85.9% to 90.4% over seeds 1 to 8 | `make test TESTS=top_perf_linear` |
 | Random 64-byte, two reads per write, utilization | at least 65% | 45.7%, missed | `make test TESTS=top_perf_random` |
-| Display worst read latency, three ports saturating | at most 400 cycles | 267 cycles | `make test TESTS=top_perf_display` |
+| Display worst read latency, three ports saturating | at most 400 cycles | 267 cycles at seed 1, 416 at seed 3 | `make test TESTS=top_perf_display` |
 | Set-point switch with full queues, request to first command (0 to 1, 1 to 2, 2 to 0) | at most 1,200 cycles | 62, 59, 43 cycles | `make test TESTS=top_lp_switch_full` |
 | Same, request to first column command | none | 159, 108, 194 cycles | `make test TESTS=top_lp_switch_full` |
 | Switch with refresh postponed to its limit and writes above the high watermark (0 to 1, 1 to 2, 2 to 0, seed 3) | at most 1,200 cycles | 62, 301, 139 cycles | `make test TESTS=top_lp_switch_postponed` |
 | Display read to a bank streamed by another port | at most 400 cycles | 204 cycles | `make test TESTS=top_display_stream` |
 | Linear row hits over two bank groups, one channel | one column command per cycle | 98.1% | `make test TESTS=ch_linear_util` |
-| Scheduler alone on ASAP7, setup at WC before placement | 468.75 MHz (2.133 ns) | +160.2 ps, no failing endpoint; hold at BC +34.3 ps | `make synth sta DESIGN_NAME=pdc_sched FLOW_VARIANT=pdc_sched` |
-| Layout of single units, setup at WC and hold at BC after routing | no negative slack, every net routed, no DRC violation | five units pass, table below | `make pnr UNIT=<unit>` |
+| Scheduler alone on ASAP7, setup at WC before placement | 468.75 MHz (2.133 ns) | +138.1 ps, no failing endpoint; hold at BC +34.5 ps | `make synth sta DESIGN_NAME=pdc_sched FLOW_VARIANT=pdc_sched` |
+| Whole pdc_top on ASAP7 before placement | 468.75 MHz | setup +660.1 ps at WC, no failing endpoint; hold -1.7 ps at BC on 64 write-buffer macro pins | `make synth sta` |
+| Layout of single units, setup at WC and hold at BC after routing | no negative slack, every net routed, no DRC violation | six units pass, table below | `make pnr UNIT=<unit>` |
+| Gate-level reset from X, whole pdc_top netlist | every control output known | pass | `make gate-reset` |
 | Gate-level reset from X, unit netlists | every control output known | 10 of 10 units | `make gate-reset-units` |
 | top_smoke with one unit's netlist in pdc_top | pass | 9 of 9 units, and the routed pdc_wr_buf | `make gate-smoke GATE_UNIT=<unit>` |
 
@@ -143,12 +156,20 @@ read/write turnaround, 472 held by tCCD, 292 with the bank busy and 4 with a com
 issue. Of 6,033 activations, 4,960 rows were closed by auto-precharge and 1,073 by PREPB, and
 batches averaged 87 reads and 41 writes.
 
-The scheduler was synthesized alone on the final RTL (123,416 cells, 9,244 registers, 15 minutes
-of Yosys on three cores). Its deepest register path is the grant loop, 29 levels at +706 ps;
-the figures per sub-unit are in `doc/design.rst`, "Synthesis and timing". The whole pdc_top
-was last synthesized on an earlier RTL, before the scheduler was split and the pick took over
-phase assignment (706,238 cells, +107.2 ps at WC, hold -1.7 ps on 64 write-buffer macro pins
-before clock-tree synthesis); it was not run again on this RTL.
+The scheduler was synthesized alone once its grant, phase choice and bank engine were cut in
+depth (121,889 cells). Its worst register path has +891.2 ps at 24 levels, two endpoints of
+the read pick are at 26 levels (`mode_wr_s2` through candidacy to `row_ph0_s1`), and every
+other register path is at 25 or fewer. The figures per sub-unit are in `doc/design.rst`,
+"Synthesis and timing". The masked-write hold of candidacy and the refresh hurry flag came
+after that run and were not synthesized.
+
+The whole pdc_top was synthesized and timed with `make synth sta` on the design before those
+depth cuts and before the fixes that the soak tests and the progress proof led to: 750,766
+cells, 109,476 registers, 108,954 um2, setup +660.1 ps at WC with no failing endpoint of
+115,116 (the grant loop at 29 levels), and hold -1.7 ps at BC on the 64 write-data pins of the
+write-buffer macros before clock-tree synthesis, which hold repair removes in layout. Yosys
+took 2 h 11 min on a loaded machine. That netlist passed `make gate-reset`: started from X in
+Icarus, every control output of pdc_top was known for the 200 cycles after reset.
 
 Units are placed and routed alone. The write-data inputs of pdc_wr_buf are given a minimum input
 delay of 0, because they come straight from admission registers. Hold repair then inserted
@@ -162,9 +183,11 @@ whole-design synthesis needs no RTL change.
 | pdc_port_wr | 14,273 | 2,021 | 42.3% | +583.3 | +36.7 | 14,542 of 14,542 | 0 | `make pnr UNIT=pdc_port_wr` |
 | pdc_apb_cdc | 738 | 92 | 49.8% | +1,191.6 | +28.5 | 812 of 812 | 0 | `make pnr UNIT=pdc_apb_cdc` |
 | pdc_addr_map | 442 | 44 | 2.4% | +381.9 | +106.7 | 576 of 576 | 0 | `make pnr UNIT=pdc_addr_map` |
+| pdc_dfi_if | 17,360 | 2,282 | 43.4% | +512.6 | +30.9 | 17,909 of 17,909 | 0 | `make pnr UNIT=pdc_dfi_if` |
 
-These five were laid out from the RTL as it stood before this release renamed the signals and
-ports of the periphery, and were not laid out again afterwards. pdc_addr_map has no clock, so
+pdc_dfi_if was laid out from the RTL of this release (107 minutes on three threads of a loaded
+machine). The first five were laid out from the RTL as it stood before the signals and ports
+of the periphery were renamed, and were not laid out again afterwards. pdc_addr_map has no clock, so
 it is timed against a virtual clock and its die is sized by its 1,378 pins.
 
 ## Coverage
@@ -276,32 +299,34 @@ high watermark) is killed by `ch_wr_watermark` and m015 (masked-write pick mask)
   remain, because the scheduler does not know whether those hits are older than the miss. An
   older hit that loses its row this way opens it again first, which costs a row cycle. The
   limit of two is a constant and was not tuned.
-- Scheduler paths above the 25 levels we aim for: the grant loop inside pdc_sched is 29 levels
-  (+706 ps before placement), with 27 and 28 levels into the engine's idle report, the phase
-  choice, `sched_idle` and the picks' row phase. `make sta` of a unit whose registers feed only
-  outputs (pdc_sched_pick, pdc_sched_summary) fails its report check, so BC hold was not timed
-  for those two alone.
-- The whole pdc_top was not synthesized again on this RTL, and only five units were placed and
-  routed, from the RTL before the renaming of the periphery in this release. The other units,
-  the scheduler among them, have no layout yet. The gate-level checks ran on unit netlists, not
-  on the whole pdc_top.
+- Two endpoints of the read pick are at 26 levels in the scheduler's unit synthesis, against
+  the 25 we aim for. The masked-write hold of candidacy and the refresh hurry flag were added
+  after that run and were not synthesized. pdc_sched_pick and pdc_sched_summary were not timed
+  at BC alone (their report check failed before it accepted units without register paths).
+- Six units are laid out (five of them from the RTL before the periphery was renamed). pdc_admit,
+  pdc_rd_return, both queues and the scheduler units have no layout yet, so release 1.0 is not
+  declared. The whole pdc_top was synthesized and passed `make gate-reset` on the RTL before the
+  scheduler's depth cuts and the fixes of this release, and top_smoke has not yet run on the
+  whole netlist (`make gate-smoke`).
 - The read-return proof in `make formal` is still bounded to depth 11, which does not reach the
   second return of a slot (cycle 15). The induction lemmas close for seven of nine parts, and
   `slot` and `link` were undecided after an hour, so no unbounded result is claimed. The closed
   parts took up to 52 minutes, far beyond the CI budget. The wrapper drives only full-granule
   OKAY bursts of up to four granules, so narrow beats, several beats per slot and error
-  responses are covered by simulation alone.
-- Five cover points are not hit and are listed with their reasons in `dv/coverage_known.tsv`:
-  DSE, DSX and PDX in phase 1, and `REF_OVERFLOW` on either channel (a debt at `POSTPONE` is
-  now urgent, so refresh is forced before it passes). `make coverage` prints them as misses.
+  responses are covered by simulation alone. A bounded run to depth 18 did not get past step
+  12 in 20 minutes on a loaded machine.
+- Three cover points are not hit and are listed in `dv/coverage_known.tsv`. PDX and DSE in
+  phase 1 are legal when TCKE or TXDSM is odd, but the controller sends both 9 nCK after their
+  first legal clock, always in phase 0, so `top_cov_pdx_phase` and `top_cov_deep_sleep_phase`
+  fail and are marked known. DSX in phase 1 cannot be reached, because no timing rule ends at
+  DSX. `make coverage` prints the three as misses.
 - The read queues fill to 48 only with display ports, because four entries are kept for
   display reads, so `top_reset_full` and `top_cov_reset_all_full` reset with the read queues at
   44; `top_cov_reset_queues_full_display` fills every queue.
 - Weaknesses found by reasoning: the bank engine's readiness is one cycle behind the issued
   commands and is correct only because the pick's masks on the issue-stage grant are exact; a
   PREPB of the current direction can close a row whose hit became visible one cycle earlier,
-  because the per-bank summary is one cycle old; the issue stage's drop total has no reader;
-  the refresh engine's due flag is set for any debt off zero, so a pulled-in REFpb (negative
+  because the per-bank summary is one cycle old; the refresh engine's due flag is set for any debt off zero, so a pulled-in REFpb (negative
   debt) gets the priority of a due one. A strictly positive flag lowered `top_perf_linear` at six
   of seeds 1 to 8 (mean 87.45% against 88.95%), with the same number of refreshes, none urgent.
   The debt then rests near zero, a pull-in is wanted in almost every cycle, and the adaptive page
@@ -315,16 +340,22 @@ high watermark) is killed by `ch_wr_watermark` and m015 (masked-write pick mask)
   linear test and seed 3 of the display test are listed as known in `dv/tests.tsv`.
 - `top_fwd_isolation` needs write watermarks of 31 and 28 to keep enough writes queued. Its
   latency bound is relative to a control phase of the same traffic.
-- The internals of pdc_rd_queue, pdc_wr_queue and pdc_bank_timing still lack unit prefixes on
-  most signals, and some literal widths remain in pdc_bank_timing.
 - Forwards read a second 32 x 256 copy of the write data in each channel, which costs six more
   register-file macros per channel, so that a write-data fetch never blocks a forward.
 - CI time on a 2-core machine was not measured.
+- `SCHED_DROP` saturates at 0xFFFF, which no test reaches. `top_regs_drop` compares it with the
+  testbench's sum of the design's per-cycle drop signal, so it checks the count, the path and
+  the address, but not whether each drop was right.
 - A REFAB that goes out just before a switch's SRE is timed with TRFCAB of the old set point,
   so the switch's SRX can come inside TRFCAB of the new one (230 nCK against 263 in a soak run
   from set point 2 to 0). The arbiter holds the SRX for TXSR and TXDSM of the set in force, but
   not for TRFCAB. No test in the list shows it yet.
-- In soak runs with `REF_CTRL2.SEQ_DEBT` above `POSTPONE - URGENT`, a PHY update waited more than
-  3000 cycles for its acknowledge while traffic went on, and oscillator readouts stopped. A
-  directed run with `SEQ_DEBT` 24, steady traffic and a PHY update on both channels did not
-  reproduce it, and the cause is not known.
+- `top_soak_refresh` seed 1 (pair mode, MR4 codes moving) fails: the device's refresh debt
+  leaves the range of -8 to 8 after MR4 code changes. The cause is not confirmed. The controller
+  counts at the rate of the code it last read, so a code that changes between two periodic MR4
+  reads may be the reason.
+- While a channel request waits for sequence room, refresh is urgent and can close busy banks.
+  With `SEQ_DEBT` well above `POSTPONE - URGENT` this costs up to `SEQ_DEBT` urgent refreshes per
+  request. Its cost in bandwidth was not measured.
+- The soak runs take about a minute each, and their register writes leave out what the
+  specification does not allow under traffic (map fields, display ports, `TIMING_LOAD`).
