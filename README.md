@@ -306,8 +306,10 @@ high watermark) is killed by `ch_wr_watermark` and m015 (masked-write pick mask)
 - Six units are laid out (five of them from the RTL before the periphery was renamed). pdc_admit,
   pdc_rd_return, both queues and the scheduler units have no layout yet, so release 1.0 is not
   declared. The whole pdc_top was synthesized and passed `make gate-reset` on the RTL before the
-  scheduler's depth cuts and the fixes of this release, and top_smoke has not yet run on the
-  whole netlist (`make gate-smoke`).
+  scheduler's depth cuts and the fixes of this release. top_smoke did not run on the whole
+  netlist: `make gate-smoke` on pdc_top fails to build, because the top bench's covergroups
+  and its drop count read signals inside pdc_top by name, which a netlist does not keep, and
+  Verilator was killed (signal 9) on the flattened 750,766-cell netlist.
 - The read-return proof in `make formal` is still bounded to depth 11, which does not reach the
   second return of a slot (cycle 15). The induction lemmas close for seven of nine parts, and
   `slot` and `link` were undecided after an hour, so no unbounded result is claimed. The closed
