@@ -44,9 +44,9 @@ make lint test elab coverage formal mutants
 | gate-reset, gate-reset-units, gate-smoke | the whole pdc_top netlist or unit netlists started from X in Icarus, and top_smoke with the whole netlist or one unit's netlist in pdc_top (`GATE_UNIT=u`) (outside CI) |
 
 `.ci/run` installs what it needs, runs lint, elab and formal side by side, then test, coverage
-and mutants, and prints the time of each. From a clean clone it took 962 s on an 8-core
-machine with 24 GiB (lint 18 s, elab 31 s, formal 234 s, test 285 s, coverage 379 s, mutants
-62 s). A 2-core machine was not measured. Benches are built without Verilator's
+and mutants, and prints the time of each. From a clean clone it took 1,451 s on an 8-core
+machine with 24 GiB that was also running a layout (lint 19 s, elab 32 s, formal 326 s, test
+504 s, coverage 555 s, mutants 64 s). A 2-core machine was not measured. Benches are built without Verilator's
 data-flow optimizer (`-fno-dfg`), which had folded the scheduler's reductions into expressions
 nested thousands deep that took g++ 11 GiB for one file.
 
@@ -113,8 +113,9 @@ Each item is exercised by the tests named in `dv/tests.tsv` and passes there.
   controller reset (`top_regs_drop`).
 - Long mixed runs of about 85,000 cycles with random traffic on every port, switches, power
   states, refresh, maintenance, PHY updates, retraining lists, register writes, an APB reset and
-  a controller reset (`top_soak_mixed`, `top_soak_power`, `top_soak_refresh`, eight of nine
-  seeds pass).
+  a controller reset (`top_soak_mixed`, `top_soak_power`, `top_soak_refresh`, three seeds
+  each). All nine passed in the CI run of this release, and `top_soak_refresh` seed 1 stays
+  known (see the known issues).
 - Each reset alone in mid-traffic and an access in the first cycle after it, a controller
   reset with all 48 read and 32 write entries of both channels full, a controller reset in the
   cycle in which PREADY is high, and no AXI or APB ready while the logic behind it is in reset
@@ -139,6 +140,7 @@ Each item is exercised by the tests named in `dv/tests.tsv` and passes there.
 | Switch with refresh postponed to its limit and writes above the high watermark (0 to 1, 1 to 2, 2 to 0, seed 3) | at most 1,200 cycles | 62, 301, 139 cycles | `make test TESTS=top_lp_switch_postponed` |
 | Display read to a bank streamed by another port | at most 400 cycles | 204 cycles | `make test TESTS=top_display_stream` |
 | Linear row hits over two bank groups, one channel | one column command per cycle | 98.1% | `make test TESTS=ch_linear_util` |
+| Pairs of masked writes among full writes to two other bank groups, one channel | one column command per cycle | 1.000 | `make test TESTS=ch_mwr_rate` |
 | Scheduler alone on ASAP7, setup at WC before placement | 468.75 MHz (2.133 ns) | +138.1 ps, no failing endpoint; hold at BC +34.5 ps | `make synth sta DESIGN_NAME=pdc_sched FLOW_VARIANT=pdc_sched` |
 | Whole pdc_top on ASAP7 before placement | 468.75 MHz | setup +660.1 ps at WC, no failing endpoint; hold -1.7 ps at BC on 64 write-buffer macro pins | `make synth sta` |
 | Layout of single units, setup at WC and hold at BC after routing | no negative slack, every net routed, no DRC violation | six units pass, table below | `make pnr UNIT=<unit>` |
@@ -206,12 +208,12 @@ state, each AXI error response and the five corner cases. The target fails when 
 a figure is below target, an exclusion matches nothing, or a cover point has no hit and is not
 listed in `dv/coverage_known.tsv`. A listed point is still printed as a miss, with its reason.
 
-In the CI run of this release the design reached 1,527 of 1,536 lines (99.4%) and 1,335 of
-1,350 branches (98.9%). The lowest units are pdc_dfi_if with 95.0% of lines and pdc_power with
-95.1% of lines and 95.3% of branches. 84 of 89 cover points were hit, and the five misses are
-the known ones listed below.
+In the CI run of this release the design reached 1,497 of 1,506 lines (99.4%) and 1,337 of
+1,352 branches (98.9%). The lowest units are pdc_sched_grant with 93.3% of lines, pdc_dfi_if
+with 95.0% of lines and pdc_power with 95.1% of lines and 95.3% of branches. 86 of 89 cover
+points were hit, and the three misses are the known ones listed below.
 
-Three top tests were added after that run for the misses. `top_cov_ref_overflow_update` holds
+Three top tests reach the cover points that were missed before. `top_cov_ref_overflow_update` holds
 a PHY update on both channels with `PHY_TIMEOUT` at 0 and `POSTPONE` at 32, so refresh stops
 while the debt grows, and `REF_OVERFLOW` of each channel is set after about 3,800 cycles with
 the device's debt at 3 rounds. PDX and DSE in phase 1 need a wait that ends on an odd clock, so
@@ -235,8 +237,8 @@ column grants to it even when promoted hits remain. It still ends in a counterex
 38, which now comes from the scheduler's own latencies (WCK start, row change, change of
 direction) that the rule for `LEAD` does not count, so the cap is too tight for this timing
 set. The target expects that counterexample (it would report a pass as XPASS) and fails on an
-error, a time-out or an undecided proof. On a busy shared machine `make formal` took 902 s, of
-which the progress proof took 362 s of CPU time. Each property is also a concurrent assertion bound
+error, a time-out or an undecided proof. In the CI run of this release `make formal` took
+326 s, the progress proof alone 326 s. Each property is also a concurrent assertion bound
 into the queue benches, every channel and the top.
 
 The read-return wrapper drives pdc_rd_return at full size (32 burst trackers and 32 slots per
@@ -352,10 +354,11 @@ high watermark) is killed by `ch_wr_watermark` and m015 (masked-write pick mask)
   so the switch's SRX can come inside TRFCAB of the new one (230 nCK against 263 in a soak run
   from set point 2 to 0). The arbiter holds the SRX for TXSR and TXDSM of the set in force, but
   not for TRFCAB. No test in the list shows it yet.
-- `top_soak_refresh` seed 1 (pair mode, MR4 codes moving) fails: the device's refresh debt
-  leaves the range of -8 to 8 after MR4 code changes. The cause is not confirmed. The controller
-  counts at the rate of the code it last read, so a code that changes between two periodic MR4
-  reads may be the reason.
+- `top_soak_refresh` seed 1 (pair mode, MR4 codes moving) failed on the RTL before the
+  masked-write change of candidacy, because the device's refresh debt left the range of -8 to 8
+  after MR4 code changes, and it passed (XPASS) in the CI run of this release. The cause is not
+  confirmed, so the test stays known. The controller counts at the rate of the code it last
+  read, so a code that changes between two periodic MR4 reads may be the reason.
 - While a channel request waits for sequence room, refresh is urgent and can close busy banks.
   With `SEQ_DEBT` well above `POSTPONE - URGENT` this costs up to `SEQ_DEBT` urgent refreshes per
   request. Its cost in bandwidth was not measured.
