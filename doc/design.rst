@@ -1348,12 +1348,15 @@ pdc_addr_map    442    0       44     2.4 %        +381.9       +106.7       0  
 pdc_port_rd     12,617 0       1,770  41.3 %       +561.5       +38.4        0    43 min   pass
 pdc_port_wr     14,273 0       2,021  42.3 %       +583.3       +36.7        0    38 min   pass
 pdc_dfi_if      17,360 0       2,282  43.4 %       +512.6       +30.9        0    107 min  pass
+pdc_admit       20,818 0       3,095  43.0 %       +43.7        +34.1        0    89 min   pass
 ==============  =====  ======  =====  ===========  ===========  ===========  ===  =======  ======
 
 Every signal net of these units is routed (9,158 of 9,158 in pdc_wr_buf, 812 of 812 in
-pdc_apb_cdc, 17,909 of 17,909 in pdc_dfi_if). pdc_dfi_if was laid out from the RTL of this
-release, on a machine loaded well beyond its eight cores, which explains its time. The other
-five were laid out before the signals and ports of the periphery were renamed. The core is sized for 40 % of the synthesized area, and the clock tree, tie
+pdc_apb_cdc, 17,909 of 17,909 in pdc_dfi_if, 22,279 of 22,279 in pdc_admit). pdc_dfi_if and
+pdc_admit were laid out from the RTL of this release, on a machine loaded well beyond its eight
+cores, which explains their times. The other five were laid out before the signals and ports of
+the periphery were renamed. The worst setup path of pdc_admit (+43.7 ps, 17 levels) runs from
+its ``wrq_lkp_rd_s2`` input, which carries the full input budget, into ``adm_wr_dep_rd_s2``. The core is sized for 40 % of the synthesized area, and the clock tree, tie
 cells and repair buffers added during layout raise the utilization above it. pdc_addr_map has 1,378 pins and
 about 330 cells, so its die is sized by the pins (45 um square) rather than by utilization. In pdc_wr_buf, hold
 repair after clock-tree synthesis found 518 endpoints below the 5 ps margin, all of them
@@ -1363,8 +1366,7 @@ hold buffers (3.3 % more area). The worst hold paths left at BC are those macro 
 flags (13 levels). An earlier run with the 5 % minimum on every input gave 7,290 cells, no hold
 buffer and +37.7 ps of hold slack, which shows how far the zero minimum is from that budget.
 
-pdc_admit, pdc_rd_return, both queues, the scheduler units and pdc_top have not been laid out
-yet. The first layout of pdc_addr_map stopped at pin placement, before its die was sized by the
+pdc_rd_return, both queues, the scheduler units and pdc_top have not been laid out yet. The first layout of pdc_addr_map stopped at pin placement, before its die was sized by the
 pins.
 
 Gate-level checks

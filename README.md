@@ -143,7 +143,7 @@ Each item is exercised by the tests named in `dv/tests.tsv` and passes there.
 | Pairs of masked writes among full writes to two other bank groups, one channel | one column command per cycle | 1.000 | `make test TESTS=ch_mwr_rate` |
 | Scheduler alone on ASAP7, setup at WC before placement | 468.75 MHz (2.133 ns) | +138.1 ps, no failing endpoint; hold at BC +34.5 ps | `make synth sta DESIGN_NAME=pdc_sched FLOW_VARIANT=pdc_sched` |
 | Whole pdc_top on ASAP7 before placement | 468.75 MHz | setup +660.1 ps at WC, no failing endpoint; hold -1.7 ps at BC on 64 write-buffer macro pins | `make synth sta` |
-| Layout of single units, setup at WC and hold at BC after routing | no negative slack, every net routed, no DRC violation | six units pass, table below | `make pnr UNIT=<unit>` |
+| Layout of single units, setup at WC and hold at BC after routing | no negative slack, every net routed, no DRC violation | seven units pass, table below | `make pnr UNIT=<unit>` |
 | Gate-level reset from X, whole pdc_top netlist | every control output known | pass | `make gate-reset` |
 | Gate-level reset from X, unit netlists | every control output known | 10 of 10 units | `make gate-reset-units` |
 | top_smoke with one unit's netlist in pdc_top | pass | 9 of 9 units, and the routed pdc_wr_buf | `make gate-smoke GATE_UNIT=<unit>` |
@@ -186,9 +186,12 @@ whole-design synthesis needs no RTL change.
 | pdc_apb_cdc | 738 | 92 | 49.8% | +1,191.6 | +28.5 | 812 of 812 | 0 | `make pnr UNIT=pdc_apb_cdc` |
 | pdc_addr_map | 442 | 44 | 2.4% | +381.9 | +106.7 | 576 of 576 | 0 | `make pnr UNIT=pdc_addr_map` |
 | pdc_dfi_if | 17,360 | 2,282 | 43.4% | +512.6 | +30.9 | 17,909 of 17,909 | 0 | `make pnr UNIT=pdc_dfi_if` |
+| pdc_admit | 20,818 | 3,095 | 43.0% | +43.7 | +34.1 | 22,279 of 22,279 | 0 | `make pnr UNIT=pdc_admit` |
 
-pdc_dfi_if was laid out from the RTL of this release (107 minutes on three threads of a loaded
-machine). The first five were laid out from the RTL as it stood before the signals and ports
+pdc_dfi_if and pdc_admit were laid out from the RTL of this release (107 and 89 minutes on three
+threads of a loaded machine). The worst setup path of pdc_admit starts at its `wrq_lkp_rd_s2`
+input, which carries the input budget of the constraint table, and ends in `adm_wr_dep_rd_s2`
+after 17 levels. The first five were laid out from the RTL as it stood before the signals and ports
 of the periphery were renamed, and were not laid out again afterwards. pdc_addr_map has no clock, so
 it is timed against a virtual clock and its die is sized by its 1,378 pins.
 
@@ -305,7 +308,7 @@ high watermark) is killed by `ch_wr_watermark` and m015 (masked-write pick mask)
   the 25 we aim for. The masked-write hold of candidacy and the refresh hurry flag were added
   after that run and were not synthesized. pdc_sched_pick and pdc_sched_summary were not timed
   at BC alone (their report check failed before it accepted units without register paths).
-- Six units are laid out (five of them from the RTL before the periphery was renamed). pdc_admit,
+- Seven units are laid out (five of them from the RTL before the periphery was renamed).
   pdc_rd_return, both queues and the scheduler units have no layout yet, so release 1.0 is not
   declared. The whole pdc_top was synthesized and passed `make gate-reset` on the RTL before the
   scheduler's depth cuts and the fixes of this release. top_smoke did not run on the whole
