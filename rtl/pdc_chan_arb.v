@@ -240,6 +240,29 @@ module pdc_chan_arb (
     end
   end
 
+  // A DSE is held by the TXDSM age only when TXDSM has grown since the DSX. Otherwise the timing
+  // engine's own count is exact, while the age rule, which does not know the DSX phase, would
+  // put the DSE 2 to 4 nCK late and never in the phase-1 clock after a DSX in phase 0.
+  reg  [15:0]                   arb_dsx_txdsm;
+  reg                           arb_dse_ok;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arb_dsx_txdsm <= 16'd0;
+      arb_dse_ok    <= 1'b1;
+    end else begin
+      if (arb_dsx_sent) begin
+        arb_dsx_txdsm <= arb_txdsm;
+      end
+      arb_dse_ok <= !arb_srx_sent && !arb_dsx_sent
+                 && (({1'b0, arb_srx_age[14:0], 1'b1} >= {1'b0, arb_txsr})
+                  || arb_srx_age[15])
+                 && ((arb_txdsm <= arb_dsx_txdsm)
+                  || ({1'b0, arb_dsx_age[14:0], 1'b1} >= {1'b0, arb_txdsm})
+                  || arb_dsx_age[15]);
+    end
+  end
+
   // sequencer port mux
   always @(*) begin
     arb_cmd_valid = 1'b0;
@@ -274,7 +297,7 @@ module pdc_chan_arb (
     endcase
   end
 
-  assign seq_cmd_valid  = arb_cmd_valid && arb_xsr_ok;
+  assign seq_cmd_valid  = arb_cmd_valid && ((arb_cmd_op == PDC_OP_DSE) ? arb_dse_ok : arb_xsr_ok);
   assign seq_cmd_op     = arb_cmd_op;
   assign seq_cmd_bank   = arb_cmd_bank;
   assign seq_cmd_arg    = arb_cmd_arg;

@@ -94,9 +94,11 @@ module pdc_power #(
   // Two cycles between a command and the clock stop or lp request that follows it, and between
   // the clock restart and the next command. The wake latency of a stopped clock counts these
   // plus the PHY's lp handshake, which we take as two cycles.
-  localparam [1:0]  SETTLE_CYCLES = 2'd2;
-  localparam [17:0] CLK_WAKE      = 18'd4;
-  localparam [17:0] ENTRY_LEAD    = 18'd3;
+  localparam [1:0]  SETTLE_CYCLES  = 2'd2;
+  localparam [17:0] CLK_WAKE       = 18'd4;
+  localparam [17:0] ENTRY_LEAD     = 18'd3;
+  localparam [2:0]  PDX_LEAD       = 3'd4;
+  localparam [7:0]  PDX_QUICK_TCKE = 8'd5;
 
   reg  [3:0]                    pwr_state;
   reg  [1:0]                    pwr_dev;
@@ -124,6 +126,7 @@ module pdc_power #(
   reg  [17:0]                   pwr_half_trfcpb;
   reg  [17:0]                   pwr_ref_busy;
   reg  [17:0]                   pwr_hold;
+  reg  [2:0]                    pwr_lead;
   reg  [11:0]                   pwr_lat_pd;
   reg  [11:0]                   pwr_lat_pd_stop;
   reg  [11:0]                   pwr_lat_sr;
@@ -183,6 +186,12 @@ module pdc_power #(
   wire                          pwr_deep_wanted;
   wire                          pwr_stop_wanted;
   wire                          pwr_lp_waiting;
+  wire                          pwr_stay_ending;
+  wire                          pwr_pd_early_wake;
+  wire                          pwr_pd_quick;
+  wire                          pwr_pd_wake;
+  wire                          pwr_pd_leave;
+  wire                          pwr_ds_enter;
 
   assign cfg_pd_idle     = cfg[PDC_CFG_PWR_PD_IDLE_CYCLES_MSB:PDC_CFG_PWR_PD_IDLE_CYCLES_LSB];
   assign cfg_sr_idle     = cfg[PDC_CFG_PWR_SR_IDLE_CYCLES_MSB:PDC_CFG_PWR_SR_IDLE_CYCLES_LSB];
@@ -355,6 +364,28 @@ module pdc_power #(
                         && !pwr_freq_hold
                         && !pwr_deep_wanted;
 
+  // The stay counts ceil(T / 2) + 1 cycles from the cycle after the command. PDX after TCKE
+  // and DSE after TXDSM are decided pwr_lead cycles before it ends (4, or 5 for an odd T), so
+  // they reach the pick in the cycle before their first legal clock and the timing engine
+  // places them there, in either phase. Everything else still waits for the whole stay.
+  assign pwr_stay_ending = (pwr_hold <= {15'd0, pwr_lead});
+
+  // In the cycle of our own PDE and the one after it sched_idle is low because of the PDE, so
+  // a wake is read from the queues there, as for an entry abort.
+  assign pwr_pd_early_wake = pwr_entry_abort || ref_due || !pwr_ok_pd;
+
+  assign pwr_pd_quick = !pwr_target_sr && (tim_tcke <= PDX_QUICK_TCKE) && dram_reset_n
+                     && !pwr_upd_hold && pwr_pd_early_wake;
+
+  assign pwr_pd_wake = ((pwr_state == PWR_SETTLE) && (pwr_timer == SETTLE_CYCLES)) ?
+                       pwr_pd_early_wake : pwr_exit_needed;
+
+  assign pwr_pd_leave = (pwr_dev == DEV_PD) && !pwr_clk_stopped && pwr_stay_ending
+                     && dram_reset_n && !pwr_upd_hold && pwr_pd_wake;
+
+  assign pwr_ds_enter = (pwr_dev == DEV_SR) && !pwr_clk_stopped && pwr_stay_ending
+                     && dram_reset_n && !pwr_upd_hold && !pwr_exit_needed && pwr_deep_wanted;
+
   // lp handshake limit
   assign pwr_lp_waiting = (pwr_state == PWR_CLK_STOP)
                    || (pwr_state == PWR_LP_RELEASE)
@@ -385,6 +416,7 @@ module pdc_power #(
       pwr_reenter       <= 1'b0;
       pwr_timer         <= 2'd0;
       pwr_hold          <= 18'd0;
+      pwr_lead          <= 3'd0;
       pwr_lp_req_q      <= 1'b0;
       pwr_lp_wakeup_q   <= 4'd0;
       pwr_clk_disable_q <= 1'b0;
@@ -449,11 +481,22 @@ module pdc_power #(
             pwr_dev   <= pwr_target_sr ? DEV_SR : DEV_PD;
             pwr_timer <= SETTLE_CYCLES;
             pwr_hold  <= (pwr_target_sr ? pwr_half_tsr : pwr_half_tcke) + 18'd1;
+            pwr_lead  <= pwr_target_sr ? 3'd0 : PDX_LEAD + {2'd0, tim_tcke[0]};
+
+            // TCKE of 5 nCK or less is over before we could decide in the settle
+            if (pwr_pd_quick) begin
+              pwr_state   <= PWR_EXIT;
+              pwr_reenter <= 1'b0;
+            end
           end
         end
 
+        // The settle only guards a clock stop, so a short TCKE may end here already.
         PWR_SETTLE: begin
-          if (pwr_timer == 2'd0) begin
+          if (pwr_pd_leave) begin
+            pwr_state   <= PWR_EXIT;
+            pwr_reenter <= !pwr_wake && pwr_allowed_now && (pwr_timer != SETTLE_CYCLES);
+          end else if (pwr_timer == 2'd0) begin
             pwr_state <= PWR_RESIDENT;
           end
         end
@@ -465,6 +508,11 @@ module pdc_power #(
           if (gseq_own) begin
             pwr_state <= PWR_ACTIVE;
             pwr_dev   <= DEV_ACTIVE;
+          end else if ((pwr_hold != 18'd0) && pwr_pd_leave) begin
+            pwr_state   <= PWR_EXIT;
+            pwr_reenter <= !pwr_wake && pwr_allowed_now;
+          end else if ((pwr_hold != 18'd0) && pwr_ds_enter) begin
+            pwr_state <= PWR_DSE;
           end else if (pwr_upd_hold || (pwr_hold != 18'd0)) begin
             pwr_state <= PWR_RESIDENT;
           end else if (!dram_reset_n) begin
@@ -567,6 +615,7 @@ module pdc_power #(
             pwr_state <= PWR_RESIDENT;
             pwr_dev   <= DEV_SR;
             pwr_hold  <= pwr_half_txdsm + 18'd1;
+            pwr_lead  <= PDX_LEAD + {2'd0, tim_txdsm[0]};
           end
         end
 

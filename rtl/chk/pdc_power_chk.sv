@@ -21,8 +21,10 @@ module pdc_power_chk (
 
   localparam logic [4:0] OP_SRX = 5'd16;
   localparam logic [4:0] OP_PDX = 5'd18;
+  localparam logic [4:0] OP_DSE = 5'd19;
   localparam logic [3:0] PWR_RESIDENT = 4'd5;
   localparam logic [3:0] PWR_BLOCKED = 4'd13;
+  localparam logic [1:0] DEV_PD = 2'd1;
   localparam logic [1:0] DEV_SR = 2'd2;
 
   // commands
@@ -46,6 +48,15 @@ module pdc_power_chk (
     pwr_cmd_valid && (pwr_cmd_op inside {OP_SRX, OP_PDX})
       |-> !$past(dfi_dram_clk_disable, 1) && !$past(dfi_dram_clk_disable, 2))
     else $error("PDX or SRX less than 2 cycles after the clock restart");
+
+  // PDX and DSE may be offered before the stay ends, but only from their own state
+  a_pdx_from_power_down: assert property (@(posedge clk) disable iff (!rst_n)
+    pwr_cmd_valid && (pwr_cmd_op == OP_PDX) |-> (pwr_dev == DEV_PD) && !pwr_clk_stopped)
+    else $error("PDX offered outside power-down or with the clock stopped");
+
+  a_dse_from_self_refresh: assert property (@(posedge clk) disable iff (!rst_n)
+    pwr_cmd_valid && (pwr_cmd_op == OP_DSE) |-> (pwr_dev == DEV_SR) && !pwr_clk_stopped)
+    else $error("DSE offered outside self-refresh or with the clock stopped");
 
   // low-power handshake
   a_lp_release_after_ack: assert property (@(posedge clk) disable iff (!rst_n)

@@ -794,6 +794,162 @@ package pdc_power_tb_pkg;
       if (!vif.own_traffic) error(d_cycle, "traffic not resumed after an entry aborted during a REFpb");
     endtask
 
+    // Phase cases. This stand-in follows the scheduler's sequencer port more closely: a command
+    // shown in cycle n is picked then and issued in cycle n + 1 at the earliest, at the first
+    // clock (2 * cycle + phase) that the interface specification allows. PDE and DSX are put in
+    // the phase the case asks for. The limits below are the bench's own, from the programmed
+    // TCKE and TXDSM, and the timing engine is modelled with the TXDSM in force at the DSX.
+    longint       ph_shown;
+    bit           ph_first;
+    bit           ph_waiting;
+    bit           ph_issued;
+    longint       ph_pde_clock;
+    longint       ph_dsx_clock;
+    int           ph_dsx_txdsm;
+    bit [4:0]     ph_op[$];
+    longint       ph_clock[$];
+
+    function longint ph_legal(bit [4:0] op);
+      case (op)
+        OP_PDX: return ph_pde_clock + longint'(vif.tim[TIM_TCKE+:8]);
+        OP_DSE: return (ph_dsx_clock < 0) ? 0 : ph_dsx_clock + ph_dsx_txdsm;
+        default: return 0;
+      endcase
+    endfunction
+
+    task ph_step();
+      longint legal;
+      longint clock;
+      @(negedge vif.clk);
+      d_cycle++;
+
+      // the scheduler is not idle in the cycle after it issued a command
+      vif.adm_pending = ph_waiting;
+      vif.rdq_count = ph_waiting ? 6'd1 : 6'd0;
+      vif.sched_idle = !ph_waiting && !ph_issued;
+      ph_issued = 1'b0;
+
+      vif.seq_ready = 1'b0;
+      vif.lp_ack = vif.lp_req;
+      if (!vif.seq_valid || vif.clk_disable) begin
+        ph_shown = -1;
+        return;
+      end
+      if (ph_shown < 0) begin
+        ph_shown = d_cycle;
+        return;
+      end
+      legal = ph_legal(vif.seq_op);
+      if (vif.seq_op inside {OP_PDE, OP_DSX}) clock = 2 * d_cycle + ph_first;
+      else if (2 * d_cycle >= legal) clock = 2 * d_cycle;
+      else if (2 * d_cycle + 1 >= legal) clock = 2 * d_cycle + 1;
+      else return;
+      if (vif.seq_op == OP_PDE) ph_pde_clock = clock;
+      if (vif.seq_op == OP_DSX) begin
+        ph_dsx_clock = clock;
+        ph_dsx_txdsm = int'(vif.tim[TIM_TXDSM+:16]);
+      end
+      if (trace) $display("TRACE %0d op %0d clock %0d", d_cycle, vif.seq_op, clock);
+      ph_op.push_back(vif.seq_op);
+      ph_clock.push_back(clock);
+      vif.seq_ready = 1'b1;
+      ph_shown = -1;
+      ph_issued = 1'b1;
+    endtask
+
+    function longint ph_last(bit [4:0] op);
+      for (int i = ph_op.size() - 1; i >= 0; i--) if (ph_op[i] == op) return ph_clock[i];
+      return -1;
+    endfunction
+
+    task ph_setup(int pd, int sr, bit first_phase);
+      d_setup(pd, sr, 60);
+      ph_shown = -1;
+      ph_first = first_phase;
+      ph_waiting = 1'b0;
+      ph_issued = 1'b0;
+      ph_pde_clock = -1;
+      ph_dsx_clock = -1;
+      ph_dsx_txdsm = 0;
+      ph_op.delete();
+      ph_clock.delete();
+    endtask
+
+    // A read that arrives while the PDE is being sent must see PDX at exactly PDE + TCKE,
+    // whichever phase that falls in.
+    task d_pdx_phase(int tcke_list[$], int first_list[$]);
+      int seen[2] = '{0, 0};
+      foreach (tcke_list[t]) begin
+        foreach (first_list[f]) begin
+          longint pde;
+          longint pdx;
+          ph_setup(20, 0, first_list[f][0]);
+          vif.tim[TIM_TCKE+:8] = 8'(tcke_list[t]);
+          while (!(vif.seq_valid && vif.seq_op == OP_PDE) && d_cycle < 300) ph_step();
+          ph_waiting = 1'b1;
+          while (ph_last(OP_PDE) < 0 && d_cycle < 300) ph_step();
+          while (ph_last(OP_PDX) < 0 && d_cycle < 600) ph_step();
+          pde = ph_last(OP_PDE);
+          pdx = ph_last(OP_PDX);
+          $display("TCKE %0d: PDE at nCK %0d, PDX at nCK %0d (+%0d, phase %0d)", tcke_list[t], pde,
+                   pdx, pdx - pde, pdx % 2);
+          if (pde < 0 || pdx < 0) error(d_cycle, $sformatf("no PDE and PDX with TCKE %0d", tcke_list[t]));
+          else if (pdx - pde != tcke_list[t]) error(d_cycle, $sformatf(
+              "PDX %0d nCK after PDE with a read waiting, TCKE %0d", pdx - pde, tcke_list[t]));
+          else seen[pdx % 2]++;
+          repeat (4) ph_step();
+          if (!vif.own_traffic) error(d_cycle, "traffic not resumed after PDX");
+          ph_waiting = 1'b0;
+          ph_step();
+        end
+      end
+      if (tcke_list.size() > 1 && (seen[0] == 0 || seen[1] == 0)) error(d_cycle, $sformatf(
+          "PDX at TCKE in phase 0 %0d times and in phase 1 %0d times", seen[0], seen[1]));
+    endtask
+
+    // DEEP_SLEEP dropped in deep sleep gives DSX, and set again at once the next DSE must come at
+    // exactly DSX + TXDSM. With grow set, TXDSM is lengthened in the cycle after the DSX, which
+    // the timing engine does not see, so the arbiter must hold the DSE to the new value.
+    task d_dse_phase(bit grow);
+      int txdsm_list[3] = '{40, 41, 2813};
+      int seen[2] = '{0, 0};
+      foreach (txdsm_list[t]) begin
+        for (int first = 0; first < 2; first++) begin
+          longint dsx;
+          longint dse;
+          int wanted;
+          ph_setup(0, 40, first[0]);
+          vif.tim[TIM_TXDSM+:16] = 16'(txdsm_list[t]);
+          vif.deep_req = 1'b1;
+          while (vif.pwr_state != 4'd4 && d_cycle < 600) ph_step();
+          if (vif.pwr_state != 4'd4) error(d_cycle, "no deep sleep");
+          repeat (10) ph_step();
+          vif.deep_req = 1'b0;
+          while (ph_last(OP_DSX) < 0 && d_cycle < 800) ph_step();
+          vif.deep_req = 1'b1;
+          wanted = txdsm_list[t];
+          if (grow) begin
+            ph_step();
+            wanted = txdsm_list[t] + 21;
+            vif.tim[TIM_TXDSM+:16] = 16'(wanted);
+          end
+          while ((ph_op.size() == 0 || ph_op[$] != OP_DSE) && d_cycle < 4000) ph_step();
+          dsx = ph_last(OP_DSX);
+          dse = ph_op[$] == OP_DSE ? ph_clock[$] : -1;
+          $display("TXDSM %0d%s: DSX at nCK %0d, DSE at nCK %0d (+%0d, phase %0d)", txdsm_list[t],
+                   grow ? $sformatf(" then %0d", wanted) : "", dsx, dse, dse - dsx, dse % 2);
+          if (dsx < 0 || dse < 0) error(d_cycle, $sformatf("no DSX and DSE with TXDSM %0d", wanted));
+          else if (grow ? (dse - dsx < wanted) : (dse - dsx != wanted)) error(d_cycle, $sformatf(
+              "DSE %0d nCK after DSX, TXDSM %0d", dse - dsx, wanted));
+          else seen[dse % 2]++;
+          vif.deep_req = 1'b0;
+          repeat (10) ph_step();
+        end
+      end
+      if (!grow && (seen[0] == 0 || seen[1] == 0)) error(d_cycle, $sformatf(
+          "DSE at TXDSM in phase 0 %0d times and in phase 1 %0d times", seen[0], seen[1]));
+    endtask
+
     task run_directed(string which);
       case (which)
         "pd_to_sr": d_pd_to_sr();
@@ -804,6 +960,10 @@ package pdc_power_tb_pkg;
         "txsr_traffic": d_txsr_traffic();
         "entry_gap": d_entry_gap();
         "entry_refresh": d_entry_refresh();
+        "pdx_phase": d_pdx_phase('{4, 5, 6, 7, 8, 9, 101}, '{0, 1});
+        "pdx_tcke3": d_pdx_phase('{3}, '{0, 1});
+        "dse_phase": d_dse_phase(1'b0);
+        "dse_txdsm_load": d_dse_phase(1'b1);
         default: error(-1, {"unknown directed case ", which});
       endcase
       if (errors == 0) $display("TEST PASSED");
