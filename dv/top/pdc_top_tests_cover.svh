@@ -100,12 +100,15 @@
 
     // TCKE is lengthened to an odd 101 nCK, which any device takes, so a PDE in phase 0 makes
     // phase 1 the first clock for its PDX. A read is sent to the channel at a swept delay after
-    // each PDE. From AR to PDX takes about 30 cycles at set point 0, so the read is waiting
-    // when TCKE runs out and the channel must exit right then.
+    // each round finds it in power-down. The channel may have entered it well before, so a round
+    // counts as early only when its read was accepted at least 15 cycles before PDE + TCKE, which
+    // leaves room for the path from the port to the power manager. The channel must then exit
+    // right at TCKE.
     task test_cov_pdx_phase();
       int tcke = 101;
       int rounds = 120;
-      int exact = 0, late = 0;
+      int margin = 15;
+      int exact = 0, early = 0, late = 0;
       sets[0].tcke = tcke;
       lp_bring_up();
       cover_start_monitor();
@@ -133,18 +136,23 @@
           @(negedge sys.clk);
         pdx_clock = cover_clock[c][PDC_OP_PDX][pdx_count];
         if (pdx_clock - pde_clock == tcke) exact++;
-        else if (delay <= 4) late++;
+        if (2 * (b.t_accept + margin) <= pde_clock + tcke) begin
+          early++;
+          if (pdx_clock - pde_clock != tcke) late++;
+        end
         if (n < 8 || pdx_clock - pde_clock != tcke)
-          $display("ch %0d: PDE at nCK %0d, read %0d cycles later, PDX at nCK %0d (+%0d, phase %0d)",
-                   c, pde_clock, delay, pdx_clock, pdx_clock - pde_clock, pdx_clock % 2);
+          $display("ch %0d: PDE at nCK %0d, read accepted at nCK %0d, PDX at nCK %0d (+%0d, phase %0d)",
+                   c, pde_clock, 2 * b.t_accept, pdx_clock, pdx_clock - pde_clock, pdx_clock % 2);
         wait_idle();
       end
-      $display("PDX: %0d in phase 0, %0d in phase 1, %0d at exactly TCKE, %0d late after an early read",
-               cover_count(PDC_OP_PDX, 0), cover_count(PDC_OP_PDX, 1), exact, late);
+      $display("PDX: %0d in phase 0, %0d in phase 1, %0d at exactly TCKE, %0d late of %0d early reads",
+               cover_count(PDC_OP_PDX, 0), cover_count(PDC_OP_PDX, 1), exact, late, early);
       pdc_report::check(cover_count(PDC_OP_PDX, 1) > 0, "cov", "no PDX in phase 1",
                         $sformatf("%0d PDE in phase 0", cover_count(PDC_OP_PDE, 0)));
+      pdc_report::check(early >= 10, "cov", "too few reads waiting at TCKE",
+                        $sformatf("%0d of %0d rounds", early, rounds));
       pdc_report::check(late == 0, "cov", "PDX later than TCKE with a read waiting",
-                        $sformatf("%0d of %0d rounds", late, rounds));
+                        $sformatf("%0d of %0d early rounds", late, early));
       cfg.pd_idle = 0;
       fw.program_config();
       random_traffic(20);
