@@ -733,6 +733,13 @@ either. Otherwise the power manager could decide on an entry right after an exit
 queues are briefly empty, and send a PREAB some 100 cycles later into traffic that has arrived
 meanwhile.
 
+TXDSM after a DSX is kept with a second age in the same way, with one exception. The age rule
+does not know the phase of the DSX, so it lets a command go 2 to 4 nCK after TXDSM at the
+earliest, which would keep a DSE out of the phase-1 clock that follows a DSX in phase 0 with an
+odd TXDSM. We therefore keep TXDSM as it was at the DSX (``arb_dsx_txdsm``) and hold a DSE by
+age only when TXDSM has grown since. Otherwise the timing engine's own count is exact and
+places the DSE. Every other command keeps the age rule.
+
 pdc_dfi_if times an acknowledged PHY update against ``PHY_TIMEOUT.CYCLES``. Past the limit it
 moves to a state that keeps ``dfi_phyupd_ack`` and its arbiter request high until reset and
 raises ``upd_timeout``, which pdc_channel ORs with the power manager's lp timeout into
@@ -751,10 +758,27 @@ from our state change through the pick to the issue, so it goes out at its earli
 request seen before then turns the entry back to traffic. An offered command cannot be
 withdrawn, because the scheduler may already have granted it, so once PDE or SRE is presented it
 is sent, and the exit follows after the minimum stay.
-We wait out TSR, TCKE and TXDSM ourselves before sending an exit, which keeps the channel
-resident (and a PHY update acknowledged at once) while the device may not leave yet. The wake
-latency of a stopped clock adds 4 cycles (clock restart plus an lp handshake of two cycles).
-The latency sums are three register stages deep, since the timing fields are quasi-static.
+We count the minimum stay ourselves (TSR after SRE, TCKE after PDE, TXDSM after DSX) as
+``ceil(T / 2) + 1`` cycles from the cycle after the command, which keeps the channel resident
+(and a PHY update acknowledged at once) while the device may not leave yet. SRX waits for the
+whole count. PDX, and DSE after a DSX, must go at their first legal clock, so we decide on them
+``pwr_lead`` cycles before the count ends (4, or 5 for an odd T). The command then reaches the
+pick in the cycle before that clock, and the timing engine places it in phase 0 or 1. For
+example, with TCKE of 101 nCK and the PDE in phase 0 of cycle n, the count starts at 52 in
+cycle n+1, we decide in cycle n+48, the PDX is picked in cycle n+49 and sent in phase 1 of cycle
+n+50, which is PDE + 101 nCK. A DSE that follows SRE has no rule of its own and still waits for
+TSR and the settle.
+
+A short TCKE can end during the two settle cycles after PDE, so a PDX may also be decided
+there. In the cycle of the PDE and the one after it, ``sched_idle`` is still low from the PDE
+itself, so we take the wake from the queue counts, admission, refresh and the display tolerance
+instead. With TCKE of 5 nCK or less the PDX is decided in the PDE's own cycle. The sequencer
+port cannot send a command in the cycle after another one, so a TCKE of 3 nCK after a PDE in
+phase 0 is the one case where the PDX comes 1 nCK after its first legal clock.
+
+The wake latency of a stopped clock adds 4 cycles (clock restart plus an lp handshake of two
+cycles). The latency sums are three register stages deep, since the timing fields are
+quasi-static.
 
 While a frequency change owns the channel (``gseq_own`` and ``gseq_freq``, registered),
 ``ch_pwr_state`` reads 2, because the switch keeps the device in self-refresh from its SRE to

@@ -87,7 +87,12 @@ Each item is exercised by the tests named in `dv/tests.tsv` and passes there.
 - Power-down, self-refresh, clock stop and deep sleep from the idle timers, their wake paths,
   entry abort (also after a refresh just before the entry), and the wake latency in QoS
   (`power_*`, `ch_power`, `top_lp_power_wake`, `top_lp_wake_qos`, `top_lp_sr_idle`,
-  `top_lp_disp_tolerance`, `top_weak_entry_abort`). A timing load within tXSR of an exit holds
+  `top_lp_disp_tolerance`, `top_weak_entry_abort`). With a request waiting, PDX goes exactly
+  TCKE after its PDE, and a DSE that follows a DSX exactly TXDSM after it, in whichever phase
+  that clock falls (`power_pdx_phase`, `power_dse_phase`, `top_cov_pdx_phase`,
+  `top_cov_deep_sleep_phase`). The one exception is a TCKE of 3 nCK after a PDE in phase 0
+  (`power_pdx_tcke3`, see the known issues). A DSE still waits for a TXDSM that was lengthened
+  after its DSX (`power_dse_txdsm_load`). A timing load within tXSR of an exit holds
   traffic as well as sequencer commands to the new tXSR (`power_txsr_traffic`,
   `top_weak_txsr_load`). The self-refresh idle count looks only at the queues and admission, so
   periodic MR4 reads do not keep an idle channel out of self-refresh (`top_soak_pd_to_sr`).
@@ -214,18 +219,22 @@ listed in `dv/coverage_known.tsv`. A listed point is still printed as a miss, wi
 In the CI run of this release the design reached 1,497 of 1,506 lines (99.4%) and 1,337 of
 1,352 branches (98.9%). The lowest units are pdc_sched_grant with 93.3% of lines, pdc_dfi_if
 with 95.0% of lines and pdc_power with 95.1% of lines and 95.3% of branches. 86 of 89 cover
-points were hit, and the three misses are the known ones listed below.
+points were hit, and the three misses were the known ones of that run. Two of them, PDX and DSE
+in phase 1, are reached now (below), and `make coverage` has not been run again since.
 
 Three top tests reach the cover points that were missed before. `top_cov_ref_overflow_update` holds
 a PHY update on both channels with `PHY_TIMEOUT` at 0 and `POSTPONE` at 32, so refresh stops
 while the debt grows, and `REF_OVERFLOW` of each channel is set after about 3,800 cycles with
 the device's debt at 3 rounds. PDX and DSE in phase 1 need a wait that ends on an odd clock, so
 `top_cov_pdx_phase` lengthens `TCKE` to 101 nCK and `top_cov_deep_sleep_phase` lengthens `TXDSM`
-to 2813 nCK, which any device takes. The controller sends both commands 9 nCK after their first
-legal clock, always in phase 0, so the two tests are known and the points stay listed. DSX in
-phase 1 cannot be reached by a controller that sends each command at its first legal clock,
-because no timing rule ends at DSX. The reasons are given with each point in
-`dv/coverage_known.tsv`.
+to 2813 nCK, which any device takes. The controller sends both commands at their first legal
+clock, so after a PDE or DSX in phase 0 they go in phase 1, and both tests pass
+(`make test TESTS=top_cov_`). In `top_cov_pdx_phase` 48 of 120 PDX went in phase 1, and each of
+the 53 rounds whose read was accepted at least 15 cycles before PDE + TCKE had its PDX exactly
+there. In `top_cov_deep_sleep_phase` the 8 DSEs that waited for TXDSM after a DSX all went at
+exactly DSX + 2813 nCK, in phase 1. DSX in phase 1 cannot be reached by a controller that sends
+each command at its first legal clock, because no timing rule ends at DSX. It is the one point
+left in `dv/coverage_known.tsv`, with its reason.
 
 ## Formal
 
@@ -322,11 +331,18 @@ high watermark) is killed by `ch_wr_watermark` and m015 (masked-write pick mask)
   OKAY bursts of up to four granules, so narrow beats, several beats per slot and error
   responses are covered by simulation alone. A bounded run to depth 18 did not get past step
   12 in 20 minutes on a loaded machine.
-- Three cover points are not hit and are listed in `dv/coverage_known.tsv`. PDX and DSE in
-  phase 1 are legal when TCKE or TXDSM is odd, but the controller sends both 9 nCK after their
-  first legal clock, always in phase 0, so `top_cov_pdx_phase` and `top_cov_deep_sleep_phase`
-  fail and are marked known. DSX in phase 1 cannot be reached, because no timing rule ends at
-  DSX. `make coverage` prints the three as misses.
+- The cover point of DSX in phase 1 is not hit and is listed in `dv/coverage_known.tsv`, because
+  no timing rule ends at DSX. `make coverage` prints it as a miss.
+- With TCKE of 3 nCK (set point 2 of the testbench sets) and the PDE in phase 0, the PDX for a
+  waiting request comes 1 nCK after its first legal clock, because the sequencer port sends no
+  command in the cycle after another one (`power_pdx_tcke3`, known). A PDE in phase 1, and every
+  TCKE of 4 nCK or more, give the exact clock.
+- Found by reasoning: the wake latency of power-down that QoS adds to a display read's age,
+  `ceil(TXP / 2)`, leaves out the two cycles from the wake to the PDX and the CAS that the first
+  column command needs after a PDE. In `top_lp_power_wake` a read to a channel in power-down
+  reaches its PDX 8 cycles and its column command 25 cycles after it was accepted. Sending PDX at
+  its first legal clock shortens only a wake that meets the minimum stay, so the published value
+  and the specification were left as they are.
 - The read queues fill to 48 only with display ports, because four entries are kept for
   display reads, so `top_reset_full` and `top_cov_reset_all_full` reset with the read queues at
   44; `top_cov_reset_queues_full_display` fills every queue.
