@@ -159,16 +159,38 @@ for ``QOS_ADMIT_AGE`` cycles is admitted ahead of every class except display.
 An entry is promoted when its age reaches ``CAP - LEAD``. Firmware must program ``LEAD`` to at
 least::
 
-    LEAD = S + R + ceil((Q * C) / (1 - d))
+    LEAD = S + R + W + ceil((Q * C) / (1 - d))
 
 with *S* the longest sequence in cycles (a frequency switch, 1,200 at most), *R* =
-``ceil(TRFCAB / 2) + ceil(TRPAB / 2)``, *Q* = 80 (read and write entries), *C* =
-``ceil(max(TRC, TRCD + TRTP + TRPPB, TRCD + TWRPRE + TRPPB) / 2) + ceil(max(TRTW, TWTRL) / 2)``
-and *d* the share of cycles that the display regulator allows (``RATE / 256``). *Q* may be
-taken smaller where the traffic is known to occupy fewer entries. With the 7500 MT/s timing
-set of the testbench and *d* = 0.25 this gives about 6,700 cycles, which is why the reset values
-are 7,000 for LEAD and 8,000 for CAP. The bound is dominated by a full queue of requests to one
-bank, which needs about 35 cycles each.
+``ceil(TRFCAB / 2) + ceil(TRPAB / 2)``, *W* = ``8 + ceil(TWCKS / 2)``, *Q* = 80 (read and write
+entries), *d* the share of cycles that the display regulator allows (``RATE / 256``) and *C* the
+cost of one entry::
+
+    C = ceil(max(TRC, TRCD + TRTP + TRPPB, TRCD + TWRPRE + TRPPB) / 2) + 9
+      + ceil(max(TRTW, TWTRL) / 2) + 4
+
+*Q* may be taken smaller where the traffic is known to occupy fewer entries. The constants are
+latencies of the scheduler itself, which the DRAM timings do not contain:
+
+=====================  ======  ==========================================================
+Term                   Cycles  Latency
+=====================  ======  ==========================================================
+*W*                    8       WCK start after reset or a WCK stop, from the first row hit
+                               through the CAS to the first column command, plus tWCKS
+Row change, in *C*     9       from the PREpb of the old row through the ACT to the column
+                               command in the new row
+Turnaround, in *C*     4       change of direction between a read and a write batch
+=====================  ======  ==========================================================
+
+Each dependent command (PREpb, then ACT, then RD or WR) waits until the one before it has left
+the issue stage and the bank state and the row-hit bits have caught up, so a row change costs
+its pipeline latency on top of tRPpb and tRCD. When the DRAM timings are long these latencies
+are small beside them, and when they are short the latencies dominate. For example, a timing
+set with tRC of 4 nCK and tRCD of 2 nCK gives C = 16, of which only 3 cycles are DRAM time.
+
+With the 7500 MT/s timing set of the testbench and *d* = 0.25 the rule gives 8,392 cycles (C =
+66, W = 10, R = 142), which is why the reset values are 8,400 for LEAD and 9,400 for CAP. The
+bound is dominated by a full queue of requests to one bank, which needs about 66 cycles each.
 
 Ordering
 --------
@@ -741,7 +763,7 @@ QOS_REG0..3        0x048  RW    LIMIT[11:0], RATE[23:16], EN[31]
 QOS_ADMIT_AGE      0x058  RW    AGE[11:0], reset 256
 SCHED_WM           0x060  RW    WR_HI[5:0], WR_LO[13:8], RD_BATCH[21:16], WR_BATCH[29:24],
                                 reset 24, 8, 16, 16
-SCHED_AGE          0x064  RW    CAP[15:0], LEAD[31:16], reset 8000, 7000
+SCHED_AGE          0x064  RW    CAP[15:0], LEAD[31:16], reset 9400, 8400
 SCHED_PAGE         0x068  RW    POLICY[1:0] (0 open, 1 closed, 2 adaptive), ADAPT_MIN[15:8],
                                 ADAPT_MAX[23:16], ADAPT_STEP[27:24]
 REF_CTRL           0x070  RW    EN[0], PB_EN[1], PAIR[2], POSTPONE[15:8], PULLIN[23:16],

@@ -181,6 +181,11 @@ package pdc_tb_pkg;
       return tv[32*i+:32];
     endfunction
 
+    // scheduler latencies of the age-cap lead formula, in controller cycles
+    localparam int ROW_CHANGE_CYCLES = 9;
+    localparam int TURN_CYCLES = 4;
+    localparam int WCK_START_CYCLES = 8;
+
     // C of the age-cap lead formula, in controller cycles
     function int age_cost();
       int col, turn;
@@ -188,7 +193,17 @@ package pdc_tb_pkg;
       if (trcd + trtp + trppb > col) col = trcd + trtp + trppb;
       if (trcd + twrpre + trppb > col) col = trcd + twrpre + trppb;
       turn = (trtw > twtrl) ? trtw : twtrl;
-      return (col + 1) / 2 + (turn + 1) / 2;
+      return (col + 1) / 2 + ROW_CHANGE_CYCLES + (turn + 1) / 2 + TURN_CYCLES;
+    endfunction
+
+    // W of the age-cap lead formula
+    function int wck_start();
+      return WCK_START_CYCLES + (twcks + 1) / 2;
+    endfunction
+
+    // R of the age-cap lead formula
+    function int refresh_cost();
+      return (trfcab + 1) / 2 + (trpab + 1) / 2;
     endfunction
 
     function string sprint();
@@ -210,7 +225,7 @@ package pdc_tb_pkg;
     bit reg_en[4];
     int admit_age = 256;
     int wr_hi = 24, wr_lo = 8, rd_batch = 16, wr_batch = 16;
-    int age_cap = 8000, age_lead = 7000;
+    int age_cap = 9400, age_lead = 8400;
     int page_policy, adapt_min, adapt_max, adapt_step;
     bit ref_en = 1, ref_pb_en = 1, ref_pair;
     int ref_postpone = 64, ref_pullin = 8, ref_ab_thresh = 120;

@@ -90,7 +90,7 @@ package pdc_regs_pkg;
       add(12'h054, 32'h80FF_0FFF, 0);
       add(12'h058, 32'h0000_0FFF, 256);
       add(12'h060, 32'h3F3F_3F3F, 24 | (8 << 8) | (16 << 16) | (16 << 24));
-      add(12'h064, 32'hFFFF_FFFF, 8000 | (7000 << 16));
+      add(12'h064, 32'hFFFF_FFFF, 9400 | (8400 << 16));
       add(12'h068, 32'h0FFF_FF03, 0);
       add(12'h070, 32'hFFFF_FF07, 0);
       add(12'h074, 32'h00FF_07FF, 0);
