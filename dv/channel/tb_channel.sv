@@ -465,6 +465,39 @@ module tb_channel;
     end
   endtask
 
+  // Requests of the progress proof's counterexample at cycle 38, presented at the same cycles
+  // after init on ports 0 and 1. Banks 0, 1, 8 and 9 with rows 0 and 1 of each, as in the proof.
+  // Writes of the proof without full strobes write the lower half.
+  typedef struct {
+    int cycle;
+    int port;
+    bit is_write;
+    int bank;
+    int row;
+    int col;
+    bit full;
+  } start_request_t;
+
+  localparam int START_REQUESTS = 21;
+
+  task automatic agecap_start_traffic();
+    start_request_t requests[START_REQUESTS] = '{
+      '{2, 0, 0, 1, 0, 1, 1}, '{2, 1, 0, 0, 0, 1, 1}, '{2, 1, 1, 0, 0, 1, 1},
+      '{5, 0, 0, 0, 0, 1, 1}, '{5, 1, 1, 9, 0, 0, 0}, '{6, 1, 0, 0, 1, 0, 1},
+      '{7, 1, 1, 1, 0, 0, 1}, '{10, 0, 0, 9, 0, 0, 1}, '{10, 1, 0, 0, 0, 1, 1},
+      '{11, 1, 1, 0, 0, 1, 1}, '{12, 0, 1, 1, 1, 1, 1}, '{13, 1, 1, 0, 0, 0, 1},
+      '{14, 0, 0, 1, 0, 0, 1}, '{14, 0, 1, 1, 1, 1, 0}, '{14, 1, 1, 8, 1, 0, 1},
+      '{16, 0, 0, 0, 0, 1, 1}, '{19, 1, 0, 0, 0, 1, 1}, '{24, 0, 0, 8, 0, 0, 1},
+      '{26, 1, 0, 1, 0, 0, 1}, '{28, 0, 0, 0, 0, 0, 1}, '{29, 1, 0, 1, 0, 0, 1}
+    };
+    foreach (requests[i]) begin
+      start_request_t r = requests[i];
+      void'(env.make(r.port, r.is_write, r.bank, 18'h40 + r.row, r.col,
+                     r.is_write ? env.random_data() : '0, r.full ? '1 : 32'h0000_FFFF, 0,
+                     r.cycle));
+    end
+  endtask
+
   initial begin
     real util;
     longint window_start;
@@ -477,7 +510,7 @@ module tb_channel;
     // configuration per test
     set_point = 0;
     if (test == "ch_random_sp1") set_point = 1;
-    if (test == "ch_random_sp2") set_point = 2;
+    if (test == "ch_random_sp2" || test == "ch_agecap_start") set_point = 2;
     tm = pdc_timing::set_point(set_point);
     cfg = new();
     case (test)
@@ -512,9 +545,19 @@ module tb_channel;
         cfg.sr_idle = 500;
         cfg.clk_stop_en = 1;
       end
+      "ch_agecap_start": begin
+        // the proof's batches and watermarks, and a cap from the rule with Q = 21 granules
+        cfg.page_policy = 0;
+        cfg.wr_hi = 3;
+        cfg.wr_lo = 1;
+        cfg.rd_batch = 1;
+        cfg.wr_batch = 1;
+        cfg.age_lead = tm.refresh_cost() + tm.wck_start() + START_REQUESTS * tm.age_cost();
+        cfg.age_cap = cfg.age_lead + 5;
+      end
       "ch_agecap": begin
         cfg.page_policy = 0;
-        cfg.age_lead = 142 + 50 * tm.age_cost();
+        cfg.age_lead = tm.refresh_cost() + tm.wck_start() + 50 * tm.age_cost();
         cfg.age_cap = cfg.age_lead + 600;
       end
       "ch_refresh_pair": begin
@@ -600,6 +643,12 @@ module tb_channel;
         env.gap_pct = 0;
         env.fwd_bp_pct = 0;
         agecap_traffic();
+      end
+      "ch_agecap_start": begin
+        env.gap_pct = 0;
+        env.fwd_bp_pct = 0;
+        env.urg_max = 0;
+        agecap_start_traffic();
       end
       "ch_refresh_pair": begin
         env.gap_pct = 5;
