@@ -897,8 +897,9 @@ first put in self-refresh, because refresh stops with the channels held.
 Formal
 ------
 
-``make formal`` runs three SymbiYosys proofs and one cover run side by side. It fails on an
-error, a time-out, an undecided proof or an unexpected counterexample. Each proof wraps a few
+``make formal`` runs two SymbiYosys proofs and one cover run side by side. It fails on an
+error, a time-out, an undecided proof or an unexpected counterexample. The progress wrapper is
+described here too, but it runs only by hand. Each proof wraps a few
 units with two ports, four read and four write entries and a small address set, and drives the
 rest of the channel only as the specification allows. Every property is computed once, as a
 flag in a checker of its own (the ``*_fv_chk`` modules among the bound checkers). The formal
@@ -911,8 +912,10 @@ Proof        Units                                Property                      
 ===========  ===================================  =====================================  ===============  ============
 Ordering     admission, read and write queues     same-granule order, forwards, the      smtbmc bitwuzla  unbounded
                                                   oldest entry free to go
-Progress     admission, queues, scheduler (pick,  every queued entry sends its RD or WR  smtbmc yices     fails at 38
-             issue, bank timing, refresh)         within ``SCHED_AGE.CAP`` cycles
+Progress     admission, queues, scheduler (pick,  every queued entry sends its RD or WR  abc bmc3         not proved
+             issue, bank timing, refresh)         within ``SCHED_AGE.CAP`` cycles, the
+                                                  oldest promoted entry of a queue within
+                                                  R + W + 2C
 Read return  pdc_rd_return of one port, fed by    every reserved slot is read out once,  abc bmc3         depth 11
              both channels                        in split order, and R carries it
 ===========  ===================================  =====================================  ===============  ============
@@ -929,16 +932,18 @@ closes by induction at depth 1, in about a minute, and holds for runs of any len
 
 The progress wrapper uses a small timing set (tRC 4 nCK, tRCD 2, tRFCpb 4, tREFIpb 16) with
 per-bank refresh, pull-in and the open-page policy, so refreshes come every eight cycles. LEAD
-is set by the rule of the specification to 27 (S = 0, R = 3, Q = 8, C = 3) and CAP to 32. The
-write buffer frees a written entry within four cycles, no sequence runs and the PHY always
-owns the traffic. The count starts when the entry is written into its queue, not when the
-request is presented, so it misses the admission wait.
+is set by the rule of the specification to 140 (S = 0, R = 3, W = 9, Q = 8, C = 16) and CAP to
+145. The write buffer frees a written entry within four cycles, no sequence runs and the PHY
+always owns the traffic. The count starts when the entry is written into its queue, not when
+the request is presented, so it misses the admission wait. Besides the cap, the checker bounds
+the lead of the oldest promoted entry of each queue that is free to go by R + W + 2C = 44
+cycles, its own cost and one entry of the other direction.
 
-The progress proof runs to depth 40. The cap can first be reached at cycle 38, by an entry
-written at cycle 6, the earliest. On the first scheduler the counterexample there was a
-promoted read and a promoted write to one bank and different rows that closed each other's
-row, which is gone because the queue of the other direction may only activate. Three more
-counterexamples at cycle 38 followed, each with an entry written at cycle 6:
+With the old rule LEAD was 27 and CAP 32, and the run to depth 40 reached the cap at cycle 38,
+by an entry written at cycle 6, the earliest. On the first scheduler the counterexample there
+was a promoted read and a promoted write to one bank and different rows that closed each
+other's row, which is gone because the queue of the other direction may only activate. Three
+more counterexamples at cycle 38 followed, each with an entry written at cycle 6:
 
 - Read 0 (bank 8, row 1) hit its row from cycle 14. Read 3 waited for two partial writes, so
   they were flagged for flush and the channel turned to writes at cycle 14. A flush kept write
@@ -950,28 +955,25 @@ counterexamples at cycle 38 followed, each with an entry written at cycle 6:
   promoted writes that hit it. A forced close gave way to every promoted hit of its bank, so
   hits that kept arriving could hold the miss for ever. This was a design fault too, fixed by
   the streak count in pdc_sched_summary.
-- Write 0 (bank 9, row 0) waits on the current design. A read opened row 1 of bank 9 at cycle
-  12, and no column command goes before cycle 22, because the first one after reset waits for
-  the WCK start (CAS in cycle 18). The write turns the channel after one read, and its PREpb
-  goes at 26, but the ACT of row 0 comes only at 32, behind two older ACTs of both queues.
-  Promoted reads take the channel back at 30 and hold it until 36 (with a batch minimum of
-  one, every promoted entry of the other direction ends a batch), so the write has no column
-  slot before cycle 38.
+- Write 0 (bank 9, row 0) still waited with the two fixes in. A read opened row 1 of bank 9 at
+  cycle 12, and no column command goes before cycle 22, because the first one after reset
+  waits for the WCK start (CAS in cycle 18). The write turns the channel after one read, and
+  its PREpb goes at 26, but the ACT of row 0 comes only at 32, behind two older ACTs of both
+  queues. Promoted reads take the channel back at 30 and hold it until 36 (with a batch
+  minimum of one, every promoted entry of the other direction ends a batch), so the write has
+  no column slot before cycle 38.
 
 No rule in the last trace can hold an entry for ever. The wait is the sum of the scheduler's
-own latencies, which the rule for LEAD does not count. In these traces the first read came
+own latencies, which the old rule for LEAD did not count. In these traces the first read came
 eight to ten cycles after its row hit because of the WCK start, the column command in a new row
 came about nine cycles after the PREpb of the old one (cycles 26 to 35 in the first trace), and
-a change of direction cost three to four cycles without a column command. The rule gives C = 3 cycles for
-each entry with this timing set, so a cap of 32 is too tight for it. With the 7500 MT/s set C
-is about 35 cycles, and the DRAM timings cover those latencies. A timing set that covered them
-here would need C of about 13 and a cap above 100 cycles, far beyond the depth that bounded
-model checking reaches on this wrapper. The formal target therefore still expects a
-counterexample (it is listed among the known issues) and would report a pass as XPASS. smtbmc
-with yices finds it in about six minutes of CPU time. abc bmc3 found the first two in four and
-sixteen minutes, but on the later designs had not finished step 38 after eleven. Note that even a
-pass to depth 40 would be a bounded result, which covers the whole cap only for the entries
-written up to cycle 8.
+a change of direction cost three to four cycles without a column command. The rule now has a
+term W for the WCK start and adds 9 and 4 cycles to C for the row change and the turnaround.
+The requests of the last trace are the channel test ch_agecap_start.
+
+With the corrected rule neither bound is in reach of bounded model checking on this wrapper.
+abc bmc3 slows down at the first step where a violation is possible, step 50 for the lead
+bound, and did not finish that step in 8 minutes, while the cap needs a depth of about 150.
 
 The read-return wrapper drives pdc_rd_return as pdc_port_rd and the channels may: up to 32
 bursts of one to four granules, slots reserved in split order, and device data or a forward

@@ -5,8 +5,9 @@ module pdc_sched_fv #(
     parameter int WRQ_DEPTH = 4,
     parameter int PORTS     = 2,
     parameter int FREE_LAT  = 4,
-    parameter int AGE_LEAD  = 27,
-    parameter int AGE_CAP   = 32
+    parameter int AGE_LEAD  = 140,
+    parameter int AGE_CAP   = 145,
+    parameter int ENTRY_LEAD = 44
 ) (
     input logic               clk,
     input logic               rst_n,
@@ -31,10 +32,12 @@ module pdc_sched_fv #(
 
   localparam int ADDR_W = 4;
 
-  // Small timing set in nCK, so that the age cap fits the proof depth. Refresh is on, per bank,
-  // with a short interval so that REFpb and its catching up fall inside the depth too.
-  // LEAD follows the rule of the specification for this set: no sequence (S = 0), R = 2 + 1,
-  // Q = 8 entries, C = 2 + 1 and no display traffic (d = 0), which gives 27.
+  // Small timing set in nCK, so that the scheduler's own latencies dominate. Refresh is on, per
+  // bank, with a short interval so that REFpb and its catching up fall inside the depth too.
+  // LEAD follows the rule of the specification for this set: S = 0, R = 2 + 1, W = 8 + 1,
+  // Q = 8 entries, C = 2 + 9 + 1 + 4 and d = 0, which gives 140. The oldest promoted entry of a
+  // queue may wait for one entry of the other direction and then its own, so ENTRY_LEAD is
+  // R + W + 2 * C = 44.
   logic [PDC_TV_W-1:0] tim;
   logic [PDC_CFG_W-1:0] cfg;
 
@@ -190,15 +193,18 @@ module pdc_sched_fv #(
       .seq_cmd_ready    (),
       .ch_mr4_valid     (1'b0),
       .ch_mr4_code      ('0),
+      .ref_hurry        (1'b0),
       .ref_seq_ok       (),
       .ref_due          (),
+      .ref_list_room    (),
       .ref_overflow     (),
       .mr4_alarm        (),
       .sched_idle       (),
       .sch_pipe_busy    (),
       .sch_pwr_state    (),
       .sch_wck_on       (),
-      .sch_banks_idle   ()
+      .sch_banks_idle   (),
+      .sch_drop_total   ()
   );
 
   pdc_sched_fv_chk #(
@@ -210,8 +216,15 @@ module pdc_sched_fv #(
       .rst_n       (rst_n),
       .stall       (1'b0),
       .bound       (16'(AGE_CAP)),
+      .lead        (16'(ENTRY_LEAD)),
       .rdq_vld     (rdq_vld),
+      .rdq_dep_clr (rdq_dep_clr),
+      .rdq_prom    (rdq_prom),
+      .rdq_older   (rdq_older),
       .wrq_vld     (wrq_vld),
+      .wrq_dep_clr (wrq_dep_clr),
+      .wrq_prom    (wrq_prom),
+      .wrq_older   (wrq_older),
       .sch_rd_issue(sch_rd_issue),
       .sch_wr_issue(sch_wr_issue)
   );
@@ -236,9 +249,11 @@ module pdc_sched_fv #(
     end
   end
 
-  // every queued entry sends its column command within AGE_CAP cycles
+  // lead of the oldest promoted entries and the cap of every entry
   always_comb begin
     if (rst_n) begin
+      assert (u_chk.ok_rd_lead);
+      assert (u_chk.ok_wr_lead);
       assert (u_chk.ok_rd_wait);
       assert (u_chk.ok_wr_wait);
     end

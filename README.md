@@ -232,17 +232,40 @@ because no timing rule ends at DSX. The reasons are given with each point in
 `make formal` proves same-address ordering of admission and both queues unbounded, by
 k-induction (smtbmc, bitwuzla), for two ports, four read and four write entries and a three-bit
 address set. It checks the read return of one port to depth 11 (abc bmc3), as described below.
-The progress proof of the scheduler (every queued entry sends its column command within `SCHED_AGE.CAP`) runs at
-four and four entries with a small timing set, a cap of 32 and a lead of 27 cycles, to depth 40
-(smtbmc, yices). Its counterexamples led to two fixes in the scheduler: a flush no longer keeps
-write mode against a promoted or critical read, and a forced miss closes its row after two
-column grants to it even when promoted hits remain. It still ends in a counterexample at cycle
-38, which now comes from the scheduler's own latencies (WCK start, row change, change of
-direction) that the rule for `LEAD` does not count, so the cap is too tight for this timing
-set. The target expects that counterexample (it would report a pass as XPASS) and fails on an
-error, a time-out or an undecided proof. In the CI run of this release `make formal` took
-326 s, the progress proof alone 326 s. Each property is also a concurrent assertion bound
-into the queue benches, every channel and the top.
+Each property is also a concurrent assertion bound into the queue benches, every channel and
+the top. An error, a time-out or an undecided proof fails the target.
+
+Bounded progress of the scheduler is not proved, and its run is not part of `make formal`. The
+wrapper in `formal/pdc_sched_fv.sv` drives admission, both queues and the scheduler with four
+read and four write entries, two ports and a timing set of its own (tRC 4 nCK, tRCD 2, tREFIpb
+16), in which the scheduler's own latencies outweigh the DRAM timings. For that set the LEAD rule
+of the specification gives C = 16, W = 9 and R = 3, so LEAD is 140 and CAP 145 for eight
+entries. The wrapper asserts two bounds:
+
+| Bound | Cycles | Depth that covers the first entries |
+|---|---|---|
+| every queued entry sends its RD or WR within `SCHED_AGE.CAP` | 145 | about 150 |
+| the oldest promoted entry of each queue that is free to go sends its RD or WR (R + W + 2C, its own cost and one entry of the other direction, which a batch minimum of one lets in between) | 44 | about 50 |
+
+The second bound is the local form of the first. Applied in turn to the three entries that can
+be ahead of an entry in its queue, it limits that entry's wait after promotion to 4 x 44 = 176
+cycles, which is looser than LEAD. Neither bound closes in reach of the CI budget.
+abc bmc3 slows down at the first step where a violation is possible. On a machine loaded to about
+three times its cores it passed step 49 of the wrapper in 150 s and had not finished step 50
+after 8 minutes. With requests limited to the first 16 cycles it again stopped at step 50 of
+the lead, and the cap run needed 440 s to step 90. smtbmc with yices is slower (12 minutes for the
+38 steps of the old wrapper), and abc pdr on the cap had reached frame 8 after 3 minutes when we
+stopped it. We did not try k-induction of the lead bound, because its step would have to span
+the 44 cycles from an unconstrained state of the bank timers, the refresh engine and the
+queues. `sby -f pdc_sched.sby progress` in `formal/` runs the bounded check by hand (abc bmc3,
+depth 56).
+
+Under the old rule, which left out the WCK start, the row change and the turnaround, the
+wrapper ran with a cap of 32 and ended in a counterexample at cycle 38. Its requests are the
+channel test `ch_agecap_start`, at the 1600 MT/s set and with the cap that the corrected rule
+gives for its 21 granules (655 cycles), where the oldest write took 51 cycles. In simulation
+the cap and the lead bound are asserted in every channel, the lead bound there being `LEAD`
+itself, because an entry promoted at `CAP - LEAD` must go by `CAP`.
 
 The read-return wrapper drives pdc_rd_return at full size (32 burst trackers and 32 slots per
 channel) with bursts of one to four full granules (SIZE 5, so one beat per slot), OKAY responses
@@ -291,15 +314,10 @@ high watermark) is killed by `ch_wr_watermark` and m015 (masked-write pick mask)
   the cycle before) removed every PREPB and every late ACT1, but lowered `top_perf_linear` from
   90.4% to 81.8% and raised the worst `top_perf_display` latency from 267 to 299 cycles, so it
   was not kept. Preferring phase 1 only where the row slot leaves it free kept 794 PREPBs.
-- The formal progress proof of the scheduler still finds an entry that misses `SCHED_AGE.CAP`
-  at cycle 38 with four read and four write entries and a small timing set, so bounded progress
-  is not proved. The wait is made of the scheduler's own latencies (eight to ten cycles of WCK
-  start after reset, about nine from a PREpb to the column command in the new row, three to
-  four per change of direction), which the rule for `LEAD` in the specification does not count.
-  With this timing set the rule gives 3 cycles per entry, so a cap of 32 cannot be met, while
-  with the 7500 MT/s set the DRAM timings cover these latencies. The rule needs a term for them,
-  or the proof a timing set that covers them, which puts the cap above 100 cycles and out of
-  reach of bounded model checking. In simulation the property holds in every test.
+- Bounded progress of the scheduler is not proved. With four read and four write entries the
+  corrected rule puts the wrapper's cap at 145 cycles and the lead of the oldest promoted entry
+  at 44, and abc bmc3 stalls at step 50, the first at which a violation is possible. The run
+  is therefore left out of `make formal` (see Formal). Both bounds hold in the channel tests.
 - A forced miss closes its row after two column grants to that bank even when promoted hits
   remain, because the scheduler does not know whether those hits are older than the miss. An
   older hit that loses its row this way opens it again first, which costs a row cycle. The
