@@ -186,7 +186,8 @@ Each dependent command (PREpb, then ACT, then RD or WR) waits until the one befo
 the issue stage and the bank state and the row-hit bits have caught up, so a row change costs
 its pipeline latency on top of tRPpb and tRCD. When the DRAM timings are long these latencies
 are small beside them, and when they are short the latencies dominate. For example, a timing
-set with tRC of 4 nCK and tRCD of 2 nCK gives C = 16, of which only 3 cycles are DRAM time.
+set with tRC of 4 nCK, tRCD, tRTW and tWTR_L of 2 nCK and tRPpb, tRTP and tWRPRE of 1 nCK gives
+C = 16, of which only 3 cycles are DRAM time.
 
 With the 7500 MT/s timing set of the testbench and *d* = 0.25 the rule gives 8,392 cycles (C =
 66, W = 10, R = 142), which is why the reset values are 8,400 for LEAD and 9,400 for CAP. The
