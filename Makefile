@@ -13,6 +13,7 @@
 #
 #   make lint             Verilator -Wall and slang on every shipped build
 #   make test             all tests, or make test TESTS=<regex on test names>
+#   make soak             every top_soak_* test at seeds 1 to 10, outside CI
 #   make elab             Yosys elaboration, no latch, loop, undriven or multiply driven net
 #   make mutants          faults with ci=yes in dv/mutants.tsv
 #   make coverage         line, branch and cover-point coverage over the whole test list
@@ -113,6 +114,25 @@ elab:
 
 mutants:
 	python3 scripts/mutants.py --timeout $(TEST_TIMEOUT)
+
+# The soak list is written into build/soak, next to links back to the tree, so run_tests.py
+# builds the top bench there and prints one verdict line per test and seed.
+SOAK_SEEDS   ?= 1 2 3 4 5 6 7 8 9 10
+SOAK_TIMEOUT ?= 900
+
+.PHONY: soak
+
+soak:
+	@rm -rf build/soak && mkdir -p build/soak/dv
+	@ln -s ../../rtl build/soak/rtl && ln -s ../../scripts build/soak/scripts
+	@for item in dv/*; do ln -s ../../../$$item build/soak/$$item; done
+	@rm build/soak/dv/tests.tsv
+	@awk -F'\t' -v seeds="$(SOAK_SEEDS)" '$$1 ~ /^top_soak_/ && !seen[$$1]++ { \
+	  count = split(seeds, list, " "); \
+	  for (i = 1; i <= count; i++) print $$1 "\t" $$2 "\t" list[i] "\tpass\t" $$5 }' \
+	  dv/tests.tsv > build/soak/dv/tests.tsv
+	CCACHE_DIR=$(CURDIR)/build/ccache python3 scripts/run_tests.py --root build/soak \
+	  --timeout $(SOAK_TIMEOUT) --tests '^top_soak_'
 
 # Coverage builds of every bench in build/cov and the whole test list once more, with line and
 # branch coverage and the covergroups of the top bench, merged and checked against the targets

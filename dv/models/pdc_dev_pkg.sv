@@ -63,7 +63,16 @@ package pdc_dev_pkg;
     int     row;
     int     col;
     bit     ap;
+    longint ps;
   } dev_cmd_t;
+
+  // a stretch of device clocks at one tCK, from its first clock on
+  typedef struct {
+    longint    clock;
+    longint    ps;
+    int        tck_ps;
+    pdc_timing set;
+  } dev_epoch_t;
 
   class pdc_dev_model;
     string name;
@@ -122,6 +131,11 @@ package pdc_dev_pkg;
     bit reset_low;
     longint clk_disable_last = NEVER;
 
+    // device time across clock changes
+    dev_epoch_t epochs[$];
+    longint clock_change = NEVER;
+    int time_checks;
+
     // array and write bookkeeping
     logic [255:0] mem[bit [27:0]];
     longint written_at[bit [27:0]];
@@ -134,6 +148,10 @@ package pdc_dev_pkg;
     logic [127:0] rd_out[$];
     bit rd_out_mrr[$];
     bit rd_mrr[longint];
+
+    // The refresh rate follows the MR4 code only at the MRR of MR4 that returns it.
+    bit [2:0] rate_in_force;
+    int rate_changes;
 
     // refresh debt, with the interval of the last step so a change rescales the progress
     int debt[16];
@@ -168,21 +186,57 @@ package pdc_dev_pkg;
       for (int i = 0; i < 3; i++) tset[i] = pdc_timing::set_point(i);
       cfg = new();
       clear_history();
+      restart_time();
     endfunction
 
     function void configure(pdc_timing sets[3], pdc_config cfg);
       for (int i = 0; i < 3; i++) tset[i] = sets[i];
       this.cfg = cfg;
+      restart_time();
     endfunction
 
     // the set point in use, for a bench that drives the timing directly
     function void set_point(int sp);
       this.sp = sp;
+      restart_time();
+    endfunction
+
+    // device time
+    function void restart_time();
+      epochs.delete();
+      epochs.push_back('{0, 0, tset[sp].tck_ps, tset[sp]});
+      clock_change = NEVER;
+    endfunction
+
+    function longint time_ps(longint clock);
+      for (int i = epochs.size() - 1; i > 0; i--)
+        if (clock >= epochs[i].clock) return epochs[i].ps + (clock - epochs[i].clock) * epochs[i].tck_ps;
+      return epochs[0].ps + (clock - epochs[0].clock) * epochs[0].tck_ps;
+    endfunction
+
+    function dev_epoch_t epoch_at(longint clock);
+      for (int i = epochs.size() - 1; i > 0; i--) if (clock >= epochs[i].clock) return epochs[i];
+      return epochs[0];
+    endfunction
+
+    // The cycles of the handshake count at the shorter tCK of the two set points.
+    function void handshake_time(longint clock, int tck_to);
+      int tck = (tck_to < epochs[$].tck_ps) ? tck_to : epochs[$].tck_ps;
+      open_epoch(clock, tck, t());
+      clock_change = clock;
+    endfunction
+
+    function void open_epoch(longint clock, int tck_ps, pdc_timing set);
+      dev_epoch_t entry = '{clock, time_ps(clock), tck_ps, set};
+      if (epochs[$].clock == clock) void'(epochs.pop_back());
+      epochs.push_back(entry);
+      if (epochs.size() > 64) void'(epochs.pop_front());
     endfunction
 
     // Call at the END entry of the init list. Debt accrual starts from zero here.
     function void set_initialized();
       initialized = 1;
+      rate_in_force = rate_code;
       refresh_acc = 0;
       acc_interval = 0;
       foreach (debt[b]) debt[b] = 0;
@@ -197,11 +251,12 @@ package pdc_dev_pkg;
     // A TIMING_LOAD puts a set in force without a handshake. The next handshake ends it.
     function void load_timing(pdc_timing set);
       loaded = set;
+      open_epoch(2 * vif.cycle, epochs[$].tck_ps, t());
     endfunction
 
     // one refresh round in nCK at the set point and rate code in force
     function longint refresh_interval();
-      longint interval = cfg.scale_interval(longint'(t().trefipb) * cfg.refresh_round(), rate_code);
+      longint interval = cfg.scale_interval(longint'(t().trefipb) * cfg.refresh_round(), rate_in_force);
       return (interval < 1) ? 1 : interval;
     endfunction
 
@@ -302,10 +357,74 @@ package pdc_dev_pkg;
                                               now_op, detail));
     endfunction
 
+    // A spacing that started before the last frequency handshake is checked in time. It needs
+    // the smaller of its value at the old set point and at the new one, each times its own tCK,
+    // because both are rounded up from one device time. A count of nCK that suits one clock
+    // therefore cannot pass a spacing that is short in time at the other.
     function void need(longint clock, longint since, int spacing, string rule);
       pdc_report::checks++;
-      if (clock - since < spacing)
+      if (since > NEVER && since < clock_change) begin
+        dev_epoch_t start = epoch_at(since);
+        dev_epoch_t current = epoch_at(clock);
+        longint old_ps = longint'(field(start.set, rule)) * start.tck_ps;
+        longint new_ps = longint'(field(t(), rule)) * current.tck_ps;
+        longint needed = (old_ps < new_ps) ? old_ps : new_ps;
+        longint elapsed = time_ps(clock) - time_ps(since);
+        time_checks++;
+        if (elapsed < needed)
+          fail(rule, $sformatf("%0d ps over %0d nCK across a switch, needs %0d ps (%0d nCK at %0d ps, %0d nCK at %0d ps)",
+                               elapsed, clock - since, needed, field(start.set, rule),
+                               start.tck_ps, field(t(), rule), current.tck_ps));
+      end else if (clock - since < spacing) begin
         fail(rule, $sformatf("spacing %0d nCK, needs %0d", clock - since, spacing));
+      end
+    endfunction
+
+    // field of a set by the rule name, which starts with it
+    static function int field(pdc_timing set, string rule);
+      string name = rule;
+      for (int i = 0; i < rule.len(); i++)
+        if (rule[i] == " ") begin
+          name = rule.substr(0, i - 1);
+          break;
+        end
+      case (name)
+        "TRCD": return set.trcd;
+        "TRPPB": return set.trppb;
+        "TRPAB": return set.trpab;
+        "TRAS": return set.tras;
+        "TRC": return set.trc;
+        "TRRD": return set.trrd;
+        "TFAW": return set.tfaw;
+        "TCCDS": return set.tccds;
+        "TCCDL": return set.tccdl;
+        "TCCDMW": return set.tccdmw;
+        "TRTP": return set.trtp;
+        "TWTRS": return set.twtrs;
+        "TWTRL": return set.twtrl;
+        "TRTW": return set.trtw;
+        "TWRPRE": return set.twrpre;
+        "TPBR2PBR": return set.tpbr2pbr;
+        "TPBR2ACT": return set.tpbr2act;
+        "TRFCPB": return set.trfcpb;
+        "TRFCAB": return set.trfcab;
+        "TMRW": return set.tmrw;
+        "TMRD": return set.tmrd;
+        "TMRR": return set.tmrr;
+        "TMPC": return set.tmpc;
+        "TWCKS": return set.twcks;
+        "TXP": return set.txp;
+        "TCKE": return set.tcke;
+        "TSR": return set.tsr;
+        "TXSR": return set.txsr;
+        "TXDSM": return set.txdsm;
+        "TZQLAT": return set.tzqlat;
+        "TZQCAL": return set.tzqcal;
+        default: begin
+          pdc_report::error("dev", "no timing field for a rule", rule);
+          return 0;
+        end
+      endcase
     endfunction
 
     static function string op_name(int op);
@@ -414,6 +533,7 @@ package pdc_dev_pkg;
           fail("handshake outside self-refresh or reset", $sformatf("state %s", state.name()));
         if (act_pending || mrw_pending) fail("handshake inside a two-part command");
         wck_stop(2 * cy);
+        if (sp_pending <= 2) handshake_time(2 * cy, tset[sp_pending].tck_ps);
         if (initialized && state == DEV_SR) begin
           dev_switch_t entry;
           entry.start_cycle = cy;
@@ -430,7 +550,14 @@ package pdc_dev_pkg;
         in_handshake = 0;
         if (sp_pending <= 2) sp = sp_pending;
         loaded = null;
+
+        // a new TREFIPB starts a new interval, which runs from the final SRX
+        if (t().trefipb != epochs[$].set.trefipb) begin
+          refresh_acc = 0;
+          acc_interval = 0;
+        end
         wck_stop(2 * cy);
+        open_epoch(2 * cy, tset[sp].tck_ps, tset[sp]);
         if (switches.size() != 0 && switches[$].end_cycle < 0) begin
           switches[$].end_cycle = cy;
           switches[$].interval_to = refresh_interval();
@@ -521,7 +648,7 @@ package pdc_dev_pkg;
       op_count[op[4:0]]++;
       if (is_column(op)) col_phase[now_phase]++;
       else row_phase[now_phase]++;
-      if (log_cmds) cmd_log.push_back('{k, op, bank, row, col, ap});
+      if (log_cmds) cmd_log.push_back('{k, op, bank, row, col, ap, time_ps(k)});
       count_run(op, ap);
       if (now_cycle >= trace_from && now_cycle <= trace_to)
         $display("%s: cycle %0d phase %0d %s", name, now_cycle, now_phase, now_op);
@@ -735,6 +862,10 @@ package pdc_dev_pkg;
           data[7:0] = mode_register(row[15:8]);
           expect_read(k, data, 1);
           mrr_count[row[15:8]]++;
+          if (row[15:8] == PDC_MR_REFRESH_RATE && rate_code != rate_in_force) begin
+            rate_in_force = rate_code;
+            rate_changes++;
+          end
           if (row[15:8] == PDC_MR_OSC_MSB) osc_count += 16'(osc_step);
           last_mrr = k;
         end

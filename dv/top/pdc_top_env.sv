@@ -131,6 +131,7 @@ package pdc_top_env_pkg;
           if (!found) run_cov_test(test_name, found);
           if (!found) run_cover_test(test_name, found);
           if (!found) run_soak_test(test_name, found);
+          if (!found) run_switch_test(test_name, found);
           if (!found) run_regs_test(test_name, found);
           if (!found) pdc_report::error("env", "unknown test", test_name);
         end
@@ -1190,6 +1191,9 @@ package pdc_top_env_pkg;
 
     // long mixed-traffic soak tests
     `include "pdc_top_tests_soak.svh"
+
+    // spacings across a set-point switch
+    `include "pdc_top_tests_switch.svh"
 
     // status register tests
     `include "pdc_top_tests_regs.svh"

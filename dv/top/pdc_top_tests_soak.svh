@@ -622,8 +622,8 @@
       foreach (phy[c]) soak_wait_update(c);
     endtask
 
-    // The code moves one step of the table at a time (twice or half the interval), because the
-    // controller only learns it at the next MR4 read and a larger step outruns the debt limits.
+    // The code moves one step of the table at a time (twice or half the interval). Larger steps
+    // and codes moved just before a switch or a self-refresh entry are in top_switch_mr4.
     task soak_rate_code();
       foreach (dev[c]) begin
         if (dev[c].rate_code != 1) dev[c].rate_code = 1;
