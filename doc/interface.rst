@@ -557,6 +557,19 @@ give a shift, and bit 3 selects a longer interval (shift left) rather than a sho
 controller uses the same table for the code it last read, so a test programs the table to match
 the device it models.
 
+The code may move at any time, but the device takes the rate of a new code only at the clock of
+the next MRR of MR4, the read that returns it. Every MRR of MR4 counts, whether it comes from the
+periodic reads or from a command list. This is how an LPDDR5 device reports its rate, with a
+temperature margin that covers one read interval, and firmware must program ``MAINT_MR4`` within
+the read interval of the device. A rate that followed the code at once could not be held within
+the limits by any margin of the debt. For example, at set point 2 a pair round takes 392 nCK, and
+a code that halves the interval just after a read would give each bank ten more refreshes than
+the controller counts before a read 2,000 cycles later.
+
+A new code keeps the share of the interval already run, so the next refresh falls due after the
+rest of the interval at the new rate. A switch to a set point with another ``TREFIPB`` starts a
+new interval at its final SRX. The debt itself is carried in both cases.
+
 Controller refresh
 ~~~~~~~~~~~~~~~~~~
 
@@ -569,6 +582,15 @@ it. It uses REFAB when ``PB_EN`` is clear, when the debt
 reaches ``AB_THRESH``, or before self-refresh entry with the debt at ``POSTPONE``. A debt that
 would pass ``POSTPONE`` sets ``INT_STATUS.REF_OVERFLOW``. An MR4 code above
 ``REF_CTRL2.ALARM_CODE`` sets ``INT_STATUS.MR4_ALARM``.
+
+The controller takes the code of every MRR of MR4 from the cycle after its data is in, and it
+changes its interval as the device does (the share already run is kept at a new code, and a new
+``TREFIPB`` starts a new interval). Between the MRR and that cycle, about ``RLPH / 2 + 4``
+cycles, it still counts at the old rate. No refresh is sent in that time, because the read holds
+the channel, and the count is at most one refresh off the device's. ``POSTPONE`` and ``PULLIN``
+must each leave one round to the device's limit of 8 (at most 112, or 56 in pair mode). That
+round covers this refresh, the spread of the round robin over the banks and the part of an
+interval that has run.
 
 A global sequence waits until the debt plus ``REF_CTRL2.SEQ_DEBT`` is at most ``POSTPONE``, so
 refresh must be able to bring the debt that low. With ``PB_EN`` set it catches up to minus
@@ -672,12 +694,43 @@ The refresh debt is carried across the switch. It does not grow in self-refresh,
 requested with the debt at ``POSTPONE`` and the write queue above ``SCHED_WM.WR_HI`` still pays
 the debt down to the limit above before SRE, and starts the new set point with that debt.
 
-The final SRX keeps ``TXSR`` of the new set point from the last SRX before it. This matters
-when a channel left self-refresh just before the switch and the new set point needs a longer
-``TXSR``. Any command after an SRX waits at least ``TXSR`` of the set point in force.
-``TZQCAL`` and ``TXDSM`` are kept the same way across a switch. A ZQ latch waits ``TZQCAL`` of
-the set point in force at the latch from its ZQ start, and a switch out of deep sleep sends its
-final SRX no earlier than ``TXDSM`` of the new set point after the DSX.
+Timing across a switch
+~~~~~~~~~~~~~~~~~~~~~~
+
+The device changes its clock during the frequency handshake, so a spacing of the device timing
+table that starts before the handshake and ends after it runs partly at each clock. It is met
+when the time between its two commands is at least the smaller of its value times tCK at the old
+set point and its value times tCK at the new one. Both values are rounded up from the same
+device time, so either product covers it. For this check each controller cycle lasts two tCK of
+the set point in force, which is the old one until ``dfi_init_start`` rises and the new one from
+the cycle in which it falls. The cycles in between count at the shorter tCK of the two.
+
+The controller meets this with one rule. The second command waits until the larger of the two
+values has passed, counted at two nCK per cycle from the first command, handshake included.
+Every cycle lasts at least two tCK of the faster set point, so the spacing then lasts at least
+its value at that set point. We chose the larger value rather than carrying the remaining time
+over in new nCK because it needs no division, and it costs at most the difference of the two
+values once per switch.
+
+The timing engine counts every spacing with the value of the set in force at its first command,
+which gives the old value. The final SRX of the switch is held until the new value of each
+spacing that ends at any command has passed since the last command that starts it: ``TRFCAB``,
+``TXSR``, ``TXDSM``, ``TSR``, ``TMRD``, ``TMRR``, ``TMPC``, ``TZQLAT`` and ``TXP``. A ZQ latch
+waits ``TZQCAL`` of the set in force at the latch from its ZQ start, so it gets the larger value
+the same way. Every other spacing of the table ends at a command that comes at least ``TXSR`` of
+the new set after the SRX, and ``TXSR`` is longer than each of them in any set (tXSR is tRFCab
+plus 7.5 ns), so they need no hold of their own.
+
+For example, a REFAB sent at set point 2 waits ``TRFCAB`` of 56 nCK before the SRE of a switch
+to set point 0, and the final SRX goes out no earlier than 263 nCK after the REFAB. Going from
+set point 0 to 2, the REFAB waits 263 nCK before the SRE, and the 56 nCK of set point 2 have
+passed long before the SRX. Likewise a channel that left self-refresh just before the switch
+keeps ``TXSR`` of both set points from its SRX, and a switch out of deep sleep sends its final
+SRX no earlier than ``TXDSM`` of either set point after the DSX. Any command after an SRX waits
+at least ``TXSR`` of the set point in force.
+
+Channel states, refusals and timeouts
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A channel in power-down is woken for the switch, and a stopped clock is restarted. A channel in
 self-refresh or deep sleep is taken over in self-refresh (deep sleep is left with DSX first), so
