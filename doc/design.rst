@@ -581,6 +581,23 @@ REFpb waits until its bank (or pair) is closed and idle, and an urgent one close
 itself and blocks its activations. REFab is used when per-bank refresh is off or the debt
 passes the all-bank threshold.
 
+The interval clock holds the nCK left to the next tick. When the MR4 code or the ``REF_RATE``
+entry changes, we shift what is left by the change of the power of two, rounding up when the
+interval gets shorter, so the share already run is kept as the device keeps it. When TREFIPB of
+the active set changes, which happens at a switch while the channel is in self-refresh and the
+clock is stopped, the device starts a new TREFI at the final SRX. We start a new interval too and
+subtract from the debt the ticks counted since the last round boundary (``ref_phase_q``, up to
+15, or 7 in pair mode), because the device had not added them to its banks yet. A ``TIMING_LOAD``
+that changes TREFIPB does the same.
+For example, with TREFIPB of 228 nCK and 1,500 nCK left at code 0 (eight times the interval), a
+read that returns code 4 (half the interval) leaves 24 nCK. Keeping the 1,500 nCK would put
+the count 13 ticks behind the device.
+
+A new code counts from the cycle in which ``ch_mr4_valid`` is high. pdc_maint raises it for the
+periodic reads and for every list MRR of MR4, because the device takes the new rate at any MRR of
+MR4. From the MRR to that cycle the read holds the channel, so no refresh goes out on a stale
+count.
+
 A REFpb reaches the debt three cycles after its grant, so the request is withdrawn while one
 is in the issue stage or being reported. Otherwise a pull-in could pass ``PULLIN`` by one, and
 with a short tPBR2PBR the next REFpb would go to the same bank before the round-robin target
@@ -732,6 +749,17 @@ to the TXSR of the new set as well. A power entry is not granted before the spac
 either. Otherwise the power manager could decide on an entry right after an exit, while the
 queues are briefly empty, and send a PREAB some 100 cycles later into traffic that has arrived
 meanwhile.
+
+The same counting covers every other spacing that a switch can leave running. The timing
+engine counts each spacing with the set in force at its first command, so the SRE of a switch has
+already waited out the old values. The final SRX must also meet the new ones, so we keep the
+cycles since the last REFAB (from the scheduler's outputs, whoever sent it), the last SRE, the
+last MRW and the last MRR, MPC or PDX, and hold an SRX on the sequencer port until TRFCAB, TSR,
+TMRD and the largest of TMRR, TMPC, TZQLAT and TXP of the active set have passed. The flag
+(``arb_exit_ok``) is registered like ``arb_xsr_ok`` and gates only SRX, so traffic and the other
+sequencer commands are not delayed. With a REFAB at set point 2 just before the SRE of a switch
+to set point 0, the SRX used to leave 230 nCK after the REFAB, inside the 263 nCK of TRFCAB at
+set point 0. It now waits for 263 nCK.
 
 pdc_dfi_if times an acknowledged PHY update against ``PHY_TIMEOUT.CYCLES``. Past the limit it
 moves to a state that keeps ``dfi_phyupd_ack`` and its arbiter request high until reset and

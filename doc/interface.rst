@@ -568,7 +568,8 @@ the controller counts before a read 2,000 cycles later.
 
 A new code keeps the share of the interval already run, so the next refresh falls due after the
 rest of the interval at the new rate. A switch to a set point with another ``TREFIPB`` starts a
-new interval at its final SRX. The debt itself is carried in both cases.
+new ``TREFI`` at its final SRX, and the part of the interval that had run before the switch
+counts for nothing. The debt itself is carried in both cases.
 
 Controller refresh
 ~~~~~~~~~~~~~~~~~~
@@ -584,13 +585,16 @@ would pass ``POSTPONE`` sets ``INT_STATUS.REF_OVERFLOW``. An MR4 code above
 ``REF_CTRL2.ALARM_CODE`` sets ``INT_STATUS.MR4_ALARM``.
 
 The controller takes the code of every MRR of MR4 from the cycle after its data is in, and it
-changes its interval as the device does (the share already run is kept at a new code, and a new
-``TREFIPB`` starts a new interval). Between the MRR and that cycle, about ``RLPH / 2 + 4``
-cycles, it still counts at the old rate. No refresh is sent in that time, because the read holds
-the channel, and the count is at most one refresh off the device's. ``POSTPONE`` and ``PULLIN``
-must each leave one round to the device's limit of 8 (at most 112, or 56 in pair mode). That
-round covers this refresh, the spread of the round robin over the banks and the part of an
-interval that has run.
+changes its interval as the device does. At a new code it keeps the share already run. At a new
+``TREFIPB`` it starts a new interval and takes back the refreshes it has added since the last
+round boundary (at most 15, or 7 in pair mode), which the device has not counted yet.
+
+Between an MRR of MR4 and the cycle in which its code is taken, about ``RLPH / 2 + 4`` cycles,
+the controller still counts at the old rate. No refresh is sent in that time, because the read
+holds the channel, and the count is at most one refresh off the device's. ``POSTPONE`` and
+``PULLIN`` must each leave one round to the device's limit of 8 (at most 112, or 56 in pair
+mode). That round covers this refresh, the spread of the round robin over the banks and the part
+of a ``TREFI`` that has run.
 
 A global sequence waits until the debt plus ``REF_CTRL2.SEQ_DEBT`` is at most ``POSTPONE``, so
 refresh must be able to bring the debt that low. With ``PB_EN`` set it catches up to minus

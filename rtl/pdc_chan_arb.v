@@ -17,6 +17,7 @@ module pdc_chan_arb (
     output reg                    arb_ref_hurry,
     input  wire                   dfi_inflight,
     input  wire                   sch_pipe_busy,
+    input  wire                   sch_refab,
 
     // PHY update
     input  wire                   dfi_upd_req,
@@ -93,6 +94,12 @@ module pdc_chan_arb (
   reg  [15:0]                   arb_dsx_age;
   reg                           arb_xsr_ok;
 
+  reg  [15:0]                   arb_refab_age;
+  reg  [7:0]                    arb_sre_age;
+  reg  [7:0]                    arb_mrw_age;
+  reg  [7:0]                    arb_short_age;
+  reg                           arb_exit_ok;
+
   wire                          arb_may_grant;
   wire                          arb_need_close;
   wire                          arb_close_sent;
@@ -101,6 +108,13 @@ module pdc_chan_arb (
   wire                          arb_dsx_sent;
   wire [15:0]                   arb_txsr;
   wire [15:0]                   arb_txdsm;
+  wire [15:0]                   arb_trfcab;
+  wire [7:0]                    arb_tsr;
+  wire [7:0]                    arb_tmrd;
+  wire [7:0]                    arb_tshort;
+  wire                          arb_sre_sent;
+  wire                          arb_mrw_sent;
+  wire                          arb_short_sent;
 
   // owner
   assign arb_may_grant = ch_init_done && ref_seq_ok && !gseq_req;
@@ -240,6 +254,72 @@ module pdc_chan_arb (
     end
   end
 
+  // SRX after a switch
+  // The timing engine keeps each spacing at the value of the set that was active at its first
+  // command, which the SRE of a switch has already waited for. The final SRX also has to meet
+  // the new set's value of every spacing that blocks any command, so we count the cycles since
+  // the last command that starts each of them and hold an SRX until the set in force is met.
+  // The short ones (TMRR, TMPC, TZQLAT, TXP) share one count against the largest of them.
+  assign arb_sre_sent   = seq_cmd_ready && (arb_cmd_op == PDC_OP_SRE);
+  assign arb_mrw_sent   = seq_cmd_ready && (arb_cmd_op == PDC_OP_MRW1);
+  assign arb_short_sent = seq_cmd_ready && ((arb_cmd_op == PDC_OP_MRR) || (arb_cmd_op == PDC_OP_MPC)
+                                        || (arb_cmd_op == PDC_OP_PDX));
+  assign arb_trfcab     = tim[PDC_TV_TRFCAB_MSB:PDC_TV_TRFCAB_LSB];
+  assign arb_tsr        = tim[PDC_TV_TSR_MSB:PDC_TV_TSR_LSB];
+  assign arb_tmrd       = tim[PDC_TV_TMRD_MSB:PDC_TV_TMRD_LSB];
+  assign arb_tshort     = max_byte(max_byte(tim[PDC_TV_TMRR_MSB:PDC_TV_TMRR_LSB],
+                                            tim[PDC_TV_TMPC_MSB:PDC_TV_TMPC_LSB]),
+                                   max_byte(tim[PDC_TV_TZQLAT_MSB:PDC_TV_TZQLAT_LSB],
+                                            tim[PDC_TV_TXP_MSB:PDC_TV_TXP_LSB]));
+
+  function automatic [7:0] max_byte;
+    input [7:0] a;
+    input [7:0] b;
+    begin
+      max_byte = (a > b) ? a : b;
+    end
+  endfunction
+
+  // A REFAB is taken from the scheduler's outputs, whichever source sent it. They are the
+  // issue stage, like seq_cmd_ready, so its count runs the same way.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arb_refab_age <= 16'hFFFF;
+      arb_sre_age   <= 8'hFF;
+      arb_mrw_age   <= 8'hFF;
+      arb_short_age <= 8'hFF;
+      arb_exit_ok   <= 1'b1;
+    end else begin
+      if (sch_refab) begin
+        arb_refab_age <= 16'd1;
+      end else if (arb_refab_age != 16'hFFFF) begin
+        arb_refab_age <= arb_refab_age + 16'd1;
+      end
+      if (arb_sre_sent) begin
+        arb_sre_age <= 8'd1;
+      end else if (arb_sre_age != 8'hFF) begin
+        arb_sre_age <= arb_sre_age + 8'd1;
+      end
+      if (arb_mrw_sent) begin
+        arb_mrw_age <= 8'd1;
+      end else if (arb_mrw_age != 8'hFF) begin
+        arb_mrw_age <= arb_mrw_age + 8'd1;
+      end
+      if (arb_short_sent) begin
+        arb_short_age <= 8'd1;
+      end else if (arb_short_age != 8'hFF) begin
+        arb_short_age <= arb_short_age + 8'd1;
+      end
+      arb_exit_ok <= !sch_refab && !arb_sre_sent && !arb_mrw_sent && !arb_short_sent
+                  && (({1'b0, arb_refab_age[14:0], 1'b1} >= {1'b0, arb_trfcab})
+                   || arb_refab_age[15])
+                  && (({1'b0, arb_sre_age[6:0], 1'b1} >= {1'b0, arb_tsr}) || arb_sre_age[7])
+                  && (({1'b0, arb_mrw_age[6:0], 1'b1} >= {1'b0, arb_tmrd}) || arb_mrw_age[7])
+                  && (({1'b0, arb_short_age[6:0], 1'b1} >= {1'b0, arb_tshort})
+                   || arb_short_age[7]);
+    end
+  end
+
   // sequencer port mux
   always @(*) begin
     arb_cmd_valid = 1'b0;
@@ -274,7 +354,8 @@ module pdc_chan_arb (
     endcase
   end
 
-  assign seq_cmd_valid  = arb_cmd_valid && arb_xsr_ok;
+  assign seq_cmd_valid  = arb_cmd_valid && arb_xsr_ok
+                       && ((arb_cmd_op != PDC_OP_SRX) || arb_exit_ok);
   assign seq_cmd_op     = arb_cmd_op;
   assign seq_cmd_bank   = arb_cmd_bank;
   assign seq_cmd_arg    = arb_cmd_arg;

@@ -576,7 +576,11 @@ module pdc_channel (
   wire                          pwr_lp_timeout;
   wire                          dfi_upd_timeout;
 
+  wire                          sch_refab;
+
   assign ch_phy_timeout = pwr_lp_timeout || dfi_upd_timeout;
+  assign sch_refab      = (sch_cmd_valid_ph0 && (sch_cmd_op_ph0 == PDC_OP_REFAB))
+                       || (sch_cmd_valid_ph1 && (sch_cmd_op_ph1 == PDC_OP_REFAB));
 
   pdc_chan_arb u_chan_arb (
     .clk           (clk),
@@ -588,6 +592,7 @@ module pdc_channel (
     .arb_ref_hurry (arb_ref_hurry),
     .dfi_inflight  (dfi_inflight),
     .sch_pipe_busy (sch_pipe_busy),
+    .sch_refab     (sch_refab),
     .dfi_upd_req   (dfi_upd_req),
     .arb_upd_gnt   (arb_upd_gnt),
     .pwr_req       (pwr_req),

@@ -591,6 +591,9 @@ module pdc_maint (
 
   // periodic engine per channel
   wire [`PDC_NUM_CH-1:0] drift_retrain_ch;
+  wire [`PDC_NUM_CH-1:0] per_mr4_valid;
+  wire [`PDC_NUM_CH*`PDC_MR4_CODE_W-1:0] per_mr4_code;
+  wire [`PDC_NUM_CH-1:0] list_mr4_valid;
 
   genvar gc;
   generate
@@ -613,8 +616,8 @@ module pdc_maint (
           .pseq_cmd_op   (pseq_cmd_op[gc*`PDC_OP_W+:`PDC_OP_W]),
           .pseq_cmd_arg  (pseq_cmd_arg[gc*`PDC_ROW_W+:`PDC_ROW_W]),
           .pseq_cmd_ready(pseq_cmd_ready[gc]),
-          .mr4_valid     (ch_mr4_valid[gc]),
-          .mr4_code      (ch_mr4_code[gc*`PDC_MR4_CODE_W+:`PDC_MR4_CODE_W]),
+          .mr4_valid     (per_mr4_valid[gc]),
+          .mr4_code      (per_mr4_code[gc*`PDC_MR4_CODE_W+:`PDC_MR4_CODE_W]),
           .osc_drift     (ev_osc_drift[gc]),
           .drift_retrain (drift_retrain_ch[gc]),
           .mrr_stuck     (mrr_stuck[gc]),
@@ -622,6 +625,13 @@ module pdc_maint (
       );
 
       assign pseq_cmd_bank[gc*`PDC_BANK_W+:`PDC_BANK_W] = {`PDC_BANK_W{1'b0}};
+
+      // The device takes a new refresh rate at any MRR of MR4, so a list read counts too.
+      assign list_mr4_valid[gc] = mrr_valid_q[gc] && (lst_cmd_arg[15:8] == PDC_MR_REFRESH_RATE);
+      assign ch_mr4_valid[gc]   = per_mr4_valid[gc] || list_mr4_valid[gc];
+      assign ch_mr4_code[gc*`PDC_MR4_CODE_W+:`PDC_MR4_CODE_W] =
+        list_mr4_valid[gc] ? mrr_data_q[gc*`PDC_MRR_DATA_W+:`PDC_MR4_CODE_W] :
+                             per_mr4_code[gc*`PDC_MR4_CODE_W+:`PDC_MR4_CODE_W];
     end
   endgenerate
 

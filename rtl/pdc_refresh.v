@@ -79,39 +79,86 @@ module pdc_refresh #(
   wire ref_running = cfg_en && ch_init_done;
 
   // interval for the last MR4 code
+  // A new code counts from the cycle its data arrives, because the device took it at the MRR
+  // and the channel sends no refresh while the read is out.
   reg  [`PDC_MR4_CODE_W-1:0] ref_code_q;
-  reg  [INTERVAL_W-1:0]     ref_interval_q;
-  wire [RATE_SEL_W-1:0]     ref_rate = cfg_rate[{ref_code_q, 2'b00} +: RATE_SEL_W];
+  reg  [2:0]                ref_exp_q;
+  reg  [REFI_W-1:0]         ref_refipb_q;
+  wire [`PDC_MR4_CODE_W-1:0] ref_code_nxt = ch_mr4_valid ? ch_mr4_code : ref_code_q;
+  wire [RATE_SEL_W-1:0]     ref_rate = cfg_rate[{ref_code_nxt, 2'b00} +: RATE_SEL_W];
   wire                      unused_rate = ref_rate[2];
+
+  // power of two of the interval against TREFIPB, biased by 3 so that it stays positive
+  wire [2:0]                ref_exp_nxt = ref_rate[3] ? 3'd3 + {1'b0, ref_rate[1:0]} :
+                                                        3'd3 - {1'b0, ref_rate[1:0]};
+  wire [INTERVAL_W-1:0]     ref_interval = ref_rate[3] ? ({3'd0, tim_refipb} << ref_rate[1:0]) :
+                                                         ({3'd0, tim_refipb} >> ref_rate[1:0]);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ref_code_q     <= {`PDC_MR4_CODE_W{1'b0}};
-      mr4_alarm      <= 1'b0;
-      ref_interval_q <= {INTERVAL_W{1'b0}};
+      ref_code_q   <= {`PDC_MR4_CODE_W{1'b0}};
+      ref_exp_q    <= 3'd3;
+      ref_refipb_q <= {REFI_W{1'b0}};
+      mr4_alarm    <= 1'b0;
     end else begin
-      if (ch_mr4_valid) begin
-        ref_code_q <= ch_mr4_code;
-      end
-      mr4_alarm      <= ch_mr4_valid && (ch_mr4_code > cfg_alarm);
-      ref_interval_q <= ref_rate[3] ? ({3'd0, tim_refipb} << ref_rate[1:0]) :
-                                      ({3'd0, tim_refipb} >> ref_rate[1:0]);
+      ref_code_q   <= ref_code_nxt;
+      ref_exp_q    <= ref_exp_nxt;
+      ref_refipb_q <= tim_refipb;
+      mr4_alarm    <= ch_mr4_valid && (ch_mr4_code > cfg_alarm);
     end
   end
 
   // interval clock, 2 nCK a cycle, stopped while the device refreshes itself
   reg  [INTERVAL_W-1:0] ref_remain_q;
   wire ref_counting = ref_running && (pwr_state != ST_SR) && (pwr_state != ST_DS);
-  wire ref_tick     = ref_counting && (ref_remain_q <= CYCLE_NCK);
+
+  // Rescale what is left of the interval as the device does. A new rate keeps the share of
+  // the interval already run, which is a shift because every rate is a power of two of
+  // TREFIPB, rounded up when the interval gets shorter. A new TREFIPB comes with a switch, and
+  // the device then starts a new round, so we start a new interval and drop the ticks of the
+  // round under way from the debt.
+  wire                  ref_restart  = (tim_refipb != ref_refipb_q);
+  wire                  ref_shorter  = ref_exp_nxt < ref_exp_q;
+  wire [2:0]            ref_up       = ref_shorter ? 3'd0 : ref_exp_nxt - ref_exp_q;
+  wire [2:0]            ref_down     = ref_shorter ? ref_exp_q - ref_exp_nxt : 3'd0;
+  wire [INTERVAL_W-1:0] ref_round_up = ({{(INTERVAL_W-1){1'b0}}, 1'b1} << ref_down) -
+                                       {{(INTERVAL_W-1){1'b0}}, 1'b1};
+  wire [INTERVAL_W-1:0] ref_remain_scaled = ref_shorter ? (ref_remain_q + ref_round_up) >> ref_down :
+                                                          ref_remain_q << ref_up;
+  wire [INTERVAL_W-1:0] ref_remain_now =
+    ref_restart                  ? ref_interval :
+    (ref_exp_nxt != ref_exp_q)   ? ref_remain_scaled : ref_remain_q;
+  wire ref_tick = ref_counting && (ref_remain_now <= CYCLE_NCK);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ref_remain_q <= {INTERVAL_W{1'b0}};
     end else if (!ref_running) begin
-      ref_remain_q <= ref_interval_q;
+      ref_remain_q <= ref_interval;
     end else if (ref_counting) begin
-      ref_remain_q <= ref_tick ? ref_remain_q + ref_interval_q - CYCLE_NCK :
-                                ref_remain_q - CYCLE_NCK;
+      ref_remain_q <= ref_tick ? ref_remain_now + ref_interval - CYCLE_NCK :
+                                ref_remain_now - CYCLE_NCK;
+    end else begin
+      ref_remain_q <= ref_remain_now;
+    end
+  end
+
+  // ticks counted in the current round
+  reg  [PDC_BANK_W-1:0] ref_phase_q;
+  wire [PDC_BANK_W-1:0] ref_phase_last = cfg_pair ? {1'b0, {(PDC_BANK_W-1){1'b1}}} :
+                                                    {PDC_BANK_W{1'b1}};
+  wire [PDC_BANK_W-1:0] ref_phase_base = ref_restart ? {PDC_BANK_W{1'b0}} : ref_phase_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_phase_q <= {PDC_BANK_W{1'b0}};
+    end else if (!ref_running) begin
+      ref_phase_q <= {PDC_BANK_W{1'b0}};
+    end else if (ref_tick) begin
+      ref_phase_q <= (ref_phase_base >= ref_phase_last) ? {PDC_BANK_W{1'b0}} :
+                                                          ref_phase_base + {{(PDC_BANK_W-1){1'b0}}, 1'b1};
+    end else begin
+      ref_phase_q <= ref_phase_base;
     end
   end
 
@@ -129,8 +176,11 @@ module pdc_refresh #(
   wire signed [DEBT_W-1:0] ref_seq_debt = $signed({{(DEBT_W-CREDIT_W){1'b0}}, cfg_seq_debt});
   wire signed [DEBT_W-1:0] ref_paid     = (ref_ab_done ? ref_round : DEBT_ZERO) +
                                           (ref_pb_done ? DEBT_ONE : DEBT_ZERO);
+  wire signed [DEBT_W-1:0] ref_dropped  = ref_restart ?
+                                          $signed({{(DEBT_W-PDC_BANK_W){1'b0}}, ref_phase_q}) :
+                                          DEBT_ZERO;
   wire signed [DEBT_W-1:0] ref_debt_sum = ref_debt + (ref_tick ? DEBT_ONE : DEBT_ZERO) -
-                                          ref_paid;
+                                          ref_paid - ref_dropped;
   wire                     ref_over     = ref_debt_sum > ref_postpone;
   wire signed [DEBT_W-1:0] ref_debt_nxt = ref_over ? ref_postpone : ref_debt_sum;
 

@@ -18,9 +18,10 @@ module pdc_refresh_chk (
   logic signed [10:0] pullin_floor;
   assign pullin_floor = -$signed({3'd0, cfg_pullin}) - 11'sd16;
 
-  // list floor, seven rounds below zero
+  // List floor, seven rounds below zero. A switch to another TREFIPB drops the ticks of the
+  // round under way, which can take a debt at the floor up to a round less one below it.
   logic signed [10:0] list_floor;
-  assign list_floor = pair ? -11'sd56 : -11'sd112;
+  assign list_floor = pair ? -11'sd63 : -11'sd127;
 
   a_debt_high: assert property (@(posedge clk) disable iff (!rst_n)
     ref_debt <= $signed({3'd0, cfg_postpone}))
@@ -28,7 +29,7 @@ module pdc_refresh_chk (
 
   // Only a list REFab may go below the pull-in floor, and never below the list floor.
   a_debt_low: assert property (@(posedge clk) disable iff (!rst_n)
-    (ref_debt >= pullin_floor) || (ref_debt >= list_floor))
+    (ref_debt >= pullin_floor - 11'sd15) || (ref_debt >= list_floor))
     else $error("refresh debt %0d below pull-in and list floor", ref_debt);
   a_pb_low: assert property (@(posedge clk) disable iff (!rst_n)
     ref_pb_done |=> (ref_debt >= pullin_floor))

@@ -103,6 +103,7 @@ module pdc_power_tb;
     .ref_seq_ok    (vif.ref_seq_ok),
     .dfi_inflight  (dfi_inflight),
     .sch_pipe_busy (vif.pipe_busy),
+    .sch_refab     (vif.seq_ready && (vif.seq_op == OP_REFAB)),
     .dfi_upd_req   (dfi_upd_req),
     .arb_upd_gnt   (arb_upd_gnt),
     .pwr_req       (pwr_req),

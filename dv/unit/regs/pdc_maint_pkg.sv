@@ -1099,6 +1099,44 @@ package pdc_maint_pkg;
       end
     endtask
 
+    // The device takes a new refresh rate at any MRR of MR4, so list reads of MR4 reach the
+    // refresh engine as periodic ones do. Reads of other registers do not.
+    task test_list_mr4();
+      bit ok;
+      int expected[2] = '{1, 2};
+      model.mem[0] = e_reset_pin(1);
+      model.mem[1] = e_cmd(OP_MRR, 2'b11, 4'd0, 8'd4, 8'd0);
+      model.mem[2] = e_cmd(OP_MRR, 2'b01, 4'd0, 8'd5, 8'd0);
+      model.mem[3] = e_cmd(OP_MRR, 2'b10, 4'd0, 8'd4, 8'd0);
+      model.mem[4] = e_cmd(OP_MRR, 2'b11, 4'd0, 8'd36, 8'd0);
+      model.mem[5] = e_end();
+      foreach (model.mem[i]) vif.list_mem[i] = model.mem[i];
+      set_list(12'h0A0, 0, 6);
+      for (int c = 0; c < 2; c++) begin
+        ch[c].mr4_code.delete();
+        mr4_seen[c].delete();
+      end
+      pulse_init();
+      repeat (3) @(negedge vif.clk);
+      wait_idle(20000, ok);
+      mlog::check(ok, "list with MR4 reads did not finish");
+      repeat (40) @(negedge vif.clk);
+      for (int c = 0; c < 2; c++) begin
+        mlog::check(ch[c].mr4_code.size() == expected[c], $sformatf(
+                    "ch%0d %0d MR4 reads sent, list has %0d", c, ch[c].mr4_code.size(), expected[c]));
+        mlog::check(mr4_seen[c].size() == expected[c], $sformatf(
+                    "ch%0d %0d MR4 codes to refresh, list has %0d", c, mr4_seen[c].size(),
+                    expected[c]));
+        foreach (mr4_seen[c][i]) begin
+          if (i < ch[c].mr4_code.size()) begin
+            mlog::check(mr4_seen[c][i] == ch[c].mr4_code[i], $sformatf(
+                        "ch%0d list MR4 code %0d is %0d, device read %0d", c, i, mr4_seen[c][i],
+                        ch[c].mr4_code[i]));
+          end
+        end
+      end
+    endtask
+
     // A PHY that never completes the frequency handshake leaves the channels blocked.
     task test_freq_timeout();
       cmd_t seen[$];
@@ -1200,6 +1238,7 @@ package pdc_maint_pkg;
         "maint_reset_hold": test_reset_hold();
         "maint_reset_idle": test_reset_idle();
         "maint_mr4_pulse": test_mr4_pulse();
+        "maint_list_mr4": test_list_mr4();
         "maint_osc_baseline": test_osc_baseline();
         "maint_reset_pulse": test_reset_pulse();
         default: mlog::check(0, {"unknown test ", name});

@@ -153,6 +153,7 @@ package pdc_timing_pkg;
     // refresh debt per bank
     int        debt[16];
     longint    accrual_next;
+    longint    round_interval;
     longint    refresh_count;
 
     function new(timing_set timing, bit pair);
@@ -201,7 +202,19 @@ package pdc_timing_pkg;
     endfunction
 
     function void start_accrual(longint clock);
-      accrual_next = clock + (pair_mode ? 8 : 16) * t.trefipb;
+      round_interval = (pair_mode ? 8 : 16) * t.trefipb;
+      accrual_next = clock + round_interval;
+    endfunction
+
+    // A new rate keeps the share of the interval already run, and a new TREFIPB starts a new
+    // interval (specification, "Refresh deadline").
+    function void set_round_interval(longint clock, longint interval, bit restart);
+      if (accrual_next != 0) begin
+        if (restart) accrual_next = clock + interval;
+        else accrual_next = clock + ((accrual_next - clock) * interval + round_interval - 1) /
+                                    round_interval;
+      end
+      round_interval = interval;
     endfunction
 
     function void spacing(longint now, longint from, int need, string what);
@@ -222,7 +235,7 @@ package pdc_timing_pkg;
             sched_log::check(debt[b] <= 8, $sformatf("bank %0d refresh debt %0d", b, debt[b]));
           end
         end
-        accrual_next += (pair_mode ? 8 : 16) * t.trefipb;
+        accrual_next += round_interval;
       end
     endfunction
 

@@ -101,6 +101,20 @@ package pdc_sched_tb_pkg;
     bit      hit;
   } entry_t;
 
+  // Refresh rate table of sched_ref_rate: codes 0 to 2 lengthen the interval eight, four and two
+  // times, code 3 keeps it and code 4 halves it.
+  localparam logic [31:0] REF_RATE_STEPS = 32'h0001_09AB;
+
+  function automatic longint rate_interval(int refipb, int code);
+    case (code)
+      0: return longint'(refipb) * 8;
+      1: return longint'(refipb) * 4;
+      2: return longint'(refipb) * 2;
+      4: return longint'(refipb) / 2;
+      default: return longint'(refipb);
+    endcase
+  endfunction
+
   // traffic, queue model, sequencer and the checks tied to them
   class sched_env;
     virtual sched_if vif;
@@ -128,12 +142,14 @@ package pdc_sched_tb_pkg;
     bit              seq_busy;
     int              seq_runs;
     bit              reset_seen;
+    int              rate_code;
+    int              rate_moves;
 
     function new(virtual sched_if vif_in, string test_in);
       vif = vif_in;
       test = test_in;
       timing = new();
-      timing.draw(test != "stream");
+      timing.draw(test != "stream" && test != "ref_rate");
       pair = (test == "random") ? $urandom_range(0, 1) : 0;
       dev = new(timing, pair);
       policy = (test == "stream") ? 0 : $urandom_range(0, 2);
@@ -172,7 +188,8 @@ package pdc_sched_tb_pkg;
       c[PDC_CFG_REF_CTRL2_URGENT_MSB:PDC_CFG_REF_CTRL2_URGENT_LSB] = pair ? 8'd24 : 8'd48;
       c[PDC_CFG_REF_CTRL2_ALARM_CODE_MSB:PDC_CFG_REF_CTRL2_ALARM_CODE_LSB] = 3'd6;
       c[PDC_CFG_REF_CTRL2_SEQ_DEBT_MSB:PDC_CFG_REF_CTRL2_SEQ_DEBT_LSB] = 8'd8;
-      c[PDC_CFG_REF_RATE_TABLE_MSB:PDC_CFG_REF_RATE_TABLE_LSB] = 32'h0;
+      c[PDC_CFG_REF_RATE_TABLE_MSB:PDC_CFG_REF_RATE_TABLE_LSB] =
+        (test == "ref_rate") ? REF_RATE_STEPS : 32'h0;
       return c;
     endfunction
 
@@ -392,6 +409,34 @@ package pdc_sched_tb_pkg;
       #1;
     endtask
 
+    function longint round_of(int code);
+      return (pair ? 8 : 16) * rate_interval(timing.trefipb, code);
+    endfunction
+
+    // MR4 codes moved by up to four steps under traffic, and now and then a new TREFIPB
+    task run_rates();
+      int refipb_set[3] = '{228, 152, 304};
+      while (alloc_on) begin
+        wait_cycles($urandom_range(100, 1200));
+        if (!alloc_on) break;
+        if ($urandom_range(0, 3) == 0) begin
+          timing.trefipb = refipb_set[$urandom_range(0, 2)];
+          vif.tim = timing.pack();
+          dev.set_round_interval(2 * cyc + 2, round_of(rate_code), 1);
+        end else begin
+          int next;
+          do next = $urandom_range(0, 4); while (next == rate_code);
+          rate_code = next;
+          vif.ch_mr4_code = 3'(rate_code);
+          vif.ch_mr4_valid = 1'b1;
+          dev.set_round_interval(2 * cyc + 2, round_of(rate_code), 0);
+          wait_cycles(1);
+          vif.ch_mr4_valid = 1'b0;
+        end
+        rate_moves++;
+      end
+    endtask
+
     // a sequence that owns the channel
     task run_sequence();
       int kind = (test == "reset_pin") ? $urandom_range(0, 4) : $urandom_range(0, 3);
@@ -468,6 +513,9 @@ package pdc_sched_tb_pkg;
             drive_queues();
             if (!alloc_on && queues_empty() && !seq_busy) break;
           end
+        end
+        begin
+          if (test == "ref_rate") run_rates();
         end
         begin
           if (test == "seq" || test == "reset_pin") begin
@@ -590,6 +638,48 @@ module tb_pdc_sched;
     .sch_banks_idle   (bus.sch_banks_idle)
   );
 
+  // Interval reference of sched_ref_rate. It follows the rule of the specification, the share of
+  // the interval kept at a new code and a new interval at a new TREFIPB, and its count of
+  // per-bank ticks must stay within one of the refresh engine's.
+  bit     rate_model_on = 1'b0;
+  int     rate_model_code = 0;
+  int     rate_model_refipb = 0;
+  longint rate_model_acc = 0;
+  longint rate_model_ticks = 0;
+  longint rate_dut_ticks = 0;
+  longint rate_worst = 0;
+
+  always @(posedge clk) begin
+    int     code;
+    int     refipb;
+    longint old_interval;
+    longint new_interval;
+    if (rate_model_on) begin
+      code = bus.ch_mr4_valid ? int'(bus.ch_mr4_code) : rate_model_code;
+      refipb = int'(bus.tim[303:288]);
+      old_interval = rate_interval(rate_model_refipb, rate_model_code);
+      new_interval = rate_interval(refipb, code);
+      if (refipb != rate_model_refipb) rate_model_acc = 0;
+      else if (new_interval != old_interval) rate_model_acc = rate_model_acc * new_interval / old_interval;
+      rate_model_code = code;
+      rate_model_refipb = refipb;
+      if (bus.ch_init_done) begin
+        rate_model_acc += 2;
+        if (rate_model_acc >= new_interval) begin
+          rate_model_acc -= new_interval;
+          rate_model_ticks++;
+        end
+        if (dut.u_refresh.ref_tick) rate_dut_ticks++;
+        if (rate_model_ticks - rate_dut_ticks > rate_worst) rate_worst = rate_model_ticks - rate_dut_ticks;
+        if (rate_dut_ticks - rate_model_ticks > rate_worst) rate_worst = rate_dut_ticks - rate_model_ticks;
+        if (rate_model_ticks > rate_dut_ticks + 1 || rate_dut_ticks > rate_model_ticks + 1) begin
+          sched_log::check(0, $sformatf("refresh interval: %0d ticks against %0d of the reference",
+                                        rate_dut_ticks, rate_model_ticks));
+        end
+      end
+    end
+  end
+
   // refresh overflow is an error in every test here
   always @(posedge clk) begin
     if (bus.rst_n && bus.ref_overflow) begin
@@ -609,7 +699,7 @@ module tb_pdc_sched;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     if (test != "random" && test != "stream" && test != "seq" && test != "reset_pin" &&
-        test != "allbank") begin
+        test != "allbank" && test != "ref_rate") begin
       $display("unknown test %s", test);
       $display("TEST FAILED");
       $fatal(1, "unknown test");
@@ -651,6 +741,21 @@ module tb_pdc_sched;
     repeat (4) @(posedge clk);
     #1;
 
+    // The rate test starts from the nominal code, as read by an init list.
+    if (test == "ref_rate") begin
+      env.rate_code = 3;
+      bus.ch_mr4_code = 3'd3;
+      bus.ch_mr4_valid = 1'b1;
+      rate_model_code = 0;
+      rate_model_refipb = env.timing.trefipb;
+      rate_model_on = 1'b1;
+      @(posedge clk);
+      #1;
+      bus.ch_mr4_valid = 1'b0;
+      @(posedge clk);
+      #1;
+    end
+
     // Accrual starts with init done. The checker is told at the same command clock.
     bus.ch_init_done = 1'b1;
     bus.own_traffic = 1'b1;
@@ -663,6 +768,11 @@ module tb_pdc_sched;
              env.wr_issued, env.dev.refresh_count, env.max_age);
     $display("issue-stage drops %0d", dut.u_issue.iss_drop_total_q);
     sched_log::check(env.dev.refresh_count > 0, "no refresh was sent");
+    if (test == "ref_rate") begin
+      $display("rate moves %0d, interval ticks %0d, reference %0d, widest gap %0d", env.rate_moves,
+               rate_dut_ticks, rate_model_ticks, rate_worst);
+      sched_log::check(env.rate_moves > 10, "too few rate moves");
+    end
     if (test == "seq" || test == "reset_pin") begin
       $display("sequences %0d", env.seq_runs);
       sched_log::check(env.seq_runs > 4, "too few sequences ran");
