@@ -327,3 +327,27 @@ showed them, and each was fixed in the design with the test kept.
        it to the refresh engine, which treats its target bank as urgent until the debt plus
        ``SEQ_DEBT`` is at most ``POSTPONE``.
      - top_soak_seq_room, top_soak_mixed seeds 1 and 2, top_soak_refresh seed 3 (pass)
+   * - T14
+     - A REFAB goes out at set point 2 just before the SRE of a switch to set point 0. The SRE
+       waited TRFCAB of set point 2 (56 nCK), and the final SRX came 230 nCK after the REFAB,
+       inside the 263 nCK that set point 0 needs. TSR, TMRD and the short spacings that block
+       every command could end early the same way.
+     - High
+     - A spacing that a switch leaves running waits for the larger of its two values. The timing
+       engine keeps the old one, and the arbiter holds the final SRX until TRFCAB, TSR, TMRD and
+       the largest of TMRR, TMPC, TZQLAT and TXP of the new set have passed, as it already did
+       for TXSR and TXDSM.
+     - top_switch_refab, top_switch_refab_2to0, top_switch_refpb, top_switch_zq,
+       top_switch_srx, top_switch_deep (all pass)
+   * - T15
+     - ``top_soak_refresh`` seed 1, pair mode. MR4 codes moved 3 then 1 between two periodic
+       reads and the device's debt fell below -8 on channel 0. The device model changed its rate
+       with the code at once, which no margin of the debt can follow, and the refresh engine kept
+       the nCK left of its interval across a code change, so it ran up to the ratio of the two
+       intervals in ticks off the device.
+     - High
+     - The device takes a new rate at the MRR of MR4 that returns it. The refresh engine takes
+       the code of every MRR of MR4 (list reads too), keeps the share of the interval at a new
+       code, and at a new TREFIPB starts a new interval and takes back the ticks of the round
+       under way, as the device drops that part of its round.
+     - sched_ref_rate, maint_list_mr4, top_switch_mr4, top_soak_refresh seed 1 (pass except top_switch_mr4, see the README)

@@ -95,12 +95,17 @@ Each item is exercised by the tests named in `dv/tests.tsv` and passes there.
   with refresh at its limit, meeting retraining, maintenance and PHY updates, refused requests
   (set point 3, during a list or a switch) and the PHY handshake timeout (`top_freq`,
   `top_sr_switch`, `top_freq_powerdown`, `top_lp_switch_*`, `top_lp_setpoint3`,
-  `top_lp_freq_timeout`). A ZQ latch and the exit from deep sleep that span a switch are timed
-  with the new set point (`top_soak_zq_switch`, `top_soak_deep_switch`).
+  `top_lp_freq_timeout`). Every spacing that a switch leaves running waits for the larger of
+  its values at the two set points, and the device model checks it in time: a REFAB, REFpbs, a
+  ZQ start, an SRX or a DSX just before a switch, in all six transitions (`top_switch_refab`,
+  `top_switch_refab_2to0`, `top_switch_refpb`, `top_switch_zq`, `top_switch_srx`,
+  `top_switch_deep`, `top_soak_zq_switch`, `top_soak_deep_switch`).
 - APB crossing that survives an APB reset in mid-write, register file, command-list engine,
-  periodic ZQ, MR4 with refresh-rate scaling and alarm, oscillator drift to retraining, MRR
+  periodic ZQ, MR4 with refresh-rate scaling and alarm, the rate of every MR4 read (list reads
+  too) taken with the share of the interval kept, oscillator drift to retraining, MRR
   timeout in the list engine and in periodic reads, which keep their grant until the data is
-  back so that a lost MRR burst never shifts port data (`regs_*`, `maint_*`, `top_lp_zq_mr4`,
+  back so that a lost MRR burst never shifts port data (`regs_*`, `maint_*`, `sched_ref_rate`,
+  `top_switch_mr4`, `top_lp_zq_mr4`,
   `top_lp_mr4_alarm`, `top_lp_osc_retrain`, `top_lp_mrr_timeout`, `top_apb_reset`). The drift
   is measured from the first periodic readout that starts after the last init or retraining
   list (`maint_osc_baseline`, `top_weak_osc_baseline`). A refresh setting that could stall a
@@ -114,8 +119,9 @@ Each item is exercised by the tests named in `dv/tests.tsv` and passes there.
 - Long mixed runs of about 85,000 cycles with random traffic on every port, switches, power
   states, refresh, maintenance, PHY updates, retraining lists, register writes, an APB reset and
   a controller reset (`top_soak_mixed`, `top_soak_power`, `top_soak_refresh`, three seeds
-  each). All nine passed in the CI run of this release, and `top_soak_refresh` seed 1 stays
-  known (see the known issues).
+  each). All nine passed in the CI run of this release. With the switch and refresh-rate
+  changes that followed, `top_soak_refresh` seed 1 passes and `top_soak_power` seed 3 is known
+  (see the known issues).
 - Each reset alone in mid-traffic and an access in the first cycle after it, a controller
   reset with all 48 read and 32 write entries of both channels full, a controller reset in the
   cycle in which PREADY is high, and no AXI or APB ready while the logic behind it is in reset
@@ -353,15 +359,24 @@ high watermark) is killed by `ch_wr_watermark` and m015 (masked-write pick mask)
 - `SCHED_DROP` saturates at 0xFFFF, which no test reaches. `top_regs_drop` compares it with the
   testbench's sum of the design's per-cycle drop signal, so it checks the count, the path and
   the address, but not whether each drop was right.
-- A REFAB that goes out just before a switch's SRE is timed with TRFCAB of the old set point,
-  so the switch's SRX can come inside TRFCAB of the new one (230 nCK against 263 in a soak run
-  from set point 2 to 0). The arbiter holds the SRX for TXSR and TXDSM of the set in force, but
-  not for TRFCAB. No test in the list shows it yet.
-- `top_soak_refresh` seed 1 (pair mode, MR4 codes moving) failed on the RTL before the
-  masked-write change of candidacy, because the device's refresh debt left the range of -8 to 8
-  after MR4 code changes, and it passed (XPASS) in the CI run of this release. The cause is not
-  confirmed, so the test stays known. The controller counts at the rate of the code it last
-  read, so a code that changes between two periodic MR4 reads may be the reason.
+- `top_soak_power` seed 3 fails on the switch figure: the switch from set point 2 to 0 takes
+  1,329 cycles against 1,200. The power manager woke both channels from deep sleep 37 and 64
+  cycles before the request, and the final SRX waits TXDSM of set point 0 (2,812 nCK) from each
+  DSX, because a spacing that a switch leaves running waits for the larger of its two values.
+  In time, TXDSM of set point 2 had passed before the MR list and the handshake began. A hold
+  that ends once the old value has passed before the handshake would remove this cost, but it
+  needs the start of the handshake in the channel arbiter and was not done.
+- The refresh rate relies on the device reporting MR4 with a temperature margin that covers one
+  read interval, so firmware must program `MAINT_MR4` within the device's read interval. A
+  device whose rate changed with its code at once could not be followed: at set point 2 in pair
+  mode, a code that halves the interval just after a read puts each bank about ten refreshes
+  ahead before a read 2,000 cycles later. Between an MRR of MR4 and its data the controller
+  still counts at the old rate, which costs at most one refresh and is inside the round that
+  `POSTPONE` and `PULLIN` must leave.
+- A `TIMING_LOAD` that changes TREFIPB without a switch also restarts the controller's interval
+  and takes back up to a round less one of debt, while the device keeps its interval, so the
+  controller can then count up to one round short. No test loads another TREFIPB under
+  refresh.
 - While a channel request waits for sequence room, refresh is urgent and can close busy banks.
   With `SEQ_DEBT` well above `POSTPONE - URGENT` this costs up to `SEQ_DEBT` urgent refreshes per
   request. Its cost in bandwidth was not measured.
