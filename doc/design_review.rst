@@ -350,4 +350,4 @@ showed them, and each was fixed in the design with the test kept.
        the code of every MRR of MR4 (list reads too), keeps the share of the interval at a new
        code, and at a new TREFIPB starts a new interval and takes back the ticks of the round
        under way, as the device drops that part of its round.
-     - sched_ref_rate, maint_list_mr4, top_switch_mr4, top_soak_refresh seed 1 (pass except top_switch_mr4, see the README)
+     - sched_ref_rate, maint_list_mr4, top_switch_mr4, top_soak_refresh seed 1 (pass), top_switch_mr4 (fails, known, see the README)

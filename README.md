@@ -105,7 +105,7 @@ Each item is exercised by the tests named in `dv/tests.tsv` and passes there.
   too) taken with the share of the interval kept, oscillator drift to retraining, MRR
   timeout in the list engine and in periodic reads, which keep their grant until the data is
   back so that a lost MRR burst never shifts port data (`regs_*`, `maint_*`, `sched_ref_rate`,
-  `top_switch_mr4`, `top_lp_zq_mr4`,
+  `top_lp_zq_mr4`,
   `top_lp_mr4_alarm`, `top_lp_osc_retrain`, `top_lp_mrr_timeout`, `top_apb_reset`). The drift
   is measured from the first periodic readout that starts after the last init or retraining
   list (`maint_osc_baseline`, `top_weak_osc_baseline`). A refresh setting that could stall a
@@ -373,6 +373,11 @@ high watermark) is killed by `ch_wr_watermark` and m015 (masked-write pick mask)
   ahead before a read 2,000 cycles later. Between an MRR of MR4 and its data the controller
   still counts at the old rate, which costs at most one refresh and is inside the round that
   `POSTPONE` and `PULLIN` must leave.
+- `top_switch_mr4` fails and is known. In pair mode with `PULLIN` 40, MR4 codes moved by up to
+  three steps between reads, before switches and before self-refresh entries, the device's debt
+  walks from -5 to -9 while the debt is held pulled in (below -8 from cycle 88772). The same
+  test with the debt postponed stays within 6. Taking back the ticks of the round under way at
+  a new TREFIPB did not remove the walk, and its cause is not found.
 - A `TIMING_LOAD` that changes TREFIPB without a switch also restarts the controller's interval
   and takes back up to a round less one of debt, while the device keeps its interval, so the
   controller can then count up to one round short. No test loads another TREFIPB under
