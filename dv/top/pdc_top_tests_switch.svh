@@ -26,15 +26,16 @@
       foreach (dev[c]) dev[c].log_cmds = 1;
     endtask
 
-    // The shortest PHY handshake and MR lists of END alone, so the cycles of the switch itself
-    // cover as little of a spacing as they can.
-    task switch_quick();
+    // The shortest PHY handshake, and MR lists of END alone unless asked to keep them, so the
+    // cycles of the switch itself cover as little of a spacing as they can.
+    task switch_quick(bit keep_lists = 0);
       int empty = lp_list_free;
+      foreach (phy[c]) phy[c].init_time = 1;
+      if (keep_lists) return;
       fw.write(PDC_REG_CMD_LIST + 12'(4 * empty), lp_end());
       lp_list_free++;
       for (int sp = 0; sp < 3; sp++)
         fw.write(PDC_REG_LIST_SP0 + 12'(4 * sp), 32'(empty) | (32'(1) << 8));
-      foreach (phy[c]) phy[c].init_time = 1;
     endtask
 
     // last logged command of an opcode before a clock, or first at or after it
@@ -275,32 +276,37 @@
       switch_time_summary();
     endtask
 
-    // Both channels in self-refresh, woken by reads, and the switch asked for at the SRX
+    // Both channels in self-refresh, woken by reads, and the switch asked for at the SRX. The
+    // first round keeps the MR lists, whose MRWs then run up to the handshake.
     task test_switch_srx();
       switch_bring_up();
-      switch_quick();
-      foreach (switch_targets[i]) begin
-        int target = switch_targets[i];
-        int from = set_point;
-        bit reached;
-        int exits = dev[0].op_count[PDC_OP_SRX];
-        fw.write(PDC_REG_CTRL, 32'(1 << PDC_CTRL_SR_REQ_LSB));
-        soak_wait_power(2, 5000, "self-refresh after SR_REQ", reached);
-        fw.write(PDC_REG_CTRL, 32'h0);
-        foreach (master[p]) master[p].queue(make(0, channel_address(p % 2), 1));
-        while (dev[0].op_count[PDC_OP_SRX] == exits) @(negedge sys.clk);
-        switch_ask(target);
-        switch_finish(target, "srx_switch");
-        foreach (dev[c]) begin
-          longint hs = switch_start_clock(c);
-          dev_cmd_t sre = switch_last(c, PDC_OP_SRE, hs);
-          dev_cmd_t srx = switch_last(c, PDC_OP_SRX, sre.clock);
-          dev_cmd_t final_srx = switch_first(c, PDC_OP_SRX, switch_end_clock(c));
-          switch_placed(c, "SRX", from, target, srx, sre, sets[from].txsr + 400, final_srx);
-        end
-        wait_idle();
+      switch_quick(1);
+      for (int pass = 0; pass < 2; pass++) begin
+        if (pass == 1) switch_quick();
+        foreach (switch_targets[i]) switch_srx_round(switch_targets[i]);
       end
       switch_time_summary();
+    endtask
+
+    task switch_srx_round(int target);
+      int from = set_point;
+      bit reached;
+      int exits = dev[0].op_count[PDC_OP_SRX];
+      fw.write(PDC_REG_CTRL, 32'(1 << PDC_CTRL_SR_REQ_LSB));
+      soak_wait_power(2, 5000, "self-refresh after SR_REQ", reached);
+      fw.write(PDC_REG_CTRL, 32'h0);
+      foreach (master[p]) master[p].queue(make(0, channel_address(p % 2), 1));
+      while (dev[0].op_count[PDC_OP_SRX] == exits) @(negedge sys.clk);
+      switch_ask(target);
+      switch_finish(target, "srx_switch");
+      foreach (dev[c]) begin
+        longint hs = switch_start_clock(c);
+        dev_cmd_t sre = switch_last(c, PDC_OP_SRE, hs);
+        dev_cmd_t srx = switch_last(c, PDC_OP_SRX, sre.clock);
+        dev_cmd_t final_srx = switch_first(c, PDC_OP_SRX, switch_end_clock(c));
+        switch_placed(c, "SRX", from, target, srx, sre, sets[from].txsr + 400, final_srx);
+      end
+      wait_idle();
     endtask
 
     // Deep sleep at every set point, then the shortest switch, so the final SRX follows the
