@@ -37,6 +37,7 @@ make lint test elab coverage formal mutants
 | coverage | every bench built again with line and branch coverage and the top bench's covergroups, the whole test list run and merged; figures per unit and cover-point hits, exclusions with reasons in `dv/coverage_exclusions.tsv` |
 | formal | SymbiYosys: ordering of admission and the queues, progress of the scheduler, and the read return, at four entries (see below) |
 | mutants | the deliberate test bugs of `dv/mutants.tsv`, each applied to a copy of the tree |
+| soak | every `top_soak_*` test at seeds 1 to 10, one verdict line per run (outside CI) |
 | model | the Murphi ordering models in `model/` (outside CI, about one minute) |
 | synth, sta | ASAP7 synthesis of the whole pdc_top, or of one unit with `DESIGN_NAME=u FLOW_VARIANT=u`, through the OpenROAD flow and its timing before placement (outside CI) |
 | syn-units | every unit synthesized and timed alone (outside CI) |
@@ -113,9 +114,14 @@ Each item is exercised by the tests named in `dv/tests.tsv` and passes there.
   controller reset (`top_regs_drop`).
 - Long mixed runs of about 85,000 cycles with random traffic on every port, switches, power
   states, refresh, maintenance, PHY updates, retraining lists, register writes, an APB reset and
-  a controller reset (`top_soak_mixed`, `top_soak_power`, `top_soak_refresh`, three seeds
-  each). All nine passed in the CI run of this release, and `top_soak_refresh` seed 1 stays
-  known (see the known issues).
+  a controller reset (`top_soak_mixed`, `top_soak_power`, `top_soak_refresh`, seeds 1 to 3 in
+  CI). `make soak` runs every soak test at seeds 1 to 10 (see "Soak runs").
+- The device model checks a spacing that runs across a switch in time, and takes a new refresh
+  rate at the MR4 read that returns its code. A REFAB, REFpb, ZQ start, SRX or deep-sleep exit is
+  placed as late as the controller allows before each of the six transitions, also with the
+  shortest PHY handshake (`top_switch_refab`, `top_switch_refpb`, `top_switch_zq`,
+  `top_switch_srx`, `top_switch_deep`). `top_switch_refab_2to0` repeats the soak case of a REFAB
+  just before a switch from set point 2 to 0.
 - Each reset alone in mid-traffic and an access in the first cycle after it, a controller
   reset with all 48 read and 32 write entries of both channels full, a controller reset in the
   cycle in which PREADY is high, and no AXI or APB ready while the logic behind it is in reset
@@ -357,11 +363,6 @@ high watermark) is killed by `ch_wr_watermark` and m015 (masked-write pick mask)
   so the switch's SRX can come inside TRFCAB of the new one (230 nCK against 263 in a soak run
   from set point 2 to 0). The arbiter holds the SRX for TXSR and TXDSM of the set in force, but
   not for TRFCAB. No test in the list shows it yet.
-- `top_soak_refresh` seed 1 (pair mode, MR4 codes moving) failed on the RTL before the
-  masked-write change of candidacy, because the device's refresh debt left the range of -8 to 8
-  after MR4 code changes, and it passed (XPASS) in the CI run of this release. The cause is not
-  confirmed, so the test stays known. The controller counts at the rate of the code it last
-  read, so a code that changes between two periodic MR4 reads may be the reason.
 - While a channel request waits for sequence room, refresh is urgent and can close busy banks.
   With `SEQ_DEBT` well above `POSTPONE - URGENT` this costs up to `SEQ_DEBT` urgent refreshes per
   request. Its cost in bandwidth was not measured.
