@@ -363,6 +363,12 @@ high watermark) is killed by `ch_wr_watermark` and m015 (masked-write pick mask)
   so the switch's SRX can come inside TRFCAB of the new one (230 nCK against 263 in a soak run
   from set point 2 to 0). The arbiter holds the SRX for TXSR and TXDSM of the set in force, but
   not for TRFCAB. No test in the list shows it yet.
+- `top_switch_mr4` fails in its pass with the debt pulled in (pair mode, `PULLIN` 40). With MR4
+  codes moved between reads and a switch asked for soon after, the device debt falls about one
+  refresh per bank every two switches, from a steady -5 to -9 after six switches. After a
+  self-refresh exit that follows a code change, the controller sent no refresh for 4,368 cycles
+  while the device counted about nine rounds at the new code. The pass with refresh postponed
+  and the moves between reads without a switch stay within -8 to 8. The cause is not found yet.
 - While a channel request waits for sequence room, refresh is urgent and can close busy banks.
   With `SEQ_DEBT` well above `POSTPONE - URGENT` this costs up to `SEQ_DEBT` urgent refreshes per
   request. Its cost in bandwidth was not measured.
