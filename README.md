@@ -363,6 +363,11 @@ high watermark) is killed by `ch_wr_watermark` and m015 (masked-write pick mask)
   so the switch's SRX can come inside TRFCAB of the new one (230 nCK against 263 in a soak run
   from set point 2 to 0). The arbiter holds the SRX for TXSR and TXDSM of the set in force, but
   not for TRFCAB. No test in the list shows it yet.
+- `top_soak_power` seed 3 misses the 1,200-cycle switch figure (1,329 and 1,302 cycles). The
+  channel had left deep sleep for maintenance 37 cycles before a switch from set point 2 to 0,
+  so the soak gave it no deep-sleep allowance. The final SRX then waited TXDSM of set point 0
+  (2,812 nCK) from the DSX, although TXDSM of set point 2 had passed before the handshake. The
+  figure does not say yet how such a channel is counted.
 - `top_switch_mr4` fails in its pass with the debt pulled in (pair mode, `PULLIN` 40). With MR4
   codes moved between reads and a switch asked for soon after, the device debt falls about one
   refresh per bank every two switches, from a steady -5 to -9 after six switches. After a
