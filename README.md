@@ -201,6 +201,31 @@ after 17 levels. The first five were laid out from the RTL as it stood before th
 of the periphery were renamed, and were not laid out again afterwards. pdc_addr_map has no clock, so
 it is timed against a virtual clock and its die is sized by its 1,378 pins.
 
+## Soak runs
+
+`make soak` runs every `top_soak_*` test at seeds 1 to 10 and prints one verdict line per run.
+It is outside CI, which runs the seeds listed in `dv/tests.tsv`. The table is from one run on
+this release with the switch-timing and refresh-rate changes of the refresh engine and the
+arbiter merged (the PDX and DSE change was not merged, because it conflicts with them in the
+arbiter). Every device model check was on, including the checks in time across a switch.
+
+| Test | Seeds passed | Seeds failed, with cause |
+|---|---|---|
+| top_soak_mixed | 1 to 10 | none |
+| top_soak_power | 1, 2, 4 to 10 | 3: a switch out of a deep-sleep exit takes 1,329 cycles (see Known issues) |
+| top_soak_refresh | 1 to 9 | 10: two switches wait 1,460 and 2,211 cycles for refresh to catch up, in pair mode with MR4 code 3 on one channel (see Known issues) |
+| top_soak_zq_switch | 1 to 10 | none |
+| top_soak_pd_to_sr | 1 to 10 | none |
+| top_soak_deep_switch | 1 to 10 | none |
+| top_soak_seq_debt | 1 to 10 | none |
+| top_soak_seq_room | 1 to 10 | none |
+
+`top_soak_refresh` seed 1 used to leave the debt range of -8 to 8 after MR4 codes 3 then 1. The
+device model took a new code at once, while the controller learns it at its next MR4 read, so
+for up to one read interval the two counted at different rates. The specification now has the
+device take the rate at the read that returns the code, and the model does so. The seed passes
+on the RTL of this release and after the merge.
+
 ## Coverage
 
 `make coverage` builds every testbench again with Verilator line and branch coverage and the
@@ -368,6 +393,11 @@ high watermark) is killed by `ch_wr_watermark` and m015 (masked-write pick mask)
   so the soak gave it no deep-sleep allowance. The final SRX then waited TXDSM of set point 0
   (2,812 nCK) from the DSX, although TXDSM of set point 2 had passed before the handshake. The
   figure does not say yet how such a channel is counted.
+- `top_soak_refresh` seed 10 (outside CI) misses the 1,200-cycle switch figure twice (1,460 and
+  2,211 cycles, and 1,759 on the RTL before the switch-timing change). In pair mode with MR4 code
+  3 on one channel, the switch first waits for refresh to bring the debt to `POSTPONE - SEQ_DEBT`.
+  At code 3 a pair round at set point 0 is 916 nCK against 680 nCK for its eight REFpbs, so 16
+  refreshes of catch-up take about 2,600 cycles. The figure has no term for this wait.
 - `top_switch_mr4` fails in its pass with the debt pulled in (pair mode, `PULLIN` 40). With MR4
   codes moved between reads and a switch asked for soon after, the device debt falls about one
   refresh per bank every two switches, from a steady -5 to -9 after six switches. After a
