@@ -37,6 +37,7 @@ make lint test elab coverage formal mutants
 | coverage | every bench built again with line and branch coverage and the top bench's covergroups, the whole test list run and merged; figures per unit and cover-point hits, exclusions with reasons in `dv/coverage_exclusions.tsv` |
 | formal | SymbiYosys: ordering of admission and the queues, progress of the scheduler, and the read return, at four entries (see below) |
 | mutants | the deliberate test bugs of `dv/mutants.tsv`, each applied to a copy of the tree |
+| soak | every `top_soak_*` test at seeds 1 to 10, one verdict line per run (outside CI) |
 | model | the Murphi ordering models in `model/` (outside CI, about one minute) |
 | synth, sta | ASAP7 synthesis of the whole pdc_top, or of one unit with `DESIGN_NAME=u FLOW_VARIANT=u`, through the OpenROAD flow and its timing before placement (outside CI) |
 | syn-units | every unit synthesized and timed alone (outside CI) |
@@ -123,10 +124,14 @@ Each item is exercised by the tests named in `dv/tests.tsv` and passes there.
   controller reset (`top_regs_drop`).
 - Long mixed runs of about 85,000 cycles with random traffic on every port, switches, power
   states, refresh, maintenance, PHY updates, retraining lists, register writes, an APB reset and
-  a controller reset (`top_soak_mixed`, `top_soak_power`, `top_soak_refresh`, three seeds
-  each). All nine passed in the CI run of this release. With the switch and refresh-rate
-  changes that followed, `top_soak_refresh` seed 1 passes and `top_soak_power` seed 3 is known
-  (see the known issues).
+  a controller reset (`top_soak_mixed`, `top_soak_power`, `top_soak_refresh`, seeds 1 to 3 in
+  CI). `make soak` runs every soak test at seeds 1 to 10 (see "Soak runs").
+- The device model checks a spacing that runs across a switch in time, and takes a new refresh
+  rate at the MR4 read that returns its code. A REFAB, REFpb, ZQ start, SRX or deep-sleep exit is
+  placed as late as the controller allows before each of the six transitions, also with the
+  shortest PHY handshake (`top_switch_refab`, `top_switch_refpb`, `top_switch_zq`,
+  `top_switch_srx`, `top_switch_deep`). `top_switch_refab_2to0` repeats the soak case of a REFAB
+  just before a switch from set point 2 to 0.
 - Each reset alone in mid-traffic and an access in the first cycle after it, a controller
   reset with all 48 read and 32 write entries of both channels full, a controller reset in the
   cycle in which PREADY is high, and no AXI or APB ready while the logic behind it is in reset
@@ -205,6 +210,31 @@ input, which carries the input budget of the constraint table, and ends in `adm_
 after 17 levels. The first five were laid out from the RTL as it stood before the signals and ports
 of the periphery were renamed, and were not laid out again afterwards. pdc_addr_map has no clock, so
 it is timed against a virtual clock and its die is sized by its 1,378 pins.
+
+## Soak runs
+
+`make soak` runs every `top_soak_*` test at seeds 1 to 10 and prints one verdict line per run.
+It is outside CI, which runs the seeds listed in `dv/tests.tsv`. The table is from one run on
+this release with the switch-timing and refresh-rate changes of the refresh engine and the
+arbiter merged (the PDX and DSE change was not merged, because it conflicts with them in the
+arbiter). Every device model check was on, including the checks in time across a switch.
+
+| Test | Seeds passed | Seeds failed, with cause |
+|---|---|---|
+| top_soak_mixed | 1 to 10 | none |
+| top_soak_power | 1, 2, 4 to 10 | 3: a switch out of a deep-sleep exit takes 1,329 cycles (see Known issues) |
+| top_soak_refresh | 1 to 9 | 10: two switches wait 1,460 and 2,211 cycles for refresh to catch up, in pair mode with MR4 code 3 on one channel (see Known issues) |
+| top_soak_zq_switch | 1 to 10 | none |
+| top_soak_pd_to_sr | 1 to 10 | none |
+| top_soak_deep_switch | 1 to 10 | none |
+| top_soak_seq_debt | 1 to 10 | none |
+| top_soak_seq_room | 1 to 10 | none |
+
+`top_soak_refresh` seed 1 used to leave the debt range of -8 to 8 after MR4 codes 3 then 1. The
+device model took a new code at once, while the controller learns it at its next MR4 read, so
+for up to one read interval the two counted at different rates. The specification now has the
+device take the rate at the read that returns the code, and the model does so. The seed passes
+on the RTL of this release and after the merge.
 
 ## Coverage
 
@@ -411,11 +441,18 @@ high watermark) is killed by `ch_wr_watermark` and m015 (masked-write pick mask)
   three steps between reads, before switches and before self-refresh entries, the device's debt
   walks from -5 to -9 while the debt is held pulled in (below -8 from cycle 88772). The same
   test with the debt postponed stays within 6. Taking back the ticks of the round under way at
-  a new TREFIPB did not remove the walk, and its cause is not found.
+  a new TREFIPB did not remove the walk, and its cause is not found. After a self-refresh
+  exit that follows a code change, the controller sent no refresh for 4,368 cycles while the
+  device counted about nine rounds at the new code.
 - A `TIMING_LOAD` that changes TREFIPB without a switch also restarts the controller's interval
   and takes back up to a round less one of debt, while the device keeps its interval, so the
   controller can then count up to one round short. No test loads another TREFIPB under
   refresh.
+- `top_soak_refresh` seed 10 (outside CI) misses the 1,200-cycle switch figure twice (1,460 and
+  2,211 cycles, and 1,759 on the RTL before the switch-timing change). In pair mode with MR4 code
+  3 on one channel, the switch first waits for refresh to bring the debt to `POSTPONE - SEQ_DEBT`.
+  At code 3 a pair round at set point 0 is 916 nCK against 680 nCK for its eight REFpbs, so 16
+  refreshes of catch-up take about 2,600 cycles. The figure has no term for this wait.
 - While a channel request waits for sequence room, refresh is urgent and can close busy banks.
   With `SEQ_DEBT` well above `POSTPONE - URGENT` this costs up to `SEQ_DEBT` urgent refreshes per
   request. Its cost in bandwidth was not measured.
