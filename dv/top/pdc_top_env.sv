@@ -841,9 +841,15 @@ package pdc_top_env_pkg;
           phy[0].util_reset();
           phy[1].util_reset();
           account.reset();
+`ifndef PDC_GATE_NETLIST
+          pdc_sched_acct_pkg::start();
+`endif
           wait_cycles(20000);
           account.enabled = 0;
           account.print("linear");
+`ifndef PDC_GATE_NETLIST
+          pdc_sched_acct_pkg::print("linear");
+`endif
           perf("linear_read_utilization", utilization(), 0.90, 0);
           stop = 1;
         end
@@ -877,9 +883,15 @@ package pdc_top_env_pkg;
           phy[0].util_reset();
           phy[1].util_reset();
           account.reset();
+`ifndef PDC_GATE_NETLIST
+          pdc_sched_acct_pkg::start();
+`endif
           wait_cycles(20000);
           account.enabled = 0;
           account.print("random");
+`ifndef PDC_GATE_NETLIST
+          pdc_sched_acct_pkg::print("random");
+`endif
           perf("random_64b_utilization", utilization(), 0.65, 0);
           stop = 1;
         end
@@ -918,6 +930,9 @@ package pdc_top_env_pkg;
           phy[0].util_reset();
           phy[1].util_reset();
           account.reset();
+`ifndef PDC_GATE_NETLIST
+          pdc_sched_acct_pkg::start();
+`endif
           repeat (600) begin
             master[0].queue(make(0, 34'({$urandom()} & 32'h3fff_ffc0), 1, 5, PDC_BURST_INCR, 0));
             wait_cycles($urandom_range(40, 10));
@@ -925,6 +940,9 @@ package pdc_top_env_pkg;
           wait_port(0);
           account.enabled = 0;
           account.print("display");
+`ifndef PDC_GATE_NETLIST
+          pdc_sched_acct_pkg::print("display");
+`endif
           $display("display run utilization %0.3f", utilization());
           // The latency runs from ARVALID, so a read held off by ARREADY counts in full.
           $display("display worst latency from AR accept %0d", master[0].lat_worst);
