@@ -52,7 +52,9 @@ module pdc_bank_timing (
   output reg  [`PDC_NUM_BANKS-1:0]  bt_mwr_cnd,
   output reg                        bt_wck_cnd_ph0,
   output reg                        bt_wck_cnd,
+  output reg  [`PDC_NUM_BANKS-1:0]  bt_rdap_cnd_ph0,
   output reg  [`PDC_NUM_BANKS-1:0]  bt_rdap_cnd,
+  output reg  [`PDC_NUM_BANKS-1:0]  bt_wrap_cnd_ph0,
   output reg  [`PDC_NUM_BANKS-1:0]  bt_wrap_cnd,
 
   // per-bank readiness in this cycle
@@ -857,7 +859,9 @@ module pdc_bank_timing (
       bt_mwr_cnd     <= {NUM_BANKS{1'b0}};
       bt_wck_cnd_ph0 <= 1'b0;
       bt_wck_cnd     <= 1'b0;
+      bt_rdap_cnd_ph0 <= {NUM_BANKS{1'b0}};
       bt_rdap_cnd    <= {NUM_BANKS{1'b0}};
+      bt_wrap_cnd_ph0 <= {NUM_BANKS{1'b0}};
       bt_wrap_cnd    <= {NUM_BANKS{1'b0}};
       bt_act_ph0     <= {NUM_BANKS{1'b0}};
       bt_act_ph1     <= {NUM_BANKS{1'b0}};
@@ -914,7 +918,9 @@ module pdc_bank_timing (
       bt_mwr_cnd     <= bt_bank_mwr_s3[AT_CND_PH1] & bt_keep_mwr_s2;
       bt_wck_cnd_ph0 <= bt_cas_ok_s3[AT_CND_PH0] && !bt_now_alone_s2;
       bt_wck_cnd     <= bt_cas_ok_s3[AT_CND_PH1] && !bt_now_alone_s2;
+      bt_rdap_cnd_ph0 <= bt_bank_rdap_s3[AT_CND_PH0];
       bt_rdap_cnd    <= bt_bank_rdap_s3[AT_CND_PH1];
+      bt_wrap_cnd_ph0 <= bt_bank_wrap_s3[AT_CND_PH0];
       bt_wrap_cnd    <= bt_bank_wrap_s3[AT_CND_PH1];
       bt_act_ph0     <= bt_bank_act_s3[AT_PH0];
       bt_act_ph1     <= bt_bank_act_s3[AT_PH1];

@@ -156,7 +156,9 @@ module pdc_sched #(
   wire [BANKS-1:0]  bt_mwr_cnd;
   wire              bt_wck_cnd_ph0;
   wire              bt_wck_cnd;
+  wire [BANKS-1:0]  bt_rdap_cnd_ph0;
   wire [BANKS-1:0]  bt_rdap_cnd;
+  wire [BANKS-1:0]  bt_wrap_cnd_ph0;
   wire [BANKS-1:0]  bt_wrap_cnd;
   wire [BANKS-1:0]  bt_act_ph0;
   wire [BANKS-1:0]  bt_act_ph1;
@@ -241,7 +243,9 @@ module pdc_sched #(
     .bt_mwr_cnd    (bt_mwr_cnd),
     .bt_wck_cnd_ph0(bt_wck_cnd_ph0),
     .bt_wck_cnd    (bt_wck_cnd),
+    .bt_rdap_cnd_ph0(bt_rdap_cnd_ph0),
     .bt_rdap_cnd   (bt_rdap_cnd),
+    .bt_wrap_cnd_ph0(bt_wrap_cnd_ph0),
     .bt_wrap_cnd   (bt_wrap_cnd),
     .bt_act_ph0   (bt_act_ph0),
     .bt_act_ph1   (bt_act_ph1),
@@ -343,6 +347,8 @@ module pdc_sched #(
   wire                 sum_flush_s1;
   wire                 mode_wr_s2;
   wire                 mode_prep_s2;
+  wire                 mode_next_room_s2;
+  wire                 mode_wr_cover_s2;
   wire                 mode_switch_s1;
   wire [2:0]           gnt_col_kind_s2;
   wire [RDQ_DEPTH-1:0] gnt_col_rd_s2;
@@ -394,6 +400,7 @@ module pdc_sched #(
     .clk             (clk),
     .rst_n           (rst_n),
     .cfg             (cfg),
+    .tim             (tim),
     .wrq_count       (wrq_count),
     .sum_rd_any_s1   (sum_rd_any_s1),
     .sum_wr_any_s1   (sum_wr_any_s1),
@@ -408,6 +415,8 @@ module pdc_sched #(
     .iss_wr_s3       (iss_wr_s3),
     .mode_wr_s2      (mode_wr_s2),
     .mode_prep_s2    (mode_prep_s2),
+    .mode_next_room_s2(mode_next_room_s2),
+    .mode_wr_cover_s2(mode_wr_cover_s2),
     .mode_switch_s1  (mode_switch_s1)
   );
 
@@ -759,12 +768,33 @@ module pdc_sched #(
   // Under an auto-precharge policy that hit waits until its auto-precharge meets tRAS, because
   // sent earlier it would leave the row open for a PREpb, which costs a row slot. The bank
   // cannot be activated again before that time anyway.
+  //
+  // The pick may place the hit in either phase, and in phase 0 the issue stage would find the
+  // auto-precharge 1 nCK short and send the hit without it. Under the closed policy we wait
+  // until phase 0 is legal too, so every row closes by auto-precharge. Under the adaptive
+  // policy the phase-1 view stays, because a row left open there serves the hits of a stream
+  // still to come, and the stricter hold cost linear reads 3 points.
+  localparam [1:0] POLICY_CLOSED = 2'd1;
+
+  reg sch_closed_policy_s1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sch_closed_policy_s1 <= 1'b0;
+    end else begin
+      sch_closed_policy_s1 <= (cfg[PDC_CFG_SCHED_PAGE_POLICY_MSB:PDC_CFG_SCHED_PAGE_POLICY_LSB] ==
+                               POLICY_CLOSED);
+    end
+  end
+
+  wire [BANKS-1:0] cnd_rd_ap_rdy_s0 = sch_closed_policy_s1 ? bt_rdap_cnd_ph0 : bt_rdap_cnd;
+  wire [BANKS-1:0] cnd_wr_ap_rdy_s0 = sch_closed_policy_s1 ? bt_wrap_cnd_ph0 : bt_wrap_cnd;
   wire [BANKS-1:0] cnd_col_now_s0   = gnt_col_bank_hot_s2;
   wire [BANKS-1:0] cnd_last_hit_s0  = ~((cnd_col_now_s0 & sum_hit_three_s1) |
                                        (~cnd_col_now_s0 & sum_hit_multi_s1));
   wire [BANKS-1:0] cnd_ap_last_s0   = page_ap_policy_s1 & cnd_last_hit_s0;
-  wire [BANKS-1:0] cnd_rd_ap_hold_s0 = cnd_ap_last_s0 & ~bt_rdap_cnd;
-  wire [BANKS-1:0] cnd_wr_ap_hold_s0 = cnd_ap_last_s0 & ~bt_wrap_cnd;
+  wire [BANKS-1:0] cnd_rd_ap_hold_s0 = cnd_ap_last_s0 & ~cnd_rd_ap_rdy_s0;
+  wire [BANKS-1:0] cnd_wr_ap_hold_s0 = cnd_ap_last_s0 & ~cnd_wr_ap_rdy_s0;
 
   // A plain PREpb may not close a row with hits of the current direction, and in the last part
   // of a batch not one with hits of the next direction either, which are opened ahead.
@@ -814,6 +844,10 @@ module pdc_sched #(
                                        ~page_fresh_s1;
   wire [BANKS-1:0] cnd_pre_forced_s0 = bt_pre_cnd & bt_open & ~msk_busy_bank_s2 & page_closing_s1;
   wire             cnd_row_en_s0     = page_traffic_en_s1 && !msk_all_s2;
+  // The other direction activates only up to the rows its first column commands need after
+  // the turnaround, and a covered write batch opens no rows for the next one.
+  wire             cnd_rd_act_en_s0  = !mode_wr_s2 || mode_next_room_s2;
+  wire             cnd_wr_act_en_s0  = mode_wr_s2 ? !mode_wr_cover_s2 : mode_next_room_s2;
   wire [BANKS-1:0] cnd_rd_ph0_s0     = bt_rd_cnd_ph0 & {BANKS{bt_wck_cnd_ph0}};
   wire [BANKS-1:0] cnd_wr_ph0_s0     = bt_wr_cnd_ph0 & {BANKS{bt_wck_cnd_ph0}};
   wire [BANKS-1:0] cnd_mwr_ph0_s0    = bt_mwr_cnd_ph0 & {BANKS{bt_wck_cnd_ph0}};
@@ -843,6 +877,8 @@ module pdc_sched #(
   wire                  pck_wr_row_forced_s1;
   wire [PDC_BANK_W-1:0] pck_wr_row_bank_s1;
   wire                  pck_rd_col_ph0_s1;
+  wire                  pck_rd_col_last_s1;
+  wire                  pck_wr_col_last_s1;
   wire                  pck_rd_row_act_s1;
   wire                  pck_rd_row_ph0_s1;
   wire                  pck_wr_col_ph0_s1;
@@ -886,10 +922,13 @@ module pdc_sched #(
     .pck_ph0_bg_vld_s1  (phs_ph0_bg_vld_s1),
     .pck_ph0_bg_s1      (phs_ph0_bg_s1),
     .pck_row_base_s1    (sch_rd_rank_s2),
+    .cnd_act_en_s0      (cnd_rd_act_en_s0),
+    .cnd_col_last_s0    (cnd_ap_last_s0),
     .pck_col_win_s1     (pck_rd_col_win_s1),
     .pck_col_any_s1     (pck_rd_col_any_s1),
     .pck_col_bank_win_s1(pck_rd_col_bank_s1),
     .pck_col_ph0_win_s1 (pck_rd_col_ph0_s1),
+    .pck_col_last_win_s1(pck_rd_col_last_s1),
     .pck_row_win_s1     (pck_rd_row_win_s1),
     .pck_row_any_s1     (pck_rd_row_any_s1),
     .pck_row_forced_s1  (pck_rd_row_forced_s1),
@@ -935,10 +974,13 @@ module pdc_sched #(
     .pck_ph0_bg_vld_s1  (phs_ph0_bg_vld_s1),
     .pck_ph0_bg_s1      (phs_ph0_bg_s1),
     .pck_row_base_s1    (sch_wr_rank_s2),
+    .cnd_act_en_s0      (cnd_wr_act_en_s0),
+    .cnd_col_last_s0    (cnd_ap_last_s0),
     .pck_col_win_s1     (pck_wr_col_win_s1),
     .pck_col_any_s1     (pck_wr_col_any_s1),
     .pck_col_bank_win_s1(pck_wr_col_bank_s1),
     .pck_col_ph0_win_s1 (pck_wr_col_ph0_s1),
+    .pck_col_last_win_s1(pck_wr_col_last_s1),
     .pck_row_win_s1     (pck_wr_row_win_s1),
     .pck_row_any_s1     (pck_wr_row_any_s1),
     .pck_row_forced_s1  (pck_wr_row_forced_s1),
@@ -1103,6 +1145,8 @@ module pdc_sched #(
     .gnt_cmd_ap_s1     (gnt_cmd_ap_s1),
     .pck_rd_col_ph0_s1(pck_rd_col_ph0_s1),
     .pck_wr_col_ph0_s1(pck_wr_col_ph0_s1),
+    .pck_rd_col_last_s1(pck_rd_col_last_s1),
+    .pck_wr_col_last_s1(pck_wr_col_last_s1),
     .pck_rd_row_act_s1(pck_rd_row_act_s1),
     .pck_rd_row_ph0_s1(pck_rd_row_ph0_s1),
     .pck_wr_row_act_s1(pck_wr_row_act_s1),
