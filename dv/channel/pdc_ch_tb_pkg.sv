@@ -5,6 +5,8 @@ package pdc_ch_tb_pkg;
   import pdc_dev_pkg::*;
   import pdc_phy_pkg::*;
 
+  localparam longint FOREVER_CLOCK = 64'sh3fff_ffff_ffff_ffff;
+
   typedef enum int {
     ADDR_RANDOM,
     ADDR_HAZARD,
@@ -677,6 +679,364 @@ package pdc_ch_tb_pkg;
       $display("%s: forwards per port %0d/%0d/%0d/%0d, longest forward wait %0d/%0d/%0d/%0d cycles",
                name, n_fwd_port[0], n_fwd_port[1], n_fwd_port[2], n_fwd_port[3],
                max_fwd_wait[0], max_fwd_wait[1], max_fwd_wait[2], max_fwd_wait[3]);
+    endfunction
+  endclass
+
+  // one change of direction in the column stream
+  typedef struct {
+    longint first_old;
+    longint last_old;
+    longint first_new;
+    bit write;
+    longint earliest;
+    longint row_ready;
+  } ch_change_t;
+
+  typedef struct {
+    longint clock;
+    int bank;
+    int row;
+  } ch_row_cmd_t;
+
+  typedef struct {
+    longint clock;
+    int bank;
+    bit write;
+  } ch_column_t;
+
+  // a PREPB and the last column command to its row before it
+  typedef struct {
+    longint clock;
+    int bank;
+    longint last_column;
+    int row;
+  } ch_close_t;
+
+  // Row-command policy around changes of direction, checked after the run from the device's
+  // command log and the admission cycles of the granules. Clocks are nCK, admission is in
+  // cycles.
+  class ch_turn_check;
+    pdc_dev_model dev;
+    pdc_timing tm;
+    ch_granule granules[$];
+    longint window_from;
+    longint window_to;
+    int max_print = 10;
+
+    longint issued[bit [28:0]];
+    longint row_done[bit [22:0]];
+    ch_change_t changes[$];
+    ch_row_cmd_t acts[$];
+    ch_column_t columns[$];
+    ch_close_t closes[$];
+    ch_row_cmd_t refreshes[$];
+    longint others[$];
+
+    // replay state
+    bit open[16];
+    int open_row[16];
+    longint act2_at[16];
+    longint ap_at[16];
+    longint last_column[16];
+    longint rd_bg[4];
+    longint wr_bg[4];
+    longint rd_any;
+
+    function new(pdc_dev_model dev, pdc_timing tm);
+      this.dev = dev;
+      this.tm = tm;
+    endfunction
+
+    static function bit [28:0] key(bit write, int bank, int row, int col);
+      return {write, pdc_dev_model::key(bank, row, col)};
+    endfunction
+
+    function longint issue_of(ch_granule g);
+      bit [28:0] k = key(g.is_write, g.bank, g.row, g.col);
+      return issued.exists(k) ? issued[k] : FOREVER_CLOCK;
+    endfunction
+
+    // the last column command of the granules of one row and direction
+    function void index_rows();
+      foreach (granules[i]) begin
+        ch_granule x = granules[i];
+        bit [22:0] k = {x.is_write, 4'(x.bank), 18'(x.row)};
+        longint at = issue_of(x);
+        if (!row_done.exists(k) || row_done[k] < at) row_done[k] = at;
+      end
+    endfunction
+
+    function bit served_from(bit write, int bank, int row, longint clock);
+      bit [22:0] k = {write, 4'(bank), 18'(row)};
+      return row_done.exists(k) && row_done[k] >= clock;
+    endfunction
+
+    // Rows of the next direction, as many as the data-bus gap of the change plus tRCD covers
+    // at tRRD spacing.
+    function int rows_ahead(bit write);
+      int gap = write ? tm.trtw + tm.wlph - tm.rlph - 2 : tm.twtrl + tm.rlph - tm.wlph - 2;
+      return (gap + tm.trcd + tm.trrd - 1) / tm.trrd;
+    endfunction
+
+    function longint column_ready(bit write, int g);
+      longint ready = NEVER;
+      for (int h = 0; h < 4; h++) begin
+        bit same = h == g;
+        longint from_rd = write ? rd_any + tm.trtw : rd_bg[h] + (same ? tm.tccdl : tm.tccds);
+        longint from_wr = wr_bg[h] + (write ? (same ? tm.tccdl : tm.tccds)
+                                            : (same ? tm.twtrl : tm.twtrs));
+        if (from_rd > ready) ready = from_rd;
+        if (from_wr > ready) ready = from_wr;
+      end
+      return ready;
+    endfunction
+
+    // The earliest clock at which a column command of the new direction could go to a row
+    // that is open and past tRCD, or FOREVER_CLOCK when no such row is there.
+    function void first_column(bit write, longint last_old, longint first_new,
+                               output longint earliest, output longint row_ready);
+      earliest = FOREVER_CLOCK;
+      row_ready = FOREVER_CLOCK;
+      for (int g = 0; g < 4; g++) begin
+        longint ready = column_ready(write, g);
+        if (ready <= last_old) ready = last_old + 1;
+        if (ready < earliest) earliest = ready;
+        foreach (granules[i]) begin
+          ch_granule x = granules[i];
+          longint at;
+          if (x.is_write != write || x.bank >> 2 != g || x.admit < 0) continue;
+          if (2 * x.admit >= ready || issue_of(x) < first_new) continue;
+          if (!open[x.bank] || open_row[x.bank] != x.row || ap_at[x.bank] <= ready) continue;
+          at = act2_at[x.bank] + tm.trcd;
+          if (at < ready) at = ready;
+          if (at < row_ready) row_ready = at;
+        end
+      end
+    endfunction
+
+    function void replay();
+      int dir = -1;
+      longint first_old = 0, last_old = 0, batch_start = 0;
+      foreach (open[b]) begin
+        open[b] = 0;
+        act2_at[b] = NEVER;
+        ap_at[b] = FOREVER_CLOCK;
+        last_column[b] = NEVER;
+      end
+      foreach (rd_bg[g]) begin
+        rd_bg[g] = NEVER;
+        wr_bg[g] = NEVER;
+      end
+      rd_any = NEVER;
+
+      foreach (dev.cmd_log[i]) begin
+        dev_cmd_t cmd = dev.cmd_log[i];
+        longint k = cmd.clock;
+        int b = cmd.bank;
+        foreach (open[a]) begin
+          if (ap_at[a] <= k) begin
+            open[a] = 0;
+            ap_at[a] = FOREVER_CLOCK;
+          end
+        end
+        case (cmd.op)
+          PDC_OP_ACT1: acts.push_back('{k, b, cmd.row});
+          PDC_OP_ACT2: begin
+            open[b] = 1;
+            open_row[b] = cmd.row;
+            act2_at[b] = k;
+          end
+          PDC_OP_PREPB: begin
+            if (open[b] && last_column[b] > act2_at[b])
+              closes.push_back('{k, b, last_column[b], open_row[b]});
+            else if (open[b]) closes.push_back('{k, b, NEVER, open_row[b]});
+            open[b] = 0;
+          end
+          PDC_OP_RD, PDC_OP_WR, PDC_OP_MWR: begin
+            bit write = cmd.op != PDC_OP_RD;
+            if (dir >= 0 && dir != int'(write)) begin
+              ch_change_t change;
+              change.first_old = batch_start;
+              change.last_old = last_old;
+              change.first_new = k;
+              change.write = write;
+              first_column(write, last_old, k, change.earliest, change.row_ready);
+              changes.push_back(change);
+            end
+            if (dir != int'(write)) batch_start = k;
+            dir = write;
+            last_old = k;
+            columns.push_back('{k, b, write});
+            last_column[b] = k;
+            issued[key(write, b, open_row[b], cmd.col)] = k;
+            if (write) wr_bg[b >> 2] = k;
+            else begin
+              rd_bg[b >> 2] = k;
+              rd_any = k;
+            end
+            if (cmd.ap) ap_at[b] = k + (write ? tm.twrpre : tm.trtp);
+          end
+          PDC_OP_REFPB: begin
+            refreshes.push_back('{k, b, 0});
+            if (cmd.ap) refreshes.push_back('{k, b ^ 8, 0});
+            others.push_back(k);
+          end
+          default: if (!pdc_dev_model::is_column(cmd.op)) begin
+            others.push_back(k);
+            if (cmd.op == PDC_OP_PREAB) foreach (open[a]) open[a] = 0;
+          end
+        endcase
+      end
+    endfunction
+
+    function bit disturbed(longint from, longint to);
+      foreach (others[i]) if (others[i] >= from && others[i] <= to) return 1;
+      return 0;
+    endfunction
+
+    // Next-direction rows opened during the old batch, and the first column command at the
+    // earliest clock the timing allows once a row is ready. A bank that the old batch still
+    // uses after the first of these ACTs would be due cannot be opened in time, so it is not
+    // expected.
+    function void check_ahead();
+      int checked[2] = '{0, 0};
+      int short_rows[2] = '{0, 0};
+      int late[2] = '{0, 0};
+      int no_row[2] = '{0, 0};
+      int skipped = 0, printed = 0;
+      longint ahead_sum[2] = '{0, 0};
+      longint expected_sum[2] = '{0, 0};
+      string kind[2] = '{"WR to RD", "RD to WR"};
+      foreach (changes[i]) begin
+        ch_change_t change = changes[i];
+        bit write = change.write;
+        int wanted = rows_ahead(write);
+        longint start = change.first_new - wanted * tm.trrd - tm.trcd;
+        bit banks_queued[16];
+        bit banks_opened[16];
+        bit banks_busy[16];
+        int queued = 0, opened = 0, expected;
+        if (change.first_new < 2 * window_from || change.first_new > 2 * window_to) continue;
+        if (disturbed(start, change.first_new)) begin
+          skipped++;
+          continue;
+        end
+        checked[write]++;
+        foreach (banks_queued[b]) begin
+          banks_queued[b] = 0;
+          banks_opened[b] = 0;
+          banks_busy[b] = 0;
+        end
+        foreach (columns[j])
+          if (columns[j].clock >= start && columns[j].clock <= change.last_old &&
+              columns[j].write != write)
+            banks_busy[columns[j].bank] = 1;
+
+        // banks of the next direction's rows queued in time, and those opened ahead
+        foreach (granules[j]) begin
+          ch_granule x = granules[j];
+          if (x.is_write != write || x.admit < 0 || 2 * x.admit > start) continue;
+          if (issue_of(x) < change.first_new || banks_busy[x.bank]) continue;
+          banks_queued[x.bank] = 1;
+        end
+        foreach (acts[j]) begin
+          if (acts[j].clock < change.first_old) continue;
+          if (acts[j].clock >= change.first_new) break;
+          if (served_from(write, acts[j].bank, acts[j].row, change.first_new))
+            banks_opened[acts[j].bank] = 1;
+        end
+        foreach (banks_queued[b]) begin
+          queued += banks_queued[b];
+          opened += banks_opened[b];
+        end
+        expected = queued < wanted ? queued : wanted;
+        ahead_sum[write] += opened;
+        expected_sum[write] += expected;
+        if (opened < expected) begin
+          short_rows[write]++;
+          if (printed++ < max_print)
+            pdc_report::error("tb", "too few next-direction rows opened before the change",
+                              $sformatf("%s at cycle %0d: %0d rows opened ahead, expected %0d",
+                                        kind[write], change.first_new >> 1, opened, expected));
+        end
+
+        // first column command of the new batch
+        if (change.row_ready == FOREVER_CLOCK) no_row[write]++;
+        else if (change.first_new > change.row_ready) begin
+          late[write]++;
+          if (printed++ < max_print)
+            pdc_report::error("tb", "first column command after the change later than the timing allows",
+                              $sformatf("%s: last old column clock %0d, first new clock %0d, expected %0d (protocol minimum %0d nCK)",
+                                        kind[write], change.last_old, change.first_new,
+                                        change.row_ready, change.earliest - change.last_old));
+        end
+      end
+      for (int d = 0; d < 2; d++)
+        $display("%s changes checked %0d: rows opened ahead %0d against %0d expected (wanted %0d per change), too few %0d, first column late %0d, no row ready %0d",
+                 kind[d], checked[d], ahead_sum[d], expected_sum[d], rows_ahead(d), short_rows[d],
+                 late[d], no_row[d]);
+      $display("changes left out near refresh or maintenance %0d", skipped);
+      pdc_report::check(checked[0] >= 10 && checked[1] >= 10, "tb", "too few changes checked",
+                        $sformatf("%0d and %0d", checked[0], checked[1]));
+    endfunction
+
+    // A PREPB must not close a row whose last column command could have carried the
+    // auto-precharge, that is, when a miss to the bank was queued at that column command and
+    // no hit of the row was left. The miss must have been admitted four cycles before it, to
+    // leave the scheduler's own latency.
+    function void check_autoprecharge();
+      int failed = 0, no_column = 0, refresh = 0, hits_left = 0, no_miss = 0;
+      foreach (closes[i]) begin
+        ch_close_t close = closes[i];
+        bit refreshed = 0, left = 0, miss = 0;
+        longint next_act = FOREVER_CLOCK;
+        if (close.clock < 2 * window_from || close.clock > 2 * window_to) continue;
+        if (close.last_column == NEVER) begin
+          no_column++;
+          continue;
+        end
+        foreach (acts[j]) begin
+          if (acts[j].clock > close.clock && acts[j].bank == close.bank) begin
+            next_act = acts[j].clock;
+            break;
+          end
+        end
+        foreach (refreshes[j])
+          if (refreshes[j].bank == close.bank && refreshes[j].clock > close.clock &&
+              refreshes[j].clock < next_act)
+            refreshed = 1;
+        if (refreshed) begin
+          refresh++;
+          continue;
+        end
+        foreach (granules[j]) begin
+          ch_granule x = granules[j];
+          longint at;
+          if (x.bank != close.bank || x.admit < 0) continue;
+          at = issue_of(x);
+          if (at <= close.last_column || 2 * x.admit > close.last_column) continue;
+          if (x.row == close.row) left = 1;
+          else if (2 * x.admit + 8 <= close.last_column) miss = 1;
+        end
+        if (left) begin
+          hits_left++;
+          continue;
+        end
+        if (!miss) begin
+          no_miss++;
+          continue;
+        end
+        failed++;
+        if (failed <= max_print)
+          pdc_report::error("tb", "PREPB where the last hit could carry auto-precharge",
+                            $sformatf("PREPB bank %0d at cycle %0d phase %0d, last column command to row %h at cycle %0d phase %0d with a miss queued",
+                                      close.bank, close.clock >> 1, close.clock & 1, close.row,
+                                      close.last_column >> 1, close.last_column & 1));
+      end
+      $display("PREPB in the window: with a miss queued at the last hit %0d, no miss queued %0d, hits of the row left %0d, before a refresh %0d, no column since the ACT %0d",
+               failed, no_miss, hits_left, refresh, no_column);
+      $display("auto-precharges %0d, PREPB %0d over the whole run", dev.ap_count,
+               dev.op_count[PDC_OP_PREPB]);
     endfunction
   endclass
 

@@ -331,6 +331,9 @@ module tb_channel;
   ch_granule watermark_reads[$];
   ch_granule watermark_writes[$];
   longint watermark_reads_end;
+  longint watermark_writes_end = FOREVER_CLOCK;
+  bit watermark_latency = 1;
+  int watermark_admit_slack;
 
   task automatic watermark_traffic(int reads, int writes);
     for (int i = 0; i < reads; i++)
@@ -428,7 +431,7 @@ module tb_channel;
         pdc_report::error("tb", "write batch started below WR_HI",
                           $sformatf("cycle %0d, write count %0d, WR_HI %0d", col_cycle[first],
                                     count_before[first], cfg.wr_hi));
-      else if (col_cycle[first] - reached > START_LATENCY)
+      else if (watermark_latency && col_cycle[first] - reached > START_LATENCY)
         pdc_report::error("tb", "write batch started late",
                           $sformatf("count at WR_HI %0d from cycle %0d, first WR at cycle %0d",
                                     cfg.wr_hi, reached, col_cycle[first]));
@@ -437,6 +440,13 @@ module tb_channel;
 
       // end: the last write leaves WR_LO, or up to two fewer for writes already granted
       after = count_before[last] - 1;
+      if (watermark_admit_slack != 0) begin
+        int late_admits = 0;
+        foreach (admits[j])
+          if (admits[j] >= col_cycle[last] - watermark_admit_slack && admits[j] < col_cycle[last])
+            late_admits++;
+        after -= late_admits;
+      end
       if (after < end_low) end_low = after;
       if (after > end_high) end_high = after;
       if (after > cfg.wr_lo || after < cfg.wr_lo - 2)
@@ -449,6 +459,41 @@ module tb_channel;
     $display("worst start after WR_HI %0d cycles, writes left after a batch %0d..%0d",
              latency_worst, end_low, end_high);
     pdc_report::check(checked >= 20, "tb", "too few write batches checked", $sformatf("%0d", checked));
+  endfunction
+
+  // Random 64-byte misses over all sixteen banks, two granules per row and a new row for every
+  // request. Reads queue up on ports 0 to 2, and writes come on port 3 at a fixed rate, so each
+  // read batch refills the write queue as in the top-level random traffic.
+  task automatic turn_traffic(int reads, int writes);
+    localparam int WRITE_SPACING = 12;
+    int row = 18'h1000;
+    for (int i = 0; i < reads / 2; i++) begin
+      int bank = $urandom_range(15);
+      int col = 2 * $urandom_range(31);
+      for (int h = 0; h < 2; h++) watermark_reads.push_back(env.make(i % 3, 0, bank, row, col + h));
+      row++;
+    end
+    for (int i = 0; i < writes / 2; i++) begin
+      int bank = $urandom_range(15);
+      int col = 2 * $urandom_range(31);
+      int delay = 100 + WRITE_SPACING * i;
+      for (int h = 0; h < 2; h++)
+        watermark_writes.push_back(env.make(3, 1, bank, row, col + h, env.random_data(), '1, 0,
+                                            delay));
+      row++;
+    end
+    watermark_writes_end = dfi.cycle + 100 + WRITE_SPACING * (writes / 2);
+  endtask
+
+  function automatic ch_turn_check turn_check();
+    ch_turn_check check = new(dev, tm);
+    foreach (watermark_reads[i]) check.granules.push_back(watermark_reads[i]);
+    foreach (watermark_writes[i]) check.granules.push_back(watermark_writes[i]);
+    check.window_from = 400;
+    check.window_to = watermark_reads_end - 100;
+    check.replay();
+    check.index_rows();
+    return check;
   endfunction
 
   // hits on one row with two requests to another row of the same bank queued behind them
@@ -497,6 +542,16 @@ module tb_channel;
       end
       "ch_openpage": cfg.page_policy = 0;
       "ch_act_cadence": cfg.page_policy = 1;
+      "ch_turn_ahead", "ch_turn_autopre", "ch_turn_batch_end": begin
+        cfg.page_policy = 2;
+        cfg.adapt_min = 0;
+        cfg.adapt_max = 64;
+        cfg.adapt_step = 4;
+        cfg.wr_hi = 28;
+        cfg.wr_lo = 8;
+        cfg.age_cap = 30000;
+        cfg.age_lead = 22000;
+      end
       "ch_mwr_rate": cfg.page_policy = 0;
       "ch_wr_watermark": begin
         cfg.page_policy = 0;
@@ -665,6 +720,13 @@ module tb_channel;
         env.urg_max = 0;
         watermark_traffic(scaled(9000), scaled(3000));
       end
+      "ch_turn_ahead", "ch_turn_autopre", "ch_turn_batch_end": begin
+        dev.log_cmds = 1;
+        env.gap_pct = 0;
+        env.fwd_bp_pct = 0;
+        env.urg_max = 0;
+        turn_traffic(scaled(4000), scaled(2000));
+      end
       "ch_linear_util": begin
         env.mode = ADDR_LINEAR;
         env.rd_pct = 100;
@@ -688,10 +750,11 @@ module tb_channel;
     end
 
     // the cycle the last read was presented, the end of the watermark window
-    if (test == "ch_wr_watermark") begin
+    if (test == "ch_wr_watermark" || test.substr(0, 7) == "ch_turn_") begin
       while (env.todo.size() != 0 || env.rd_q[0].size() + env.rd_q[1].size() + env.rd_q[2].size() != 0)
         @(negedge clk);
       watermark_reads_end = dfi.cycle;
+      if (watermark_writes_end < watermark_reads_end) watermark_reads_end = watermark_writes_end;
     end
 
     env.drain_limit = 20000 + 40 * env.next_id + (test == "ch_power" ? 60000 : 0);
@@ -731,6 +794,24 @@ module tb_channel;
       "ch_act_cadence": check_act_cadence();
       "ch_mwr_rate": check_column_rate();
       "ch_wr_watermark": check_watermarks();
+      "ch_turn_ahead": begin
+        ch_turn_check check;
+        check = turn_check();
+        check.check_ahead();
+      end
+      "ch_turn_autopre": begin
+        ch_turn_check check;
+        check = turn_check();
+        check.check_autoprecharge();
+      end
+      "ch_turn_batch_end": begin
+        // Writes keep arriving during the batch, so a write admitted while the scheduler
+        // already ends the batch is not counted (candidacy, pick, issue and the registered
+        // count).
+        watermark_latency = 0;
+        watermark_admit_slack = 4;
+        check_watermarks();
+      end
       "ch_openpage": begin
         $display("PREPB within a phase of its bank's last column command spacing: %0d", dev.pre_after_column);
         pdc_report::check(dev.pre_after_column > 0, "tb", "PRE meeting a column command", "");

@@ -676,6 +676,312 @@ package pdc_top_pkg;
     int columns[2];
   } dev_counts_t;
 
+  // Bank and spacing state of one channel, rebuilt from the commands on the PHY bus clock by
+  // clock, so the accounts below see the state before each command of a cycle.
+  class pdc_bank_track;
+    bit open[16];
+    int open_row[16];
+    bit ap_pending[16];
+    longint ap_at[16];
+    longint act2_at[16];
+    longint pre_at[16];
+    longint refpb_at[16];
+    longint rd_bg[4];
+    longint wr_bg[4];
+    longint rd_any;
+    longint act1_at[$];
+    longint refpb_last;
+    logic [15:0] refpb_mask;
+    longint preab_at, refab_at;
+    bit act_pending;
+    int act_bank, act_row;
+
+    function new();
+      clear();
+    endfunction
+
+    function void clear();
+      foreach (open[b]) begin
+        open[b] = 0;
+        ap_pending[b] = 0;
+        act2_at[b] = NEVER;
+        pre_at[b] = NEVER;
+        refpb_at[b] = NEVER;
+      end
+      foreach (rd_bg[g]) begin
+        rd_bg[g] = NEVER;
+        wr_bg[g] = NEVER;
+      end
+      rd_any = NEVER;
+      act1_at.delete();
+      refpb_last = NEVER;
+      refpb_mask = '0;
+      preab_at = NEVER;
+      refab_at = NEVER;
+      act_pending = 0;
+    endfunction
+
+    // auto-precharges that have taken effect by clock k
+    function void settle(longint k);
+      foreach (ap_pending[b]) begin
+        if (ap_pending[b] && ap_at[b] <= k) begin
+          ap_pending[b] = 0;
+          open[b] = 0;
+          pre_at[b] = ap_at[b];
+        end
+      end
+    endfunction
+
+    function bit hit(int bank, int row);
+      return open[bank] && open_row[bank] == row && !ap_pending[bank];
+    endfunction
+
+    // the row is open or its ACT2 is the next row command
+    function bit covered(int bank, int row);
+      return hit(bank, row) || (act_pending && act_bank == bank && act_row == row);
+    endfunction
+
+    function bit act_spacing_met(longint k, pdc_timing t);
+      if (act1_at.size() != 0 && k - act1_at[$] < t.trrd) return 0;
+      if (act1_at.size() == 4 && k - act1_at[0] < t.tfaw) return 0;
+      return 1;
+    endfunction
+
+    // every rule but tRRD and tFAW that keeps an ACT1 from a bank at clock k
+    function bit bank_ready(int bank, longint k, pdc_timing t);
+      if (open[bank] || ap_pending[bank] || (act_pending && act_bank == bank)) return 0;
+      if (k - pre_at[bank] < t.trppb || k - act2_at[bank] < t.trc) return 0;
+      if (k - refpb_at[bank] < t.trfcpb || k - refab_at < t.trfcab || k - preab_at < t.trpab)
+        return 0;
+      if (!refpb_mask[bank] && k - refpb_last < t.tpbr2act) return 0;
+      return 1;
+    endfunction
+
+    // earliest clock for a column command of one direction in bank group g
+    function longint column_ready(bit write, int g, pdc_timing t);
+      longint ready = NEVER;
+      for (int h = 0; h < 4; h++) begin
+        longint same = (h == g);
+        longint from_rd = write ? rd_any + t.trtw : rd_bg[h] + (same ? t.tccdl : t.tccds);
+        longint from_wr = wr_bg[h] + (write ? (same ? t.tccdl : t.tccds) : (same ? t.twtrl : t.twtrs));
+        if (from_rd > ready) ready = from_rd;
+        if (from_wr > ready) ready = from_wr;
+      end
+      return ready;
+    endfunction
+
+    function void command(longint k, int op, int bank, int row, bit ap, pdc_timing t);
+      int bg = bank >> 2;
+      case (op)
+        PDC_OP_ACT1: begin
+          act_pending = 1;
+          act_bank = bank;
+          act_row = row;
+          act1_at.push_back(k);
+          if (act1_at.size() > 4) void'(act1_at.pop_front());
+        end
+        PDC_OP_ACT2: begin
+          act_pending = 0;
+          open[bank] = 1;
+          open_row[bank] = row;
+          act2_at[bank] = k;
+        end
+        PDC_OP_PREPB: if (open[bank] && !ap_pending[bank]) begin
+          open[bank] = 0;
+          pre_at[bank] = k;
+        end
+        PDC_OP_PREAB: begin
+          foreach (open[b]) if (!ap_pending[b]) open[b] = 0;
+          preab_at = k;
+        end
+        PDC_OP_REFPB: begin
+          refpb_mask = 16'(1) << bank;
+          if (ap) refpb_mask |= 16'(1) << (bank ^ 8);
+          foreach (refpb_at[b]) if (refpb_mask[b]) refpb_at[b] = k;
+          refpb_last = k;
+        end
+        PDC_OP_REFAB: refab_at = k;
+        PDC_OP_RD: begin
+          rd_bg[bg] = k;
+          rd_any = k;
+          if (ap) begin
+            ap_pending[bank] = 1;
+            ap_at[bank] = k + t.trtp;
+          end
+        end
+        PDC_OP_WR, PDC_OP_MWR: begin
+          wr_bg[bg] = k;
+          if (ap) begin
+            ap_pending[bank] = 1;
+            ap_at[bank] = k + t.twrpre;
+          end
+        end
+        default: ;
+      endcase
+    endfunction
+  endclass
+
+  // Every change of direction in the column stream, split into the gap that the timing set
+  // needs, the clocks the first column command of the new batch waited for its row beyond
+  // that, and the rest. The batch end is the idle clocks among the last four column commands
+  // of the batch before the change, which shows a batch that waited for its last rows.
+  class pdc_turn_account;
+    int dir = -1;
+    longint tail[$];
+    longint changes[2];
+    longint gap[2];
+    longint protocol[2];
+    longint row_wait[2];
+    longint rest[2];
+    longint batch_end[2];
+
+    function void reset();
+      for (int d = 0; d < 2; d++) begin
+        changes[d] = 0;
+        gap[d] = 0;
+        protocol[d] = 0;
+        row_wait[d] = 0;
+        rest[d] = 0;
+        batch_end[d] = 0;
+      end
+    endfunction
+
+    // Called before the tracker takes the column command at clock k. Index 0 counts changes
+    // from writes to reads, index 1 from reads to writes.
+    function void column(longint k, bit write, int bank, pdc_bank_track track, pdc_timing t,
+                         bit counting);
+      if (dir >= 0 && dir != int'(write) && counting) begin
+        longint last = tail[$];
+        longint earliest = FOREVER;
+        longint allowed, row_ready, waited;
+        for (int g = 0; g < 4; g++) begin
+          longint ready = track.column_ready(write, g, t);
+          if (ready < earliest) earliest = ready;
+        end
+        if (earliest < last + 1) earliest = last + 1;
+        allowed = earliest - last;
+        row_ready = track.act2_at[bank] + t.trcd;
+        if (row_ready > k) row_ready = k;
+        waited = row_ready - earliest;
+        if (waited < 0) waited = 0;
+        changes[write]++;
+        gap[write] += k - last;
+        protocol[write] += allowed;
+        row_wait[write] += waited;
+        rest[write] += k - last - allowed - waited;
+        if (tail.size() == 4) batch_end[write] += tail[$] - tail[0] - 2 * (tail.size() - 1);
+      end
+      if (dir != int'(write)) tail.delete();
+      tail.push_back(k);
+      if (tail.size() > 4) void'(tail.pop_front());
+      dir = write;
+    endfunction
+
+    function void print(string what, int c);
+      string kind[2] = '{"wr_to_rd", "rd_to_wr"};
+      for (int d = 0; d < 2; d++) begin
+        real n = changes[d] == 0 ? 1.0 : real'(changes[d]);
+        $display("PERF turnaround %s ch%0d %s changes %0d gap %0d protocol %0d row_wait %0d other %0d batch_end %0d",
+                 what, c, kind[d], changes[d], gap[d], protocol[d], row_wait[d], rest[d],
+                 batch_end[d]);
+        $display("PERF turnaround %s ch%0d %s per_change gap %0.1f protocol %0.1f row_wait %0.1f other %0.1f batch_end %0.1f",
+                 what, c, kind[d], gap[d] / n, protocol[d] / n, row_wait[d] / n, rest[d] / n,
+                 batch_end[d] / n);
+      end
+    endfunction
+  endclass
+
+  typedef enum int {
+    ACT_DEVICE,
+    ACT_NO_REQUEST,
+    ACT_ROW_SLOT,
+    ACT_BANK_BLOCKED,
+    ACT_NOT_SENT_CURRENT,
+    ACT_NOT_SENT_NEXT,
+    ACT_REASONS
+  } act_reason_t;
+
+  // a row that an outstanding granule needs, kept per bank
+  typedef struct {
+    int row;
+    bit write;
+  } act_need_t;
+
+  // Clocks in which tRRD and the four-activate window allowed an ACT1 and none went, each
+  // given the first reason that applies. A request needs an ACT while its row is neither open
+  // nor being activated, and a candidate is such a request whose bank is ready.
+  class pdc_act_account;
+    longint clocks;
+    longint act1;
+    longint spaced;
+    longint count[ACT_REASONS];
+    act_need_t needs[16][$];
+
+    function void reset();
+      clocks = 0;
+      act1 = 0;
+      spaced = 0;
+      foreach (count[r]) count[r] = 0;
+    endfunction
+
+    static function string reason_name(int r);
+      case (r)
+        ACT_DEVICE: return "device";
+        ACT_NO_REQUEST: return "no_request";
+        ACT_ROW_SLOT: return "row_slot";
+        ACT_BANK_BLOCKED: return "bank_blocked";
+        ACT_NOT_SENT_CURRENT: return "not_sent_current";
+        default: return "not_sent_next";
+      endcase
+    endfunction
+
+    // The current direction is that of the last column command.
+    function void clock(longint k, bit act1_sent, bit row_taken, bit device_busy,
+                        pdc_bank_track track, pdc_timing t, int dir);
+      bit needed = 0, ready_current = 0, ready_next = 0;
+      clocks++;
+      if (act1_sent) begin
+        act1++;
+        return;
+      end
+      if (!track.act_spacing_met(k, t)) begin
+        spaced++;
+        return;
+      end
+      if (device_busy) begin
+        count[ACT_DEVICE]++;
+        return;
+      end
+      for (int b = 0; b < 16; b++) begin
+        bit ready;
+        if (needs[b].size() == 0) continue;
+        ready = track.bank_ready(b, k, t);
+        foreach (needs[b][i]) begin
+          if (track.covered(b, needs[b][i].row)) continue;
+          needed = 1;
+          if (ready && int'(needs[b][i].write) == dir) ready_current = 1;
+          else if (ready) ready_next = 1;
+        end
+      end
+      if (!needed) count[ACT_NO_REQUEST]++;
+      else if (row_taken) count[ACT_ROW_SLOT]++;
+      else if (ready_current) count[ACT_NOT_SENT_CURRENT]++;
+      else if (ready_next) count[ACT_NOT_SENT_NEXT]++;
+      else count[ACT_BANK_BLOCKED]++;
+    endfunction
+
+    function void print(string what, int c);
+      string line;
+      longint idle = 0;
+      foreach (count[r]) idle += count[r];
+      line = $sformatf("PERF activation %s ch%0d clocks %0d act1 %0d spaced %0d without_act %0d",
+                       what, c, clocks, act1, spaced, idle);
+      for (int r = 0; r < ACT_REASONS; r++)
+        line = {line, $sformatf(" %s %0d", reason_name(r), count[r])};
+      $display("%s", line);
+    endfunction
+  endclass
+
   class pdc_cycle_account;
     pdc_dev_model dev[2];
     virtual pdc_dfi_ch_if vif[2];
@@ -687,6 +993,9 @@ package pdc_top_pkg;
     longint count[2][ACC_REASONS];
     longint drops[2];
     dev_counts_t start[2];
+    pdc_bank_track track[2];
+    pdc_turn_account turn[2];
+    pdc_act_account act[2];
 
     function new(pdc_dev_model dev0, pdc_dev_model dev1, virtual pdc_dfi_ch_if vif0,
                  virtual pdc_dfi_ch_if vif1, pdc_age_monitor age);
@@ -695,6 +1004,11 @@ package pdc_top_pkg;
       vif[0] = vif0;
       vif[1] = vif1;
       this.age = age;
+      for (int c = 0; c < 2; c++) begin
+        track[c] = new();
+        turn[c] = new();
+        act[c] = new();
+      end
     endfunction
 
     function dev_counts_t counts(int c);
@@ -715,6 +1029,8 @@ package pdc_top_pkg;
         for (int r = 0; r < ACC_REASONS; r++) count[c][r] = 0;
         drops[c] = 0;
         start[c] = counts(c);
+        turn[c].reset();
+        act[c].reset();
       end
       enabled = 1;
     endfunction
@@ -737,9 +1053,10 @@ package pdc_top_pkg;
 
     // once per cycle, after the device model has taken this cycle's commands
     function void step(longint now);
-      if (!enabled) return;
       for (int c = 0; c < 2; c++) begin
         bit column = 0, row = 0;
+        track_cycle(c, now);
+        if (!enabled) continue;
         op_seen(c, 0, column, row);
         op_seen(c, 1, column, row);
         cycles[c]++;
@@ -748,6 +1065,83 @@ package pdc_top_pkg;
         else if (issue_drops[c] != 0) count[c][ACC_DROPPED] += 2;
         else count[c][classify(c, now, row)] += 2;
       end
+    endfunction
+
+    // Both phases of the cycle go through the tracker in order, and the turnaround and
+    // activation accounts look at each clock before its command is taken.
+    function void track_cycle(int c, longint now);
+      pdc_dev_model d = dev[c];
+      pdc_timing t = d.t();
+      bit busy;
+      if (d.reset_low) begin
+        track[c].clear();
+        return;
+      end
+      busy = d.state != DEV_ACTIVE || d.in_handshake || vif[c].dfi_dram_clk_disable === 1'b1 ||
+             vif[c].dfi_phyupd_ack === 1'b1 || 2 * now - d.last_pdx < t.txp ||
+             2 * now - d.last_srx < t.txsr || 2 * now - d.last_dsx < t.txdsm;
+      if (enabled) outstanding_rows(c, now);
+
+      for (int p = 0; p < 2; p++) begin
+        longint k = 2 * now + p;
+        bit valid = (p ? vif[c].dfi_cmd_valid_ph1 : vif[c].dfi_cmd_valid_ph0) === 1'b1;
+        int op = p ? vif[c].dfi_cmd_op_ph1 : vif[c].dfi_cmd_op_ph0;
+        int bank = p ? vif[c].dfi_cmd_bank_ph1 : vif[c].dfi_cmd_bank_ph0;
+        int row = p ? vif[c].dfi_cmd_row_ph1 : vif[c].dfi_cmd_row_ph0;
+        bit ap = (p ? vif[c].dfi_cmd_ap_ph1 : vif[c].dfi_cmd_ap_ph0) === 1'b1;
+        bit is_row = valid && !pdc_dev_model::is_column(op);
+        track[c].settle(k);
+        if (enabled)
+          act[c].clock(k, is_row && op == PDC_OP_ACT1, is_row && op != PDC_OP_ACT1, busy, track[c],
+                       t, turn[c].dir);
+        if (valid && (op == PDC_OP_RD || op == PDC_OP_WR || op == PDC_OP_MWR))
+          turn[c].column(k, op != PDC_OP_RD, bank, track[c], t, enabled);
+        if (valid) track[c].command(k, op, bank, row, ap, t);
+      end
+    endfunction
+
+    // Rows of the granules that can be in the queues of channel c. Admission is not seen from
+    // outside, so we take the oldest presented granules up to the queue depths, which is the
+    // order admission keeps when nothing is promoted.
+    function void outstanding_rows(int c, longint now);
+      longint limit[2];
+      for (int b = 0; b < 16; b++) act[c].needs[b].delete();
+      limit[0] = oldest_split(c, 0, now, PDC_RDQ_DEPTH);
+      limit[1] = oldest_split(c, 1, now, PDC_WRQ_DEPTH);
+      foreach (age.rd_wait[key]) need_row(c, key, 0, now, limit[0]);
+      foreach (age.wr_wait[key]) need_row(c, key, 1, now, limit[1]);
+    endfunction
+
+    // the split cycle of the last granule that fits in the queue
+    function longint oldest_split(int c, bit write, longint now, int entries);
+      longint splits[$];
+      if (write) begin
+        foreach (age.wr_wait[key])
+          if ((key >> 28) == c && age.wr_wait[key].size() != 0 &&
+              age.presented(age.wr_wait[key][0], c, 1, now))
+            splits.push_back(age.wr_wait[key][0].split);
+      end else begin
+        foreach (age.rd_wait[key])
+          if ((key >> 28) == c && age.rd_wait[key].size() != 0 &&
+              age.presented(age.rd_wait[key][0], c, 0, now))
+            splits.push_back(age.rd_wait[key][0].split);
+      end
+      if (splits.size() <= entries) return FOREVER;
+      splits.sort();
+      return splits[entries-1];
+    endfunction
+
+    function void need_row(int c, longint key, bit write, longint now, longint limit);
+      int bank = int'((key >> 24) & 15);
+      int row = int'((key >> 6) & 18'h3ffff);
+      age_entry_t e;
+      if ((key >> 28) != c) return;
+      if (write ? age.wr_wait[key].size() == 0 : age.rd_wait[key].size() == 0) return;
+      e = write ? age.wr_wait[key][0] : age.rd_wait[key][0];
+      if (!age.presented(e, c, write, now) || e.split > limit) return;
+      foreach (act[c].needs[bank][i])
+        if (act[c].needs[bank][i].row == row && act[c].needs[bank][i].write == write) return;
+      act[c].needs[bank].push_back('{row, write});
     endfunction
 
     function void op_seen(int c, int phase, inout bit column, inout bit row);
@@ -898,6 +1292,8 @@ package pdc_top_pkg;
         $display("PERF batches %s ch%0d read_runs %0d mean_read %0.1f write_runs %0d mean_write %0.1f",
                  what, c, now.runs[0] - start[c].runs[0], mean[0], now.runs[1] - start[c].runs[1],
                  mean[1]);
+        turn[c].print(what, c);
+        act[c].print(what, c);
       end
       if (!issue_drop_wired)
         $display("PERF account %s: the issue-drop pulse is not connected, drops are not counted",

@@ -291,6 +291,18 @@ high watermark) is killed by `ch_wr_watermark` and m015 (masked-write pick mask)
   the cycle before) removed every PREPB and every late ACT1, but lowered `top_perf_linear` from
   90.4% to 81.8% and raised the worst `top_perf_display` latency from 267 to 299 cycles, so it
   was not kept. Preferring phase 1 only where the row slot leaves it free kept 794 PREPBs.
+- `ch_turn_ahead` and `ch_turn_autopre` fail (seeds 1 and 2). They run random 64-byte misses
+  on one channel, two reads per write, with the recommended watermarks and the adaptive page
+  policy. Before a change from writes to reads the policy should open as many read rows as the
+  data-bus gap plus tRCD covers at tRRD spacing (10 with the 7500 MT/s set, 5 before writes),
+  limited to the banks that have a queued read and are not used by the write batch. At seed 1 a
+  change gets 6.9 such rows on average against 7.9 expected, and 22 of 39 fall short. At 13 of
+  81 changes the first column command of the new batch comes one or two clocks after the earliest
+  clock that the timing set and the open rows allow. 94 rows (117 at seed 2) are closed by PREPB
+  although a miss to their bank was queued four or more cycles before their last hit, which could
+  have carried the auto-precharge. The same run closes about 230 rows by PREPB with no column
+  command since their ACT. `ch_turn_batch_end` passes: write batches start at `WR_HI` and end
+  within two writes below `WR_LO`, not counting writes admitted in the last four cycles.
 - The formal progress proof of the scheduler still finds an entry that misses `SCHED_AGE.CAP`
   at cycle 38 with four read and four write entries and a small timing set, so bounded progress
   is not proved. The wait is made of the scheduler's own latencies (eight to ten cycles of WCK
