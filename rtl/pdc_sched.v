@@ -877,8 +877,6 @@ module pdc_sched #(
   wire                  pck_wr_row_forced_s1;
   wire [PDC_BANK_W-1:0] pck_wr_row_bank_s1;
   wire                  pck_rd_col_ph0_s1;
-  wire                  pck_rd_col_last_s1;
-  wire                  pck_wr_col_last_s1;
   wire                  pck_rd_row_act_s1;
   wire                  pck_rd_row_ph0_s1;
   wire                  pck_wr_col_ph0_s1;
@@ -923,12 +921,10 @@ module pdc_sched #(
     .pck_ph0_bg_s1      (phs_ph0_bg_s1),
     .pck_row_base_s1    (sch_rd_rank_s2),
     .cnd_act_en_s0      (cnd_rd_act_en_s0),
-    .cnd_col_last_s0    (cnd_ap_last_s0),
     .pck_col_win_s1     (pck_rd_col_win_s1),
     .pck_col_any_s1     (pck_rd_col_any_s1),
     .pck_col_bank_win_s1(pck_rd_col_bank_s1),
     .pck_col_ph0_win_s1 (pck_rd_col_ph0_s1),
-    .pck_col_last_win_s1(pck_rd_col_last_s1),
     .pck_row_win_s1     (pck_rd_row_win_s1),
     .pck_row_any_s1     (pck_rd_row_any_s1),
     .pck_row_forced_s1  (pck_rd_row_forced_s1),
@@ -975,12 +971,10 @@ module pdc_sched #(
     .pck_ph0_bg_s1      (phs_ph0_bg_s1),
     .pck_row_base_s1    (sch_wr_rank_s2),
     .cnd_act_en_s0      (cnd_wr_act_en_s0),
-    .cnd_col_last_s0    (cnd_ap_last_s0),
     .pck_col_win_s1     (pck_wr_col_win_s1),
     .pck_col_any_s1     (pck_wr_col_any_s1),
     .pck_col_bank_win_s1(pck_wr_col_bank_s1),
     .pck_col_ph0_win_s1 (pck_wr_col_ph0_s1),
-    .pck_col_last_win_s1(pck_wr_col_last_s1),
     .pck_row_win_s1     (pck_wr_row_win_s1),
     .pck_row_any_s1     (pck_wr_row_any_s1),
     .pck_row_forced_s1  (pck_wr_row_forced_s1),
@@ -1145,8 +1139,6 @@ module pdc_sched #(
     .gnt_cmd_ap_s1     (gnt_cmd_ap_s1),
     .pck_rd_col_ph0_s1(pck_rd_col_ph0_s1),
     .pck_wr_col_ph0_s1(pck_wr_col_ph0_s1),
-    .pck_rd_col_last_s1(pck_rd_col_last_s1),
-    .pck_wr_col_last_s1(pck_wr_col_last_s1),
     .pck_rd_row_act_s1(pck_rd_row_act_s1),
     .pck_rd_row_ph0_s1(pck_rd_row_ph0_s1),
     .pck_wr_row_act_s1(pck_wr_row_act_s1),

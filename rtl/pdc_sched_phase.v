@@ -40,8 +40,6 @@ module pdc_sched_phase (
   input  wire                         gnt_cmd_ap_s1,
   input  wire                         pck_rd_col_ph0_s1,
   input  wire                         pck_wr_col_ph0_s1,
-  input  wire                         pck_rd_col_last_s1,
-  input  wire                         pck_wr_col_last_s1,
   input  wire                         pck_rd_row_act_s1,
   input  wire                         pck_rd_row_ph0_s1,
   input  wire                         pck_wr_row_act_s1,
@@ -238,8 +236,6 @@ module pdc_sched_phase (
                         (gnt_new_row_seq_s1 && phs_seq_ph0_s1);
   wire phs_row_act_s1 = (gnt_new_row_rdq_s1 && pck_rd_row_act_s1) ||
                         (gnt_new_row_wrq_s1 && pck_wr_row_act_s1);
-  wire phs_col_last_s1 = (gnt_new_col_rd_s1 && pck_rd_col_last_s1) ||
-                         (gnt_new_col_wr_s1 && pck_wr_col_last_s1);
 
   // Phases of the new grants. A second part of the grant in the issue stage or an ACT1 keeps
   // its phase and the column takes the other one, or waits when that one is not ready. Any
@@ -247,9 +243,7 @@ module pdc_sched_phase (
   //
   // An ACT1 that can only take phase 1 waits for the next cycle when the column cannot move to
   // phase 0. Taking phase 1 would cost the column its slot, and the next cycle's phase 0 is
-  // only 1 nCK later. When the column is the last hit of a row that auto-precharges, the ACT1
-  // keeps phase 1 and the column waits instead, because that bank stays busy until tRC either
-  // way while a late ACT1 delays every later one.
+  // only 1 nCK later.
   wire phs_row_vld_s1 = gnt_new_row_rdq_s1 || gnt_new_row_wrq_s1 || gnt_new_row_cmd_s1 ||
                         gnt_new_row_seq_s1;
   wire phs_col_vld_s1 = gnt_new_col_rd_s1 || gnt_new_col_wr_s1 || gnt_new_col_cas_s1 ||
@@ -266,7 +260,7 @@ module pdc_sched_phase (
       phs_col_phase_s1 = !phs_row_phase_s2;
       phs_col_kill_s1  = phs_row_phase_s2 && !phs_col_ph0_s1;
     end else if (phs_row_vld_s1 && phs_row_act_s1 && phs_col_vld_s1 && !phs_row_ph0_s1 &&
-                 !phs_col_ph0_s1 && !phs_col_last_s1) begin
+                 !phs_col_ph0_s1) begin
       phs_row_kill_s1  = 1'b1;
     end else if (phs_row_vld_s1 && phs_row_act_s1) begin
       phs_col_phase_s1 = phs_row_ph0_s1;

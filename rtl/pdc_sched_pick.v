@@ -50,7 +50,6 @@ module pdc_sched_pick #(
   input  wire                                pck_row_mask_s1,
   input  wire                                pck_row_base_s1,
   input  wire                                cnd_act_en_s0,
-  input  wire [`PDC_NUM_BANKS-1:0]           cnd_col_last_s0,
   input  wire                                pck_ph0_bg_vld_s1,
   input  wire [`PDC_BG_W-1:0]                pck_ph0_bg_s1,
 
@@ -59,7 +58,6 @@ module pdc_sched_pick #(
   output reg                                 pck_col_any_s1,
   output reg  [`PDC_BANK_W-1:0]              pck_col_bank_win_s1,
   output reg                                 pck_col_ph0_win_s1,
-  output reg                                 pck_col_last_win_s1,
   output reg  [DEPTH-1:0]                    pck_row_win_s1,
   output reg                                 pck_row_any_s1,
   output reg                                 pck_row_forced_s1,
@@ -75,7 +73,6 @@ module pdc_sched_pick #(
   reg [DEPTH-1:0] act_cand_s0;
   reg [DEPTH-1:0] pre_cand_s0;
   reg [DEPTH-1:0] col_ph0_s0;
-  reg [DEPTH-1:0] col_last_s0;
   reg [DEPTH-1:0] row_ph0_s0;
   reg [2:0]       ent_class [0:DEPTH-1];
   reg             eligible;
@@ -97,7 +94,6 @@ module pdc_sched_pick #(
       col_ph0_s0[i] = ent_sel[i] ? cnd_col_ph0_sel_s0[ent_bank_now] :
                                    cnd_col_ph0_other_s0[ent_bank_now];
       row_ph0_s0[i] = act_cand_s0[i] ? cnd_act_ph0_s0[ent_bank_now] : cnd_pre_ph0_s0[ent_bank_now];
-      col_last_s0[i] = cnd_col_last_s0[ent_bank_now];
       ent_class[i] = ent_crit[i] ? 3'd5 : ent_prom[i] ? 3'd4 :
                      {1'b0, ent_urg[i*PDC_URG_W +: PDC_URG_W]};
     end
@@ -122,10 +118,8 @@ module pdc_sched_pick #(
   reg [DEPTH-1:0]       pre_cand_s1;
   reg [DEPTH-1:0]       forced_s1;
   reg [DEPTH-1:0]       col_ph0_s1;
-  reg [DEPTH-1:0]       col_last_s1;
   reg [DEPTH-1:0]       row_ph0_s1;
   reg [DEPTH*DEPTH-1:0] beats_s1;
-  reg                   act_any_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -134,20 +128,16 @@ module pdc_sched_pick #(
       pre_cand_s1 <= {DEPTH{1'b0}};
       forced_s1   <= {DEPTH{1'b0}};
       col_ph0_s1  <= {DEPTH{1'b0}};
-      col_last_s1 <= {DEPTH{1'b0}};
       row_ph0_s1  <= {DEPTH{1'b0}};
       beats_s1    <= {DEPTH*DEPTH{1'b0}};
-      act_any_s1  <= 1'b0;
     end else begin
       col_cand_s1 <= col_cand_s0;
       act_cand_s1 <= act_cand_s0;
       pre_cand_s1 <= pre_cand_s0;
       forced_s1   <= ent_crit | ent_prom;
       col_ph0_s1  <= col_ph0_s0;
-      col_last_s1 <= col_last_s0;
       row_ph0_s1  <= row_ph0_s0;
       beats_s1    <= beats_s0;
-      act_any_s1  <= |act_cand_s0;
     end
   end
 
@@ -156,11 +146,6 @@ module pdc_sched_pick #(
   // every row. The column issued the cycle before that can still keep its bank group out of
   // phase 0. The engine sees the grant in the issue stage only one cycle later, so these masks
   // must be exact and not only save slots.
-  // Only the queue of the current direction may close a row. Its plain PREpb candidates also
-  // wait while an ACT candidate can take the ACT1 slot, because ACT1s are spaced by tRRD and
-  // the PREpb fits in any later row slot. A forced close keeps its rank.
-  wire pre_plain_ok_s1 = pck_row_base_s1 && (!act_any_s1 || pck_act_mask_s1);
-
   reg [DEPTH-1:0] col_live_s1;
   reg [DEPTH-1:0] row_live_s1;
   reg [DEPTH-1:0] col_ph0_live_s1;
@@ -175,8 +160,9 @@ module pdc_sched_pick #(
                        !(pck_row_bank_vld_s1 && (bank_s1 == pck_row_bank_s1));
       col_ph0_live_s1[k] = col_ph0_s1[k] &&
                            !(pck_ph0_bg_vld_s1 && (bank_s1[PDC_BANK_W-1 -: PDC_BG_W] == pck_ph0_bg_s1));
-      row_live_s1[k] = ((pre_cand_s1[k] && (pre_plain_ok_s1 || (pck_row_base_s1 && forced_s1[k]))) ||
-                        (act_cand_s1[k] && !pck_act_mask_s1)) &&
+      // Only the queue of the current direction closes rows, so the other queue's PREpb
+      // candidates are left out and cannot hide its ACT candidates behind them.
+      row_live_s1[k] = ((pre_cand_s1[k] && pck_row_base_s1) || (act_cand_s1[k] && !pck_act_mask_s1)) &&
                        !pck_row_mask_s1 && !pck_ent_mask_s1[k] &&
                        !(pck_col_bg_vld_s1 && (bank_s1 == pck_col_bank_s1)) &&
                        !(pck_row_bank_vld_s1 && (bank_s1 == pck_row_bank_s1));
@@ -205,7 +191,6 @@ module pdc_sched_pick #(
     pck_row_any_s1 = |row_live_s1;
     pck_row_forced_s1 = |(row_live_s1 & forced_s1);
     pck_col_ph0_win_s1 = |(pck_col_win_s1 & col_ph0_live_s1);
-    pck_col_last_win_s1 = |(pck_col_win_s1 & col_last_s1);
     pck_row_act_win_s1 = |(pck_row_win_s1 & act_cand_s1);
     pck_row_ph0_win_s1 = |(pck_row_win_s1 & row_ph0_s1);
     pck_col_bank_win_s1 = {PDC_BANK_W{1'b0}};
