@@ -79,6 +79,7 @@ interface sched_if (
   logic [1:0]                               sch_pwr_state;
   logic                                     sch_wck_on;
   logic                                     sch_banks_idle;
+  logic                                     mode_wr;
 endinterface
 
 package pdc_sched_tb_pkg;
@@ -128,15 +129,22 @@ package pdc_sched_tb_pkg;
     bit              seq_busy;
     int              seq_runs;
     bit              reset_seen;
+    int              miss_count;
+    longint          act_clock[$];
+    longint          ref_clock[$];
+    int              window_prepb;
+    bit              mode_history[3];
+    int              ahead_limit[2];
+    int              ahead_worst[2];
 
     function new(virtual sched_if vif_in, string test_in);
       vif = vif_in;
       test = test_in;
       timing = new();
-      timing.draw(test != "stream");
+      timing.draw(test != "stream" && test != "act_stream");
       pair = (test == "random") ? $urandom_range(0, 1) : 0;
       dev = new(timing, pair);
-      policy = (test == "stream") ? 0 : $urandom_range(0, 2);
+      policy = (test == "stream") ? 0 : (test == "act_stream") ? 1 : $urandom_range(0, 2);
       rows_per_bank = $urandom_range(1, 4);
       rd_rate = $urandom_range(30, 90);
       wr_rate = $urandom_range(10, 60);
@@ -216,7 +224,16 @@ package pdc_sched_tb_pkg;
     endfunction
 
     function void pick_address(output int bank, output int row, output int col);
-      if (test == "stream") begin
+      if (test == "act_stream") begin
+        // consecutive misses change bank group, and each bank sees a new row on every visit
+        bank = ((miss_count % 4) << 2) | ((miss_count / 4) % 4);
+        row = 16'h100 + miss_count / 16;
+        miss_count++;
+      end else if (test == "turn_rows") begin
+        // reads and writes never share a row, so every open row belongs to one direction
+        bank = $urandom_range(0, 15);
+        row = 2 * $urandom_range(0, rows_per_bank - 1) + 7;
+      end else if (test == "stream") begin
         bank = stream_banks[$urandom_range(0, stream_banks.size() - 1)];
         row = 5;
       end else begin
@@ -241,6 +258,15 @@ package pdc_sched_tb_pkg;
       bit [15:0] closed;
       dev.cycle(cyc, vif.v0, vif.op0, vif.bank0, vif.row0, vif.ap0,
                 vif.v1, vif.op1, vif.bank1, vif.row1, vif.ap1);
+      if (test == "turn_rows") check_turn_rows();
+      if (alloc_on && cyc >= 2000) begin
+        if (vif.v0 && vif.op0 == PDC_OP_ACT1) act_clock.push_back(2 * cyc);
+        if (vif.v1 && vif.op1 == PDC_OP_ACT1) act_clock.push_back(2 * cyc + 1);
+        if (vif.v0 && (vif.op0 == PDC_OP_REFPB || vif.op0 == PDC_OP_REFAB)) ref_clock.push_back(2 * cyc);
+        if (vif.v1 && (vif.op1 == PDC_OP_REFPB || vif.op1 == PDC_OP_REFAB)) ref_clock.push_back(2 * cyc + 1);
+        if (vif.v0 && vif.op0 == PDC_OP_PREPB) window_prepb++;
+        if (vif.v1 && vif.op1 == PDC_OP_PREPB) window_prepb++;
+      end
       // The scheduler sees the pin a cycle late, so the model does too.
       sched_log::check(vif.dram_reset_n || (!vif.v0 && !vif.v1),
                        "command while the reset pin is low");
@@ -331,8 +357,8 @@ package pdc_sched_tb_pkg;
           rd[slot].bank = bank;
           rd[slot].row = row;
           rd[slot].col = col;
-          rd[slot].urg = $urandom_range(0, 3);
-          rd[slot].crit = ($urandom_range(0, 99) < 3);
+          rd[slot].urg = (test == "act_stream") ? 0 : $urandom_range(0, 3);
+          rd[slot].crit = (test != "act_stream") && ($urandom_range(0, 99) < 3);
           rd[slot].full = 1;
           rd[slot].born = cyc;
           rd[slot].order = order_count++;
@@ -340,13 +366,14 @@ package pdc_sched_tb_pkg;
           rd[slot].hit = 0;
         end
       end
-      if (test != "stream" && $urandom_range(0, 99) < wr_rate) begin
+      if (test != "stream" && test != "act_stream" && $urandom_range(0, 99) < wr_rate) begin
         slot = -1;
         for (int i = 0; i < 32; i++) begin
           if (!wr[i].vld && !vif.sch_wr_issue[i] && slot < 0 && $urandom_range(0, 3) == 0) slot = i;
         end
         if (slot >= 0) begin
           pick_address(bank, row, col);
+          if (test == "turn_rows") row++;
           wr[slot].vld = 1;
           wr[slot].bank = bank;
           wr[slot].row = row;
@@ -360,6 +387,92 @@ package pdc_sched_tb_pkg;
           wr[slot].hit = 0;
         end
       end
+    endfunction
+
+    // Every ACT1 of the steady state goes at the first clock that tRRD and tFAW allow after the
+    // ACT1s before it, and every row is closed by auto-precharge. ACT1s near a refresh are left
+    // out, because the refresh holds the row slot and tPBR2ACT for reasons of its own.
+    function void check_act_stream();
+      int checked = 0;
+      int late = 0;
+      for (int i = 4; i < act_clock.size(); i++) begin
+        longint expected = act_clock[i-1] + timing.trrd;
+        bit near_refresh = 0;
+        if (act_clock[i-4] + timing.tfaw > expected) expected = act_clock[i-4] + timing.tfaw;
+        foreach (ref_clock[r]) begin
+          if (ref_clock[r] > act_clock[i-4] - timing.tpbr2act && ref_clock[r] < act_clock[i])
+            near_refresh = 1;
+        end
+        if (near_refresh) continue;
+        checked++;
+        sched_log::check(act_clock[i] >= expected,
+                         $sformatf("ACT1 at clock %0d before %0d", act_clock[i], expected));
+        if (act_clock[i] > expected) begin
+          late++;
+          if (late <= 5) $display("late ACT1 at clock %0d, expected %0d", act_clock[i], expected);
+        end
+      end
+      $display("ACT1 %0d, checked %0d, late %0d, PREPB %0d", act_clock.size(), checked, late,
+               window_prepb);
+      sched_log::check(checked > act_clock.size() / 2, "too few ACT1s away from refresh");
+      sched_log::check(late == 0, $sformatf("%0d ACT1s later than tRRD and tFAW allow", late));
+      sched_log::check(window_prepb == 0, $sformatf("%0d rows closed by PREPB", window_prepb));
+    endfunction
+
+    // Rows of the direction that does not send column commands are opened ahead only as far as
+    // the data-bus gap of the turnaround plus tRCD covers at tRRD spacing, rounded up and at
+    // most 15. Rows count when they are open and a queued entry of that direction hits them.
+    function void rows_ahead_limits();
+      int span[2];
+      span[0] = timing.twtrl + timing.rlph - timing.wlph - 2 + timing.trcd;
+      span[1] = timing.trtw + timing.wlph - timing.rlph - 2 + timing.trcd;
+      foreach (span[d]) begin
+        ahead_limit[d] = (span[d] <= 0) ? 1 : (span[d] + timing.trrd - 1) / timing.trrd;
+        if (ahead_limit[d] < 1) ahead_limit[d] = 1;
+        if (ahead_limit[d] > 15) ahead_limit[d] = 15;
+        ahead_worst[d] = 0;
+      end
+      $display("rows opened ahead: %0d before reads, %0d before writes", ahead_limit[0],
+               ahead_limit[1]);
+    endfunction
+
+    // At every ACT1 of the direction that is not being served, the rows of that direction already
+    // open must leave room for it. The queues mark the hits of a new row two cycles after its
+    // ACT, so a row opened just before may not count yet, and one more row is allowed. Reads use
+    // odd rows and writes even ones, and the mode is taken from the scheduler only where it held
+    // for the three cycles from candidacy to the slot.
+    function void check_turn_rows();
+      bit mode_wr;
+      mode_wr = mode_history[0];
+      mode_history[2] = mode_history[1];
+      mode_history[1] = mode_history[0];
+      mode_history[0] = vif.mode_wr;
+      if (mode_history[2] != mode_wr || mode_history[1] != mode_wr) return;
+      if (vif.v0 && vif.op0 == PDC_OP_ACT1) turn_act(vif.bank0, vif.row0, mode_wr);
+      if (vif.v1 && vif.op1 == PDC_OP_ACT1) turn_act(vif.bank1, vif.row1, mode_wr);
+    endfunction
+
+    function void turn_act(int bank, int row, bit mode_wr);
+      bit [15:0] open_rows;
+      int next = (row % 2 == 1) ? 0 : 1;
+      int count;
+      if (next == (mode_wr ? 1 : 0)) return;
+      open_rows = '0;
+      if (next == 0) begin
+        for (int i = 0; i < 48; i++)
+          if (rd[i].vld && dev.open[rd[i].bank] && dev.open_row[rd[i].bank] == rd[i].row)
+            open_rows[rd[i].bank] = 1;
+      end else begin
+        for (int i = 0; i < 32; i++)
+          if (wr[i].vld && dev.open[wr[i].bank] && dev.open_row[wr[i].bank] == wr[i].row)
+            open_rows[wr[i].bank] = 1;
+      end
+      open_rows[bank] = 0;
+      count = $countones(open_rows);
+      if (count + 1 > ahead_worst[next]) ahead_worst[next] = count + 1;
+      sched_log::check(count <= ahead_limit[next] + 1,
+                       $sformatf("ACT1 to bank %0d with %0d rows open ahead of the %s, limit %0d",
+                                 bank, count, next == 0 ? "reads" : "writes", ahead_limit[next]));
     endfunction
 
     function bit queues_empty();
@@ -590,6 +703,9 @@ module tb_pdc_sched;
     .sch_banks_idle   (bus.sch_banks_idle)
   );
 
+  // the batch direction, for the rows-ahead check
+  assign bus.mode_wr = dut.mode_wr_s2;
+
   // refresh overflow is an error in every test here
   always @(posedge clk) begin
     if (bus.rst_n && bus.ref_overflow) begin
@@ -609,12 +725,12 @@ module tb_pdc_sched;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     if (test != "random" && test != "stream" && test != "seq" && test != "reset_pin" &&
-        test != "allbank") begin
+        test != "allbank" && test != "act_stream" && test != "turn_rows") begin
       $display("unknown test %s", test);
       $display("TEST FAILED");
       $fatal(1, "unknown test");
     end
-    cycles = (test == "stream") ? 12000 : 30000;
+    cycles = (test == "stream" || test == "act_stream") ? 12000 : 30000;
 
     env = new(bus, test);
     if (test == "stream") begin
@@ -623,6 +739,8 @@ module tb_pdc_sched;
       env.stream_banks.push_back(10);
       env.rd_rate = 100;
     end
+    if (test == "act_stream") env.rd_rate = 100;
+    if (test == "turn_rows") env.rows_ahead_limits();
     $display("test %s seed %0d policy %0d pair %0d", test, seed, env.policy, env.pair);
 
     bus.rst_n = 1'b0;
@@ -668,6 +786,12 @@ module tb_pdc_sched;
       sched_log::check(env.seq_runs > 4, "too few sequences ran");
     end
     sched_log::check(env.max_age < 3000, $sformatf("an entry waited %0d cycles", env.max_age));
+    if (test == "act_stream") env.check_act_stream();
+    if (test == "turn_rows") begin
+      $display("most rows open ahead: %0d before reads, %0d before writes", env.ahead_worst[0],
+               env.ahead_worst[1]);
+      sched_log::check(env.ahead_worst[0] > 0, "no read row was opened ahead of a turnaround");
+    end
     if (test == "stream") begin
       rate = real'(env.window_cols) / real'(env.window_cycles);
       $display("column commands per cycle %0.3f", rate);
