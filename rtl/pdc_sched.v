@@ -347,8 +347,6 @@ module pdc_sched #(
   wire                 sum_flush_s1;
   wire                 mode_wr_s2;
   wire                 mode_prep_s2;
-  wire                 mode_next_room_s2;
-  wire                 mode_wr_cover_s2;
   wire                 mode_switch_s1;
   wire [2:0]           gnt_col_kind_s2;
   wire [RDQ_DEPTH-1:0] gnt_col_rd_s2;
@@ -400,7 +398,6 @@ module pdc_sched #(
     .clk             (clk),
     .rst_n           (rst_n),
     .cfg             (cfg),
-    .tim             (tim),
     .wrq_count       (wrq_count),
     .sum_rd_any_s1   (sum_rd_any_s1),
     .sum_wr_any_s1   (sum_wr_any_s1),
@@ -415,8 +412,6 @@ module pdc_sched #(
     .iss_wr_s3       (iss_wr_s3),
     .mode_wr_s2      (mode_wr_s2),
     .mode_prep_s2    (mode_prep_s2),
-    .mode_next_room_s2(mode_next_room_s2),
-    .mode_wr_cover_s2(mode_wr_cover_s2),
     .mode_switch_s1  (mode_switch_s1)
   );
 
@@ -844,10 +839,6 @@ module pdc_sched #(
                                        ~page_fresh_s1;
   wire [BANKS-1:0] cnd_pre_forced_s0 = bt_pre_cnd & bt_open & ~msk_busy_bank_s2 & page_closing_s1;
   wire             cnd_row_en_s0     = page_traffic_en_s1 && !msk_all_s2;
-  // The other direction activates only up to the rows its first column commands need after
-  // the turnaround, and a covered write batch opens no rows for the next one.
-  wire             cnd_rd_act_en_s0  = !mode_wr_s2 || mode_next_room_s2;
-  wire             cnd_wr_act_en_s0  = mode_wr_s2 ? !mode_wr_cover_s2 : mode_next_room_s2;
   wire [BANKS-1:0] cnd_rd_ph0_s0     = bt_rd_cnd_ph0 & {BANKS{bt_wck_cnd_ph0}};
   wire [BANKS-1:0] cnd_wr_ph0_s0     = bt_wr_cnd_ph0 & {BANKS{bt_wck_cnd_ph0}};
   wire [BANKS-1:0] cnd_mwr_ph0_s0    = bt_mwr_cnd_ph0 & {BANKS{bt_wck_cnd_ph0}};
@@ -920,7 +911,6 @@ module pdc_sched #(
     .pck_ph0_bg_vld_s1  (phs_ph0_bg_vld_s1),
     .pck_ph0_bg_s1      (phs_ph0_bg_s1),
     .pck_row_base_s1    (sch_rd_rank_s2),
-    .cnd_act_en_s0      (cnd_rd_act_en_s0),
     .pck_col_win_s1     (pck_rd_col_win_s1),
     .pck_col_any_s1     (pck_rd_col_any_s1),
     .pck_col_bank_win_s1(pck_rd_col_bank_s1),
@@ -970,7 +960,6 @@ module pdc_sched #(
     .pck_ph0_bg_vld_s1  (phs_ph0_bg_vld_s1),
     .pck_ph0_bg_s1      (phs_ph0_bg_s1),
     .pck_row_base_s1    (sch_wr_rank_s2),
-    .cnd_act_en_s0      (cnd_wr_act_en_s0),
     .pck_col_win_s1     (pck_wr_col_win_s1),
     .pck_col_any_s1     (pck_wr_col_any_s1),
     .pck_col_bank_win_s1(pck_wr_col_bank_s1),

@@ -13,7 +13,6 @@ module pdc_sched_mode #(
   input  wire                                  clk,
   input  wire                                  rst_n,
   input  wire [`PDC_CFG_W-1:0]                 cfg,
-  input  wire [`PDC_TV_W-1:0]                  tim,
 
   // queue state
   input  wire [$clog2(WRQ_DEPTH+1)-1:0]        wrq_count,
@@ -34,8 +33,6 @@ module pdc_sched_mode #(
   // mode
   output reg                                   mode_wr_s2,
   output reg                                   mode_prep_s2,
-  output reg                                   mode_next_room_s2,
-  output reg                                   mode_wr_cover_s2,
   output wire                                  mode_switch_s1
 );
 
@@ -46,85 +43,21 @@ module pdc_sched_mode #(
   localparam integer COUNT_W = $clog2(WRQ_DEPTH + 1);
   localparam integer CMP_W   = (COUNT_W > WM_W ? COUNT_W : WM_W) + 1;
 
-  // Write granules before the high watermark in which the writes' activations go first. The
-  // write count grows by about one granule in three cycles, so two granules leave time for
-  // the rows that the read-to-write gap covers.
+  // Granules before the end of a batch in which the next direction's activations go first.
+  // Writes need fewer, because the read-to-write gap is short and the write count grows by
+  // about one granule in three cycles.
   localparam integer PREP_WR_GRANULES = 2;
+  localparam integer PREP_RD_GRANULES = 4;
 
-  localparam integer NCK_W  = 8;
-  localparam integer ROWS_W = 4;
-  localparam integer SPAN_W = NCK_W + 2;
-  localparam [ROWS_W-1:0] ROWS_MAX = {ROWS_W{1'b1}};
+  // The next direction's activations go first only until this many of its rows are open.
+  // More only take row slots from the current direction, whose data bus is still busy.
+  localparam integer PREP_OPEN_BANKS = 4;
+  localparam integer OPEN_W          = 3;
 
   wire [WM_W-1:0] cfg_wr_hi    = cfg[PDC_CFG_SCHED_WM_WR_HI_MSB:PDC_CFG_SCHED_WM_WR_HI_LSB];
   wire [WM_W-1:0] cfg_wr_lo    = cfg[PDC_CFG_SCHED_WM_WR_LO_MSB:PDC_CFG_SCHED_WM_WR_LO_LSB];
   wire [WM_W-1:0] cfg_rd_batch = cfg[PDC_CFG_SCHED_WM_RD_BATCH_MSB:PDC_CFG_SCHED_WM_RD_BATCH_LSB];
   wire [WM_W-1:0] cfg_wr_batch = cfg[PDC_CFG_SCHED_WM_WR_BATCH_MSB:PDC_CFG_SCHED_WM_WR_BATCH_LSB];
-
-  // Rows of the next direction opened ahead of a turnaround. The data bus rests for the gap
-  // of the turnaround, and a row opened at the start of the gap is ready tRCD later, so the
-  // ACT1s that tRRD lets into the gap plus tRCD are the rows the first column commands need.
-  // Any earlier ACT of that direction only holds its bank idle. The division by tRRD runs as
-  // repeated addition, one step a cycle, because the timing fields are quasi-static.
-  wire [NCK_W-1:0] t_rcd  = tim[PDC_TV_TRCD_MSB:PDC_TV_TRCD_LSB];
-  wire [NCK_W-1:0] t_rrd  = tim[PDC_TV_TRRD_MSB:PDC_TV_TRRD_LSB];
-  wire [NCK_W-1:0] t_wtrl = tim[PDC_TV_TWTRL_MSB:PDC_TV_TWTRL_LSB];
-  wire [NCK_W-1:0] t_rtw  = tim[PDC_TV_TRTW_MSB:PDC_TV_TRTW_LSB];
-  wire [NCK_W-1:0] t_rl   = tim[PDC_TV_RLPH_MSB:PDC_TV_RLPH_LSB];
-  wire [NCK_W-1:0] t_wl   = tim[PDC_TV_WLPH_MSB:PDC_TV_WLPH_LSB];
-
-  reg  [SPAN_W-1:0] mode_span_rd_q;
-  reg  [SPAN_W-1:0] mode_span_wr_q;
-  reg  [SPAN_W-1:0] mode_acc_rd_q;
-  reg  [SPAN_W-1:0] mode_acc_wr_q;
-  reg  [ROWS_W-1:0] mode_step_rd_q;
-  reg  [ROWS_W-1:0] mode_step_wr_q;
-  reg  [ROWS_W-1:0] mode_ahead_rd_q;
-  reg  [ROWS_W-1:0] mode_ahead_wr_q;
-
-  // data-bus gaps of the two turnarounds, a granule being 2 nCK
-  wire [SPAN_W-1:0] mode_gap_rd = {2'b00, t_wtrl} + {2'b00, t_rl} + {2'b00, t_rcd};
-  wire [SPAN_W-1:0] mode_gap_wr = {2'b00, t_rtw} + {2'b00, t_wl} + {2'b00, t_rcd};
-  wire [SPAN_W-1:0] mode_sub_rd = {2'b00, t_wl} + 2;
-  wire [SPAN_W-1:0] mode_sub_wr = {2'b00, t_rl} + 2;
-  wire [SPAN_W-1:0] mode_next_acc_rd = mode_acc_rd_q + {2'b00, t_rrd};
-  wire [SPAN_W-1:0] mode_next_acc_wr = mode_acc_wr_q + {2'b00, t_rrd};
-  wire              mode_done_rd = (mode_next_acc_rd >= mode_span_rd_q) || (mode_step_rd_q == ROWS_MAX);
-  wire              mode_done_wr = (mode_next_acc_wr >= mode_span_wr_q) || (mode_step_wr_q == ROWS_MAX);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      mode_span_rd_q  <= {SPAN_W{1'b0}};
-      mode_span_wr_q  <= {SPAN_W{1'b0}};
-      mode_acc_rd_q   <= {SPAN_W{1'b0}};
-      mode_acc_wr_q   <= {SPAN_W{1'b0}};
-      mode_step_rd_q  <= {{(ROWS_W-1){1'b0}}, 1'b1};
-      mode_step_wr_q  <= {{(ROWS_W-1){1'b0}}, 1'b1};
-      mode_ahead_rd_q <= {{(ROWS_W-1){1'b0}}, 1'b1};
-      mode_ahead_wr_q <= {{(ROWS_W-1){1'b0}}, 1'b1};
-    end else begin
-      mode_span_rd_q <= (mode_gap_rd > mode_sub_rd) ? mode_gap_rd - mode_sub_rd : {SPAN_W{1'b0}};
-      mode_span_wr_q <= (mode_gap_wr > mode_sub_wr) ? mode_gap_wr - mode_sub_wr : {SPAN_W{1'b0}};
-
-      if (mode_done_rd) begin
-        mode_ahead_rd_q <= mode_step_rd_q;
-        mode_acc_rd_q   <= {SPAN_W{1'b0}};
-        mode_step_rd_q  <= {{(ROWS_W-1){1'b0}}, 1'b1};
-      end else begin
-        mode_acc_rd_q  <= mode_next_acc_rd;
-        mode_step_rd_q <= mode_step_rd_q + {{(ROWS_W-1){1'b0}}, 1'b1};
-      end
-
-      if (mode_done_wr) begin
-        mode_ahead_wr_q <= mode_step_wr_q;
-        mode_acc_wr_q   <= {SPAN_W{1'b0}};
-        mode_step_wr_q  <= {{(ROWS_W-1){1'b0}}, 1'b1};
-      end else begin
-        mode_acc_wr_q  <= mode_next_acc_wr;
-        mode_step_wr_q <= mode_step_wr_q + {{(ROWS_W-1){1'b0}}, 1'b1};
-      end
-    end
-  end
 
   wire [CMP_W-1:0] mode_count_s1 = {{(CMP_W-COUNT_W){1'b0}}, wrq_count};
   wire [CMP_W-1:0] mode_hi_s1    = {{(CMP_W-WM_W){1'b0}}, cfg_wr_hi};
@@ -159,52 +92,45 @@ module pdc_sched_mode #(
                            (sum_rd_any_s1 && mode_wr_done_s1 &&
                             (mode_rd_forced_s1 || (mode_wr_lo_s1 && !sum_flush_s1))));
 
-  // open rows of each direction, counted up to 15
-  wire [PDC_NUM_BANKS-1:0] mode_rd_open_s1 = bt_open & sum_rd_hit_s1;
-  wire [PDC_NUM_BANKS-1:0] mode_wr_open_s1 = bt_open & sum_wr_hit_s1;
-  reg  [ROWS_W:0]          mode_rd_rows_s1;
-  reg  [ROWS_W:0]          mode_wr_rows_s1;
+  // next direction's open rows, counted by groups of four and saturated at PREP_OPEN_BANKS
+  wire [PDC_NUM_BANKS-1:0] mode_next_open_s1 = bt_open &
+                                              (mode_wr_s2 ? sum_rd_hit_s1 : sum_wr_hit_s1);
+  reg  [OPEN_W-1:0]        mode_group_count_s1;
+  reg  [OPEN_W:0]          mode_sum_s1;
+  reg  [OPEN_W-1:0]        mode_next_count_s1;
 
-  integer bank;
+  integer group;
   always @(*) begin
-    mode_rd_rows_s1 = {(ROWS_W+1){1'b0}};
-    mode_wr_rows_s1 = {(ROWS_W+1){1'b0}};
-    for (bank = 0; bank < PDC_NUM_BANKS; bank = bank + 1) begin
-      mode_rd_rows_s1 = mode_rd_rows_s1 + {{ROWS_W{1'b0}}, mode_rd_open_s1[bank]};
-      mode_wr_rows_s1 = mode_wr_rows_s1 + {{ROWS_W{1'b0}}, mode_wr_open_s1[bank]};
+    mode_next_count_s1 = {OPEN_W{1'b0}};
+    for (group = 0; group < PDC_NUM_BANKS / 4; group = group + 1) begin
+      mode_group_count_s1 = {{(OPEN_W-1){1'b0}}, mode_next_open_s1[4*group]} +
+                            {{(OPEN_W-1){1'b0}}, mode_next_open_s1[4*group+1]} +
+                            {{(OPEN_W-1){1'b0}}, mode_next_open_s1[4*group+2]} +
+                            {{(OPEN_W-1){1'b0}}, mode_next_open_s1[4*group+3]};
+      mode_sum_s1 = {1'b0, mode_next_count_s1} + {1'b0, mode_group_count_s1};
+      mode_next_count_s1 = (mode_sum_s1 >= PREP_OPEN_BANKS[OPEN_W:0]) ?
+                           PREP_OPEN_BANKS[OPEN_W-1:0] : mode_sum_s1[OPEN_W-1:0];
     end
   end
 
-  wire [ROWS_W:0] mode_next_rows_s1  = mode_wr_s2 ? mode_rd_rows_s1 : mode_wr_rows_s1;
-  wire [ROWS_W:0] mode_next_ahead_s1 = {1'b0, mode_wr_s2 ? mode_ahead_rd_q : mode_ahead_wr_q};
-  wire            mode_next_short_s1 = (mode_next_rows_s1 < mode_next_ahead_s1);
-
-  // A write batch is covered when its open rows hold the rest of its granules, two to a row.
-  // Its further activations would serve the next write batch, so they stop while reads wait.
-  wire [CMP_W-1:0] mode_cover_s1 = mode_lo_s1 + {{(CMP_W-ROWS_W-2){1'b0}}, mode_wr_rows_s1, 1'b0};
-  wire             mode_covered_s1 = mode_wr_s2 && mode_wr_done_s1 && sum_rd_any_s1 &&
-                                     !sum_flush_s1 && !sum_prom_wr_s1 &&
-                                     (mode_count_s1 <= mode_cover_s1);
+  wire mode_next_short_s1 = (mode_next_count_s1 != PREP_OPEN_BANKS[OPEN_W-1:0]);
 
   // last part of a batch
   wire mode_prep_wr_s1 = !mode_wr_s2 && mode_rd_done_s1 && sum_wr_any_s1 &&
                          (mode_count_s1 + PREP_WR_GRANULES[CMP_W-1:0] >= mode_hi_s1) &&
                          (cfg_wr_hi != {WM_W{1'b0}});
-  wire mode_prep_rd_s1 = mode_covered_s1;
+  wire mode_prep_rd_s1 = mode_wr_s2 && mode_wr_done_s1 && sum_rd_any_s1 &&
+                         (mode_count_s1 <= mode_lo_s1 + PREP_RD_GRANULES[CMP_W-1:0]);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mode_wr_s2    <= 1'b0;
       mode_prep_s2  <= 1'b0;
-      mode_next_room_s2 <= 1'b1;
-      mode_wr_cover_s2  <= 1'b0;
       mode_batch_s2 <= {WM_W{1'b0}};
       mode_own_s2   <= 1'b0;
     end else begin
       mode_prep_s2 <= (mode_prep_wr_s1 || mode_prep_rd_s1) && mode_next_short_s1 &&
                       !mode_to_write_s1 && !mode_to_read_s1;
-      mode_next_room_s2 <= mode_next_short_s1 || mode_to_write_s1 || mode_to_read_s1;
-      mode_wr_cover_s2  <= mode_covered_s1 && !mode_to_read_s1;
       if (mode_to_write_s1 || mode_to_read_s1) begin
         mode_wr_s2    <= !mode_wr_s2;
         mode_batch_s2 <= {WM_W{1'b0}};

@@ -49,7 +49,6 @@ module pdc_sched_pick #(
   input  wire                                pck_act_mask_s1,
   input  wire                                pck_row_mask_s1,
   input  wire                                pck_row_base_s1,
-  input  wire                                cnd_act_en_s0,
   input  wire                                pck_ph0_bg_vld_s1,
   input  wire [`PDC_BG_W-1:0]                pck_ph0_bg_s1,
 
@@ -86,8 +85,7 @@ module pdc_sched_pick #(
       col_cand_s0[i] = cnd_col_en_s0 && eligible && ent_hit[i] &&
                        (ent_sel[i] ? cnd_col_ok_sel_s0[ent_bank_now] :
                                      cnd_col_ok_other_s0[ent_bank_now]);
-      act_cand_s0[i] = cnd_row_en_s0 && cnd_act_en_s0 && eligible && !ent_hit[i] &&
-                       cnd_act_ok_s0[ent_bank_now];
+      act_cand_s0[i] = cnd_row_en_s0 && eligible && !ent_hit[i] && cnd_act_ok_s0[ent_bank_now];
       pre_cand_s0[i] = cnd_row_en_s0 && eligible && !ent_hit[i] &&
                        ((ent_crit[i] || ent_prom[i]) ? cnd_pre_forced_s0[ent_bank_now] :
                                                        cnd_pre_plain_s0[ent_bank_now]);
@@ -160,9 +158,7 @@ module pdc_sched_pick #(
                        !(pck_row_bank_vld_s1 && (bank_s1 == pck_row_bank_s1));
       col_ph0_live_s1[k] = col_ph0_s1[k] &&
                            !(pck_ph0_bg_vld_s1 && (bank_s1[PDC_BANK_W-1 -: PDC_BG_W] == pck_ph0_bg_s1));
-      // Only the queue of the current direction closes rows, so the other queue's PREpb
-      // candidates are left out and cannot hide its ACT candidates behind them.
-      row_live_s1[k] = ((pre_cand_s1[k] && pck_row_base_s1) || (act_cand_s1[k] && !pck_act_mask_s1)) &&
+      row_live_s1[k] = (pre_cand_s1[k] || (act_cand_s1[k] && !pck_act_mask_s1)) &&
                        !pck_row_mask_s1 && !pck_ent_mask_s1[k] &&
                        !(pck_col_bg_vld_s1 && (bank_s1 == pck_col_bank_s1)) &&
                        !(pck_row_bank_vld_s1 && (bank_s1 == pck_row_bank_s1));

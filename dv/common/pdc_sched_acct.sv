@@ -32,7 +32,6 @@ package pdc_sched_acct_pkg;
     ACT_REFRESH_DUE,
     ACT_OTHER_PRE_WINNER,
     ACT_OTHER_RULE,
-    ACT_NEXT_LIMIT,
     ACT_PICK_SPACING,
     ACT_PICK_REFPB,
     ACT_PICK_ALL,
@@ -42,7 +41,6 @@ package pdc_sched_acct_pkg;
     ACT_CND_REFPB_HOLD,
     ACT_CND_BG_HOLD,
     ACT_CND_DIR_HOLD,
-    ACT_CND_COVERED,
     ACT_CND_ENTRY,
     ACT_CND_ISSUE_BANK,
     ACT_CND_REFRESH_BLOCK,
@@ -85,7 +83,6 @@ package pdc_sched_acct_pkg;
       ACT_REFRESH_DUE: return "other_dir_refresh_due";
       ACT_OTHER_PRE_WINNER: return "other_dir_pre_winner";
       ACT_OTHER_RULE: return "other_dir_rule";
-      ACT_NEXT_LIMIT: return "next_dir_row_limit";
       ACT_PICK_SPACING: return "pick_mask_spacing";
       ACT_PICK_REFPB: return "pick_mask_refpb";
       ACT_PICK_ALL: return "pick_mask_all";
@@ -95,7 +92,6 @@ package pdc_sched_acct_pkg;
       ACT_CND_REFPB_HOLD: return "cand_refpb_hold";
       ACT_CND_BG_HOLD: return "cand_bg_alternation";
       ACT_CND_DIR_HOLD: return "cand_direction_hold";
-      ACT_CND_COVERED: return "cand_write_batch_covered";
       ACT_CND_ENTRY: return "cand_entry_mask";
       ACT_CND_ISSUE_BANK: return "cand_issue_bank";
       ACT_CND_REFRESH_BLOCK: return "cand_refresh_block";
@@ -191,9 +187,6 @@ module pdc_sched_acct #(
 
   // candidacy
   input logic                  row_en,
-  input logic                  rd_act_en,
-  input logic                  wr_act_en,
-  input logic                  wr_cover,
   input logic [BANKS-1:0]      open,
   input logic [BANKS-1:0]      act_ready,
   input logic [BANKS-1:0]      act_block,
@@ -251,10 +244,7 @@ module pdc_sched_acct #(
       if (act_hold) return ACT_CND_REFPB_HOLD;
       if ((closed_miss & act_ok) == 0 && bg_hold) return ACT_CND_BG_HOLD;
       if ((closed_miss & act_ok) == 0) return ACT_CND_DIR_HOLD;
-      if ((rd_miss & closed_miss & act_ok) != 0 && rd_act_en) return ACT_CND_ENTRY;
-      if ((wr_miss & closed_miss & act_ok) != 0 && wr_act_en) return ACT_CND_ENTRY;
-      if (mode_wr && wr_cover && (wr_miss & closed_miss & act_ok) != 0) return ACT_CND_COVERED;
-      return ACT_NEXT_LIMIT;
+      return ACT_CND_ENTRY;
     end
     if ((closed_miss & act_ready & ~act_block & busy_bank) != 0) return ACT_CND_ISSUE_BANK;
     if ((closed_miss & act_ready & act_block) != 0) return ACT_CND_REFRESH_BLOCK;
@@ -469,9 +459,6 @@ bind pdc_sched pdc_sched_acct #(
   .rd_col_cand     (u_pick_rd.col_cand_s1),
   .wr_col_cand     (u_pick_wr.col_cand_s1),
   .row_en          (cnd_row_en_s0),
-  .rd_act_en       (cnd_rd_act_en_s0),
-  .wr_act_en       (cnd_wr_act_en_s0),
-  .wr_cover        (mode_wr_cover_s2),
   .open            (bt_open),
   .act_ready       (bt_act_cnd),
   .act_block       (page_act_block_s1),
