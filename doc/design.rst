@@ -430,12 +430,21 @@ in the issue stage, so a stale view only costs a slot and one drop. The issue st
 drops of each cycle (``iss_drop_count`` in pdc_sched, 0 to 2) and a saturating 16-bit total
 (``iss_drop_total_q`` in pdc_sched_issue), which software reads in ``SCHED_DROP``.
 
-Candidacy also shapes the traffic in two ways. Under an auto-precharge policy the last queued
-hit of a bank waits until its auto-precharge meets tRAS (``bt_rdap_cnd``, ``bt_wrap_cnd``).
-Random reads reach their row at tRCD, about 12 nCK before tRAS allows the close, and a read
-sent that early leaves the row open for a PREpb that takes a row slot. The bank could not be
-activated again earlier anyway. Second, while fewer than two bank groups hold open hits of the
-current direction, ACT candidates in those groups are held back if another group has one, so
+Candidacy also shapes the traffic in two ways. Under an auto-precharge policy the last
+queued hit of a bank waits until its auto-precharge meets tRAS (``bt_rdap_cnd``,
+``bt_wrap_cnd``). Random reads reach their row at tRCD, about 12 nCK before tRAS allows the
+close, and a read sent that early leaves the row open for a PREpb that takes a row slot. The
+bank could not be activated again earlier anyway. The pick may then place the hit in either
+phase, and in phase 0 the issue stage would find the auto-precharge 1 nCK short and send the
+hit without it. Under the closed policy the hit therefore waits until the auto-precharge is
+legal in phase 0 too (``bt_rdap_cnd_ph0``, ``bt_wrap_cnd_ph0``), so every row closes by
+auto-precharge and no later ACT to the bank waits behind a PREpb. Under the adaptive policy the
+phase-1 view is kept, and a hit placed in phase 0 leaves its row open for the hits of a stream
+that are still to come. Holding those hits to phase-0 readiness as well closed the rows of
+linear streams too early, and ``make test TESTS=top_perf_linear`` fell from 90.4% to 87.5% at
+seed 1.
+
+Second, while fewer than two bank groups hold open hits of the current direction, ACT candidates in those groups are held back if another group has one, so
 column commands can alternate groups and tCCD_L does not set the pace. Promoted and critical
 entries and the last part of a batch lift this rule.
 
@@ -556,6 +565,52 @@ ACTs held the row slot for most of each read batch, and random throughput fell w
 that of no early ACTs at all. The batch count, the adaptive page timers and the refresh debt
 see the issued commands one cycle late, from registers.
 
+Activation account
+~~~~~~~~~~~~~~~~~~
+
+The channel and top benches bind a monitor into every pdc_sched (``dv/common/pdc_sched_acct.sv``),
+and the perf tests print its two accounts beside the device's cycle account. The monitor keeps
+its own tRRD and four-activate window from the ACT1s on the command slots. For every cycle in
+which these allow an ACT1 in either phase and none goes, it names the one rule that held it
+back, from the pick of the cycle before and the candidacy one cycle earlier still. The first
+rule that applies is taken, in this order:
+
+===============================  ==============================================================
+Bucket                           Rule
+===============================  ==============================================================
+``slot_act2``                    the row slot belongs to the second part of an ACT or MRW
+``slot_sequencer``               a sequencer command was granted
+``phase_exception``              an ACT1 was granted and waits for phase 0 of the next cycle
+``row_phase_kill``               another row command found no phase
+``slot_prepb_queue``             a queue PREpb took the slot
+``slot_prepb_idle``              an idle close took the slot
+``slot_refresh``                 REFpb, REFab or the PREpb of an urgent refresh took the slot
+``prepb_close_hold``             a PREpb waited behind an expected auto-precharge
+``other_dir_refresh_due``        the other direction had an ACT winner and refresh was due
+``other_dir_pre_winner``         the other direction's winner was a PREpb it may not send
+``other_dir_rule``               any other grant rule kept an ACT winner out
+``pick_mask_*``                  ACT candidates were all masked by the pick (``all``, ``refpb``,
+                                 ``spacing``, ``bank`` for the grants in the issue stage)
+``cand_*``                       a closed and ready bank with a queued miss had no candidate:
+                                 REFpb hold, bank-group alternation, an entry mask, or the bank
+                                 is the one in the issue stage (``cand_issue_bank``)
+``no_bank_*``                    no closed and ready bank has a queued miss: the banks with
+                                 misses are closed but within tRP or tRC (``closed_not_ready``),
+                                 or open with a last hit held for tRAS, with other hits, or
+                                 without hits
+``no_queued_miss``               no queue holds a miss
+``dropped``                      the ACT1 was granted and dropped at issue
+===============================  ==============================================================
+
+The column account does the same for every cycle without a read or write command. It separates
+hits that the batch holds back (``held_by_batch``, only the other direction has hits) from
+column candidates masked by the pick (``pick_mask``), the last hit held for tRAS
+(``last_hit_tras``), banks blocked by a row command or an expected close (``bank_blocked``),
+banks within tRCD or a turnaround (``bank_not_ready``), tCCD_S, a direction change in the issue
+stage, a phase kill and the auto-CAS. Both accounts come from the design's own signals, so they
+tell why the scheduler chose as it did, while the device account tells what the device would
+have allowed.
+
 Page policy
 ~~~~~~~~~~~
 
@@ -659,10 +714,17 @@ Interval clock in pdc_refresh              34 levels through the 19-bit reload a
 One close report per cycle                 A PREpb waits a cycle behind a column
                                            command that is expected to auto-precharge
 Sequencer commands                         At most one every other cycle
-ACT cadence                                One ACT1 every four cycles at best, so scattered
-                                           64-byte traffic stays near 41 % of the data bus.
-                                           tRRD counts from ACT2 and would allow one every
-                                           three cycles (67 %) with ACT2 in phase 0
+ACT cadence                                tRRD and the four-activate window count from
+                                           ACT1 to ACT1 in the pick, so ACT1s can follow
+                                           2 and 3 cycles apart at tRRD of 5 nCK (80 % of
+                                           the data bus for 64-byte accesses). An ACT1 that
+                                           only fits phase 1 waits 1 nCK when the column
+                                           cannot leave phase 1
+Bank availability                          Scattered 64-byte traffic needs one ACT per
+                                           6.1 nCK for 65 %, which keeps about ten of the
+                                           sixteen banks inside tRC. The queued misses
+                                           gather in those banks, so the ACT stream waits
+                                           for a closed and ready bank (activation account)
 =========================================  =================================================
 
 PHY interface, write buffer, power and ownership

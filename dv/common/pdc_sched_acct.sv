@@ -40,7 +40,7 @@ package pdc_sched_acct_pkg;
     ACT_CND_ROW_OFF,
     ACT_CND_REFPB_HOLD,
     ACT_CND_BG_HOLD,
-    ACT_CND_DIR_HOLD,
+    ACT_CND_OTHER,
     ACT_CND_ENTRY,
     ACT_CND_ISSUE_BANK,
     ACT_CND_REFRESH_BLOCK,
@@ -91,7 +91,7 @@ package pdc_sched_acct_pkg;
       ACT_CND_ROW_OFF: return "cand_rows_off";
       ACT_CND_REFPB_HOLD: return "cand_refpb_hold";
       ACT_CND_BG_HOLD: return "cand_bg_alternation";
-      ACT_CND_DIR_HOLD: return "cand_direction_hold";
+      ACT_CND_OTHER: return "cand_other";
       ACT_CND_ENTRY: return "cand_entry_mask";
       ACT_CND_ISSUE_BANK: return "cand_issue_bank";
       ACT_CND_REFRESH_BLOCK: return "cand_refresh_block";
@@ -243,7 +243,7 @@ module pdc_sched_acct #(
     if ((closed_miss & act_base) != 0) begin
       if (act_hold) return ACT_CND_REFPB_HOLD;
       if ((closed_miss & act_ok) == 0 && bg_hold) return ACT_CND_BG_HOLD;
-      if ((closed_miss & act_ok) == 0) return ACT_CND_DIR_HOLD;
+      if ((closed_miss & act_ok) == 0) return ACT_CND_OTHER;
       return ACT_CND_ENTRY;
     end
     if ((closed_miss & act_ready & ~act_block & busy_bank) != 0) return ACT_CND_ISSUE_BANK;

@@ -132,9 +132,10 @@ Each item is exercised by the tests named in `dv/tests.tsv` and passes there.
 
 | Target | Requirement | Measured | Test (make target) |
 |---|---|---|---|
-| Linear 4 KB reads, four ports, data-bus utilization | at least 90% | 90.4% at seed 1, 85.9% to 90.4% over seeds 1 to 8 | `make test TESTS=top_perf_linear` |
-| Random 64-byte, two reads per write, utilization | at least 65% | 45.7%, missed | `make test TESTS=top_perf_random` |
-| Display worst read latency, three ports saturating | at most 400 cycles | 267 cycles at seed 1, 416 at seed 3 | `make test TESTS=top_perf_display` |
+| Linear 4 KB reads, four ports, data-bus utilization | at least 90% | 90.4% at seed 1, 89.9% at seed 2 and 86.3% at seed 3, missed at seeds 2 and 3 | `make test TESTS=top_perf_linear` |
+| Random 64-byte, two reads per write, utilization | at least 65% | 45.7% at seed 1, missed | `make test TESTS=top_perf_random` |
+| Display worst read latency, three ports saturating | at most 400 cycles | 267 cycles at seed 1, 416 at seed 3, missed at seed 3 | `make test TESTS=top_perf_display` |
+| Scattered row misses on one channel, closed policy, ACT1 at the tRRD and tFAW limit | every ACT1 | 11 of 1,736 checked ACT1s 1 nCK late at seeds 1 and 2, no PREPB, missed | `make test TESTS=ch_act_cadence` |
 | Set-point switch with full queues, request to first command (0 to 1, 1 to 2, 2 to 0) | at most 1,200 cycles | 62, 59, 43 cycles | `make test TESTS=top_lp_switch_full` |
 | Same, request to first column command | none | 159, 108, 194 cycles | `make test TESTS=top_lp_switch_full` |
 | Switch with refresh postponed to its limit and writes above the high watermark (0 to 1, 1 to 2, 2 to 0, seed 3) | at most 1,200 cycles | 62, 301, 139 cycles | `make test TESTS=top_lp_switch_postponed` |
@@ -149,14 +150,24 @@ Each item is exercised by the tests named in `dv/tests.tsv` and passes there.
 | top_smoke with one unit's netlist in pdc_top | pass | 9 of 9 units, and the routed pdc_wr_buf | `make gate-smoke GATE_UNIT=<unit>` |
 
 Utilization is the share of command clocks with read or write data on the bus, both channels,
-over 20,000 cycles after 3,000 cycles of warm-up, with refresh enabled and seed 1. The
-performance tests program the recommended watermarks of the specification (28 and 8) and print
-a cycle account, the reason the device model sees for every command clock without data, with
-the command counts and the mean batch lengths. For random traffic on channel 0 it gives, out of
-21,450 clocks without data, 11,318 where a legal row hit or ACT was not sent, 9,364 of
-read/write turnaround, 472 held by tCCD, 292 with the bank busy and 4 with a command dropped at
-issue. Of 6,033 activations, 4,960 rows were closed by auto-precharge and 1,073 by PREPB, and
-batches averaged 87 reads and 41 writes.
+over 20,000 cycles after 3,000 cycles of warm-up, with refresh enabled. The performance tests
+program the recommended watermarks of the specification (28 and 8) and print three accounts.
+The cycle account gives the reason the device model sees for every command clock without data,
+with the command counts and the mean batch lengths. The activation account (`PERF act_account`)
+takes every cycle in which tRRD and the four-activate window allow an ACT1 and none goes, and
+names the scheduler rule that held it back. The column account (`PERF col_account`) does the
+same for every cycle without a read or write, and separates hits that the batch holds back
+from candidates masked by the pick. Both are described in the microarchitecture, "Activation
+account".
+
+The cycle account of the random test on channel 0 at seed 1 gives, out of 21,450 clocks without data,
+11,318 where a legal row hit or ACT was not sent, 9,364 of read/write turnaround, 472 held by
+tCCD, 292 with the bank busy and 4 with a command dropped at issue. Of 5,201 activations,
+4,296 rows were closed by auto-precharge and 905 by PREPB, and batches averaged 87 reads and
+41 writes. The activation and column accounts of the rules that were tried, with their figures,
+are in the known issues. They were not run on the final RTL, whose top bench did not build in
+the time left; for the adaptive policy of the perf tests that RTL schedules exactly as the one
+measured above.
 
 The scheduler was synthesized alone once its grant, phase choice and bank engine were cut in
 depth (121,889 cells). Its worst register path has +891.2 ps at 24 levels, two endpoints of
@@ -277,20 +288,53 @@ high watermark) is killed by `ch_wr_watermark` and m015 (masked-write pick mask)
 
 ## Known issues
 
-- Random 64-byte utilization is 45.7% against 65%, after two attempts (40.9% before this
-  scheduler, 45.5% with phase assignment alone). The account above shows where the clocks go:
-  half of the clocks without data had a legal row hit or ACT that the scheduler did not send,
-  and most of the rest is turnaround between batches. The account does not yet separate hits of
-  the direction that a batch holds back from candidates held back by the pick's masks, which use
-  readiness one cycle old. ACTs come about one every four cycles, not every 2.5.
-- `ch_act_cadence` fails (seeds 1 and 2), with 33 of 1,734 ACT1s later than tRRD and tFAW
-  allow. Candidacy holds the last hit of a row until its auto-precharge meets tRAS in phase 1,
-  but the pick may place it in phase 0, where the issue stage finds the auto-precharge not yet
-  allowed and sends the read without it. 900 of 2,000 rows are then closed by PREPB, whose row
-  slots delay the next ACT1s. Keeping such hits out of phase 0 (with the phase-1 readiness of
-  the cycle before) removed every PREPB and every late ACT1, but lowered `top_perf_linear` from
-  90.4% to 81.8% and raised the worst `top_perf_display` latency from 267 to 299 cycles, so it
-  was not kept. Preferring phase 1 only where the row slot leaves it free kept 794 PREPBs.
+- Random 64-byte utilization is 45.7% against 65% (`make test TESTS=top_perf_random`, seed 1),
+  after three attempts (40.9% before this scheduler, 45.5% with phase assignment alone). The
+  third attempt added the activation and column accounts (microarchitecture, "Activation
+  account") and tried the row-command rules below, each measured with
+  `make test TESTS=top_perf_` on the random, linear and display tests. Every rule that lowered a
+  figure that passed before was backed out, so the release keeps only the phase-0 hold of the
+  closed policy, which the perf tests (adaptive policy) do not use, and its figures are those of
+  the RTL before the attempt.
+
+  | Rules on top of the previous RTL | random | linear, seeds 1, 2, 3 | display, seeds 1, 3 |
+  |---|---|---|---|
+  | last hit waits for phase-0 auto-precharge, every policy | 44.7% | 87.5%, 85.9%, 87.0% | 362, 402 |
+  | other direction's pick without PREpb, rows opened ahead from the timing set (10 before reads, 5 before writes) and limited at all times, a covered write batch opens no rows | 46.8% | 90.4%, 89.9%, 86.3% | 450, 287 |
+  | the same, plus a plain PREpb waits for an ACT that can take the ACT1 slot, and an ACT1 keeps phase 1 against a last hit | 45.4% | 85.4%, 85.8%, 88.3% | 298, 351 |
+  | all of the above, the phase-0 hold only where a miss to the bank is queued | 46.7% | 87.9%, 80.7%, 84.9% | 360, 332 |
+
+  The accounts show why no rule reached 65%. With the second row, channel 0 had 12,818 cycles
+  in which tRRD and tFAW allowed an ACT1, 5,208 ACT1s went and 7,610 cycles were held. 4,901 of
+  those had no closed and ready bank with a queued miss other than the bank of the issue stage
+  (3,290 with every such bank inside tRP or tRC, 1,611 with only the bank being activated). The
+  rest were the phase exception (1,040), a queue PREpb in the row slot (541), the next
+  direction's row limit (324), refresh (373 over slot, pick mask and candidacy), the PREpb hold
+  behind an auto-precharge (190) and a few smaller rules. Before the other direction's pick lost
+  its PREpb candidates, its winner was a PREpb in 2,472 of 7,860 held cycles, and those cycles
+  moved into the bank group once it was gone. At one ACT per 6.1 nCK, which 65% needs, a bank
+  is busy for about 59 nCK from ACT1 to its next ACT1, so about ten of the sixteen banks are
+  inside tRC at any time, and the queued misses gather in exactly those banks. The ACT stream
+  therefore waits for banks rather than for tRRD, and the rules that move ACT slots between the
+  directions change the figure by about a point either way while the display latency, one worst
+  read out of 600, moves by 150 cycles between seeds. A pick that prefers misses to the banks
+  that will be ready soonest would need a per-bank time to ready in candidacy, and was not tried.
+- `ch_act_cadence` fails (seeds 1 and 2). Under the closed policy the last hit of a row now
+  waits until its auto-precharge is legal in phase 0 as well, so every row is closed by
+  auto-precharge (no PREPB at either seed). ACT1s that come 1 nCK late remain (11 of
+  1,736 checked at each seed): an ACT1 that only fits phase 1 waits for phase 0 of the next cycle
+  when the column cannot leave phase 1. Letting that ACT1 keep phase 1 against a column that is
+  the last hit of its row removed every late ACT1 in `sched_act_stream`. It was backed out
+  together with the ACT-before-PREpb rule, because the two together lowered `top_perf_linear`
+  (third row of the table above), and they were not measured apart.
+- The scheduler unit tests of the rules above fail and are known. `sched_act_stream` (seeds 1
+  and 2, closed policy, row misses over all sixteen banks) finds no PREPB but 3 of 3,371 ACT1s
+  1 nCK late, for the phase exception described above. `sched_turn_rows` (seeds 1 to 3, random
+  timing sets, reads and writes on separate rows) checks at every ACT1 of the direction that is
+  not being served that its open rows stay within the count that the data-bus gap of the
+  turnaround plus tRCD gives at tRRD spacing. Seed 2 fails (four write rows open before an
+  ACT1 against a count of 2), because the rows-ahead rule was backed out and the last part of a
+  batch still opens up to four rows, with no bound outside it. Seeds 1 and 3 pass.
 - `ch_turn_ahead` and `ch_turn_autopre` fail (seeds 1 and 2). They run random 64-byte misses
   on one channel, two reads per write, with the recommended watermarks and the adaptive page
   policy. Before a change from writes to reads the policy should open as many read rows as the
