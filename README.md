@@ -142,7 +142,7 @@ Each item is exercised by the tests named in `dv/tests.tsv` and passes there.
 | Display read to a bank streamed by another port | at most 400 cycles | 204 cycles | `make test TESTS=top_display_stream` |
 | Linear row hits over two bank groups, one channel | one column command per cycle | 98.1% | `make test TESTS=ch_linear_util` |
 | Pairs of masked writes among full writes to two other bank groups, one channel | one column command per cycle | 1.000 | `make test TESTS=ch_mwr_rate` |
-| Scheduler alone on ASAP7, setup at WC before placement | 468.75 MHz (2.133 ns) | +138.1 ps, no failing endpoint; hold at BC +34.5 ps | `make synth sta DESIGN_NAME=pdc_sched FLOW_VARIANT=pdc_sched` |
+| Scheduler alone on ASAP7, setup at WC before placement | 468.75 MHz (2.133 ns) | +208.8 ps (port path), register paths +873.0 ps at 25 levels, no failing endpoint; hold at BC +34.4 ps | `make synth sta DESIGN_NAME=pdc_sched FLOW_VARIANT=pdc_sched` |
 | Whole pdc_top on ASAP7 before placement | 468.75 MHz | setup +660.1 ps at WC, no failing endpoint; hold -1.7 ps at BC on 64 write-buffer macro pins | `make synth sta` |
 | Layout of single units, setup at WC and hold at BC after routing | no negative slack, every net routed, no DRC violation | seven units pass, table below | `make pnr UNIT=<unit>` |
 | Gate-level reset from X, whole pdc_top netlist | every control output known | pass | `make gate-reset` |
@@ -164,17 +164,28 @@ The cycle account of the random test on channel 0 at seed 1 gives, out of 21,450
 11,318 where a legal row hit or ACT was not sent, 9,364 of read/write turnaround, 472 held by
 tCCD, 292 with the bank busy and 4 with a command dropped at issue. Of 5,201 activations,
 4,296 rows were closed by auto-precharge and 905 by PREPB, and batches averaged 87 reads and
-41 writes. The activation and column accounts of the rules that were tried, with their figures,
-are in the known issues. They were not run on the final RTL, whose top bench did not build in
-the time left; for the adaptive policy of the perf tests that RTL schedules exactly as the one
-measured above.
+41 writes. In the activation account of the same run, tRRD and tFAW allowed an ACT1 in 12,873
+cycles, 5,202 ACT1s went and 7,671 cycles were held: 2,032 because the read/write direction not
+being served had a PREpb as its pick winner, which it may not send, 1,965 with every bank that
+holds a miss inside tRP or tRC, 1,151 with only the bank of the issue stage, 1,078 by the phase
+exception, 588 by a queue PREpb in the row slot, 227 by the PREpb hold behind an expected
+auto-precharge, 409 by refresh (slot, pick mask and candidacy), 82 by idle closes and the rest
+by smaller rules. Of the 10,727 cycles without a read or write, 4,509 had column candidates that
+the pick masked (mostly tCCD_L, because the two granules of an access go to one bank group),
+1,938 had hits only in banks within tRCD or a turnaround, 1,650 had hits only of the direction
+that the batch holds back, 1,431 had only last hits held for tRAS, 610 had banks blocked by a row
+command or an expected close, and 408 lost their column to a phase kill. The accounts of the
+rules that were tried are in the known issues.
 
-The scheduler was synthesized alone once its grant, phase choice and bank engine were cut in
-depth (121,889 cells). Its worst register path has +891.2 ps at 24 levels, two endpoints of
-the read pick are at 26 levels (`mode_wr_s2` through candidacy to `row_ph0_s1`), and every
-other register path is at 25 or fewer. The figures per sub-unit are in `doc/design.rst`,
-"Synthesis and timing". The masked-write hold of candidacy and the refresh hurry flag came
-after that run and were not synthesized.
+The scheduler was synthesized alone on the RTL of this release (124,209 cells, 9,429 registers,
+15,197.8 um2 before placement). The worst path at WC is a port path, from `cfg` into the
+auto-precharge flag of the command slots (16 levels, +208.8 ps), which carries the 30% port
+budgets. The worst register path has +873.0 ps at 25 levels, from the row grant's bank to the
+column grant's bank decode in pdc_sched_grant, and the 20 worst register paths that the report
+lists are at 23 to 25 levels. The report lists paths by slack, so a deeper path with more
+slack is not ruled out. No endpoint of 9,449 fails. By sub-unit, the worst WC slack is
++341.1 ps in pdc_sched_grant (24 levels) and +403.8 ps in pdc_sched_phase (23 levels), and at
+least +503.8 ps elsewhere.
 
 The whole pdc_top was synthesized and timed with `make synth sta` on the design before those
 depth cuts and before the fixes that the soak tests and the progress proof led to: 750,766
@@ -360,10 +371,11 @@ high watermark) is killed by `ch_wr_watermark` and m015 (masked-write pick mask)
   remain, because the scheduler does not know whether those hits are older than the miss. An
   older hit that loses its row this way opens it again first, which costs a row cycle. The
   limit of two is a constant and was not tuned.
-- Two endpoints of the read pick are at 26 levels in the scheduler's unit synthesis, against
-  the 25 we aim for. The masked-write hold of candidacy and the refresh hurry flag were added
-  after that run and were not synthesized. pdc_sched_pick and pdc_sched_summary were not timed
-  at BC alone (their report check failed before it accepted units without register paths).
+- In the scheduler's unit synthesis of this release the 20 worst register paths are at 23 to
+  25 levels. The report lists paths by slack only, so it does not show whether the two read-pick
+  endpoints that the earlier run had at 26 levels (`mode_wr_s2` through candidacy to
+  `row_ph0_s1`) are still there with more slack. pdc_sched_pick and pdc_sched_summary were not
+  timed at BC alone (their report check failed before it accepted units without register paths).
 - Seven units are laid out (five of them from the RTL before the periphery was renamed).
   pdc_rd_return, both queues and the scheduler units have no layout yet, so release 1.0 is not
   declared. The whole pdc_top was synthesized and passed `make gate-reset` on the RTL before the
