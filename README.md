@@ -174,8 +174,20 @@ by smaller rules. Of the 10,727 cycles without a read or write, 4,509 had column
 the pick masked (mostly tCCD_L, because the two granules of an access go to one bank group),
 1,938 had hits only in banks within tRCD or a turnaround, 1,650 had hits only of the direction
 that the batch holds back, 1,431 had only last hits held for tRAS, 610 had banks blocked by a row
-command or an expected close, and 408 lost their column to a phase kill. The accounts of the
-rules that were tried are in the known issues.
+command or an expected close, and 408 lost their column to a phase kill.
+
+For linear reads (seed 1, channel 0) the cycle account gives 3,808 clocks without data, 3,116
+of them with a legal hit or ACT not sent, and 2,911 ACTs (1,913 rows closed by PREPB, 998 by
+auto-precharge). Its activation account has 16,797 allowed cycles and 2,912 ACT1s, and the held
+cycles are mostly banks without a ready miss (4,368 inside tRP or tRC, 2,246 open with hits,
+1,818 only the bank of the issue stage, 1,127 with no miss queued), then the phase exception
+(1,485), idle closes (1,097) and queue PREpbs (696) in the row slot. Of its 1,905 cycles without
+a column command, 1,093 had candidates masked by the pick. For the display test (seed 1,
+channel 0) the cycle account gives 7,038 clocks of turnaround and 9,026 with a legal hit or ACT
+not sent, and 3,923 ACTs (759 PREPB). Its activation account holds 5,965 of 9,888 allowed
+cycles: 1,630 with every bank of a miss inside tRP or tRC, 1,505 with a PREpb as the other
+direction's pick winner, 895 with only the bank of the issue stage, 716 by the phase exception
+and 514 by queue PREpbs. The accounts of the rules that were tried are in the known issues.
 
 The scheduler was synthesized alone on the RTL of this release (124,209 cells, 9,429 registers,
 15,197.8 um2 before placement). The worst path at WC is a port path, from `cfg` into the
