@@ -420,11 +420,13 @@ high watermark) is killed by `ch_wr_watermark` and m015 (masked-write pick mask)
   timers, which skip idle closes made while a REFpb is wanted, learn almost nothing (21% more
   ACTs). Counting those closes did not recover the loss, so the flag stays until the page
   timers' learning is understood (microarchitecture, "Refresh").
-- The performance figures depend on the seed. With the RTL of this release `top_perf_linear`
+- The performance figures depend on the seed. With the RTL before this release's closed-policy
+  hold, which does not act under the adaptive policy of the perf tests, `top_perf_linear`
   reads 90.4%, 89.9%, 86.3%, 89.4%, 90.2%, 89.5%, 85.9% and 90.0% at seeds 1 to 8, and
   `top_perf_display` 267, 315, 416, 358, 338 and 343 cycles at seeds 1 to 6, so the linear target
   is met at three of eight seeds and the display target at five of six. Seeds 2 and 3 of the
-  linear test and seed 3 of the display test are listed as known in `dv/tests.tsv`.
+  linear test and seed 3 of the display test are listed as known in `dv/tests.tsv`. On the RTL
+  of this release seeds 1 to 3 of linear and seeds 1 and 3 of display give the same figures.
 - `top_fwd_isolation` needs write watermarks of 31 and 28 to keep enough writes queued. Its
   latency bound is relative to a control phase of the same traffic.
 - Forwards read a second 32 x 256 copy of the write data in each channel, which costs six more
