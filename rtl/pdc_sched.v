@@ -156,7 +156,9 @@ module pdc_sched #(
   wire [BANKS-1:0]  bt_mwr_cnd;
   wire              bt_wck_cnd_ph0;
   wire              bt_wck_cnd;
+  wire [BANKS-1:0]  bt_rdap_cnd_ph0;
   wire [BANKS-1:0]  bt_rdap_cnd;
+  wire [BANKS-1:0]  bt_wrap_cnd_ph0;
   wire [BANKS-1:0]  bt_wrap_cnd;
   wire [BANKS-1:0]  bt_act_ph0;
   wire [BANKS-1:0]  bt_act_ph1;
@@ -241,7 +243,9 @@ module pdc_sched #(
     .bt_mwr_cnd    (bt_mwr_cnd),
     .bt_wck_cnd_ph0(bt_wck_cnd_ph0),
     .bt_wck_cnd    (bt_wck_cnd),
+    .bt_rdap_cnd_ph0(bt_rdap_cnd_ph0),
     .bt_rdap_cnd   (bt_rdap_cnd),
+    .bt_wrap_cnd_ph0(bt_wrap_cnd_ph0),
     .bt_wrap_cnd   (bt_wrap_cnd),
     .bt_act_ph0   (bt_act_ph0),
     .bt_act_ph1   (bt_act_ph1),
@@ -759,12 +763,33 @@ module pdc_sched #(
   // Under an auto-precharge policy that hit waits until its auto-precharge meets tRAS, because
   // sent earlier it would leave the row open for a PREpb, which costs a row slot. The bank
   // cannot be activated again before that time anyway.
+  //
+  // The pick may place the hit in either phase, and in phase 0 the issue stage would find the
+  // auto-precharge 1 nCK short and send the hit without it. Under the closed policy we wait
+  // until phase 0 is legal too, so every row closes by auto-precharge. Under the adaptive
+  // policy the phase-1 view stays, because a row left open there serves the hits of a stream
+  // still to come, and the stricter hold cost linear reads 3 points.
+  localparam [1:0] POLICY_CLOSED = 2'd1;
+
+  reg sch_closed_policy_s1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sch_closed_policy_s1 <= 1'b0;
+    end else begin
+      sch_closed_policy_s1 <= (cfg[PDC_CFG_SCHED_PAGE_POLICY_MSB:PDC_CFG_SCHED_PAGE_POLICY_LSB] ==
+                               POLICY_CLOSED);
+    end
+  end
+
+  wire [BANKS-1:0] cnd_rd_ap_rdy_s0 = sch_closed_policy_s1 ? bt_rdap_cnd_ph0 : bt_rdap_cnd;
+  wire [BANKS-1:0] cnd_wr_ap_rdy_s0 = sch_closed_policy_s1 ? bt_wrap_cnd_ph0 : bt_wrap_cnd;
   wire [BANKS-1:0] cnd_col_now_s0   = gnt_col_bank_hot_s2;
   wire [BANKS-1:0] cnd_last_hit_s0  = ~((cnd_col_now_s0 & sum_hit_three_s1) |
                                        (~cnd_col_now_s0 & sum_hit_multi_s1));
   wire [BANKS-1:0] cnd_ap_last_s0   = page_ap_policy_s1 & cnd_last_hit_s0;
-  wire [BANKS-1:0] cnd_rd_ap_hold_s0 = cnd_ap_last_s0 & ~bt_rdap_cnd;
-  wire [BANKS-1:0] cnd_wr_ap_hold_s0 = cnd_ap_last_s0 & ~bt_wrap_cnd;
+  wire [BANKS-1:0] cnd_rd_ap_hold_s0 = cnd_ap_last_s0 & ~cnd_rd_ap_rdy_s0;
+  wire [BANKS-1:0] cnd_wr_ap_hold_s0 = cnd_ap_last_s0 & ~cnd_wr_ap_rdy_s0;
 
   // A plain PREpb may not close a row with hits of the current direction, and in the last part
   // of a batch not one with hits of the next direction either, which are opened ahead.

@@ -148,16 +148,17 @@ Each item is exercised by the tests named in `dv/tests.tsv` and passes there.
 
 | Target | Requirement | Measured | Test (make target) |
 |---|---|---|---|
-| Linear 4 KB reads, four ports, data-bus utilization | at least 90% | 90.4% at seed 1, 85.9% to 90.4% over seeds 1 to 8 | `make test TESTS=top_perf_linear` |
-| Random 64-byte, two reads per write, utilization | at least 65% | 45.7%, missed | `make test TESTS=top_perf_random` |
-| Display worst read latency, three ports saturating | at most 400 cycles | 267 cycles at seed 1, 416 at seed 3 | `make test TESTS=top_perf_display` |
+| Linear 4 KB reads, four ports, data-bus utilization | at least 90% | 90.4% at seed 1, 89.9% at seed 2 and 86.3% at seed 3, missed at seeds 2 and 3 | `make test TESTS=top_perf_linear` |
+| Random 64-byte, two reads per write, utilization | at least 65% | 45.7% at seed 1, missed | `make test TESTS=top_perf_random` |
+| Display worst read latency, three ports saturating | at most 400 cycles | 267 cycles at seed 1, 416 at seed 3, missed at seed 3 | `make test TESTS=top_perf_display` |
+| Scattered row misses on one channel, closed policy, ACT1 at the tRRD and tFAW limit | every ACT1 | 11 of 1,736 checked ACT1s 1 nCK late at seeds 1 and 2, no PREPB, missed | `make test TESTS=ch_act_cadence` |
 | Set-point switch with full queues, request to first command (0 to 1, 1 to 2, 2 to 0) | at most 1,200 cycles | 62, 59, 43 cycles | `make test TESTS=top_lp_switch_full` |
 | Same, request to first column command | none | 159, 108, 194 cycles | `make test TESTS=top_lp_switch_full` |
 | Switch with refresh postponed to its limit and writes above the high watermark (0 to 1, 1 to 2, 2 to 0, seed 3) | at most 1,200 cycles | 62, 301, 139 cycles | `make test TESTS=top_lp_switch_postponed` |
 | Display read to a bank streamed by another port | at most 400 cycles | 204 cycles | `make test TESTS=top_display_stream` |
 | Linear row hits over two bank groups, one channel | one column command per cycle | 98.1% | `make test TESTS=ch_linear_util` |
 | Pairs of masked writes among full writes to two other bank groups, one channel | one column command per cycle | 1.000 | `make test TESTS=ch_mwr_rate` |
-| Scheduler alone on ASAP7, setup at WC before placement | 468.75 MHz (2.133 ns) | +138.1 ps, no failing endpoint; hold at BC +34.5 ps | `make synth sta DESIGN_NAME=pdc_sched FLOW_VARIANT=pdc_sched` |
+| Scheduler alone on ASAP7, setup at WC before placement | 468.75 MHz (2.133 ns) | +208.8 ps (port path), register paths +873.0 ps at 25 levels, no failing endpoint; hold at BC +34.4 ps | `make synth sta DESIGN_NAME=pdc_sched FLOW_VARIANT=pdc_sched` |
 | Whole pdc_top on ASAP7 before placement | 468.75 MHz | setup +660.1 ps at WC, no failing endpoint; hold -1.7 ps at BC on 64 write-buffer macro pins | `make synth sta` |
 | Layout of single units, setup at WC and hold at BC after routing | no negative slack, every net routed, no DRC violation | seven units pass, table below | `make pnr UNIT=<unit>` |
 | Gate-level reset from X, whole pdc_top netlist | every control output known | pass | `make gate-reset` |
@@ -165,21 +166,54 @@ Each item is exercised by the tests named in `dv/tests.tsv` and passes there.
 | top_smoke with one unit's netlist in pdc_top | pass | 9 of 9 units, and the routed pdc_wr_buf | `make gate-smoke GATE_UNIT=<unit>` |
 
 Utilization is the share of command clocks with read or write data on the bus, both channels,
-over 20,000 cycles after 3,000 cycles of warm-up, with refresh enabled and seed 1. The
-performance tests program the recommended watermarks of the specification (28 and 8) and print
-a cycle account, the reason the device model sees for every command clock without data, with
-the command counts and the mean batch lengths. For random traffic on channel 0 it gives, out of
-21,450 clocks without data, 11,318 where a legal row hit or ACT was not sent, 9,364 of
-read/write turnaround, 472 held by tCCD, 292 with the bank busy and 4 with a command dropped at
-issue. Of 6,033 activations, 4,960 rows were closed by auto-precharge and 1,073 by PREPB, and
-batches averaged 87 reads and 41 writes.
+over 20,000 cycles after 3,000 cycles of warm-up, with refresh enabled. The performance tests
+program the recommended watermarks of the specification (28 and 8) and print three accounts.
+The cycle account gives the reason the device model sees for every command clock without data,
+with the command counts and the mean batch lengths. The activation account (`PERF act_account`)
+takes every cycle in which tRRD and the four-activate window allow an ACT1 and none goes, and
+names the scheduler rule that held it back. The column account (`PERF col_account`) does the
+same for every cycle without a read or write, and separates hits that the batch holds back
+from candidates masked by the pick. Both are described in the microarchitecture, "Activation
+account".
 
-The scheduler was synthesized alone once its grant, phase choice and bank engine were cut in
-depth (121,889 cells). Its worst register path has +891.2 ps at 24 levels, two endpoints of
-the read pick are at 26 levels (`mode_wr_s2` through candidacy to `row_ph0_s1`), and every
-other register path is at 25 or fewer. The figures per sub-unit are in `doc/design.rst`,
-"Synthesis and timing". The masked-write hold of candidacy and the refresh hurry flag came
-after that run and were not synthesized.
+The cycle account of the random test on channel 0 at seed 1 gives, out of 21,450 clocks without data,
+11,318 where a legal row hit or ACT was not sent, 9,364 of read/write turnaround, 472 held by
+tCCD, 292 with the bank busy and 4 with a command dropped at issue. Of 5,201 activations,
+4,296 rows were closed by auto-precharge and 905 by PREPB, and batches averaged 87 reads and
+41 writes. In the activation account of the same run, tRRD and tFAW allowed an ACT1 in 12,873
+cycles, 5,202 ACT1s went and 7,671 cycles were held: 2,032 because the read/write direction not
+being served had a PREpb as its pick winner, which it may not send, 1,965 with every bank that
+holds a miss inside tRP or tRC, 1,151 with only the bank of the issue stage, 1,078 by the phase
+exception, 588 by a queue PREpb in the row slot, 227 by the PREpb hold behind an expected
+auto-precharge, 409 by refresh (slot, pick mask and candidacy), 82 by idle closes and the rest
+by smaller rules. Of the 10,727 cycles without a read or write, 4,509 had column candidates that
+the pick masked (mostly tCCD_L, because the two granules of an access go to one bank group),
+1,938 had hits only in banks within tRCD or a turnaround, 1,650 had hits only of the direction
+that the batch holds back, 1,431 had only last hits held for tRAS, 610 had banks blocked by a row
+command or an expected close, and 408 lost their column to a phase kill.
+
+For linear reads (seed 1, channel 0) the cycle account gives 3,808 clocks without data, 3,116
+of them with a legal hit or ACT not sent, and 2,911 ACTs (1,913 rows closed by PREPB, 998 by
+auto-precharge). Its activation account has 16,797 allowed cycles and 2,912 ACT1s, and the held
+cycles are mostly banks without a ready miss (4,368 inside tRP or tRC, 2,246 open with hits,
+1,818 only the bank of the issue stage, 1,127 with no miss queued), then the phase exception
+(1,485), idle closes (1,097) and queue PREpbs (696) in the row slot. Of its 1,905 cycles without
+a column command, 1,093 had candidates masked by the pick. For the display test (seed 1,
+channel 0) the cycle account gives 7,038 clocks of turnaround and 9,026 with a legal hit or ACT
+not sent, and 3,923 ACTs (759 PREPB). Its activation account holds 5,965 of 9,888 allowed
+cycles: 1,630 with every bank of a miss inside tRP or tRC, 1,505 with a PREpb as the other
+direction's pick winner, 895 with only the bank of the issue stage, 716 by the phase exception
+and 514 by queue PREpbs. The accounts of the rules that were tried are in the known issues.
+
+The scheduler was synthesized alone on the RTL of this release (124,209 cells, 9,429 registers,
+15,197.8 um2 before placement). The worst path at WC is a port path, from `cfg` into the
+auto-precharge flag of the command slots (16 levels, +208.8 ps), which carries the 30% port
+budgets. The worst register path has +873.0 ps at 25 levels, from the row grant's bank to the
+column grant's bank decode in pdc_sched_grant, and the 20 worst register paths that the report
+lists are at 23 to 25 levels. The report lists paths by slack, so a deeper path with more
+slack is not ruled out. No endpoint of 9,449 fails. By sub-unit, the worst WC slack is
++341.1 ps in pdc_sched_grant (24 levels) and +403.8 ps in pdc_sched_phase (23 levels), and at
+least +503.8 ps elsewhere.
 
 The whole pdc_top was synthesized and timed with `make synth sta` on the design before those
 depth cuts and before the fixes that the soak tests and the progress proof led to: 750,766
@@ -345,20 +379,74 @@ high watermark) is killed by `ch_wr_watermark` and m015 (masked-write pick mask)
 
 ## Known issues
 
-- Random 64-byte utilization is 45.7% against 65%, after two attempts (40.9% before this
-  scheduler, 45.5% with phase assignment alone). The account above shows where the clocks go:
-  half of the clocks without data had a legal row hit or ACT that the scheduler did not send,
-  and most of the rest is turnaround between batches. The account does not yet separate hits of
-  the direction that a batch holds back from candidates held back by the pick's masks, which use
-  readiness one cycle old. ACTs come about one every four cycles, not every 2.5.
-- `ch_act_cadence` fails (seeds 1 and 2), with 33 of 1,734 ACT1s later than tRRD and tFAW
-  allow. Candidacy holds the last hit of a row until its auto-precharge meets tRAS in phase 1,
-  but the pick may place it in phase 0, where the issue stage finds the auto-precharge not yet
-  allowed and sends the read without it. 900 of 2,000 rows are then closed by PREPB, whose row
-  slots delay the next ACT1s. Keeping such hits out of phase 0 (with the phase-1 readiness of
-  the cycle before) removed every PREPB and every late ACT1, but lowered `top_perf_linear` from
-  90.4% to 81.8% and raised the worst `top_perf_display` latency from 267 to 299 cycles, so it
-  was not kept. Preferring phase 1 only where the row slot leaves it free kept 794 PREPBs.
+- Random 64-byte utilization is 45.7% against 65% (`make test TESTS=top_perf_random`, seed 1),
+  after three attempts (40.9% before this scheduler, 45.5% with phase assignment alone). The
+  third attempt added the activation and column accounts (microarchitecture, "Activation
+  account") and tried the row-command rules below, each measured with
+  `make test TESTS=top_perf_` on the random, linear and display tests. Every rule that lowered a
+  figure that passed before was backed out, so the release keeps only the phase-0 hold of the
+  closed policy, which the perf tests (adaptive policy) do not use, and its figures are those of
+  the RTL before the attempt.
+
+  | Rules on top of the previous RTL | random | linear, seeds 1, 2, 3 | display, seeds 1, 3 |
+  |---|---|---|---|
+  | last hit waits for phase-0 auto-precharge, every policy | 44.7% | 87.5%, 85.9%, 87.0% | 362, 402 |
+  | other direction's pick without PREpb, rows opened ahead from the timing set (10 before reads, 5 before writes) and limited at all times, a covered write batch opens no rows | 46.8% | 90.4%, 89.9%, 86.3% | 450, 287 |
+  | the same, plus a plain PREpb waits for an ACT that can take the ACT1 slot, and an ACT1 keeps phase 1 against a last hit | 45.4% | 85.4%, 85.8%, 88.3% | 298, 351 |
+  | all of the above, the phase-0 hold only where a miss to the bank is queued | 46.7% | 87.9%, 80.7%, 84.9% | 360, 332 |
+
+  The accounts show why no rule reached 65%. With the second row, channel 0 had 12,818 cycles
+  in which tRRD and tFAW allowed an ACT1, 5,208 ACT1s went and 7,610 cycles were held. 4,901 of
+  those had no closed and ready bank with a queued miss other than the bank of the issue stage
+  (3,290 with every such bank inside tRP or tRC, 1,611 with only the bank being activated). The
+  rest were the phase exception (1,040), a queue PREpb in the row slot (541), the next
+  direction's row limit (324), refresh (373 over slot, pick mask and candidacy), the PREpb hold
+  behind an auto-precharge (190) and a few smaller rules. Before the other direction's pick lost
+  its PREpb candidates, its winner was a PREpb in 2,472 of 7,860 held cycles, and those cycles
+  moved into the bank group once it was gone. At one ACT per 6.1 nCK, which 65% needs, a bank
+  is busy for about 59 nCK from ACT1 to its next ACT1, so about ten of the sixteen banks are
+  inside tRC at any time, and the queued misses gather in exactly those banks. The ACT stream
+  therefore waits for banks rather than for tRRD, and the rules that move ACT slots between the
+  directions change the figure by about a point either way while the display latency, one worst
+  read out of 600, moves by 150 cycles between seeds. A pick that prefers misses to the banks
+  that will be ready soonest would need a per-bank time to ready in candidacy, and was not tried.
+- `ch_act_cadence` fails (seeds 1 and 2). Under the closed policy the last hit of a row now
+  waits until its auto-precharge is legal in phase 0 as well, so every row is closed by
+  auto-precharge (no PREPB at either seed). ACT1s that come 1 nCK late remain (11 of
+  1,736 checked at each seed): an ACT1 that only fits phase 1 waits for phase 0 of the next cycle
+  when the column cannot leave phase 1. Letting that ACT1 keep phase 1 against a column that is
+  the last hit of its row removed every late ACT1 in `sched_act_stream`. It was backed out
+  together with the ACT-before-PREpb rule, because the two together lowered `top_perf_linear`
+  (third row of the table above), and they were not measured apart.
+- The scheduler unit tests of the rules above fail and are known. `sched_act_stream` (seeds 1
+  and 2, closed policy, row misses over all sixteen banks) finds no PREPB but 3 of 3,371 ACT1s
+  1 nCK late, for the phase exception described above. `sched_turn_rows` (seeds 1 to 3, random
+  timing sets, reads and writes on separate rows) checks at every ACT1 of the direction that is
+  not being served that its open rows stay within the count that the data-bus gap of the
+  turnaround plus tRCD gives at tRRD spacing. Seed 2 fails (four write rows open before an
+  ACT1 against a count of 2), because the rows-ahead rule was backed out and the last part of a
+  batch still opens up to four rows, with no bound outside it. Seeds 1 and 3 pass.
+- `ch_turn_ahead` and `ch_turn_autopre` fail (seeds 1 and 2). They run random 64-byte misses
+  on one channel, two reads per write, with the recommended watermarks and the adaptive page
+  policy. Before a change from writes to reads the policy should open as many read rows as the
+  data-bus gap plus tRCD covers at tRRD spacing (10 with the 7500 MT/s set, 5 before writes),
+  limited to the banks that have a queued read and are not used by the write batch. At seed 1 a
+  change gets 6.9 such rows on average against 7.9 expected, and 22 of 39 fall short. At 13 of
+  81 changes the first column command of the new batch comes one or two clocks after the earliest
+  clock that the timing set and the open rows allow. 94 rows (117 at seed 2) are closed by PREPB
+  although a miss to their bank was queued four or more cycles before their last hit, which could
+  have carried the auto-precharge. The same run closes about 230 rows by PREPB with no column
+  command since their ACT. `ch_turn_batch_end` passes: write batches start at `WR_HI` and end
+  within two writes below `WR_LO`, not counting writes admitted in the last four cycles.
+- The formal progress proof of the scheduler still finds an entry that misses `SCHED_AGE.CAP`
+  at cycle 38 with four read and four write entries and a small timing set, so bounded progress
+  is not proved. The wait is made of the scheduler's own latencies (eight to ten cycles of WCK
+  start after reset, about nine from a PREpb to the column command in the new row, three to
+  four per change of direction), which the rule for `LEAD` in the specification does not count.
+  With this timing set the rule gives 3 cycles per entry, so a cap of 32 cannot be met, while
+  with the 7500 MT/s set the DRAM timings cover these latencies. The rule needs a term for them,
+  or the proof a timing set that covers them, which puts the cap above 100 cycles and out of
+  reach of bounded model checking. In simulation the property holds in every test.
 - Bounded progress of the scheduler is not proved. With four read and four write entries the
   corrected rule puts the wrapper's cap at 145 cycles and the lead of the oldest promoted entry
   at 44, and abc bmc3 stalls at step 50, the first at which a violation is possible. The run
@@ -367,10 +455,11 @@ high watermark) is killed by `ch_wr_watermark` and m015 (masked-write pick mask)
   remain, because the scheduler does not know whether those hits are older than the miss. An
   older hit that loses its row this way opens it again first, which costs a row cycle. The
   limit of two is a constant and was not tuned.
-- Two endpoints of the read pick are at 26 levels in the scheduler's unit synthesis, against
-  the 25 we aim for. The masked-write hold of candidacy and the refresh hurry flag were added
-  after that run and were not synthesized. pdc_sched_pick and pdc_sched_summary were not timed
-  at BC alone (their report check failed before it accepted units without register paths).
+- In the scheduler's unit synthesis of this release the 20 worst register paths are at 23 to
+  25 levels. The report lists paths by slack only, so it does not show whether the two read-pick
+  endpoints that the earlier run had at 26 levels (`mode_wr_s2` through candidacy to
+  `row_ph0_s1`) are still there with more slack. pdc_sched_pick and pdc_sched_summary were not
+  timed at BC alone (their report check failed before it accepted units without register paths).
 - Seven units are laid out (five of them from the RTL before the periphery was renamed).
   pdc_rd_return, both queues and the scheduler units have no layout yet, so release 1.0 is not
   declared. The whole pdc_top was synthesized and passed `make gate-reset` on the RTL before the
@@ -410,11 +499,13 @@ high watermark) is killed by `ch_wr_watermark` and m015 (masked-write pick mask)
   timers, which skip idle closes made while a REFpb is wanted, learn almost nothing (21% more
   ACTs). Counting those closes did not recover the loss, so the flag stays until the page
   timers' learning is understood (microarchitecture, "Refresh").
-- The performance figures depend on the seed. With the RTL of this release `top_perf_linear`
+- The performance figures depend on the seed. With the RTL before this release's closed-policy
+  hold, which does not act under the adaptive policy of the perf tests, `top_perf_linear`
   reads 90.4%, 89.9%, 86.3%, 89.4%, 90.2%, 89.5%, 85.9% and 90.0% at seeds 1 to 8, and
   `top_perf_display` 267, 315, 416, 358, 338 and 343 cycles at seeds 1 to 6, so the linear target
   is met at three of eight seeds and the display target at five of six. Seeds 2 and 3 of the
-  linear test and seed 3 of the display test are listed as known in `dv/tests.tsv`.
+  linear test and seed 3 of the display test are listed as known in `dv/tests.tsv`. On the RTL
+  of this release seeds 1 to 3 of linear and seeds 1 and 3 of display give the same figures.
 - `top_fwd_isolation` needs write watermarks of 31 and 28 to keep enough writes queued. Its
   latency bound is relative to a control phase of the same traffic.
 - Forwards read a second 32 x 256 copy of the write data in each channel, which costs six more
