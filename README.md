@@ -155,8 +155,46 @@ a cycle account, the reason the device model sees for every command clock withou
 the command counts and the mean batch lengths. For random traffic on channel 0 it gives, out of
 21,450 clocks without data, 11,318 where a legal row hit or ACT was not sent, 9,364 of
 read/write turnaround, 472 held by tCCD, 292 with the bank busy and 4 with a command dropped at
-issue. Of 6,033 activations, 4,960 rows were closed by auto-precharge and 1,073 by PREPB, and
+issue. Of 5,201 activations, 4,296 rows were closed by auto-precharge and 905 by PREPB, and
 batches averaged 87 reads and 41 writes.
+
+Two more accounts are rebuilt from the commands on the PHY bus, clock by clock, and printed per
+channel beside it. The turnaround account takes every change of direction in the column stream.
+The activation account takes every clock in which tRRD and the four-activate window allow an
+ACT1 and none goes, and gives it the first reason that applies, in the order of the table. A
+granule needs an activation while its row is neither open nor being activated. Admission cannot
+be seen from the ports, so the granules are those of the reference model that reached the
+channel, oldest first, up to the queue depths.
+
+| Line | Field | Meaning |
+|---|---|---|
+| turnaround | changes | changes from writes to reads (`wr_to_rd`) or from reads to writes (`rd_to_wr`) |
+| turnaround | gap | clocks from the last column command of one direction to the first of the other |
+| turnaround | protocol | the least of that gap that the timing set allows, over the four bank groups |
+| turnaround | row_wait | clocks beyond it that the first column command waited for its bank to open or pass tRCD |
+| turnaround | other | the rest of the gap |
+| turnaround | batch_end | idle clocks among the last four column commands of the batch before the change |
+| activation | act1, spaced | clocks with an ACT1, and clocks that tRRD or tFAW rule out |
+| activation | without_act | clocks in which an ACT1 was allowed and none went, the sum of the reasons below |
+| activation | device | the device or the PHY takes no command (power state, handshake, PHY update) |
+| activation | no_request | no granule needs an activation |
+| activation | row_slot | another row command (ACT2, PREPB, REFPB, REFAB, MRW) has the slot |
+| activation | bank_blocked | every such granule's bank is open or inside tRP, tRC or a refresh |
+| activation | not_sent_current, not_sent_next | a ready bank has such a granule of the current direction, or only of the next |
+
+With the RTL of this release `make test TESTS=top_perf_random` printed for channel 0 (clocks are
+nCK over the 20,000 cycles):
+
+```
+PERF turnaround random ch0 wr_to_rd changes 72 gap 1384 protocol 1368 row_wait 3 other 13 batch_end 996
+PERF turnaround random ch0 rd_to_wr changes 73 gap 1149 protocol 1095 row_wait 19 other 35 batch_end 636
+PERF activation random ch0 clocks 40000 act1 5201 spaced 20801 without_act 13998 device 0 no_request 0 row_slot 603 bank_blocked 3534 not_sent_current 5195 not_sent_next 4666
+```
+
+So the first column command of a batch comes at the protocol gap, 19 clocks after the last write
+and 15 after the last read, and the time goes into the end of each batch and into ACT1s that
+were allowed and not sent. The idle clocks among the last four writes of a batch are 13.8 per
+change against none at one write per cycle.
 
 The scheduler was synthesized alone once its grant, phase choice and bank engine were cut in
 depth (121,889 cells). Its worst register path has +891.2 ps at 24 levels, two endpoints of
