@@ -712,9 +712,8 @@ package pdc_ch_tb_pkg;
     int row;
   } ch_close_t;
 
-  // Row-command policy around changes of direction, checked after the run from the device's
-  // command log and the admission cycles of the granules. Clocks are nCK, admission is in
-  // cycles.
+  // Row-command checks around direction changes, from the device's command log. Clocks are
+  // nCK while admission times are controller cycles.
   class ch_turn_check;
     pdc_dev_model dev;
     pdc_timing tm;
@@ -771,8 +770,7 @@ package pdc_ch_tb_pkg;
       return row_done.exists(k) && row_done[k] >= clock;
     endfunction
 
-    // Rows of the next direction, as many as the data-bus gap of the change plus tRCD covers
-    // at tRRD spacing.
+    // rows to open ahead, the data-bus gap plus tRCD at tRRD spacing
     function int rows_ahead(bit write);
       int gap = write ? tm.trtw + tm.wlph - tm.rlph - 2 : tm.twtrl + tm.rlph - tm.wlph - 2;
       return (gap + tm.trcd + tm.trrd - 1) / tm.trrd;
@@ -791,8 +789,7 @@ package pdc_ch_tb_pkg;
       return ready;
     endfunction
 
-    // The earliest clock at which a column command of the new direction could go to a row
-    // that is open and past tRCD, or FOREVER_CLOCK when no such row is there.
+    // earliest new-direction column command to a row open past tRCD
     function void first_column(bit write, longint last_old, longint first_new,
                                output longint earliest, output longint row_ready);
       earliest = FOREVER_CLOCK;
@@ -894,10 +891,9 @@ package pdc_ch_tb_pkg;
       return 0;
     endfunction
 
-    // Next-direction rows opened during the old batch, and the first column command at the
-    // earliest clock the timing allows once a row is ready. A bank that the old batch still
-    // uses after the first of these ACTs would be due cannot be opened in time, so it is not
-    // expected.
+    // Rows opened ahead and the first column command of each new batch. A bank that the old
+    // batch still uses once the first early ACT is due cannot open in time, so we do not
+    // expect it.
     function void check_ahead();
       int checked[2] = '{0, 0};
       int short_rows[2] = '{0, 0};
@@ -980,10 +976,8 @@ package pdc_ch_tb_pkg;
                         $sformatf("%0d and %0d", checked[0], checked[1]));
     endfunction
 
-    // A PREPB must not close a row whose last column command could have carried the
-    // auto-precharge, that is, when a miss to the bank was queued at that column command and
-    // no hit of the row was left. The miss must have been admitted four cycles before it, to
-    // leave the scheduler's own latency.
+    // No PREPB where the last hit could have carried the auto-precharge. The miss must be
+    // admitted four cycles before that hit, to leave the scheduler its own latency.
     function void check_autoprecharge();
       int failed = 0, no_column = 0, refresh = 0, hits_left = 0, no_miss = 0;
       foreach (closes[i]) begin

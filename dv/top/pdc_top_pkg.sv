@@ -821,10 +821,7 @@ package pdc_top_pkg;
     endfunction
   endclass
 
-  // Every change of direction in the column stream, split into the gap that the timing set
-  // needs, the clocks the first column command of the new batch waited for its row beyond
-  // that, and the rest. The batch end is the idle clocks among the last four column commands
-  // of the batch before the change, which shows a batch that waited for its last rows.
+  // direction changes of the column stream
   class pdc_turn_account;
     int dir = -1;
     longint tail[$];
@@ -846,8 +843,7 @@ package pdc_top_pkg;
       end
     endfunction
 
-    // Called before the tracker takes the column command at clock k. Index 0 counts changes
-    // from writes to reads, index 1 from reads to writes.
+    // index 0 counts changes to reads, index 1 changes to writes
     function void column(longint k, bit write, int bank, pdc_bank_track track, pdc_timing t,
                          bit counting);
       if (dir >= 0 && dir != int'(write) && counting) begin
@@ -907,9 +903,7 @@ package pdc_top_pkg;
     bit write;
   } act_need_t;
 
-  // Clocks in which tRRD and the four-activate window allowed an ACT1 and none went, each
-  // given the first reason that applies. A request needs an ACT while its row is neither open
-  // nor being activated, and a candidate is such a request whose bank is ready.
+  // clocks in which tRRD and tFAW allowed an ACT1 and none went
   class pdc_act_account;
     longint clocks;
     longint act1;
@@ -935,7 +929,7 @@ package pdc_top_pkg;
       endcase
     endfunction
 
-    // The current direction is that of the last column command.
+    // one clock, before its command
     function void clock(longint k, bit act1_sent, bit row_taken, bit device_busy,
                         pdc_bank_track track, pdc_timing t, int dir);
       bit needed = 0, ready_current = 0, ready_next = 0;
@@ -1067,8 +1061,7 @@ package pdc_top_pkg;
       end
     endfunction
 
-    // Both phases of the cycle go through the tracker in order, and the turnaround and
-    // activation accounts look at each clock before its command is taken.
+    // both phases in order, each clock seen before its command
     function void track_cycle(int c, longint now);
       pdc_dev_model d = dev[c];
       pdc_timing t = d.t();
