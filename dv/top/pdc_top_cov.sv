@@ -1,4 +1,8 @@
 // Cover points of the top bench as covergroups, read back from the coverage database
+
+// Several points look into the channels, so the whole module is left out of a netlist build.
+`ifndef PDC_GATE_NETLIST
+
 module pdc_top_cov;
 
   `include "pdc_params.vh"
@@ -453,3 +457,5 @@ module pdc_top_cov;
 endmodule
 
 bind tb_top pdc_top_cov u_pdc_top_cov ();
+
+`endif

@@ -218,11 +218,13 @@ module tb_top;
   `undef PDC_TB_DFI_OUT
 
   // issue-stage drops for the cycle account
+`ifndef PDC_GATE_NETLIST
   always @* begin
     pdc_top_pkg::issue_drop_wired = 1;
     pdc_top_pkg::issue_drops[0] = int'(dut.g_channel[0].u_channel.u_sched.iss_drop_count);
     pdc_top_pkg::issue_drops[1] = int'(dut.g_channel[1].u_channel.u_sched.iss_drop_count);
   end
+`endif
 
   initial begin
     pdc_top_env env;
