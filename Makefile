@@ -355,7 +355,8 @@ gate-smoke:
 	start=$$(date +%s); \
 	verilator --main --exe --timing --assert -Wno-fatal -Wno-lint -Wno-style -fno-dfg \
 	  --x-initial unique --x-assign unique --output-split 20000 --output-split-cfuncs 2000 \
-	  +incdir+rtl/include +incdir+dv/common +incdir+dv/top --top-module tb_top \
+	  +incdir+rtl/include +incdir+dv/common +incdir+dv/top +define+PDC_GATE_NETLIST \
+	  --top-module tb_top \
 	  -Mdir $(GATE_WORK)/smoke -CFLAGS -O1 -j $(or $(PDC_JOBS),3) --build \
 	  $(MACRO_F) $(GATE_WORK)/flat.v $(GATE_BENCH) > $(GATE_WORK)/smoke.build.log 2>&1 || \
 	  { echo "gate-smoke: verilator failed, see $(GATE_WORK)/smoke.build.log"; exit 1; }; \

@@ -18,6 +18,19 @@ export SYNTH_HDL_FRONTEND = slang
 # operator, which costs depth we do not have at 2.133 ns.
 export SYNTH_ARGS         = -noabc -noshare
 
+# Whole pdc_top, hierarchical
+# slang makes one module per instance, so the whole top is read by the Yosys Verilog frontend
+# instead, which makes one module per parameter set and lets the two channels share one
+# pdc_channel. The channel and port modules are kept and everything else is flattened into them.
+# We keep them by name and not with SYNTH_HIERARCHICAL, because the flow runs the first pass of
+# a hierarchical synthesis without SYNTH_ARGS. Each port of pdc_port_rd is listed under the name
+# that Yosys derives from its PORT parameter.
+ifeq ($(DESIGN_NAME),pdc_top)
+export SYNTH_HDL_FRONTEND =
+export SYNTH_KEEP_MODULES = pdc_channel pdc_port_wr \
+  $(foreach port,00 01 10 11,{$$paramod\pdc_port_rd\PORT=s32'000000000000000000000000000000$(port)})
+endif
+
 # corners
 export CORNER       = WC
 export CORNERS      = WC BC

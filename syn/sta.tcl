@@ -36,16 +36,16 @@ proc path_arrival {path_end} {
   return [get_property [lindex [get_property $path_end points] end] arrival]
 }
 
-# Unit of an endpoint, the chain of u_ instances above the register. The flattened netlist
-# joins hierarchy with dots, and generate scopes such as g_channel[0] are left out so both
-# copies of a unit fall into one row.
+# Unit of an endpoint, the chain of u_ instances above the register. Flattened hierarchy is
+# joined with dots and kept hierarchy with slashes. Generate scopes such as g_channel[0] are
+# left out so both copies of a unit fall into one row.
 proc endpoint_unit {pin_name} {
   set slash [string last / $pin_name]
   if {$slash < 0} {
     return "(ports)"
   }
   set chain {}
-  foreach part [lrange [split [string range $pin_name 0 [expr {$slash - 1}]] .] 0 end-1] {
+  foreach part [lrange [split [string range $pin_name 0 [expr {$slash - 1}]] ./] 0 end-1] {
     if {[string match u_* $part]} {
       lappend chain $part
     }
