@@ -986,11 +986,21 @@ project-wide widths, and cannot be made smaller for the proof without changing i
 Synthesis and timing
 --------------------
 
-We synthesize pdc_top flat with the OpenROAD flow scripts on ASAP7. Yosys reads the RTL
-through its slang frontend with ``SYNTHESIS`` and ``PDC_ASAP7_MACROS`` defined, so every RAM
-is built from the platform's 32 x 46 register-file macros, and ABC maps the logic to the RVT
-cells of the slow (SS) library with the flow's speed script. The synthesized netlist is then
-timed with OpenSTA inside openroad, before placement. Setup is checked with the WC (SS)
+We synthesize with the OpenROAD flow scripts on ASAP7. ``SYNTHESIS`` and
+``PDC_ASAP7_MACROS`` are defined, so every RAM is built from the platform's 32 x 46
+register-file macros, and ABC maps the logic to the RVT cells of the slow (SS) library with the
+flow's speed script. A unit synthesized alone is read through the slang frontend and flattened.
+
+The whole pdc_top keeps its channel and port modules (pdc_channel, pdc_port_wr and the four
+pdc_port_rd), and everything below them is flattened into them. It is read through the Yosys
+Verilog frontend instead of slang, because slang makes one module per instance while the Verilog
+frontend makes one per parameter set. Both channels then share one pdc_channel, which Yosys
+maps once and Verilator builds once. The modules are kept by name in ``SYNTH_KEEP_MODULES``
+rather than with the flow's ``SYNTH_HIERARCHICAL``, whose first pass runs without our
+``SYNTH_ARGS``. A pdc_port_rd is listed under the name Yosys derives from its ``PORT``
+parameter. Yosys does not optimize logic across the kept boundaries.
+
+The synthesized netlist is timed with OpenSTA inside openroad, before placement. Setup is checked with the WC (SS)
 libraries and hold with the BC (FF) libraries. Clocks are ideal and nets carry no wire load,
 so the figures are logic delay only and every path will lose slack once it is placed and
 routed. At the slow corner a level costs about 45 ps here, which is why a passing path can
@@ -1054,21 +1064,29 @@ Results
 ~~~~~~~
 
 The whole controller was synthesized with ``make synth`` and timed with ``make sta``. Slack
-is in ps and area in um\ :sup:`2`, both before placement.
+is in ps and area in um\ :sup:`2`, both before placement. The first three runs were flat, and
+the fourth kept the channel and port modules.
 
-=========================  =====================  ====================  ====================
-Figure                     Before pipelined pick  After pipelined pick  Split scheduler
-=========================  =====================  ====================  ====================
-Cells                      621,806                706,238               750,766
-Registers                  94,959                 105,079               109,476
-Area                       91,423                 103,234               108,954
-Setup WNS at WC            -102.2                 +107.2                +660.1
-Setup TNS at WC            -11,429                0                     0
-Failing setup endpoints    447 of 100,168         0 of 110,930          0 of 115,116
-Hold WNS at BC             -1.9                   -1.7                  -1.7
-Failing hold endpoints     576 of 100,168         64 of 110,930         64 of 115,116
-Yosys run time             1 h 23 min (loaded)    44 min                2 h 11 min (loaded)
-=========================  =====================  ====================  ====================
+=========================  =====================  ====================  ====================  ====================
+Figure                     Before pipelined pick  After pipelined pick  Split scheduler       Channel kept
+=========================  =====================  ====================  ====================  ====================
+Cells                      621,806                706,238               750,766               756,862
+Registers                  94,959                 105,079               109,476               110,035
+Area                       91,423                 103,234               108,954               108,514
+Setup WNS at WC            -102.2                 +107.2                +660.1                not timed
+Setup TNS at WC            -11,429                0                     0                     not timed
+Failing setup endpoints    447 of 100,168         0 of 110,930          0 of 115,116          not timed
+Hold WNS at BC             -1.9                   -1.7                  -1.7                  not timed
+Failing hold endpoints     576 of 100,168         64 of 110,930         64 of 115,116         not timed
+Yosys run time             1 h 23 min (loaded)    44 min                2 h 11 min (loaded)   1 h 44 min (loaded)
+=========================  =====================  ====================  ====================  ====================
+
+The fourth run was made on the RTL of commit e1055ff, which holds the later changes listed
+below for the third run but is not the final RTL of this release. pdc_channel has 220,753
+cells and is instantiated twice. The Yosys time is wall time on a loaded machine, 49 minutes
+of it CPU time, and for its first hour a second copy of the same run competed with it.
+Its timing with ``make sta`` had not finished when this was written, so the table gives no
+slack for it.
 
 The third run was made on the design with the split scheduler, the phase assignment in the
 pick and the renamed periphery. It does not contain the later changes: the cuts in depth of
@@ -1384,7 +1402,9 @@ left out. ``make gate-reset-units`` runs every unit of that table.
 
 ``make gate-smoke`` runs top_smoke on a netlist in Verilator. The platform's cell models are
 built on sequential UDPs that Verilator does not accept, so each cell is replaced by the
-function of its Liberty view (``dv/gate/flatten.tcl``) and the macros keep our model. With
+function of its Liberty view (``dv/gate/flatten.tcl``) and the macros keep our model. Only the
+cells are flattened. The modules of the whole-top netlist stay, so Verilator builds the channel
+once (it ran out of memory on the flat 750,766-cell netlist of an earlier run). With
 ``GATE_UNIT=u`` the netlist of ``u`` takes the place of its RTL inside pdc_top, behind a
 wrapper with the RTL name and parameters, which stops the run if an instance asks for other
 parameters than the netlist was built with. The rest of pdc_top keeps its RTL and its bound
@@ -1392,6 +1412,13 @@ checkers, except the checkers that read signals inside ``u``. ``GATE_STAGE=final
 routed netlist instead of the synthesized one. To make sure the check sees the netlist, we
 swapped two read-data bits of one write-buffer macro in a copy of the pdc_wr_buf netlist, and
 top_smoke failed on it with scoreboard errors.
+
+The top bench reads a few signals inside pdc_top by name: the covergroups of
+``dv/top/pdc_top_cov.sv`` and the issue-stage drop count in ``dv/top/tb_top.sv``. A netlist
+keeps none of these names, so both sit behind ```ifndef PDC_GATE_NETLIST``, and every
+gate-smoke build defines it. At gate level the cycle account prints no drop figure and no
+cover point is sampled. Tests that need either (top_regs_drop and the top_cov tests) run on the
+RTL only.
 
 ==============  ===========  ==========  ===========================================
 Netlist         Stage        gate-reset  gate-smoke (top_smoke, seed 1)
@@ -1407,8 +1434,10 @@ pdc_addr_map    synthesized  pass        pass, 2,147 checks
 pdc_port_rd     synthesized  pass        not run, the netlist holds port 0 only
 pdc_port_wr     synthesized  pass        pass, 2,147 checks
 pdc_rd_return   synthesized  pass        not run, the netlist holds port 0 only
-pdc_top         none         not run     not run
+pdc_top         synthesized  not done    not done
 ==============  ===========  ==========  ===========================================
 
-The whole pdc_top was not synthesized for these checks, because the run takes 44 minutes of
-all eight cores and the machine was shared with other builds at the time.
+The whole pdc_top netlist of commit e1055ff was built for ``make gate-reset`` in Icarus in
+627 s, and neither its reset run nor the Verilator build of ``make gate-smoke`` had finished
+when this was written. The row for pdc_apb_cdc was run again on the same RTL, and both checks
+passed (top_smoke with 2,394 checks).

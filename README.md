@@ -142,9 +142,10 @@ Each item is exercised by the tests named in `dv/tests.tsv` and passes there.
 | Linear row hits over two bank groups, one channel | one column command per cycle | 98.1% | `make test TESTS=ch_linear_util` |
 | Pairs of masked writes among full writes to two other bank groups, one channel | one column command per cycle | 1.000 | `make test TESTS=ch_mwr_rate` |
 | Scheduler alone on ASAP7, setup at WC before placement | 468.75 MHz (2.133 ns) | +138.1 ps, no failing endpoint; hold at BC +34.5 ps | `make synth sta DESIGN_NAME=pdc_sched FLOW_VARIANT=pdc_sched` |
-| Whole pdc_top on ASAP7 before placement | 468.75 MHz | setup +660.1 ps at WC, no failing endpoint; hold -1.7 ps at BC on 64 write-buffer macro pins | `make synth sta` |
+| Whole pdc_top on ASAP7 before placement, RTL of commit e1055ff | 468.75 MHz | not measured, `make sta` had not finished (the flat run on older RTL gave setup +660.1 ps at WC and hold -1.7 ps at BC) | `make synth sta` |
 | Layout of single units, setup at WC and hold at BC after routing | no negative slack, every net routed, no DRC violation | seven units pass, table below | `make pnr UNIT=<unit>` |
-| Gate-level reset from X, whole pdc_top netlist | every control output known | pass | `make gate-reset` |
+| Gate-level reset from X, whole pdc_top netlist of commit e1055ff | every control output known | not measured, the run had not finished (the flat netlist of older RTL passed) | `make gate-reset` |
+| top_smoke on the whole pdc_top netlist of commit e1055ff | pass | not measured, the Verilator build had not finished | `make gate-smoke` |
 | Gate-level reset from X, unit netlists | every control output known | 10 of 10 units | `make gate-reset-units` |
 | top_smoke with one unit's netlist in pdc_top | pass | 9 of 9 units, and the routed pdc_wr_buf | `make gate-smoke GATE_UNIT=<unit>` |
 
@@ -165,13 +166,24 @@ other register path is at 25 or fewer. The figures per sub-unit are in `doc/desi
 "Synthesis and timing". The masked-write hold of candidacy and the refresh hurry flag came
 after that run and were not synthesized.
 
-The whole pdc_top was synthesized and timed with `make synth sta` on the design before those
-depth cuts and before the fixes that the soak tests and the progress proof led to: 750,766
-cells, 109,476 registers, 108,954 um2, setup +660.1 ps at WC with no failing endpoint of
-115,116 (the grant loop at 29 levels), and hold -1.7 ps at BC on the 64 write-data pins of the
-write-buffer macros before clock-tree synthesis, which hold repair removes in layout. Yosys
-took 2 h 11 min on a loaded machine. That netlist passed `make gate-reset`: started from X in
-Icarus, every control output of pdc_top was known for the 200 cycles after reset.
+The whole pdc_top is now synthesized with its channel and port modules kept (pdc_channel,
+pdc_port_wr and the four pdc_port_rd), so both channels share one pdc_channel and everything
+below these modules is flattened into them. This run of `make synth` was made on the RTL of
+commit e1055ff, which is not the final RTL of this release. It gave 756,862 cells and
+108,514 um2, of which pdc_channel holds 220,753 cells per channel. Yosys took 1 h 44 min
+(49 min of CPU) on a loaded machine, where for its first hour a second copy of the same run
+competed with it. The netlist holds 110,035 flip-flops and 74 register-file macros
+(`build/syn/reports/asap7/pdc/base/synth_stat.txt`). Its timing with `make sta`, its
+`make gate-reset` and its `make gate-smoke` were started on it but had not finished when
+this was written, so none of them is claimed. Both gate targets run on the same netlist
+(`1_2_yosys.v`) that `make sta` times.
+
+The earlier flat run was made on the design before the scheduler's depth cuts and before the
+fixes that the soak tests and the progress proof led to: 750,766 cells, 109,476 registers,
+108,954 um2, setup +660.1 ps at WC with no failing endpoint of 115,116 (the grant loop at 29
+levels), and hold -1.7 ps at BC on the 64 write-data pins of the write-buffer macros before
+clock-tree synthesis, which hold repair removes in layout. That netlist passed
+`make gate-reset`.
 
 Units are placed and routed alone. The write-data inputs of pdc_wr_buf are given a minimum input
 delay of 0, because they come straight from admission registers. Hold repair then inserted
@@ -310,11 +322,12 @@ high watermark) is killed by `ch_wr_watermark` and m015 (masked-write pick mask)
   at BC alone (their report check failed before it accepted units without register paths).
 - Seven units are laid out (five of them from the RTL before the periphery was renamed).
   pdc_rd_return, both queues and the scheduler units have no layout yet, so release 1.0 is not
-  declared. The whole pdc_top was synthesized and passed `make gate-reset` on the RTL before the
-  scheduler's depth cuts and the fixes of this release. top_smoke did not run on the whole
-  netlist: `make gate-smoke` on pdc_top fails to build, because the top bench's covergroups
-  and its drop count read signals inside pdc_top by name, which a netlist does not keep, and
-  Verilator was killed (signal 9) on the flattened 750,766-cell netlist.
+  declared. The whole pdc_top was synthesized with its channel and port modules kept on the RTL
+  of commit e1055ff, which is not the final RTL of this release. Its timing, `make gate-reset`
+  and `make gate-smoke` had not finished, so no whole-top timing, reset or top_smoke result is
+  claimed for this RTL. The last whole-top timing and reset results are from the flat run on
+  older RTL. At gate level the top bench leaves out its covergroups and its drop count, so
+  top_regs_drop and the top_cov tests run on the RTL only.
 - The read-return proof in `make formal` is still bounded to depth 11, which does not reach the
   second return of a slot (cycle 15). The induction lemmas close for seven of nine parts, and
   `slot` and `link` were undecided after an hour, so no unbounded result is claimed. The closed
