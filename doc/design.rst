@@ -1434,10 +1434,10 @@ pdc_addr_map    synthesized  pass        pass, 2,147 checks
 pdc_port_rd     synthesized  pass        not run, the netlist holds port 0 only
 pdc_port_wr     synthesized  pass        pass, 2,147 checks
 pdc_rd_return   synthesized  pass        not run, the netlist holds port 0 only
-pdc_top         synthesized  not done    not done
+pdc_top         synthesized  pass        not done
 ==============  ===========  ==========  ===========================================
 
-The whole pdc_top netlist of commit e1055ff was built for ``make gate-reset`` in Icarus in
-627 s, and neither its reset run nor the Verilator build of ``make gate-smoke`` had finished
-when this was written. The row for pdc_apb_cdc was run again on the same RTL, and both checks
+The whole pdc_top netlist of commit e1055ff took 627 s to build in Icarus and 690 s to run
+for ``make gate-reset``. The Verilator build of ``make gate-smoke`` on it had not finished when
+this was written. The row for pdc_apb_cdc was run again on the same RTL, and both checks
 passed (top_smoke with 2,394 checks).

@@ -144,7 +144,7 @@ Each item is exercised by the tests named in `dv/tests.tsv` and passes there.
 | Scheduler alone on ASAP7, setup at WC before placement | 468.75 MHz (2.133 ns) | +138.1 ps, no failing endpoint; hold at BC +34.5 ps | `make synth sta DESIGN_NAME=pdc_sched FLOW_VARIANT=pdc_sched` |
 | Whole pdc_top on ASAP7 before placement, RTL of commit e1055ff | 468.75 MHz | not measured, `make sta` had not finished (the flat run on older RTL gave setup +660.1 ps at WC and hold -1.7 ps at BC) | `make synth sta` |
 | Layout of single units, setup at WC and hold at BC after routing | no negative slack, every net routed, no DRC violation | seven units pass, table below | `make pnr UNIT=<unit>` |
-| Gate-level reset from X, whole pdc_top netlist of commit e1055ff | every control output known | not measured, the run had not finished (the flat netlist of older RTL passed) | `make gate-reset` |
+| Gate-level reset from X, whole pdc_top netlist of commit e1055ff | every control output known | pass | `make gate-reset` |
 | top_smoke on the whole pdc_top netlist of commit e1055ff | pass | not measured, the Verilator build had not finished | `make gate-smoke` |
 | Gate-level reset from X, unit netlists | every control output known | 10 of 10 units | `make gate-reset-units` |
 | top_smoke with one unit's netlist in pdc_top | pass | 9 of 9 units, and the routed pdc_wr_buf | `make gate-smoke GATE_UNIT=<unit>` |
@@ -173,10 +173,11 @@ commit e1055ff, which is not the final RTL of this release. It gave 756,862 cell
 108,514 um2, of which pdc_channel holds 220,753 cells per channel. Yosys took 1 h 44 min
 (49 min of CPU) on a loaded machine, where for its first hour a second copy of the same run
 competed with it. The netlist holds 110,035 flip-flops and 74 register-file macros
-(`build/syn/reports/asap7/pdc/base/synth_stat.txt`). Its timing with `make sta`, its
-`make gate-reset` and its `make gate-smoke` were started on it but had not finished when
-this was written, so none of them is claimed. Both gate targets run on the same netlist
-(`1_2_yosys.v`) that `make sta` times.
+(`build/syn/reports/asap7/pdc/base/synth_stat.txt`). It passed `make gate-reset`: started
+from X in Icarus, every control output of pdc_top was known for the 200 cycles after reset
+(627 s to build, 690 s to run). Its timing with `make sta` and its `make gate-smoke` were
+started on it but had not finished when this was written, so neither is claimed. Both gate
+targets run on the same netlist (`1_2_yosys.v`) that `make sta` times.
 
 The earlier flat run was made on the design before the scheduler's depth cuts and before the
 fixes that the soak tests and the progress proof led to: 750,766 cells, 109,476 registers,
@@ -323,10 +324,9 @@ high watermark) is killed by `ch_wr_watermark` and m015 (masked-write pick mask)
 - Seven units are laid out (five of them from the RTL before the periphery was renamed).
   pdc_rd_return, both queues and the scheduler units have no layout yet, so release 1.0 is not
   declared. The whole pdc_top was synthesized with its channel and port modules kept on the RTL
-  of commit e1055ff, which is not the final RTL of this release. Its timing, `make gate-reset`
-  and `make gate-smoke` had not finished, so no whole-top timing, reset or top_smoke result is
-  claimed for this RTL. The last whole-top timing and reset results are from the flat run on
-  older RTL. At gate level the top bench leaves out its covergroups and its drop count, so
+  of commit e1055ff, which is not the final RTL of this release, and passed `make gate-reset`.
+  Its timing and `make gate-smoke` had not finished, so no whole-top timing or top_smoke result
+  is claimed for this RTL. The last whole-top timing is from the flat run on older RTL. At gate level the top bench leaves out its covergroups and its drop count, so
   top_regs_drop and the top_cov tests run on the RTL only.
 - The read-return proof in `make formal` is still bounded to depth 11, which does not reach the
   second return of a slot (cycle 15). The induction lemmas close for seven of nine parts, and
