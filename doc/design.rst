@@ -1073,9 +1073,9 @@ Figure                     Before pipelined pick  After pipelined pick  Split sc
 Cells                      621,806                706,238               750,766               756,862
 Registers                  94,959                 105,079               109,476               110,035
 Area                       91,423                 103,234               108,954               108,514
-Setup WNS at WC            -102.2                 +107.2                +660.1                not timed
-Setup TNS at WC            -11,429                0                     0                     not timed
-Failing setup endpoints    447 of 100,168         0 of 110,930          0 of 115,116          not timed
+Setup WNS at WC            -102.2                 +107.2                +660.1                +753.7
+Setup TNS at WC            -11,429                0                     0                     0
+Failing setup endpoints    447 of 100,168         0 of 110,930          0 of 115,116          0 of 115,787
 Hold WNS at BC             -1.9                   -1.7                  -1.7                  not timed
 Failing hold endpoints     576 of 100,168         64 of 110,930         64 of 115,116         not timed
 Yosys run time             1 h 23 min (loaded)    44 min                2 h 11 min (loaded)   1 h 44 min (loaded)
@@ -1085,8 +1085,10 @@ The fourth run was made on the RTL of commit e1055ff, which holds the later chan
 below for the third run but is not the final RTL of this release. pdc_channel has 220,753
 cells and is instantiated twice. The Yosys time is wall time on a loaded machine, 49 minutes
 of it CPU time, and for its first hour a second copy of the same run competed with it.
-Its timing with ``make sta`` had not finished when this was written, so the table gives no
-slack for it.
+Its worst setup path runs inside pdc_rd_return of port 0, from ``rrt_cur_head`` to
+``rrt_slot_busy`` after 20 levels, and the worst path of the channel is in the scheduler's
+grant (+821.4 ps, 26 levels). The hold run at BC had not finished when this was written, so
+the table gives no hold figure for it.
 
 The third run was made on the design with the split scheduler, the phase assignment in the
 pick and the renamed periphery. It does not contain the later changes: the cuts in depth of
