@@ -1071,8 +1071,8 @@ the fourth kept the channel and port modules.
 Figure                     Before pipelined pick  After pipelined pick  Split scheduler       Channel kept
 =========================  =====================  ====================  ====================  ====================
 Cells                      621,806                706,238               750,766               756,862
-Registers                  94,959                 105,079               109,476               110,035
-Area                       91,423                 103,234               108,954               108,514
+Registers                  94,959                 105,079               109,476               110,109
+Area                       91,423                 103,234               108,954               109,974
 Setup WNS at WC            -102.2                 +107.2                +660.1                +753.7
 Setup TNS at WC            -11,429                0                     0                     0
 Failing setup endpoints    447 of 100,168         0 of 110,930          0 of 115,116          0 of 115,787

@@ -169,18 +169,17 @@ after that run and were not synthesized.
 The whole pdc_top is now synthesized with its channel and port modules kept (pdc_channel,
 pdc_port_wr and the four pdc_port_rd), so both channels share one pdc_channel and everything
 below these modules is flattened into them. This run of `make synth` was made on the RTL of
-commit e1055ff, which is not the final RTL of this release. It gave 756,862 cells and
-108,514 um2, of which pdc_channel holds 220,753 cells per channel. Yosys took 1 h 44 min
-(49 min of CPU) on a loaded machine, where for its first hour a second copy of the same run
-competed with it. The netlist holds 110,035 flip-flops and 74 register-file macros
-(`build/syn/reports/asap7/pdc/base/synth_stat.txt`). It passed `make gate-reset`: started
-from X in Icarus, every control output of pdc_top was known for the 200 cycles after reset
-(627 s to build, 690 s to run). `make sta` gave setup +753.7 ps at WC with no failing
-endpoint of 115,787. The worst path runs inside pdc_rd_return of port 0 (`rrt_cur_head` to
-`rrt_slot_busy`, 20 levels), and the worst path of the channel is in the grant of the
+commit e1055ff, which is not the final RTL of this release. `make sta` counts 756,862 cells,
+110,109 registers (74 of them register-file macros) and 109,974 um2, and pdc_channel holds
+220,753 cells per channel. Yosys took 1 h 44 min (49 min of CPU) on a loaded machine, where for
+its first hour a second copy of the same run competed with it. The netlist passed `make
+gate-reset`: started from X in Icarus, every control output of pdc_top was known for the 200
+cycles after reset (627 s to build, 690 s to run). `make sta` gave setup +753.7 ps at WC with no
+failing endpoint of 115,787. The worst path runs inside pdc_rd_return of port 0 (`rrt_cur_head`
+to `rrt_slot_busy`, 20 levels), and the worst path of the channel is in the grant of the
 scheduler (+821.4 ps, 26 levels). Hold at BC and `make gate-smoke` were started on the same
-netlist but had not finished when this was written, so neither is claimed. Both gate targets
-run on the netlist (`1_2_yosys.v`) that `make sta` times.
+netlist but had not finished when this was written, so neither is claimed. Both gate targets run
+on the netlist (`1_2_yosys.v`) that `make sta` times.
 
 The earlier flat run was made on the design before the scheduler's depth cuts and before the
 fixes that the soak tests and the progress proof led to: 750,766 cells, 109,476 registers,
