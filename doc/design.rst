@@ -1076,8 +1076,8 @@ Area                       91,423                 103,234               108,954 
 Setup WNS at WC            -102.2                 +107.2                +660.1                +753.7
 Setup TNS at WC            -11,429                0                     0                     0
 Failing setup endpoints    447 of 100,168         0 of 110,930          0 of 115,116          0 of 115,787
-Hold WNS at BC             -1.9                   -1.7                  -1.7                  not timed
-Failing hold endpoints     576 of 100,168         64 of 110,930         64 of 115,116         not timed
+Hold WNS at BC             -1.9                   -1.7                  -1.7                  -1.7
+Failing hold endpoints     576 of 100,168         64 of 110,930         64 of 115,116         64 of 115,787
 Yosys run time             1 h 23 min (loaded)    44 min                2 h 11 min (loaded)   1 h 44 min (loaded)
 =========================  =====================  ====================  ====================  ====================
 
@@ -1087,8 +1087,8 @@ cells and is instantiated twice. The Yosys time is wall time on a loaded machine
 of it CPU time, and for its first hour a second copy of the same run competed with it.
 Its worst setup path runs inside pdc_rd_return of port 0, from ``rrt_cur_head`` to
 ``rrt_slot_busy`` after 20 levels, and the worst path of the channel is in the scheduler's
-grant (+821.4 ps, 26 levels). The hold run at BC had not finished when this was written, so
-the table gives no hold figure for it.
+grant (+821.4 ps, 26 levels). The 64 hold endpoints are the write-data pins of the
+write-buffer macros, as in the earlier runs.
 
 The third run was made on the design with the split scheduler, the phase assignment in the
 pick and the renamed periphery. It does not contain the later changes: the cuts in depth of

@@ -142,7 +142,7 @@ Each item is exercised by the tests named in `dv/tests.tsv` and passes there.
 | Linear row hits over two bank groups, one channel | one column command per cycle | 98.1% | `make test TESTS=ch_linear_util` |
 | Pairs of masked writes among full writes to two other bank groups, one channel | one column command per cycle | 1.000 | `make test TESTS=ch_mwr_rate` |
 | Scheduler alone on ASAP7, setup at WC before placement | 468.75 MHz (2.133 ns) | +138.1 ps, no failing endpoint; hold at BC +34.5 ps | `make synth sta DESIGN_NAME=pdc_sched FLOW_VARIANT=pdc_sched` |
-| Whole pdc_top on ASAP7 before placement, RTL of commit e1055ff | 468.75 MHz | setup +753.7 ps at WC, no failing endpoint of 115,787; hold at BC not measured, its run had not finished | `make synth sta` |
+| Whole pdc_top on ASAP7 before placement, RTL of commit e1055ff | 468.75 MHz | setup +753.7 ps at WC, no failing endpoint of 115,787; hold -1.7 ps at BC on 64 write-buffer macro pins | `make synth sta` |
 | Layout of single units, setup at WC and hold at BC after routing | no negative slack, every net routed, no DRC violation | seven units pass, table below | `make pnr UNIT=<unit>` |
 | Gate-level reset from X, whole pdc_top netlist of commit e1055ff | every control output known | pass | `make gate-reset` |
 | top_smoke on the whole pdc_top netlist of commit e1055ff | pass | not measured, the Verilator build had not finished | `make gate-smoke` |
@@ -177,9 +177,11 @@ gate-reset`: started from X in Icarus, every control output of pdc_top was known
 cycles after reset (627 s to build, 690 s to run). `make sta` gave setup +753.7 ps at WC with no
 failing endpoint of 115,787. The worst path runs inside pdc_rd_return of port 0 (`rrt_cur_head`
 to `rrt_slot_busy`, 20 levels), and the worst path of the channel is in the grant of the
-scheduler (+821.4 ps, 26 levels). Hold at BC and `make gate-smoke` were started on the same
-netlist but had not finished when this was written, so neither is claimed. Both gate targets run
-on the netlist (`1_2_yosys.v`) that `make sta` times.
+scheduler (+821.4 ps, 26 levels). Hold at BC is -1.7 ps on the same 64 write-data pins of the
+write-buffer macros as before, which hold repair removes in layout. `make gate-smoke` was
+started on the same netlist but its Verilator build had not finished when this was written, so
+no top_smoke result is claimed. Both gate targets run on the netlist (`1_2_yosys.v`) that `make
+sta` times.
 
 The earlier flat run was made on the design before the scheduler's depth cuts and before the
 fixes that the soak tests and the progress proof led to: 750,766 cells, 109,476 registers,
@@ -327,8 +329,8 @@ high watermark) is killed by `ch_wr_watermark` and m015 (masked-write pick mask)
   pdc_rd_return, both queues and the scheduler units have no layout yet, so release 1.0 is not
   declared. The whole pdc_top was synthesized with its channel and port modules kept on the RTL
   of commit e1055ff, which is not the final RTL of this release, and passed `make gate-reset`.
-  It meets setup at WC before placement. Its hold at BC and `make gate-smoke` had not
-  finished, so no whole-top hold or top_smoke result is claimed for this RTL. At gate level the top bench leaves out its covergroups and its drop count, so
+  It meets setup at WC before placement. Its `make gate-smoke` had not finished, so no
+  whole-top top_smoke result is claimed for this RTL. At gate level the top bench leaves out its covergroups and its drop count, so
   top_regs_drop and the top_cov tests run on the RTL only.
 - The read-return proof in `make formal` is still bounded to depth 11, which does not reach the
   second return of a slot (cycle 15). The induction lemmas close for seven of nine parts, and
