@@ -1028,8 +1028,8 @@ Ordering     admission, read and write queues     same-granule order, forwards, 
                                                   oldest entry free to go
 Progress     admission, queues, scheduler (pick,  every queued entry sends its RD or WR  abc bmc3         not proved
              issue, bank timing, refresh)         within ``SCHED_AGE.CAP`` cycles, the
-                                                  oldest promoted entry of a queue within
-                                                  R + W + 2C
+                                                  oldest promoted entry of a queue
+                                                  within R + W + 2C
 Read return  pdc_rd_return of one port, fed by    every reserved slot is read out once,  abc bmc3         depth 11
              both channels                        in split order, and R carries it
 ===========  ===================================  =====================================  ===============  ============
