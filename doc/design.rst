@@ -764,9 +764,17 @@ cycles since the last REFAB (from the scheduler's outputs, whoever sent it), the
 last MRW and the last MRR, MPC or PDX, and hold an SRX on the sequencer port until TRFCAB, TSR,
 TMRD and the largest of TMRR, TMPC, TZQLAT and TXP of the active set have passed. The flag
 (``arb_exit_ok``) is registered like ``arb_xsr_ok`` and gates only SRX, so traffic and the other
-sequencer commands are not delayed. With a REFAB at set point 2 just before the SRE of a switch
-to set point 0, the SRX used to leave 230 nCK after the REFAB, inside the 263 nCK of TRFCAB at
-set point 0. It now waits for 263 nCK.
+sequencer commands are not delayed.
+
+A spacing that has passed at the old clock must not hold the SRX, because it was met before the
+clock changed. pdc_freq_chg sends a one-cycle ``gseq_clk_chg`` to each channel together with the
+rise of ``dfi_init_start``. The target set is loaded only as the handshake completes, so ``tim``
+still holds the old set in that cycle, and the arbiter saturates every age (SRX, DSX, REFAB,
+SRE, MRW and the short group) that meets it. A saturated age counts as met against any set. Only
+a spacing still running at the handshake then holds the SRX to the new value. A channel woken
+from deep sleep at set point 2 just before a switch to set point 0 used to wait TXDSM of set
+point 0 (2,812 nCK) from the DSX, which took the switch to 1,329 cycles. Its SRE had already
+waited the 600 nCK of set point 2, so that DSX no longer holds the SRX.
 
 pdc_dfi_if times an acknowledged PHY update against ``PHY_TIMEOUT.CYCLES``. Past the limit it
 moves to a state that keeps ``dfi_phyupd_ack`` and its arbiter request high until reset and

@@ -737,29 +737,33 @@ device time, so either product covers it. For this check each controller cycle l
 the set point in force, which is the old one until ``dfi_init_start`` rises and the new one from
 the cycle in which it falls. The cycles in between count at the shorter tCK of the two.
 
-The controller meets this with one rule. The second command waits until the larger of the two
-values has passed, counted at two nCK per cycle from the first command, handshake included.
-Every cycle lasts at least two tCK of the faster set point, so the spacing then lasts at least
-its value at that set point. We chose the larger value rather than carrying the remaining time
-over in new nCK because it needs no division, and it costs at most the difference of the two
-values once per switch.
+The controller meets this with one rule. A spacing whose old value has passed when
+``dfi_init_start`` rises was met at the old clock and holds nothing after the switch. For a
+spacing still running then, the second command waits until the larger of the two values has
+passed, counted at two nCK per cycle from the first command, handshake included. Every cycle
+lasts at least two tCK of the faster set point, so the spacing then lasts at least its value at
+that set point. We chose the larger value rather than carrying the remaining time over in new
+nCK because it needs no division, and it costs at most the difference of the two values once per
+switch.
 
 The timing engine counts every spacing with the value of the set in force at its first command,
 which gives the old value. The final SRX of the switch is held until the new value of each
-spacing that ends at any command has passed since the last command that starts it: ``TRFCAB``,
-``TXSR``, ``TXDSM``, ``TSR``, ``TMRD``, ``TMRR``, ``TMPC``, ``TZQLAT`` and ``TXP``. A ZQ latch
-waits ``TZQCAL`` of the set in force at the latch from its ZQ start, so it gets the larger value
-the same way. Every other spacing of the table ends at a command that comes at least ``TXSR`` of
-the new set after the SRX, and ``TXSR`` is longer than each of them in any set (tXSR is tRFCab
-plus 7.5 ns), so they need no hold of their own.
+spacing that ends at any command and was still running when the handshake began has passed since
+the last command that starts it: ``TRFCAB``, ``TXSR``, ``TXDSM``, ``TSR``, ``TMRD``, ``TMRR``,
+``TMPC``, ``TZQLAT`` and ``TXP``. A ZQ latch waits ``TZQCAL`` of the set in force at the latch
+from its ZQ start, so it gets the larger value the same way. Every other spacing of the table
+ends at a command that comes at least ``TXSR`` of the new set after the SRX, and ``TXSR`` is
+longer than each of them in any set (tXSR is tRFCab plus 7.5 ns), so they need no hold of their
+own.
 
-For example, a REFAB sent at set point 2 waits ``TRFCAB`` of 56 nCK before the SRE of a switch
-to set point 0, and the final SRX goes out no earlier than 263 nCK after the REFAB. Going from
-set point 0 to 2, the REFAB waits 263 nCK before the SRE, and the 56 nCK of set point 2 have
-passed long before the SRX. Likewise a channel that left self-refresh just before the switch
-keeps ``TXSR`` of both set points from its SRX, and a switch out of deep sleep sends its final
-SRX no earlier than ``TXDSM`` of either set point after the DSX. Any command after an SRX waits
-at least ``TXSR`` of the set point in force.
+For example, in a switch from set point 2 to 0, an MRW sent one cycle (2 nCK) before
+``dfi_init_start`` rises has not met ``TMRD`` of set point 2 (5 nCK), so the final SRX waits
+``TMRD`` of set point 0 (14 nCK) from it. A switch requested 37 cycles after a DSX at set point
+2 sends its SRE no earlier than ``TXDSM`` of set point 2 (600 nCK) after the DSX, so that
+spacing has passed before the handshake and ``TXDSM`` of set point 0 (2,812 nCK) does not hold
+the SRX. The same holds for a REFAB, SRX or DSX before the SRE of the switch, because the SRE
+waits out their old values. Any command after an SRX waits at least ``TXSR`` of the set point in
+force.
 
 Channel states, refusals and timeouts
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

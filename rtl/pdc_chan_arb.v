@@ -52,6 +52,7 @@ module pdc_chan_arb (
     input  wire [`PDC_ROW_W-1:0]  gseq_cmd_arg,
     output wire                   gseq_cmd_ready,
     input  wire                   gseq_stop,
+    input  wire                   gseq_clk_chg,
     output wire                   ch_drained,
 
     // scheduler sequencer port
@@ -115,6 +116,12 @@ module pdc_chan_arb (
   wire                          arb_sre_sent;
   wire                          arb_mrw_sent;
   wire                          arb_short_sent;
+  wire                          arb_srx_met;
+  wire                          arb_dsx_met;
+  wire                          arb_refab_met;
+  wire                          arb_sre_met;
+  wire                          arb_mrw_met;
+  wire                          arb_short_met;
 
   // owner
   assign arb_may_grant = ch_init_done && ref_seq_ok && !gseq_req;
@@ -229,7 +236,12 @@ module pdc_chan_arb (
   assign arb_dsx_sent = seq_cmd_ready && (arb_cmd_op == PDC_OP_DSX);
   assign arb_txsr     = tim[PDC_TV_TXSR_MSB:PDC_TV_TXSR_LSB];
   assign arb_txdsm    = tim[PDC_TV_TXDSM_MSB:PDC_TV_TXDSM_LSB];
+  assign arb_srx_met  = ({1'b0, arb_srx_age[14:0], 1'b1} >= {1'b0, arb_txsr}) || arb_srx_age[15];
+  assign arb_dsx_met  = ({1'b0, arb_dsx_age[14:0], 1'b1} >= {1'b0, arb_txdsm}) || arb_dsx_age[15];
 
+  // A spacing that has passed at the old clock is met for good. On gseq_clk_chg, while tim is
+  // still the old set, we saturate every age that meets it, so only a spacing still running
+  // across the clock change holds the SRX at the new set's value.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       arb_srx_age <= 16'hFFFF;
@@ -238,19 +250,19 @@ module pdc_chan_arb (
     end else begin
       if (arb_srx_sent) begin
         arb_srx_age <= 16'd1;
+      end else if (gseq_clk_chg && arb_srx_met) begin
+        arb_srx_age <= 16'hFFFF;
       end else if (arb_srx_age != 16'hFFFF) begin
         arb_srx_age <= arb_srx_age + 16'd1;
       end
       if (arb_dsx_sent) begin
         arb_dsx_age <= 16'd1;
+      end else if (gseq_clk_chg && arb_dsx_met) begin
+        arb_dsx_age <= 16'hFFFF;
       end else if (arb_dsx_age != 16'hFFFF) begin
         arb_dsx_age <= arb_dsx_age + 16'd1;
       end
-      arb_xsr_ok <= !arb_srx_sent && !arb_dsx_sent
-                 && (({1'b0, arb_srx_age[14:0], 1'b1} >= {1'b0, arb_txsr})
-                  || arb_srx_age[15])
-                 && (({1'b0, arb_dsx_age[14:0], 1'b1} >= {1'b0, arb_txdsm})
-                  || arb_dsx_age[15]);
+      arb_xsr_ok <= !arb_srx_sent && !arb_dsx_sent && arb_srx_met && arb_dsx_met;
     end
   end
 
@@ -268,12 +280,8 @@ module pdc_chan_arb (
       if (arb_dsx_sent) begin
         arb_dsx_txdsm <= arb_txdsm;
       end
-      arb_dse_ok <= !arb_srx_sent && !arb_dsx_sent
-                 && (({1'b0, arb_srx_age[14:0], 1'b1} >= {1'b0, arb_txsr})
-                  || arb_srx_age[15])
-                 && ((arb_txdsm <= arb_dsx_txdsm)
-                  || ({1'b0, arb_dsx_age[14:0], 1'b1} >= {1'b0, arb_txdsm})
-                  || arb_dsx_age[15]);
+      arb_dse_ok <= !arb_srx_sent && !arb_dsx_sent && arb_srx_met
+                 && ((arb_txdsm <= arb_dsx_txdsm) || arb_dsx_met);
     end
   end
 
@@ -283,6 +291,7 @@ module pdc_chan_arb (
   // the new set's value of every spacing that blocks any command, so we count the cycles since
   // the last command that starts each of them and hold an SRX until the set in force is met.
   // The short ones (TMRR, TMPC, TZQLAT, TXP) share one count against the largest of them.
+  // These ages are saturated at gseq_clk_chg in the same way as the TXSR and TXDSM ones.
   assign arb_sre_sent   = seq_cmd_ready && (arb_cmd_op == PDC_OP_SRE);
   assign arb_mrw_sent   = seq_cmd_ready && (arb_cmd_op == PDC_OP_MRW1);
   assign arb_short_sent = seq_cmd_ready && ((arb_cmd_op == PDC_OP_MRR) || (arb_cmd_op == PDC_OP_MPC)
@@ -294,6 +303,12 @@ module pdc_chan_arb (
                                             tim[PDC_TV_TMPC_MSB:PDC_TV_TMPC_LSB]),
                                    max_byte(tim[PDC_TV_TZQLAT_MSB:PDC_TV_TZQLAT_LSB],
                                             tim[PDC_TV_TXP_MSB:PDC_TV_TXP_LSB]));
+  assign arb_refab_met  = ({1'b0, arb_refab_age[14:0], 1'b1} >= {1'b0, arb_trfcab})
+                       || arb_refab_age[15];
+  assign arb_sre_met    = ({1'b0, arb_sre_age[6:0], 1'b1} >= {1'b0, arb_tsr}) || arb_sre_age[7];
+  assign arb_mrw_met    = ({1'b0, arb_mrw_age[6:0], 1'b1} >= {1'b0, arb_tmrd}) || arb_mrw_age[7];
+  assign arb_short_met  = ({1'b0, arb_short_age[6:0], 1'b1} >= {1'b0, arb_tshort})
+                       || arb_short_age[7];
 
   function automatic [7:0] max_byte;
     input [7:0] a;
@@ -315,31 +330,34 @@ module pdc_chan_arb (
     end else begin
       if (sch_refab) begin
         arb_refab_age <= 16'd1;
+      end else if (gseq_clk_chg && arb_refab_met) begin
+        arb_refab_age <= 16'hFFFF;
       end else if (arb_refab_age != 16'hFFFF) begin
         arb_refab_age <= arb_refab_age + 16'd1;
       end
       if (arb_sre_sent) begin
         arb_sre_age <= 8'd1;
+      end else if (gseq_clk_chg && arb_sre_met) begin
+        arb_sre_age <= 8'hFF;
       end else if (arb_sre_age != 8'hFF) begin
         arb_sre_age <= arb_sre_age + 8'd1;
       end
       if (arb_mrw_sent) begin
         arb_mrw_age <= 8'd1;
+      end else if (gseq_clk_chg && arb_mrw_met) begin
+        arb_mrw_age <= 8'hFF;
       end else if (arb_mrw_age != 8'hFF) begin
         arb_mrw_age <= arb_mrw_age + 8'd1;
       end
       if (arb_short_sent) begin
         arb_short_age <= 8'd1;
+      end else if (gseq_clk_chg && arb_short_met) begin
+        arb_short_age <= 8'hFF;
       end else if (arb_short_age != 8'hFF) begin
         arb_short_age <= arb_short_age + 8'd1;
       end
       arb_exit_ok <= !sch_refab && !arb_sre_sent && !arb_mrw_sent && !arb_short_sent
-                  && (({1'b0, arb_refab_age[14:0], 1'b1} >= {1'b0, arb_trfcab})
-                   || arb_refab_age[15])
-                  && (({1'b0, arb_sre_age[6:0], 1'b1} >= {1'b0, arb_tsr}) || arb_sre_age[7])
-                  && (({1'b0, arb_mrw_age[6:0], 1'b1} >= {1'b0, arb_tmrd}) || arb_mrw_age[7])
-                  && (({1'b0, arb_short_age[6:0], 1'b1} >= {1'b0, arb_tshort})
-                   || arb_short_age[7]);
+                  && arb_refab_met && arb_sre_met && arb_mrw_met && arb_short_met;
     end
   end
 

@@ -68,6 +68,7 @@ module pdc_channel (
   input  wire [`PDC_ROW_W-1:0]                 gseq_cmd_arg,
   output wire                                  gseq_cmd_ready,
   input  wire                                  gseq_stop,
+  input  wire                                  gseq_clk_chg,
   output wire                                  ch_drained,
 
   // periodic maintenance port
@@ -619,6 +620,7 @@ module pdc_channel (
     .gseq_cmd_arg  (gseq_cmd_arg),
     .gseq_cmd_ready(gseq_cmd_ready),
     .gseq_stop     (gseq_stop),
+    .gseq_clk_chg  (gseq_clk_chg),
     .ch_drained    (ch_drained),
     .seq_cmd_valid (seq_cmd_valid),
     .seq_cmd_op    (seq_cmd_op),

@@ -21,6 +21,7 @@ module pdc_freq_chg (
     output wire [`PDC_NUM_CH-1:0]                  gseq_req,
     output wire [`PDC_NUM_CH-1:0]                  gseq_freq,
     output wire [`PDC_NUM_CH-1:0]                  gseq_stop,
+    output wire [`PDC_NUM_CH-1:0]                  gseq_clk_chg,
     output wire [`PDC_NUM_CH-1:0]                  gseq_own,
     input  wire [`PDC_NUM_CH-1:0]                  arb_gfree,
     input  wire [`PDC_NUM_CH-1:0]                  ch_drained,
@@ -91,6 +92,7 @@ module pdc_freq_chg (
   reg  [PDC_OP_W-1:0] fc_cmd_op;
   reg                 fc_list_start;
   reg  [NUM_CH-1:0]   fc_init_start;
+  reg  [NUM_CH-1:0]   fc_clk_chg;
   reg  [NUM_CH-1:0]   fc_init_seen_low;
   reg  [NUM_CH-1:0]   fc_init_done;
   reg  [23:0]         fc_count;
@@ -144,6 +146,7 @@ module pdc_freq_chg (
       fc_cmd_op        <= PDC_OP_NOP;
       fc_list_start    <= 1'b0;
       fc_init_start    <= {NUM_CH{1'b0}};
+      fc_clk_chg       <= {NUM_CH{1'b0}};
       fc_init_seen_low <= {NUM_CH{1'b0}};
       fc_init_done     <= {NUM_CH{1'b0}};
       fc_count         <= 24'd0;
@@ -158,6 +161,7 @@ module pdc_freq_chg (
       fc_done_q     <= 1'b0;
       fc_err_q      <= 1'b0;
       fc_timeout_q  <= 1'b0;
+      fc_clk_chg    <= {NUM_CH{1'b0}};
       fc_cmd_valid  <= fc_cmd_valid & ~gseq_cmd_ready;
 
       // A reset pulse from the MR list leaves that device uninitialized, not in self-refresh
@@ -223,9 +227,11 @@ module pdc_freq_chg (
 
         // The target set is loaded as the last handshake completes, two cycles ahead of SRX,
         // because the arbiters compare the SRX spacing against TXSR of the registered set.
+        // gseq_clk_chg rises with dfi_init_start, while the arbiters still hold the old set.
         FC_PHY: begin
           fc_count         <= fc_count + 24'd1;
           fc_init_start    <= ~fc_init_done;
+          fc_clk_chg       <= (fc_count == 24'd0) ? ~fc_init_done : {NUM_CH{1'b0}};
           fc_init_seen_low <= fc_init_seen_low | (fc_init_start & ~dfi_init_complete);
           fc_init_done     <= fc_init_done_next;
           fc_tim_load      <= (&fc_init_done_next) && !(&fc_init_done)
@@ -277,6 +283,7 @@ module pdc_freq_chg (
   assign gseq_freq      = {NUM_CH{fc_req}};
   assign gseq_stop      = {NUM_CH{fc_req}};
   assign gseq_own       = {NUM_CH{fc_own}};
+  assign gseq_clk_chg   = fc_clk_chg;
   assign gseq_cmd_valid = fc_cmd_valid;
   assign gseq_cmd_op    = {NUM_CH{fc_cmd_op}};
   assign gseq_cmd_bank  = {(NUM_CH * PDC_BANK_W) {1'b0}};

@@ -230,6 +230,7 @@ module pdc_top (
   wire [`PDC_NUM_CH-1:0]             fc_gseq_req;
   wire [`PDC_NUM_CH-1:0]             fc_gseq_freq;
   wire [`PDC_NUM_CH-1:0]             fc_gseq_stop;
+  wire [`PDC_NUM_CH-1:0]             fc_gseq_clk_chg;
   wire [`PDC_NUM_CH-1:0]             fc_gseq_own;
   wire [`PDC_NUM_CH-1:0]             fc_cmd_valid;
   wire [`PDC_NUM_CH*`PDC_OP_W-1:0]   fc_cmd_op;
@@ -378,6 +379,7 @@ module pdc_top (
       .gseq_req         (fc_gseq_req),
       .gseq_freq        (fc_gseq_freq),
       .gseq_stop        (fc_gseq_stop),
+      .gseq_clk_chg     (fc_gseq_clk_chg),
       .gseq_own         (fc_gseq_own),
       .arb_gfree        (arb_gfree),
       .ch_drained       (ch_drained),
@@ -740,6 +742,7 @@ module pdc_top (
           .gseq_cmd_arg        (gseq_cmd_arg[gc*18+:18]),
           .gseq_cmd_ready      (gseq_cmd_ready[gc]),
           .gseq_stop           (gseq_stop[gc]),
+          .gseq_clk_chg        (fc_gseq_clk_chg[gc]),
           .ch_drained          (ch_drained[gc]),
           .pseq_req            (pseq_req[gc]),
           .pseq_gnt            (pseq_gnt[gc]),

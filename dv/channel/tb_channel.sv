@@ -67,6 +67,7 @@ module tb_channel;
     .gseq_cmd_arg(prt.gseq_cmd_arg),
     .gseq_cmd_ready(prt.gseq_cmd_ready),
     .gseq_stop(prt.gseq_stop),
+    .gseq_clk_chg(1'b0),
     .ch_drained(prt.ch_drained),
     .pseq_req(prt.pseq_req),
     .pseq_gnt(prt.pseq_gnt),

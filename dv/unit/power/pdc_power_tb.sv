@@ -130,6 +130,7 @@ module pdc_power_tb;
     .gseq_cmd_arg  (18'd0),
     .gseq_cmd_ready(vif.gseq_ready),
     .gseq_stop     (vif.gseq_stop),
+    .gseq_clk_chg  (1'b0),
     .ch_drained    (vif.drained),
     .seq_cmd_valid (vif.seq_valid),
     .seq_cmd_op    (vif.seq_op),

@@ -25,6 +25,7 @@ module pdc_maint_tb;
   wire        fc_list_err;
   wire [ 1:0] fc_gseq_req;
   wire [ 1:0] fc_gseq_stop;
+  wire [ 1:0] fc_gseq_clk_chg;
   wire [ 1:0] fc_cmd_valid;
   wire [ 9:0] fc_cmd_op;
   wire [ 7:0] fc_cmd_bank;
@@ -104,6 +105,7 @@ module pdc_maint_tb;
       .gseq_req         (fc_gseq_req),
       .gseq_freq        (vif.gseq_freq),
       .gseq_stop        (fc_gseq_stop),
+      .gseq_clk_chg     (fc_gseq_clk_chg),
       .gseq_own         (vif.fc_own),
       .arb_gfree        (vif.arb_gfree),
       .ch_drained       (vif.ch_drained),

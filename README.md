@@ -125,8 +125,7 @@ Each item is exercised by the tests named in `dv/tests.tsv` and passes there.
   states, refresh, maintenance, PHY updates, retraining lists, register writes, an APB reset and
   a controller reset (`top_soak_mixed`, `top_soak_power`, `top_soak_refresh`, three seeds
   each). All nine passed in the CI run of this release. With the switch and refresh-rate
-  changes that followed, `top_soak_refresh` seed 1 passes and `top_soak_power` seed 3 is known
-  (see the known issues).
+  changes that followed, `top_soak_refresh` seed 1 and `top_soak_power` seed 3 pass.
 - Each reset alone in mid-traffic and an access in the first cycle after it, a controller
   reset with all 48 read and 32 write entries of both channels full, a controller reset in the
   cycle in which PREADY is high, and no AXI or APB ready while the logic behind it is in reset
@@ -393,13 +392,6 @@ high watermark) is killed by `ch_wr_watermark` and m015 (masked-write pick mask)
 - `SCHED_DROP` saturates at 0xFFFF, which no test reaches. `top_regs_drop` compares it with the
   testbench's sum of the design's per-cycle drop signal, so it checks the count, the path and
   the address, but not whether each drop was right.
-- `top_soak_power` seed 3 fails on the switch figure: the switch from set point 2 to 0 takes
-  1,329 cycles against 1,200. The power manager woke both channels from deep sleep 37 and 64
-  cycles before the request, and the final SRX waits TXDSM of set point 0 (2,812 nCK) from each
-  DSX, because a spacing that a switch leaves running waits for the larger of its two values.
-  In time, TXDSM of set point 2 had passed before the MR list and the handshake began. A hold
-  that ends once the old value has passed before the handshake would remove this cost, but it
-  needs the start of the handshake in the channel arbiter and was not done.
 - The refresh rate relies on the device reporting MR4 with a temperature margin that covers one
   read interval, so firmware must program `MAINT_MR4` within the device's read interval. A
   device whose rate changed with its code at once could not be followed: at set point 2 in pair
