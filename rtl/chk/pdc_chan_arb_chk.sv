@@ -15,6 +15,7 @@ module pdc_chan_arb_chk (
   input logic       gseq_req,
   input logic       gseq_own,
   input logic       gseq_cmd_valid,
+  input logic       gseq_clk_chg,
   input logic       arb_gfree,
   input logic       seq_cmd_valid,
   input logic       own_traffic,
@@ -60,6 +61,10 @@ module pdc_chan_arb_chk (
     gseq_own |-> !arb_upd_gnt && !pseq_gnt)
     else $error("global sequence owns the channel during a PHY update or maintenance");
 
+  a_clk_chg_in_global: assert property (@(posedge clk) disable iff (!rst_n)
+    gseq_clk_chg |-> global_gnt)
+    else $error("clock change marked on a channel that the global sequence does not own");
+
   // refresh hurry
   a_hurry_for_waiting: assert property (@(posedge clk) disable iff (!rst_n)
     arb_ref_hurry |-> $past(!ref_seq_ok && !local_gnt && (dfi_upd_req || pseq_req || pwr_req)))
@@ -94,6 +99,7 @@ bind pdc_chan_arb pdc_chan_arb_chk u_pdc_chan_arb_chk (
   .gseq_req      (gseq_req),
   .gseq_own      (gseq_own),
   .gseq_cmd_valid(gseq_cmd_valid),
+  .gseq_clk_chg  (gseq_clk_chg),
   .arb_gfree     (arb_gfree),
   .seq_cmd_valid (seq_cmd_valid),
   .own_traffic   (own_traffic),
