@@ -493,15 +493,6 @@ high watermark) is killed by `ch_wr_watermark` and m015 (masked-write pick mask)
   have carried the auto-precharge. The same run closes about 230 rows by PREPB with no column
   command since their ACT. `ch_turn_batch_end` passes: write batches start at `WR_HI` and end
   within two writes below `WR_LO`, not counting writes admitted in the last four cycles.
-- The formal progress proof of the scheduler still finds an entry that misses `SCHED_AGE.CAP`
-  at cycle 38 with four read and four write entries and a small timing set, so bounded progress
-  is not proved. The wait is made of the scheduler's own latencies (eight to ten cycles of WCK
-  start after reset, about nine from a PREpb to the column command in the new row, three to
-  four per change of direction), which the rule for `LEAD` in the specification does not count.
-  With this timing set the rule gives 3 cycles per entry, so a cap of 32 cannot be met, while
-  with the 7500 MT/s set the DRAM timings cover these latencies. The rule needs a term for them,
-  or the proof a timing set that covers them, which puts the cap above 100 cycles and out of
-  reach of bounded model checking. In simulation the property holds in every test.
 - Bounded progress of the scheduler is not proved. With four read and four write entries the
   corrected rule puts the wrapper's cap at 145 cycles and the lead of the oldest promoted entry
   at 44, and abc bmc3 stalls at step 50, the first at which a violation is possible. The run
