@@ -1482,18 +1482,18 @@ The units below were laid out with ``make pnr UNIT=u`` at 468.75 MHz. Cells are 
 without tap and fill cells, area includes the macros and is in um\ :sup:`2`, slack is in ps
 after extraction, and the time is the wall-clock time of the flow on three threads.
 
-==============  =====  ======  =====  ===========  ===========  ===========  ===  =======  ======
-Unit            Cells  Macros  Area   Utilization  Setup WNS    Hold WNS     DRC  Time     Result
-                                                   at WC        at BC
-==============  =====  ======  =====  ===========  ===========  ===========  ===  =======  ======
-pdc_wr_buf      8,356  13      2,388  44.5 %       +626.0       +5.4         0    53 min   pass
-pdc_apb_cdc     738    0       92     49.8 %       +1,191.6     +28.5        0    4 min    pass
-pdc_addr_map    442    0       44     2.4 %        +381.9       +106.7       0    3 min    pass
-pdc_port_rd     12,617 0       1,770  41.3 %       +561.5       +38.4        0    43 min   pass
-pdc_port_wr     14,273 0       2,021  42.3 %       +583.3       +36.7        0    38 min   pass
-pdc_dfi_if      17,360 0       2,282  43.4 %       +512.6       +30.9        0    107 min  pass
-pdc_admit       20,818 0       3,095  43.0 %       +43.7        +34.1        0    89 min   pass
-==============  =====  ======  =====  ===========  ===========  ===========  ===  =======  ======
+============  ======  ======  =====  ===========  =========  ========  ===  =======  ======
+Unit          Cells   Macros  Area   Utilization  Setup WNS  Hold WNS  DRC  Time     Result
+                                                  at WC      at BC
+============  ======  ======  =====  ===========  =========  ========  ===  =======  ======
+pdc_wr_buf    8,356   13      2,388  44.5 %       +626.0     +5.4      0    53 min   pass
+pdc_apb_cdc   738     0       92     49.8 %       +1,191.6   +28.5     0    4 min    pass
+pdc_addr_map  442     0       44     2.4 %        +381.9     +106.7    0    3 min    pass
+pdc_port_rd   12,617  0       1,770  41.3 %       +561.5     +38.4     0    43 min   pass
+pdc_port_wr   14,273  0       2,021  42.3 %       +583.3     +36.7     0    38 min   pass
+pdc_dfi_if    17,360  0       2,282  43.4 %       +512.6     +30.9     0    107 min  pass
+pdc_admit     20,818  0       3,095  43.0 %       +43.7      +34.1     0    89 min   pass
+============  ======  ======  =====  ===========  =========  ========  ===  =======  ======
 
 Every signal net of these units is routed (9,158 of 9,158 in pdc_wr_buf, 812 of 812 in
 pdc_apb_cdc, 17,909 of 17,909 in pdc_dfi_if, 22,279 of 22,279 in pdc_admit). pdc_dfi_if and

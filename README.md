@@ -293,11 +293,13 @@ whole-design synthesis needs no RTL change.
 | pdc_dfi_if | 17,360 | 2,282 | 43.4% | +512.6 | +30.9 | 17,909 of 17,909 | 0 | `make pnr UNIT=pdc_dfi_if` |
 | pdc_admit | 20,818 | 3,095 | 43.0% | +43.7 | +34.1 | 22,279 of 22,279 | 0 | `make pnr UNIT=pdc_admit` |
 
-pdc_dfi_if and pdc_admit were laid out from the RTL of this release (107 and 89 minutes on three
-threads of a loaded machine). The worst setup path of pdc_admit starts at its `wrq_lkp_rd_s2`
+pdc_dfi_if and pdc_admit were laid out from the RTL before this release's changes, which do not
+touch them (107 and 89 minutes on three threads of a loaded machine). pdc_apb_cdc and
+pdc_addr_map were laid out again from the RTL of this release, which left them unchanged, and
+gave the same figures (17 and 9 minutes on two threads of a loaded machine). The worst setup path of pdc_admit starts at its `wrq_lkp_rd_s2`
 input, which carries the input budget of the constraint table, and ends in `adm_wr_dep_rd_s2`
-after 17 levels. The first five were laid out from the RTL as it stood before the signals and ports
-of the periphery were renamed, and were not laid out again afterwards. pdc_addr_map has no clock, so
+after 17 levels. pdc_wr_buf, pdc_port_rd and pdc_port_wr were laid out from the RTL as it stood before the
+signals and ports of the periphery were renamed, and not again since. pdc_addr_map has no clock, so
 it is timed against a virtual clock and its die is sized by its 1,378 pins.
 
 ## Soak runs
