@@ -306,14 +306,13 @@ it is timed against a virtual clock and its die is sized by its 1,378 pins.
 
 `make soak` runs every `top_soak_*` test at seeds 1 to 10 and prints one verdict line per run.
 It is outside CI, which runs the seeds listed in `dv/tests.tsv`. The table is from one run on
-this release with the switch-timing and refresh-rate changes of the refresh engine and the
-arbiter merged (the PDX and DSE change was not merged, because it conflicts with them in the
-arbiter). Every device model check was on, including the checks in time across a switch.
+the RTL of this release with every device model check on, including the checks in time across
+a switch. 79 of the 80 runs passed.
 
 | Test | Seeds passed | Seeds failed, with cause |
 |---|---|---|
 | top_soak_mixed | 1 to 10 | none |
-| top_soak_power | 1, 2, 4 to 10 | 3: a switch out of a deep-sleep exit takes 1,329 cycles (see Known issues) |
+| top_soak_power | 1 to 10 | none |
 | top_soak_refresh | 1 to 9 | 10: two switches wait 1,460 and 2,211 cycles for refresh to catch up, in pair mode with MR4 code 3 on one channel (see Known issues) |
 | top_soak_zq_switch | 1 to 10 | none |
 | top_soak_pd_to_sr | 1 to 10 | none |
@@ -325,7 +324,7 @@ arbiter). Every device model check was on, including the checks in time across a
 device model took a new code at once, while the controller learns it at its next MR4 read, so
 for up to one read interval the two counted at different rates. The specification now has the
 device take the rate at the read that returns the code, and the model does so. The seed passes
-on the RTL of this release and after the merge.
+on the RTL of this release.
 
 ## Coverage
 
