@@ -516,8 +516,10 @@ high watermark) is killed by `ch_wr_watermark` and m015 (masked-write pick mask)
   detailed routing when this release was made and have no result. Both queues, the periphery
   units and the scheduler units have no layout yet, so release 1.0 is not declared. The whole pdc_top was synthesized with its channel and port modules kept on the RTL
   of commit e1055ff, which is not the final RTL of this release, and passed `make gate-reset`.
-  It meets setup at WC before placement. Its `make gate-smoke` had not finished, so no
-  whole-top top_smoke result is claimed for this RTL. At gate level the top bench leaves out its covergroups and its drop count, so
+  It meets setup at WC before placement. Its `make gate-smoke` did not finish: Verilator wrote
+  665 C++ files (856 MB) for the hierarchical netlist, and single files took over 18 minutes at
+  -O1 on the loaded machine, so the build was stopped and no whole-top top_smoke result is
+  claimed. At gate level the top bench leaves out its covergroups and its drop count, so
   top_regs_drop and the top_cov tests run on the RTL only.
 - The read-return proof in `make formal` is still bounded to depth 11, which does not reach the
   second return of a slot (cycle 15). The induction lemmas close for seven of nine parts, and
