@@ -1480,13 +1480,14 @@ it gives -50 ps on 622 macro pins, which hold repair has to remove.
 
 The units below were laid out with ``make pnr UNIT=u`` at 468.75 MHz. Cells are standard cells
 without tap and fill cells, area includes the macros and is in um\ :sup:`2`, slack is in ps
-after extraction, and the time is the wall-clock time of the flow on three threads.
+after extraction, and the time is the wall-clock time of the flow on three threads (two for
+pdc_wr_buf, pdc_apb_cdc and pdc_addr_map, whose latest runs are from this release's RTL).
 
 ============  ======  ======  =====  ===========  =========  ========  ===  =======  ======
 Unit          Cells   Macros  Area   Utilization  Setup WNS  Hold WNS  DRC  Time     Result
                                                   at WC      at BC
 ============  ======  ======  =====  ===========  =========  ========  ===  =======  ======
-pdc_wr_buf    8,356   13      2,388  44.5 %       +626.0     +5.4      0    53 min   pass
+pdc_wr_buf    8,575   13      2,404  44.8 %       +653.9     +12.7     0    174 min  pass
 pdc_apb_cdc   738     0       92     49.8 %       +1,191.6   +28.5     0    4 min    pass
 pdc_addr_map  442     0       44     2.4 %        +381.9     +106.7    0    3 min    pass
 pdc_port_rd   12,617  0       1,770  41.3 %       +561.5     +38.4     0    43 min   pass
@@ -1495,18 +1496,18 @@ pdc_dfi_if    17,360  0       2,282  43.4 %       +512.6     +30.9     0    107 
 pdc_admit     20,818  0       3,095  43.0 %       +43.7      +34.1     0    89 min   pass
 ============  ======  ======  =====  ===========  =========  ========  ===  =======  ======
 
-Every signal net of these units is routed (9,158 of 9,158 in pdc_wr_buf, 812 of 812 in
+Every signal net of these units is routed (9,374 of 9,374 in pdc_wr_buf, 812 of 812 in
 pdc_apb_cdc, 17,909 of 17,909 in pdc_dfi_if, 22,279 of 22,279 in pdc_admit). pdc_dfi_if and
 pdc_admit were laid out from the RTL of this release, on a machine loaded well beyond its eight
-cores, which explains their times. The other five were laid out before the signals and ports of
-the periphery were renamed. The worst setup path of pdc_admit (+43.7 ps, 17 levels) runs from
+cores, which explains their times. pdc_wr_buf, pdc_apb_cdc and pdc_addr_map were laid out again from the RTL of this release,
+and pdc_port_rd and pdc_port_wr stand from the RTL before the periphery was renamed. The worst setup path of pdc_admit (+43.7 ps, 17 levels) runs from
 its ``wrq_lkp_rd_s2`` input, which carries the full input budget, into ``adm_wr_dep_rd_s2``. The core is sized for 40 % of the synthesized area, and the clock tree, tie
 cells and repair buffers added during layout raise the utilization above it. pdc_addr_map has 1,378 pins and
-about 330 cells, so its die is sized by the pins (45 um square) rather than by utilization. In pdc_wr_buf, hold
+about 330 cells, so its die is sized by the pins (45 um square) rather than by utilization. In the earlier layout of pdc_wr_buf, hold
 repair after clock-tree synthesis found 518 endpoints below the 5 ps margin, all of them
 write-data, strobe and address pins of the macros, with -47 ps the worst, and inserted 1,039
-hold buffers (3.3 % more area). The worst hold paths left at BC are those macro pins, at
-+5.4 ps. The worst setup path runs from the ``ch_fwd_ready`` port into the forward pending
+hold buffers (3.3 % more area). The worst hold paths left at BC were those macro pins, at
++5.4 ps, and the layout of this release leaves +12.7 ps. The worst setup path runs from the ``ch_fwd_ready`` port into the forward pending
 flags (13 levels). An earlier run with the 5 % minimum on every input gave 7,290 cells, no hold
 buffer and +37.7 ps of hold slack, which shows how far the zero minimum is from that budget.
 

@@ -282,13 +282,13 @@ clock-tree synthesis, which hold repair removes in layout. That netlist passed
 `make gate-reset`.
 
 Units are placed and routed alone. The write-data inputs of pdc_wr_buf are given a minimum input
-delay of 0, because they come straight from admission registers. Hold repair then inserted
-1,039 buffers on the macro pins and left +5.4 ps at BC, so the macro hold miss of the
-whole-design synthesis needs no RTL change.
+delay of 0, because they come straight from admission registers. Hold repair then buffers the macro pins
+(+12.7 ps at BC on this release's RTL), so the macro hold miss of the whole-design synthesis
+needs no RTL change.
 
 | Unit | Cells | Area (um2) | Utilization | Setup WNS at WC (ps) | Hold WNS at BC (ps) | Nets routed | DRC | Make target |
 |---|---|---|---|---|---|---|---|---|
-| pdc_wr_buf | 8,356 and 13 macros | 2,388 | 44.5% | +626.0 | +5.4 | 9,158 of 9,158 | 0 | `make pnr UNIT=pdc_wr_buf` |
+| pdc_wr_buf | 8,575 and 13 macros | 2,404 | 44.8% | +653.9 | +12.7 | 9,374 of 9,374 | 0 | `make pnr UNIT=pdc_wr_buf` |
 | pdc_port_rd | 12,617 | 1,770 | 41.3% | +561.5 | +38.4 | 12,635 of 12,635 | 0 | `make pnr UNIT=pdc_port_rd` |
 | pdc_port_wr | 14,273 | 2,021 | 42.3% | +583.3 | +36.7 | 14,542 of 14,542 | 0 | `make pnr UNIT=pdc_port_wr` |
 | pdc_apb_cdc | 738 | 92 | 49.8% | +1,191.6 | +28.5 | 812 of 812 | 0 | `make pnr UNIT=pdc_apb_cdc` |
@@ -297,12 +297,13 @@ whole-design synthesis needs no RTL change.
 | pdc_admit | 20,818 | 3,095 | 43.0% | +43.7 | +34.1 | 22,279 of 22,279 | 0 | `make pnr UNIT=pdc_admit` |
 
 pdc_dfi_if and pdc_admit were laid out from the RTL before this release's changes, which do not
-touch them (107 and 89 minutes on three threads of a loaded machine). pdc_apb_cdc and
-pdc_addr_map were laid out again from the RTL of this release, which left them unchanged, and
-gave the same figures (17 and 9 minutes on two threads of a loaded machine). The worst setup path of pdc_admit starts at its `wrq_lkp_rd_s2`
+touch them (107 and 89 minutes on three threads of a loaded machine). pdc_apb_cdc,
+pdc_addr_map and pdc_wr_buf were laid out again from the RTL of this release, which left them
+unchanged (17, 9 and 174 minutes on two threads of a loaded machine); the first two gave the
+same figures as before. The worst setup path of pdc_admit starts at its `wrq_lkp_rd_s2`
 input, which carries the input budget of the constraint table, and ends in `adm_wr_dep_rd_s2`
-after 17 levels. pdc_wr_buf, pdc_port_rd and pdc_port_wr were laid out from the RTL as it stood before the
-signals and ports of the periphery were renamed, and not again since. pdc_addr_map has no clock, so
+after 17 levels. pdc_port_rd and pdc_port_wr were laid out from the RTL as it stood before the signals and
+ports of the periphery were renamed, and not again since. pdc_addr_map has no clock, so
 it is timed against a virtual clock and its die is sized by its 1,378 pins.
 
 ## Soak runs
@@ -510,10 +511,10 @@ high watermark) is killed by `ch_wr_watermark` and m015 (masked-write pick mask)
   endpoints that the earlier run had at 26 levels (`mode_wr_s2` through candidacy to
   `row_ph0_s1`) are still there with more slack. pdc_sched_pick and pdc_sched_summary were not
   timed at BC alone (their report check failed before it accepted units without register paths).
-- Seven units are laid out. pdc_apb_cdc and pdc_addr_map were laid out again on the RTL of
-  this release, and pdc_wr_buf, pdc_port_rd and pdc_port_wr still stand from the RTL before the
-  periphery was renamed. The layouts of pdc_rd_return and pdc_wr_buf on this RTL were in
-  detailed routing when this release was made and have no result. Both queues, the periphery
+- Seven units are laid out. pdc_apb_cdc, pdc_addr_map and pdc_wr_buf were laid out again on
+  the RTL of this release, and pdc_port_rd and pdc_port_wr still stand from the RTL before the
+  periphery was renamed. The layout of pdc_rd_return on this RTL was in detailed routing when
+  this release was made and has no result. Both queues, the periphery
   units and the scheduler units have no layout yet, so release 1.0 is not declared. The whole pdc_top was synthesized with its channel and port modules kept on the RTL
   of commit e1055ff, which is not the final RTL of this release, and passed `make gate-reset`.
   It meets setup at WC before placement. Its `make gate-smoke` did not finish: Verilator wrote
