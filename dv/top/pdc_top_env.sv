@@ -133,6 +133,7 @@ package pdc_top_env_pkg;
           if (!found) run_soak_test(test_name, found);
           if (!found) run_switch_test(test_name, found);
           if (!found) run_regs_test(test_name, found);
+          if (!found) run_verify_test(test_name, found);
           if (!found) pdc_report::error("env", "unknown test", test_name);
         end
       endcase
@@ -1215,6 +1216,9 @@ package pdc_top_env_pkg;
 
     // status register tests
     `include "pdc_top_tests_regs.svh"
+
+    // refresh rate checks from the PHY commands
+    `include "pdc_top_tests_verify.svh"
   endclass
 
 endpackage

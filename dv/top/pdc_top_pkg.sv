@@ -1797,6 +1797,208 @@ package pdc_top_pkg;
     endtask
   endclass
 
+  // Refresh deadline of one channel as the specification gives it, rebuilt from the PHY commands
+  // alone. Each bank is owed one refresh per TREFI, scaled by the REF_RATE entry of the code the
+  // last MRR of MR4 returned, nothing is owed in self-refresh or deep sleep, and a switch to
+  // another TREFIPB drops the share of the interval under way. We compare the refreshes each
+  // bank got over whole intervals with the intervals that passed.
+  class pdc_refresh_ref;
+    string name;
+    virtual pdc_dfi_ch_if vif;
+    pdc_config cfg;
+    pdc_timing sets[3];
+    int tolerance = 1;
+
+    // the code the device reports, kept by the test
+    int reported_code;
+
+    // channel state seen on the bus
+    int sp;
+    int sp_pending;
+    int code_in_force;
+    bit handshake;
+    bit asleep;
+    bit counting;
+    real due;
+    int whole;
+    int paid[16];
+    int code_reads;
+    int code_changes;
+    int sleeps;
+
+    // cumulative window from arming, and the window since the last mark
+    bit arm_wanted;
+    bit armed;
+    longint arm_cycle;
+    int arm_due;
+    int arm_paid[16];
+    bit mark_wanted;
+    string mark_label;
+    int mark_due;
+    int mark_paid[16];
+    int drift_low;
+    int drift_high;
+    int boundaries;
+
+    // longest stretch without a refresh while awake
+    longint awake_gap;
+    longint longest_gap;
+    longint longest_gap_end;
+
+    function new(string name, virtual pdc_dfi_ch_if vif, pdc_config cfg, pdc_timing sets[3]);
+      this.name = name;
+      this.vif = vif;
+      this.cfg = cfg;
+      this.sets = sets;
+    endfunction
+
+    // at the END of the init list
+    function void start(int sp);
+      this.sp = sp;
+      code_in_force = reported_code;
+      counting = 1;
+      due = 0.0;
+      whole = 0;
+      foreach (paid[b]) paid[b] = 0;
+    endfunction
+
+    function void arm();
+      arm_wanted = 1;
+    endfunction
+
+    function void mark(string label);
+      mark_wanted = 1;
+      mark_label = label;
+    endfunction
+
+    // one round in nCK. A round of 8 or 16 TREFIPB shifts by up to 3 without a remainder.
+    function real interval();
+      logic [3:0] entry = cfg.ref_rate[4*code_in_force+:4];
+      real base = real'(sets[sp].trefipb) * real'(cfg.ref_pair ? 8 : 16);
+      real factor = real'(1 << entry[1:0]);
+      return entry[3] ? base * factor : base / factor;
+    endfunction
+
+    function void command(int op, int bank, int row, bit ap);
+      case (op)
+        PDC_OP_MRR:
+        if (row[15:8] == PDC_MR_REFRESH_RATE) begin
+          code_reads++;
+          if (reported_code != code_in_force) code_changes++;
+          code_in_force = reported_code;
+        end
+        PDC_OP_REFPB: begin
+          paid[bank]++;
+          if (ap) paid[bank^8]++;
+          awake_gap = 0;
+        end
+        PDC_OP_REFAB: begin
+          foreach (paid[b]) paid[b]++;
+          awake_gap = 0;
+        end
+        PDC_OP_SRE: begin
+          asleep = 1;
+          sleeps++;
+        end
+        PDC_OP_SRX: asleep = 0;
+        default: ;
+      endcase
+    endfunction
+
+    // once per cycle on the falling edge
+    function void step();
+      if (vif.dfi_reset_n !== 1'b1) begin
+        counting = 0;
+        armed = 0;
+        asleep = 0;
+      end
+
+      // set point from the frequency handshake
+      if (vif.dfi_init_start === 1'b1 && !handshake) begin
+        handshake = 1;
+        sp_pending = vif.dfi_frequency;
+      end else if (vif.dfi_init_start !== 1'b1 && handshake) begin
+        handshake = 0;
+        if (sp_pending <= 2) begin
+          if (sets[sp_pending].trefipb != sets[sp].trefipb) due = real'(whole);
+          sp = sp_pending;
+        end
+      end
+
+      if (vif.dfi_cmd_valid_ph0 === 1'b1)
+        command(vif.dfi_cmd_op_ph0, vif.dfi_cmd_bank_ph0, vif.dfi_cmd_row_ph0, vif.dfi_cmd_ap_ph0);
+      if (vif.dfi_cmd_valid_ph1 === 1'b1)
+        command(vif.dfi_cmd_op_ph1, vif.dfi_cmd_bank_ph1, vif.dfi_cmd_row_ph1, vif.dfi_cmd_ap_ph1);
+      if (!counting || asleep || handshake) return;
+
+      due += 2.0 / interval();
+      awake_gap++;
+      if (awake_gap > longest_gap) begin
+        longest_gap = awake_gap;
+        longest_gap_end = vif.cycle;
+      end
+      while (real'(whole + 1) <= due) begin
+        whole++;
+        boundary();
+      end
+    endfunction
+
+    // a whole interval has passed
+    function void boundary();
+      if (arm_wanted) begin
+        arm_wanted = 0;
+        armed = 1;
+        arm_cycle = vif.cycle;
+        arm_due = whole;
+        arm_paid = paid;
+        mark_due = whole;
+        mark_paid = paid;
+        return;
+      end
+      if (!armed) return;
+      boundaries++;
+      foreach (paid[b]) begin
+        int drift = (paid[b] - arm_paid[b]) - (whole - arm_due);
+        if (drift < drift_low) begin
+          drift_low = drift;
+          if (drift < -tolerance)
+            pdc_report::error(name, "fewer refreshes than the MR4 rate gives",
+                              $sformatf("cycle %0d bank %0d: %0d refreshes over %0d intervals since cycle %0d",
+                                        vif.cycle, b, paid[b] - arm_paid[b], whole - arm_due, arm_cycle));
+        end
+        if (drift > drift_high) begin
+          drift_high = drift;
+          if (drift > tolerance)
+            pdc_report::error(name, "more refreshes than the MR4 rate gives",
+                              $sformatf("cycle %0d bank %0d: %0d refreshes over %0d intervals since cycle %0d",
+                                        vif.cycle, b, paid[b] - arm_paid[b], whole - arm_due, arm_cycle));
+        end
+      end
+      if (mark_wanted) begin
+        int low = 1 << 30;
+        int high = -(1 << 30);
+        foreach (paid[b]) begin
+          if (paid[b] - mark_paid[b] < low) low = paid[b] - mark_paid[b];
+          if (paid[b] - mark_paid[b] > high) high = paid[b] - mark_paid[b];
+        end
+        $display("[%0d] %s: %s, code %0d, %0d intervals, %0d..%0d refreshes per bank, drift %0d..%0d since cycle %0d",
+                 vif.cycle, name, mark_label, code_in_force, whole - mark_due, low, high, drift_low,
+                 drift_high, arm_cycle);
+        mark_wanted = 0;
+        mark_due = whole;
+        mark_paid = paid;
+      end
+    endfunction
+
+    function void summary();
+      $display("%s: %0d intervals checked from cycle %0d, drift %0d..%0d per bank, %0d MR4 reads, %0d code changes, %0d self-refresh entries, longest gap %0d cycles awake to cycle %0d",
+               name, boundaries, arm_cycle, drift_low, drift_high, code_reads, code_changes, sleeps,
+               longest_gap, longest_gap_end);
+      pdc_report::check(armed && boundaries > 0, name, "no whole interval checked",
+                        $sformatf("%0d intervals", boundaries));
+    endfunction
+  endclass
+
   // cover points of the test plan
   class pdc_coverage;
     int burst_type, size, len_class, resp, write;
