@@ -135,6 +135,11 @@ Each item is exercised by the tests named in `dv/tests.tsv` and passes there.
   shortest PHY handshake (`top_switch_refab`, `top_switch_refpb`, `top_switch_zq`,
   `top_switch_srx`, `top_switch_deep`). `top_switch_refab_2to0` repeats the soak case of a REFAB
   just before a switch from set point 2 to 0.
+- A reference built from the PHY commands alone counts the refreshes each bank is owed at the
+  rate of the last MR4 read, and the REFpbs per bank over whole intervals match it within one at
+  set points 0 and 1, idle in pair mode with the debt pulled in, across code changes of two and
+  three steps and self-refresh right after them (`top_verify_refresh_walk`,
+  `top_verify_refresh_walk_sr`, seeds 1 and 2).
 - Each reset alone in mid-traffic and an access in the first cycle after it, a controller
   reset with all 48 read and 32 write entries of both channels full, a controller reset in the
   cycle in which PREADY is high, and no AXI or APB ready while the logic behind it is in reset
@@ -587,6 +592,13 @@ high watermark) is killed by `ch_wr_watermark` and m015 (masked-write pick mask)
   a new TREFIPB did not remove the walk, and its cause is not found. After a self-refresh
   exit that follows a code change, the controller sent no refresh for 4,368 cycles while the
   device counted about nine rounds at the new code.
+- `top_verify_refresh_walk` and `top_verify_refresh_walk_sr` seed 3 and
+  `top_verify_refresh_walk_switch` seeds 1 and 2 fail and are known. At set point 2 in pair mode
+  with MR4 code 3 (half the interval), the idle controller sends about 2% more REFpbs than the
+  rate gives, which fits one per 24 nCK where the device owes one per 24.5. With the debt pulled
+  in, the count per bank runs up to four rounds ahead of the deadline in 48,000 cycles and the
+  device debt walks down. Codes whose shift is exact show no drift, and set points 0 and 1 stay
+  within one refresh in these runs.
 - A `TIMING_LOAD` that changes TREFIPB without a switch also restarts the controller's interval
   and takes back up to a round less one of debt, while the device keeps its interval, so the
   controller can then count up to one round short. No test loads another TREFIPB under
