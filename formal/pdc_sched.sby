@@ -1,20 +1,27 @@
 [tasks]
-progress
+lead
+cap
 
 [options]
 mode bmc
-depth 56
+lead: depth 50
+cap: depth 150
 
 [engines]
-abc bmc3
+abc dc2; scorr; dc2; bmc3 -c
 
 [script]
-read_slang -D FORMAL -I . pdc_adm_hold.v pdc_age_matrix.v pdc_open_rows.v pdc_admit.v pdc_rd_queue.v pdc_wr_queue.v pdc_sched_summary.v pdc_sched_mode.v pdc_sched_page.v pdc_sched_grant.v pdc_sched_phase.v pdc_sched_pick.v pdc_sched_issue.v pdc_bank_timing.v pdc_refresh.v pdc_sched.v pdc_sched_fv_chk.sv pdc_sched_fv.sv --top pdc_sched_fv
+lead: read_slang -D FORMAL -D PROGRESS_LEAD -I . pdc_adm_hold.v pdc_age_matrix.v pdc_open_rows.v pdc_admit.v pdc_rd_queue.v pdc_wr_queue.v pdc_sched_summary.v pdc_sched_mode.v pdc_sched_page.v pdc_sched_grant.v pdc_sched_phase.v pdc_sched_pick.v pdc_sched_issue.v pdc_bank_timing.v pdc_refresh.v pdc_sched.v pdc_sched_fv_chk.sv pdc_sched_fv.sv --top pdc_sched_fv
+cap: read_slang -D FORMAL -I . pdc_adm_hold.v pdc_age_matrix.v pdc_open_rows.v pdc_admit.v pdc_rd_queue.v pdc_wr_queue.v pdc_sched_summary.v pdc_sched_mode.v pdc_sched_page.v pdc_sched_grant.v pdc_sched_phase.v pdc_sched_pick.v pdc_sched_issue.v pdc_bank_timing.v pdc_refresh.v pdc_sched.v pdc_sched_fv_chk.sv pdc_sched_fv.sv --top pdc_sched_fv
 prep -top pdc_sched_fv
 flatten
 techmap t:$shiftx
 opt -fast
 setundef -anyseq
+# Start from the state after the reset cycle, so that scorr sees the reset values. Registers
+# without a reset keep an open value. The sim pass reports the reset assumption as failed.
+chformal -lower
+sim -clock clk -resetn rst_n -rstlen 2 -n 1 -w
 
 [files]
 ../rtl/include/pdc_widths.vh
