@@ -536,12 +536,29 @@ module tb_channel;
       '{16, 0, 0, 0, 0, 1, 1}, '{19, 1, 0, 0, 0, 1, 1}, '{24, 0, 0, 8, 0, 0, 1},
       '{26, 1, 0, 1, 0, 0, 1}, '{28, 0, 0, 0, 0, 0, 1}, '{29, 1, 0, 1, 0, 0, 1}
     };
-    foreach (requests[i]) begin
-      start_request_t r = requests[i];
-      void'(env.make(r.port, r.is_write, r.bank, 18'h40 + r.row, r.col,
-                     r.is_write ? env.random_data() : '0, r.full ? '1 : 32'h0000_FFFF, 0,
-                     r.cycle));
-    end
+    foreach (requests[i]) make_start_request(requests[i]);
+  endtask
+
+  task automatic make_start_request(start_request_t r);
+    void'(env.make(r.port, r.is_write, r.bank, 18'h40 + r.row, r.col,
+                   r.is_write ? env.random_data() : '0, r.full ? '1 : 32'h0000_FFFF, 0, r.cycle));
+  endtask
+
+  // Requests of the lead run's counterexample at step 50. Write 0 of bank 9, row 0, waited 44
+  // cycles as the oldest promoted write while two younger write hits and a read miss went first.
+  localparam int LEAD_REQUESTS = 20;
+
+  task automatic agecap_lead_traffic();
+    start_request_t requests[LEAD_REQUESTS] = '{
+      '{2, 1, 0, 9, 1, 0, 1}, '{2, 1, 1, 9, 0, 0, 0}, '{4, 0, 1, 9, 1, 1, 1},
+      '{6, 0, 0, 8, 0, 1, 1}, '{6, 1, 1, 8, 0, 1, 0}, '{7, 1, 1, 0, 0, 0, 0},
+      '{8, 0, 0, 0, 0, 0, 1}, '{9, 0, 0, 9, 1, 1, 1}, '{13, 0, 0, 0, 0, 0, 1},
+      '{19, 1, 0, 0, 1, 1, 1}, '{20, 1, 0, 9, 0, 0, 1}, '{24, 1, 0, 9, 1, 1, 1},
+      '{25, 0, 1, 0, 1, 1, 0}, '{26, 0, 1, 0, 0, 0, 0}, '{27, 0, 0, 9, 1, 1, 1},
+      '{30, 1, 1, 8, 1, 1, 0}, '{31, 1, 1, 0, 0, 0, 0}, '{37, 1, 0, 9, 1, 1, 1},
+      '{44, 0, 1, 9, 1, 1, 0}, '{44, 1, 1, 0, 0, 0, 0}
+    };
+    foreach (requests[i]) make_start_request(requests[i]);
   endtask
 
   initial begin
@@ -556,7 +573,8 @@ module tb_channel;
     // configuration per test
     set_point = 0;
     if (test == "ch_random_sp1") set_point = 1;
-    if (test == "ch_random_sp2" || test == "ch_agecap_start") set_point = 2;
+    if (test == "ch_random_sp2" || test == "ch_agecap_start" || test == "ch_agecap_lead")
+      set_point = 2;
     tm = pdc_timing::set_point(set_point);
     cfg = new();
     case (test)
@@ -609,6 +627,15 @@ module tb_channel;
         cfg.rd_batch = 1;
         cfg.wr_batch = 1;
         cfg.age_lead = tm.refresh_cost() + tm.wck_start() + START_REQUESTS * tm.age_cost();
+        cfg.age_cap = cfg.age_lead + 5;
+      end
+      "ch_agecap_lead": begin
+        cfg.page_policy = 0;
+        cfg.wr_hi = 3;
+        cfg.wr_lo = 1;
+        cfg.rd_batch = 1;
+        cfg.wr_batch = 1;
+        cfg.age_lead = tm.refresh_cost() + tm.wck_start() + LEAD_REQUESTS * tm.age_cost();
         cfg.age_cap = cfg.age_lead + 5;
       end
       "ch_agecap": begin
@@ -705,6 +732,12 @@ module tb_channel;
         env.fwd_bp_pct = 0;
         env.urg_max = 0;
         agecap_start_traffic();
+      end
+      "ch_agecap_lead": begin
+        env.gap_pct = 0;
+        env.fwd_bp_pct = 0;
+        env.urg_max = 0;
+        agecap_lead_traffic();
       end
       "ch_refresh_pair": begin
         env.gap_pct = 5;
