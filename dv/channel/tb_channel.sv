@@ -561,6 +561,21 @@ module tb_channel;
     foreach (requests[i]) make_start_request(requests[i]);
   endtask
 
+  // Requests of the lead task's own counterexample. Write 0 of bank 9, row 0, hits its row
+  // from cycle 32, and a PREpb closes that row again at cycle 40.
+  task automatic agecap_reopen_traffic();
+    start_request_t requests[LEAD_REQUESTS] = '{
+      '{2, 0, 0, 9, 1, 1, 1}, '{2, 1, 0, 9, 0, 1, 1}, '{2, 1, 1, 9, 0, 1, 0},
+      '{6, 1, 0, 9, 0, 0, 1}, '{9, 1, 0, 1, 1, 0, 1}, '{13, 1, 0, 9, 1, 1, 1},
+      '{16, 0, 1, 8, 0, 0, 0}, '{16, 1, 1, 1, 0, 1, 1}, '{18, 0, 0, 9, 0, 1, 1},
+      '{21, 0, 0, 0, 0, 0, 1}, '{22, 0, 0, 9, 1, 1, 1}, '{22, 1, 1, 0, 0, 1, 1},
+      '{33, 0, 1, 8, 1, 1, 1}, '{33, 1, 1, 9, 1, 1, 1}, '{34, 0, 1, 9, 1, 0, 1},
+      '{34, 1, 1, 9, 1, 1, 1}, '{35, 0, 1, 9, 1, 1, 1}, '{36, 0, 1, 9, 1, 1, 1},
+      '{41, 1, 0, 9, 1, 1, 1}, '{45, 1, 1, 0, 0, 0, 1}
+    };
+    foreach (requests[i]) make_start_request(requests[i]);
+  endtask
+
   initial begin
     real util;
     longint window_start;
@@ -573,7 +588,8 @@ module tb_channel;
     // configuration per test
     set_point = 0;
     if (test == "ch_random_sp1") set_point = 1;
-    if (test == "ch_random_sp2" || test == "ch_agecap_start" || test == "ch_agecap_lead")
+    if (test == "ch_random_sp2" || test == "ch_agecap_start" || test == "ch_agecap_lead" ||
+        test == "ch_agecap_reopen")
       set_point = 2;
     tm = pdc_timing::set_point(set_point);
     cfg = new();
@@ -629,7 +645,7 @@ module tb_channel;
         cfg.age_lead = tm.refresh_cost() + tm.wck_start() + START_REQUESTS * tm.age_cost();
         cfg.age_cap = cfg.age_lead + 5;
       end
-      "ch_agecap_lead": begin
+      "ch_agecap_lead", "ch_agecap_reopen": begin
         cfg.page_policy = 0;
         cfg.wr_hi = 3;
         cfg.wr_lo = 1;
@@ -738,6 +754,12 @@ module tb_channel;
         env.fwd_bp_pct = 0;
         env.urg_max = 0;
         agecap_lead_traffic();
+      end
+      "ch_agecap_reopen": begin
+        env.gap_pct = 0;
+        env.fwd_bp_pct = 0;
+        env.urg_max = 0;
+        agecap_reopen_traffic();
       end
       "ch_refresh_pair": begin
         env.gap_pct = 5;
