@@ -1093,9 +1093,16 @@ a change of direction cost three to four cycles without a column command. The ru
 term W for the WCK start and adds 9 and 4 cycles to C for the row change and the turnaround.
 The requests of the last trace are the channel test ch_agecap_start.
 
-With the corrected rule neither bound is in reach of bounded model checking on this wrapper.
-abc bmc3 slows down at the first step where a violation is possible, step 50 for the lead
-bound, and did not finish that step in 8 minutes, while the cap needs a depth of about 150.
+With the corrected rule the lead bound ends in a counterexample at step 50, found by abc bmc3
+with CaDiCaL once ``scorr`` had merged the registers that are constant from reset. In both
+traces we have, write 0 of bank 9, row 0, became the oldest promoted write at cycle 6 and
+still waited at cycle 50. In one, two younger promoted write hits went ahead of it and a
+promoted read miss ended the write batch after them. In the other, younger writes whose rows
+opened first took the write batch, a promoted read ended it, and in the next write batch a
+PREpb closed the row that write 0 hit, which we have not yet traced to its rule. The lead
+bound assumed one entry of the other direction at most, which no rule of the scheduler
+promises, and neither trace comes near the cap. The cap needs a depth of about 150 and is not
+in reach.
 
 The read-return wrapper drives pdc_rd_return as pdc_port_rd and the channels may: up to 32
 bursts of one to four granules, slots reserved in split order, and device data or a forward

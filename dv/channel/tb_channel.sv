@@ -544,8 +544,9 @@ module tb_channel;
                    r.is_write ? env.random_data() : '0, r.full ? '1 : 32'h0000_FFFF, 0, r.cycle));
   endtask
 
-  // Requests of the lead run's counterexample at step 50. Write 0 of bank 9, row 0, waited 44
-  // cycles as the oldest promoted write while two younger write hits and a read miss went first.
+  // Requests of a lead run's counterexample at step 50, with registers without reset at zero.
+  // Write 0 of bank 9, row 0, waited 44 cycles as the oldest promoted write while two younger
+  // write hits and a read miss went first.
   localparam int LEAD_REQUESTS = 20;
 
   task automatic agecap_lead_traffic();

@@ -35,7 +35,7 @@ make lint test elab coverage formal mutants
 | test | every testbench and test of `dv/tests.tsv` (unit, channel and top level, fixed seeds, random initial state, assertions on), builds and runs from one job pool, longest first |
 | elab | Yosys reads the design and rejects latches, loops, undriven and multiply driven nets |
 | coverage | every bench built again with line and branch coverage and the top bench's covergroups, the whole test list run and merged; figures per unit and cover-point hits, exclusions with reasons in `dv/coverage_exclusions.tsv` |
-| formal | SymbiYosys: ordering of admission and the queues, progress of the scheduler, and the read return, at four entries (see below) |
+| formal | SymbiYosys: ordering of admission and the queues, and the read return, at four entries (see below) |
 | mutants | the deliberate test bugs of `dv/mutants.tsv`, each applied to a copy of the tree |
 | soak | every `top_soak_*` test at seeds 1 to 10, one verdict line per run (outside CI) |
 | model | the Murphi ordering models in `model/` (outside CI, about one minute) |
@@ -374,30 +374,64 @@ address set. It checks the read return of one port to depth 11 (abc bmc3), as de
 Each property is also a concurrent assertion bound into the queue benches, every channel and
 the top. An error, a time-out or an undecided proof fails the target.
 
-Bounded progress of the scheduler is not proved, and its run is not part of `make formal`. The
-wrapper in `formal/pdc_sched_fv.sv` drives admission, both queues and the scheduler with four
-read and four write entries, two ports and a timing set of its own (tRC 4 nCK, tRCD 2, tREFIpb
-16), in which the scheduler's own latencies outweigh the DRAM timings. For that set the LEAD rule
-of the specification gives C = 16, W = 9 and R = 3, so LEAD is 140 and CAP 145 for eight
-entries. The wrapper asserts two bounds:
+Bounded progress of the scheduler is not proved, and its runs are not part of `make formal`.
+The wrapper in `formal/pdc_sched_fv.sv` drives admission, both queues and the scheduler with
+four read and four write entries, two ports and a timing set of its own (tRC 4 nCK, tRCD 2,
+tREFIpb 16), in which the scheduler's own latencies outweigh the DRAM timings. For that set the
+LEAD rule of the specification gives C = 16, W = 9 and R = 3, so LEAD is 140 and CAP 145 for
+eight entries. `formal/pdc_sched.sby` has one task per bound:
 
-| Bound | Cycles | Depth that covers the first entries |
-|---|---|---|
-| every queued entry sends its RD or WR within `SCHED_AGE.CAP` | 145 | about 150 |
-| the oldest promoted entry of each queue that is free to go sends its RD or WR (R + W + 2C, its own cost and one entry of the other direction, which a batch minimum of one lets in between) | 44 | about 50 |
+| Task | Bound | Cycles | Depth | Result |
+|---|---|---|---|---|
+| `cap` | every queued entry sends its RD or WR within `SCHED_AGE.CAP` | 145 | 150 | step 98 reached in 45 minutes, not finished |
+| `lead` | the oldest promoted entry of each queue that is free to go sends its RD or WR within R + W + 2C | 44 | 50 | counterexample at step 50 |
 
-The second bound is the local form of the first. Applied in turn to the three entries that can
-be ahead of an entry in its queue, it limits that entry's wait after promotion to 4 x 44 = 176
-cycles, which is looser than LEAD. Neither bound closes in reach of the CI budget.
-abc bmc3 slows down at the first step where a violation is possible. On a machine loaded to about
-three times its cores it passed step 49 of the wrapper in 150 s and had not finished step 50
-after 8 minutes. With requests limited to the first 16 cycles it again stopped at step 50 of
-the lead, and the cap run needed 440 s to step 90. smtbmc with yices is slower (12 minutes for the
-38 steps of the old wrapper), and abc pdr on the cap had reached frame 8 after 3 minutes when we
-stopped it. We did not try k-induction of the lead bound, because its step would have to span
-the 44 cycles from an unconstrained state of the bank timers, the refresh engine and the
-queues. `sby -f pdc_sched.sby progress` in `formal/` runs the bounded check by hand (abc bmc3,
-depth 56).
+Both tasks start from the state after the reset cycle. A `sim` pass in the script writes the
+reset values as initial values, and registers without a reset keep an open initial value. abc
+then merges equivalent and constant registers (`scorr`) before bmc3 runs with CaDiCaL. With
+both bounds asserted this takes the model from 4,380 to 2,416 registers and from 68,700 to
+25,400 gates, because many registers are constant or equal to others from reset on. Steps and
+cycles here count from the reset cycle, so sby reports each step one lower. With its default
+solver bmc3 had not finished step 50 of the reduced model after 6 minutes. With CaDiCaL it
+found the counterexample there, and the whole lead task took 24 minutes (under 10 minutes of
+CPU time) on a machine loaded to about three times its cores.
+
+The lead bound assumed that the oldest promoted entry waits for at most one entry of the other
+direction before its own. The scheduler does not keep to that, and nothing in the specification
+asks it to. In the task's counterexample write 0 (bank 9, row 0, a partial write) is the oldest
+promoted write from cycle 6 on, and it is flagged for flush from cycle 7 because a read to its
+granule waits for it:
+
+- A read to row 1 of bank 9 goes first, at cycle 20, behind the WCK start.
+- The channel turns to writes at cycle 23, and PREpb and ACT open row 0 of bank 9 by cycle 30.
+  Two younger writes to banks 8 and 1 take the column slots at cycles 30 and 32, as their rows
+  were open first.
+- A promoted read to row 0 of bank 9 ends the write batch at cycle 33, after its minimum of
+  one, and sends its RD at 36.
+- The channel turns to writes again at cycle 39, and at cycle 40 a PREpb closes row 0 of bank
+  9, which write 0 hits, while a younger promoted write to row 1 of that bank waits. The
+  streak count of the forced close is not full there, and we have not yet traced which rule
+  sent the PREpb. Row 0 is opened again at cycle 50, when write 0 has waited 44 cycles.
+
+The channel test `ch_agecap_reopen` replays these requests (with urgency 0) at the 1600 MT/s
+set with the cap that the rule gives for 20 granules (626 cycles). There the longest wait was
+84 cycles for a read and 78 for a write.
+
+A run with the registers without a reset started at zero gave a second trace, in which two
+younger promoted write hits went ahead of write 0 and a promoted read miss to bank 0 ended the
+write batch after them. The channel test `ch_agecap_lead` replays its requests in the same
+way, and the longest wait was 78 cycles for a write and 65 for a read. Neither trace breaks the
+cap, since the rule for LEAD counts every queued entry and write 0 had waited about 45 of its 145
+cycles. Apart from the PREpb at cycle 40, each step follows a rule of the specification or of
+the microarchitecture. The lead bound was a lemma of ours and not a requirement, and we do not
+replace it with a bound read off these traces.
+
+The cap is not in reach. Its first possible violation is near step 150, and the cap task had
+passed step 98 after 41 minutes of abc time when we stopped it at 45 minutes. abc pdr on the
+reduced cap model (2,353 registers) was still in frame 11 after 17 minutes. k-induction of
+either bound would need lemmas over the bank timers, the refresh engine, the mode and page
+state and the queues, and we did not write them. `sby -f pdc_sched.sby lead` (or `cap`) in
+`formal/` runs a task by hand.
 
 Under the old rule, which left out the WCK start, the row change and the turnaround, the
 wrapper ran with a cap of 32 and ended in a counterexample at cycle 38. Its requests are the
@@ -499,9 +533,17 @@ high watermark) is killed by `ch_wr_watermark` and m015 (masked-write pick mask)
   command since their ACT. `ch_turn_batch_end` passes: write batches start at `WR_HI` and end
   within two writes below `WR_LO`, not counting writes admitted in the last four cycles.
 - Bounded progress of the scheduler is not proved. With four read and four write entries the
-  corrected rule puts the wrapper's cap at 145 cycles and the lead of the oldest promoted entry
-  at 44, and abc bmc3 stalls at step 50, the first at which a violation is possible. The run
-  is therefore left out of `make formal` (see Formal). Both bounds hold in the channel tests.
+  corrected rule puts the wrapper's cap at 145 cycles, which no run reaches in the CI budget.
+  The lead of 44 cycles that we had set for the oldest promoted entry ends in a counterexample
+  at step 50, because younger promoted writes and a promoted read of the other direction can go
+  first. That bound is not a requirement, and both runs are left out of `make formal` (see
+  Formal). The cap and `LEAD` hold in the channel tests, `ch_agecap_lead` and
+  `ch_agecap_reopen` included.
+- In the lead run's counterexample a PREpb at cycle 40 closes row 0 of bank 9 while the oldest
+  promoted write hits it and a younger promoted write to row 1 waits, with the streak count of
+  the forced close not full. We have not traced which rule sent it. `ch_agecap_reopen`
+  replays the requests at the 1600 MT/s set and passes, but we did not check whether the same
+  PREpb occurs there.
 - A forced miss closes its row after two column grants to that bank even when promoted hits
   remain, because the scheduler does not know whether those hits are older than the miss. An
   older hit that loses its row this way opens it again first, which costs a row cycle. The
