@@ -214,7 +214,8 @@ bank and timing engine checks it like traffic: ``seq_cmd_valid``, ``seq_cmd_op``
 ``seq_cmd_bank``, ``seq_cmd_arg`` (18, same use as the row field), ``seq_cmd_ap``,
 ``seq_cmd_tag`` (8) and ``seq_cmd_ready`` (a pulse when the command has been issued). The
 scheduler gives these commands the highest priority and places them at their earliest legal
-phase. pdc_chan_arb drives the port from the owner of the channel.
+phase. pdc_chan_arb drives the port from the owner of the channel. On a PDE the argument can
+ask the issue stage to send the PDX itself (see the power manager below).
 
 Channel ownership
 ~~~~~~~~~~~~~~~~~
@@ -730,7 +731,8 @@ Timer load in pdc_bank_timing              57 levels, from the timing fields thr
 Interval clock in pdc_refresh              34 levels through the 19-bit reload adder
 One close report per cycle                 A PREpb waits a cycle behind a column
                                            command that is expected to auto-precharge
-Sequencer commands                         At most one every other cycle
+Sequencer commands                         At most one every other cycle, except the
+                                           PDX that the issue stage sends after a PDE
 ACT cadence                                tRRD and the four-activate window count from
                                            ACT1 to ACT1 in the pick, so ACT1s can follow
                                            2 and 3 cycles apart at tRRD of 5 nCK (80 % of
@@ -825,8 +827,12 @@ already waited out the old values. The final SRX must also meet the new ones, so
 cycles since the last REFAB (from the scheduler's outputs, whoever sent it), the last SRE, the
 last MRW and the last MRR, MPC or PDX, and hold an SRX on the sequencer port until TRFCAB, TSR,
 TMRD and the largest of TMRR, TMPC, TZQLAT and TXP of the active set have passed. The flag
-(``arb_exit_ok``) is registered like ``arb_xsr_ok`` and gates only SRX, so traffic and the other
-sequencer commands are not delayed.
+(``arb_exit_ok``) is registered like ``arb_xsr_ok`` and gates only the SRX of a switch
+(``gseq_freq`` with the global owner), so traffic and the other sequencer commands are not
+delayed. An SRX of a command list or of the power manager meets the set of its own SRE, which
+the timing engine counts exactly, so it goes at its first legal clock. Held by the ages, which
+round to whole cycles, a list SRX that follows its SRE by an odd TSR came 2 to 4 nCK late and
+never in phase 1.
 
 A spacing that has passed at the old clock must not hold the SRX, because it was met before the
 clock changed. pdc_freq_chg sends a one-cycle ``gseq_clk_chg`` to each channel together with the
@@ -870,9 +876,24 @@ TSR and the settle.
 A short TCKE can end during the two settle cycles after PDE, so a PDX may also be decided
 there. In the cycle of the PDE and the one after it, ``sched_idle`` is still low from the PDE
 itself, so we take the wake from the queue counts, admission, refresh and the display tolerance
-instead. With TCKE of 5 nCK or less the PDX is decided in the PDE's own cycle. The sequencer
-port cannot send a command in the cycle after another one, so a TCKE of 3 nCK after a PDE in
-phase 0 is the one case where the PDX comes 1 nCK after its first legal clock.
+instead. With TCKE of 5 nCK or less the PDX is decided as the PDE goes, on that wake as it was
+registered in the cycle before, so that the PDE's mark below and our exit agree.
+
+Such a PDX cannot take the usual way through the sequencer port. The pick holds every command
+back for one cycle after a PDE, so a PDX shown in the next cycle could go no earlier than
+phase 0 three cycles after the PDE's cycle, which is later than PDE + TCKE for TCKE of 5 nCK or
+less (except after a PDE in phase 1 with TCKE of 5 nCK). We therefore mark the PDE in its
+argument (bit 3 set, TCKE in bits 2 to 0) whenever the wake is already known when it is sent,
+and the issue stage follows it with the PDX itself. In the cycle after the PDE it takes the PDX
+off the port with ``seq_cmd_ready`` and sends it in the row slot at PDE + TCKE, in that cycle
+or the next, like a second part. For example, with TCKE of 3 nCK and the PDE in phase 0 of
+cycle n, the PDX goes in phase 1 of cycle n+1. With the PDE in phase 1 it goes in phase 0 of
+cycle n+2. A clock more than two cycles after the PDE's cycle (TCKE of 5 nCK after a PDE in
+phase 1) is left to the port, which then reaches it exactly. The argument never reaches the
+PHY, because the issue stage clears the row field of a PDE. In the cycle after a marked PDE the
+arbiter shows the PDX without its TXSR and TXDSM holds, which the PDE has already passed, so the
+PDX is never taken while ``seq_cmd_valid`` is low. A bound assertion in the power manager's
+checker compares every PDX taken this way with PDE + TCKE of the active set.
 
 The wake latency of a stopped clock adds 4 cycles (clock restart plus an lp handshake of two
 cycles). The latency sums are three register stages deep, since the timing fields are

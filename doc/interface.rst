@@ -698,9 +698,7 @@ entry command (PDE or SRE) has not been sent yet. Only PREAB, and REFAB on the w
 self-refresh, have been sent then, and the channel goes straight back to traffic. Once PDE or
 SRE has been sent the entry completes, and the channel exits as soon as ``TCKE`` or ``TSR``
 allows. For power-down this is exact to the command clock: with a request waiting, PDX goes
-``TCKE`` nCK after the PDE, in whichever phase that clock falls. The one exception is a ``TCKE``
-of 3 nCK after a PDE in phase 0, where the PDX comes 1 nCK later, because the controller sends
-no sequencer command in the cycle right after another one. In the same way, a DSE that waits
+``TCKE`` nCK after the PDE, in whichever phase that clock falls. In the same way, a DSE that waits
 for ``TXDSM`` after a DSX (``DEEP_SLEEP`` cleared and set again) goes ``TXDSM`` nCK after the
 DSX.
 

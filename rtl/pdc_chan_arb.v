@@ -28,6 +28,7 @@ module pdc_chan_arb (
     output wire                   arb_pwr_gnt,
     input  wire                   pwr_cmd_valid,
     input  wire [`PDC_OP_W-1:0]   pwr_cmd_op,
+    input  wire [`PDC_ROW_W-1:0]  pwr_cmd_arg,
     output wire                   pwr_cmd_ready,
     input  wire                   pwr_awake,
     input  wire                   pwr_sr_ready,
@@ -292,6 +293,9 @@ module pdc_chan_arb (
   // the last command that starts each of them and hold an SRX until the set in force is met.
   // The short ones (TMRR, TMPC, TZQLAT, TXP) share one count against the largest of them.
   // These ages are saturated at gseq_clk_chg in the same way as the TXSR and TXDSM ones.
+  // Only the SRX of a switch is held. A list or power exit SRX has the set of its SRE, so the
+  // timing engine's count is exact and places it at its first legal clock, phase 1 included,
+  // where the age rule would put it 2 to 4 nCK later.
   assign arb_sre_sent   = seq_cmd_ready && (arb_cmd_op == PDC_OP_SRE);
   assign arb_mrw_sent   = seq_cmd_ready && (arb_cmd_op == PDC_OP_MRW1);
   assign arb_short_sent = seq_cmd_ready && ((arb_cmd_op == PDC_OP_MRR) || (arb_cmd_op == PDC_OP_MPC)
@@ -361,6 +365,23 @@ module pdc_chan_arb (
     end
   end
 
+  // A PDE may ask the issue stage to send its PDX in the next two cycles, without a pick. The
+  // issue stage takes that PDX off the port in the cycle after the PDE, so it is shown then
+  // whatever the exit spacings say, as the PDE before it has passed them.
+  localparam integer PDE_ARG_FOLLOW = 3;
+
+  reg  arb_follow_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arb_follow_q <= 1'b0;
+    end else begin
+      arb_follow_q <= seq_cmd_ready && (arb_cmd_op == PDC_OP_PDE) && arb_cmd_arg[PDE_ARG_FOLLOW];
+    end
+  end
+
+  wire arb_switch = (arb_owner == OWN_GLOBAL) && gseq_freq;
+
   // sequencer port mux
   always @(*) begin
     arb_cmd_valid = 1'b0;
@@ -371,6 +392,7 @@ module pdc_chan_arb (
       OWN_POWER: begin
         arb_cmd_valid = pwr_cmd_valid;
         arb_cmd_op    = pwr_cmd_op;
+        arb_cmd_arg   = pwr_cmd_arg;
       end
       OWN_MAINT: begin
         arb_cmd_valid = pseq_cmd_valid;
@@ -396,8 +418,8 @@ module pdc_chan_arb (
   end
 
   assign seq_cmd_valid  = arb_cmd_valid
-                       && ((arb_cmd_op == PDC_OP_DSE) ? arb_dse_ok : arb_xsr_ok)
-                       && ((arb_cmd_op != PDC_OP_SRX) || arb_exit_ok);
+                       && (arb_follow_q || ((arb_cmd_op == PDC_OP_DSE) ? arb_dse_ok : arb_xsr_ok))
+                       && ((arb_cmd_op != PDC_OP_SRX) || arb_exit_ok || !arb_switch);
   assign seq_cmd_op     = arb_cmd_op;
   assign seq_cmd_bank   = arb_cmd_bank;
   assign seq_cmd_arg    = arb_cmd_arg;

@@ -4,7 +4,7 @@
 // the pick gave it, so we mux the entry fields, check the engine's readiness for that phase in
 // this very cycle and either send the command there or drop it. A command is never moved to
 // the other phase, and every drop is reported. The second part of ACT or MRW always goes, one
-// cycle after its first part and in the same phase.
+// cycle after its first part and in the same phase, and so does a PDX that a PDE asked for.
 `include "pdc_widths.vh"
 
 module pdc_sched_issue #(
@@ -233,6 +233,33 @@ module pdc_sched_issue #(
   // opcode that the issue stage derives.
   wire iss_queue_ok_s2 = bt_open[gnt_row_bank_s2] ? iss_pre_rdy_s2[gnt_row_bank_s2] : iss_act_rdy_s2[gnt_row_bank_s2];
 
+  // PDX after a PDE
+  // The pick holds every command back for one cycle after a PDE, so a sequencer PDX would go
+  // three cycles after it at the earliest. A PDE whose argument asks for it (the power manager
+  // does this when a request is already waiting) is followed by its PDX from here instead, at
+  // PDE + TCKE when that clock lies in the next two cycles. We take the PDX off the port with a
+  // ready in the cycle after the PDE, which the pick cannot grant, and send it in the row slot
+  // like a second part.
+  localparam integer PDE_ARG_TCKE_W = 3;
+  localparam integer PDE_ARG_FOLLOW = 3;
+  localparam [3:0]   FOLLOW_FIRST   = 4'd2;
+  localparam [3:0]   FOLLOW_LAST    = 4'd5;
+
+  reg              iss_pde_sent_q;
+  reg              iss_pde_phase_q;
+  reg              iss_pdx_due_q;
+  reg              iss_pdx_due_phase_q;
+
+  wire [3:0] iss_pdx_clock_s2  = {3'd0, iss_pde_phase_q} +
+                                 {1'b0, gnt_seq_arg_s2[PDE_ARG_TCKE_W-1:0]};
+  wire       iss_pdx_want_s2   = iss_pde_sent_q && (gnt_seq_op_s2 == PDC_OP_PDE) &&
+                                 gnt_seq_arg_s2[PDE_ARG_FOLLOW];
+  wire       iss_pdx_take_s2   = iss_pdx_want_s2 && (iss_pdx_clock_s2 <= FOLLOW_LAST);
+  wire       iss_pdx_now_s2    = iss_pdx_take_s2 && (iss_pdx_clock_s2 <= FOLLOW_FIRST + 4'd1);
+  wire       iss_pdx_send_s2   = iss_pdx_now_s2 || iss_pdx_due_q;
+  wire       iss_pdx_phase_s2  = iss_pdx_due_q ? iss_pdx_due_phase_q :
+                                 (iss_pdx_clock_s2 == FOLLOW_FIRST + 4'd1);
+
   // column command of this cycle
   reg              iss_col_valid_s2;
   reg [`PDC_OP_W-1:0] iss_col_op_s2;
@@ -324,6 +351,10 @@ module pdc_sched_issue #(
       iss_row_second_s2   = 1'b1;
       iss_row_ok_s2       = 1'b1;
       iss_row_bank_cmd_s2 = (gnt_p2_op_s2 == PDC_OP_ACT2);
+    end else if (iss_pdx_send_s2) begin
+      iss_row_valid_s2    = 1'b1;
+      iss_row_op_s2       = PDC_OP_PDX;
+      iss_row_ok_s2       = 1'b1;
     end else begin
       case (gnt_row_kind_s2)
         ROW_RDQ: begin
@@ -354,7 +385,7 @@ module pdc_sched_issue #(
           iss_row_valid_s2    = 1'b1;
           iss_row_op_s2       = gnt_seq_op_s2;
           iss_row_bank_s2     = gnt_seq_bank_s2;
-          iss_row_row_s2      = gnt_seq_arg_s2;
+          iss_row_row_s2      = gnt_seq_arg_s2 & {ROW_W{!gnt_op_hot_s2[PDC_OP_PDE]}};
           iss_row_ap_s2       = gnt_seq_ap_s2;
           iss_row_tag_s2      = gnt_seq_tag_s2;
           iss_row_bank_cmd_s2 = (gnt_seq_op_s2 == PDC_OP_PREPB) || (gnt_seq_op_s2 == PDC_OP_REFPB);
@@ -367,7 +398,23 @@ module pdc_sched_issue #(
     end
   end
 
-  assign iss_row_phase_s2 = gnt_p2_valid_s2 ? gnt_p2_phase_s2 : gnt_row_phase_s2;
+  assign iss_row_phase_s2 = gnt_p2_valid_s2 ? gnt_p2_phase_s2 :
+                            iss_pdx_send_s2 ? iss_pdx_phase_s2 : gnt_row_phase_s2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      iss_pde_sent_q      <= 1'b0;
+      iss_pde_phase_q     <= 1'b0;
+      iss_pdx_due_q       <= 1'b0;
+      iss_pdx_due_phase_q <= 1'b0;
+    end else begin
+      iss_pde_sent_q      <= iss_row_go_s2 && !iss_row_second_s2 && !iss_pdx_send_s2 &&
+                             (gnt_row_kind_s2 == ROW_SEQ) && gnt_op_hot_s2[PDC_OP_PDE];
+      iss_pde_phase_q     <= iss_row_phase_s2;
+      iss_pdx_due_q       <= iss_pdx_take_s2 && !iss_pdx_now_s2;
+      iss_pdx_due_phase_q <= iss_pdx_clock_s2[0];
+    end
+  end
 
   // Send or drop. The column keeps a bank that a new row command also wants, and a column
   // that shares its phase with a second part is dropped, although the pick never grants one.
@@ -518,8 +565,9 @@ module pdc_sched_issue #(
     sch_pre_all   = iss_row_go_s2 && (iss_row_op_s2 == PDC_OP_PREAB);
 
     seq_cmd_ready = (iss_col_go_s2 && (gnt_col_kind_s2 == COL_SEQ)) ||
-                    (iss_row_go_s2 && !iss_row_second_s2 && (gnt_row_kind_s2 == ROW_SEQ) && (iss_row_op_s2 != PDC_OP_MRW1)) ||
-                    (iss_row_go_s2 && iss_row_second_s2 && gnt_p2_seq_s2);
+                    (iss_row_go_s2 && !iss_row_second_s2 && !iss_pdx_send_s2 && (gnt_row_kind_s2 == ROW_SEQ) && (iss_row_op_s2 != PDC_OP_MRW1)) ||
+                    (iss_row_go_s2 && iss_row_second_s2 && gnt_p2_seq_s2) ||
+                    iss_pdx_take_s2;
 
     ref_pb_done = iss_row_go_s2 && (iss_row_op_s2 == PDC_OP_REFPB);
     ref_pb_bank = iss_row_bank_s2;

@@ -5,6 +5,12 @@ module pdc_power_chk (
   input logic                        clk,
   input logic                        rst_n,
   input logic                        dram_reset_n,
+  input logic [`PDC_TV_W-1:0]        tim,
+  input logic                        sch_cmd_valid_ph0,
+  input logic [`PDC_OP_W-1:0]        sch_cmd_op_ph0,
+  input logic                        sch_cmd_valid_ph1,
+  input logic [`PDC_OP_W-1:0]        sch_cmd_op_ph1,
+  input logic [`PDC_ROW_W-1:0]       pwr_cmd_arg,
   input logic                        arb_pwr_gnt,
   input logic                        pwr_cmd_valid,
   input logic [`PDC_OP_W-1:0]        pwr_cmd_op,
@@ -19,7 +25,10 @@ module pdc_power_chk (
   input logic                        pwr_clk_stopped
 );
 
+  `include "pdc_regmap.vh"
+
   localparam logic [4:0] OP_SRX = 5'd16;
+  localparam logic [4:0] OP_PDE = 5'd17;
   localparam logic [4:0] OP_PDX = 5'd18;
   localparam logic [4:0] OP_DSE = 5'd19;
   localparam logic [3:0] PWR_RESIDENT = 4'd5;
@@ -58,6 +67,52 @@ module pdc_power_chk (
     pwr_cmd_valid && (pwr_cmd_op == OP_DSE) |-> (pwr_dev == DEV_SR) && !pwr_clk_stopped)
     else $error("DSE offered outside self-refresh or with the clock stopped");
 
+  // A PDE marked for the issue stage whose PDX is taken in the next cycle has that PDX, in that
+  // cycle or the one after, at exactly PDE + TCKE (clocks count 2 * cycle + phase).
+  localparam int PDE_ARG_FOLLOW = 3;
+
+  logic [31:0] cycle_count;
+  logic        pde_sent;
+  logic        pdx_sent;
+  logic [32:0] pde_clock;
+  logic [32:0] pdx_clock;
+  logic        pde_sent_q;
+  logic        pde_marked_q;
+  logic [32:0] pde_clock_q;
+  logic        follow_taken;
+  logic [32:0] follow_clock;
+
+  assign pde_sent     = (sch_cmd_valid_ph0 && (sch_cmd_op_ph0 == OP_PDE))
+                     || (sch_cmd_valid_ph1 && (sch_cmd_op_ph1 == OP_PDE));
+  assign pdx_sent     = (sch_cmd_valid_ph0 && (sch_cmd_op_ph0 == OP_PDX))
+                     || (sch_cmd_valid_ph1 && (sch_cmd_op_ph1 == OP_PDX));
+  assign pde_clock    = {cycle_count, 1'b0} + 33'(!(sch_cmd_valid_ph0 && (sch_cmd_op_ph0 == OP_PDE)));
+  assign pdx_clock    = {cycle_count, 1'b0} + 33'(!(sch_cmd_valid_ph0 && (sch_cmd_op_ph0 == OP_PDX)));
+  assign follow_taken = pde_sent_q && pde_marked_q && pwr_cmd_ready;
+  assign follow_clock = pde_clock_q + 33'(tim[PDC_TV_TCKE_MSB:PDC_TV_TCKE_LSB]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cycle_count  <= '0;
+      pde_sent_q   <= 1'b0;
+      pde_marked_q <= 1'b0;
+      pde_clock_q  <= '0;
+    end else begin
+      cycle_count  <= cycle_count + 32'd1;
+      pde_sent_q   <= pde_sent;
+      pde_marked_q <= pwr_cmd_arg[PDE_ARG_FOLLOW];
+      pde_clock_q  <= pde_clock;
+    end
+  end
+
+  a_follow_now: assert property (@(posedge clk) disable iff (!rst_n)
+    follow_taken && pdx_sent |-> (pdx_clock == follow_clock))
+    else $error("PDX that follows its PDE at nCK %0d, expected %0d", pdx_clock, follow_clock);
+
+  a_follow_next: assert property (@(posedge clk) disable iff (!rst_n)
+    follow_taken && !pdx_sent |=> pdx_sent && (pdx_clock == $past(follow_clock)))
+    else $error("PDX that follows its PDE missing or not at PDE + TCKE");
+
   // low-power handshake
   a_lp_release_after_ack: assert property (@(posedge clk) disable iff (!rst_n)
     $fell(dfi_lp_req) && (pwr_state != PWR_BLOCKED) |-> $past(dfi_lp_ack))
@@ -95,6 +150,12 @@ bind pdc_power pdc_power_chk u_pdc_power_chk (
   .clk                 (clk),
   .rst_n               (rst_n),
   .dram_reset_n        (dram_reset_n),
+  .tim                 (tim),
+  .sch_cmd_valid_ph0   (sch_cmd_valid_ph0),
+  .sch_cmd_op_ph0      (sch_cmd_op_ph0),
+  .sch_cmd_valid_ph1   (sch_cmd_valid_ph1),
+  .sch_cmd_op_ph1      (sch_cmd_op_ph1),
+  .pwr_cmd_arg         (pwr_cmd_arg),
   .arb_pwr_gnt         (arb_pwr_gnt),
   .pwr_cmd_valid       (pwr_cmd_valid),
   .pwr_cmd_op          (pwr_cmd_op),

@@ -12,6 +12,7 @@ module pdc_power_tb;
   wire         arb_pwr_gnt;
   wire         pwr_cmd_valid;
   wire [4:0]   pwr_cmd_op;
+  wire [17:0]  pwr_cmd_arg;
   wire         pwr_cmd_ready;
   wire         pwr_lowpower;
   wire         pwr_sr_ready;
@@ -20,7 +21,6 @@ module pdc_power_tb;
   wire         arb_upd_gnt;
   wire         dfi_inflight;
   wire [3:0]   seq_bank;
-  wire [17:0]  seq_arg;
   wire         seq_ap;
   wire [7:0]   seq_tag;
 
@@ -53,6 +53,16 @@ module pdc_power_tb;
   wire         unused_mrr_valid;
   wire [7:0]   unused_mrr_data;
 
+  // Command slots of the stand-in. A command taken with seq_ready goes in phase seq_phase of
+  // that cycle, unless the stand-in sends it a cycle later (seq_later, then late_valid).
+  wire         seq_taken = vif.seq_valid && vif.seq_ready && !vif.seq_later;
+  wire         slot_valid_ph0 = (seq_taken && !vif.seq_phase) || (vif.late_valid && !vif.late_phase);
+  wire [4:0]   slot_op_ph0 = (vif.late_valid && !vif.late_phase) ? OP_PDX : vif.seq_op;
+  wire         slot_valid_ph1 = (seq_taken && vif.seq_phase) || (vif.late_valid && vif.late_phase)
+                             || vif.refpb_sent;
+  wire [4:0]   slot_op_ph1 = vif.refpb_sent ? OP_REFPB :
+                             (vif.late_valid && vif.late_phase) ? OP_PDX : vif.seq_op;
+
   pdc_power u_power (
     .clk                 (clk),
     .rst_n               (vif.rst_n),
@@ -74,14 +84,15 @@ module pdc_power_tb;
     .ch_deep_sleep_req   (vif.deep_req),
     .dfi_phyupd_req      (vif.phyupd_req),
     .dfi_phyupd_ack      (vif.phyupd_ack),
-    .sch_cmd_valid_ph0   (vif.seq_valid && vif.seq_ready),
-    .sch_cmd_op_ph0      (vif.seq_op),
-    .sch_cmd_valid_ph1   (vif.refpb_sent),
-    .sch_cmd_op_ph1      (OP_REFPB),
+    .sch_cmd_valid_ph0   (slot_valid_ph0),
+    .sch_cmd_op_ph0      (slot_op_ph0),
+    .sch_cmd_valid_ph1   (slot_valid_ph1),
+    .sch_cmd_op_ph1      (slot_op_ph1),
     .pwr_req             (pwr_req),
     .arb_pwr_gnt         (arb_pwr_gnt),
     .pwr_cmd_valid       (pwr_cmd_valid),
     .pwr_cmd_op          (pwr_cmd_op),
+    .pwr_cmd_arg         (pwr_cmd_arg),
     .pwr_cmd_ready       (pwr_cmd_ready),
     .pwr_lowpower        (pwr_lowpower),
     .pwr_sr_ready        (pwr_sr_ready),
@@ -110,6 +121,7 @@ module pdc_power_tb;
     .arb_pwr_gnt   (arb_pwr_gnt),
     .pwr_cmd_valid (pwr_cmd_valid),
     .pwr_cmd_op    (pwr_cmd_op),
+    .pwr_cmd_arg   (pwr_cmd_arg),
     .pwr_cmd_ready (pwr_cmd_ready),
     .pwr_awake     (pwr_awake),
     .pwr_sr_ready  (pwr_sr_ready),
@@ -135,7 +147,7 @@ module pdc_power_tb;
     .seq_cmd_valid (vif.seq_valid),
     .seq_cmd_op    (vif.seq_op),
     .seq_cmd_bank  (seq_bank),
-    .seq_cmd_arg   (seq_arg),
+    .seq_cmd_arg   (vif.seq_arg),
     .seq_cmd_ap    (seq_ap),
     .seq_cmd_tag   (seq_tag),
     .seq_cmd_ready (vif.seq_ready),

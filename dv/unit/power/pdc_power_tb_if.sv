@@ -19,7 +19,13 @@ interface pdc_power_tb_if (
   logic          pipe_busy;
   logic          seq_valid;
   logic [4:0]    seq_op;
+  logic [17:0]   seq_arg;
+  logic [17:0]   seq_arg_q;
   logic          seq_ready;
+  logic          seq_phase = 1'b0;
+  logic          seq_later = 1'b0;
+  logic          late_valid = 1'b0;
+  logic          late_phase = 1'b0;
   logic          refpb_sent;
   logic          own_traffic;
   logic          own_refresh;
@@ -54,5 +60,8 @@ interface pdc_power_tb_if (
   logic          phyupd_req;
   logic          phyupd_ack;
   logic          pwr_gnt;
+
+  // the issue stage registers the port's argument every cycle
+  always_ff @(posedge clk) seq_arg_q <= seq_arg;
 
 endinterface

@@ -502,6 +502,9 @@ package pdc_power_tb_pkg;
       @(negedge vif.clk);
       d_cycle++;
       vif.seq_ready = 1'b0;
+      vif.seq_phase = 1'b0;
+      vif.seq_later = 1'b0;
+      vif.late_valid = 1'b0;
       vif.lp_ack = vif.lp_req;
       if (vif.seq_valid && !vif.clk_disable) begin
         d_op.push_back(vif.seq_op);
@@ -796,13 +799,22 @@ package pdc_power_tb_pkg;
 
     // Phase cases. This stand-in follows the scheduler's sequencer port more closely: a command
     // shown in cycle n is picked then and issued in cycle n + 1 at the earliest, at the first
-    // clock (2 * cycle + phase) that the interface specification allows. PDE and DSX are put in
-    // the phase the case asks for. The limits below are the bench's own, from the programmed
-    // TCKE and TXDSM, and the timing engine is modelled with the TXDSM in force at the DSX.
+    // clock (2 * cycle + phase) that the interface specification allows. No command is picked in
+    // the cycle after one was issued. PDE and DSX are put in the phase the case asks for. A PDE
+    // whose argument asks for its PDX has it taken in the next cycle and sent at PDE + TCKE, as
+    // the issue stage does, when that clock lies within two cycles of the PDE's cycle. The
+    // limits below are the bench's own, from the programmed TCKE and TXDSM, and the timing engine
+    // is modelled with the TXDSM in force at the DSX.
+    localparam int PDE_ARG_FOLLOW = 3;
+
     longint       ph_shown;
     bit           ph_first;
     bit           ph_waiting;
     bit           ph_issued;
+    bit           ph_hold;
+    bit           ph_follow;
+    longint       ph_pde_cycle;
+    longint       ph_late;
     longint       ph_pde_clock;
     longint       ph_dsx_clock;
     int           ph_dsx_txdsm;
@@ -830,8 +842,42 @@ package pdc_power_tb_pkg;
       ph_issued = 1'b0;
 
       vif.seq_ready = 1'b0;
+      vif.seq_phase = 1'b0;
+      vif.seq_later = 1'b0;
+      vif.late_valid = ph_late >= 0;
+      vif.late_phase = ph_late[0];
+      ph_late = -1;
       vif.lp_ack = vif.lp_req;
       if (!vif.seq_valid || vif.clk_disable) begin
+        ph_shown = -1;
+        ph_hold = 1'b0;
+        return;
+      end
+
+      // PDX taken by the issue stage straight after its PDE
+      if (ph_follow && (d_cycle == ph_pde_cycle + 1) && vif.seq_arg_q[PDE_ARG_FOLLOW] &&
+          (vif.seq_op == OP_PDX)) begin
+        longint gap = ph_pde_clock - 2 * ph_pde_cycle + longint'(vif.tim[TIM_TCKE+:8]);
+        ph_follow = 1'b0;
+        if (gap <= 5) begin
+          clock = 2 * ph_pde_cycle + ((gap < 2) ? 2 : gap);
+          if (trace) $display("TRACE %0d op %0d clock %0d, after the PDE", d_cycle, vif.seq_op, clock);
+          ph_op.push_back(vif.seq_op);
+          ph_clock.push_back(clock);
+          vif.seq_ready = 1'b1;
+          vif.seq_phase = clock[0];
+          vif.seq_later = (clock >= 2 * d_cycle + 2);
+          if (vif.seq_later) ph_late = clock;
+          ph_shown = -1;
+          ph_issued = 1'b1;
+          ph_hold = 1'b1;
+          return;
+        end
+      end
+      ph_follow = 1'b0;
+
+      if (ph_hold) begin
+        ph_hold = 1'b0;
         ph_shown = -1;
         return;
       end
@@ -844,7 +890,11 @@ package pdc_power_tb_pkg;
       else if (2 * d_cycle >= legal) clock = 2 * d_cycle;
       else if (2 * d_cycle + 1 >= legal) clock = 2 * d_cycle + 1;
       else return;
-      if (vif.seq_op == OP_PDE) ph_pde_clock = clock;
+      if (vif.seq_op == OP_PDE) begin
+        ph_pde_clock = clock;
+        ph_pde_cycle = d_cycle;
+        ph_follow = 1'b1;
+      end
       if (vif.seq_op == OP_DSX) begin
         ph_dsx_clock = clock;
         ph_dsx_txdsm = int'(vif.tim[TIM_TXDSM+:16]);
@@ -853,8 +903,10 @@ package pdc_power_tb_pkg;
       ph_op.push_back(vif.seq_op);
       ph_clock.push_back(clock);
       vif.seq_ready = 1'b1;
+      vif.seq_phase = clock[0];
       ph_shown = -1;
       ph_issued = 1'b1;
+      ph_hold = 1'b1;
     endtask
 
     function longint ph_last(bit [4:0] op);
@@ -868,6 +920,10 @@ package pdc_power_tb_pkg;
       ph_first = first_phase;
       ph_waiting = 1'b0;
       ph_issued = 1'b0;
+      ph_hold = 1'b0;
+      ph_follow = 1'b0;
+      ph_pde_cycle = -1;
+      ph_late = -1;
       ph_pde_clock = -1;
       ph_dsx_clock = -1;
       ph_dsx_txdsm = 0;
