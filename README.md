@@ -93,9 +93,9 @@ Each item is exercised by the tests named in `dv/tests.tsv` and passes there.
   (`power_*`, `ch_power`, `top_lp_power_wake`, `top_lp_wake_qos`, `top_lp_sr_idle`,
   `top_lp_disp_tolerance`, `top_weak_entry_abort`). With a request waiting, PDX goes exactly
   TCKE after its PDE, and a DSE that follows a DSX exactly TXDSM after it, in whichever phase
-  that clock falls (`power_pdx_phase`, `power_dse_phase`, `top_cov_pdx_phase`,
-  `top_cov_deep_sleep_phase`). The one exception is a TCKE of 3 nCK after a PDE in phase 0
-  (`power_pdx_tcke3`, see the known issues). A DSE still waits for a TXDSM that was lengthened
+  that clock falls (`power_pdx_phase`, `power_pdx_tcke3`, `power_dse_phase`,
+  `top_cov_pdx_phase`, `top_cov_deep_sleep_phase`). For TCKE of 5 nCK or less the issue stage
+  sends that PDX itself, right after the PDE. A DSE still waits for a TXDSM that was lengthened
   after its DSX (`power_dse_txdsm_load`). A timing load within tXSR of an exit holds
   traffic as well as sequencer commands to the new tXSR (`power_txsr_traffic`,
   `top_weak_txsr_load`). The self-refresh idle count looks only at the queues and admission, so
@@ -349,8 +349,9 @@ listed in `dv/coverage_known.tsv`. A listed point is still printed as a miss, wi
 In the CI run of this release the design reached 1,545 of 1,554 lines (99.4%) and 1,406 of
 1,421 branches (98.9%). The lowest units are pdc_sched_grant with 93.3% of lines and
 pdc_dfi_if with 95.0% of lines. 87 of 89 cover points were hit. PDX and DSE in phase 1 are
-reached now (below). DSX in phase 1 is unreachable, and SRX in phase 1, which earlier runs hit,
-was not hit (see the known issues). Both are listed in `dv/coverage_known.tsv`.
+reached now (below). DSX in phase 1 is unreachable and is listed in `dv/coverage_known.tsv`.
+SRX in phase 1, which that run missed, is reached again by `top_cov_list_phases` and
+`top_cov_list_one_refab` (below).
 
 Three top tests reach the cover points that were missed before. `top_cov_ref_overflow_update` holds
 a PHY update on both channels with `PHY_TIMEOUT` at 0 and `POSTPONE` at 32, so refresh stops
@@ -365,6 +366,15 @@ there. In `top_cov_deep_sleep_phase` the 8 DSEs that waited for TXDSM after a DS
 exactly DSX + 2813 nCK, in phase 1. DSX in phase 1 cannot be reached by a controller that sends
 each command at its first legal clock, because no timing rule ends at DSX. It is the one point
 left in `dv/coverage_known.tsv`, with its reason.
+
+SRX in phase 1 comes from the SRE and SRX at the end of the retraining list of
+`top_cov_list_phases` and `top_cov_list_one_refab`. TSR is 15 nCK at set point 0, so after an
+SRE in phase 0 the first legal clock of the SRX is in phase 1. The coverage run of this release
+missed it because the arbiter held every sequencer SRX by its exit ages, which round to whole
+cycles and put the list SRX 2 to 4 nCK late in phase 0. That hold is meant for the SRX of a
+switch only and now applies only there. With the device model's trace (`+trace_from=0`), both
+tests send the SRE in phase 0 and the SRX exactly 15 nCK later in phase 1 on both channels.
+`make coverage` was not run for this.
 
 ## Formal
 
@@ -531,14 +541,6 @@ high watermark) is killed by `ch_wr_watermark` and m015 (masked-write pick mask)
   12 in 20 minutes on a loaded machine.
 - The cover point of DSX in phase 1 is not hit and is listed in `dv/coverage_known.tsv`, because
   no timing rule ends at DSX. `make coverage` prints it as a miss.
-- The cover point of SRX in phase 1 was hit in earlier coverage runs and is not hit in the run
-  of this release, which followed the changes to the SRX hold of a switch and to the PDX and
-  DSE timing. Its cause was not analysed. It is listed in `dv/coverage_known.tsv` so that the
-  target passes, and `make coverage` prints it as a miss.
-- With TCKE of 3 nCK (set point 2 of the testbench sets) and the PDE in phase 0, the PDX for a
-  waiting request comes 1 nCK after its first legal clock, because the sequencer port sends no
-  command in the cycle after another one (`power_pdx_tcke3`, known). A PDE in phase 1, and every
-  TCKE of 4 nCK or more, give the exact clock.
 - Found by reasoning: the wake latency of power-down that QoS adds to a display read's age,
   `ceil(TXP / 2)`, leaves out the two cycles from the wake to the PDX and the CAS that the first
   column command needs after a PDE. In `top_lp_power_wake` a read to a channel in power-down
