@@ -92,14 +92,7 @@ module pdc_chan_arb (
   reg  [PDC_BANK_W-1:0]         arb_cmd_bank;
   reg  [PDC_ROW_W-1:0]          arb_cmd_arg;
 
-  reg  [15:0]                   arb_srx_age;
-  reg  [15:0]                   arb_dsx_age;
   reg                           arb_xsr_ok;
-
-  reg  [15:0]                   arb_refab_age;
-  reg  [7:0]                    arb_sre_age;
-  reg  [7:0]                    arb_mrw_age;
-  reg  [7:0]                    arb_short_age;
   reg                           arb_exit_ok;
 
   wire                          arb_may_grant;
@@ -237,32 +230,36 @@ module pdc_chan_arb (
   assign arb_dsx_sent = seq_cmd_ready && (arb_cmd_op == PDC_OP_DSX);
   assign arb_txsr     = tim[PDC_TV_TXSR_MSB:PDC_TV_TXSR_LSB];
   assign arb_txdsm    = tim[PDC_TV_TXDSM_MSB:PDC_TV_TXDSM_LSB];
-  assign arb_srx_met  = ({1'b0, arb_srx_age[14:0], 1'b1} >= {1'b0, arb_txsr}) || arb_srx_age[15];
-  assign arb_dsx_met  = ({1'b0, arb_dsx_age[14:0], 1'b1} >= {1'b0, arb_txdsm}) || arb_dsx_age[15];
 
   // A spacing that has passed at the old clock is met for good. On gseq_clk_chg, while tim is
   // still the old set, we saturate every age that meets it, so only a spacing still running
   // across the clock change holds the SRX at the new set's value.
+  pdc_sat_count #(
+    .WIDTH(16)
+  ) u_srx_age (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .start  (arb_srx_sent),
+    .clk_chg(gseq_clk_chg),
+    .limit  (arb_txsr),
+    .met    (arb_srx_met)
+  );
+
+  pdc_sat_count #(
+    .WIDTH(16)
+  ) u_dsx_age (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .start  (arb_dsx_sent),
+    .clk_chg(gseq_clk_chg),
+    .limit  (arb_txdsm),
+    .met    (arb_dsx_met)
+  );
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      arb_srx_age <= 16'hFFFF;
-      arb_dsx_age <= 16'hFFFF;
-      arb_xsr_ok  <= 1'b1;
+      arb_xsr_ok <= 1'b1;
     end else begin
-      if (arb_srx_sent) begin
-        arb_srx_age <= 16'd1;
-      end else if (gseq_clk_chg && arb_srx_met) begin
-        arb_srx_age <= 16'hFFFF;
-      end else if (arb_srx_age != 16'hFFFF) begin
-        arb_srx_age <= arb_srx_age + 16'd1;
-      end
-      if (arb_dsx_sent) begin
-        arb_dsx_age <= 16'd1;
-      end else if (gseq_clk_chg && arb_dsx_met) begin
-        arb_dsx_age <= 16'hFFFF;
-      end else if (arb_dsx_age != 16'hFFFF) begin
-        arb_dsx_age <= arb_dsx_age + 16'd1;
-      end
       arb_xsr_ok <= !arb_srx_sent && !arb_dsx_sent && arb_srx_met && arb_dsx_met;
     end
   end
@@ -307,12 +304,6 @@ module pdc_chan_arb (
                                             tim[PDC_TV_TMPC_MSB:PDC_TV_TMPC_LSB]),
                                    max_byte(tim[PDC_TV_TZQLAT_MSB:PDC_TV_TZQLAT_LSB],
                                             tim[PDC_TV_TXP_MSB:PDC_TV_TXP_LSB]));
-  assign arb_refab_met  = ({1'b0, arb_refab_age[14:0], 1'b1} >= {1'b0, arb_trfcab})
-                       || arb_refab_age[15];
-  assign arb_sre_met    = ({1'b0, arb_sre_age[6:0], 1'b1} >= {1'b0, arb_tsr}) || arb_sre_age[7];
-  assign arb_mrw_met    = ({1'b0, arb_mrw_age[6:0], 1'b1} >= {1'b0, arb_tmrd}) || arb_mrw_age[7];
-  assign arb_short_met  = ({1'b0, arb_short_age[6:0], 1'b1} >= {1'b0, arb_tshort})
-                       || arb_short_age[7];
 
   function automatic [7:0] max_byte;
     input [7:0] a;
@@ -324,42 +315,54 @@ module pdc_chan_arb (
 
   // A REFAB is taken from the scheduler's outputs, whichever source sent it. They are the
   // issue stage, like seq_cmd_ready, so its count runs the same way.
+  pdc_sat_count #(
+    .WIDTH(16)
+  ) u_refab_age (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .start  (sch_refab),
+    .clk_chg(gseq_clk_chg),
+    .limit  (arb_trfcab),
+    .met    (arb_refab_met)
+  );
+
+  pdc_sat_count #(
+    .WIDTH(8)
+  ) u_sre_age (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .start  (arb_sre_sent),
+    .clk_chg(gseq_clk_chg),
+    .limit  (arb_tsr),
+    .met    (arb_sre_met)
+  );
+
+  pdc_sat_count #(
+    .WIDTH(8)
+  ) u_mrw_age (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .start  (arb_mrw_sent),
+    .clk_chg(gseq_clk_chg),
+    .limit  (arb_tmrd),
+    .met    (arb_mrw_met)
+  );
+
+  pdc_sat_count #(
+    .WIDTH(8)
+  ) u_short_age (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .start  (arb_short_sent),
+    .clk_chg(gseq_clk_chg),
+    .limit  (arb_tshort),
+    .met    (arb_short_met)
+  );
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      arb_refab_age <= 16'hFFFF;
-      arb_sre_age   <= 8'hFF;
-      arb_mrw_age   <= 8'hFF;
-      arb_short_age <= 8'hFF;
-      arb_exit_ok   <= 1'b1;
+      arb_exit_ok <= 1'b1;
     end else begin
-      if (sch_refab) begin
-        arb_refab_age <= 16'd1;
-      end else if (gseq_clk_chg && arb_refab_met) begin
-        arb_refab_age <= 16'hFFFF;
-      end else if (arb_refab_age != 16'hFFFF) begin
-        arb_refab_age <= arb_refab_age + 16'd1;
-      end
-      if (arb_sre_sent) begin
-        arb_sre_age <= 8'd1;
-      end else if (gseq_clk_chg && arb_sre_met) begin
-        arb_sre_age <= 8'hFF;
-      end else if (arb_sre_age != 8'hFF) begin
-        arb_sre_age <= arb_sre_age + 8'd1;
-      end
-      if (arb_mrw_sent) begin
-        arb_mrw_age <= 8'd1;
-      end else if (gseq_clk_chg && arb_mrw_met) begin
-        arb_mrw_age <= 8'hFF;
-      end else if (arb_mrw_age != 8'hFF) begin
-        arb_mrw_age <= arb_mrw_age + 8'd1;
-      end
-      if (arb_short_sent) begin
-        arb_short_age <= 8'd1;
-      end else if (gseq_clk_chg && arb_short_met) begin
-        arb_short_age <= 8'hFF;
-      end else if (arb_short_age != 8'hFF) begin
-        arb_short_age <= arb_short_age + 8'd1;
-      end
       arb_exit_ok <= !sch_refab && !arb_sre_sent && !arb_mrw_sent && !arb_short_sent
                   && arb_refab_met && arb_sre_met && arb_mrw_met && arb_short_met;
     end

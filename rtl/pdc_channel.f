@@ -19,6 +19,7 @@ rtl/pdc_sched_page.v
 rtl/pdc_sched_grant.v
 rtl/pdc_sched.v
 rtl/pdc_power.v
+rtl/pdc_sat_count.v
 rtl/pdc_chan_arb.v
 rtl/pdc_wr_buf.v
 rtl/pdc_dfi_if.v
