@@ -876,14 +876,16 @@ TSR and the settle.
 A short TCKE can end during the two settle cycles after PDE, so a PDX may also be decided
 there. In the cycle of the PDE and the one after it, ``sched_idle`` is still low from the PDE
 itself, so we take the wake from the queue counts, admission, refresh and the display tolerance
-instead. With TCKE of 5 nCK or less the PDX is decided as the PDE goes, on that wake as it was
-registered in the cycle before, so that the PDE's mark below and our exit agree.
+instead. With TCKE of 5 nCK or less the PDX is decided in the PDE's own cycle, and the same
+decision marks the PDE below, so a request that arrives in that cycle still gets its PDX at
+PDE + TCKE. The mark lies above the operand byte, which the scheduler decodes for MPC early in
+the cycle, so this late decision only meets registers there.
 
 Such a PDX cannot take the usual way through the sequencer port. The pick holds every command
 back for one cycle after a PDE, so a PDX shown in the next cycle could go no earlier than
 phase 0 three cycles after the PDE's cycle, which is later than PDE + TCKE for TCKE of 5 nCK or
 less (except after a PDE in phase 1 with TCKE of 5 nCK). We therefore mark the PDE in its
-argument (bit 3 set, TCKE in bits 2 to 0) whenever the wake is already known when it is sent,
+argument (bit 11 set, TCKE in bits 10 to 8) whenever the wake is already known when it is sent,
 and the issue stage follows it with the PDX itself. In the cycle after the PDE it takes the PDX
 off the port with ``seq_cmd_ready`` and sends it in the row slot at PDE + TCKE, in that cycle
 or the next, like a second part. For example, with TCKE of 3 nCK and the PDE in phase 0 of

@@ -371,7 +371,7 @@ module pdc_chan_arb (
   // A PDE may ask the issue stage to send its PDX in the next two cycles, without a pick. The
   // issue stage takes that PDX off the port in the cycle after the PDE, so it is shown then
   // whatever the exit spacings say, as the PDE before it has passed them.
-  localparam integer PDE_ARG_FOLLOW = 3;
+  localparam integer PDE_ARG_FOLLOW = 11;
 
   reg  arb_follow_q;
 

@@ -101,9 +101,12 @@ module pdc_power #(
   localparam [2:0]  PDX_LEAD       = 3'd4;
   localparam [7:0]  PDX_QUICK_TCKE = 8'd5;
 
-  // argument of a PDE whose PDX the scheduler's issue stage sends itself
+  // Argument of a PDE whose PDX the scheduler's issue stage sends itself. The fields lie above
+  // the operand byte, which the scheduler decodes early for MPC, so our late wake decision only
+  // meets its registers.
+  localparam integer PDE_ARG_TCKE   = 8;
   localparam integer PDE_ARG_TCKE_W = 3;
-  localparam integer PDE_ARG_FOLLOW = 3;
+  localparam integer PDE_ARG_FOLLOW = 11;
 
   reg  [3:0]                    pwr_state;
   reg  [1:0]                    pwr_dev;
@@ -120,7 +123,6 @@ module pdc_power #(
   reg                           pwr_fc_hold;
   reg  [23:0]                   pwr_lp_count;
   reg                           pwr_lp_late;
-  reg                           pwr_pd_quick_q;
 
   reg  [17:0]                   pwr_half_txp;
   reg  [17:0]                   pwr_half_txsr;
@@ -383,16 +385,6 @@ module pdc_power #(
   assign pwr_pd_quick = !pwr_target_sr && (tim_tcke <= PDX_QUICK_TCKE) && dram_reset_n
                      && !pwr_upd_hold && pwr_pd_early_wake;
 
-  // The decision is registered because it also marks the PDE on the sequencer port, and the
-  // scheduler registers the mark in the PDE's own cycle, so both must see the same value.
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pwr_pd_quick_q <= 1'b0;
-    end else begin
-      pwr_pd_quick_q <= pwr_pd_quick;
-    end
-  end
-
   assign pwr_pd_wake = ((pwr_state == PWR_SETTLE) && (pwr_timer == SETTLE_CYCLES)) ?
                        pwr_pd_early_wake : pwr_exit_needed;
 
@@ -500,7 +492,7 @@ module pdc_power #(
             pwr_lead  <= pwr_target_sr ? 3'd0 : PDX_LEAD + {2'd0, tim_tcke[0]};
 
             // TCKE of 5 nCK or less is over before we could decide in the settle
-            if (pwr_pd_quick_q) begin
+            if (pwr_pd_quick) begin
               pwr_state   <= PWR_EXIT;
               pwr_reenter <= 1'b0;
             end
@@ -674,8 +666,9 @@ module pdc_power #(
   assign pwr_cmd_valid = (pwr_op != PDC_OP_NOP);
   assign pwr_cmd_op    = pwr_op;
   assign pwr_cmd_arg   = {{(`PDC_ROW_W-PDE_ARG_FOLLOW-1){1'b0}},
-                          (pwr_state == PWR_ENTER) && pwr_pd_quick_q,
-                          tim_tcke[PDE_ARG_TCKE_W-1:0] & {PDE_ARG_TCKE_W{pwr_op == PDC_OP_PDE}}};
+                          (pwr_state == PWR_ENTER) && pwr_pd_quick,
+                          tim_tcke[PDE_ARG_TCKE_W-1:0] & {PDE_ARG_TCKE_W{pwr_op == PDC_OP_PDE}},
+                          {PDE_ARG_TCKE{1'b0}}};
 
   // arbiter side
   assign pwr_req      = (pwr_state != PWR_ACTIVE) || pwr_want_sr || pwr_want_pd;

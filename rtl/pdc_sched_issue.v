@@ -240,8 +240,9 @@ module pdc_sched_issue #(
   // PDE + TCKE when that clock lies in the next two cycles. We take the PDX off the port with a
   // ready in the cycle after the PDE, which the pick cannot grant, and send it in the row slot
   // like a second part.
+  localparam integer PDE_ARG_TCKE   = 8;
   localparam integer PDE_ARG_TCKE_W = 3;
-  localparam integer PDE_ARG_FOLLOW = 3;
+  localparam integer PDE_ARG_FOLLOW = 11;
   localparam [3:0]   FOLLOW_FIRST   = 4'd2;
   localparam [3:0]   FOLLOW_LAST    = 4'd5;
 
@@ -251,7 +252,7 @@ module pdc_sched_issue #(
   reg              iss_pdx_due_phase_q;
 
   wire [3:0] iss_pdx_clock_s2  = {3'd0, iss_pde_phase_q} +
-                                 {1'b0, gnt_seq_arg_s2[PDE_ARG_TCKE_W-1:0]};
+                                 {1'b0, gnt_seq_arg_s2[PDE_ARG_TCKE +: PDE_ARG_TCKE_W]};
   wire       iss_pdx_want_s2   = iss_pde_sent_q && (gnt_seq_op_s2 == PDC_OP_PDE) &&
                                  gnt_seq_arg_s2[PDE_ARG_FOLLOW];
   wire       iss_pdx_take_s2   = iss_pdx_want_s2 && (iss_pdx_clock_s2 <= FOLLOW_LAST);

@@ -69,7 +69,7 @@ module pdc_power_chk (
 
   // A PDE marked for the issue stage whose PDX is taken in the next cycle has that PDX, in that
   // cycle or the one after, at exactly PDE + TCKE (clocks count 2 * cycle + phase).
-  localparam int PDE_ARG_FOLLOW = 3;
+  localparam int PDE_ARG_FOLLOW = 11;
 
   logic [31:0] cycle_count;
   logic        pde_sent;

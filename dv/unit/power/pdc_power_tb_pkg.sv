@@ -805,7 +805,7 @@ package pdc_power_tb_pkg;
     // the issue stage does, when that clock lies within two cycles of the PDE's cycle. The
     // limits below are the bench's own, from the programmed TCKE and TXDSM, and the timing engine
     // is modelled with the TXDSM in force at the DSX.
-    localparam int PDE_ARG_FOLLOW = 3;
+    localparam int PDE_ARG_FOLLOW = 11;
 
     longint       ph_shown;
     bit           ph_first;
