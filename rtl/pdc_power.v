@@ -43,6 +43,7 @@ module pdc_power #(
     input  wire                             arb_pwr_gnt,
     output wire                             pwr_cmd_valid,
     output wire [`PDC_OP_W-1:0]             pwr_cmd_op,
+    output wire [`PDC_ROW_W-1:0]            pwr_cmd_arg,
     input  wire                             pwr_cmd_ready,
     output wire                             pwr_lowpower,
     output wire                             pwr_sr_ready,
@@ -99,6 +100,13 @@ module pdc_power #(
   localparam [17:0] ENTRY_LEAD     = 18'd3;
   localparam [2:0]  PDX_LEAD       = 3'd4;
   localparam [7:0]  PDX_QUICK_TCKE = 8'd5;
+
+  // Argument of a PDE whose PDX the scheduler's issue stage sends itself. The fields lie above
+  // the operand byte, which the scheduler decodes early for MPC, so our late wake decision only
+  // meets its registers.
+  localparam integer PDE_ARG_TCKE   = 8;
+  localparam integer PDE_ARG_TCKE_W = 3;
+  localparam integer PDE_ARG_FOLLOW = 11;
 
   reg  [3:0]                    pwr_state;
   reg  [1:0]                    pwr_dev;
@@ -652,8 +660,15 @@ module pdc_power #(
     endcase
   end
 
+  // A PDE that is sent with a request already waiting asks the issue stage to follow it with
+  // the PDX at PDE + TCKE, which this port could not reach for TCKE of 5 nCK or less. We still
+  // move to the exit and show the PDX, which the issue stage then takes.
   assign pwr_cmd_valid = (pwr_op != PDC_OP_NOP);
   assign pwr_cmd_op    = pwr_op;
+  assign pwr_cmd_arg   = {{(`PDC_ROW_W-PDE_ARG_FOLLOW-1){1'b0}},
+                          (pwr_state == PWR_ENTER) && pwr_pd_quick,
+                          tim_tcke[PDE_ARG_TCKE_W-1:0] & {PDE_ARG_TCKE_W{pwr_op == PDC_OP_PDE}},
+                          {PDE_ARG_TCKE{1'b0}}};
 
   // arbiter side
   assign pwr_req      = (pwr_state != PWR_ACTIVE) || pwr_want_sr || pwr_want_pd;
