@@ -281,6 +281,7 @@ module pdc_channel (
   wire                          arb_pwr_gnt;
   wire                          pwr_cmd_valid;
   wire [PDC_OP_W-1:0]           pwr_cmd_op;
+  wire [PDC_ROW_W-1:0]          pwr_cmd_arg;
   wire                          pwr_cmd_ready;
   wire                          pwr_lowpower;
   wire                          pwr_sr_ready;
@@ -600,6 +601,7 @@ module pdc_channel (
     .arb_pwr_gnt   (arb_pwr_gnt),
     .pwr_cmd_valid (pwr_cmd_valid),
     .pwr_cmd_op    (pwr_cmd_op),
+    .pwr_cmd_arg   (pwr_cmd_arg),
     .pwr_cmd_ready (pwr_cmd_ready),
     .pwr_awake     (pwr_awake),
     .pwr_sr_ready  (pwr_sr_ready),
@@ -665,6 +667,7 @@ module pdc_channel (
     .arb_pwr_gnt         (arb_pwr_gnt),
     .pwr_cmd_valid       (pwr_cmd_valid),
     .pwr_cmd_op          (pwr_cmd_op),
+    .pwr_cmd_arg         (pwr_cmd_arg),
     .pwr_cmd_ready       (pwr_cmd_ready),
     .pwr_lowpower        (pwr_lowpower),
     .pwr_sr_ready        (pwr_sr_ready),
