@@ -53,10 +53,13 @@ module pdc_refresh #(
   localparam integer RATE_W    = PDC_CFG_REF_RATE_TABLE_MSB - PDC_CFG_REF_RATE_TABLE_LSB + 1;
   localparam integer REFI_W    = PDC_TV_TREFIPB_MSB - PDC_TV_TREFIPB_LSB + 1;
   localparam integer RATE_SEL_W = 4;
-  localparam integer INTERVAL_W = REFI_W + 3;
+  localparam integer FRAC_W     = 3;
+  localparam integer INTERVAL_W = REFI_W + 3 + FRAC_W;
 
-  // the interval clock moves by one cycle, two nCK
-  localparam [INTERVAL_W-1:0] CYCLE_NCK = 2;
+  // The interval clock counts eighths of an nCK and moves by one cycle, two nCK. The device
+  // divides its TREFI exactly, and an odd TREFIPB halved to whole nCK would tick faster than the
+  // device and walk a pulled-in debt down.
+  localparam [INTERVAL_W-1:0] CYCLE_NCK = 2 << FRAC_W;
 
   // power states in which the device refreshes itself
   localparam [1:0] ST_ACTIVE = 2'd0;
@@ -91,8 +94,9 @@ module pdc_refresh #(
   // power of two of the interval against TREFIPB, biased by 3 so that it stays positive
   wire [2:0]                ref_exp_nxt = ref_rate[3] ? 3'd3 + {1'b0, ref_rate[1:0]} :
                                                         3'd3 - {1'b0, ref_rate[1:0]};
-  wire [INTERVAL_W-1:0]     ref_interval = ref_rate[3] ? ({3'd0, tim_refipb} << ref_rate[1:0]) :
-                                                         ({3'd0, tim_refipb} >> ref_rate[1:0]);
+  wire [INTERVAL_W-1:0]     ref_refipb_frac = {3'd0, tim_refipb, {FRAC_W{1'b0}}};
+  wire [INTERVAL_W-1:0]     ref_interval = ref_rate[3] ? (ref_refipb_frac << ref_rate[1:0]) :
+                                                         (ref_refipb_frac >> ref_rate[1:0]);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -10,6 +10,8 @@
         "top_switch_srx": test_switch_srx();
         "top_switch_deep": test_switch_deep();
         "top_switch_mr4": test_switch_mr4();
+        "top_switch_mr4_half": test_switch_mr4_half();
+        "top_switch_mr4_init": test_switch_mr4_init();
         default: found = 0;
       endcase
     endtask
@@ -361,20 +363,80 @@
                dev[0].worst_debt(), dev[1].worst_debt());
     endtask
 
-    // Codes moved between two periodic reads, just before a switch and just before a
-    // self-refresh entry, in pair mode. Refresh is postponed under row hits in the first pass
-    // and pulled in on idle channels in the second.
-    task test_switch_mr4();
-      bit [2:0] codes[6] = '{0, 3, 1, 3, 0, 2};
-      int changes;
+    // pair mode, code 0 four times the interval, 1 twice, 2 nominal, 3 half
+    function void switch_mr4_config();
       cfg.ref_pair = 1;
       cfg.ref_postpone = 48;
       cfg.ref_urgent = 40;
       cfg.ref_pullin = 40;
       cfg.ref_seq_debt = 8;
       cfg.mr4_interval = 1500;
-      // code 0 four times the interval, 1 twice, 2 nominal, 3 half
       cfg.ref_rate = 32'h0000_109A;
+    endfunction
+
+    // Code 3 halves TREFIPB, which is odd at set point 2 (49 nCK), while refresh is held
+    // pulled in on idle channels. The device starts at code 0, the code refresh assumes before
+    // its first read.
+    task test_switch_mr4_half();
+      switch_mr4_config();
+      foreach (dev[c]) dev[c].rate_code = 0;
+      switch_bring_up();
+      switch_ask(2);
+      switch_finish(2, "mr4_half");
+      switch_code(3, "at set point 2");
+      switch_wait_mr4("half rate");
+      foreach (dev[c]) begin
+        dev[c].debt_min = dev[c].worst_debt();
+        dev[c].debt_max = dev[c].debt_min;
+      end
+      wait_cycles(30000);
+      foreach (dev[c]) begin
+        $display("%s: debt %0d..%0d over 30000 cycles at code 3, %0d REFPB", dev[c].name,
+                 dev[c].debt_min, dev[c].debt_max, dev[c].op_count[PDC_OP_REFPB]);
+        pdc_report::check(dev[c].debt_min >= -8, "switch", "refresh debt below -8 at code 3",
+                          $sformatf("%s: %0d", dev[c].name, dev[c].debt_min));
+        pdc_report::check(dev[c].debt_max <= -3, "switch", "refresh not held pulled in",
+                          $sformatf("%s: debt up to %0d", dev[c].name, dev[c].debt_max));
+      end
+      switch_time_summary();
+    endtask
+
+    // The device starts at the nominal code 2, and refresh does not know it before its first
+    // MR4 read. A switch to set point 2 comes before the first periodic interval has run, and
+    // row hits then hold the debt postponed. The device's debt must stay at or below 8.
+    task test_switch_mr4_init();
+      bit stop = 0;
+      switch_mr4_config();
+      foreach (dev[c]) dev[c].rate_code = 2;
+      switch_bring_up();
+      switch_ask(2);
+      switch_finish(2, "mr4_init");
+      fork
+        lp_row_hits(stop);
+        begin
+          wait_cycles(12000);
+          stop = 1;
+        end
+      join
+      wait_idle();
+      foreach (dev[c]) begin
+        $display("%s: debt %0d..%0d, %0d MR4 reads", dev[c].name, dev[c].debt_min,
+                 dev[c].debt_max, dev[c].mrr_count[PDC_MR_REFRESH_RATE]);
+        pdc_report::check(dev[c].debt_max <= 8, "switch", "refresh debt above 8",
+                          $sformatf("%s: %0d", dev[c].name, dev[c].debt_max));
+        pdc_report::check(dev[c].debt_max >= 4, "switch", "refresh not held postponed",
+                          $sformatf("%s: debt up to %0d", dev[c].name, dev[c].debt_max));
+      end
+      switch_time_summary();
+    endtask
+
+    // Codes moved between two periodic reads, just before a switch and just before a
+    // self-refresh entry, in pair mode. Refresh is postponed under row hits in the first pass
+    // and pulled in on idle channels in the second.
+    task test_switch_mr4();
+      bit [2:0] codes[6] = '{0, 3, 1, 3, 0, 2};
+      int changes;
+      switch_mr4_config();
       foreach (dev[c]) dev[c].rate_code = 2;
       switch_bring_up();
       for (int pass = 0; pass < 2; pass++) begin
