@@ -577,8 +577,6 @@ module pdc_maint (
   wire mr4_tick = timers_on && (mr4_interval != 24'd0) && (mr4_timer >= mr4_interval - 24'd1);
   wire osc_tick = timers_on && (osc_interval != 24'd0) && (osc_timer >= osc_interval - 24'd1);
 
-  // The first MR4 read goes at the end of the init list. The device refreshes at its own code
-  // from there on, and refresh counts at code 0 until a read has brought the code in.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       zq_timer  <= 24'd0;
@@ -586,8 +584,7 @@ module pdc_maint (
       osc_timer <= 24'd0;
     end else begin
       zq_timer  <= (!timers_on || zq_tick) ? 24'd0 : zq_timer + 24'd1;
-      mr4_timer <= !timers_on ? mr4_interval - 24'd1 :
-                   mr4_tick   ? 24'd0 : mr4_timer + 24'd1;
+      mr4_timer <= (!timers_on || mr4_tick) ? 24'd0 : mr4_timer + 24'd1;
       osc_timer <= (!timers_on || osc_tick) ? 24'd0 : osc_timer + 24'd1;
     end
   end
