@@ -636,9 +636,15 @@ REFpb waits until its bank (or pair) is closed and idle, and an urgent one close
 itself and blocks its activations. REFab is used when per-bank refresh is off or the debt
 passes the all-bank threshold.
 
-The interval clock holds the nCK left to the next tick. When the MR4 code or the ``REF_RATE``
-entry changes, we shift what is left by the change of the power of two, rounding up when the
-interval gets shorter, so the share already run is kept as the device keeps it. When TREFIPB of
+The interval clock holds the time left to the next tick in eighths of an nCK, so every entry of
+the table divides TREFIPB exactly, as the device divides its TREFI. Whole nCK are not enough.
+With TREFIPB at 49 nCK and a code that halves the interval, a clock of 24 nCK ticks a round
+every 192 nCK against the device's 196, and a debt held pulled in walks down one refresh per
+bank about every 4,700 cycles.
+
+When the MR4 code or the ``REF_RATE`` entry changes, we shift what is left by the change of the
+power of two, rounding up when the interval gets shorter, so the share already run is kept as
+the device keeps it. When TREFIPB of
 the active set changes, which happens at a switch while the channel is in self-refresh and the
 clock is stopped, the device starts a new TREFI at the final SRX. We start a new interval too and
 subtract from the debt the ticks counted since the last round boundary (``ref_phase_q``, up to

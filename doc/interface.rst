@@ -599,8 +599,10 @@ Controller refresh
 
 The controller keeps its own debt counter per channel in per-bank refreshes. It adds one every
 ``TREFIPB`` nCK (shifted by the table for the last MR4 code), subtracts one per REFPB and one
-round per REFAB. It refreshes opportunistically while the debt is positive, or above minus
-``REF_CTRL.PULLIN`` while banks are idle. At ``REF_CTRL2.URGENT``, or at ``POSTPONE`` when
+round per REFAB. The shifted interval is kept to an eighth of an nCK, so that its rate is exactly
+the device's (a ``TREFIPB`` of 49 nCK halved is 24.5 nCK, not 24). It refreshes
+opportunistically while the debt is positive, or above minus ``REF_CTRL.PULLIN`` while banks are
+idle. At ``REF_CTRL2.URGENT``, or at ``POSTPONE`` when
 ``URGENT`` lies above it, it blocks new activations to the target bank, closes it and refreshes
 it. It uses REFAB when ``PB_EN`` is clear, when the debt
 reaches ``AB_THRESH``, or before self-refresh entry with the debt at ``POSTPONE``. A debt that

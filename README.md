@@ -135,6 +135,9 @@ Each item is exercised by the tests named in `dv/tests.tsv` and passes there.
   shortest PHY handshake (`top_switch_refab`, `top_switch_refpb`, `top_switch_zq`,
   `top_switch_srx`, `top_switch_deep`). `top_switch_refab_2to0` repeats the soak case of a REFAB
   just before a switch from set point 2 to 0.
+- The refresh debt stays within -8 to 8 with MR4 codes moved between reads, before switches and
+  before self-refresh entries, held pulled in and postponed (`top_switch_mr4`). The interval at a
+  code that halves an odd TREFIPB is kept to an eighth of an nCK (`top_switch_mr4_half`).
 - Each reset alone in mid-traffic and an access in the first cycle after it, a controller
   reset with all 48 read and 32 write entries of both channels full, a controller reset in the
   cycle in which PREADY is high, and no AXI or APB ready while the logic behind it is in reset
@@ -580,13 +583,28 @@ high watermark) is killed by `ch_wr_watermark` and m015 (masked-write pick mask)
   ahead before a read 2,000 cycles later. Between an MRR of MR4 and its data the controller
   still counts at the old rate, which costs at most one refresh and is inside the round that
   `POSTPONE` and `PULLIN` must leave.
-- `top_switch_mr4` fails and is known. In pair mode with `PULLIN` 40, MR4 codes moved by up to
-  three steps between reads, before switches and before self-refresh entries, the device's debt
-  walks from -5 to -9 while the debt is held pulled in (below -8 from cycle 88772). The same
-  test with the debt postponed stays within 6. Taking back the ticks of the round under way at
-  a new TREFIPB did not remove the walk, and its cause is not found. After a self-refresh
-  exit that follows a code change, the controller sent no refresh for 4,368 cycles while the
-  device counted about nine rounds at the new code.
+- A switch to another TREFIPB drops the part of the round that has run, on the device at its
+  final SRX and in the controller at the timing load. Between an MRR of MR4 and its data the
+  controller counts at the old code, so its round boundary can lie up to about one per-bank
+  refresh from the device's (0.6 at set point 2 after a move from code 0 to code 3). A switch
+  that falls between the two boundaries drops a round more or less than the device, and the
+  difference stays until another switch falls there. We measured this by comparing the
+  controller's debt with the device model's, cycle by cycle, in `top_switch_mr4` with only the
+  interval fix of this release. One of its twelve switches fell there and cost a round. With
+  another round lost before the first MR4 read (next item), the device's debt reached 8 while
+  postponed. Taking the code from the clock of the MRR would need the scheduler to report that
+  clock to the refresh controller.
+- `top_switch_mr4_init` fails and is known. The controller counts at code 0 from the END of the
+  init list until its first periodic MR4 read, one `MAINT_MR4` interval later, while the device
+  refreshes at its own code from that END. With code 0 at four times the interval, a device at
+  the nominal code and a switch to set point 2 before the first read, the count starts five
+  rounds behind the device, and the postponed debt takes the device to 9. Sending the first MR4
+  read at the END of the init list fixes the test, but it moved `top_soak_mixed` seeds 1 and 2
+  onto timings that fail elsewhere (a PHY update acknowledged 5 cycles after its request in
+  self-refresh, and a periodic MRR still in flight at the end of the test), and
+  `maint_periodic` must then count the extra read. An MRR of MR4 in the init list would set
+  the code before the END, because list reads of MR4 reach the refresh controller
+  (`maint_list_mr4`), but no test runs such an init list.
 - A `TIMING_LOAD` that changes TREFIPB without a switch also restarts the controller's interval
   and takes back up to a round less one of debt, while the device keeps its interval, so the
   controller can then count up to one round short. No test loads another TREFIPB under
