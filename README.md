@@ -614,6 +614,9 @@ high watermark) is killed by `ch_wr_watermark` and m015 (masked-write pick mask)
   3 on one channel, the switch first waits for refresh to bring the debt to `POSTPONE - SEQ_DEBT`.
   At code 3 a pair round at set point 0 is 916 nCK against 680 nCK for its eight REFpbs, so 16
   refreshes of catch-up take about 2,600 cycles. The figure has no term for this wait.
+  `top_soak_refresh` seed 1 (in CI) now misses it the same way, with 1,317 and 1,287 cycles
+  after MR4 codes 0 and 3, since the controller counts a halved TREFIPB of 229 nCK as
+  114.5 nCK rather than 114. Its debt stayed within -1 to 5.
 - While a channel request waits for sequence room, refresh is urgent and can close busy banks.
   With `SEQ_DEBT` well above `POSTPONE - URGENT` this costs up to `SEQ_DEBT` urgent refreshes per
   request. Its cost in bandwidth was not measured.
