@@ -35,6 +35,7 @@ module pdc_sched_pick #(
   input  wire [`PDC_NUM_BANKS-1:0]           cnd_col_ph0_other_s0,
   input  wire [`PDC_NUM_BANKS-1:0]           cnd_act_ph0_s0,
   input  wire [`PDC_NUM_BANKS-1:0]           cnd_pre_ph0_s0,
+  input  wire                                cnd_act_ph0_first_s0,
   input  wire [DEPTH-1:0]                    cnd_ent_mask_s0,
   input  wire                                cnd_col_en_s0,
   input  wire                                cnd_row_en_s0,
@@ -97,16 +98,23 @@ module pdc_sched_pick #(
     end
   end
 
-  // Entry j beats entry m when its class is higher, or equal and j is older.
+  // Entry j beats entry m when its class is higher, or equal and j is older. Under the closed
+  // policy an ACT candidate whose bank is ready in phase 0 goes ahead of the other row
+  // candidates of its class, because an ACT1 placed in phase 1 pushes every later ACT1 back by
+  // 1 nCK. Under the adaptive policy this reordering cost linear streams 1.5 points.
   reg [DEPTH*DEPTH-1:0] beats_s0;
+  reg [DEPTH-1:0]       act_ph0_s0;
 
   integer m;
   integer j;
   always @(*) begin
+    act_ph0_s0 = act_cand_s0 & row_ph0_s0 & {DEPTH{cnd_act_ph0_first_s0}};
     for (m = 0; m < DEPTH; m = m + 1) begin
       for (j = 0; j < DEPTH; j = j + 1) begin
         beats_s0[m*DEPTH + j] = (ent_class[j] > ent_class[m]) ||
-                                ((ent_class[j] == ent_class[m]) && ent_older[m*DEPTH + j]);
+                                ((ent_class[j] == ent_class[m]) &&
+                                 ((act_ph0_s0[j] && !act_ph0_s0[m]) ||
+                                  ((act_ph0_s0[j] == act_ph0_s0[m]) && ent_older[m*DEPTH + j])));
       end
     end
   end
