@@ -497,6 +497,15 @@ cycle, whose phase 0 is only 1 nCK later, and the column keeps its slot. With th
 linear read utilization of ``make test TESTS=top_perf_linear`` went from 85.2% to 91.5%, and
 the random one of ``make test TESTS=top_perf_random`` from 45.4% to 45.5%.
 
+The oldest ACT candidate is not always the best one, because its bank may be ready only in
+phase 1 while a younger candidate's bank is ready in phase 0. Its ACT1 then goes 1 nCK late and
+pushes every later ACT1 back. Under the closed policy we therefore let an ACT candidate that is
+ready in phase 0 beat the other row candidates of its class, which candidacy folds into the
+beats matrix, so the pick itself is unchanged. This removed the 11 late ACT1s of 1,736 in
+``make test TESTS=ch_act_cadence`` at seeds 1 and 2. Under the adaptive policy the same order
+raised ``top_perf_random`` to 46.3% but lowered ``top_perf_linear`` at seed 1 from 90.4% to
+88.9%, so there the oldest candidate still goes first.
+
 For example, with tRRD of 5 nCK and no column command, ACT1s go in cycles 0 (phase 0), 2
 (phase 1), 5 (phase 0) and so on. While reads stream, an ACT1 in phase 0 moves them to phase 1,
 where they stay, so the following ACT1s go in phase 0, three cycles apart. The pick also keeps
@@ -736,7 +745,9 @@ ACT cadence                                tRRD and the four-activate window cou
                                            2 and 3 cycles apart at tRRD of 5 nCK (80 % of
                                            the data bus for 64-byte accesses). An ACT1 that
                                            only fits phase 1 waits 1 nCK when the column
-                                           cannot leave phase 1
+                                           cannot leave phase 1. Under the adaptive policy
+                                           the oldest ACT candidate goes first even when
+                                           its bank is ready only in phase 1
 Bank availability                          Scattered 64-byte traffic needs one ACT per
                                            6.1 nCK for 65 %, which keeps about ten of the
                                            sixteen banks inside tRC. The queued misses

@@ -154,7 +154,7 @@ Each item is exercised by the tests named in `dv/tests.tsv` and passes there.
 | Linear 4 KB reads, four ports, data-bus utilization | at least 90% | 90.4% at seed 1, 89.9% at seed 2 and 86.3% at seed 3, missed at seeds 2 and 3 | `make test TESTS=top_perf_linear` |
 | Random 64-byte, two reads per write, utilization | at least 65% | 45.7% at seed 1, missed | `make test TESTS=top_perf_random` |
 | Display worst read latency, three ports saturating | at most 400 cycles | 267 cycles at seed 1, 416 at seed 3, missed at seed 3 | `make test TESTS=top_perf_display` |
-| Scattered row misses on one channel, closed policy, ACT1 at the tRRD and tFAW limit | every ACT1 | 11 of 1,736 checked ACT1s 1 nCK late at seeds 1 and 2, no PREPB, missed | `make test TESTS=ch_act_cadence` |
+| Scattered row misses on one channel, closed policy, ACT1 at the tRRD and tFAW limit | every ACT1 | all 1,736 checked ACT1s at the limit at seeds 1 and 2, no PREPB | `make test TESTS=ch_act_cadence` |
 | Set-point switch with full queues, request to first command (0 to 1, 1 to 2, 2 to 0) | at most 1,200 cycles | 62, 59, 43 cycles | `make test TESTS=top_lp_switch_full` |
 | Same, request to first column command | none | 159, 108, 194 cycles | `make test TESTS=top_lp_switch_full` |
 | Switch with refresh postponed to its limit and writes above the high watermark (0 to 1, 1 to 2, 2 to 0, seed 3) | at most 1,200 cycles | 62, 301, 139 cycles | `make test TESTS=top_lp_switch_postponed` |
@@ -440,7 +440,7 @@ high watermark) is killed by `ch_wr_watermark` and m015 (masked-write pick mask)
 ## Known issues
 
 - Random 64-byte utilization is 45.7% against 65% (`make test TESTS=top_perf_random`, seed 1),
-  after three attempts (40.9% before this scheduler, 45.5% with phase assignment alone). The
+  after four attempts (40.9% before this scheduler, 45.5% with phase assignment alone). The
   third attempt added the activation and column accounts (microarchitecture, "Activation
   account") and tried the row-command rules below, each measured with
   `make test TESTS=top_perf_` on the random, linear and display tests. Every rule that lowered a
@@ -468,19 +468,43 @@ high watermark) is killed by `ch_wr_watermark` and m015 (masked-write pick mask)
   inside tRC at any time, and the queued misses gather in exactly those banks. The ACT stream
   therefore waits for banks rather than for tRRD, and the rules that move ACT slots between the
   directions change the figure by about a point either way while the display latency, one worst
-  read out of 600, moves by 150 cycles between seeds. A pick that prefers misses to the banks
-  that will be ready soonest would need a per-bank time to ready in candidacy, and was not tried.
-- `ch_act_cadence` fails (seeds 1 and 2). Under the closed policy the last hit of a row now
-  waits until its auto-precharge is legal in phase 0 as well, so every row is closed by
-  auto-precharge (no PREPB at either seed). ACT1s that come 1 nCK late remain (11 of
-  1,736 checked at each seed): an ACT1 that only fits phase 1 waits for phase 0 of the next cycle
-  when the column cannot leave phase 1. Letting that ACT1 keep phase 1 against a column that is
-  the last hit of its row removed every late ACT1 in `sched_act_stream`. It was backed out
-  together with the ACT-before-PREpb rule, because the two together lowered `top_perf_linear`
-  (third row of the table above), and they were not measured apart.
+  read out of 600, moves by 150 cycles between seeds.
+
+  The fourth attempt measured each rule alone on the RTL of this release, with
+  `make test TESTS=top_perf_` and `ch_act_cadence`. Every rule lowered `top_perf_linear` at
+  seed 1 below 90% or lowered the random figure, so all were backed out under the adaptive
+  policy of the perf tests:
+
+  | Rule alone on the RTL of this release | random | linear, seeds 1, 2, 3 | display, seeds 1, 3 |
+  |---|---|---|---|
+  | none | 45.7% | 90.4%, 89.9%, 86.3% | 267, 416 |
+  | an ACT1 that only fits phase 1 keeps it against a column that is the last hit of its row | 44.5% | 88.7%, 84.9%, 90.1% | 296, 331 |
+  | the other direction's pick leaves out PREpb | 44.1% | 90.4%, 89.9%, 86.3% | 306, 369 |
+  | a plain PREpb loses to every live ACT candidate of its queue | 44.5% | 88.5%, 87.7%, 86.5% | 364, 301 |
+  | within a class, an ACT candidate whose bank is ready in phase 0 goes first | 46.3% | 88.9%, 87.8%, 89.8% | 308, 369 |
+
+  ACT candidacy already uses each bank's exact readiness at the issue clock, from the tRP, tRC
+  and tRCD counters two cycles ahead, so every ACT candidate is ready and a time to ready can
+  only tell phase 0 from phase 1 (last row). Under the closed policy that order is kept, and it
+  removed the 11 late ACT1s of `ch_act_cadence`, which were due in phase 0 and went in phase 1
+  of the same cycle and so were not phase exceptions. A miss whose bank is open is a PREpb
+  candidate, and the third row keeps such a miss out of the row slot while an ACT can go. The
+  accounts of
+  channel 0 show where the held cycles went. Without the other direction's PREpb the 2,032
+  cycles behind such a winner disappear, but the next direction's rows then hold their banks
+  until the turnaround: closed banks not ready rise from 1,965 to 3,376, the bank in the issue
+  stage from 1,151 to 1,745 and open banks with hits from 64 to 229, and 5,096 ACT1s go
+  instead of 5,202. The phase-1 rule cuts the phase exception from 1,078 to 450 cycles, and the
+  PREpb rule the queue PREpb in the row slot from 588 to 477, and in both cases closed banks not
+  ready grow by about 250 and 400. Early PREpb of rows without queued hits was not built,
+  because such rows are rare under random traffic (82 idle closes and 4 cycles with only open
+  banks without hits on channel 0). So the ACT stream still waits for banks, and the figure
+  stays at 45.7%.
 - The scheduler unit tests of the rules above fail and are known. `sched_act_stream` (seeds 1
   and 2, closed policy, row misses over all sixteen banks) finds no PREPB but 3 of 3,371 ACT1s
-  1 nCK late, for the phase exception described above. `sched_turn_rows` (seeds 1 to 3, random
+  1 nCK late. They are phase exceptions: an ACT1 that only fits phase 1 waits for phase 0 of
+  the next cycle when the column cannot leave phase 1. The phase-1 rule of the table above
+  removed all three but was backed out. `sched_turn_rows` (seeds 1 to 3, random
   timing sets, reads and writes on separate rows) checks at every ACT1 of the direction that is
   not being served that its open rows stay within the count that the data-bus gap of the
   turnaround plus tRCD gives at tRRD spacing. Seed 2 fails (four write rows open before an
