@@ -664,10 +664,12 @@ For example, with TREFIPB of 228 nCK and 1,500 nCK left at code 0 (eight times t
 read that returns code 4 (half the interval) leaves 24 nCK. Keeping the 1,500 nCK would put
 the count 13 ticks behind the device.
 
-A new code counts from the cycle in which ``ch_mr4_valid`` is high. pdc_maint raises it for the
-periodic reads and for every list MRR of MR4, because the device takes the new rate at any MRR of
-MR4. From the MRR to that cycle the read holds the channel, so no refresh goes out on a stale
-count.
+A new code counts from the cycle after the one in which ``ch_mr4_valid`` is high. pdc_maint
+raises it for the periodic reads and for every list MRR of MR4, because the device takes the new
+rate at any MRR of MR4. From the MRR to that cycle the read holds the channel, so no refresh goes
+out on a stale count. The table entry of the code is registered before the rescale, which keeps
+the MR4 input out of the interval clock's path (31 levels from the port in the scheduler's unit
+synthesis before this register).
 
 A REFpb reaches the debt three cycles after its grant, so the request is withdrawn while one
 is in the issue stage or being reported. Otherwise a pull-in could pass ``PULLIN`` by one, and

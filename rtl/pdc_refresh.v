@@ -82,13 +82,15 @@ module pdc_refresh #(
   wire ref_running = cfg_en && ch_init_done;
 
   // interval for the last MR4 code
-  // A new code counts from the cycle its data arrives, because the device took it at the MRR
-  // and the channel sends no refresh while the read is out.
+  // A new code counts from the cycle after its data arrives. The device took it at the MRR and
+  // the channel sends no refresh while the read is out, so the extra cycle costs nothing, and
+  // the table entry is registered to keep the MR4 port out of the rescale below.
   reg  [`PDC_MR4_CODE_W-1:0] ref_code_q;
+  reg  [RATE_SEL_W-1:0]     ref_rate_q;
   reg  [2:0]                ref_exp_q;
   reg  [REFI_W-1:0]         ref_refipb_q;
   wire [`PDC_MR4_CODE_W-1:0] ref_code_nxt = ch_mr4_valid ? ch_mr4_code : ref_code_q;
-  wire [RATE_SEL_W-1:0]     ref_rate = cfg_rate[{ref_code_nxt, 2'b00} +: RATE_SEL_W];
+  wire [RATE_SEL_W-1:0]     ref_rate = ref_rate_q;
   wire                      unused_rate = ref_rate[2];
 
   // power of two of the interval against TREFIPB, biased by 3 so that it stays positive
@@ -101,11 +103,13 @@ module pdc_refresh #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ref_code_q   <= {`PDC_MR4_CODE_W{1'b0}};
+      ref_rate_q   <= {RATE_SEL_W{1'b0}};
       ref_exp_q    <= 3'd3;
       ref_refipb_q <= {REFI_W{1'b0}};
       mr4_alarm    <= 1'b0;
     end else begin
       ref_code_q   <= ref_code_nxt;
+      ref_rate_q   <= cfg_rate[{ref_code_nxt, 2'b00} +: RATE_SEL_W];
       ref_exp_q    <= ref_exp_nxt;
       ref_refipb_q <= tim_refipb;
       mr4_alarm    <= ch_mr4_valid && (ch_mr4_code > cfg_alarm);
