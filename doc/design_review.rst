@@ -174,7 +174,7 @@ not covered yet.
        expires and the column command moves to the other phase. The device model checks tRRD
        and tFAW between ACT1s and, separately, between ACT2s.
      - Device model in every channel and top test, with the exact placement of ACT2 (passes).
-       ch_act_cadence checks every ACT1 against the tRRD and tFAW limits (fails, known issue)
+       ch_act_cadence checks every ACT1 against the tRRD and tFAW limits (passes)
    * - R21
      - The pick counted tRRD from its own grant but could not know the phase the issue stage
        would choose, so a released ACT1 could break tRRD or find no legal phase.
@@ -204,7 +204,7 @@ not covered yet.
        no row slot. The pick alternates bank groups between consecutive column commands.
      - ch_act_cadence prints PREPB and auto-precharge counts next to the ACT1 spacing, and the
        performance tests print ACT, PREPB and auto-precharge counts and the tCCD share of the
-       cycle account (ch_act_cadence fails, known issue)
+       cycle account (ch_act_cadence passes with no PREPB under the closed policy)
 
 Faults found by tests after the review
 --------------------------------------
