@@ -309,6 +309,9 @@ GATE_STAGE   ?= synth
 GATE_VARIANT  = $(if $(filter pdc_top,$(GATE_UNIT)),$(FLOW_VARIANT),$(GATE_UNIT))
 GATE_NETLIST ?= $(SYN_WORK)/results/asap7/pdc/$(GATE_VARIANT)/$(if $(filter final,$(GATE_STAGE)),6_final.v,1_2_yosys.v)
 GATE_TEST    ?= top_smoke
+# The model is compiled at -O0, which takes gcc about 2.5 times less CPU than -O1 on a unit
+# netlist. A whole-top netlist is some hundreds of MB of C++, so this decides the build time.
+GATE_CFLAGS  ?= -O0
 GATE_SEED    ?= 1
 GATE_WORK    ?= $(CURDIR)/build/gate/$(GATE_UNIT)_$(GATE_STAGE)
 GATE_CELLS    = $$FLOW_HOME/platforms/asap7/verilog/stdcell
@@ -378,7 +381,7 @@ gate-smoke:
 	  --x-initial unique --x-assign unique --output-split 20000 --output-split-cfuncs 2000 \
 	  +incdir+rtl/include +incdir+dv/common +incdir+dv/top +define+PDC_GATE_NETLIST \
 	  --top-module tb_top \
-	  -Mdir $(GATE_WORK)/smoke -CFLAGS -O1 -j $(or $(PDC_JOBS),3) --build \
+	  -Mdir $(GATE_WORK)/smoke -CFLAGS $(GATE_CFLAGS) -j $(or $(PDC_JOBS),3) --build \
 	  $(MACRO_F) $(GATE_WORK)/flat.v $(GATE_BENCH) > $(GATE_WORK)/smoke.build.log 2>&1 || \
 	  { echo "gate-smoke: verilator failed, see $(GATE_WORK)/smoke.build.log"; exit 1; }; \
 	echo "gate-smoke: built in $$(( $$(date +%s) - start )) s"; start=$$(date +%s); \
