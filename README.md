@@ -162,10 +162,10 @@ Each item is exercised by the tests named in `dv/tests.tsv` and passes there.
 | Linear row hits over two bank groups, one channel | one column command per cycle | 98.1% | `make test TESTS=ch_linear_util` |
 | Pairs of masked writes among full writes to two other bank groups, one channel | one column command per cycle | 1.000 | `make test TESTS=ch_mwr_rate` |
 | Scheduler alone on ASAP7, setup at WC before placement | 468.75 MHz (2.133 ns) | +208.8 ps (port path), register paths +873.0 ps at 25 levels, no failing endpoint; hold at BC +34.4 ps | `make synth sta DESIGN_NAME=pdc_sched FLOW_VARIANT=pdc_sched` |
-| Whole pdc_top on ASAP7 before placement, RTL of commit e1055ff | 468.75 MHz | setup +753.7 ps at WC, no failing endpoint of 115,787; hold -1.7 ps at BC on 64 write-buffer macro pins | `make synth sta` |
+| Whole pdc_top on ASAP7 before placement, RTL of commit 4123b77 | 468.75 MHz | setup +267.3 ps at WC, no failing endpoint of 116,039; hold -1.7 ps at BC on 64 write-buffer macro pins | `make synth sta` |
 | Layout of single units, setup at WC and hold at BC after routing | no negative slack, every net routed, no DRC violation | seven units pass, table below | `make pnr UNIT=<unit>` |
 | Gate-level reset from X, whole pdc_top netlist of commit e1055ff | every control output known | pass | `make gate-reset` |
-| top_smoke on the whole pdc_top netlist of commit e1055ff | pass | not measured, the Verilator build had not finished | `make gate-smoke` |
+| top_smoke on the whole pdc_top netlist of commit 4123b77 | pass | not measured, the Verilator build had not finished | `make gate-smoke` |
 | Gate-level reset from X, unit netlists | every control output known | 10 of 10 units | `make gate-reset-units` |
 | top_smoke with one unit's netlist in pdc_top | pass | 9 of 9 units, and the routed pdc_wr_buf | `make gate-smoke GATE_UNIT=<unit>` |
 
@@ -259,20 +259,45 @@ least +503.8 ps elsewhere.
 
 The whole pdc_top is now synthesized with its channel and port modules kept (pdc_channel,
 pdc_port_wr and the four pdc_port_rd), so both channels share one pdc_channel and everything
-below these modules is flattened into them. This run of `make synth` was made on the RTL of
-commit e1055ff, which is not the final RTL of this release. `make sta` counts 756,862 cells,
-110,109 registers (74 of them register-file macros) and 109,974 um2, and pdc_channel holds
-220,753 cells per channel. Yosys took 1 h 44 min (49 min of CPU) on a loaded machine, where for
-its first hour a second copy of the same run competed with it. The netlist passed `make
+below these modules is flattened into them. The latest run of `make synth` was made on the RTL
+of commit 4123b77. `make sta` counts 764,394 cells, 110,361 registers (74 of them register-file
+macros) and 110,432 um2, and pdc_channel holds 225,110 cells per channel. Yosys took 1 h 28 min
+(50 min of CPU) on a loaded machine. Setup at WC is +267.3 ps with no failing endpoint of
+116,039. The worst path now runs from the maintenance unit into the refresh engine of channel 0
+(`lst_cmd_arg` to `ref_debt`, 38 levels), and the next is in the grant of the scheduler
+(+432.9 ps, 34 levels). Hold at BC is -1.7 ps on the same 64 write-data pins of the write-buffer
+macros as before, which hold repair removes in layout. Both gate targets run on the netlist
+(`1_2_yosys.v`) that `make sta` times.
+
+The run before, on the RTL of commit e1055ff, counted 756,862 cells and gave setup +753.7 ps at
+WC, with its worst path inside pdc_rd_return of port 0 (20 levels). That netlist passed `make
 gate-reset`: started from X in Icarus, every control output of pdc_top was known for the 200
-cycles after reset (627 s to build, 690 s to run). `make sta` gave setup +753.7 ps at WC with no
-failing endpoint of 115,787. The worst path runs inside pdc_rd_return of port 0 (`rrt_cur_head`
-to `rrt_slot_busy`, 20 levels), and the worst path of the channel is in the grant of the
-scheduler (+821.4 ps, 26 levels). Hold at BC is -1.7 ps on the same 64 write-data pins of the
-write-buffer macros as before, which hold repair removes in layout. `make gate-smoke` was
-started on the same netlist but its Verilator build had not finished when this was written, so
-no top_smoke result is claimed. Both gate targets run on the netlist (`1_2_yosys.v`) that `make
-sta` times.
+cycles after reset (627 s to build, 690 s to run). On the netlist of commit 4123b77 Icarus
+takes over 7 GiB while it builds.
+
+`make gate-smoke` on the whole netlist was too slow to build at -O1, where gcc spent over 18
+minutes on single files, so the model is now compiled at -O0. We timed the build on the
+pdc_rd_return netlist alone (43,812 cells) and on four renamed copies of it in one module, in CPU
+seconds because the machine was loaded. Each cell becomes the function of its Liberty view, so
+there are no UDPs in the model.
+
+| Netlist | Settings | Verilator (s) | C++ (MB) | gcc (s) |
+|---|---|---|---|---|
+| pdc_rd_return | -O1, as before | 40 | 25.3 | 177 |
+| pdc_rd_return | -O0 | 37 | 25.3 | 71 |
+| pdc_rd_return | -O0, DFG on | 45 | 16.2 | 63 |
+| pdc_rd_return | -O0, `--output-split 80000` | 46 | 25.3 | 91 |
+| pdc_rd_return | -O0, cell models as modules, no flattening | 61 | 24.3 | 90 |
+| four copies | -O0 | 187 | 93.2 | 365 |
+
+Both Verilator and gcc grow as about the 1.18th power of the cell count. Verilator builds
+pdc_channel once, so the whole netlist counts as 539,284 cells, which projects to about 12 min of
+Verilator and 23 min of gcc CPU. With the 10 min that Yosys takes to flatten the netlist, this is
+about half an hour on three free cores. The DFG pass and the cell models read as modules save no
+time overall, and the latter doubles the memory of Verilator. Hierarchical verilation (each copy a
+`hier_block`) spent 47 s of CPU on a first pass over the whole design before it started the
+blocks, so it costs more than it saves when no core is free, and we did not use it. The model at
+-O0 runs slower. top_smoke with the pdc_apb_cdc netlist took 45 s of CPU.
 
 The earlier flat run was made on the design before the scheduler's depth cuts and before the
 fixes that the soak tests and the progress proof led to: 750,766 cells, 109,476 registers,
@@ -515,12 +540,10 @@ high watermark) is killed by `ch_wr_watermark` and m015 (masked-write pick mask)
   the RTL of this release, and pdc_port_rd and pdc_port_wr still stand from the RTL before the
   periphery was renamed. The layout of pdc_rd_return on this RTL was in detailed routing when
   this release was made and has no result. Both queues, the periphery
-  units and the scheduler units have no layout yet, so release 1.0 is not declared. The whole pdc_top was synthesized with its channel and port modules kept on the RTL
-  of commit e1055ff, which is not the final RTL of this release, and passed `make gate-reset`.
-  It meets setup at WC before placement. Its `make gate-smoke` did not finish: Verilator wrote
-  665 C++ files (856 MB) for the hierarchical netlist, and single files took over 18 minutes at
-  -O1 on the loaded machine, so the build was stopped and no whole-top top_smoke result is
-  claimed. At gate level the top bench leaves out its covergroups and its drop count, so
+  units and the scheduler units have no layout yet, so release 1.0 is not declared. The whole pdc_top netlist of commit 4123b77 meets
+  setup at WC before placement, but its `make gate-reset` and `make gate-smoke` had not finished
+  when this was written, so no whole-top top_smoke result is claimed. The earlier netlist of
+  commit e1055ff passed `make gate-reset`. At gate level the top bench leaves out its covergroups and its drop count, so
   top_regs_drop and the top_cov tests run on the RTL only.
 - The read-return proof in `make formal` is still bounded to depth 11, which does not reach the
   second return of a slot (cycle 15). The induction lemmas close for seven of nine parts, and
