@@ -165,7 +165,7 @@ Each item is exercised by the tests named in `dv/tests.tsv` and passes there.
 | Whole pdc_top on ASAP7 before placement, RTL of commit 4123b77 | 468.75 MHz | setup +267.3 ps at WC, no failing endpoint of 116,039; hold -1.7 ps at BC on 64 write-buffer macro pins | `make synth sta` |
 | Layout of single units, setup at WC and hold at BC after routing | no negative slack, every net routed, no DRC violation | seven units pass, table below | `make pnr UNIT=<unit>` |
 | Gate-level reset from X, whole pdc_top netlist of commit e1055ff | every control output known | pass | `make gate-reset` |
-| top_smoke on the whole pdc_top netlist of commit 4123b77 | pass | not measured, the Verilator build had not finished | `make gate-smoke` |
+| top_smoke on the whole pdc_top netlist of commit 4123b77 | pass | pass at seed 1 (2,394 checks, 0 errors), 35 min from netlist to result | `make gate-smoke` |
 | Gate-level reset from X, unit netlists | every control output known | 10 of 10 units | `make gate-reset-units` |
 | top_smoke with one unit's netlist in pdc_top | pass | 9 of 9 units, and the routed pdc_wr_buf | `make gate-smoke GATE_UNIT=<unit>` |
 
@@ -292,8 +292,13 @@ there are no UDPs in the model.
 
 Both Verilator and gcc grow as about the 1.18th power of the cell count. Verilator builds
 pdc_channel once, so the whole netlist counts as 539,284 cells, which projects to about 12 min of
-Verilator and 23 min of gcc CPU. With the 10 min that Yosys takes to flatten the netlist, this is
-about half an hour on three free cores. The DFG pass and the cell models read as modules save no
+Verilator and 23 min of gcc CPU. On the netlist of commit 4123b77, `make gate-smoke` then took
+615 s to flatten the netlist in Yosys, 730 s of CPU and 7.3 GB in Verilator (332 MB of C++ in
+596 files) and 407 s for gcc on three cores, 1,416 s for the whole build, and top_smoke passed at
+seed 1 in 45 s. That is 35 min from netlist to result on the loaded machine. Verilator groups the
+files into six translation units of some 55 MB each when it builds with three jobs. At -O1 the
+earlier build spent over 18 minutes on single ones, and at -O0 each took 2 to 4 minutes. The DFG
+pass and the cell models read as modules save no
 time overall, and the latter doubles the memory of Verilator. Hierarchical verilation (each copy a
 `hier_block`) spent 47 s of CPU on a first pass over the whole design before it started the
 blocks, so it costs more than it saves when no core is free, and we did not use it. The model at
@@ -541,9 +546,9 @@ high watermark) is killed by `ch_wr_watermark` and m015 (masked-write pick mask)
   periphery was renamed. The layout of pdc_rd_return on this RTL was in detailed routing when
   this release was made and has no result. Both queues, the periphery
   units and the scheduler units have no layout yet, so release 1.0 is not declared. The whole pdc_top netlist of commit 4123b77 meets
-  setup at WC before placement, but its `make gate-reset` and `make gate-smoke` had not finished
-  when this was written, so no whole-top top_smoke result is claimed. The earlier netlist of
-  commit e1055ff passed `make gate-reset`. At gate level the top bench leaves out its covergroups and its drop count, so
+  setup at WC before placement and passes top_smoke at seed 1 (`make gate-smoke`), but its `make
+  gate-reset` had not finished when this was written. The earlier netlist of commit e1055ff
+  passed `make gate-reset`. At gate level the top bench leaves out its covergroups and its drop count, so
   top_regs_drop and the top_cov tests run on the RTL only.
 - The read-return proof in `make formal` is still bounded to depth 11, which does not reach the
   second return of a slot (cycle 15). The induction lemmas close for seven of nine parts, and
