@@ -296,13 +296,13 @@ Verilator and 23 min of gcc CPU. On the netlist of commit 4123b77, `make gate-sm
 615 s to flatten the netlist in Yosys, 730 s of CPU and 7.3 GB in Verilator (332 MB of C++ in
 596 files) and 407 s for gcc on three cores, 1,416 s for the whole build, and top_smoke passed at
 seed 1 in 45 s. That is 35 min from netlist to result on the loaded machine. Verilator groups the
-files into six translation units of some 55 MB each when it builds with three jobs. At -O1 the
-earlier build spent over 18 minutes on single ones, and at -O0 each took 2 to 4 minutes. The DFG
-pass and the cell models read as modules save no
-time overall, and the latter doubles the memory of Verilator. Hierarchical verilation (each copy a
-`hier_block`) spent 47 s of CPU on a first pass over the whole design before it started the
-blocks, so it costs more than it saves when no core is free, and we did not use it. The model at
--O0 runs slower. top_smoke with the pdc_apb_cdc netlist took 45 s of CPU.
+files into six translation units of some 55 MB each when it builds with three jobs, and at -O0
+each took 2 to 4 minutes. The DFG pass and the cell models read as modules save no time overall,
+and the latter doubles the memory of Verilator. Hierarchical verilation (each copy a `hier_block`)
+spent 47 s of CPU on a first pass over the whole design before it started the blocks, so it costs
+more than it saves when no core is free, and we did not use it. The model runs slower at -O0, but
+top_smoke takes 45 s of CPU with the whole netlist and also with only the pdc_apb_cdc netlist in
+the RTL, so the testbench sets the pace.
 
 The earlier flat run was made on the design before the scheduler's depth cuts and before the
 fixes that the soak tests and the progress proof led to: 750,766 cells, 109,476 registers,
