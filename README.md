@@ -164,7 +164,7 @@ Each item is exercised by the tests named in `dv/tests.tsv` and passes there.
 | Scheduler alone on ASAP7, setup at WC before placement | 468.75 MHz (2.133 ns) | +208.8 ps (port path), register paths +873.0 ps at 25 levels, no failing endpoint; hold at BC +34.4 ps | `make synth sta DESIGN_NAME=pdc_sched FLOW_VARIANT=pdc_sched` |
 | Whole pdc_top on ASAP7 before placement, RTL of commit 4123b77 | 468.75 MHz | setup +267.3 ps at WC, no failing endpoint of 116,039; hold -1.7 ps at BC on 64 write-buffer macro pins | `make synth sta` |
 | Layout of single units, setup at WC and hold at BC after routing | no negative slack, every net routed, no DRC violation | seven units pass, table below | `make pnr UNIT=<unit>` |
-| Gate-level reset from X, whole pdc_top netlist of commit e1055ff | every control output known | pass | `make gate-reset` |
+| Gate-level reset from X, whole pdc_top netlist of commit 4123b77 | every control output known | pass | `make gate-reset` |
 | top_smoke on the whole pdc_top netlist of commit 4123b77 | pass | pass at seed 1 (2,394 checks, 0 errors), 35 min from netlist to result | `make gate-smoke` |
 | Gate-level reset from X, unit netlists | every control output known | 10 of 10 units | `make gate-reset-units` |
 | top_smoke with one unit's netlist in pdc_top | pass | 9 of 9 units, and the routed pdc_wr_buf | `make gate-smoke GATE_UNIT=<unit>` |
@@ -267,13 +267,13 @@ macros) and 110,432 um2, and pdc_channel holds 225,110 cells per channel. Yosys 
 (`lst_cmd_arg` to `ref_debt`, 38 levels), and the next is in the grant of the scheduler
 (+432.9 ps, 34 levels). Hold at BC is -1.7 ps on the same 64 write-data pins of the write-buffer
 macros as before, which hold repair removes in layout. Both gate targets run on the netlist
-(`1_2_yosys.v`) that `make sta` times.
+(`1_2_yosys.v`) that `make sta` times. The netlist passed `make gate-reset`: started from X in
+Icarus, every control output of pdc_top was known for the 200 cycles after reset (235 s to build,
+214 s to run, over 7 GiB while it builds).
 
 The run before, on the RTL of commit e1055ff, counted 756,862 cells and gave setup +753.7 ps at
-WC, with its worst path inside pdc_rd_return of port 0 (20 levels). That netlist passed `make
-gate-reset`: started from X in Icarus, every control output of pdc_top was known for the 200
-cycles after reset (627 s to build, 690 s to run). On the netlist of commit 4123b77 Icarus
-takes over 7 GiB while it builds.
+WC, with its worst path inside pdc_rd_return of port 0 (20 levels), and also passed `make
+gate-reset`.
 
 `make gate-smoke` on the whole netlist was too slow to build at -O1, where gcc spent over 18
 minutes on single files, so the model is now compiled at -O0. We timed the build on the
@@ -546,9 +546,8 @@ high watermark) is killed by `ch_wr_watermark` and m015 (masked-write pick mask)
   periphery was renamed. The layout of pdc_rd_return on this RTL was in detailed routing when
   this release was made and has no result. Both queues, the periphery
   units and the scheduler units have no layout yet, so release 1.0 is not declared. The whole pdc_top netlist of commit 4123b77 meets
-  setup at WC before placement and passes top_smoke at seed 1 (`make gate-smoke`), but its `make
-  gate-reset` had not finished when this was written. The earlier netlist of commit e1055ff
-  passed `make gate-reset`. At gate level the top bench leaves out its covergroups and its drop count, so
+  setup at WC before placement, passes `make gate-reset` and passes top_smoke at seed 1 (`make
+  gate-smoke`). Only seed 1 was run on it. At gate level the top bench leaves out its covergroups and its drop count, so
   top_regs_drop and the top_cov tests run on the RTL only.
 - The read-return proof in `make formal` is still bounded to depth 11, which does not reach the
   second return of a slot (cycle 15). The induction lemmas close for seven of nine parts, and
