@@ -348,8 +348,10 @@ it is timed against a virtual clock and its die is sized by its 1,378 pins.
 
 `make soak` runs every `top_soak_*` test at seeds 1 to 10 and prints one verdict line per run.
 It is outside CI, which runs the seeds listed in `dv/tests.tsv`. The table is from one run on
-the RTL of this release with every device model check on, including the checks in time across
-a switch. 79 of the 80 runs passed.
+commit 4123b77, before this release's changes to the refresh interval, the power-down exit and
+the closed-policy pick, with every device model check on, including the checks in time across
+a switch. 79 of the 80 runs passed. On the RTL of this release `top_soak_refresh` seed 1 misses
+the switch figure (see Known issues), and the other soak seeds of the CI list pass.
 
 | Test | Seeds passed | Seeds failed, with cause |
 |---|---|---|
@@ -365,8 +367,7 @@ a switch. 79 of the 80 runs passed.
 `top_soak_refresh` seed 1 used to leave the debt range of -8 to 8 after MR4 codes 3 then 1. The
 device model took a new code at once, while the controller learns it at its next MR4 read, so
 for up to one read interval the two counted at different rates. The specification now has the
-device take the rate at the read that returns the code, and the model does so. The seed passes
-on the RTL of this release.
+device take the rate at the read that returns the code, and the model does so.
 
 ## Coverage
 
@@ -716,7 +717,8 @@ high watermark) is killed by `ch_wr_watermark` and m015 (masked-write pick mask)
   refreshes of catch-up take about 2,600 cycles. The figure has no term for this wait.
   `top_soak_refresh` seed 1 (in CI) now misses it the same way, with 1,317 and 1,287 cycles
   after MR4 codes 0 and 3, since the controller counts a halved TREFIPB of 229 nCK as
-  114.5 nCK rather than 114. Its debt stayed within -1 to 5.
+  114.5 nCK rather than 114. Its debt stayed within -1 to 5. Seed 1 is listed as known in
+  `dv/tests.tsv`.
 - While a channel request waits for sequence room, refresh is urgent and can close busy banks.
   With `SEQ_DEBT` well above `POSTPONE - URGENT` this costs up to `SEQ_DEBT` urgent refreshes per
   request. Its cost in bandwidth was not measured.
