@@ -137,9 +137,11 @@ Each item is exercised by the tests named in `dv/tests.tsv` and passes there.
   just before a switch from set point 2 to 0.
 - A reference built from the PHY commands alone counts the refreshes each bank is owed at the
   rate of the last MR4 read, and the REFpbs per bank over whole intervals match it within one at
-  set points 0 and 1, idle in pair mode with the debt pulled in, across code changes of two and
-  three steps and self-refresh right after them (`top_verify_refresh_walk`,
-  `top_verify_refresh_walk_sr`, seeds 1 and 2).
+  every set point, idle in pair mode with the debt pulled in, across code changes of two and
+  three steps, self-refresh right after them and a switch after each change
+  (`top_verify_refresh_walk`, `top_verify_refresh_walk_sr`, `top_verify_refresh_walk_switch`).
+  Before the interval was kept in eighths of an nCK, set point 2 at MR4 code 3 ran up to four
+  rounds ahead in these tests.
 - The refresh debt stays within -8 to 8 with MR4 codes moved between reads, before switches and
   before self-refresh entries, held pulled in and postponed (`top_switch_mr4`). The interval at a
   code that halves an odd TREFIPB is kept to an eighth of an nCK (`top_switch_mr4_half`).
