@@ -628,14 +628,19 @@ high watermark) is killed by `ch_wr_watermark` and m015 (masked-write pick mask)
   endpoints that the earlier run had at 26 levels (`mode_wr_s2` through candidacy to
   `row_ph0_s1`) are still there with more slack. pdc_sched_pick and pdc_sched_summary were not
   timed at BC alone (their report check failed before it accepted units without register paths).
-- Seven units are laid out. pdc_apb_cdc, pdc_addr_map and pdc_wr_buf were laid out again on
-  the RTL of this release, and pdc_port_rd and pdc_port_wr still stand from the RTL before the
-  periphery was renamed. The layout of pdc_rd_return on this RTL was in detailed routing when
-  this release was made and has no result. Both queues, the periphery
-  units and the scheduler units have no layout yet, so release 1.0 is not declared. The whole pdc_top netlist of commit 4123b77 meets
-  setup at WC before placement, passes `make gate-reset` and passes top_smoke at seed 1 (`make
-  gate-smoke`). Only seed 1 was run on it. At gate level the top bench leaves out its covergroups and its drop count, so
-  top_regs_drop and the top_cov tests run on the RTL only.
+- Seven units are laid out. pdc_apb_cdc, pdc_addr_map and pdc_wr_buf were laid out on the RTL
+  before this release's changes, which leave them unchanged, and pdc_port_rd and pdc_port_wr
+  still stand from the RTL before the periphery was renamed. The layouts of pdc_rd_return
+  (43,824 cells) and pdc_regs (30,629 cells) were started again for this release and stopped
+  in detailed routing after 2 h 40 min, at 30% and 10% of its first pass on a machine loaded to
+  about 20 on 8 cores, because their 17 GB left too little memory for the CI run. They have no
+  result. pdc_freq_chg has 1,392 pins, so its die is now sized by its pins as that of
+  pdc_addr_map is. Both queues, the other periphery units and the scheduler units have no
+  layout yet, so release 1.0 is not declared. The whole pdc_top netlist of commit 4123b77
+  meets setup at WC before placement, passes `make gate-reset` and passes top_smoke at seed 1
+  (`make gate-smoke`). Only seed 1 was run on it, and the RTL of this release was not
+  synthesized as a whole. At gate level the top bench leaves out its covergroups and its drop
+  count, so top_regs_drop and the top_cov tests run on the RTL only.
 - The read-return proof in `make formal` is still bounded to depth 11, which does not reach the
   second return of a slot (cycle 15). The induction lemmas close for seven of nine parts, and
   `slot` and `link` were undecided after an hour, so no unbounded result is claimed. The closed
