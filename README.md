@@ -634,8 +634,8 @@ high watermark) is killed by `ch_wr_watermark` and m015 (masked-write pick mask)
   (43,824 cells) and pdc_regs (30,629 cells) were started again for this release and stopped
   in detailed routing after 2 h 40 min, at 30% and 10% of its first pass on a machine loaded to
   about 20 on 8 cores, because their 17 GB left too little memory for the CI run. They have no
-  result. pdc_freq_chg has 1,392 pins, so its die is now sized by its pins as that of
-  pdc_addr_map is. Both queues, the other periphery units and the scheduler units have no
+  result. pdc_freq_chg and pdc_qos (1,392 and 1,302 pins) stopped in pin placement with a die
+  sized by utilization, so their dies are now sized by their pins as that of pdc_addr_map is. Both queues, the other periphery units and the scheduler units have no
   layout yet, so release 1.0 is not declared. The whole pdc_top netlist of commit 4123b77
   meets setup at WC before placement, passes `make gate-reset` and passes top_smoke at seed 1
   (`make gate-smoke`). Only seed 1 was run on it, and the RTL of this release was not
