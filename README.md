@@ -46,11 +46,8 @@ make lint test elab coverage formal mutants
 
 `.ci/run` installs what it needs, runs lint, elab and formal side by side, then test, coverage
 and mutants, and prints the time of each. On the RTL of this release, from a clean clone on an
-8-core machine with 24 GiB that was also running two layouts and a soak run, lint took 36 s,
-elab 65 s, formal 202 s, test 1,214 s, coverage 998 s and mutants 85 s (2,506 s in all). The
-coverage target of that run failed on two lines of its own lists (an exclusion whose line had
-moved and the newly missed SRX in phase 1, see the known issues), which were corrected and
-checked by running `scripts/coverage.py` again on the same coverage data. A 2-core machine was not measured. Benches are built without Verilator's
+8-core machine with 24 GiB that was also running a layout and a unit synthesis, lint took 27 s,
+elab 56 s, formal 154 s, test 1,128 s, coverage 1,319 s and mutants 106 s (2,714 s in all). A 2-core machine was not measured. Benches are built without Verilator's
 data-flow optimizer (`-fno-dfg`), which had folded the scheduler's reductions into expressions
 nested thousands deep that took g++ 11 GiB for one file.
 
@@ -387,12 +384,11 @@ state, each AXI error response and the five corner cases. The target fails when 
 a figure is below target, an exclusion matches nothing, or a cover point has no hit and is not
 listed in `dv/coverage_known.tsv`. A listed point is still printed as a miss, with its reason.
 
-In the CI run of this release the design reached 1,545 of 1,554 lines (99.4%) and 1,406 of
-1,421 branches (98.9%). The lowest units are pdc_sched_grant with 93.3% of lines and
-pdc_dfi_if with 95.0% of lines. 87 of 89 cover points were hit. PDX and DSE in phase 1 are
-reached now (below). DSX in phase 1 is unreachable and is listed in `dv/coverage_known.tsv`.
-SRX in phase 1, which that run missed, is reached again by `top_cov_list_phases` and
-`top_cov_list_one_refab` (below).
+In the CI run of this release the design reached 1,546 of 1,555 lines (99.4%) and 1,396 of
+1,411 branches (98.9%). The lowest units are pdc_sched_grant with 93.3% of lines and
+pdc_dfi_if with 95.0% of lines. 88 of 89 cover points were hit. DSX in phase 1 is unreachable
+and is listed in `dv/coverage_known.tsv`. SRX in phase 1, which the run before missed, was hit
+twice (below).
 
 Three top tests reach the cover points that were missed before. `top_cov_ref_overflow_update` holds
 a PHY update on both channels with `PHY_TIMEOUT` at 0 and `POSTPONE` at 32, so refresh stops
@@ -415,7 +411,6 @@ missed it because the arbiter held every sequencer SRX by its exit ages, which r
 cycles and put the list SRX 2 to 4 nCK late in phase 0. That hold is meant for the SRX of a
 switch only and now applies only there. With the device model's trace (`+trace_from=0`), both
 tests send the SRE in phase 0 and the SRX exactly 15 nCK later in phase 1 on both channels.
-`make coverage` was not run for this.
 
 ## Formal
 
