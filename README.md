@@ -168,7 +168,7 @@ Each item is exercised by the tests named in `dv/tests.tsv` and passes there.
 | Display read to a bank streamed by another port | at most 400 cycles | 204 cycles | `make test TESTS=top_display_stream` |
 | Linear row hits over two bank groups, one channel | one column command per cycle | 98.1% | `make test TESTS=ch_linear_util` |
 | Pairs of masked writes among full writes to two other bank groups, one channel | one column command per cycle | 1.000 | `make test TESTS=ch_mwr_rate` |
-| Scheduler alone on ASAP7, setup at WC before placement | 468.75 MHz (2.133 ns) | +208.8 ps (port path), register paths +873.0 ps at 25 levels, no failing endpoint; hold at BC +34.4 ps | `make synth sta DESIGN_NAME=pdc_sched FLOW_VARIANT=pdc_sched` |
+| Scheduler alone on ASAP7, setup at WC before placement, RTL before the refresh rate register of this release | 468.75 MHz (2.133 ns) | -74.5 ps, 12 of 9,453 endpoints failing, all in pdc_refresh (port path from the MR4 code, 31 levels); every other sub-unit at least +81.7 ps; hold at BC +34.3 ps | `make synth sta DESIGN_NAME=pdc_sched FLOW_VARIANT=pdc_sched` |
 | Whole pdc_top on ASAP7 before placement, RTL of commit 4123b77 | 468.75 MHz | setup +267.3 ps at WC, no failing endpoint of 116,039; hold -1.7 ps at BC on 64 write-buffer macro pins | `make synth sta` |
 | Layout of single units, setup at WC and hold at BC after routing | no negative slack, every net routed, no DRC violation | seven units pass, table below | `make pnr UNIT=<unit>` |
 | Gate-level reset from X, whole pdc_top netlist of commit 4123b77 | every control output known | pass | `make gate-reset` |
@@ -254,15 +254,20 @@ and 15 after the last read, and the time goes into the end of each batch and int
 were allowed and not sent. The idle clocks among the last four writes of a batch are 13.8 per
 change against none at one write per cycle.
 
-The scheduler was synthesized alone on the RTL of this release (124,209 cells, 9,429 registers,
-15,197.8 um2 before placement). The worst path at WC is a port path, from `cfg` into the
-auto-precharge flag of the command slots (16 levels, +208.8 ps), which carries the 30% port
-budgets. The worst register path has +873.0 ps at 25 levels, from the row grant's bank to the
-column grant's bank decode in pdc_sched_grant, and the 20 worst register paths that the report
-lists are at 23 to 25 levels. The report lists paths by slack, so a deeper path with more
-slack is not ruled out. No endpoint of 9,449 fails. By sub-unit, the worst WC slack is
-+341.1 ps in pdc_sched_grant (24 levels) and +403.8 ps in pdc_sched_phase (23 levels), and at
-least +503.8 ps elsewhere.
+The scheduler was synthesized alone on the RTL of this release less its last change to
+pdc_refresh (130,137 cells, 9,433 registers). Setup at WC failed by 74.5 ps at 12 of 9,453
+endpoints, all in pdc_refresh: the worst path ran from the `ch_mr4_code` input through the rate
+table, the rescale of the interval clock and its compare into `ref_remain_q` (31 levels), which
+the interval in eighths of an nCK had made three bits wider. The release registers the table
+entry of a new code before the rescale, so the input no longer reaches that path, and the code
+takes effect one cycle later (microarchitecture, "Refresh"). A run of the release RTL was not
+finished when this was written, so the fix is not shown by a timing report. The worst register
+path of that run was +452.6 ps, also in pdc_refresh (`ref_code_q` to `ref_remain_q`, 31
+levels). In the other sub-units the worst slack was +81.7 ps in pdc_sched_grant (31 levels, from
+the `seq_cmd_valid` input), against +341.1 ps at 24 levels in the run before, for a reason we
+have not found, and +557.9 ps and +584.2 ps in the two picks (22 levels). Hold at BC was
++34.3 ps with no failing endpoint. The run before, on the RTL before this release, gave
++208.8 ps at WC (a port path from `cfg`, 16 levels) and register paths at up to 25 levels.
 
 The whole pdc_top is now synthesized with its channel and port modules kept (pdc_channel,
 pdc_port_wr and the four pdc_port_rd), so both channels share one pdc_channel and everything
