@@ -623,11 +623,15 @@ high watermark) is killed by `ch_wr_watermark` and m015 (masked-write pick mask)
   remain, because the scheduler does not know whether those hits are older than the miss. An
   older hit that loses its row this way opens it again first, which costs a row cycle. The
   limit of two is a constant and was not tuned.
-- In the scheduler's unit synthesis of this release the 20 worst register paths are at 23 to
-  25 levels. The report lists paths by slack only, so it does not show whether the two read-pick
-  endpoints that the earlier run had at 26 levels (`mode_wr_s2` through candidacy to
-  `row_ph0_s1`) are still there with more slack. pdc_sched_pick and pdc_sched_summary were not
-  timed at BC alone (their report check failed before it accepted units without register paths).
+- The scheduler's unit synthesis on this release's RTL before its last pdc_refresh change
+  failed setup at WC by 74.5 ps in pdc_refresh (31 levels from the MR4 code input). The fix,
+  a register on the rate table entry, has no timing report yet, and the register paths of
+  that run reached 31 levels in pdc_refresh and pdc_sched_grant against 25 before. The issue
+  stage's new PDX path (pdc_sched_issue) and the arbiter rework were not timed on their own.
+  The whole pdc_top synthesis of commit 4123b77 has its worst path at 38 levels, from the list
+  engine's command argument into the refresh debt, with +267.3 ps. pdc_sched_pick and
+  pdc_sched_summary were not timed at BC alone (their report check failed before it accepted
+  units without register paths).
 - Seven units are laid out. pdc_apb_cdc, pdc_addr_map and pdc_wr_buf were laid out on the RTL
   before this release's changes, which leave them unchanged, and pdc_port_rd and pdc_port_wr
   still stand from the RTL before the periphery was renamed. The layouts of pdc_rd_return
