@@ -168,7 +168,7 @@ Each item is exercised by the tests named in `dv/tests.tsv` and passes there.
 | Display read to a bank streamed by another port | at most 400 cycles | 204 cycles | `make test TESTS=top_display_stream` |
 | Linear row hits over two bank groups, one channel | one column command per cycle | 98.1% | `make test TESTS=ch_linear_util` |
 | Pairs of masked writes among full writes to two other bank groups, one channel | one column command per cycle | 1.000 | `make test TESTS=ch_mwr_rate` |
-| Scheduler alone on ASAP7, setup at WC before placement, RTL before the refresh rate register of this release | 468.75 MHz (2.133 ns) | -74.5 ps, 12 of 9,453 endpoints failing, all in pdc_refresh (port path from the MR4 code, 31 levels); every other sub-unit at least +81.7 ps; hold at BC +34.3 ps | `make synth sta DESIGN_NAME=pdc_sched FLOW_VARIANT=pdc_sched` |
+| Scheduler alone on ASAP7, setup at WC before placement | 468.75 MHz (2.133 ns) | +83.1 ps (port path from `cfg`, 19 levels), register paths +561.6 ps at up to 29 levels, no failing endpoint of 9,462; hold at BC +31.8 ps | `make synth sta DESIGN_NAME=pdc_sched FLOW_VARIANT=pdc_sched` |
 | Whole pdc_top on ASAP7 before placement, RTL of commit 4123b77 | 468.75 MHz | setup +267.3 ps at WC, no failing endpoint of 116,039; hold -1.7 ps at BC on 64 write-buffer macro pins | `make synth sta` |
 | Layout of single units, setup at WC and hold at BC after routing | no negative slack, every net routed, no DRC violation | nine units pass, table below | `make pnr UNIT=<unit>` |
 | Gate-level reset from X, whole pdc_top netlist of commit 4123b77 | every control output known | pass | `make gate-reset` |
@@ -254,20 +254,22 @@ and 15 after the last read, and the time goes into the end of each batch and int
 were allowed and not sent. The idle clocks among the last four writes of a batch are 13.8 per
 change against none at one write per cycle.
 
-The scheduler was synthesized alone on the RTL of this release less its last change to
-pdc_refresh (130,137 cells, 9,433 registers). Setup at WC failed by 74.5 ps at 12 of 9,453
-endpoints, all in pdc_refresh: the worst path ran from the `ch_mr4_code` input through the rate
-table, the rescale of the interval clock and its compare into `ref_remain_q` (31 levels), which
-the interval in eighths of an nCK had made three bits wider. The release registers the table
-entry of a new code before the rescale, so the input no longer reaches that path, and the code
-takes effect one cycle later (microarchitecture, "Refresh"). A run of the release RTL was not
-finished when this was written, so the fix is not shown by a timing report. The worst register
-path of that run was +452.6 ps, also in pdc_refresh (`ref_code_q` to `ref_remain_q`, 31
-levels). In the other sub-units the worst slack was +81.7 ps in pdc_sched_grant (31 levels, from
-the `seq_cmd_valid` input), against +341.1 ps at 24 levels in the run before, for a reason we
-have not found, and +557.9 ps and +584.2 ps in the two picks (22 levels). Hold at BC was
-+34.3 ps with no failing endpoint. The run before, on the RTL before this release, gave
-+208.8 ps at WC (a port path from `cfg`, 16 levels) and register paths at up to 25 levels.
+The scheduler was synthesized alone on the RTL of this release (130,340 cells, 9,442 registers,
+15,716.1 um2 before placement). No endpoint of 9,462 fails at WC. The worst path is a port path,
+from `cfg` into the auto-precharge flag of the command slots (19 levels, +83.1 ps), which
+carries the 30% port budgets. The worst register path has +561.6 ps at 29 levels, from the
+registered rate table entry to the debt in pdc_refresh. By sub-unit, the worst WC slack is
++225.7 ps in pdc_sched_grant (27 levels), +270.8 ps in pdc_sched_phase (27 levels), +328.3 ps
+in pdc_refresh (25 levels in its own report group), +391.7 ps in pdc_sched_summary (25 levels),
+and at least +504.8 ps elsewhere. Hold at BC is +31.8 ps with no failing endpoint.
+
+A run on the same RTL less the register on the rate table entry failed by 74.5 ps at 12
+endpoints, all in pdc_refresh, on the path from the `ch_mr4_code` input through the rate table,
+the rescale of the interval clock and its compare into `ref_remain_q` (31 levels), which the
+interval in eighths of an nCK had made three bits wider. The register takes the input off that
+path, and a new code now takes effect one cycle later (microarchitecture, "Refresh"). The run
+before this release's changes gave +208.8 ps at WC (16 levels from `cfg`) and register paths at
+up to 25 levels.
 
 The whole pdc_top is now synthesized with its channel and port modules kept (pdc_channel,
 pdc_port_wr and the four pdc_port_rd), so both channels share one pdc_channel and everything
@@ -627,15 +629,15 @@ high watermark) is killed by `ch_wr_watermark` and m015 (masked-write pick mask)
   remain, because the scheduler does not know whether those hits are older than the miss. An
   older hit that loses its row this way opens it again first, which costs a row cycle. The
   limit of two is a constant and was not tuned.
-- The scheduler's unit synthesis on this release's RTL before its last pdc_refresh change
-  failed setup at WC by 74.5 ps in pdc_refresh (31 levels from the MR4 code input). The fix,
-  a register on the rate table entry, has no timing report yet, and the register paths of
-  that run reached 31 levels in pdc_refresh and pdc_sched_grant against 25 before. The issue
-  stage's new PDX path (pdc_sched_issue) and the arbiter rework were not timed on their own.
-  The whole pdc_top synthesis of commit 4123b77 has its worst path at 38 levels, from the list
-  engine's command argument into the refresh debt, with +267.3 ps. pdc_sched_pick and
-  pdc_sched_summary were not timed at BC alone (their report check failed before it accepted
-  units without register paths).
+- The scheduler's unit synthesis of this release meets setup at WC, but its deepest register
+  paths are at 29 levels in pdc_refresh and 27 in pdc_sched_grant and pdc_sched_phase, against
+  25 in the run before, and the margin of the port path from `cfg` fell from +208.8 ps to
+  +83.1 ps. We have not found why the grant and phase paths grew. The issue stage's new PDX
+  path (pdc_sched_issue) and the arbiter rework are timed in this run and in no unit run of
+  their own. The whole pdc_top synthesis of commit 4123b77 has its worst path at 38 levels,
+  from the list engine's command argument into the refresh debt, with +267.3 ps.
+  pdc_sched_pick and pdc_sched_summary were not timed at BC alone (their report check failed
+  before it accepted units without register paths).
 - Nine units are laid out. pdc_freq_chg and pdc_qos were laid out on the RTL of this release, pdc_apb_cdc,
   pdc_addr_map and pdc_wr_buf on the RTL before it, which this release leaves unchanged for
   them, and pdc_port_rd and pdc_port_wr
