@@ -633,8 +633,7 @@ high watermark) is killed by `ch_wr_watermark` and m015 (masked-write pick mask)
   paths are at 29 levels in pdc_refresh and 27 in pdc_sched_grant and pdc_sched_phase, against
   25 in the run before, and the margin of the port path from `cfg` fell from +208.8 ps to
   +83.1 ps. We have not found why the grant and phase paths grew. The issue stage's new PDX
-  path (pdc_sched_issue) and the arbiter rework are timed in this run and in no unit run of
-  their own. The whole pdc_top synthesis of commit 4123b77 has its worst path at 38 levels,
+  path (pdc_sched_issue) is timed in this run, with +538.6 ps. The whole pdc_top synthesis of commit 4123b77 has its worst path at 38 levels,
   from the list engine's command argument into the refresh debt, with +267.3 ps.
   pdc_sched_pick and pdc_sched_summary were not timed at BC alone (their report check failed
   before it accepted units without register paths).
