@@ -351,8 +351,8 @@ out from the RTL of this release in 16 and 13 minutes on two threads. The worst 
 input, which carries the input budget of the constraint table, and ends in `adm_wr_dep_rd_s2`
 after 17 levels. pdc_port_rd and pdc_port_wr were laid out from the RTL as it stood before the signals and
 ports of the periphery were renamed, and not again since. pdc_addr_map has no clock, so
-it is timed against a virtual clock. Its die and those of pdc_freq_chg and pdc_qos are sized by
-their pins (1,378, 1,392 and 1,302).
+it is timed against a virtual clock. Its die and those of pdc_freq_chg, pdc_qos and pdc_power
+are sized by their pins (1,378, 1,392, 1,302 and 1,726).
 
 ## Soak runs
 
@@ -644,9 +644,9 @@ high watermark) is killed by `ch_wr_watermark` and m015 (masked-write pick mask)
   (43,824 cells) and pdc_regs (30,629 cells) were started again for this release and stopped
   in detailed routing after 2 h 40 min, at 30% and 10% of its first pass on a machine loaded to
   about 20 on 8 cores, because their 17 GB left too little memory for the CI run. They have no
-  result. pdc_freq_chg and pdc_qos (1,392 and 1,302 pins) stopped in pin placement with a die
-  sized by utilization, so their dies are now sized by their pins as that of pdc_addr_map is
-  (45 um square). Both queues, the other periphery units (pdc_regs, pdc_maint, pdc_power,
+  result. pdc_freq_chg, pdc_qos and pdc_power (1,392, 1,302 and 1,726 pins) stopped in pin
+  placement with a die sized by utilization, so their dies are now sized by their pins as that
+  of pdc_addr_map is (45 um square). Both queues, the other periphery units (pdc_regs, pdc_maint, pdc_power,
   pdc_chan_arb) and the scheduler units have no layout yet, so release 1.0 is not declared. The whole pdc_top netlist of commit 4123b77
   meets setup at WC before placement, passes `make gate-reset` and passes top_smoke at seed 1
   (`make gate-smoke`). Only seed 1 was run on it, and the RTL of this release was not
