@@ -156,8 +156,9 @@ model:
 # if it passes it is reported as XPASS. FORMAL_JOBS proofs run at a time, the longest first. An
 # error, a time-out, an undecided proof or a missing log fails the target.
 # The scheduler's progress runs (formal/pdc_sched.sby) are left out. The cap does not reach a
-# depth that covers it within the CI budget, and the lead bound of the oldest promoted entry
-# ends in a counterexample that is no design fault. They run by hand, see README "Formal".
+# depth that covers it within the CI budget, and the lead bound of the oldest promoted entry,
+# which the specification does not promise, ends in a counterexample. They run by hand, see
+# README "Formal".
 FORMAL_PROOFS  := pdc_queues:order:smtbmc-bitwuzla:unbounded:pass \
                   pdc_rd_return:slots:abc-bmc3:11:pass \
                   pdc_rd_return:reach:smtbmc-yices-cover:16:pass
