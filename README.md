@@ -170,7 +170,7 @@ Each item is exercised by the tests named in `dv/tests.tsv` and passes there.
 | Pairs of masked writes among full writes to two other bank groups, one channel | one column command per cycle | 1.000 | `make test TESTS=ch_mwr_rate` |
 | Scheduler alone on ASAP7, setup at WC before placement | 468.75 MHz (2.133 ns) | +83.1 ps (port path from `cfg`, 19 levels), register paths +561.6 ps at up to 29 levels, no failing endpoint of 9,462; hold at BC +31.8 ps | `make synth sta DESIGN_NAME=pdc_sched FLOW_VARIANT=pdc_sched` |
 | Whole pdc_top on ASAP7 before placement, RTL of commit 4123b77 | 468.75 MHz | setup +267.3 ps at WC, no failing endpoint of 116,039; hold -1.7 ps at BC on 64 write-buffer macro pins | `make synth sta` |
-| Layout of single units, setup at WC and hold at BC after routing | no negative slack, every net routed, no DRC violation | ten units pass, table below | `make pnr UNIT=<unit>` |
+| Layout of single units, setup at WC and hold at BC after routing | no negative slack, every net routed, no DRC violation | eleven units pass, table below | `make pnr UNIT=<unit>` |
 | Gate-level reset from X, whole pdc_top netlist of commit 4123b77 | every control output known | pass | `make gate-reset` |
 | top_smoke on the whole pdc_top netlist of commit 4123b77 | pass | pass at seed 1 (2,394 checks, 0 errors), 35 min from netlist to result | `make gate-smoke` |
 | Gate-level reset from X, unit netlists | every control output known | 10 of 10 units | `make gate-reset-units` |
@@ -340,6 +340,7 @@ needs no RTL change.
 | pdc_freq_chg | 597 | 70 | 3.8% | +1,046.3 | +36.4 | 640 of 640 | 0 | `make pnr UNIT=pdc_freq_chg` |
 | pdc_qos | 1,766 | 200 | 10.9% | +341.5 | +42.9 | 1,861 of 1,861 | 0 | `make pnr UNIT=pdc_qos` |
 | pdc_chan_arb | 1,209 | 144 | 47.6% | +468.3 | +43.4 | 1,396 of 1,396 | 0 | `make pnr UNIT=pdc_chan_arb` |
+| pdc_power | 2,387 | 306 | 16.8% | +485.0 | +33.4 | 2,593 of 2,593 | 0 | `make pnr UNIT=pdc_power` |
 | pdc_dfi_if | 17,360 | 2,282 | 43.4% | +512.6 | +30.9 | 17,909 of 17,909 | 0 | `make pnr UNIT=pdc_dfi_if` |
 | pdc_admit | 20,818 | 3,095 | 43.0% | +43.7 | +34.1 | 22,279 of 22,279 | 0 | `make pnr UNIT=pdc_admit` |
 
@@ -347,8 +348,9 @@ pdc_dfi_if and pdc_admit were laid out from earlier RTL that is unchanged in the
 89 minutes on three threads of a loaded machine). pdc_apb_cdc, pdc_addr_map and pdc_wr_buf were
 laid out again from the RTL before this release, which left them unchanged and which this
 release does not change in them either (17, 9 and 174 minutes on two threads of a loaded
-machine). The first two gave the same figures as before. pdc_freq_chg, pdc_qos and
-pdc_chan_arb were laid out from the RTL of this release in 16, 13 and 8 minutes on two threads. The worst setup path of pdc_admit starts at its `wrq_lkp_rd_s2`
+machine). The first two gave the same figures as before. pdc_freq_chg, pdc_qos, pdc_chan_arb
+and pdc_power were laid out from the RTL of this release in 16, 13, 8 and 17 minutes on two
+threads. The worst setup path of pdc_admit starts at its `wrq_lkp_rd_s2`
 input, which carries the input budget of the constraint table, and ends in `adm_wr_dep_rd_s2`
 after 17 levels. pdc_port_rd and pdc_port_wr were laid out from the RTL as it stood before the signals and
 ports of the periphery were renamed, and not again since. pdc_addr_map has no clock, so
@@ -638,8 +640,8 @@ high watermark) is killed by `ch_wr_watermark` and m015 (masked-write pick mask)
   from the list engine's command argument into the refresh debt, with +267.3 ps.
   pdc_sched_pick and pdc_sched_summary were not timed at BC alone (their report check failed
   before it accepted units without register paths).
-- Ten units are laid out. pdc_freq_chg, pdc_qos and pdc_chan_arb were laid out on the RTL of
-  this release, pdc_apb_cdc,
+- Eleven units are laid out. pdc_freq_chg, pdc_qos, pdc_chan_arb and pdc_power were laid out
+  on the RTL of this release, pdc_apb_cdc,
   pdc_addr_map and pdc_wr_buf on the RTL before it, which this release leaves unchanged for
   them, and pdc_port_rd and pdc_port_wr
   still stand from the RTL before the periphery was renamed. The layouts of pdc_rd_return
@@ -648,8 +650,7 @@ high watermark) is killed by `ch_wr_watermark` and m015 (masked-write pick mask)
   about 20 on 8 cores, because their 17 GB left too little memory for the CI run. They have no
   result. pdc_freq_chg, pdc_qos and pdc_power (1,392, 1,302 and 1,726 pins) stopped in pin
   placement with a die sized by utilization, so their dies are now sized by their pins as that
-  of pdc_addr_map is (45 um square). Both queues, the other periphery units (pdc_regs, pdc_maint, pdc_power) and the
-  scheduler units have no layout yet, so release 1.0 is not declared. The whole pdc_top netlist of commit 4123b77
+  of pdc_addr_map is (45 um square). Both queues, pdc_regs, pdc_maint and the scheduler units have no layout yet, so release 1.0 is not declared. The whole pdc_top netlist of commit 4123b77
   meets setup at WC before placement, passes `make gate-reset` and passes top_smoke at seed 1
   (`make gate-smoke`). Only seed 1 was run on it, and the RTL of this release was not
   synthesized as a whole. At gate level the top bench leaves out its covergroups and its drop
