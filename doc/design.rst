@@ -249,8 +249,9 @@ sends a PREAB on the sequencer port. This happens once per request. Once the cha
 ``arb_gfree`` again, ``own_refresh`` is held low while ``gseq_req`` stays high, so a channel that
 is ready first does not keep refreshing while the other one catches up. If its debt outgrows the
 room again, ``arb_gfree`` falls and refresh resumes. For example, with ``POSTPONE`` 96,
-``URGENT`` 88 and ``SEQ_DEBT`` 16, a channel at the urgent level sends eight REFpb, plus one for
-every tREFIpb that passes meanwhile, before the switch takes it.
+``URGENT`` 88 and ``SEQ_DEBT`` 16, a channel at the urgent level owes eight refreshes, plus one
+for every tREFIpb that passes meanwhile, before the switch takes it. It pays them with one REFab
+and up to two REFpb (see Refresh).
 
 A list MRW1 is sent once on the global port, and the scheduler sends MRW1 and MRW2 and pulses
 ``gseq_cmd_ready`` after MRW2. The next command is presented the cycle after a ready pulse. TXSR
@@ -654,12 +655,26 @@ bank about every 4,700 cycles.
 
 When the MR4 code or the ``REF_RATE`` entry changes, we shift what is left by the change of the
 power of two, rounding up when the interval gets shorter, so the share already run is kept as
-the device keeps it. When TREFIPB of
-the active set changes, which happens at a switch while the channel is in self-refresh and the
-clock is stopped, the device starts a new TREFI at the final SRX. We start a new interval too and
-subtract from the debt the ticks counted since the last round boundary (``ref_phase_q``, up to
-15, or 7 in pair mode), because the device had not added them to its banks yet. A ``TIMING_LOAD``
-that changes TREFIPB does the same.
+the device keeps it. When a switch changes TREFIPB, the device starts a new TREFI at the final
+SRX. The switch loads the new set after its frequency handshake has begun, which the channel
+sees as ``gseq_clk_chg``, and ``ref_handshake_q`` holds that until the clock runs again. We then
+start a new interval and subtract from the debt the ticks counted since the last round boundary
+(``ref_phase_q``, up to 15, or 7 in pair mode), because the device had not added them to its
+banks yet.
+
+A ``TIMING_LOAD`` that changes TREFIPB is not a switch, and the device keeps the share of its
+TREFI. We keep ``ref_phase_q`` and would have to multiply the remainder of the running tick by
+the new TREFIPB and divide it by the old one, which no cycle has room for. So the clock runs on
+from the old remainder with the new interval, and a small serial unit works out the product (16
+cycles) and the quotient (23 cycles), rounded up. At cycle 41 we add the difference between the
+two remainders to ``ref_remain_q``. A remainder that comes out below zero ticks once per cycle
+until it is positive again, and one that comes out above the interval delays the next tick, so
+the ticks that fell early or late in the 41 cycles are made up. The rate table entry is frozen
+meanwhile, so the difference and the clock are in the same units. For example, with TREFIPB going
+from 229 to 137 nCK at the nominal code and 100 nCK left of a tick, the device keeps 59.9 nCK
+and ticks after 30 cycles. Our clock would tick after 50. At cycle 41 the difference of
+-40.1 nCK takes its remainder below zero, so it ticks at cycle 42 and runs in step from there.
+
 For example, with TREFIPB of 228 nCK and 1,500 nCK left at code 0 (eight times the interval), a
 read that returns code 4 (half the interval) leaves 24 nCK. Keeping the 1,500 nCK would put
 the count 13 ticks behind the device.
@@ -670,6 +685,10 @@ rate at any MRR of MR4. From the MRR to that cycle the read holds the channel, s
 out on a stale count. The table entry of the code is registered before the rescale, which keeps
 the MR4 input out of the interval clock's path (31 levels from the port in the scheduler's unit
 synthesis before this register).
+
+The debt takes a tick one cycle after the clock (``ref_tick_q``), and ``ref_phase_q`` and the
+dropped round follow the same registered tick, so the debt's adder no longer sits behind the
+rescale and tick compare. This cut the unit's deepest register path from 29 to 23 levels.
 
 A REFpb reaches the debt three cycles after its grant, so the request is withdrawn while one
 is in the issue stage or being reported. Otherwise a pull-in could pass ``PULLIN`` by one, and
@@ -686,6 +705,18 @@ REFab two cycles after it is sent and the list's next REFab can be granted befor
 floor of seven rounds below zero leaves one round for the round robin, which can have refreshed
 some banks once more than others, and for our interval clock running up to one tick ahead of
 the device's.
+
+While a switch or a list waits for room, the scheduler stops traffic and still lets refresh run
+(``own_refresh`` high, ``own_traffic`` low), which pdc_sched passes on as ``ref_seq_wait``. The
+debt must then fall by ``debt + SEQ_DEBT - POSTPONE`` before the sequence can start. REFpbs pay
+one per TPBR2PBR, and at MR4 code 3 in pair mode that barely outruns the interval (85 nCK
+against 114.5 nCK at set point 0), so 16 refreshes took about 2,600 cycles. We therefore ask
+for an urgent REFab while the sequence is more than two refreshes short of its room and the
+REFab leaves the debt at or above minus ``PULLIN``. The scheduler closes any open bank with a
+PREab and sends it. The last one or two refreshes go as REFpb, which end sooner than a REFab
+(one REFpb and its TRFCPB is 132 nCK, two are 217 nCK, a REFab is 263 nCK). A REFpb that is
+still between the issue stage and the debt holds the REFab back, so the debt it is judged on
+is complete.
 
 A PHY update, a periodic maintenance read or a power request waits in the channel arbiter until
 the debt plus ``SEQ_DEBT`` is at most ``POSTPONE``. Under steady traffic a REFpb only pulls in

@@ -590,9 +590,10 @@ a code that halves the interval just after a read would give each bank ten more 
 the controller counts before a read 2,000 cycles later.
 
 A new code keeps the share of the interval already run, so the next refresh falls due after the
-rest of the interval at the new rate. A switch to a set point with another ``TREFIPB`` starts a
+rest of the interval at the new rate. A ``TIMING_LOAD`` that changes ``TREFIPB`` outside a switch
+keeps that share in the same way. A switch to a set point with another ``TREFIPB`` starts a
 new ``TREFI`` at its final SRX, and the part of the interval that had run before the switch
-counts for nothing. The debt itself is carried in both cases.
+counts for nothing. The debt itself is carried in every case.
 
 Controller refresh
 ~~~~~~~~~~~~~~~~~~
@@ -605,14 +606,25 @@ opportunistically while the debt is positive, or above minus ``REF_CTRL.PULLIN``
 idle. At ``REF_CTRL2.URGENT``, or at ``POSTPONE`` when
 ``URGENT`` lies above it, it blocks new activations to the target bank, closes it and refreshes
 it. It uses REFAB when ``PB_EN`` is clear, when the debt
-reaches ``AB_THRESH``, or before self-refresh entry with the debt at ``POSTPONE``. A debt that
+reaches ``AB_THRESH``, before self-refresh entry with the debt at ``POSTPONE``, or while a global
+sequence waits for room (see below). A debt that
 would pass ``POSTPONE`` sets ``INT_STATUS.REF_OVERFLOW``. An MR4 code above
 ``REF_CTRL2.ALARM_CODE`` sets ``INT_STATUS.MR4_ALARM``.
 
 The controller takes the code of every MRR of MR4 from the cycle after its data is in, and it
 changes its interval as the device does. At a new code it keeps the share already run. At a new
-``TREFIPB`` it starts a new interval and takes back the refreshes it has added since the last
-round boundary (at most 15, or 7 in pair mode), which the device has not counted yet.
+``TREFIPB`` loaded by a switch it starts a new interval and takes back the refreshes it has
+added since the last round boundary (at most 15, or 7 in pair mode), which the device has not
+counted yet.
+
+At a new ``TREFIPB`` loaded by ``TIMING_LOAD`` it keeps the refreshes of the round so far and
+scales the rest of the running interval by the new ``TREFIPB`` over the old one, rounded up to an
+eighth of an nCK. The product and quotient take 41 cycles. In that time the interval runs on
+from the old remainder at the new length, and the difference is then added in one cycle. A
+refresh that fell due early or late in those cycles is made up at most one per cycle, so the
+count is within one refresh of the device's for the 41 cycles and a few after, and equal to it
+from then on. A new code that arrives meanwhile is taken when the correction is added. Two
+``TIMING_LOAD`` commands that change ``TREFIPB`` must land at least 45 cycles apart.
 
 Between an MRR of MR4 and the cycle in which its code is taken, about ``RLPH / 2 + 4`` cycles,
 the controller still counts at the old rate. No refresh is sent in that time, because the read
@@ -622,7 +634,12 @@ mode). That round covers this refresh, the spread of the round robin over the ba
 of a ``TREFI`` that has run.
 
 A global sequence waits until the debt plus ``REF_CTRL2.SEQ_DEBT`` is at most ``POSTPONE``, so
-refresh must be able to bring the debt that low. With ``PB_EN`` set it catches up to minus
+refresh must be able to bring the debt that low. Traffic is stopped for the sequence, so while
+it is more than two refreshes short of that sum the controller catches up with REFAB, which pays
+a whole round in one ``TRFCAB``, as long as the debt after it stays at or above minus
+``PULLIN``. The last one or two refreshes go as REFPB, which end sooner. For example, at set point
+0 in pair mode with MR4 code 3, a REFPB every ``TPBR2PBR`` (85 nCK) gains only about a third of a
+refresh on the interval (114.5 nCK), while a REFAB gains almost six in 263 nCK. With ``PB_EN`` set it catches up to minus
 ``PULLIN``, and with ``PB_EN`` clear it stops below ``URGENT``. While ``REF_CTRL.EN`` is set, a
 write to ``REF_CTRL`` or ``REF_CTRL2`` is therefore refused when, with the other register as it
 is held, ``SEQ_DEBT`` is above ``POSTPONE + PULLIN``, or ``PB_EN`` is clear and
@@ -712,8 +729,8 @@ new commands on both channels (queued requests stay queued, and admission goes o
 data in flight. A channel whose refresh debt plus ``REF_CTRL2.SEQ_DEBT`` is above ``POSTPONE``
 is precharged (PREAB) at once and refreshes until the sum is at most ``POSTPONE``. Refresh then
 stops on that channel while it waits for the other one. A channel with the debt at ``URGENT``
-sends ``URGENT + SEQ_DEBT - POSTPONE`` refreshes before the switch, plus those that fall due while
-it catches up. The switch then precharges all banks, enters self-refresh (unless already there),
+owes ``URGENT + SEQ_DEBT - POSTPONE`` refreshes before the switch, plus those that fall due while
+it catches up, and pays them with REFAB down to the last two (see Controller refresh). The switch then precharges all banks, enters self-refresh (unless already there),
 runs the target's MR list (``LIST_SPn``), performs the PHY frequency handshake, loads timing bank
 ``FREQ_TARGET`` into the active set, exits self-refresh, waits ``TXSR``, sends CAS and resumes.
 ``STATUS.CUR_SETPOINT`` changes and ``INT_STATUS.FREQ_DONE`` is set. The requirement is at most

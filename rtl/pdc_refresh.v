@@ -17,6 +17,8 @@ module pdc_refresh #(
   input  wire                          ch_init_done,
   input  wire [1:0]                    pwr_state,
   input  wire                          ref_hurry,
+  input  wire                          ref_seq_wait,
+  input  wire                          ref_clk_chg,
 
   // temperature
   input  wire                          ch_mr4_valid,
@@ -55,11 +57,15 @@ module pdc_refresh #(
   localparam integer RATE_SEL_W = 4;
   localparam integer FRAC_W     = 3;
   localparam integer INTERVAL_W = REFI_W + 3 + FRAC_W;
+  localparam integer REMAIN_W   = INTERVAL_W + 2;
+  localparam integer QUOTIENT_W = INTERVAL_W + 1;
+  localparam integer PRODUCT_W  = INTERVAL_W + REFI_W + 1;
 
   // The interval clock counts eighths of an nCK and moves by one cycle, two nCK. The device
   // divides its TREFI exactly, and an odd TREFIPB halved to whole nCK would tick faster than the
   // device and walk a pulled-in debt down.
-  localparam [INTERVAL_W-1:0] CYCLE_NCK = 2 << FRAC_W;
+  localparam signed [REMAIN_W-1:0] CYCLE_NCK = 2 << FRAC_W;
+  localparam signed [REMAIN_W-1:0] REMAIN_ZERO = 0;
 
   // power states in which the device refreshes itself
   localparam [1:0] ST_ACTIVE = 2'd0;
@@ -84,11 +90,14 @@ module pdc_refresh #(
   // interval for the last MR4 code
   // A new code counts from the cycle after its data arrives. The device took it at the MRR and
   // the channel sends no refresh while the read is out, so the extra cycle costs nothing, and
-  // the table entry is registered to keep the MR4 port out of the rescale below.
+  // the table entry is registered to keep the MR4 port out of the rescale below. The entry is
+  // held while a new TREFIPB is being rescaled, so the correction and the clock share one rate.
   reg  [`PDC_MR4_CODE_W-1:0] ref_code_q;
   reg  [RATE_SEL_W-1:0]     ref_rate_q;
   reg  [2:0]                ref_exp_q;
   reg  [REFI_W-1:0]         ref_refipb_q;
+  reg                       ref_handshake_q;
+  wire                      ref_scale_busy;
   wire [`PDC_MR4_CODE_W-1:0] ref_code_nxt = ch_mr4_valid ? ch_mr4_code : ref_code_q;
   wire [RATE_SEL_W-1:0]     ref_rate = ref_rate_q;
   wire                      unused_rate = ref_rate[2];
@@ -100,54 +109,180 @@ module pdc_refresh #(
   wire [INTERVAL_W-1:0]     ref_interval = ref_rate[3] ? (ref_refipb_frac << ref_rate[1:0]) :
                                                          (ref_refipb_frac >> ref_rate[1:0]);
 
+  // interval clock, 2 nCK a cycle, stopped while the device refreshes itself
+  wire ref_counting = ref_running && (pwr_state != ST_SR) && (pwr_state != ST_DS);
+
+  // The switch's own timing load comes after the frequency handshake has begun, and only
+  // there does the device start a new TREFI. Any other load of TREFIPB is rescaled.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ref_code_q   <= {`PDC_MR4_CODE_W{1'b0}};
-      ref_rate_q   <= {RATE_SEL_W{1'b0}};
-      ref_exp_q    <= 3'd3;
-      ref_refipb_q <= {REFI_W{1'b0}};
-      mr4_alarm    <= 1'b0;
+      ref_code_q      <= {`PDC_MR4_CODE_W{1'b0}};
+      ref_rate_q      <= {RATE_SEL_W{1'b0}};
+      ref_exp_q       <= 3'd3;
+      ref_refipb_q    <= {REFI_W{1'b0}};
+      ref_handshake_q <= 1'b0;
+      mr4_alarm       <= 1'b0;
     end else begin
-      ref_code_q   <= ref_code_nxt;
-      ref_rate_q   <= cfg_rate[{ref_code_nxt, 2'b00} +: RATE_SEL_W];
-      ref_exp_q    <= ref_exp_nxt;
-      ref_refipb_q <= tim_refipb;
-      mr4_alarm    <= ch_mr4_valid && (ch_mr4_code > cfg_alarm);
+      ref_code_q      <= ref_code_nxt;
+      if (!ref_scale_busy) begin
+        ref_rate_q    <= cfg_rate[{ref_code_nxt, 2'b00} +: RATE_SEL_W];
+      end
+      ref_exp_q       <= ref_exp_nxt;
+      ref_refipb_q    <= tim_refipb;
+      ref_handshake_q <= ref_clk_chg || (ref_handshake_q && !ref_counting);
+      mr4_alarm       <= ch_mr4_valid && (ch_mr4_code > cfg_alarm);
     end
   end
 
-  // interval clock, 2 nCK a cycle, stopped while the device refreshes itself
-  reg  [INTERVAL_W-1:0] ref_remain_q;
-  wire ref_counting = ref_running && (pwr_state != ST_SR) && (pwr_state != ST_DS);
-
   // Rescale what is left of the interval as the device does. A new rate keeps the share of
   // the interval already run, which is a shift because every rate is a power of two of
-  // TREFIPB, rounded up when the interval gets shorter. A new TREFIPB comes with a switch, and
-  // the device then starts a new round, so we start a new interval and drop the ticks of the
-  // round under way from the debt.
-  wire                  ref_restart  = (tim_refipb != ref_refipb_q);
+  // TREFIPB, rounded up when the interval gets shorter. A new TREFIPB in a switch starts a new
+  // interval, and we drop the ticks of the round under way from the debt. Any other new
+  // TREFIPB keeps the share too, by the correction below.
+  reg  signed [REMAIN_W-1:0] ref_remain_q;
+  wire                  ref_new_refipb = (tim_refipb != ref_refipb_q);
+  wire                  ref_restart    = ref_new_refipb && ref_handshake_q;
+  wire                  ref_rescale    = ref_new_refipb && !ref_handshake_q && ref_running;
   wire                  ref_shorter  = ref_exp_nxt < ref_exp_q;
   wire [2:0]            ref_up       = ref_shorter ? 3'd0 : ref_exp_nxt - ref_exp_q;
   wire [2:0]            ref_down     = ref_shorter ? ref_exp_q - ref_exp_nxt : 3'd0;
-  wire [INTERVAL_W-1:0] ref_round_up = ({{(INTERVAL_W-1){1'b0}}, 1'b1} << ref_down) -
-                                       {{(INTERVAL_W-1){1'b0}}, 1'b1};
-  wire [INTERVAL_W-1:0] ref_remain_scaled = ref_shorter ? (ref_remain_q + ref_round_up) >> ref_down :
-                                                          ref_remain_q << ref_up;
-  wire [INTERVAL_W-1:0] ref_remain_now =
-    ref_restart                  ? ref_interval :
+  wire signed [REMAIN_W-1:0] ref_round_up = $signed(({{(REMAIN_W-1){1'b0}}, 1'b1} << ref_down) -
+                                                    {{(REMAIN_W-1){1'b0}}, 1'b1});
+  wire signed [REMAIN_W-1:0] ref_remain_scaled =
+    ref_shorter ? ((ref_remain_q + ref_round_up) >>> ref_down) : (ref_remain_q <<< ref_up);
+  wire signed [REMAIN_W-1:0] ref_interval_s = $signed({2'b00, ref_interval});
+  wire signed [REMAIN_W-1:0] ref_remain_now =
+    ref_restart                  ? ref_interval_s :
     (ref_exp_nxt != ref_exp_q)   ? ref_remain_scaled : ref_remain_q;
   wire ref_tick = ref_counting && (ref_remain_now <= CYCLE_NCK);
 
+  // correction of a rescaled TREFIPB
+  // The clock runs on from the old remainder with the new interval, while the remainder the
+  // device keeps (old remainder times new TREFIPB over old, rounded up) is worked out one bit
+  // a cycle. The difference is then added in one cycle, so every tick that fell early or late
+  // in between is made up, at most one a cycle, and the count is the device's from there on.
+  localparam [2:0] SCALE_IDLE  = 3'd0;
+  localparam [2:0] SCALE_MUL   = 3'd1;
+  localparam [2:0] SCALE_DIV   = 3'd2;
+  localparam [2:0] SCALE_SUM   = 3'd3;
+  localparam [2:0] SCALE_APPLY = 3'd4;
+  localparam integer MUL_STEPS = REFI_W - 1;
+  localparam integer DIV_STEPS = QUOTIENT_W - 1;
+  localparam [4:0]   MUL_LAST  = MUL_STEPS[4:0];
+  localparam [4:0]   DIV_LAST  = DIV_STEPS[4:0];
+
+  reg  [2:0]                ref_scale_state;
+  reg  [4:0]                ref_scale_count;
+  reg  [INTERVAL_W-1:0]     ref_scale_base;
+  reg  [REFI_W-1:0]         ref_scale_new;
+  reg  [REFI_W-1:0]         ref_scale_old;
+  reg  [PRODUCT_W-1:0]      ref_scale_product;
+  reg  [REFI_W:0]           ref_scale_rest;
+  reg  signed [REMAIN_W-1:0] ref_scale_delta;
+
+  wire [INTERVAL_W-1:0]     ref_scale_start = ref_remain_now[REMAIN_W-1] ? {INTERVAL_W{1'b0}} :
+                                                                           ref_remain_now[INTERVAL_W-1:0];
+  wire [PRODUCT_W-1:0]      ref_scale_sum = {ref_scale_product[PRODUCT_W-2:0], 1'b0} +
+                                            (ref_scale_new[REFI_W-1] ?
+                                             {{(PRODUCT_W-INTERVAL_W){1'b0}}, ref_scale_base} :
+                                             {PRODUCT_W{1'b0}});
+  wire [REFI_W+1:0]         ref_scale_trial = {ref_scale_rest, ref_scale_product[QUOTIENT_W-1]};
+  wire                      ref_scale_fits  = ref_scale_trial >= {2'b00, ref_scale_old};
+  wire [QUOTIENT_W-1:0]     ref_scale_quotient = ref_scale_product[QUOTIENT_W-1:0];
+  wire                      ref_scale_apply = (ref_scale_state == SCALE_APPLY) && !ref_tick &&
+                                              !ref_restart && !ref_rescale;
+
+  assign ref_scale_busy = (ref_scale_state != SCALE_IDLE) || ref_rescale;
+
+  // The dividend's upper bits seed the remainder, which is below the old TREFIPB because the
+  // quotient fits QUOTIENT_W bits. The quotient bits shift into the low end of the product.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ref_remain_q <= {INTERVAL_W{1'b0}};
+      ref_scale_state   <= SCALE_IDLE;
+      ref_scale_count   <= 5'd0;
+      ref_scale_base    <= {INTERVAL_W{1'b0}};
+      ref_scale_new     <= {REFI_W{1'b0}};
+      ref_scale_old     <= {REFI_W{1'b0}};
+      ref_scale_product <= {PRODUCT_W{1'b0}};
+      ref_scale_rest    <= {(REFI_W+1){1'b0}};
+      ref_scale_delta   <= {REMAIN_W{1'b0}};
+    end else if (!ref_running || ref_restart) begin
+      ref_scale_state   <= SCALE_IDLE;
+    end else if (ref_rescale) begin
+      ref_scale_state   <= SCALE_MUL;
+      ref_scale_count   <= 5'd0;
+      ref_scale_base    <= ref_scale_start;
+      ref_scale_new     <= tim_refipb;
+      ref_scale_old     <= ref_refipb_q;
+      ref_scale_product <= {PRODUCT_W{1'b0}};
+    end else begin
+      case (ref_scale_state)
+        SCALE_MUL: begin
+          ref_scale_product <= ref_scale_sum;
+          ref_scale_new     <= {ref_scale_new[REFI_W-2:0], 1'b0};
+          ref_scale_count   <= ref_scale_count + 5'd1;
+          if (ref_scale_count == MUL_LAST) begin
+            ref_scale_count <= 5'd0;
+            ref_scale_rest  <= {1'b0, ref_scale_sum[PRODUCT_W-1:QUOTIENT_W]};
+            ref_scale_state <= SCALE_DIV;
+          end
+        end
+
+        SCALE_DIV: begin
+          ref_scale_rest    <= ref_scale_fits ? ref_scale_trial[REFI_W:0] - {1'b0, ref_scale_old} :
+                                                ref_scale_trial[REFI_W:0];
+          ref_scale_product <= {ref_scale_product[PRODUCT_W-2:0], ref_scale_fits};
+          ref_scale_count   <= ref_scale_count + 5'd1;
+          if (ref_scale_count == DIV_LAST) begin
+            ref_scale_state <= SCALE_SUM;
+          end
+        end
+
+        SCALE_SUM: begin
+          ref_scale_delta <= $signed({1'b0, ref_scale_quotient}) +
+                             $signed({{(REMAIN_W-1){1'b0}}, ref_scale_rest != {(REFI_W+1){1'b0}}}) -
+                             $signed({2'b00, ref_scale_base});
+          ref_scale_state <= SCALE_APPLY;
+        end
+
+        SCALE_APPLY: begin
+          if (ref_scale_apply) begin
+            ref_scale_state <= SCALE_IDLE;
+          end
+        end
+
+        default: begin
+          ref_scale_state <= SCALE_IDLE;
+        end
+      endcase
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_remain_q <= {REMAIN_W{1'b0}};
     end else if (!ref_running) begin
-      ref_remain_q <= ref_interval;
+      ref_remain_q <= ref_interval_s;
+    end else if (ref_tick) begin
+      ref_remain_q <= ref_remain_now + ref_interval_s - CYCLE_NCK;
+    end else if (ref_scale_apply) begin
+      ref_remain_q <= ref_remain_q + ref_scale_delta - (ref_counting ? CYCLE_NCK : REMAIN_ZERO);
     end else if (ref_counting) begin
-      ref_remain_q <= ref_tick ? ref_remain_now + ref_interval - CYCLE_NCK :
-                                ref_remain_now - CYCLE_NCK;
+      ref_remain_q <= ref_remain_now - CYCLE_NCK;
     end else begin
       ref_remain_q <= ref_remain_now;
+    end
+  end
+
+  // The debt takes each tick a cycle after the clock, to keep the rescale above out of the
+  // debt's path. The round count moves with it, so a dropped round and the debt agree.
+  reg ref_tick_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_tick_q <= 1'b0;
+    end else begin
+      ref_tick_q <= ref_tick;
     end
   end
 
@@ -155,18 +290,23 @@ module pdc_refresh #(
   reg  [PDC_BANK_W-1:0] ref_phase_q;
   wire [PDC_BANK_W-1:0] ref_phase_last = cfg_pair ? {1'b0, {(PDC_BANK_W-1){1'b1}}} :
                                                     {PDC_BANK_W{1'b1}};
-  wire [PDC_BANK_W-1:0] ref_phase_base = ref_restart ? {PDC_BANK_W{1'b0}} : ref_phase_q;
+  reg                   ref_restart_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ref_phase_q <= {PDC_BANK_W{1'b0}};
+      ref_restart_q <= 1'b0;
+      ref_phase_q   <= {PDC_BANK_W{1'b0}};
     end else if (!ref_running) begin
-      ref_phase_q <= {PDC_BANK_W{1'b0}};
-    end else if (ref_tick) begin
-      ref_phase_q <= (ref_phase_base >= ref_phase_last) ? {PDC_BANK_W{1'b0}} :
-                                                          ref_phase_base + {{(PDC_BANK_W-1){1'b0}}, 1'b1};
+      ref_restart_q <= 1'b0;
+      ref_phase_q   <= {PDC_BANK_W{1'b0}};
     end else begin
-      ref_phase_q <= ref_phase_base;
+      ref_restart_q <= ref_restart;
+      if (ref_restart_q) begin
+        ref_phase_q <= {PDC_BANK_W{1'b0}};
+      end else if (ref_tick_q) begin
+        ref_phase_q <= (ref_phase_q >= ref_phase_last) ? {PDC_BANK_W{1'b0}} :
+                                                         ref_phase_q + {{(PDC_BANK_W-1){1'b0}}, 1'b1};
+      end
     end
   end
 
@@ -184,10 +324,10 @@ module pdc_refresh #(
   wire signed [DEBT_W-1:0] ref_seq_debt = $signed({{(DEBT_W-CREDIT_W){1'b0}}, cfg_seq_debt});
   wire signed [DEBT_W-1:0] ref_paid     = (ref_ab_done ? ref_round : DEBT_ZERO) +
                                           (ref_pb_done ? DEBT_ONE : DEBT_ZERO);
-  wire signed [DEBT_W-1:0] ref_dropped  = ref_restart ?
+  wire signed [DEBT_W-1:0] ref_dropped  = ref_restart_q ?
                                           $signed({{(DEBT_W-PDC_BANK_W){1'b0}}, ref_phase_q}) :
                                           DEBT_ZERO;
-  wire signed [DEBT_W-1:0] ref_debt_sum = ref_debt + (ref_tick ? DEBT_ONE : DEBT_ZERO) -
+  wire signed [DEBT_W-1:0] ref_debt_sum = ref_debt + (ref_tick_q ? DEBT_ONE : DEBT_ZERO) -
                                           ref_paid - ref_dropped;
   wire                     ref_over     = ref_debt_sum > ref_postpone;
   wire signed [DEBT_W-1:0] ref_debt_nxt = ref_over ? ref_postpone : ref_debt_sum;
@@ -245,7 +385,6 @@ module pdc_refresh #(
   // Firmware may set URGENT above POSTPONE. The debt then stops at POSTPONE, so we also
   // count a debt at POSTPONE as urgent, or an open idle bank would never be refreshed.
   wire ref_at_urgent = (ref_debt >= ref_urgent_at) || (ref_debt >= ref_postpone);
-  wire ref_ab_mode = !cfg_pb_en || ref_ab_hit;
   wire ref_active  = (pwr_state == ST_ACTIVE);
 
   // A sequence waiting for room (ref_hurry) makes refresh urgent. With SEQ_DEBT above
@@ -253,6 +392,19 @@ module pdc_refresh #(
   // test the room on the debt of this cycle to end the urgency with the refresh that makes it.
   wire ref_no_room = ref_debt + ref_seq_debt > ref_postpone;
   wire ref_hurried = ref_hurry && ref_no_room;
+
+  // catch-up for a waiting global sequence
+  // With traffic stopped for a switch or a list, a REFab pays a whole round in one TRFCAB
+  // while REFpbs pay one per TPBR2PBR, which at MR4 code 3 in pair mode barely outruns the
+  // interval. We use REFab while the sequence is more than two refreshes short of its room,
+  // since up to two REFpbs end sooner, and only where the REFab stays above minus PULLIN. The
+  // REFpbs still in the pipe are not in the debt yet, so we wait for them.
+  localparam signed [DEBT_W-1:0] CATCH_PB = 2;
+
+  wire ref_catch_far = ref_debt + ref_seq_debt > ref_postpone + CATCH_PB;
+  wire ref_catch_ab  = ref_seq_wait && cfg_pb_en && ref_catch_far &&
+                       (ref_debt - ref_round >= ref_pullin) && !ref_pb_issue && !ref_pb_done;
+  wire ref_ab_mode   = !cfg_pb_en || ref_ab_hit || ref_catch_ab;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -273,7 +425,7 @@ module pdc_refresh #(
       ref_bank     <= (ref_pb_done && (ref_pb_bank == ref_target_q)) ? ref_target_nxt :
                                                                         ref_target_q;
       ref_pair     <= cfg_pair;
-      ref_urgent   <= ref_running && (ref_at_urgent || ref_ab_hit || ref_hurried);
+      ref_urgent   <= ref_running && (ref_at_urgent || ref_ab_hit || ref_hurried || ref_catch_ab);
       ref_positive <= ref_debt != DEBT_ZERO;
       ref_seq_ok   <= !ref_running || !ref_no_room;
       ref_due      <= ref_running && ref_at_urgent;

@@ -12,6 +12,7 @@
         "top_switch_mr4": test_switch_mr4();
         "top_switch_mr4_half": test_switch_mr4_half();
         "top_switch_mr4_init": test_switch_mr4_init();
+        "top_switch_refipb_load": test_switch_refipb_load();
         default: found = 0;
       endcase
     endtask
@@ -496,5 +497,103 @@
                           "MR4 code changes not taken at reads",
                           $sformatf("%s: %0d of %0d", dev[c].name, dev[c].rate_changes, changes));
       end
+      switch_time_summary();
+    endtask
+
+    // bursts of row hits with short gaps, in which a pending TIMING_LOAD lands
+    task switch_hit_bursts(ref bit stop);
+      while (!stop) begin
+        longint burst_end = dfi[0].cycle + $urandom_range(150, 400);
+        while (!stop && dfi[0].cycle < burst_end) begin
+          foreach (master[p])
+            if (master[p].ar_q.size() < 6)
+              master[p].queue(make(0, lp_address($urandom_range(1), $urandom_range(15), 21,
+                                                  $urandom_range(63)), 0));
+          @(negedge sys.clk);
+        end
+        wait_cycles($urandom_range(60, 160));
+      end
+    endtask
+
+    // Loads TREFIPB of the active set point once the device is at a share of its TREFI. The
+    // model takes the set when the poll sees the load done, a few dozen cycles late, which is
+    // far below a round.
+    task switch_refipb_load(int refipb, real share);
+      pdc_timing set = sets[set_point].copy();
+      longint asked;
+      real landed;
+      set.trefipb = refipb;
+      while (real'(dev[0].refresh_acc) >= share * real'(dev[0].acc_interval)) @(negedge sys.clk);
+      while (real'(dev[0].refresh_acc) < share * real'(dev[0].acc_interval)) @(negedge sys.clk);
+      asked = dfi[0].cycle;
+      fw.write(PDC_REG_TBANK0 + 12'(PDC_TIMING_STRIDE * set_point + 4 * 9), set.word(9));
+      fw.write(PDC_REG_CTRL, 32'(1 << PDC_CTRL_TIMING_LOAD_LSB) | 32'(set_point << PDC_CTRL_LOAD_SEL_LSB));
+      fw.wait_status(PDC_STATUS_LOAD_PENDING_LSB, 1, 0, "LOAD_PENDING low");
+      landed = real'(dev[0].refresh_acc) / real'(dev[0].acc_interval);
+      foreach (dev[c]) dev[c].load_timing(set);
+      $display("[%0d] TREFIPB %0d loaded, asked at %0d at %.2f of the round, taken at %.2f, debt %0d and %0d",
+               dfi[0].cycle, refipb, asked, share, landed, dev[0].worst_debt(), dev[1].worst_debt());
+    endtask
+
+    // TREFIPB loaded again without a switch, at eight points of the round each pass, first with
+    // refresh postponed under row hits and then pulled in on idle channels, in pair mode at the
+    // nominal code. The device keeps the share of its TREFI at every load, so a count that lost
+    // the part of the round under way would drift a bank pair up to a refresh per load.
+    task test_switch_refipb_load();
+      int refipb[2] = '{137, sets[0].trefipb};
+      int loads = 0;
+      int rest_high;
+      int postponed_high;
+      switch_mr4_config();
+      rest_high = -int'(cfg.ref_pullin) / 8 + 1;
+      postponed_high = int'(cfg.ref_postpone) / 8 + 1;
+      foreach (dev[c]) dev[c].rate_code = 2;
+      switch_bring_up();
+      switch_wait_mr4("before the loads");
+      for (int pass = 0; pass < 2; pass++) begin
+        bit stop = 0;
+        string mode = pass ? "pulled in" : "postponed";
+        foreach (dev[c]) begin
+          dev[c].debt_min = dev[c].worst_debt();
+          dev[c].debt_max = dev[c].debt_min;
+        end
+        fork
+          if (pass == 0) switch_hit_bursts(stop);
+          begin
+            for (int i = 0; i < 8; i++) begin
+              switch_refipb_load(refipb[loads % 2], (real'((5 * i) % 8) + 0.5) / 8.0);
+              loads++;
+              wait_cycles($urandom_range(400, 1200));
+            end
+            stop = 1;
+          end
+        join
+        wait_idle();
+
+        // three rounds at the pulled-in rest before the last look
+        if (pass == 1) wait_cycles(3 * 8 * sets[0].trefipb);
+        foreach (dev[c]) begin
+          int worst = dev[c].worst_debt();
+          $display("%s: %s, debt %0d..%0d over the loads, %0d now", dev[c].name, mode,
+                   dev[c].debt_min, dev[c].debt_max, worst);
+          pdc_report::check(dev[c].debt_min >= -8 && dev[c].debt_max <= 8, "switch",
+                            "refresh debt outside -8 to 8 around TREFIPB loads",
+                            $sformatf("%s, %s: %0d..%0d", dev[c].name, mode, dev[c].debt_min, dev[c].debt_max));
+          if (pass == 0)
+            pdc_report::check(dev[c].debt_max <= postponed_high, "switch",
+                              "device debt above POSTPONE plus a round after TREFIPB loads",
+                              $sformatf("%s: %0d against %0d", dev[c].name, dev[c].debt_max, postponed_high));
+          else
+            pdc_report::check(worst <= rest_high, "switch",
+                              "pulled-in debt drifted up after TREFIPB loads",
+                              $sformatf("%s: %0d against at most %0d", dev[c].name, worst, rest_high));
+        end
+      end
+
+      // the plain set back in force
+      fw.write(PDC_REG_TBANK0 + 12'(PDC_TIMING_STRIDE * set_point + 4 * 9), sets[set_point].word(9));
+      fw.write(PDC_REG_CTRL, 32'(1 << PDC_CTRL_TIMING_LOAD_LSB) | 32'(set_point << PDC_CTRL_LOAD_SEL_LSB));
+      fw.wait_status(PDC_STATUS_LOAD_PENDING_LSB, 1, 0, "LOAD_PENDING low");
+      foreach (dev[c]) dev[c].load_timing(null);
       switch_time_summary();
     endtask

@@ -11,7 +11,10 @@ module pdc_refresh_chk (
   input logic               ref_ab_want,
   input logic               ref_pb_done,
   input logic               ref_ab_done,
-  input logic               ref_list_room
+  input logic               ref_list_room,
+  input logic               scale_running,
+  input logic               new_refipb,
+  input logic               handshake
 );
 
   // pull-in floor of our own refreshes, one REFab below PULLIN
@@ -38,6 +41,12 @@ module pdc_refresh_chk (
     ref_ab_done && running && (ref_debt < pullin_floor + 11'sd16) |-> $past(ref_list_room, 2))
     else $error("REFab at debt %0d without list room", ref_debt);
 
+  // The rescale of a loaded TREFIPB takes about 40 cycles and keeps one correction, so a second
+  // load inside it would lose the first one's.
+  a_scale_single: assert property (@(posedge clk) disable iff (!rst_n)
+    scale_running && new_refipb |-> handshake)
+    else $error("TREFIPB loaded again while the last load is rescaled");
+
   a_held: assert property (@(posedge clk) disable iff (!rst_n)
     !running |=> (ref_debt == 11'sd0))
     else $error("refresh debt moved while refresh is held");
@@ -62,5 +71,8 @@ bind pdc_refresh pdc_refresh_chk u_pdc_refresh_chk (
   .ref_ab_want  (ref_ab_want),
   .ref_pb_done  (ref_pb_done),
   .ref_ab_done  (ref_ab_done),
-  .ref_list_room(ref_list_room)
+  .ref_list_room(ref_list_room),
+  .scale_running(ref_scale_state != 3'd0),
+  .new_refipb   (ref_new_refipb),
+  .handshake    (ref_handshake_q)
 );
