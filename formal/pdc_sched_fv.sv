@@ -137,6 +137,7 @@ module pdc_sched_fv #(
       .ch_init_done     (1'b1),
       .own_traffic      (1'b1),
       .own_refresh      (1'b1),
+      .gseq_clk_chg     (1'b0),
       .dfi_inflight     (1'b0),
       .pwr_clk_stop     (1'b0),
       .dram_reset_n     (1'b1),

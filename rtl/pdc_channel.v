@@ -500,6 +500,7 @@ module pdc_channel (
     .ch_init_done     (ch_init_done),
     .own_traffic      (own_traffic),
     .own_refresh      (own_refresh),
+    .gseq_clk_chg     (gseq_clk_chg),
     .dfi_inflight     (dfi_inflight),
     .pwr_clk_stop     (dfi_dram_clk_disable),
     .dram_reset_n     (ch_dram_reset_n),

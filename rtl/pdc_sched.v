@@ -21,6 +21,7 @@ module pdc_sched #(
   input  wire                                    ch_init_done,
   input  wire                                    own_traffic,
   input  wire                                    own_refresh,
+  input  wire                                    gseq_clk_chg,
   input  wire                                    dfi_inflight,
   input  wire                                    pwr_clk_stop,
   input  wire                                    dram_reset_n,
@@ -296,6 +297,9 @@ module pdc_sched #(
   reg  [PDC_BANK_W-1:0]       iss_ref_pb_bank_s3;
   reg                         iss_ref_ab_done_s3;
 
+  // Traffic is stopped but refresh runs only while a global sequence waits for room.
+  wire                        ref_seq_wait = own_refresh && !own_traffic;
+
   pdc_refresh u_refresh (
     .clk         (clk),
     .rst_n       (rst_n),
@@ -304,6 +308,8 @@ module pdc_sched #(
     .ch_init_done(ch_init_done),
     .pwr_state   (bt_pwr_state),
     .ref_hurry   (ref_hurry),
+    .ref_seq_wait(ref_seq_wait),
+    .ref_clk_chg (gseq_clk_chg),
     .ch_mr4_valid(ch_mr4_valid),
     .ch_mr4_code (ch_mr4_code),
     .ref_pb_done (iss_ref_pb_done_s3),

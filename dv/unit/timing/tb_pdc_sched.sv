@@ -10,6 +10,7 @@ interface sched_if (
   logic                                     ch_init_done;
   logic                                     own_traffic;
   logic                                     own_refresh;
+  logic                                     gseq_clk_chg;
   logic                                     dfi_inflight;
   logic                                     pwr_clk_stop;
   logic                                     dram_reset_n;
@@ -115,6 +116,9 @@ package pdc_sched_tb_pkg;
       default: return longint'(refipb);
     endcase
   endfunction
+
+  // set by the rate test when its next TREFIPB comes behind a frequency handshake
+  bit rate_restart = 1'b0;
 
   // traffic, queue model, sequencer and the checks tied to them
   class sched_env;
@@ -526,16 +530,24 @@ package pdc_sched_tb_pkg;
       return (pair ? 8 : 16) * rate_interval(timing.trefipb, code);
     endfunction
 
-    // MR4 codes moved by up to four steps under traffic, and now and then a new TREFIPB
+    // MR4 codes moved by up to four steps under traffic, and now and then a new TREFIPB, half
+    // of them behind a frequency handshake (new interval) and half by a timing load (share kept)
     task run_rates();
       int refipb_set[3] = '{228, 152, 304};
       while (alloc_on) begin
         wait_cycles($urandom_range(100, 1200));
         if (!alloc_on) break;
         if ($urandom_range(0, 3) == 0) begin
+          bit handshake = $urandom_range(0, 1);
+          if (handshake) begin
+            vif.gseq_clk_chg = 1'b1;
+            wait_cycles(1);
+            vif.gseq_clk_chg = 1'b0;
+          end
+          rate_restart = handshake;
           timing.trefipb = refipb_set[$urandom_range(0, 2)];
           vif.tim = timing.pack();
-          dev.set_round_interval(2 * cyc + 2, round_of(rate_code), 1);
+          dev.set_round_interval(2 * cyc + 2, round_of(rate_code), handshake);
         end else begin
           int next;
           do next = $urandom_range(0, 4); while (next == rate_code);
@@ -680,6 +692,7 @@ module tb_pdc_sched;
     .ch_init_done     (bus.ch_init_done),
     .own_traffic      (bus.own_traffic),
     .own_refresh      (bus.own_refresh),
+    .gseq_clk_chg     (bus.gseq_clk_chg),
     .dfi_inflight     (bus.dfi_inflight),
     .pwr_clk_stop     (bus.pwr_clk_stop),
     .dram_reset_n     (bus.dram_reset_n),
@@ -772,7 +785,7 @@ module tb_pdc_sched;
       refipb = int'(bus.tim[303:288]);
       old_interval = rate_interval(rate_model_refipb, rate_model_code);
       new_interval = rate_interval(refipb, code);
-      if (refipb != rate_model_refipb) rate_model_acc = 0;
+      if (refipb != rate_model_refipb && rate_restart) rate_model_acc = 0;
       else if (new_interval != old_interval) rate_model_acc = rate_model_acc * new_interval / old_interval;
       rate_model_code = code;
       rate_model_refipb = refipb;
@@ -840,6 +853,7 @@ module tb_pdc_sched;
     bus.ch_init_done = 1'b0;
     bus.own_traffic = 1'b0;
     bus.own_refresh = 1'b0;
+    bus.gseq_clk_chg = 1'b0;
     bus.dfi_inflight = 1'b0;
     bus.pwr_clk_stop = 1'b0;
     bus.dram_reset_n = 1'b1;
