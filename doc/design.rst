@@ -644,8 +644,8 @@ Refresh
 The refresh controller keeps a signed debt of per-bank refreshes, gaining one every tREFIpb
 (scaled by the MR4 rate) and losing one per REFpb and a full round per REFab. A non-urgent
 REFpb waits until its bank (or pair) is closed and idle, and an urgent one closes the bank
-itself and blocks its activations. REFab is used when per-bank refresh is off or the debt
-passes the all-bank threshold.
+itself and blocks its activations. REFab is used when per-bank refresh is off, when the debt
+passes the all-bank threshold, and for the catch-up of a waiting global sequence (below).
 
 The interval clock holds the time left to the next tick in eighths of an nCK, so every entry of
 the table divides TREFIPB exactly, as the device divides its TREFI. Whole nCK are not enough.
@@ -655,10 +655,14 @@ bank about every 4,700 cycles.
 
 When the MR4 code or the ``REF_RATE`` entry changes, we shift what is left by the change of the
 power of two, rounding up when the interval gets shorter, so the share already run is kept as
-the device keeps it. When a switch changes TREFIPB, the device starts a new TREFI at the final
-SRX. The switch loads the new set after its frequency handshake has begun, which the channel
-sees as ``gseq_clk_chg``, and ``ref_handshake_q`` holds that until the clock runs again. We then
-start a new interval and subtract from the debt the ticks counted since the last round boundary
+the device keeps it. For example, with TREFIPB of 228 nCK and 1,500 nCK left at code 0 (eight
+times the interval), a read that returns code 4 (half the interval) leaves 24 nCK. Keeping the
+1,500 nCK would put the count 13 ticks behind the device.
+
+When a switch changes TREFIPB, the device starts a new TREFI at the final SRX. The switch loads
+the new set after its frequency handshake has begun, which the channel sees as
+``gseq_clk_chg``, and ``ref_handshake_q`` holds that until the clock runs again. We then start a
+new interval and subtract from the debt the ticks counted since the last round boundary
 (``ref_phase_q``, up to 15, or 7 in pair mode), because the device had not added them to its
 banks yet.
 
@@ -675,10 +679,6 @@ from 229 to 137 nCK at the nominal code and 100 nCK left of a tick, the device k
 and ticks after 30 cycles. Our clock would tick after 50. At cycle 41 the difference of
 -40.1 nCK takes its remainder below zero, so it ticks at cycle 42 and runs in step from there.
 
-For example, with TREFIPB of 228 nCK and 1,500 nCK left at code 0 (eight times the interval), a
-read that returns code 4 (half the interval) leaves 24 nCK. Keeping the 1,500 nCK would put
-the count 13 ticks behind the device.
-
 A new code counts from the cycle after the one in which ``ch_mr4_valid`` is high. pdc_maint
 raises it for the periodic reads and for every list MRR of MR4, because the device takes the new
 rate at any MRR of MR4. From the MRR to that cycle the read holds the channel, so no refresh goes
@@ -686,9 +686,22 @@ out on a stale count. The table entry of the code is registered before the resca
 the MR4 input out of the interval clock's path (31 levels from the port in the scheduler's unit
 synthesis before this register).
 
+The device took the rate at the MRR, so those k cycles from the MRR on ran at the new rate
+there and at the old one here. pdc_sched reports every MRR of MR4 that it sends
+(``iss_mr4_s3``, a cycle late), and ``ref_mr4_age_q`` counts the cycles from the MRR until the
+entry is loaded. In the cycle after, the scale of the change is known, and we add 16k eighths
+shifted by it less 16k to ``ref_remain_q``, through the same adder as the TREFIPB correction. The
+clock then stands where it would be had the rate changed at the MRR, and a tick that this
+brings forward or pushes back is made up as above. A read whose data has not come back 127
+cycles after its MRR is taken as lost and gets no correction. For example, at set point 2 a
+move from code 0 (four times the interval) to code 3 (half) with k = 9 takes 15.75 nCK off the
+remainder, 0.64 of a 24.5 nCK tick. Without it, our round boundary lay up to that far from the
+device's, and a switch that fell between the two dropped a round more or less than the device.
+
 The debt takes a tick one cycle after the clock (``ref_tick_q``), and ``ref_phase_q`` and the
 dropped round follow the same registered tick, so the debt's adder no longer sits behind the
-rescale and tick compare. This cut the unit's deepest register path from 29 to 23 levels.
+rescale and tick compare. The unit's deepest register path went from 29 levels to 22
+(ref_exp_q to ref_remain_q), and 23 from the ``tim`` port.
 
 A REFpb reaches the debt three cycles after its grant, so the request is withdrawn while one
 is in the issue stage or being reported. Otherwise a pull-in could pass ``PULLIN`` by one, and

@@ -628,7 +628,10 @@ from then on. A new code that arrives meanwhile is taken when the correction is 
 
 Between an MRR of MR4 and the cycle in which its code is taken, about ``RLPH / 2 + 4`` cycles,
 the controller still counts at the old rate. No refresh is sent in that time, because the read
-holds the channel, and the count is at most one refresh off the device's. ``POSTPONE`` and
+holds the channel, and the count is at most one refresh off the device's. Once the code is
+taken, the controller moves the running interval by what those cycles are worth at the new rate,
+so from then on its count and its round boundary are those of a rate taken at the clock of the
+MRR. ``POSTPONE`` and
 ``PULLIN`` must each leave one round to the device's limit of 8 (at most 112, or 56 in pair
 mode). That round covers this refresh, the spread of the round robin over the banks and the part
 of a ``TREFI`` that has run.

@@ -24,6 +24,8 @@ module pdc_refresh #(
   input  wire                          ch_mr4_valid,
   input  wire [`PDC_MR4_CODE_W-1:0]    ch_mr4_code,
 
+  input  wire                          ref_mr4_issue,
+
   // refreshes on the command bus
   input  wire                          ref_pb_done,
   input  wire                          ref_pb_issue,
@@ -60,6 +62,10 @@ module pdc_refresh #(
   localparam integer REMAIN_W   = INTERVAL_W + 2;
   localparam integer QUOTIENT_W = INTERVAL_W + 1;
   localparam integer PRODUCT_W  = INTERVAL_W + REFI_W + 1;
+  localparam integer MR4_AGE_W  = 7;
+
+  // The MRR report comes a cycle after the MRR, which counts as the first cycle at the new rate.
+  localparam [MR4_AGE_W-1:0] MR4_AGE_START = 2;
 
   // The interval clock counts eighths of an nCK and moves by one cycle, two nCK. The device
   // divides its TREFI exactly, and an odd TREFIPB halved to whole nCK would tick faster than the
@@ -191,6 +197,10 @@ module pdc_refresh #(
   wire [QUOTIENT_W-1:0]     ref_scale_quotient = ref_scale_product[QUOTIENT_W-1:0];
   wire                      ref_scale_apply = (ref_scale_state == SCALE_APPLY) && !ref_tick &&
                                               !ref_restart && !ref_rescale;
+  wire                      ref_mr4_apply;
+  wire signed [REMAIN_W-1:0] ref_mr4_delta;
+  wire signed [REMAIN_W-1:0] ref_apply_delta = (ref_scale_state == SCALE_APPLY) ? ref_scale_delta :
+                                                                                ref_mr4_delta;
 
   assign ref_scale_busy = (ref_scale_state != SCALE_IDLE) || ref_rescale;
 
@@ -265,12 +275,82 @@ module pdc_refresh #(
       ref_remain_q <= ref_interval_s;
     end else if (ref_tick) begin
       ref_remain_q <= ref_remain_now + ref_interval_s - CYCLE_NCK;
-    end else if (ref_scale_apply) begin
-      ref_remain_q <= ref_remain_q + ref_scale_delta - (ref_counting ? CYCLE_NCK : REMAIN_ZERO);
+    end else if (ref_scale_apply || ref_mr4_apply) begin
+      ref_remain_q <= ref_remain_q + ref_apply_delta - (ref_counting ? CYCLE_NCK : REMAIN_ZERO);
     end else if (ref_counting) begin
       ref_remain_q <= ref_remain_now - CYCLE_NCK;
     end else begin
       ref_remain_q <= ref_remain_now;
+    end
+  end
+
+  // new code from the clock of its MRR
+  // The device takes a new rate at the MRR of MR4, and we only learn the code with its data,
+  // k cycles later. The scheduler reports the MRR a cycle after it went out. Once the new entry
+  // is in force we move the remainder by what those k cycles would have been worth at the new
+  // rate, 16k eighths times the change of scale less 16k, as if the rate had changed at the MRR.
+  // A read whose data has not come back after 127 cycles was lost, and we drop it.
+  reg                         ref_mr4_out_q;
+  reg                         ref_mr4_back_q;
+  reg  [MR4_AGE_W-1:0]        ref_mr4_age_q;
+  reg  [MR4_AGE_W-1:0]        ref_mr4_span_q;
+  reg                         ref_mr4_span_ok_q;
+  reg                         ref_mr4_fix_q;
+  reg  signed [REMAIN_W-1:0]  ref_mr4_delta_q;
+
+  wire ref_mr4_take = ref_mr4_out_q && (ch_mr4_valid || ref_mr4_back_q) && !ref_scale_busy;
+  wire [MR4_AGE_W-1:0] ref_mr4_age_inc = (&ref_mr4_age_q) ? ref_mr4_age_q :
+                                         ref_mr4_age_q + {{(MR4_AGE_W-1){1'b0}}, 1'b1};
+  wire signed [REMAIN_W-1:0] ref_mr4_worth =
+    $signed({{(REMAIN_W-MR4_AGE_W-4){1'b0}}, ref_mr4_span_q, 4'b0000});
+  wire signed [REMAIN_W-1:0] ref_mr4_scaled = ref_shorter ? (ref_mr4_worth >>> ref_down) :
+                                                            (ref_mr4_worth <<< ref_up);
+
+  assign ref_mr4_delta = ref_mr4_delta_q;
+  assign ref_mr4_apply = ref_mr4_fix_q && !ref_tick && !ref_restart && !ref_rescale &&
+                         !ref_scale_apply && (ref_scale_state == SCALE_IDLE) &&
+                         (ref_exp_nxt == ref_exp_q);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_mr4_out_q     <= 1'b0;
+      ref_mr4_back_q    <= 1'b0;
+      ref_mr4_age_q     <= {MR4_AGE_W{1'b0}};
+      ref_mr4_span_q    <= {MR4_AGE_W{1'b0}};
+      ref_mr4_span_ok_q <= 1'b0;
+      ref_mr4_fix_q     <= 1'b0;
+      ref_mr4_delta_q   <= {REMAIN_W{1'b0}};
+    end else if (!ref_running || ref_restart) begin
+      ref_mr4_out_q     <= 1'b0;
+      ref_mr4_back_q    <= 1'b0;
+      ref_mr4_span_ok_q <= 1'b0;
+      ref_mr4_fix_q     <= 1'b0;
+    end else begin
+      // age of the read, counted from its MRR
+      if (ref_mr4_issue) begin
+        ref_mr4_out_q  <= 1'b1;
+        ref_mr4_back_q <= 1'b0;
+        ref_mr4_age_q  <= MR4_AGE_START;
+      end else if (ref_mr4_take) begin
+        ref_mr4_out_q  <= 1'b0;
+        ref_mr4_back_q <= 1'b0;
+      end else if (ref_mr4_out_q) begin
+        ref_mr4_out_q  <= !(&ref_mr4_age_q);
+        ref_mr4_back_q <= ref_mr4_back_q || ch_mr4_valid;
+        ref_mr4_age_q  <= ref_mr4_age_inc;
+      end
+
+      // The entry is loaded in the take cycle and its scale shows a cycle later.
+      ref_mr4_span_ok_q <= ref_mr4_take;
+      if (ref_mr4_take) begin
+        ref_mr4_span_q <= ref_mr4_age_inc;
+      end
+      if (ref_mr4_span_ok_q) begin
+        ref_mr4_delta_q <= ref_mr4_scaled - ref_mr4_worth;
+        ref_mr4_fix_q   <= (ref_exp_nxt != ref_exp_q);
+      end else if (ref_mr4_apply) begin
+        ref_mr4_fix_q   <= 1'b0;
+      end
     end
   end
 

@@ -207,13 +207,14 @@
       switch_time_summary();
     endtask
 
-    // Refresh held near URGENT by row hits, and SEQ_DEBT above POSTPONE - URGENT, so the switch
-    // catches up with REFpbs right before its SRE. Reads queued to every bank follow the SRX.
+    // Refresh held near URGENT by row hits, and SEQ_DEBT two above POSTPONE - URGENT, so the
+    // switch is one or two refreshes short and catches up with REFpbs right before its SRE. A
+    // larger shortfall would be paid with a REFab. Reads queued to every bank follow the SRX.
     task test_switch_refpb();
       cfg.ref_pullin = 0;
       cfg.ref_postpone = 64;
       cfg.ref_urgent = 48;
-      cfg.ref_seq_debt = 24;
+      cfg.ref_seq_debt = 18;
       switch_bring_up();
       switch_quick();
       foreach (switch_targets[i]) begin
