@@ -296,6 +296,7 @@ module pdc_sched #(
   reg                         iss_ref_pb_done_s3;
   reg  [PDC_BANK_W-1:0]       iss_ref_pb_bank_s3;
   reg                         iss_ref_ab_done_s3;
+  reg                         iss_mr4_s3;
 
   // Traffic is stopped but refresh runs only while a global sequence waits for room.
   wire                        ref_seq_wait = own_refresh && !own_traffic;
@@ -310,6 +311,7 @@ module pdc_sched #(
     .ref_hurry   (ref_hurry),
     .ref_seq_wait(ref_seq_wait),
     .ref_clk_chg (gseq_clk_chg),
+    .ref_mr4_issue(iss_mr4_s3),
     .ch_mr4_valid(ch_mr4_valid),
     .ch_mr4_code (ch_mr4_code),
     .ref_pb_done (iss_ref_pb_done_s3),
@@ -637,6 +639,7 @@ module pdc_sched #(
       iss_ref_pb_done_s3 <= 1'b0;
       iss_ref_pb_bank_s3 <= {PDC_BANK_W{1'b0}};
       iss_ref_ab_done_s3 <= 1'b0;
+      iss_mr4_s3         <= 1'b0;
     end else begin
       iss_rd_s3          <= iss_col_go_s2 && (gnt_col_kind_s2 == PDC_SCH_COL_RD);
       iss_wr_s3          <= iss_col_go_s2 && (gnt_col_kind_s2 == PDC_SCH_COL_WR);
@@ -655,6 +658,9 @@ module pdc_sched #(
       iss_ref_pb_done_s3 <= iss_ref_pb_done_s2;
       iss_ref_pb_bank_s3 <= iss_ref_pb_bank_s2;
       iss_ref_ab_done_s3 <= iss_ref_ab_done_s2;
+      iss_mr4_s3         <= iss_col_go_s2 && (gnt_col_kind_s2 == PDC_SCH_COL_SEQ) &&
+                            (gnt_seq_op_s2 == PDC_OP_MRR) &&
+                            (gnt_seq_arg_s2[15:8] == PDC_MR_REFRESH_RATE);
     end
   end
 
