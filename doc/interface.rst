@@ -605,10 +605,9 @@ the device's (a ``TREFIPB`` of 49 nCK halved is 24.5 nCK, not 24). It refreshes
 opportunistically while the debt is positive, or above minus ``REF_CTRL.PULLIN`` while banks are
 idle. At ``REF_CTRL2.URGENT``, or at ``POSTPONE`` when
 ``URGENT`` lies above it, it blocks new activations to the target bank, closes it and refreshes
-it. It uses REFAB when ``PB_EN`` is clear, when the debt
-reaches ``AB_THRESH``, before self-refresh entry with the debt at ``POSTPONE``, or while a global
-sequence waits for room (see below). A debt that
-would pass ``POSTPONE`` sets ``INT_STATUS.REF_OVERFLOW``. An MR4 code above
+it. It uses REFAB when ``PB_EN`` is clear, when the debt reaches ``AB_THRESH``, before
+self-refresh entry with the debt at ``POSTPONE``, or while a global sequence waits for room (see
+below). A debt that would pass ``POSTPONE`` sets ``INT_STATUS.REF_OVERFLOW``. An MR4 code above
 ``REF_CTRL2.ALARM_CODE`` sets ``INT_STATUS.MR4_ALARM``.
 
 The controller takes the code of every MRR of MR4 from the cycle after its data is in, and it
@@ -631,18 +630,12 @@ the controller still counts at the old rate. No refresh is sent in that time, be
 holds the channel, and the count is at most one refresh off the device's. Once the code is
 taken, the controller moves the running interval by what those cycles are worth at the new rate,
 so from then on its count and its round boundary are those of a rate taken at the clock of the
-MRR. ``POSTPONE`` and
-``PULLIN`` must each leave one round to the device's limit of 8 (at most 112, or 56 in pair
-mode). That round covers this refresh, the spread of the round robin over the banks and the part
-of a ``TREFI`` that has run.
+MRR. ``POSTPONE`` and ``PULLIN`` must each leave one round to the device's limit of 8 (at most
+112, or 56 in pair mode). That round covers this refresh, the spread of the round robin over the
+banks and the part of a ``TREFI`` that has run.
 
 A global sequence waits until the debt plus ``REF_CTRL2.SEQ_DEBT`` is at most ``POSTPONE``, so
-refresh must be able to bring the debt that low. Traffic is stopped for the sequence, so while
-it is more than two refreshes short of that sum the controller catches up with REFAB, which pays
-a whole round in one ``TRFCAB``, as long as the debt after it stays at or above minus
-``PULLIN``. The last one or two refreshes go as REFPB, which end sooner. For example, at set point
-0 in pair mode with MR4 code 3, a REFPB every ``TPBR2PBR`` (85 nCK) gains only about a third of a
-refresh on the interval (114.5 nCK), while a REFAB gains almost six in 263 nCK. With ``PB_EN`` set it catches up to minus
+refresh must be able to bring the debt that low. With ``PB_EN`` set it catches up to minus
 ``PULLIN``, and with ``PB_EN`` clear it stops below ``URGENT``. While ``REF_CTRL.EN`` is set, a
 write to ``REF_CTRL`` or ``REF_CTRL2`` is therefore refused when, with the other register as it
 is held, ``SEQ_DEBT`` is above ``POSTPONE + PULLIN``, or ``PB_EN`` is clear and
@@ -650,6 +643,13 @@ is held, ``SEQ_DEBT`` is above ``POSTPONE + PULLIN``, or ``PB_EN`` is clear and
 and sets ``INT_STATUS.CFG_ERR``. With ``EN`` clear every value is taken, so firmware programs
 ``REF_CTRL2`` before it sets ``EN``. For example, ``POSTPONE`` 96, ``URGENT`` 88 and ``SEQ_DEBT``
 16 are taken with ``PB_EN`` set and refused with it clear.
+
+Traffic is stopped for a global sequence, so while it is more than two refreshes short of its
+room the controller catches up with REFAB, which pays a whole round in one ``TRFCAB``, as long as
+the debt after it stays at or above minus ``PULLIN``. The last one or two refreshes go as REFPB,
+which end sooner. For example, at set point 0 in pair mode with MR4 code 3, a REFPB every
+``TPBR2PBR`` (85 nCK) gains only about a quarter of a refresh on the interval (114.5 nCK), while
+a REFAB gains almost six in 263 nCK.
 
 A PHY update, periodic maintenance or power transition waits for the same room. While one of
 them waits, refresh treats its target bank as urgent until the sum is at most ``POSTPONE``, which
