@@ -17,7 +17,8 @@
       SOAK_RATE_CODE,
       SOAK_OSC_DRIFT,
       SOAK_APB_RESET,
-      SOAK_CONTROLLER_RESET
+      SOAK_CONTROLLER_RESET,
+      SOAK_REF_CONFIG
     } soak_op_t;
 
     task run_soak_test(string name, output bit found);
@@ -31,6 +32,7 @@
         "top_soak_deep_switch": test_soak_deep_switch();
         "top_soak_seq_debt": test_soak_seq_debt();
         "top_soak_seq_room": test_soak_seq_room();
+        "top_soak_ref_config": test_soak_ref_config();
         default: found = 0;
       endcase
     endtask
@@ -62,6 +64,7 @@
     int soak_gap_min = 800;
     int soak_gap_max = 3000;
     int soak_rate_codes;
+    bit soak_ref_writes;
 
     // settings of the run
     task soak_setup(soak_profile_t profile);
@@ -692,6 +695,97 @@
       cfg.admit_age = data;
     endtask
 
+    // refresh modes allowed under traffic, each with SEQ_DEBT 24
+    typedef struct {
+      bit pb_en;
+      int postpone;
+      int pullin;
+      int urgent;
+      int ab_thresh;
+    } soak_ref_mode_t;
+
+    bit soak_ref_pb_seen[2];
+
+    // POSTPONE and PULLIN go up to one round short of the device limit (112, or 56 in pair
+    // mode), and with PB_EN clear URGENT + SEQ_DEBT is at most POSTPONE.
+    function soak_ref_mode_t soak_ref_mode(int index);
+      if (cfg.ref_pair)
+        case (index % 5)
+          0: return '{1, 48, 8, 40, 120};
+          1: return '{1, 56, 32, 32, 40};
+          2: return '{1, 56, 56, 48, 120};
+          3: return '{0, 56, 8, 32, 120};
+          default: return '{0, 48, 16, 24, 120};
+        endcase
+      case (index % 6)
+        0: return '{1, 64, 8, 48, 120};
+        1: return '{1, 96, 16, 80, 120};
+        2: return '{1, 80, 48, 56, 60};
+        3: return '{1, 112, 96, 88, 120};
+        4: return '{0, 64, 8, 40, 120};
+        default: return '{0, 96, 0, 64, 120};
+      endcase
+    endfunction
+
+    // the device model's debt of one channel in the controller's units, less the part of a
+    // round that the controller has counted and the device has not
+    function int soak_device_debt(int ch);
+      int sum = 0;
+      for (int b = 0; b < 16; b++) sum += dev[ch].debt[b];
+      return sum * cfg.refresh_round() / 16;
+    endfunction
+
+    // A new refresh mode written with traffic running, the first one with PB_EN clear. A lower
+    // URGENT goes in first, and REF_CTRL waits until the device debt is more than a round below
+    // the new POSTPONE, because a debt left above a lowered POSTPONE would overflow. A higher
+    // URGENT goes in last, so URGENT + SEQ_DEBT never passes POSTPONE between the writes.
+    task soak_ref_config();
+      soak_ref_mode_t mode;
+      int round = cfg.refresh_round();
+      int modes = cfg.ref_pair ? 5 : 6;
+      int bound;
+      longint start;
+      bit settled;
+      do mode = soak_ref_mode($urandom_range(modes - 1));
+      while ((mode.pb_en == cfg.ref_pb_en && mode.postpone == cfg.ref_postpone &&
+              mode.pullin == cfg.ref_pullin && mode.urgent == cfg.ref_urgent) ||
+             (mode.pb_en && !soak_ref_pb_seen[0]));
+      $display("[%0d] soak: refresh PB_EN %0d POSTPONE %0d PULLIN %0d URGENT %0d AB_THRESH %0d to %0d %0d %0d %0d %0d",
+               dfi[0].cycle, cfg.ref_pb_en, cfg.ref_postpone, cfg.ref_pullin, cfg.ref_urgent,
+               cfg.ref_ab_thresh, mode.pb_en, mode.postpone, mode.pullin, mode.urgent,
+               mode.ab_thresh);
+
+      if (mode.urgent < cfg.ref_urgent) begin
+        cfg.ref_urgent = mode.urgent;
+        soak_write_config(PDC_REG_REF_CTRL2);
+        bound = mode.postpone - round - 1;
+        start = dfi[0].cycle;
+        settled = 0;
+        while (!settled && dfi[0].cycle < start + soak_hang_cycles) begin
+          wait_cycles(16);
+          settled = soak_device_debt(0) <= bound && soak_device_debt(1) <= bound;
+        end
+        $display("[%0d] soak: device debt %0d and %0d, %0d cycles after URGENT %0d", dfi[0].cycle,
+                 soak_device_debt(0), soak_device_debt(1), dfi[0].cycle - start, mode.urgent);
+        pdc_report::check(settled, "soak", "refresh did not catch up to a lower URGENT",
+                          $sformatf("URGENT %0d written at cycle %0d, device debt %0d and %0d after %0d cycles, bound %0d",
+                                    mode.urgent, start, soak_device_debt(0), soak_device_debt(1),
+                                    soak_hang_cycles, bound));
+      end
+
+      cfg.ref_pb_en = mode.pb_en;
+      cfg.ref_postpone = mode.postpone;
+      cfg.ref_pullin = mode.pullin;
+      cfg.ref_ab_thresh = mode.ab_thresh;
+      soak_write_config(PDC_REG_REF_CTRL);
+      if (mode.urgent != cfg.ref_urgent) begin
+        cfg.ref_urgent = mode.urgent;
+        soak_write_config(PDC_REG_REF_CTRL2);
+      end
+      soak_ref_pb_seen[mode.pb_en] = 1;
+      soak_count(mode.pb_en ? "refresh mode per bank" : "refresh mode all bank");
+    endtask
+
     // Requests in flight are lost, then the init list runs again with the current settings.
     // The reset falls in plain traffic, in a switch, in a retraining list or in deep sleep.
     task soak_controller_reset();
@@ -759,6 +853,7 @@
         SOAK_RATE_CODE: soak_rate_code();
         SOAK_OSC_DRIFT: soak_osc_drift();
         SOAK_APB_RESET: soak_apb_reset();
+        SOAK_REF_CONFIG: soak_ref_config();
         default: soak_controller_reset();
       endcase
     endtask
@@ -789,6 +884,7 @@
       end
       if (soak_rate_codes) repeat (3) steps.push_back(SOAK_RATE_CODE);
       if (cfg.osc_interval != 0) steps.push_back(SOAK_OSC_DRIFT);
+      if (soak_ref_writes) repeat (4) steps.push_back(SOAK_REF_CONFIG);
       soak_shuffle(steps);
       plan.delete();
       foreach (steps[i]) begin
@@ -800,6 +896,7 @@
 
     function soak_op_t soak_pick();
       int roll = $urandom_range(99);
+      if (soak_ref_writes && $urandom_range(5) == 0) return SOAK_REF_CONFIG;
       if (roll < 20) return SOAK_SWITCH;
       if (roll < 35) return SOAK_CONFIG;
       if (roll < 45) return SOAK_PHY_UPDATE;
@@ -878,6 +975,19 @@
         if (soak_profile == SOAK_POWER)
           pdc_report::check(dev[c].op_count[PDC_OP_DSE] != 0, "soak", "no deep-sleep entry", name);
       end
+    endtask
+
+    // The mixed soak with its refresh mode moved under traffic, between per-bank and all-bank
+    // refresh and up to the limits of POSTPONE and PULLIN.
+    task test_soak_ref_config();
+      soak_ref_writes = 1;
+      soak_ref_pb_seen[cfg.ref_pb_en] = 1;
+      test_soak(SOAK_MIXED);
+      if (soak_stopped) return;
+      pdc_report::check(soak_ref_pb_seen[0] && soak_ref_pb_seen[1], "soak",
+                        "refresh mode not run with PB_EN both set and clear",
+                        $sformatf("PB_EN clear %0d, set %0d", soak_ref_pb_seen[0],
+                                  soak_ref_pb_seen[1]));
     endtask
 
     function bit soak_zq_start_seen(int ch);
