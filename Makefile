@@ -155,13 +155,15 @@ model:
 # known design fault: it must end in a counterexample (KNOWN) and does not fail the target, and
 # if it passes it is reported as XPASS. FORMAL_JOBS proofs run at a time, the longest first. An
 # error, a time-out, an undecided proof or a missing log fails the target.
-# The scheduler's progress runs (formal/pdc_sched.sby) are left out. The cap does not reach a
-# depth that covers it within the CI budget, and the lead bound of the oldest promoted entry,
-# which the specification does not promise, ends in a counterexample. They run by hand, see
-# README "Formal".
-FORMAL_PROOFS  := pdc_queues:order:smtbmc-bitwuzla:unbounded:pass \
+# The scheduler's cap runs with one port and banks 0 and 1 to depth 150, checking only steps
+# 148 and 149, because the count task proves that no wait count can reach the cap before. The
+# lead bound of the oldest promoted entry is not a promise of the specification and ends in a
+# counterexample, so its task runs by hand, see README "Formal".
+FORMAL_PROOFS  := pdc_sched:cap:abc-bmc3:150:pass \
+                  pdc_queues:order:smtbmc-bitwuzla:unbounded:pass \
                   pdc_rd_return:slots:abc-bmc3:11:pass \
-                  pdc_rd_return:reach:smtbmc-yices-cover:16:pass
+                  pdc_rd_return:reach:smtbmc-yices-cover:16:pass \
+                  pdc_sched:count:smtbmc-bitwuzla:unbounded:pass
 FORMAL_TIMEOUT ?= 1800
 FORMAL_JOBS    ?= 2
 

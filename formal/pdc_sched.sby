@@ -1,18 +1,25 @@
 [tasks]
 lead
 cap
+count
 
 [options]
-mode bmc
+lead: mode bmc
 lead: depth 50
+cap: mode bmc
 cap: depth 150
+count: mode prove
+count: depth 6
 
 [engines]
-abc dc2; scorr; dc2; bmc3 -c
+lead: abc dc2; scorr; dc2; bmc3 -c
+cap: abc dc2; scorr; dc2; bmc3 -c -S 148
+count: smtbmc bitwuzla
 
 [script]
 lead: read_slang -D FORMAL -D PROGRESS_LEAD -I . pdc_adm_hold.v pdc_age_matrix.v pdc_open_rows.v pdc_admit.v pdc_rd_queue.v pdc_wr_queue.v pdc_sched_summary.v pdc_sched_mode.v pdc_sched_page.v pdc_sched_grant.v pdc_sched_phase.v pdc_sched_pick.v pdc_sched_issue.v pdc_bank_timing.v pdc_refresh.v pdc_sched.v pdc_sched_fv_chk.sv pdc_sched_fv.sv --top pdc_sched_fv
-cap: read_slang -D FORMAL -I . pdc_adm_hold.v pdc_age_matrix.v pdc_open_rows.v pdc_admit.v pdc_rd_queue.v pdc_wr_queue.v pdc_sched_summary.v pdc_sched_mode.v pdc_sched_page.v pdc_sched_grant.v pdc_sched_phase.v pdc_sched_pick.v pdc_sched_issue.v pdc_bank_timing.v pdc_refresh.v pdc_sched.v pdc_sched_fv_chk.sv pdc_sched_fv.sv --top pdc_sched_fv
+count: read_slang -D FORMAL -D PROGRESS_COUNT -I . pdc_adm_hold.v pdc_age_matrix.v pdc_open_rows.v pdc_admit.v pdc_rd_queue.v pdc_wr_queue.v pdc_sched_summary.v pdc_sched_mode.v pdc_sched_page.v pdc_sched_grant.v pdc_sched_phase.v pdc_sched_pick.v pdc_sched_issue.v pdc_bank_timing.v pdc_refresh.v pdc_sched.v pdc_sched_fv_chk.sv pdc_sched_fv.sv -G PORTS=1 -G ADDR_W=3 --top pdc_sched_fv
+cap: read_slang -D FORMAL -I . pdc_adm_hold.v pdc_age_matrix.v pdc_open_rows.v pdc_admit.v pdc_rd_queue.v pdc_wr_queue.v pdc_sched_summary.v pdc_sched_mode.v pdc_sched_page.v pdc_sched_grant.v pdc_sched_phase.v pdc_sched_pick.v pdc_sched_issue.v pdc_bank_timing.v pdc_refresh.v pdc_sched.v pdc_sched_fv_chk.sv pdc_sched_fv.sv -G PORTS=1 -G ADDR_W=3 --top pdc_sched_fv
 prep -top pdc_sched_fv
 flatten
 techmap t:$shiftx

@@ -1,25 +1,27 @@
 // Formal wrapper of admission, the command queues and the scheduler, for the progress proof
 module pdc_sched_fv #(
-    parameter int RDQ_DEPTH = 4,
-    parameter int RDQ_CRIT  = 1,
-    parameter int WRQ_DEPTH = 4,
-    parameter int PORTS     = 2,
-    parameter int FREE_LAT  = 4,
-    parameter int AGE_LEAD  = 140,
-    parameter int AGE_CAP   = 145,
-    parameter int ENTRY_LEAD = 44
+    parameter int RDQ_DEPTH   = 4,
+    parameter int RDQ_CRIT    = 1,
+    parameter int WRQ_DEPTH   = 4,
+    parameter int PORTS       = 2,
+    parameter int ADDR_W      = 4,
+    parameter int FREE_LAT    = 4,
+    parameter int AGE_LEAD    = 140,
+    parameter int AGE_CAP     = 145,
+    parameter int ENTRY_LEAD  = 44,
+    parameter int ENTRY_FIRST = 3
 ) (
-    input logic               clk,
-    input logic               rst_n,
-    input logic [        3:0] qos_over,
-    input logic [  PORTS-1:0] rd_valid,
-    input logic [4*PORTS-1:0] rd_addr,
-    input logic [2*PORTS-1:0] rd_urg,
-    input logic [  PORTS-1:0] wr_valid,
-    input logic [4*PORTS-1:0] wr_addr,
-    input logic [2*PORTS-1:0] wr_urg,
-    input logic [  PORTS-1:0] wr_full,
-    input logic [WRQ_DEPTH-1:0] wbf_free
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic [               3:0] qos_over,
+    input logic [         PORTS-1:0] rd_valid,
+    input logic [  ADDR_W*PORTS-1:0] rd_addr,
+    input logic [       2*PORTS-1:0] rd_urg,
+    input logic [         PORTS-1:0] wr_valid,
+    input logic [  ADDR_W*PORTS-1:0] wr_addr,
+    input logic [       2*PORTS-1:0] wr_urg,
+    input logic [         PORTS-1:0] wr_full,
+    input logic [     WRQ_DEPTH-1:0] wbf_free
 );
 
 `include "pdc_params.vh"
@@ -30,9 +32,8 @@ module pdc_sched_fv #(
   localparam int RI = (N > 1) ? $clog2(N) : 1;
   localparam int WI = (M > 1) ? $clog2(M) : 1;
 
-  localparam int ADDR_W = 4;
-
-  // The wait counters saturate, so eight bits hold the cap of 145.
+  // The wait counters saturate, so eight bits hold the cap of 145. ADDR_W of 3 leaves banks 0
+  // and 1 with one row and one column bit, and 4 adds banks 8 and 9.
   localparam int COUNT_W = 8;
 
   // Small timing set in nCK, so that the scheduler's own latencies dominate. Refresh is on, per
@@ -253,12 +254,34 @@ module pdc_sched_fv #(
     end
   end
 
-  // lead of the oldest promoted entries, or the cap of every entry
+  // cycles since reset, saturating
+  logic [COUNT_W-1:0] step_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) step_q <= '0;
+    else if (step_q != '1) step_q <= step_q + 1'b1;
+  end
+
+  // No entry is queued before step 3, and no wait count passes the steps since then. The count
+  // task proves both by induction, so the cap run needs to check only steps 148 and 149.
   always_comb begin
     if (rst_n) begin
 `ifdef PROGRESS_LEAD
       assert (u_chk.ok_rd_lead);
       assert (u_chk.ok_wr_lead);
+`elsif PROGRESS_COUNT
+      if (step_q < COUNT_W'(ENTRY_FIRST)) begin
+        assert (rdq_vld == '0);
+        assert (wrq_vld == '0);
+      end
+      for (int r = 0; r < N; r++) begin
+        assert ((step_q == '1) || (u_chk.rd_wait_q[r] == '0) ||
+                (int'(u_chk.rd_wait_q[r]) + ENTRY_FIRST <= int'(step_q)));
+      end
+      for (int w = 0; w < M; w++) begin
+        assert ((step_q == '1) || (u_chk.wr_wait_q[w] == '0) ||
+                (int'(u_chk.wr_wait_q[w]) + ENTRY_FIRST <= int'(step_q)));
+      end
 `else
       assert (u_chk.ok_rd_wait);
       assert (u_chk.ok_wr_wait);
