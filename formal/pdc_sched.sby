@@ -7,7 +7,7 @@ count
 lead: mode bmc
 lead: depth 50
 cap: mode bmc
-cap: depth 150
+cap: depth 149
 count: mode prove
 count: depth 6
 

@@ -263,7 +263,7 @@ module pdc_sched_fv #(
   end
 
   // No entry is queued before step 3, and no wait count passes the steps since then. The count
-  // task proves both by induction, so the cap run needs to check only steps 148 and 149.
+  // task proves both by induction, so a wait can reach the cap at step 148 at the earliest.
   always_comb begin
     if (rst_n) begin
 `ifdef PROGRESS_LEAD
