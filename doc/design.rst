@@ -1105,11 +1105,10 @@ first put in self-refresh, because refresh stops with the channels held.
 Formal
 ------
 
-``make formal`` runs two SymbiYosys proofs and one cover run side by side. It fails on an
-error, a time-out, an undecided proof or an unexpected counterexample. The progress wrapper is
-described here too, but it runs only by hand. Each proof wraps a few
-units with two ports, four read and four write entries and a small address set, and drives the
-rest of the channel only as the specification allows. Every property is computed once, as a
+``make formal`` runs four SymbiYosys proofs and one cover run, two at a time. It fails on an
+error, a time-out, an undecided proof or an unexpected counterexample. Each proof wraps a few
+units with four read and four write entries and a small address set, and drives the rest of the
+channel only as the specification allows. Every property is computed once, as a
 flag in a checker of its own (the ``*_fv_chk`` modules among the bound checkers). The formal
 wrapper asserts the flag as an immediate assertion, and the same checker is bound as a
 concurrent assertion into every channel and the top in simulation, and for ordering into the
@@ -1120,10 +1119,10 @@ Proof        Units                                Property                      
 ===========  ===================================  =====================================  ===============  ============
 Ordering     admission, read and write queues     same-granule order, forwards, the      smtbmc bitwuzla  unbounded
                                                   oldest entry free to go
-Progress     admission, queues, scheduler (pick,  every queued entry sends its RD or WR  abc bmc3         not proved
-             issue, bank timing, refresh)         within ``SCHED_AGE.CAP`` cycles, the
-                                                  oldest promoted entry of a queue
-                                                  within R + W + 2C
+Progress     admission, queues, scheduler (pick,  every queued entry sends its RD or WR  abc bmc3         depth 149
+             issue, bank timing, refresh)         within ``SCHED_AGE.CAP`` cycles
+Count        the same                             no entry is queued before step 3, and  smtbmc bitwuzla  unbounded
+                                                  no wait count passes the steps since
 Read return  pdc_rd_return of one port, fed by    every reserved slot is read out once,  abc bmc3         depth 11
              both channels                        in split order, and R carries it
 ===========  ===================================  =====================================  ===============  ============
@@ -1180,15 +1179,23 @@ term W for the WCK start and adds 9 and 4 cycles to C for the row change and the
 The requests of the last trace are the channel test ch_agecap_start.
 
 With the corrected rule the lead bound ends in a counterexample at step 50, found by abc bmc3
-with CaDiCaL once ``scorr`` had merged the registers that are constant from reset. In both
-traces we have, write 0 of bank 9, row 0, became the oldest promoted write at cycle 6 and
-still waited at cycle 50. In one, two younger promoted write hits went ahead of it and a
-promoted read miss ended the write batch after them. In the other, younger writes whose rows
-opened first took the write batch, a promoted read ended it, and in the next write batch a
-PREpb closed the row that write 0 hit, which we have not yet traced to its rule. The lead
-bound assumed one entry of the other direction at most, which no rule of the scheduler
-promises, and neither trace comes near the cap. The cap needs a depth of about 150 and is not
-in reach.
+with CaDiCaL once ``scorr`` had merged the registers that are constant from reset. The bound
+assumed one entry of the other direction at most, which no rule of the scheduler promises, so
+its task runs only by hand. In one trace a promoted read miss closed, in a read batch, the row
+that the oldest promoted write had just opened, because the forced close of a direction counts
+only that direction's hits. A replay of the earlier trace showed that the PREpb at cycle 40 was
+a plain close of the write queue. Its candidacy was registered in the last cycle of a read
+batch, when bank 9 had no read hits that were free to go, and the pick granted it in the first
+cycle of the write batch, although the oldest promoted write hit the row. This is a fault of the
+scheduler, which costs a row cycle and does not break the cap.
+
+For the cap, the wrapper ties off the second port and banks 8 and 9, so one port requests banks
+0 and 1 with one row and one column bit, while refresh still goes to every bank. A count lemma,
+proved by induction, shows that no entry is queued before step 3 and that no wait count passes
+the steps since then. A wait can therefore reach the cap of 145 at step 148 at the earliest,
+and bmc3 checks step 148 of a 149-step run. The proof covers the entries written at step 3,
+the first that can be, for any requests that follow them. Entries written later are not
+covered.
 
 The read-return wrapper drives pdc_rd_return as pdc_port_rd and the channels may: up to 32
 bursts of one to four granules, slots reserved in split order, and device data or a forward
