@@ -589,6 +589,21 @@ module pdc_maint (
     end
   end
 
+  // The device refreshes at its own code from the END that starts the channel, while refresh
+  // counts at the code it read last (0 after reset). We read MR4 as soon as the channel runs
+  // rather than one interval later, so the count is at most one refresh off the device's.
+  reg [`PDC_NUM_CH-1:0] ch_run_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ch_run_q <= {`PDC_NUM_CH{1'b0}};
+    end else begin
+      ch_run_q <= ch_run;
+    end
+  end
+
+  wire [`PDC_NUM_CH-1:0] mr4_first = ch_run & ~ch_run_q & {`PDC_NUM_CH{mr4_interval != 24'd0}};
+
   // periodic engine per channel
   wire [`PDC_NUM_CH-1:0] drift_retrain_ch;
   wire [`PDC_NUM_CH-1:0] per_mr4_valid;
@@ -605,7 +620,7 @@ module pdc_maint (
           .tim           (tim),
           .per_run       (ch_run[gc] && !lst_blocked),
           .zq_tick       (zq_tick),
-          .mr4_tick      (mr4_tick),
+          .mr4_tick      (mr4_tick || mr4_first[gc]),
           .osc_tick      (osc_tick),
           .rebase        (rebase[gc]),
           .mrr_valid     (ch_mrr_valid[gc] && !lst_mrr_wait[gc]),

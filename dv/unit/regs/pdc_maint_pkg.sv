@@ -318,6 +318,7 @@ package pdc_maint_pkg;
     bit [7:0] mrr_seen_data[2][$];
     bit [7:0] mrr_seen_ma[2][$];
     bit [2:0] mr4_seen[2][$];
+    longint list_end_cycle[2];
     longint osc_start_seen = -1;
 
     function new(virtual pdc_maint_if vif, string name);
@@ -340,7 +341,10 @@ package pdc_maint_pkg;
       forever begin
         @(negedge vif.clk);
         if (!vif.rst_n) continue;
-        if (vif.ev_list_done) list_done_events++;
+        if (vif.ev_list_done) begin
+          list_done_events++;
+          for (int c = 0; c < 2; c++) list_end_cycle[c] = ch[c].cycle;
+        end
         if (vif.ev_list_err) list_err_events++;
         if (vif.ev_phy_timeout) timeout_events++;
         if (vif.ev_retrain_done) retrain_events++;
@@ -576,12 +580,14 @@ package pdc_maint_pkg;
       mlog::check(vif.ch_init_done == 2'b00, "channels initialized after a PHY timeout");
     endtask
 
-    // ZQ, MR4 and oscillator readouts, drift and retraining
+    // ZQ, MR4 and oscillator readouts, drift and retraining. MR4 is read once as the channel
+    // starts at the END of the init list and then every MAINT_MR4 cycles from that END.
     task test_periodic();
       cmd_t seen[$];
       int zq_start[2];
       int zq_latch[2];
       int osc_runs[2];
+      longint mr4_stop[2];
       bit ok;
 
       model.mem[0]  = e_reset_pin(1);
@@ -600,8 +606,11 @@ package pdc_maint_pkg;
       set_cfg(12'h09C, {15'd0, 1'b1, 16'd100});
       ch[0].osc_count = 16'h1234;
       ch[1].osc_count = 16'h0800;
+      for (int c = 0; c < 2; c++) begin
+        ch[c].mr4_code.delete();
+        mr4_seen[c].delete();
+      end
       run_list(0, 3, "init before maintenance");
-      for (int c = 0; c < 2; c++) ch[c].log.delete();
 
       // first readout sets the baseline, the next ones drift on channel 1 only
       repeat (1600) @(negedge vif.clk);
@@ -610,12 +619,15 @@ package pdc_maint_pkg;
       repeat (4000) @(negedge vif.clk);
       set_cfg(12'h090, 0);
       set_cfg(12'h094, 0);
+      for (int c = 0; c < 2; c++) mr4_stop[c] = ch[c].cycle;
       set_cfg(12'h098, 0);
       repeat (1500) @(negedge vif.clk);
 
       for (int c = 0; c < 2; c++) begin
         longint start_cycle;
+        longint first_mr4 = -1;
         int mr4_reads = 0;
+        int mr4_expected = 1 + int'((mr4_stop[c] - list_end_cycle[c]) / 450);
         foreach (ch[c].log[i]) begin
           cmd_t cmd = ch[c].log[i];
           if (!cmd.periodic) continue;
@@ -629,13 +641,25 @@ package pdc_maint_pkg;
                         "ch%0d ZQ latch %0d cycles after start", c, cmd.cycle - start_cycle));
           end
           if (cmd.op == OP_MPC && cmd.arg[7:0] == MPC_OSC_START) osc_runs[c]++;
-          if (cmd.op == OP_MRR && cmd.arg[15:8] == 8'd4) mr4_reads++;
+          if (cmd.op == OP_MRR && cmd.arg[15:8] == 8'd4) begin
+            if (first_mr4 < 0) first_mr4 = cmd.cycle;
+            mr4_reads++;
+          end
         end
         mlog::check(zq_start[c] >= 2 && zq_start[c] == zq_latch[c], $sformatf(
                     "ch%0d ZQ starts %0d latches %0d", c, zq_start[c], zq_latch[c]));
         mlog::check(osc_runs[c] >= 2, $sformatf("ch%0d %0d oscillator runs", c, osc_runs[c]));
-        mlog::check(mr4_reads >= 3 && mr4_seen[c].size() == mr4_reads, $sformatf(
-                    "ch%0d MR4 reads %0d, codes %0d", c, mr4_reads, mr4_seen[c].size()));
+
+        // The grant and the ready of the stub take a few cycles each.
+        mlog::check(first_mr4 >= list_end_cycle[c] && first_mr4 <= list_end_cycle[c] + 60,
+                    $sformatf("ch%0d first MR4 read at cycle %0d, END at cycle %0d", c,
+                              first_mr4, list_end_cycle[c]));
+        mlog::check(mr4_reads == mr4_expected && mr4_seen[c].size() == mr4_reads, $sformatf(
+                    "ch%0d MR4 reads %0d, expected %0d over %0d cycles, codes %0d", c, mr4_reads,
+                    mr4_expected, mr4_stop[c] - list_end_cycle[c], mr4_seen[c].size()));
+        mlog::check(ch[c].mr4_code.size() == mr4_reads, $sformatf(
+                    "ch%0d %0d MR4 codes returned for %0d reads", c, ch[c].mr4_code.size(),
+                    mr4_reads));
         foreach (mr4_seen[c][i]) begin
           if (i < ch[c].mr4_code.size()) begin
             mlog::check(mr4_seen[c][i] == ch[c].mr4_code[i], $sformatf("ch%0d MR4 code %0d", c, i));
