@@ -1050,6 +1050,15 @@ held, on the write path itself. A write that would leave a global sequence witho
 (see the specification, "Controller refresh") is dropped and raises an internal event one cycle
 later, which sets ``INT_STATUS.CFG_ERR``.
 
+The first MR4 read of a channel comes from ``mr4_first``, which pdc_maint raises for one cycle
+when the channel's bit of ``ch_run`` rises and ``MAINT_MR4`` is not 0. That bit rises exactly
+where pdc_refresh restarts its debt from zero, at the END of the init list and at the END of a
+list that raised the pin again, and the periodic engine takes the pulse as an ordinary MR4 tick.
+Before we had it, refresh counted at code 0 for a whole interval after the init list. With code
+0 at four times the interval and the device at the nominal code, a switch to set point 2 before
+the first read left the count five rounds behind the device, and with the debt held postponed
+the device reached 9.
+
 The periodic engine takes a separate grant for each half of ZQ calibration and of the oscillator
 run, so traffic goes on during TZQCAL and TOSCRUN. Its MR4 and oscillator reads are told apart
 from list reads by the order of issue, and they never reach ``MRR_DATAn``.

@@ -936,6 +936,22 @@ Each channel runs ZQ calibration (``MAINT_ZQ``), MR4 reads (``MAINT_MR4``) and o
 readouts (``MAINT_OSC``) on their own intervals, counted from the end of the init list. A
 readout starts the oscillator, waits ``TOSCRUN``, stops it and reads MR35 and MR36.
 
+With ``MAINT_MR4`` not 0, a channel also reads MR4 as soon as it starts to run, which is at the
+END of the init list and at the END of a list that raised the reset pin again. Refresh restarts
+from zero at that END and the device refreshes at its own code from there, while the controller
+would otherwise count at the code it read last (code 0 after a controller reset) for a whole
+interval. The read is requested in the cycle after the END and goes out as soon as the channel
+is granted, so the code is in within the time given in "Controller refresh" for any MRR of MR4,
+and the count is at most one refresh off the device's. The next reads follow every
+``MAINT_MR4`` cycles from the END of the init list. For example, with ``MAINT_MR4`` at 1500 a
+channel reads MR4 right after the END and then about 1500, 3000 and 4500 cycles after it.
+
+We read MR4 through the periodic engine rather than adding an MRR to the list, so the list runs
+as firmware wrote it, its entry count and ``MRR_DATAn`` are unchanged, and a list that already
+holds an MRR of MR4 still works as before. The cost is the few cycles at the old code between
+the END and the data, which the refresh margin already covers. A retraining list that does not
+pulse the pin gives no extra read, because the channel keeps running through it.
+
 The drift baseline of a channel is the first readout whose run starts after the end of the last
 init or retraining list. Every later periodic readout is compared with that baseline, and
 none of them moves it. A run that a list interrupts is neither the baseline nor compared. When a

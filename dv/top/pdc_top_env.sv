@@ -1164,6 +1164,22 @@ package pdc_top_env_pkg;
       wait_idle();
     endtask
 
+    // Periodic MR4 and oscillator reads and PHY updates keep coming on their own intervals
+    // after the traffic is done, so one can still be open when the test ends. We stop at the
+    // first cycle in which none is, sampled after the models have stepped. A channel that
+    // never gets there is left to the final checks, which report what is still open.
+    task wait_maintenance_idle(int max_cycles = 20000);
+      for (int waited = 0; waited < max_cycles; waited++) begin
+        bit open = 0;
+        @(negedge sys.clk);
+        #100;
+        foreach (phy[c])
+          open |= phy[c].data_in_flight() != 0 ||
+                  (phy[c].upd_state != pdc_phy_model::UPD_IDLE && !phy[c].ack_stuck_ok);
+        if (!open) return;
+      end
+    endtask
+
     // end of test
     task finish();
       logic [31:0] status;
@@ -1175,6 +1191,7 @@ package pdc_top_env_pkg;
                           status[PDC_INT_STATUS_REF_OVERFLOW_MSB:PDC_INT_STATUS_REF_OVERFLOW_LSB] == 0,
                           "env", "error interrupt at the end", $sformatf("INT_STATUS %h", status));
       end
+      wait_maintenance_idle();
       drain_device_logs();
       age.scan(dfi[0].cycle);
       sb.end_check();

@@ -1006,6 +1006,47 @@ package pdc_power_tb_pkg;
           "DSE at TXDSM in phase 0 %0d times and in phase 1 %0d times", seen[0], seen[1]));
     endtask
 
+    // The global owner takes the channel in the cycle after it sees gfree and drained. When
+    // refresh room runs out in between, the arbiter must not start its closing PREAB, because
+    // the owner already drives the channel and its PHY handshakes from then on. With the owner
+    // still waiting for the other channel, the PREAB must still go out.
+    task d_gfree_close();
+      int ops_before;
+      for (int round = 0; round < 2; round++) begin
+        bit take = (round == 0);
+        d_setup(0, 0, 4);
+        d_steps(20);
+        vif.gseq_req = 1'b1;
+        vif.gseq_stop = 1'b1;
+        while (!(vif.gfree && vif.drained) && d_cycle < 200) d_step();
+        if (!vif.gfree) error(d_cycle, "no gfree for a global request");
+        vif.ref_seq_ok = 1'b0;
+        ops_before = d_op.size();
+        d_step();
+        if (take) begin
+          vif.gseq_own = 1'b1;
+          vif.gseq_op = OP_MRW1;
+          vif.gseq_valid = 1'b1;
+          for (int i = 0; i < 20 && !vif.gseq_ready; i++) d_step();
+          vif.gseq_valid = 1'b0;
+          d_steps(10);
+          for (int i = ops_before; i < d_op.size(); i++)
+            if (d_op[i] != OP_MRW1) error(d_at[i], $sformatf(
+                "op %0d on the port after the owner took the channel on gfree", d_op[i]));
+          if (d_find(OP_MRW1, ops_before) < 0) error(d_cycle, "global command not sent");
+          vif.gseq_own = 1'b0;
+        end else begin
+          d_steps(20);
+          if (d_find(OP_PREAB, ops_before) < 0) error(d_cycle,
+              "no closing PREAB for a global request waiting on refresh room");
+        end
+        vif.gseq_req = 1'b0;
+        vif.gseq_stop = 1'b0;
+        vif.ref_seq_ok = 1'b1;
+        d_steps(10);
+      end
+    endtask
+
     task run_directed(string which);
       case (which)
         "pd_to_sr": d_pd_to_sr();
@@ -1018,6 +1059,7 @@ package pdc_power_tb_pkg;
         "entry_refresh": d_entry_refresh();
         "pdx_phase": d_pdx_phase('{4, 5, 6, 7, 8, 9, 101}, '{0, 1});
         "pdx_tcke3": d_pdx_phase('{3}, '{0, 1});
+        "gfree_close": d_gfree_close();
         "dse_phase": d_dse_phase(1'b0);
         "dse_txdsm_load": d_dse_phase(1'b1);
         default: error(-1, {"unknown directed case ", which});

@@ -319,6 +319,7 @@ package pdc_maint_pkg;
     bit [7:0] mrr_seen_ma[2][$];
     bit [2:0] mr4_seen[2][$];
     longint list_end_cycle[2];
+    longint retrain_end_cycle[2];
     longint osc_start_seen = -1;
 
     function new(virtual pdc_maint_if vif, string name);
@@ -347,7 +348,10 @@ package pdc_maint_pkg;
         end
         if (vif.ev_list_err) list_err_events++;
         if (vif.ev_phy_timeout) timeout_events++;
-        if (vif.ev_retrain_done) retrain_events++;
+        if (vif.ev_retrain_done) begin
+          retrain_events++;
+          for (int c = 0; c < 2; c++) retrain_end_cycle[c] = ch[c].cycle;
+        end
         if (vif.tim_load_init) tim_loads++;
         cycle++;
         if (vif.tim_load) begin
@@ -1123,6 +1127,87 @@ package pdc_maint_pkg;
       end
     endtask
 
+    // Periodic MR4 reads of channel c from cycle `from` on, and the cycle of the first one
+    function int mr4_reads_since(int c, longint from, output longint first);
+      int reads = 0;
+      first = -1;
+      foreach (ch[c].log[i]) begin
+        cmd_t cmd = ch[c].log[i];
+        if (cmd.periodic && cmd.op == OP_MRR && cmd.arg[15:8] == 8'd4 && cmd.cycle >= from) begin
+          if (first < 0) first = cmd.cycle;
+          reads++;
+        end
+      end
+      return reads;
+    endfunction
+
+    task run_retrain(string what);
+      int done_before = retrain_events;
+      @(negedge vif.clk);
+      vif.retrain_req = 1;
+      @(negedge vif.clk);
+      vif.retrain_req = 0;
+      for (int i = 0; i < 5000 && retrain_events == done_before; i++) @(negedge vif.clk);
+      mlog::check(retrain_events == done_before + 1, {what, ": no RETRAIN_DONE"});
+    endtask
+
+    // A channel that starts running at an END reads MR4 right away, since refresh restarts
+    // there from zero: after the init list, and after a retraining list with a reset pulse.
+    // A retraining list without a pulse, or MAINT_MR4 at 0, gives no read.
+    task test_mr4_first();
+      longint first;
+      int reads;
+      model.mem[0]  = e_reset_pin(1);
+      model.mem[1]  = e_end();
+      model.mem[10] = e_reset_pin(0);
+      model.mem[11] = e_wait(20);
+      model.mem[12] = e_reset_pin(1);
+      model.mem[13] = e_wait(50);
+      model.mem[14] = e_end();
+      model.mem[20] = e_wait(30);
+      model.mem[21] = e_end();
+      set_cfg(12'h094, 0);
+      run_list(0, 2, "init with MAINT_MR4 at 0");
+      repeat (500) @(negedge vif.clk);
+      for (int c = 0; c < 2; c++) begin
+        reads = mr4_reads_since(c, 0, first);
+        mlog::check(reads == 0, $sformatf("ch%0d %0d MR4 reads with MAINT_MR4 at 0", c, reads));
+      end
+
+      set_cfg(12'h094, 4000);
+      run_list(0, 2, "init with MAINT_MR4 at 4000");
+      repeat (500) @(negedge vif.clk);
+      for (int c = 0; c < 2; c++) begin
+        reads = mr4_reads_since(c, list_end_cycle[c], first);
+        mlog::check(reads == 1 && first <= list_end_cycle[c] + 60, $sformatf(
+                    "ch%0d %0d MR4 reads after the init list, first at cycle %0d, END at %0d", c,
+                    reads, first, list_end_cycle[c]));
+        mlog::check(mr4_seen[c].size() == ch[c].mr4_code.size() && mr4_seen[c].size() != 0 &&
+                    mr4_seen[c][$] == ch[c].mr4_code[$], $sformatf(
+                    "ch%0d code of the first MR4 read not taken", c));
+      end
+
+      set_list(12'h0B0, 20, 2);
+      run_retrain("retraining without a pulse");
+      repeat (500) @(negedge vif.clk);
+      for (int c = 0; c < 2; c++) begin
+        reads = mr4_reads_since(c, retrain_end_cycle[c] - 100, first);
+        mlog::check(reads == 0, $sformatf(
+                    "ch%0d %0d MR4 reads after a retraining list without a pulse", c, reads));
+      end
+
+      set_list(12'h0B0, 10, 5);
+      run_retrain("retraining with a pulse");
+      repeat (500) @(negedge vif.clk);
+      for (int c = 0; c < 2; c++) begin
+        reads = mr4_reads_since(c, retrain_end_cycle[c], first);
+        mlog::check(reads == 1 && first <= retrain_end_cycle[c] + 60, $sformatf(
+                    "ch%0d %0d MR4 reads after the pulse, first at cycle %0d, END at %0d", c,
+                    reads, first, retrain_end_cycle[c]));
+      end
+      set_cfg(12'h094, 0);
+    endtask
+
     // The device takes a new refresh rate at any MRR of MR4, so list reads of MR4 reach the
     // refresh engine as periodic ones do. Reads of other registers do not.
     task test_list_mr4();
@@ -1265,6 +1350,7 @@ package pdc_maint_pkg;
         "maint_list_mr4": test_list_mr4();
         "maint_osc_baseline": test_osc_baseline();
         "maint_reset_pulse": test_reset_pulse();
+        "maint_mr4_first": test_mr4_first();
         default: mlog::check(0, {"unknown test ", name});
       endcase
       mlog::finish();
