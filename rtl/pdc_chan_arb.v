@@ -123,8 +123,11 @@ module pdc_chan_arb (
   // A non-urgent REFpb waits for its bank to close, and with traffic stopped for the global
   // sequence nothing closes it. We send the sequence's PREAB as soon as the channel is drained,
   // once per request, so the debt falls at the REFpb rate instead of one per tREFIpb.
+  // arb_gfree is registered, so the global owner can take the channel in the cycle after the
+  // room runs out. No close starts while it is shown, or the PREAB would reach the device
+  // under the owner's ctrlupd or init handshake.
   assign arb_need_close = gseq_req && !gseq_own && !arb_closed && !ref_seq_ok && ch_init_done
-                       && pwr_awake && ch_drained;
+                       && pwr_awake && ch_drained && !arb_gfree_q;
 
   // A channel request waiting for room hurries refresh until the debt leaves it. A single
   // PREAB as for a global request would not help, because traffic goes on and reopens banks.
