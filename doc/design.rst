@@ -1059,6 +1059,12 @@ Before we had it, refresh counted at code 0 for a whole interval after the init 
 the first read left the count five rounds behind the device, and with the debt held postponed
 the device reached 9.
 
+The list engine can raise ``dfi_ctrlupd_req`` or ``dfi_init_start`` three cycles after it has seen
+``arb_gfree`` and ``ch_drained`` on both channels, and nothing in between checks the channels
+again. It relies on pdc_chan_arb starting nothing of its own while it shows ``arb_gfree``. A
+closing PREAB that started in that cycle, when the refresh room ran out just as the flag was
+shown, used to reach the device under the list's ctrlupd handshake.
+
 The periodic engine takes a separate grant for each half of ZQ calibration and of the oscillator
 run, so traffic goes on during TZQCAL and TOSCRUN. Its MR4 and oscillator reads are told apart
 from list reads by the order of issue, and they never reach ``MRR_DATAn``.

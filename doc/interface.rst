@@ -940,8 +940,8 @@ With ``MAINT_MR4`` not 0, a channel also reads MR4 as soon as it starts to run, 
 END of the init list and at the END of a list that raised the reset pin again. Refresh restarts
 from zero at that END and the device refreshes at its own code from there, while the controller
 would otherwise count at the code it read last (code 0 after a controller reset) for a whole
-interval. The read is requested in the cycle after the END and goes out as soon as the channel
-is granted, so the code is in within the time given in "Controller refresh" for any MRR of MR4,
+interval. The read is requested right after the END and goes out as soon as the channel is
+granted, so the code is in within the time given in "Controller refresh" for any MRR of MR4,
 and the count is at most one refresh off the device's. The next reads follow every
 ``MAINT_MR4`` cycles from the END of the init list. For example, with ``MAINT_MR4`` at 1500 a
 channel reads MR4 right after the END and then about 1500, 3000 and 4500 cycles after it.
