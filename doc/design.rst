@@ -1094,6 +1094,21 @@ held, on the write path itself. A write that would leave a global sequence witho
 (see the specification, "Controller refresh") is dropped and raises an internal event one cycle
 later, which sets ``INT_STATUS.CFG_ERR``.
 
+The first MR4 read of a channel comes from ``mr4_first``, which pdc_maint raises for one cycle
+when the channel's bit of ``ch_run`` rises and ``MAINT_MR4`` is not 0. That bit rises exactly
+where pdc_refresh restarts its debt from zero, at the END of the init list and at the END of a
+list that raised the pin again, and the periodic engine takes the pulse as an ordinary MR4 tick.
+Before we had it, refresh counted at code 0 for a whole interval after the init list. With code
+0 at four times the interval and the device at the nominal code, a switch to set point 2 before
+the first read left the count five rounds behind the device, and with the debt held postponed
+the device reached 9.
+
+The list engine can raise ``dfi_ctrlupd_req`` or ``dfi_init_start`` three cycles after it has seen
+``arb_gfree`` and ``ch_drained`` on both channels, and nothing in between checks the channels
+again. It relies on pdc_chan_arb starting nothing of its own while it shows ``arb_gfree``. A
+closing PREAB that started in that cycle, when the refresh room ran out just as the flag was
+shown, used to reach the device under the list's ctrlupd handshake.
+
 The periodic engine takes a separate grant for each half of ZQ calibration and of the oscillator
 run, so traffic goes on during TZQCAL and TOSCRUN. Its MR4 and oscillator reads are told apart
 from list reads by the order of issue, and they never reach ``MRR_DATAn``.

@@ -318,6 +318,8 @@ package pdc_maint_pkg;
     bit [7:0] mrr_seen_data[2][$];
     bit [7:0] mrr_seen_ma[2][$];
     bit [2:0] mr4_seen[2][$];
+    longint list_end_cycle[2];
+    longint retrain_end_cycle[2];
     longint osc_start_seen = -1;
 
     function new(virtual pdc_maint_if vif, string name);
@@ -340,10 +342,16 @@ package pdc_maint_pkg;
       forever begin
         @(negedge vif.clk);
         if (!vif.rst_n) continue;
-        if (vif.ev_list_done) list_done_events++;
+        if (vif.ev_list_done) begin
+          list_done_events++;
+          for (int c = 0; c < 2; c++) list_end_cycle[c] = ch[c].cycle;
+        end
         if (vif.ev_list_err) list_err_events++;
         if (vif.ev_phy_timeout) timeout_events++;
-        if (vif.ev_retrain_done) retrain_events++;
+        if (vif.ev_retrain_done) begin
+          retrain_events++;
+          for (int c = 0; c < 2; c++) retrain_end_cycle[c] = ch[c].cycle;
+        end
         if (vif.tim_load_init) tim_loads++;
         cycle++;
         if (vif.tim_load) begin
@@ -576,12 +584,14 @@ package pdc_maint_pkg;
       mlog::check(vif.ch_init_done == 2'b00, "channels initialized after a PHY timeout");
     endtask
 
-    // ZQ, MR4 and oscillator readouts, drift and retraining
+    // ZQ, MR4 and oscillator readouts, drift and retraining. MR4 is read once as the channel
+    // starts at the END of the init list and then every MAINT_MR4 cycles from that END.
     task test_periodic();
       cmd_t seen[$];
       int zq_start[2];
       int zq_latch[2];
       int osc_runs[2];
+      longint mr4_stop[2];
       bit ok;
 
       model.mem[0]  = e_reset_pin(1);
@@ -600,8 +610,11 @@ package pdc_maint_pkg;
       set_cfg(12'h09C, {15'd0, 1'b1, 16'd100});
       ch[0].osc_count = 16'h1234;
       ch[1].osc_count = 16'h0800;
+      for (int c = 0; c < 2; c++) begin
+        ch[c].mr4_code.delete();
+        mr4_seen[c].delete();
+      end
       run_list(0, 3, "init before maintenance");
-      for (int c = 0; c < 2; c++) ch[c].log.delete();
 
       // first readout sets the baseline, the next ones drift on channel 1 only
       repeat (1600) @(negedge vif.clk);
@@ -610,12 +623,15 @@ package pdc_maint_pkg;
       repeat (4000) @(negedge vif.clk);
       set_cfg(12'h090, 0);
       set_cfg(12'h094, 0);
+      for (int c = 0; c < 2; c++) mr4_stop[c] = ch[c].cycle;
       set_cfg(12'h098, 0);
       repeat (1500) @(negedge vif.clk);
 
       for (int c = 0; c < 2; c++) begin
         longint start_cycle;
+        longint first_mr4 = -1;
         int mr4_reads = 0;
+        int mr4_expected = 1 + int'((mr4_stop[c] - list_end_cycle[c]) / 450);
         foreach (ch[c].log[i]) begin
           cmd_t cmd = ch[c].log[i];
           if (!cmd.periodic) continue;
@@ -629,13 +645,25 @@ package pdc_maint_pkg;
                         "ch%0d ZQ latch %0d cycles after start", c, cmd.cycle - start_cycle));
           end
           if (cmd.op == OP_MPC && cmd.arg[7:0] == MPC_OSC_START) osc_runs[c]++;
-          if (cmd.op == OP_MRR && cmd.arg[15:8] == 8'd4) mr4_reads++;
+          if (cmd.op == OP_MRR && cmd.arg[15:8] == 8'd4) begin
+            if (first_mr4 < 0) first_mr4 = cmd.cycle;
+            mr4_reads++;
+          end
         end
         mlog::check(zq_start[c] >= 2 && zq_start[c] == zq_latch[c], $sformatf(
                     "ch%0d ZQ starts %0d latches %0d", c, zq_start[c], zq_latch[c]));
         mlog::check(osc_runs[c] >= 2, $sformatf("ch%0d %0d oscillator runs", c, osc_runs[c]));
-        mlog::check(mr4_reads >= 3 && mr4_seen[c].size() == mr4_reads, $sformatf(
-                    "ch%0d MR4 reads %0d, codes %0d", c, mr4_reads, mr4_seen[c].size()));
+
+        // The grant and the ready of the stub take a few cycles each.
+        mlog::check(first_mr4 >= list_end_cycle[c] && first_mr4 <= list_end_cycle[c] + 60,
+                    $sformatf("ch%0d first MR4 read at cycle %0d, END at cycle %0d", c,
+                              first_mr4, list_end_cycle[c]));
+        mlog::check(mr4_reads == mr4_expected && mr4_seen[c].size() == mr4_reads, $sformatf(
+                    "ch%0d MR4 reads %0d, expected %0d over %0d cycles, codes %0d", c, mr4_reads,
+                    mr4_expected, mr4_stop[c] - list_end_cycle[c], mr4_seen[c].size()));
+        mlog::check(ch[c].mr4_code.size() == mr4_reads, $sformatf(
+                    "ch%0d %0d MR4 codes returned for %0d reads", c, ch[c].mr4_code.size(),
+                    mr4_reads));
         foreach (mr4_seen[c][i]) begin
           if (i < ch[c].mr4_code.size()) begin
             mlog::check(mr4_seen[c][i] == ch[c].mr4_code[i], $sformatf("ch%0d MR4 code %0d", c, i));
@@ -1099,6 +1127,87 @@ package pdc_maint_pkg;
       end
     endtask
 
+    // Periodic MR4 reads of channel c from cycle `from` on, and the cycle of the first one
+    function int mr4_reads_since(int c, longint from, output longint first);
+      int reads = 0;
+      first = -1;
+      foreach (ch[c].log[i]) begin
+        cmd_t cmd = ch[c].log[i];
+        if (cmd.periodic && cmd.op == OP_MRR && cmd.arg[15:8] == 8'd4 && cmd.cycle >= from) begin
+          if (first < 0) first = cmd.cycle;
+          reads++;
+        end
+      end
+      return reads;
+    endfunction
+
+    task run_retrain(string what);
+      int done_before = retrain_events;
+      @(negedge vif.clk);
+      vif.retrain_req = 1;
+      @(negedge vif.clk);
+      vif.retrain_req = 0;
+      for (int i = 0; i < 5000 && retrain_events == done_before; i++) @(negedge vif.clk);
+      mlog::check(retrain_events == done_before + 1, {what, ": no RETRAIN_DONE"});
+    endtask
+
+    // A channel that starts running at an END reads MR4 right away, since refresh restarts
+    // there from zero: after the init list, and after a retraining list with a reset pulse.
+    // A retraining list without a pulse, or MAINT_MR4 at 0, gives no read.
+    task test_mr4_first();
+      longint first;
+      int reads;
+      model.mem[0]  = e_reset_pin(1);
+      model.mem[1]  = e_end();
+      model.mem[10] = e_reset_pin(0);
+      model.mem[11] = e_wait(20);
+      model.mem[12] = e_reset_pin(1);
+      model.mem[13] = e_wait(50);
+      model.mem[14] = e_end();
+      model.mem[20] = e_wait(30);
+      model.mem[21] = e_end();
+      set_cfg(12'h094, 0);
+      run_list(0, 2, "init with MAINT_MR4 at 0");
+      repeat (500) @(negedge vif.clk);
+      for (int c = 0; c < 2; c++) begin
+        reads = mr4_reads_since(c, 0, first);
+        mlog::check(reads == 0, $sformatf("ch%0d %0d MR4 reads with MAINT_MR4 at 0", c, reads));
+      end
+
+      set_cfg(12'h094, 4000);
+      run_list(0, 2, "init with MAINT_MR4 at 4000");
+      repeat (500) @(negedge vif.clk);
+      for (int c = 0; c < 2; c++) begin
+        reads = mr4_reads_since(c, list_end_cycle[c], first);
+        mlog::check(reads == 1 && first <= list_end_cycle[c] + 60, $sformatf(
+                    "ch%0d %0d MR4 reads after the init list, first at cycle %0d, END at %0d", c,
+                    reads, first, list_end_cycle[c]));
+        mlog::check(mr4_seen[c].size() == ch[c].mr4_code.size() && mr4_seen[c].size() != 0 &&
+                    mr4_seen[c][$] == ch[c].mr4_code[$], $sformatf(
+                    "ch%0d code of the first MR4 read not taken", c));
+      end
+
+      set_list(12'h0B0, 20, 2);
+      run_retrain("retraining without a pulse");
+      repeat (500) @(negedge vif.clk);
+      for (int c = 0; c < 2; c++) begin
+        reads = mr4_reads_since(c, retrain_end_cycle[c] - 100, first);
+        mlog::check(reads == 0, $sformatf(
+                    "ch%0d %0d MR4 reads after a retraining list without a pulse", c, reads));
+      end
+
+      set_list(12'h0B0, 10, 5);
+      run_retrain("retraining with a pulse");
+      repeat (500) @(negedge vif.clk);
+      for (int c = 0; c < 2; c++) begin
+        reads = mr4_reads_since(c, retrain_end_cycle[c], first);
+        mlog::check(reads == 1 && first <= retrain_end_cycle[c] + 60, $sformatf(
+                    "ch%0d %0d MR4 reads after the pulse, first at cycle %0d, END at %0d", c,
+                    reads, first, retrain_end_cycle[c]));
+      end
+      set_cfg(12'h094, 0);
+    endtask
+
     // The device takes a new refresh rate at any MRR of MR4, so list reads of MR4 reach the
     // refresh engine as periodic ones do. Reads of other registers do not.
     task test_list_mr4();
@@ -1241,6 +1350,7 @@ package pdc_maint_pkg;
         "maint_list_mr4": test_list_mr4();
         "maint_osc_baseline": test_osc_baseline();
         "maint_reset_pulse": test_reset_pulse();
+        "maint_mr4_first": test_mr4_first();
         default: mlog::check(0, {"unknown test ", name});
       endcase
       mlog::finish();
