@@ -158,6 +158,17 @@ package pdc_dev_pkg;
     longint refresh_acc;
     longint acc_interval;
 
+    // The controller may hold its debt at POSTPONE and at minus PULLIN, and its count is at most
+    // one refresh off ours. A test that keeps both limits sets them here to POSTPONE + 1 and
+    // PULLIN + 1, in per-bank refreshes, and leaves them negative where list REFABs or a
+    // stopped refresh would pass them by design.
+    int owed_high_limit = -1;
+    int owed_low_limit = -1;
+    int owed_high;
+    int owed_low;
+    bit owed_high_flagged;
+    bit owed_low_flagged;
+
     // last command clocks
     longint act_start, act1_at[16], act_end[16], last_pre[16], last_rd[16], last_wr[16], last_mwr[16];
     longint last_refpb_bank[16];
@@ -242,6 +253,10 @@ package pdc_dev_pkg;
       foreach (debt[b]) debt[b] = 0;
       debt_max = 0;
       debt_min = 0;
+      owed_high = 0;
+      owed_low = 0;
+      owed_high_flagged = 0;
+      owed_low_flagged = 0;
     endfunction
 
     function pdc_timing t();
@@ -258,6 +273,38 @@ package pdc_dev_pkg;
     function longint refresh_interval();
       longint interval = cfg.scale_interval(longint'(t().trefipb) * cfg.refresh_round(), rate_in_force);
       return (interval < 1) ? 1 : interval;
+    endfunction
+
+    // Debt in per-bank refreshes as the controller counts it: the banks' debts in rounds plus
+    // the share of the round under way. A REFpb of a pair pays two banks and one refresh.
+    function int owed();
+      longint banks = 0;
+      longint round = cfg.refresh_round();
+      longint share = (acc_interval > 0) ? refresh_acc * round / acc_interval : 0;
+      foreach (debt[b]) banks += debt[b];
+      return int'((banks * round) / 16 + share);
+    endfunction
+
+    function void owed_check();
+      int value = owed();
+      if (value > owed_high) owed_high = value;
+      if (value < owed_low) owed_low = value;
+      if (owed_high_limit >= 0 && value > owed_high_limit) begin
+        if (!owed_high_flagged) begin
+          now_op = "refresh interval";
+          fail("refresh debt past POSTPONE", $sformatf("%0d per-bank refreshes owed, limit %0d",
+                                                       value, owed_high_limit));
+        end
+        owed_high_flagged = 1;
+      end else owed_high_flagged = 0;
+      if (owed_low_limit >= 0 && value < -owed_low_limit) begin
+        if (!owed_low_flagged) begin
+          now_op = "refresh interval";
+          fail("refresh debt past PULLIN", $sformatf("%0d per-bank refreshes owed, limit -%0d",
+                                                     value, owed_low_limit));
+        end
+        owed_low_flagged = 1;
+      end else owed_low_flagged = 0;
     endfunction
 
     function void clear_history();
@@ -637,6 +684,7 @@ package pdc_dev_pkg;
           end
         end
       end
+      if (initialized && !reset_low) owed_check();
     endfunction
 
     function void command(longint k, int op, int bank, int row, int col, bit ap);

@@ -1800,8 +1800,9 @@ package pdc_top_pkg;
   // Refresh deadline of one channel as the specification gives it, rebuilt from the PHY commands
   // alone. Each bank is owed one refresh per TREFI, scaled by the REF_RATE entry of the code the
   // last MRR of MR4 returned, nothing is owed in self-refresh or deep sleep, and a switch to
-  // another TREFIPB drops the share of the interval under way. We compare the refreshes each
-  // bank got over whole intervals with the intervals that passed.
+  // another TREFIPB drops the share of the interval under way. A TIMING_LOAD keeps that share,
+  // as a new code does. We compare the refreshes each bank got over whole intervals with the
+  // intervals that passed.
   class pdc_refresh_ref;
     string name;
     virtual pdc_dfi_ch_if vif;
@@ -1811,6 +1812,9 @@ package pdc_top_pkg;
 
     // the code the device reports, kept by the test
     int reported_code;
+
+    // a set put in force by TIMING_LOAD, until the next handshake
+    pdc_timing loaded;
 
     // channel state seen on the bus
     int sp;
@@ -1825,6 +1829,17 @@ package pdc_top_pkg;
     int code_reads;
     int code_changes;
     int sleeps;
+    int loads;
+
+    // debt in per-bank refreshes as the controller counts it, against the limits a test sets
+    int paid_units;
+    int owed_high_limit = -1;
+    int owed_low_limit = -1;
+    int owed_high;
+    int owed_low;
+    longint owed_high_cycle;
+    longint owed_low_cycle;
+    bit owed_flagged;
 
     // cumulative window from arming, and the window since the last mark
     bit arm_wanted;
@@ -1860,6 +1875,26 @@ package pdc_top_pkg;
       due = 0.0;
       whole = 0;
       foreach (paid[b]) paid[b] = 0;
+      paid_units = 0;
+      owed_high = 0;
+      owed_low = 0;
+    endfunction
+
+    function void load(pdc_timing set);
+      loaded = set;
+      loads++;
+    endfunction
+
+    function int trefipb();
+      return (loaded != null) ? loaded.trefipb : sets[sp].trefipb;
+    endfunction
+
+    function int round();
+      return cfg.ref_pair ? 8 : 16;
+    endfunction
+
+    function int owed();
+      return $floor(due * real'(round()) + 1.0e-9) - paid_units;
     endfunction
 
     function void arm();
@@ -1874,7 +1909,7 @@ package pdc_top_pkg;
     // one round in nCK. A round of 8 or 16 TREFIPB shifts by up to 3 without a remainder.
     function real interval();
       logic [3:0] entry = cfg.ref_rate[4*code_in_force+:4];
-      real base = real'(sets[sp].trefipb) * real'(cfg.ref_pair ? 8 : 16);
+      real base = real'(trefipb()) * real'(round());
       real factor = real'(1 << entry[1:0]);
       return entry[3] ? base * factor : base / factor;
     endfunction
@@ -1890,10 +1925,12 @@ package pdc_top_pkg;
         PDC_OP_REFPB: begin
           paid[bank]++;
           if (ap) paid[bank^8]++;
+          if (counting) paid_units++;
           awake_gap = 0;
         end
         PDC_OP_REFAB: begin
           foreach (paid[b]) paid[b]++;
+          if (counting) paid_units += round();
           awake_gap = 0;
         end
         PDC_OP_SRE: begin
@@ -1920,9 +1957,10 @@ package pdc_top_pkg;
       end else if (vif.dfi_init_start !== 1'b1 && handshake) begin
         handshake = 0;
         if (sp_pending <= 2) begin
-          if (sets[sp_pending].trefipb != sets[sp].trefipb) due = real'(whole);
+          if (sets[sp_pending].trefipb != trefipb()) due = real'(whole);
           sp = sp_pending;
         end
+        loaded = null;
       end
 
       if (vif.dfi_cmd_valid_ph0 === 1'b1)
@@ -1941,6 +1979,26 @@ package pdc_top_pkg;
         whole++;
         boundary();
       end
+      owed_check();
+    endfunction
+
+    function void owed_check();
+      int value = owed();
+      bit high = owed_high_limit >= 0 && value > owed_high_limit;
+      bit low = owed_low_limit >= 0 && value < -owed_low_limit;
+      if (value > owed_high) begin
+        owed_high = value;
+        owed_high_cycle = vif.cycle;
+      end
+      if (value < owed_low) begin
+        owed_low = value;
+        owed_low_cycle = vif.cycle;
+      end
+      if ((high || low) && !owed_flagged)
+        pdc_report::error(name, high ? "refresh debt past POSTPONE" : "refresh debt past PULLIN",
+                          $sformatf("cycle %0d: %0d per-bank refreshes owed, limits %0d and -%0d",
+                                    vif.cycle, value, owed_high_limit, owed_low_limit));
+      owed_flagged = high || low;
     endfunction
 
     // a whole interval has passed
@@ -1994,6 +2052,8 @@ package pdc_top_pkg;
       $display("%s: %0d intervals checked from cycle %0d, drift %0d..%0d per bank, %0d MR4 reads, %0d code changes, %0d self-refresh entries, longest gap %0d cycles awake to cycle %0d",
                name, boundaries, arm_cycle, drift_low, drift_high, code_reads, code_changes, sleeps,
                longest_gap, longest_gap_end);
+      $display("%s: owed %0d (cycle %0d) to %0d (cycle %0d) per-bank refreshes, %0d timing loads",
+               name, owed_low, owed_low_cycle, owed_high, owed_high_cycle, loads);
       pdc_report::check(armed && boundaries > 0, name, "no whole interval checked",
                         $sformatf("%0d intervals", boundaries));
     endfunction
