@@ -68,6 +68,9 @@ package pdc_phy_pkg;
     longint upd_since;
     int upd_hold;
     bit upd_quick;
+    bit upd_late;
+    bit upd_in_switch;
+    string upd_late_detail;
     bit upd_force;
     bit upd_now;
 
@@ -220,8 +223,11 @@ package pdc_phy_pkg;
       case (upd_state)
         UPD_IDLE: begin
           if (ack) fail("phyupd_ack without req");
-          // no update request while the PHY itself is in low power or in another handshake
-          if (!lp_on && !ctrl_req_seen && init_state == 0 &&
+          // No update request while the PHY itself is in low power or in another handshake.
+          // The handshakes are stepped after this one, so a request that rose in this cycle
+          // is read from the bundle.
+          if (!lp_on && !ctrl_req_seen && init_state == 0 && vif.dfi_lp_req !== 1'b1 &&
+              vif.dfi_ctrlupd_req !== 1'b1 && vif.dfi_init_start !== 1'b1 &&
               ((upd_force && (upd_now || data_in_flight() != 0)) ||
                (phyupd_rate != 0 && $urandom_range(65535) < phyupd_rate))) begin
             if (data_in_flight() != 0) phyupd_midburst++;
@@ -231,6 +237,8 @@ package pdc_phy_pkg;
             upd_state = UPD_WAIT_ACK;
             upd_since = cy;
             upd_quick = quick_check && dev.busy_state();
+            upd_late = 0;
+            upd_in_switch = 0;
             upd_req_cycle = cy;
             upd_ack_cycle = -1;
             upd_drop_cycle = -1;
@@ -238,10 +246,15 @@ package pdc_phy_pkg;
           end
         end
 
+        // During a frequency change the acknowledge waits until the switch has let the channel
+        // go, so a late one is only an error when no init handshake came before it.
         UPD_WAIT_ACK: begin
+          if (init_state != 0) upd_in_switch = 1;
           if (ack) begin
             if (data_in_flight() != 0)
               fail("phyupd_ack with data in flight", $sformatf("%0d phases", data_in_flight()));
+            if (upd_late && !upd_in_switch)
+              fail("phyupd_ack late in power-down or self-refresh", upd_late_detail);
             upd_state = UPD_HOLD;
             upd_hold = $urandom_range(phyupd_hold_max, phyupd_hold_min);
             if (upd_hold_next != 0) upd_hold = upd_hold_next;
@@ -249,10 +262,10 @@ package pdc_phy_pkg;
             upd_since = cy;
             upd_ack_cycle = cy;
           end else if (upd_quick && dev.busy_state() && cy - upd_since > ack_quick) begin
-            fail("phyupd_ack late in power-down or self-refresh",
-                 $sformatf("%0d cycles after req, device %s, dram_clk_disable %b, lp_req %b lp_ack %b",
-                           cy - upd_since, dev.state.name(), vif.dfi_dram_clk_disable, vif.dfi_lp_req,
-                           vif.dfi_lp_ack));
+            upd_late = 1;
+            upd_late_detail = $sformatf("%0d cycles after req, device %s, dram_clk_disable %b, lp_req %b lp_ack %b",
+                                        cy - upd_since, dev.state.name(), vif.dfi_dram_clk_disable,
+                                        vif.dfi_lp_req, vif.dfi_lp_ack);
             upd_quick = 0;
           end else if (cy - upd_since == ack_timeout) begin
             fail("phyupd_ack timeout", $sformatf("%0d cycles", ack_timeout));
