@@ -177,14 +177,16 @@ module pdc_sched_page (
   reg [TIMER_W-1:0] page_limit_eff_s2  [0:BANKS-1];
   reg [BANKS-1:0]   page_idle_due_s1;
 
+  // Auto-precharge policy per bank, registered with the limit it compares, because the
+  // compare with the cfg field was the deepest port path into the command slots.
+  reg [BANKS-1:0] page_ap_policy_s2;
+
   integer bank;
   always @(*) begin
     page_idle_cand_s1 = 1'b0;
     page_idle_bank_s1 = {PDC_BANK_W{1'b0}};
+    page_ap_policy_s1 = page_ap_policy_s2;
     for (bank = 0; bank < BANKS; bank = bank + 1) begin
-      page_ap_policy_s1[bank] = (cfg_policy == POLICY_CLOSED) ||
-                                ((cfg_policy == POLICY_ADAPTIVE) &&
-                                 (page_limit_eff_s2[bank] <= cfg_adapt_min));
       page_idle_due_s1[bank] = (cfg_policy != POLICY_OPEN) && bt_open[bank] &&
                                !sum_col_hit_s1[bank] &&
                                ((cfg_policy == POLICY_CLOSED) ||
@@ -205,11 +207,22 @@ module pdc_sched_page (
   reg [BANKS-1:0]     page_closed_idle_s2;
   reg [PDC_ROW_W-1:0] page_last_row_s2 [0:BANKS-1];
   wire [TIMER_W-1:0]  page_step = {{(TIMER_W-STEP_W){1'b0}}, cfg_adapt_step};
+  reg  [TIMER_W-1:0]  page_limit_next_s1 [0:BANKS-1];
+
+  integer clamp;
+  always @(*) begin
+    for (clamp = 0; clamp < BANKS; clamp = clamp + 1) begin
+      page_limit_next_s1[clamp] = (page_limit_s2[clamp] < cfg_adapt_min) ? cfg_adapt_min :
+                                  (page_limit_s2[clamp] > cfg_adapt_max) ? cfg_adapt_max :
+                                  page_limit_s2[clamp];
+    end
+  end
 
   integer timer;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       page_closed_idle_s2 <= {BANKS{1'b0}};
+      page_ap_policy_s2   <= {BANKS{1'b0}};
       for (timer = 0; timer < BANKS; timer = timer + 1) begin
         page_idle_cnt_s2[timer]  <= {TIMER_W{1'b0}};
         page_limit_s2[timer]     <= {TIMER_W{1'b0}};
@@ -218,9 +231,10 @@ module pdc_sched_page (
       end
     end else begin
       for (timer = 0; timer < BANKS; timer = timer + 1) begin
-        page_limit_eff_s2[timer] <= (page_limit_s2[timer] < cfg_adapt_min) ? cfg_adapt_min :
-                                    (page_limit_s2[timer] > cfg_adapt_max) ? cfg_adapt_max :
-                                    page_limit_s2[timer];
+        page_limit_eff_s2[timer] <= page_limit_next_s1[timer];
+        page_ap_policy_s2[timer] <= (cfg_policy == POLICY_CLOSED) ||
+                                    ((cfg_policy == POLICY_ADAPTIVE) &&
+                                     (page_limit_next_s1[timer] <= cfg_adapt_min));
         if (!bt_open[timer] || sum_col_hit_s1[timer] ||
             (iss_col_s3 && (iss_col_bank_s3 == timer[PDC_BANK_W-1:0]))) begin
           page_idle_cnt_s2[timer] <= {TIMER_W{1'b0}};
