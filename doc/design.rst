@@ -468,6 +468,34 @@ the current direction to a bank that has a forced miss. After two of them the mi
 row all the same. The count restarts once the bank has no hits of the current direction left,
 which is the case after the close.
 
+These rules are applied for the mode of the cycle in which candidacy runs, and the forced
+closes come from the summary, which is registered with the mode of the cycle before. Around a
+change of direction the pick can therefore grant a PREpb that the rules of its own direction
+forbid, and that is a fault of the scheduler, not a rule. In the counterexample of the lead run
+(see "Formal") the channel turned to writes, and in the first cycle of the write batch
+candidacy still used the read direction's forced closes, for which no write protects a row. A
+younger promoted write to row 1 of bank 9 then closed row 0, which the oldest promoted write
+hit, with no write sent to that bank since its ACT. ``make test TESTS=ch_prepb_protect``
+replays those requests at the 1600 MT/s set and checks every queue PREpb against the promoted
+hits of its own direction. It fails (cycle 56, bank 9) and is listed as known.
+
+We tried three fixes, and each passed ch_prepb_protect but moved a perf figure the wrong way,
+so all were backed out:
+
+=============================================================  ========  ==================
+Fix                                                            random    display, seeds 1/3
+=============================================================  ========  ==================
+none                                                           45.7 %    267 / 416
+forced closes of both directions registered, current mode      45.7 %    361 / not run
+forced closes and plain PREpb by the mode of the pick          44.5 %    265 / 336
+forced closes only by the mode of the pick                     45.7 %    361 / 497
+=============================================================  ========  ==================
+
+The mode of the pick is ``mode_wr_s2`` with ``mode_switch_s1`` of pdc_sched_mode. The third
+row also gave 44.5 % when the plain PREpb kept the hits of both directions in the cycle of the
+change. Linear reads stayed at 90.4 % (seed 1) in every row. A later attempt should look at why the write batch's
+first PREpbs move the display latency so much before it changes the rule again.
+
 The row grant goes to the queue of the current direction when it has a candidate, unless an
 urgent refresh is pending or a due refresh meets no promoted or critical entry. Next comes the
 other queue while no refresh is due, then refresh, and the idle close comes last. In the last
@@ -1141,7 +1169,9 @@ traces we have, write 0 of bank 9, row 0, became the oldest promoted write at cy
 still waited at cycle 50. In one, two younger promoted write hits went ahead of it and a
 promoted read miss ended the write batch after them. In the other, younger writes whose rows
 opened first took the write batch, a promoted read ended it, and in the next write batch a
-PREpb closed the row that write 0 hit, which we have not yet traced to its rule. The lead
+PREpb closed the row that write 0 hit. That PREpb is a design fault, because in the first
+cycle of the write batch candidacy still took the forced closes of the read direction, for
+which write 0 was no protecting hit (see Scheduler, timing engine and refresh). The lead
 bound assumed one entry of the other direction at most, which no rule of the scheduler
 promises, and neither trace comes near the cap. The cap needs a depth of about 150 and is not
 in reach.
@@ -1367,6 +1397,57 @@ pdc_dfi_if       15,708  2,114  810.4   1315.3   10      upd_count[0] to upd_cou
 
 Scheduler units
 ~~~~~~~~~~~~~~~
+
+On the RTL of this release ``make synth sta DESIGN_NAME=pdc_sched FLOW_VARIANT=pdc_sched``
+meets setup at WC with +83.1 ps and hold at BC with +31.8 ps. The worst path runs from ``cfg``
+into ``sch_cmd_ap_ph0`` (19 levels), through the compare of each bank's adaptive limit with
+``SCHED_PAGE.ADAPT_MIN``. In pdc_top ``cfg`` comes straight from the register file's flops
+through pdc_channel, and pdc_dfi_if registers ``sch_cmd_ap_ph0`` at once, so the path is a
+register-to-register path whose two port budgets the unit run charges. We now register the
+auto-precharge policy of each bank together with the limit it compares (``page_ap_policy_s2``
+in pdc_sched_page), which takes ``cfg`` off the path. A new value of the policy or of
+``ADAPT_MIN`` takes effect one cycle later, as the clamped limit already did.
+
+The sub-unit table of ``make sta`` lists the worst path by slack into each instance, and for
+pdc_sched_grant and pdc_sched_phase these are port paths (``seq_cmd_valid`` to
+``gnt_row_bank_hot_s2`` and ``rdq_bank`` to ``phs_row_phase_s2``, 27 levels each). The query
+over the worst register path of every endpoint gives the deeper figures below. The RTL of both
+units and of the pick stage is unchanged since the run before, whose sub-unit table gave 24
+and 23 levels. On the deepest paths 6 to 8 of the levels are BUFx2 cells, which ABC builds as
+chains behind high-fanout nets such as ``gnt_row_bank_s2`` (four in front of the picks, seven
+in front of the issue stage's readiness muxes) and ``seq_cmd_valid``. We take the growth to be
+in that buffering, but the run before was not repeated to count its buffers.
+
+=============  =======  ========  =======  ========  =======  ========
+Instance       Release  Above 25  Trial    Above 25  Last     Above 25
+=============  =======  ========  =======  ========  =======  ========
+u_bank_timing  33       199       30       238       29       233
+u_grant        30       132       33       192       29       123
+u_phase        29       2         30       2         27       1
+u_refresh      29       15        30       21        31       25
+u_pick_rd      28       1,725     29       2,081     28       1,609
+u_pick_wr      27       723       29       914       27       569
+u_issue        27       15        26       7         28       14
+u_summary      26       4         26       2         25       0
+(top)          25       0         28       1         21       0
+=============  =======  ========  =======  ========  =======  ========
+
+The trial run held two restructurings besides the policy register. The picks gave the grant
+each winner's one-hot bank and expected auto-precharge from one AND-OR over the entries, and
+took the issue-stage masks from registered one-hot banks instead of comparing every entry with
+``gnt_row_bank_s2``. The perf figures and accounts of ``make test TESTS="top_perf_|ch_act_cadence"``
+stayed the same, but the depths moved by up to three levels either way, WC slack rose to
++155.7 ps and the unit grew from 130,340 to 137,793 cells, so both were backed out. The pick
+endpoints above 25 levels are ``beats_s1``, which candidacy now feeds through the closed-policy
+phase-0 order. The last two columns are a run with the policy register and the first fix of
+the forced closes in "Scheduler, timing engine and refresh" (130,907 cells, 9,490 registers).
+That fix was backed out after the run, and the RTL with the policy register alone was not
+synthesized. The run meets setup at WC with +219.2 ps, where the worst path is now the port path from
+``wrq_full`` to ``sch_cmd_row_ph1`` (16 levels), and hold at BC with +31.8 ps. The grant and
+phase units stay at 29 and 27 levels. Bringing the grant and phase loop to 25 levels needs the
+picks, grant choice and phase choice of one cycle to lose about five levels of logic, or ABC to
+build trees instead of buffer chains, and we have not found an RTL change that does that
+without a cycle.
 
 The scheduler with its units was synthesized and timed as one unit with ``make synth sta
 DESIGN_NAME=pdc_sched FLOW_VARIANT=pdc_sched``. This is a unit run before placement, so every

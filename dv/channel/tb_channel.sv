@@ -1,10 +1,12 @@
 // Channel testbench: one pdc_channel with the device and PHY models
+`include "pdc_widths.vh"
 module tb_channel;
   import pdc_tb_pkg::*;
   import pdc_dev_pkg::*;
   import pdc_phy_pkg::*;
   import pdc_ch_tb_pkg::*;
   `include "pdc_dfi.vh"
+  `include "pdc_sched_kinds.vh"
 
   logic clk = 0;
   logic [PDC_CFG_W-1:0] cfg_vec;
@@ -577,6 +579,64 @@ module tb_channel;
     foreach (requests[i]) make_start_request(requests[i]);
   endtask
 
+  // Queue PREpbs against promoted hits. A PREpb that the queue of one direction sends may not
+  // close a row that a promoted or critical entry of that direction hits, unless the direction
+  // has sent two column commands to the bank since its ACT (the streak of a forced close). The
+  // hit must have stood for the three cycles before the PREpb, so that a hit the one-cycle-old
+  // summary could not yet see is not counted.
+  bit       protect_on;
+  int       protect_checked;
+  bit [15:0] protect_q [2][3];
+  int       protect_cols [2][16];
+
+  always @(negedge clk) begin
+    bit [15:0] protect_now [2];
+    int        dir;
+    int        bank;
+    if (protect_on && prt.rst_n === 1'b1) begin
+      protect_now[0] = '0;
+      protect_now[1] = '0;
+      for (int i = 0; i < `PDC_RDQ_DEPTH; i++)
+        if (dut.u_sched.rdq_vld[i] && dut.u_sched.rdq_dep_clr[i] && dut.u_sched.rdq_hit[i] &&
+            (dut.u_sched.rdq_prom[i] || dut.u_sched.rdq_crit[i]))
+          protect_now[0][dut.u_sched.rdq_bank[i*4 +: 4]] = 1'b1;
+      for (int i = 0; i < `PDC_WRQ_DEPTH; i++)
+        if (dut.u_sched.wrq_vld[i] && dut.u_sched.wrq_dep_clr[i] && dut.u_sched.wrq_hit[i] &&
+            dut.u_sched.wrq_prom[i])
+          protect_now[1][dut.u_sched.wrq_bank[i*4 +: 4]] = 1'b1;
+
+      if (dut.u_sched.iss_row_go_s2 && dut.u_sched.iss_row_op_s2 == PDC_OP_PREPB &&
+          (dut.u_sched.gnt_row_kind_s2 == PDC_SCH_ROW_RDQ ||
+           dut.u_sched.gnt_row_kind_s2 == PDC_SCH_ROW_WRQ)) begin
+        dir = (dut.u_sched.gnt_row_kind_s2 == PDC_SCH_ROW_WRQ) ? 1 : 0;
+        bank = dut.u_sched.iss_row_bank_s2;
+        protect_checked++;
+        if (protect_q[dir][0][bank] && protect_q[dir][1][bank] && protect_q[dir][2][bank] &&
+            protect_cols[dir][bank] < 2)
+          pdc_report::error("tb", "queue PREpb closed a row with a promoted hit of its direction",
+                            $sformatf("cycle %0d bank %0d %s, %0d column commands since the ACT",
+                                      dfi.cycle, bank, dir ? "writes" : "reads",
+                                      protect_cols[dir][bank]));
+      end
+
+      // column commands of each direction since the bank's last ACT
+      if (dut.u_sched.sch_act_valid) begin
+        protect_cols[0][dut.u_sched.sch_act_bank] = 0;
+        protect_cols[1][dut.u_sched.sch_act_bank] = 0;
+      end
+      if (dut.u_sched.iss_col_go_s2 && dut.u_sched.iss_col_traffic_s2) begin
+        dir = (dut.u_sched.gnt_col_kind_s2 == PDC_SCH_COL_WR) ? 1 : 0;
+        protect_cols[dir][dut.u_sched.iss_col_bank_s2]++;
+      end
+
+      for (int d = 0; d < 2; d++) begin
+        protect_q[d][2] = protect_q[d][1];
+        protect_q[d][1] = protect_q[d][0];
+        protect_q[d][0] = protect_now[d];
+      end
+    end
+  end
+
   initial begin
     real util;
     longint window_start;
@@ -590,7 +650,7 @@ module tb_channel;
     set_point = 0;
     if (test == "ch_random_sp1") set_point = 1;
     if (test == "ch_random_sp2" || test == "ch_agecap_start" || test == "ch_agecap_lead" ||
-        test == "ch_agecap_reopen")
+        test == "ch_agecap_reopen" || test == "ch_prepb_protect")
       set_point = 2;
     tm = pdc_timing::set_point(set_point);
     cfg = new();
@@ -646,7 +706,7 @@ module tb_channel;
         cfg.age_lead = tm.refresh_cost() + tm.wck_start() + START_REQUESTS * tm.age_cost();
         cfg.age_cap = cfg.age_lead + 5;
       end
-      "ch_agecap_lead", "ch_agecap_reopen": begin
+      "ch_agecap_lead", "ch_agecap_reopen", "ch_prepb_protect": begin
         cfg.page_policy = 0;
         cfg.wr_hi = 3;
         cfg.wr_lo = 1;
@@ -760,6 +820,13 @@ module tb_channel;
         env.gap_pct = 0;
         env.fwd_bp_pct = 0;
         env.urg_max = 0;
+        agecap_reopen_traffic();
+      end
+      "ch_prepb_protect": begin
+        env.gap_pct = 0;
+        env.fwd_bp_pct = 0;
+        env.urg_max = 0;
+        protect_on = 1;
         agecap_reopen_traffic();
       end
       "ch_refresh_pair": begin
@@ -926,6 +993,11 @@ module tb_channel;
         $display("PHY updates %0d, %0d with data in flight", phy.phyupd_count, phy.phyupd_midburst);
         pdc_report::check(phy.phyupd_count >= 4 && phy.phyupd_midburst >= 2, "tb", "PHY updates mid-burst",
                           $sformatf("%0d/%0d", phy.phyupd_count, phy.phyupd_midburst));
+      end
+      "ch_prepb_protect": begin
+        $display("queue PREpbs checked against promoted hits: %0d", protect_checked);
+        pdc_report::check(protect_checked >= 4, "tb", "too few queue PREpbs checked",
+                          $sformatf("%0d", protect_checked));
       end
       "ch_refresh_pair": begin
         $display("device refresh debt %0d..%0d, REFPB %0d REFAB %0d, REF_OVERFLOW pulses %0d",
