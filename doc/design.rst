@@ -1406,7 +1406,9 @@ through pdc_channel, and pdc_dfi_if registers ``sch_cmd_ap_ph0`` at once, so the
 register-to-register path whose two port budgets the unit run charges. We now register the
 auto-precharge policy of each bank together with the limit it compares (``page_ap_policy_s2``
 in pdc_sched_page), which takes ``cfg`` off the path. A new value of the policy or of
-``ADAPT_MIN`` takes effect one cycle later, as the clamped limit already did.
+``ADAPT_MIN`` takes effect one cycle later, as the clamped limit already did. With the
+register ``make test TESTS="top_perf_|ch_act_cadence"`` gives the same figures and accounts as
+before, line for line.
 
 The sub-unit table of ``make sta`` lists the worst path by slack into each instance, and for
 pdc_sched_grant and pdc_sched_phase these are port paths (``seq_cmd_valid`` to
