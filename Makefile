@@ -306,6 +306,10 @@ pnr-one:
 # unit's own bound checker and every checker that reads into its instance (u_<unit> without
 # the prefix) are left out, because they read RTL signals. Both targets use the macro model
 # of dv/unit/lib.
+#
+# The C++ model is compiled after Verilator has exited, not with --build, because Verilator
+# holds the memory of the whole netlist (about 7.5 GB) while gcc runs. With --build the
+# whole-top build reached about 12 GB and was killed for memory.
 GATE_UNIT    ?= pdc_top
 GATE_STAGE   ?= synth
 GATE_VARIANT  = $(if $(filter pdc_top,$(GATE_UNIT)),$(FLOW_VARIANT),$(GATE_UNIT))
@@ -383,10 +387,14 @@ gate-smoke:
 	  --x-initial unique --x-assign unique --output-split 20000 --output-split-cfuncs 2000 \
 	  +incdir+rtl/include +incdir+dv/common +incdir+dv/top +define+PDC_GATE_NETLIST \
 	  --top-module tb_top \
-	  -Mdir $(GATE_WORK)/smoke -CFLAGS $(GATE_CFLAGS) -j $(or $(PDC_JOBS),3) --build \
+	  -Mdir $(GATE_WORK)/smoke -CFLAGS $(GATE_CFLAGS) \
 	  $(MACRO_F) $(GATE_WORK)/flat.v $(GATE_BENCH) > $(GATE_WORK)/smoke.build.log 2>&1 || \
 	  { echo "gate-smoke: verilator failed, see $(GATE_WORK)/smoke.build.log"; exit 1; }; \
-	echo "gate-smoke: built in $$(( $$(date +%s) - start )) s"; start=$$(date +%s); \
+	echo "gate-smoke: verilated in $$(( $$(date +%s) - start )) s"; start=$$(date +%s); \
+	$(MAKE) --no-print-directory -C $(GATE_WORK)/smoke -f Vtb_top.mk -j $(or $(PDC_JOBS),3) \
+	  >> $(GATE_WORK)/smoke.build.log 2>&1 || \
+	  { echo "gate-smoke: C++ build failed, see $(GATE_WORK)/smoke.build.log"; exit 1; }; \
+	echo "gate-smoke: compiled in $$(( $$(date +%s) - start )) s"; start=$$(date +%s); \
 	$(GATE_WORK)/smoke/Vtb_top +verilator+rand+reset+2 +verilator+seed+$(GATE_SEED) \
 	  +seed=$(GATE_SEED) +test=$(GATE_TEST) > $(GATE_WORK)/smoke.log 2>&1 || true; \
 	echo "gate-smoke: $(GATE_TEST) ran in $$(( $$(date +%s) - start )) s, log in $(GATE_WORK)/smoke.log"; \
