@@ -35,7 +35,7 @@ make lint test elab coverage formal mutants
 | test | every testbench and test of `dv/tests.tsv` (unit, channel and top level, fixed seeds, random initial state, assertions on), builds and runs from one job pool, longest first |
 | elab | Yosys reads the design and rejects latches, loops, undriven and multiply driven nets |
 | coverage | every bench built again with line and branch coverage and the top bench's covergroups, the whole test list run and merged; figures per unit and cover-point hits, exclusions with reasons in `dv/coverage_exclusions.tsv` |
-| formal | SymbiYosys: ordering of admission and the queues, and the read return, at four entries (see below) |
+| formal | SymbiYosys: ordering of admission and the queues, the read return, and the scheduler's cap for the first entries, at four read and four write entries (see below) |
 | mutants | the deliberate test bugs of `dv/mutants.tsv`, each applied to a copy of the tree |
 | soak | every `top_soak_*` test at seeds 1 to 10, one verdict line per run (outside CI) |
 | model | the Murphi ordering models in `model/` (outside CI, about one minute) |
@@ -142,6 +142,28 @@ Each item is exercised by the tests named in `dv/tests.tsv` and passes there.
 - The refresh debt stays within -8 to 8 with MR4 codes moved between reads, before switches and
   before self-refresh entries, held pulled in and postponed (`top_switch_mr4`). The interval at a
   code that halves an odd TREFIPB is kept to an eighth of an nCK (`top_switch_mr4_half`).
+- Each channel reads MR4 as soon as it starts to run, at the END of the init list and of a list
+  that raised the reset pin again, so refresh counts at the device's code from the start. With
+  code 0 at four times the interval, the device at the nominal code and a switch to set point 2
+  before the first interval has run, the device's debt stays within -6 to 5 while postponed
+  (`top_switch_mr4_init`, `maint_mr4_first`, `maint_periodic`).
+- A switch or a list that waits for room in the refresh debt catches up with an urgent REFAB
+  while it is more than two refreshes short, and with REFpbs for the last one or two, as long as
+  the debt stays at or above minus `PULLIN`. In pair mode at MR4 code 3 the wait for 28 REFpbs
+  had taken about 1,200 cycles, and every switch of `top_soak_refresh` now meets the figure
+  (`top_soak_refresh`, `top_switch_refpb`).
+- A `TIMING_LOAD` of another TREFIPB outside a switch keeps the share of the round, as the
+  device does. The refresh unit rescales the running interval with a serial multiply and divide
+  (41 cycles) and then corrects its clock (`top_switch_refipb_load`: 16 loads between 137 and
+  229 nCK landing at spread points of the round, device debt -5 to 7; `top_verify_trefipb_load`:
+  ten loads at 0.1 to 0.95 of a round, checked against the bench's refresh reference). Only a
+  TREFIPB that changes after a switch's frequency handshake starts a new interval.
+- The MRW of each MR list up to the handshake (TMRD to the final SRX) and the shortest SRE to SRX
+  (TSR) are checked across all six transitions, with MR lists, END-only lists and row hits
+  (`top_verify_switch_mrw`).
+- The channel arbiter starts no closing PREAB while it shows the channel free to a global
+  sequence, so the PREAB cannot reach the device under a retraining list's update handshake
+  (`power_gfree_close`).
 - Each reset alone in mid-traffic and an access in the first cycle after it, a controller
   reset with all 48 read and 32 write entries of both channels full, a controller reset in the
   cycle in which PREADY is high, and no AXI or APB ready while the logic behind it is in reset
@@ -428,77 +450,117 @@ tests send the SRE in phase 0 and the SRX exactly 15 nCK later in phase 1 on bot
 
 ## Formal
 
-`make formal` proves same-address ordering of admission and both queues unbounded, by
-k-induction (smtbmc, bitwuzla), for two ports, four read and four write entries and a three-bit
-address set. It checks the read return of one port to depth 11 (abc bmc3), as described below.
-Each property is also a concurrent assertion bound into the queue benches, every channel and
-the top. An error, a time-out or an undecided proof fails the target.
+`make formal` runs five SymbiYosys tasks, two at a time with the longest first. Every wrapper
+has four read and four write entries and drives the rest of the channel only as the
+specification allows. An error, a time-out, an undecided proof or an unexpected counterexample
+fails the target. Each property is also a concurrent assertion bound into the queue benches,
+every channel and the top.
 
-Bounded progress of the scheduler is not proved, and its runs are not part of `make formal`.
-The wrapper in `formal/pdc_sched_fv.sv` drives admission, both queues and the scheduler with
-four read and four write entries, two ports and a timing set of its own (tRC 4 nCK, tRCD 2,
-tREFIpb 16), in which the scheduler's own latencies outweigh the DRAM timings. For that set the
-LEAD rule of the specification gives C = 16, W = 9 and R = 3, so LEAD is 140 and CAP 145 for
-eight entries. `formal/pdc_sched.sby` has one task per bound:
+| Task | Units | Property | Engine | Result | Time |
+|---|---|---|---|---|---|
+| `pdc_queues` `order` | admission, read and write queues | same-granule order, forwards, the oldest entry free to go | smtbmc bitwuzla | unbounded | 107 s |
+| `pdc_sched` `cap` | admission, queues, scheduler | every queued entry sends its RD or WR within `SCHED_AGE.CAP` | abc bmc3 (CaDiCaL) | depth 149 | 1,125 s |
+| `pdc_sched` `count` | the same | no entry is queued before step 3, and no wait count passes the steps since then | smtbmc bitwuzla | unbounded | 72 s |
+| `pdc_rd_return` `slots` | pdc_rd_return of one port | every reserved slot is read out once, in split order, and R carries it | abc bmc3 | depth 11 | 156 s |
+| `pdc_rd_return` `reach` | the same | cover run | smtbmc yices | depth 16 | 261 s |
 
-| Task | Bound | Cycles | Depth | Result |
-|---|---|---|---|---|
-| `cap` | every queued entry sends its RD or WR within `SCHED_AGE.CAP` | 145 | 150 | step 98 reached in 45 minutes, not finished |
-| `lead` | the oldest promoted entry of each queue that is free to go sends its RD or WR within R + W + 2C | 44 | 50 | counterexample at step 50 |
+The times are wall-clock times of one `make formal` run (18 min 45 s in all) on an 8-core
+machine that was loaded to about 16 by other work, so each task had about half a core. The
+`cap` task used 594 s of CPU time.
 
-Both tasks start from the state after the reset cycle. A `sim` pass in the script writes the
-reset values as initial values, and registers without a reset keep an open initial value. abc
-then merges equivalent and constant registers (`scorr`) before bmc3 runs with CaDiCaL. With
-both bounds asserted this takes the model from 4,380 to 2,416 registers and from 68,700 to
-25,400 gates, because many registers are constant or equal to others from reset on. Steps and
-cycles here count from the reset cycle, so sby reports each step one lower. With its default
-solver bmc3 had not finished step 50 of the reduced model after 6 minutes. With CaDiCaL it
-found the counterexample there, and the whole lead task took 24 minutes (under 10 minutes of
-CPU time) on a machine loaded to about three times its cores.
+### Ordering
 
-The lead bound assumed that the oldest promoted entry waits for at most one entry of the other
-direction before its own. The scheduler does not keep to that, and nothing in the specification
-asks it to. In the task's counterexample write 0 (bank 9, row 0, a partial write) is the oldest
-promoted write from cycle 6 on, and it is flagged for flush from cycle 7 because a read to its
-granule waits for it:
+The ordering wrapper has two ports and a three-bit address set, one bit each in bank, row and
+column, so every field of the compare decides a collision somewhere. Its checker keeps a ghost
+copy of the admission order. Each entry records its granule and the entries admitted before it
+from the lookup stage (`_s1`) until its issue, and the checker asks that every read waits for
+exactly the youngest older write of its granule, every write for its older reads and its
+youngest older write, and that forwards come only from that write. On its own the property is
+not inductive, so the checker also ties the queues to the ghost: index allocation, queued
+fields, the youngest-write bits, the registered ready bits and the lookup results of the
+pipeline. With them the proof closes by induction at depth 1 and holds for runs of any length.
 
-- A read to row 1 of bank 9 goes first, at cycle 20, behind the WCK start.
-- The channel turns to writes at cycle 23, and PREpb and ACT open row 0 of bank 9 by cycle 30.
-  Two younger writes to banks 8 and 1 take the column slots at cycles 30 and 32, as their rows
-  were open first.
-- A promoted read to row 0 of bank 9 ends the write batch at cycle 33, after its minimum of
-  one, and sends its RD at 36.
-- The channel turns to writes again at cycle 39, and at cycle 40 a PREpb closes row 0 of bank
-  9, which write 0 hits, while a younger promoted write to row 1 of that bank waits. The
-  streak count of the forced close is not full there, and we have not yet traced which rule
-  sent the PREpb. Row 0 is opened again at cycle 50, when write 0 has waited 44 cycles.
+### Scheduler progress
 
-The channel test `ch_agecap_reopen` replays these requests (with urgency 0) at the 1600 MT/s
-set with the cap that the rule gives for 20 granules (626 cycles). There the longest wait was
-84 cycles for a read and 78 for a write.
+The wrapper in `formal/pdc_sched_fv.sv` drives admission, both queues and the scheduler (pick,
+issue, bank timing and refresh) with a timing set of its own, in which the scheduler's own
+latencies outweigh the DRAM timings:
 
-A run with the registers without a reset started at zero gave a second trace, in which two
-younger promoted write hits went ahead of write 0 and a promoted read miss to bank 0 ended the
-write batch after them. The channel test `ch_agecap_lead` replays its requests in the same
-way, and the longest wait was 78 cycles for a write and 65 for a read. Neither trace breaks the
-cap, since the rule for LEAD counts every queued entry and write 0 had waited about 45 of its 145
-cycles. Apart from the PREpb at cycle 40, each step follows a rule of the specification or of
-the microarchitecture. The lead bound was a lemma of ours and not a requirement, and we do not
-replace it with a bound read off these traces.
+| Setting | Value |
+|---|---|
+| tRC, tRCD, tRPpb, tRTW, tWTR_L | 4, 2, 1, 2 and 2 nCK |
+| tRFCpb, tREFIpb | 4 and 16 nCK, per-bank refresh with pull-in and postponing |
+| tWCKS | 1 nCK, so the first column command waits for the WCK start |
+| page policy, batches | open page, `WR_HI` 3, `WR_LO` 1, batch minimum 1 |
+| `SCHED_AGE` | LEAD 140 and CAP 145 |
+| write buffer | frees a written entry within four cycles of its WR |
 
-The cap is not in reach. Its first possible violation is near step 150, and the cap task had
-passed step 98 after 41 minutes of abc time when we stopped it at 45 minutes. abc pdr on the
-reduced cap model (2,353 registers) was still in frame 11 after 17 minutes. k-induction of
-either bound would need lemmas over the bank timers, the refresh engine, the mode and page
-state and the queues, and we did not write them. `sby -f pdc_sched.sby lead` (or `cap`) in
-`formal/` runs a task by hand.
+For this set the LEAD rule of the specification gives C = 16, W = 9 and R = 3, so LEAD is 140
+and CAP 145 for eight entries. No sequence runs, the PHY always owns the traffic, and each
+wait is counted from the cycle its entry is written into its queue, so the admission wait is
+not part of it. Refresh and the WCK start are not tied off.
 
-Under the old rule, which left out the WCK start, the row change and the turnaround, the
-wrapper ran with a cap of 32 and ended in a counterexample at cycle 38. Its requests are the
-channel test `ch_agecap_start`, at the 1600 MT/s set and with the cap that the corrected rule
-gives for its 21 granules (655 cycles), where the oldest write took 51 cycles. In simulation
-the cap and the lead bound are asserted in every channel, the lead bound there being `LEAD`
-itself, because an entry promoted at `CAP - LEAD` must go by `CAP`.
+For `make formal` the `cap` and `count` tasks set `PORTS=1` and `ADDR_W=3`. One port requests
+reads and writes to banks 0 and 1, with one row bit and one column bit, and the second port
+and banks 8 and 9 are tied off in the wrapper. Refresh still goes to every bank in turn. The
+model then has 4,190 registers, and abc `scorr` takes it to 2,150 registers and 23,000 gates
+(4,318 and 2,352 with both ports and four banks). Most of the state is in the bank timers
+(2,539 of the 4,378 flip-flop bits before abc), which every bank keeps, so tying more address
+bits gains little.
+
+Steps here are those of sby, with step 0 the first cycle after reset. The `count` task proves
+by k-induction (smtbmc bitwuzla, depth 6) that no entry is in a queue before step 3 and that
+every wait count is at most the step minus 3. A wait count can therefore reach the cap of 145
+at step 148 at the earliest. The `cap` task runs bmc3 to depth 149 with `-S 148`, so it unrolls
+all 149 steps but asks the solver only about step 148, which is where the first entries can
+break the cap. abc ends such a run with "No output asserted in 0 frames" although its log
+shows step 148 solved, and sby takes that line as a pass. To check that `-S` still finds a
+violation, we ran the lead model with `-S 47`, and it found the lead counterexample at step 49.
+
+The result is that every entry written into its queue at step 3, the first that can be (one
+read and one write with one port), sends its RD or WR within 145 cycles for every sequence of
+requests, urgencies and write buffer frees that follows it. Entries written later are not
+covered by the bound. Depth 150, which adds the entries written at step 4, passed too when run
+by hand, in 1,874 s (919 s of CPU time), and in `make formal` on the loaded machine it was
+stopped by the 1,800 s of `FORMAL_TIMEOUT` while it worked on step 149. With the
+column bit tied as well, a run that checked from step 145 on took 1,024 s of CPU time, most of
+it before step 148, which the count task now rules out. Checking every step from step 0 had
+reached step 98 after 45 minutes.
+
+The lead task (`sby -f pdc_sched.sby lead` in `formal/`) bounds the wait of the oldest promoted
+entry of each queue that is free to go by R + W + 2C = 44 cycles. It is a lemma of ours and not
+a requirement, and it is not part of `make formal`. It uses the wrapper's default of two ports
+and banks 0, 1, 8 and 9, and it ends in a counterexample at step 49 (abc bmc3 with CaDiCaL,
+about 5 minutes of CPU time). In the last run, write 0 (bank 1, row 0) is the oldest promoted
+write from cycle 6, counting cycles from the reset cycle as the traces below do:
+
+| Cycle | Event |
+|---|---|
+| 12 | ACT of row 1 of bank 1 for read 0 |
+| 22, 23 | RD of read 0 and of read 1 (bank 8), behind the WCK start |
+| 27, 30 | two younger writes that hit bank 8 take the write batch |
+| 28 | PREpb of bank 1 for write 0 |
+| 30 to 34 | the channel turns to reads, and two promoted reads go |
+| 38, 39 | two younger write hits (banks 0 and 9) |
+| 40 | ACT of row 0 of bank 1, and the channel turns to reads again |
+| 43, 44 | two promoted read hits |
+| 45 | a promoted read miss to row 1 of bank 1 closes row 0, which write 0 hits |
+| 50 | ACT of row 0 of bank 1 again, when write 0 has waited 44 cycles |
+
+The close at cycle 45 follows a rule of the scheduler: the forced close of the current
+direction counts only the promoted hits of that direction, so a write hit does not keep its row
+open in a read batch.
+
+We also replayed the requests of the earlier counterexample (the channel test
+`ch_agecap_reopen`) in the wrapper, with urgencies and write buffer frees left free. The PREpb
+of bank 9 at cycle 40 comes from the write queue's row pick. Write 2 (bank 9, row 1), not yet
+promoted, took a plain PREpb candidacy in cycle 38, the last cycle of the read batch. A plain
+close needs the bank to have no hits of the current direction, and bank 9 had none among the
+reads, whose hits there all waited for write 0. The channel turned to writes in cycle 39, and
+the pick granted the PREpb from that candidacy, although write 0 hit row 0 of bank 9 and the
+write view would have held the close back. This is a fault of the scheduler (see Known issues).
+
+### Read return
 
 The read-return wrapper drives pdc_rd_return at full size (32 burst trackers and 32 slots per
 channel) with bursts of one to four full granules (SIZE 5, so one beat per slot), OKAY responses
@@ -506,8 +568,8 @@ and two ID bits, and with device data or a forward once per reserved slot on eit
 Each beat's data names its slot and how often the slot was reserved. The properties are that
 every reserved slot is read out exactly once and in split order, and that R returns each tag
 exactly once and in read order. The bounded run covers the first R beat and the first
-two-beat burst. The cover run (smtbmc yices, depth 16) reaches the second return of a slot at
-cycle 15, which depth 11 does not.
+two-beat burst. The cover run reaches the second return of a slot at cycle 15, which depth 11
+does not.
 
 For an unbounded proof the wrapper ties the unit's state to the checker's ghost scoreboard with
 lemmas in nine parts: the properties, the burst trackers and their age order, the reservations
@@ -601,9 +663,11 @@ high watermark) is killed by `ch_wr_watermark` and m015 (masked-write pick mask)
   removed all three but was backed out. `sched_turn_rows` (seeds 1 to 3, random
   timing sets, reads and writes on separate rows) checks at every ACT1 of the direction that is
   not being served that its open rows stay within the count that the data-bus gap of the
-  turnaround plus tRCD gives at tRRD spacing. Seed 2 fails (four write rows open before an
-  ACT1 against a count of 2), because the rows-ahead rule was backed out and the last part of a
-  batch still opens up to four rows, with no bound outside it. Seeds 1 and 3 pass.
+  turnaround plus tRCD gives at tRRD spacing. Seed 1 fails (five write rows open before an
+  ACT1 to bank 9 at cycle 60,144 against a count of 3), because the rows-ahead rule was backed
+  out and the last part of a batch still opens up to five rows, with no bound outside it. Seeds 2
+  and 3 pass. Seed 2 failed the same way until the refresh debt of this release took its ticks a
+  cycle later, which moved the schedule.
 - `ch_turn_ahead` and `ch_turn_autopre` fail (seeds 1 and 2). They run random 64-byte misses
   on one channel, two reads per write, with the recommended watermarks and the adaptive page
   policy. Before a change from writes to reads the policy should open as many read rows as the
@@ -616,18 +680,32 @@ high watermark) is killed by `ch_wr_watermark` and m015 (masked-write pick mask)
   have carried the auto-precharge. The same run closes about 230 rows by PREPB with no column
   command since their ACT. `ch_turn_batch_end` passes: write batches start at `WR_HI` and end
   within two writes below `WR_LO`, not counting writes admitted in the last four cycles.
-- Bounded progress of the scheduler is not proved. With four read and four write entries the
-  corrected rule puts the wrapper's cap at 145 cycles, which no run reaches in the CI budget.
-  The lead of 44 cycles that we had set for the oldest promoted entry ends in a counterexample
-  at step 50, because younger promoted writes and a promoted read of the other direction can go
-  first. That bound is not a requirement, and both runs are left out of `make formal` (see
-  Formal). The cap and `LEAD` hold in the channel tests, `ch_agecap_lead` and
-  `ch_agecap_reopen` included.
-- In the lead run's counterexample a PREpb at cycle 40 closes row 0 of bank 9 while the oldest
-  promoted write hits it and a younger promoted write to row 1 waits, with the streak count of
-  the forced close not full. We have not traced which rule sent it. `ch_agecap_reopen`
-  replays the requests at the 1600 MT/s set and passes, but we did not check whether the same
-  PREpb occurs there.
+- The scheduler's cap is proved only for the first entries. `make formal` shows that the
+  entries written into their queue at step 3 send their column command within CAP (145 cycles)
+  with one port, banks 0 and 1 and the wrapper's timing set. Later entries, a second port,
+  more banks and the other timing sets are covered by simulation alone, where the cap and
+  `LEAD` hold in every channel test, `ch_agecap_lead` and `ch_agecap_reopen` included. The lead
+  of 44 cycles for the oldest promoted entry ends in a counterexample at step 49, because
+  younger hits of both directions go first and a read batch's forced miss can close a row that
+  a promoted write hits. That bound is not a requirement, and its task is not part of
+  `make formal`.
+- At a change of direction the scheduler can close a row that the oldest promoted entry of the
+  new direction hits. Candidacy applies the PREpb rules of the mode of its own cycle and takes
+  the forced closes from the summary, which is registered with the mode of the cycle before. In
+  the first cycle of a write batch it still uses the read direction's forced closes, for which
+  no write protects a row, and a plain close registered in the last cycle of a read batch
+  against the read hits alone can be granted there too. In the formal replay of the
+  `ch_agecap_reopen` requests a PREpb at cycle 40 closed row 0 of bank 9 while the oldest
+  promoted write hit it. The row must then be opened again, which costs a row cycle and does
+  not break the cap. `ch_prepb_protect` replays those requests at the 1600 MT/s set and checks
+  every queue PREpb against the promoted hits of its own direction. It fails at cycle 56
+  (bank 9, writes) and is known (`make test TESTS=ch_prepb_protect`). Three fixes passed it and
+  were backed out because each moved a perf figure the wrong way (`make test TESTS=top_perf_`):
+  the forced closes of both directions registered and taken for the current mode (display 361
+  cycles at seed 1), forced closes and plain PREpb by the mode of the pick (random 44.5%), and
+  forced closes only by the mode of the pick (display 361 and 497 cycles at seeds 1 and 3).
+  With the fixes the longest waits of `ch_agecap_reopen` fell from 84 to 50 cycles for a read
+  and from 78 to 40 for a write.
 - A forced miss closes its row after two column grants to that bank even when promoted hits
   remain, because the scheduler does not know whether those hits are older than the miss. An
   older hit that loses its row this way opens it again first, which costs a row cycle. The
@@ -703,45 +781,33 @@ high watermark) is killed by `ch_wr_watermark` and m015 (masked-write pick mask)
   device whose rate changed with its code at once could not be followed: at set point 2 in pair
   mode, a code that halves the interval just after a read puts each bank about ten refreshes
   ahead before a read 2,000 cycles later. Between an MRR of MR4 and its data the controller
-  still counts at the old rate, which costs at most one refresh and is inside the round that
-  `POSTPONE` and `PULLIN` must leave.
+  still counts at the old rate, and once the code is taken it moves its interval by what those
+  cycles are worth at the new rate.
 - A switch to another TREFIPB drops the part of the round that has run, on the device at its
-  final SRX and in the controller at the timing load. Between an MRR of MR4 and its data the
-  controller counts at the old code, so its round boundary can lie up to about one per-bank
-  refresh from the device's (0.6 at set point 2 after a move from code 0 to code 3). A switch
-  that falls between the two boundaries drops a round more or less than the device, and the
-  difference stays until another switch falls there. We measured this by comparing the
-  controller's debt with the device model's, cycle by cycle, in `top_switch_mr4` with only the
-  interval fix of this release. One of its twelve switches fell there and cost a round. With
-  another round lost before the first MR4 read (next item), the device's debt reached 8 while
-  postponed. Taking the code from the clock of the MRR would need the scheduler to report that
-  clock to the refresh controller.
-- `top_switch_mr4_init` fails and is known. The controller counts at code 0 from the END of the
-  init list until its first periodic MR4 read, one `MAINT_MR4` interval later, while the device
-  refreshes at its own code from that END. With code 0 at four times the interval, a device at
-  the nominal code and a switch to set point 2 before the first read, the count starts five
-  rounds behind the device, and the postponed debt takes the device to 9. Sending the first MR4
-  read at the END of the init list fixes the test, but it moved `top_soak_mixed` seeds 1 and 2
-  onto timings that fail elsewhere (a PHY update acknowledged 5 cycles after its request in
-  self-refresh, and a periodic MRR still in flight at the end of the test), and
-  `maint_periodic` must then count the extra read. An MRR of MR4 in the init list would set
-  the code before the END, because list reads of MR4 reach the refresh controller
-  (`maint_list_mr4`), but no test runs such an init list.
-- A `TIMING_LOAD` that changes TREFIPB without a switch also restarts the controller's interval
-  and takes back up to a round less one of debt, while the device keeps its interval, so the
-  controller can then count up to one round short. No test loads another TREFIPB under
-  refresh.
-- `top_soak_refresh` seed 10 (outside CI) misses the 1,200-cycle switch figure twice (1,460 and
-  2,211 cycles, and 1,759 on the RTL before the switch-timing change). In pair mode with MR4 code
-  3 on one channel, the switch first waits for refresh to bring the debt to `POSTPONE - SEQ_DEBT`.
-  At code 3 a pair round at set point 0 is 916 nCK against 680 nCK for its eight REFpbs, so 16
-  refreshes of catch-up take about 2,600 cycles. The figure has no term for this wait.
-  `top_soak_refresh` seed 1 (in CI) now misses it the same way, with 1,317 and 1,287 cycles
-  after MR4 codes 0 and 3, since the controller counts a halved TREFIPB of 229 nCK as
-  114.5 nCK rather than 114. Its debt stayed within -1 to 5. Seed 1 is listed as known in
-  `dv/tests.tsv`.
+  final SRX and in the controller at the timing load. The controller used to count at the old
+  code between an MRR of MR4 and its data, so its round boundary could lie up to about one
+  per-bank refresh from the device's. The scheduler now reports each MRR of MR4 it sends, and
+  once the code is taken the refresh unit moves its interval by what those cycles are worth at
+  the new rate. We did not repeat the cycle-by-cycle comparison of the two debts in
+  `top_switch_mr4`, which passes, so the residual offset is not measured.
+- Two `TIMING_LOAD`s of another TREFIPB less than 45 cycles apart lose the first correction of
+  the refresh interval, which a bound assertion of the refresh checker catches. An MR4
+  correction still pending when such a load starts is applied in the old TREFIPB's units, and a
+  `TIMING_LOAD` that lands inside a switch's handshake is not tested. After a `TIMING_LOAD`
+  without a switch, the device model checks a spacing that started before the load in nCK
+  against the loaded set.
+- In the soak runs of the refresh catch-up (`top_soak_refresh`, seeds 1 and 7) the device's
+  worst debt reached 7 per bank, against a limit of 8, where `POSTPONE` 48 in pair mode allows
+  7. We did not trace where it comes from. `top_switch_refpb` does not check that an ACT
+  follows the refreshed bank, and its REFpb lands 28 to 352 nCK before the SRE rather than
+  always as late as the controller allows. The debt limits at `POSTPONE` and `PULLIN` in the
+  device model are on only in the verify tests, because tests that disable refresh or run list
+  REFABs pass them by design.
 - While a channel request waits for sequence room, refresh is urgent and can close busy banks.
   With `SEQ_DEBT` well above `POSTPONE - URGENT` this costs up to `SEQ_DEBT` urgent refreshes per
   request. Its cost in bandwidth was not measured.
 - The soak runs take about a minute each, and their register writes leave out what the
-  specification does not allow under traffic (map fields, display ports, `TIMING_LOAD`).
+  specification does not allow under traffic (map fields, display ports, `TIMING_LOAD`). `PAIR` is never changed under traffic, and
+  `QOS_DISPLAY`, `REF_RATE`, `PWR_CTRL.DISP_TOLERANCE`, `MAINT_OSC`, `MAINT_OSC_CTRL`,
+  `PHY_TIMEOUT`, `MAINT_MRR`, `LIST_INIT`, `LIST_SPn`, `INT_ENABLE` and a timing bank with new
+  values are not written under traffic by any soak test.
