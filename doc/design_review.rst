@@ -62,7 +62,7 @@ not covered yet.
      - High
      - Every aligned 64-byte line stays in one bank and row, and activations are placed at
        command-clock granularity (80% activation ceiling).
-     - top_perf_random (runs, misses its 65% target at 40.9%, known issue)
+     - top_perf_random (runs, misses its 65% target at 45.0%, known issue)
    * - R7
      - A PHY update or maintenance sequence granted with refresh debt at its limit outlasts the
        margin and a deadline is missed. A pending switch let one channel idle while the other
@@ -348,6 +348,9 @@ showed them, and each was fixed in the design with the test kept.
      - High
      - The device takes a new rate at the MRR of MR4 that returns it. The refresh engine takes
        the code of every MRR of MR4 (list reads too), keeps the share of the interval at a new
-       code, and at a new TREFIPB starts a new interval and takes back the ticks of the round
-       under way, as the device drops that part of its round.
-     - sched_ref_rate, maint_list_mr4, top_switch_mr4, top_soak_refresh seed 1 (pass), top_switch_mr4 (fails, known, see the README)
+       code, and at a new TREFIPB after a switch's frequency handshake starts a new interval and
+       takes back the ticks of the round under way, as the device drops that part of its round.
+       Any other new TREFIPB keeps the share of the round, and each channel reads MR4 as soon as
+       it starts to run.
+     - sched_ref_rate, maint_list_mr4, maint_mr4_first, top_switch_mr4, top_switch_mr4_init,
+       top_switch_refipb_load, top_verify_trefipb_load, top_soak_refresh seeds 1 to 3 (pass)

@@ -180,9 +180,9 @@ Each item is exercised by the tests named in `dv/tests.tsv` and passes there.
 
 | Target | Requirement | Measured | Test (make target) |
 |---|---|---|---|
-| Linear 4 KB reads, four ports, data-bus utilization | at least 90% | 90.4% at seed 1, 89.9% at seed 2 and 86.3% at seed 3, missed at seeds 2 and 3 | `make test TESTS=top_perf_linear` |
-| Random 64-byte, two reads per write, utilization | at least 65% | 45.7% at seed 1, missed | `make test TESTS=top_perf_random` |
-| Display worst read latency, three ports saturating | at most 400 cycles | 267 cycles at seed 1, 416 at seed 3, missed at seed 3 | `make test TESTS=top_perf_display` |
+| Linear 4 KB reads, four ports, data-bus utilization | at least 90% | 90.6% at seed 1, 82.7% at seed 2 and 85.6% at seed 3, missed at seeds 2 and 3 | `make test TESTS=top_perf_linear` |
+| Random 64-byte, two reads per write, utilization | at least 65% | 45.0% at seed 1, missed | `make test TESTS=top_perf_random` |
+| Display worst read latency, three ports saturating | at most 400 cycles | 324 cycles at seed 1, 305 at seed 3 | `make test TESTS=top_perf_display` |
 | Scattered row misses on one channel, closed policy, ACT1 at the tRRD and tFAW limit | every ACT1 | all 1,736 checked ACT1s at the limit at seeds 1 and 2, no PREPB | `make test TESTS=ch_act_cadence` |
 | Set-point switch with full queues, request to first command (0 to 1, 1 to 2, 2 to 0) | at most 1,200 cycles | 62, 59, 43 cycles | `make test TESTS=top_lp_switch_full` |
 | Same, request to first column command | none | 159, 108, 194 cycles | `make test TESTS=top_lp_switch_full` |
@@ -190,11 +190,11 @@ Each item is exercised by the tests named in `dv/tests.tsv` and passes there.
 | Display read to a bank streamed by another port | at most 400 cycles | 204 cycles | `make test TESTS=top_display_stream` |
 | Linear row hits over two bank groups, one channel | one column command per cycle | 98.1% | `make test TESTS=ch_linear_util` |
 | Pairs of masked writes among full writes to two other bank groups, one channel | one column command per cycle | 1.000 | `make test TESTS=ch_mwr_rate` |
-| Scheduler alone on ASAP7, setup at WC before placement | 468.75 MHz (2.133 ns) | +83.1 ps (port path from `cfg`, 19 levels), register paths +561.6 ps at up to 29 levels, no failing endpoint of 9,462; hold at BC +31.8 ps | `make synth sta DESIGN_NAME=pdc_sched FLOW_VARIANT=pdc_sched` |
-| Whole pdc_top on ASAP7 before placement, RTL of commit 4123b77 | 468.75 MHz | setup +267.3 ps at WC, no failing endpoint of 116,039; hold -1.7 ps at BC on 64 write-buffer macro pins | `make synth sta` |
+| Scheduler alone on ASAP7, setup at WC before placement | 468.75 MHz (2.133 ns) | +144.1 ps (port path from `wrq_full`, 17 levels), register paths +683.0 ps at up to 29 levels, no failing endpoint of 9,667 | `make synth sta DESIGN_NAME=pdc_sched FLOW_VARIANT=pdc_sched` |
+| Whole pdc_top on ASAP7 before placement, RTL at the start of this release's last changes (commit 6cb060b) | 468.75 MHz | setup +639.9 ps at WC, no failing endpoint of 116,059; hold -1.7 ps at BC on 64 write-buffer macro pins | `make synth sta` |
 | Layout of single units, setup at WC and hold at BC after routing | no negative slack, every net routed, no DRC violation | eleven units pass, table below | `make pnr UNIT=<unit>` |
-| Gate-level reset from X, whole pdc_top netlist of commit 4123b77 | every control output known | pass | `make gate-reset` |
-| top_smoke on the whole pdc_top netlist of commit 4123b77 | pass | pass at seed 1 (2,394 checks, 0 errors), 35 min from netlist to result | `make gate-smoke` |
+| Gate-level reset from X, whole pdc_top netlist of commit 6cb060b | every control output known | pass | `make gate-reset` |
+| top_smoke on the whole pdc_top netlist of commit 4123b77 | pass | pass at seed 1 (2,394 checks, 0 errors), 35 min from netlist to result; not run on the netlist of commit 6cb060b (see Known issues) | `make gate-smoke` |
 | Gate-level reset from X, unit netlists | every control output known | 10 of 10 units | `make gate-reset-units` |
 | top_smoke with one unit's netlist in pdc_top | pass | 9 of 9 units, and the routed pdc_wr_buf | `make gate-smoke GATE_UNIT=<unit>` |
 
@@ -276,36 +276,46 @@ and 15 after the last read, and the time goes into the end of each batch and int
 were allowed and not sent. The idle clocks among the last four writes of a batch are 13.8 per
 change against none at one write per cycle.
 
-The scheduler was synthesized alone on the RTL of this release (130,340 cells, 9,442 registers,
-15,716.1 um2 before placement). No endpoint of 9,462 fails at WC. The worst path is a port path,
-from `cfg` into the auto-precharge flag of the command slots (19 levels, +83.1 ps), which
-carries the 30% port budgets. The worst register path has +561.6 ps at 29 levels, from the
-registered rate table entry to the debt in pdc_refresh. By sub-unit, the worst WC slack is
-+225.7 ps in pdc_sched_grant (27 levels), +270.8 ps in pdc_sched_phase (27 levels), +328.3 ps
-in pdc_refresh (25 levels in its own report group), +391.7 ps in pdc_sched_summary (25 levels),
-and at least +504.8 ps elsewhere. Hold at BC is +31.8 ps with no failing endpoint.
+The scheduler was synthesized alone on the RTL of this release (132,824 cells, 9,647 registers,
+16,042.3 um2 before placement). No endpoint of 9,667 fails at WC. The worst path is a port path,
+from `wrq_full` to `sch_cmd_valid_ph0` (17 levels, +144.1 ps), which carries the 30% port
+budgets. The auto-precharge policy of each bank is now registered in pdc_sched_page together
+with the adaptive limit it is compared with, so the port path from `cfg` (19 levels, +83.1 ps in
+the run before) is gone and a change of the policy takes effect one cycle later. The worst
+register path has +683.0 ps at 29 levels, from `gnt_col_bank_s2` to `gnt_col_bank_hot_s2` in
+pdc_sched_grant. By sub-unit, the worst WC slack is +178.3 ps in pdc_sched_grant (26 levels),
++299.3 ps in pdc_refresh (26 levels), +304.5 ps in pdc_sched_phase (24 levels), +382.7 ps in
+pdc_sched_summary (25 levels), and at least +519.6 ps elsewhere. The refresh unit alone
+(`make synth sta DESIGN_NAME=pdc_refresh FLOW_VARIANT=pdc_refresh`) has 4,183 cells, setup
++473.2 ps at WC with its deepest register path at 22 levels (29 in the run before, from the rate
+table entry to the debt), and hold +28.8 ps at BC, because the debt now takes each tick of the
+interval clock a cycle after the clock.
 
-A run on the same RTL less the register on the rate table entry failed by 74.5 ps at 12
-endpoints, all in pdc_refresh, on the path from the `ch_mr4_code` input through the rate table,
-the rescale of the interval clock and its compare into `ref_remain_q` (31 levels), which the
-interval in eighths of an nCK had made three bits wider. The register takes the input off that
-path, and a new code now takes effect one cycle later (microarchitecture, "Refresh"). The run
-before this release's changes gave +208.8 ps at WC (16 levels from `cfg`) and register paths at
-up to 25 levels.
-
-The whole pdc_top is now synthesized with its channel and port modules kept (pdc_channel,
+The whole pdc_top is synthesized with its channel and port modules kept (pdc_channel,
 pdc_port_wr and the four pdc_port_rd), so both channels share one pdc_channel and everything
 below these modules is flattened into them. The latest run of `make synth` was made on the RTL
-of commit 4123b77. `make sta` counts 764,394 cells, 110,361 registers (74 of them register-file
-macros) and 110,432 um2, and pdc_channel holds 225,110 cells per channel. Yosys took 1 h 28 min
-(50 min of CPU) on a loaded machine. Setup at WC is +267.3 ps with no failing endpoint of
-116,039. The worst path now runs from the maintenance unit into the refresh engine of channel 0
-(`lst_cmd_arg` to `ref_debt`, 38 levels), and the next is in the grant of the scheduler
-(+432.9 ps, 34 levels). Hold at BC is -1.7 ps on the same 64 write-data pins of the write-buffer
-macros as before, which hold repair removes in layout. Both gate targets run on the netlist
-(`1_2_yosys.v`) that `make sta` times. The netlist passed `make gate-reset`: started from X in
-Icarus, every control output of pdc_top was known for the 200 cycles after reset (235 s to build,
-214 s to run, over 7 GiB while it builds).
+of commit 6cb060b, before the refresh, maintenance and scheduler changes of this release's last
+landing. `make sta` counts 779,333 cells, 110,381 registers (74 of them register-file macros)
+and 112,136.6 um2, and pdc_channel holds 232,256 cells per channel. Yosys took 27 min 33 s (26
+min of CPU, 3.4 GB at its peak). Setup at WC is +639.9 ps with no failing endpoint of 116,059.
+The worst path is inside the refresh engine (`ref_exp_q` to `ref_debt`, 29 levels, in both
+channels), the next are the scheduler grant (+676.1 ps, 29 levels, from `fc_cmd_valid` of
+pdc_freq_chg) and the two picks (+695.3 ps, 30 levels), and the deepest path of the design is
+in the periodic maintenance unit (33 levels, +734.7 ps). The 38-level path of the run on commit
+4123b77 (+267.3 ps, from the list engine's `lst_cmd_arg` into `ref_debt`) went with the
+registered rate table entry. Hold at BC is -1.7 ps (TNS -102.1 ps) on the same 64 write-data
+pins of the write-buffer macros as before, driven straight from `wr_strb_s1` of pdc_admit, which
+hold repair after clock tree synthesis removes in layout (the pdc_wr_buf layout shows them at
++12.7 ps). Both gate targets run on the netlist (`1_2_yosys.v`) that `make sta` times. The
+netlist passed `make gate-reset`: started from X in Icarus, every control output of pdc_top was
+known for the 200 cycles after reset (127 s to build, 181 s to run, over 8.4 GiB while it
+builds). `make gate-smoke` has no result on it: Verilator was killed for memory while a layout
+ran on the same machine, because with `--build` it held its 7.6 GB while gcc compiled. The target
+now runs Verilator first and compiles the model in a separate make step, which has not yet been
+run on the whole netlist.
+
+The run on commit 4123b77 counted 764,394 cells, passed `make gate-reset` and passed top_smoke
+at seed 1 with `make gate-smoke`.
 
 The run before, on the RTL of commit e1055ff, counted 756,862 cells and gave setup +753.7 ps at
 WC, with its worst path inside pdc_rd_return of port 0 (20 levels), and also passed `make
@@ -382,27 +392,52 @@ are sized by their pins (1,378, 1,392, 1,302 and 1,726).
 ## Soak runs
 
 `make soak` runs every `top_soak_*` test at seeds 1 to 10 and prints one verdict line per run.
-It is outside CI, which runs the seeds listed in `dv/tests.tsv`. The table is from one run on
-commit 4123b77, before this release's changes to the refresh interval, the power-down exit and
-the closed-policy pick, with every device model check on, including the checks in time across
-a switch. 79 of the 80 runs passed. On the RTL of this release `top_soak_refresh` seed 1 misses
-the switch figure (see Known issues), and the other soak seeds of the CI list pass.
+It is outside CI, which runs the seeds listed in `dv/tests.tsv`. The last run was on commit
+f967ef9, which holds every RTL change of this release, with every device model check on,
+including the checks in time across a switch. All 90 runs passed (1,534 s with three jobs after a
+bench build of 219 s).
 
-| Test | Seeds passed | Seeds failed, with cause |
+| Test | Seeds passed | Seeds failed |
 |---|---|---|
 | top_soak_mixed | 1 to 10 | none |
 | top_soak_power | 1 to 10 | none |
-| top_soak_refresh | 1 to 9 | 10: two switches wait 1,460 and 2,211 cycles for refresh to catch up, in pair mode with MR4 code 3 on one channel (see Known issues) |
+| top_soak_refresh | 1 to 10 | none |
+| top_soak_ref_config | 1 to 10 | none |
 | top_soak_zq_switch | 1 to 10 | none |
 | top_soak_pd_to_sr | 1 to 10 | none |
 | top_soak_deep_switch | 1 to 10 | none |
 | top_soak_seq_debt | 1 to 10 | none |
 | top_soak_seq_room | 1 to 10 | none |
 
-`top_soak_refresh` seed 1 used to leave the debt range of -8 to 8 after MR4 codes 3 then 1. The
-device model took a new code at once, while the controller learns it at its next MR4 read, so
-for up to one read interval the two counted at different rates. The specification now has the
-device take the rate at the read that returns the code, and the model does so.
+The worst switch of each run, in cycles from the request to the first command without the PHY
+handshake, against the 1,200-cycle figure. A run of `top_soak_power` may add the deep-sleep exit
+to it, which is why seeds 4 and 10 pass at 1,437 cycles.
+
+| Test | 1 | 2 | 3 | 4 | 5 | 6 | 7 | 8 | 9 | 10 |
+|---|---|---|---|---|---|---|---|---|---|---|
+| top_soak_mixed | 169 | 202 | 68 | 146 | 193 | 91 | 201 | 208 | 70 | 92 |
+| top_soak_power | 215 | 90 | 1,087 | 1,437 | 334 | 89 | 786 | 1,016 | 627 | 1,437 |
+| top_soak_refresh | 204 | 87 | 96 | 222 | 73 | 154 | 267 | 120 | 63 | 298 |
+| top_soak_ref_config | 140 | 61 | 92 | 89 | 95 | 76 | 171 | 130 | 151 | 108 |
+
+On the RTL at the start of this release's last changes (commit 6cb060b) `make soak` gave 79 of
+80 (without `top_soak_ref_config`). `top_soak_refresh` seed 1 missed the figure with 1,317 and
+1,287 cycles: in pair mode with MR4 code 3 on channel 1 the switch waited for 28 REFpbs at one
+per TPBR2PBR to bring the debt to `POSTPONE - SEQ_DEBT` (1,190 of the 1,317 cycles, the rest
+being 30 cycles of data in flight, 10 to the first PREAB, 7 to the switch's PREAB, 59 for TRFCPB
+before the SRE, 18 for the MR list and 3 to the SRX). The REFAB catch-up of this release removes
+that wait.
+
+`top_soak_ref_config` is the mixed soak with the refresh mode moved under traffic: `REF_CTRL`
+(`PB_EN`, `POSTPONE`, `PULLIN`, `AB_THRESH`) and `REF_CTRL2.URGENT` among eleven modes, with
+`PAIR` kept from the seed. A lower `URGENT` is written first and `REF_CTRL` follows once the
+debt is more than a round below the new `POSTPONE`, and every write is read back. Every device
+model check is on in every soak test. Two checks of the PHY model are off for a short window: the
+fall of `init_start` before `init_complete` around a controller reset, which may cut a switch
+handshake short, and the 4-cycle update acknowledge in power-down or self-refresh for an update
+raised while a switch owns the channel, which the specification lets the switch hold. The PHY
+model raises no update request in the cycle in which the controller starts a low-power or update
+handshake of its own, which the specification rules out.
 
 ## Coverage
 
@@ -595,8 +630,8 @@ high watermark) is killed by `ch_wr_watermark` and m015 (masked-write pick mask)
 
 ## Known issues
 
-- Random 64-byte utilization is 45.7% against 65% (`make test TESTS=top_perf_random`, seed 1),
-  after four attempts (40.9% before this scheduler, 45.5% with phase assignment alone). The
+- Random 64-byte utilization is 45.0% against 65% (`make test TESTS=top_perf_random`, seed 1),
+  45.7% before the refresh changes of this release, after four attempts (40.9% before this scheduler, 45.5% with phase assignment alone). The
   third attempt added the activation and column accounts (microarchitecture, "Activation
   account") and tried the row-command rules below, each measured with
   `make test TESTS=top_perf_` on the random, linear and display tests. Every rule that lowered a
@@ -761,13 +796,37 @@ high watermark) is killed by `ch_wr_watermark` and m015 (masked-write pick mask)
   timers, which skip idle closes made while a REFpb is wanted, learn almost nothing (21% more
   ACTs). Counting those closes did not recover the loss, so the flag stays until the page
   timers' learning is understood (microarchitecture, "Refresh").
-- The performance figures depend on the seed. With the RTL before this release's closed-policy
-  hold, which does not act under the adaptive policy of the perf tests, `top_perf_linear`
-  reads 90.4%, 89.9%, 86.3%, 89.4%, 90.2%, 89.5%, 85.9% and 90.0% at seeds 1 to 8, and
-  `top_perf_display` 267, 315, 416, 358, 338 and 343 cycles at seeds 1 to 6, so the linear target
-  is met at three of eight seeds and the display target at five of six. Seeds 2 and 3 of the
-  linear test and seed 3 of the display test are listed as known in `dv/tests.tsv`. On the RTL
-  of this release seeds 1 to 3 of linear and seeds 1 and 3 of display give the same figures.
+- The performance figures depend on the seed. With the RTL before this release's last changes
+  `top_perf_linear` read 90.4%, 89.9%, 86.3%, 89.4%, 90.2%, 89.5%, 85.9% and 90.0% at seeds 1
+  to 8, and `top_perf_display` 267, 315, 416, 358, 338 and 343 cycles at seeds 1 to 6. On the RTL
+  of this release seeds 1 to 3 of linear read 90.6%, 82.7% and 85.6%, random 45.0%, and display
+  324 and 305 cycles at seeds 1 and 3, so display seed 3 now passes and linear seeds 2 and 3 are
+  listed as known in `dv/tests.tsv`. We ran the perf tests at each branch of the last changes:
+  the refresh unit's changes alone give the new linear and random figures (linear seed 2 from
+  89.9% to 82.7%), and the maintenance and scheduler changes leave them as they were (display
+  was not run per branch). Linear seed 2 sends the same
+  refreshes as before (234 against 235 REFpb per channel, no REFAB), but the column account of
+  channel 0 shows 3,455 cycles without a column command against 2,023, mostly more pick masks
+  (1,657 against 1,195), cycles without a hit (559 against 149) and banks not ready (446 against
+  199). The refresh debt now takes each tick a cycle later, which moves every REFpb, and we did
+  not find why that costs seed 2 seven points.
+- `top_verify_refresh_walk_switch` (seeds 1 to 3) and `top_verify_mr4_edges` (seeds 1 to 3) fail
+  and are known. In pair mode with the debt held pulled in at `PULLIN` 40, the controller's count
+  and the device's now agree exactly, and a switch that changes TREFIPB drops the share of the
+  round under way on both sides, so the debt ends up to a round share below minus `PULLIN`
+  (-45 against the bench's limit of -41 at the handshake end at cycle 16,492 of seed 1, and -43
+  to -46 in `top_verify_mr4_edges`). Each bank of the device stays within -6 and 6. Judging
+  pull-in on the debt less the round under way makes both tests pass, but it broke
+  `top_switch_refpb` and limits refresh below the round at a positive debt when `PULLIN` is 0, so
+  it was not taken. At seed 3 one bank also gets 97 refreshes over 95 intervals from set point 2
+  (tolerance one), with the cause not traced.
+- A `REF_CTRL` write that lowers `PULLIN` below the pulled-in debt can let a REFpb that was
+  chosen under the old value complete below the new floor, which the bound checker
+  `pdc_refresh_chk` (`a_pb_low`) reports. `top_soak_ref_config` seed 6 showed it on a
+  development commit with the PHY model of this release (`PULLIN` from 96 to 0 with the debt at
+  about -64, REFpb to bank 8 at cycle 47,734, the device model saw no fault). On the RTL of this
+  release all ten seeds pass. Whether the refresh unit should drop such a REFpb or the checker
+  take the floor in force when it was chosen is not decided.
 - `top_fwd_isolation` needs write watermarks of 31 and 28 to keep enough writes queued. Its
   latency bound is relative to a control phase of the same traffic.
 - Forwards read a second 32 x 256 copy of the write data in each channel, which costs six more
