@@ -690,7 +690,7 @@ high watermark) is killed by `ch_wr_watermark` and m015 (masked-write pick mask)
   ready grow by about 250 and 400. Early PREpb of rows without queued hits was not built,
   because such rows are rare under random traffic (82 idle closes and 4 cycles with only open
   banks without hits on channel 0). So the ACT stream still waits for banks, and the figure
-  stays at 45.7%.
+  stayed at 45.7%.
 - The scheduler unit tests of the rules above fail and are known. `sched_act_stream` (seeds 1
   and 2, closed policy, row misses over all sixteen banks) finds no PREPB but 3 of 3,371 ACT1s
   1 nCK late. They are phase exceptions: an ACT1 that only fits phase 1 waits for phase 0 of
@@ -745,14 +745,19 @@ high watermark) is killed by `ch_wr_watermark` and m015 (masked-write pick mask)
   remain, because the scheduler does not know whether those hits are older than the miss. An
   older hit that loses its row this way opens it again first, which costs a row cycle. The
   limit of two is a constant and was not tuned.
-- The scheduler's unit synthesis of this release meets setup at WC, but its deepest register
-  paths are at 29 levels in pdc_refresh and 27 in pdc_sched_grant and pdc_sched_phase, against
-  25 in the run before, and the margin of the port path from `cfg` fell from +208.8 ps to
-  +83.1 ps. We have not found why the grant and phase paths grew. The issue stage's new PDX
-  path (pdc_sched_issue) is timed in this run, with +538.6 ps. The whole pdc_top synthesis of commit 4123b77 has its worst path at 38 levels,
-  from the list engine's command argument into the refresh debt, with +267.3 ps.
-  pdc_sched_pick and pdc_sched_summary were not timed at BC alone (their report check failed
-  before it accepted units without register paths).
+- Register paths of the scheduler stay above the team's 25-level guideline with positive slack.
+  The unit synthesis of this release gives its worst register path at 29 levels in
+  pdc_sched_grant (`gnt_col_bank_s2` to `gnt_col_bank_hot_s2`, +683.0 ps), and the whole pdc_top
+  of commit 6cb060b 29 levels in pdc_refresh and 30 in the picks (`beats_s1`, fed by the
+  closed-policy phase-0 order through candidacy), with the deepest path at 33 levels in the
+  periodic maintenance unit. Six to eight levels of the deepest grant and phase paths are BUFx2
+  chains behind high-fanout nets such as `gnt_row_bank_s2`. A trial with one-hot banks and
+  per-entry auto-precharge in the picks kept every perf figure and account but moved depths by
+  up to three levels either way (grant 33) and added about 7,500 cells, so it was backed out.
+  Reaching 25 would take about five levels out of pick, grant and phase within one cycle, and we
+  found no change that does so without adding a cycle. pdc_sched_pick and pdc_sched_summary were
+  not timed at BC alone (their report check failed before it accepted units without register
+  paths).
 - Eleven units are laid out. pdc_freq_chg, pdc_qos, pdc_chan_arb and pdc_power were laid out
   on the RTL of this release, pdc_apb_cdc,
   pdc_addr_map and pdc_wr_buf on the RTL before it, which this release leaves unchanged for
