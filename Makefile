@@ -156,11 +156,13 @@ model:
 # if it passes it is reported as XPASS. FORMAL_JOBS proofs run at a time, the longest first. An
 # error, a time-out, an undecided proof or a missing log fails the target.
 # The scheduler's cap runs with one port and banks 0 and 1 to depth 149, checking only step
-# 148, because the count task proves that no wait count can reach the cap before. The
-# lead bound of the oldest promoted entry is not a promise of the specification and ends in a
-# counterexample, so its task runs by hand, see README "Formal".
-FORMAL_PROOFS  := pdc_sched:cap:abc-bmc3:149:pass \
-                  pdc_queues:order:smtbmc-bitwuzla:unbounded:pass \
+# 148, because the count task proves that no wait count can reach the cap before. It needs
+# 10 to 30 minutes of one core and did not finish within FORMAL_TIMEOUT in CI, so it is left
+# out of the default list and runs by hand as
+#   make formal FORMAL_PROOFS=pdc_sched:cap:abc-bmc3:149:pass FORMAL_TIMEOUT=3600
+# The lead bound of the oldest promoted entry is not a promise of the specification and ends
+# in a counterexample, so its task runs by hand too, see README "Formal".
+FORMAL_PROOFS  ?= pdc_queues:order:smtbmc-bitwuzla:unbounded:pass \
                   pdc_rd_return:slots:abc-bmc3:11:pass \
                   pdc_rd_return:reach:smtbmc-yices-cover:16:pass \
                   pdc_sched:count:smtbmc-bitwuzla:unbounded:pass

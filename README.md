@@ -35,7 +35,7 @@ make lint test elab coverage formal mutants
 | test | every testbench and test of `dv/tests.tsv` (unit, channel and top level, fixed seeds, random initial state, assertions on), builds and runs from one job pool, longest first |
 | elab | Yosys reads the design and rejects latches, loops, undriven and multiply driven nets |
 | coverage | every bench built again with line and branch coverage and the top bench's covergroups, the whole test list run and merged; figures per unit and cover-point hits, exclusions with reasons in `dv/coverage_exclusions.tsv` |
-| formal | SymbiYosys: ordering of admission and the queues, the read return, and the scheduler's cap for the first entries, at four read and four write entries (see below) |
+| formal | SymbiYosys: ordering of admission and the queues, the read return, and a count lemma of the scheduler's wait, at four read and four write entries, and the scheduler's cap for the first entries by hand (see below) |
 | mutants | the deliberate test bugs of `dv/mutants.tsv`, each applied to a copy of the tree |
 | soak | every `top_soak_*` test at seeds 1 to 10, one verdict line per run (outside CI) |
 | model | the Murphi ordering models in `model/` (outside CI, about one minute) |
@@ -485,23 +485,26 @@ tests send the SRE in phase 0 and the SRX exactly 15 nCK later in phase 1 on bot
 
 ## Formal
 
-`make formal` runs five SymbiYosys tasks, two at a time with the longest first. Every wrapper
-has four read and four write entries and drives the rest of the channel only as the
-specification allows. An error, a time-out, an undecided proof or an unexpected counterexample
-fails the target. Each property is also a concurrent assertion bound into the queue benches,
-every channel and the top.
+`make formal` runs four SymbiYosys tasks, two at a time with the longest first, and the
+scheduler's cap runs by hand with the same target. Every wrapper has four read and four write
+entries and drives the rest of the channel only as the specification allows. An error, a
+time-out, an undecided proof or an unexpected counterexample fails the target. Each property is
+also a concurrent assertion bound into the queue benches, every channel and the top.
 
 | Task | Units | Property | Engine | Result | Time |
 |---|---|---|---|---|---|
-| `pdc_queues` `order` | admission, read and write queues | same-granule order, forwards, the oldest entry free to go | smtbmc bitwuzla | unbounded | 107 s |
-| `pdc_sched` `cap` | admission, queues, scheduler | every queued entry sends its RD or WR within `SCHED_AGE.CAP` | abc bmc3 (CaDiCaL) | depth 149 | 1,125 s |
-| `pdc_sched` `count` | the same | no entry is queued before step 3, and no wait count passes the steps since then | smtbmc bitwuzla | unbounded | 72 s |
-| `pdc_rd_return` `slots` | pdc_rd_return of one port | every reserved slot is read out once, in split order, and R carries it | abc bmc3 | depth 11 | 156 s |
-| `pdc_rd_return` `reach` | the same | cover run | smtbmc yices | depth 16 | 261 s |
+| `pdc_queues` `order` | admission, read and write queues | same-granule order, forwards, the oldest entry free to go | smtbmc bitwuzla | unbounded | 44 s |
+| `pdc_sched` `count` | admission, queues, scheduler | no entry is queued before step 3, and no wait count passes the steps since then | smtbmc bitwuzla | unbounded | 35 s |
+| `pdc_rd_return` `slots` | pdc_rd_return of one port | every reserved slot is read out once, in split order, and R carries it | abc bmc3 | depth 11 | 53 s |
+| `pdc_rd_return` `reach` | the same | cover run | smtbmc yices | depth 16 | 99 s |
+| `pdc_sched` `cap`, by hand | admission, queues, scheduler | every queued entry sends its RD or WR within `SCHED_AGE.CAP` | abc bmc3 (CaDiCaL) | depth 149 | 1,125 s once, time-out at 1,800 s twice |
 
-The times are wall-clock times of one `make formal` run (18 min 45 s in all) on an 8-core
-machine that was loaded to about 16 by other work, so each task had about half a core. The
-`cap` task used 594 s of CPU time.
+The times of the four tasks in `make formal` are from the CI run of this release. The cap task
+passed once in `make formal` (1,125 s on an 8-core machine loaded to about 16 by other work, 594 s
+of CPU time), and in two later runs, one of them in CI, it had not finished when the 1,800 s
+time-out stopped it, or was stopped after 986 s with 885 s of CPU time. It is therefore not in
+the default list of `make formal` and runs as
+`make formal FORMAL_PROOFS=pdc_sched:cap:abc-bmc3:149:pass FORMAL_TIMEOUT=3600`.
 
 ### Ordering
 
@@ -715,9 +718,11 @@ high watermark) is killed by `ch_wr_watermark` and m015 (masked-write pick mask)
   have carried the auto-precharge. The same run closes about 230 rows by PREPB with no column
   command since their ACT. `ch_turn_batch_end` passes: write batches start at `WR_HI` and end
   within two writes below `WR_LO`, not counting writes admitted in the last four cycles.
-- The scheduler's cap is proved only for the first entries. `make formal` shows that the
-  entries written into their queue at step 3 send their column command within CAP (145 cycles)
-  with one port, banks 0 and 1 and the wrapper's timing set. Later entries, a second port,
+- The scheduler's cap is proved only for the first entries, and not within the CI budget. The
+  cap task, run by hand, shows that the entries written into their queue at step 3 send their
+  column command within CAP (145 cycles) with one port, banks 0 and 1 and the wrapper's timing
+  set. It passed once in 1,125 s and did not finish within the 1,800 s time-out in two other
+  runs, so `make formal` holds only its count lemma. Later entries, a second port,
   more banks and the other timing sets are covered by simulation alone, where the cap and
   `LEAD` hold in every channel test, `ch_agecap_lead` and `ch_agecap_reopen` included. The lead
   of 44 cycles for the oldest promoted entry ends in a counterexample at step 49, because
