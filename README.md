@@ -538,7 +538,7 @@ and CAP 145 for eight entries. No sequence runs, the PHY always owns the traffic
 wait is counted from the cycle its entry is written into its queue, so the admission wait is
 not part of it. Refresh and the WCK start are not tied off.
 
-For `make formal` the `cap` and `count` tasks set `PORTS=1` and `ADDR_W=3`. One port requests
+The `cap` and `count` tasks set `PORTS=1` and `ADDR_W=3`. One port requests
 reads and writes to banks 0 and 1, with one row bit and one column bit, and the second port
 and banks 8 and 9 are tied off in the wrapper. Refresh still goes to every bank in turn. The
 model then has 4,190 registers, and abc `scorr` takes it to 2,150 registers and 23,000 gates
