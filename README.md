@@ -384,8 +384,9 @@ machine). The first two gave the same figures as before. pdc_freq_chg, pdc_qos, 
 and pdc_power were laid out from the RTL of this release in 16, 13, 8 and 17 minutes on two
 threads. The worst setup path of pdc_admit starts at its `wrq_lkp_rd_s2`
 input, which carries the input budget of the constraint table, and ends in `adm_wr_dep_rd_s2`
-after 17 levels. pdc_port_rd and pdc_port_wr were laid out from the RTL as it stood before the signals and
-ports of the periphery were renamed, and not again since. pdc_addr_map has no clock, so
+after 17 levels. pdc_port_rd was laid out again from the RTL of this release (40 minutes on four
+threads) and gave the same figures as its run before the signals and ports of the periphery
+were renamed. pdc_port_wr stands from that earlier run and was not laid out again. pdc_addr_map has no clock, so
 it is timed against a virtual clock. Its die and those of pdc_freq_chg, pdc_qos and pdc_power
 are sized by their pins (1,378, 1,392, 1,302 and 1,726).
 
