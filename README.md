@@ -371,7 +371,7 @@ needs no RTL change.
 | pdc_addr_map | 442 | 44 | 2.4% | +381.9 | +106.7 | 576 of 576 | 0 | `make pnr UNIT=pdc_addr_map` |
 | pdc_freq_chg | 597 | 70 | 3.8% | +1,046.3 | +36.4 | 640 of 640 | 0 | `make pnr UNIT=pdc_freq_chg` |
 | pdc_qos | 1,766 | 200 | 10.9% | +341.5 | +42.9 | 1,861 of 1,861 | 0 | `make pnr UNIT=pdc_qos` |
-| pdc_chan_arb | 1,209 | 144 | 47.6% | +468.3 | +43.4 | 1,396 of 1,396 | 0 | `make pnr UNIT=pdc_chan_arb` |
+| pdc_chan_arb | 1,223 | 144 | 47.6% | +499.1 | +43.8 | 1,408 of 1,408 | 0 | `make pnr UNIT=pdc_chan_arb` |
 | pdc_power | 2,387 | 306 | 16.8% | +485.0 | +33.4 | 2,593 of 2,593 | 0 | `make pnr UNIT=pdc_power` |
 | pdc_dfi_if | 17,360 | 2,282 | 43.4% | +512.6 | +30.9 | 17,909 of 17,909 | 0 | `make pnr UNIT=pdc_dfi_if` |
 | pdc_admit | 20,818 | 3,095 | 43.0% | +43.7 | +34.1 | 22,279 of 22,279 | 0 | `make pnr UNIT=pdc_admit` |
@@ -380,9 +380,10 @@ pdc_dfi_if and pdc_admit were laid out from earlier RTL that is unchanged in the
 89 minutes on three threads of a loaded machine). pdc_apb_cdc, pdc_addr_map and pdc_wr_buf were
 laid out again from the RTL before this release, which left them unchanged and which this
 release does not change in them either (17, 9 and 174 minutes on two threads of a loaded
-machine). The first two gave the same figures as before. pdc_freq_chg, pdc_qos, pdc_chan_arb
-and pdc_power were laid out from the RTL of this release in 16, 13, 8 and 17 minutes on two
-threads. The worst setup path of pdc_admit starts at its `wrq_lkp_rd_s2`
+machine). The first two gave the same figures as before. pdc_freq_chg, pdc_qos and pdc_power
+were laid out from the RTL of this release in 16, 13 and 17 minutes on two threads, and
+pdc_chan_arb again after its closing PREAB gained the `arb_gfree` term (8 minutes on four
+threads, 1,209 cells and +468.3 ps before). The worst setup path of pdc_admit starts at its `wrq_lkp_rd_s2`
 input, which carries the input budget of the constraint table, and ends in `adm_wr_dep_rd_s2`
 after 17 levels. pdc_port_rd was laid out again from the RTL of this release (40 minutes on four
 threads) and gave the same figures as its run before the signals and ports of the periphery
