@@ -765,21 +765,21 @@ high watermark) is killed by `ch_wr_watermark` and m015 (masked-write pick mask)
   found no change that does so without adding a cycle. pdc_sched_pick and pdc_sched_summary were
   not timed at BC alone (their report check failed before it accepted units without register
   paths).
-- Eleven units are laid out. pdc_freq_chg, pdc_qos, pdc_chan_arb and pdc_power were laid out
-  on the RTL of this release, pdc_apb_cdc,
-  pdc_addr_map and pdc_wr_buf on the RTL before it, which this release leaves unchanged for
-  them, and pdc_port_rd and pdc_port_wr
-  still stand from the RTL before the periphery was renamed. The layouts of pdc_rd_return
-  (43,824 cells) and pdc_regs (30,629 cells) were started again for this release and stopped
-  in detailed routing after 2 h 40 min, at 30% and 10% of its first pass on a machine loaded to
-  about 20 on 8 cores, because their 17 GB left too little memory for the CI run. They have no
-  result. pdc_freq_chg, pdc_qos and pdc_power (1,392, 1,302 and 1,726 pins) stopped in pin
-  placement with a die sized by utilization, so their dies are now sized by their pins as that
-  of pdc_addr_map is (45 um square). Both queues, pdc_regs, pdc_maint and the scheduler units have no layout yet, so release 1.0 is not declared. The whole pdc_top netlist of commit 4123b77
-  meets setup at WC before placement, passes `make gate-reset` and passes top_smoke at seed 1
-  (`make gate-smoke`). Only seed 1 was run on it, and the RTL of this release was not
-  synthesized as a whole. At gate level the top bench leaves out its covergroups and its drop
-  count, so top_regs_drop and the top_cov tests run on the RTL only.
+- Eleven units are laid out. pdc_freq_chg, pdc_qos, pdc_power, pdc_chan_arb and pdc_port_rd
+  were laid out on the RTL of this release, and pdc_apb_cdc, pdc_addr_map, pdc_wr_buf,
+  pdc_dfi_if and pdc_admit on earlier RTL that is unchanged in them. pdc_port_wr still stands
+  from the RTL before the periphery was renamed; its run on this release's RTL was stopped
+  after two minutes to leave the machine to the CI run. The layout of pdc_rd_return (43,824
+  cells) was started again for this release on four threads and stopped in detailed routing
+  after 2 h 19 min, in its second optimization pass with 6,322 violations left (17,564 after the
+  first), when it held 15.9 GB, to leave memory for the CI run. It has no result, and it needs
+  a machine without other work. pdc_regs, both queues, pdc_maint and the scheduler units have
+  no layout yet, so release 1.0 is not declared. The whole pdc_top netlist of commit 6cb060b
+  meets setup at WC before placement and passes `make gate-reset`, but top_smoke was not run on
+  it, because Verilator was killed for memory beside the pdc_rd_return layout. The last whole
+  netlist that passed top_smoke at seed 1 (`make gate-smoke`) is that of commit 4123b77. At gate
+  level the top bench leaves out its covergroups and its drop count, so top_regs_drop and the
+  top_cov tests run on the RTL only.
 - The read-return proof in `make formal` is still bounded to depth 11, which does not reach the
   second return of a slot (cycle 15). The induction lemmas close for seven of nine parts, and
   `slot` and `link` were undecided after an hour, so no unbounded result is claimed. The closed
