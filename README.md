@@ -311,8 +311,9 @@ netlist passed `make gate-reset`: started from X in Icarus, every control output
 known for the 200 cycles after reset (127 s to build, 181 s to run, over 8.4 GiB while it
 builds). `make gate-smoke` has no result on it: Verilator was killed for memory while a layout
 ran on the same machine, because with `--build` it held its 7.6 GB while gcc compiled. The target
-now runs Verilator first and compiles the model in a separate make step, which has not yet been
-run on the whole netlist.
+now runs Verilator first and compiles the model in a separate make step. That recipe passed
+top_smoke at seed 1 with the pdc_apb_cdc netlist in pdc_top (`make gate-smoke
+GATE_UNIT=pdc_apb_cdc`) and has not yet been run on the whole netlist.
 
 The run on commit 4123b77 counted 764,394 cells, passed `make gate-reset` and passed top_smoke
 at seed 1 with `make gate-smoke`.
