@@ -194,7 +194,7 @@ Each item is exercised by the tests named in `dv/tests.tsv` and passes there.
 | Display read to a bank streamed by another port | at most 400 cycles | 204 cycles | `make test TESTS=top_display_stream` |
 | Linear row hits over two bank groups, one channel | one column command per cycle | 98.1% | `make test TESTS=ch_linear_util` |
 | Pairs of masked writes among full writes to two other bank groups, one channel | one column command per cycle | 1.000 | `make test TESTS=ch_mwr_rate` |
-| Scheduler alone on ASAP7, setup at WC before placement | 468.75 MHz (2.133 ns) | +144.1 ps (port path from `wrq_full`, 17 levels), register paths +683.0 ps at up to 29 levels, no failing endpoint of 9,667 | `make synth sta DESIGN_NAME=pdc_sched FLOW_VARIANT=pdc_sched` |
+| Scheduler alone on ASAP7, setup at WC before placement | 468.75 MHz (2.133 ns) | +144.1 ps (port path from `wrq_full`, 17 levels), register paths +683.0 ps at up to 29 levels, no failing endpoint of 9,667; hold at BC +31.8 ps | `make synth sta DESIGN_NAME=pdc_sched FLOW_VARIANT=pdc_sched` |
 | Whole pdc_top on ASAP7 before placement, RTL at the start of this release's last changes (commit 6cb060b) | 468.75 MHz | setup +639.9 ps at WC, no failing endpoint of 116,059; hold -1.7 ps at BC on 64 write-buffer macro pins | `make synth sta` |
 | Layout of single units, setup at WC and hold at BC after routing | no negative slack, every net routed, no DRC violation | eleven units pass, table below | `make pnr UNIT=<unit>` |
 | Gate-level reset from X, whole pdc_top netlist of commit 6cb060b | every control output known | pass | `make gate-reset` |
