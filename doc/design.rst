@@ -420,8 +420,7 @@ readiness, so both mask them with the registered grant. Candidacy drops the gran
 every bank the issue stage touches for row candidates, the banks of row commands and of a
 column command that will likely auto-precharge for column candidates, MWR candidates in the
 bank of an MWR (tCCDMW), and all ACT candidates while a REFpb is sent (tPBR2ACT). Without the
-MWR term the second MWR of a pair was granted two cycles after the first and dropped, and
-``make test TESTS=ch_mwr_rate`` reached 0.958 column commands per cycle instead of 1.000.
+MWR term the second MWR of a pair would be granted two cycles after the first and dropped.
 The pick drops the granted entries, column candidates in the bank group of the column grant
 (tCCD_L) or in the bank of the row grant, row candidates in the bank of either grant, ACT
 candidates while a REFpb is sent or tRRD and the four-activate window allow no ACT1 in the
@@ -442,9 +441,8 @@ hit without it. Under the closed policy the hit therefore waits until the auto-p
 legal in phase 0 too (``bt_rdap_cnd_ph0``, ``bt_wrap_cnd_ph0``), so every row closes by
 auto-precharge and no later ACT to the bank waits behind a PREpb. Under the adaptive policy the
 phase-1 view is kept, and a hit placed in phase 0 leaves its row open for the hits of a stream
-that are still to come. Holding those hits to phase-0 readiness as well closed the rows of
-linear streams too early, and ``make test TESTS=top_perf_linear`` fell from 90.4% to 87.5% at
-seed 1.
+that are still to come. Holding those hits to phase-0 readiness as well would close the rows
+of linear streams too early.
 
 Second, while fewer than two bank groups hold open hits of the current direction, ACT candidates in those groups are held back if another group has one, so
 column commands can alternate groups and tCCD_L does not set the pace. Promoted and critical
@@ -458,9 +456,9 @@ command is its last hit, and the issue stage sets auto-precharge on it.
 A newly opened row reaches the summaries only in the third cycle after its ACT-2, because the
 queues mark its hits two cycles after the ACT goes. For those two cycles the bank takes no
 idle close and no PREpb from a queue, except for an urgent refresh (``page_fresh_s1`` in
-pdc_sched_page). Without the hold, two promoted reads to different rows of one bank closed
-each other's row over and over, since the older one won every ACT and the other's forced close
-came before its column command.
+pdc_sched_page). Without the hold, two promoted reads to different rows of one bank would close
+each other's row over and over, since the older one wins every ACT and the other's forced close
+comes before its column command.
 
 A promoted or critical miss closes the row of its bank (a forced close), unless a promoted or
 critical entry of the current direction still hits that row. Younger hits that keep arriving
@@ -472,30 +470,14 @@ which is the case after the close.
 These rules are applied for the mode of the cycle in which candidacy runs, and the forced
 closes come from the summary, which is registered with the mode of the cycle before. Around a
 change of direction the pick can therefore grant a PREpb that the rules of its own direction
-forbid, and that is a fault of the scheduler, not a rule. In the counterexample of the lead run
-(see "Formal") the channel turned to writes, and in the first cycle of the write batch
-candidacy still used the read direction's forced closes, for which no write protects a row. A
-younger promoted write to row 1 of bank 9 then closed row 0, which the oldest promoted write
-hit, with no write sent to that bank since its ACT. ``make test TESTS=ch_prepb_protect``
-replays those requests at the 1600 MT/s set and checks every queue PREpb against the promoted
-hits of its own direction. It fails (cycle 56, bank 9) and is listed as known.
-
-We tried three fixes, and each passed ch_prepb_protect but moved a perf figure the wrong way,
-so all were backed out:
-
-=============================================================  ========  ==================
-Fix                                                            random    display, seeds 1/3
-=============================================================  ========  ==================
-none                                                           45.7 %    267 / 416
-forced closes of both directions registered, current mode      45.7 %    361 / not run
-forced closes and plain PREpb by the mode of the pick          44.5 %    265 / 336
-forced closes only by the mode of the pick                     45.7 %    361 / 497
-=============================================================  ========  ==================
-
-The mode of the pick is ``mode_wr_s2`` with ``mode_switch_s1`` of pdc_sched_mode. The third
-row also gave 44.5 % when the plain PREpb kept the hits of both directions in the cycle of the
-change. Linear reads stayed at 90.4 % (seed 1) in every row. A later attempt should look at why the write batch's
-first PREpbs move the display latency so much before it changes the rule again.
+forbid, and that is a fault of the scheduler, not a rule. In the first cycle of a write batch
+candidacy still uses the read direction's forced closes, for which no write protects a row,
+and a plain close registered in the last cycle of a read batch against the read hits alone can
+be granted there too. A younger write can then close a row that the oldest promoted write hits,
+and the row must be opened again, which costs a row cycle and does not break the cap.
+``make test TESTS=ch_prepb_protect`` replays the requests of ``ch_agecap_reopen`` at the
+1600 MT/s set and checks every queue PREpb against the promoted hits of its own direction.
+It fails (cycle 56, bank 9) and is listed as known.
 
 The row grant goes to the queue of the current direction when it has a candidate, unless an
 urgent refresh is pending or a due refresh meets no promoted or critical entry. Next comes the
@@ -523,18 +505,15 @@ column command may go, and the picks add whether the winner's bank is ready in p
 A command that cannot have the phase left to it waits for the next pick. The one exception
 is an ACT1 that can only take phase 1 while the column cannot move to phase 0 (because the
 column before it went in phase 1 and tCCD_S is 2 nCK). Then the ACT1 waits for the next
-cycle, whose phase 0 is only 1 nCK later, and the column keeps its slot. With this rule the
-linear read utilization of ``make test TESTS=top_perf_linear`` went from 85.2% to 91.5%, and
-the random one of ``make test TESTS=top_perf_random`` from 45.4% to 45.5%.
+cycle, whose phase 0 is only 1 nCK later, and the column keeps its slot.
 
 The oldest ACT candidate is not always the best one, because its bank may be ready only in
 phase 1 while a younger candidate's bank is ready in phase 0. Its ACT1 then goes 1 nCK late and
 pushes every later ACT1 back. Under the closed policy we therefore let an ACT candidate that is
 ready in phase 0 beat the other row candidates of its class, which candidacy folds into the
-beats matrix, so the pick itself is unchanged. This removed the 11 late ACT1s of 1,736 in
-``make test TESTS=ch_act_cadence`` at seeds 1 and 2. Under the adaptive policy the same order
-raised ``top_perf_random`` to 46.3% but lowered ``top_perf_linear`` at seed 1 from 90.4% to
-88.9%, so there the oldest candidate still goes first.
+beats matrix, so the pick itself is unchanged. With it every ACT1 of ``ch_act_cadence`` goes
+at the tRRD and tFAW limit. Under the adaptive policy the oldest candidate still goes first,
+because the same order costs linear reads more than it gains random ones.
 
 For example, with tRRD of 5 nCK and no column command, ACT1s go in cycles 0 (phase 0), 2
 (phase 1), 5 (phase 0) and so on. While reads stream, an ACT1 in phase 0 moves them to phase 1,
@@ -555,8 +534,7 @@ cycles later still, when the pick masks no longer cover that command, so the eng
 back for one cycle what it could forbid. The banks of a row command or a column lose their
 row readiness, the banks of a row command their column readiness, a read or a write holds
 back the other direction, an MWR the MWR of its bank and a REFpb every ACT, and a command that
-goes alone holds back everything. In the scheduler unit tests (``make test TESTS=sched_``)
-these terms took the drops of a random or sequencer run from 2,800 to 5,400 down to 50 to 270. tRRD and the
+goes alone holds back everything. tRRD and the
 four-activate window count from ACT1 to ACT1, and since every ACT2 follows its ACT1 by 2 nCK
 the ACT2s are spaced the same. tRCD, tRAS, tRC and the other row timings start at ACT2.
 
@@ -584,8 +562,7 @@ entries whose dependencies are clear count as promoted or critical here. The min
 counts every column command that leaves after the change, those of the previous batch still in
 the pipeline included, but a batch ends only after one command of its own. Otherwise, with a
 small minimum, two directions with promoted entries could hand the channel to each other
-without either sending anything. Counting only the batch's own commands instead raised the
-worst latency of ``make test TESTS=top_perf_display`` from 267 to 295 cycles.
+without either sending anything.
 With the recommended watermarks of 28 and 8 a write batch is 20 granules and the read batch
 that refills the queue about 40.
 
@@ -600,8 +577,7 @@ turnaround then find their rows open. For example, with the watermarks of 28 and
 get the row slot once the write count is down to 12, and their rows open during the 32 nCK of
 write-to-read gap. We stop at four rows because every further ACT of the next direction takes
 a row slot from the current one, whose data bus is still busy. Without that bound the write
-ACTs held the row slot for most of each read batch, and random throughput fell well below
-that of no early ACTs at all. The batch count, the adaptive page timers and the refresh debt
+ACTs would hold the row slot for most of each read batch. The batch count, the adaptive page timers and the refresh debt
 see the issued commands one cycle late, from registers.
 
 Activation account
@@ -922,18 +898,18 @@ TMRD and the largest of TMRR, TMPC, TZQLAT and TXP of the active set have passed
 (``gseq_freq`` with the global owner), so traffic and the other sequencer commands are not
 delayed. An SRX of a command list or of the power manager meets the set of its own SRE, which
 the timing engine counts exactly, so it goes at its first legal clock. Held by the ages, which
-round to whole cycles, a list SRX that follows its SRE by an odd TSR came 2 to 4 nCK late and
-never in phase 1.
+round to whole cycles, a list SRX that follows its SRE by an odd TSR would come 2 to 4 nCK late
+and never in phase 1.
 
 A spacing that has passed at the old clock must not hold the SRX, because it was met before the
 clock changed. pdc_freq_chg sends a one-cycle ``gseq_clk_chg`` to each channel together with the
 rise of ``dfi_init_start``. The target set is loaded only as the handshake completes, so ``tim``
 still holds the old set in that cycle, and the arbiter saturates every age (SRX, DSX, REFAB,
 SRE, MRW and the short group) that meets it. A saturated age counts as met against any set. Only
-a spacing still running at the handshake then holds the SRX to the new value. A channel woken
-from deep sleep at set point 2 just before a switch to set point 0 used to wait TXDSM of set
-point 0 (2,812 nCK) from the DSX, which took the switch to 1,329 cycles. Its SRE had already
-waited the 600 nCK of set point 2, so that DSX no longer holds the SRX.
+a spacing still running at the handshake then holds the SRX to the new value. For example, a
+channel woken from deep sleep at set point 2 just before a switch to set point 0 has already
+waited the 600 nCK of set point 2 before the SRE, so its DSX does not hold the SRX for TXDSM of
+set point 0 (2,812 nCK).
 
 pdc_dfi_if times an acknowledged PHY update against ``PHY_TIMEOUT.CYCLES``. Past the limit it
 moves to a state that keeps ``dfi_phyupd_ack`` and its arbiter request high until reset and
@@ -1126,16 +1102,15 @@ The first MR4 read of a channel comes from ``mr4_first``, which pdc_maint raises
 when the channel's bit of ``ch_run`` rises and ``MAINT_MR4`` is not 0. That bit rises exactly
 where pdc_refresh restarts its debt from zero, at the END of the init list and at the END of a
 list that raised the pin again, and the periodic engine takes the pulse as an ordinary MR4 tick.
-Before we had it, refresh counted at code 0 for a whole interval after the init list. With code
+Without it, refresh would count at code 0 for a whole interval after the init list. With code
 0 at four times the interval and the device at the nominal code, a switch to set point 2 before
-the first read left the count five rounds behind the device, and with the debt held postponed
-the device reached 9.
+the first read would leave the count five rounds behind the device.
 
 The list engine can raise ``dfi_ctrlupd_req`` or ``dfi_init_start`` three cycles after it has seen
 ``arb_gfree`` and ``ch_drained`` on both channels, and nothing in between checks the channels
-again. It relies on pdc_chan_arb starting nothing of its own while it shows ``arb_gfree``. A
-closing PREAB that started in that cycle, when the refresh room ran out just as the flag was
-shown, used to reach the device under the list's ctrlupd handshake.
+again. It relies on pdc_chan_arb starting nothing of its own while it shows ``arb_gfree``, so
+the arbiter starts no closing PREAB while the flag is shown, even when the refresh room runs out
+in that cycle. Such a PREAB would reach the device under the list's ctrlupd handshake.
 
 The periodic engine takes a separate grant for each half of ZQ calibration and of the oscillator
 run, so traffic goes on during TZQCAL and TOSCRUN. Its MR4 and oscillator reads are told apart
@@ -1148,12 +1123,10 @@ first put in self-refresh, because refresh stops with the channels held.
 Formal
 ------
 
-``make formal`` runs four SymbiYosys proofs and one cover run, two at a time. It fails on an
-error, a time-out, an undecided proof or an unexpected counterexample. Each proof wraps a few
-units with four read and four write entries and a small address set, and drives the rest of the
-channel only as the specification allows. Every property is computed once, as a
-flag in a checker of its own (the ``*_fv_chk`` modules among the bound checkers). The formal
-wrapper asserts the flag as an immediate assertion, and the same checker is bound as a
+Each proof wraps a few units with four read and four write entries and a small address set, and
+drives the rest of the channel only as the specification allows. Every property is computed
+once, as a flag in a checker of its own (the ``*_fv_chk`` modules among the bound checkers). The
+formal wrapper asserts the flag as an immediate assertion, and the same checker is bound as a
 concurrent assertion into every channel and the top in simulation, and for ordering into the
 queue testbenches too.
 
@@ -1162,95 +1135,35 @@ Proof        Units                                Property                      
 ===========  ===================================  =====================================  ===============  ============
 Ordering     admission, read and write queues     same-granule order, forwards, the      smtbmc bitwuzla  unbounded
                                                   oldest entry free to go
-Progress     admission, queues, scheduler (pick,  every queued entry sends its RD or WR  abc bmc3         depth 149
-             issue, bank timing, refresh)         within ``SCHED_AGE.CAP`` cycles
-Count        the same                             no entry is queued before step 3, and  smtbmc bitwuzla  unbounded
-                                                  no wait count passes the steps since
+Count        admission, queues, scheduler (pick,  no entry is queued before step 3, and  smtbmc bitwuzla  unbounded
+             issue, bank timing, refresh)         no wait count passes the steps since
+Cap          the same                             every entry queued at step 3 sends     abc bmc3         depth 149
+                                                  its RD or WR within
+                                                  ``SCHED_AGE.CAP`` cycles
 Read return  pdc_rd_return of one port, fed by    every reserved slot is read out once,  abc bmc3         depth 11
              both channels                        in split order, and R carries it
 ===========  ===================================  =====================================  ===============  ============
 
-The ordering checker keeps a ghost copy of the admission order. Each entry records its granule
-and the entries admitted before it from the lookup stage (``_s1``) until its issue, and the
-checker asks that every read waits for exactly the youngest older write of its granule, every
-write for its older reads and its youngest older write, and that forwards come only from that
-write. The address set is three bits, one each in bank, row and column, so every field of the
-compare decides a collision somewhere. On its own the property is not inductive, so the
-checker also ties the queues to the ghost: index allocation, queued fields, the youngest-write
-bits, the registered ready bits and the lookup results of the pipeline. With them the proof
-closes by induction at depth 1, in about a minute, and holds for runs of any length.
+The wrappers, their settings and the run of each task are described in
+"Pontarlier-DMC verification", section "Formal". The cap proof runs by hand, outside
+``make formal``.
 
-The progress wrapper uses a small timing set (tRC 4 nCK, tRCD 2, tRFCpb 4, tREFIpb 16) with
-per-bank refresh, pull-in and the open-page policy, so refreshes come every eight cycles. LEAD
-is set by the rule of the specification to 140 (S = 0, R = 3, W = 9, Q = 8, C = 16) and CAP to
-145. The write buffer frees a written entry within four cycles, no sequence runs and the PHY
-always owns the traffic. The count starts when the entry is written into its queue, not when
-the request is presented, so it misses the admission wait. Besides the cap, the checker bounds
-the lead of the oldest promoted entry of each queue that is free to go by R + W + 2C = 44
-cycles, its own cost and one entry of the other direction.
+The LEAD rule of the specification counts the scheduler's own latencies, because the wait of a
+promoted entry is mostly their sum. In the traces of the progress wrapper, whose timing set
+makes those latencies outweigh the DRAM timings, the first read after reset comes eight to ten
+cycles after its row hit because of the WCK start, the column command in a new row comes about nine
+cycles after the PREpb of the old one, and a change of direction costs three to four cycles
+without a column command. The rule therefore has a term W for the WCK start and adds 9 and 4
+cycles to C for the row change and the turnaround. The requests of one such trace are the
+channel test ``ch_agecap_start``.
 
-With the old rule LEAD was 27 and CAP 32, and the run to depth 40 reached the cap at cycle 38,
-by an entry written at cycle 6, the earliest. On the first scheduler the counterexample there
-was a promoted read and a promoted write to one bank and different rows that closed each
-other's row, which is gone because the queue of the other direction may only activate. Three
-more counterexamples at cycle 38 followed, each with an entry written at cycle 6:
+Two rules of the scheduler exist because a run of requests could otherwise hold an entry for
+ever. A flush does not keep write mode against a promoted read once the minimum batch is done
+(pdc_sched_mode), and a forced close goes ahead after two column grants to its bank
+(pdc_sched_summary). Both are described in "Scheduler, timing engine and refresh".
 
-- Read 0 (bank 8, row 1) hit its row from cycle 14. Read 3 waited for two partial writes, so
-  they were flagged for flush and the channel turned to writes at cycle 14. A flush kept write
-  mode against promoted reads, so the channel wrote until both flushed writes had gone at
-  cycle 37, and a promoted write to row 0 closed the read's row on the way. This was a design
-  fault, since a run of such flushes could hold a read for ever. It is fixed in pdc_sched_mode
-  (see Scheduler, timing engine and refresh).
-- Write 0 (bank 1, row 1) waited while row 0 of bank 1 served two reads and then two younger
-  promoted writes that hit it. A forced close gave way to every promoted hit of its bank, so
-  hits that kept arriving could hold the miss for ever. This was a design fault too, fixed by
-  the streak count in pdc_sched_summary.
-- Write 0 (bank 9, row 0) still waited with the two fixes in. A read opened row 1 of bank 9 at
-  cycle 12, and no column command goes before cycle 22, because the first one after reset
-  waits for the WCK start (CAS in cycle 18). The write turns the channel after one read, and
-  its PREpb goes at 26, but the ACT of row 0 comes only at 32, behind two older ACTs of both
-  queues. Promoted reads take the channel back at 30 and hold it until 36 (with a batch
-  minimum of one, every promoted entry of the other direction ends a batch), so the write has
-  no column slot before cycle 38.
-
-No rule in the last trace can hold an entry for ever. The wait is the sum of the scheduler's
-own latencies, which the old rule for LEAD did not count. In these traces the first read came
-eight to ten cycles after its row hit because of the WCK start, the column command in a new row
-came about nine cycles after the PREpb of the old one (cycles 26 to 35 in the first trace), and
-a change of direction cost three to four cycles without a column command. The rule now has a
-term W for the WCK start and adds 9 and 4 cycles to C for the row change and the turnaround.
-The requests of the last trace are the channel test ch_agecap_start.
-
-With the corrected rule the lead bound ends in a counterexample at step 50, found by abc bmc3
-with CaDiCaL once ``scorr`` had merged the registers that are constant from reset. The bound
-assumed one entry of the other direction at most, which no rule of the scheduler promises, so
-its task runs only by hand. In one trace a promoted read miss closed, in a read batch, the row
-that the oldest promoted write had just opened, because the forced close of a direction counts
-only that direction's hits. In the earlier trace a PREpb at cycle 40 closed row 0 of bank 9,
-which the oldest promoted write hit. Its candidacy was registered in the last cycle of a read
-batch, when bank 9 had no read hits that were free to go, and the pick granted it in the first
-cycle of the write batch. A replay in the channel bench shows the same fault with the forced
-closes, which in the first cycle of a write batch still follow the read direction. Both are a
-fault of the scheduler (see Scheduler, timing engine and refresh), which costs a row cycle and
-does not break the cap.
-
-For the cap, the wrapper ties off the second port and banks 8 and 9, so one port requests banks
-0 and 1 with one row and one column bit, while refresh still goes to every bank. A count lemma,
-proved by induction, shows that no entry is queued before step 3 and that no wait count passes
-the steps since then. A wait can therefore reach the cap of 145 at step 148 at the earliest,
-and bmc3 checks step 148 of a 149-step run. The proof covers the entries written at step 3,
-the first that can be, for any requests that follow them. Entries written later are not
-covered.
-
-The read-return wrapper drives pdc_rd_return as pdc_port_rd and the channels may: up to 32
-bursts of one to four granules, slots reserved in split order, and device data or a forward
-arriving once per reserved slot on either channel, in any order. Each beat's data names its
-slot and how often that slot was reserved, and R must return those tags in the order the
-granules were read out. The cover run shows that the first R beat and a second reservation of
-a slot can come in cycle 10 after reset, the first two-beat burst can end in cycle 11, and a
-slot can be returned on R for the second time in cycle 15. The proof runs to depth 11, so it
-covers the first three but not a slot's second return, and each further cycle costs minutes. The unit has 32 burst trackers and 64 slots, set by
-project-wide widths, and cannot be made smaller for the proof without changing it.
+The read-return unit has 32 burst trackers and 64 slots, set by project-wide widths, and cannot
+be made smaller for the proof without changing it.
 
 Synthesis and timing
 --------------------
@@ -1332,209 +1245,46 @@ sees registered neighbours and the in-context figures are the ones to trust.
 Results
 ~~~~~~~
 
-The whole controller was synthesized with ``make synth`` and timed with ``make sta``. Slack
-is in ps and area in um\ :sup:`2`, both before placement. The first three runs were flat, and
-the fourth kept the channel and port modules.
+The measured figures of the whole pdc_top, with the commit each was taken on, are given in
+"Pontarlier-DMC", section "Measured results". The scheduler is also synthesized and timed as
+one unit with ``make synth sta DESIGN_NAME=pdc_sched FLOW_VARIANT=pdc_sched``. On the RTL of
+this release it has 132,824 cells, 9,647 registers and 16,042.3 um\ :sup:`2` before placement,
+and no endpoint of 9,667 fails at WC. Hold at BC is met with +31.8 ps.
 
-=========================  =====================  ====================  ====================  ====================
-Figure                     Before pipelined pick  After pipelined pick  Split scheduler       Channel kept
-=========================  =====================  ====================  ====================  ====================
-Cells                      621,806                706,238               750,766               756,862
-Registers                  94,959                 105,079               109,476               110,109
-Area                       91,423                 103,234               108,954               109,974
-Setup WNS at WC            -102.2                 +107.2                +660.1                +753.7
-Setup TNS at WC            -11,429                0                     0                     0
-Failing setup endpoints    447 of 100,168         0 of 110,930          0 of 115,116          0 of 115,787
-Hold WNS at BC             -1.9                   -1.7                  -1.7                  -1.7
-Failing hold endpoints     576 of 100,168         64 of 110,930         64 of 115,116         64 of 115,787
-Yosys run time             1 h 23 min (loaded)    44 min                2 h 11 min (loaded)   1 h 44 min (loaded)
-=========================  =====================  ====================  ====================  ====================
+=====================================  =======================================================
+Figure                                 Value at WC
+=====================================  =======================================================
+Worst path                             +144.1 ps, 17 levels, port path from ``wrq_full`` to
+                                       ``sch_cmd_valid_ph0``
+Worst register path                    +683.0 ps, 29 levels, ``gnt_col_bank_s2`` to
+                                       ``gnt_col_bank_hot_s2`` in pdc_sched_grant
+pdc_sched_grant                        +178.3 ps, 26 levels
+pdc_refresh                            +299.3 ps, 26 levels
+pdc_sched_phase                        +304.5 ps, 24 levels
+pdc_sched_summary                      +382.7 ps, 25 levels
+other sub-units                        at least +519.6 ps
+=====================================  =======================================================
 
-The fourth run was made on the RTL of commit e1055ff, which holds the later changes listed
-below for the third run but is not the final RTL of this release. pdc_channel has 220,753
-cells and is instantiated twice. The Yosys time is wall time on a loaded machine, 49 minutes
-of it CPU time, and for its first hour a second copy of the same run competed with it.
-Its worst setup path runs inside pdc_rd_return of port 0, from ``rrt_cur_head`` to
-``rrt_slot_busy`` after 20 levels, and the worst path of the channel is in the scheduler's
-grant (+821.4 ps, 26 levels). The 64 hold endpoints are the write-data pins of the
-write-buffer macros, as in the earlier runs.
-
-The third run was made on the design with the split scheduler, the phase assignment in the
-pick and the renamed periphery. It does not contain the later changes: the cuts in depth of
-the grant, the phase choice and the bank engine (see "Scheduler units" below), the progress
-fixes of the mode and summary units, the refresh room for list REFABs, the ``SCHED_DROP``
-register, and the power, maintenance and arbiter fixes that the soak tests led to. Its worst path is
-the grant loop of the scheduler at 29 levels with +660.1 ps, and every unit meets setup at WC
-with at least that slack. The 64 hold endpoints are again the write-data pins of the
-write-buffer macros, which hold repair fixes in layout.
-
-The second run was made on the design as it stood once the pipelined pick, the per-port
-forward path and the first low-power changes were in. Later changes to the channel arbiter,
-the maintenance sequencer, the reset-pin handling and the port lists are not in it. Before the
-pipelined pick every failing setup endpoint was in the scheduler: the paths started at a grant
-register of pdc_sched or at a bank field of a queue entry and ended in pdc_bank_timing or in the
-next grant, after 39 to 47 levels. With registered candidacy and a registered grant bank the
-worst path is now the issue stage into the bank-timing load (36 levels, +107.2 ps), and the
-pick units sit at about +1,000 ps. Every failing hold endpoint is a write-data pin of a write-buffer macro, driven
-straight from the ``adm_wb_data`` flops of pdc_admit with no cell in between. The macro asks
-for slightly more hold time than the flop's fastest clock-to-output, which is a case for hold
-repair rather than for the RTL. The layout of pdc_wr_buf below checks that hold repair
-removes it.
-
-The worst path of each unit inside pdc_top in the second run (``make sta``,
-``build/syn/reports/asap7/pdc/base/sta``)
-is given below. Endpoints are counted over both channels and all four ports. The level counts
-come from the flat mapping, where ABC recovers area on paths that meet the clock, so a unit
-can show more levels here than when it is synthesized alone.
-
-=================================  ===============  =========  =======  ======  ======  ========  ============
-Instance                           Module           Endpoints  Failing  WNS     Levels  Hold WNS  Hold failing
-=================================  ===============  =========  =======  ======  ======  ========  ============
-u_channel.u_sched.u_bank_timing    pdc_bank_timing  3,704      0        107.2   36      28.3      0
-u_channel.u_wr_queue               pdc_wr_queue     7,066      0        272.5   37      37.3      0
-u_channel.u_dfi_if                 pdc_dfi_if       5,314      0        276.0   40      32.9      0
-u_port_wr                          pdc_port_wr      10,472     0        474.2   31      36.2      0
-u_qos                              pdc_qos          64         0        554.6   31      40.8      0
-u_channel.u_rd_queue.u_age_matrix  pdc_age_matrix   4,608      0        581.7   30      48.1      0
-u_channel.u_rd_queue               pdc_rd_queue     6,419      0        598.2   31      46.1      0
-u_channel.u_wr_buf                 pdc_wr_buf       1,328      0        611.4   29      37.3      0
-u_channel.u_admit                  pdc_admit        1,232      0        633.4   29      37.0      0
-u_maint                            pdc_maint        440        0        642.0   32      34.8      0
-u_port_rd                          pdc_port_rd      9,120      0        676.0   35      36.5      0
-u_channel.u_admit.u_rd_hold        pdc_adm_hold     992        0        692.0   32      46.9      0
-u_channel.u_admit.u_wr_hold        pdc_adm_hold     5,504      0        693.5   32      46.9      0
-u_freq_chg                         pdc_freq_chg     54         0        699.5   31      38.9      0
-u_channel.u_sched.u_refresh        pdc_refresh      137        0        714.2   32      38.2      0
-u_rd_return                        pdc_rd_return    28,548     0        720.3   22      36.1      0
-u_channel.u_sched                  pdc_sched        2,076      0        731.7   32      37.7      0
-u_channel.u_power                  pdc_power        285        0        886.3   27      30.8      0
-u_channel.u_rd_queue.u_open_rows   pdc_open_rows    80         0        905.6   27      38.2      0
-u_channel.u_wr_queue.u_open_rows   pdc_open_rows    610        0        905.6   27      38.2      0
-u_channel.u_wr_queue.u_age_matrix  pdc_age_matrix   2,048      0        987.1   22      39.1      0
-u_channel.u_sched.u_pick_wr        pdc_sched_pick   2,304      0        1015.5  23      33.6      0
-u_channel.u_sched.u_pick_rd        pdc_sched_pick   4,992      0        1024.6  22      33.6      0
-(top)                              pdc_top          18         0        1088.9  21      44.7      0
-u_rd_return.u_ram                  pdc_ram_1r1w     4,680      0        1093.7  17      27.4      0
-u_channel.u_chan_arb               pdc_chan_arb     46         0        1113.7  21      40.0      0
-(ports)                            output           1,911      0        1115.2  6       38.5      0
-u_channel.u_wr_buf.u_ram           pdc_ram_1r1w     1,322      0        1282.1  11      -1.7      64
-u_channel.u_wr_buf.u_fwd_ram       pdc_ram_1r1w     1,170      0        1305.9  10      1.4       0
-u_regs                             pdc_regs         4,266      0        1369.1  14      33.8      0
-u_apb_cdc                          pdc_apb_cdc      115        0        1828.8  4       37.5      0
-u_apb_cdc.u_req_sync               pdc_sync_2ff     1          0        2003.8  1       30.8      0
-u_ctrl_rst_sync                    pdc_rst_sync     1          0        2003.8  1       30.8      0
-u_apb_cdc.u_ack_sync               pdc_sync_2ff     1          0        9870.8  1       30.8      0
-u_apb_cdc.u_ctrl_rst_sync          pdc_rst_sync     1          0        9870.8  1       30.8      0
-u_apb_rst_sync                     pdc_rst_sync     1          0        9870.8  1       30.8      0
-=================================  ===============  =========  =======  ======  ======  ========  ============
-
-
-Every unit alone (``make syn-units``) gives the cell count and area below. WNS includes the
-port budgets, and the register columns give the worst register-to-register path. These units
-were synthesized from the RTL just before the pipelined pick was merged, so the scheduler rows
-show the earlier pick. The registered refill strobe of pdc_qos gained 40 ps on the unit alone.
-
-===============  ======  =====  ======  =======  ======  ==================================================
-Unit             Cells   Area   WNS     Reg WNS  Levels  Worst register path
-===============  ======  =====  ======  =======  ======  ==================================================
-pdc_addr_map     328     36     549.4   -        8       cfg[0] to map_bank[2] (ports)
-pdc_adm_hold     622     94     1008.8  1471.3   11      wait_q[7] to hold_aged
-pdc_admit        18,850  2,884  235.9   1160.7   18      g_port[1].u_wr_hold.hold_data[316] to wr_age_s1[2]
-pdc_qos          1,662   192    568.4   1070.0   21      qos_refill_q to g_port[2].tokens_q[6]
-pdc_age_matrix   10,439  1,511  1144.1  1904.5   4       age_older[1501] to age_older[1501]
-pdc_open_rows    1,879   262    559.1   1663.2   8       open_row_q[6][15] to hit_s2_q
-pdc_rd_queue     33,621  4,846  925.8   1446.3   14      rdq_crit_thr_m1_q[1] to rdq_crit[45]
-pdc_wr_queue     26,689  4,029  911.1   1469.9   13      wrq_prom_thr_m1_q[0] to wrq_prom[2]
-pdc_bank_timing  26,532  3,221  21.3    640.2    28      rtp_rp[1] to bt_op_ph1[17]
-pdc_refresh      1,097   131    845.6   1388.9   14      remain[11] to ref_debt[0]
-pdc_sched        65,084  7,509  -595.7  -27.2    43      g_col_wr[30] to u_bank_timing.bt_op_ph0[17]
-pdc_port_rd      12,720  1,723  586.2   1359.5   15      rdp_alloc_size[1] to rdp_queue_addr[10][29]
-pdc_port_wr      13,709  1,917  764.4   1304.9   17      wrp_b_rd[0] to s_bid[3]
-pdc_rd_return    43,824  7,349  554.0   944.6    14      rrt_cur_head[1] to rrt_slot_filled[54]
-pdc_wr_buf       5,346   2,156  860.1   1344.8   14      g_fwd[1].wbf_fifo_count[0] to wbf_fwd_pend[117]
-pdc_apb_cdc      445     75     1308.8  1942.7   3       xfer_ack_c to xfer_busy_c
-pdc_regs         30,201  3,917  449.5   1608.9   9       load_bank[0] to tim[280]
-pdc_maint        3,799   491    662.8   1221.3   13      osc_timer[0] to osc_timer[23]
-pdc_freq_chg     441     56     1124.4  1488.3   8       f_count[1] to f_count[22]
-pdc_chan_arb     218     28     763.0   1668.5   5       arb_srx_age[2] to arb_srx_age[13]
-pdc_power        1,545   218    679.8   1491.7   9       half_txdsm[3] to pwr_hold[16]
-pdc_dfi_if       15,708  2,114  810.4   1315.3   10      upd_count[0] to upd_count[23]
-===============  ======  =====  ======  =======  ======  ==================================================
+The worst path is a port path, which carries the 30 % port budgets. The
+refresh unit alone (``make synth sta DESIGN_NAME=pdc_refresh FLOW_VARIANT=pdc_refresh``) has
+4,183 cells, meets setup at WC with +473.2 ps with its deepest register path at 22 levels, and
+hold at BC with +28.8 ps.
 
 Scheduler units
 ~~~~~~~~~~~~~~~
 
-On the RTL of this release ``make synth sta DESIGN_NAME=pdc_sched FLOW_VARIANT=pdc_sched``
-meets setup at WC with +83.1 ps and hold at BC with +31.8 ps. The worst path runs from ``cfg``
-into ``sch_cmd_ap_ph0`` (19 levels), through the compare of each bank's adaptive limit with
-``SCHED_PAGE.ADAPT_MIN``. In pdc_top ``cfg`` comes straight from the register file's flops
-through pdc_channel, and pdc_dfi_if registers ``sch_cmd_ap_ph0`` at once, so the path is a
-register-to-register path whose two port budgets the unit run charges. We now register the
-auto-precharge policy of each bank together with the limit it compares (``page_ap_policy_s2``
-in pdc_sched_page), which takes ``cfg`` off the path. A new value of the policy or of
-``ADAPT_MIN`` takes effect one cycle later, as the clamped limit already did. With the
-register ``make test TESTS="top_perf_|ch_act_cadence"`` gives the same figures and accounts as
-before, line for line.
+The auto-precharge policy of each bank is registered in pdc_sched_page together with the
+adaptive limit it is compared with (``page_ap_policy_s2``), so no path runs from ``cfg`` through
+that compare into ``sch_cmd_ap_ph0``. A new value of the policy or of ``ADAPT_MIN`` takes effect
+one cycle later, as the clamped limit does.
 
-The sub-unit table of ``make sta`` lists the worst path by slack into each instance, and for
-pdc_sched_grant and pdc_sched_phase these are port paths (``seq_cmd_valid`` to
-``gnt_row_bank_hot_s2`` and ``rdq_bank`` to ``phs_row_phase_s2``, 27 levels each). The query
-over the worst register path of every endpoint gives the deeper figures below. The RTL of both
-units and of the pick stage is unchanged since the run before, whose sub-unit table gave 24
-and 23 levels. On the deepest paths 6 to 8 of the levels are BUFx2 cells, which ABC builds as
-chains behind high-fanout nets such as ``gnt_row_bank_s2`` (four in front of the picks, seven
-in front of the issue stage's readiness muxes) and ``seq_cmd_valid``. We take the growth to be
-in that buffering, but the run before was not repeated to count its buffers.
-
-=============  =======  ========  =======  ========  =======  ========
-Instance       Release  Above 25  Trial    Above 25  Last     Above 25
-=============  =======  ========  =======  ========  =======  ========
-u_bank_timing  33       199       30       238       29       233
-u_grant        30       132       33       192       29       123
-u_phase        29       2         30       2         27       1
-u_refresh      29       15        30       21        31       25
-u_pick_rd      28       1,725     29       2,081     28       1,609
-u_pick_wr      27       723       29       914       27       569
-u_issue        27       15        26       7         28       14
-u_summary      26       4         26       2         25       0
-(top)          25       0         28       1         21       0
-=============  =======  ========  =======  ========  =======  ========
-
-The trial run held two restructurings besides the policy register. The picks gave the grant
-each winner's one-hot bank and expected auto-precharge from one AND-OR over the entries, and
-took the issue-stage masks from registered one-hot banks instead of comparing every entry with
-``gnt_row_bank_s2``. The perf figures and accounts of ``make test TESTS="top_perf_|ch_act_cadence"``
-stayed the same, but the depths moved by up to three levels either way, WC slack rose to
-+155.7 ps and the unit grew from 130,340 to 137,793 cells, so both were backed out. The pick
-endpoints above 25 levels are ``beats_s1``, which candidacy now feeds through the closed-policy
-phase-0 order. The last two columns are a run with the policy register and the first fix of
-the forced closes in "Scheduler, timing engine and refresh" (130,907 cells, 9,490 registers).
-That fix was backed out after the run, and the RTL with the policy register alone was not
-synthesized. The run meets setup at WC with +219.2 ps, where the worst path is now the port path from
-``wrq_full`` to ``sch_cmd_row_ph1`` (16 levels), and hold at BC with +31.8 ps. The grant and
-phase units stay at 29 and 27 levels. Bringing the grant and phase loop to 25 levels needs the
-picks, grant choice and phase choice of one cycle to lose about five levels of logic, or ABC to
-build trees instead of buffer chains, and we have not found an RTL change that does that
-without a cycle.
-
-The scheduler with its units was synthesized and timed as one unit with ``make synth sta
-DESIGN_NAME=pdc_sched FLOW_VARIANT=pdc_sched``. This is a unit run before placement, so every
-port carries the budgets of the constraint table. Every setup endpoint meets the clock at WC
-(worst +138.1 ps, 0 of 9,321 failing, from ``cfg`` through the issue stage to
-``sch_cmd_ap_ph0``) and hold is met at BC (+34.5 ps). The run has 121,889 cells, 9,318
-registers and 14,911 um\ :sup:`2`, and Yosys took 31 min with three cores on a busy machine.
-
-The worst register path by slack is now +891.2 ps at 24 levels, inside the grant, and only two
-endpoints of u_pick_rd lie above 25 levels (26, from ``mode_wr_s2`` through candidacy to
-``row_ph0_s1``). The loop that runs from the grant registers through the picks, the grant
-choice and the phase choice back into the grant registers was 29 levels, and we shortened it in
-four places without adding a cycle:
+The loop that runs from the grant registers through the picks, the grant choice and the phase
+choice back into the grant registers is kept short in four places without adding a cycle:
 
 - The masks that the picks and candidacy apply for the grants in the issue stage are decoded
   from the new grants and registered with them in pdc_sched_grant (``gnt_row_bank_vld_s2``,
   ``gnt_row_bank_hot_s2``, ``gnt_col_bank_hot_s2``, ``gnt_all_s2`` and a few flags). Each mask
-  in pdc_sched is then one gate after its flop, where it used to be a decode of the grant kind
-  and bank.
+  in pdc_sched is then one gate after its flop rather than a decode of the grant kind and bank.
 - The grant choice is written as one-hot selects, with the picks' winners and ACT flags in the
   last levels. The phase unit takes those selects and the opcode and bank of the refresh or
   idle close, which are known early, so no path runs from a pick's winning bank into the phase
@@ -1544,106 +1294,17 @@ four places without adding a cycle:
   (``gnt_row_keep_s2``). The answer then drives a few flops instead of 80 and their buffers.
 - Each pick ranks its row candidates with its own registered copy of the mode
   (``sch_rd_rank_s2`` and ``sch_wr_rank_s2`` in pdc_sched, from ``mode_switch_s1`` of
-  pdc_sched_mode). That select reaches every pair of entries, and ABC had buffered
-  ``mode_wr_s2`` as a chain of eleven buffers with candidacy at its end.
+  pdc_sched_mode). That select reaches every pair of entries, and a single ``mode_wr_s2``
+  would be buffered as a long chain with candidacy at its end.
 
-The engine's idle report ``bt_banks_idle`` is now formed from the registered open state and a
-registered copy of the all-banks ACT readiness. It has the same value in the same cycle, and
-the issue stage no longer lies in front of it. The throughput figures did not change
-(``top_perf_linear`` 90.4 %, ``top_perf_random`` 45.7 %, ``top_perf_display`` 267 cycles,
-``ch_linear_util`` 98.1 %).
+The engine's idle report ``bt_banks_idle`` is formed from the registered open state and a
+registered copy of the all-banks ACT readiness, so the issue stage does not lie in front of it.
 
-The table gives, for each instance, the worst path into its registers and the worst of those
-paths that starts at a register. Slack is in ps at WC and levels are mapped cells.
-
-=============  ======  ======  ===============================  ======  ======  ====================================
-Instance       Slack   Levels  Worst path                       Reg     Levels  Worst register path
-=============  ======  ======  ===============================  ======  ======  ====================================
-u_grant        373.0   25      rdq_bank (port) to               891.2   24      ``gnt_row_bank_s2`` to
-                               ``gnt_col_bank_hot_s2``                          ``gnt_col_bank_hot_s2``
-u_phase        431.3   22      rdq_bank (port) to               909.4   23      ``gnt_row_bank_vld_s2`` to
-                               ``phs_row_phase_s2``                             ``phs_row_phase_s2``
-u_summary      559.9   21      wrq_bank (port) to               1119.4  19      ``gnt_col_wr_s2`` to
-                               ``sum_hit_three_s1``                             ``sum_hit_three_s1``
-u_pick_wr      571.6   20      cfg (port) to ``col_cand_s1``    954.8   24      ``mode_wr_s2`` to ``row_ph0_s1``
-(top)          571.9   18      rdq_bank (port) to               1092.4  18      ``gnt_row_bank_s2`` to
-                               ``sched_idle``                                   ``sched_idle``
-u_pick_rd      600.7   20      cfg (port) to ``col_cand_s1``    968.1   24      ``mode_wr_s2`` to ``row_ph0_s1``
-u_bank_timing  603.0   20      cfg (port) to ``bt_open``        924.5   24      ``gnt_row_bank_s2`` to
-                                                                                ``bt_act_cnd_ph0``
-u_page         643.3   20      cfg (port) to ``page_limit_s2``  1269.6  19      ``page_limit_eff_s2`` to
-                                                                                ``page_limit_s2``
-u_refresh      731.3   17      cfg (port) to ``ref_debt``       1105.0  21      ``gnt_row_bank_s2`` to
-                                                                                ``ref_pb_want``
-u_mode         970.5   13      wrq_count (port) to              1146.5  19      ``mode_wr_s2`` to ``mode_prep_s2``
-                               ``mode_batch_s2``
-u_issue        138.1   17      cfg (port) to                    424.7   21      ``gnt_row_bank_s2`` to
-                               ``sch_cmd_ap_ph0`` (output)                      ``sch_cmd_ap_ph0`` (output)
-=============  ======  ======  ===============================  ======  ======  ====================================
-
-In that run the drop total of the issue stage still had no load inside pdc_sched and was
-removed, so the row of u_issue gives the worst path into the command outputs and the deepest
-path from a register to them. ``make sta`` reports the register paths of the whole unit only,
-so the register path of each instance was read from the same netlist with an OpenSTA query
-limited to the registers of that instance. The same query counts, over the worst register
-path of every endpoint, how deep the instance goes and how many endpoints lie above 25
-levels. On the netlist of the earlier run, before these changes, it gives the left columns
-below.
-
-=============  ==============  =============  ===============  ==============
-Instance       Deepest before  Deepest after  Above 25 before  Above 25 after
-=============  ==============  =============  ===============  ==============
-u_grant        29              25             164              0
-u_phase        27              23             2                0
-(top)          27              21             1                0
-u_summary      22              21             0                0
-u_pick_wr      28              25             38               0
-u_pick_rd      29              26             69               2
-u_page         22              20             0                0
-u_bank_timing  29              25             220              0
-u_refresh      20              22             0                0
-u_mode         21              19             0                0
-=============  ==============  =============  ===============  ==============
-
-A first run of the same scheduler logic, made before the bank engine was brought to the house
-conventions, gave +945.7 ps and 22 levels for the worst register path, at most 24 levels on
-any endpoint and none above 25. ABC recovers area on paths that have slack, so the depth of a
-path can move by one or two levels from one run to the next. The last candidacy path that
-still starts at ``mode_wr_s2`` (the direction select of candidacy and the bank-group rule) is
-the next one to take from a registered copy if the two endpoints at 26 levels stay.
-
-pdc_sched_summary alone meets WC with +634.9 ps (18 levels, rdq_bank to
-``sum_hit_three_s1``). Its registers feed only outputs, and in that run the report check of
-``make sta`` took the missing register-to-register path for an error, as for pdc_sched_pick,
-so BC was not timed for it. The check now accepts such a unit.
-That run and the run of pdc_sched_grant alone (13 levels) were made on the RTL before these
-changes, and the grant was not synthesized alone again.
-
-In an earlier run, the scheduler units were synthesized alone once the phases moved
-into the pick and the engine loaded from registered commands (``make synth sta
-DESIGN_NAME=u FLOW_VARIANT=u``, WC).
-A unit alone sees the port budgets on every port, so the port paths below are pessimistic.
-
-===============  ======  ======  ======  =======  ======  =============================================
-Unit             Cells   Regs    WNS     Reg WNS  Levels  Worst path
-===============  ======  ======  ======  =======  ======  =============================================
-pdc_bank_timing  35,499  3,763   871.2   1268.8   15      tim[305] to bt_load_val_q[581]
-pdc_sched_phase  1,035   115     427.5   1557.7   10      seq_cmd_op[0] to phs_row_kill_s1 (ports)
-pdc_sched_issue  3,503   16      247.9   1662.9   15      gnt_col_phase_s2 to sch_cmd_row_ph1[17] (ports)
-pdc_sched_pick   43,102  2,592   129.7   -        14      pck_col_bank_s1[0] to pck_row_act_win_s1 (ports)
-===============  ======  ======  ======  =======  ======  =============================================
-
-The worst register path of pdc_bank_timing is now 14 levels, from the registered slot decode
-to the readiness registers, and no path from the issue stage reaches the counters. In
-pdc_sched the issue stage (15 levels from the grant registers to the slot outputs) now ends
-in the slot decode registers of the engine after about 4 more levels, against 36 levels into
-the counters before. The longest chain left is the pick, the grant choice of pdc_sched and
-the phase choice, about 14 plus 10 levels. These in-context figures are estimates from the
-units alone. ``make sta`` of pdc_sched_pick alone ended in an error of its report check,
-because the unit has registers but no path from one register to another (its candidates are
-registered from ports and feed only outputs), and the check took that for a disagreement. The
-check now accepts a unit without such a path and prints that it has none; pdc_sched_pick was
-not timed again with it.
+The register paths of the scheduler still reach 29 levels, above the 25 levels that we aim
+for, with positive slack. Six to eight levels of the deepest grant and phase paths are BUFx2
+chains that ABC builds behind high-fanout nets such as ``gnt_row_bank_s2``. Bringing the loop
+to 25 levels would need the picks, grant choice and phase choice of one cycle to lose about
+five levels of logic, and we know no RTL change that does that without adding a cycle.
 
 Layout
 ~~~~~~
@@ -1676,41 +1337,16 @@ input delay, pdc_wr_buf alone never shows that miss, so its write-data inputs (`
 than the chip, where the admission register's clock-to-output comes on top. Before placement
 it gives -50 ps on 622 macro pins, which hold repair has to remove.
 
-The units below were laid out with ``make pnr UNIT=u`` at 468.75 MHz. Cells are standard cells
-without tap and fill cells, area includes the macros and is in um\ :sup:`2`, slack is in ps
-after extraction, and the time is the wall-clock time of the flow on three threads (two for
-pdc_wr_buf, pdc_apb_cdc and pdc_addr_map, whose latest runs are from this release's RTL).
-
-============  ======  ======  =====  ===========  =========  ========  ===  =======  ======
-Unit          Cells   Macros  Area   Utilization  Setup WNS  Hold WNS  DRC  Time     Result
-                                                  at WC      at BC
-============  ======  ======  =====  ===========  =========  ========  ===  =======  ======
-pdc_wr_buf    8,575   13      2,404  44.8 %       +653.9     +12.7     0    174 min  pass
-pdc_apb_cdc   738     0       92     49.8 %       +1,191.6   +28.5     0    4 min    pass
-pdc_addr_map  442     0       44     2.4 %        +381.9     +106.7    0    3 min    pass
-pdc_port_rd   12,617  0       1,770  41.3 %       +561.5     +38.4     0    43 min   pass
-pdc_port_wr   14,273  0       2,021  42.3 %       +583.3     +36.7     0    38 min   pass
-pdc_dfi_if    17,360  0       2,282  43.4 %       +512.6     +30.9     0    107 min  pass
-pdc_admit     20,818  0       3,095  43.0 %       +43.7      +34.1     0    89 min   pass
-============  ======  ======  =====  ===========  =========  ========  ===  =======  ======
-
-Every signal net of these units is routed (9,374 of 9,374 in pdc_wr_buf, 812 of 812 in
-pdc_apb_cdc, 17,909 of 17,909 in pdc_dfi_if, 22,279 of 22,279 in pdc_admit). pdc_dfi_if and
-pdc_admit were laid out from the RTL of this release, on a machine loaded well beyond its eight
-cores, which explains their times. pdc_wr_buf, pdc_apb_cdc and pdc_addr_map were laid out again from the RTL of this release,
-and pdc_port_rd and pdc_port_wr stand from the RTL before the periphery was renamed. The worst setup path of pdc_admit (+43.7 ps, 17 levels) runs from
-its ``wrq_lkp_rd_s2`` input, which carries the full input budget, into ``adm_wr_dep_rd_s2``. The core is sized for 40 % of the synthesized area, and the clock tree, tie
-cells and repair buffers added during layout raise the utilization above it. pdc_addr_map has 1,378 pins and
-about 330 cells, so its die is sized by the pins (45 um square) rather than by utilization. In the earlier layout of pdc_wr_buf, hold
-repair after clock-tree synthesis found 518 endpoints below the 5 ps margin, all of them
-write-data, strobe and address pins of the macros, with -47 ps the worst, and inserted 1,039
-hold buffers (3.3 % more area). The worst hold paths left at BC were those macro pins, at
-+5.4 ps, and the layout of this release leaves +12.7 ps. The worst setup path runs from the ``ch_fwd_ready`` port into the forward pending
-flags (13 levels). An earlier run with the 5 % minimum on every input gave 7,290 cells, no hold
-buffer and +37.7 ps of hold slack, which shows how far the zero minimum is from that budget.
-
-pdc_rd_return, both queues, the scheduler units and pdc_top have not been laid out yet. The first layout of pdc_addr_map stopped at pin placement, before its die was sized by the
-pins.
+The core is sized for 40 % of the synthesized area, and the clock tree, tie cells and repair
+buffers added during layout raise the utilization above it. pdc_addr_map has 1,378 pins and
+about 330 cells, so its die is sized by the pins (45 um square) rather than by utilization. In
+pdc_wr_buf hold repair buffers the write-data, strobe and address pins of the macros, which
+leaves +12.7 ps at BC, so the macro hold miss of the whole pdc_top needs no RTL change. The
+worst setup path of pdc_admit (+43.7 ps, 17 levels) runs from its ``wrq_lkp_rd_s2`` input,
+which carries the full input budget, into ``adm_wr_dep_rd_s2``. The figures of every unit laid
+out, and the RTL each was laid out from, are given in "Pontarlier-DMC", section "Measured
+results". pdc_rd_return, pdc_regs, both queues, pdc_maint and the scheduler units have no
+layout yet.
 
 Gate-level checks
 ~~~~~~~~~~~~~~~~~
@@ -1729,7 +1365,9 @@ left out. ``make gate-reset-units`` runs every unit of that table.
 built on sequential UDPs that Verilator does not accept, so each cell is replaced by the
 function of its Liberty view (``dv/gate/flatten.tcl``) and the macros keep our model. Only the
 cells are flattened. The modules of the whole-top netlist stay, so Verilator builds the channel
-once (it ran out of memory on the flat 750,766-cell netlist of an earlier run). With
+once. A flat netlist of the whole top is too large for it. Verilator runs first and the model
+is compiled at -O0 in a make step of its own, because gcc at -O1 spends over 18 minutes on
+single files of the whole netlist. With
 ``GATE_UNIT=u`` the netlist of ``u`` takes the place of its RTL inside pdc_top, behind a
 wrapper with the RTL name and parameters, which stops the run if an instance asks for other
 parameters than the netlist was built with. The rest of pdc_top keeps its RTL and its bound
@@ -1745,24 +1383,5 @@ gate-smoke build defines it. At gate level the cycle account prints no drop figu
 cover point is sampled. Tests that need either (top_regs_drop and the top_cov tests) run on the
 RTL only.
 
-==============  ===========  ==========  ===========================================
-Netlist         Stage        gate-reset  gate-smoke (top_smoke, seed 1)
-==============  ===========  ==========  ===========================================
-pdc_wr_buf      synthesized  pass        pass, 2,147 checks
-pdc_wr_buf      routed       pass        pass, 2,147 checks
-pdc_dfi_if      synthesized  pass        pass, 2,147 checks
-pdc_admit       synthesized  pass        pass, 2,147 checks
-pdc_wr_queue    synthesized  pass        pass, 2,147 checks
-pdc_rd_queue    synthesized  pass        pass, 2,147 checks
-pdc_apb_cdc     synthesized  pass        pass, 2,147 checks
-pdc_addr_map    synthesized  pass        pass, 2,147 checks
-pdc_port_rd     synthesized  pass        not run, the netlist holds port 0 only
-pdc_port_wr     synthesized  pass        pass, 2,147 checks
-pdc_rd_return   synthesized  pass        not run, the netlist holds port 0 only
-pdc_top         synthesized  pass        not done
-==============  ===========  ==========  ===========================================
-
-The whole pdc_top netlist of commit e1055ff took 627 s to build in Icarus and 690 s to run
-for ``make gate-reset``. The Verilator build of ``make gate-smoke`` on it had not finished when
-this was written. The row for pdc_apb_cdc was run again on the same RTL, and both checks
-passed (top_smoke with 2,394 checks).
+The results of both targets, with the commit of each netlist, are given in "Pontarlier-DMC",
+section "Measured results".

@@ -1,0 +1,400 @@
+Pontarlier-DMC verification
+===========================
+
+Every test is a self-checking SystemVerilog testbench run in Verilator, with the design's
+bound checkers compiled in and every flop started from a random value. At the channel and top
+level the checks come from four models. An AXI reference model gives each read its data and
+order from the AXI rules, and a scoreboard holds a byte-exact image of the memory and checks
+per-ID order. A device model of each channel checks every programmed timing constraint in nCK
+and the refresh debt of every bank. A PHY model applies the read and write latencies of the
+set point and answers the update, lp and frequency handshakes. Together they check the three
+invariants of the design: no device timing or refresh deadline is broken, every write reaches
+the device exactly once and before any later read of its address, and no request waits past
+the age cap.
+
+A test passes when it exits 0 and its log has a ``TEST PASSED`` line and no ``TEST FAILED``,
+``%Error`` or failed assertion. The test list (``dv/tests.tsv``) gives each test its bench, its
+seed and whether it is expected to pass or is known to fail, with the reason of every known
+failure in a comment above it. ``make test`` builds every bench and runs every test from one
+pool of jobs, longest first.
+
+Testbenches
+-----------
+
+==============  ==========================================  ===============================================
+Bench           Units                                       What it checks
+==============  ==========================================  ===============================================
+lib             pdc_ram_1r1w (model and macro build),       random RAM traffic, the synchronizers and the
+                pdc_sync_2ff, pdc_rst_sync                  reset synchronizer
+regs            pdc_apb_cdc, pdc_regs, unrelated clocks     random register access, W1C bits, an APB or
+                                                            controller reset in mid-access
+port            pdc_port_rd, pdc_port_wr, pdc_rd_return,    random and directed bursts: narrow beats,
+                both pdc_addr_map                           errors, outstanding limits, slot lock, reset
+queues          pdc_admit, pdc_rd_queue, pdc_wr_queue       admission order, hazard lookup, forwards and
+                (also with small queues)                    flushes, issue in the cycle of a lookup
+qos             pdc_qos                                     token regulators
+sched           pdc_sched with a queue model                every command against the device timing rules,
+                                                            refresh and its rate, the reset pin, sequencer
+                                                            commands, ACT cadence, rows opened at a turn
+dfi             pdc_dfi_if, pdc_wr_buf                      random traffic through the command slots, data
+                                                            alignment and read tags
+power           pdc_power, pdc_chan_arb, pdc_dfi_if         power states, entry abort, exit spacing, phases
+                                                            of PDX and DSE, PHY update timeout
+maint           pdc_maint, pdc_freq_chg, channel and PHY    command lists, periodic ZQ, MR4 and oscillator
+                stand-ins                                   reads, MRR timeouts, switch requests
+channel         one pdc_channel, device and PHY models      traffic of one channel end to end, page
+                                                            policies, batches, refresh, age cap, cadence
+top             pdc_top, four AXI masters, firmware,        the whole controller with both channels,
+                device and PHY models of both channels      switches, power, maintenance, resets, soaks
+==============  ==========================================  ===============================================
+
+The top-level tests fall into groups by prefix. ``top_lp_`` covers power, maintenance and the
+set-point switch, ``top_switch_`` the spacings that a switch leaves running, ``top_verify_`` the
+refresh count against a reference built from the PHY commands, ``top_weak_`` cases found by
+reasoning, ``top_cov_`` the cover points that random traffic does not reach, ``top_reset_`` the
+resets under traffic, ``top_perf_`` the throughput and latency figures and ``top_soak_`` the
+long mixed runs.
+
+The device model checks a spacing that runs across a set-point switch in time, against the
+larger of its values at the two set points. It takes a new refresh rate at the MRR of MR4 that
+returns the code, as a device does. The limits of the debt at ``POSTPONE`` and ``PULLIN`` are
+checked only in the ``top_verify_`` tests, because tests that disable refresh or run list REFABs
+pass them by design.
+
+Performance tests
+-----------------
+
+Utilization is the share of command clocks with read or write data on the bus, both channels,
+over 20,000 cycles after 3,000 cycles of warm-up, with refresh enabled. The performance tests
+program the recommended watermarks of the specification (28 and 8) and print five accounts
+per channel.
+
+The cycle account gives, for every command clock without data, the reason that the device
+model sees, with the command counts and the mean batch lengths. The activation account
+(``PERF act_account``) and the column account (``PERF col_account``) come from a monitor bound
+into pdc_sched and name the scheduler rule that held back an ACT1 or a column command. Their
+buckets are described in "Pontarlier-DMC microarchitecture", section "Activation account".
+
+Two more accounts are rebuilt by the testbench from the commands on the PHY bus, clock by
+clock, independently of the design. The turnaround account takes every change of direction in
+the column stream. The device-side activation account (``PERF activation``) takes every clock
+in which tRRD and the four-activate window allow an ACT1 and none goes, and gives it the first
+reason that applies, in the order of the table. A granule needs an activation while its row is
+neither open nor being activated. Admission cannot be seen from the ports, so the granules are
+those of the reference model that reached the channel, oldest first, up to the queue depths.
+
+==========  ===============================  ==============================================================
+Line        Field                            Meaning
+==========  ===============================  ==============================================================
+turnaround  changes                          changes from writes to reads (``wr_to_rd``) or from reads to
+                                             writes (``rd_to_wr``)
+turnaround  gap                              clocks from the last column command of one direction to the
+                                             first of the other
+turnaround  protocol                         the least of that gap that the timing set allows, over the
+                                             four bank groups
+turnaround  row_wait                         clocks beyond it that the first column command waited for its
+                                             bank to open or pass tRCD
+turnaround  other                            the rest of the gap
+turnaround  batch_end                        idle clocks among the last four column commands of the batch
+                                             before the change
+activation  act1, spaced                     clocks with an ACT1, and clocks that tRRD or tFAW rule out
+activation  without_act                      clocks in which an ACT1 was allowed and none went, the sum of
+                                             the reasons below
+activation  device                           the device or the PHY takes no command (power state,
+                                             handshake, PHY update)
+activation  no_request                       no granule needs an activation
+activation  row_slot                         another row command (ACT2, PREPB, REFPB, REFAB, MRW) has the
+                                             slot
+activation  bank_blocked                     every such granule's bank is open or inside tRP, tRC or a
+                                             refresh
+activation  not_sent_current, not_sent_next  a ready bank has such a granule of the current direction, or
+                                             only of the next
+==========  ===============================  ==============================================================
+
+For example, ``make test TESTS=top_perf_random`` prints for channel 0 (clocks are nCK over the
+20,000 cycles):
+
+.. code-block:: text
+
+    PERF turnaround random ch0 wr_to_rd changes 72 gap 1384 protocol 1368 row_wait 3 other 13 batch_end 996
+    PERF turnaround random ch0 rd_to_wr changes 73 gap 1149 protocol 1095 row_wait 19 other 35 batch_end 636
+    PERF activation random ch0 clocks 40000 act1 5201 spaced 20801 without_act 13998 device 0 no_request 0 row_slot 603 bank_blocked 3534 not_sent_current 5195 not_sent_next 4666
+
+So the first column command of a batch comes at the protocol gap, 19 clocks after the last
+write and 15 after the last read, and the time goes into the end of each batch and into ACT1s
+that were allowed and not sent. The idle clocks among the last four writes of a batch are 13.8
+per change, where a batch that ends at one write per cycle would have none.
+
+Coverage
+--------
+
+``make coverage`` builds every testbench again with Verilator line and branch coverage and the
+covergroups of the top testbench, runs the whole test list and merges the databases. It prints
+the verdict of every test as ``make test`` does, the lines and branches per unit and for the
+design, and the hits of every cover point. The hits are read from the database, because
+``get_coverage()`` returns 0 in Verilator. The target is 90% of lines and branches for the
+design and for each unit.
+
+The cover points are every command kind in each phase, every power-state entry and exit, the
+six set-point transitions, every interrupt source, refresh debt at the pull-in and postpone
+limits, each queue full, a read hitting a partial write in each of its three states, a PHY
+update in each channel state, each AXI error response and the five corner cases. The target
+fails when a test fails, a figure is below target, an exclusion matches nothing, or a cover
+point has no hit and is not listed as known.
+
+Two files hold the exceptions, each line with its reason:
+
+- ``dv/coverage_exclusions.tsv`` lists unreachable lines and branches by file and line range,
+  for example the default arm of a state register that only takes its named states, or the
+  constant functions that build a register mask during elaboration.
+- ``dv/coverage_known.tsv`` lists the figures and cover points that may stay below target. A
+  listed point is still printed as a miss, with its reason.
+
+In the CI run of this release the design reached 1,546 of 1,555 lines (99.4%) and 1,396 of
+1,411 branches (98.9%). The lowest units are pdc_sched_grant with 93.3% of lines and pdc_dfi_if
+with 95.0% of lines. 88 of 89 cover points were hit. The point missed is DSX in phase 1, which a
+controller that sends each command at its first legal clock cannot reach, because no timing
+rule ends at DSX. It is the one point in ``dv/coverage_known.tsv``.
+
+A few top tests exist only to reach cover points:
+
+- ``top_cov_ref_overflow_update`` holds a PHY update on both channels with ``PHY_TIMEOUT`` at 0
+  and ``POSTPONE`` at 32, so refresh stops while the debt grows. ``REF_OVERFLOW`` of each
+  channel is set after about 3,800 cycles with the device's debt at 3 rounds.
+- PDX and DSE in phase 1 need a wait that ends on an odd clock, so ``top_cov_pdx_phase``
+  lengthens ``TCKE`` to 101 nCK and ``top_cov_deep_sleep_phase`` lengthens ``TXDSM`` to
+  2813 nCK, which any device takes. After a PDE or DSX in phase 0 both commands then go in
+  phase 1. In ``top_cov_pdx_phase`` 48 of 120 PDX go in phase 1, and each of the 53 rounds whose
+  read was accepted at least 15 cycles before PDE + TCKE has its PDX exactly there. In
+  ``top_cov_deep_sleep_phase`` the 8 DSEs that wait for TXDSM after a DSX all go at exactly
+  DSX + 2813 nCK, in phase 1.
+- SRX in phase 1 comes from the SRE and SRX at the end of the retraining list of
+  ``top_cov_list_phases`` and ``top_cov_list_one_refab``. TSR is 15 nCK at set point 0, so after
+  an SRE in phase 0 the first legal clock of the SRX is in phase 1. With the device model's
+  trace (``+trace_from=0``) both tests show the SRX exactly 15 nCK after the SRE, in phase 1, on
+  both channels. The point was hit twice in the coverage run.
+
+Formal
+------
+
+``make formal`` runs four SymbiYosys tasks, two at a time with the longest first. Every wrapper
+has four read and four write entries and drives the rest of the channel only as the
+specification allows. An error, a time-out, an undecided proof or an unexpected counterexample
+fails the target. Each property is computed once as a flag in a checker of its own, which the
+wrapper asserts and which is also bound as a concurrent assertion into the queue benches, every
+channel and the top. The scheduler's cap task is not in the default list and runs by hand with
+``make formal FORMAL_PROOFS=pdc_sched:cap:abc-bmc3:149:pass FORMAL_TIMEOUT=3600``. It passed in
+1,125 s but does not always finish within the 1,800 s of ``FORMAL_TIMEOUT``, which is beyond the
+CI budget.
+
+=================================  ==============================  ====================================  ==================  =========  ======
+Task                               Units                           Property                              Engine              Result     Time
+=================================  ==============================  ====================================  ==================  =========  ======
+``pdc_queues`` ``order``           admission, read and write       same-granule order, forwards, the     smtbmc bitwuzla     unbounded  44 s
+                                   queues                          oldest entry free to go
+``pdc_sched`` ``count``            admission, queues, scheduler    no entry is queued before step 3,     smtbmc bitwuzla     unbounded  35 s
+                                                                   and no wait count passes the steps
+                                                                   since then
+``pdc_rd_return`` ``slots``        pdc_rd_return of one port       every reserved slot is read out       abc bmc3            depth 11   53 s
+                                                                   once, in split order, and R carries
+                                                                   it
+``pdc_rd_return`` ``reach``        the same                        cover run                             smtbmc yices        depth 16   99 s
+``pdc_sched`` ``cap``, by hand     admission, queues, scheduler    every entry queued at step 3 sends    abc bmc3 (CaDiCaL)  depth 149  1,125 s
+                                                                   its RD or WR within
+                                                                   ``SCHED_AGE.CAP``
+=================================  ==============================  ====================================  ==================  =========  ======
+
+The times of the default tasks are those of the CI run of this release.
+
+Ordering
+~~~~~~~~
+
+The ordering wrapper has two ports and a three-bit address set, one bit each in bank, row and
+column, so every field of the compare decides a collision somewhere. Its checker keeps a ghost
+copy of the admission order. Each entry records its granule and the entries admitted before it
+from the lookup stage (``_s1``) until its issue, and the checker asks that every read waits for
+exactly the youngest older write of its granule, every write for its older reads and its
+youngest older write, and that forwards come only from that write. On its own the property is
+not inductive, so the checker also ties the queues to the ghost: index allocation, queued
+fields, the youngest-write bits, the registered ready bits and the lookup results of the
+pipeline. With them the proof closes by induction at depth 1 and holds for runs of any length.
+The protocol behind it is modelled in "Same-address ordering models".
+
+Scheduler progress
+~~~~~~~~~~~~~~~~~~
+
+The progress wrapper drives admission, both queues and the scheduler (pick, issue, bank timing
+and refresh) with a timing set of its own, in which the scheduler's own latencies outweigh the
+DRAM timings:
+
+==================================  ============================================================
+Setting                             Value
+==================================  ============================================================
+tRC, tRCD, tRPpb, tRTW, tWTR_L      4, 2, 1, 2 and 2 nCK
+tRFCpb, tREFIpb                     4 and 16 nCK, per-bank refresh with pull-in and postponing
+tWCKS                               1 nCK, so the first column command waits for the WCK start
+page policy, batches                open page, ``WR_HI`` 3, ``WR_LO`` 1, batch minimum 1
+``SCHED_AGE``                       LEAD 140 and CAP 145
+write buffer                        frees a written entry within four cycles of its WR
+==================================  ============================================================
+
+For this set the LEAD rule of the specification gives C = 16, W = 9 and R = 3, so LEAD is 140
+and CAP 145 for eight entries. No sequence runs, the PHY always owns the traffic, and each
+wait is counted from the cycle its entry is written into its queue, so the admission wait is
+not part of it. Refresh and the WCK start are not tied off.
+
+The ``cap`` and ``count`` tasks set ``PORTS=1`` and ``ADDR_W=3``. One port requests reads and
+writes to banks 0 and 1, with one row bit and one column bit, and the second port and banks 8
+and 9 are tied off in the wrapper. Refresh still goes to every bank in turn. The model then has
+4,190 registers, and abc ``scorr`` takes it to 2,150 registers and 23,000 gates. Most of the
+state is in the bank timers, which every bank keeps, so tying more address bits gains little.
+
+Steps here are those of sby, with step 0 the first cycle after reset. The ``count`` task proves
+by k-induction (depth 6) that no entry is in a queue before step 3 and that every wait count is
+at most the step minus 3. A wait count can therefore reach the cap of 145 at step 148 at the
+earliest. The ``cap`` task runs bmc3 to depth 149 with ``-S 148``, so it unrolls all 149 steps
+but asks the solver only about step 148, which is where the first entries can break the cap.
+abc ends such a run with "No output asserted in 0 frames" although its log shows step 148
+solved, and sby takes that line as a pass. The lead model run with ``-S 47`` still finds its
+counterexample at step 49, which shows that ``-S`` does not hide a violation.
+
+The result is that every entry written into its queue at step 3, the first that can be (one
+read and one write with one port), sends its RD or WR within 145 cycles for every sequence of
+requests, urgencies and write buffer frees that follows it. Depth 150, which adds the entries
+written at step 4, also passes when run by hand (1,874 s). Entries written later, a second
+port, more banks and the other timing sets are covered by simulation alone, where the cap and
+``LEAD`` are checked in every channel test, ``ch_agecap_lead`` and ``ch_agecap_reopen`` included.
+
+The ``lead`` task (``sby -f pdc_sched.sby lead`` in ``formal/``) bounds the wait of the oldest
+promoted entry of each queue that is free to go by R + W + 2C = 44 cycles. It is a lemma and
+not a requirement, and it is not part of ``make formal``. It uses the wrapper's default of two
+ports and banks 0, 1, 8 and 9, and it ends in a counterexample at step 49. Write 0 (bank 1,
+row 0) is the oldest promoted write from cycle 6, counting cycles from the reset cycle:
+
+========  ==================================================================
+Cycle     Event
+========  ==================================================================
+12        ACT of row 1 of bank 1 for read 0
+22, 23    RD of read 0 and of read 1 (bank 8), behind the WCK start
+27, 30    two younger writes that hit bank 8 take the write batch
+28        PREpb of bank 1 for write 0
+30 to 34  the channel turns to reads, and two promoted reads go
+38, 39    two younger write hits (banks 0 and 9)
+40        ACT of row 0 of bank 1, and the channel turns to reads again
+43, 44    two promoted read hits
+45        a promoted read miss to row 1 of bank 1 closes row 0, which write 0 hits
+50        ACT of row 0 of bank 1 again, when write 0 has waited 44 cycles
+========  ==================================================================
+
+The close at cycle 45 follows a rule of the scheduler: the forced close of the current
+direction counts only the promoted hits of that direction, so a write hit does not keep its row
+open in a read batch.
+
+The requests of the channel test ``ch_agecap_reopen``, replayed in the wrapper with urgencies
+and write buffer frees left free, show a fault of the scheduler. The PREpb of bank 9 at cycle
+40 comes from the write queue's row pick. Write 2 (bank 9, row 1), not yet promoted, took a
+plain PREpb candidacy in cycle 38, the last cycle of the read batch. A plain close needs the
+bank to have no hits of the current direction, and bank 9 had none among the reads. The channel
+turned to writes in cycle 39, and the pick granted the PREpb from that candidacy, although the
+oldest promoted write hit row 0 of bank 9. ``ch_prepb_protect`` replays those requests at the
+1600 MT/s set, checks every queue PREpb against the promoted hits of its own direction, and is
+known to fail at cycle 56.
+
+Read return
+~~~~~~~~~~~
+
+The read-return wrapper drives pdc_rd_return at full size (32 burst trackers and 32 slots per
+channel) with bursts of one to four full granules (SIZE 5, so one beat per slot), OKAY responses
+and two ID bits, and with device data or a forward once per reserved slot on either channel.
+Each beat's data names its slot and how often the slot was reserved. The properties are that
+every reserved slot is read out exactly once and in split order, and that R returns each tag
+exactly once and in read order. The bounded run covers the first R beat and the first two-beat
+burst. The cover run reaches the second return of a slot at cycle 15, which depth 11 does not.
+Narrow beats, several beats per slot and error responses are covered by simulation alone.
+
+For an unbounded proof the wrapper ties the unit's state to the checker's ghost scoreboard with
+lemmas in nine parts: the properties, the burst trackers and their age order, the reservations
+of a live burst with its head and tail slot, the held slots, the slot lists, the filled slots
+with their RAM contents, the skid buffers, the current and next burst, and the R output queue.
+Each part is a task of its own (``props`` to ``out``). It asserts its lemmas and assumes the
+other parts as they held one cycle earlier, so the nine tasks together are one induction at
+depth 1. Seven parts close (``props``, ``fill``, ``skid``, ``cur``, ``out``, ``track`` and
+``burst``). ``slot`` and ``link`` give no answer within an hour, and none is disproved, so the
+induction is not complete and no unbounded result is claimed. The nine tasks run by hand with
+``sby -f pdc_rd_return.sby <part>`` in ``formal/``.
+
+Mutants
+-------
+
+``dv/mutants.tsv`` holds 30 one-line faults, 15 of them in control logic, drawn across the
+units. Each row gives the unit, the kind (control or data), the file and line, the old and new
+text, the test that must catch the fault, whether CI runs it, and a note. ``make mutants``
+applies each fault to a copy of the tree and runs the test of its row, and a fault that the test
+still passes is a survivor. A survivor passes only with a note that starts with ``waived:`` and
+gives the reason it is equivalent, and at most two may be waived.
+
+In the CI run of this release 28 faults are killed and 2 are waived as equivalent (m013 and
+m016), so none survives. For example, m004 (the write high watermark in pdc_sched_mode) is
+killed by ``ch_wr_watermark`` and m015 (the masked-write pick mask in pdc_sched) by
+``ch_mwr_rate``.
+
+Soak runs
+---------
+
+``make soak`` runs every ``top_soak_*`` test at seeds 1 to 10 and prints one verdict line per
+run. It is outside CI, which runs the seeds listed in the test list. Every device model check is
+on in every soak test, including the checks in time across a switch. On the RTL of this release
+all 90 runs pass (1,534 s with three jobs after a bench build of 219 s).
+
+====================  ============  ============
+Test                  Seeds passed  Seeds failed
+====================  ============  ============
+top_soak_mixed        1 to 10       none
+top_soak_power        1 to 10       none
+top_soak_refresh      1 to 10       none
+top_soak_ref_config   1 to 10       none
+top_soak_zq_switch    1 to 10       none
+top_soak_pd_to_sr     1 to 10       none
+top_soak_deep_switch  1 to 10       none
+top_soak_seq_debt     1 to 10       none
+top_soak_seq_room     1 to 10       none
+====================  ============  ============
+
+The mixed runs take about 85,000 cycles each, with random traffic on every port, switches,
+power states, refresh, maintenance, PHY updates, retraining lists, register writes, an APB reset
+and a controller reset. The table below gives the worst switch of each run, in cycles from the
+request to the first command without the PHY handshake. A run of ``top_soak_power`` may add the
+deep-sleep exit to it, which is why seeds 4 and 10 pass at 1,437 cycles.
+
+===================  =====  ===  =====  =====  ===  ===  ===  =====  ===  =====
+Test                 1      2    3      4      5    6    7    8      9    10
+===================  =====  ===  =====  =====  ===  ===  ===  =====  ===  =====
+top_soak_mixed       169    202  68     146    193  91   201  208    70   92
+top_soak_power       215    90   1,087  1,437  334  89   786  1,016  627  1,437
+top_soak_refresh     204    87   96     222    73   154  267  120    63   298
+top_soak_ref_config  140    61   92     89     95   76   171  130    151  108
+===================  =====  ===  =====  =====  ===  ===  ===  =====  ===  =====
+
+``top_soak_ref_config`` is the mixed soak with the refresh mode moved under traffic:
+``REF_CTRL`` (``PB_EN``, ``POSTPONE``, ``PULLIN``, ``AB_THRESH``) and ``REF_CTRL2.URGENT``
+among eleven modes, with ``PAIR`` kept from the seed. A lower ``URGENT`` is written first and
+``REF_CTRL`` follows once the debt is more than a round below the new ``POSTPONE``, and every
+write is read back. The register writes of the soak tests leave out what the specification does
+not allow under traffic (map fields, display ports, ``TIMING_LOAD``).
+
+Two checks of the PHY model are off for a short window. The fall of ``init_start`` before
+``init_complete`` is not checked around a controller reset, which may cut a switch handshake
+short. The 4-cycle update acknowledge in power-down or self-refresh is not checked for an update
+raised while a switch owns the channel, which the specification lets the switch hold. The PHY
+model raises no update request in the cycle in which the controller starts a low-power or update
+handshake of its own, which the specification rules out.
+
+Gate level
+----------
+
+``make gate-reset`` and ``make gate-reset-units`` start a netlist from unknown state in Icarus
+and require every control output to be 0 or 1 in reset and for 200 cycles after it.
+``make gate-smoke`` runs top_smoke with the whole netlist or with one unit's netlist in pdc_top.
+At gate level the top bench leaves out its covergroups and its drop count, so ``top_regs_drop``
+and the ``top_cov_`` tests run on the RTL only. The flow is described in
+"Pontarlier-DMC microarchitecture", section "Gate-level checks".
