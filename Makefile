@@ -162,10 +162,17 @@ model:
 #   make formal FORMAL_PROOFS=pdc_sched:cap:abc-bmc3:149:pass FORMAL_TIMEOUT=3600
 # The lead bound of the oldest promoted entry is not a promise of the specification and ends
 # in a counterexample, so its task runs by hand too, see README "Formal".
-FORMAL_PROOFS  ?= pdc_queues:order:smtbmc-bitwuzla:unbounded:pass \
+FORMAL_PROOFS  ?= pdc_bank_timing:sp0:smtbmc-bitwuzla:unbounded:pass \
+                  pdc_bank_timing:sp1:smtbmc-bitwuzla:unbounded:pass \
+                  pdc_bank_timing:small:smtbmc-bitwuzla:unbounded:pass \
+                  pdc_bank_timing:sp2:smtbmc-bitwuzla:unbounded:pass \
+                  pdc_queues:order:smtbmc-bitwuzla:unbounded:pass \
                   pdc_rd_return:slots:abc-bmc3:11:pass \
                   pdc_rd_return:reach:smtbmc-yices-cover:16:pass \
-                  pdc_sched:count:smtbmc-bitwuzla:unbounded:pass
+                  pdc_bank_timing:reach:smtbmc-yices-cover:12:pass \
+                  pdc_sched:count:smtbmc-bitwuzla:unbounded:pass \
+                  pdc_progress:promote:smtbmc-bitwuzla:unbounded:pass \
+                  pdc_progress:reach:smtbmc-yices-cover:8:pass
 FORMAL_TIMEOUT ?= 1800
 FORMAL_JOBS    ?= 2
 

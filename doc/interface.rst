@@ -193,6 +193,45 @@ With the 7500 MT/s timing set of the testbench and *d* = 0.25 the rule gives 8,3
 66, W = 10, R = 142), which is why the reset values are 8,400 for LEAD and 9,400 for CAP. The
 bound is dominated by a full queue of requests to one bank, which needs about 66 cycles each.
 
+Two parts of the rule are proved formally, the timing engine and promotion. For the engine,
+take a command that it holds back for a bank or for the channel. If a command that constrains
+it went in phase *q* with a spacing of *t* nCK, the engine reports the held command legal in
+phase *p* of the *j*-th cycle after that command as soon as ``2j + p - q >= t`` holds for every
+such command. The engine therefore adds nothing to the DRAM spacings, and the DRAM terms of
+*R*, *W* and *C* hold for it exactly. It sees a command only from the second cycle after it on,
+and the pick masks the commands of the cycle before. In whole cycles, a held command is legal
+again at the latest in phase 1 of cycle ``max(2, ceil(t / 2))`` after the last command that
+constrains it, and in phase 0 of cycle ``max(2, ceil((t + 1) / 2))``, with *t* the longest
+spacing of its row in the table. For example, at 7500 MT/s a REFAB is legal 10 cycles
+(``ceil(TRPAB / 2)``) after its PREAB and the next command 132 cycles (``ceil(TRFCAB / 2)``)
+after the REFAB, which is *R* = 142. The proof holds for runs of any length with each of the
+three timing sets of the testbench, and with any set whose fields are at most 7 nCK. It covers
+traffic, refresh and the WCK start, and it makes no claim while the spacing of an MRW, MRR, MPC
+or low-power exit or a clock stop is still running.
+
+=========================  ===================================================================
+Held command               Spacings that apply
+=========================  ===================================================================
+ACT to bank *b*            TRC, TRPPB, TRFCPB, TRTP + TRPPB, TWRPRE + TRPPB of *b*, TRPAB,
+                           TRFCAB, TRRD, TPBR2ACT and TFAW
+REFPB to bank *b*          as ACT without TRRD, TPBR2ACT and TFAW, and TPBR2PBR
+PREPB to bank *b*          TRAS, TRTP, TWRPRE of *b*, TRFCAB
+RD to bank *b*             TRCD of *b*, TCCDS, TCCDL, TWTRS, TWTRL, TRFCAB
+WR to bank *b*             TRCD of *b*, TCCDS, TCCDL, TRTW, TRFCAB
+MWR to bank *b*            as WR, and TCCDMW of *b*
+REFAB                      TRC, TRPPB, TRFCPB, TRTP + TRPPB, TWRPRE + TRPPB of every bank,
+                           TRPAB, TRFCAB
+PREAB                      TRAS, TRTP, TWRPRE of every bank, TRFCAB
+CAS                        TRFCAB
+RD, WR, MWR after a CAS    TWCKS
+=========================  ===================================================================
+
+For the queues, every queued entry is promoted from exactly the cycle in which its age reaches
+``CAP - LEAD``, for any ``LEAD`` up to ``CAP``. This is proved with four read and four write
+entries, where no more than the three other entries of its own queue and the four of the other
+queue are ahead of a promoted entry. The scheduler's own latencies, its choice among the
+promoted entries and *Q* are not proved, so the rule as a whole still rests on simulation.
+
 Ordering
 --------
 
