@@ -202,27 +202,27 @@ such command. The engine therefore adds nothing to the DRAM spacings, and the DR
 and the pick masks the commands of the cycle before. In whole cycles, a held command is legal
 again at the latest in phase 1 of cycle ``max(2, ceil(t / 2))`` after the last command that
 constrains it, and in phase 0 of cycle ``max(2, ceil((t + 1) / 2))``, with *t* the longest
-spacing of its row in the table. For example, at 7500 MT/s a REFAB is legal 10 cycles
-(``ceil(TRPAB / 2)``) after its PREAB and the next command 132 cycles (``ceil(TRFCAB / 2)``)
-after the REFAB, which is *R* = 142. The proof holds for runs of any length with each of the
-three timing sets of the testbench, and with any set whose fields are at most 7 nCK. It covers
-traffic, refresh and the WCK start, and it makes no claim while the spacing of an MRW, MRR, MPC
-or low-power exit or a clock stop is still running.
+spacing of its row in the table, counted after the TRFCAB of a REFAB has run out. For example,
+at 7500 MT/s a REFAB is legal 10 cycles (``ceil(TRPAB / 2)``) after its PREAB and the next
+command 132 cycles (``ceil(TRFCAB / 2)``) after the REFAB, which is *R* = 142. The proof holds
+for runs of any length with each of the three timing sets of the testbench, and with any set
+whose fields are at most 7 nCK. It covers traffic, refresh and the WCK start, and it makes no
+claim while the spacing of an MRW, MRR, MPC or low-power exit or a clock stop is still running.
 
 =========================  ===================================================================
 Held command               Spacings that apply
 =========================  ===================================================================
+any command after REFAB    TRFCAB
 ACT to bank *b*            TRC, TRPPB, TRFCPB, TRTP + TRPPB, TWRPRE + TRPPB of *b*, TRPAB,
-                           TRFCAB, TRRD, TPBR2ACT and TFAW
+                           TRRD, TPBR2ACT and TFAW
 REFPB to bank *b*          as ACT without TRRD, TPBR2ACT and TFAW, and TPBR2PBR
-PREPB to bank *b*          TRAS, TRTP, TWRPRE of *b*, TRFCAB
-RD to bank *b*             TRCD of *b*, TCCDS, TCCDL, TWTRS, TWTRL, TRFCAB
-WR to bank *b*             TRCD of *b*, TCCDS, TCCDL, TRTW, TRFCAB
+PREPB to bank *b*          TRAS, TRTP, TWRPRE of *b*
+RD to bank *b*             TRCD of *b*, TCCDS, TCCDL, TWTRS, TWTRL
+WR to bank *b*             TRCD of *b*, TCCDS, TCCDL, TRTW
 MWR to bank *b*            as WR, and TCCDMW of *b*
 REFAB                      TRC, TRPPB, TRFCPB, TRTP + TRPPB, TWRPRE + TRPPB of every bank,
-                           TRPAB, TRFCAB
-PREAB                      TRAS, TRTP, TWRPRE of every bank, TRFCAB
-CAS                        TRFCAB
+                           TRPAB
+PREAB                      TRAS, TRTP, TWRPRE of every bank
 RD, WR, MWR after a CAS    TWCKS
 =========================  ===================================================================
 

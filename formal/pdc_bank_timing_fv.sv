@@ -479,7 +479,7 @@ module pdc_bank_timing_fv #(
   endfunction
 
   always_comb begin
-    if (rst_n && u_chk.watch && u_chk.active_before) begin
+    if (rst_n && u_chk.watch_traffic && u_chk.active_before) begin
       cover (!u_chk.open_before[0] && !bt_act_ph1[0] && last(
           u_chk.age_act_q[0], u_chk.bound_act[1]
       ));
@@ -494,6 +494,8 @@ module pdc_bank_timing_fv #(
           u_chk.age_refab_q, u_chk.bound_refab[1]
       ));
       cover (!bt_op_ph1[PDC_OP_PREAB] && last(u_chk.age_preab_q, u_chk.bound_preab[1]));
+    end
+    if (rst_n && u_chk.watch && u_chk.active_before) begin
       cover (!bt_op_ph1[PDC_OP_CAS] && last(u_chk.age_cas_q, u_chk.bound_cas[1]));
     end
     if (rst_n && u_chk.live_q && u_chk.wck_before) begin

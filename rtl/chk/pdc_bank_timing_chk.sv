@@ -92,7 +92,6 @@ module pdc_bank_timing_chk #(
 
   wire active_before = (pwr_before == '0);
 
-  // verible-verilog-format: off
 `ifndef FORMAL
   a_rd_open :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -120,7 +119,6 @@ module pdc_bank_timing_chk #(
     device_reset |=> ((bt_open == '0) && !bt_wck_on))
   else $error("bank open or WCK running after the reset pin went low");
 `endif
-  // verible-verilog-format: on
 
   // helpers
   function automatic hold_t field(input logic [15:0] value);
@@ -555,26 +553,20 @@ module pdc_bank_timing_chk #(
 
   // Wait bounds in cycles, per target and phase, from the longest spacing of the traffic
   // commands that can hold it back. The engine sees a command one cycle late, so no bound is
-  // below two. Maintenance commands are left out, and a wait is only
-  // checked once their spacings have run out.
+  // below two. A REFAB holds every command for TRFCAB, which is bounded by the CAS wait, and the
+  // other waits are checked once it has run out, as are those of maintenance commands.
   hold_t span_act, span_ref, span_pre, span_rd, span_wr, span_mwr, span_refab;
   hold_t [1:0] bound_act, bound_ref, bound_pre, bound_rd, bound_wr, bound_mwr, bound_refab;
   hold_t [1:0] bound_preab, bound_cas, bound_wck;
 
   always_comb begin
-    span_refab = larger(
-      larger(
-        larger(t_rc, t_rppb), larger(t_rpab, t_rfcpb)
-      ),
-      larger(
-        larger(t_rfcab, t_rtp_rp), t_wrpre_rp)
-    );
+    span_refab =
+        larger(larger(larger(t_rc, t_rppb), larger(t_rpab, t_rfcpb)), larger(t_rtp_rp, t_wrpre_rp));
     span_act = larger(larger(span_refab, t_rrd), larger(t_pbr2act, t_faw));
     span_ref = larger(span_refab, t_pbr2pbr);
-    span_pre = larger(larger(t_ras, t_rtp), larger(t_wrpre, t_rfcab));
-    span_rd =
-        larger(larger(larger(t_rcd, t_ccds), larger(t_ccdl, t_wtrs)), larger(t_wtrl, t_rfcab));
-    span_wr = larger(larger(larger(t_rcd, t_ccds), larger(t_ccdl, t_rtw)), t_rfcab);
+    span_pre = larger(larger(t_ras, t_rtp), t_wrpre);
+    span_rd = larger(larger(larger(t_rcd, t_ccds), larger(t_ccdl, t_wtrs)), t_wtrl);
+    span_wr = larger(larger(t_rcd, t_ccds), larger(t_ccdl, t_rtw));
     span_mwr = larger(span_wr, t_ccdmw);
     for (int p = 0; p < 2; p++) begin
       bound_act[p]   = wait_of(span_act, !p[0]);
@@ -612,29 +604,31 @@ module pdc_bank_timing_chk #(
   logic wait_refab, wait_preab, wait_cas, wait_wck;
 
   logic watch;
+  logic watch_traffic;
 
   always_comb begin
-    watch      = live_q && settled_q && (hold_other_q == '0);
-    ok_act     = 1'b1;
-    ok_pre     = 1'b1;
-    ok_ref     = 1'b1;
-    ok_rd      = 1'b1;
-    ok_wr      = 1'b1;
-    ok_mwr     = 1'b1;
-    ok_refab   = 1'b1;
-    ok_preab   = 1'b1;
-    ok_cas     = 1'b1;
-    ok_wck     = 1'b1;
-    wait_act   = 1'b1;
-    wait_pre   = 1'b1;
-    wait_ref   = 1'b1;
-    wait_rd    = 1'b1;
-    wait_wr    = 1'b1;
-    wait_mwr   = 1'b1;
-    wait_refab = 1'b1;
-    wait_preab = 1'b1;
-    wait_cas   = 1'b1;
-    wait_wck   = 1'b1;
+    watch         = live_q && settled_q && (hold_other_q == '0);
+    watch_traffic = watch && (hold_rfcab_q == '0);
+    ok_act        = 1'b1;
+    ok_pre        = 1'b1;
+    ok_ref        = 1'b1;
+    ok_rd         = 1'b1;
+    ok_wr         = 1'b1;
+    ok_mwr        = 1'b1;
+    ok_refab      = 1'b1;
+    ok_preab      = 1'b1;
+    ok_cas        = 1'b1;
+    ok_wck        = 1'b1;
+    wait_act      = 1'b1;
+    wait_pre      = 1'b1;
+    wait_ref      = 1'b1;
+    wait_rd       = 1'b1;
+    wait_wr       = 1'b1;
+    wait_mwr      = 1'b1;
+    wait_refab    = 1'b1;
+    wait_preab    = 1'b1;
+    wait_cas      = 1'b1;
+    wait_wck      = 1'b1;
     for (int p = 0; p < 2; p++) begin
       for (int b = 0; b < NB; b++) begin
         // ready
@@ -652,14 +646,14 @@ module pdc_bank_timing_chk #(
         end
 
         // bounded wait
-        if (watch && active_before && !open_before[b]) begin
+        if (watch_traffic && active_before && !open_before[b]) begin
           wait_act = wait_act && (ready_act[p][b] || in_bound(age_act_q[b], bound_act[p]));
           wait_ref = wait_ref && (ready_ref[p][b] || in_bound(age_ref_q[b], bound_ref[p]));
         end
-        if (watch && active_before) begin
+        if (watch_traffic && active_before) begin
           wait_pre = wait_pre && (ready_pre[p][b] || in_bound(age_pre_q[b], bound_pre[p]));
         end
-        if (watch && active_before && open_before[b]) begin
+        if (watch_traffic && active_before && open_before[b]) begin
           wait_rd  = wait_rd && (ready_rd[p][b] || in_bound(age_rd_q[b], bound_rd[p]));
           wait_wr  = wait_wr && (ready_wr[p][b] || in_bound(age_wr_q[b], bound_wr[p]));
           wait_mwr = wait_mwr && (ready_mwr[p][b] || in_bound(age_wr_q[b], bound_mwr[p]));
@@ -676,12 +670,14 @@ module pdc_bank_timing_chk #(
       if (live_q && wck_before) begin
         ok_wck = ok_wck && ((left_wck > hold_t'(p)) || ready_wck[p]);
       end
-      if (watch && active_before && (open_before == '0)) begin
+      if (watch_traffic && active_before && (open_before == '0)) begin
         wait_refab = wait_refab && (ready_refab[p] || in_bound(age_refab_q, bound_refab[p]));
       end
-      if (watch && active_before) begin
+      if (watch_traffic && active_before) begin
         wait_preab = wait_preab && (ready_preab[p] || in_bound(age_preab_q, bound_preab[p]));
-        wait_cas   = wait_cas && (ready_cas[p] || in_bound(age_cas_q, bound_cas[p]));
+      end
+      if (watch && active_before) begin
+        wait_cas = wait_cas && (ready_cas[p] || in_bound(age_cas_q, bound_cas[p]));
       end
       if (live_q && settled_q && wck_before) begin
         wait_wck = wait_wck && (ready_wck[p] || in_bound(age_wck_q, bound_wck[p]));
@@ -689,7 +685,6 @@ module pdc_bank_timing_chk #(
     end
   end
 
-  // verible-verilog-format: off
 `ifndef FORMAL
   a_act_ready :
   assert property (@(posedge clk) disable iff (!rst_n) ok_act)
@@ -753,7 +748,6 @@ module pdc_bank_timing_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) wait_wck)
   else $error("column command held back by tWCKS beyond its bound");
 `endif
-  // verible-verilog-format: on
 
 endmodule
 
