@@ -64,7 +64,11 @@ timing set. Units pick their fields with the ``PDC_CFG_*`` and ``PDC_TV_*`` posi
 map fields only while the controller is idle.
 
 A granule address inside a channel is bank (4 bits, bank group in the upper two), row (18 bits)
-and column (6 bits, in granules). A read tag is ``{seq, port[1:0], slot[4:0]}``. For a port read,
+and column (6 bits, in granules). Requests and queue entries are accesses: the granules of one
+aligned 64-byte line that one burst touches. An access is addressed by bank, row and line (the
+column without its granule bit, 5 bits, ``PDC_LINE_COL_W``) and carries a granule mask
+(``PDC_GMASK_W``, bit *g* is granule *g* of the line, column ``{line, g}``). The mask is never
+zero. A read tag is ``{seq, port[1:0], slot[4:0]}``. For a port read,
 ``seq`` is 0. For an MRR issued by a sequence, ``seq`` is 1 and the low bits are free for the
 sequence.
 
@@ -80,33 +84,51 @@ register per port and direction, so ``ready`` is a registered signal and never d
 ========================  =====  ===========================================================
 Signal (port side)        Width  Meaning
 ========================  =====  ===========================================================
-prt_rd_valid              1      read granule request
+prt_rd_valid              1      read access request
 prt_rd_ready              1      from the target channel
 prt_rd_ch                 1      channel
 prt_rd_bank               4
 prt_rd_row                18
-prt_rd_col                6
-prt_rd_slot               5      reserved read-buffer slot in the target channel's RAM
+prt_rd_line               5      column of the line without its granule bit
+prt_rd_gmask              2      granules of the line that the access reads
+prt_rd_slot               2 x 5  reserved read-buffer slot of granule *g* in bits
+                                 ``[g*5 +: 5]`` of the target channel's RAM, where
+                                 ``gmask[g]`` is set
 prt_rd_urg                2      urgency from ARQOS and the QOS_URGENCY thresholds
 prt_rd_disp               1      port is in the display class (QOS_DISPLAY.PORTS)
-prt_wr_valid              1      write granule request, strictly in emission order
+prt_wr_valid              1      write access request, strictly in emission order
 prt_wr_ready              1
 prt_wr_ch                 1
 prt_wr_bank               4
 prt_wr_row                18
-prt_wr_col                6
-prt_wr_data               256
-prt_wr_strb               32     byte enables, 1 writes the byte
+prt_wr_line               5
+prt_wr_gmask              2
+prt_wr_data               512    granule *g* in bits ``[g*256 +: 256]``
+prt_wr_strb               64     byte enables of granule *g* in ``[g*32 +: 32]``, 1 writes
+                                 the byte, zero where ``gmask[g]`` is clear
 prt_wr_urg                2
-adm_wr_done               1      per port and channel, a write granule of this port was
+adm_rd_done               1      per port and channel, a read access of this port was admitted
+adm_wr_done               1      per port and channel, a write access of this port was
                                  admitted (the order point)
 ========================  =====  ===========================================================
 
-pdc_port_wr counts granules handed to the channels and granules admitted (``adm_wr_done`` of
-both channels, up to two a cycle). When a burst's last granule has been handed over it records
+The channel side of the same bundle has the ``ch_`` prefix and holds the four ports side by side,
+port *p* in bits ``[p*W +: W]`` (``ch_rd_line``, ``ch_rd_gmask``, ``ch_rd_slot`` of 10 bits per
+port, ``ch_wr_data`` of 512 bits per port, and so on).
+
+An access holds granules that are consecutive in the burst's beat order and ascending within
+its line. A burst is split at every line boundary and, for WRAP, also at its wrap point, so a
+burst that starts or ends in the middle of a line gives a one-granule access there. For
+example, a four-beat WRAP read at 0x60 gives line 0x40 with granule 1, then line 0x00 with both
+granules, then line 0x40 with granule 0, and the slots return to R in that order. A read access
+is sent only after a slot has been reserved for each of its granules. A write access is sent
+once every granule of its line that the burst touches has been assembled.
+
+pdc_port_wr counts accesses handed to the channels and accesses admitted (``adm_wr_done`` of
+both channels, up to two a cycle). When a burst's last access has been handed over it records
 the handed count, and its B response may go once the admitted count reaches that mark. Error
 bursts record the mark at their turn in AW order and hand over nothing. This gives B in AW order,
-after admission of every granule of the burst.
+after admission of every access of the burst.
 
 Data back to the ports, per channel:
 
@@ -137,7 +159,7 @@ Inside a channel
 Admission and queues
 ~~~~~~~~~~~~~~~~~~~~
 
-pdc_admit picks at most one read and one write granule a cycle from the holding registers
+pdc_admit picks at most one read and one write access a cycle from the holding registers
 (stage ``_s0``). The class order is display, then ports waiting at admission longer than
 ``QOS_ADMIT_AGE``, then urgency, with ports over their regulator budget demoted to urgency 0, and
 round-robin within a class. The picked read and write enter the lookup stage (``_s1``) together,
@@ -149,12 +171,13 @@ The queues export registered state to the scheduler, one bit or field per entry:
 ================  ========  =======================================================
 Signal            Width     Meaning
 ================  ========  =======================================================
-rdq_vld           N         entry waits to issue
+rdq_vld           N         entry waits to issue its last column command
 rdq_dep_clr       N         no dependency outstanding
 rdq_bank          N x 4
 rdq_row           N x 18
-rdq_col           N x 6
-rdq_tag           N x 7     port and slot
+rdq_line          N x 5
+rdq_gmask         N x 2     granules of the access
+rdq_tag           N x 2 x 7 port and slot of granule *g* in ``[(i*2+g)*7 +: 7]``
 rdq_hit           N         row-hit bit
 rdq_crit          N         display-critical
 rdq_prom          N         promoted (age at or past CAP minus LEAD)
@@ -162,17 +185,21 @@ rdq_urg           N x 2
 rdq_older         N x N     bit i*N+j set when entry j is older than entry i
 rdq_count         6         occupied entries
 wrq_*             M         the same for writes (no tag, the entry index is the write-buffer
-                            index), plus wrq_full (mask full, WR rather than MWR) and
-                            wrq_flush (flagged by a waiting partial-hit read)
+                            line), plus wrq_full (M x 2, granule *g* has a full mask, WR
+                            rather than MWR) and wrq_flush (flagged by a waiting read)
 ================  ========  =======================================================
+
+The queues never see the first column of a two-granule entry. The scheduler keeps that state
+itself and reports an entry on ``sch_rd_issue`` or ``sch_wr_issue`` only with its last column
+command. For hazards, forwarding, promotion and the age cap an entry has issued then.
 
 The scheduler returns what it issued, in the cycle the command reaches pdc_dfi_if:
 
 ================  =====  ============================================================
 Signal            Width  Meaning
 ================  =====  ============================================================
-sch_rd_issue      N      one-hot, RD issued for the read entry
-sch_wr_issue      M      one-hot, WR or MWR issued for the write entry
+sch_rd_issue      N      one-hot, the last RD of the read entry issued
+sch_wr_issue      M      one-hot, the last WR or MWR of the write entry issued
 sch_act_valid     1      ACT-2 issued (row opens)
 sch_act_bank/row  4/18
 sch_pre_valid     1      bank closed (PRE, auto-precharge, or all banks with sch_pre_all)
@@ -187,11 +214,14 @@ and the write-buffer hold) come from the models in "Same-address ordering models
 Row-hit bits clear on a close and set one cycle after the ACT. The issue vectors free read
 entries and clear dependencies, including the dependencies found by a lookup still in flight.
 
-Admission to the write buffer: ``adm_wb_we``, ``adm_wb_idx`` (5), ``adm_wb_data`` (256) and
-``adm_wb_strb`` (32) write a granule at the write-queue index. ``adm_fwd_valid``, ``adm_fwd_idx``
-and ``adm_fwd_tag`` (7) ask for a forward copy. The write buffer returns ``wbf_free`` (M bits, a
-pulse when an entry's data has been fetched and every forward from it is done), and the write
-queue does not reuse an index before that pulse. It also returns ``wbf_fwd_afull`` (one bit per
+Admission to the write buffer: ``adm_wb_we``, ``adm_wb_idx`` (5), ``adm_wb_gmask`` (2),
+``adm_wb_data`` (512) and ``adm_wb_strb`` (64) write the granules of the mask into the line at
+the write-queue index. ``adm_fwd_valid``, ``adm_fwd_idx``, ``adm_fwd_gmask`` (2) and
+``adm_fwd_tag`` (2 x 7, granule *g* in ``[g*7 +: 7]``) ask for a forward copy of each granule of
+the mask. The write buffer returns ``wbf_free`` (M bits, a pulse when every granule of a line
+has been fetched and every forward from it is done), and the write queue does not reuse an
+index before that pulse. The write-data fetch reads one granule: ``dfi_wb_rd_en``,
+``dfi_wb_rd_idx`` (5) and ``dfi_wb_rd_gran`` (1, the granule bit of the WR's column). It also returns ``wbf_fwd_afull`` (one bit per
 port), and admission picks no read of a port whose bit is set.
 
 Scheduler to PHY interface
@@ -199,8 +229,9 @@ Scheduler to PHY interface
 
 The scheduler issues at most one row-class and one column-class command a cycle, each in its own
 phase, on ``sch_cmd_*_ph0`` and ``sch_cmd_*_ph1``: valid, op (5), bank (4), row (18, for MRW, MRR
-and MPC ``[15:8]`` is the mode register and ``[7:0]`` the operand), col (6), ap (auto-precharge,
-or the pair flag on REFpb), tag (8, for RD and MRR) and widx (5, for WR and MWR). pdc_dfi_if
+and MPC ``[15:8]`` is the mode register and ``[7:0]`` the operand), col (6, ``{line, g}`` for a column command of an access), ap (auto-precharge,
+or the pair flag on REFpb), tag (8, for RD and MRR, the slot of the granule) and widx (5, for
+WR and MWR, the write-buffer line). pdc_dfi_if
 registers these onto the PHY, reads write data from pdc_wr_buf so that it leaves ``WLPH`` phases
 after the WR phase, raises the read enables ``RLPH`` phases after the RD phase and pushes the
 tag. It returns ``dfi_inflight`` (read or write data still to move) to the scheduler and to the

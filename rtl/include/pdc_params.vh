@@ -29,6 +29,13 @@ localparam integer PDC_GRAN_W = `PDC_GRAN_W;
 localparam integer PDC_MASK_W = `PDC_MASK_W;
 localparam integer PDC_GRAN_SHIFT = `PDC_GRAN_SHIFT;
 
+// access of one line
+localparam integer PDC_LINE_GRANS = `PDC_LINE_GRANS;
+localparam integer PDC_GMASK_W = `PDC_GMASK_W;
+localparam integer PDC_LINE_COL_W = `PDC_LINE_COL_W;
+localparam integer PDC_LINE_W = `PDC_LINE_W;
+localparam integer PDC_LINE_MASK_W = `PDC_LINE_MASK_W;
+
 // device geometry per channel
 localparam integer PDC_NUM_BANKS = `PDC_NUM_BANKS;
 localparam integer PDC_BANK_W = `PDC_BANK_W;

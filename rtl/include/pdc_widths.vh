@@ -33,6 +33,13 @@
 `define PDC_MASK_W 32
 `define PDC_GRAN_SHIFT 5
 
+// access: the granules of one aligned 64-byte line, with a granule mask
+`define PDC_LINE_GRANS 2
+`define PDC_GMASK_W 2
+`define PDC_LINE_COL_W 5
+`define PDC_LINE_W 512
+`define PDC_LINE_MASK_W 64
+
 // device geometry per channel
 `define PDC_NUM_BANKS 16
 `define PDC_BANK_W 4
