@@ -11,8 +11,9 @@ interface pdc_ch_port_if (
   logic [3:0]     ch_rd_ready;
   logic [15:0]    ch_rd_bank;
   logic [71:0]    ch_rd_row;
-  logic [23:0]    ch_rd_col;
-  logic [19:0]    ch_rd_slot;
+  logic [19:0]    ch_rd_line;
+  logic [7:0]     ch_rd_gmask;
+  logic [39:0]    ch_rd_slot;
   logic [7:0]     ch_rd_urg;
   logic [3:0]     ch_rd_disp;
 
@@ -21,9 +22,10 @@ interface pdc_ch_port_if (
   logic [3:0]     ch_wr_ready;
   logic [15:0]    ch_wr_bank;
   logic [71:0]    ch_wr_row;
-  logic [23:0]    ch_wr_col;
-  logic [1023:0]  ch_wr_data;
-  logic [127:0]   ch_wr_strb;
+  logic [19:0]    ch_wr_line;
+  logic [7:0]     ch_wr_gmask;
+  logic [2047:0]  ch_wr_data;
+  logic [255:0]   ch_wr_strb;
   logic [7:0]     ch_wr_urg;
   logic [3:0]     ch_wr_done;
   logic [3:0]     ch_rd_done;

@@ -14,36 +14,77 @@ package pdc_ch_tb_pkg;
     ADDR_AGECAP
   } addr_mode_t;
 
-  class ch_granule;
+  // One line access: the granules of one aligned 64-byte line, granule g at column {line, g}
+  class ch_access;
     int id;
     int port;
     bit is_write;
     int bank;
     int row;
-    int col;
-    logic [255:0] data;
-    logic [31:0] strb;
+    int line;
+    bit [1:0] gmask;
+    logic [255:0] data[2];
+    logic [31:0] strb[2];
+    int slot[2];
     int urg;
-    int slot;
     bit barrier;
     int delay;
     longint ready_at;
     longint present = -1;
     longint accept = -1;
     longint admit = -1;
-    logic [255:0] expected;
+    logic [255:0] expected[2];
     bit age_flagged;
-    bit closed;
+    bit [1:0] done;
+    bit [1:0] forwarded;
+    bit [1:0] device;
+    longint col_cycle[2] = '{-1, -1};
+    bit col_exact[2];
+    ch_access source[2];
 
-    function bit [27:0] key();
-      return pdc_dev_model::key(bank, row, col);
+    function int col(int g);
+      return 2 * line + g;
+    endfunction
+
+    function bit [27:0] key(int g);
+      return pdc_dev_model::key(bank, row, col(g));
+    endfunction
+
+    function bit [27:0] line_key();
+      return key(0);
+    endfunction
+
+    function int grans();
+      return int'(gmask[0]) + int'(gmask[1]);
+    endfunction
+
+    function bit finished();
+      return (done & gmask) == gmask;
+    endfunction
+
+    // column cycle of the last granule at the device, or -1
+    function longint last_cycle();
+      longint last = -1;
+      for (int g = 0; g < 2; g++) begin
+        if (!gmask[g]) continue;
+        if (col_cycle[g] < 0) return -1;
+        if (col_cycle[g] > last) last = col_cycle[g];
+      end
+      return last;
     endfunction
 
     function string sprint();
-      return $sformatf("#%0d p%0d %s b%0d r%0h c%0d present %0d accept %0d admit %0d", id, port,
-                       is_write ? "WR" : "RD", bank, row, col, present, accept, admit);
+      return $sformatf("#%0d p%0d %s b%0d r%0h line %0d gmask %b present %0d accept %0d admit %0d",
+                       id, port, is_write ? "WR" : "RD", bank, row, line, gmask, present, accept,
+                       admit);
     endfunction
   endclass
+
+  // one granule of an access
+  typedef struct {
+    ch_access access;
+    int       gran;
+  } ch_gran_t;
 
   typedef struct {
     longint cycle;
@@ -66,9 +107,11 @@ package pdc_ch_tb_pkg;
     int gap_pct = 30;
     int fwd_bp_pct = 20;
     int fwd_stall_port = -1;
+    longint fwd_stall_from;
     longint fwd_stall_until;
     int full_pct = 70;
     int zero_pct = 2;
+    int two_pct = 50;
     int port_mask = 4'hF;
     int rows_per_bank = 4;
     int banks_used = 16;
@@ -77,14 +120,15 @@ package pdc_ch_tb_pkg;
     int drain_limit = 40000;
 
     // stimulus state
-    ch_granule todo[$];
-    ch_granule rd_q[4][$];
-    ch_granule wr_q[4][$];
-    ch_granule rd_cur[4];
-    ch_granule wr_cur[4];
-    ch_granule rd_wait[4][$];
-    ch_granule wr_wait[4][$];
-    ch_granule rd_slot[4][32];
+    ch_access todo[$];
+    ch_access rd_q[4][$];
+    ch_access wr_q[4][$];
+    ch_access rd_cur[4];
+    ch_access wr_cur[4];
+    ch_access rd_wait[4][$];
+    ch_access wr_wait[4][$];
+    ch_access rd_slot[4][32];
+    int rd_slot_gran[4][32];
     int next_id;
     int linear_col[4];
     int linear_row[4];
@@ -92,10 +136,22 @@ package pdc_ch_tb_pkg;
     // reference
     logic [255:0] image[bit [27:0]];
     snapshot_t history[bit [27:0]][$];
-    ch_granule wr_pending[bit [27:0]][$];
+    ch_gran_t wr_pending[bit [27:0]][$];
+    ch_access wr_line[bit [27:0]][$];
+    ch_gran_t rd_open[bit [27:0]][$];
     longint rd_cmds[bit [27:0]][$];
     int open_granules;
     int fwd_skid[4];
+
+    // column cycles of every RD and WR at the device, and the accesses admitted
+    longint rd_cycles[$];
+    longint wr_cycles[$];
+    ch_access admitted[$];
+    bit keep_admitted;
+
+    // write accesses admitted and not yet wholly at the device
+    int wr_open;
+    int wr_open_max;
 
     // controller reset: cycles still to hold, and the release sequence
     int reset_request;
@@ -107,9 +163,11 @@ package pdc_ch_tb_pkg;
 
     // statistics
     int n_rd_done, n_wr_done, n_dev_data, n_fwd_data, n_dev_writes, n_zero_writes;
+    int n_two_rd, n_two_wr;
     longint max_age_rd, max_age_wr, max_age_fwd;
     int n_fwd_port[4];
     int n_fwd_in_stall;
+    int n_fwd_after_write;
     longint max_fwd_wait[4];
     longint busy_until;
 
@@ -143,24 +201,50 @@ package pdc_ch_tb_pkg;
       return $urandom() & $urandom();
     endfunction
 
-    // granule creation
-    function ch_granule make(int port, bit is_write, int bank, int row, int col,
-                             logic [255:0] data = '0, logic [31:0] strb = '1, bit barrier = 0,
-                             int delay = 0);
-      ch_granule g = new();
-      g.id = next_id++;
-      g.port = port;
-      g.is_write = is_write;
-      g.bank = bank;
-      g.row = row;
-      g.col = col;
-      g.data = data;
-      g.strb = strb;
-      g.urg = $urandom_range(urg_max);
-      g.barrier = barrier;
-      g.delay = delay;
-      todo.push_back(g);
-      return g;
+    function bit [1:0] random_gmask();
+      int pick = $urandom_range(99);
+      if (pick < two_pct) return 2'b11;
+      return (pick % 2 == 0) ? 2'b01 : 2'b10;
+    endfunction
+
+    // access creation, data and strobes of granule g in bits [g*256 +: 256] and [g*32 +: 32]
+    function ch_access make(int port, bit is_write, int bank, int row, int line, bit [1:0] gmask,
+                            logic [511:0] data = '0, logic [63:0] strb = '1, bit barrier = 0,
+                            int delay = 0);
+      ch_access a = new();
+      a.id = next_id++;
+      a.port = port;
+      a.is_write = is_write;
+      a.bank = bank;
+      a.row = row;
+      a.line = line;
+      a.gmask = gmask;
+      for (int g = 0; g < 2; g++) begin
+        a.data[g] = data[256*g+:256];
+        a.strb[g] = gmask[g] ? strb[32*g+:32] : '0;
+      end
+      a.urg = $urandom_range(urg_max);
+      a.barrier = barrier;
+      a.delay = delay;
+      todo.push_back(a);
+      return a;
+    endfunction
+
+    // a one-granule access at a granule column
+    function ch_access make_col(int port, bit is_write, int bank, int row, int col,
+                                logic [255:0] data = '0, logic [31:0] strb = '1, bit barrier = 0,
+                                int delay = 0);
+      int g = col % 2;
+      return make(port, is_write, bank, row, col / 2, 2'(1) << g, {data, data},
+                  {strb, strb}, barrier, delay);
+    endfunction
+
+    function logic [511:0] random_line();
+      return {random_data(), random_data()};
+    endfunction
+
+    function logic [63:0] random_line_strb();
+      return {random_strb(), random_strb()};
     endfunction
 
     function int pick_port();
@@ -169,34 +253,37 @@ package pdc_ch_tb_pkg;
       return p;
     endfunction
 
-    function void random_granule();
+    function void random_access();
       int port = pick_port();
       bit is_write = $urandom_range(99) >= rd_pct;
-      int bank, row, col;
+      bit [1:0] gmask = random_gmask();
+      int bank, row, line;
       case (mode)
         ADDR_HAZARD: begin
           int k = $urandom_range(hazard_keys - 1);
           bank = (k * 5) % 16;
           row = 16'h100 + k % 2;
-          col = k;
+          line = k;
         end
         ADDR_LINEAR: begin
           bank = (linear_col[port] % 2) ? 4 : 0;
           row = linear_row[0];
-          col = 16 * port + (linear_col[port] / 2) % 16;
+          line = 8 * port + (linear_col[port] / 2) % 8;
+          gmask = 2'b11;
           linear_col[port]++;
         end
         default: begin
           bank = $urandom_range(banks_used - 1);
           row = 18'h200 + $urandom_range(rows_per_bank - 1) * 18'h1111;
-          col = $urandom_range(63);
+          line = $urandom_range(31);
         end
       endcase
-      void'(make(port, is_write, bank, row, col, random_data(), is_write ? random_strb() : '1));
+      void'(make(port, is_write, bank, row, line, gmask, random_line(),
+                 is_write ? random_line_strb() : '1));
     endfunction
 
     function void add_random(int count);
-      repeat (count) random_granule();
+      repeat (count) random_access();
     endfunction
 
     // admission image
@@ -294,6 +381,7 @@ package pdc_ch_tb_pkg;
         fail("PHY outputs active in reset", "");
     endfunction
 
+    // Everything in flight is lost. Granules of writes already at the device stay closed.
     function void flush(longint c);
       for (int p = 0; p < 4; p++) begin
         foreach (rd_slot[p][s]) begin
@@ -304,11 +392,13 @@ package pdc_ch_tb_pkg;
           end
         end
         if (wr_cur[p] != null) begin
-          open_granules--;
-          dropped++;
+          open_granules -= wr_cur[p].grans();
+          dropped += wr_cur[p].grans();
         end
-        open_granules -= wr_wait[p].size();
-        dropped += wr_wait[p].size();
+        foreach (wr_wait[p][i]) begin
+          open_granules -= wr_wait[p][i].grans();
+          dropped += wr_wait[p][i].grans();
+        end
         rd_cur[p] = null;
         wr_cur[p] = null;
         rd_wait[p].delete();
@@ -319,8 +409,11 @@ package pdc_ch_tb_pkg;
         dropped += wr_pending[k].size();
       end
       wr_pending.delete();
+      wr_line.delete();
+      rd_open.delete();
       rd_cmds.delete();
       history.delete();
+      wr_open = 0;
     endfunction
 
     function void watch_outputs(longint c);
@@ -333,9 +426,17 @@ package pdc_ch_tb_pkg;
           rd_count++;
           if (rd_wait[p].size() == 0) fail("ch_rd_done without a waiting read", $sformatf("port %0d", p));
           else begin
-            ch_granule g = rd_wait[p].pop_front();
-            g.admit = c;
-            g.expected = image_of(g.key());
+            ch_access a = rd_wait[p].pop_front();
+            a.admit = c;
+            for (int g = 0; g < 2; g++) begin
+              bit [27:0] k = a.key(g);
+              if (!a.gmask[g]) continue;
+              a.expected[g] = image_of(k);
+              if (wr_pending.exists(k) && wr_pending[k].size() != 0) a.source[g] = wr_pending[k][$].access;
+              rd_open[k].push_back('{a, g});
+            end
+            if (a.gmask == 2'b11) n_two_rd++;
+            if (keep_admitted) admitted.push_back(a);
             n_rd_done++;
           end
         end
@@ -345,15 +446,24 @@ package pdc_ch_tb_pkg;
           wr_count++;
           if (wr_wait[p].size() == 0) fail("ch_wr_done without a waiting write", $sformatf("port %0d", p));
           else begin
-            ch_granule g = wr_wait[p].pop_front();
-            bit [27:0] k = g.key();
-            logic [255:0] value = image_of(k);
-            g.admit = c;
-            for (int i = 0; i < 32; i++) if (g.strb[i]) value[8*i+:8] = g.data[8*i+:8];
-            image[k] = value;
-            history[k].push_back('{c, value});
-            if (history[k].size() > 16) void'(history[k].pop_front());
-            wr_pending[k].push_back(g);
+            ch_access a = wr_wait[p].pop_front();
+            a.admit = c;
+            for (int g = 0; g < 2; g++) begin
+              bit [27:0] k = a.key(g);
+              logic [255:0] value;
+              if (!a.gmask[g]) continue;
+              value = image_of(k);
+              for (int i = 0; i < 32; i++) if (a.strb[g][i]) value[8*i+:8] = a.data[g][8*i+:8];
+              image[k] = value;
+              history[k].push_back('{c, value});
+              if (history[k].size() > 16) void'(history[k].pop_front());
+              wr_pending[k].push_back('{a, g});
+            end
+            wr_line[a.line_key()].push_back(a);
+            wr_open++;
+            if (wr_open > wr_open_max) wr_open_max = wr_open;
+            if (a.gmask == 2'b11) n_two_wr++;
+            if (keep_admitted) admitted.push_back(a);
             n_wr_done++;
           end
         end
@@ -381,123 +491,174 @@ package pdc_ch_tb_pkg;
 
     // Admission to forwarded data, per port. A forwarded read is admitted when it leaves the
     // holding register, so this is the time spent in the write buffer's forward path.
-    function void forward_wait(longint c, int port, ch_granule g);
-      longint wait_cycles = c - g.admit;
+    function void forward_wait(longint c, int port, ch_access a, int g);
+      longint wait_cycles = c - a.admit;
       n_fwd_port[port]++;
       if (wait_cycles > max_fwd_wait[port]) max_fwd_wait[port] = wait_cycles;
-      if (fwd_stall_port >= 0 && port != fwd_stall_port && c < fwd_stall_until) n_fwd_in_stall++;
+      if (fwd_stall_port >= 0 && port != fwd_stall_port && c >= fwd_stall_from &&
+          c < fwd_stall_until)
+        n_fwd_in_stall++;
+      if (a.source[g] != null && a.source[g].done[g]) n_fwd_after_write++;
+    endfunction
+
+    function void forget_open_read(ch_access a, int g);
+      bit [27:0] k = a.key(g);
+      if (!rd_open.exists(k)) return;
+      foreach (rd_open[k][i]) begin
+        if (rd_open[k][i].access == a && rd_open[k][i].gran == g) begin
+          rd_open[k].delete(i);
+          return;
+        end
+      end
     endfunction
 
     function void read_return(longint c, int port, int slot, logic [255:0] data, bit forwarded);
-      ch_granule g = rd_slot[port][slot];
+      ch_access a = rd_slot[port][slot];
+      int g = rd_slot_gran[port][slot];
       bit [27:0] k;
       string path = forwarded ? "forwarded" : "device";
-      if (g == null) begin
+      if (a == null) begin
         fail("read data for a free slot", $sformatf("%s port %0d slot %0d", path, port, slot));
         return;
       end
-      k = g.key();
+      k = a.key(g);
       rd_slot[port][slot] = null;
       open_granules--;
-      if (g.admit < 0) begin
-        fail("read data before admission", g.sprint());
+      if (a.admit < 0) begin
+        fail("read data before admission", a.sprint());
         return;
       end
+      a.done[g] = 1;
+      if (forwarded) begin
+        a.forwarded[g] = 1;
+        forget_open_read(a, g);
+      end else a.device[g] = 1;
+
+      // A forwarded read never enters the read queue, so an access is either forwarded whole
+      // or served whole by the device.
       pdc_report::checks++;
-      if (data !== g.expected) begin
+      if (a.forwarded != 0 && a.device != 0)
+        fail("read access served partly forwarded and partly by the device", a.sprint());
+
+      pdc_report::checks++;
+      if (data !== a.expected[g]) begin
         string seen = "matches no admitted state";
         if (data === dev.initial_granule(k)) seen = "matches the initial content";
         foreach (history[k][i]) if (data === history[k][i].value)
           seen = $sformatf("matches the state after the write admitted in cycle %0d", history[k][i].cycle);
-        fail("read data", $sformatf("%s %s: %s, expected %h seen %h", path, g.sprint(), seen,
-                                    g.expected, data));
+        fail("read data", $sformatf("%s %s granule %0d: %s, expected %h seen %h", path,
+                                    a.sprint(), g, seen, a.expected[g], data));
       end
 
       // age up to the RD, or up to admission for a forwarded read
       if (forwarded) begin
-        longint age = g.admit - g.present;
-        forward_wait(c, port, g);
+        longint age = a.admit - a.present;
+        forward_wait(c, port, a, g);
         if (age > max_age_fwd) max_age_fwd = age;
-        check_age(g, age);
+        check_age(a, age);
       end else begin
         longint rd_cycle = -1;
         // The earliest RD after admission bounds the age from below, whichever read it served.
         if (rd_cmds.exists(k)) begin
           foreach (rd_cmds[k][i]) begin
-            if (rd_cmds[k][i] >= g.admit) begin
+            if (rd_cmds[k][i] >= a.admit) begin
               rd_cycle = rd_cmds[k][i];
               break;
             end
           end
         end
-        if (rd_cycle < 0) fail("device read data without an RD after admission", g.sprint());
+        if (rd_cycle < 0) fail("device read data without an RD after admission", a.sprint());
         else begin
-          longint age = rd_cycle - g.present;
+          longint age = rd_cycle - a.present;
           if (age > max_age_rd) max_age_rd = age;
-          check_age(g, age);
+          check_age(a, age);
         end
       end
     endfunction
 
-    function void check_age(ch_granule g, longint age);
+    function void check_age(ch_access a, longint age);
       pdc_report::checks++;
-      if (age > cfg.age_cap && !g.age_flagged) begin
-        g.age_flagged = 1;
-        fail("age above SCHED_AGE.CAP", $sformatf("%s age %0d cap %0d", g.sprint(), age, cfg.age_cap));
+      if (age > cfg.age_cap && !a.age_flagged) begin
+        a.age_flagged = 1;
+        fail("age above SCHED_AGE.CAP", $sformatf("%s age %0d cap %0d", a.sprint(), age, cfg.age_cap));
       end
     endfunction
 
-    // writes at the device, in admission order per granule and exactly once
+    // Writes at the device, in admission order per granule and exactly once. Two writes to one
+    // line are ordered whatever their masks, so an access may only reach the device once every
+    // older write to its line is wholly there.
     function void drain_device(longint c);
       while (dev.rd_log.size() != 0) begin
         dev_read_t r = dev.rd_log.pop_front();
         bit [27:0] k = pdc_dev_model::key(r.bank, r.row, r.col);
         rd_cmds[k].push_back(r.cmd_cycle);
+        rd_cycles.push_back(r.cmd_cycle);
         if (rd_cmds[k].size() > 64) void'(rd_cmds[k].pop_front());
+        if (rd_open.exists(k) && rd_open[k].size() != 0) begin
+          ch_gran_t x = rd_open[k].pop_front();
+          x.access.col_cycle[x.gran] = r.cmd_cycle;
+          x.access.col_exact[x.gran] = rd_open[k].size() == 0;
+        end
       end
       while (dev.wr_log.size() != 0) begin
         dev_write_t w = dev.wr_log.pop_front();
         bit [27:0] k = pdc_dev_model::key(w.bank, w.row, w.col);
-        bit matched = 0;
         n_dev_writes++;
-        while (!matched && wr_pending.exists(k) && wr_pending[k].size() != 0) begin
-          ch_granule g = wr_pending[k][0];
-          bit same = (w.mask === ~g.strb);
-          for (int i = 0; i < 32; i++) if (g.strb[i] && w.data[8*i+:8] !== g.data[8*i+:8]) same = 0;
-          void'(wr_pending[k].pop_front());
-          if (g.strb == 0) n_zero_writes++;
-          matched = 1;
-          if (!g.closed) open_granules--;
-          g.closed = 1;
+        wr_cycles.push_back(w.cmd_cycle);
+        if (wr_pending.exists(k) && wr_pending[k].size() != 0) begin
+          ch_gran_t x = wr_pending[k].pop_front();
+          ch_access a = x.access;
+          int g = x.gran;
+          bit same = (w.mask === ~a.strb[g]);
+          bit [27:0] lk = a.line_key();
+          for (int i = 0; i < 32; i++) if (a.strb[g][i] && w.data[8*i+:8] !== a.data[g][8*i+:8]) same = 0;
+          if (a.strb[g] == 0) n_zero_writes++;
+          open_granules--;
+          a.done[g] = 1;
+          a.col_cycle[g] = w.cmd_cycle;
+          a.col_exact[g] = 1;
           pdc_report::checks++;
           if (!same)
-            fail("device write differs from the oldest admitted write", $sformatf("%s mask %h data %h, expected strb %h data %h",
-                 g.sprint(), w.mask, w.data, g.strb, g.data));
-          if (w.cmd_cycle - g.present > max_age_wr) max_age_wr = w.cmd_cycle - g.present;
-          check_age(g, w.cmd_cycle - g.present);
-        end
-        if (!matched)
+            fail("device write differs from the oldest admitted write", $sformatf("%s granule %0d mask %h data %h, expected strb %h data %h",
+                 a.sprint(), g, w.mask, w.data, a.strb[g], a.data[g]));
+          pdc_report::checks++;
+          if (wr_line.exists(lk) && wr_line[lk].size() != 0 && wr_line[lk][0] != a)
+            fail("write reached the device before an older write to its line had finished",
+                 $sformatf("%s granule %0d at cycle %0d, older %s", a.sprint(), g, w.cmd_cycle,
+                           wr_line[lk][0].sprint()));
+          if (a.finished()) begin
+            wr_open--;
+            if (wr_line.exists(lk))
+              foreach (wr_line[lk][i])
+                if (wr_line[lk][i] == a) begin
+                  wr_line[lk].delete(i);
+                  break;
+                end
+          end
+          if (w.cmd_cycle - a.present > max_age_wr) max_age_wr = w.cmd_cycle - a.present;
+          check_age(a, w.cmd_cycle - a.present);
+        end else
           fail("device write without an admitted write", $sformatf("b%0d r%0h c%0d at cycle %0d", w.bank, w.row, w.col, w.cmd_cycle));
       end
     endfunction
 
-    // granules that can no longer meet the cap
+    // accesses that can no longer meet the cap
     function void watchdog(longint c);
       longint cap = cfg.age_cap;
       longint margin = (tm.rlph + 1) / 2 + phy.lat_max[dev.sp] + 48;
       for (int p = 0; p < 4; p++) begin
         foreach (rd_slot[p][s]) begin
-          ch_granule g = rd_slot[p][s];
-          if (g != null && !g.age_flagged && g.present >= 0 && c - g.present > cap + margin) begin
-            g.age_flagged = 1;
-            fail("age above SCHED_AGE.CAP", $sformatf("%s still without data after %0d cycles", g.sprint(), c - g.present));
+          ch_access a = rd_slot[p][s];
+          if (a != null && !a.age_flagged && a.present >= 0 && c - a.present > cap + margin) begin
+            a.age_flagged = 1;
+            fail("age above SCHED_AGE.CAP", $sformatf("%s still without data after %0d cycles", a.sprint(), c - a.present));
           end
         end
         foreach (wr_wait[p][i]) begin
-          ch_granule g = wr_wait[p][i];
-          if (!g.age_flagged && c - g.present > cap) begin
-            g.age_flagged = 1;
-            fail("age above SCHED_AGE.CAP", $sformatf("%s not admitted after %0d cycles", g.sprint(), c - g.present));
+          ch_access a = wr_wait[p][i];
+          if (!a.age_flagged && c - a.present > cap) begin
+            a.age_flagged = 1;
+            fail("age above SCHED_AGE.CAP", $sformatf("%s not admitted after %0d cycles", a.sprint(), c - a.present));
           end
         end
         if (wr_cur[p] != null && wr_cur[p].present >= 0 && c - wr_cur[p].present > cap && !wr_cur[p].age_flagged) begin
@@ -507,59 +668,74 @@ package pdc_ch_tb_pkg;
       end
       foreach (wr_pending[k]) begin
         foreach (wr_pending[k][i]) begin
-          ch_granule g = wr_pending[k][i];
-          if (!g.age_flagged && c - g.present > cap + (tm.wlph + 1) / 2 + 8) begin
-            g.age_flagged = 1;
-            fail("age above SCHED_AGE.CAP", $sformatf("%s not at the device after %0d cycles", g.sprint(), c - g.present));
+          ch_access a = wr_pending[k][i].access;
+          if (!a.age_flagged && c - a.present > cap + (tm.wlph + 1) / 2 + 8) begin
+            a.age_flagged = 1;
+            fail("age above SCHED_AGE.CAP", $sformatf("%s not at the device after %0d cycles", a.sprint(), c - a.present));
           end
         end
       end
     endfunction
 
-    // move created granules to the port queues; a barrier waits for everything before it
+    // move created accesses to the port queues; a barrier waits for everything before it
     function void feed(longint c);
       while (todo.size() != 0) begin
-        ch_granule g = todo[0];
-        if (g.barrier && open_granules != 0) break;
+        ch_access a = todo[0];
+        if (a.barrier && open_granules != 0) break;
         void'(todo.pop_front());
-        g.barrier = 0;
-        g.ready_at = c + g.delay;
-        open_granules++;
-        if (g.is_write) wr_q[g.port].push_back(g);
-        else rd_q[g.port].push_back(g);
+        a.barrier = 0;
+        a.ready_at = c + a.delay;
+        open_granules += a.grans();
+        if (a.is_write) wr_q[a.port].push_back(a);
+        else rd_q[a.port].push_back(a);
       end
     endfunction
 
-    function int free_slot(int port);
+    function int free_slot(int port, int taken);
       int start = $urandom_range(31);
       for (int i = 0; i < 32; i++) begin
         int s = (start + i) % 32;
-        if (rd_slot[port][s] == null) return s;
+        if (rd_slot[port][s] == null && s != taken) return s;
       end
       return -1;
     endfunction
 
+    function bit stalled(int port, longint c);
+      return port == fwd_stall_port && c >= fwd_stall_from && c < fwd_stall_until;
+    endfunction
+
     // Requests are driven here and sampled at the next rising edge together with the ready
-    // seen now, so a request with ready high is taken at that edge.
+    // seen now, so a request with ready high is taken at that edge. A read is presented only
+    // once every granule of it holds a slot.
     function void drive(longint c);
       for (int p = 0; p < 4; p++) begin
         // reads
         if (rd_cur[p] == null && rd_q[p].size() != 0 && c >= rd_q[p][0].ready_at &&
             (rd_q[p][0].delay != 0 || $urandom_range(99) >= gap_pct)) begin
-          int s = free_slot(p);
-          if (s >= 0) begin
-            rd_cur[p] = rd_q[p].pop_front();
-            rd_cur[p].slot = s;
-            rd_cur[p].present = c + 1;
-            rd_slot[p][s] = rd_cur[p];
+          ch_access a = rd_q[p][0];
+          int s0 = a.gmask[0] ? free_slot(p, -1) : -2;
+          int s1 = a.gmask[1] ? free_slot(p, s0) : -2;
+          if (s0 != -1 && s1 != -1) begin
+            void'(rd_q[p].pop_front());
+            rd_cur[p] = a;
+            a.slot[0] = (s0 >= 0) ? s0 : $urandom_range(31);
+            a.slot[1] = (s1 >= 0) ? s1 : $urandom_range(31);
+            a.present = c + 1;
+            for (int g = 0; g < 2; g++) begin
+              if (!a.gmask[g]) continue;
+              rd_slot[p][a.slot[g]] = a;
+              rd_slot_gran[p][a.slot[g]] = g;
+            end
           end
         end
         vif.ch_rd_valid[p] = rd_cur[p] != null;
+        vif.ch_rd_disp[p] = cfg.disp_ports[p];
         if (rd_cur[p] != null) begin
           vif.ch_rd_bank[4*p+:4] = rd_cur[p].bank;
           vif.ch_rd_row[18*p+:18] = rd_cur[p].row;
-          vif.ch_rd_col[6*p+:6] = rd_cur[p].col;
-          vif.ch_rd_slot[5*p+:5] = rd_cur[p].slot;
+          vif.ch_rd_line[5*p+:5] = rd_cur[p].line;
+          vif.ch_rd_gmask[2*p+:2] = rd_cur[p].gmask;
+          vif.ch_rd_slot[10*p+:10] = {5'(rd_cur[p].slot[1]), 5'(rd_cur[p].slot[0])};
           vif.ch_rd_urg[2*p+:2] = rd_cur[p].urg;
           if (vif.ch_rd_ready[p] === 1'b1) begin
             rd_cur[p].accept = c + 1;
@@ -569,11 +745,12 @@ package pdc_ch_tb_pkg;
         end else begin
           vif.ch_rd_bank[4*p+:4] = $urandom();
           vif.ch_rd_row[18*p+:18] = $urandom();
-          vif.ch_rd_col[6*p+:6] = $urandom();
-          vif.ch_rd_slot[5*p+:5] = $urandom();
+          vif.ch_rd_line[5*p+:5] = $urandom();
+          vif.ch_rd_gmask[2*p+:2] = $urandom();
+          vif.ch_rd_slot[10*p+:10] = $urandom();
         end
 
-        // writes
+        // writes, with random data in a granule outside the mask
         if (wr_cur[p] == null && wr_q[p].size() != 0 && c >= wr_q[p][0].ready_at &&
             (wr_q[p][0].delay != 0 || $urandom_range(99) >= gap_pct)) begin
           wr_cur[p] = wr_q[p].pop_front();
@@ -583,9 +760,12 @@ package pdc_ch_tb_pkg;
         if (wr_cur[p] != null) begin
           vif.ch_wr_bank[4*p+:4] = wr_cur[p].bank;
           vif.ch_wr_row[18*p+:18] = wr_cur[p].row;
-          vif.ch_wr_col[6*p+:6] = wr_cur[p].col;
-          vif.ch_wr_data[256*p+:256] = wr_cur[p].data;
-          vif.ch_wr_strb[32*p+:32] = wr_cur[p].strb;
+          vif.ch_wr_line[5*p+:5] = wr_cur[p].line;
+          vif.ch_wr_gmask[2*p+:2] = wr_cur[p].gmask;
+          for (int g = 0; g < 2; g++) begin
+            vif.ch_wr_data[512*p+256*g+:256] = wr_cur[p].gmask[g] ? wr_cur[p].data[g] : random_data();
+            vif.ch_wr_strb[64*p+32*g+:32] = wr_cur[p].strb[g];
+          end
           vif.ch_wr_urg[2*p+:2] = wr_cur[p].urg;
           if (vif.ch_wr_ready[p] === 1'b1) begin
             wr_cur[p].accept = c + 1;
@@ -594,12 +774,13 @@ package pdc_ch_tb_pkg;
           end
         end else begin
           vif.ch_wr_bank[4*p+:4] = $urandom();
-          vif.ch_wr_data[256*p+:256] = random_data();
+          vif.ch_wr_line[5*p+:5] = $urandom();
+          vif.ch_wr_gmask[2*p+:2] = $urandom();
+          vif.ch_wr_data[512*p+:512] = random_line();
         end
 
         // skid buffer drains when the port is free, and a stalled port does not drain
-        if (fwd_skid[p] != 0 && $urandom_range(99) >= fwd_bp_pct
-            && !(p == fwd_stall_port && c < fwd_stall_until)) fwd_skid[p]--;
+        if (fwd_skid[p] != 0 && $urandom_range(99) >= fwd_bp_pct && !stalled(p, c)) fwd_skid[p]--;
         vif.ch_fwd_ready[p] = fwd_skid[p] == 0;
       end
     endfunction
@@ -610,13 +791,15 @@ package pdc_ch_tb_pkg;
       vif.ch_wr_valid = 0;
       vif.ch_rd_bank = '0;
       vif.ch_rd_row = '0;
-      vif.ch_rd_col = '0;
+      vif.ch_rd_line = '0;
+      vif.ch_rd_gmask = '0;
       vif.ch_rd_slot = '0;
       vif.ch_rd_urg = '0;
       vif.ch_rd_disp = '0;
       vif.ch_wr_bank = '0;
       vif.ch_wr_row = '0;
-      vif.ch_wr_col = '0;
+      vif.ch_wr_line = '0;
+      vif.ch_wr_gmask = '0;
       vif.ch_wr_data = '0;
       vif.ch_wr_strb = '0;
       vif.ch_wr_urg = '0;
@@ -659,7 +842,7 @@ package pdc_ch_tb_pkg;
         int reads = 0, writes = 0;
         for (int p = 0; p < 4; p++) foreach (rd_slot[p][s]) if (rd_slot[p][s] != null) reads++;
         foreach (wr_pending[k]) writes += wr_pending[k].size();
-        fail("hang", $sformatf("%0d granules open after %0d cycles (%0d to create, %0d reads without data, %0d admitted writes not at the device)",
+        fail("hang", $sformatf("%0d granules open after %0d cycles (%0d accesses to create, %0d read granules without data, %0d admitted write granules not at the device)",
                                open_granules, drain_limit, todo.size(), reads, writes));
         for (int p = 0; p < 4; p++) begin
           if (rd_cur[p] != null) $display("  read waiting for ready: %s", rd_cur[p].sprint());
@@ -671,9 +854,68 @@ package pdc_ch_tb_pkg;
       repeat (50) @(negedge vif.clk);
     endtask
 
+    // first index in a sorted list of cycles at or after a cycle
+    static function int lower_bound(ref longint list[$], input longint cycle);
+      int lo = 0, hi = list.size();
+      while (lo < hi) begin
+        int mid = (lo + hi) / 2;
+        if (list[mid] < cycle) lo = mid + 1;
+        else hi = mid;
+      end
+      return lo;
+    endfunction
+
+    // The two columns of an entry go to one bank, the second as soon as tCCD_L (or tCCDMW
+    // between masked writes) allows, with no column of the other direction between them. We
+    // allow one cycle for the phase and one for the pick. Reads whose RD could belong to more
+    // than one admitted read of the granule are left out.
+    function void check_entry_pairs();
+      int checked = 0, late = 0, crossed = 0;
+      rd_cycles.sort();
+      wr_cycles.sort();
+      foreach (admitted[i]) begin
+        ch_access a = admitted[i];
+        longint first, second, other_at;
+        int spacing, limit, other;
+        if (a.gmask != 2'b11 || a.col_cycle[0] < 0 || a.col_cycle[1] < 0) continue;
+        if (!a.col_exact[0] || !a.col_exact[1]) continue;
+        first = (a.col_cycle[0] < a.col_cycle[1]) ? a.col_cycle[0] : a.col_cycle[1];
+        second = (a.col_cycle[0] < a.col_cycle[1]) ? a.col_cycle[1] : a.col_cycle[0];
+        spacing = tm.tccdl;
+        if (a.is_write && a.strb[0] != '1 && a.strb[1] != '1 && tm.tccdmw > spacing) spacing = tm.tccdmw;
+        limit = (spacing + 1) / 2 + 2;
+        checked++;
+        if (second - first > limit) begin
+          late++;
+          if (late <= 10)
+            fail("second column of an entry later than its spacing allows",
+                 $sformatf("%s columns at cycles %0d and %0d, limit %0d cycles", a.sprint(),
+                           first, second, limit));
+        end
+        if (a.is_write) begin
+          other = lower_bound(rd_cycles, first + 1);
+          other_at = (other < rd_cycles.size()) ? rd_cycles[other] : FOREVER_CLOCK;
+        end else begin
+          other = lower_bound(wr_cycles, first + 1);
+          other_at = (other < wr_cycles.size()) ? wr_cycles[other] : FOREVER_CLOCK;
+        end
+        if (other_at < second) begin
+          crossed++;
+          if (crossed <= 10)
+            fail("column of the other direction between the two columns of an entry",
+                 $sformatf("%s columns at cycles %0d and %0d, %s at cycle %0d", a.sprint(),
+                           first, second, a.is_write ? "RD" : "WR", other_at));
+        end
+      end
+      $display("two-column entries checked %0d: second column late %0d, other direction between %0d",
+               checked, late, crossed);
+      pdc_report::check(checked > 0, name, "no two-column entry checked", "");
+    endfunction
+
     function void report();
-      $display("%s: reads admitted %0d (device data %0d, forwarded %0d), writes admitted %0d, device writes %0d (%0d with every byte masked)",
-               name, n_rd_done, n_dev_data, n_fwd_data, n_wr_done, n_dev_writes, n_zero_writes);
+      $display("%s: reads admitted %0d (%0d of two granules, device data %0d, forwarded %0d), writes admitted %0d (%0d of two granules), device writes %0d (%0d with every byte masked)",
+               name, n_rd_done, n_two_rd, n_dev_data, n_fwd_data, n_wr_done, n_two_wr,
+               n_dev_writes, n_zero_writes);
       $display("%s: max age read %0d, forwarded %0d, write %0d (cap %0d)", name, max_age_rd,
                max_age_fwd, max_age_wr, cfg.age_cap);
       $display("%s: forwards per port %0d/%0d/%0d/%0d, longest forward wait %0d/%0d/%0d/%0d cycles",
@@ -717,7 +959,7 @@ package pdc_ch_tb_pkg;
   class ch_turn_check;
     pdc_dev_model dev;
     pdc_timing tm;
-    ch_granule granules[$];
+    ch_access accesses[$];
     longint window_from;
     longint window_to;
     int max_print = 10;
@@ -750,15 +992,22 @@ package pdc_ch_tb_pkg;
       return {write, pdc_dev_model::key(bank, row, col)};
     endfunction
 
-    function longint issue_of(ch_granule g);
-      bit [28:0] k = key(g.is_write, g.bank, g.row, g.col);
-      return issued.exists(k) ? issued[k] : FOREVER_CLOCK;
+    // clock of the last column of an access
+    function longint issue_of(ch_access a);
+      longint last = NEVER;
+      for (int g = 0; g < 2; g++) begin
+        bit [28:0] k = key(a.is_write, a.bank, a.row, a.col(g));
+        if (!a.gmask[g]) continue;
+        if (!issued.exists(k)) return FOREVER_CLOCK;
+        if (issued[k] > last) last = issued[k];
+      end
+      return last;
     endfunction
 
-    // the last column command of the granules of one row and direction
+    // the last column command of the accesses of one row and direction
     function void index_rows();
-      foreach (granules[i]) begin
-        ch_granule x = granules[i];
+      foreach (accesses[i]) begin
+        ch_access x = accesses[i];
         bit [22:0] k = {x.is_write, 4'(x.bank), 18'(x.row)};
         longint at = issue_of(x);
         if (!row_done.exists(k) || row_done[k] < at) row_done[k] = at;
@@ -798,8 +1047,8 @@ package pdc_ch_tb_pkg;
         longint ready = column_ready(write, g);
         if (ready <= last_old) ready = last_old + 1;
         if (ready < earliest) earliest = ready;
-        foreach (granules[i]) begin
-          ch_granule x = granules[i];
+        foreach (accesses[i]) begin
+          ch_access x = accesses[i];
           longint at;
           if (x.is_write != write || x.bank >> 2 != g || x.admit < 0) continue;
           if (2 * x.admit >= ready || issue_of(x) < first_new) continue;
@@ -929,8 +1178,8 @@ package pdc_ch_tb_pkg;
             banks_busy[columns[j].bank] = 1;
 
         // banks of the next direction's rows queued in time, and those opened ahead
-        foreach (granules[j]) begin
-          ch_granule x = granules[j];
+        foreach (accesses[j]) begin
+          ch_access x = accesses[j];
           if (x.is_write != write || x.admit < 0 || 2 * x.admit > start) continue;
           if (issue_of(x) < change.first_new || banks_busy[x.bank]) continue;
           banks_queued[x.bank] = 1;
@@ -1003,8 +1252,8 @@ package pdc_ch_tb_pkg;
           refresh++;
           continue;
         end
-        foreach (granules[j]) begin
-          ch_granule x = granules[j];
+        foreach (accesses[j]) begin
+          ch_access x = accesses[j];
           longint at;
           if (x.bank != close.bank || x.admit < 0) continue;
           at = issue_of(x);

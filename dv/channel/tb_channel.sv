@@ -26,7 +26,8 @@ module tb_channel;
     .ch_rd_ready(prt.ch_rd_ready),
     .ch_rd_bank(prt.ch_rd_bank),
     .ch_rd_row(prt.ch_rd_row),
-    .ch_rd_col(prt.ch_rd_col),
+    .ch_rd_line(prt.ch_rd_line),
+    .ch_rd_gmask(prt.ch_rd_gmask),
     .ch_rd_slot(prt.ch_rd_slot),
     .ch_rd_urg(prt.ch_rd_urg),
     .ch_rd_disp(prt.ch_rd_disp),
@@ -34,7 +35,8 @@ module tb_channel;
     .ch_wr_ready(prt.ch_wr_ready),
     .ch_wr_bank(prt.ch_wr_bank),
     .ch_wr_row(prt.ch_wr_row),
-    .ch_wr_col(prt.ch_wr_col),
+    .ch_wr_line(prt.ch_wr_line),
+    .ch_wr_gmask(prt.ch_wr_gmask),
     .ch_wr_data(prt.ch_wr_data),
     .ch_wr_strb(prt.ch_wr_strb),
     .ch_wr_urg(prt.ch_wr_urg),
@@ -139,44 +141,53 @@ module tb_channel;
   // hazard cases on a few granules, each round separated by a barrier
   task automatic hazard_directed();
     int b = 3, r = 18'h55;
-    logic [255:0] d;
 
     // read after full write, after partial write, full then partial then read
-    void'(env.make(0, 1, b, r, 7, env.random_data(), '1, 1));
-    void'(env.make(1, 0, b, r, 7, '0, '1, 1));
-    void'(env.make(2, 1, b, r, 7, env.random_data(), 32'h0000_FFFF, 1));
-    void'(env.make(0, 0, b, r, 7, '0, '1, 1));
-    void'(env.make(1, 1, b, r, 8, env.random_data(), '1, 1));
-    void'(env.make(1, 1, b, r, 8, env.random_data(), 32'hF0F0_0F0F));
-    void'(env.make(3, 0, b, r, 8, '0, '1, 1));
+    void'(env.make_col(0, 1, b, r, 7, env.random_data(), '1, 1));
+    void'(env.make_col(1, 0, b, r, 7, '0, '1, 1));
+    void'(env.make_col(2, 1, b, r, 7, env.random_data(), 32'h0000_FFFF, 1));
+    void'(env.make_col(0, 0, b, r, 7, '0, '1, 1));
+    void'(env.make_col(1, 1, b, r, 8, env.random_data(), '1, 1));
+    void'(env.make_col(1, 1, b, r, 8, env.random_data(), 32'hF0F0_0F0F));
+    void'(env.make_col(3, 0, b, r, 8, '0, '1, 1));
 
     // the same without waiting, so the read meets the writes in the queue
-    void'(env.make(1, 1, b, r, 9, env.random_data(), '1, 1));
-    void'(env.make(1, 1, b, r, 9, env.random_data(), 32'h00FF_FF00));
-    void'(env.make(3, 0, b, r, 9));
-    void'(env.make(2, 1, b, r, 10, env.random_data(), '1, 1));
-    void'(env.make(2, 0, b, r, 10));
+    void'(env.make_col(1, 1, b, r, 9, env.random_data(), '1, 1));
+    void'(env.make_col(1, 1, b, r, 9, env.random_data(), 32'h00FF_FF00));
+    void'(env.make_col(3, 0, b, r, 9));
+    void'(env.make_col(2, 1, b, r, 10, env.random_data(), '1, 1));
+    void'(env.make_col(2, 0, b, r, 10));
 
     // write after read, two ports writing one granule
-    void'(env.make(0, 0, b, r, 11, '0, '1, 1));
-    void'(env.make(1, 1, b, r, 11, env.random_data(), '1, 1));
-    void'(env.make(0, 1, b, r, 12, env.random_data(), '1, 1));
-    void'(env.make(1, 1, b, r, 12, env.random_data(), 32'hFFFF_0000));
-    void'(env.make(2, 0, b, r, 12, '0, '1, 1));
+    void'(env.make_col(0, 0, b, r, 11, '0, '1, 1));
+    void'(env.make_col(1, 1, b, r, 11, env.random_data(), '1, 1));
+    void'(env.make_col(0, 1, b, r, 12, env.random_data(), '1, 1));
+    void'(env.make_col(1, 1, b, r, 12, env.random_data(), 32'hFFFF_0000));
+    void'(env.make_col(2, 0, b, r, 12, '0, '1, 1));
 
     // a read and a write presented together, both ways round
-    void'(env.make(0, 0, b, r, 13, '0, '1, 1));
-    void'(env.make(1, 1, b, r, 13, env.random_data(), '1));
-    void'(env.make(0, 1, b, r, 14, env.random_data(), '1, 1));
-    void'(env.make(1, 0, b, r, 14));
+    void'(env.make_col(0, 0, b, r, 13, '0, '1, 1));
+    void'(env.make_col(1, 1, b, r, 13, env.random_data(), '1));
+    void'(env.make_col(0, 1, b, r, 14, env.random_data(), '1, 1));
+    void'(env.make_col(1, 0, b, r, 14));
 
     // Sweep the distance between a write and a read of one granule, and the other way round,
     // so that some round puts the issue of one in the cycle of the lookup of the other.
     for (int gap = 0; gap < 48; gap++) begin
-      void'(env.make(0, 1, b, r, 20, env.random_data(), (gap % 3 == 0) ? 32'h0FF0_FFFF : '1, 1));
-      void'(env.make(1, 0, b, r, 20, '0, '1, 0, gap + 1));
-      void'(env.make(2, 0, b, r, 21, '0, '1, 1));
-      void'(env.make(3, 1, b, r, 21, env.random_data(), (gap % 3 == 1) ? 32'hFFFF_00FF : '1, 0, gap + 1));
+      void'(env.make_col(0, 1, b, r, 20, env.random_data(), (gap % 3 == 0) ? 32'h0FF0_FFFF : '1, 1));
+      void'(env.make_col(1, 0, b, r, 20, '0, '1, 0, gap + 1));
+      void'(env.make_col(2, 0, b, r, 21, '0, '1, 1));
+      void'(env.make_col(3, 1, b, r, 21, env.random_data(), (gap % 3 == 1) ? 32'hFFFF_00FF : '1, 0, gap + 1));
+    end
+
+    // the same sweep with whole lines against one granule of them
+    for (int gap = 0; gap < 48; gap++) begin
+      logic [63:0] strb = (gap % 3 == 0) ? 64'hFFFF_FFFF_0FF0_FFFF : '1;
+      void'(env.make(0, 1, b, r, 12, 2'b11, env.random_line(), strb, 1));
+      void'(env.make(1, 0, b, r, 12, (gap % 2 == 0) ? 2'b01 : 2'b10, '0, '1, 0, gap + 1));
+      void'(env.make(2, 0, b, r, 13, 2'b11, '0, '1, 1));
+      void'(env.make(3, 1, b, r, 13, (gap % 2 == 0) ? 2'b10 : 2'b01, env.random_line(),
+                     (gap % 3 == 1) ? 64'hFFFF_00FF_FFFF_00FF : '1, 0, gap + 1));
     end
   endtask
 
@@ -186,11 +197,11 @@ module tb_channel;
     for (int i = 0; i < bursts; i++) begin
       int gap = (i % 4 == 0) ? 60 : (i % 4 == 1) ? 900 : $urandom_range(3000, 1500);
       for (int j = 0; j < 24; j++) begin
-        ch_granule g;
-        env.random_granule();
-        g = env.todo[$];
-        g.barrier = (j == 0);
-        g.delay = gap;
+        ch_access a;
+        env.random_access();
+        a = env.todo[$];
+        a.barrier = (j == 0);
+        a.delay = gap;
       end
     end
   endtask
@@ -220,7 +231,7 @@ module tb_channel;
   task automatic row_miss_traffic(int count);
     for (int i = 0; i < count; i++) begin
       int bank = ((i % 4) << 2) | ((i / 4) % 4);
-      void'(env.make(i % 4, 0, bank, 18'h100 + i / 16, i % 64));
+      void'(env.make_col(i % 4, 0, bank, 18'h100 + i / 16, i % 64));
     end
   endtask
 
@@ -279,21 +290,25 @@ module tb_channel;
                       $sformatf("%0d of %0d checked", late, checked));
   endfunction
 
-  // Pairs of masked writes to bank 0 (bank group 0), two in every 24 granules, between full
-  // writes that alternate banks 4 and 8 (bank groups 1 and 2), all row hits once the rows are
-  // open. The second masked write of a pair waits tCCDMW (8 cycles) for the first, and the full
-  // writes can fill those cycles, because consecutive column commands change bank group and
-  // tCCDS is one cycle. A column command therefore fits in every cycle.
-  ch_granule mwr_mix[$];
+  // A masked write of both granules of a line to bank 0 (bank group 0) in every 24 granules,
+  // between whole-line full writes that alternate banks 4 and 8 (bank groups 1 and 2), all row
+  // hits once the rows are open. The second masked write of the line waits tCCDMW (8 cycles)
+  // for the first, and the full writes can fill those cycles, because consecutive column
+  // commands change bank group and tCCDS is one cycle. A column command therefore fits in
+  // every cycle.
+  ch_access mwr_mix[$];
 
   task automatic mwr_mix_traffic(int count);
-    for (int i = 0; i < count; i++) begin
-      if (i % 24 < 2)
-        mwr_mix.push_back(env.make(i % 4, 1, 0, 18'h2A5, (2 * (i / 24) + i % 24) % 64,
-                                   env.random_data(), 32'h00FF_FF00));
-      else
-        mwr_mix.push_back(env.make(i % 4, 1, (i % 2 == 1) ? 4 : 8, 18'h2A5, (i / 2) % 64,
-                                   env.random_data(), '1));
+    int line[2] = '{0, 0};
+    for (int block = 0; block < count / 24; block++) begin
+      mwr_mix.push_back(env.make(block % 4, 1, 0, 18'h2A5, block % 32, 2'b11, env.random_line(),
+                                 64'h00FF_FF00_00FF_FF00));
+      for (int i = 0; i < 11; i++) begin
+        int side = (block * 11 + i) % 2;
+        mwr_mix.push_back(env.make((block + i + 1) % 4, 1, side ? 4 : 8, 18'h2A5, line[side] % 32,
+                                   2'b11, env.random_line(), '1));
+        line[side]++;
+      end
     end
   endtask
 
@@ -329,44 +344,52 @@ module tb_channel;
                       $sformatf("%0.3f", rate));
   endfunction
 
-  // Reads stream as row hits over banks 0 to 7 while writes to banks 8 to 15 arrive one every
-  // three cycles, so a write batch should start only at the high watermark.
-  ch_granule watermark_reads[$];
-  ch_granule watermark_writes[$];
+  // Reads stream as row hits over banks 0 to 7 while whole-line writes to banks 8 to 15
+  // arrive one every six cycles, so a write batch should start only at the high watermark.
+  ch_access watermark_reads[$];
+  ch_access watermark_writes[$];
   longint watermark_reads_end;
   longint watermark_writes_end = FOREVER_CLOCK;
   bit watermark_latency = 1;
   int watermark_admit_slack;
 
   task automatic watermark_traffic(int reads, int writes);
-    for (int i = 0; i < reads; i++)
-      watermark_reads.push_back(env.make(i % 3, 0, i % 8, 18'h300 + i % 8, $urandom_range(63)));
-    for (int i = 0; i < writes; i++)
-      watermark_writes.push_back(env.make(3, 1, 8 + i % 8, 18'h380 + i % 8, $urandom_range(63),
-                                          env.random_data(), '1, 0, 100 + 3 * i));
+    for (int i = 0; i < reads / 2; i++)
+      watermark_reads.push_back(env.make(i % 3, 0, i % 8, 18'h300 + i % 8, $urandom_range(31),
+                                         2'b11));
+    for (int i = 0; i < writes / 2; i++)
+      watermark_writes.push_back(env.make(3, 1, 8 + i % 8, 18'h380 + i % 8, $urandom_range(31),
+                                          2'b11, env.random_line(), '1, 0, 100 + 6 * i));
   endtask
 
-  // The write count is the number of admitted writes less the write commands sent. The count
-  // seen by a column command takes the admissions up to the cycle before it.
+  // The write count is the number of admitted write entries less the entries whose last
+  // column command has gone. The count seen by a column command takes the admissions and
+  // last columns up to the cycle before it.
   function automatic void check_watermarks();
     localparam int START_LATENCY = 20;
     longint admits[$];
-    longint read_admits[$];
+    longint ends[$];
     longint col_cycle[$];
     bit col_write[$];
     int count_before[$];
-    int issued_before[$];
+    int ended_before[$];
     longint all_bank[$];
-    int issued = 0, admitted = 0;
+    longint read_granules[$];
     int batches = 0, checked = 0, skipped = 0, reads_empty = 0;
     int latency_worst = 0, end_low = 99, end_high = -99;
 
-    foreach (watermark_writes[i])
+    foreach (watermark_writes[i]) begin
       if (watermark_writes[i].admit >= 0) admits.push_back(watermark_writes[i].admit);
+      if (watermark_writes[i].last_cycle() >= 0) ends.push_back(watermark_writes[i].last_cycle());
+    end
     admits.sort();
+    ends.sort();
+    // read granules admitted up to each cycle, for the empty test below
     foreach (watermark_reads[i])
-      if (watermark_reads[i].admit >= 0) read_admits.push_back(watermark_reads[i].admit);
-    read_admits.sort();
+      if (watermark_reads[i].admit >= 0)
+        for (int g = 0; g < watermark_reads[i].grans(); g++)
+          read_granules.push_back(watermark_reads[i].admit);
+    read_granules.sort();
     foreach (dev.cmd_log[i]) begin
       int op = dev.cmd_log[i].op;
       if (op == PDC_OP_RD || op == PDC_OP_WR || op == PDC_OP_MWR) begin
@@ -376,10 +399,10 @@ module tb_channel;
       if (op == PDC_OP_REFAB || op == PDC_OP_PREAB) all_bank.push_back(dev.cmd_log[i].clock >> 1);
     end
     foreach (col_cycle[i]) begin
-      while (admitted < admits.size() && admits[admitted] < col_cycle[i]) admitted++;
-      count_before.push_back(admitted - issued);
-      issued_before.push_back(issued);
-      if (col_write[i]) issued++;
+      int admitted = ch_env::lower_bound(admits, col_cycle[i]);
+      int ended = ch_env::lower_bound(ends, col_cycle[i]);
+      count_before.push_back(admitted - ended);
+      ended_before.push_back(ended);
     end
 
     for (int first = 0; first < col_cycle.size(); first++) begin
@@ -400,11 +423,10 @@ module tb_channel;
       // A write batch may start early when the read queue runs empty, so such a batch is left
       // out when reads were empty at any cycle of the start window.
       begin
-        int admitted_reads = 0, issued_reads = 0, column = 0;
+        int issued_reads = 0, column = 0;
         bit empty = 0;
         for (longint c = col_cycle[first] - START_LATENCY; c < col_cycle[first]; c++) begin
-          while (admitted_reads < read_admits.size() && read_admits[admitted_reads] < c)
-            admitted_reads++;
+          int admitted_reads = ch_env::lower_bound(read_granules, c);
           while (column < col_cycle.size() && col_cycle[column] < c) begin
             if (!col_write[column]) issued_reads++;
             column++;
@@ -425,7 +447,7 @@ module tb_channel;
           break;
         end
       end
-      needed = cfg.wr_hi + issued_before[first];
+      needed = cfg.wr_hi + ended_before[first];
       if (needed <= admits.size()) begin
         reached = admits[needed-1] + 1;
         if (reached < run_start) reached = run_start;
@@ -442,7 +464,8 @@ module tb_channel;
         latency_worst = int'(col_cycle[first] - reached);
 
       // end: the last write leaves WR_LO, or up to two fewer for writes already granted
-      after = count_before[last] - 1;
+      after = ch_env::lower_bound(admits, col_cycle[last]) -
+              ch_env::lower_bound(ends, col_cycle[last] + 1);
       if (watermark_admit_slack != 0) begin
         int late_admits = 0;
         foreach (admits[j])
@@ -464,25 +487,21 @@ module tb_channel;
     pdc_report::check(checked >= 20, "tb", "too few write batches checked", $sformatf("%0d", checked));
   endfunction
 
-  // Random 64-byte misses over all sixteen banks, two granules per row and a new row for every
-  // request. Reads queue up on ports 0 to 2, and writes come on port 3 at a fixed rate, so each
-  // read batch refills the write queue as in the top-level random traffic.
+  // Random 64-byte misses over all sixteen banks, one whole-line access per row and a new row
+  // for every request. Reads queue up on ports 0 to 2, and writes come on port 3 at a fixed
+  // rate, so each read batch refills the write queue as in the top-level random traffic.
   task automatic turn_traffic(int reads, int writes);
     localparam int WRITE_SPACING = 12;
     int row = 18'h1000;
     for (int i = 0; i < reads / 2; i++) begin
-      int bank = $urandom_range(15);
-      int col = 2 * $urandom_range(31);
-      for (int h = 0; h < 2; h++) watermark_reads.push_back(env.make(i % 3, 0, bank, row, col + h));
+      watermark_reads.push_back(env.make(i % 3, 0, $urandom_range(15), row, $urandom_range(31),
+                                         2'b11));
       row++;
     end
     for (int i = 0; i < writes / 2; i++) begin
-      int bank = $urandom_range(15);
-      int col = 2 * $urandom_range(31);
-      int delay = 100 + WRITE_SPACING * i;
-      for (int h = 0; h < 2; h++)
-        watermark_writes.push_back(env.make(3, 1, bank, row, col + h, env.random_data(), '1, 0,
-                                            delay));
+      watermark_writes.push_back(env.make(3, 1, $urandom_range(15), row, $urandom_range(31),
+                                          2'b11, env.random_line(), '1, 0,
+                                          100 + WRITE_SPACING * i));
       row++;
     end
     watermark_writes_end = dfi.cycle + 100 + WRITE_SPACING * (writes / 2);
@@ -490,8 +509,8 @@ module tb_channel;
 
   function automatic ch_turn_check turn_check();
     ch_turn_check check = new(dev, tm);
-    foreach (watermark_reads[i]) check.granules.push_back(watermark_reads[i]);
-    foreach (watermark_writes[i]) check.granules.push_back(watermark_writes[i]);
+    foreach (watermark_reads[i]) check.accesses.push_back(watermark_reads[i]);
+    foreach (watermark_writes[i]) check.accesses.push_back(watermark_writes[i]);
     check.window_from = 400;
     check.window_to = watermark_reads_end - 100;
     check.replay();
@@ -499,16 +518,24 @@ module tb_channel;
     return check;
   endfunction
 
-  // hits on one row with two requests to another row of the same bank queued behind them
-  task automatic agecap_traffic();
+  // Whole-line hits on one row with two requests to other rows of the same bank queued
+  // behind them. The blocked requests are one granule each, or whole lines with two.
+  task automatic agecap_traffic(bit lines);
     int row_hit = 18'h321;
-    for (int i = 0; i < scaled(3000); i++) begin
-      void'(env.make(0, 0, 0, row_hit, i % 64));
-      void'(env.make(2, 0, 0, row_hit, (i + 32) % 64));
-      if (i == 40) begin
-        void'(env.make(1, 0, 0, row_hit + 1, 5));
-        void'(env.make(1, 0, 0, row_hit + 2, 6));
-        void'(env.make(3, 1, 0, row_hit + 3, 7, env.random_data(), '1));
+    for (int i = 0; i < scaled(1500); i++) begin
+      void'(env.make(0, 0, 0, row_hit, i % 32, 2'b11));
+      void'(env.make(2, 0, 0, row_hit, (i + 16) % 32, 2'b11));
+      if (i == 20 && !lines) begin
+        void'(env.make_col(1, 0, 0, row_hit + 1, 5));
+        void'(env.make_col(1, 0, 0, row_hit + 2, 6));
+        void'(env.make_col(3, 1, 0, row_hit + 3, 7, env.random_data(), '1));
+      end
+      if ((i == 20 || i == 400) && lines) begin
+        void'(env.make(1, 0, 0, row_hit + 1, 2, 2'b11));
+        void'(env.make(1, 0, 0, row_hit + 2, 3, 2'b11));
+        void'(env.make(3, 1, 0, row_hit + 3, 3, 2'b11, env.random_line(),
+                       (i == 20) ? '1 : 64'h0F0F_FFFF_FFFF_F0F0));
+        void'(env.make(3, 1, 0, row_hit + 1, 2, 2'b10, env.random_line(), '1));
       end
     end
   endtask
@@ -542,7 +569,7 @@ module tb_channel;
   endtask
 
   task automatic make_start_request(start_request_t r);
-    void'(env.make(r.port, r.is_write, r.bank, 18'h40 + r.row, r.col,
+    void'(env.make_col(r.port, r.is_write, r.bank, 18'h40 + r.row, r.col,
                    r.is_write ? env.random_data() : '0, r.full ? '1 : 32'h0000_FFFF, 0, r.cycle));
   endtask
 
@@ -637,6 +664,342 @@ module tb_channel;
     end
   end
 
+  // Whole-line writes that fill a write batch, one whole-line target write to bank 3, and a
+  // display-critical read that arrives a little later in each round, so that in some round the
+  // batch is asked to end just after the target's first WR. A read of the target's second
+  // granule follows the critical read.
+  ch_access second_targets[$];
+  ch_access second_reads[$];
+  ch_access second_critical[$];
+
+  task automatic second_col_traffic(int rounds);
+    for (int round = 0; round < rounds; round++) begin
+      int row = 18'h600 + round;
+      int delay = 12 + 2 * (round % 45);
+      for (int i = 0; i < 24; i++)
+        void'(env.make(1, 1, 8 + i % 8, row, i / 8, 2'b11, env.random_line(), '1, i == 0));
+      second_targets.push_back(env.make(3, 1, 3, row, 5, 2'b11, env.random_line(), '1, 0,
+                                        8 + round % 5));
+      second_critical.push_back(env.make(2, 0, 1, row, 7, 2'b11, '0, '1, 0, delay));
+      second_reads.push_back(env.make(0, 0, 3, row, 5, 2'b10, '0, '1, 0, delay + 1));
+    end
+  endtask
+
+  // The read of the second granule comes after that granule's WR, and the critical read must
+  // have met the target between its two WRs in some round.
+  function automatic void check_second_col();
+    int between = 0, device = 0;
+    foreach (second_targets[i]) begin
+      ch_access target = second_targets[i];
+      ch_access read = second_reads[i];
+      ch_access critical = second_critical[i];
+      longint first_wr = target.col_cycle[0];
+      if (critical.admit >= 0 && first_wr >= 0 && critical.admit >= first_wr - 4 &&
+          critical.admit <= first_wr + 1)
+        between++;
+      if (read.device[1] && read.admit > target.admit) begin
+        device++;
+        pdc_report::check(read.col_cycle[1] > target.col_cycle[1], "tb",
+                          "read of the second granule before that granule's WR",
+                          $sformatf("%s RD at cycle %0d, WR of %s at cycle %0d", read.sprint(),
+                                    read.col_cycle[1], target.sprint(), target.col_cycle[1]));
+      end
+    end
+    $display("rounds %0d, critical read admitted at the target's first WR %0d, second-granule reads from the device %0d",
+             second_targets.size(), between, device);
+    pdc_report::check(between > 0, "tb", "no round put the critical read at the target's first WR",
+                      "");
+  endfunction
+
+  // Whole-line writes to one bank, a new row each, keep the write queue full. Reads on port 0
+  // copy lines that are still queued, so they are forwarded, and port 0 takes no forwarded
+  // data for a while, so the forwards wait while their writes issue and the queue reuses the
+  // freed indices.
+  localparam int FREE_WRITES = 300;
+
+  task automatic free_index_traffic(int writes);
+    for (int i = 0; i < writes; i++)
+      void'(env.make(1 + i % 3, 1, 6, 18'h700 + i, i % 32, 2'b11, env.random_line(), '1));
+  endtask
+
+  int free_open_at_stall;
+
+  task automatic free_index_reads();
+    while (env.todo.size() != 0 || env.wr_open != 0) begin
+      ch_access queued[$];
+      repeat (7) @(negedge clk);
+      if (dfi.cycle >= env.fwd_stall_from && dfi.cycle < env.fwd_stall_until &&
+          env.wr_open > free_open_at_stall)
+        free_open_at_stall = env.wr_open;
+      foreach (env.wr_line[k])
+        foreach (env.wr_line[k][i])
+          if (env.wr_line[k][i].admit >= 0 && env.wr_line[k][i].done == 0)
+            queued.push_back(env.wr_line[k][i]);
+      if (queued.size() != 0) begin
+        ch_access w = queued[$urandom_range(queued.size() - 1)];
+        void'(env.make(0, 0, w.bank, w.row, w.line, w.gmask));
+      end
+    end
+  endtask
+
+  // Two writes to one line and a read of both granules, in variants of masks and strobes,
+  // with the read presented at a sweep of distances behind the writes.
+  typedef struct {
+    bit [1:0] first_mask;
+    logic [63:0] first_strb;
+    bit [1:0] second_mask;
+    logic [63:0] second_strb;
+    bit [1:0] read_mask;
+  } two_writes_t;
+
+  task automatic two_writes_directed();
+    int b = 9, r = 18'h66;
+    two_writes_t variants[6] = '{
+      '{2'b01, '1, 2'b10, 64'h0FF0_FFFF_FFFF_FFFF, 2'b11},
+      '{2'b11, '1, 2'b10, 64'hFFFF_00FF_FFFF_FFFF, 2'b11},
+      '{2'b01, 64'hFFFF_FFFF_F0F0_FFFF, 2'b10, '1, 2'b11},
+      '{2'b01, '1, 2'b10, '1, 2'b11},
+      '{2'b11, '1, 2'b01, '1, 2'b10},
+      '{2'b10, 64'h00FF_FFFF_FFFF_FFFF, 2'b01, '1, 2'b01}
+    };
+    for (int gap = 0; gap < 24; gap++) begin
+      foreach (variants[v]) begin
+        two_writes_t t = variants[v];
+        int line = 4 + v;
+        void'(env.make(0, 1, b, r, line, t.first_mask, env.random_line(), t.first_strb, v == 0));
+        void'(env.make(gap % 2, 1, b, r, line, t.second_mask, env.random_line(), t.second_strb,
+                       0, 1));
+        void'(env.make(2 + v % 2, 0, b, r, line, t.read_mask, '0, '1, 0, 2 + gap));
+      end
+    end
+  endtask
+
+  // Write batches that often find no write ready: whole-line writes to banks 0 to 3 with a new
+  // row each, reads to the other banks, display-critical reads on port 2, and partial writes
+  // with reads of the same line behind them, which flag the writes for flush.
+  ch_access early_critical[$];
+  ch_access early_flush_writes[$];
+  ch_access early_flush_reads[$];
+  ch_access early_writes[$];
+
+  task automatic early_end_traffic(int reads);
+    int row = 18'h2000;
+    for (int i = 0; i < reads; i++) begin
+      void'(env.make(i % 2, 0, 4 + $urandom_range(11), row++, $urandom_range(31), 2'b11));
+      if (i % 3 == 0)
+        early_writes.push_back(env.make(3, 1, $urandom_range(3), row++, $urandom_range(31), 2'b11,
+                                        env.random_line(), '1, 0, 2 * i));
+      if (i % 40 == 17)
+        early_critical.push_back(env.make(2, 0, 4 + $urandom_range(11), row++, $urandom_range(31),
+                                          2'b11, '0, '1, 0, 2 * i));
+      if (i % 50 == 29) begin
+        int bank = $urandom_range(3), line = $urandom_range(31);
+        early_flush_writes.push_back(env.make(3, 1, bank, row, line, 2'b01, env.random_line(),
+                                              64'h0000_0000_00FF_FF00, 0, 2 * i));
+        early_flush_reads.push_back(env.make(1, 0, bank, row, line, 2'b11, '0, '1, 0, 2 * i + 6));
+        row++;
+      end
+    end
+  endtask
+
+  // A critical read that waits in a write batch ends it once the minimum batch is done, so
+  // the batch sends at most the rest of WR_BATCH after the read is in the queue. We allow six
+  // columns for the pipeline and for the second column of an entry under way. Batches that end
+  // above WR_LO with no critical read waiting are early ends.
+  function automatic void check_early_end();
+    localparam int SLACK = 6;
+    longint col_cycle[$];
+    bit col_write[$];
+    longint admits[$];
+    longint ends[$];
+    int batch_of[$];
+    int batch_first[$];
+    int batch_last[$];
+    int critical_checked = 0, early = 0, early_min = 999, early_max = 0, flushed = 0;
+    foreach (dev.cmd_log[i]) begin
+      int op = dev.cmd_log[i].op;
+      if (op == PDC_OP_RD || op == PDC_OP_WR || op == PDC_OP_MWR) begin
+        col_cycle.push_back(dev.cmd_log[i].clock >> 1);
+        col_write.push_back(op != PDC_OP_RD);
+      end
+    end
+    foreach (env.admitted[i])
+      if (env.admitted[i].is_write) begin
+        admits.push_back(env.admitted[i].admit);
+        if (env.admitted[i].last_cycle() >= 0) ends.push_back(env.admitted[i].last_cycle());
+      end
+    admits.sort();
+    ends.sort();
+    for (int first = 0; first < col_cycle.size(); first++) begin
+      int last = first;
+      if (!col_write[first] || (first > 0 && col_write[first-1])) continue;
+      while (last + 1 < col_cycle.size() && col_write[last+1]) last++;
+      batch_first.push_back(first);
+      batch_last.push_back(last);
+    end
+
+    // critical reads
+    foreach (early_critical[i]) begin
+      ch_access read = early_critical[i];
+      longint from;
+      if (read.admit < 0) continue;
+      from = read.admit + 2;
+      if (read.present + cfg.disp_crit_age > from) from = read.present + cfg.disp_crit_age;
+      foreach (batch_first[j]) begin
+        int earlier = 0, later = 0;
+        if (col_cycle[batch_first[j]] >= from || col_cycle[batch_last[j]] < from) continue;
+        for (int c = batch_first[j]; c <= batch_last[j]; c++)
+          if (col_cycle[c] < from) earlier++;
+          else later++;
+        critical_checked++;
+        if (later > ((cfg.wr_batch > earlier) ? cfg.wr_batch - earlier : 0) + SLACK)
+          pdc_report::error("tb", "write batch went on past the minimum batch with a critical read waiting",
+                            $sformatf("%s waits from cycle %0d, batch of cycles %0d..%0d sent %0d WR before and %0d after, WR_BATCH %0d",
+                                      read.sprint(), from, col_cycle[batch_first[j]],
+                                      col_cycle[batch_last[j]], earlier, later, cfg.wr_batch));
+      end
+    end
+
+    // early ends, away from critical reads
+    foreach (batch_first[j]) begin
+      longint end_cycle = col_cycle[batch_last[j]];
+      int left = ch_env::lower_bound(admits, end_cycle) - ch_env::lower_bound(ends, end_cycle + 1);
+      bit critical = 0;
+      foreach (early_critical[i])
+        if (early_critical[i].admit >= 0 && early_critical[i].admit <= end_cycle &&
+            early_critical[i].last_cycle() >= end_cycle)
+          critical = 1;
+      if (critical || left <= cfg.wr_lo || end_cycle > dfi.cycle - 200) continue;
+      early++;
+      if (batch_last[j] - batch_first[j] + 1 < early_min) early_min = batch_last[j] - batch_first[j] + 1;
+      if (batch_last[j] - batch_first[j] + 1 > early_max) early_max = batch_last[j] - batch_first[j] + 1;
+    end
+
+    // reads behind a partial write see it and follow its WR
+    foreach (early_flush_reads[i]) begin
+      ch_access read = early_flush_reads[i];
+      ch_access write = early_flush_writes[i];
+      if (!read.device[0] || read.admit <= write.admit || write.col_cycle[0] < 0) continue;
+      flushed++;
+      pdc_report::check(read.col_cycle[0] > write.col_cycle[0], "tb",
+                        "read of a partly written granule before its WR",
+                        $sformatf("%s RD at cycle %0d, WR at cycle %0d", read.sprint(),
+                                  read.col_cycle[0], write.col_cycle[0]));
+    end
+    $display("write batches %0d, critical reads in a write batch %0d, early ends %0d (%0d..%0d WR), reads behind partial writes from the device %0d",
+             batch_first.size(), critical_checked, early, early_min, early_max, flushed);
+    pdc_report::check(critical_checked > 0, "tb", "no critical read met a write batch", "");
+    pdc_report::check(early > 0, "tb", "no write batch ended early", "");
+    pdc_report::check(flushed > 0, "tb", "no read waited behind a partial write", "");
+  endfunction
+
+  // Whole-line reads streaming on one row of one bank from all ports
+  localparam int STREAM_BANK = 5;
+
+  task automatic stream_traffic(int count);
+    for (int i = 0; i < count; i++)
+      void'(env.make(i % 4, 0, STREAM_BANK, 18'h77, i % 32, 2'b11));
+  endtask
+
+  // Linear whole-line traffic over all sixteen banks, one row in each, so no row ever closes
+  // for a conflict and every close comes from refresh
+  task automatic linear_all_banks(int count);
+    for (int i = 0; i < count; i++) begin
+      int bank = ((i % 4) << 2) | ((i / 4) % 4);
+      bit write = i % 4 == 3;
+      void'(env.make(write ? 3 : i % 3, write, bank, 18'h90 + bank, (i / 16) % 32, 2'b11,
+                     env.random_line(), '1));
+    end
+  endtask
+
+  // Per-bank refresh rounds from the device log. A REFPB may go to any bank that the round
+  // has not refreshed, and a round ends when every bank has had one. With stream_bank set, a
+  // round that lies inside the stream must refresh that bank last.
+  function automatic void check_refresh_rounds(int stream_bank, longint stream_from,
+                                               longint stream_to);
+    bit [15:0] done = '0;
+    int position = 0, stream_at = -1, rounds = 0, stream_rounds = 0, twice = 0;
+    longint round_start = -1;
+    foreach (dev.cmd_log[i]) begin
+      dev_cmd_t cmd = dev.cmd_log[i];
+      if (cmd.op == PDC_OP_REFAB) begin
+        done = '0;
+        position = 0;
+      end
+      if (cmd.op != PDC_OP_REFPB) continue;
+      begin
+        bit [15:0] mask = 16'(1) << cmd.bank;
+        if (cmd.ap) mask |= 16'(1) << (cmd.bank ^ 8);
+        if (position == 0) round_start = cmd.clock >> 1;
+        if ((done & mask) != 0) begin
+          twice++;
+          pdc_report::error("tb", "bank refreshed twice in one round",
+                            $sformatf("REFPB bank %0d at cycle %0d, round so far %h", cmd.bank,
+                                      cmd.clock >> 1, done));
+        end
+        done |= mask;
+        position++;
+        if ((mask >> stream_bank) & 1) stream_at = position;
+        if (done == '1) begin
+          rounds++;
+          if (stream_bank >= 0 && round_start > stream_from && (cmd.clock >> 1) < stream_to) begin
+            stream_rounds++;
+            if (stream_at != position)
+              pdc_report::error("tb", "streamed bank not refreshed last in its round",
+                                $sformatf("round of cycles %0d..%0d refreshed bank %0d at %0d of %0d",
+                                          round_start, cmd.clock >> 1, stream_bank, stream_at,
+                                          position));
+          end
+          done = '0;
+          position = 0;
+          stream_at = -1;
+        end
+      end
+    end
+    $display("refresh rounds %0d, inside the stream %0d, banks refreshed twice in a round %0d",
+             rounds, stream_rounds, twice);
+    pdc_report::check(rounds >= 3, "tb", "too few refresh rounds", $sformatf("%0d", rounds));
+    if (stream_bank >= 0)
+      pdc_report::check(stream_rounds >= 2, "tb", "too few refresh rounds inside the stream",
+                        $sformatf("%0d", stream_rounds));
+  endfunction
+
+  // With every bank open and no conflicts, each PREPB comes from an urgent refresh. Between
+  // two REFPBs only the target of the second is closed, and no ACT reopens it before its REFPB.
+  function automatic void check_urgent_open();
+    bit [15:0] closed = '0;
+    int urgent = 0;
+    foreach (dev.cmd_log[i]) begin
+      dev_cmd_t cmd = dev.cmd_log[i];
+      case (cmd.op)
+        PDC_OP_PREPB: closed[cmd.bank] = 1'b1;
+        PDC_OP_ACT1:
+          if (closed[cmd.bank])
+            pdc_report::error("tb", "ACT to the urgent refresh target before its REFPB",
+                              $sformatf("bank %0d at cycle %0d", cmd.bank, cmd.clock >> 1));
+        PDC_OP_REFPB: begin
+          bit [15:0] target = 16'(1) << cmd.bank;
+          if (cmd.ap) target |= 16'(1) << (cmd.bank ^ 8);
+          if (closed != 0) urgent++;
+          if ((closed & ~target) != 0)
+            pdc_report::error("tb", "urgent refresh closed banks other than its target",
+                              $sformatf("REFPB bank %0d at cycle %0d, banks closed since the last REFPB %h",
+                                        cmd.bank, cmd.clock >> 1, closed));
+          closed = '0;
+        end
+        PDC_OP_PREAB, PDC_OP_REFAB: closed = '0;
+        default: ;
+      endcase
+    end
+    $display("REFPB after a close of its bank %0d, REFPB %0d, PREPB %0d", urgent,
+             dev.op_count[PDC_OP_REFPB], dev.op_count[PDC_OP_PREPB]);
+    pdc_report::check(urgent >= 10, "tb", "too few urgent refreshes of open banks",
+                      $sformatf("%0d", urgent));
+  endfunction
+
+  longint stream_from;
+  longint stream_to;
+
   initial begin
     real util;
     longint window_start;
@@ -720,6 +1083,37 @@ module tb_channel;
         cfg.age_lead = tm.refresh_cost() + tm.wck_start() + 50 * tm.age_cost();
         cfg.age_cap = cfg.age_lead + 600;
       end
+      "ch_line_second_col": begin
+        cfg.wr_hi = 20;
+        cfg.wr_lo = 4;
+        cfg.wr_batch = 4;
+        cfg.rd_batch = 4;
+        cfg.disp_ports = 4'b0100;
+        cfg.disp_crit_age = 1;
+      end
+      "ch_line_free_index": begin
+        cfg.wr_hi = 30;
+        cfg.wr_lo = 16;
+      end
+      "ch_line_agecap": begin
+        cfg.page_policy = 0;
+        cfg.age_lead = tm.refresh_cost() + tm.wck_start() + 50 * tm.age_cost();
+        cfg.age_cap = cfg.age_lead + 600;
+      end
+      "ch_wr_early_end": begin
+        cfg.page_policy = 1;
+        cfg.wr_hi = 30;
+        cfg.wr_lo = 16;
+        cfg.wr_batch = 8;
+        cfg.rd_batch = 8;
+        cfg.disp_ports = 4'b0100;
+        cfg.disp_crit_age = 100;
+      end
+      "ch_ref_order_stream", "ch_ref_urgent_open": begin
+        cfg.page_policy = 0;
+        cfg.age_cap = 30000;
+        cfg.age_lead = 22000;
+      end
       "ch_refresh_pair": begin
         cfg.ref_pair = 1;
         tm.trefipb = 2 * tm.trefipb;
@@ -765,20 +1159,22 @@ module tb_channel;
     // stimulus
     case (test)
       "ch_smoke": begin
-        env.n_granules = 40;
+        env.n_granules = 27;
         env.port_mask = 4'b0011;
         env.fwd_bp_pct = 0;
-        env.add_random(scaled(40));
+        env.add_random(scaled(27));
       end
       "ch_random", "ch_random_sp1", "ch_random_sp2": begin
-        env.add_random(scaled(3000));
+        env.keep_admitted = 1;
+        env.add_random(scaled(2000));
       end
       "ch_hazard": begin
+        env.keep_admitted = 1;
         env.mode = ADDR_HAZARD;
         env.full_pct = 40;
         env.zero_pct = 5;
         hazard_directed();
-        env.add_random(scaled(2000));
+        env.add_random(scaled(1400));
       end
       "ch_fwd_stall": begin
         // Port 0 takes no forwarded data for a long time while every port reads granules that
@@ -788,21 +1184,22 @@ module tb_channel;
         env.zero_pct = 0;
         env.fwd_bp_pct = 0;
         env.fwd_stall_port = 0;
+        env.fwd_stall_from = 0;
         env.fwd_stall_until = dfi.cycle + 4000;
-        env.add_random(scaled(3000));
+        env.add_random(scaled(2000));
       end
       "ch_openpage": begin
         env.rows_per_bank = 3;
         env.banks_used = 6;
-        env.add_random(scaled(2500));
+        env.add_random(scaled(1700));
       end
       "ch_phase": begin
-        env.add_random(scaled(1500));
+        env.add_random(scaled(1000));
       end
       "ch_agecap": begin
         env.gap_pct = 0;
         env.fwd_bp_pct = 0;
-        agecap_traffic();
+        agecap_traffic(0);
       end
       "ch_agecap_start": begin
         env.gap_pct = 0;
@@ -831,7 +1228,7 @@ module tb_channel;
       end
       "ch_refresh_pair": begin
         env.gap_pct = 5;
-        env.add_random(scaled(14000));
+        env.add_random(scaled(9400));
 
         // A PHY update held long enough for 46 refreshes to fall due pushes the debt up to
         // URGENT and close to POSTPONE, so the catch-up runs at the device's limit.
@@ -847,7 +1244,7 @@ module tb_channel;
       end
       "ch_phyupd": begin
         phy.phyupd_rate = 30;
-        env.add_random(scaled(4000));
+        env.add_random(scaled(2700));
         fork
           repeat (8) begin
             repeat (1000 + $urandom_range(500)) @(negedge clk);
@@ -864,7 +1261,7 @@ module tb_channel;
         join_none
       end
       "ch_reset": begin
-        env.add_random(scaled(4000));
+        env.add_random(scaled(2700));
         fork
           repeat (3) begin
             repeat ($urandom_range(2500, 800)) @(negedge clk);
@@ -900,12 +1297,71 @@ module tb_channel;
         env.urg_max = 0;
         turn_traffic(scaled(4000), scaled(2000));
       end
+      "ch_line_second_col": begin
+        dev.log_cmds = 1;
+        env.keep_admitted = 1;
+        env.gap_pct = 0;
+        env.fwd_bp_pct = 0;
+        env.urg_max = 0;
+        second_col_traffic(scaled(90));
+      end
+      "ch_line_free_index": begin
+        env.keep_admitted = 1;
+        env.gap_pct = 0;
+        env.fwd_bp_pct = 0;
+        env.urg_max = 0;
+        env.fwd_stall_port = 0;
+        env.fwd_stall_from = dfi.cycle + 400;
+        env.fwd_stall_until = dfi.cycle + 3400;
+        free_index_traffic(scaled(FREE_WRITES));
+        fork
+          free_index_reads();
+        join_none
+      end
+      "ch_line_two_writes": begin
+        env.keep_admitted = 1;
+        env.mode = ADDR_HAZARD;
+        env.hazard_keys = 2;
+        env.full_pct = 50;
+        env.zero_pct = 5;
+        two_writes_directed();
+        env.add_random(scaled(1400));
+      end
+      "ch_line_agecap": begin
+        env.keep_admitted = 1;
+        env.gap_pct = 0;
+        env.fwd_bp_pct = 0;
+        agecap_traffic(1);
+      end
+      "ch_wr_early_end": begin
+        dev.log_cmds = 1;
+        env.keep_admitted = 1;
+        env.gap_pct = 0;
+        env.fwd_bp_pct = 0;
+        env.urg_max = 0;
+        early_end_traffic(scaled(3000));
+      end
+      "ch_ref_order_stream": begin
+        dev.log_cmds = 1;
+        env.gap_pct = 0;
+        env.fwd_bp_pct = 0;
+        env.urg_max = 0;
+        stream_from = dfi.cycle + 300;
+        stream_traffic(scaled(3600));
+      end
+      "ch_ref_urgent_open": begin
+        dev.log_cmds = 1;
+        env.gap_pct = 0;
+        env.fwd_bp_pct = 0;
+        env.urg_max = 0;
+        linear_all_banks(scaled(6000));
+      end
       "ch_linear_util": begin
         env.mode = ADDR_LINEAR;
         env.rd_pct = 100;
         env.gap_pct = 0;
         env.fwd_bp_pct = 0;
-        env.add_random(scaled(8000));
+        env.add_random(scaled(4000));
       end
       default: $fatal(1, "unknown test %s", test);
     endcase
@@ -928,6 +1384,14 @@ module tb_channel;
         @(negedge clk);
       watermark_reads_end = dfi.cycle;
       if (watermark_writes_end < watermark_reads_end) watermark_reads_end = watermark_writes_end;
+    end
+
+    // the cycle the stream's last read was presented
+    if (test == "ch_ref_order_stream") begin
+      while (env.todo.size() != 0 || env.rd_q[0].size() + env.rd_q[1].size() + env.rd_q[2].size() +
+             env.rd_q[3].size() != 0)
+        @(negedge clk);
+      stream_to = dfi.cycle;
     end
 
     env.drain_limit = 20000 + 40 * env.next_id + (test == "ch_power" ? 60000 : 0);
@@ -984,6 +1448,32 @@ module tb_channel;
         watermark_latency = 0;
         watermark_admit_slack = 4;
         check_watermarks();
+      end
+      "ch_line_second_col": begin
+        check_second_col();
+        env.check_entry_pairs();
+      end
+      "ch_line_free_index": begin
+        $display("write accesses open at most %0d, %0d while port 0 was stalled, forwards after their write reached the device %0d",
+                 env.wr_open_max, free_open_at_stall, env.n_fwd_after_write);
+        pdc_report::check(free_open_at_stall >= 30, "tb",
+                          "write queue not full while the forwards were held",
+                          $sformatf("%0d write accesses open", free_open_at_stall));
+        pdc_report::check(env.n_fwd_after_write > 0, "tb",
+                          "no forward completed after its write reached the device", "");
+        env.check_entry_pairs();
+      end
+      "ch_line_two_writes", "ch_line_agecap", "ch_random", "ch_random_sp1", "ch_random_sp2",
+          "ch_hazard":
+        env.check_entry_pairs();
+      "ch_wr_early_end": begin
+        check_early_end();
+        env.check_entry_pairs();
+      end
+      "ch_ref_order_stream": check_refresh_rounds(STREAM_BANK, stream_from, stream_to);
+      "ch_ref_urgent_open": begin
+        check_refresh_rounds(-1, 0, 0);
+        check_urgent_open();
       end
       "ch_openpage": begin
         $display("PREPB within a phase of its bank's last column command spacing: %0d", dev.pre_after_column);
