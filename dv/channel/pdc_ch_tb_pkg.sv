@@ -878,7 +878,7 @@ package pdc_ch_tb_pkg;
         longint first, second, other_at;
         int spacing, limit, other;
         if (a.gmask != 2'b11 || a.col_cycle[0] < 0 || a.col_cycle[1] < 0) continue;
-        if (!a.col_exact[0] || !a.col_exact[1]) continue;
+        if (!a.col_exact[0] || !a.col_exact[1] || a.forwarded != 0) continue;
         first = (a.col_cycle[0] < a.col_cycle[1]) ? a.col_cycle[0] : a.col_cycle[1];
         second = (a.col_cycle[0] < a.col_cycle[1]) ? a.col_cycle[1] : a.col_cycle[0];
         spacing = tm.tccdl;

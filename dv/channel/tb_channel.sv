@@ -667,7 +667,8 @@ module tb_channel;
   // Whole-line writes that fill a write batch, one whole-line target write to bank 3, and a
   // display-critical read that arrives a little later in each round, so that in some round the
   // batch is asked to end just after the target's first WR. A read of the target's second
-  // granule follows the critical read.
+  // granule follows the critical read. Every other target leaves bytes of that granule
+  // unwritten, so the read cannot be forwarded and must wait for the second WR.
   ch_access second_targets[$];
   ch_access second_reads[$];
   ch_access second_critical[$];
@@ -678,7 +679,8 @@ module tb_channel;
       int delay = 12 + 2 * (round % 45);
       for (int i = 0; i < 24; i++)
         void'(env.make(1, 1, 8 + i % 8, row, i / 8, 2'b11, env.random_line(), '1, i == 0));
-      second_targets.push_back(env.make(3, 1, 3, row, 5, 2'b11, env.random_line(), '1, 0,
+      second_targets.push_back(env.make(3, 1, 3, row, 5, 2'b11, env.random_line(),
+                                        (round % 2 == 1) ? 64'hFFF0_FFFF_FFFF_FFFF : '1, 0,
                                         8 + round % 5));
       second_critical.push_back(env.make(2, 0, 1, row, 7, 2'b11, '0, '1, 0, delay));
       second_reads.push_back(env.make(0, 0, 3, row, 5, 2'b10, '0, '1, 0, delay + 1));
@@ -725,7 +727,7 @@ module tb_channel;
   int free_open_at_stall;
 
   task automatic free_index_reads();
-    while (env.todo.size() != 0 || env.wr_open != 0) begin
+    while (!env.complete()) begin
       ch_access queued[$];
       repeat (7) @(negedge clk);
       if (dfi.cycle >= env.fwd_stall_from && dfi.cycle < env.fwd_stall_until &&
@@ -796,7 +798,7 @@ module tb_channel;
         int bank = $urandom_range(3), line = $urandom_range(31);
         early_flush_writes.push_back(env.make(3, 1, bank, row, line, 2'b01, env.random_line(),
                                               64'h0000_0000_00FF_FF00, 0, 2 * i));
-        early_flush_reads.push_back(env.make(1, 0, bank, row, line, 2'b11, '0, '1, 0, 2 * i + 6));
+        early_flush_reads.push_back(env.make(3, 0, bank, row, line, 2'b11, '0, '1, 0, 2 * i + 6));
         row++;
       end
     end
