@@ -737,7 +737,7 @@ module tb_channel;
         foreach (env.wr_line[k][i])
           if (env.wr_line[k][i].admit >= 0 && env.wr_line[k][i].done == 0)
             queued.push_back(env.wr_line[k][i]);
-      if (queued.size() != 0) begin
+      if (queued.size() != 0 && env.rd_q[0].size() < 2) begin
         ch_access w = queued[$urandom_range(queued.size() - 1)];
         void'(env.make(0, 0, w.bank, w.row, w.line, w.gmask));
       end
@@ -778,7 +778,7 @@ module tb_channel;
 
   // Write batches that often find no write ready: whole-line writes to banks 0 to 3 with a new
   // row each, reads to the other banks, display-critical reads on port 2, and partial writes
-  // with reads of the same line behind them, which flag the writes for flush.
+  // with a read of the same line after each, which flags the write for flush.
   ch_access early_critical[$];
   ch_access early_flush_writes[$];
   ch_access early_flush_reads[$];
@@ -794,13 +794,19 @@ module tb_channel;
       if (i % 40 == 17)
         early_critical.push_back(env.make(2, 0, 4 + $urandom_range(11), row++, $urandom_range(31),
                                           2'b11, '0, '1, 0, 2 * i));
-      if (i % 50 == 29) begin
-        int bank = $urandom_range(3), line = $urandom_range(31);
-        early_flush_writes.push_back(env.make(3, 1, bank, row, line, 2'b01, env.random_line(),
-                                              64'h0000_0000_00FF_FF00, 0, 2 * i));
-        early_flush_reads.push_back(env.make(3, 0, bank, row, line, 2'b11, '0, '1, 0, 2 * i + 6));
-        row++;
-      end
+      if (i % 50 == 29)
+        early_flush_writes.push_back(env.make(3, 1, $urandom_range(3), row++, $urandom_range(31),
+                                              2'b01, env.random_line(), 64'h0000_0000_00FF_FF00,
+                                              0, 2 * i));
+    end
+  endtask
+
+  // the read of each partial write, presented once the write is admitted
+  task automatic early_flush_follow();
+    foreach (early_flush_writes[i]) begin
+      ch_access write = early_flush_writes[i];
+      while (write.admit < 0) @(negedge clk);
+      early_flush_reads.push_back(env.make(3, 0, write.bank, write.row, write.line, 2'b11));
     end
   endtask
 
@@ -847,6 +853,7 @@ module tb_channel;
       if (read.admit < 0) continue;
       from = read.admit + 2;
       if (read.present + cfg.disp_crit_age > from) from = read.present + cfg.disp_crit_age;
+      if (read.col_cycle[0] >= 0 && read.col_cycle[0] <= from) continue;
       foreach (batch_first[j]) begin
         int earlier = 0, later = 0;
         if (col_cycle[batch_first[j]] >= from || col_cycle[batch_last[j]] < from) continue;
@@ -1342,6 +1349,9 @@ module tb_channel;
         env.fwd_bp_pct = 0;
         env.urg_max = 0;
         early_end_traffic(scaled(3000));
+        fork
+          early_flush_follow();
+        join_none
       end
       "ch_ref_order_stream": begin
         dev.log_cmds = 1;
