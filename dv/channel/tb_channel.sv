@@ -776,6 +776,11 @@ module tb_channel;
     end
   endtask
 
+  // queued reads that let a write batch end early, and reads sent before WR_HI starts a write
+  // batch again (SCHED_WM2 reset values)
+  int early_reads = 8;
+  int rearm_reads = 16;
+
   // Write batches that often find no write ready: whole-line writes to banks 0 to 3 with a new
   // row each, reads to the other banks, display-critical reads on port 2, and partial writes
   // with a read of the same line after each, which flags the write for flush.
@@ -810,41 +815,81 @@ module tb_channel;
     end
   endtask
 
-  // A critical read that waits in a write batch ends it once the minimum batch is done, so
-  // the batch sends at most the rest of WR_BATCH after the read is in the queue. We allow six
-  // columns for the pipeline and for the second column of an entry under way. Batches that end
-  // above WR_LO with no critical read waiting are early ends.
-  function automatic void check_early_end();
-    localparam int SLACK = 6;
-    longint col_cycle[$];
-    bit col_write[$];
-    longint admits[$];
-    longint ends[$];
-    int batch_of[$];
-    int batch_first[$];
-    int batch_last[$];
-    int critical_checked = 0, early = 0, early_min = 999, early_max = 0, flushed = 0;
+  // Write batches from the column commands in the device log, and the write entries queued
+  // after each batch's last WR
+  longint early_col[$];
+  bit early_col_write[$];
+  int early_first[$];
+  int early_last[$];
+
+  function automatic void find_batches();
     foreach (dev.cmd_log[i]) begin
       int op = dev.cmd_log[i].op;
       if (op == PDC_OP_RD || op == PDC_OP_WR || op == PDC_OP_MWR) begin
-        col_cycle.push_back(dev.cmd_log[i].clock >> 1);
-        col_write.push_back(op != PDC_OP_RD);
+        early_col.push_back(dev.cmd_log[i].clock >> 1);
+        early_col_write.push_back(op != PDC_OP_RD);
       end
     end
-    foreach (env.admitted[i])
-      if (env.admitted[i].is_write) begin
-        admits.push_back(env.admitted[i].admit);
-        if (env.admitted[i].last_cycle() >= 0) ends.push_back(env.admitted[i].last_cycle());
-      end
+    for (int first = 0; first < early_col.size(); first++) begin
+      int last = first;
+      if (!early_col_write[first] || (first > 0 && early_col_write[first-1])) continue;
+      while (last + 1 < early_col.size() && early_col_write[last+1]) last++;
+      early_first.push_back(first);
+      early_last.push_back(last);
+    end
+  endfunction
+
+  // a critical read is in the queue at a cycle and has not sent its first RD
+  function automatic bit critical_waits(longint cycle);
+    foreach (early_critical[i]) begin
+      ch_access read = early_critical[i];
+      longint from = read.present + cfg.disp_crit_age;
+      if (read.admit + 2 > from) from = read.admit + 2;
+      if (read.admit >= 0 && from <= cycle && (read.col_cycle[0] < 0 || read.col_cycle[0] > cycle))
+        return 1;
+    end
+    return 0;
+  endfunction
+
+  // a partial write has a read waiting behind it at a cycle, which flags it for flush
+  function automatic bit flush_waits(longint cycle);
+    foreach (early_flush_reads[i]) begin
+      ch_access write = early_flush_writes[i];
+      if (early_flush_reads[i].admit >= 0 && early_flush_reads[i].admit + 3 <= cycle &&
+          (write.col_cycle[0] < 0 || write.col_cycle[0] > cycle))
+        return 1;
+    end
+    return 0;
+  endfunction
+
+  // A critical read that waits in a write batch ends it once the minimum batch is done, so
+  // the batch sends at most the rest of WR_BATCH after the read is in the queue. An early end
+  // comes only after WR_BATCH column commands and with no write flagged for flush, and WR_HI
+  // then starts no write batch before REARM_READS reads have been sent. We allow six columns
+  // for the pipeline and the second column of an entry under way, three for the reads of the
+  // previous batch that count towards the minimum, and one read entry in the rearm count.
+  function automatic void check_early_end();
+    localparam int SLACK = 6;
+    localparam int PIPELINE_READS = 3;
+    longint admits[$];
+    longint ends[$];
+    longint read_admits[$];
+    longint rd_cols[$];
+    int critical_checked = 0, early = 0, early_min = 999, early_max = 0, flushed = 0;
+    int rearm_checked = 0;
+    find_batches();
+    foreach (env.admitted[i]) begin
+      ch_access a = env.admitted[i];
+      if (a.is_write) begin
+        admits.push_back(a.admit);
+        if (a.last_cycle() >= 0) ends.push_back(a.last_cycle());
+      end else
+        for (int g = 0; g < a.grans(); g++) read_admits.push_back(a.admit);
+    end
     admits.sort();
     ends.sort();
-    for (int first = 0; first < col_cycle.size(); first++) begin
-      int last = first;
-      if (!col_write[first] || (first > 0 && col_write[first-1])) continue;
-      while (last + 1 < col_cycle.size() && col_write[last+1]) last++;
-      batch_first.push_back(first);
-      batch_last.push_back(last);
-    end
+    read_admits.sort();
+    foreach (early_col[i]) if (!early_col_write[i]) rd_cols.push_back(early_col[i]);
 
     // critical reads
     foreach (early_critical[i]) begin
@@ -854,34 +899,53 @@ module tb_channel;
       from = read.admit + 2;
       if (read.present + cfg.disp_crit_age > from) from = read.present + cfg.disp_crit_age;
       if (read.col_cycle[0] >= 0 && read.col_cycle[0] <= from) continue;
-      foreach (batch_first[j]) begin
+      foreach (early_first[j]) begin
         int earlier = 0, later = 0;
-        if (col_cycle[batch_first[j]] >= from || col_cycle[batch_last[j]] < from) continue;
-        for (int c = batch_first[j]; c <= batch_last[j]; c++)
-          if (col_cycle[c] < from) earlier++;
+        if (early_col[early_first[j]] >= from || early_col[early_last[j]] < from) continue;
+        for (int c = early_first[j]; c <= early_last[j]; c++)
+          if (early_col[c] < from) earlier++;
           else later++;
         critical_checked++;
         if (later > ((cfg.wr_batch > earlier) ? cfg.wr_batch - earlier : 0) + SLACK)
           pdc_report::error("tb", "write batch went on past the minimum batch with a critical read waiting",
                             $sformatf("%s waits from cycle %0d, batch of cycles %0d..%0d sent %0d WR before and %0d after, WR_BATCH %0d",
-                                      read.sprint(), from, col_cycle[batch_first[j]],
-                                      col_cycle[batch_last[j]], earlier, later, cfg.wr_batch));
+                                      read.sprint(), from, early_col[early_first[j]],
+                                      early_col[early_last[j]], earlier, later, cfg.wr_batch));
       end
     end
 
-    // early ends, away from critical reads
-    foreach (batch_first[j]) begin
-      longint end_cycle = col_cycle[batch_last[j]];
+    // early ends, away from critical reads, and the write batch after each
+    foreach (early_first[j]) begin
+      longint end_cycle = early_col[early_last[j]];
+      int sent = early_last[j] - early_first[j] + 1;
       int left = ch_env::lower_bound(admits, end_cycle) - ch_env::lower_bound(ends, end_cycle + 1);
-      bit critical = 0;
-      foreach (early_critical[i])
-        if (early_critical[i].admit >= 0 && early_critical[i].admit <= end_cycle &&
-            early_critical[i].last_cycle() >= end_cycle)
-          critical = 1;
-      if (critical || left <= cfg.wr_lo || end_cycle > dfi.cycle - 200) continue;
+      if (critical_waits(end_cycle) || left <= cfg.wr_lo || end_cycle > dfi.cycle - 200) continue;
       early++;
-      if (batch_last[j] - batch_first[j] + 1 < early_min) early_min = batch_last[j] - batch_first[j] + 1;
-      if (batch_last[j] - batch_first[j] + 1 > early_max) early_max = batch_last[j] - batch_first[j] + 1;
+      if (sent < early_min) early_min = sent;
+      if (sent > early_max) early_max = sent;
+      if (sent + PIPELINE_READS < cfg.wr_batch)
+        pdc_report::error("tb", "write batch ended early before WR_BATCH column commands",
+                          $sformatf("batch of cycles %0d..%0d sent %0d WR and left %0d writes, WR_BATCH %0d WR_LO %0d",
+                                    early_col[early_first[j]], end_cycle, sent, left,
+                                    cfg.wr_batch, cfg.wr_lo));
+      if (flush_waits(end_cycle - 2))
+        pdc_report::error("tb", "write batch ended early with a write flagged for flush",
+                          $sformatf("batch of cycles %0d..%0d left %0d writes",
+                                    early_col[early_first[j]], end_cycle, left));
+      if (j + 1 < early_first.size()) begin
+        longint next = early_col[early_first[j+1]];
+        int reads_sent = (ch_env::lower_bound(rd_cols, next) -
+                          ch_env::lower_bound(rd_cols, end_cycle + 1)) / 2;
+        bit empty = 0;
+        for (longint c = next - 20; c < next; c++)
+          if (ch_env::lower_bound(read_admits, c) <= ch_env::lower_bound(rd_cols, c)) empty = 1;
+        if (empty || flush_waits(next - 4) || critical_waits(next)) continue;
+        rearm_checked++;
+        if (reads_sent + 1 < rearm_reads)
+          pdc_report::error("tb", "write batch started within REARM_READS reads of an early end",
+                            $sformatf("early end at cycle %0d, next write batch at cycle %0d after %0d reads, REARM_READS %0d",
+                                      end_cycle, next, reads_sent, rearm_reads));
+      end
     end
 
     // reads behind a partial write see it and follow its WR
@@ -895,10 +959,12 @@ module tb_channel;
                         $sformatf("%s RD at cycle %0d, WR at cycle %0d", read.sprint(),
                                   read.col_cycle[0], write.col_cycle[0]));
     end
-    $display("write batches %0d, critical reads in a write batch %0d, early ends %0d (%0d..%0d WR), reads behind partial writes from the device %0d",
-             batch_first.size(), critical_checked, early, early_min, early_max, flushed);
+    $display("write batches %0d, critical reads in a write batch %0d, early ends %0d (%0d..%0d WR), rearm checked %0d, reads behind partial writes from the device %0d",
+             early_first.size(), critical_checked, early, early_min, early_max, rearm_checked,
+             flushed);
     pdc_report::check(critical_checked > 0, "tb", "no critical read met a write batch", "");
     pdc_report::check(early > 0, "tb", "no write batch ended early", "");
+    pdc_report::check(rearm_checked > 0, "tb", "no write batch after an early end checked", "");
     pdc_report::check(flushed > 0, "tb", "no read waited behind a partial write", "");
   endfunction
 
@@ -1009,6 +1075,24 @@ module tb_channel;
   longint stream_from;
   longint stream_to;
 
+
+  // C of the age-cap lead rule, where an entry of two granules holds its row for tCCD_L more
+  function automatic int line_age_cost();
+    int col = tm.trc, turn;
+    if (tm.trcd + tm.tccdl + tm.trtp + tm.trppb > col) col = tm.trcd + tm.tccdl + tm.trtp + tm.trppb;
+    if (tm.trcd + tm.tccdl + tm.twrpre + tm.trppb > col)
+      col = tm.trcd + tm.tccdl + tm.twrpre + tm.trppb;
+    turn = (tm.trtw > tm.twtrl) ? tm.trtw : tm.twtrl;
+    return (col + 1) / 2 + pdc_timing::ROW_CHANGE_CYCLES + (turn + 1) / 2 + pdc_timing::TURN_CYCLES;
+  endfunction
+
+  // LEAD of the rule for full queues, the longest switch and a display share of a quarter,
+  // rounded up to a hundred cycles
+  function automatic int rule_lead();
+    int lead = 1200 + tm.refresh_cost() + tm.wck_start() + (80 * line_age_cost() * 4 + 2) / 3;
+    return (lead + 99) / 100 * 100;
+  endfunction
+
   initial begin
     real util;
     longint window_start;
@@ -1044,6 +1128,8 @@ module tb_channel;
       "ch_openpage": cfg.page_policy = 0;
       "ch_act_cadence": cfg.page_policy = 1;
       "ch_turn_ahead", "ch_turn_autopre", "ch_turn_batch_end": begin
+        // the batch ends are checked against the watermarks
+        if (test == "ch_turn_batch_end") early_reads = 0;
         cfg.page_policy = 2;
         cfg.adapt_min = 0;
         cfg.adapt_max = 64;
@@ -1055,6 +1141,8 @@ module tb_channel;
       end
       "ch_mwr_rate": cfg.page_policy = 0;
       "ch_wr_watermark": begin
+        // These batches are checked against the watermarks, so the early end is off.
+        early_reads = 0;
         cfg.page_policy = 0;
         cfg.wr_hi = 28;
         cfg.wr_lo = 8;
@@ -1075,7 +1163,7 @@ module tb_channel;
         cfg.wr_lo = 1;
         cfg.rd_batch = 1;
         cfg.wr_batch = 1;
-        cfg.age_lead = tm.refresh_cost() + tm.wck_start() + START_REQUESTS * tm.age_cost();
+        cfg.age_lead = tm.refresh_cost() + tm.wck_start() + START_REQUESTS * line_age_cost();
         cfg.age_cap = cfg.age_lead + 5;
       end
       "ch_agecap_lead", "ch_agecap_reopen", "ch_prepb_protect": begin
@@ -1084,12 +1172,12 @@ module tb_channel;
         cfg.wr_lo = 1;
         cfg.rd_batch = 1;
         cfg.wr_batch = 1;
-        cfg.age_lead = tm.refresh_cost() + tm.wck_start() + LEAD_REQUESTS * tm.age_cost();
+        cfg.age_lead = tm.refresh_cost() + tm.wck_start() + LEAD_REQUESTS * line_age_cost();
         cfg.age_cap = cfg.age_lead + 5;
       end
       "ch_agecap": begin
         cfg.page_policy = 0;
-        cfg.age_lead = tm.refresh_cost() + tm.wck_start() + 50 * tm.age_cost();
+        cfg.age_lead = tm.refresh_cost() + tm.wck_start() + 50 * line_age_cost();
         cfg.age_cap = cfg.age_lead + 600;
       end
       "ch_line_second_col": begin
@@ -1106,7 +1194,7 @@ module tb_channel;
       end
       "ch_line_agecap": begin
         cfg.page_policy = 0;
-        cfg.age_lead = tm.refresh_cost() + tm.wck_start() + 50 * tm.age_cost();
+        cfg.age_lead = tm.refresh_cost() + tm.wck_start() + 50 * line_age_cost();
         cfg.age_cap = cfg.age_lead + 600;
       end
       "ch_wr_early_end": begin
@@ -1135,7 +1223,15 @@ module tb_channel;
       end
       default: ;
     endcase
+    // The reset LEAD and CAP lie below the rule for two-granule entries at set point 0, so
+    // tests that keep them get the rule's values.
+    if (cfg.age_lead == 8400 && cfg.age_cap == 9400 && rule_lead() > cfg.age_lead) begin
+      cfg.age_lead = rule_lead();
+      cfg.age_cap = cfg.age_lead + 1000;
+    end
     cfg_vec = cfg.to_vec();
+    cfg_vec[PDC_CFG_SCHED_WM2_EARLY_READS_MSB:PDC_CFG_SCHED_WM2_EARLY_READS_LSB] = early_reads;
+    cfg_vec[PDC_CFG_SCHED_WM2_REARM_READS_MSB:PDC_CFG_SCHED_WM2_REARM_READS_LSB] = rearm_reads;
     tim_vec = tm.to_tv();
     $display("%s", tm.sprint());
 
