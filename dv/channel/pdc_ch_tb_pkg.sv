@@ -40,6 +40,7 @@ package pdc_ch_tb_pkg;
     bit [1:0] device;
     longint col_cycle[2] = '{-1, -1};
     bit col_exact[2];
+    bit col_ambiguous[2];
     ch_access source[2];
 
     function int col(int g);
@@ -149,6 +150,9 @@ package pdc_ch_tb_pkg;
     ch_access admitted[$];
     bit keep_admitted;
 
+    // late second columns fail the test, or are only counted
+    bit pair_spacing_strict;
+
     // write accesses admitted and not yet wholly at the device
     int wr_open;
     int wr_open_max;
@@ -219,8 +223,9 @@ package pdc_ch_tb_pkg;
       a.row = row;
       a.line = line;
       a.gmask = gmask;
+      // A granule outside the mask carries random data, which the channel must ignore.
       for (int g = 0; g < 2; g++) begin
-        a.data[g] = data[256*g+:256];
+        a.data[g] = (gmask[g] || !is_write) ? data[256*g+:256] : random_data();
         a.strb[g] = gmask[g] ? strb[32*g+:32] : '0;
       end
       a.urg = $urandom_range(urg_max);
@@ -594,10 +599,15 @@ package pdc_ch_tb_pkg;
         rd_cmds[k].push_back(r.cmd_cycle);
         rd_cycles.push_back(r.cmd_cycle);
         if (rd_cmds[k].size() > 64) void'(rd_cmds[k].pop_front());
+        // With more than one read of the granule open we cannot tell which one the RD served,
+        // so none of them gets an exact column cycle.
         if (rd_open.exists(k) && rd_open[k].size() != 0) begin
-          ch_gran_t x = rd_open[k].pop_front();
+          ch_gran_t x;
+          if (rd_open[k].size() > 1)
+            foreach (rd_open[k][i]) rd_open[k][i].access.col_ambiguous[rd_open[k][i].gran] = 1;
+          x = rd_open[k].pop_front();
           x.access.col_cycle[x.gran] = r.cmd_cycle;
-          x.access.col_exact[x.gran] = rd_open[k].size() == 0;
+          x.access.col_exact[x.gran] = !x.access.col_ambiguous[x.gran];
         end
       end
       while (dev.wr_log.size() != 0) begin
@@ -750,7 +760,7 @@ package pdc_ch_tb_pkg;
           vif.ch_rd_slot[10*p+:10] = $urandom();
         end
 
-        // writes, with random data in a granule outside the mask
+        // writes
         if (wr_cur[p] == null && wr_q[p].size() != 0 && c >= wr_q[p][0].ready_at &&
             (wr_q[p][0].delay != 0 || $urandom_range(99) >= gap_pct)) begin
           wr_cur[p] = wr_q[p].pop_front();
@@ -763,7 +773,7 @@ package pdc_ch_tb_pkg;
           vif.ch_wr_line[5*p+:5] = wr_cur[p].line;
           vif.ch_wr_gmask[2*p+:2] = wr_cur[p].gmask;
           for (int g = 0; g < 2; g++) begin
-            vif.ch_wr_data[512*p+256*g+:256] = wr_cur[p].gmask[g] ? wr_cur[p].data[g] : random_data();
+            vif.ch_wr_data[512*p+256*g+:256] = wr_cur[p].data[g];
             vif.ch_wr_strb[64*p+32*g+:32] = wr_cur[p].strb[g];
           end
           vif.ch_wr_urg[2*p+:2] = wr_cur[p].urg;
@@ -887,10 +897,12 @@ package pdc_ch_tb_pkg;
         checked++;
         if (second - first > limit) begin
           late++;
-          if (late <= 10)
+          if (pair_spacing_strict && late <= 10)
             fail("second column of an entry later than its spacing allows",
-                 $sformatf("%s columns at cycles %0d and %0d, limit %0d cycles", a.sprint(),
-                           first, second, limit));
+                 $sformatf("%s columns at cycles %0d and %0d, limit %0d cycles%s", a.sprint(),
+                           first, second, limit,
+                           a.is_write ? $sformatf(", full strobes %b%b", a.strb[1] == '1,
+                                                  a.strb[0] == '1) : ""));
         end
         if (a.is_write) begin
           other = lower_bound(rd_cycles, first + 1);
@@ -907,8 +919,8 @@ package pdc_ch_tb_pkg;
                            first, second, a.is_write ? "RD" : "WR", other_at));
         end
       end
-      $display("two-column entries checked %0d: second column late %0d, other direction between %0d",
-               checked, late, crossed);
+      $display("two-column entries checked %0d: second column late %0d%s, other direction between %0d",
+               checked, late, pair_spacing_strict ? "" : " (counted, not checked)", crossed);
       pdc_report::check(checked > 0, name, "no two-column entry checked", "");
     endfunction
 

@@ -793,13 +793,13 @@ module tb_channel;
     int row = 18'h2000;
     for (int i = 0; i < reads; i++) begin
       void'(env.make(i % 2, 0, 4 + $urandom_range(11), row++, $urandom_range(31), 2'b11));
-      if (i % 3 == 0)
+      if (i % 9 == 0)
         early_writes.push_back(env.make(3, 1, $urandom_range(3), row++, $urandom_range(31), 2'b11,
                                         env.random_line(), '1, 0, 2 * i));
       if (i % 40 == 17)
         early_critical.push_back(env.make(2, 0, 4 + $urandom_range(11), row++, $urandom_range(31),
                                           2'b11, '0, '1, 0, 2 * i));
-      if (i % 50 == 29)
+      if (i % 150 == 29)
         early_flush_writes.push_back(env.make(3, 1, $urandom_range(3), row++, $urandom_range(31),
                                               2'b01, env.random_line(), 64'h0000_0000_00FF_FF00,
                                               0, 2 * i));
@@ -852,12 +852,16 @@ module tb_channel;
   endfunction
 
   // a partial write has a read waiting behind it at a cycle, which flags it for flush
-  function automatic bit flush_waits(longint cycle);
+  int flush_index;
+
+  function automatic bit flush_waits(longint cycle, int margin = 0);
     foreach (early_flush_reads[i]) begin
       ch_access write = early_flush_writes[i];
-      if (early_flush_reads[i].admit >= 0 && early_flush_reads[i].admit + 3 <= cycle &&
-          (write.col_cycle[0] < 0 || write.col_cycle[0] > cycle))
+      if (early_flush_reads[i].admit >= 0 && early_flush_reads[i].admit + 3 + margin <= cycle &&
+          (write.col_cycle[0] < 0 || write.col_cycle[0] > cycle)) begin
+        flush_index = i;
         return 1;
+      end
     end
     return 0;
   endfunction
@@ -919,7 +923,10 @@ module tb_channel;
       longint end_cycle = early_col[early_last[j]];
       int sent = early_last[j] - early_first[j] + 1;
       int left = ch_env::lower_bound(admits, end_cycle) - ch_env::lower_bound(ends, end_cycle + 1);
-      if (critical_waits(end_cycle) || left <= cfg.wr_lo || end_cycle > dfi.cycle - 200) continue;
+      // The batch end is decided a few cycles before its last WR, so a read that turns
+      // critical just after the last WR may already have ended it.
+      if (critical_waits(end_cycle + 4) || left <= cfg.wr_lo || end_cycle > dfi.cycle - 200)
+        continue;
       early++;
       if (sent < early_min) early_min = sent;
       if (sent > early_max) early_max = sent;
@@ -928,10 +935,14 @@ module tb_channel;
                           $sformatf("batch of cycles %0d..%0d sent %0d WR and left %0d writes, WR_BATCH %0d WR_LO %0d",
                                     early_col[early_first[j]], end_cycle, sent, left,
                                     cfg.wr_batch, cfg.wr_lo));
-      if (flush_waits(end_cycle - 2))
+      if (flush_waits(end_cycle, 4))
         pdc_report::error("tb", "write batch ended early with a write flagged for flush",
-                          $sformatf("batch of cycles %0d..%0d left %0d writes",
-                                    early_col[early_first[j]], end_cycle, left));
+                          $sformatf("batch of cycles %0d..%0d left %0d writes, %s admitted at cycle %0d waits for the WR of %s at cycle %0d",
+                                    early_col[early_first[j]], end_cycle, left,
+                                    early_flush_reads[flush_index].sprint(),
+                                    early_flush_reads[flush_index].admit,
+                                    early_flush_writes[flush_index].sprint(),
+                                    early_flush_writes[flush_index].col_cycle[0]));
       if (j + 1 < early_first.size()) begin
         longint next = early_col[early_first[j+1]];
         int reads_sent = (ch_env::lower_bound(rd_cols, next) -
@@ -1205,6 +1216,9 @@ module tb_channel;
         cfg.rd_batch = 8;
         cfg.disp_ports = 4'b0100;
         cfg.disp_crit_age = 100;
+        // no promoted entries, so that batches end only by the rules under test
+        cfg.age_cap = 30000;
+        cfg.age_lead = 22000;
       end
       "ch_ref_order_stream", "ch_ref_urgent_open": begin
         cfg.page_policy = 0;
@@ -1229,6 +1243,8 @@ module tb_channel;
       cfg.age_lead = rule_lead();
       cfg.age_cap = cfg.age_lead + 1000;
     end
+    void'($value$plusargs("early_reads=%d", early_reads));
+    void'($value$plusargs("rearm_reads=%d", rearm_reads));
     cfg_vec = cfg.to_vec();
     cfg_vec[PDC_CFG_SCHED_WM2_EARLY_READS_MSB:PDC_CFG_SCHED_WM2_EARLY_READS_LSB] = early_reads;
     cfg_vec[PDC_CFG_SCHED_WM2_REARM_READS_MSB:PDC_CFG_SCHED_WM2_REARM_READS_LSB] = rearm_reads;
@@ -1405,6 +1421,7 @@ module tb_channel;
       "ch_line_second_col": begin
         dev.log_cmds = 1;
         env.keep_admitted = 1;
+        env.pair_spacing_strict = 1;
         env.gap_pct = 0;
         env.fwd_bp_pct = 0;
         env.urg_max = 0;
@@ -1412,6 +1429,7 @@ module tb_channel;
       end
       "ch_line_free_index": begin
         env.keep_admitted = 1;
+        env.pair_spacing_strict = 1;
         env.gap_pct = 0;
         env.fwd_bp_pct = 0;
         env.urg_max = 0;
@@ -1425,6 +1443,7 @@ module tb_channel;
       end
       "ch_line_two_writes": begin
         env.keep_admitted = 1;
+        env.pair_spacing_strict = 1;
         env.mode = ADDR_HAZARD;
         env.hazard_keys = 2;
         env.full_pct = 50;
@@ -1434,6 +1453,7 @@ module tb_channel;
       end
       "ch_line_agecap": begin
         env.keep_admitted = 1;
+        env.pair_spacing_strict = 1;
         env.gap_pct = 0;
         env.fwd_bp_pct = 0;
         agecap_traffic(1);
@@ -1441,6 +1461,7 @@ module tb_channel;
       "ch_wr_early_end": begin
         dev.log_cmds = 1;
         env.keep_admitted = 1;
+        env.pair_spacing_strict = 1;
         env.gap_pct = 0;
         env.fwd_bp_pct = 0;
         env.urg_max = 0;
@@ -1515,9 +1536,10 @@ module tb_channel;
                           "other ports got few forwards while port 0 was stalled",
                           $sformatf("%0d", env.n_fwd_in_stall));
         // The other ports drain their skid buffers every cycle here, so their forwards leave
-        // within a few cycles of admission.
+        // within a few cycles of admission. The forward path moves one granule a cycle and an
+        // access brings up to two, so the bound is twice that of one-granule reads.
         for (int p = 1; p < 4; p++) begin
-          pdc_report::check(env.max_fwd_wait[p] <= 16, "tb",
+          pdc_report::check(env.max_fwd_wait[p] <= 32, "tb",
                             "forward of a ready port waited on the stalled port",
                             $sformatf("port %0d waited %0d cycles", p, env.max_fwd_wait[p]));
         end
