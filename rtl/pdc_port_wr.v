@@ -1,10 +1,11 @@
 `include "pdc_widths.vh"
 
 // Write side of one AXI port. An accepted AW is checked for errors and queued, and its W beats
-// are merged into granules with a byte mask that go to the channels strictly in order. B
-// responses leave in AW order once the admitted-granule count reaches the handed count recorded
-// at the burst's last granule. Error bursts take their W beats and record a mark without handing
-// anything over.
+// are merged into the granules of a 64-byte line with a byte mask per granule. A line access
+// goes to the channel, strictly in order, once the burst leaves the line, passes its wrap point
+// or ends. B responses leave in AW order once the admitted-access count reaches the handed
+// count recorded at the burst's last access. Error bursts take their W beats and record a mark
+// without handing anything over.
 module pdc_port_wr (
   input  wire                        clk,
   input  wire                        rst_n,
@@ -44,9 +45,10 @@ module pdc_port_wr (
   output wire                        prt_wr_ch,
   output wire [`PDC_BANK_W-1:0]      prt_wr_bank,
   output wire [`PDC_ROW_W-1:0]       prt_wr_row,
-  output wire [`PDC_COL_W-1:0]       prt_wr_col,
-  output wire [`PDC_GRAN_W-1:0]      prt_wr_data,
-  output wire [`PDC_MASK_W-1:0]      prt_wr_strb,
+  output wire [`PDC_LINE_COL_W-1:0]  prt_wr_line,
+  output wire [`PDC_GMASK_W-1:0]     prt_wr_gmask,
+  output wire [`PDC_LINE_W-1:0]      prt_wr_data,
+  output wire [`PDC_LINE_MASK_W-1:0] prt_wr_strb,
   output wire [`PDC_URG_W-1:0]       prt_wr_urg,
   input  wire [`PDC_NUM_CH-1:0]      adm_wr_done
 );
@@ -118,8 +120,9 @@ module pdc_port_wr (
   reg  [PDC_URG_W-1:0]        wrp_merge_urg;
   reg  [PDC_AXI_ID_W-1:0]     wrp_merge_id;
   reg  [1:0]                  wrp_merge_resp;
-  reg  [PDC_GRAN_W-1:0]       wrp_merge_data;
-  reg  [PDC_MASK_W-1:0]       wrp_merge_strb;
+  reg  [PDC_LINE_W-1:0]       wrp_merge_data;
+  reg  [PDC_LINE_MASK_W-1:0]  wrp_merge_strb;
+  reg  [PDC_GMASK_W-1:0]      wrp_merge_gmask;
   wire                        wrp_merge_err;
   wire                        wrp_w_fire;
   wire                        wrp_merge_load;
@@ -129,11 +132,14 @@ module pdc_port_wr (
   wire [5:0]                  wrp_merge_step;
   wire [PDC_MASK_W-1:0]       wrp_merge_window;
   wire [PDC_MASK_W-1:0]       wrp_merge_lanes;
-  wire [PDC_MASK_W-1:0]       wrp_merge_strb_next;
-  reg  [PDC_GRAN_W-1:0]       wrp_merge_data_next;
-  reg  [PDC_GRAN_W-1:0]       wrp_merge_data_out;
+  wire [PDC_LINE_MASK_W-1:0]  wrp_merge_line_lanes;
+  wire [PDC_LINE_MASK_W-1:0]  wrp_merge_strb_next;
+  wire [PDC_GMASK_W-1:0]      wrp_merge_gmask_next;
+  reg  [PDC_LINE_W-1:0]       wrp_merge_data_next;
+  reg  [PDC_LINE_W-1:0]       wrp_merge_data_out;
   wire                        wrp_merge_last;
   wire                        wrp_merge_gran_end;
+  wire                        wrp_merge_line_end;
   wire [4:0]                  wrp_merge_offset_next;
   wire [6:0]                  wrp_merge_granule_next;
 
@@ -143,9 +149,10 @@ module pdc_port_wr (
   reg                         wrp_ch_s1;
   reg  [PDC_BANK_W-1:0]       wrp_bank_s1;
   reg  [PDC_ROW_W-1:0]        wrp_row_s1;
-  reg  [PDC_COL_W-1:0]        wrp_col_s1;
-  reg  [PDC_GRAN_W-1:0]       wrp_data_s1;
-  reg  [PDC_MASK_W-1:0]       wrp_strb_s1;
+  reg  [PDC_LINE_COL_W-1:0]   wrp_line_s1;
+  reg  [PDC_GMASK_W-1:0]      wrp_gmask_s1;
+  reg  [PDC_LINE_W-1:0]       wrp_data_s1;
+  reg  [PDC_LINE_MASK_W-1:0]  wrp_strb_s1;
   reg  [PDC_URG_W-1:0]        wrp_urg_s1;
   reg                         wrp_last_s1;
   reg  [PDC_AXI_ID_W-1:0]     wrp_id_s1;
@@ -302,13 +309,22 @@ module pdc_port_wr (
   assign wrp_merge_lanes        = wrp_merge_err ? {PDC_MASK_W{1'b0}}
                                 : (({PDC_MASK_W{1'b1}} << wrp_merge_offset)
                                    & wrp_merge_window & s_wstrb);
-  assign wrp_merge_strb_next    = wrp_merge_strb | wrp_merge_lanes;
+  assign wrp_merge_line_lanes   = wrp_merge_granule[5] ? {wrp_merge_lanes, {PDC_MASK_W{1'b0}}}
+                                                       : {{PDC_MASK_W{1'b0}}, wrp_merge_lanes};
+  assign wrp_merge_strb_next    = wrp_merge_strb | wrp_merge_line_lanes;
+  assign wrp_merge_gmask_next   = wrp_merge_gmask
+                                | {wrp_merge_granule[5], !wrp_merge_granule[5]};
 
   // A FIXED burst never leaves its granule, so all its beats merge into one write and the
-  // later beat wins per byte.
+  // later beat wins per byte. Leaving granule 0 always enters granule 1 of the same line,
+  // because a WRAP window above one granule is whole lines, so only the end of granule 1 or
+  // of the burst closes the line.
   assign wrp_merge_gran_end     = wrp_merge_last
                                 || (!wrp_merge_err && !wrp_merge_fixed && !wrp_merge_small
                                     && wrp_merge_step[5]);
+  assign wrp_merge_line_end     = wrp_merge_last
+                                || (!wrp_merge_err && !wrp_merge_fixed && !wrp_merge_small
+                                    && wrp_merge_step[5] && wrp_merge_granule[5]);
   assign wrp_merge_offset_next  = wrp_merge_fixed ? wrp_merge_offset
                                 : (wrp_merge_offset & ~wrp_merge_wmask)
                                   | (wrp_merge_step[4:0] & wrp_merge_wmask);
@@ -320,9 +336,9 @@ module pdc_port_wr (
   assign wrp_map_addr           = {wrp_merge_granule, 5'd0};
 
   always @(*) begin
-    for (lane = 0; lane < PDC_MASK_W; lane = lane + 1) begin
-      wrp_merge_data_next[lane*8+:8] = wrp_merge_lanes[lane] ? s_wdata[lane*8+:8]
-                                                             : wrp_merge_data[lane*8+:8];
+    for (lane = 0; lane < PDC_LINE_MASK_W; lane = lane + 1) begin
+      wrp_merge_data_next[lane*8+:8] = wrp_merge_line_lanes[lane] ?
+                                       s_wdata[(lane%PDC_MASK_W)*8+:8] : wrp_merge_data[lane*8+:8];
       wrp_merge_data_out[lane*8+:8]  = wrp_merge_strb_next[lane] ? wrp_merge_data_next[lane*8+:8]
                                                                  : 8'd0;
     end
@@ -352,7 +368,8 @@ module pdc_port_wr (
       wrp_merge_urg     <= {PDC_URG_W{1'b0}};
       wrp_merge_id      <= {PDC_AXI_ID_W{1'b0}};
       wrp_merge_resp    <= 2'd0;
-      wrp_merge_strb    <= {PDC_MASK_W{1'b0}};
+      wrp_merge_strb    <= {PDC_LINE_MASK_W{1'b0}};
+      wrp_merge_gmask   <= {PDC_GMASK_W{1'b0}};
     end else if (wrp_merge_load) begin
       wrp_merge_vld     <= 1'b1;
       wrp_merge_granule <= wrp_queue_addr[wrp_queue_rd][PDC_AXI_ADDR_W-1:5];
@@ -366,29 +383,32 @@ module pdc_port_wr (
       wrp_merge_urg     <= wrp_queue_urg[wrp_queue_rd];
       wrp_merge_id      <= wrp_queue_id[wrp_queue_rd];
       wrp_merge_resp    <= wrp_queue_resp[wrp_queue_rd];
-      wrp_merge_strb    <= {PDC_MASK_W{1'b0}};
+      wrp_merge_strb    <= {PDC_LINE_MASK_W{1'b0}};
+      wrp_merge_gmask   <= {PDC_GMASK_W{1'b0}};
     end else if (wrp_w_fire) begin
       wrp_merge_vld    <= !wrp_merge_last;
       wrp_merge_left   <= wrp_merge_left - 9'd1;
       wrp_merge_offset <= wrp_merge_offset_next;
-      if (wrp_merge_gran_end) begin
-        wrp_merge_strb <= {PDC_MASK_W{1'b0}};
-        if (!wrp_merge_fixed) begin
-          wrp_merge_granule[11:5] <= wrp_merge_granule_next;
-        end
+      if (wrp_merge_gran_end && !wrp_merge_fixed) begin
+        wrp_merge_granule[11:5] <= wrp_merge_granule_next;
+      end
+      if (wrp_merge_line_end) begin
+        wrp_merge_strb  <= {PDC_LINE_MASK_W{1'b0}};
+        wrp_merge_gmask <= {PDC_GMASK_W{1'b0}};
       end else begin
-        wrp_merge_strb <= wrp_merge_strb_next;
+        wrp_merge_strb  <= wrp_merge_strb_next;
+        wrp_merge_gmask <= wrp_merge_gmask_next;
       end
     end
   end
 
   always @(posedge clk) begin
-    if (wrp_w_fire && !wrp_merge_gran_end) begin
+    if (wrp_w_fire && !wrp_merge_line_end) begin
       wrp_merge_data <= wrp_merge_data_next;
     end
   end
 
-  // granule stage
+  // line stage
   assign wrp_hand    = wrp_vld_s1 && !wrp_tok_s1 && prt_wr_ready;
   assign wrp_adv_s1  = wrp_vld_s1 && (wrp_tok_s1 || prt_wr_ready);
   assign wrp_free_s1 = !wrp_vld_s1 || wrp_adv_s1;
@@ -400,20 +420,22 @@ module pdc_port_wr (
       wrp_ch_s1   <= 1'b0;
       wrp_bank_s1 <= {PDC_BANK_W{1'b0}};
       wrp_row_s1  <= {PDC_ROW_W{1'b0}};
-      wrp_col_s1  <= {PDC_COL_W{1'b0}};
-      wrp_strb_s1 <= {PDC_MASK_W{1'b0}};
+      wrp_line_s1  <= {PDC_LINE_COL_W{1'b0}};
+      wrp_gmask_s1 <= {PDC_GMASK_W{1'b0}};
+      wrp_strb_s1 <= {PDC_LINE_MASK_W{1'b0}};
       wrp_urg_s1  <= {PDC_URG_W{1'b0}};
       wrp_last_s1 <= 1'b0;
       wrp_id_s1   <= {PDC_AXI_ID_W{1'b0}};
       wrp_resp_s1 <= 2'd0;
     end else if (wrp_free_s1) begin
-      wrp_vld_s1 <= wrp_w_fire && wrp_merge_gran_end;
-      if (wrp_w_fire && wrp_merge_gran_end) begin
+      wrp_vld_s1 <= wrp_w_fire && wrp_merge_line_end;
+      if (wrp_w_fire && wrp_merge_line_end) begin
         wrp_tok_s1  <= wrp_merge_err;
         wrp_ch_s1   <= map_ch;
         wrp_bank_s1 <= map_bank;
         wrp_row_s1  <= map_row;
-        wrp_col_s1  <= map_col;
+        wrp_line_s1  <= map_col[PDC_COL_W-1:1];
+        wrp_gmask_s1 <= wrp_merge_gmask_next;
         wrp_strb_s1 <= wrp_merge_strb_next;
         wrp_urg_s1  <= wrp_merge_urg;
         wrp_last_s1 <= wrp_merge_last;
@@ -424,7 +446,7 @@ module pdc_port_wr (
   end
 
   always @(posedge clk) begin
-    if (wrp_free_s1 && wrp_w_fire && wrp_merge_gran_end) begin
+    if (wrp_free_s1 && wrp_w_fire && wrp_merge_line_end) begin
       wrp_data_s1 <= wrp_merge_data_out;
     end
   end
@@ -433,14 +455,15 @@ module pdc_port_wr (
   assign prt_wr_ch    = wrp_ch_s1;
   assign prt_wr_bank  = wrp_bank_s1;
   assign prt_wr_row   = wrp_row_s1;
-  assign prt_wr_col   = wrp_col_s1;
+  assign prt_wr_line  = wrp_line_s1;
+  assign prt_wr_gmask = wrp_gmask_s1;
   assign prt_wr_data  = wrp_data_s1;
   assign prt_wr_strb  = wrp_strb_s1;
   assign prt_wr_urg   = wrp_urg_s1;
 
-  // Handed and admitted granules are counted per channel, because the two channels admit
-  // independently and a younger granule in one channel can be admitted before an older one in
-  // the other. A single count let a B leave before its own granules were admitted.
+  // Handed and admitted accesses are counted per channel, because the two channels admit
+  // independently and a younger access in one channel can be admitted before an older one in
+  // the other. A single count would let a B leave before its own accesses were admitted.
   assign wrp_hand_ch0    = wrp_hand && !wrp_ch_s1;
   assign wrp_hand_ch1    = wrp_hand && wrp_ch_s1;
   assign wrp_b_push      = wrp_adv_s1 && wrp_last_s1;
@@ -499,6 +522,6 @@ module pdc_port_wr (
   assign s_bresp  = wrp_bresp;
 
   // Exclusive writes are ordinary writes, and the beat count comes from AWLEN, not WLAST.
-  assign unused_wrp = ^{cfg, s_awlock, s_wlast, wrp_last_beat_s0[11:0]};
+  assign unused_wrp = ^{cfg, s_awlock, s_wlast, wrp_last_beat_s0[11:0], map_col[0]};
 
 endmodule

@@ -1,7 +1,9 @@
 `include "pdc_widths.vh"
 
 // Read return of one AXI port. Device and forwarded data land in one read-data RAM per channel
-// at the slot that pdc_port_rd reserved, and each burst links its slots in split order. The R
+// at the slots that pdc_port_rd reserved, one or two per line access, and each burst links its
+// slots in split order. We offer the lowest and the highest free slot of each channel, which
+// differ whenever two are free, so a two-granule access takes both in one cycle. The R
 // arbiter takes the oldest eligible burst and stays on it until RLAST. A burst is eligible once
 // it is the oldest of its ID, its first granule is in, and all its granules hold slots or it is
 // the oldest unfinished burst, so a started burst never waits on a slot only R could free.
@@ -26,15 +28,17 @@ module pdc_rd_return #(
   input  wire [`PDC_AXI_RESP_W-1:0]         rdp_alloc_resp,
   output wire [`PDC_RD_BURST_W-1:0]         rrt_alloc_idx,
 
-  input  wire                               rdp_resv_valid,
-  input  wire                               rdp_resv_ch,
-  input  wire [`PDC_SLOT_W-1:0]             rdp_resv_slot,
-  input  wire [`PDC_RD_BURST_W-1:0]         rdp_resv_burst,
-  input  wire [`PDC_GRAN_SHIFT-1:0]         rdp_resv_off,
-  input  wire [`PDC_GRAN_SHIFT:0]           rdp_resv_beats,
-  input  wire                               rdp_resv_last,
-  output wire [`PDC_NUM_CH-1:0]             rrt_slot_vld,
-  output wire [`PDC_NUM_CH*`PDC_SLOT_W-1:0] rrt_slot_idx,
+  input  wire                                              rdp_resv_valid,
+  input  wire                                              rdp_resv_ch,
+  input  wire                                              rdp_resv_pair,
+  input  wire [`PDC_LINE_GRANS*`PDC_SLOT_W-1:0]            rdp_resv_slot,
+  input  wire [`PDC_RD_BURST_W-1:0]                        rdp_resv_burst,
+  input  wire [`PDC_GRAN_SHIFT-1:0]                        rdp_resv_off,
+  input  wire [`PDC_LINE_GRANS*(`PDC_GRAN_SHIFT+1)-1:0]    rdp_resv_beats,
+  input  wire                                              rdp_resv_last,
+  output wire [`PDC_NUM_CH-1:0]                            rrt_slot_vld,
+  output wire [`PDC_NUM_CH-1:0]                            rrt_slot_pair,
+  output wire [`PDC_NUM_CH*`PDC_LINE_GRANS*`PDC_SLOT_W-1:0] rrt_slot_idx,
   output wire                               rrt_retire,
 
   input  wire [`PDC_NUM_CH-1:0]             ch_rdata_valid,
@@ -93,18 +97,25 @@ module pdc_rd_return #(
   reg  [5:0]                     rrt_slot_beats[0:ALL_SLOTS-1];
   reg  [5:0]                     rrt_slot_next[0:ALL_SLOTS-1];
   reg  [1:0]                     rrt_slot_vld_r;
-  reg  [2*PDC_SLOT_W-1:0]        rrt_slot_idx_r;
+  reg  [1:0]                     rrt_slot_pair_r;
+  reg  [4*PDC_SLOT_W-1:0]        rrt_slot_idx_r;
+  wire [5:0]                     rrt_resv_first;
+  wire [5:0]                     rrt_resv_second;
   wire [ALL_SLOTS-1:0]           rrt_resv_hot;
   wire [ALL_SLOTS-1:0]           rrt_free_hot;
   wire [ALL_SLOTS-1:0]           rrt_busy_next;
   wire [ALL_SLOTS-1:0]           rrt_slot_held;
   wire [ALL_SLOTS-1:0]           rrt_fill_hot;
-  wire [4:0]                     rrt_slot_free0;
-  wire [4:0]                     rrt_slot_free1;
+  wire [4:0]                     rrt_slot_low0;
+  wire [4:0]                     rrt_slot_low1;
+  wire [4:0]                     rrt_slot_high0;
+  wire [4:0]                     rrt_slot_high1;
 
   // reservation, one cycle behind the slot offer
   reg                            rrt_resv_vld_s1;
   reg  [5:0]                     rrt_resv_slot_s1;
+  reg  [5:0]                     rrt_resv_second_s1;
+  reg                            rrt_resv_pair_s1;
   reg  [4:0]                     rrt_resv_burst_s1;
   reg                            rrt_resv_last_s1;
 
@@ -217,6 +228,21 @@ module pdc_rd_return #(
     end
   endfunction
 
+  // highest free entry, found apart from the lowest so the two searches run side by side
+  function [4:0] last_free;
+    input [SLOTS-1:0] busy;
+    reg   [SLOTS-1:0] free_bits;
+    reg   [SLOTS-1:0] hot;
+    integer i;
+    begin
+      free_bits = ~busy;
+      for (i = 0; i < SLOTS; i = i + 1) begin
+        hot[i] = free_bits[i] && (free_bits & ~((32'd2 << i) - 32'd1)) == {SLOTS{1'b0}};
+      end
+      last_free = encode(hot);
+    end
+  endfunction
+
   // one-hot events
   assign rrt_alloc_hot  = rdp_alloc_valid ? ({{(BURSTS-1){1'b0}}, 1'b1} << rrt_alloc_idx_r) :
                                             {BURSTS{1'b0}};
@@ -297,18 +323,31 @@ module pdc_rd_return #(
       rrt_trk_wmask[rrt_alloc_idx_r] <= rdp_alloc_wmask;
       rrt_trk_resp[rrt_alloc_idx_r]  <= rdp_alloc_resp;
     end
+    // links in split order, the second slot of a pair behind the first
     if (rrt_resv_vld_s1) begin
       if (!rrt_trk_head_vld[rrt_resv_burst_s1]) begin
         rrt_trk_head[rrt_resv_burst_s1] <= rrt_resv_slot_s1;
       end else begin
         rrt_slot_next[rrt_trk_tail[rrt_resv_burst_s1]] <= rrt_resv_slot_s1;
       end
-      rrt_trk_tail[rrt_resv_burst_s1] <= rrt_resv_slot_s1;
+      if (rrt_resv_pair_s1) begin
+        rrt_slot_next[rrt_resv_slot_s1] <= rrt_resv_second_s1;
+        rrt_trk_tail[rrt_resv_burst_s1] <= rrt_resv_second_s1;
+      end else begin
+        rrt_trk_tail[rrt_resv_burst_s1] <= rrt_resv_slot_s1;
+      end
     end
+
+    // The second slot of a pair starts at the granule's first byte.
     if (rdp_resv_valid) begin
-      rrt_slot_burst[{rdp_resv_ch, rdp_resv_slot}] <= rdp_resv_burst;
-      rrt_slot_off[{rdp_resv_ch, rdp_resv_slot}]   <= rdp_resv_off;
-      rrt_slot_beats[{rdp_resv_ch, rdp_resv_slot}] <= rdp_resv_beats;
+      rrt_slot_burst[rrt_resv_first] <= rdp_resv_burst;
+      rrt_slot_off[rrt_resv_first]   <= rdp_resv_off;
+      rrt_slot_beats[rrt_resv_first] <= rdp_resv_beats[PDC_GRAN_SHIFT:0];
+    end
+    if (rdp_resv_valid && rdp_resv_pair) begin
+      rrt_slot_burst[rrt_resv_second] <= rdp_resv_burst;
+      rrt_slot_off[rrt_resv_second]   <= 5'd0;
+      rrt_slot_beats[rrt_resv_second] <= rdp_resv_beats[2*PDC_GRAN_SHIFT+1:PDC_GRAN_SHIFT+1];
     end
   end
 
@@ -316,8 +355,12 @@ module pdc_rd_return #(
   assign rrt_retire    = rrt_retire_r;
 
   // slot state
-  assign rrt_resv_hot  = rdp_resv_valid ? ({{(ALL_SLOTS-1){1'b0}}, 1'b1} << {rdp_resv_ch, rdp_resv_slot}) :
-                                          {ALL_SLOTS{1'b0}};
+  assign rrt_resv_first  = {rdp_resv_ch, rdp_resv_slot[PDC_SLOT_W-1:0]};
+  assign rrt_resv_second = {rdp_resv_ch, rdp_resv_slot[2*PDC_SLOT_W-1:PDC_SLOT_W]};
+  assign rrt_resv_hot    = (rdp_resv_valid ? ({{(ALL_SLOTS-1){1'b0}}, 1'b1} << rrt_resv_first) :
+                                             {ALL_SLOTS{1'b0}})
+                         | ((rdp_resv_valid && rdp_resv_pair) ?
+                            ({{(ALL_SLOTS-1){1'b0}}, 1'b1} << rrt_resv_second) : {ALL_SLOTS{1'b0}});
   assign rrt_free_hot  = (rrt_step && !rrt_cur_err) ?
                          ({{(ALL_SLOTS-1){1'b0}}, 1'b1} << rrt_cur_head) : {ALL_SLOTS{1'b0}};
   assign rrt_busy_next = (rrt_slot_busy | rrt_resv_hot) & ~rrt_free_hot;
@@ -325,8 +368,10 @@ module pdc_rd_return #(
   // A slot freed in this cycle is offered one cycle later, which keeps the R issue logic out
   // of the offer path.
   assign rrt_slot_held = rrt_slot_busy | rrt_resv_hot;
-  assign rrt_slot_free0 = first_free(rrt_slot_held[SLOTS-1:0]);
-  assign rrt_slot_free1 = first_free(rrt_slot_held[ALL_SLOTS-1:SLOTS]);
+  assign rrt_slot_low0  = first_free(rrt_slot_held[SLOTS-1:0]);
+  assign rrt_slot_low1  = first_free(rrt_slot_held[ALL_SLOTS-1:SLOTS]);
+  assign rrt_slot_high0 = last_free(rrt_slot_held[SLOTS-1:0]);
+  assign rrt_slot_high1 = last_free(rrt_slot_held[ALL_SLOTS-1:SLOTS]);
   assign rrt_fill_hot   = {({{(SLOTS-1){1'b0}}, rrt_ram_we[1]} << rrt_ram_waddr[1]),
                           ({{(SLOTS-1){1'b0}}, rrt_ram_we[0]} << rrt_ram_waddr[0])};
 
@@ -337,32 +382,45 @@ module pdc_rd_return #(
       rrt_slot_first  <= {ALL_SLOTS{1'b0}};
       rrt_slot_next_vld   <= {ALL_SLOTS{1'b0}};
       rrt_slot_vld_r  <= 2'b00;
-      rrt_slot_idx_r  <= {(2*PDC_SLOT_W){1'b0}};
+      rrt_slot_pair_r <= 2'b00;
+      rrt_slot_idx_r  <= {(4*PDC_SLOT_W){1'b0}};
       rrt_resv_vld_s1   <= 1'b0;
       rrt_resv_slot_s1  <= 6'd0;
+      rrt_resv_second_s1 <= 6'd0;
+      rrt_resv_pair_s1  <= 1'b0;
       rrt_resv_burst_s1 <= 5'd0;
       rrt_resv_last_s1  <= 1'b0;
     end else begin
       rrt_slot_busy <= rrt_busy_next;
       rrt_slot_filled  <= (rrt_slot_filled | rrt_fill_hot) & ~rrt_free_hot;
 
-      // offers for the next reservation
-      rrt_slot_vld_r[0]         <= ~&rrt_slot_held[SLOTS-1:0];
-      rrt_slot_vld_r[1]         <= ~&rrt_slot_held[ALL_SLOTS-1:SLOTS];
-      rrt_slot_idx_r[4:0]       <= rrt_slot_free0;
-      rrt_slot_idx_r[9:5]       <= rrt_slot_free1;
+      // offers for the next reservation, two apart only when two slots are free
+      rrt_slot_vld_r[0]   <= ~&rrt_slot_held[SLOTS-1:0];
+      rrt_slot_vld_r[1]   <= ~&rrt_slot_held[ALL_SLOTS-1:SLOTS];
+      rrt_slot_pair_r[0]  <= rrt_slot_low0 != rrt_slot_high0;
+      rrt_slot_pair_r[1]  <= rrt_slot_low1 != rrt_slot_high1;
+      rrt_slot_idx_r[4:0]   <= rrt_slot_low0;
+      rrt_slot_idx_r[9:5]   <= rrt_slot_high0;
+      rrt_slot_idx_r[14:10] <= rrt_slot_low1;
+      rrt_slot_idx_r[19:15] <= rrt_slot_high1;
 
       rrt_resv_vld_s1 <= rdp_resv_valid;
       if (rdp_resv_valid) begin
-        rrt_resv_slot_s1  <= {rdp_resv_ch, rdp_resv_slot};
-        rrt_resv_burst_s1 <= rdp_resv_burst;
-        rrt_resv_last_s1  <= rdp_resv_last;
+        rrt_resv_slot_s1   <= rrt_resv_first;
+        rrt_resv_second_s1 <= rrt_resv_second;
+        rrt_resv_pair_s1   <= rdp_resv_pair;
+        rrt_resv_burst_s1  <= rdp_resv_burst;
+        rrt_resv_last_s1   <= rdp_resv_last;
       end
 
       // links
       if (rdp_resv_valid) begin
-        rrt_slot_next_vld[{rdp_resv_ch, rdp_resv_slot}] <= 1'b0;
-        rrt_slot_first[{rdp_resv_ch, rdp_resv_slot}] <= 1'b0;
+        rrt_slot_next_vld[rrt_resv_first] <= 1'b0;
+        rrt_slot_first[rrt_resv_first]    <= 1'b0;
+      end
+      if (rdp_resv_valid && rdp_resv_pair) begin
+        rrt_slot_next_vld[rrt_resv_second] <= 1'b0;
+        rrt_slot_first[rrt_resv_second]    <= 1'b0;
       end
       if (rrt_resv_vld_s1) begin
         if (rrt_trk_head_vld[rrt_resv_burst_s1]) begin
@@ -370,11 +428,15 @@ module pdc_rd_return #(
         end else begin
           rrt_slot_first[rrt_resv_slot_s1] <= 1'b1;
         end
+        if (rrt_resv_pair_s1) begin
+          rrt_slot_next_vld[rrt_resv_slot_s1] <= 1'b1;
+        end
       end
     end
   end
 
-  assign rrt_slot_vld = rrt_slot_vld_r;
+  assign rrt_slot_vld  = rrt_slot_vld_r;
+  assign rrt_slot_pair = rrt_slot_pair_r;
   assign rrt_slot_idx = rrt_slot_idx_r;
 
   // data writes, device data first

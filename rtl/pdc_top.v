@@ -444,8 +444,9 @@ module pdc_top (
   wire [PDC_NUM_PORTS-1:0]            prt_rd_ch;
   wire [PDC_NUM_PORTS*PDC_BANK_W-1:0] prt_rd_bank;
   wire [PDC_NUM_PORTS*PDC_ROW_W-1:0]  prt_rd_row;
-  wire [PDC_NUM_PORTS*PDC_COL_W-1:0]  prt_rd_col;
-  wire [PDC_NUM_PORTS*PDC_SLOT_W-1:0] prt_rd_slot;
+  wire [PDC_NUM_PORTS*PDC_LINE_COL_W-1:0]             prt_rd_line;
+  wire [PDC_NUM_PORTS*PDC_GMASK_W-1:0]                prt_rd_gmask;
+  wire [PDC_NUM_PORTS*PDC_LINE_GRANS*PDC_SLOT_W-1:0]  prt_rd_slot;
   wire [PDC_NUM_PORTS*PDC_URG_W-1:0]  prt_rd_urg;
   wire [PDC_NUM_PORTS-1:0]            prt_rd_disp;
   wire [PDC_NUM_PORTS-1:0]            prt_wr_valid;
@@ -453,9 +454,10 @@ module pdc_top (
   wire [PDC_NUM_PORTS-1:0]            prt_wr_ch;
   wire [PDC_NUM_PORTS*PDC_BANK_W-1:0] prt_wr_bank;
   wire [PDC_NUM_PORTS*PDC_ROW_W-1:0]  prt_wr_row;
-  wire [PDC_NUM_PORTS*PDC_COL_W-1:0]  prt_wr_col;
-  wire [PDC_NUM_PORTS*PDC_GRAN_W-1:0] prt_wr_data;
-  wire [PDC_NUM_PORTS*PDC_MASK_W-1:0] prt_wr_strb;
+  wire [PDC_NUM_PORTS*PDC_LINE_COL_W-1:0]             prt_wr_line;
+  wire [PDC_NUM_PORTS*PDC_GMASK_W-1:0]                prt_wr_gmask;
+  wire [PDC_NUM_PORTS*PDC_LINE_W-1:0]                 prt_wr_data;
+  wire [PDC_NUM_PORTS*PDC_LINE_MASK_W-1:0]            prt_wr_strb;
   wire [PDC_NUM_PORTS*PDC_URG_W-1:0]  prt_wr_urg;
 
   // channel side, channel c in [c*W +: W]
@@ -502,13 +504,15 @@ module pdc_top (
       wire [4:0]                       rrt_alloc_idx;
       wire                             rdp_resv_valid;
       wire                             rdp_resv_ch;
-      wire [PDC_SLOT_W-1:0]            rdp_resv_slot;
+      wire                             rdp_resv_pair;
+      wire [PDC_LINE_GRANS*PDC_SLOT_W-1:0] rdp_resv_slot;
       wire [4:0]                       rdp_resv_burst;
       wire [4:0]                       rdp_resv_off;
-      wire [5:0]                       rdp_resv_beats;
+      wire [PDC_LINE_GRANS*(PDC_GRAN_SHIFT+1)-1:0] rdp_resv_beats;
       wire                             rdp_resv_last;
       wire [PDC_NUM_CH-1:0]            rrt_slot_vld;
-      wire [PDC_NUM_CH*PDC_SLOT_W-1:0] rrt_slot_idx;
+      wire [PDC_NUM_CH-1:0]            rrt_slot_pair;
+      wire [PDC_NUM_CH*PDC_LINE_GRANS*PDC_SLOT_W-1:0] rrt_slot_idx;
       wire                             rrt_retire;
       wire [PDC_NUM_CH-1:0]            port_fwd_ready;
 
@@ -561,8 +565,9 @@ module pdc_top (
           .prt_rd_ch      (prt_rd_ch[gp]),
           .prt_rd_bank    (prt_rd_bank[gp*PDC_BANK_W +: PDC_BANK_W]),
           .prt_rd_row     (prt_rd_row[gp*PDC_ROW_W +: PDC_ROW_W]),
-          .prt_rd_col     (prt_rd_col[gp*PDC_COL_W +: PDC_COL_W]),
-          .prt_rd_slot    (prt_rd_slot[gp*PDC_SLOT_W +: PDC_SLOT_W]),
+          .prt_rd_line    (prt_rd_line[gp*PDC_LINE_COL_W +: PDC_LINE_COL_W]),
+          .prt_rd_gmask   (prt_rd_gmask[gp*PDC_GMASK_W +: PDC_GMASK_W]),
+          .prt_rd_slot    (prt_rd_slot[gp*PDC_LINE_GRANS*PDC_SLOT_W +: PDC_LINE_GRANS*PDC_SLOT_W]),
           .prt_rd_urg     (prt_rd_urg[gp*PDC_URG_W +: PDC_URG_W]),
           .prt_rd_disp    (prt_rd_disp[gp]),
           .rdp_alloc_valid(rdp_alloc_valid),
@@ -574,12 +579,14 @@ module pdc_top (
           .rrt_alloc_idx  (rrt_alloc_idx),
           .rdp_resv_valid (rdp_resv_valid),
           .rdp_resv_ch    (rdp_resv_ch),
+          .rdp_resv_pair  (rdp_resv_pair),
           .rdp_resv_slot  (rdp_resv_slot),
           .rdp_resv_burst (rdp_resv_burst),
           .rdp_resv_off   (rdp_resv_off),
           .rdp_resv_beats (rdp_resv_beats),
           .rdp_resv_last  (rdp_resv_last),
           .rrt_slot_vld   (rrt_slot_vld),
+          .rrt_slot_pair  (rrt_slot_pair),
           .rrt_slot_idx   (rrt_slot_idx),
           .rrt_retire     (rrt_retire)
       );
@@ -617,9 +624,10 @@ module pdc_top (
           .prt_wr_ch     (prt_wr_ch[gp]),
           .prt_wr_bank   (prt_wr_bank[gp*PDC_BANK_W +: PDC_BANK_W]),
           .prt_wr_row    (prt_wr_row[gp*PDC_ROW_W +: PDC_ROW_W]),
-          .prt_wr_col    (prt_wr_col[gp*PDC_COL_W +: PDC_COL_W]),
-          .prt_wr_data   (prt_wr_data[gp*PDC_GRAN_W +: PDC_GRAN_W]),
-          .prt_wr_strb   (prt_wr_strb[gp*PDC_MASK_W +: PDC_MASK_W]),
+          .prt_wr_line   (prt_wr_line[gp*PDC_LINE_COL_W +: PDC_LINE_COL_W]),
+          .prt_wr_gmask  (prt_wr_gmask[gp*PDC_GMASK_W +: PDC_GMASK_W]),
+          .prt_wr_data   (prt_wr_data[gp*PDC_LINE_W +: PDC_LINE_W]),
+          .prt_wr_strb   (prt_wr_strb[gp*PDC_LINE_MASK_W +: PDC_LINE_MASK_W]),
           .prt_wr_urg    (prt_wr_urg[gp*PDC_URG_W +: PDC_URG_W]),
           .prt_wr_ready  (prt_wr_ready[gp]),
           .adm_wr_done   ({ch_wr_done[PDC_NUM_PORTS+gp], ch_wr_done[gp]})
@@ -645,12 +653,14 @@ module pdc_top (
           .rrt_alloc_idx  (rrt_alloc_idx),
           .rdp_resv_valid (rdp_resv_valid),
           .rdp_resv_ch    (rdp_resv_ch),
+          .rdp_resv_pair  (rdp_resv_pair),
           .rdp_resv_slot  (rdp_resv_slot),
           .rdp_resv_burst (rdp_resv_burst),
           .rdp_resv_off   (rdp_resv_off),
           .rdp_resv_beats (rdp_resv_beats),
           .rdp_resv_last  (rdp_resv_last),
           .rrt_slot_vld   (rrt_slot_vld),
+          .rrt_slot_pair  (rrt_slot_pair),
           .rrt_slot_idx   (rrt_slot_idx),
           .rrt_retire     (rrt_retire),
           .ch_rdata_valid (ch_rdata_valid),
@@ -697,7 +707,8 @@ module pdc_top (
           .ch_rd_ready         (ch_rd_ready[gc*PDC_NUM_PORTS+:PDC_NUM_PORTS]),
           .ch_rd_bank          (prt_rd_bank),
           .ch_rd_row           (prt_rd_row),
-          .ch_rd_col           (prt_rd_col),
+          .ch_rd_line          (prt_rd_line),
+          .ch_rd_gmask         (prt_rd_gmask),
           .ch_rd_slot          (prt_rd_slot),
           .ch_rd_urg           (prt_rd_urg),
           .ch_rd_disp          (prt_rd_disp),
@@ -705,7 +716,8 @@ module pdc_top (
           .ch_wr_ready         (ch_wr_ready[gc*PDC_NUM_PORTS+:PDC_NUM_PORTS]),
           .ch_wr_bank          (prt_wr_bank),
           .ch_wr_row           (prt_wr_row),
-          .ch_wr_col           (prt_wr_col),
+          .ch_wr_line          (prt_wr_line),
+          .ch_wr_gmask         (prt_wr_gmask),
           .ch_wr_data          (prt_wr_data),
           .ch_wr_strb          (prt_wr_strb),
           .ch_wr_urg           (prt_wr_urg),

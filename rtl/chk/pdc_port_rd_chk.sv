@@ -1,4 +1,4 @@
-// Protocol and slot rules of pdc_port_rd
+// Protocol, access and slot rules of pdc_port_rd
 module pdc_port_rd_chk (
   input logic        clk,
   input logic        rst_n,
@@ -16,35 +16,73 @@ module pdc_port_rd_chk (
   input logic        prt_rd_ch,
   input logic [3:0]  prt_rd_bank,
   input logic [17:0] prt_rd_row,
-  input logic [5:0]  prt_rd_col,
-  input logic [4:0]  prt_rd_slot,
+  input logic [4:0]  prt_rd_line,
+  input logic [1:0]  prt_rd_gmask,
+  input logic [9:0]  prt_rd_slot,
   input logic [1:0]  prt_rd_urg,
   input logic        rdp_resv_valid,
   input logic        rdp_resv_ch,
-  input logic [4:0]  rdp_resv_slot,
-  input logic [5:0]  rdp_resv_beats,
+  input logic        rdp_resv_pair,
+  input logic [9:0]  rdp_resv_slot,
+  input logic [11:0] rdp_resv_beats,
   input logic [1:0]  rrt_slot_vld,
-  input logic [9:0]  rrt_slot_idx,
+  input logic [1:0]  rrt_slot_pair,
+  input logic [19:0] rrt_slot_idx,
   input logic        rrt_retire
 );
 
   logic [5:0]  outstanding;
   logic [63:0] reserved;
-  logic [5:0]  request_slot;
-  logic [5:0]  resv_slot;
+  logic [5:0]  request_slot[2];
+  logic [5:0]  resv_first;
+  logic [5:0]  resv_second;
+  logic [4:0]  offer_low;
+  logic [4:0]  offer_high;
+  logic        request_fire;
+  logic        slots_reserved;
 
-  assign request_slot = {prt_rd_ch, prt_rd_slot};
-  assign resv_slot    = {rdp_resv_ch, rdp_resv_slot};
+  // reservations not yet requested, in order
+  logic        pend_pair[2];
+  logic [9:0]  pend_slot[2];
+  logic        pend_ch[2];
+  logic [1:0]  pend_count;
+  logic        pend_wr;
+
+  assign request_slot[0] = {prt_rd_ch, prt_rd_slot[4:0]};
+  assign request_slot[1] = {prt_rd_ch, prt_rd_slot[9:5]};
+  assign resv_first      = {rdp_resv_ch, rdp_resv_slot[4:0]};
+  assign resv_second     = {rdp_resv_ch, rdp_resv_slot[9:5]};
+  assign offer_low       = rdp_resv_ch ? rrt_slot_idx[14:10] : rrt_slot_idx[4:0];
+  assign offer_high      = rdp_resv_ch ? rrt_slot_idx[19:15] : rrt_slot_idx[9:5];
+  assign request_fire    = prt_rd_valid && prt_rd_ready;
+  assign pend_wr         = pend_count == 2'd2 || (pend_count == 2'd1 && !request_fire);
+  assign slots_reserved  = (!prt_rd_gmask[0] || reserved[request_slot[0]])
+                        && (!prt_rd_gmask[1] || reserved[request_slot[1]]);
 
   // bursts from AR to RLAST, and slots reserved but not yet requested
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       outstanding <= '0;
       reserved    <= '0;
+      pend_count  <= '0;
     end else begin
       outstanding <= outstanding + 6'(s_arvalid && s_arready) - 6'(rrt_retire);
-      if (prt_rd_valid && prt_rd_ready) reserved[request_slot] <= 1'b0;
-      if (rdp_resv_valid) reserved[resv_slot] <= 1'b1;
+      if (request_fire && prt_rd_gmask[0]) reserved[request_slot[0]] <= 1'b0;
+      if (request_fire && prt_rd_gmask[1]) reserved[request_slot[1]] <= 1'b0;
+      if (rdp_resv_valid) reserved[resv_first] <= 1'b1;
+      if (rdp_resv_valid && rdp_resv_pair) reserved[resv_second] <= 1'b1;
+
+      if (request_fire) begin
+        pend_pair[0]  <= pend_pair[1];
+        pend_slot[0]  <= pend_slot[1];
+        pend_ch[0]    <= pend_ch[1];
+      end
+      if (rdp_resv_valid) begin
+        pend_pair[pend_wr] <= rdp_resv_pair;
+        pend_slot[pend_wr] <= rdp_resv_slot;
+        pend_ch[pend_wr]   <= rdp_resv_ch;
+      end
+      pend_count <= pend_count + 2'(rdp_resv_valid) - 2'(request_fire);
     end
   end
 
@@ -62,7 +100,8 @@ module pdc_port_rd_chk (
 
   a_req_stable: assert property (@(posedge clk) disable iff (!rst_n)
     prt_rd_valid && !prt_rd_ready |=> prt_rd_valid
-      && $stable({prt_rd_ch, prt_rd_bank, prt_rd_row, prt_rd_col, prt_rd_slot, prt_rd_urg}))
+      && $stable({prt_rd_ch, prt_rd_bank, prt_rd_row, prt_rd_line, prt_rd_gmask, prt_rd_slot,
+                  prt_rd_urg}))
     else $error("read request changed while waiting for ready");
 
   // outstanding limit
@@ -73,23 +112,44 @@ module pdc_port_rd_chk (
     outstanding == 6'd32 |-> !s_arready)
     else $error("ARREADY high with 32 read bursts outstanding");
 
-  // slots
-  a_slot_before_request: assert property (@(posedge clk) disable iff (!rst_n)
-    prt_rd_valid |-> reserved[request_slot])
-    else $error("read request on channel %0d slot %0d without a reservation", prt_rd_ch, prt_rd_slot);
+  // accesses
+  a_gmask: assert property (@(posedge clk) disable iff (!rst_n)
+    prt_rd_valid |-> prt_rd_gmask != 2'b00)
+    else $error("read access with an empty granule mask");
 
+  a_slots_before_request: assert property (@(posedge clk) disable iff (!rst_n)
+    prt_rd_valid |-> slots_reserved)
+    else $error("read access on channel %0d, mask %b, slots %h without both reservations",
+                prt_rd_ch, prt_rd_gmask, prt_rd_slot);
+
+  // A one-granule access carries its slot in the field of its granule, while the reservation
+  // has it in the low field.
+  a_request_order: assert property (@(posedge clk) disable iff (!rst_n)
+    prt_rd_valid |-> pend_count != 2'd0 && prt_rd_ch == pend_ch[0]
+      && (pend_pair[0] ? prt_rd_gmask == 2'b11 && prt_rd_slot == pend_slot[0]
+                       : prt_rd_gmask != 2'b11
+                         && prt_rd_slot[prt_rd_gmask[1]*5 +: 5] == pend_slot[0][4:0]))
+    else $error("read access out of reservation order");
+
+  // slots
   a_slot_offered: assert property (@(posedge clk) disable iff (!rst_n)
-    rdp_resv_valid |-> rrt_slot_vld[rdp_resv_ch]
-      && rdp_resv_slot == (rdp_resv_ch ? rrt_slot_idx[9:5] : rrt_slot_idx[4:0]))
-    else $error("slot %0d of channel %0d reserved without an offer", rdp_resv_slot, rdp_resv_ch);
+    rdp_resv_valid |-> rrt_slot_vld[rdp_resv_ch] && rdp_resv_slot[4:0] == offer_low)
+    else $error("slot %0d of channel %0d reserved without an offer", rdp_resv_slot[4:0], rdp_resv_ch);
+
+  a_pair_offered: assert property (@(posedge clk) disable iff (!rst_n)
+    rdp_resv_valid && rdp_resv_pair |-> rrt_slot_pair[rdp_resv_ch]
+      && rdp_resv_slot[9:5] == offer_high && offer_high != offer_low)
+    else $error("second slot %0d of channel %0d reserved without an offer", rdp_resv_slot[9:5],
+                rdp_resv_ch);
 
   a_slot_once: assert property (@(posedge clk) disable iff (!rst_n)
-    rdp_resv_valid |-> !reserved[resv_slot])
-    else $error("slot %0d of channel %0d reserved twice", rdp_resv_slot, rdp_resv_ch);
+    rdp_resv_valid |-> !reserved[resv_first] && (!rdp_resv_pair || !reserved[resv_second]))
+    else $error("slot of channel %0d reserved twice", rdp_resv_ch);
 
   a_beats: assert property (@(posedge clk) disable iff (!rst_n)
-    rdp_resv_valid |-> rdp_resv_beats != 6'd0 && rdp_resv_beats <= 6'd32)
-    else $error("granule with %0d beats", rdp_resv_beats);
+    rdp_resv_valid |-> rdp_resv_beats[5:0] != 6'd0 && rdp_resv_beats[5:0] <= 6'd32
+      && (!rdp_resv_pair || (rdp_resv_beats[11:6] != 6'd0 && rdp_resv_beats[11:6] <= 6'd32)))
+    else $error("granule with %0d or %0d beats", rdp_resv_beats[5:0], rdp_resv_beats[11:6]);
 
 endmodule
 
@@ -110,14 +170,17 @@ bind pdc_port_rd pdc_port_rd_chk u_pdc_port_rd_chk (
   .prt_rd_ch     (prt_rd_ch),
   .prt_rd_bank   (prt_rd_bank),
   .prt_rd_row    (prt_rd_row),
-  .prt_rd_col    (prt_rd_col),
+  .prt_rd_line   (prt_rd_line),
+  .prt_rd_gmask  (prt_rd_gmask),
   .prt_rd_slot   (prt_rd_slot),
   .prt_rd_urg    (prt_rd_urg),
   .rdp_resv_valid(rdp_resv_valid),
   .rdp_resv_ch   (rdp_resv_ch),
+  .rdp_resv_pair (rdp_resv_pair),
   .rdp_resv_slot (rdp_resv_slot),
   .rdp_resv_beats(rdp_resv_beats),
   .rrt_slot_vld  (rrt_slot_vld),
+  .rrt_slot_pair (rrt_slot_pair),
   .rrt_slot_idx  (rrt_slot_idx),
   .rrt_retire    (rrt_retire)
 );

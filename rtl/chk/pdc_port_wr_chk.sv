@@ -1,4 +1,4 @@
-// Protocol, limit and B order rules of pdc_port_wr
+// Protocol, access, limit and B order rules of pdc_port_wr
 module pdc_port_wr_chk (
   input logic         clk,
   input logic         rst_n,
@@ -25,9 +25,10 @@ module pdc_port_wr_chk (
   input logic         prt_wr_ch,
   input logic [3:0]   prt_wr_bank,
   input logic [17:0]  prt_wr_row,
-  input logic [5:0]   prt_wr_col,
-  input logic [255:0] prt_wr_data,
-  input logic [31:0]  prt_wr_strb,
+  input logic [4:0]   prt_wr_line,
+  input logic [1:0]   prt_wr_gmask,
+  input logic [511:0] prt_wr_data,
+  input logic [63:0]  prt_wr_strb,
   input logic [1:0]   prt_wr_urg,
   input logic [1:0]   adm_wr_done,
   input logic         wrp_burst_end,
@@ -48,7 +49,7 @@ module pdc_port_wr_chk (
 
   assign slack = $signed(admitted - mark[mark_rd]);
 
-  // AW order, handed and admitted granules
+  // AW order, handed and admitted accesses
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       outstanding <= '0;
@@ -100,8 +101,19 @@ module pdc_port_wr_chk (
 
   a_req_stable: assert property (@(posedge clk) disable iff (!rst_n)
     prt_wr_valid && !prt_wr_ready |=> prt_wr_valid
-      && $stable({prt_wr_ch, prt_wr_bank, prt_wr_row, prt_wr_col, prt_wr_data, prt_wr_strb, prt_wr_urg}))
+      && $stable({prt_wr_ch, prt_wr_bank, prt_wr_row, prt_wr_line, prt_wr_gmask, prt_wr_data,
+                  prt_wr_strb, prt_wr_urg}))
     else $error("write request changed while waiting for ready");
+
+  // accesses
+  a_gmask: assert property (@(posedge clk) disable iff (!rst_n)
+    prt_wr_valid |-> prt_wr_gmask != 2'b00)
+    else $error("write access with an empty granule mask");
+
+  a_strb_in_mask: assert property (@(posedge clk) disable iff (!rst_n)
+    prt_wr_valid |-> (prt_wr_gmask[0] || prt_wr_strb[31:0] == 32'd0)
+      && (prt_wr_gmask[1] || prt_wr_strb[63:32] == 32'd0))
+    else $error("write strobes outside the granule mask %b", prt_wr_gmask);
 
   a_wlast: assert property (@(posedge clk) disable iff (!rst_n)
     s_wvalid && s_wready |-> s_wlast == wrp_merge_last)
@@ -121,7 +133,7 @@ module pdc_port_wr_chk (
 
   a_b_admitted: assert property (@(posedge clk) disable iff (!rst_n)
     s_bvalid |-> slack >= 0)
-    else $error("B before every granule of its burst was admitted");
+    else $error("B before every access of its burst was admitted");
 
 endmodule
 
@@ -151,7 +163,8 @@ bind pdc_port_wr pdc_port_wr_chk u_pdc_port_wr_chk (
   .prt_wr_ch    (prt_wr_ch),
   .prt_wr_bank  (prt_wr_bank),
   .prt_wr_row   (prt_wr_row),
-  .prt_wr_col   (prt_wr_col),
+  .prt_wr_line  (prt_wr_line),
+  .prt_wr_gmask (prt_wr_gmask),
   .prt_wr_data  (prt_wr_data),
   .prt_wr_strb  (prt_wr_strb),
   .prt_wr_urg   (prt_wr_urg),

@@ -13,7 +13,8 @@ module pdc_rd_return_chk (
   input logic [4:0]   rrt_alloc_idx,
   input logic         rdp_resv_valid,
   input logic         rdp_resv_ch,
-  input logic [4:0]   rdp_resv_slot,
+  input logic         rdp_resv_pair,
+  input logic [9:0]   rdp_resv_slot,
   input logic [1:0]   ch_fwd_ready,
   input logic [31:0]  rrt_trk_vld,
   input logic [63:0]  rrt_slot_busy,
@@ -25,7 +26,15 @@ module pdc_rd_return_chk (
   input logic         rrt_load_cur,
   input logic         rrt_next_vld,
   input logic         rrt_next_held,
-  input logic         rrt_next_oldest
+  input logic         rrt_next_oldest,
+  input logic         rrt_link_vld,
+  input logic         rrt_link_pair,
+  input logic [5:0]   rrt_link_first,
+  input logic [5:0]   rrt_link_second,
+  input logic [4:0]   rrt_link_burst,
+  input logic [5:0]   rrt_slot_next[64],
+  input logic [63:0]  rrt_slot_next_vld,
+  input logic [5:0]   rrt_trk_tail[32]
 );
 
   logic        in_burst;
@@ -37,6 +46,10 @@ module pdc_rd_return_chk (
   logic [31:0] alloc_seq;
   logic        older_same_id;
   logic [5:0]  write_slot[2];
+  logic        link_pair_q;
+  logic [5:0]  link_first_q;
+  logic [5:0]  link_second_q;
+  logic [4:0]  link_burst_q;
 
   assign write_slot[0] = {1'b0, rrt_ram_waddr_flat[4:0]};
   assign write_slot[1] = {1'b1, rrt_ram_waddr_flat[9:5]};
@@ -49,7 +62,14 @@ module pdc_rd_return_chk (
       burst_index <= '0;
       live        <= '0;
       alloc_seq   <= '0;
+      link_pair_q <= 1'b0;
     end else begin
+      link_pair_q <= rrt_link_vld && rrt_link_pair;
+      if (rrt_link_vld) begin
+        link_first_q  <= rrt_link_first;
+        link_second_q <= rrt_link_second;
+        link_burst_q  <= rrt_link_burst;
+      end
       if (s_rvalid && s_rready) begin
         in_burst    <= !s_rlast;
         burst_id    <= s_rid;
@@ -100,8 +120,20 @@ module pdc_rd_return_chk (
     else $error("tracker entry %0d allocated twice", rrt_alloc_idx);
 
   a_slot_free: assert property (@(posedge clk) disable iff (!rst_n)
-    rdp_resv_valid |-> !rrt_slot_busy[{rdp_resv_ch, rdp_resv_slot}])
-    else $error("slot %0d of channel %0d reserved while in use", rdp_resv_slot, rdp_resv_ch);
+    rdp_resv_valid |-> !rrt_slot_busy[{rdp_resv_ch, rdp_resv_slot[4:0]}])
+    else $error("slot %0d of channel %0d reserved while in use", rdp_resv_slot[4:0], rdp_resv_ch);
+
+  a_pair_free: assert property (@(posedge clk) disable iff (!rst_n)
+    rdp_resv_valid && rdp_resv_pair |-> !rrt_slot_busy[{rdp_resv_ch, rdp_resv_slot[9:5]}]
+      && rdp_resv_slot[9:5] != rdp_resv_slot[4:0])
+    else $error("second slot %0d of channel %0d reserved while in use or twice",
+                rdp_resv_slot[9:5], rdp_resv_ch);
+
+  // the two slots of a pair are linked back to back, the second one last
+  a_pair_link: assert property (@(posedge clk) disable iff (!rst_n)
+    link_pair_q |-> rrt_slot_next[link_first_q] == link_second_q
+      && rrt_slot_next_vld[link_first_q] && rrt_trk_tail[link_burst_q] == link_second_q)
+    else $error("slots of a two-granule access not linked in order");
 
   a_write_ch0: assert property (@(posedge clk) disable iff (!rst_n)
     rrt_ram_we[0] |-> rrt_slot_busy[write_slot[0]] && !rrt_slot_filled[write_slot[0]])
@@ -137,6 +169,7 @@ bind pdc_rd_return pdc_rd_return_chk u_pdc_rd_return_chk (
   .rrt_alloc_idx      (rrt_alloc_idx),
   .rdp_resv_valid     (rdp_resv_valid),
   .rdp_resv_ch        (rdp_resv_ch),
+  .rdp_resv_pair      (rdp_resv_pair),
   .rdp_resv_slot      (rdp_resv_slot),
   .ch_fwd_ready       (ch_fwd_ready),
   .rrt_trk_vld        (rrt_trk_vld),
@@ -149,5 +182,13 @@ bind pdc_rd_return pdc_rd_return_chk u_pdc_rd_return_chk (
   .rrt_load_cur       (rrt_load_cur),
   .rrt_next_vld        (rrt_next_vld),
   .rrt_next_held      (rrt_trk_held[rrt_next_idx]),
-  .rrt_next_oldest     ((rrt_trk_older[rrt_next_idx] & ~rrt_done_hot) == 32'd0)
+  .rrt_next_oldest     ((rrt_trk_older[rrt_next_idx] & ~rrt_done_hot) == 32'd0),
+  .rrt_link_vld       (rrt_resv_vld_s1),
+  .rrt_link_pair      (rrt_resv_pair_s1),
+  .rrt_link_first     (rrt_resv_slot_s1),
+  .rrt_link_second    (rrt_resv_second_s1),
+  .rrt_link_burst     (rrt_resv_burst_s1),
+  .rrt_slot_next      (rrt_slot_next),
+  .rrt_slot_next_vld  (rrt_slot_next_vld),
+  .rrt_trk_tail       (rrt_trk_tail)
 );

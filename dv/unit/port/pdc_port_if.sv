@@ -46,8 +46,9 @@ interface pdc_port_if (
   logic          rd_ch;
   logic [3:0]    rd_bank;
   logic [17:0]   rd_row;
-  logic [5:0]    rd_col;
-  logic [4:0]    rd_slot;
+  logic [4:0]    rd_line;
+  logic [1:0]    rd_gmask;
+  logic [9:0]    rd_slot;
   logic [1:0]    rd_urg;
   logic          rd_disp;
   logic          wr_valid;
@@ -55,9 +56,10 @@ interface pdc_port_if (
   logic          wr_ch;
   logic [3:0]    wr_bank;
   logic [17:0]   wr_row;
-  logic [5:0]    wr_col;
-  logic [255:0]  wr_data;
-  logic [31:0]   wr_strb;
+  logic [4:0]    wr_line;
+  logic [1:0]    wr_gmask;
+  logic [511:0]  wr_data;
+  logic [63:0]   wr_strb;
   logic [1:0]    wr_urg;
   logic [1:0]    adm_wr_done;
 

@@ -6,8 +6,15 @@ package pdc_port_pkg;
   typedef logic [255:0] gran_t;
   typedef class axi_burst;
 
+  // one line access: the address of the line's granule 0 and the granules it holds
+  typedef struct {
+    longint     line;
+    logic [1:0] gmask;
+  } access_t;
+
   localparam int RD_LIMIT = 32;
   localparam int WR_LIMIT = 16;
+  localparam int RD_SLOTS = 32;
   localparam byte unsigned FILL = 8'hEE;
 
   // pass and fail bookkeeping
@@ -112,6 +119,26 @@ package pdc_port_pkg;
       end
     endfunction
 
+    // A granule joins the access before it when that access holds only granule 0 of the same
+    // 64-byte line and this granule is granule 1, so an access is ascending within its line.
+    function void accesses(axi_burst b, bit is_write, ref access_t list[$]);
+      longint grans[$];
+      granules(b, is_write, grans);
+      list.delete();
+      foreach (grans[n]) begin
+        longint line = (grans[n] / 64) * 64;
+        int g = int'((grans[n] / 32) % 2);
+        if (list.size() != 0 && g == 1 && list[$].line == line && list[$].gmask == 2'b01) begin
+          list[$].gmask = 2'b11;
+        end else begin
+          access_t a;
+          a.line  = line;
+          a.gmask = g == 1 ? 2'b10 : 2'b01;
+          list.push_back(a);
+        end
+      end
+    endfunction
+
     function int urgency(int qos);
       return int'(qos >= 4) + int'(qos >= 8) + int'(qos >= 12);
     endfunction
@@ -133,8 +160,8 @@ package pdc_port_pkg;
     int          qos;
     bit          lock;
     logic [1:0]  resp;
-    int          granules;
-    longint      granules_before;
+    int          accesses;
+    longint      accesses_before;
     gran_t       data[$];
     logic [31:0] strb[$];
   endclass
@@ -160,9 +187,9 @@ package pdc_port_pkg;
     read_item           forward_next[2];
     int                 admit_pending[2];
     longint             admitted;
-    longint             expect_rd[$];
+    access_t            expect_rd[$];
     int                 expect_rd_urg[$];
-    longint             expect_wr[$];
+    access_t            expect_wr[$];
     int                 expect_wr_urg[$];
     bit                 expect_disp;
     int                 rd_ready_pct = 70;
@@ -176,6 +203,8 @@ package pdc_port_pkg;
     int                 reads;
     int                 writes;
     int                 forwards;
+    int                 pairs;
+    int                 max_in_flight[2];
 
     function new(virtual pdc_port_if vif, port_ref rf, int port);
       this.vif  = vif;
@@ -208,21 +237,35 @@ package pdc_port_pkg;
            + admit_pending[0] + admit_pending[1] != 0 || forward_go[0] || forward_go[1];
     endfunction
 
-    // requests leave in split order, so each one must be the next granule of the reference
-    function void check_granule(string what, ref longint addrs[$], ref int urgs[$], input bit ch,
-                                input longint local_addr, input logic [1:0] urg);
+    // requests leave in split order, so each one must be the next access of the reference
+    function void check_access(string what, ref access_t list[$], ref int urgs[$], input bit ch,
+                               input longint local_line, input logic [1:0] gmask,
+                               input logic [1:0] urg);
       bit expect_ch;
       longint expect_local;
-      if (addrs.size() == 0) begin
-        port_log::check(0, $sformatf("%s request without a granule due", what));
+      if (list.size() == 0) begin
+        port_log::check(0, $sformatf("%s request without an access due", what));
         return;
       end
-      rf.to_local(addrs[0], expect_ch, expect_local);
-      port_log::check(ch == expect_ch && local_addr == expect_local && urg == 2'(urgs[0]),
-                      $sformatf("%s granule %h: channel %0d local %h urgency %0d, expected %0d %h %0d",
-                                what, addrs[0], ch, local_addr, urg, expect_ch, expect_local, urgs[0]));
-      void'(addrs.pop_front());
+      rf.to_local(list[0].line, expect_ch, expect_local);
+      port_log::check(ch == expect_ch && local_line == expect_local && gmask == list[0].gmask
+                      && urg == 2'(urgs[0]),
+                      $sformatf("%s line %h: channel %0d local %h mask %b urgency %0d, expected %0d %h %b %0d",
+                                what, list[0].line, ch, local_line, gmask, urg, expect_ch,
+                                expect_local, list[0].gmask, urgs[0]));
+      void'(list.pop_front());
       void'(urgs.pop_front());
+    endfunction
+
+    // slots handed out whose data has not come back yet
+    function int in_flight(bit ch);
+      return device_q[ch].size() + forward_q[ch].size() + int'(forward_go[ch]);
+    endfunction
+
+    function bit slot_in_flight(bit ch, int slot);
+      foreach (device_q[ch][i]) if (device_q[ch][i].slot == slot) return 1'b1;
+      foreach (forward_q[ch][i]) if (forward_q[ch][i].slot == slot) return 1'b1;
+      return forward_go[ch] && forward_next[ch].slot == slot;
     endfunction
 
     function void flush();
@@ -304,32 +347,50 @@ package pdc_port_pkg;
     endfunction
 
     function void sample();
-      // read request
+      // read request, one device read per granule of the mask
       if (vif.rd_valid && vif.rd_ready_ch[vif.rd_ch]) begin
-        read_item item;
         bit ch = vif.rd_ch;
-        longint local_addr = rf.from_fields(vif.rd_bank, vif.rd_row, vif.rd_col);
-        check_granule("read", expect_rd, expect_rd_urg, ch, local_addr, vif.rd_urg);
+        longint local_line = rf.from_fields(vif.rd_bank, vif.rd_row, {vif.rd_line, 1'b0});
+        check_access("read", expect_rd, expect_rd_urg, ch, local_line, vif.rd_gmask, vif.rd_urg);
         port_log::check(vif.rd_disp == expect_disp, "display bit of a read request");
-        item.slot = vif.rd_slot;
-        item.data = read_granule(ch, local_addr);
-        item.due  = cycle + $urandom_range(delay_max[ch], delay_min[ch]);
-        reads++;
-        if ($urandom_range(99, 0) < forward_pct) begin
-          forward_q[ch].push_back(item);
-          forwards++;
-        end else begin
-          device_q[ch].push_back(item);
+        port_log::check(vif.rd_gmask != 2'b11 || vif.rd_slot[4:0] != vif.rd_slot[9:5],
+                        $sformatf("both granules of a read access on slot %0d", vif.rd_slot[4:0]));
+        port_log::check(in_flight(ch) + $countones(vif.rd_gmask) <= RD_SLOTS,
+                        $sformatf("read access with %0d slots of channel %0d in flight",
+                                  in_flight(ch), ch));
+        if (vif.rd_gmask == 2'b11) pairs++;
+        for (int g = 0; g < 2; g++) begin
+          if (vif.rd_gmask[g]) begin
+            read_item item;
+            item.slot = vif.rd_slot[g*5 +: 5];
+            port_log::check(!slot_in_flight(ch, item.slot),
+                            $sformatf("slot %0d of channel %0d handed out again before its data",
+                                      item.slot, ch));
+            item.data = read_granule(ch, local_line + 32 * g);
+            item.due  = cycle + $urandom_range(delay_max[ch], delay_min[ch]);
+            reads++;
+            if ($urandom_range(99, 0) < forward_pct) begin
+              forward_q[ch].push_back(item);
+              forwards++;
+            end else begin
+              device_q[ch].push_back(item);
+            end
+          end
         end
+        if (in_flight(ch) > max_in_flight[ch]) max_in_flight[ch] = in_flight(ch);
       end
 
-      // write request
+      // write request, one admission per access
       if (vif.wr_valid && vif.wr_ready_ch[vif.wr_ch]) begin
         bit ch = vif.wr_ch;
-        longint local_addr = rf.from_fields(vif.wr_bank, vif.wr_row, vif.wr_col);
-        check_granule("write", expect_wr, expect_wr_urg, ch, local_addr, vif.wr_urg);
-        for (int i = 0; i < 32; i++) begin
-          if (vif.wr_strb[i]) mem[ch][local_addr + i] = vif.wr_data[i*8 +: 8];
+        longint local_line = rf.from_fields(vif.wr_bank, vif.wr_row, {vif.wr_line, 1'b0});
+        check_access("write", expect_wr, expect_wr_urg, ch, local_line, vif.wr_gmask, vif.wr_urg);
+        for (int g = 0; g < 2; g++) begin
+          port_log::check(vif.wr_gmask[g] || vif.wr_strb[g*32 +: 32] == '0,
+                          $sformatf("write strobes %h outside the mask %b", vif.wr_strb, vif.wr_gmask));
+        end
+        for (int i = 0; i < 64; i++) begin
+          if (vif.wr_strb[i]) mem[ch][local_line + i] = vif.wr_data[i*8 +: 8];
         end
         admit_pending[ch]++;
         writes++;
@@ -411,8 +472,8 @@ package pdc_port_pkg;
       if (vif.arvalid && vif.arready) begin
         expect_q[ar_cur.id].push_back(ar_cur);
         if (ar_cur.resp == 2'd0) begin
-          longint list[$];
-          chans.rf.granules(ar_cur, 1'b0, list);
+          access_t list[$];
+          chans.rf.accesses(ar_cur, 1'b0, list);
           foreach (list[i]) begin
             chans.expect_rd.push_back(list[i]);
             chans.expect_rd_urg.push_back(chans.rf.urgency(ar_cur.qos));
@@ -488,7 +549,7 @@ package pdc_port_pkg;
     int                 done;
     int                 error_bursts;
     chan_standin        chans;
-    longint             granules_queued;
+    longint             accesses_queued;
     longint             cycle;
     longint             first_beat = -1;
     longint             last_beat;
@@ -508,7 +569,7 @@ package pdc_port_pkg;
       w_pending       = 1'b0;
       outstanding     = 0;
       stall           = 0;
-      granules_queued = 0;
+      accesses_queued = 0;
     endfunction
 
     function bit busy();
@@ -551,8 +612,8 @@ package pdc_port_pkg;
       if (vif.awvalid && vif.awready) begin
         b_expect.push_back(aw_cur);
         if (aw_cur.resp == 2'd0) begin
-          longint list[$];
-          chans.rf.granules(aw_cur, 1'b1, list);
+          access_t list[$];
+          chans.rf.accesses(aw_cur, 1'b1, list);
           foreach (list[i]) begin
             chans.expect_wr.push_back(list[i]);
             chans.expect_wr_urg.push_back(chans.rf.urgency(aw_cur.qos));
@@ -588,9 +649,10 @@ package pdc_port_pkg;
           port_log::check(vif.bid === 8'(head.id) && vif.bresp === head.resp,
                           $sformatf("B ID %0d resp %0d, expected ID %0d resp %0d (AW order, addr %h)",
                                     vif.bid, vif.bresp, head.id, head.resp, head.addr));
-          port_log::check(chans.admitted >= head.granules_before + head.granules,
-                          $sformatf("B of ID %0d addr %h with %0d granules admitted, %0d needed",
-                                    head.id, head.addr, chans.admitted, head.granules_before + head.granules));
+          port_log::check(chans.admitted >= head.accesses_before + head.accesses,
+                          $sformatf("B of ID %0d addr %h with %0d accesses admitted, %0d needed",
+                                    head.id, head.addr, chans.admitted,
+                                    head.accesses_before + head.accesses));
           outstanding--;
           done++;
         end
@@ -768,14 +830,14 @@ package pdc_port_pkg;
     function void make_write(axi_burst b);
       longint addrs[$];
       rf.beat_addrs(b.addr, b.len, b.size, b.burst, addrs);
-      b.granules = 0;
+      b.accesses = 0;
       if (b.resp == 2'd0) begin
-        longint list[$];
-        rf.granules(b, 1'b1, list);
-        b.granules = list.size();
+        access_t list[$];
+        rf.accesses(b, 1'b1, list);
+        b.accesses = list.size();
       end
-      b.granules_before = wr.granules_queued;
-      wr.granules_queued += b.granules;
+      b.accesses_before = wr.accesses_queued;
+      wr.accesses_queued += b.accesses;
       foreach (addrs[n]) begin
         gran_t data = chans.noise();
         logic [31:0] lanes = '0;
@@ -1038,8 +1100,8 @@ package pdc_port_pkg;
         end
       endcase
 
-      $display("%0d cycles, %0d R bursts, %0d R beats, %0d B, %0d granules read (%0d forwarded), %0d written",
-               cycles, rd.done, rd.beats, wr.done, chans.reads, chans.forwards, chans.writes);
+      $display("%0d cycles, %0d R bursts, %0d R beats, %0d B, %0d granules read (%0d forwarded, %0d pairs), %0d write accesses",
+               cycles, rd.done, rd.beats, wr.done, chans.reads, chans.forwards, chans.pairs, chans.writes);
       port_log::check(rd.done > 0, "no read burst completed");
       if (port_log::finish()) begin
       end

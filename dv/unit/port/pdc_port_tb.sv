@@ -34,13 +34,15 @@ module pdc_port_tb;
   wire [4:0]  alloc_idx;
   wire        resv_valid;
   wire        resv_ch;
-  wire [4:0]  resv_slot;
+  wire        resv_pair;
+  wire [9:0]  resv_slot;
   wire [4:0]  resv_burst;
   wire [4:0]  resv_off;
-  wire [5:0]  resv_beats;
+  wire [11:0] resv_beats;
   wire        resv_last;
   wire [1:0]  slot_vld;
-  wire [9:0]  slot_idx;
+  wire [1:0]  slot_pair;
+  wire [19:0] slot_idx;
   wire        retire;
 
   pdc_addr_map u_map_rd (
@@ -92,7 +94,8 @@ module pdc_port_tb;
     .prt_rd_ch      (port_if.rd_ch),
     .prt_rd_bank    (port_if.rd_bank),
     .prt_rd_row     (port_if.rd_row),
-    .prt_rd_col     (port_if.rd_col),
+    .prt_rd_line    (port_if.rd_line),
+    .prt_rd_gmask   (port_if.rd_gmask),
     .prt_rd_slot    (port_if.rd_slot),
     .prt_rd_urg     (port_if.rd_urg),
     .prt_rd_disp    (port_if.rd_disp),
@@ -105,12 +108,14 @@ module pdc_port_tb;
     .rrt_alloc_idx  (alloc_idx),
     .rdp_resv_valid (resv_valid),
     .rdp_resv_ch    (resv_ch),
+    .rdp_resv_pair  (resv_pair),
     .rdp_resv_slot  (resv_slot),
     .rdp_resv_burst (resv_burst),
     .rdp_resv_off   (resv_off),
     .rdp_resv_beats (resv_beats),
     .rdp_resv_last  (resv_last),
     .rrt_slot_vld   (slot_vld),
+    .rrt_slot_pair  (slot_pair),
     .rrt_slot_idx   (slot_idx),
     .rrt_retire     (retire)
   );
@@ -135,12 +140,14 @@ module pdc_port_tb;
     .rrt_alloc_idx  (alloc_idx),
     .rdp_resv_valid (resv_valid),
     .rdp_resv_ch    (resv_ch),
+    .rdp_resv_pair  (resv_pair),
     .rdp_resv_slot  (resv_slot),
     .rdp_resv_burst (resv_burst),
     .rdp_resv_off   (resv_off),
     .rdp_resv_beats (resv_beats),
     .rdp_resv_last  (resv_last),
     .rrt_slot_vld   (slot_vld),
+    .rrt_slot_pair  (slot_pair),
     .rrt_slot_idx   (slot_idx),
     .rrt_retire     (retire),
     .ch_rdata_valid (port_if.rdata_valid),
@@ -188,7 +195,8 @@ module pdc_port_tb;
     .prt_wr_ch     (port_if.wr_ch),
     .prt_wr_bank   (port_if.wr_bank),
     .prt_wr_row    (port_if.wr_row),
-    .prt_wr_col    (port_if.wr_col),
+    .prt_wr_line   (port_if.wr_line),
+    .prt_wr_gmask  (port_if.wr_gmask),
     .prt_wr_data   (port_if.wr_data),
     .prt_wr_strb   (port_if.wr_strb),
     .prt_wr_urg    (port_if.wr_urg),
