@@ -319,27 +319,50 @@ Port side
 ---------
 
 Each AXI port has a read side (``pdc_port_rd``), a write side (``pdc_port_wr``), a read return
-(``pdc_rd_return``) and one ``pdc_addr_map`` per direction. The port sides cut bursts into
-32-byte granules in address order, map each granule to a channel, bank, row and column, and
-hand it to the admission of that channel. A port hands over at most one read and one write
-granule per cycle, and a port waits when the holding register of the target channel is full,
-even if its next granule goes to the other channel.
+(``pdc_rd_return``) and one ``pdc_addr_map`` per direction. The port sides cut bursts into line
+accesses in beat order, map each access to a channel, bank, row and line, and hand it to the
+admission of that channel. An access holds the granules of one 64-byte line that follow each
+other in the burst, so it has one or two granules. A port hands over at most one read and one
+write access per cycle, and a port waits when the holding register of the target channel is
+full, even if its next access goes to the other channel.
 
 =====  ======================================================================================
 Stage  Read side
 =====  ======================================================================================
 AR     The request is registered and checked (SLVERR, DECERR). Good bursts enter a split
        queue of 32 entries, and every burst takes a tracker entry in ``pdc_rd_return``.
-Split  One granule a cycle. Consecutive beats that fall into one granule are merged, and the
-       granule length is kept in a register, so no shift and subtract sits on this path.
-_s1    The granule address goes through ``pdc_addr_map``. The granule reserves a slot of its
-       channel's read-data RAM before it may move on.
+Split  One access a cycle. The beats left in the first granule and in its line are kept in
+       registers, so no shift and subtract sits on this path. An access takes granule 1 too
+       when it starts in granule 0 and the burst has beats left beyond that granule.
+_s1    The address of the first granule goes through ``pdc_addr_map``. The access reserves
+       one slot of its channel's read-data RAM per granule, both in the same cycle, before it
+       may move on.
 _s2    The request waits on ``prt_rd_*`` until the channel takes it.
 =====  ======================================================================================
 
-The write side merges W beats the same way, so a FIXED write burst is one granule write, and
-a WRAP burst that comes back into its first granule writes that granule a second time. The B
-response of a burst leaves in AW order once every one of its granules has been admitted.
+The split follows from the beat addresses. An INCR burst splits at every line boundary, so
+one that starts in granule 1 or ends in granule 0 of a line has a one-granule access there.
+WRAP windows of 64 bytes or more are whole lines, so a WRAP burst splits at line boundaries
+and at its wrap point. A window of 32 bytes or less stays inside one granule and makes one
+access. A FIXED read reads its granule once per beat, with one access each. Some examples:
+
+=======================  ===========================================================
+Burst                    Accesses (line, granules)
+=======================  ===========================================================
+INCR 4 x 32 B at 0x020   0x000 {1}, 0x040 {0, 1}, 0x080 {0}
+WRAP 4 x 32 B at 0x060   0x040 {1}, 0x000 {0, 1}, 0x040 {0}
+WRAP 2 x 32 B at 0x020   0x000 {1}, 0x000 {0}
+WRAP 4 x 16 B at 0x010   0x000 {0, 1}, 0x000 {0}
+INCR 8 x 8 B at 0x040    0x040 {0, 1}
+=======================  ===========================================================
+
+The write side merges W beats the same way into a line register of 512 data bits and a
+64-bit byte mask, one 32-bit half per granule. It sends the access when the burst leaves
+granule 1, passes its wrap point or ends, with the granule mask of the granules its beats
+touched, so a FIXED write burst is one access, and a WRAP burst that comes back into its
+first line writes that line a second time. Strobes outside the mask are zero. Narrow beats
+and partial first and last beats merge into their granule as they do inside a granule. The B
+response of a burst leaves in AW order once every one of its accesses has been admitted.
 
 Address map
 ~~~~~~~~~~~
@@ -367,6 +390,33 @@ a burst only becomes eligible when it cannot wait on a slot that only R could fr
 go through a two-entry skid buffer per channel, and ``ch_fwd_ready`` is registered and high
 only while both entries are free, because a forward arrives the cycle after ready was seen.
 The R output queue has three entries, so RVALID never depends on RREADY in the same cycle.
+
+The read return offers two slots of each channel every cycle, registered from the free slots
+of the cycle before:
+
+===============  =====  =================================================================
+Signal           Width  Meaning
+===============  =====  =================================================================
+rrt_slot_vld     2      per channel, at least one slot is free
+rrt_slot_pair    2      per channel, at least two slots are free
+rrt_slot_idx     2 x 10 per channel, the lowest free slot in the low five bits and the
+                        highest in the high five, the same slot when only one is free
+rdp_resv_valid   1      the access at ``_s1`` takes its slots
+rdp_resv_pair    1      the access has two granules and takes both offered slots
+rdp_resv_slot    10     first slot in split order in ``[4:0]``, second in ``[9:5]``
+rdp_resv_beats   2 x 6  beats of the first and of the second slot
+===============  =====  =================================================================
+
+The lowest and the highest free slot are found by two priority encoders side by side, and
+they differ exactly when two slots are free, so a two-granule access never waits for a second
+search. It gets the lowest slot for granule 0 and the highest for granule 1, and a one-granule
+access gets the lowest. The reservation is linked one cycle later (``rrt_resv_*_s1``). The
+first slot goes behind the burst's tail, and the second slot of a pair goes behind the first
+and becomes the new tail. The start rule of the R arbiter is unchanged, so the oldest burst of
+a port can always start, drain and free slots for a two-granule access that waits.
+
+The read-return proof (see Formal) reserves one slot at a time, so two-slot reservations are
+checked in simulation only, by the port testbench and the checker bound into pdc_rd_return.
 
 Admission and command queues
 ----------------------------

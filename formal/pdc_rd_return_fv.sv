@@ -29,7 +29,8 @@ module pdc_rd_return_fv #(
   logic              s_rvalid;
   logic [  4:0]      rrt_alloc_idx;
   logic [  1:0]      rrt_slot_vld;
-  logic [  9:0]      rrt_slot_idx;
+  logic [  1:0]      rrt_slot_pair;
+  logic [ 19:0]      rrt_slot_idx;
   logic              rrt_retire;
   logic [  1:0]      ch_fwd_ready;
   logic [511:0]      rdata_data;
@@ -50,7 +51,9 @@ module pdc_rd_return_fv #(
     end
   end
 
-  assign resv_slot = rrt_slot_idx[resv_ch*5+:5];
+  // Every reservation takes one slot, the lowest one offered. Two-slot reservations are left
+  // out of this proof.
+  assign resv_slot = rrt_slot_idx[resv_ch*10+:5];
 
   pdc_rd_return #(
       .PORT(0)
@@ -72,12 +75,14 @@ module pdc_rd_return_fv #(
       .rrt_alloc_idx  (rrt_alloc_idx),
       .rdp_resv_valid (resv_valid),
       .rdp_resv_ch    (resv_ch),
-      .rdp_resv_slot  (resv_slot),
+      .rdp_resv_pair  (1'b0),
+      .rdp_resv_slot  ({5'd0, resv_slot}),
       .rdp_resv_burst (resv_burst),
       .rdp_resv_off   (5'd0),
-      .rdp_resv_beats (6'd1),
+      .rdp_resv_beats (12'd1),
       .rdp_resv_last  (resv_last),
       .rrt_slot_vld   (rrt_slot_vld),
+      .rrt_slot_pair  (rrt_slot_pair),
       .rrt_slot_idx   (rrt_slot_idx),
       .rrt_retire     (rrt_retire),
       .ch_rdata_valid (rdata_valid),
@@ -384,10 +389,11 @@ module pdc_rd_return_fv #(
       end
       `PDC_RR_LEMMA(ok_slot, SLOT, slot_unique);
       `PDC_RR_LEMMA(ok_slot, SLOT, resv_recent_q == slot_pend);
+      `PDC_RR_LEMMA(ok_slot, SLOT, !u_rd_return.rrt_resv_pair_s1);
       for (int c = 0; c < 2; c++) begin
         if (u_rd_return.rrt_slot_vld_r[c]) begin
           `PDC_RR_LEMMA(ok_slot, SLOT, !u_rd_return.rrt_slot_busy[{
-                        1'(c), u_rd_return.rrt_slot_idx_r[c*5+:5]}]);
+                        1'(c), u_rd_return.rrt_slot_idx_r[c*10+:5]}]);
         end
       end
     end

@@ -134,7 +134,8 @@ module pdc_port_rd_chk (
   // slots
   a_slot_offered: assert property (@(posedge clk) disable iff (!rst_n)
     rdp_resv_valid |-> rrt_slot_vld[rdp_resv_ch] && rdp_resv_slot[4:0] == offer_low)
-    else $error("slot %0d of channel %0d reserved without an offer", rdp_resv_slot[4:0], rdp_resv_ch);
+    else $error("slot %0d of channel %0d reserved without an offer", rdp_resv_slot[4:0],
+                rdp_resv_ch);
 
   a_pair_offered: assert property (@(posedge clk) disable iff (!rst_n)
     rdp_resv_valid && rdp_resv_pair |-> rrt_slot_pair[rdp_resv_ch]

@@ -250,9 +250,9 @@ package pdc_port_pkg;
       rf.to_local(list[0].line, expect_ch, expect_local);
       port_log::check(ch == expect_ch && local_line == expect_local && gmask == list[0].gmask
                       && urg == 2'(urgs[0]),
-                      $sformatf("%s line %h: channel %0d local %h mask %b urgency %0d, expected %0d %h %b %0d",
-                                what, list[0].line, ch, local_line, gmask, urg, expect_ch,
-                                expect_local, list[0].gmask, urgs[0]));
+                      $sformatf("%s line %h: channel %0d local %h mask %b urgency %0d, %s %0d %h %b %0d",
+                                what, list[0].line, ch, local_line, gmask, urg, "expected",
+                                expect_ch, expect_local, list[0].gmask, urgs[0]));
       void'(list.pop_front());
       void'(urgs.pop_front());
     endfunction
@@ -387,7 +387,8 @@ package pdc_port_pkg;
         check_access("write", expect_wr, expect_wr_urg, ch, local_line, vif.wr_gmask, vif.wr_urg);
         for (int g = 0; g < 2; g++) begin
           port_log::check(vif.wr_gmask[g] || vif.wr_strb[g*32 +: 32] == '0,
-                          $sformatf("write strobes %h outside the mask %b", vif.wr_strb, vif.wr_gmask));
+                          $sformatf("write strobes %h outside the mask %b", vif.wr_strb,
+                                    vif.wr_gmask));
         end
         for (int i = 0; i < 64; i++) begin
           if (vif.wr_strb[i]) mem[ch][local_line + i] = vif.wr_data[i*8 +: 8];
@@ -1037,15 +1038,171 @@ package pdc_port_pkg;
       traffic(200, 150, 100);
     endtask
 
+    function axi_burst directed(int id, longint addr, int len, int size, int burst);
+      axi_burst b = new();
+      b.id    = id;
+      b.addr  = addr;
+      b.len   = len;
+      b.size  = size;
+      b.burst = burst;
+      b.qos   = $urandom_range(15, 0);
+      b.resp  = rf.response(b.addr, b.len, b.size, b.burst);
+      return b;
+    endfunction
+
+    // the reference split of one burst against a hand-written list of {line, mask}
+    function void check_split(axi_burst b, bit is_write, longint lines[$], logic [1:0] masks[$]);
+      access_t list[$];
+      string got = "";
+      bit ok;
+      rf.accesses(b, is_write, list);
+      ok = list.size() == lines.size();
+      foreach (list[i]) begin
+        got = {got, $sformatf(" %h/%b", list[i].line, list[i].gmask)};
+        if (ok) ok = list[i].line == lines[i] && list[i].gmask == masks[i];
+      end
+      port_log::check(ok, $sformatf("reference split of addr %h len %0d size %0d burst %0d:%s",
+                                    b.addr, b.len, b.size, b.burst, got));
+    endfunction
+
+    // random reads of the written pages, then the memory image
+    task automatic read_back(int reads);
+      wait_idle();
+      for (int i = 0; i < reads; i++) begin
+        queue_read(make_burst(write_pages[$urandom_range(write_pages.size() - 1, 0)], 0));
+      end
+      wait_idle();
+      check_memory();
+    endtask
+
+    // WRAP bursts of two and four beats from every start granule, and narrow ones from every
+    // start beat of a one-line window
+    task automatic wrap_case(int rounds);
+      check_split(directed(0, 'h60, 3, 5, 2), 1'b0, '{'h40, 'h00, 'h40}, '{2'b10, 2'b11, 2'b01});
+      check_split(directed(0, 'h20, 1, 5, 2), 1'b1, '{'h00, 'h00}, '{2'b10, 2'b01});
+      check_split(directed(0, 'h10, 3, 4, 2), 1'b1, '{'h00, 'h00}, '{2'b11, 2'b01});
+      for (int r = 0; r < rounds; r++) begin
+        longint rpage = read_pages[$urandom_range(read_pages.size() - 1, 0)];
+        longint wpage = write_pages[$urandom_range(write_pages.size() - 1, 0)];
+        longint base = longint'($urandom_range(31, 0)) * 128;
+        for (int len = 1; len <= 3; len += 2) begin
+          for (int start = 0; start <= len; start++) begin
+            queue_read(directed($urandom_range(3, 0), rpage + base + start * 32, len, 5, 2));
+            queue_write(directed($urandom_range(3, 0), wpage + base + start * 32, len, 5, 2));
+          end
+        end
+        for (int start = 0; start < 4; start++) begin
+          queue_read(directed($urandom_range(3, 0), rpage + base + start * 16, 3, 4, 2));
+          queue_write(directed($urandom_range(3, 0), wpage + base + start * 16, 3, 4, 2));
+        end
+        if (r % 4 == 3) wait_idle();
+      end
+      read_back(100);
+    endtask
+
+    // INCR bursts that start in granule 1 and end in granule 0 of a later line
+    task automatic unaligned_case(int rounds);
+      check_split(directed(0, 'h1020, 3, 5, 1), 1'b0, '{'h1000, 'h1040, 'h1080},
+                  '{2'b10, 2'b11, 2'b01});
+      check_split(directed(0, 'h1030, 2, 4, 1), 1'b1, '{'h1000, 'h1040}, '{2'b10, 2'b01});
+      for (int r = 0; r < rounds; r++) begin
+        longint rpage = read_pages[$urandom_range(read_pages.size() - 1, 0)];
+        longint wpage = write_pages[$urandom_range(write_pages.size() - 1, 0)];
+        longint line = longint'($urandom_range(55, 0)) * 64;
+        int size = $urandom_range(1, 0) ? 5 : $urandom_range(4, 2);
+        int per = 32 >> size;
+        int lines = $urandom_range(3, 0);
+        int first = $urandom_range(per - 1, 0);
+        int len = (per - first) + lines * 2 * per + $urandom_range(per, 1) - 1;
+        longint offset = 32 + longint'(first) * (32 / per);
+        if (r % 3 == 0) offset += $urandom_range((32 / per) - 1, 0);
+        queue_read(directed($urandom_range(3, 0), rpage + line + offset, len, size, 1));
+        queue_write(directed($urandom_range(3, 0), wpage + line + offset, len, size, 1));
+        if (r % 8 == 7) wait_idle();
+      end
+      read_back(100);
+    endtask
+
+    // narrow INCR and FIXED writes that fill one line or one granule make one access each
+    task automatic narrow_line_case(int rounds);
+      int bursts = 0;
+      int writes_before;
+      wait_idle();
+      writes_before = chans.writes;
+      for (int r = 0; r < rounds; r++) begin
+        longint wpage = write_pages[$urandom_range(write_pages.size() - 1, 0)];
+        longint line = longint'($urandom_range(63, 0)) * 64;
+        int size = $urandom_range(4, 0);
+        int kind = $urandom_range(2, 0);
+        axi_burst b;
+        access_t list[$];
+        logic [1:0] expect_mask;
+        case (kind)
+          0: b = directed($urandom_range(3, 0), wpage + line, (64 >> size) - 1, size, 1);
+          1: b = directed($urandom_range(3, 0), wpage + line + 32, (32 >> size) - 1, size, 1);
+          default: begin
+            b = directed($urandom_range(3, 0), wpage + line + 32 * $urandom_range(1, 0), 15, size, 0);
+          end
+        endcase
+        rf.accesses(b, 1'b1, list);
+        expect_mask = kind == 0 ? 2'b11 : 2'b01 << ((b.addr / 32) % 2);
+        port_log::check(list.size() == 1 && list[0].gmask == expect_mask,
+                        $sformatf("reference split of a narrow write at %h: %0d accesses",
+                                  b.addr, list.size()));
+        queue_write(b);
+        bursts++;
+      end
+      wait_idle();
+      port_log::check(chans.writes - writes_before == bursts,
+                      $sformatf("%0d narrow writes gave %0d accesses", bursts,
+                                chans.writes - writes_before));
+      read_back(100);
+    endtask
+
+    // An older burst holds all but one or two slots of the slow channel 0, and a younger burst
+    // of another ID then needs two slots of it for each access.
+    task automatic slots_case(int rounds);
+      int near_full = 0;
+      chans.delay_min   = '{120, 1};
+      chans.delay_max   = '{250, 4};
+      chans.forward_pct = 0;
+      rd.rready_pct     = 60;
+      rd.gap_pct        = 0;
+      for (int r = 0; r < rounds; r++) begin
+        longint page = read_pages[r % read_pages.size()];
+        int pairs_before;
+        queue_read(directed(1, page, 29 + (r % 2), 5, 1));
+        case ((r / 2) % 3)
+          0: queue_read(directed(2, page + 'h800, 1, 5, 1));
+          1: queue_read(directed(2, page + 'h800, 5, 5, 1));
+          default: queue_read(directed(2, page + 'h820, 4, 5, 1));
+        endcase
+        pairs_before = chans.pairs;
+        while (rd.busy() && cycles < cycle_limit) begin
+          if (vif.rd_valid && vif.rd_ready_ch[0] && vif.rd_gmask == 2'b11 && !vif.rd_ch
+              && chans.in_flight(0) >= 29) begin
+            near_full++;
+          end
+          step();
+        end
+        wait_idle();
+      end
+      $display("%0d two-granule accesses into the last free slots", near_full);
+      port_log::check(near_full > 0, "no two-granule access with the read buffer nearly full");
+      port_log::check(chans.max_in_flight[0] >= 30,
+                      $sformatf("at most %0d slots of channel 0 in flight",
+                                chans.max_in_flight[0]));
+    endtask
+
     task automatic run();
       void'($urandom(seed));
       chans.expect_disp = $urandom_range(1, 0);
       $display("test %s seed %0d", name, seed);
       case (name)
-        "port_lock": setup_map(4);
+        "port_lock", "port_slots": setup_map(4);
         default:     setup_map($urandom_range(9, 0));
       endcase
-      if (name == "port_lock") begin
+      if (name inside {"port_lock", "port_slots"}) begin
         rf.capacity_mib = 4096;
         for (int i = 0; i < 4; i++) begin
           longint page = longint'($urandom_range(1000, 1)) << 12;
@@ -1089,6 +1246,18 @@ package pdc_port_pkg;
         "port_lock": begin
           lock_case(12);
         end
+        "port_wrap": begin
+          wrap_case(24);
+        end
+        "port_unaligned": begin
+          unaligned_case(80);
+        end
+        "port_narrow_line": begin
+          narrow_line_case(150);
+        end
+        "port_slots": begin
+          slots_case(12);
+        end
         "port_stream": begin
           stream();
         end
@@ -1100,9 +1269,13 @@ package pdc_port_pkg;
         end
       endcase
 
-      $display("%0d cycles, %0d R bursts, %0d R beats, %0d B, %0d granules read (%0d forwarded, %0d pairs), %0d write accesses",
-               cycles, rd.done, rd.beats, wr.done, chans.reads, chans.forwards, chans.pairs, chans.writes);
+      $display("%0d cycles, %0d R bursts, %0d R beats, %0d B", cycles, rd.done, rd.beats, wr.done);
+      $display("%0d granules read (%0d forwarded, %0d two-granule accesses), %0d write accesses",
+               chans.reads, chans.forwards, chans.pairs, chans.writes);
       port_log::check(rd.done > 0, "no read burst completed");
+      port_log::check(chans.expect_rd.size() == 0 && chans.expect_wr.size() == 0,
+                      $sformatf("%0d read and %0d write accesses never requested",
+                                chans.expect_rd.size(), chans.expect_wr.size()));
       if (port_log::finish()) begin
       end
     endtask
