@@ -360,9 +360,9 @@ The write side merges W beats the same way into a line register of 512 data bits
 64-bit byte mask, one 32-bit half per granule. It sends the access when the burst leaves
 granule 1, passes its wrap point or ends, with the granule mask of the granules its beats
 touched, so a FIXED write burst is one access, and a WRAP burst that comes back into its
-first line writes that line a second time. Strobes outside the mask are zero. Narrow beats
-and partial first and last beats merge into their granule as they do inside a granule. The B
-response of a burst leaves in AW order once every one of its accesses has been admitted.
+first line writes that line a second time. Narrow and partial beats set only the strobe bits
+of their own bytes, and strobes outside the mask are zero. The B response of a burst leaves
+in AW order once every one of its accesses has been admitted.
 
 Address map
 ~~~~~~~~~~~
@@ -415,8 +415,8 @@ first slot goes behind the burst's tail, and the second slot of a pair goes behi
 and becomes the new tail. The start rule of the R arbiter is unchanged, so the oldest burst of
 a port can always start, drain and free slots for a two-granule access that waits.
 
-The read-return proof (see Formal) reserves one slot at a time, so two-slot reservations are
-checked in simulation only, by the port testbench and the checker bound into pdc_rd_return.
+The read-return proof (see Formal) drives one- and two-slot reservations, so the ghost
+scoreboard gives the second slot of a pair the place behind the first.
 
 Admission and command queues
 ----------------------------

@@ -13,6 +13,7 @@ module pdc_rd_return_fv #(
     input logic [1:0] alloc_len,
     input logic       resv_valid,
     input logic       resv_ch,
+    input logic       resv_pair,
     input logic [4:0] resv_burst,
     input logic [1:0] rdata_valid,
     input logic [3:0] rdata_port,
@@ -36,6 +37,10 @@ module pdc_rd_return_fv #(
   logic [511:0]      rdata_data;
   logic [511:0]      fwd_data;
   logic [  4:0]      resv_slot;
+  logic [  4:0]      resv_second;
+  logic [  5:0]      resv_first_hot;
+  logic [  5:0]      resv_second_hot;
+  logic [  2:0]      resv_grans;
   logic              resv_last;
 
   // Every beat is a full granule (SIZE 5, INCR), so each slot holds one beat. The data carries
@@ -51,9 +56,12 @@ module pdc_rd_return_fv #(
     end
   end
 
-  // Every reservation takes one slot, the lowest one offered. Two-slot reservations are left
-  // out of this proof.
-  assign resv_slot = rrt_slot_idx[resv_ch*10+:5];
+  // A reservation takes the lowest slot offered, and a pair the highest too.
+  assign resv_slot       = rrt_slot_idx[resv_ch*10+:5];
+  assign resv_second     = rrt_slot_idx[resv_ch*10+5+:5];
+  assign resv_first_hot  = {resv_ch, resv_slot};
+  assign resv_second_hot = {resv_ch, resv_second};
+  assign resv_grans      = resv_pair ? 3'd2 : 3'd1;
 
   pdc_rd_return #(
       .PORT(0)
@@ -75,11 +83,11 @@ module pdc_rd_return_fv #(
       .rrt_alloc_idx  (rrt_alloc_idx),
       .rdp_resv_valid (resv_valid),
       .rdp_resv_ch    (resv_ch),
-      .rdp_resv_pair  (1'b0),
-      .rdp_resv_slot  ({5'd0, resv_slot}),
+      .rdp_resv_pair  (resv_pair),
+      .rdp_resv_slot  ({resv_second, resv_slot}),
       .rdp_resv_burst (resv_burst),
       .rdp_resv_off   (5'd0),
-      .rdp_resv_beats (12'd1),
+      .rdp_resv_beats ({6'd1, 6'd1}),
       .rdp_resv_last  (resv_last),
       .rrt_slot_vld   (rrt_slot_vld),
       .rrt_slot_pair  (rrt_slot_pair),
@@ -106,7 +114,8 @@ module pdc_rd_return_fv #(
       .rrt_alloc_idx  (rrt_alloc_idx),
       .rdp_resv_valid (resv_valid),
       .rdp_resv_ch    (resv_ch),
-      .rdp_resv_slot  (resv_slot),
+      .rdp_resv_pair  (resv_pair),
+      .rdp_resv_slot  ({resv_second, resv_slot}),
       .rdp_resv_burst (resv_burst),
       .rdp_resv_last  (resv_last),
       .ch_rdata_valid (rdata_valid),
@@ -138,7 +147,7 @@ module pdc_rd_return_fv #(
   logic [31:0][2:0] left_q;
   logic [63:0]      resv_recent_q;
 
-  assign resv_last = (left_q[resv_burst] == 3'd1);
+  assign resv_last = (left_q[resv_burst] == resv_grans);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -150,10 +159,12 @@ module pdc_rd_return_fv #(
     end else begin
       count_q <= count_q + {5'd0, alloc_valid} - {5'd0, rrt_retire};
       alloc_q <= alloc_valid ? (32'd1 << rrt_alloc_idx) : '0;
-      if (resv_valid) left_q[resv_burst] <= left_q[resv_burst] - 1'b1;
+      if (resv_valid) left_q[resv_burst] <= left_q[resv_burst] - resv_grans;
       if (alloc_valid) left_q[rrt_alloc_idx] <= {1'b0, alloc_len} + 3'd1;
-      resv_recent_q <= resv_valid ? (64'd1 << {resv_ch, resv_slot}) : '0;
-      if (resv_valid) gen_q[{resv_ch, resv_slot}] <= gen_q[{resv_ch, resv_slot}] + 1'b1;
+      resv_recent_q <= (resv_valid ? (64'd1 << resv_first_hot) : '0)
+                     | ((resv_valid && resv_pair) ? (64'd1 << resv_second_hot) : '0);
+      if (resv_valid) gen_q[resv_first_hot] <= gen_q[resv_first_hot] + 1'b1;
+      if (resv_valid && resv_pair) gen_q[resv_second_hot] <= gen_q[resv_second_hot] + 1'b1;
     end
   end
 
@@ -161,8 +172,9 @@ module pdc_rd_return_fv #(
     if (rst_n) begin
       assume (!alloc_valid || (count_q < 6'd32));
       assume (alloc_len <= 2'(MAX_LEN));
-      assume (!resv_valid || (rrt_slot_vld[resv_ch] && (left_q[resv_burst] != 3'd0) &&
+      assume (!resv_valid || (rrt_slot_vld[resv_ch] && (left_q[resv_burst] >= resv_grans) &&
                               !alloc_q[resv_burst]));
+      assume (!(resv_valid && resv_pair) || rrt_slot_pair[resv_ch]);
       assume (!(alloc_valid && resv_valid && (rrt_alloc_idx == resv_burst)));
       assume (u_chk.ok_fill);
       for (int c = 0; c < 2; c++) begin
@@ -256,6 +268,7 @@ module pdc_rd_return_fv #(
   // every piece of state they depend on is tied here to the ghost state of the checker.
   logic [31:0] trk_live;
   logic [31:0] trk_pend;
+  logic [ 2:0] pend_grans;
   logic [63:0] slot_pend;
   logic [63:0] skid_hold;
   logic [ 5:0] trk_count;
@@ -270,7 +283,11 @@ module pdc_rd_return_fv #(
     next_burst = u_rd_return.rrt_next_idx;
     trk_live   = u_rd_return.rrt_trk_vld & ~u_rd_return.rrt_trk_done;
     trk_pend   = u_rd_return.rrt_resv_vld_s1 ? (32'd1 << u_rd_return.rrt_resv_burst_s1) : '0;
+    pend_grans = u_rd_return.rrt_resv_pair_s1 ? 3'd2 : 3'd1;
     slot_pend  = u_rd_return.rrt_resv_vld_s1 ? (64'd1 << u_rd_return.rrt_resv_slot_s1) : '0;
+    if (u_rd_return.rrt_resv_vld_s1 && u_rd_return.rrt_resv_pair_s1) begin
+      slot_pend = slot_pend | (64'd1 << u_rd_return.rrt_resv_second_s1);
+    end
     trk_count  = '0;
     for (int b = 0; b < 32; b++) trk_count += 6'(u_rd_return.rrt_trk_vld[b]);
     slot_unique = 1'b1;
@@ -341,7 +358,8 @@ module pdc_rd_return_fv #(
           `PDC_RR_LEMMA(ok_burst, BURST, u_chk.read_cnt_q[b] <= u_chk.resv_cnt_q[b]);
           `PDC_RR_LEMMA(
               ok_burst, BURST,
-              u_rd_return.rrt_trk_head_vld[b] == (u_chk.resv_cnt_q[b] > {2'd0, trk_pend[b]}));
+              u_rd_return.rrt_trk_head_vld[b] ==
+              (u_chk.resv_cnt_q[b] > (trk_pend[b] ? pend_grans : 3'd0)));
           `PDC_RR_LEMMA(ok_burst, BURST,
                         !u_rd_return.rrt_trk_head_in[b] || u_rd_return.rrt_trk_head_vld[b]);
           if (!(u_rd_return.rrt_cur_vld && (cur_burst == 5'(b)))) begin
@@ -361,7 +379,7 @@ module pdc_rd_return_fv #(
                           u_chk.slot_burst_q[u_rd_return.rrt_trk_tail[b]] == 5'(b));
             `PDC_RR_LEMMA(ok_burst, BURST,
                           u_chk.slot_seq_q[u_rd_return.rrt_trk_tail[b]] ==
-                    u_chk.resv_cnt_q[b] - 3'd1 - {2'd0, trk_pend[b]});
+                    u_chk.resv_cnt_q[b] - 3'd1 - (trk_pend[b] ? pend_grans : 3'd0));
           end
         end
       end
@@ -384,13 +402,24 @@ module pdc_rd_return_fv #(
           `PDC_RR_LEMMA(ok_slot, SLOT, u_chk.held_q[s] && !u_chk.filled_q[s]);
           `PDC_RR_LEMMA(ok_slot, SLOT, u_chk.slot_burst_q[s] == u_rd_return.rrt_resv_burst_s1);
           `PDC_RR_LEMMA(ok_slot, SLOT,
-                        u_chk.slot_seq_q[s] == u_chk.resv_cnt_q[u_chk.slot_burst_q[s]] - 3'd1);
+                        u_chk.slot_seq_q[s] == u_chk.resv_cnt_q[u_chk.slot_burst_q[s]] - 3'd1 -
+                  3'(u_rd_return.rrt_resv_pair_s1 && (u_rd_return.rrt_resv_slot_s1 == 6'(s))));
         end
       end
       `PDC_RR_LEMMA(ok_slot, SLOT, slot_unique);
       `PDC_RR_LEMMA(ok_slot, SLOT, resv_recent_q == slot_pend);
-      `PDC_RR_LEMMA(ok_slot, SLOT, !u_rd_return.rrt_resv_pair_s1);
+      if (u_rd_return.rrt_resv_vld_s1 && u_rd_return.rrt_resv_pair_s1) begin
+        `PDC_RR_LEMMA(ok_slot, SLOT,
+                      u_rd_return.rrt_resv_second_s1 != u_rd_return.rrt_resv_slot_s1);
+      end
       for (int c = 0; c < 2; c++) begin
+        if (u_rd_return.rrt_slot_pair_r[c]) begin
+          `PDC_RR_LEMMA(ok_slot, SLOT, u_rd_return.rrt_slot_vld_r[c]);
+          `PDC_RR_LEMMA(ok_slot, SLOT,
+                        u_rd_return.rrt_slot_idx_r[c*10+5+:5] != u_rd_return.rrt_slot_idx_r[c*10+:5]);
+          `PDC_RR_LEMMA(ok_slot, SLOT, !u_rd_return.rrt_slot_busy[{
+                        1'(c), u_rd_return.rrt_slot_idx_r[c*10+5+:5]}]);
+        end
         if (u_rd_return.rrt_slot_vld_r[c]) begin
           `PDC_RR_LEMMA(ok_slot, SLOT, !u_rd_return.rrt_slot_busy[{
                         1'(c), u_rd_return.rrt_slot_idx_r[c*10+:5]}]);
@@ -596,6 +625,7 @@ module pdc_rd_return_fv #(
       cover (s_rvalid && s_rready);
       cover (s_rvalid && s_rready && s_rlast && (beats_q != '0));
       cover (resv_valid && (gen_q[{resv_ch, resv_slot}] != '0));
+      cover (resv_valid && resv_pair);
       cover (s_rvalid && s_rready && (s_rdata[7:6] == 2'd2));
     end
   end

@@ -9,7 +9,8 @@ module pdc_rd_return_fv_chk #(
     input logic [4:0] rrt_alloc_idx,
     input logic       rdp_resv_valid,
     input logic       rdp_resv_ch,
-    input logic [4:0] rdp_resv_slot,
+    input logic       rdp_resv_pair,
+    input logic [9:0] rdp_resv_slot,
     input logic [4:0] rdp_resv_burst,
     input logic       rdp_resv_last,
     input logic [1:0] ch_rdata_valid,
@@ -39,13 +40,15 @@ module pdc_rd_return_fv_chk #(
   logic [1:0]       fwd_ready_q;
 
   logic [5:0]       resv_slot;
+  logic [5:0]       resv_second;
   logic [1:0]       dev_hit;
   logic [1:0]       fwd_hit;
   logic [1:0][5:0]  dev_slot;
   logic [1:0][5:0]  fwd_slot;
 
   always_comb begin
-    resv_slot = {rdp_resv_ch, rdp_resv_slot};
+    resv_slot   = {rdp_resv_ch, rdp_resv_slot[4:0]};
+    resv_second = {rdp_resv_ch, rdp_resv_slot[9:5]};
     for (int c = 0; c < 2; c++) begin
       dev_hit[c]  = ch_rdata_valid[c] && (int'(ch_rdata_port[c*2+:2]) == PORT);
       fwd_hit[c]  = ch_fwd_valid[c] && (int'(ch_fwd_port[c*2+:2]) == PORT);
@@ -85,14 +88,20 @@ module pdc_rd_return_fv_chk #(
         if (fwd_hit[c]) filled_q[fwd_slot[c]] <= 1'b1;
       end
 
-      // reservation
+      // reservation, the second slot of a pair one place behind the first
       if (rdp_resv_valid) begin
         held_q[resv_slot]           <= 1'b1;
         filled_q[resv_slot]         <= 1'b0;
         slot_burst_q[resv_slot]     <= rdp_resv_burst;
         slot_seq_q[resv_slot]       <= resv_cnt_q[rdp_resv_burst];
-        resv_cnt_q[rdp_resv_burst]  <= resv_cnt_q[rdp_resv_burst] + 1'b1;
+        resv_cnt_q[rdp_resv_burst]  <= resv_cnt_q[rdp_resv_burst] + 1'b1 + SEQ_W'(rdp_resv_pair);
         if (rdp_resv_last) resv_end_q[rdp_resv_burst] <= 1'b1;
+      end
+      if (rdp_resv_valid && rdp_resv_pair) begin
+        held_q[resv_second]       <= 1'b1;
+        filled_q[resv_second]     <= 1'b0;
+        slot_burst_q[resv_second] <= rdp_resv_burst;
+        slot_seq_q[resv_second]   <= resv_cnt_q[rdp_resv_burst] + 1'b1;
       end
     end
   end
@@ -104,8 +113,10 @@ module pdc_rd_return_fv_chk #(
   logic ok_finish;
 
   always_comb begin
-    // the slot offered and reserved is free
-    ok_resv = !(rdp_resv_valid && held_q[resv_slot]);
+    // the slots offered and reserved are free, and the two of a pair differ
+    ok_resv = !(rdp_resv_valid && held_q[resv_slot])
+           && !(rdp_resv_valid && rdp_resv_pair
+                && (held_q[resv_second] || resv_second == resv_slot));
 
     // Data arrives once for a held slot, and a forward only after ready. This is the channel
     // side of the contract.
@@ -131,7 +142,7 @@ module pdc_rd_return_fv_chk #(
 `ifndef FORMAL
   a_fv_resv :
   assert property (@(posedge clk) disable iff (!rst_n) ok_resv)
-  else $error("slot %0d reserved while held", resv_slot);
+  else $error("slot %0d or %0d reserved while held", resv_slot, resv_second);
 
   a_fv_fill :
   assert property (@(posedge clk) disable iff (!rst_n) ok_fill)
@@ -158,6 +169,7 @@ bind pdc_rd_return pdc_rd_return_fv_chk #(
     .rrt_alloc_idx  (rrt_alloc_idx),
     .rdp_resv_valid (rdp_resv_valid),
     .rdp_resv_ch    (rdp_resv_ch),
+    .rdp_resv_pair  (rdp_resv_pair),
     .rdp_resv_slot  (rdp_resv_slot),
     .rdp_resv_burst (rdp_resv_burst),
     .rdp_resv_last  (rdp_resv_last),
