@@ -13,8 +13,9 @@ module pdc_channel (
   output wire [`PDC_NUM_PORTS-1:0]             ch_rd_ready,
   input  wire [`PDC_NUM_PORTS*`PDC_BANK_W-1:0] ch_rd_bank,
   input  wire [`PDC_NUM_PORTS*`PDC_ROW_W-1:0]  ch_rd_row,
-  input  wire [`PDC_NUM_PORTS*`PDC_COL_W-1:0]  ch_rd_col,
-  input  wire [`PDC_NUM_PORTS*`PDC_SLOT_W-1:0] ch_rd_slot,
+  input  wire [`PDC_NUM_PORTS*`PDC_LINE_COL_W-1:0] ch_rd_line,
+  input  wire [`PDC_NUM_PORTS*`PDC_GMASK_W-1:0] ch_rd_gmask,
+  input  wire [`PDC_NUM_PORTS*`PDC_LINE_GRANS*`PDC_SLOT_W-1:0] ch_rd_slot,
   input  wire [`PDC_NUM_PORTS*`PDC_URG_W-1:0]  ch_rd_urg,
   input  wire [`PDC_NUM_PORTS-1:0]             ch_rd_disp,
 
@@ -23,9 +24,10 @@ module pdc_channel (
   output wire [`PDC_NUM_PORTS-1:0]             ch_wr_ready,
   input  wire [`PDC_NUM_PORTS*`PDC_BANK_W-1:0] ch_wr_bank,
   input  wire [`PDC_NUM_PORTS*`PDC_ROW_W-1:0]  ch_wr_row,
-  input  wire [`PDC_NUM_PORTS*`PDC_COL_W-1:0]  ch_wr_col,
-  input  wire [`PDC_NUM_PORTS*`PDC_GRAN_W-1:0] ch_wr_data,
-  input  wire [`PDC_NUM_PORTS*`PDC_MASK_W-1:0] ch_wr_strb,
+  input  wire [`PDC_NUM_PORTS*`PDC_LINE_COL_W-1:0] ch_wr_line,
+  input  wire [`PDC_NUM_PORTS*`PDC_GMASK_W-1:0] ch_wr_gmask,
+  input  wire [`PDC_NUM_PORTS*`PDC_LINE_W-1:0] ch_wr_data,
+  input  wire [`PDC_NUM_PORTS*`PDC_LINE_MASK_W-1:0] ch_wr_strb,
   input  wire [`PDC_NUM_PORTS*`PDC_URG_W-1:0]  ch_wr_urg,
   output wire [`PDC_NUM_PORTS-1:0]             ch_wr_done,
   output wire [`PDC_NUM_PORTS-1:0]             ch_rd_done,
@@ -130,7 +132,10 @@ module pdc_channel (
   localparam WI        = (WRQ_DEPTH > 1) ? $clog2(WRQ_DEPTH) : 1;
   localparam RC        = $clog2(RDQ_DEPTH + 1);
   localparam WC        = $clog2(WRQ_DEPTH + 1);
-  localparam TW        = PDC_PORT_W + PDC_SLOT_W;
+  localparam TW        = PDC_LINE_GRANS * (PDC_PORT_W + PDC_SLOT_W);
+  localparam LW        = PDC_LINE_COL_W;
+  localparam GW        = PDC_GMASK_W;
+  localparam FW        = PDC_LINE_GRANS;
 
   // admission to queues
   wire                          adm_pending;
@@ -145,23 +150,27 @@ module pdc_channel (
   wire                          adm_rd_valid_s1;
   wire [PDC_BANK_W-1:0]         adm_rd_bank_s1;
   wire [PDC_ROW_W-1:0]          adm_rd_row_s1;
-  wire [PDC_COL_W-1:0]          adm_rd_col_s1;
+  wire [LW-1:0]                 adm_rd_line_s1;
+  wire [GW-1:0]                 adm_rd_gmask_s1;
   wire                          adm_wr_valid_s1;
   wire [PDC_BANK_W-1:0]         adm_wr_bank_s1;
   wire [PDC_ROW_W-1:0]          adm_wr_row_s1;
-  wire [PDC_COL_W-1:0]          adm_wr_col_s1;
+  wire [LW-1:0]                 adm_wr_line_s1;
+  wire [GW-1:0]                 adm_wr_gmask_s1;
 
   wire [RDQ_DEPTH-1:0]          rdq_lkp_wr_s2;
   wire [WRQ_DEPTH-1:0]          wrq_lkp_rd_s2;
   wire                          wrq_lkp_rd_full_s2;
   wire [WRQ_DEPTH-1:0]          wrq_lkp_wr_s2;
+  wire [WRQ_DEPTH-1:0]          wrq_lkp_gran_s2;
 
   wire                          adm_rd_valid_s2;
   wire                          adm_rd_release_s2;
   wire [RI-1:0]                 adm_rd_idx_s2;
   wire [PDC_BANK_W-1:0]         adm_rd_bank_s2;
   wire [PDC_ROW_W-1:0]          adm_rd_row_s2;
-  wire [PDC_COL_W-1:0]          adm_rd_col_s2;
+  wire [LW-1:0]                 adm_rd_line_s2;
+  wire [GW-1:0]                 adm_rd_gmask_s2;
   wire [TW-1:0]                 adm_rd_tag_s2;
   wire [PDC_URG_W-1:0]          adm_rd_urg_s2;
   wire                          adm_rd_disp_s2;
@@ -173,28 +182,33 @@ module pdc_channel (
   wire [WI-1:0]                 adm_wr_idx_s2;
   wire [PDC_BANK_W-1:0]         adm_wr_bank_s2;
   wire [PDC_ROW_W-1:0]          adm_wr_row_s2;
-  wire [PDC_COL_W-1:0]          adm_wr_col_s2;
+  wire [LW-1:0]                 adm_wr_line_s2;
+  wire [GW-1:0]                 adm_wr_gmask_s2;
   wire [PDC_URG_W-1:0]          adm_wr_urg_s2;
-  wire                          adm_wr_full_s2;
+  wire [FW-1:0]                 adm_wr_full_s2;
   wire [PDC_AGE_W-1:0]          adm_wr_age_s2;
   wire [RDQ_DEPTH-1:0]          adm_wr_dep_rd_s2;
   wire                          adm_wr_dep_vld_s2;
   wire [WI-1:0]                 adm_wr_dep_idx_s2;
+  wire [WRQ_DEPTH-1:0]          adm_wr_young_s2;
   wire                          adm_flush_valid_s2;
   wire [WI-1:0]                 adm_flush_idx_s2;
 
   // write buffer traffic
   wire                          adm_wb_we;
   wire [WI-1:0]                 adm_wb_idx;
-  wire [PDC_GRAN_W-1:0]         adm_wb_data;
-  wire [PDC_MASK_W-1:0]         adm_wb_strb;
+  wire [GW-1:0]                 adm_wb_gmask;
+  wire [PDC_LINE_W-1:0]         adm_wb_data;
+  wire [PDC_LINE_MASK_W-1:0]    adm_wb_strb;
   wire                          adm_fwd_valid;
   wire [WI-1:0]                 adm_fwd_idx;
+  wire [GW-1:0]                 adm_fwd_gmask;
   wire [TW-1:0]                 adm_fwd_tag;
   wire [PDC_NUM_PORTS-1:0]      wbf_fwd_afull;
   wire [WRQ_DEPTH-1:0]          wbf_free;
   wire                          dfi_wb_rd_en;
   wire [WI-1:0]                 dfi_wb_rd_idx;
+  wire                          dfi_wb_rd_gran;
   wire [PDC_GRAN_W-1:0]         wbf_rd_data;
   wire [PDC_MASK_W-1:0]         wbf_rd_strb;
 
@@ -203,7 +217,8 @@ module pdc_channel (
   wire [RDQ_DEPTH-1:0]          rdq_dep_clr;
   wire [RDQ_DEPTH*PDC_BANK_W-1:0] rdq_bank;
   wire [RDQ_DEPTH*PDC_ROW_W-1:0] rdq_row;
-  wire [RDQ_DEPTH*PDC_COL_W-1:0] rdq_col;
+  wire [RDQ_DEPTH*LW-1:0]       rdq_line;
+  wire [RDQ_DEPTH*GW-1:0]       rdq_gmask;
   wire [RDQ_DEPTH*TW-1:0]       rdq_tag;
   wire [RDQ_DEPTH-1:0]          rdq_hit;
   wire [RDQ_DEPTH-1:0]          rdq_crit;
@@ -216,11 +231,12 @@ module pdc_channel (
   wire [WRQ_DEPTH-1:0]          wrq_dep_clr;
   wire [WRQ_DEPTH*PDC_BANK_W-1:0] wrq_bank;
   wire [WRQ_DEPTH*PDC_ROW_W-1:0] wrq_row;
-  wire [WRQ_DEPTH*PDC_COL_W-1:0] wrq_col;
+  wire [WRQ_DEPTH*LW-1:0]       wrq_line;
+  wire [WRQ_DEPTH*GW-1:0]       wrq_gmask;
   wire [WRQ_DEPTH-1:0]          wrq_hit;
   wire [WRQ_DEPTH-1:0]          wrq_prom;
   wire [WRQ_DEPTH*PDC_URG_W-1:0] wrq_urg;
-  wire [WRQ_DEPTH-1:0]          wrq_full;
+  wire [WRQ_DEPTH*FW-1:0]       wrq_full;
   wire [WRQ_DEPTH-1:0]          wrq_flush;
   wire [WRQ_DEPTH*WRQ_DEPTH-1:0] wrq_older;
   wire [WC-1:0]                 wrq_count;
@@ -306,7 +322,8 @@ module pdc_channel (
     .ch_rd_ready       (ch_rd_ready),
     .ch_rd_bank        (ch_rd_bank),
     .ch_rd_row         (ch_rd_row),
-    .ch_rd_col         (ch_rd_col),
+    .ch_rd_line        (ch_rd_line),
+    .ch_rd_gmask       (ch_rd_gmask),
     .ch_rd_slot        (ch_rd_slot),
     .ch_rd_urg         (ch_rd_urg),
     .ch_rd_disp        (ch_rd_disp),
@@ -315,7 +332,8 @@ module pdc_channel (
     .ch_wr_ready       (ch_wr_ready),
     .ch_wr_bank        (ch_wr_bank),
     .ch_wr_row         (ch_wr_row),
-    .ch_wr_col         (ch_wr_col),
+    .ch_wr_line        (ch_wr_line),
+    .ch_wr_gmask       (ch_wr_gmask),
     .ch_wr_data        (ch_wr_data),
     .ch_wr_strb        (ch_wr_strb),
     .ch_wr_urg         (ch_wr_urg),
@@ -331,21 +349,25 @@ module pdc_channel (
     .adm_rd_valid_s1   (adm_rd_valid_s1),
     .adm_rd_bank_s1    (adm_rd_bank_s1),
     .adm_rd_row_s1     (adm_rd_row_s1),
-    .adm_rd_col_s1     (adm_rd_col_s1),
+    .adm_rd_line_s1    (adm_rd_line_s1),
+    .adm_rd_gmask_s1   (adm_rd_gmask_s1),
     .adm_wr_valid_s1   (adm_wr_valid_s1),
     .adm_wr_bank_s1    (adm_wr_bank_s1),
     .adm_wr_row_s1     (adm_wr_row_s1),
-    .adm_wr_col_s1     (adm_wr_col_s1),
+    .adm_wr_line_s1    (adm_wr_line_s1),
+    .adm_wr_gmask_s1   (adm_wr_gmask_s1),
     .rdq_lkp_wr_s2     (rdq_lkp_wr_s2),
     .wrq_lkp_rd_s2     (wrq_lkp_rd_s2),
     .wrq_lkp_rd_full_s2(wrq_lkp_rd_full_s2),
     .wrq_lkp_wr_s2     (wrq_lkp_wr_s2),
+    .wrq_lkp_gran_s2   (wrq_lkp_gran_s2),
     .adm_rd_valid_s2   (adm_rd_valid_s2),
     .adm_rd_release_s2 (adm_rd_release_s2),
     .adm_rd_idx_s2     (adm_rd_idx_s2),
     .adm_rd_bank_s2    (adm_rd_bank_s2),
     .adm_rd_row_s2     (adm_rd_row_s2),
-    .adm_rd_col_s2     (adm_rd_col_s2),
+    .adm_rd_line_s2    (adm_rd_line_s2),
+    .adm_rd_gmask_s2   (adm_rd_gmask_s2),
     .adm_rd_tag_s2     (adm_rd_tag_s2),
     .adm_rd_urg_s2     (adm_rd_urg_s2),
     .adm_rd_disp_s2    (adm_rd_disp_s2),
@@ -356,21 +378,25 @@ module pdc_channel (
     .adm_wr_idx_s2     (adm_wr_idx_s2),
     .adm_wr_bank_s2    (adm_wr_bank_s2),
     .adm_wr_row_s2     (adm_wr_row_s2),
-    .adm_wr_col_s2     (adm_wr_col_s2),
+    .adm_wr_line_s2    (adm_wr_line_s2),
+    .adm_wr_gmask_s2   (adm_wr_gmask_s2),
     .adm_wr_urg_s2     (adm_wr_urg_s2),
     .adm_wr_full_s2    (adm_wr_full_s2),
     .adm_wr_age_s2     (adm_wr_age_s2),
     .adm_wr_dep_rd_s2  (adm_wr_dep_rd_s2),
     .adm_wr_dep_vld_s2 (adm_wr_dep_vld_s2),
     .adm_wr_dep_idx_s2 (adm_wr_dep_idx_s2),
+    .adm_wr_young_s2   (adm_wr_young_s2),
     .adm_flush_valid_s2(adm_flush_valid_s2),
     .adm_flush_idx_s2  (adm_flush_idx_s2),
     .adm_wb_we         (adm_wb_we),
     .adm_wb_idx        (adm_wb_idx),
+    .adm_wb_gmask      (adm_wb_gmask),
     .adm_wb_data       (adm_wb_data),
     .adm_wb_strb       (adm_wb_strb),
     .adm_fwd_valid     (adm_fwd_valid),
     .adm_fwd_idx       (adm_fwd_idx),
+    .adm_fwd_gmask     (adm_fwd_gmask),
     .adm_fwd_tag       (adm_fwd_tag),
     .sch_rd_issue      (sch_rd_issue),
     .sch_wr_issue      (sch_wr_issue)
@@ -395,14 +421,16 @@ module pdc_channel (
     .adm_wr_valid_s1  (adm_wr_valid_s1),
     .adm_wr_bank_s1   (adm_wr_bank_s1),
     .adm_wr_row_s1    (adm_wr_row_s1),
-    .adm_wr_col_s1    (adm_wr_col_s1),
+    .adm_wr_line_s1   (adm_wr_line_s1),
+    .adm_wr_gmask_s1  (adm_wr_gmask_s1),
     .rdq_lkp_wr_s2    (rdq_lkp_wr_s2),
     .adm_rd_valid_s2  (adm_rd_valid_s2),
     .adm_rd_release_s2(adm_rd_release_s2),
     .adm_rd_idx_s2    (adm_rd_idx_s2),
     .adm_rd_bank_s2   (adm_rd_bank_s2),
     .adm_rd_row_s2    (adm_rd_row_s2),
-    .adm_rd_col_s2    (adm_rd_col_s2),
+    .adm_rd_line_s2   (adm_rd_line_s2),
+    .adm_rd_gmask_s2  (adm_rd_gmask_s2),
     .adm_rd_tag_s2    (adm_rd_tag_s2),
     .adm_rd_urg_s2    (adm_rd_urg_s2),
     .adm_rd_disp_s2   (adm_rd_disp_s2),
@@ -421,7 +449,8 @@ module pdc_channel (
     .rdq_dep_clr      (rdq_dep_clr),
     .rdq_bank         (rdq_bank),
     .rdq_row          (rdq_row),
-    .rdq_col          (rdq_col),
+    .rdq_line         (rdq_line),
+    .rdq_gmask        (rdq_gmask),
     .rdq_tag          (rdq_tag),
     .rdq_hit          (rdq_hit),
     .rdq_crit         (rdq_crit),
@@ -444,25 +473,30 @@ module pdc_channel (
     .adm_rd_valid_s1   (adm_rd_valid_s1),
     .adm_rd_bank_s1    (adm_rd_bank_s1),
     .adm_rd_row_s1     (adm_rd_row_s1),
-    .adm_rd_col_s1     (adm_rd_col_s1),
+    .adm_rd_line_s1    (adm_rd_line_s1),
+    .adm_rd_gmask_s1   (adm_rd_gmask_s1),
     .adm_wr_valid_s1   (adm_wr_valid_s1),
     .adm_wr_bank_s1    (adm_wr_bank_s1),
     .adm_wr_row_s1     (adm_wr_row_s1),
-    .adm_wr_col_s1     (adm_wr_col_s1),
+    .adm_wr_line_s1    (adm_wr_line_s1),
+    .adm_wr_gmask_s1   (adm_wr_gmask_s1),
     .wrq_lkp_rd_s2     (wrq_lkp_rd_s2),
     .wrq_lkp_rd_full_s2(wrq_lkp_rd_full_s2),
     .wrq_lkp_wr_s2     (wrq_lkp_wr_s2),
+    .wrq_lkp_gran_s2   (wrq_lkp_gran_s2),
     .adm_wr_valid_s2   (adm_wr_valid_s2),
     .adm_wr_idx_s2     (adm_wr_idx_s2),
     .adm_wr_bank_s2    (adm_wr_bank_s2),
     .adm_wr_row_s2     (adm_wr_row_s2),
-    .adm_wr_col_s2     (adm_wr_col_s2),
+    .adm_wr_line_s2    (adm_wr_line_s2),
+    .adm_wr_gmask_s2   (adm_wr_gmask_s2),
     .adm_wr_urg_s2     (adm_wr_urg_s2),
     .adm_wr_full_s2    (adm_wr_full_s2),
     .adm_wr_age_s2     (adm_wr_age_s2),
     .adm_wr_dep_rd_s2  (adm_wr_dep_rd_s2),
     .adm_wr_dep_vld_s2 (adm_wr_dep_vld_s2),
     .adm_wr_dep_idx_s2 (adm_wr_dep_idx_s2),
+    .adm_wr_young_s2   (adm_wr_young_s2),
     .adm_flush_valid_s2(adm_flush_valid_s2),
     .adm_flush_idx_s2  (adm_flush_idx_s2),
     .wbf_free          (wbf_free),
@@ -478,7 +512,8 @@ module pdc_channel (
     .wrq_dep_clr       (wrq_dep_clr),
     .wrq_bank          (wrq_bank),
     .wrq_row           (wrq_row),
-    .wrq_col           (wrq_col),
+    .wrq_line          (wrq_line),
+    .wrq_gmask         (wrq_gmask),
     .wrq_hit           (wrq_hit),
     .wrq_prom          (wrq_prom),
     .wrq_urg           (wrq_urg),
@@ -508,7 +543,8 @@ module pdc_channel (
     .rdq_dep_clr      (rdq_dep_clr),
     .rdq_bank         (rdq_bank),
     .rdq_row          (rdq_row),
-    .rdq_col          (rdq_col),
+    .rdq_line         (rdq_line),
+    .rdq_gmask        (rdq_gmask),
     .rdq_tag          (rdq_tag),
     .rdq_hit          (rdq_hit),
     .rdq_crit         (rdq_crit),
@@ -520,7 +556,8 @@ module pdc_channel (
     .wrq_dep_clr      (wrq_dep_clr),
     .wrq_bank         (wrq_bank),
     .wrq_row          (wrq_row),
-    .wrq_col          (wrq_col),
+    .wrq_line         (wrq_line),
+    .wrq_gmask        (wrq_gmask),
     .wrq_hit          (wrq_hit),
     .wrq_prom         (wrq_prom),
     .wrq_urg          (wrq_urg),
@@ -690,15 +727,18 @@ module pdc_channel (
     .rst_n        (rst_n),
     .adm_wb_we    (adm_wb_we),
     .adm_wb_idx   (adm_wb_idx),
+    .adm_wb_gmask (adm_wb_gmask),
     .adm_wb_data  (adm_wb_data),
     .adm_wb_strb  (adm_wb_strb),
     .adm_fwd_valid(adm_fwd_valid),
     .adm_fwd_idx  (adm_fwd_idx),
+    .adm_fwd_gmask(adm_fwd_gmask),
     .adm_fwd_tag  (adm_fwd_tag),
     .wbf_fwd_afull(wbf_fwd_afull),
     .wbf_free     (wbf_free),
     .dfi_wb_rd_en (dfi_wb_rd_en),
     .dfi_wb_rd_idx(dfi_wb_rd_idx),
+    .dfi_wb_rd_gran(dfi_wb_rd_gran),
     .wbf_rd_data  (wbf_rd_data),
     .wbf_rd_strb  (wbf_rd_strb),
     .ch_fwd_ready (ch_fwd_ready),
@@ -746,6 +786,7 @@ module pdc_channel (
     .dfi_cmd_ap_ph1      (dfi_cmd_ap_ph1),
     .dfi_wb_rd_en        (dfi_wb_rd_en),
     .dfi_wb_rd_idx       (dfi_wb_rd_idx),
+    .dfi_wb_rd_gran      (dfi_wb_rd_gran),
     .wbf_rd_data         (wbf_rd_data),
     .wbf_rd_strb         (wbf_rd_strb),
     .dfi_wrdata_en_ph0   (dfi_wrdata_en_ph0),

@@ -51,6 +51,7 @@ module pdc_dfi_if #(
     // write data fetch
     output wire                             dfi_wb_rd_en,
     output wire [`PDC_IDX_W(WRQ_DEPTH)-1:0] dfi_wb_rd_idx,
+    output wire                             dfi_wb_rd_gran,
     input  wire [`PDC_GRAN_W-1:0]           wbf_rd_data,
     input  wire [`PDC_MASK_W-1:0]           wbf_rd_strb,
 
@@ -129,6 +130,7 @@ module pdc_dfi_if #(
   // pending writes
   reg  [WRQ_IDX_W-1:0]                 wr_idx_q[0:WRQ_DEPTH-1];
   reg                           wr_mwr_q[0:WRQ_DEPTH-1];
+  reg                           wr_gran_q[0:WRQ_DEPTH-1];
   reg                           wr_odd_q[0:WRQ_DEPTH-1];
   reg  [CYC_W-1:0]              wr_due_q[0:WRQ_DEPTH-1];
   reg  [WRQ_IDX_W-1:0]                 wr_push_ptr;
@@ -292,6 +294,7 @@ module pdc_dfi_if #(
       wr_idx_q[wr_push_ptr] <= col_wr_ph0 ? sch_cmd_widx_ph0 : sch_cmd_widx_ph1;
       wr_mwr_q[wr_push_ptr] <= col_wr_ph0 ? (sch_cmd_op_ph0 == PDC_OP_MWR)
                                           : (sch_cmd_op_ph1 == PDC_OP_MWR);
+      wr_gran_q[wr_push_ptr] <= col_wr_ph0 ? sch_cmd_col_ph0[0] : sch_cmd_col_ph1[0];
       wr_odd_q[wr_push_ptr] <= wr_offset[0];
       wr_due_q[wr_push_ptr] <= wr_due;
     end
@@ -327,7 +330,8 @@ module pdc_dfi_if #(
   end
 
   assign dfi_wb_rd_en  = wr_fire;
-  assign dfi_wb_rd_idx = wr_idx_q[wr_fetch_ptr];
+  assign dfi_wb_rd_idx  = wr_idx_q[wr_fetch_ptr];
+  assign dfi_wb_rd_gran = wr_gran_q[wr_fetch_ptr];
 
   // write data placement
   assign wr_mask = wr_mwr_s1 ? ~wbf_rd_strb : {PDC_MASK_W{1'b0}};

@@ -1,10 +1,11 @@
 `include "pdc_widths.vh"
 
 // Read command queue of one channel. Admission reserves an index at _s0 and writes the entry
-// there at _s2, and the entry is freed when the scheduler issues it or when admission serves the
-// read from the write buffer instead. Every entry holds its row-hit bit, age, class flags and at
-// most one write it waits for, and the new write of _s1 is compared with every unissued entry so
-// that it can wait for the older reads of its granule.
+// there at _s2, and the entry is freed when the scheduler issues its last column or when
+// admission serves the read from the write buffer instead. Every entry holds one line access
+// with its granule mask and a tag per granule, its row-hit bit, age, class flags and at most one
+// write it waits for. The new write of _s1 is compared with every unissued entry on bank, row
+// and line, and matches where the masks overlap.
 module pdc_rd_queue #(
     parameter RDQ_DEPTH = 48,
     parameter RDQ_CRIT  = 4,
@@ -28,7 +29,8 @@ module pdc_rd_queue #(
     input  wire                                           adm_wr_valid_s1,
     input  wire [`PDC_BANK_W-1:0]                         adm_wr_bank_s1,
     input  wire [`PDC_ROW_W-1:0]                          adm_wr_row_s1,
-    input  wire [`PDC_COL_W-1:0]                          adm_wr_col_s1,
+    input  wire [`PDC_LINE_COL_W-1:0]                     adm_wr_line_s1,
+    input  wire [`PDC_GMASK_W-1:0]                        adm_wr_gmask_s1,
     output wire [RDQ_DEPTH-1:0]                           rdq_lkp_wr_s2,
 
     // entry write
@@ -37,8 +39,9 @@ module pdc_rd_queue #(
     input  wire [`PDC_IDX_W(RDQ_DEPTH)-1:0]               adm_rd_idx_s2,
     input  wire [`PDC_BANK_W-1:0]                         adm_rd_bank_s2,
     input  wire [`PDC_ROW_W-1:0]                          adm_rd_row_s2,
-    input  wire [`PDC_COL_W-1:0]                          adm_rd_col_s2,
-    input  wire [`PDC_PORT_W+`PDC_SLOT_W-1:0]             adm_rd_tag_s2,
+    input  wire [`PDC_LINE_COL_W-1:0]                     adm_rd_line_s2,
+    input  wire [`PDC_GMASK_W-1:0]                        adm_rd_gmask_s2,
+    input  wire [`PDC_LINE_GRANS*(`PDC_PORT_W+`PDC_SLOT_W)-1:0] adm_rd_tag_s2,
     input  wire [`PDC_URG_W-1:0]                          adm_rd_urg_s2,
     input  wire                                           adm_rd_disp_s2,
     input  wire [`PDC_AGE_W-1:0]                          adm_rd_age_s2,
@@ -60,8 +63,9 @@ module pdc_rd_queue #(
     output wire [RDQ_DEPTH-1:0]                           rdq_dep_clr,
     output wire [RDQ_DEPTH*`PDC_BANK_W-1:0]               rdq_bank,
     output wire [RDQ_DEPTH*`PDC_ROW_W-1:0]                rdq_row,
-    output wire [RDQ_DEPTH*`PDC_COL_W-1:0]                rdq_col,
-    output wire [RDQ_DEPTH*(`PDC_PORT_W+`PDC_SLOT_W)-1:0] rdq_tag,
+    output wire [RDQ_DEPTH*`PDC_LINE_COL_W-1:0]           rdq_line,
+    output wire [RDQ_DEPTH*`PDC_GMASK_W-1:0]              rdq_gmask,
+    output wire [RDQ_DEPTH*`PDC_LINE_GRANS*(`PDC_PORT_W+`PDC_SLOT_W)-1:0] rdq_tag,
     output wire [RDQ_DEPTH-1:0]                           rdq_hit,
     output wire [RDQ_DEPTH-1:0]                           rdq_crit,
     output wire [RDQ_DEPTH-1:0]                           rdq_prom,
@@ -77,7 +81,7 @@ module pdc_rd_queue #(
   localparam integer RDQ_IDX_W = (RDQ_DEPTH > 1) ? $clog2(RDQ_DEPTH) : 1;
   localparam integer WRQ_IDX_W = (WRQ_DEPTH > 1) ? $clog2(WRQ_DEPTH) : 1;
   localparam integer RDQ_COUNT_W = $clog2(RDQ_DEPTH + 1);
-  localparam integer TAG_W = PDC_PORT_W + PDC_SLOT_W;
+  localparam integer TAG_W = PDC_LINE_GRANS * (PDC_PORT_W + PDC_SLOT_W);
   localparam integer CRIT_AGE_W = PDC_QOS_DISPLAY_CRIT_AGE_MSB - PDC_QOS_DISPLAY_CRIT_AGE_LSB + 1;
 
   localparam [PDC_AGE_W-1:0] AGE_MAX = {PDC_AGE_W{1'b1}};
@@ -126,7 +130,8 @@ module pdc_rd_queue #(
   reg     [NUM_ENTRIES*WRQ_IDX_W-1:0]  rdq_dep_idx_q;
   reg     [NUM_ENTRIES*PDC_BANK_W-1:0] rdq_bank_q;
   reg     [NUM_ENTRIES*PDC_ROW_W-1:0]  rdq_row_q;
-  reg     [NUM_ENTRIES*PDC_COL_W-1:0]  rdq_col_q;
+  reg     [NUM_ENTRIES*PDC_LINE_COL_W-1:0] rdq_line_q;
+  reg     [NUM_ENTRIES*PDC_GMASK_W-1:0] rdq_gmask_q;
   reg     [NUM_ENTRIES*TAG_W-1:0]      rdq_tag_q;
   reg     [NUM_ENTRIES*PDC_URG_W-1:0]  rdq_urg_q;
   reg     [NUM_ENTRIES*PDC_AGE_W-1:0]  rdq_age_q;
@@ -327,7 +332,8 @@ module pdc_rd_queue #(
         rdq_dep_idx_q[j*WRQ_IDX_W+:WRQ_IDX_W] <= adm_rd_dep_idx_s2;
         rdq_bank_q[j*PDC_BANK_W+:PDC_BANK_W]  <= adm_rd_bank_s2;
         rdq_row_q[j*PDC_ROW_W+:PDC_ROW_W]     <= adm_rd_row_s2;
-        rdq_col_q[j*PDC_COL_W+:PDC_COL_W]     <= adm_rd_col_s2;
+        rdq_line_q[j*PDC_LINE_COL_W+:PDC_LINE_COL_W] <= adm_rd_line_s2;
+        rdq_gmask_q[j*PDC_GMASK_W+:PDC_GMASK_W] <= adm_rd_gmask_s2;
         rdq_tag_q[j*TAG_W+:TAG_W]             <= adm_rd_tag_s2;
         rdq_urg_q[j*PDC_URG_W+:PDC_URG_W]     <= adm_rd_urg_s2;
         rdq_age_q[j*PDC_AGE_W+:PDC_AGE_W]     <= age_next(adm_rd_age_s2);
@@ -349,13 +355,14 @@ module pdc_rd_queue #(
       .age_older    (rdq_older)
   );
 
-  // lookup of the new write against unissued reads
+  // lookup of the new write against unissued reads with an overlapping mask
   always @(*) begin
     for (e = 0; e < NUM_ENTRIES; e = e + 1) begin
       rdq_lkp_wr_s1[e] = adm_wr_valid_s1 && rdq_vld_q[e] && !sch_rd_issue[e]
                       && (rdq_bank_q[e*PDC_BANK_W+:PDC_BANK_W] == adm_wr_bank_s1)
                       && (rdq_row_q[e*PDC_ROW_W+:PDC_ROW_W] == adm_wr_row_s1)
-                      && (rdq_col_q[e*PDC_COL_W+:PDC_COL_W] == adm_wr_col_s1);
+                      && (rdq_line_q[e*PDC_LINE_COL_W+:PDC_LINE_COL_W] == adm_wr_line_s1)
+                      && (|(rdq_gmask_q[e*PDC_GMASK_W+:PDC_GMASK_W] & adm_wr_gmask_s1));
     end
   end
 
@@ -374,7 +381,8 @@ module pdc_rd_queue #(
   assign rdq_dep_clr = ~rdq_dep_vld_q;
   assign rdq_bank    = rdq_bank_q;
   assign rdq_row     = rdq_row_q;
-  assign rdq_col     = rdq_col_q;
+  assign rdq_line    = rdq_line_q;
+  assign rdq_gmask   = rdq_gmask_q;
   assign rdq_tag     = rdq_tag_q;
   assign rdq_hit     = rdq_hit_q;
   assign rdq_crit    = rdq_crit_q;

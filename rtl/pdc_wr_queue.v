@@ -1,10 +1,12 @@
 `include "pdc_widths.vh"
 
 // Write command queue of one channel. Admission reserves an index at _s0 and writes the entry
-// at _s2, the entry leaves the scheduler's view when its WR issues, and the index is reused only
-// after the write buffer frees it. Every entry holds the reads and the one older write it waits
-// for, and a bit that marks the youngest write of its granule, so the lookups of _s1 find at
-// most one write for the new read and at most one for the new write.
+// at _s2, the entry leaves the scheduler's view when its last column issues, and the index is
+// reused only after the write buffer frees it. Every entry holds one line access with its
+// granule mask and full flags, the reads and the one older write it waits for, a bit per
+// granule that marks the youngest write of that granule and a bit for the youngest write of the
+// line. With these the lookups of _s1 find at most one write for the new read and one for the
+// new write.
 module pdc_wr_queue #(
     parameter RDQ_DEPTH = 48,
     parameter WRQ_DEPTH = 32
@@ -22,27 +24,32 @@ module pdc_wr_queue #(
     input  wire                             adm_rd_valid_s1,
     input  wire [`PDC_BANK_W-1:0]           adm_rd_bank_s1,
     input  wire [`PDC_ROW_W-1:0]            adm_rd_row_s1,
-    input  wire [`PDC_COL_W-1:0]            adm_rd_col_s1,
+    input  wire [`PDC_LINE_COL_W-1:0]       adm_rd_line_s1,
+    input  wire [`PDC_GMASK_W-1:0]          adm_rd_gmask_s1,
     input  wire                             adm_wr_valid_s1,
     input  wire [`PDC_BANK_W-1:0]           adm_wr_bank_s1,
     input  wire [`PDC_ROW_W-1:0]            adm_wr_row_s1,
-    input  wire [`PDC_COL_W-1:0]            adm_wr_col_s1,
+    input  wire [`PDC_LINE_COL_W-1:0]       adm_wr_line_s1,
+    input  wire [`PDC_GMASK_W-1:0]          adm_wr_gmask_s1,
     output wire [WRQ_DEPTH-1:0]             wrq_lkp_rd_s2,
     output wire                             wrq_lkp_rd_full_s2,
     output wire [WRQ_DEPTH-1:0]             wrq_lkp_wr_s2,
+    output wire [WRQ_DEPTH-1:0]             wrq_lkp_gran_s2,
 
     // entry write
     input  wire                             adm_wr_valid_s2,
     input  wire [`PDC_IDX_W(WRQ_DEPTH)-1:0] adm_wr_idx_s2,
     input  wire [`PDC_BANK_W-1:0]           adm_wr_bank_s2,
     input  wire [`PDC_ROW_W-1:0]            adm_wr_row_s2,
-    input  wire [`PDC_COL_W-1:0]            adm_wr_col_s2,
+    input  wire [`PDC_LINE_COL_W-1:0]       adm_wr_line_s2,
+    input  wire [`PDC_GMASK_W-1:0]          adm_wr_gmask_s2,
     input  wire [`PDC_URG_W-1:0]            adm_wr_urg_s2,
-    input  wire                             adm_wr_full_s2,
+    input  wire [`PDC_LINE_GRANS-1:0]       adm_wr_full_s2,
     input  wire [`PDC_AGE_W-1:0]            adm_wr_age_s2,
     input  wire [RDQ_DEPTH-1:0]             adm_wr_dep_rd_s2,
     input  wire                             adm_wr_dep_vld_s2,
     input  wire [`PDC_IDX_W(WRQ_DEPTH)-1:0] adm_wr_dep_idx_s2,
+    input  wire [WRQ_DEPTH-1:0]             adm_wr_young_s2,
     input  wire                             adm_flush_valid_s2,
     input  wire [`PDC_IDX_W(WRQ_DEPTH)-1:0] adm_flush_idx_s2,
     input  wire [WRQ_DEPTH-1:0]             wbf_free,
@@ -62,11 +69,12 @@ module pdc_wr_queue #(
     output wire [WRQ_DEPTH-1:0]             wrq_dep_clr,
     output wire [WRQ_DEPTH*`PDC_BANK_W-1:0] wrq_bank,
     output wire [WRQ_DEPTH*`PDC_ROW_W-1:0]  wrq_row,
-    output wire [WRQ_DEPTH*`PDC_COL_W-1:0]  wrq_col,
+    output wire [WRQ_DEPTH*`PDC_LINE_COL_W-1:0] wrq_line,
+    output wire [WRQ_DEPTH*`PDC_GMASK_W-1:0] wrq_gmask,
     output wire [WRQ_DEPTH-1:0]             wrq_hit,
     output wire [WRQ_DEPTH-1:0]             wrq_prom,
     output wire [WRQ_DEPTH*`PDC_URG_W-1:0]  wrq_urg,
-    output wire [WRQ_DEPTH-1:0]             wrq_full,
+    output wire [WRQ_DEPTH*`PDC_LINE_GRANS-1:0] wrq_full,
     output wire [WRQ_DEPTH-1:0]             wrq_flush,
     output wire [WRQ_DEPTH*WRQ_DEPTH-1:0]   wrq_older,
     output wire [$clog2(WRQ_DEPTH + 1)-1:0] wrq_count
@@ -92,7 +100,8 @@ module pdc_wr_queue #(
 
   // entry state
   reg     [NUM_ENTRIES-1:0]            wrq_vld_q;
-  reg     [NUM_ENTRIES-1:0]            wrq_youngest_q;
+  reg     [NUM_ENTRIES-1:0]            wrq_young_line_q;
+  reg     [NUM_ENTRIES*PDC_GMASK_W-1:0] wrq_young_gran_q;
   reg     [NUM_ENTRIES-1:0]            wrq_flush_q;
   reg     [NUM_ENTRIES*RDQ_DEPTH-1:0]  wrq_dep_rd_q;
   reg     [NUM_ENTRIES-1:0]            wrq_dep_wr_vld_q;
@@ -101,7 +110,8 @@ module pdc_wr_queue #(
   reg     [NUM_ENTRIES-1:0]            wrq_prom_q;
   reg     [WRQ_COUNT_W-1:0]            wrq_count_q;
   reg     [NUM_ENTRIES-1:0]            wrq_vld_next;
-  reg     [NUM_ENTRIES-1:0]            wrq_youngest_next;
+  reg     [NUM_ENTRIES-1:0]            wrq_young_line_next;
+  reg     [NUM_ENTRIES*PDC_GMASK_W-1:0] wrq_young_gran_next;
   reg     [NUM_ENTRIES-1:0]            wrq_flush_next;
   reg     [NUM_ENTRIES*RDQ_DEPTH-1:0]  wrq_dep_rd_next;
   reg     [NUM_ENTRIES-1:0]            wrq_dep_wr_vld_next;
@@ -111,26 +121,34 @@ module pdc_wr_queue #(
   wire    [NUM_ENTRIES-1:0]            wrq_write_sel_s2;
   wire    [NUM_ENTRIES-1:0]            wrq_flush_sel_s2;
   wire    [NUM_ENTRIES-1:0]            wrq_older_sel_s2;
+  wire    [NUM_ENTRIES-1:0]            wrq_young_sel_s2;
+  wire    [NUM_ENTRIES-1:0]            wrq_release;
   wire    [WRQ_COUNT_W-1:0]            wrq_write_count_s2;
   wire                                 wrq_issue_any;
   wire    [WRQ_COUNT_W-1:0]            wrq_issue_count;
   wire    [WRQ_IDX_W-1:0]              wrq_issue_idx;
 
   // entry payload
-  reg     [NUM_ENTRIES-1:0]            wrq_full_q;
+  reg     [NUM_ENTRIES*PDC_LINE_GRANS-1:0] wrq_full_q;
   reg     [NUM_ENTRIES*WRQ_IDX_W-1:0]  wrq_dep_wr_idx_q;
   reg     [NUM_ENTRIES*PDC_BANK_W-1:0] wrq_bank_q;
   reg     [NUM_ENTRIES*PDC_ROW_W-1:0]  wrq_row_q;
-  reg     [NUM_ENTRIES*PDC_COL_W-1:0]  wrq_col_q;
+  reg     [NUM_ENTRIES*PDC_LINE_COL_W-1:0] wrq_line_q;
+  reg     [NUM_ENTRIES*PDC_GMASK_W-1:0] wrq_gmask_q;
   reg     [NUM_ENTRIES*PDC_URG_W-1:0]  wrq_urg_q;
   reg     [NUM_ENTRIES*PDC_AGE_W-1:0]  wrq_age_q;
 
   // lookups of the new read and write
   reg     [NUM_ENTRIES-1:0]            wrq_lkp_rd_s1;
   reg     [NUM_ENTRIES-1:0]            wrq_lkp_wr_s1;
+  reg     [NUM_ENTRIES-1:0]            wrq_lkp_gran_s1;
+  reg     [NUM_ENTRIES-1:0]            wrq_lkp_cover_s1;
+  reg     [NUM_ENTRIES-1:0]            wrq_line_rd_s1;
+  reg     [NUM_ENTRIES-1:0]            wrq_line_wr_s1;
   reg     [NUM_ENTRIES-1:0]            wrq_lkp_rd_s2_q;
   reg                                  wrq_lkp_rd_full_s2_q;
   reg     [NUM_ENTRIES-1:0]            wrq_lkp_wr_s2_q;
+  reg     [NUM_ENTRIES-1:0]            wrq_lkp_gran_s2_q;
 
   // promotion threshold
   reg                                  wrq_prom_thr_zero_q;
@@ -150,6 +168,10 @@ module pdc_wr_queue #(
   integer                              j;
   integer                              e;
 
+  // An index returns to the free list when the write buffer frees it, and never while its
+  // entry still waits for its last column.
+  assign wrq_release = wbf_free & ~wrq_vld_q;
+
   // index allocation
   assign wrq_offer_sel = {{(NUM_ENTRIES - 1) {1'b0}}, wrq_offer_vld_q} << wrq_offer_idx_q;
   assign wrq_take_sel_s0 = {{(NUM_ENTRIES - 1) {1'b0}}, adm_wr_take_s0} << wrq_offer_idx_q;
@@ -162,7 +184,7 @@ module pdc_wr_queue #(
       wrq_offer_idx_q <= {WRQ_IDX_W{1'b0}};
       wrq_busy_q      <= {NUM_ENTRIES{1'b0}};
     end else begin
-      wrq_busy_q <= (wrq_busy_q | wrq_take_sel_s0) & ~wbf_free;
+      wrq_busy_q <= (wrq_busy_q | wrq_take_sel_s0) & ~wrq_release;
       if (adm_wr_take_s0 || !wrq_offer_vld_q) begin
         wrq_offer_vld_q <= |wrq_spare;
         wrq_offer_idx_q <= wrq_spare_idx;
@@ -220,13 +242,15 @@ module pdc_wr_queue #(
   assign wrq_flush_sel_s2 = {{(NUM_ENTRIES - 1) {1'b0}}, adm_flush_valid_s2} << adm_flush_idx_s2;
   assign wrq_older_sel_s2 = {{(NUM_ENTRIES - 1) {1'b0}}, adm_wr_valid_s2 && adm_wr_dep_vld_s2}
                           << adm_wr_dep_idx_s2;
+  assign wrq_young_sel_s2 = adm_wr_valid_s2 ? adm_wr_young_s2 : {NUM_ENTRIES{1'b0}};
   assign wrq_issue_any = |sch_wr_issue;
   assign wrq_issue_idx = onehot_index(sch_wr_issue);
 
   always @(*) begin
     for (i = 0; i < NUM_ENTRIES; i = i + 1) begin
       wrq_vld_next[i]      = wrq_vld_q[i];
-      wrq_youngest_next[i] = wrq_youngest_q[i];
+      wrq_young_line_next[i] = wrq_young_line_q[i];
+      wrq_young_gran_next[i*PDC_GMASK_W+:PDC_GMASK_W] = wrq_young_gran_q[i*PDC_GMASK_W+:PDC_GMASK_W];
       wrq_flush_next[i]    = wrq_flush_q[i];
       wrq_hit_next[i]      = wrq_hit_q[i];
 
@@ -234,7 +258,8 @@ module pdc_wr_queue #(
         wrq_dep_rd_next[i*RDQ_DEPTH+:RDQ_DEPTH] = adm_wr_dep_rd_s2;
         wrq_dep_wr_vld_next[i] = adm_wr_dep_vld_s2;
         wrq_vld_next[i]        = 1'b1;
-        wrq_youngest_next[i]   = 1'b1;
+        wrq_young_line_next[i] = 1'b1;
+        wrq_young_gran_next[i*PDC_GMASK_W+:PDC_GMASK_W] = adm_wr_gmask_s2;
         wrq_flush_next[i]      = 1'b0;
         wrq_hit_next[i]        = wrq_new_hit_s2;
         wrq_prom_next[i]       = wrq_prom_thr_zero_q || (adm_wr_age_s2 >= wrq_prom_thr_m1_q);
@@ -254,7 +279,11 @@ module pdc_wr_queue #(
         end
 
         if (wrq_older_sel_s2[i]) begin
-          wrq_youngest_next[i] = 1'b0;
+          wrq_young_line_next[i] = 1'b0;
+        end
+        if (wrq_young_sel_s2[i]) begin
+          wrq_young_gran_next[i*PDC_GMASK_W+:PDC_GMASK_W] =
+              wrq_young_gran_q[i*PDC_GMASK_W+:PDC_GMASK_W] & ~adm_wr_gmask_s2;
         end
 
         if (wrq_pre_sel[wrq_bank_q[i*PDC_BANK_W+:PDC_BANK_W]]) begin
@@ -277,7 +306,8 @@ module pdc_wr_queue #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wrq_vld_q        <= {NUM_ENTRIES{1'b0}};
-      wrq_youngest_q   <= {NUM_ENTRIES{1'b0}};
+      wrq_young_line_q <= {NUM_ENTRIES{1'b0}};
+      wrq_young_gran_q <= {(NUM_ENTRIES * PDC_GMASK_W) {1'b0}};
       wrq_flush_q      <= {NUM_ENTRIES{1'b0}};
       wrq_dep_rd_q     <= {(NUM_ENTRIES * RDQ_DEPTH) {1'b0}};
       wrq_dep_wr_vld_q <= {NUM_ENTRIES{1'b0}};
@@ -287,7 +317,8 @@ module pdc_wr_queue #(
       wrq_count_q      <= {WRQ_COUNT_W{1'b0}};
     end else begin
       wrq_vld_q        <= wrq_vld_next;
-      wrq_youngest_q   <= wrq_youngest_next;
+      wrq_young_line_q <= wrq_young_line_next;
+      wrq_young_gran_q <= wrq_young_gran_next;
       wrq_flush_q      <= wrq_flush_next;
       wrq_dep_rd_q     <= wrq_dep_rd_next;
       wrq_dep_wr_vld_q <= wrq_dep_wr_vld_next;
@@ -302,11 +333,12 @@ module pdc_wr_queue #(
   always @(posedge clk) begin
     for (j = 0; j < NUM_ENTRIES; j = j + 1) begin
       if (wrq_write_sel_s2[j]) begin
-        wrq_full_q[j]                            <= adm_wr_full_s2;
+        wrq_full_q[j*PDC_LINE_GRANS+:PDC_LINE_GRANS] <= adm_wr_full_s2;
         wrq_dep_wr_idx_q[j*WRQ_IDX_W+:WRQ_IDX_W] <= adm_wr_dep_idx_s2;
         wrq_bank_q[j*PDC_BANK_W+:PDC_BANK_W]     <= adm_wr_bank_s2;
         wrq_row_q[j*PDC_ROW_W+:PDC_ROW_W]        <= adm_wr_row_s2;
-        wrq_col_q[j*PDC_COL_W+:PDC_COL_W]        <= adm_wr_col_s2;
+        wrq_line_q[j*PDC_LINE_COL_W+:PDC_LINE_COL_W] <= adm_wr_line_s2;
+        wrq_gmask_q[j*PDC_GMASK_W+:PDC_GMASK_W]  <= adm_wr_gmask_s2;
         wrq_urg_q[j*PDC_URG_W+:PDC_URG_W]        <= adm_wr_urg_s2;
         wrq_age_q[j*PDC_AGE_W+:PDC_AGE_W]        <= age_next(adm_wr_age_s2);
       end else if (wrq_vld_q[j]) begin
@@ -327,18 +359,32 @@ module pdc_wr_queue #(
       .age_older    (wrq_older)
   );
 
-  // Only the youngest unissued write of a granule can match, so each lookup result has at most
-  // one bit set.
+  // The read follows the youngest write that overlaps its mask. That is the youngest write of
+  // the line if it overlaps at all, and otherwise a write that is still the youngest of every
+  // granule of the read. Each result has at most one bit set.
   always @(*) begin
     for (e = 0; e < NUM_ENTRIES; e = e + 1) begin
-      wrq_lkp_rd_s1[e] = adm_rd_valid_s1 && wrq_vld_q[e] && wrq_youngest_q[e] && !sch_wr_issue[e]
-                      && (wrq_bank_q[e*PDC_BANK_W+:PDC_BANK_W] == adm_rd_bank_s1)
-                      && (wrq_row_q[e*PDC_ROW_W+:PDC_ROW_W] == adm_rd_row_s1)
-                      && (wrq_col_q[e*PDC_COL_W+:PDC_COL_W] == adm_rd_col_s1);
-      wrq_lkp_wr_s1[e] = adm_wr_valid_s1 && wrq_vld_q[e] && wrq_youngest_q[e] && !sch_wr_issue[e]
-                      && (wrq_bank_q[e*PDC_BANK_W+:PDC_BANK_W] == adm_wr_bank_s1)
-                      && (wrq_row_q[e*PDC_ROW_W+:PDC_ROW_W] == adm_wr_row_s1)
-                      && (wrq_col_q[e*PDC_COL_W+:PDC_COL_W] == adm_wr_col_s1);
+      wrq_line_rd_s1[e] = wrq_vld_q[e]
+                       && (wrq_bank_q[e*PDC_BANK_W+:PDC_BANK_W] == adm_rd_bank_s1)
+                       && (wrq_row_q[e*PDC_ROW_W+:PDC_ROW_W] == adm_rd_row_s1)
+                       && (wrq_line_q[e*PDC_LINE_COL_W+:PDC_LINE_COL_W] == adm_rd_line_s1);
+      wrq_line_wr_s1[e] = wrq_vld_q[e]
+                       && (wrq_bank_q[e*PDC_BANK_W+:PDC_BANK_W] == adm_wr_bank_s1)
+                       && (wrq_row_q[e*PDC_ROW_W+:PDC_ROW_W] == adm_wr_row_s1)
+                       && (wrq_line_q[e*PDC_LINE_COL_W+:PDC_LINE_COL_W] == adm_wr_line_s1);
+
+      wrq_lkp_rd_s1[e] = adm_rd_valid_s1 && wrq_line_rd_s1[e] && !sch_wr_issue[e]
+                      && (wrq_young_line_q[e]
+                          ? (|(wrq_young_gran_q[e*PDC_GMASK_W+:PDC_GMASK_W] & adm_rd_gmask_s1))
+                          : ((adm_rd_gmask_s1 & ~wrq_young_gran_q[e*PDC_GMASK_W+:PDC_GMASK_W])
+                             == {PDC_GMASK_W{1'b0}}));
+      wrq_lkp_cover_s1[e] = (adm_rd_gmask_s1 & ~wrq_full_q[e*PDC_LINE_GRANS+:PDC_LINE_GRANS])
+                         == {PDC_GMASK_W{1'b0}};
+
+      wrq_lkp_wr_s1[e] = adm_wr_valid_s1 && wrq_line_wr_s1[e] && wrq_young_line_q[e]
+                      && !sch_wr_issue[e];
+      wrq_lkp_gran_s1[e] = adm_wr_valid_s1 && wrq_line_wr_s1[e] && !sch_wr_issue[e]
+                        && (|(wrq_young_gran_q[e*PDC_GMASK_W+:PDC_GMASK_W] & adm_wr_gmask_s1));
     end
   end
 
@@ -347,23 +393,27 @@ module pdc_wr_queue #(
       wrq_lkp_rd_s2_q      <= {NUM_ENTRIES{1'b0}};
       wrq_lkp_rd_full_s2_q <= 1'b0;
       wrq_lkp_wr_s2_q      <= {NUM_ENTRIES{1'b0}};
+      wrq_lkp_gran_s2_q    <= {NUM_ENTRIES{1'b0}};
     end else begin
       wrq_lkp_rd_s2_q      <= wrq_lkp_rd_s1;
-      wrq_lkp_rd_full_s2_q <= |(wrq_lkp_rd_s1 & wrq_full_q);
+      wrq_lkp_rd_full_s2_q <= |(wrq_lkp_rd_s1 & wrq_lkp_cover_s1);
       wrq_lkp_wr_s2_q      <= wrq_lkp_wr_s1;
+      wrq_lkp_gran_s2_q    <= wrq_lkp_gran_s1;
     end
   end
 
   assign wrq_lkp_rd_s2      = wrq_lkp_rd_s2_q;
   assign wrq_lkp_rd_full_s2 = wrq_lkp_rd_full_s2_q;
   assign wrq_lkp_wr_s2      = wrq_lkp_wr_s2_q;
+  assign wrq_lkp_gran_s2    = wrq_lkp_gran_s2_q;
 
   // exported state
   assign wrq_vld     = wrq_vld_q;
   assign wrq_dep_clr = wrq_dep_clr_q;
   assign wrq_bank    = wrq_bank_q;
   assign wrq_row     = wrq_row_q;
-  assign wrq_col     = wrq_col_q;
+  assign wrq_line    = wrq_line_q;
+  assign wrq_gmask   = wrq_gmask_q;
   assign wrq_hit     = wrq_hit_q;
   assign wrq_prom    = wrq_prom_q;
   assign wrq_urg     = wrq_urg_q;

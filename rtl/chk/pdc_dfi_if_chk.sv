@@ -3,6 +3,7 @@ module pdc_dfi_if_chk #(
   parameter int WRQ_DEPTH = 32,
   parameter int TAG_DEPTH = 64,
   parameter int WRQ_COUNT_W        = 6,
+  parameter int WRQ_IDX_W          = 5,
   parameter int TAG_COUNT_W        = 7,
   parameter int CYC_W     = 9
 ) (
@@ -11,6 +12,15 @@ module pdc_dfi_if_chk #(
   input logic [351:0]     tim,
   input logic             sch_cmd_valid_ph0,
   input logic             sch_cmd_valid_ph1,
+  input logic [4:0]       sch_cmd_op_ph0,
+  input logic [4:0]       sch_cmd_op_ph1,
+  input logic             sch_cmd_gran_ph0,
+  input logic             sch_cmd_gran_ph1,
+  input logic [WRQ_IDX_W-1:0] sch_cmd_widx_ph0,
+  input logic [WRQ_IDX_W-1:0] sch_cmd_widx_ph1,
+  input logic             dfi_wb_rd_en,
+  input logic [WRQ_IDX_W-1:0] dfi_wb_rd_idx,
+  input logic             dfi_wb_rd_gran,
   input logic             sch_pipe_busy,
   input logic             dfi_cmd_valid_ph0,
   input logic [4:0]       dfi_cmd_op_ph0,
@@ -242,12 +252,34 @@ module pdc_dfi_if_chk #(
                                         && !dfi_rddata_en_ph0 && !dfi_rddata_en_ph1)
     else $error("command or data on the PHY during a PHY update");
 
+  // Each write-data fetch reads the line and granule of the oldest WR or MWR not yet fetched,
+  // the granule being bit 0 of the command's column.
+  logic [WRQ_IDX_W:0] fetch_expected[$];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fetch_expected.delete();
+    end else begin
+      if (dfi_wb_rd_en && fetch_expected.size() > 0) void'(fetch_expected.pop_front());
+      if (sch_cmd_valid_ph0 && is_write(sch_cmd_op_ph0))
+        fetch_expected.push_back({sch_cmd_widx_ph0, sch_cmd_gran_ph0});
+      if (sch_cmd_valid_ph1 && is_write(sch_cmd_op_ph1))
+        fetch_expected.push_back({sch_cmd_widx_ph1, sch_cmd_gran_ph1});
+    end
+  end
+
+  a_fetch_granule: assert property (@(posedge clk) disable iff (!rst_n)
+    dfi_wb_rd_en |-> (fetch_expected.size() > 0) &&
+                     (fetch_expected[0] == {dfi_wb_rd_idx, dfi_wb_rd_gran}))
+    else $error("fetch of line %0d granule %0d is not the next WR", dfi_wb_rd_idx, dfi_wb_rd_gran);
+
 endmodule
 
 bind pdc_dfi_if pdc_dfi_if_chk #(
   .WRQ_DEPTH(WRQ_DEPTH),
   .TAG_DEPTH(TAG_DEPTH),
   .WRQ_COUNT_W(WRQ_COUNT_W),
+  .WRQ_IDX_W  (WRQ_IDX_W),
   .TAG_COUNT_W(TAG_COUNT_W),
   .CYC_W    (CYC_W)
 ) u_pdc_dfi_if_chk (
@@ -256,6 +288,15 @@ bind pdc_dfi_if pdc_dfi_if_chk #(
   .tim                 (tim),
   .sch_cmd_valid_ph0   (sch_cmd_valid_ph0),
   .sch_cmd_valid_ph1   (sch_cmd_valid_ph1),
+  .sch_cmd_op_ph0      (sch_cmd_op_ph0),
+  .sch_cmd_op_ph1      (sch_cmd_op_ph1),
+  .sch_cmd_gran_ph0    (sch_cmd_col_ph0[0]),
+  .sch_cmd_gran_ph1    (sch_cmd_col_ph1[0]),
+  .sch_cmd_widx_ph0    (sch_cmd_widx_ph0),
+  .sch_cmd_widx_ph1    (sch_cmd_widx_ph1),
+  .dfi_wb_rd_en        (dfi_wb_rd_en),
+  .dfi_wb_rd_idx       (dfi_wb_rd_idx),
+  .dfi_wb_rd_gran      (dfi_wb_rd_gran),
   .sch_pipe_busy       (sch_pipe_busy),
   .dfi_cmd_valid_ph0   (dfi_cmd_valid_ph0),
   .dfi_cmd_op_ph0      (dfi_cmd_op_ph0),

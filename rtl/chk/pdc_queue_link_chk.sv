@@ -9,7 +9,7 @@ module pdc_queue_link_chk #(
     input logic                               rst_n,
     input logic [RDQ_ENTRIES-1:0]             rdq_vld,
     input logic [WRQ_ENTRIES-1:0]             wrq_vld,
-    input logic [WRQ_ENTRIES-1:0]             wrq_full,
+    input logic [WRQ_ENTRIES*2-1:0]           wrq_full,
     input logic [RDQ_ENTRIES-1:0]             rdq_dep_clr,
     input logic [WRQ_ENTRIES-1:0]             wrq_dep_clr,
     input logic [RDQ_ENTRIES-1:0]             rd_dep_vld,
@@ -17,12 +17,14 @@ module pdc_queue_link_chk #(
     input logic [WRQ_ENTRIES*RDQ_ENTRIES-1:0] wr_dep_rd,
     input logic                               adm_rd_valid_s2,
     input logic [RDQ_IDX_W-1:0]               adm_rd_idx_s2,
+    input logic [1:0]                         adm_rd_gmask_s2,
     input logic                               adm_rd_dep_vld_s2,
     input logic [WRQ_IDX_W-1:0]               adm_rd_dep_idx_s2,
     input logic                               adm_wr_valid_s2,
     input logic [RDQ_ENTRIES-1:0]             adm_wr_dep_rd_s2,
     input logic                               adm_fwd_valid,
     input logic [WRQ_IDX_W-1:0]               adm_fwd_idx,
+    input logic [1:0]                         adm_fwd_gmask,
     input logic [WRQ_ENTRIES-1:0]             sch_wr_issue
 );
 
@@ -52,10 +54,12 @@ module pdc_queue_link_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) write_deps_ok(wrq_vld, wr_dep_rd, rdq_vld))
   else $error("a write waits for a read entry that is not queued");
 
+  // A read waits only for a write that leaves some byte of its granules unwritten.
   a_new_read_dep :
   assert property (@(posedge clk) disable iff (!rst_n)
-    adm_rd_dep_vld_s2 |-> (wrq_vld[adm_rd_dep_idx_s2] && !wrq_full[adm_rd_dep_idx_s2]))
-  else $error("new read waits for write %0d that is not a queued partial write", adm_rd_dep_idx_s2);
+    adm_rd_dep_vld_s2 |-> (wrq_vld[adm_rd_dep_idx_s2] &&
+                           ((adm_rd_gmask_s2 & ~wrq_full[adm_rd_dep_idx_s2*2+:2]) != '0)))
+  else $error("new read waits for write %0d that is not queued or covers it", adm_rd_dep_idx_s2);
 
   a_new_write_dep :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -63,10 +67,12 @@ module pdc_queue_link_chk #(
                           ~(RDQ_ENTRIES'(adm_rd_valid_s2) << adm_rd_idx_s2)) == '0))
   else $error("new write waits for a read that is not queued");
 
+  // no forward unless every byte of every granule of the read is written
   a_forward_source :
   assert property (@(posedge clk) disable iff (!rst_n)
-    adm_fwd_valid |-> (wrq_vld[adm_fwd_idx] && wrq_full[adm_fwd_idx] && !sch_wr_issue[adm_fwd_idx]))
-  else $error("forward from write %0d that is not a queued full write", adm_fwd_idx);
+    adm_fwd_valid |-> (wrq_vld[adm_fwd_idx] && !sch_wr_issue[adm_fwd_idx] && (adm_fwd_gmask != '0) &&
+                       ((adm_fwd_gmask & ~wrq_full[adm_fwd_idx*2+:2]) == '0)))
+  else $error("forward from write %0d that is not queued or does not cover the read", adm_fwd_idx);
 
   // Every dependency points to an older entry, so the oldest queued entry is always free to go.
   a_oldest_ready :
@@ -95,11 +101,13 @@ bind pdc_channel pdc_queue_link_chk #(
     .wr_dep_rd        (u_wr_queue.wrq_dep_rd_q),
     .adm_rd_valid_s2  (adm_rd_valid_s2),
     .adm_rd_idx_s2    (adm_rd_idx_s2),
+    .adm_rd_gmask_s2  (adm_rd_gmask_s2),
     .adm_rd_dep_vld_s2(adm_rd_dep_vld_s2),
     .adm_rd_dep_idx_s2(adm_rd_dep_idx_s2),
     .adm_wr_valid_s2  (adm_wr_valid_s2),
     .adm_wr_dep_rd_s2 (adm_wr_dep_rd_s2),
     .adm_fwd_valid    (adm_fwd_valid),
     .adm_fwd_idx      (adm_fwd_idx),
+    .adm_fwd_gmask    (adm_fwd_gmask),
     .sch_wr_issue     (sch_wr_issue)
 );

@@ -17,6 +17,7 @@ module pdc_rd_queue_chk #(
     input logic [RDQ_DEPTH-1:0]           sch_rd_issue,
     input logic [RDQ_DEPTH-1:0]           rdq_busy_q,
     input logic [RDQ_DEPTH-1:0]           rdq_vld_q,
+    input logic [RDQ_DEPTH*2-1:0]         rdq_gmask_q,
     input logic [RDQ_COUNT_W-1:0]         rdq_free_count_q,
     input logic [RDQ_COUNT_W-1:0]         rdq_count_q,
     input logic [RDQ_DEPTH-1:0]           rdq_lkp_wr_s2,
@@ -31,6 +32,13 @@ module pdc_rd_queue_chk #(
         if (older[i*NUM_ENTRIES+j] && !(vld[i] && vld[j] && !older[j*NUM_ENTRIES+i])) return 1'b0;
         if ((i != j) && vld[i] && vld[j] && !(older[i*NUM_ENTRIES+j] || older[j*NUM_ENTRIES+i])) return 1'b0;
       end
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic bit masks_ok(logic [NUM_ENTRIES-1:0] vld, logic [NUM_ENTRIES*2-1:0] gmask);
+    for (int i = 0; i < NUM_ENTRIES; i++) begin
+      if (vld[i] && (gmask[i*2+:2] == '0)) return 1'b0;
     end
     return 1'b1;
   endfunction
@@ -69,6 +77,10 @@ module pdc_rd_queue_chk #(
   a_vld_reserved :
   assert property (@(posedge clk) disable iff (!rst_n) (rdq_vld_q & ~rdq_busy_q) == '0)
   else $error("valid read entry outside the reserved set");
+
+  a_gmask :
+  assert property (@(posedge clk) disable iff (!rst_n) masks_ok(rdq_vld_q, rdq_gmask_q))
+  else $error("valid read entry without granules");
 
   a_count :
   assert property (@(posedge clk) disable iff (!rst_n) int'(rdq_count_q) == $countones(rdq_vld_q))

@@ -10,10 +10,12 @@ module pdc_wr_buf_chk #(
   input logic                 rst_n,
   input logic                 adm_wb_we,
   input logic [WRQ_IDX_W-1:0]        adm_wb_idx,
+  input logic [1:0]           adm_wb_gmask,
   input logic                 adm_fwd_valid,
   input logic [WRQ_IDX_W-1:0]        adm_fwd_idx,
   input logic                 dfi_wb_rd_en,
   input logic [WRQ_IDX_W-1:0]        dfi_wb_rd_idx,
+  input logic                 dfi_wb_rd_gran,
   input logic [NUM_PORTS-1:0]         ch_fwd_ready,
   input logic                 ch_fwd_valid,
   input logic [1:0]           ch_fwd_port,
@@ -21,25 +23,31 @@ module pdc_wr_buf_chk #(
   input logic [NUM_PORTS-1:0]         wbf_fwd_afull,
   input logic [WRQ_DEPTH-1:0] wbf_free,
   input logic [WRQ_DEPTH-1:0] wbf_live,
-  input logic [WRQ_DEPTH-1:0] wbf_fetched,
+  input logic [WRQ_DEPTH*2-1:0] wbf_need,
+  input logic [WRQ_DEPTH*2-1:0] wbf_fetched,
   input logic [NUM_PORTS*FWD_COUNT_W-1:0]      wbf_fwd_count,
   input logic                 wbf_fwd_go,
+  input logic                 wbf_head_last,
   input logic [1:0]           wbf_fwd_port,
   input logic [WRQ_IDX_W-1:0]        wbf_head_idx
 );
 
   // Reference bookkeeping kept apart from the design's own flags
   logic [WRQ_DEPTH-1:0] ref_written;
-  logic [WRQ_DEPTH-1:0] ref_fetched;
+  logic [1:0]           ref_need[WRQ_DEPTH];
+  logic [1:0]           ref_fetched[WRQ_DEPTH];
   int unsigned          ref_forwards[WRQ_DEPTH];
   logic [NUM_PORTS-1:0]         ready_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ref_written <= '0;
-      ref_fetched <= '0;
       ready_q     <= '0;
-      for (int i = 0; i < WRQ_DEPTH; i++) ref_forwards[i] <= 0;
+      for (int i = 0; i < WRQ_DEPTH; i++) begin
+        ref_need[i]     <= '0;
+        ref_fetched[i]  <= '0;
+        ref_forwards[i] <= 0;
+      end
     end else begin
       ready_q <= ch_fwd_ready;
       for (int i = 0; i < WRQ_DEPTH; i++) begin
@@ -47,11 +55,14 @@ module pdc_wr_buf_chk #(
           ref_written[i] <= 1'b0;
           ref_fetched[i] <= 1'b0;
         end
-        if (adm_wb_we && int'(adm_wb_idx) == i) ref_written[i] <= 1'b1;
-        if (dfi_wb_rd_en && int'(dfi_wb_rd_idx) == i) ref_fetched[i] <= 1'b1;
+        if (adm_wb_we && int'(adm_wb_idx) == i) begin
+          ref_written[i] <= 1'b1;
+          ref_need[i]    <= adm_wb_gmask;
+        end
+        if (dfi_wb_rd_en && int'(dfi_wb_rd_idx) == i) ref_fetched[i][dfi_wb_rd_gran] <= 1'b1;
         ref_forwards[i] <= ref_forwards[i]
                          + ((adm_fwd_valid && int'(adm_fwd_idx) == i) ? 1 : 0)
-                         - ((wbf_fwd_go && int'(wbf_head_idx) == i) ? 1 : 0);
+                         - ((wbf_fwd_go && wbf_head_last && int'(wbf_head_idx) == i) ? 1 : 0);
       end
     end
   end
@@ -61,11 +72,11 @@ module pdc_wr_buf_chk #(
     adm_wb_we |-> !wbf_live[adm_wb_idx])
     else $error("write buffer entry %0d written while still in use", adm_wb_idx);
 
+  // The first granule of a two-granule write may be fetched already, never the last.
   a_forward_unfetched: assert property (@(posedge clk) disable iff (!rst_n)
     adm_fwd_valid |-> wbf_live[adm_fwd_idx]
-                   && !wbf_fetched[adm_fwd_idx]
-                   && !(dfi_wb_rd_en && (dfi_wb_rd_idx == adm_fwd_idx)))
-    else $error("forward from entry %0d that is not live or already fetched", adm_fwd_idx);
+                   && ((wbf_need[adm_fwd_idx*2+:2] & ~wbf_fetched[adm_fwd_idx*2+:2]) != '0))
+    else $error("forward from entry %0d that is not live or fetched whole", adm_fwd_idx);
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     a_forward_fifo_room: assert property (@(posedge clk) disable iff (!rst_n)
@@ -87,14 +98,17 @@ module pdc_wr_buf_chk #(
 
   // fetch
   a_fetch_live: assert property (@(posedge clk) disable iff (!rst_n)
-    dfi_wb_rd_en |-> wbf_live[dfi_wb_rd_idx] && !wbf_fetched[dfi_wb_rd_idx])
-    else $error("fetch of entry %0d that is not live or fetched twice", dfi_wb_rd_idx);
+    dfi_wb_rd_en |-> wbf_live[dfi_wb_rd_idx] && wbf_need[dfi_wb_rd_idx*2+dfi_wb_rd_gran]
+                  && !wbf_fetched[dfi_wb_rd_idx*2+dfi_wb_rd_gran])
+    else $error("fetch of granule %0d of entry %0d that is not live, not written or fetched twice",
+                dfi_wb_rd_gran, dfi_wb_rd_idx);
 
   // free
   for (genvar e = 0; e < WRQ_DEPTH; e++) begin : g_entry
     a_free_after_use: assert property (@(posedge clk) disable iff (!rst_n)
-      wbf_free[e] |-> ref_written[e] && ref_fetched[e] && (ref_forwards[e] == 0))
-      else $error("entry %0d freed before its fetch and forwards", e);
+      wbf_free[e] |-> ref_written[e] && (ref_need[e] != '0) && ((ref_need[e] & ~ref_fetched[e]) == '0)
+                   && (ref_forwards[e] == 0))
+      else $error("entry %0d freed before the fetch of every granule and every forward", e);
 
     a_free_once: assert property (@(posedge clk) disable iff (!rst_n)
       wbf_free[e] |=> !wbf_free[e])
@@ -119,10 +133,12 @@ bind pdc_wr_buf pdc_wr_buf_chk #(
   .rst_n        (rst_n),
   .adm_wb_we    (adm_wb_we),
   .adm_wb_idx   (adm_wb_idx),
+  .adm_wb_gmask (adm_wb_gmask),
   .adm_fwd_valid(adm_fwd_valid),
   .adm_fwd_idx  (adm_fwd_idx),
   .dfi_wb_rd_en (dfi_wb_rd_en),
   .dfi_wb_rd_idx(dfi_wb_rd_idx),
+  .dfi_wb_rd_gran(dfi_wb_rd_gran),
   .ch_fwd_ready (ch_fwd_ready),
   .ch_fwd_valid (ch_fwd_valid),
   .ch_fwd_port  (ch_fwd_port),
@@ -130,9 +146,11 @@ bind pdc_wr_buf pdc_wr_buf_chk #(
   .wbf_fwd_afull(wbf_fwd_afull),
   .wbf_free     (wbf_free),
   .wbf_live     (wbf_live),
+  .wbf_need     (wbf_need),
   .wbf_fetched  (wbf_fetched),
   .wbf_fwd_count(wbf_fwd_count),
   .wbf_fwd_go   (wbf_fwd_go),
+  .wbf_head_last(wbf_head_last),
   .wbf_fwd_port (wbf_fwd_port),
   .wbf_head_idx (wbf_head_idx)
 );

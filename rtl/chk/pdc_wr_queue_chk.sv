@@ -7,35 +7,37 @@ module pdc_wr_queue_chk #(
     parameter int WRQ_IDX_W   = 5,
     parameter int WRQ_COUNT_W = 6
 ) (
-    input logic                             clk,
-    input logic                             rst_n,
-    input logic                             wrq_alloc_vld,
-    input logic [WRQ_IDX_W-1:0]             wrq_alloc_idx,
-    input logic                             adm_wr_take_s0,
-    input logic                             adm_wr_valid_s2,
-    input logic [WRQ_IDX_W-1:0]             adm_wr_idx_s2,
-    input logic                             adm_wr_dep_vld_s2,
-    input logic [WRQ_IDX_W-1:0]             adm_wr_dep_idx_s2,
-    input logic                             adm_flush_valid_s2,
-    input logic [WRQ_IDX_W-1:0]             adm_flush_idx_s2,
-    input logic [WRQ_DEPTH-1:0]             wbf_free,
-    input logic [WRQ_DEPTH-1:0]             sch_wr_issue,
-    input logic [WRQ_DEPTH-1:0]             wrq_busy_q,
-    input logic [WRQ_DEPTH-1:0]             wrq_vld_q,
-    input logic [WRQ_DEPTH-1:0]             wrq_youngest_q,
-    input logic [WRQ_DEPTH-1:0]             wrq_full_q,
-    input logic [WRQ_DEPTH-1:0]             wrq_flush_q,
-    input logic [WRQ_DEPTH-1:0]             wrq_dep_wr_vld_q,
-    input logic [WRQ_DEPTH*WRQ_IDX_W-1:0]   wrq_dep_wr_idx_q,
-    input logic [WRQ_DEPTH*RDQ_DEPTH-1:0]   wrq_dep_rd_q,
-    input logic [WRQ_DEPTH-1:0]             wrq_dep_clr_q,
-    input logic [WRQ_DEPTH*`PDC_BANK_W-1:0] wrq_bank_q,
-    input logic [WRQ_DEPTH*`PDC_ROW_W-1:0]  wrq_row_q,
-    input logic [WRQ_DEPTH*`PDC_COL_W-1:0]  wrq_col_q,
-    input logic [WRQ_COUNT_W-1:0]           wrq_count_q,
-    input logic [WRQ_DEPTH-1:0]             wrq_lkp_rd_s2,
-    input logic [WRQ_DEPTH-1:0]             wrq_lkp_wr_s2,
-    input logic [WRQ_DEPTH*WRQ_DEPTH-1:0]   wrq_older
+    input logic                                 clk,
+    input logic                                 rst_n,
+    input logic                                 wrq_alloc_vld,
+    input logic [WRQ_IDX_W-1:0]                 wrq_alloc_idx,
+    input logic                                 adm_wr_take_s0,
+    input logic                                 adm_wr_valid_s2,
+    input logic [WRQ_IDX_W-1:0]                 adm_wr_idx_s2,
+    input logic                                 adm_wr_dep_vld_s2,
+    input logic [WRQ_IDX_W-1:0]                 adm_wr_dep_idx_s2,
+    input logic                                 adm_flush_valid_s2,
+    input logic [WRQ_IDX_W-1:0]                 adm_flush_idx_s2,
+    input logic [WRQ_DEPTH-1:0]                 wbf_free,
+    input logic [WRQ_DEPTH-1:0]                 sch_wr_issue,
+    input logic [WRQ_DEPTH-1:0]                 wrq_busy_q,
+    input logic [WRQ_DEPTH-1:0]                 wrq_vld_q,
+    input logic [WRQ_DEPTH-1:0]                 wrq_young_line_q,
+    input logic [WRQ_DEPTH*2-1:0]               wrq_young_gran_q,
+    input logic [WRQ_DEPTH*2-1:0]               wrq_gmask_q,
+    input logic [WRQ_DEPTH*2-1:0]               wrq_full_q,
+    input logic [WRQ_DEPTH-1:0]                 wrq_flush_q,
+    input logic [WRQ_DEPTH-1:0]                 wrq_dep_wr_vld_q,
+    input logic [WRQ_DEPTH*WRQ_IDX_W-1:0]       wrq_dep_wr_idx_q,
+    input logic [WRQ_DEPTH*RDQ_DEPTH-1:0]       wrq_dep_rd_q,
+    input logic [WRQ_DEPTH-1:0]                 wrq_dep_clr_q,
+    input logic [WRQ_DEPTH*`PDC_BANK_W-1:0]     wrq_bank_q,
+    input logic [WRQ_DEPTH*`PDC_ROW_W-1:0]      wrq_row_q,
+    input logic [WRQ_DEPTH*`PDC_LINE_COL_W-1:0] wrq_line_q,
+    input logic [WRQ_COUNT_W-1:0]               wrq_count_q,
+    input logic [WRQ_DEPTH-1:0]                 wrq_lkp_rd_s2,
+    input logic [WRQ_DEPTH-1:0]                 wrq_lkp_wr_s2,
+    input logic [WRQ_DEPTH*WRQ_DEPTH-1:0]       wrq_older
 );
 
   localparam int NUM_ENTRIES = WRQ_DEPTH;
@@ -43,18 +45,24 @@ module pdc_wr_queue_chk #(
 
   localparam int BANK_W = `PDC_BANK_W;
   localparam int ROW_W = `PDC_ROW_W;
-  localparam int COL_W = `PDC_COL_W;
+  localparam int LINE_W = `PDC_LINE_COL_W;
 
-  function automatic bit youngest_unique(logic [NUM_ENTRIES-1:0] vld, logic [NUM_ENTRIES-1:0] young,
-                                         logic [NUM_ENTRIES*BANK_W-1:0] bank,
-                                         logic [NUM_ENTRIES*ROW_W-1:0] row,
-                                         logic [NUM_ENTRIES*COL_W-1:0] col);
+  // At most one valid youngest write per line and per granule, and the granule bits of an
+  // entry stay inside its mask.
+  function automatic bit youngest_unique(
+      logic [NUM_ENTRIES-1:0] vld, logic [NUM_ENTRIES-1:0] young_line,
+      logic [NUM_ENTRIES*2-1:0] young_gran, logic [NUM_ENTRIES*2-1:0] gmask,
+      logic [NUM_ENTRIES*BANK_W-1:0] bank, logic [NUM_ENTRIES*ROW_W-1:0] row,
+      logic [NUM_ENTRIES*LINE_W-1:0] line);
     for (int i = 0; i < NUM_ENTRIES; i++) begin
+      if (vld[i] && ((young_gran[i*2+:2] & ~gmask[i*2+:2]) != '0)) return 1'b0;
+      if (vld[i] && young_line[i] && (young_gran[i*2+:2] != gmask[i*2+:2])) return 1'b0;
       for (int j = i + 1; j < NUM_ENTRIES; j++) begin
-        if (vld[i] && vld[j] && young[i] && young[j] &&
+        if (vld[i] && vld[j] &&
             (bank[i*BANK_W+:BANK_W] == bank[j*BANK_W+:BANK_W]) &&
             (row[i*ROW_W+:ROW_W] == row[j*ROW_W+:ROW_W]) &&
-            (col[i*COL_W+:COL_W] == col[j*COL_W+:COL_W]))
+            (line[i*LINE_W+:LINE_W] == line[j*LINE_W+:LINE_W]) &&
+            ((young_line[i] && young_line[j]) || ((young_gran[i*2+:2] & young_gran[j*2+:2]) != '0)))
           return 1'b0;
       end
     end
@@ -62,7 +70,8 @@ module pdc_wr_queue_chk #(
   endfunction
 
   function automatic bit write_deps_ok(logic [NUM_ENTRIES-1:0] vld, logic [NUM_ENTRIES-1:0] dep_vld,
-                                       logic [NUM_ENTRIES*WRQ_IDX_W-1:0] dep_idx, logic [NUM_ENTRIES*NUM_ENTRIES-1:0] older);
+                                       logic [NUM_ENTRIES*WRQ_IDX_W-1:0] dep_idx,
+                                       logic [NUM_ENTRIES*NUM_ENTRIES-1:0] older);
     for (int i = 0; i < NUM_ENTRIES; i++) begin
       if (vld[i] && dep_vld[i]) begin
         int d = int'(dep_idx[i*WRQ_IDX_W+:WRQ_IDX_W]);
@@ -72,10 +81,19 @@ module pdc_wr_queue_chk #(
     return 1'b1;
   endfunction
 
-  function automatic bit dep_clr_ok(logic [NUM_ENTRIES-1:0] clr, logic [NUM_ENTRIES*RDQ_ENTRIES-1:0] dep_rd,
+  function automatic bit dep_clr_ok(logic [NUM_ENTRIES-1:0] clr,
+                                    logic [NUM_ENTRIES*RDQ_ENTRIES-1:0] dep_rd,
                                     logic [NUM_ENTRIES-1:0] dep_vld);
     for (int i = 0; i < NUM_ENTRIES; i++) begin
       if (clr[i] != ((dep_rd[i*RDQ_ENTRIES+:RDQ_ENTRIES] == '0) && !dep_vld[i])) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic bit fields_ok(logic [NUM_ENTRIES-1:0] vld, logic [NUM_ENTRIES*2-1:0] gmask,
+                                   logic [NUM_ENTRIES*2-1:0] full);
+    for (int i = 0; i < NUM_ENTRIES; i++) begin
+      if (vld[i] && ((gmask[i*2+:2] == '0) || ((full[i*2+:2] & ~gmask[i*2+:2]) != '0))) return 1'b0;
     end
     return 1'b1;
   endfunction
@@ -97,7 +115,15 @@ module pdc_wr_queue_chk #(
   a_free_issued :
   assert property (@(posedge clk) disable iff (!rst_n)
     (wbf_free & ~(wrq_busy_q & ~wrq_vld_q)) == '0)
-  else $error("write buffer freed an entry that is not issued");
+  else $error("write buffer freed an entry that has not sent its last column");
+
+  // An index leaves the busy set only with the free pulse of the write buffer.
+  for (genvar e = 0; e < NUM_ENTRIES; e++) begin : g_entry
+    a_busy_until_free :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (wrq_busy_q[e] && !wbf_free[e]) |=> wrq_busy_q[e])
+    else $error("write index %0d returned to the free list without its free pulse", e);
+  end
 
   a_vld_reserved :
   assert property (@(posedge clk) disable iff (!rst_n) (wrq_vld_q & ~wrq_busy_q) == '0)
@@ -106,6 +132,10 @@ module pdc_wr_queue_chk #(
   a_count :
   assert property (@(posedge clk) disable iff (!rst_n) int'(wrq_count_q) == $countones(wrq_vld_q))
   else $error("wrq_count %0d does not match valid entries", wrq_count_q);
+
+  a_fields :
+  assert property (@(posedge clk) disable iff (!rst_n) fields_ok(wrq_vld_q, wrq_gmask_q, wrq_full_q))
+  else $error("valid write entry without granules or with a full flag outside its mask");
 
   // issue
   a_issue_onehot :
@@ -119,16 +149,12 @@ module pdc_wr_queue_chk #(
   // hazard state
   a_youngest_unique :
   assert property (@(posedge clk) disable iff (!rst_n) youngest_unique(
-      wrq_vld_q, wrq_youngest_q, wrq_bank_q, wrq_row_q, wrq_col_q
+      wrq_vld_q, wrq_young_line_q, wrq_young_gran_q, wrq_gmask_q, wrq_bank_q, wrq_row_q, wrq_line_q
   ))
-  else $error("two unissued youngest writes to one granule");
+  else $error("two unissued youngest writes to one line or granule");
 
   a_lookup_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      wrq_lkp_rd_s2
-  ) && $onehot0(
-      wrq_lkp_wr_s2
-  ))
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(wrq_lkp_rd_s2) && $onehot0(wrq_lkp_wr_s2))
   else $error("write lookup found more than one youngest write");
 
   a_dep_older :
@@ -149,11 +175,10 @@ module pdc_wr_queue_chk #(
       (wrq_vld_q[adm_wr_dep_idx_s2] && !sch_wr_issue[adm_wr_dep_idx_s2]))
   else $error("new write waits for write %0d that is not queued", adm_wr_dep_idx_s2);
 
-  a_flush_partial :
+  a_flush_queued :
   assert property (@(posedge clk) disable iff (!rst_n)
-    adm_flush_valid_s2 |-> (wrq_vld_q[adm_flush_idx_s2] && !wrq_full_q[adm_flush_idx_s2] &&
-                            !sch_wr_issue[adm_flush_idx_s2]))
-  else $error("flush of write %0d that is not a queued partial write", adm_flush_idx_s2);
+    adm_flush_valid_s2 |-> (wrq_vld_q[adm_flush_idx_s2] && !sch_wr_issue[adm_flush_idx_s2]))
+  else $error("flush of write %0d that is not queued", adm_flush_idx_s2);
 
   a_flush_valid :
   assert property (@(posedge clk) disable iff (!rst_n) (wrq_flush_q & ~wrq_vld_q) == '0)
