@@ -1,4 +1,4 @@
-// Same-address ordering of admission and the command queues against a ghost admission order
+// Same-line ordering of admission and the command queues against a ghost admission order
 module pdc_queues_fv_chk #(
     parameter int RDQ_DEPTH = 48,
     parameter int WRQ_DEPTH = 32,
@@ -14,13 +14,15 @@ module pdc_queues_fv_chk #(
     input logic            adm_rd_valid_s1,
     input logic [     3:0] adm_rd_bank_s1,
     input logic [    17:0] adm_rd_row_s1,
-    input logic [     5:0] adm_rd_col_s1,
+    input logic [     4:0] adm_rd_line_s1,
+    input logic [     1:0] adm_rd_gmask_s1,
     input logic            adm_wr_valid_s1,
     input logic [     3:0] adm_wr_bank_s1,
     input logic [    17:0] adm_wr_row_s1,
-    input logic [     5:0] adm_wr_col_s1,
+    input logic [     4:0] adm_wr_line_s1,
+    input logic [     1:0] adm_wr_gmask_s1,
     input logic            adm_wb_we,
-    input logic [    31:0] adm_wb_strb,
+    input logic [    63:0] adm_wb_strb,
     input logic            adm_rd_valid_s2,
     input logic            adm_rd_release_s2,
     input logic [  RDQ_IDX_W-1:0] adm_rd_idx_s2,
@@ -28,6 +30,7 @@ module pdc_queues_fv_chk #(
     input logic [  WRQ_IDX_W-1:0] adm_wr_idx_s2,
     input logic            adm_fwd_valid,
     input logic [  WRQ_IDX_W-1:0] adm_fwd_idx,
+    input logic [     1:0] adm_fwd_gmask,
     input logic [   RDQ_DEPTH-1:0] rdq_vld,
     input logic [   RDQ_DEPTH-1:0] rdq_dep_clr,
     input logic [   WRQ_DEPTH-1:0] wrq_vld,
@@ -45,12 +48,15 @@ module pdc_queues_fv_chk #(
     input logic [   WRQ_DEPTH-1:0] wr_busy,
     input logic [ RDQ_DEPTH*4-1:0] rdq_bank,
     input logic [RDQ_DEPTH*18-1:0] rdq_row,
-    input logic [ RDQ_DEPTH*6-1:0] rdq_col,
+    input logic [ RDQ_DEPTH*5-1:0] rdq_line,
+    input logic [ RDQ_DEPTH*2-1:0] rdq_gmask,
     input logic [ WRQ_DEPTH*4-1:0] wrq_bank,
     input logic [WRQ_DEPTH*18-1:0] wrq_row,
-    input logic [ WRQ_DEPTH*6-1:0] wrq_col,
-    input logic [   WRQ_DEPTH-1:0] wrq_full,
-    input logic [   WRQ_DEPTH-1:0] wr_young_bit,
+    input logic [ WRQ_DEPTH*5-1:0] wrq_line,
+    input logic [ WRQ_DEPTH*2-1:0] wrq_gmask,
+    input logic [ WRQ_DEPTH*2-1:0] wrq_full,
+    input logic [   WRQ_DEPTH-1:0] wr_young_line,
+    input logic [ WRQ_DEPTH*2-1:0] wr_young_gran,
     input logic [   WRQ_DEPTH-1:0] wbf_free
 );
 
@@ -58,7 +64,7 @@ module pdc_queues_fv_chk #(
   // until its issue, or until its forward for a read.
   localparam int NUM_SLOTS = RDQ_DEPTH + WRQ_DEPTH;
   localparam int SLOT_IDX_W = $clog2(NUM_SLOTS);
-  localparam int AW = 28;
+  localparam int AW = 27;
 
   function automatic logic [SLOT_IDX_W-1:0] rd_slot(input logic [RDQ_IDX_W-1:0] idx);
     return SLOT_IDX_W'(idx);
@@ -83,7 +89,8 @@ module pdc_queues_fv_chk #(
   logic [         NUM_SLOTS-1:0] queued_q;
   logic [NUM_SLOTS-1:0][NUM_SLOTS-1:0] older_q;
   logic [NUM_SLOTS-1:0][AW-1:0] addr_q;
-  logic [         WRQ_DEPTH-1:0] full_q;
+  logic [NUM_SLOTS-1:0][1:0] gmask_q;
+  logic [WRQ_DEPTH-1:0][1:0] full_q;
   logic [         NUM_SLOTS-1:0] live_d;
   logic [         NUM_SLOTS-1:0] queued_d;
   logic [NUM_SLOTS-1:0][NUM_SLOTS-1:0] older_d;
@@ -137,10 +144,15 @@ module pdc_queues_fv_chk #(
     if (adm_wr_take_s0) wr_idx_s1_q <= wrq_alloc_idx;
     rd_idx_s2_q <= rd_idx_s1_q;
     wr_idx_s2_q <= wr_idx_s1_q;
-    if (rd_v_s1_q) addr_q[rd_slot(rd_idx_s1_q)] <= {adm_rd_bank_s1, adm_rd_row_s1, adm_rd_col_s1};
+    if (rd_v_s1_q) begin
+      addr_q[rd_slot(rd_idx_s1_q)]  <= {adm_rd_bank_s1, adm_rd_row_s1, adm_rd_line_s1};
+      gmask_q[rd_slot(rd_idx_s1_q)] <= adm_rd_gmask_s1;
+    end
     if (wr_v_s1_q) begin
-      addr_q[wr_slot(wr_idx_s1_q)] <= {adm_wr_bank_s1, adm_wr_row_s1, adm_wr_col_s1};
-      full_q[wr_idx_s1_q]   <= &adm_wb_strb;
+      addr_q[wr_slot(wr_idx_s1_q)]  <= {adm_wr_bank_s1, adm_wr_row_s1, adm_wr_line_s1};
+      gmask_q[wr_slot(wr_idx_s1_q)] <= adm_wr_gmask_s1;
+      full_q[wr_idx_s1_q] <= {adm_wr_gmask_s1[1] && (&adm_wb_strb[63:32]),
+                              adm_wr_gmask_s1[0] && (&adm_wb_strb[31:0])};
     end
   end
 
@@ -162,11 +174,13 @@ module pdc_queues_fv_chk #(
 
   assign dep_clr = {wrq_dep_clr, rdq_dep_clr};
 
+  // Two writes to one line always conflict, a read and a write where their masks overlap.
   always_comb begin
     for (int x = 0; x < NUM_SLOTS; x++) begin
       for (int y = 0; y < NUM_SLOTS; y++) begin
         conflict[x][y] = live_q[y] && older_q[x][y] && (addr_q[x] == addr_q[y]) &&
-                         ((x >= RDQ_DEPTH) || (y >= RDQ_DEPTH));
+                         (((x >= RDQ_DEPTH) && (y >= RDQ_DEPTH)) ||
+                          (((x >= RDQ_DEPTH) != (y >= RDQ_DEPTH)) && ((gmask_q[x] & gmask_q[y]) != '0)));
       end
       for (int w = 0; w < WRQ_DEPTH; w++) begin
         wr_before[x][w] = conflict[x][RDQ_DEPTH+w];
@@ -202,6 +216,7 @@ module pdc_queues_fv_chk #(
   logic ok_youngest;
   logic ok_dep_clr;
   logic [WRQ_DEPTH-1:0] wr_newer;
+  logic [WRQ_DEPTH-1:0][1:0] wr_newer_gran;
 
   always_comb begin
     ok_pipe = (adm_rd_valid_s1 == rd_v_s1_q) && (adm_wr_valid_s1 == wr_v_s1_q) &&
@@ -213,7 +228,7 @@ module pdc_queues_fv_chk #(
               (!wr_v_s2_q || (adm_wr_idx_s2 == wr_idx_s2_q));
     ok_queued = (rdq_vld == queued_q[RDQ_DEPTH-1:0]) && (wrq_vld == queued_q[NUM_SLOTS-1:RDQ_DEPTH]);
 
-    // a queued read waits exactly for the youngest older write of its granule
+    // a queued read waits exactly for the youngest older write that overlaps its mask
     ok_rd_dep = 1'b1;
     ok_rd_ready = 1'b1;
     for (int r = 0; r < RDQ_DEPTH; r++) begin
@@ -225,7 +240,7 @@ module pdc_queues_fv_chk #(
       end
     end
 
-    // a queued write waits for every older read and the youngest older write of its granule
+    // a queued write waits for every older overlapping read and the youngest older write of its line
     ok_wr_dep = 1'b1;
     ok_wr_ready = 1'b1;
     for (int w = 0; w < WRQ_DEPTH; w++) begin
@@ -239,9 +254,12 @@ module pdc_queues_fv_chk #(
       end
     end
 
-    // forwards come from the youngest older write, full and not issuing
+    // Forwards come from the youngest older overlapping write, only when it writes every byte
+    // of every granule of the read, and never from a write that issues now.
     ok_forward = !adm_fwd_valid ||
-                 (rd_v_s2_q && wr_youngest[rd_idx_s2_q][adm_fwd_idx] && full_q[adm_fwd_idx] &&
+                 (rd_v_s2_q && wr_youngest[rd_idx_s2_q][adm_fwd_idx] &&
+                  (adm_fwd_gmask == gmask_q[rd_idx_s2_q]) &&
+                  ((gmask_q[rd_idx_s2_q] & ~full_q[adm_fwd_idx]) == '0) &&
                   !sch_wr_issue[adm_fwd_idx]);
 
     ok_wr_order = 1'b1;
@@ -299,28 +317,36 @@ module pdc_queues_fv_chk #(
       end
     end
 
-    // queued fields match the admitted granule
+    // queued fields match the admitted access
     ok_fields = 1'b1;
     for (int r = 0; r < RDQ_DEPTH; r++) begin
-      if (queued_q[r] && ({rdq_bank[r*4+:4], rdq_row[r*18+:18], rdq_col[r*6+:6]} != addr_q[r]))
+      if (queued_q[r] && (({rdq_bank[r*4+:4], rdq_row[r*18+:18], rdq_line[r*5+:5]} != addr_q[r]) ||
+                          (rdq_gmask[r*2+:2] != gmask_q[r])))
         ok_fields = 1'b0;
     end
     for (int w = 0; w < WRQ_DEPTH; w++) begin
       if (queued_q[RDQ_DEPTH+w] &&
-          (({wrq_bank[w*4+:4], wrq_row[w*18+:18], wrq_col[w*6+:6]} != addr_q[RDQ_DEPTH+w]) ||
-           (wrq_full[w] != full_q[w])))
+          (({wrq_bank[w*4+:4], wrq_row[w*18+:18], wrq_line[w*5+:5]} != addr_q[RDQ_DEPTH+w]) ||
+           (wrq_gmask[w*2+:2] != gmask_q[RDQ_DEPTH+w]) || (wrq_full[w*2+:2] != full_q[w])))
         ok_fields = 1'b0;
     end
 
-    // a queued write is the youngest of its granule unless a younger one is queued
+    // A queued write is the youngest of its line unless a younger one to the line is queued,
+    // and the youngest of a granule of its mask unless a younger one with that granule is.
     ok_youngest = 1'b1;
     for (int w = 0; w < WRQ_DEPTH; w++) begin
       wr_newer[w] = 1'b0;
+      wr_newer_gran[w] = '0;
       for (int v = 0; v < WRQ_DEPTH; v++) begin
-        if (queued_q[RDQ_DEPTH+v] && (v != w) && older_q[RDQ_DEPTH+v][RDQ_DEPTH+w] && (addr_q[RDQ_DEPTH+v] == addr_q[RDQ_DEPTH+w]))
+        if (queued_q[RDQ_DEPTH+v] && (v != w) && older_q[RDQ_DEPTH+v][RDQ_DEPTH+w] &&
+            (addr_q[RDQ_DEPTH+v] == addr_q[RDQ_DEPTH+w])) begin
           wr_newer[w] = 1'b1;
+          wr_newer_gran[w] = wr_newer_gran[w] | gmask_q[RDQ_DEPTH+v];
+        end
       end
-      if (queued_q[RDQ_DEPTH+w] && (wr_young_bit[w] == wr_newer[w])) ok_youngest = 1'b0;
+      if (queued_q[RDQ_DEPTH+w] && ((wr_young_line[w] == wr_newer[w]) ||
+                                    (wr_young_gran[w*2+:2] != (gmask_q[RDQ_DEPTH+w] & ~wr_newer_gran[w]))))
+        ok_youngest = 1'b0;
     end
 
     // the registered ready bit of a write follows its dependencies
@@ -341,27 +367,27 @@ module pdc_queues_fv_chk #(
 
   a_fv_rd_dep :
   assert property (@(posedge clk) disable iff (!rst_n) ok_rd_dep)
-  else $error("a read does not wait for exactly the youngest older write of its granule");
+  else $error("a read does not wait for exactly the youngest older write that overlaps it");
 
   a_fv_wr_dep :
   assert property (@(posedge clk) disable iff (!rst_n) ok_wr_dep)
-  else $error("a write does not wait for exactly its older reads and youngest older write");
+  else $error("a write does not wait for exactly its overlapping older reads and the youngest older write of its line");
 
   a_fv_rd_ready :
   assert property (@(posedge clk) disable iff (!rst_n) ok_rd_ready)
-  else $error("a read is issuable while an older write of its granule is unissued");
+  else $error("a read is issuable while an older overlapping write is unissued");
 
   a_fv_wr_ready :
   assert property (@(posedge clk) disable iff (!rst_n) ok_wr_ready)
-  else $error("a write is issuable while an older access to its granule is unissued");
+  else $error("a write is issuable while an older write to its line or overlapping read is unissued");
 
   a_fv_forward :
   assert property (@(posedge clk) disable iff (!rst_n) ok_forward)
-  else $error("forward from write %0d, which is not the youngest older full write", adm_fwd_idx);
+  else $error("forward from write %0d, which is not the youngest older write covering the read", adm_fwd_idx);
 
   a_fv_wr_order :
   assert property (@(posedge clk) disable iff (!rst_n) ok_wr_order)
-  else $error("writes to one granule issue out of admission order");
+  else $error("writes to one line issue out of admission order");
 
   a_fv_oldest :
   assert property (@(posedge clk) disable iff (!rst_n) ok_oldest)
@@ -381,11 +407,11 @@ module pdc_queues_fv_chk #(
 
   a_fv_fields :
   assert property (@(posedge clk) disable iff (!rst_n) ok_fields)
-  else $error("a queued entry holds another granule than the one admitted");
+  else $error("a queued entry holds another access than the one admitted");
 
   a_fv_youngest :
   assert property (@(posedge clk) disable iff (!rst_n) ok_youngest)
-  else $error("youngest-write bit differs from the ghost order");
+  else $error("youngest-write bits differ from the ghost order");
 
   a_fv_dep_clr :
   assert property (@(posedge clk) disable iff (!rst_n) ok_dep_clr)
@@ -410,11 +436,13 @@ bind pdc_channel pdc_queues_fv_chk #(
     .adm_rd_valid_s1  (adm_rd_valid_s1),
     .adm_rd_bank_s1   (adm_rd_bank_s1),
     .adm_rd_row_s1    (adm_rd_row_s1),
-    .adm_rd_col_s1    (adm_rd_col_s1),
+    .adm_rd_line_s1   (adm_rd_line_s1),
+    .adm_rd_gmask_s1  (adm_rd_gmask_s1),
     .adm_wr_valid_s1  (adm_wr_valid_s1),
     .adm_wr_bank_s1   (adm_wr_bank_s1),
     .adm_wr_row_s1    (adm_wr_row_s1),
-    .adm_wr_col_s1    (adm_wr_col_s1),
+    .adm_wr_line_s1   (adm_wr_line_s1),
+    .adm_wr_gmask_s1  (adm_wr_gmask_s1),
     .adm_wb_we        (adm_wb_we),
     .adm_wb_strb      (adm_wb_strb),
     .adm_rd_valid_s2  (adm_rd_valid_s2),
@@ -424,6 +452,7 @@ bind pdc_channel pdc_queues_fv_chk #(
     .adm_wr_idx_s2    (adm_wr_idx_s2),
     .adm_fwd_valid    (adm_fwd_valid),
     .adm_fwd_idx      (adm_fwd_idx),
+    .adm_fwd_gmask    (adm_fwd_gmask),
     .rdq_vld          (rdq_vld),
     .rdq_dep_clr      (rdq_dep_clr),
     .wrq_vld          (wrq_vld),
@@ -441,12 +470,15 @@ bind pdc_channel pdc_queues_fv_chk #(
     .wr_busy          (u_wr_queue.wrq_busy_q),
     .rdq_bank         (rdq_bank),
     .rdq_row          (rdq_row),
-    .rdq_col          (rdq_col),
+    .rdq_line         (rdq_line),
+    .rdq_gmask        (rdq_gmask),
     .wrq_bank         (wrq_bank),
     .wrq_row          (wrq_row),
-    .wrq_col          (wrq_col),
+    .wrq_line         (wrq_line),
+    .wrq_gmask        (wrq_gmask),
     .wrq_full         (wrq_full),
-    .wr_young_bit     (u_wr_queue.wrq_youngest_q),
+    .wr_young_line    (u_wr_queue.wrq_young_line_q),
+    .wr_young_gran    (u_wr_queue.wrq_young_gran_q),
     .wbf_free         (wbf_free)
 );
 `endif
