@@ -18,8 +18,9 @@ interface pdc_queues_if #(
   logic [3:0]      ch_rd_ready;
   logic [4*4-1:0]  ch_rd_bank;
   logic [4*18-1:0] ch_rd_row;
-  logic [4*6-1:0]  ch_rd_col;
-  logic [4*5-1:0]  ch_rd_slot;
+  logic [4*5-1:0]  ch_rd_line;
+  logic [4*2-1:0]  ch_rd_gmask;
+  logic [4*10-1:0] ch_rd_slot;
   logic [4*2-1:0]  ch_rd_urg;
   logic [3:0]      ch_rd_disp;
   logic [3:0]      ch_rd_done;
@@ -27,9 +28,10 @@ interface pdc_queues_if #(
   logic [3:0]      ch_wr_ready;
   logic [4*4-1:0]  ch_wr_bank;
   logic [4*18-1:0] ch_wr_row;
-  logic [4*6-1:0]  ch_wr_col;
-  logic [4*256-1:0] ch_wr_data;
-  logic [4*32-1:0] ch_wr_strb;
+  logic [4*5-1:0]  ch_wr_line;
+  logic [4*2-1:0]  ch_wr_gmask;
+  logic [4*512-1:0] ch_wr_data;
+  logic [4*64-1:0] ch_wr_strb;
   logic [4*2-1:0]  ch_wr_urg;
   logic [3:0]      ch_wr_done;
   logic            adm_pending;
@@ -37,11 +39,13 @@ interface pdc_queues_if #(
   // write buffer side
   logic            adm_wb_we;
   logic [$clog2(WRQ_DEPTH)-1:0] adm_wb_idx;
-  logic [255:0]    adm_wb_data;
-  logic [31:0]     adm_wb_strb;
+  logic [1:0]      adm_wb_gmask;
+  logic [511:0]    adm_wb_data;
+  logic [63:0]     adm_wb_strb;
   logic            adm_fwd_valid;
   logic [$clog2(WRQ_DEPTH)-1:0] adm_fwd_idx;
-  logic [6:0]      adm_fwd_tag;
+  logic [1:0]      adm_fwd_gmask;
+  logic [13:0]     adm_fwd_tag;
   logic [WRQ_DEPTH-1:0]    wbf_free;
 
   // scheduler side
@@ -59,8 +63,9 @@ interface pdc_queues_if #(
   logic [RDQ_DEPTH-1:0]    rdq_dep_clr;
   logic [RDQ_DEPTH*4-1:0]  rdq_bank;
   logic [RDQ_DEPTH*18-1:0] rdq_row;
-  logic [RDQ_DEPTH*6-1:0]  rdq_col;
-  logic [RDQ_DEPTH*7-1:0]  rdq_tag;
+  logic [RDQ_DEPTH*5-1:0]  rdq_line;
+  logic [RDQ_DEPTH*2-1:0]  rdq_gmask;
+  logic [RDQ_DEPTH*14-1:0] rdq_tag;
   logic [RDQ_DEPTH-1:0]    rdq_hit;
   logic [RDQ_DEPTH-1:0]    rdq_crit;
   logic [RDQ_DEPTH-1:0]    rdq_prom;
@@ -71,11 +76,12 @@ interface pdc_queues_if #(
   logic [WRQ_DEPTH-1:0]    wrq_dep_clr;
   logic [WRQ_DEPTH*4-1:0]  wrq_bank;
   logic [WRQ_DEPTH*18-1:0] wrq_row;
-  logic [WRQ_DEPTH*6-1:0]  wrq_col;
+  logic [WRQ_DEPTH*5-1:0]  wrq_line;
+  logic [WRQ_DEPTH*2-1:0]  wrq_gmask;
   logic [WRQ_DEPTH-1:0]    wrq_hit;
   logic [WRQ_DEPTH-1:0]    wrq_prom;
   logic [WRQ_DEPTH*2-1:0]  wrq_urg;
-  logic [WRQ_DEPTH-1:0]    wrq_full;
+  logic [WRQ_DEPTH*2-1:0]  wrq_full;
   logic [WRQ_DEPTH-1:0]    wrq_flush;
   logic [WRQ_DEPTH*WRQ_DEPTH-1:0]  wrq_older;
   logic [$clog2(WRQ_DEPTH+1)-1:0] wrq_count;

@@ -23,22 +23,26 @@ module pdc_queues_tb #(
   logic          adm_rd_valid_s1;
   logic [3:0]    adm_rd_bank_s1;
   logic [17:0]   adm_rd_row_s1;
-  logic [5:0]    adm_rd_col_s1;
+  logic [4:0]    adm_rd_line_s1;
+  logic [1:0]    adm_rd_gmask_s1;
   logic          adm_wr_valid_s1;
   logic [3:0]    adm_wr_bank_s1;
   logic [17:0]   adm_wr_row_s1;
-  logic [5:0]    adm_wr_col_s1;
+  logic [4:0]    adm_wr_line_s1;
+  logic [1:0]    adm_wr_gmask_s1;
   logic [RDQ_DEPTH-1:0]  rdq_lkp_wr_s2;
   logic [WRQ_DEPTH-1:0]  wrq_lkp_rd_s2;
   logic          wrq_lkp_rd_full_s2;
   logic [WRQ_DEPTH-1:0]  wrq_lkp_wr_s2;
+  logic [WRQ_DEPTH-1:0]  wrq_lkp_gran_s2;
   logic          adm_rd_valid_s2;
   logic          adm_rd_release_s2;
   logic [RDQ_IDX_W-1:0] adm_rd_idx_s2;
   logic [3:0]    adm_rd_bank_s2;
   logic [17:0]   adm_rd_row_s2;
-  logic [5:0]    adm_rd_col_s2;
-  logic [6:0]    adm_rd_tag_s2;
+  logic [4:0]    adm_rd_line_s2;
+  logic [1:0]    adm_rd_gmask_s2;
+  logic [13:0]   adm_rd_tag_s2;
   logic [1:0]    adm_rd_urg_s2;
   logic          adm_rd_disp_s2;
   logic [15:0]   adm_rd_age_s2;
@@ -48,13 +52,15 @@ module pdc_queues_tb #(
   logic [WRQ_IDX_W-1:0] adm_wr_idx_s2;
   logic [3:0]    adm_wr_bank_s2;
   logic [17:0]   adm_wr_row_s2;
-  logic [5:0]    adm_wr_col_s2;
+  logic [4:0]    adm_wr_line_s2;
+  logic [1:0]    adm_wr_gmask_s2;
   logic [1:0]    adm_wr_urg_s2;
-  logic          adm_wr_full_s2;
+  logic [1:0]    adm_wr_full_s2;
   logic [15:0]   adm_wr_age_s2;
   logic [RDQ_DEPTH-1:0]  adm_wr_dep_rd_s2;
   logic          adm_wr_dep_vld_s2;
   logic [WRQ_IDX_W-1:0] adm_wr_dep_idx_s2;
+  logic [WRQ_DEPTH-1:0]  adm_wr_young_s2;
   logic          adm_flush_valid_s2;
   logic [WRQ_IDX_W-1:0] adm_flush_idx_s2;
 
@@ -72,7 +78,8 @@ module pdc_queues_tb #(
     .ch_rd_ready       (vif.ch_rd_ready),
     .ch_rd_bank        (vif.ch_rd_bank),
     .ch_rd_row         (vif.ch_rd_row),
-    .ch_rd_col         (vif.ch_rd_col),
+    .ch_rd_line        (vif.ch_rd_line),
+    .ch_rd_gmask       (vif.ch_rd_gmask),
     .ch_rd_slot        (vif.ch_rd_slot),
     .ch_rd_urg         (vif.ch_rd_urg),
     .ch_rd_disp        (vif.ch_rd_disp),
@@ -81,7 +88,8 @@ module pdc_queues_tb #(
     .ch_wr_ready       (vif.ch_wr_ready),
     .ch_wr_bank        (vif.ch_wr_bank),
     .ch_wr_row         (vif.ch_wr_row),
-    .ch_wr_col         (vif.ch_wr_col),
+    .ch_wr_line        (vif.ch_wr_line),
+    .ch_wr_gmask       (vif.ch_wr_gmask),
     .ch_wr_data        (vif.ch_wr_data),
     .ch_wr_strb        (vif.ch_wr_strb),
     .ch_wr_urg         (vif.ch_wr_urg),
@@ -97,21 +105,25 @@ module pdc_queues_tb #(
     .adm_rd_valid_s1   (adm_rd_valid_s1),
     .adm_rd_bank_s1    (adm_rd_bank_s1),
     .adm_rd_row_s1     (adm_rd_row_s1),
-    .adm_rd_col_s1     (adm_rd_col_s1),
+    .adm_rd_line_s1    (adm_rd_line_s1),
+    .adm_rd_gmask_s1   (adm_rd_gmask_s1),
     .adm_wr_valid_s1   (adm_wr_valid_s1),
     .adm_wr_bank_s1    (adm_wr_bank_s1),
     .adm_wr_row_s1     (adm_wr_row_s1),
-    .adm_wr_col_s1     (adm_wr_col_s1),
+    .adm_wr_line_s1    (adm_wr_line_s1),
+    .adm_wr_gmask_s1   (adm_wr_gmask_s1),
     .rdq_lkp_wr_s2     (rdq_lkp_wr_s2),
     .wrq_lkp_rd_s2     (wrq_lkp_rd_s2),
     .wrq_lkp_rd_full_s2(wrq_lkp_rd_full_s2),
     .wrq_lkp_wr_s2     (wrq_lkp_wr_s2),
+    .wrq_lkp_gran_s2   (wrq_lkp_gran_s2),
     .adm_rd_valid_s2   (adm_rd_valid_s2),
     .adm_rd_release_s2 (adm_rd_release_s2),
     .adm_rd_idx_s2     (adm_rd_idx_s2),
     .adm_rd_bank_s2    (adm_rd_bank_s2),
     .adm_rd_row_s2     (adm_rd_row_s2),
-    .adm_rd_col_s2     (adm_rd_col_s2),
+    .adm_rd_line_s2    (adm_rd_line_s2),
+    .adm_rd_gmask_s2   (adm_rd_gmask_s2),
     .adm_rd_tag_s2     (adm_rd_tag_s2),
     .adm_rd_urg_s2     (adm_rd_urg_s2),
     .adm_rd_disp_s2    (adm_rd_disp_s2),
@@ -122,21 +134,25 @@ module pdc_queues_tb #(
     .adm_wr_idx_s2     (adm_wr_idx_s2),
     .adm_wr_bank_s2    (adm_wr_bank_s2),
     .adm_wr_row_s2     (adm_wr_row_s2),
-    .adm_wr_col_s2     (adm_wr_col_s2),
+    .adm_wr_line_s2    (adm_wr_line_s2),
+    .adm_wr_gmask_s2   (adm_wr_gmask_s2),
     .adm_wr_urg_s2     (adm_wr_urg_s2),
     .adm_wr_full_s2    (adm_wr_full_s2),
     .adm_wr_age_s2     (adm_wr_age_s2),
     .adm_wr_dep_rd_s2  (adm_wr_dep_rd_s2),
     .adm_wr_dep_vld_s2 (adm_wr_dep_vld_s2),
     .adm_wr_dep_idx_s2 (adm_wr_dep_idx_s2),
+    .adm_wr_young_s2   (adm_wr_young_s2),
     .adm_flush_valid_s2(adm_flush_valid_s2),
     .adm_flush_idx_s2  (adm_flush_idx_s2),
     .adm_wb_we         (vif.adm_wb_we),
     .adm_wb_idx        (vif.adm_wb_idx),
+    .adm_wb_gmask      (vif.adm_wb_gmask),
     .adm_wb_data       (vif.adm_wb_data),
     .adm_wb_strb       (vif.adm_wb_strb),
     .adm_fwd_valid     (vif.adm_fwd_valid),
     .adm_fwd_idx       (vif.adm_fwd_idx),
+    .adm_fwd_gmask     (vif.adm_fwd_gmask),
     .adm_fwd_tag       (vif.adm_fwd_tag),
     .sch_rd_issue      (vif.sch_rd_issue),
     .sch_wr_issue      (vif.sch_wr_issue)
@@ -161,14 +177,16 @@ module pdc_queues_tb #(
     .adm_wr_valid_s1  (adm_wr_valid_s1),
     .adm_wr_bank_s1   (adm_wr_bank_s1),
     .adm_wr_row_s1    (adm_wr_row_s1),
-    .adm_wr_col_s1    (adm_wr_col_s1),
+    .adm_wr_line_s1   (adm_wr_line_s1),
+    .adm_wr_gmask_s1  (adm_wr_gmask_s1),
     .rdq_lkp_wr_s2    (rdq_lkp_wr_s2),
     .adm_rd_valid_s2  (adm_rd_valid_s2),
     .adm_rd_release_s2(adm_rd_release_s2),
     .adm_rd_idx_s2    (adm_rd_idx_s2),
     .adm_rd_bank_s2   (adm_rd_bank_s2),
     .adm_rd_row_s2    (adm_rd_row_s2),
-    .adm_rd_col_s2    (adm_rd_col_s2),
+    .adm_rd_line_s2   (adm_rd_line_s2),
+    .adm_rd_gmask_s2  (adm_rd_gmask_s2),
     .adm_rd_tag_s2    (adm_rd_tag_s2),
     .adm_rd_urg_s2    (adm_rd_urg_s2),
     .adm_rd_disp_s2   (adm_rd_disp_s2),
@@ -187,7 +205,8 @@ module pdc_queues_tb #(
     .rdq_dep_clr      (vif.rdq_dep_clr),
     .rdq_bank         (vif.rdq_bank),
     .rdq_row          (vif.rdq_row),
-    .rdq_col          (vif.rdq_col),
+    .rdq_line         (vif.rdq_line),
+    .rdq_gmask        (vif.rdq_gmask),
     .rdq_tag          (vif.rdq_tag),
     .rdq_hit          (vif.rdq_hit),
     .rdq_crit         (vif.rdq_crit),
@@ -210,25 +229,30 @@ module pdc_queues_tb #(
     .adm_rd_valid_s1   (adm_rd_valid_s1),
     .adm_rd_bank_s1    (adm_rd_bank_s1),
     .adm_rd_row_s1     (adm_rd_row_s1),
-    .adm_rd_col_s1     (adm_rd_col_s1),
+    .adm_rd_line_s1    (adm_rd_line_s1),
+    .adm_rd_gmask_s1   (adm_rd_gmask_s1),
     .adm_wr_valid_s1   (adm_wr_valid_s1),
     .adm_wr_bank_s1    (adm_wr_bank_s1),
     .adm_wr_row_s1     (adm_wr_row_s1),
-    .adm_wr_col_s1     (adm_wr_col_s1),
+    .adm_wr_line_s1    (adm_wr_line_s1),
+    .adm_wr_gmask_s1   (adm_wr_gmask_s1),
     .wrq_lkp_rd_s2     (wrq_lkp_rd_s2),
     .wrq_lkp_rd_full_s2(wrq_lkp_rd_full_s2),
     .wrq_lkp_wr_s2     (wrq_lkp_wr_s2),
+    .wrq_lkp_gran_s2   (wrq_lkp_gran_s2),
     .adm_wr_valid_s2   (adm_wr_valid_s2),
     .adm_wr_idx_s2     (adm_wr_idx_s2),
     .adm_wr_bank_s2    (adm_wr_bank_s2),
     .adm_wr_row_s2     (adm_wr_row_s2),
-    .adm_wr_col_s2     (adm_wr_col_s2),
+    .adm_wr_line_s2    (adm_wr_line_s2),
+    .adm_wr_gmask_s2   (adm_wr_gmask_s2),
     .adm_wr_urg_s2     (adm_wr_urg_s2),
     .adm_wr_full_s2    (adm_wr_full_s2),
     .adm_wr_age_s2     (adm_wr_age_s2),
     .adm_wr_dep_rd_s2  (adm_wr_dep_rd_s2),
     .adm_wr_dep_vld_s2 (adm_wr_dep_vld_s2),
     .adm_wr_dep_idx_s2 (adm_wr_dep_idx_s2),
+    .adm_wr_young_s2   (adm_wr_young_s2),
     .adm_flush_valid_s2(adm_flush_valid_s2),
     .adm_flush_idx_s2  (adm_flush_idx_s2),
     .wbf_free          (vif.wbf_free),
@@ -244,7 +268,8 @@ module pdc_queues_tb #(
     .wrq_dep_clr       (vif.wrq_dep_clr),
     .wrq_bank          (vif.wrq_bank),
     .wrq_row           (vif.wrq_row),
-    .wrq_col           (vif.wrq_col),
+    .wrq_line          (vif.wrq_line),
+    .wrq_gmask         (vif.wrq_gmask),
     .wrq_hit           (vif.wrq_hit),
     .wrq_prom          (vif.wrq_prom),
     .wrq_urg           (vif.wrq_urg),
@@ -273,12 +298,14 @@ module pdc_queues_tb #(
     .wr_dep_rd        (u_wr_queue.wrq_dep_rd_q),
     .adm_rd_valid_s2  (adm_rd_valid_s2),
     .adm_rd_idx_s2    (adm_rd_idx_s2),
+    .adm_rd_gmask_s2  (adm_rd_gmask_s2),
     .adm_rd_dep_vld_s2(adm_rd_dep_vld_s2),
     .adm_rd_dep_idx_s2(adm_rd_dep_idx_s2),
     .adm_wr_valid_s2  (adm_wr_valid_s2),
     .adm_wr_dep_rd_s2 (adm_wr_dep_rd_s2),
     .adm_fwd_valid    (vif.adm_fwd_valid),
     .adm_fwd_idx      (vif.adm_fwd_idx),
+    .adm_fwd_gmask    (vif.adm_fwd_gmask),
     .sch_wr_issue     (vif.sch_wr_issue)
   );
 
