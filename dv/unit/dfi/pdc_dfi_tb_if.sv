@@ -50,15 +50,18 @@ interface pdc_dfi_tb_if (
   // admission and write buffer
   logic         wb_we;
   logic [4:0]   wb_idx;
-  logic [255:0] wb_data;
-  logic [31:0]  wb_strb;
+  logic [1:0]   wb_gmask;
+  logic [511:0] wb_data;
+  logic [63:0]  wb_strb;
   logic         fwd_req;
   logic [4:0]   fwd_idx;
-  logic [6:0]   fwd_tag;
+  logic [1:0]   fwd_gmask;
+  logic [13:0]  fwd_tag;
   logic [3:0]   fwd_afull;
   logic [31:0]  wbf_free;
   logic         fetch_en;
   logic [4:0]   fetch_idx;
+  logic         fetch_gran;
   logic [255:0] fetch_data;
   logic [31:0]  fetch_strb;
   logic [3:0]   fwd_ready;

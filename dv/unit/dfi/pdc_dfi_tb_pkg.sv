@@ -47,11 +47,13 @@ package pdc_dfi_tb_pkg;
     bit         second;
   } phase_t;
 
+  // one granule of a forward, last set on the final granule of its access
   typedef struct {
     bit [1:0]   port;
     bit [4:0]   slot;
     bit [255:0] data;
     bit [4:0]   idx;
+    bit         last;
   } forward_t;
 
   typedef struct {
@@ -69,6 +71,10 @@ package pdc_dfi_tb_pkg;
     return value;
   endfunction
 
+  function automatic bit [511:0] random_line();
+    return {random_granule(), random_granule()};
+  endfunction
+
   // true with a probability given in parts per thousand
   function automatic bit chance(int unsigned per_mille);
     return $urandom_range(999, 0) < per_mille;
@@ -83,17 +89,30 @@ package pdc_dfi_tb_pkg;
     endfunction
   endclass
 
-  // Scheduler and admission stand-in: fills the write buffer, asks for forwards and drives
-  // random command slots with column commands at least two phases apart.
+  // Scheduler and admission stand-in: fills write buffer lines of one or two granules, asks
+  // for forwards and drives random command slots with column commands at least two phases
+  // apart, one WR or MWR per granule. An entry is ENTRY_ISSUED once every granule of its mask
+  // has its column. The directed fields, when set, replace one random choice each.
   class dfi_sched;
     virtual pdc_dfi_tb_if vif;
 
     entry_state_e state[ENTRIES];
-    bit [255:0]   data[ENTRIES];
-    bit [31:0]    strb[ENTRIES];
+    bit [511:0]   data[ENTRIES];
+    bit [63:0]    strb[ENTRIES];
+    bit [1:0]     gmask[ENTRIES];
+    bit [1:0]     issued[ENTRIES];
     longint       written_at[ENTRIES];
     int           forwards[ENTRIES];
-    bit           fetched[ENTRIES];
+    bit [1:0]     fetched[ENTRIES];
+
+    int           next_admit;
+    bit [1:0]     next_admit_gmask;
+    int           next_column;
+    int           next_column_gran;
+    int           next_forward;
+    int           next_forward_port;
+    bit [1:0]     next_forward_gmask;
+    bit [3:0]     ready_low;
 
     write_t       issued_wr[$];
     bit [7:0]     issued_rd[$];
@@ -112,8 +131,13 @@ package pdc_dfi_tb_pkg;
       for (int e = 0; e < ENTRIES; e++) begin
         state[e]    = ENTRY_FREE;
         forwards[e] = 0;
-        fetched[e]  = 1'b0;
+        fetched[e]  = '0;
+        issued[e]   = '0;
       end
+      next_admit   = -1;
+      next_column  = -1;
+      next_forward = -1;
+      ready_low    = '0;
       last_column = -10;
       ready_sent  = 4'hF;
       column_pm   = 700;
@@ -137,10 +161,12 @@ package pdc_dfi_tb_pkg;
       vif.sch_pipe_busy = 1'b0;
       vif.wb_we         = 1'b0;
       vif.wb_idx        = '0;
+      vif.wb_gmask      = '0;
       vif.wb_data       = '0;
       vif.wb_strb       = '0;
       vif.fwd_req       = 1'b0;
       vif.fwd_idx       = '0;
+      vif.fwd_gmask     = '0;
       vif.fwd_tag       = '0;
       vif.fwd_ready     = 4'hF;
     endfunction
@@ -179,21 +205,36 @@ package pdc_dfi_tb_pkg;
       int    kind;
       bit    phase_ok[2];
 
-      // admission write
+      // admission write of a line, strobes zero outside the mask
       vif.wb_we = 1'b0;
-      vif.wb_data = random_granule();
-      if (chance(admit_pm)) begin
+      vif.wb_data = random_line();
+      vif.wb_gmask = 2'($urandom);
+      entry = -1;
+      if (next_admit >= 0) begin
+        entry = next_admit;
+        next_admit = -1;
+        vif.wb_gmask = next_admit_gmask;
+      end else if (chance(admit_pm)) begin
         entry = pick(ENTRY_FREE, cycle);
-        if (entry >= 0) begin
+        vif.wb_gmask = 2'($urandom_range(3, 1));
+      end
+      if (entry >= 0) begin
+        data[entry]  = vif.wb_data;
+        gmask[entry] = vif.wb_gmask;
+        strb[entry]  = '0;
+        for (int g = 0; g < 2; g++) begin
           kind = $urandom_range(9, 0);
-          data[entry] = vif.wb_data;
-          strb[entry] = (kind < 4) ? 32'hFFFF_FFFF : (kind == 4) ? 32'h0 : $urandom;
-          written_at[entry] = cycle;
-          state[entry] = ENTRY_WRITTEN;
-          vif.wb_we = 1'b1;
-          vif.wb_idx = 5'(entry);
-          vif.wb_strb = strb[entry];
+          if (gmask[entry][g]) begin
+            strb[entry][g*32+:32] = (kind < 4) ? 32'hFFFF_FFFF : (kind == 4) ? 32'h0 : $urandom;
+          end
         end
+        issued[entry]     = '0;
+        fetched[entry]    = '0;
+        written_at[entry] = cycle;
+        state[entry]      = ENTRY_WRITTEN;
+        vif.wb_we   = 1'b1;
+        vif.wb_idx  = 5'(entry);
+        vif.wb_strb = strb[entry];
       end
 
       // random slot contents, valid decided below
@@ -210,25 +251,37 @@ package pdc_dfi_tb_pkg;
 
       // column command
       column_phase = -1;
-      if (allow && chance(column_pm)) begin
+      if (allow && (chance(column_pm) || next_column >= 0)) begin
         for (int p = 0; p < 2; p++) phase_ok[p] = (2 * cycle + p >= last_column + 2);
         if (phase_ok[0] && phase_ok[1]) column_phase = $urandom_range(1, 0);
         else if (phase_ok[1]) column_phase = 1;
         else if (phase_ok[0]) column_phase = 0;
       end
       if (column_phase >= 0) begin
+        int gran;
         kind = $urandom_range(99, 0);
         entry = (kind >= 40 && kind < 80) ? pick(ENTRY_WRITTEN, cycle) : -1;
+        gran = -1;
+        if (next_column >= 0) begin
+          entry = next_column;
+          gran  = next_column_gran;
+          next_column = -1;
+        end else if (entry >= 0) begin
+          bit [1:0] left = gmask[entry] & ~issued[entry];
+          gran = (left == 2'b11) ? $urandom_range(1, 0) : (left[1] ? 1 : 0);
+        end
         sent[column_phase].valid = 1'b1;
         if (entry >= 0) begin
           write_t w;
           w.idx    = 5'(entry);
-          w.masked = (strb[entry] != 32'hFFFF_FFFF);
-          w.data   = data[entry];
-          w.strb   = strb[entry];
+          w.masked = (strb[entry][gran*32+:32] != 32'hFFFF_FFFF);
+          w.data   = data[entry][gran*256+:256];
+          w.strb   = strb[entry][gran*32+:32];
           issued_wr.push_back(w);
-          state[entry] = ENTRY_ISSUED;
+          issued[entry][gran] = 1'b1;
+          if (issued[entry] == gmask[entry]) state[entry] = ENTRY_ISSUED;
           sent[column_phase].op = w.masked ? OP_MWR : OP_WR;
+          sent[column_phase].col[0] = 1'(gran);
           vif.sch_widx[column_phase] = 5'(entry);
         end else if (kind >= 80 && kind < 88) begin
           sent[column_phase].op = OP_MRR;
@@ -275,32 +328,48 @@ package pdc_dfi_tb_pkg;
       end
       vif.sch_pipe_busy = pipe_busy;
 
-      // forward request, never for a write issued in this cycle
-      vif.fwd_req = 1'b0;
-      vif.fwd_idx = 5'($urandom);
-      vif.fwd_tag = 7'($urandom);
+      // Forward request of some granules of a line whose last column has not issued, never
+      // from a write that issues in this cycle. Granule 0 leaves first.
+      vif.fwd_req   = 1'b0;
+      vif.fwd_idx   = 5'($urandom);
+      vif.fwd_gmask = 2'($urandom);
+      vif.fwd_tag   = 14'($urandom);
       port = $urandom_range(3, 0);
-      if (!vif.fwd_afull[port] && chance(forward_pm)) begin
+      entry = -1;
+      if (next_forward >= 0) begin
+        entry = next_forward;
+        port  = next_forward_port;
+        next_forward = -1;
+      end else if (!vif.fwd_afull[port] && chance(forward_pm)) begin
         entry = pick(ENTRY_WRITTEN, cycle);
-        if (entry >= 0) begin
+        next_forward_gmask = '0;
+      end
+      if (entry >= 0) begin
+        bit [1:0] fmask = gmask[entry] & 2'($urandom_range(3, 1));
+        if (fmask == '0) fmask = gmask[entry];
+        if (next_forward_gmask != '0) fmask = next_forward_gmask;
+        vif.fwd_req   = 1'b1;
+        vif.fwd_idx   = 5'(entry);
+        vif.fwd_gmask = fmask;
+        for (int g = 0; g < 2; g++) begin
           forward_t f;
           f.idx  = 5'(entry);
           f.port = 2'(port);
           f.slot = 5'($urandom);
-          f.data = data[entry];
-          expected_fwd[port].push_back(f);
-          forwards[entry]++;
-          vif.fwd_req = 1'b1;
-          vif.fwd_idx = f.idx;
-          vif.fwd_tag = {f.port, f.slot};
+          f.data = data[entry][g*256+:256];
+          f.last = (g == 1) || !fmask[1];
+          vif.fwd_tag[g*7+:7] = {f.port, f.slot};
+          if (fmask[g]) expected_fwd[port].push_back(f);
         end
+        forwards[entry]++;
       end
 
       // ports hold their ready for a while
       for (int p = 0; p < 4; p++) begin
         if (chance(80)) ready_sent[p] = chance(650);
       end
-      vif.fwd_ready = ready_sent;
+      vif.fwd_ready = ready_sent & ~ready_low;
+      ready_sent    = vif.fwd_ready;
     endfunction
   endclass
 
@@ -594,27 +663,32 @@ package pdc_dfi_tb_pkg;
           if (!sched.ready_sent[f.port]) begin
             dfi_log::error(cycle, $sformatf("forward to port %0d without ready", f.port));
           end
-          sched.forwards[f.idx]--;
+          if (f.last) sched.forwards[f.idx]--;
           count_forward++;
         end
       end
 
+      // the fetch reads the granule that the WR names
       if (vif.fetch_en) begin
         entry = int'(vif.fetch_idx);
-        if (sched.state[entry] != ENTRY_ISSUED || sched.fetched[entry]) begin
-          dfi_log::error(cycle, $sformatf("fetch of entry %0d that has no write waiting", entry));
+        if (sched.state[entry] == ENTRY_FREE || !sched.issued[entry][vif.fetch_gran]
+            || sched.fetched[entry][vif.fetch_gran]) begin
+          dfi_log::error(cycle, $sformatf("fetch of granule %0d of entry %0d that has no write waiting",
+                                          vif.fetch_gran, entry));
         end
-        sched.fetched[entry] = 1'b1;
+        sched.fetched[entry][vif.fetch_gran] = 1'b1;
       end
 
       for (int e = 0; e < ENTRIES; e++) begin
         if (!vif.wbf_free[e]) continue;
-        if (sched.state[e] != ENTRY_ISSUED || !sched.fetched[e] || sched.forwards[e] != 0) begin
+        if (sched.state[e] != ENTRY_ISSUED || sched.fetched[e] != sched.gmask[e]
+            || sched.forwards[e] != 0) begin
           dfi_log::error(cycle, $sformatf("entry %0d freed too early (state %s, fetched %0b, forwards %0d)",
                                           e, sched.state[e].name(), sched.fetched[e], sched.forwards[e]));
         end
         sched.state[e]   = ENTRY_FREE;
-        sched.fetched[e] = 1'b0;
+        sched.fetched[e] = '0;
+        sched.issued[e]  = '0;
         count_free++;
       end
     endfunction
@@ -765,6 +839,12 @@ package pdc_dfi_tb_pkg;
       end
       vif.sch_pipe_busy = 1'($urandom);
       vif.fwd_ready     = 4'($urandom);
+      vif.wb_we         = 1'($urandom);
+      vif.wb_idx        = 5'($urandom);
+      vif.wb_gmask      = 2'($urandom);
+      vif.fwd_req       = 1'($urandom);
+      vif.fwd_idx       = 5'($urandom);
+      vif.fwd_gmask     = 2'($urandom);
     endfunction
 
     // Every PHY output and every valid towards the channel sits at its reset value.
@@ -857,10 +937,90 @@ package pdc_dfi_tb_pkg;
       endcase
     endfunction
 
+    // one cycle of the directed test, no epochs, updates or low-power periods
+    task directed_cycle(longint cycle);
+      @(negedge vif.clk);
+      board.sample(cycle);
+      phy.sample(cycle);
+      phy.drive(cycle);
+      sched.drive(cycle, 1'b1, 1'b0);
+      board.close_cycle(sched.sent[0].valid || sched.sent[1].valid);
+    endtask
+
+    // Every line of the buffer is written, and one two-granule line is forwarded to port 0 while
+    // the port holds its ready low. Both granules of that line get their WR and are fetched, and
+    // the line must stay taken until the forward has gone. Then a new line is written into it.
+    task forward_held();
+      longint cycle = 0;
+      int     line = $urandom_range(ENTRIES - 1, 0);
+      bit [511:0] old_data;
+
+      sched.admit_pm   = 0;
+      sched.forward_pm = 0;
+      sched.column_pm  = 0;
+      sched.row_pm     = 0;
+      phy.update_allowed = 1'b0;
+      for (int e = 0; e < ENTRIES; e++) begin
+        sched.next_admit = e;
+        sched.next_admit_gmask = (e == line) ? 2'b11 : 2'($urandom_range(3, 1));
+        directed_cycle(cycle++);
+      end
+      if (sched.pick(ENTRY_FREE, cycle) >= 0) dfi_log::error(cycle, "a write buffer line is still free");
+      old_data = sched.data[line];
+
+      sched.ready_low = 4'b0001;
+      sched.next_forward = line;
+      sched.next_forward_port = 0;
+      sched.next_forward_gmask = 2'b11;
+      directed_cycle(cycle++);
+      for (int g = 1; g >= 0; g--) begin
+        sched.next_column = line;
+        sched.next_column_gran = g;
+        while (sched.next_column >= 0) directed_cycle(cycle++);
+        repeat (2) directed_cycle(cycle++);
+      end
+      repeat (40) directed_cycle(cycle++);
+      if (sched.fetched[line] != 2'b11) dfi_log::error(cycle, "line not fetched while its forward waits");
+      if (sched.state[line] != ENTRY_ISSUED) dfi_log::error(cycle, "line freed before its forward went");
+      if (board.count_forward != 0) dfi_log::error(cycle, "forward went while the port held ready low");
+
+      sched.ready_low = 4'b0000;
+      for (int k = 0; k < 60 && sched.state[line] != ENTRY_FREE; k++) directed_cycle(cycle++);
+      if (board.count_forward != 2) dfi_log::error(cycle, $sformatf("%0d forward granules, expected 2", board.count_forward));
+      if (sched.state[line] != ENTRY_FREE) dfi_log::error(cycle, "line not freed after its forward went");
+      if (board.count_free != 1) dfi_log::error(cycle, $sformatf("%0d lines freed, expected 1", board.count_free));
+
+      // a new write into the freed line, then every line is written out
+      sched.next_admit = line;
+      sched.next_admit_gmask = 2'($urandom_range(3, 1));
+      directed_cycle(cycle++);
+      if (sched.data[line] == old_data) dfi_log::error(cycle, "new line data equals the old data");
+      directed_cycle(cycle++);
+      for (int e = 0; e < ENTRIES; e++) begin
+        for (int g = 0; g < 2; g++) begin
+          if (sched.gmask[e][g] && !sched.issued[e][g]) begin
+            sched.next_column = e;
+            sched.next_column_gran = g;
+            while (sched.next_column >= 0) directed_cycle(cycle++);
+          end
+        end
+      end
+      for (int k = 0; k < 200 && !(quiet() && sched.settled()); k++) directed_cycle(cycle++);
+      if (board.busy()) dfi_log::error(-1, "traffic still outstanding at the end");
+      if (!sched.settled()) dfi_log::error(-1, "lines still waiting for their free at the end");
+      if (board.count_free != ENTRIES + 1) dfi_log::error(-1, $sformatf("%0d lines freed, expected %0d",
+                                                                       board.count_free, ENTRIES + 1));
+      $display("forwards %0d frees %0d writes %0d masked %0d", board.count_forward, board.count_free,
+               board.count_wr, board.count_mwr);
+      if (dfi_log::errors == 0) $display("TEST PASSED");
+      else $display("TEST FAILED with %0d errors", dfi_log::errors);
+    endtask
+
     task run();
       bit allow;
       bit pipe_busy;
       bit sent_any;
+      string test_name;
 
       vif.rst_n = 1'b0;
       vif.upd_gnt = 1'b0;
@@ -881,6 +1041,12 @@ package pdc_dfi_tb_pkg;
       @(negedge vif.clk);
       check_reset_outputs(0);
       vif.rst_n = 1'b1;
+
+      if (!$value$plusargs("test=%s", test_name)) test_name = "dfi_random";
+      if (test_name == "dfi_forward_held") begin
+        forward_held();
+        return;
+      end
 
       for (longint cycle = 0; cycle < cycles + 5000; cycle++) begin
         @(negedge vif.clk);
