@@ -7,7 +7,9 @@
 // refresh and the sequencer and registers at most one row and one column grant with its bank.
 // The issue stage muxes the entry fields, places both commands in their phases and loads the
 // timers. Every stage masks what the grant in the issue stage is about to change, so a stale
-// view only ever holds a command back.
+// view only ever holds a command back. An entry of two granules sends two column commands, and
+// between them it is pending: its second column ranks first, its row is protected and nothing
+// that changes direction or ownership is granted.
 module pdc_sched #(
   parameter integer RDQ_DEPTH = 48,
   parameter integer WRQ_DEPTH = 32
@@ -31,8 +33,9 @@ module pdc_sched #(
   input  wire [RDQ_DEPTH-1:0]                    rdq_dep_clr,
   input  wire [RDQ_DEPTH*`PDC_BANK_W-1:0]        rdq_bank,
   input  wire [RDQ_DEPTH*`PDC_ROW_W-1:0]         rdq_row,
-  input  wire [RDQ_DEPTH*`PDC_COL_W-1:0]         rdq_col,
-  input  wire [RDQ_DEPTH*(`PDC_TAG_W-1)-1:0]     rdq_tag,
+  input  wire [RDQ_DEPTH*`PDC_LINE_COL_W-1:0]    rdq_line,
+  input  wire [RDQ_DEPTH*`PDC_GMASK_W-1:0]       rdq_gmask,
+  input  wire [RDQ_DEPTH*`PDC_LINE_GRANS*(`PDC_TAG_W-1)-1:0] rdq_tag,
   input  wire [RDQ_DEPTH-1:0]                    rdq_hit,
   input  wire [RDQ_DEPTH-1:0]                    rdq_crit,
   input  wire [RDQ_DEPTH-1:0]                    rdq_prom,
@@ -45,13 +48,14 @@ module pdc_sched #(
   input  wire [WRQ_DEPTH-1:0]                    wrq_dep_clr,
   input  wire [WRQ_DEPTH*`PDC_BANK_W-1:0]        wrq_bank,
   input  wire [WRQ_DEPTH*`PDC_ROW_W-1:0]         wrq_row,
-  input  wire [WRQ_DEPTH*`PDC_COL_W-1:0]         wrq_col,
+  input  wire [WRQ_DEPTH*`PDC_LINE_COL_W-1:0]    wrq_line,
+  input  wire [WRQ_DEPTH*`PDC_GMASK_W-1:0]       wrq_gmask,
   input  wire [WRQ_DEPTH-1:0]                    wrq_hit,
   input  wire [WRQ_DEPTH-1:0]                    wrq_prom,
   input  wire [WRQ_DEPTH*`PDC_URG_W-1:0]         wrq_urg,
   input  wire [WRQ_DEPTH*WRQ_DEPTH-1:0]          wrq_older,
   input  wire [$clog2(WRQ_DEPTH+1)-1:0]          wrq_count,
-  input  wire [WRQ_DEPTH-1:0]                    wrq_full,
+  input  wire [WRQ_DEPTH*`PDC_LINE_GRANS-1:0]    wrq_full,
   input  wire [WRQ_DEPTH-1:0]                    wrq_flush,
 
   // issue report to the queues
@@ -339,6 +343,20 @@ module pdc_sched #(
   // Queue summaries and read/write mode
   //--------------------------------------------------------------------------------------------
 
+  // entries between their column commands, see below
+  wire [RDQ_DEPTH-1:0]                    sch_rd_two_s0;
+  wire [RDQ_DEPTH-1:0]                    sch_rd_gran_s0;
+  wire [RDQ_DEPTH-1:0]                    sch_rd_pend_s0;
+  wire [RDQ_DEPTH*(PDC_TAG_W-1)-1:0]      sch_rd_tag_now_s0;
+  wire [WRQ_DEPTH-1:0]                    sch_wr_two_s0;
+  wire [WRQ_DEPTH-1:0]                    sch_wr_gran_s0;
+  wire [WRQ_DEPTH-1:0]                    sch_wr_pend_s0;
+  wire [WRQ_DEPTH-1:0]                    sch_wr_full_now_s0;
+  wire [WRQ_DEPTH-1:0]                    sch_wr_full_next_s0;
+  wire [BANKS-1:0]                        pend_bank_s1;
+  wire [BANKS-1:0]                        pend_block_s0;
+  wire                                    pend_any_s1;
+
   wire [BANKS-1:0]     sum_col_hit_s1;
   wire [BANKS-1:0]     sum_rd_hit_s1;
   wire [BANKS-1:0]     sum_wr_hit_s1;
@@ -346,7 +364,8 @@ module pdc_sched #(
   wire [BANKS-1:0]     sum_wr_miss_s1;
   wire [BANKS-1:0]     sum_hit_multi_s1;
   wire [BANKS-1:0]     sum_hit_three_s1;
-  wire [BANKS-1:0]     sum_forced_s1;
+  wire [BANKS-1:0]     sum_forced_rd_s1;
+  wire [BANKS-1:0]     sum_forced_wr_s1;
   wire                 sum_rd_any_s1;
   wire                 sum_wr_any_s1;
   wire                 sum_crit_wait_s1;
@@ -372,12 +391,14 @@ module pdc_sched #(
     .rdq_hit         (rdq_hit),
     .rdq_crit        (rdq_crit),
     .rdq_prom        (rdq_prom),
+    .rdq_two         (sch_rd_two_s0),
     .wrq_vld         (wrq_vld),
     .wrq_dep_clr     (wrq_dep_clr),
     .wrq_bank        (wrq_bank),
     .wrq_hit         (wrq_hit),
     .wrq_prom        (wrq_prom),
     .wrq_flush       (wrq_flush),
+    .wrq_two         (sch_wr_two_s0),
     .gnt_col_rd_s2   (gnt_col_rd_s2),
     .gnt_col_wr_s2   (gnt_col_wr_s2),
     .mode_wr_s2      (mode_wr_s2),
@@ -388,7 +409,8 @@ module pdc_sched #(
     .sum_wr_miss_s1  (sum_wr_miss_s1),
     .sum_hit_multi_s1(sum_hit_multi_s1),
     .sum_hit_three_s1(sum_hit_three_s1),
-    .sum_forced_s1   (sum_forced_s1),
+    .sum_forced_rd_s1(sum_forced_rd_s1),
+    .sum_forced_wr_s1(sum_forced_wr_s1),
     .sum_rd_any_s1   (sum_rd_any_s1),
     .sum_wr_any_s1   (sum_wr_any_s1),
     .sum_crit_wait_s1(sum_crit_wait_s1),
@@ -399,14 +421,21 @@ module pdc_sched #(
 
   reg iss_rd_s3;
   reg iss_wr_s3;
+  reg iss_rd_last_s3;
+
+  // The summary keeps the forced closes of both directions, so that the first cycle of a batch
+  // already uses the new direction's.
+  wire [BANKS-1:0] sum_forced_s1 = mode_wr_s2 ? sum_forced_wr_s1 : sum_forced_rd_s1;
 
   pdc_sched_mode #(
+    .RDQ_DEPTH(RDQ_DEPTH),
     .WRQ_DEPTH(WRQ_DEPTH)
   ) u_mode (
     .clk             (clk),
     .rst_n           (rst_n),
     .cfg             (cfg),
     .wrq_count       (wrq_count),
+    .rdq_count       (rdq_count),
     .sum_rd_any_s1   (sum_rd_any_s1),
     .sum_wr_any_s1   (sum_wr_any_s1),
     .sum_crit_wait_s1(sum_crit_wait_s1),
@@ -415,9 +444,13 @@ module pdc_sched #(
     .sum_flush_s1    (sum_flush_s1),
     .sum_rd_hit_s1   (sum_rd_hit_s1),
     .sum_wr_hit_s1   (sum_wr_hit_s1),
+    .sum_wr_miss_s1  (sum_wr_miss_s1),
     .bt_open         (bt_open),
+    .mode_act_rdy_s1 (bt_act_cnd & ~page_act_block_s1),
+    .pend_any_s1     (pend_any_s1),
     .iss_rd_s3       (iss_rd_s3),
     .iss_wr_s3       (iss_wr_s3),
+    .iss_rd_last_s3  (iss_rd_last_s3),
     .mode_wr_s2      (mode_wr_s2),
     .mode_prep_s2    (mode_prep_s2),
     .mode_switch_s1  (mode_switch_s1)
@@ -474,6 +507,7 @@ module pdc_sched #(
   wire [PDC_BANK_W-1:0] iss_col_bank_s2;
   wire                  iss_col_traffic_s2;
   wire                  iss_col_ap_s2;
+  wire                  iss_col_last_s2;
   wire                  iss_col_drop_s2;
   wire                  iss_row_drop_s2;
   wire [1:0]            iss_drop_count = {1'b0, iss_col_drop_s2} + {1'b0, iss_row_drop_s2};
@@ -519,11 +553,15 @@ module pdc_sched #(
     .gnt_p2_phase_s2         (gnt_p2_phase_s2),
     .gnt_p2_seq_s2           (gnt_p2_seq_s2),
     .rdq_row          (rdq_row),
-    .rdq_col          (rdq_col),
-    .rdq_tag          (rdq_tag),
+    .rdq_line         (rdq_line),
+    .rdq_gran         (sch_rd_gran_s0),
+    .rdq_last         (~sch_rd_two_s0),
+    .rdq_tag_now      (sch_rd_tag_now_s0),
     .wrq_row          (wrq_row),
-    .wrq_col          (wrq_col),
-    .wrq_full         (wrq_full),
+    .wrq_line         (wrq_line),
+    .wrq_gran         (sch_wr_gran_s0),
+    .wrq_last         (~sch_wr_two_s0),
+    .wrq_full_now     (sch_wr_full_now_s0),
     .bt_open          (bt_open),
     .bt_act_ph0       (bt_act_ph0),
     .bt_act_ph1       (bt_act_ph1),
@@ -553,6 +591,7 @@ module pdc_sched #(
     .iss_col_bank_s2           (iss_col_bank_s2),
     .iss_col_traffic_s2        (iss_col_traffic_s2),
     .iss_col_ap_s2             (iss_col_ap_s2),
+    .iss_col_last_s2           (iss_col_last_s2),
     .iss_row_go_s2             (iss_row_go_s2),
     .iss_row_op_s2             (iss_row_op_s2),
     .iss_row_bank_s2           (iss_row_bank_s2),
@@ -626,6 +665,7 @@ module pdc_sched #(
     if (!rst_n) begin
       iss_rd_s3          <= 1'b0;
       iss_wr_s3          <= 1'b0;
+      iss_rd_last_s3     <= 1'b0;
       iss_col_s3         <= 1'b0;
       iss_col_bank_s3    <= {PDC_BANK_W{1'b0}};
       iss_ap_s3          <= 1'b0;
@@ -643,6 +683,7 @@ module pdc_sched #(
     end else begin
       iss_rd_s3          <= iss_col_go_s2 && (gnt_col_kind_s2 == PDC_SCH_COL_RD);
       iss_wr_s3          <= iss_col_go_s2 && (gnt_col_kind_s2 == PDC_SCH_COL_WR);
+      iss_rd_last_s3     <= iss_col_go_s2 && iss_col_last_s2 && (gnt_col_kind_s2 == PDC_SCH_COL_RD);
       iss_col_s3         <= iss_col_go_s2 && iss_col_traffic_s2;
       iss_col_bank_s3    <= iss_col_bank_s2;
       iss_ap_s3          <= iss_col_ap_s2;
@@ -695,7 +736,134 @@ module pdc_sched #(
   wire msk_any_issue_s2 = (gnt_col_kind_s2 != PDC_SCH_COL_NONE) ||
                           (gnt_row_kind_s2 != PDC_SCH_ROW_NONE) || gnt_p2_valid_s2;
 
-  assign sch_pipe_busy = msk_any_issue_s2;
+  assign sch_pipe_busy = msk_any_issue_s2 || pend_any_s1;
+
+  //--------------------------------------------------------------------------------------------
+  // Entries of two column commands
+  //--------------------------------------------------------------------------------------------
+
+  // An entry sends granule 0 first when its mask has it. The first-column bit is set when that
+  // column goes and cleared with the last, so the queues see only the last one.
+  localparam integer GROUP_BANKS = BANKS / GROUPS;
+  localparam integer TAG_LOW_W   = PDC_TAG_W - 1;
+
+  reg  [RDQ_DEPTH-1:0] sch_rd_first_q;
+  reg  [WRQ_DEPTH-1:0] sch_wr_first_q;
+
+  wire sch_col_go_rd_s2 = iss_col_go_s2 && (gnt_col_kind_s2 == PDC_SCH_COL_RD);
+  wire sch_col_go_wr_s2 = iss_col_go_s2 && (gnt_col_kind_s2 == PDC_SCH_COL_WR);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sch_rd_first_q <= {RDQ_DEPTH{1'b0}};
+      sch_wr_first_q <= {WRQ_DEPTH{1'b0}};
+    end else begin
+      if (sch_col_go_rd_s2) begin
+        sch_rd_first_q <= (sch_rd_first_q | gnt_col_rd_s2) & ~(gnt_col_rd_s2 & ~sch_rd_two_s0) &
+                          rdq_vld;
+      end else begin
+        sch_rd_first_q <= sch_rd_first_q & rdq_vld;
+      end
+      if (sch_col_go_wr_s2) begin
+        sch_wr_first_q <= (sch_wr_first_q | gnt_col_wr_s2) & ~(gnt_col_wr_s2 & ~sch_wr_two_s0) &
+                          wrq_vld;
+      end else begin
+        sch_wr_first_q <= sch_wr_first_q & wrq_vld;
+      end
+    end
+  end
+
+  // per-entry granule, tag and mask of the column to send now and next
+  reg [RDQ_DEPTH-1:0]         sch_rd_two_r;
+  reg [RDQ_DEPTH-1:0]         sch_rd_gran_r;
+  reg [RDQ_DEPTH*TAG_LOW_W-1:0] sch_rd_tag_r;
+  reg [WRQ_DEPTH-1:0]         sch_wr_two_r;
+  reg [WRQ_DEPTH-1:0]         sch_wr_gran_r;
+  reg [WRQ_DEPTH-1:0]         sch_wr_full_now_r;
+  reg [WRQ_DEPTH-1:0]         sch_wr_full_next_r;
+  reg                         sch_wr_gran_next;
+
+  integer entry;
+  always @(*) begin
+    for (entry = 0; entry < RDQ_DEPTH; entry = entry + 1) begin
+      sch_rd_two_r[entry]  = (&rdq_gmask[entry*PDC_GMASK_W +: PDC_GMASK_W]) && !sch_rd_first_q[entry];
+      sch_rd_gran_r[entry] = sch_rd_first_q[entry] || !rdq_gmask[entry*PDC_GMASK_W];
+      sch_rd_tag_r[entry*TAG_LOW_W +: TAG_LOW_W] =
+        rdq_tag[(entry*PDC_LINE_GRANS + (sch_rd_gran_r[entry] ? 1 : 0))*TAG_LOW_W +: TAG_LOW_W];
+    end
+    for (entry = 0; entry < WRQ_DEPTH; entry = entry + 1) begin
+      sch_wr_two_r[entry]  = (&wrq_gmask[entry*PDC_GMASK_W +: PDC_GMASK_W]) && !sch_wr_first_q[entry];
+      sch_wr_gran_r[entry] = sch_wr_first_q[entry] || !wrq_gmask[entry*PDC_GMASK_W];
+      sch_wr_gran_next     = sch_wr_gran_r[entry] || gnt_col_wr_s2[entry];
+      sch_wr_full_now_r[entry]  = wrq_full[entry*PDC_LINE_GRANS + (sch_wr_gran_r[entry] ? 1 : 0)];
+      sch_wr_full_next_r[entry] = wrq_full[entry*PDC_LINE_GRANS + (sch_wr_gran_next ? 1 : 0)];
+    end
+  end
+
+  assign sch_rd_two_s0       = sch_rd_two_r;
+  assign sch_rd_gran_s0      = sch_rd_gran_r;
+  assign sch_rd_tag_now_s0   = sch_rd_tag_r;
+  assign sch_wr_two_s0       = sch_wr_two_r;
+  assign sch_wr_gran_s0      = sch_wr_gran_r;
+  assign sch_wr_full_now_s0  = sch_wr_full_now_r;
+  assign sch_wr_full_next_s0 = sch_wr_full_next_r;
+
+  // A first column in the issue stage makes its entry pending for the candidacy of this cycle,
+  // before the first-column bit is set.
+  wire sch_gnt_first_s2 = |(gnt_col_rd_s2 & sch_rd_two_s0) || |(gnt_col_wr_s2 & sch_wr_two_s0);
+
+  assign sch_rd_pend_s0 = sch_rd_first_q | (gnt_col_rd_s2 & sch_rd_two_s0);
+  assign sch_wr_pend_s0 = sch_wr_first_q | (gnt_col_wr_s2 & sch_wr_two_s0);
+
+  // One pending entry per bank group at most, kept here by group with its bank. The first
+  // columns of other entries in that group wait, so the group's tCCD_L belongs to the second.
+  reg  [GROUPS-1:0]     pend_vld_q;
+  reg  [PDC_BANK_W-1:0] pend_bank_q [0:GROUPS-1];
+  reg  [BANKS-1:0]      pend_bank_r;
+  reg  [BANKS-1:0]      pend_block_r;
+
+  wire [PDC_BG_W-1:0] pend_col_bg_s2 = iss_col_bank_s2[PDC_BANK_W-1 -: PDC_BG_W];
+  wire pend_set_s2 = (sch_col_go_rd_s2 || sch_col_go_wr_s2) && !iss_col_last_s2;
+  wire pend_clr_s2 = (sch_col_go_rd_s2 && |(gnt_col_rd_s2 & sch_rd_first_q)) ||
+                     (sch_col_go_wr_s2 && |(gnt_col_wr_s2 & sch_wr_first_q));
+
+  integer group_index;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pend_vld_q <= {GROUPS{1'b0}};
+      for (group_index = 0; group_index < GROUPS; group_index = group_index + 1) begin
+        pend_bank_q[group_index] <= {PDC_BANK_W{1'b0}};
+      end
+    end else begin
+      for (group_index = 0; group_index < GROUPS; group_index = group_index + 1) begin
+        if (pend_col_bg_s2 == group_index[PDC_BG_W-1:0]) begin
+          if (pend_set_s2) begin
+            pend_vld_q[group_index]  <= 1'b1;
+            pend_bank_q[group_index] <= iss_col_bank_s2;
+          end else if (pend_clr_s2) begin
+            pend_vld_q[group_index] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  always @(*) begin
+    pend_bank_r = gnt_col_bank_hot_s2 & {BANKS{sch_gnt_first_s2}};
+    for (group_index = 0; group_index < GROUPS; group_index = group_index + 1) begin
+      if (pend_vld_q[group_index]) begin
+        pend_bank_r = pend_bank_r | ({{(BANKS-1){1'b0}}, 1'b1} << pend_bank_q[group_index]);
+      end
+    end
+    for (group_index = 0; group_index < GROUPS; group_index = group_index + 1) begin
+      pend_block_r[group_index*GROUP_BANKS +: GROUP_BANKS] =
+        {GROUP_BANKS{|pend_bank_r[group_index*GROUP_BANKS +: GROUP_BANKS]}};
+    end
+  end
+
+  assign pend_bank_s1  = pend_bank_r;
+  assign pend_block_s0 = pend_block_r;
+  assign pend_any_s1   = (pend_vld_q != {GROUPS{1'b0}}) || sch_gnt_first_s2;
 
   //--------------------------------------------------------------------------------------------
   // Refresh and page-policy candidates
@@ -737,6 +905,7 @@ module pdc_sched #(
     .msk_all_s2        (msk_all_s2),
     .msk_ref_s2        (msk_ref_s2),
     .msk_any_issue_s2  (msk_any_issue_s2),
+    .page_protect_s1   (pend_bank_s1),
     .iss_col_s3        (iss_col_s3),
     .iss_col_bank_s3   (iss_col_bank_s3),
     .iss_ap_s3         (iss_ap_s3),
@@ -836,7 +1005,7 @@ module pdc_sched #(
   // The engine learns of an MWR in the issue stage a cycle too late to space the next MWR to
   // its bank by tCCDMW, so we hold that bank's MWR candidates here. Otherwise the pick grants
   // one two cycles later and the issue stage drops it.
-  wire             cnd_mwr_gnt_s0 = |(gnt_col_wr_s2 & ~wrq_full);
+  wire             cnd_mwr_gnt_s0 = |(gnt_col_wr_s2 & ~sch_wr_full_now_s0);
   wire [BANKS-1:0] cnd_mwr_now_s0 = gnt_col_bank_hot_s2 & {BANKS{cnd_mwr_gnt_s0}};
 
   wire [BANKS-1:0] cnd_rd_ok_s0      = bt_rd_cnd & {BANKS{bt_wck_cnd}} & ~cnd_col_block_s0 &
@@ -848,7 +1017,7 @@ module pdc_sched #(
   wire [BANKS-1:0] cnd_act_ok_s0     = cnd_act_base_s0 & {BANKS{!cnd_act_hold_s0}} &
                                        ~({BANKS{cnd_bg_pref_s0}} & cnd_bg_avoid_s0);
   wire [BANKS-1:0] cnd_pre_plain_s0  = bt_pre_cnd & bt_open & ~msk_busy_bank_s2 & ~cnd_col_busy_s0 &
-                                       ~page_fresh_s1;
+                                       ~page_fresh_s1 & ~pend_bank_s1;
   wire [BANKS-1:0] cnd_pre_forced_s0 = bt_pre_cnd & bt_open & ~msk_busy_bank_s2 & page_closing_s1;
   wire             cnd_row_en_s0     = page_traffic_en_s1 && !msk_all_s2;
   wire [BANKS-1:0] cnd_rd_ph0_s0     = bt_rd_cnd_ph0 & {BANKS{bt_wck_cnd_ph0}};
@@ -871,6 +1040,7 @@ module pdc_sched #(
   wire [RDQ_DEPTH-1:0]  pck_rd_row_win_s1;
   wire                  pck_rd_row_any_s1;
   wire                  pck_rd_row_forced_s1;
+  wire                  pck_rd_row_act_any_s1;
   wire [PDC_BANK_W-1:0] pck_rd_row_bank_s1;
   wire [WRQ_DEPTH-1:0]  pck_wr_col_win_s1;
   wire                  pck_wr_col_any_s1;
@@ -878,6 +1048,7 @@ module pdc_sched #(
   wire [WRQ_DEPTH-1:0]  pck_wr_row_win_s1;
   wire                  pck_wr_row_any_s1;
   wire                  pck_wr_row_forced_s1;
+  wire                  pck_wr_row_act_any_s1;
   wire [PDC_BANK_W-1:0] pck_wr_row_bank_s1;
   wire                  pck_rd_col_ph0_s1;
   wire                  pck_rd_row_act_s1;
@@ -900,6 +1071,7 @@ module pdc_sched #(
     .ent_urg            (rdq_urg),
     .ent_older          (rdq_older),
     .ent_sel            ({RDQ_DEPTH{1'b1}}),
+    .ent_pend           (sch_rd_pend_s0),
     .cnd_col_ok_sel_s0  (cnd_rd_ok_s0),
     .cnd_col_ok_other_s0({PDC_NUM_BANKS{1'b0}}),
     .cnd_act_ok_s0      (cnd_act_ok_s0),
@@ -910,10 +1082,13 @@ module pdc_sched #(
     .cnd_act_ph0_s0     (bt_act_cnd_ph0),
     .cnd_pre_ph0_s0     (bt_pre_cnd_ph0),
     .cnd_act_ph0_first_s0(sch_closed_policy_s1),
-    .cnd_ent_mask_s0    (gnt_col_rd_s2 | gnt_row_rd_s2),
+    .cnd_ent_mask_s0    ((gnt_col_rd_s2 & ~sch_rd_two_s0) | gnt_row_rd_s2),
+    .cnd_pend_block_s0  (pend_block_s0),
     .cnd_col_en_s0      (cnd_row_en_s0 && !mode_wr_s2),
+    .cnd_pend_en_s0     (!mode_wr_s2),
     .cnd_row_en_s0      (cnd_row_en_s0),
     .pck_ent_mask_s1    (gnt_col_rd_s2 | gnt_row_rd_s2),
+    .pck_col_en_s1      (page_traffic_en_s1),
     .pck_col_bg_vld_s1  (msk_col_data_s2),
     .pck_col_bg_s1      (gnt_col_bank_s2[PDC_BANK_W-1 -: PDC_BG_W]),
     .pck_col_bank_s1    (gnt_col_bank_s2),
@@ -931,6 +1106,7 @@ module pdc_sched #(
     .pck_row_win_s1     (pck_rd_row_win_s1),
     .pck_row_any_s1     (pck_rd_row_any_s1),
     .pck_row_forced_s1  (pck_rd_row_forced_s1),
+    .pck_row_act_any_s1 (pck_rd_row_act_any_s1),
     .pck_row_bank_win_s1(pck_rd_row_bank_s1),
     .pck_row_act_win_s1 (pck_rd_row_act_s1),
     .pck_row_ph0_win_s1 (pck_rd_row_ph0_s1)
@@ -949,7 +1125,8 @@ module pdc_sched #(
     .ent_prom           (wrq_prom),
     .ent_urg            (wrq_urg),
     .ent_older          (wrq_older),
-    .ent_sel            (wrq_full),
+    .ent_sel            (sch_wr_full_next_s0),
+    .ent_pend           (sch_wr_pend_s0),
     .cnd_col_ok_sel_s0  (cnd_wr_ok_s0),
     .cnd_col_ok_other_s0(cnd_mwr_ok_s0),
     .cnd_act_ok_s0      (cnd_act_ok_s0),
@@ -960,10 +1137,13 @@ module pdc_sched #(
     .cnd_act_ph0_s0     (bt_act_cnd_ph0),
     .cnd_pre_ph0_s0     (bt_pre_cnd_ph0),
     .cnd_act_ph0_first_s0(sch_closed_policy_s1),
-    .cnd_ent_mask_s0    (gnt_col_wr_s2 | gnt_row_wr_s2),
+    .cnd_ent_mask_s0    ((gnt_col_wr_s2 & ~sch_wr_two_s0) | gnt_row_wr_s2),
+    .cnd_pend_block_s0  (pend_block_s0),
     .cnd_col_en_s0      (cnd_row_en_s0 && mode_wr_s2),
+    .cnd_pend_en_s0     (mode_wr_s2),
     .cnd_row_en_s0      (cnd_row_en_s0),
     .pck_ent_mask_s1    (gnt_col_wr_s2 | gnt_row_wr_s2),
+    .pck_col_en_s1      (page_traffic_en_s1),
     .pck_col_bg_vld_s1  (msk_col_data_s2),
     .pck_col_bg_s1      (gnt_col_bank_s2[PDC_BANK_W-1 -: PDC_BG_W]),
     .pck_col_bank_s1    (gnt_col_bank_s2),
@@ -981,6 +1161,7 @@ module pdc_sched #(
     .pck_row_win_s1     (pck_wr_row_win_s1),
     .pck_row_any_s1     (pck_wr_row_any_s1),
     .pck_row_forced_s1  (pck_wr_row_forced_s1),
+    .pck_row_act_any_s1 (pck_wr_row_act_any_s1),
     .pck_row_bank_win_s1(pck_wr_row_bank_s1),
     .pck_row_act_win_s1 (pck_wr_row_act_s1),
     .pck_row_ph0_win_s1 (pck_wr_row_ph0_s1)
@@ -1031,6 +1212,8 @@ module pdc_sched #(
     .msk_row_slot_s2     (msk_row_slot_s2),
     .mode_wr_s2          (mode_wr_s2),
     .mode_prep_s2        (mode_prep_s2),
+    .mode_switch_s1      (mode_switch_s1),
+    .pend_any_s1         (pend_any_s1),
     .sum_col_hit_s1      (sum_col_hit_s1),
     .cnd_ap_last_s1      (cnd_ap_last_s0),
     .pck_rd_col_win_s1   (pck_rd_col_win_s1),
@@ -1049,6 +1232,8 @@ module pdc_sched #(
     .pck_wr_row_bank_s1  (pck_wr_row_bank_s1),
     .pck_rd_row_act_s1   (pck_rd_row_act_s1),
     .pck_wr_row_act_s1   (pck_wr_row_act_s1),
+    .pck_rd_row_act_any_s1(pck_rd_row_act_any_s1),
+    .pck_wr_row_act_any_s1(pck_wr_row_act_any_s1),
     .phs_rd_ph1_s1       (phs_rd_ph1_s1),
     .phs_wr_ph1_s1       (phs_wr_ph1_s1),
     .phs_row_kill_s1     (phs_row_kill_s1),

@@ -4,8 +4,9 @@
 //
 // We rank the queue picks against refresh, the idle close, the auto-CAS and the sequencer and
 // register at most one column grant and one row grant with their kind and bank. The queue of
-// the current direction gets the row slot first, except in the last part of a batch, when the
-// next direction's activations go first so that its first column commands find rows open.
+// the current direction owns the row slot. Only in the last part of a batch, and only when
+// the current direction has no ACT to send, the next direction's activations take it so that
+// its first column commands find rows open.
 // The phase unit sees each new grant and may withhold it. The masks that the picks and
 // candidacy need for the grants in the issue stage are decoded here and registered with them.
 module pdc_sched_grant #(
@@ -37,6 +38,8 @@ module pdc_sched_grant #(
   input  wire                                  msk_row_slot_s2,
   input  wire                                  mode_wr_s2,
   input  wire                                  mode_prep_s2,
+  input  wire                                  mode_switch_s1,
+  input  wire                                  pend_any_s1,
   input  wire [`PDC_NUM_BANKS-1:0]             sum_col_hit_s1,
   input  wire [`PDC_NUM_BANKS-1:0]             cnd_ap_last_s1,
 
@@ -57,6 +60,8 @@ module pdc_sched_grant #(
   input  wire [`PDC_BANK_W-1:0]                pck_wr_row_bank_s1,
   input  wire                                  pck_rd_row_act_s1,
   input  wire                                  pck_wr_row_act_s1,
+  input  wire                                  pck_rd_row_act_any_s1,
+  input  wire                                  pck_wr_row_act_any_s1,
 
   // channel spacings and the phase unit's answer
   input  wire                                  phs_rd_ph1_s1,
@@ -165,9 +170,11 @@ module pdc_sched_grant #(
   reg gnt_col_rd_ok_s2;
   reg gnt_col_wr_ok_s2;
 
-  wire gnt_seq_cas_s1  = seq_cmd_valid && !msk_any_issue_s2 && (seq_cmd_op == PDC_OP_MRR) &&
-                         !bt_wck_on && bt_op_rdy[PDC_OP_CAS];
-  wire gnt_seq_go_s1   = seq_cmd_valid && !msk_any_issue_s2 && gnt_seq_rdy_s1 && !gnt_seq_cas_s1;
+  // No sequencer command goes between the two column commands of an entry.
+  wire gnt_seq_free_s1 = seq_cmd_valid && !msk_any_issue_s2 && !pend_any_s1;
+  wire gnt_seq_cas_s1  = gnt_seq_free_s1 && (seq_cmd_op == PDC_OP_MRR) && !bt_wck_on &&
+                         bt_op_rdy[PDC_OP_CAS];
+  wire gnt_seq_go_s1   = gnt_seq_free_s1 && gnt_seq_rdy_s1 && !gnt_seq_cas_s1;
   wire gnt_seq_any_s1  = gnt_seq_go_s1 || gnt_seq_cas_s1;
   wire gnt_auto_cas_s1 = gnt_traffic_en_s1 && !gnt_all_s2 && !bt_wck_on &&
                          (sum_col_hit_s1 != {BANKS{1'b0}}) &&
@@ -185,9 +192,9 @@ module pdc_sched_grant #(
 
   // The queue of the current direction ranks its row commands by class, above every refresh
   // but an urgent one and, for promoted or critical entries, above a due one. The other queue
-  // gets the row slot for an ACT when the first has nothing and refresh is not due, and in the
-  // last part of a batch its ACTs go first unless the current direction has a forced close. It
-  // never sends a PREpb, so two directions cannot close each other's rows.
+  // sends ACTs only in the last part of a batch, when the current direction has no ACT that can
+  // go and no forced close, and refresh is not due. It never sends a PREpb, so two directions
+  // cannot close each other's rows. A row opened earlier would hold its bank idle.
   //
   // The picks' winners and their ACT flags come last in the cycle, so every choice below is
   // a flat AND-OR with the pick terms in its last levels.
@@ -197,25 +204,27 @@ module pdc_sched_grant #(
   wire gnt_base_forced_s1 = mode_wr_s2 ? pck_wr_row_forced_s1 : pck_rd_row_forced_s1;
   wire gnt_other_any_s1   = mode_wr_s2 ? pck_rd_row_any_s1 : pck_wr_row_any_s1;
   wire gnt_other_act_s1   = mode_wr_s2 ? pck_rd_row_act_s1 : pck_wr_row_act_s1;
+  wire gnt_base_act_s1    = mode_wr_s2 ? pck_wr_row_act_any_s1 : pck_rd_row_act_any_s1;
   wire gnt_base_wins_s1   = gnt_base_any_s1 &&
                             (gnt_ref_low_s1 || (page_ref_due_s1 && gnt_base_forced_s1));
-  wire gnt_other_ok_s1    = gnt_other_any_s1 && gnt_ref_low_s1;
-  wire gnt_other_first_s1 = mode_prep_s2 && !gnt_base_forced_s1;
+  wire gnt_other_ok_s1    = mode_prep_s2 && gnt_other_any_s1 && gnt_ref_low_s1 &&
+                            !gnt_base_forced_s1;
+  wire gnt_other_go_s1    = gnt_other_ok_s1 && gnt_other_act_s1 && !gnt_base_act_s1;
 
-  wire gnt_sel_base_s1  = gnt_row_open_s1 && gnt_base_wins_s1 &&
-                          !(gnt_other_first_s1 && gnt_other_ok_s1 && gnt_other_act_s1);
-  wire gnt_sel_other_s1 = gnt_row_open_s1 && gnt_other_ok_s1 && gnt_other_act_s1 &&
-                          (gnt_other_first_s1 || !gnt_base_wins_s1);
+  wire gnt_sel_base_s1  = gnt_row_open_s1 && gnt_base_wins_s1 && !gnt_other_go_s1;
+  wire gnt_sel_other_s1 = gnt_row_open_s1 && gnt_other_go_s1;
   wire gnt_sel_cmd_s1   = gnt_row_open_s1 && !gnt_base_wins_s1 && gnt_cmd_cand_s1 &&
-                          !(gnt_other_ok_s1 && gnt_other_act_s1);
+                          !gnt_other_go_s1;
 
   wire gnt_row_rdq_s1 = mode_wr_s2 ? gnt_sel_other_s1 : gnt_sel_base_s1;
   wire gnt_row_wrq_s1 = mode_wr_s2 ? gnt_sel_base_s1 : gnt_sel_other_s1;
   wire gnt_row_seq_s1 = gnt_seq_go_s1 && !gnt_seq_is_col_s1;
 
-  // column, auto-CAS first, and nothing beside an all-bank command
+  // Column, auto-CAS first, and nothing beside an all-bank command. The picks apply traffic
+  // ownership themselves, because a second column goes without it. No column is granted in
+  // the cycle that changes direction, so a first column never goes out into the new batch.
   wire gnt_col_free_s1 = !gnt_seq_any_s1 && !(gnt_sel_cmd_s1 && gnt_cmd_alone_s1);
-  wire gnt_col_en_s1   = gnt_col_free_s1 && !gnt_auto_cas_s1 && gnt_traffic_en_s1 && !gnt_all_s2;
+  wire gnt_col_en_s1   = gnt_col_free_s1 && !gnt_auto_cas_s1 && !mode_switch_s1 && !gnt_all_s2;
   wire gnt_col_rd_s1   = gnt_col_en_s1 && !mode_wr_s2 && gnt_col_rd_ok_s2 && phs_rd_ph1_s1 &&
                          pck_rd_col_any_s1;
   wire gnt_col_wr_s1   = gnt_col_en_s1 && mode_wr_s2 && gnt_col_wr_ok_s2 && phs_wr_ph1_s1 &&

@@ -3,7 +3,9 @@
 // The registered grants become PHY commands here. Every grant already carries the phase that
 // the pick gave it, so we mux the entry fields, check the engine's readiness for that phase in
 // this very cycle and either send the command there or drop it. A command is never moved to
-// the other phase, and every drop is reported. The second part of ACT or MRW always goes, one
+// the other phase, and every drop is reported. A column command of a queue entry sends the
+// granule that the entry has next, and the entry is reported issued only with its last
+// column. The second part of ACT or MRW always goes, one
 // cycle after its first part and in the same phase, and so does a PDX that a PDE asked for.
 `include "pdc_widths.vh"
 
@@ -44,11 +46,15 @@ module pdc_sched_issue #(
 
   // entry fields
   input  wire [RDQ_DEPTH*`PDC_ROW_W-1:0]       rdq_row,
-  input  wire [RDQ_DEPTH*`PDC_COL_W-1:0]       rdq_col,
-  input  wire [RDQ_DEPTH*(`PDC_TAG_W-1)-1:0]   rdq_tag,
+  input  wire [RDQ_DEPTH*`PDC_LINE_COL_W-1:0]  rdq_line,
+  input  wire [RDQ_DEPTH-1:0]                  rdq_gran,
+  input  wire [RDQ_DEPTH-1:0]                  rdq_last,
+  input  wire [RDQ_DEPTH*(`PDC_TAG_W-1)-1:0]   rdq_tag_now,
   input  wire [WRQ_DEPTH*`PDC_ROW_W-1:0]       wrq_row,
-  input  wire [WRQ_DEPTH*`PDC_COL_W-1:0]       wrq_col,
-  input  wire [WRQ_DEPTH-1:0]                  wrq_full,
+  input  wire [WRQ_DEPTH*`PDC_LINE_COL_W-1:0]  wrq_line,
+  input  wire [WRQ_DEPTH-1:0]                  wrq_gran,
+  input  wire [WRQ_DEPTH-1:0]                  wrq_last,
+  input  wire [WRQ_DEPTH-1:0]                  wrq_full_now,
 
   // readiness in this cycle and page state
   input  wire [`PDC_NUM_BANKS-1:0]             bt_open,
@@ -82,6 +88,7 @@ module pdc_sched_issue #(
   output reg  [`PDC_BANK_W-1:0]                iss_col_bank_s2,
   output reg                                   iss_col_traffic_s2,
   output reg                                   iss_col_ap_s2,
+  output reg                                   iss_col_last_s2,
   output reg                                   iss_row_go_s2,
   output reg  [`PDC_OP_W-1:0]                  iss_row_op_s2,
   output reg  [`PDC_BANK_W-1:0]                iss_row_bank_s2,
@@ -142,6 +149,7 @@ module pdc_sched_issue #(
 
   localparam integer ROW_W = `PDC_ROW_W;
   localparam integer COL_W = `PDC_COL_W;
+  localparam integer LINE_W = `PDC_LINE_COL_W;
   localparam integer TAG_W = `PDC_TAG_W;
   localparam integer WIDX_W = `PDC_WIDX_W;
   localparam integer BANK_W = `PDC_BANK_W;
@@ -159,10 +167,14 @@ module pdc_sched_issue #(
 
   // field mux
   reg [ROW_W-1:0]  iss_rd_col_row_s2;
-  reg [COL_W-1:0]  iss_rd_col_col_s2;
+  reg [LINE_W-1:0] iss_rd_col_line_s2;
+  reg              iss_rd_col_gran_s2;
+  reg              iss_rd_col_last_s2;
   reg [TAG_W-2:0]  iss_rd_col_tag_s2;
   reg [ROW_W-1:0]  iss_wr_col_row_s2;
-  reg [COL_W-1:0]  iss_wr_col_col_s2;
+  reg [LINE_W-1:0] iss_wr_col_line_s2;
+  reg              iss_wr_col_gran_s2;
+  reg              iss_wr_col_last_s2;
   reg [WIDX_W-1:0] iss_wr_col_idx_s2;
   reg              iss_wr_col_full_s2;
   reg [ROW_W-1:0]  iss_rd_row_row_s2;
@@ -171,25 +183,36 @@ module pdc_sched_issue #(
   integer f;
   always @(*) begin
     iss_rd_col_row_s2 = {ROW_W{1'b0}};
-    iss_rd_col_col_s2 = {COL_W{1'b0}};
+    iss_rd_col_line_s2 = {LINE_W{1'b0}};
+    iss_rd_col_gran_s2 = 1'b0;
+    iss_rd_col_last_s2 = 1'b0;
     iss_rd_col_tag_s2 = {(TAG_W-1){1'b0}};
     iss_rd_row_row_s2 = {ROW_W{1'b0}};
     for (f = 0; f < RDQ_DEPTH; f = f + 1) begin
       iss_rd_col_row_s2 = iss_rd_col_row_s2 | ({ROW_W{gnt_col_rd_s2[f]}} & rdq_row[f*ROW_W +: ROW_W]);
-      iss_rd_col_col_s2 = iss_rd_col_col_s2 | ({COL_W{gnt_col_rd_s2[f]}} & rdq_col[f*COL_W +: COL_W]);
-      iss_rd_col_tag_s2 = iss_rd_col_tag_s2 | ({(TAG_W-1){gnt_col_rd_s2[f]}} & rdq_tag[f*(TAG_W-1) +: (TAG_W-1)]);
+      iss_rd_col_line_s2 = iss_rd_col_line_s2 |
+                           ({LINE_W{gnt_col_rd_s2[f]}} & rdq_line[f*LINE_W +: LINE_W]);
+      iss_rd_col_gran_s2 = iss_rd_col_gran_s2 | (gnt_col_rd_s2[f] & rdq_gran[f]);
+      iss_rd_col_last_s2 = iss_rd_col_last_s2 | (gnt_col_rd_s2[f] & rdq_last[f]);
+      iss_rd_col_tag_s2 = iss_rd_col_tag_s2 |
+                          ({(TAG_W-1){gnt_col_rd_s2[f]}} & rdq_tag_now[f*(TAG_W-1) +: (TAG_W-1)]);
       iss_rd_row_row_s2 = iss_rd_row_row_s2 | ({ROW_W{gnt_row_rd_s2[f]}} & rdq_row[f*ROW_W +: ROW_W]);
     end
     iss_wr_col_row_s2  = {ROW_W{1'b0}};
-    iss_wr_col_col_s2  = {COL_W{1'b0}};
+    iss_wr_col_line_s2 = {LINE_W{1'b0}};
+    iss_wr_col_gran_s2 = 1'b0;
+    iss_wr_col_last_s2 = 1'b0;
     iss_wr_col_idx_s2  = {WIDX_W{1'b0}};
     iss_wr_col_full_s2 = 1'b0;
     iss_wr_row_row_s2  = {ROW_W{1'b0}};
     for (f = 0; f < WRQ_DEPTH; f = f + 1) begin
       iss_wr_col_row_s2  = iss_wr_col_row_s2 | ({ROW_W{gnt_col_wr_s2[f]}} & wrq_row[f*ROW_W +: ROW_W]);
-      iss_wr_col_col_s2  = iss_wr_col_col_s2 | ({COL_W{gnt_col_wr_s2[f]}} & wrq_col[f*COL_W +: COL_W]);
+      iss_wr_col_line_s2 = iss_wr_col_line_s2 |
+                           ({LINE_W{gnt_col_wr_s2[f]}} & wrq_line[f*LINE_W +: LINE_W]);
+      iss_wr_col_gran_s2 = iss_wr_col_gran_s2 | (gnt_col_wr_s2[f] & wrq_gran[f]);
+      iss_wr_col_last_s2 = iss_wr_col_last_s2 | (gnt_col_wr_s2[f] & wrq_last[f]);
       iss_wr_col_idx_s2  = iss_wr_col_idx_s2 | ({WIDX_W{gnt_col_wr_s2[f]}} & f[WIDX_W-1:0]);
-      iss_wr_col_full_s2 = iss_wr_col_full_s2 | (gnt_col_wr_s2[f] & wrq_full[f]);
+      iss_wr_col_full_s2 = iss_wr_col_full_s2 | (gnt_col_wr_s2[f] & wrq_full_now[f]);
       iss_wr_row_row_s2  = iss_wr_row_row_s2 | ({ROW_W{gnt_row_wr_s2[f]}} & wrq_row[f*ROW_W +: ROW_W]);
     end
   end
@@ -293,12 +316,14 @@ module pdc_sched_issue #(
     iss_col_ap_want_s2 = 1'b0;
     iss_col_ap_ok_s2   = 1'b0;
     iss_col_traffic_s2 = 1'b0;
+    iss_col_last_s2    = 1'b0;
     case (gnt_col_kind_s2)
       COL_RD: begin
         iss_col_valid_s2   = 1'b1;
         iss_col_op_s2      = PDC_OP_RD;
         iss_col_bank_s2    = gnt_col_bank_s2;
-        iss_col_col_s2     = iss_rd_col_col_s2;
+        iss_col_col_s2     = {iss_rd_col_line_s2, iss_rd_col_gran_s2};
+        iss_col_last_s2    = iss_rd_col_last_s2;
         iss_col_tag_s2     = {1'b0, iss_rd_col_tag_s2};
         iss_col_ok_s2      = iss_rd_rdy_s2[gnt_col_bank_s2] && iss_wck_rdy_s2;
         iss_col_ap_want_s2 = page_ap_policy_s1[gnt_col_bank_s2] && !sum_hit_multi_s1[gnt_col_bank_s2];
@@ -309,7 +334,8 @@ module pdc_sched_issue #(
         iss_col_valid_s2   = 1'b1;
         iss_col_op_s2      = iss_wr_col_full_s2 ? PDC_OP_WR : PDC_OP_MWR;
         iss_col_bank_s2    = gnt_col_bank_s2;
-        iss_col_col_s2     = iss_wr_col_col_s2;
+        iss_col_col_s2     = {iss_wr_col_line_s2, iss_wr_col_gran_s2};
+        iss_col_last_s2    = iss_wr_col_last_s2;
         iss_col_widx_s2    = iss_wr_col_idx_s2;
         iss_col_ok_s2      = (iss_wr_col_full_s2 ? iss_wr_rdy_s2[gnt_col_bank_s2] : iss_mwr_rdy_s2[gnt_col_bank_s2]) && iss_wck_rdy_s2;
         iss_col_ap_want_s2 = page_ap_policy_s1[gnt_col_bank_s2] && !sum_hit_multi_s1[gnt_col_bank_s2];
@@ -430,8 +456,9 @@ module pdc_sched_issue #(
     iss_col_drop_s2  = iss_col_valid_s2 && !iss_col_go_s2;
     iss_row_drop_s2  = iss_row_valid_s2 && !iss_row_go_s2;
 
-    // auto-precharge only when no other close is reported this cycle
-    iss_col_ap_s2 = iss_col_go_s2 && iss_col_traffic_s2 && iss_col_ap_want_s2 && iss_col_ap_ok_s2 &&
+    // auto-precharge only on the last column and when no other close is reported this cycle
+    iss_col_ap_s2 = iss_col_go_s2 && iss_col_traffic_s2 && iss_col_last_s2 && iss_col_ap_want_s2 &&
+                    iss_col_ap_ok_s2 &&
            !(iss_row_go_s2 && ((iss_row_op_s2 == PDC_OP_PREPB) || (iss_row_op_s2 == PDC_OP_PREAB)));
   end
 
@@ -556,8 +583,10 @@ module pdc_sched_issue #(
       sch_cmd_tag_ph1   = iss_row_tag_s2;
     end
 
-    sch_rd_issue  = (iss_col_go_s2 && (gnt_col_kind_s2 == COL_RD)) ? gnt_col_rd_s2 : {RDQ_DEPTH{1'b0}};
-    sch_wr_issue  = (iss_col_go_s2 && (gnt_col_kind_s2 == COL_WR)) ? gnt_col_wr_s2 : {WRQ_DEPTH{1'b0}};
+    sch_rd_issue  = (iss_col_go_s2 && iss_col_last_s2 && (gnt_col_kind_s2 == COL_RD)) ?
+                    gnt_col_rd_s2 : {RDQ_DEPTH{1'b0}};
+    sch_wr_issue  = (iss_col_go_s2 && iss_col_last_s2 && (gnt_col_kind_s2 == COL_WR)) ?
+                    gnt_col_wr_s2 : {WRQ_DEPTH{1'b0}};
     sch_act_valid = iss_row_go_s2 && (iss_row_op_s2 == PDC_OP_ACT2);
     sch_act_bank  = iss_row_bank_s2;
     sch_act_row   = iss_row_row_s2;

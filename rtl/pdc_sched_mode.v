@@ -5,9 +5,13 @@
 // Reads and writes are served in batches. A write batch starts at the high watermark and ends
 // at the low one, a read batch lasts until the writes reach the high watermark again, and a
 // critical read, a promoted entry, a flush or an empty queue may end a batch early once its
-// minimum length is done. We also flag the last part of each batch, in which the row slot
-// prefers the next direction's activations so that its first column commands find rows open.
+// minimum length is done. A write batch also ends when none of its writes can be activated or
+// hit while enough reads wait, and the high watermark then stays disarmed for a programmed
+// number of reads. We flag the last part of each batch, in which the row slot may carry the
+// next direction's activations so that its first column commands find rows open. The
+// direction never changes between the two column commands of an entry.
 module pdc_sched_mode #(
+  parameter integer RDQ_DEPTH = 48,
   parameter integer WRQ_DEPTH = 32
 ) (
   input  wire                                  clk,
@@ -16,6 +20,7 @@ module pdc_sched_mode #(
 
   // queue state
   input  wire [$clog2(WRQ_DEPTH+1)-1:0]        wrq_count,
+  input  wire [$clog2(RDQ_DEPTH+1)-1:0]        rdq_count,
   input  wire                                  sum_rd_any_s1,
   input  wire                                  sum_wr_any_s1,
   input  wire                                  sum_crit_wait_s1,
@@ -24,11 +29,15 @@ module pdc_sched_mode #(
   input  wire                                  sum_flush_s1,
   input  wire [`PDC_NUM_BANKS-1:0]             sum_rd_hit_s1,
   input  wire [`PDC_NUM_BANKS-1:0]             sum_wr_hit_s1,
+  input  wire [`PDC_NUM_BANKS-1:0]             sum_wr_miss_s1,
   input  wire [`PDC_NUM_BANKS-1:0]             bt_open,
+  input  wire [`PDC_NUM_BANKS-1:0]             mode_act_rdy_s1,
+  input  wire                                  pend_any_s1,
 
   // column commands that went out, one cycle late
   input  wire                                  iss_rd_s3,
   input  wire                                  iss_wr_s3,
+  input  wire                                  iss_rd_last_s3,
 
   // mode
   output reg                                   mode_wr_s2,
@@ -43,11 +52,10 @@ module pdc_sched_mode #(
   localparam integer COUNT_W = $clog2(WRQ_DEPTH + 1);
   localparam integer CMP_W   = (COUNT_W > WM_W ? COUNT_W : WM_W) + 1;
 
-  // Granules before the end of a batch in which the next direction's activations go first.
-  // Writes need fewer, because the read-to-write gap is short and the write count grows by
-  // about one granule in three cycles.
-  localparam integer PREP_WR_GRANULES = 2;
-  localparam integer PREP_RD_GRANULES = 4;
+  // Entries before the end of a batch in which the next direction's activations may go.
+  // Writes need fewer, because the read-to-write gap is short.
+  localparam integer PREP_WR_ENTRIES = 2;
+  localparam integer PREP_RD_ENTRIES = 4;
 
   // The next direction's activations go first only until this many of its rows are open.
   // More only take row slots from the current direction, whose data bus is still busy.
@@ -58,6 +66,10 @@ module pdc_sched_mode #(
   wire [WM_W-1:0] cfg_wr_lo    = cfg[PDC_CFG_SCHED_WM_WR_LO_MSB:PDC_CFG_SCHED_WM_WR_LO_LSB];
   wire [WM_W-1:0] cfg_rd_batch = cfg[PDC_CFG_SCHED_WM_RD_BATCH_MSB:PDC_CFG_SCHED_WM_RD_BATCH_LSB];
   wire [WM_W-1:0] cfg_wr_batch = cfg[PDC_CFG_SCHED_WM_WR_BATCH_MSB:PDC_CFG_SCHED_WM_WR_BATCH_LSB];
+  wire [WM_W-1:0] cfg_early_rd =
+    cfg[PDC_CFG_SCHED_WM2_EARLY_READS_MSB:PDC_CFG_SCHED_WM2_EARLY_READS_LSB];
+  wire [WM_W-1:0] cfg_rearm_rd =
+    cfg[PDC_CFG_SCHED_WM2_REARM_READS_MSB:PDC_CFG_SCHED_WM2_REARM_READS_LSB];
 
   wire [CMP_W-1:0] mode_count_s1 = {{(CMP_W-COUNT_W){1'b0}}, wrq_count};
   wire [CMP_W-1:0] mode_hi_s1    = {{(CMP_W-WM_W){1'b0}}, cfg_wr_hi};
@@ -65,12 +77,16 @@ module pdc_sched_mode #(
 
   reg  [WM_W-1:0] mode_batch_s2;
   reg             mode_own_s2;
+  reg  [WM_W-1:0] mode_rearm_s2;
+  reg             mode_armed_s2;
+  reg             mode_early_s2;
 
   // Watermarks and minimum batches. The count includes the column commands of the previous
   // batch that leave after the change, but a batch also needs one command of its own, because
   // with a small minimum two promoted directions could otherwise hand the channel to
   // each other without either sending anything.
-  wire mode_wr_hi_s1   = (mode_count_s1 >= mode_hi_s1) && (cfg_wr_hi != {WM_W{1'b0}});
+  wire mode_wr_hi_s1   = (mode_count_s1 >= mode_hi_s1) && (cfg_wr_hi != {WM_W{1'b0}}) &&
+                         mode_armed_s2;
   wire mode_wr_lo_s1   = (mode_count_s1 <= mode_lo_s1);
   wire mode_rd_done_s1 = (mode_batch_s2 >= cfg_rd_batch) &&
                          (mode_own_s2 || (cfg_rd_batch == {WM_W{1'b0}}));
@@ -83,14 +99,27 @@ module pdc_sched_mode #(
   // A flush starts a write batch at once, unless a promoted or critical read waits. Then the
   // read batch first sends its minimum, and that read may end the write batch the flush
   // holds, because a stream of flushes would otherwise keep the channel writing past the cap.
-  wire mode_to_write_s1 = !mode_wr_s2 && sum_wr_any_s1 &&
+  wire mode_to_write_s1 = !mode_wr_s2 && !pend_any_s1 && sum_wr_any_s1 &&
                           (!sum_rd_any_s1 ||
                            (sum_flush_s1 && (!mode_rd_forced_s1 || mode_rd_done_s1)) ||
                            (mode_rd_done_s1 && (mode_wr_hi_s1 || sum_prom_wr_s1)));
-  wire mode_to_read_s1  = mode_wr_s2 &&
+  wire mode_to_read_s1  = mode_wr_s2 && !pend_any_s1 &&
                           (!sum_wr_any_s1 ||
                            (sum_rd_any_s1 && mode_wr_done_s1 &&
-                            (mode_rd_forced_s1 || (mode_wr_lo_s1 && !sum_flush_s1))));
+                            (mode_rd_forced_s1 || (mode_wr_lo_s1 && !sum_flush_s1) ||
+                             mode_early_s2)));
+
+  // Early end of a write batch. No queued write is in a closed bank that is ready for an ACT or
+  // in an open row, no flush waits and at least EARLY_READS reads are queued. The flag is
+  // registered, so it acts one cycle after the queues show it. EARLY_READS of 0 turns it off.
+  wire [CMP_W-1:0] mode_rd_count_s1 =
+    {{(CMP_W-$clog2(RDQ_DEPTH+1)){1'b0}}, rdq_count};
+  wire mode_wr_stuck_s1 = ((sum_wr_hit_s1 & bt_open) == {PDC_NUM_BANKS{1'b0}}) &&
+                          ((sum_wr_miss_s1 & ~bt_open & mode_act_rdy_s1) ==
+                           {PDC_NUM_BANKS{1'b0}});
+  wire mode_early_s1 = mode_wr_s2 && mode_wr_stuck_s1 && !sum_flush_s1 &&
+                       (cfg_early_rd != {WM_W{1'b0}}) &&
+                       (mode_rd_count_s1 >= {{(CMP_W-WM_W){1'b0}}, cfg_early_rd});
 
   // next direction's open rows, counted by groups of four and saturated at PREP_OPEN_BANKS
   wire [PDC_NUM_BANKS-1:0] mode_next_open_s1 = bt_open &
@@ -117,10 +146,10 @@ module pdc_sched_mode #(
 
   // last part of a batch
   wire mode_prep_wr_s1 = !mode_wr_s2 && mode_rd_done_s1 && sum_wr_any_s1 &&
-                         (mode_count_s1 + PREP_WR_GRANULES[CMP_W-1:0] >= mode_hi_s1) &&
-                         (cfg_wr_hi != {WM_W{1'b0}});
+                         (mode_count_s1 + PREP_WR_ENTRIES[CMP_W-1:0] >= mode_hi_s1) &&
+                         (cfg_wr_hi != {WM_W{1'b0}}) && mode_armed_s2;
   wire mode_prep_rd_s1 = mode_wr_s2 && mode_wr_done_s1 && sum_rd_any_s1 &&
-                         (mode_count_s1 <= mode_lo_s1 + PREP_RD_GRANULES[CMP_W-1:0]);
+                         (mode_count_s1 <= mode_lo_s1 + PREP_RD_ENTRIES[CMP_W-1:0]);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -128,7 +157,24 @@ module pdc_sched_mode #(
       mode_prep_s2  <= 1'b0;
       mode_batch_s2 <= {WM_W{1'b0}};
       mode_own_s2   <= 1'b0;
+      mode_rearm_s2 <= {WM_W{1'b0}};
+      mode_armed_s2 <= 1'b1;
+      mode_early_s2 <= 1'b0;
     end else begin
+      mode_early_s2 <= mode_early_s1;
+
+      // high watermark re-arm after an early end
+      if (mode_to_read_s1 && mode_early_s2 && !mode_rd_forced_s1 &&
+          !(mode_wr_lo_s1 && !sum_flush_s1) && sum_wr_any_s1) begin
+        mode_armed_s2 <= (cfg_rearm_rd == {WM_W{1'b0}});
+        mode_rearm_s2 <= {WM_W{1'b0}};
+      end else if (!mode_armed_s2 && iss_rd_last_s3) begin
+        mode_rearm_s2 <= mode_rearm_s2 + {{(WM_W-1){1'b0}}, 1'b1};
+        if (mode_rearm_s2 + {{(WM_W-1){1'b0}}, 1'b1} >= cfg_rearm_rd) begin
+          mode_armed_s2 <= 1'b1;
+        end
+      end
+
       mode_prep_s2 <= (mode_prep_wr_s1 || mode_prep_rd_s1) && mode_next_short_s1 &&
                       !mode_to_write_s1 && !mode_to_read_s1;
       if (mode_to_write_s1 || mode_to_read_s1) begin

@@ -6,7 +6,8 @@
 // urgent REFpb needs, REFab or PREab) with its rank, pick the idle close of the closed and
 // adaptive policies, and keep the adaptive per-bank timers. The timers see the issued
 // commands one cycle late, from registers. A bank whose timer sits at its minimum closes with
-// auto-precharge on the last queued hit rather than with an idle PREpb.
+// auto-precharge on the last queued hit rather than with an idle PREpb. No close of any kind
+// goes to a bank whose open row still owes the second column of an entry.
 module pdc_sched_page (
   input  wire                                  clk,
   input  wire                                  rst_n,
@@ -35,6 +36,7 @@ module pdc_sched_page (
   input  wire                                  msk_all_s2,
   input  wire                                  msk_ref_s2,
   input  wire                                  msk_any_issue_s2,
+  input  wire [`PDC_NUM_BANKS-1:0]             page_protect_s1,
 
   // issued commands, one cycle late
   input  wire                                  iss_col_s3,
@@ -120,14 +122,14 @@ module pdc_sched_page (
 
   // forced closes
   always @(*) begin
-    page_closing_s1   = sum_forced_s1 & bt_open & ~page_fresh_s1;
+    page_closing_s1   = sum_forced_s1 & bt_open & ~page_fresh_s1 & ~page_protect_s1;
     page_act_block_s1 = {BANKS{1'b0}};
     if (page_pb_urgent_s1) begin
-      page_closing_s1   = page_closing_s1 | (page_ref_hot_s1 & bt_open);
+      page_closing_s1   = page_closing_s1 | (page_ref_hot_s1 & bt_open & ~page_protect_s1);
       page_act_block_s1 = page_ref_hot_s1;
     end
     if (page_ab_urgent_s1) begin
-      page_closing_s1   = bt_open;
+      page_closing_s1   = bt_open & ~page_protect_s1;
       page_act_block_s1 = {BANKS{1'b1}};
     end
   end
@@ -151,7 +153,8 @@ module pdc_sched_page (
         page_ref_due_s1    = !ref_urgent && ref_positive;
       end else if (page_pb_urgent_s1 && !page_ref_closed_s1) begin
         page_ref_bank_s1 = bt_open[ref_bank] ? ref_bank : (ref_bank ^ PDC_SCH_PAIR_XOR);
-        if (bt_pre_rdy[page_ref_bank_s1] && !msk_busy_bank_s2[page_ref_bank_s1]) begin
+        if (bt_pre_rdy[page_ref_bank_s1] && !msk_busy_bank_s2[page_ref_bank_s1] &&
+            !page_protect_s1[page_ref_bank_s1]) begin
           page_ref_cand_s1   = 1'b1;
           page_ref_op_s1     = PDC_OP_PREPB;
           page_ref_urgent_s1 = 1'b1;
@@ -163,7 +166,8 @@ module pdc_sched_page (
           page_ref_urgent_s1 = ref_urgent;
           page_ref_due_s1    = !ref_urgent;
         end else if (page_ab_urgent_s1) begin
-          page_ref_cand_s1   = bt_op_rdy[PDC_OP_PREAB];
+          page_ref_cand_s1   = bt_op_rdy[PDC_OP_PREAB] &&
+                               (page_protect_s1 == {BANKS{1'b0}});
           page_ref_op_s1     = PDC_OP_PREAB;
           page_ref_urgent_s1 = 1'b1;
         end
@@ -192,6 +196,7 @@ module pdc_sched_page (
                                ((cfg_policy == POLICY_CLOSED) ||
                                 (page_idle_cnt_s2[bank] >= page_limit_eff_s2[bank])) &&
                                bt_pre_rdy[bank] && !msk_busy_bank_s2[bank] &&
+                               !page_protect_s1[bank] &&
                                !page_closing_s1[bank] && !page_fresh_s1[bank];
     end
     for (bank = BANKS - 1; bank >= 0; bank = bank - 1) begin

@@ -240,10 +240,6 @@ module pdc_sched_phase (
   // Phases of the new grants. A second part of the grant in the issue stage or an ACT1 keeps
   // its phase and the column takes the other one, or waits when that one is not ready. Any
   // other row command yields its phase to the column and waits in the same way.
-  //
-  // An ACT1 that can only take phase 1 waits for the next cycle when the column cannot move to
-  // phase 0. Taking phase 1 would cost the column its slot, and the next cycle's phase 0 is
-  // only 1 nCK later.
   wire phs_row_vld_s1 = gnt_new_row_rdq_s1 || gnt_new_row_wrq_s1 || gnt_new_row_cmd_s1 ||
                         gnt_new_row_seq_s1;
   wire phs_col_vld_s1 = gnt_new_col_rd_s1 || gnt_new_col_wr_s1 || gnt_new_col_cas_s1 ||
@@ -259,9 +255,6 @@ module pdc_sched_phase (
     if (iss_two_part_s2) begin
       phs_col_phase_s1 = !phs_row_phase_s2;
       phs_col_kill_s1  = phs_row_phase_s2 && !phs_col_ph0_s1;
-    end else if (phs_row_vld_s1 && phs_row_act_s1 && phs_col_vld_s1 && !phs_row_ph0_s1 &&
-                 !phs_col_ph0_s1) begin
-      phs_row_kill_s1  = 1'b1;
     end else if (phs_row_vld_s1 && phs_row_act_s1) begin
       phs_col_phase_s1 = phs_row_ph0_s1;
       phs_col_kill_s1  = !phs_row_ph0_s1 && !phs_col_ph0_s1;

@@ -2,10 +2,11 @@
 //
 // In the first cycle every entry is checked against registered per-bank readiness and becomes
 // a column candidate (row hit) or a row candidate (ACT or PRE for a miss), and we register the
-// candidates together with a "beats" matrix that folds the class into the age order. In the
-// second cycle the pick only masks the candidates that the grant now in the issue stage makes
-// stale, takes the one that nobody beats, and muxes out its bank and whether its bank is
-// ready in phase 0 of the issue cycle, from which the grant's phase is chosen.
+// candidates together with a "beats" matrix that folds the class into the age order. An entry
+// between its two column commands ranks above every class. In the second cycle the pick only
+// masks the candidates that the grant now in the issue stage makes stale, takes the one that
+// nobody beats, and muxes out its bank and whether its bank is ready in phase 0 of the issue
+// cycle, from which the grant's phase is chosen.
 `include "pdc_widths.vh"
 
 module pdc_sched_pick #(
@@ -24,6 +25,7 @@ module pdc_sched_pick #(
   input  wire [DEPTH*`PDC_URG_W-1:0]         ent_urg,
   input  wire [DEPTH*DEPTH-1:0]              ent_older,
   input  wire [DEPTH-1:0]                    ent_sel,
+  input  wire [DEPTH-1:0]                    ent_pend,
 
   // candidacy, from registered bank state, ready in phase 1 or already in phase 0
   input  wire [`PDC_NUM_BANKS-1:0]           cnd_col_ok_sel_s0,
@@ -37,11 +39,14 @@ module pdc_sched_pick #(
   input  wire [`PDC_NUM_BANKS-1:0]           cnd_pre_ph0_s0,
   input  wire                                cnd_act_ph0_first_s0,
   input  wire [DEPTH-1:0]                    cnd_ent_mask_s0,
+  input  wire [`PDC_NUM_BANKS-1:0]           cnd_pend_block_s0,
   input  wire                                cnd_col_en_s0,
+  input  wire                                cnd_pend_en_s0,
   input  wire                                cnd_row_en_s0,
 
   // pick masks, from the grant registers
   input  wire [DEPTH-1:0]                    pck_ent_mask_s1,
+  input  wire                                pck_col_en_s1,
   input  wire                                pck_col_bg_vld_s1,
   input  wire [`PDC_BG_W-1:0]                pck_col_bg_s1,
   input  wire [`PDC_BANK_W-1:0]              pck_col_bank_s1,
@@ -61,6 +66,7 @@ module pdc_sched_pick #(
   output reg  [DEPTH-1:0]                    pck_row_win_s1,
   output reg                                 pck_row_any_s1,
   output reg                                 pck_row_forced_s1,
+  output reg                                 pck_row_act_any_s1,
   output reg  [`PDC_BANK_W-1:0]              pck_row_bank_win_s1,
   output reg                                 pck_row_act_win_s1,
   output reg                                 pck_row_ph0_win_s1
@@ -83,7 +89,9 @@ module pdc_sched_pick #(
     for (i = 0; i < DEPTH; i = i + 1) begin
       ent_bank_now = ent_bank[i*PDC_BANK_W +: PDC_BANK_W];
       eligible = ent_vld[i] && ent_dep_clr[i] && !cnd_ent_mask_s0[i];
-      col_cand_s0[i] = cnd_col_en_s0 && eligible && ent_hit[i] &&
+      col_cand_s0[i] = eligible && ent_hit[i] &&
+                       (ent_pend[i] ? cnd_pend_en_s0 :
+                                      (cnd_col_en_s0 && !cnd_pend_block_s0[ent_bank_now])) &&
                        (ent_sel[i] ? cnd_col_ok_sel_s0[ent_bank_now] :
                                      cnd_col_ok_other_s0[ent_bank_now]);
       act_cand_s0[i] = cnd_row_en_s0 && eligible && !ent_hit[i] && cnd_act_ok_s0[ent_bank_now];
@@ -93,7 +101,7 @@ module pdc_sched_pick #(
       col_ph0_s0[i] = ent_sel[i] ? cnd_col_ph0_sel_s0[ent_bank_now] :
                                    cnd_col_ph0_other_s0[ent_bank_now];
       row_ph0_s0[i] = act_cand_s0[i] ? cnd_act_ph0_s0[ent_bank_now] : cnd_pre_ph0_s0[ent_bank_now];
-      ent_class[i] = ent_crit[i] ? 3'd5 : ent_prom[i] ? 3'd4 :
+      ent_class[i] = ent_pend[i] ? 3'd6 : ent_crit[i] ? 3'd5 : ent_prom[i] ? 3'd4 :
                      {1'b0, ent_urg[i*PDC_URG_W +: PDC_URG_W]};
     end
   end
@@ -123,6 +131,7 @@ module pdc_sched_pick #(
   reg [DEPTH-1:0]       act_cand_s1;
   reg [DEPTH-1:0]       pre_cand_s1;
   reg [DEPTH-1:0]       forced_s1;
+  reg [DEPTH-1:0]       pend_s1;
   reg [DEPTH-1:0]       col_ph0_s1;
   reg [DEPTH-1:0]       row_ph0_s1;
   reg [DEPTH*DEPTH-1:0] beats_s1;
@@ -133,6 +142,7 @@ module pdc_sched_pick #(
       act_cand_s1 <= {DEPTH{1'b0}};
       pre_cand_s1 <= {DEPTH{1'b0}};
       forced_s1   <= {DEPTH{1'b0}};
+      pend_s1     <= {DEPTH{1'b0}};
       col_ph0_s1  <= {DEPTH{1'b0}};
       row_ph0_s1  <= {DEPTH{1'b0}};
       beats_s1    <= {DEPTH*DEPTH{1'b0}};
@@ -141,6 +151,7 @@ module pdc_sched_pick #(
       act_cand_s1 <= act_cand_s0;
       pre_cand_s1 <= pre_cand_s0;
       forced_s1   <= ent_crit | ent_prom;
+      pend_s1     <= ent_pend;
       col_ph0_s1  <= col_ph0_s0;
       row_ph0_s1  <= row_ph0_s0;
       beats_s1    <= beats_s0;
@@ -151,7 +162,7 @@ module pdc_sched_pick #(
   // columns and its bank for rows, a row grant its bank, and a command that spaces all others
   // every row. The column issued the cycle before that can still keep its bank group out of
   // phase 0. The engine sees the grant in the issue stage only one cycle later, so these masks
-  // must be exact and not only save slots.
+  // must be exact and not only save slots. Without traffic ownership only second columns go.
   reg [DEPTH-1:0] col_live_s1;
   reg [DEPTH-1:0] row_live_s1;
   reg [DEPTH-1:0] col_ph0_live_s1;
@@ -161,7 +172,7 @@ module pdc_sched_pick #(
   always @(*) begin
     for (k = 0; k < DEPTH; k = k + 1) begin
       bank_s1 = ent_bank[k*PDC_BANK_W +: PDC_BANK_W];
-      col_live_s1[k] = col_cand_s1[k] && !pck_ent_mask_s1[k] &&
+      col_live_s1[k] = col_cand_s1[k] && !pck_ent_mask_s1[k] && (pend_s1[k] || pck_col_en_s1) &&
                        !(pck_col_bg_vld_s1 && (bank_s1[PDC_BANK_W-1 -: PDC_BG_W] == pck_col_bg_s1)) &&
                        !(pck_row_bank_vld_s1 && (bank_s1 == pck_row_bank_s1));
       col_ph0_live_s1[k] = col_ph0_s1[k] &&
@@ -194,6 +205,7 @@ module pdc_sched_pick #(
     pck_col_any_s1 = |col_live_s1;
     pck_row_any_s1 = |row_live_s1;
     pck_row_forced_s1 = |(row_live_s1 & forced_s1);
+    pck_row_act_any_s1 = |(row_live_s1 & act_cand_s1);
     pck_col_ph0_win_s1 = |(pck_col_win_s1 & col_ph0_live_s1);
     pck_row_act_win_s1 = |(pck_row_win_s1 & act_cand_s1);
     pck_row_ph0_win_s1 = |(pck_row_win_s1 & row_ph0_s1);

@@ -4,9 +4,10 @@
 //
 // We fold the entries of both queues into per-bank vectors (row hits, forced closes, two and
 // three or more hits) and a few queue-wide flags, and register them, so the candidacy,
-// the page policy and the read/write mode read them one cycle old. The hit counts leave out
-// the column grant of the issue stage, because that entry is still valid in the queue while
-// it goes out and would otherwise keep auto-precharge off for the last granule of a line.
+// the page policy and the read/write mode read them one cycle old. The hit counts are column
+// commands still to go, two for an entry of two granules before its first column. They leave
+// out the column grant of the issue stage, because that entry is still valid in the queue
+// while it goes out and would otherwise keep auto-precharge off for the last column.
 module pdc_sched_summary #(
   parameter integer RDQ_DEPTH = 48,
   parameter integer WRQ_DEPTH = 32
@@ -21,6 +22,7 @@ module pdc_sched_summary #(
   input  wire [RDQ_DEPTH-1:0]                  rdq_hit,
   input  wire [RDQ_DEPTH-1:0]                  rdq_crit,
   input  wire [RDQ_DEPTH-1:0]                  rdq_prom,
+  input  wire [RDQ_DEPTH-1:0]                  rdq_two,
 
   // write queue
   input  wire [WRQ_DEPTH-1:0]                  wrq_vld,
@@ -29,6 +31,7 @@ module pdc_sched_summary #(
   input  wire [WRQ_DEPTH-1:0]                  wrq_hit,
   input  wire [WRQ_DEPTH-1:0]                  wrq_prom,
   input  wire [WRQ_DEPTH-1:0]                  wrq_flush,
+  input  wire [WRQ_DEPTH-1:0]                  wrq_two,
 
   // column grant of the issue stage and the current direction
   input  wire [RDQ_DEPTH-1:0]                  gnt_col_rd_s2,
@@ -43,7 +46,8 @@ module pdc_sched_summary #(
   output reg  [`PDC_NUM_BANKS-1:0]             sum_wr_miss_s1,
   output reg  [`PDC_NUM_BANKS-1:0]             sum_hit_multi_s1,
   output reg  [`PDC_NUM_BANKS-1:0]             sum_hit_three_s1,
-  output reg  [`PDC_NUM_BANKS-1:0]             sum_forced_s1,
+  output reg  [`PDC_NUM_BANKS-1:0]             sum_forced_rd_s1,
+  output reg  [`PDC_NUM_BANKS-1:0]             sum_forced_wr_s1,
   output reg                                   sum_rd_any_s1,
   output reg                                   sum_wr_any_s1,
   output reg                                   sum_crit_wait_s1,
@@ -63,6 +67,7 @@ module pdc_sched_summary #(
   reg [BANKS-1:0] sum_wr_miss_s0;
   reg [BANKS-1:0] sum_rd_forced_s0;
   reg [BANKS-1:0] sum_rd_forced_hit_s0;
+  reg [BANKS-1:0] sum_rd_prom_hit_s0;
   reg [BANKS-1:0] sum_crit_miss_s0;
   reg [BANKS-1:0] sum_crit_hit_s0;
   reg [BANKS-1:0] sum_wr_forced_s0;
@@ -75,6 +80,7 @@ module pdc_sched_summary #(
     sum_rd_miss_s0       = {BANKS{1'b0}};
     sum_rd_forced_s0     = {BANKS{1'b0}};
     sum_rd_forced_hit_s0 = {BANKS{1'b0}};
+    sum_rd_prom_hit_s0   = {BANKS{1'b0}};
     sum_crit_miss_s0     = {BANKS{1'b0}};
     sum_crit_hit_s0      = {BANKS{1'b0}};
     for (entry = 0; entry < RDQ_DEPTH; entry = entry + 1) begin
@@ -86,6 +92,9 @@ module pdc_sched_summary #(
         end
         if (rdq_crit[entry] || rdq_prom[entry]) begin
           sum_rd_forced_hit_s0 = sum_rd_forced_hit_s0 | sum_bank_hot_s0;
+        end
+        if (rdq_prom[entry]) begin
+          sum_rd_prom_hit_s0 = sum_rd_prom_hit_s0 | sum_bank_hot_s0;
         end
       end
       if (rdq_vld[entry] && rdq_dep_clr[entry] && !rdq_hit[entry]) begin
@@ -121,9 +130,10 @@ module pdc_sched_summary #(
     end
   end
 
-  // Hits per bank, counted up to three, as saturating counts of groups of eight summed in a
-  // tree. A running count over the entries would be a chain of 80 stages.
-  localparam integer HIT_GROUPS = (RDQ_DEPTH + WRQ_DEPTH + 7) / 8;
+  // Column hits per bank, counted up to three, as saturating counts of groups of four entries
+  // summed in a tree. An entry gives one or two, so its two bits take the place of a pair of
+  // entries. A running count over the entries would be a chain of 80 stages.
+  localparam integer HIT_GROUPS = (RDQ_DEPTH + WRQ_DEPTH + 3) / 4;
 
   reg [BANKS-1:0] sum_hit_multi_s0;
   reg [BANKS-1:0] sum_hit_three_s0;
@@ -146,20 +156,23 @@ module pdc_sched_summary #(
       reg [1:0]              group_count [0:HIT_GROUPS-1];
       reg [1:0]              pair_count  [0:HIT_GROUPS-1];
       reg [1:0]              bank_count;
+      reg                    hit_entry;
 
       integer group;
       integer slot;
       always @(*) begin
         hit_bank = {HIT_GROUPS*8{1'b0}};
         for (slot = 0; slot < RDQ_DEPTH; slot = slot + 1) begin
-          hit_bank[slot] = rdq_vld[slot] && rdq_dep_clr[slot] && rdq_hit[slot] &&
-                           !gnt_col_rd_s2[slot] &&
-                           (rdq_bank[slot*PDC_BANK_W +: PDC_BANK_W] == bank);
+          hit_entry = rdq_vld[slot] && rdq_dep_clr[slot] && rdq_hit[slot] &&
+                      (rdq_bank[slot*PDC_BANK_W +: PDC_BANK_W] == bank);
+          hit_bank[2*slot]     = hit_entry && (rdq_two[slot] || !gnt_col_rd_s2[slot]);
+          hit_bank[2*slot + 1] = hit_entry && rdq_two[slot] && !gnt_col_rd_s2[slot];
         end
         for (slot = 0; slot < WRQ_DEPTH; slot = slot + 1) begin
-          hit_bank[RDQ_DEPTH + slot] = wrq_vld[slot] && wrq_dep_clr[slot] && wrq_hit[slot] &&
-                                       !gnt_col_wr_s2[slot] &&
-                                       (wrq_bank[slot*PDC_BANK_W +: PDC_BANK_W] == bank);
+          hit_entry = wrq_vld[slot] && wrq_dep_clr[slot] && wrq_hit[slot] &&
+                      (wrq_bank[slot*PDC_BANK_W +: PDC_BANK_W] == bank);
+          hit_bank[2*(RDQ_DEPTH + slot)]     = hit_entry && (wrq_two[slot] || !gnt_col_wr_s2[slot]);
+          hit_bank[2*(RDQ_DEPTH + slot) + 1] = hit_entry && wrq_two[slot] && !gnt_col_wr_s2[slot];
         end
 
         // count per group of eight, as four pairs
@@ -193,9 +206,10 @@ module pdc_sched_summary #(
 
   // Hit streaks behind a forced miss. A forced hit keeps its row open against a forced miss
   // of the same bank, but younger hits that keep arriving would then hold the miss for ever.
-  // We count the column grants of the current direction to a bank while it has a forced miss,
-  // and after STREAK_MAX of them the miss closes the row all the same. The count restarts
-  // once the bank has no hits left, that is after the close.
+  // We count the entries of the current direction that send their last column to a bank while
+  // it has a forced miss, and after STREAK_MAX of them the miss closes the row all the same.
+  // The override never takes a row from a promoted hit, so it only acts against critical
+  // reads. The count restarts once the bank has no hits left.
   localparam integer STREAK_MAX = 2;
   localparam integer STREAK_W   = 2;
 
@@ -211,13 +225,13 @@ module pdc_sched_summary #(
     sum_dir_hit_s0     = mode_wr_s2 ? sum_wr_hit_s0 : sum_rd_hit_s0;
     sum_grant_hot_s0   = {BANKS{1'b0}};
     for (grant = 0; grant < RDQ_DEPTH; grant = grant + 1) begin
-      if (gnt_col_rd_s2[grant] && !mode_wr_s2) begin
+      if (gnt_col_rd_s2[grant] && !rdq_two[grant] && !mode_wr_s2) begin
         sum_grant_hot_s0 = sum_grant_hot_s0 |
                            ({{(BANKS-1){1'b0}}, 1'b1} << rdq_bank[grant*PDC_BANK_W +: PDC_BANK_W]);
       end
     end
     for (grant = 0; grant < WRQ_DEPTH; grant = grant + 1) begin
-      if (gnt_col_wr_s2[grant] && mode_wr_s2) begin
+      if (gnt_col_wr_s2[grant] && !wrq_two[grant] && mode_wr_s2) begin
         sum_grant_hot_s0 = sum_grant_hot_s0 |
                            ({{(BANKS-1){1'b0}}, 1'b1} << wrq_bank[grant*PDC_BANK_W +: PDC_BANK_W]);
       end
@@ -258,7 +272,8 @@ module pdc_sched_summary #(
       sum_wr_miss_s1   <= {BANKS{1'b0}};
       sum_hit_multi_s1 <= {BANKS{1'b0}};
       sum_hit_three_s1 <= {BANKS{1'b0}};
-      sum_forced_s1    <= {BANKS{1'b0}};
+      sum_forced_rd_s1 <= {BANKS{1'b0}};
+      sum_forced_wr_s1 <= {BANKS{1'b0}};
       sum_rd_any_s1    <= 1'b0;
       sum_wr_any_s1    <= 1'b0;
       sum_crit_wait_s1 <= 1'b0;
@@ -273,10 +288,11 @@ module pdc_sched_summary #(
       sum_wr_miss_s1   <= sum_wr_miss_s0;
       sum_hit_multi_s1 <= sum_hit_multi_s0;
       sum_hit_three_s1 <= sum_hit_three_s0;
-      sum_forced_s1    <= (mode_wr_s2 ? (sum_wr_forced_s0 & ~sum_wr_forced_hit_s0) :
-                           ((sum_crit_miss_s0 & ~sum_crit_hit_s0) |
-                            (sum_rd_forced_s0 & ~sum_rd_forced_hit_s0))) |
-                          (sum_forced_miss_s0 & sum_streak_full_s1);
+      sum_forced_rd_s1 <= (sum_crit_miss_s0 & ~sum_crit_hit_s0 & ~sum_rd_prom_hit_s0) |
+                          (sum_rd_forced_s0 & ~sum_rd_forced_hit_s0) |
+                          ({BANKS{!mode_wr_s2}} & sum_forced_miss_s0 & sum_streak_full_s1 &
+                           ~sum_rd_prom_hit_s0);
+      sum_forced_wr_s1 <= sum_wr_forced_s0 & ~sum_wr_forced_hit_s0;
       sum_rd_any_s1    <= |(rdq_vld & rdq_dep_clr);
       sum_wr_any_s1    <= |(wrq_vld & wrq_dep_clr);
       sum_crit_wait_s1 <= |(rdq_vld & rdq_dep_clr & rdq_crit);

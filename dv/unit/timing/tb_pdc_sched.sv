@@ -18,8 +18,9 @@ interface sched_if (
   logic [`PDC_RDQ_DEPTH-1:0]                rdq_dep_clr;
   logic [`PDC_RDQ_DEPTH*`PDC_BANK_W-1:0]    rdq_bank;
   logic [`PDC_RDQ_DEPTH*`PDC_ROW_W-1:0]     rdq_row;
-  logic [`PDC_RDQ_DEPTH*`PDC_COL_W-1:0]     rdq_col;
-  logic [`PDC_RDQ_DEPTH*(`PDC_TAG_W-1)-1:0] rdq_tag;
+  logic [`PDC_RDQ_DEPTH*`PDC_LINE_COL_W-1:0] rdq_line;
+  logic [`PDC_RDQ_DEPTH*`PDC_GMASK_W-1:0]   rdq_gmask;
+  logic [`PDC_RDQ_DEPTH*2*(`PDC_TAG_W-1)-1:0] rdq_tag;
   logic [`PDC_RDQ_DEPTH-1:0]                rdq_hit;
   logic [`PDC_RDQ_DEPTH-1:0]                rdq_crit;
   logic [`PDC_RDQ_DEPTH-1:0]                rdq_prom;
@@ -30,13 +31,14 @@ interface sched_if (
   logic [`PDC_WRQ_DEPTH-1:0]                wrq_dep_clr;
   logic [`PDC_WRQ_DEPTH*`PDC_BANK_W-1:0]    wrq_bank;
   logic [`PDC_WRQ_DEPTH*`PDC_ROW_W-1:0]     wrq_row;
-  logic [`PDC_WRQ_DEPTH*`PDC_COL_W-1:0]     wrq_col;
+  logic [`PDC_WRQ_DEPTH*`PDC_LINE_COL_W-1:0] wrq_line;
+  logic [`PDC_WRQ_DEPTH*`PDC_GMASK_W-1:0]   wrq_gmask;
   logic [`PDC_WRQ_DEPTH-1:0]                wrq_hit;
   logic [`PDC_WRQ_DEPTH-1:0]                wrq_prom;
   logic [`PDC_WRQ_DEPTH*`PDC_URG_W-1:0]     wrq_urg;
   logic [`PDC_WRQ_DEPTH*`PDC_WRQ_DEPTH-1:0] wrq_older;
   logic [$clog2(`PDC_WRQ_DEPTH+1)-1:0]      wrq_count;
-  logic [`PDC_WRQ_DEPTH-1:0]                wrq_full;
+  logic [`PDC_WRQ_DEPTH*2-1:0]              wrq_full;
   logic [`PDC_WRQ_DEPTH-1:0]                wrq_flush;
   logic [`PDC_RDQ_DEPTH-1:0]                sch_rd_issue;
   logic [`PDC_WRQ_DEPTH-1:0]                sch_wr_issue;
@@ -89,19 +91,33 @@ package pdc_sched_tb_pkg;
   `include "pdc_dfi.vh"
   `include "pdc_regmap.vh"
 
+  // A queue entry is one access: the granules of one line in gmask. Read tags are 2 * entry +
+  // granule, so a tag on the bus names its entry and granule.
   typedef struct {
     bit      vld;
     int      bank;
     int      row;
-    int      col;
+    int      line;
+    int      gmask;
+    int      sent;
+    longint  first_clock;
     int      urg;
     bit      crit;
-    bit      full;
+    bit      full[2];
+    bit      flush;
     longint  born;
     longint  order;
-    int      tag;
     bit      hit;
+    longint  hit_since;
   } entry_t;
+
+  // an entry between its two column commands
+  typedef struct {
+    bit      wr;
+    int      index;
+    int      bank;
+    longint  clock;
+  } pending_t;
 
   // Refresh rate table of sched_ref_rate: codes 0 to 2 lengthen the interval eight, four and two
   // times, code 3 keeps it and code 4 halves it.
@@ -156,16 +172,59 @@ package pdc_sched_tb_pkg;
     bit              mode_history[3];
     int              ahead_limit[2];
     int              ahead_worst[2];
+    int              prom_age;
+    bit              trace;
+    pending_t        pending[$];
+    bit              rd_expect[48];
+    bit              wr_expect[32];
+    longint          col_count;
+    longint          pairs;
+    longint          pair_worst;
+    longint          ap_count;
+    int              guarded;
+    int              cfg_early;
+    int              cfg_rearm;
+    int              cfg_hi;
+    int              cfg_lo;
+    int              cfg_wr_batch;
+    bit              last_mode;
+    longint          batch_cols;
+    longint          reads_since_early;
+    bit              after_early;
+    int              early_ends;
+    int              rearm_starts;
+    longint          crit_worst;
+    longint          flush_clock;
+    int              col_log_bank[$];
+    longint          col_log_clock[$];
+    int              col_log_entry[$];
+    int              col_log_gran[$];
 
     function new(virtual sched_if vif_in, string test_in);
       vif = vif_in;
       test = test_in;
       timing = new();
-      timing.draw(test != "stream" && test != "ref_rate" && test != "act_stream");
+      timing.draw(test != "stream" && test != "ref_rate" && test != "act_stream" &&
+                  test != "second_col");
       pair = (test == "random") ? $urandom_range(0, 1) : 0;
       dev = new(timing, pair);
-      policy = (test == "stream") ? 0 : (test == "act_stream") ? 1 : $urandom_range(0, 2);
-      rows_per_bank = $urandom_range(1, 4);
+      policy = (test == "stream" || test == "second_col") ? 0 :
+               (test == "act_stream" || test == "autopre") ? 1 : $urandom_range(0, 2);
+      rows_per_bank = (test == "no_pre") ? 4 : (test == "autopre") ? 1 : $urandom_range(1, 4);
+      prom_age = (test == "no_pre") ? 120 : 600;
+      trace = $test$plusargs("trace");
+      cfg_hi = 24;
+      cfg_lo = 8;
+      cfg_wr_batch = 16;
+      cfg_early = 8;
+      cfg_rearm = 16;
+      if (test == "early_wr") begin
+        cfg_hi = 20;
+        cfg_lo = 4;
+        cfg_wr_batch = 6;
+        cfg_early = 4;
+        cfg_rearm = 12;
+      end
       rd_rate = $urandom_range(30, 90);
       wr_rate = $urandom_range(10, 60);
       alloc_on = 1;
@@ -182,10 +241,12 @@ package pdc_sched_tb_pkg;
     function logic [`PDC_CFG_W-1:0] make_cfg();
       logic [`PDC_CFG_W-1:0] c;
       c = '0;
-      c[PDC_CFG_SCHED_WM_WR_HI_MSB:PDC_CFG_SCHED_WM_WR_HI_LSB] = 6'd24;
-      c[PDC_CFG_SCHED_WM_WR_LO_MSB:PDC_CFG_SCHED_WM_WR_LO_LSB] = 6'd8;
+      c[PDC_CFG_SCHED_WM_WR_HI_MSB:PDC_CFG_SCHED_WM_WR_HI_LSB] = 6'(cfg_hi);
+      c[PDC_CFG_SCHED_WM_WR_LO_MSB:PDC_CFG_SCHED_WM_WR_LO_LSB] = 6'(cfg_lo);
       c[PDC_CFG_SCHED_WM_RD_BATCH_MSB:PDC_CFG_SCHED_WM_RD_BATCH_LSB] = 6'd16;
-      c[PDC_CFG_SCHED_WM_WR_BATCH_MSB:PDC_CFG_SCHED_WM_WR_BATCH_LSB] = 6'd16;
+      c[PDC_CFG_SCHED_WM_WR_BATCH_MSB:PDC_CFG_SCHED_WM_WR_BATCH_LSB] = 6'(cfg_wr_batch);
+      c[PDC_CFG_SCHED_WM2_EARLY_READS_MSB:PDC_CFG_SCHED_WM2_EARLY_READS_LSB] = 6'(cfg_early);
+      c[PDC_CFG_SCHED_WM2_REARM_READS_MSB:PDC_CFG_SCHED_WM2_REARM_READS_LSB] = 6'(cfg_rearm);
       c[PDC_CFG_SCHED_PAGE_POLICY_MSB:PDC_CFG_SCHED_PAGE_POLICY_LSB] = 2'(policy);
       c[PDC_CFG_SCHED_PAGE_ADAPT_MIN_MSB:PDC_CFG_SCHED_PAGE_ADAPT_MIN_LSB] = 8'd4;
       c[PDC_CFG_SCHED_PAGE_ADAPT_MAX_MSB:PDC_CFG_SCHED_PAGE_ADAPT_MAX_LSB] = 8'd64;
@@ -213,11 +274,13 @@ package pdc_sched_tb_pkg;
         vif.rdq_dep_clr[i] = 1'b1;
         vif.rdq_bank[i*4 +: 4] = 4'(rd[i].bank);
         vif.rdq_row[i*18 +: 18] = 18'(rd[i].row);
-        vif.rdq_col[i*6 +: 6] = 6'(rd[i].col);
-        vif.rdq_tag[i*7 +: 7] = 7'(rd[i].tag);
+        vif.rdq_line[i*5 +: 5] = 5'(rd[i].line);
+        vif.rdq_gmask[i*2 +: 2] = 2'(rd[i].gmask);
+        vif.rdq_tag[(i*2)*7 +: 7] = 7'(2 * i);
+        vif.rdq_tag[(i*2+1)*7 +: 7] = 7'(2 * i + 1);
         vif.rdq_hit[i] = rd[i].vld && rd[i].hit;
         vif.rdq_crit[i] = rd[i].vld && rd[i].crit;
-        vif.rdq_prom[i] = rd[i].vld && (cyc - rd[i].born > 600);
+        vif.rdq_prom[i] = rd[i].vld && (cyc - rd[i].born > prom_age);
         vif.rdq_urg[i*2 +: 2] = 2'(rd[i].urg);
         for (int j = 0; j < 48; j++) begin
           vif.rdq_older[i*48 + j] = rd[i].vld && rd[j].vld && (rd[j].order < rd[i].order);
@@ -228,12 +291,14 @@ package pdc_sched_tb_pkg;
         vif.wrq_dep_clr[i] = 1'b1;
         vif.wrq_bank[i*4 +: 4] = 4'(wr[i].bank);
         vif.wrq_row[i*18 +: 18] = 18'(wr[i].row);
-        vif.wrq_col[i*6 +: 6] = 6'(wr[i].col);
+        vif.wrq_line[i*5 +: 5] = 5'(wr[i].line);
+        vif.wrq_gmask[i*2 +: 2] = 2'(wr[i].gmask);
         vif.wrq_hit[i] = wr[i].vld && wr[i].hit;
-        vif.wrq_prom[i] = wr[i].vld && (cyc - wr[i].born > 600);
+        vif.wrq_prom[i] = wr[i].vld && (cyc - wr[i].born > prom_age);
         vif.wrq_urg[i*2 +: 2] = 2'(wr[i].urg);
-        vif.wrq_full[i] = wr[i].full;
-        vif.wrq_flush[i] = 1'b0;
+        vif.wrq_full[i*2] = wr[i].full[0];
+        vif.wrq_full[i*2+1] = wr[i].full[1];
+        vif.wrq_flush[i] = wr[i].vld && wr[i].flush;
         for (int j = 0; j < 32; j++) begin
           vif.wrq_older[i*32 + j] = wr[i].vld && wr[j].vld && (wr[j].order < wr[i].order);
         end
@@ -244,7 +309,7 @@ package pdc_sched_tb_pkg;
       vif.wrq_count = 6'($countones(wv));
     endfunction
 
-    function void pick_address(output int bank, output int row, output int col);
+    function void pick_address(output int bank, output int row, output int line);
       if (test == "act_stream") begin
         // consecutive misses change bank group, and each bank sees a new row on every visit
         bank = ((miss_count % 4) << 2) | ((miss_count / 4) % 4);
@@ -257,11 +322,184 @@ package pdc_sched_tb_pkg;
       end else if (test == "stream") begin
         bank = stream_banks[$urandom_range(0, stream_banks.size() - 1)];
         row = 5;
+      end else if (test == "agecap_stream") begin
+        // a stream of hits to one row of bank 0, and now and then a miss behind it
+        bank = ($urandom_range(0, 9) == 0) ? 0 : $urandom_range(0, 1) * 4;
+        row = ($urandom_range(0, 19) == 0) ? 9 : 5;
+      end else if (test == "no_pre") begin
+        bank = $urandom_range(0, 3) * 4 + $urandom_range(0, 1);
+        row = $urandom_range(0, rows_per_bank - 1) * 1031 + 7;
+      end else if (test == "early_wr") begin
+        // writes crowd two banks of one group, so that they are often neither open nor ready
+        bank = $urandom_range(0, 1);
+        row = $urandom_range(0, 3) * 1031 + 7;
       end else begin
         bank = $urandom_range(0, 15);
         row = $urandom_range(0, rows_per_bank - 1) * 1031 + 7;
       end
-      col = $urandom_range(0, 63);
+      line = $urandom_range(0, 31);
+    endfunction
+
+    function int pick_gmask();
+      if (test == "act_stream" || test == "agecap_stream" || test == "no_pre") return 3;
+      case ($urandom_range(0, 3))
+        0: return 1;
+        1: return 2;
+        default: return 3;
+      endcase
+    endfunction
+
+    // Other entries that hit a row when its last column goes with auto-precharge. Hits count
+    // once they have been on the queue state for four cycles, which covers the summary latency.
+    function int hits_left(int bank, int row, bit is_wr, int index);
+      int left = 0;
+      for (int i = 0; i < 48; i++) begin
+        if (rd[i].vld && rd[i].hit && rd[i].bank == bank && rd[i].row == row &&
+            cyc - rd[i].hit_since >= 4 && !(!is_wr && i == index)) left++;
+      end
+      for (int i = 0; i < 32; i++) begin
+        if (wr[i].vld && wr[i].hit && wr[i].bank == bank && wr[i].row == row &&
+            cyc - wr[i].hit_since >= 4 && !(is_wr && i == index)) left++;
+      end
+      return left;
+    endfunction
+
+    // One column command of an entry, checked against the entry, the pending entries and the
+    // two-column rules.
+    function void column_seen(longint clock, int op, int bank, int col, bit ap, int tag, int widx);
+      bit is_wr = (op != PDC_OP_RD);
+      int index;
+      int gran = col % 2;
+      entry_t e;
+      bit last;
+      if (is_wr) begin
+        index = widx;
+        e = wr[index];
+        sched_log::check(op == (e.full[gran] ? PDC_OP_WR : PDC_OP_MWR),
+                         $sformatf("write entry %0d granule %0d sent as op %0d", index, gran, op));
+      end else begin
+        sched_log::check(tag < 96, $sformatf("read tag %0d names no entry", tag));
+        index = tag / 2;
+        sched_log::check(tag % 2 == gran, $sformatf("read tag %0d with column %0d", tag, col));
+        e = rd[index];
+      end
+      sched_log::check(e.vld, $sformatf("%s entry %0d column while empty", is_wr ? "write" : "read",
+                                        index));
+      sched_log::check(e.bank == bank && col / 2 == e.line,
+                       $sformatf("%s entry %0d column to bank %0d line %0d", is_wr ? "write" : "read",
+                                 index, bank, col / 2));
+      sched_log::check(((e.gmask >> gran) & 1) == 1 && ((e.sent >> gran) & 1) == 0,
+                       $sformatf("%s entry %0d granule %0d not owed", is_wr ? "write" : "read",
+                                 index, gran));
+      sched_log::check(gran == 0 || (e.gmask & 1) == 0 || (e.sent & 1) == 1,
+                       $sformatf("%s entry %0d granule 1 before 0", is_wr ? "write" : "read", index));
+      sched_log::check(dev.open_row[bank] == e.row,
+                       $sformatf("%s entry %0d served from another row", is_wr ? "write" : "read",
+                                 index));
+
+      // pending entries: no column of the other direction or of their bank group between
+      foreach (pending[p]) begin
+        if (pending[p].wr == is_wr && pending[p].index == index) continue;
+        sched_log::check(pending[p].wr == is_wr,
+                         $sformatf("other direction between the columns of %s entry %0d",
+                                   pending[p].wr ? "write" : "read", pending[p].index));
+        sched_log::check(pending[p].bank / 4 != bank / 4,
+                         $sformatf("column to bank %0d between the columns of %s entry %0d", bank,
+                                   pending[p].wr ? "write" : "read", pending[p].index));
+      end
+
+      e.sent |= 1 << gran;
+      last = (e.sent == e.gmask);
+      col_count++;
+      window_cols++;
+      col_log_bank.push_back(bank);
+      col_log_clock.push_back(clock);
+      col_log_entry.push_back(is_wr ? 100 + index : index);
+      col_log_gran.push_back(gran);
+      if (!last) begin
+        pending_t n;
+        sched_log::check(!ap, $sformatf("auto-precharge on the first column of bank %0d", bank));
+        e.first_clock = clock;
+        n.wr = is_wr;
+        n.index = index;
+        n.bank = bank;
+        n.clock = clock;
+        pending.push_back(n);
+      end else if (e.gmask == 3) begin
+        foreach (pending[p]) begin
+          if (pending[p].wr == is_wr && pending[p].index == index) begin
+            pending.delete(p);
+            break;
+          end
+        end
+        pairs++;
+        if (clock - e.first_clock > pair_worst) pair_worst = clock - e.first_clock;
+        sched_log::check(clock - e.first_clock >= timing.tccdl,
+                         $sformatf("second column %0d nCK after the first", clock - e.first_clock));
+      end
+      if (ap) begin
+        int left = hits_left(bank, e.row, is_wr, index);
+        ap_count++;
+        sched_log::check(left == 0, $sformatf("auto-precharge to bank %0d with %0d hits left",
+                                              bank, left));
+      end
+      if (last) begin
+        if (is_wr) wr_expect[index] = 1;
+        else rd_expect[index] = 1;
+      end
+      if (is_wr) wr[index] = e;
+      else rd[index] = e;
+    endfunction
+
+    // While an entry waits for its second column, no other command may take its row, change
+    // the direction or hand the channel to a sequence.
+    function void row_seen(int op, int bank);
+      if (pending.size() == 0) return;
+      sched_log::check(op inside {PDC_OP_ACT1, PDC_OP_ACT2, PDC_OP_PREPB, PDC_OP_REFPB},
+                       $sformatf("op %0d while an entry waits for its second column", op));
+      if (op == PDC_OP_PREPB) begin
+        foreach (pending[p]) begin
+          sched_log::check(pending[p].bank != bank,
+                           $sformatf("PREPB to bank %0d between the columns of an entry", bank));
+        end
+      end
+    endfunction
+
+    function void bus_seen();
+      for (int ph = 0; ph < 2; ph++) begin
+        bit v = ph ? vif.v1 : vif.v0;
+        int op = ph ? vif.op1 : vif.op0;
+        int bank = ph ? vif.bank1 : vif.bank0;
+        int col = ph ? vif.col1 : vif.col0;
+        bit ap = ph ? vif.ap1 : vif.ap0;
+        int tag = ph ? vif.tag1 : vif.tag0;
+        int widx = ph ? vif.widx1 : vif.widx0;
+        if (!v) continue;
+        if (op inside {PDC_OP_RD, PDC_OP_WR, PDC_OP_MWR}) begin
+          column_seen(2 * cyc + ph, op, bank, col, ap, tag, widx);
+        end else begin
+          sched_log::check(pending.size() == 0 || op != PDC_OP_MRR && op != PDC_OP_CAS,
+                           $sformatf("op %0d while an entry waits for its second column", op));
+          if (!(op inside {PDC_OP_MRR, PDC_OP_CAS})) row_seen(op, bank);
+        end
+      end
+      foreach (pending[p]) begin
+        sched_log::check(vif.mode_wr == pending[p].wr,
+                         "direction changed between the columns of an entry");
+        sched_log::check(2 * cyc - pending[p].clock < 160,
+                         $sformatf("second column of bank %0d late", pending[p].bank));
+        // a promoted miss to the row that the second column protects
+        if (guarded < 1000) begin
+          for (int i = 0; i < 48; i++) begin
+            if (rd[i].vld && !rd[i].hit && rd[i].bank == pending[p].bank &&
+                cyc - rd[i].born > prom_age) guarded++;
+          end
+          for (int i = 0; i < 32; i++) begin
+            if (wr[i].vld && !wr[i].hit && wr[i].bank == pending[p].bank &&
+                cyc - wr[i].born > prom_age) guarded++;
+          end
+        end
+      end
     endfunction
 
     // The pair flag rides on REFpb only, and only in pair mode.
@@ -277,6 +515,12 @@ package pdc_sched_tb_pkg;
     // what the scheduler sent in this cycle
     function void observe();
       bit [15:0] closed;
+      if (trace) begin
+        if (vif.v0) $display("%0d ph0 op %0d bank %0d row %0d col %0d ap %0b", cyc, vif.op0,
+                             vif.bank0, vif.row0, vif.col0, vif.ap0);
+        if (vif.v1) $display("%0d ph1 op %0d bank %0d row %0d col %0d ap %0b", cyc, vif.op1,
+                             vif.bank1, vif.row1, vif.col1, vif.ap1);
+      end
       dev.cycle(cyc, vif.v0, vif.op0, vif.bank0, vif.row0, vif.ap0,
                 vif.v1, vif.op1, vif.bank1, vif.row1, vif.ap1);
       if (test == "turn_rows") check_turn_rows();
@@ -296,39 +540,30 @@ package pdc_sched_tb_pkg;
       check_ap(vif.v0, vif.op0, vif.ap0);
       check_ap(vif.v1, vif.op1, vif.ap1);
 
+      for (int i = 0; i < 48; i++) rd_expect[i] = 0;
+      for (int i = 0; i < 32; i++) wr_expect[i] = 0;
+      bus_seen();
+      if (test == "early_wr") check_batches();
       for (int i = 0; i < 48; i++) begin
-        if (vif.sch_rd_issue[i]) begin
-          bit found = 0;
-          sched_log::check(rd[i].vld, $sformatf("read entry %0d issued while empty", i));
-          if (vif.v0 && vif.op0 == PDC_OP_RD && vif.bank0 == rd[i].bank && vif.col0 == rd[i].col &&
-              vif.tag0 == {1'b0, 7'(rd[i].tag)}) found = 1;
-          if (vif.v1 && vif.op1 == PDC_OP_RD && vif.bank1 == rd[i].bank && vif.col1 == rd[i].col &&
-              vif.tag1 == {1'b0, 7'(rd[i].tag)}) found = 1;
-          sched_log::check(found, $sformatf("read entry %0d issued without its RD", i));
-          sched_log::check(dev.open_row[rd[i].bank] == rd[i].row,
-                           $sformatf("read entry %0d served from another row", i));
+        sched_log::check(vif.sch_rd_issue[i] == rd_expect[i],
+                         $sformatf("read entry %0d issue report %0b, last column %0b", i,
+                                   vif.sch_rd_issue[i], rd_expect[i]));
+        if (rd_expect[i]) begin
           if (cyc - rd[i].born > max_age) max_age = cyc - rd[i].born;
+          if (rd[i].crit && cyc - rd[i].born > crit_worst) crit_worst = cyc - rd[i].born;
           rd[i].vld = 0;
           rd_issued++;
-          window_cols++;
+          reads_since_early++;
         end
       end
       for (int i = 0; i < 32; i++) begin
-        if (vif.sch_wr_issue[i]) begin
-          bit found = 0;
-          int op = wr[i].full ? PDC_OP_WR : PDC_OP_MWR;
-          sched_log::check(wr[i].vld, $sformatf("write entry %0d issued while empty", i));
-          if (vif.v0 && vif.op0 == op && vif.bank0 == wr[i].bank && vif.col0 == wr[i].col &&
-              vif.widx0 == 5'(i)) found = 1;
-          if (vif.v1 && vif.op1 == op && vif.bank1 == wr[i].bank && vif.col1 == wr[i].col &&
-              vif.widx1 == 5'(i)) found = 1;
-          sched_log::check(found, $sformatf("write entry %0d issued without its WR", i));
-          sched_log::check(dev.open_row[wr[i].bank] == wr[i].row,
-                           $sformatf("write entry %0d served to another row", i));
+        sched_log::check(vif.sch_wr_issue[i] == wr_expect[i],
+                         $sformatf("write entry %0d issue report %0b, last column %0b", i,
+                                   vif.sch_wr_issue[i], wr_expect[i]));
+        if (wr_expect[i]) begin
           if (cyc - wr[i].born > max_age) max_age = cyc - wr[i].born;
           wr[i].vld = 0;
           wr_issued++;
-          window_cols++;
         end
       end
 
@@ -339,12 +574,16 @@ package pdc_sched_tb_pkg;
         else closed[vif.sch_pre_bank] = 1'b1;
       end
       for (int i = 0; i < 48; i++) begin
-        rd[i].hit = model_open[rd[i].bank] && (model_row[rd[i].bank] == rd[i].row) &&
-                    !closed[rd[i].bank];
+        bit hit = model_open[rd[i].bank] && (model_row[rd[i].bank] == rd[i].row) &&
+                  !closed[rd[i].bank];
+        if (hit && !rd[i].hit) rd[i].hit_since = cyc;
+        rd[i].hit = hit;
       end
       for (int i = 0; i < 32; i++) begin
-        wr[i].hit = model_open[wr[i].bank] && (model_row[wr[i].bank] == wr[i].row) &&
-                    !closed[wr[i].bank];
+        bit hit = model_open[wr[i].bank] && (model_row[wr[i].bank] == wr[i].row) &&
+                  !closed[wr[i].bank];
+        if (hit && !wr[i].hit) wr[i].hit_since = cyc;
+        wr[i].hit = hit;
       end
       for (int b = 0; b < 16; b++) begin
         if (closed[b]) model_open[b] = 0;
@@ -365,25 +604,31 @@ package pdc_sched_tb_pkg;
       int slot;
       int bank;
       int row;
-      int col;
-      if (!alloc_on) return;
+      int line;
+      if (!alloc_on || test == "second_col") return;
       if ($urandom_range(0, 99) < rd_rate) begin
         slot = -1;
         for (int i = 0; i < 48; i++) begin
           if (!rd[i].vld && !vif.sch_rd_issue[i] && slot < 0 && $urandom_range(0, 3) == 0) slot = i;
         end
         if (slot >= 0) begin
-          pick_address(bank, row, col);
+          pick_address(bank, row, line);
+          if (test == "early_wr") begin
+            bank = $urandom_range(4, 15);
+            row = 3;
+          end
           rd[slot].vld = 1;
           rd[slot].bank = bank;
           rd[slot].row = row;
-          rd[slot].col = col;
+          rd[slot].line = line;
+          rd[slot].gmask = pick_gmask();
+          rd[slot].sent = 0;
           rd[slot].urg = (test == "act_stream") ? 0 : $urandom_range(0, 3);
           rd[slot].crit = (test != "act_stream") && ($urandom_range(0, 99) < 3);
-          rd[slot].full = 1;
+          rd[slot].full = '{1, 1};
+          rd[slot].flush = 0;
           rd[slot].born = cyc;
           rd[slot].order = order_count++;
-          rd[slot].tag = $urandom_range(0, 127);
           rd[slot].hit = 0;
         end
       end
@@ -393,18 +638,22 @@ package pdc_sched_tb_pkg;
           if (!wr[i].vld && !vif.sch_wr_issue[i] && slot < 0 && $urandom_range(0, 3) == 0) slot = i;
         end
         if (slot >= 0) begin
-          pick_address(bank, row, col);
+          pick_address(bank, row, line);
           if (test == "turn_rows") row++;
           wr[slot].vld = 1;
           wr[slot].bank = bank;
           wr[slot].row = row;
-          wr[slot].col = col;
+          wr[slot].line = line;
+          wr[slot].gmask = pick_gmask();
+          wr[slot].sent = 0;
           wr[slot].urg = $urandom_range(0, 3);
           wr[slot].crit = 0;
-          wr[slot].full = $urandom_range(0, 3) != 0;
+          wr[slot].full[0] = $urandom_range(0, 3) != 0;
+          wr[slot].full[1] = $urandom_range(0, 3) != 0;
+          wr[slot].flush = (test == "early_wr") && ($urandom_range(0, 199) == 0);
+          if (wr[slot].flush) flush_clock = cyc;
           wr[slot].born = cyc;
           wr[slot].order = order_count++;
-          wr[slot].tag = 0;
           wr[slot].hit = 0;
         end
       end
@@ -495,6 +744,102 @@ package pdc_sched_tb_pkg;
                        $sformatf("ACT1 to bank %0d with %0d rows open ahead of the %s, limit %0d",
                                  bank, count, next == 0 ? "reads" : "writes", ahead_limit[next]));
     endfunction
+
+    // Write batches that end early, with the rules around them: the minimum batch, no flush
+    // waiting, enough reads queued, and no write batch from the high watermark again before
+    // the programmed reads have issued.
+    function void check_batches();
+      int writes = 0;
+      int reads = 0;
+      bit flushed = 0;
+      bit forced = 0;
+      foreach (wr[i]) begin
+        if (wr[i].vld) writes++;
+        if (wr[i].vld && wr[i].flush && cyc - wr[i].born > 3) flushed = 1;
+        if (wr[i].vld && cyc - wr[i].born > prom_age - 4) forced = 1;
+      end
+      foreach (rd[i]) begin
+        if (rd[i].vld) reads++;
+        if (rd[i].vld && (rd[i].crit || cyc - rd[i].born > prom_age - 4)) forced = 1;
+      end
+      if (last_mode && !vif.mode_wr && writes > cfg_lo + 2 && !forced) begin
+        early_ends++;
+        sched_log::check(batch_cols + 2 >= cfg_wr_batch,
+                         $sformatf("write batch ended early after %0d columns", batch_cols));
+        sched_log::check(!flushed, "write batch ended early with a flush waiting");
+        sched_log::check(reads + 2 >= cfg_early,
+                         $sformatf("write batch ended early with %0d reads queued", reads));
+        after_early = 1;
+        reads_since_early = 0;
+      end
+      if (!last_mode && vif.mode_wr && after_early) begin
+        if (reads_since_early + 2 < cfg_rearm) begin
+          sched_log::check(flushed || forced || reads == 0,
+                           $sformatf("write batch at the watermark after %0d reads",
+                                     reads_since_early));
+        end else begin
+          rearm_starts++;
+        end
+        after_early = 0;
+      end
+      if (last_mode != vif.mode_wr) batch_cols = 0;
+      else batch_cols += (vif.v0 && vif.op0 inside {PDC_OP_WR, PDC_OP_MWR}) +
+                         (vif.v1 && vif.op1 inside {PDC_OP_WR, PDC_OP_MWR});
+      last_mode = vif.mode_wr;
+    endfunction
+
+    // one read entry of the directed test, with its hit bit set at once as the queue does
+    function void put_read(int slot, int bank, int row, int line, int gmask);
+      rd[slot].vld = 1;
+      rd[slot].bank = bank;
+      rd[slot].row = row;
+      rd[slot].line = line;
+      rd[slot].gmask = gmask;
+      rd[slot].sent = 0;
+      rd[slot].urg = 0;
+      rd[slot].crit = 0;
+      rd[slot].full = '{1, 1};
+      rd[slot].flush = 0;
+      rd[slot].born = cyc;
+      rd[slot].order = order_count++;
+      rd[slot].hit = model_open[bank] && model_row[bank] == row;
+      rd[slot].hit_since = cyc - 4;
+    endfunction
+
+    // Second column priority. Rows are opened in banks 0 and 1 (group 0) and 4 (group 1). Then
+    // A (bank 0, two granules), E (bank 1) and B (bank 4) are queued in one cycle, oldest first.
+    // A's first column goes, then B of the other group, then A's second at tCCD_L, then E.
+    task run_second_col();
+      wait_cycles(20);
+      put_read(0, 0, 5, 1, 1);
+      put_read(1, 1, 5, 2, 1);
+      put_read(2, 4, 5, 3, 1);
+      while (rd[0].vld || rd[1].vld || rd[2].vld) wait_cycles(1);
+      wait_cycles(10);
+      col_log_entry.delete();
+      col_log_clock.delete();
+      col_log_bank.delete();
+      col_log_gran.delete();
+      put_read(3, 0, 5, 4, 3);
+      put_read(4, 1, 5, 5, 1);
+      put_read(5, 4, 5, 6, 1);
+      while (!queues_empty()) wait_cycles(1);
+      sched_log::check(col_log_entry.size() == 4, $sformatf("%0d columns", col_log_entry.size()));
+      if (col_log_entry.size() == 4) begin
+        $display("columns: entry %0d.%0d at %0d, %0d.%0d at %0d, %0d.%0d at %0d, %0d.%0d at %0d",
+                 col_log_entry[0], col_log_gran[0], col_log_clock[0], col_log_entry[1],
+                 col_log_gran[1], col_log_clock[1], col_log_entry[2], col_log_gran[2],
+                 col_log_clock[2], col_log_entry[3], col_log_gran[3], col_log_clock[3]);
+        sched_log::check(col_log_entry[0] == 3 && col_log_gran[0] == 0, "A's first column first");
+        sched_log::check(col_log_entry[1] == 5, "B of the other group between");
+        sched_log::check(col_log_entry[2] == 3 && col_log_gran[2] == 1, "A's second column third");
+        sched_log::check(col_log_entry[3] == 4, "E of A's group last");
+        sched_log::check(col_log_clock[2] - col_log_clock[0] == timing.tccdl,
+                         $sformatf("second column %0d nCK after the first, tCCD_L %0d",
+                                   col_log_clock[2] - col_log_clock[0], timing.tccdl));
+      end
+      alloc_on = 0;
+    endtask
 
     function bit queues_empty();
       for (int i = 0; i < 48; i++) if (rd[i].vld) return 0;
@@ -641,6 +986,7 @@ package pdc_sched_tb_pkg;
         end
         begin
           if (test == "ref_rate") run_rates();
+          if (test == "second_col") run_second_col();
         end
         begin
           if (test == "seq" || test == "reset_pin") begin
@@ -700,7 +1046,8 @@ module tb_pdc_sched;
     .rdq_dep_clr      (bus.rdq_dep_clr),
     .rdq_bank         (bus.rdq_bank),
     .rdq_row          (bus.rdq_row),
-    .rdq_col          (bus.rdq_col),
+    .rdq_line         (bus.rdq_line),
+    .rdq_gmask        (bus.rdq_gmask),
     .rdq_tag          (bus.rdq_tag),
     .rdq_hit          (bus.rdq_hit),
     .rdq_crit         (bus.rdq_crit),
@@ -712,7 +1059,8 @@ module tb_pdc_sched;
     .wrq_dep_clr      (bus.wrq_dep_clr),
     .wrq_bank         (bus.wrq_bank),
     .wrq_row          (bus.wrq_row),
-    .wrq_col          (bus.wrq_col),
+    .wrq_line         (bus.wrq_line),
+    .wrq_gmask        (bus.wrq_gmask),
     .wrq_hit          (bus.wrq_hit),
     .wrq_prom         (bus.wrq_prom),
     .wrq_urg          (bus.wrq_urg),
@@ -827,14 +1175,15 @@ module tb_pdc_sched;
     if (test.substr(0, 5) == "sched_") test = test.substr(6, test.len() - 1);
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
-    if (test != "random" && test != "stream" && test != "seq" && test != "reset_pin" &&
-        test != "allbank" && test != "ref_rate" && test != "act_stream" &&
-        test != "turn_rows") begin
+    if (!(test inside {"random", "stream", "seq", "reset_pin", "allbank", "ref_rate", "act_stream",
+                       "turn_rows", "second_col", "no_pre", "autopre", "agecap_stream",
+                       "early_wr"})) begin
       $display("unknown test %s", test);
       $display("TEST FAILED");
       $fatal(1, "unknown test");
     end
-    cycles = (test == "stream" || test == "act_stream") ? 12000 : 30000;
+    cycles = (test == "stream" || test == "act_stream") ? 12000 :
+             (test == "second_col") ? 100000 : 30000;
 
     env = new(bus, test);
     if (test == "stream") begin
@@ -843,7 +1192,11 @@ module tb_pdc_sched;
       env.stream_banks.push_back(10);
       env.rd_rate = 100;
     end
-    if (test == "act_stream") env.rd_rate = 100;
+    if (test == "act_stream" || test == "agecap_stream") env.rd_rate = 100;
+    if (test == "early_wr") begin
+      env.rd_rate = 60;
+      env.wr_rate = 60;
+    end
     if (test == "turn_rows") env.rows_ahead_limits();
     $display("test %s seed %0d policy %0d pair %0d", test, seed, env.policy, env.pair);
 
@@ -900,7 +1253,22 @@ module tb_pdc_sched;
     $display("reads %0d writes %0d refreshes %0d oldest %0d cycles", env.rd_issued,
              env.wr_issued, env.dev.refresh_count, env.max_age);
     $display("issue-stage drops %0d", dut.u_issue.iss_drop_total_q);
-    sched_log::check(env.dev.refresh_count > 0, "no refresh was sent");
+    $display("columns %0d, two-column entries %0d, widest pair %0d nCK, auto-precharges %0d",
+             env.col_count, env.pairs, env.pair_worst, env.ap_count);
+    sched_log::check(env.pairs > 0, "no entry of two granules was served");
+    if (test != "second_col") sched_log::check(env.dev.refresh_count > 0, "no refresh was sent");
+    if (test == "no_pre") begin
+      $display("promoted misses seen behind a second column %0d", env.guarded);
+      sched_log::check(env.guarded > 0, "no promoted miss met a protected row");
+    end
+    if (test == "autopre") sched_log::check(env.ap_count > 100, "too few auto-precharges");
+    if (test == "early_wr") begin
+      $display("early write ends %0d, watermark starts after re-arm %0d, worst critical read %0d",
+               env.early_ends, env.rearm_starts, env.crit_worst);
+      sched_log::check(env.early_ends > 0, "no write batch ended early");
+      sched_log::check(env.crit_worst < 1500,
+                       $sformatf("a critical read waited %0d cycles", env.crit_worst));
+    end
     if (test == "ref_rate") begin
       $display("rate moves %0d, interval ticks %0d, reference %0d, widest gap %0d", env.rate_moves,
                rate_dut_ticks, rate_model_ticks, rate_worst);
