@@ -127,6 +127,33 @@ module pdc_sched_fv #(
 
 `include "pdc_fv_queues.svh"
 
+  // The queues here still hold one granule per entry. An entry whose column bit 0 is set is
+  // shown to the scheduler as the whole line, so that entries of two column commands meet the
+  // one-granule ones in the proofs. Both granules carry the entry's tag and full flag.
+  logic [N*PDC_LINE_COL_W-1:0]             rdq_line;
+  logic [N*PDC_GMASK_W-1:0]                rdq_gmask;
+  logic [N*PDC_LINE_GRANS*(PDC_TAG_W-1)-1:0] rdq_tag_line;
+  logic [M*PDC_LINE_COL_W-1:0]             wrq_line;
+  logic [M*PDC_GMASK_W-1:0]                wrq_gmask;
+  logic [M*PDC_LINE_GRANS-1:0]             wrq_full_line;
+
+  always_comb begin
+    for (int r = 0; r < N; r++) begin
+      rdq_line[r*PDC_LINE_COL_W +: PDC_LINE_COL_W] = rdq_col[r*6+1 +: PDC_LINE_COL_W];
+      rdq_gmask[r*PDC_GMASK_W +: PDC_GMASK_W]      = rdq_col[r*6] ? 2'b11 : 2'b01;
+      for (int g = 0; g < PDC_LINE_GRANS; g++) begin
+        rdq_tag_line[(r*PDC_LINE_GRANS+g)*(PDC_TAG_W-1) +: PDC_TAG_W-1] = rdq_tag[r*7 +: 7];
+      end
+    end
+    for (int w = 0; w < M; w++) begin
+      wrq_line[w*PDC_LINE_COL_W +: PDC_LINE_COL_W] = wrq_col[w*6+1 +: PDC_LINE_COL_W];
+      wrq_gmask[w*PDC_GMASK_W +: PDC_GMASK_W]      = wrq_col[w*6] ? 2'b11 : 2'b01;
+      for (int g = 0; g < PDC_LINE_GRANS; g++) begin
+        wrq_full_line[w*PDC_LINE_GRANS+g] = wrq_full[w];
+      end
+    end
+  end
+
   pdc_sched #(
       .RDQ_DEPTH(N),
       .WRQ_DEPTH(M)
@@ -146,8 +173,9 @@ module pdc_sched_fv #(
       .rdq_dep_clr      (rdq_dep_clr),
       .rdq_bank         (rdq_bank),
       .rdq_row          (rdq_row),
-      .rdq_col          (rdq_col),
-      .rdq_tag          (rdq_tag),
+      .rdq_line         (rdq_line),
+      .rdq_gmask        (rdq_gmask),
+      .rdq_tag          (rdq_tag_line),
       .rdq_hit          (rdq_hit),
       .rdq_crit         (rdq_crit),
       .rdq_prom         (rdq_prom),
@@ -158,13 +186,14 @@ module pdc_sched_fv #(
       .wrq_dep_clr      (wrq_dep_clr),
       .wrq_bank         (wrq_bank),
       .wrq_row          (wrq_row),
-      .wrq_col          (wrq_col),
+      .wrq_line         (wrq_line),
+      .wrq_gmask        (wrq_gmask),
       .wrq_hit          (wrq_hit),
       .wrq_prom         (wrq_prom),
       .wrq_urg          (wrq_urg),
       .wrq_older        (wrq_older),
       .wrq_count        (wrq_count),
-      .wrq_full         (wrq_full),
+      .wrq_full         (wrq_full_line),
       .wrq_flush        (wrq_flush),
       .sch_rd_issue     (sch_rd_issue),
       .sch_wr_issue     (sch_wr_issue),

@@ -356,6 +356,7 @@ module pdc_sched #(
   wire [BANKS-1:0]                        pend_bank_s1;
   wire [BANKS-1:0]                        pend_block_s0;
   wire                                    pend_any_s1;
+  wire [BANKS-1:0]                        mode_act_rdy_s1;
 
   wire [BANKS-1:0]     sum_col_hit_s1;
   wire [BANKS-1:0]     sum_rd_hit_s1;
@@ -446,7 +447,7 @@ module pdc_sched #(
     .sum_wr_hit_s1   (sum_wr_hit_s1),
     .sum_wr_miss_s1  (sum_wr_miss_s1),
     .bt_open         (bt_open),
-    .mode_act_rdy_s1 (bt_act_cnd & ~page_act_block_s1),
+    .mode_act_rdy_s1 (mode_act_rdy_s1),
     .pend_any_s1     (pend_any_s1),
     .iss_rd_s3       (iss_rd_s3),
     .iss_wr_s3       (iss_wr_s3),
@@ -929,6 +930,9 @@ module pdc_sched #(
     .page_idle_bank_s1 (page_idle_bank_s1),
     .page_ap_policy_s1 (page_ap_policy_s1)
   );
+
+  // closed banks that could take an ACT, for the early end of a write batch
+  assign mode_act_rdy_s1 = bt_act_cnd & ~page_act_block_s1;
 
   //--------------------------------------------------------------------------------------------
   // Candidacy and queue picks

@@ -52,6 +52,11 @@ module pdc_sched_chk #(
   input logic                         seq_cmd_valid,
   input logic                         seq_cmd_ready,
 
+  // entries between their two column commands
+  input logic [`PDC_NUM_BANKS-1:0]    pend_bank,
+  input logic                         pend_any,
+  input logic                         mode_switch,
+
   // grant registers and the masks registered with them
   input logic [2:0]                   col_kind,
   input logic [`PDC_BANK_W-1:0]       col_bank,
@@ -113,6 +118,21 @@ module pdc_sched_chk #(
   a_wr_issue: assert property (@(posedge clk) disable iff (!rst_n)
     $onehot0(wr_issue) && ((wr_issue & ~wrq_vld) == '0))
     else $error("write issue vector not one-hot or to an empty entry");
+
+  // Between the two column commands of an entry its row stays open, the direction stays and
+  // no sequencer command goes.
+  a_pend_pre_0: assert property (@(posedge clk) disable iff (!rst_n)
+    (v0 && (op0 == PDC_OP_PREPB)) |-> !pend_bank[bank0])
+    else $error("PREPB to bank %0d between the columns of an entry", bank0);
+  a_pend_pre_1: assert property (@(posedge clk) disable iff (!rst_n)
+    (v1 && (op1 == PDC_OP_PREPB)) |-> !pend_bank[bank1])
+    else $error("PREPB to bank %0d between the columns of an entry", bank1);
+  a_pend_mode: assert property (@(posedge clk) disable iff (!rst_n)
+    pend_any |-> !mode_switch)
+    else $error("direction changed between the columns of an entry");
+  a_pend_seq: assert property (@(posedge clk) disable iff (!rst_n)
+    pend_any |-> !seq_cmd_ready)
+    else $error("sequencer command between the columns of an entry");
 
   // one row and one column command per cycle, never one bank twice
   a_classes: assert property (@(posedge clk) disable iff (!rst_n)
@@ -325,6 +345,9 @@ bind pdc_sched pdc_sched_chk #(
   .bt_wck_ph1   (bt_wck_ph1),
   .seq_cmd_valid(seq_cmd_valid),
   .seq_cmd_ready(seq_cmd_ready),
+  .pend_bank    (pend_bank_s1),
+  .pend_any     (pend_any_s1),
+  .mode_switch  (mode_switch_s1),
   .col_kind     (gnt_col_kind_s2),
   .col_bank     (gnt_col_bank_s2),
   .row_kind     (gnt_row_kind_s2),
