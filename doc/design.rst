@@ -446,6 +446,51 @@ engine     One down-counter per constraint and bank, loaded one cycle after the 
            candidacy.
 =========  ==================================================================================
 
+Entries of two column commands
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An entry holds one line access, and an entry with both granules sends two column commands,
+granule 0 first. The column is ``{line, g}``, a read carries the tag of granule *g* and a
+write the entry index as its write-buffer line. The scheduler keeps one first-column bit per
+entry (``sch_rd_first_q``, ``sch_wr_first_q`` in pdc_sched). It is set when the first column
+goes and cleared with the last, and ``sch_rd_issue`` or ``sch_wr_issue`` pulses only with the
+last, so the queues never see a first column. From the bits and the granule mask each entry
+gets, from registers only, the granule it sends next, its tag and full flag, and whether two
+columns are left.
+
+Between its two columns an entry is pending. Candidacy drops a granted entry only when its
+grant is its last column, so the entry whose first column is in the issue stage is already a
+candidate for its second and reaches the pick one cycle later, which is tCCD_L of 4 nCK when
+both go in the same phase. A pending entry ranks above every class (class 6 in the beats
+matrix), so its second column goes as soon as its bank is ready. At most one entry per bank
+group is pending. A small register per bank group holds it with its bank, and the first
+columns of every other entry in that group are kept out of candidacy until the second has
+gone, so tCCD_L of the group belongs to the second column. Columns of other bank groups fill
+the cycles between. For example, with A (two granules, bank 0), E (bank 1) and B (bank 4)
+queued in that order, the columns go A.0, B, A.1 at 4 nCK after A.0, then E
+(``make test TESTS=sched_second_col``).
+
+While an entry is pending (``pend_any_s1``, which includes the first column in the issue
+stage):
+
+- its bank is protected. It is left out of the plain and forced PREpb candidates, of the
+  forced closes of pdc_sched_page, of the urgent refresh PREpb and of the idle close, and no
+  PREab is granted while any entry is pending.
+- the direction does not change, and in the cycle that changes direction no column is granted,
+  so a first column never leaves into the new batch.
+- no sequencer command is granted, and ``sch_pipe_busy`` stays high, so a PHY update, a power
+  transition, a maintenance sequence or the drain of a global sequence waits for the second
+  column.
+- the second column goes without traffic ownership. The picks apply ownership per entry,
+  and a pending entry is exempt, because the channel arbiter may hand the channel over in the
+  middle of a pair.
+
+The hit counts of the summary count column commands, so an entry with two columns left
+counts two. Auto-precharge therefore never goes on a first column, and it goes on the last
+column of the last entry that hits the row. The issue stage also requires the last column for
+it. The streak count behind a forced miss and the age cap count entries, which have issued at
+their last column.
+
 Candidacy and pick cannot see the commands in the issue stage through the registered
 readiness, so both mask them with the registered grant. Candidacy drops the granted entries,
 every bank the issue stage touches for row candidates, the banks of row commands and of a
@@ -482,8 +527,8 @@ column commands can alternate groups and tCCD_L does not set the pace. Promoted 
 entries and the last part of a batch lift this rule.
 
 The per-bank queue summaries (``pdc_sched_summary``) are registered one cycle old. The hit
-counts per bank (two or more, three or more) leave out the column grant of the issue stage,
-whose entry is still valid while it goes out. Candidacy then knows that a bank's next column
+counts per bank (two or more, three or more column commands) leave out the column grant of the
+issue stage, whose entry is still valid while it goes out. Candidacy then knows that a bank's next column
 command is its last hit, and the issue stage sets auto-precharge on it.
 
 A newly opened row reaches the summaries only in the third cycle after its ACT-2, because the
@@ -494,45 +539,26 @@ each other's row over and over, since the older one won every ACT and the other'
 came before its column command.
 
 A promoted or critical miss closes the row of its bank (a forced close), unless a promoted or
-critical entry of the current direction still hits that row. Younger hits that keep arriving
-would then hold the miss back for ever, so ``pdc_sched_summary`` counts the column grants of
-the current direction to a bank that has a forced miss. After two of them the miss closes the
-row all the same. The count restarts once the bank has no hits of the current direction left,
-which is the case after the close.
+critical entry of the current direction still hits that row. A PREpb never closes a row that
+a promoted entry of the current direction hits. Younger critical hits that keep arriving would
+hold a critical miss back for ever, so ``pdc_sched_summary`` counts the entries of the current
+direction that send their last column to a bank with a forced miss, and after two of them the
+miss closes the row all the same, unless a promoted entry hits it. The count restarts once the
+bank has no hits of the current direction left, which is the case after the close.
 
-These rules are applied for the mode of the cycle in which candidacy runs, and the forced
-closes come from the summary, which is registered with the mode of the cycle before. Around a
-change of direction the pick can therefore grant a PREpb that the rules of its own direction
-forbid, and that is a fault of the scheduler, not a rule. In the counterexample of the lead run
-(see "Formal") the channel turned to writes, and in the first cycle of the write batch
-candidacy still used the read direction's forced closes, for which no write protects a row. A
-younger promoted write to row 1 of bank 9 then closed row 0, which the oldest promoted write
-hit, with no write sent to that bank since its ACT. ``make test TESTS=ch_prepb_protect``
-replays those requests at the 1600 MT/s set and checks every queue PREpb against the promoted
-hits of its own direction. It fails (cycle 56, bank 9) and is listed as known.
-
-We tried three fixes, and each passed ch_prepb_protect but moved a perf figure the wrong way,
-so all were backed out:
-
-=============================================================  ========  ==================
-Fix                                                            random    display, seeds 1/3
-=============================================================  ========  ==================
-none                                                           45.7 %    267 / 416
-forced closes of both directions registered, current mode      45.7 %    361 / not run
-forced closes and plain PREpb by the mode of the pick          44.5 %    265 / 336
-forced closes only by the mode of the pick                     45.7 %    361 / 497
-=============================================================  ========  ==================
-
-The mode of the pick is ``mode_wr_s2`` with ``mode_switch_s1`` of pdc_sched_mode. The third
-row also gave 44.5 % when the plain PREpb kept the hits of both directions in the cycle of the
-change. Linear reads stayed at 90.4 % (seed 1) in every row. A later attempt should look at why the write batch's
-first PREpbs move the display latency so much before it changes the rule again.
+The summary registers the forced closes of both directions, and candidacy and the page unit
+take those of the current mode. Registered with the mode of the cycle before, as they once
+were, they let the first cycle of a write batch use the read direction's forced closes, for
+which no write protects a row, and a younger promoted write closed the row that the oldest
+promoted write hit. ``make test TESTS=ch_prepb_protect`` replays that case (bank 9 at the
+1600 MT/s set) and checks every queue PREpb against the promoted hits of its own direction.
 
 The row grant goes to the queue of the current direction when it has a candidate, unless an
-urgent refresh is pending or a due refresh meets no promoted or critical entry. Next comes the
-other queue while no refresh is due, then refresh, and the idle close comes last. In the last
-part of a batch the other queue's ACT goes first, unless the current direction has a forced
-close. A PREpb is held for a cycle when the column grant of the same cycle is expected to
+urgent refresh is pending or a due refresh meets no promoted or critical entry. Then comes
+refresh, and the idle close comes last. The other queue sends an ACT only in the last part of
+a batch, and only when the current direction has no ACT candidate left after the pick masks
+(``pck_*_row_act_any_s1``), no forced close and no due refresh. A row that the next direction
+opens earlier holds its bank idle for the rest of the batch. A PREpb is held for a cycle when the column grant of the same cycle is expected to
 auto-precharge, because only one close can be reported per cycle. The column grant goes to the
 auto-CAS or to the queue of the current direction. Sequencer commands go alone.
 
@@ -551,12 +577,12 @@ column command may go, and the picks add whether the winner's bank is ready in p
   wants it, and the column takes the other phase.
 - Any other row command takes the phase that the column leaves.
 
-A command that cannot have the phase left to it waits for the next pick. The one exception
-is an ACT1 that can only take phase 1 while the column cannot move to phase 0 (because the
-column before it went in phase 1 and tCCD_S is 2 nCK). Then the ACT1 waits for the next
-cycle, whose phase 0 is only 1 nCK later, and the column keeps its slot. With this rule the
-linear read utilization of ``make test TESTS=top_perf_linear`` went from 85.2% to 91.5%, and
-the random one of ``make test TESTS=top_perf_random`` from 45.4% to 45.5%.
+A command that cannot have the phase left to it waits for the next pick. A legal ACT1 always
+goes before a column command that wants its phase. When the ACT1 can only take phase 1 and the
+column cannot move to phase 0, the column waits for the next cycle. Random 64-byte traffic is
+paced by activations, and each ACT1 that waits 1 nCK costs the next activations as well. The
+earlier rule, which let the column keep its slot there, raised ``top_perf_linear`` from 85.2%
+to 91.5% with one-granule entries. That figure has not been measured again with line entries.
 
 The oldest ACT candidate is not always the best one, because its bank may be ready only in
 phase 1 while a younger candidate's bank is ready in phase 0. Its ACT1 then goes 1 nCK late and
@@ -617,22 +643,30 @@ the pipeline included, but a batch ends only after one command of its own. Other
 small minimum, two directions with promoted entries could hand the channel to each other
 without either sending anything. Counting only the batch's own commands instead raised the
 worst latency of ``make test TESTS=top_perf_display`` from 267 to 295 cycles.
-With the recommended watermarks of 28 and 8 a write batch is 20 granules and the read batch
-that refills the queue about 40.
+
+A write batch also ends early when none of its writes can go on: no write hits an open row and
+none is queued for a closed bank that is ready for an ACT, no flush waits, the minimum batch is
+done and at least ``SCHED_WM2.EARLY_READS`` reads are queued. The flag is registered, so the
+change follows one cycle after the queues show the condition. The high watermark is then
+disarmed until ``SCHED_WM2.REARM_READS`` reads have sent their last column, so the channel does
+not turn back to writes at once. Reads running empty, a flush or a promoted write still start
+a write batch while it is disarmed. ``EARLY_READS`` of 0 turns the early end off. The
+watermarks count entries. With the recommended 30 and 16 a write batch is 14 entries, and it
+stops where fewer than about 16 queued writes no longer find ready banks
+(``make test TESTS=sched_early_wr`` checks the early end against a flush, a critical read and
+the minimum batch).
 
 Only the queue of the current direction sends column commands and PREpb. The other queue
-may activate closed banks during a batch, but it never closes a row, because a promoted read
-and a promoted write to two rows of one bank would otherwise close each other's row before
-either column command could go. The last part of a batch is the last two write granules
-before the high watermark in read mode and the last four above the low watermark in write
-mode. In it the next direction's ACTs go first, until four of its rows are open, and a plain
-PREpb may not close a row with hits of either direction. The first column commands after the
-turnaround then find their rows open. For example, with the watermarks of 28 and 8 the reads
-get the row slot once the write count is down to 12, and their rows open during the 32 nCK of
-write-to-read gap. We stop at four rows because every further ACT of the next direction takes
-a row slot from the current one, whose data bus is still busy. Without that bound the write
-ACTs held the row slot for most of each read batch, and random throughput fell well below
-that of no early ACTs at all. The batch count, the adaptive page timers and the refresh debt
+may activate closed banks in the last part of a batch, but it never closes a row, because a
+promoted read and a promoted write to two rows of one bank would otherwise close each other's
+row before either column command could go. The last part of a batch is the last two write
+entries before the high watermark in read mode and the last four above the low watermark in
+write mode. In it the next direction's ACTs may take the row slot when the current direction
+has no ACT to send, until four of its rows are open, and a plain PREpb may not close a row with
+hits of either direction. The first column commands after the turnaround then find their rows
+open. For example, with the watermarks of 30 and 16 the reads may activate once the write count
+is down to 20, and their rows open during the write-to-read gap. We stop at four rows because
+every further ACT of the next direction holds a bank that the current one may need. The batch count, the adaptive page timers and the refresh debt
 see the issued commands one cycle late, from registers.
 
 Activation account
@@ -651,6 +685,7 @@ Bucket                           Rule
 ``slot_act2``                    the row slot belongs to the second part of an ACT or MRW
 ``slot_sequencer``               a sequencer command was granted
 ``phase_exception``              an ACT1 was granted and waits for phase 0 of the next cycle
+                                 (kept for older runs, an ACT1 no longer yields its phase)
 ``row_phase_kill``               another row command found no phase
 ``slot_prepb_queue``             a queue PREpb took the slot
 ``slot_prepb_idle``              an idle close took the slot
@@ -686,8 +721,9 @@ Page policy
 
 With the open policy a row is closed only by a conflicting entry (PREpb) or by refresh. The
 closed policy sets auto-precharge on the last queued hit to a row, which needs a per-bank
-count of hits up to three. We build that count from saturating counts of groups of eight
-entries summed in a tree, because a running count over all 80 entries was 83 gate levels. The
+count of column hits up to three. We build that count from saturating counts of groups of
+four entries (two bits each, one per column left) summed in a tree, because a running count
+over all 80 entries was 83 gate levels. The
 adaptive policy closes a row with PREpb after a per-bank idle time that grows when a row closed
 by the policy (idle PREpb or auto-precharge) is opened again and shrinks on conflicts, and at
 its minimum it behaves as the closed policy. Under random traffic nearly every row is then
@@ -856,9 +892,10 @@ Sequencer commands                         At most one every other cycle, except
 ACT cadence                                tRRD and the four-activate window count from
                                            ACT1 to ACT1 in the pick, so ACT1s can follow
                                            2 and 3 cycles apart at tRRD of 5 nCK (80 % of
-                                           the data bus for 64-byte accesses). An ACT1 that
-                                           only fits phase 1 waits 1 nCK when the column
-                                           cannot leave phase 1. Under the adaptive policy
+                                           the data bus for 64-byte accesses). With two
+                                           columns per entry 87 of 3,324 ACT1s of
+                                           ``sched_act_stream`` come 1 to 5 nCK late, which
+                                           is not explained yet. Under the adaptive policy
                                            the oldest ACT candidate goes first even when
                                            its bank is ready only in phase 1
 Bank availability                          Scattered 64-byte traffic needs one ACT per
