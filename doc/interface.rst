@@ -150,7 +150,8 @@ Age and the age cap
 ~~~~~~~~~~~~~~~~~~~
 
 The age of a granule counts controller cycles from the cycle its request is presented to its
-channel until its column command is on the PHY command bus, or, for a read served by forwarding,
+channel until its last column command is on the PHY command bus (an access of two granules
+sends two), or, for a read served by forwarding,
 until it is admitted. No granule may reach an age above ``SCHED_AGE.CAP``. This holds while the
 channel is initialized and not in a sequence that the firmware started (init list, retraining),
 and the time of a frequency switch counts as part of the age. A granule waiting at admission
@@ -166,10 +167,12 @@ with *S* the longest sequence in cycles (a frequency switch, 1,200 at most), *R*
 entries), *d* the share of cycles that the display regulator allows (``RATE / 256``) and *C* the
 cost of one entry::
 
-    C = ceil(max(TRC, TRCD + TRTP + TRPPB, TRCD + TWRPRE + TRPPB) / 2) + 9
+    C = ceil(max(TRC, TRCD + TCCDL + TRTP + TRPPB, TRCD + TCCDL + TWRPRE + TRPPB) / 2) + 9
       + ceil(max(TRTW, TWTRL) / 2) + 4
 
-*Q* may be taken smaller where the traffic is known to occupy fewer entries. The constants are
+*Q* counts entries, and an entry of two granules holds its row for ``TCCDL`` more between its
+first and its last column command, which is the ``TCCDL`` term in *C*. *Q* may be taken
+smaller where the traffic is known to occupy fewer entries. The constants are
 latencies of the scheduler itself, which the DRAM timings do not contain:
 
 =====================  ======  ==========================================================
@@ -186,12 +189,14 @@ Each dependent command (PREpb, then ACT, then RD or WR) waits until the one befo
 the issue stage and the bank state and the row-hit bits have caught up, so a row change costs
 its pipeline latency on top of tRPpb and tRCD. When the DRAM timings are long these latencies
 are small beside them, and when they are short the latencies dominate. For example, a timing
-set with tRC of 4 nCK, tRCD, tRTW and tWTR_L of 2 nCK and tRPpb, tRTP and tWRPRE of 1 nCK gives
-C = 16, of which only 3 cycles are DRAM time.
+set with tRC of 4 nCK, tRCD, tCCD_L, tRTW and tWTR_L of 2 nCK and tRPpb, tRTP and tWRPRE of
+1 nCK gives C = 17, of which only 4 cycles are DRAM time.
 
-With the 7500 MT/s timing set of the testbench and *d* = 0.25 the rule gives 8,392 cycles (C =
-66, W = 10, R = 142), which is why the reset values are 8,400 for LEAD and 9,400 for CAP. The
-bound is dominated by a full queue of requests to one bank, which needs about 66 cycles each.
+With the 7500 MT/s timing set of the testbench and *d* = 0.25 the rule gives 8,606 cycles (C =
+68, W = 10, R = 142). The reset values of 8,400 for LEAD and 9,400 for CAP were set for
+one-granule entries (C = 66, 8,392 cycles) and lie below the rule for two-granule entries, so
+firmware must program at least 8,700 for LEAD and 9,700 for CAP at that set. The bound is
+dominated by a full queue of requests to one bank, which needs about 68 cycles each.
 
 Ordering
 --------
@@ -669,19 +674,29 @@ Read and write batches
 ~~~~~~~~~~~~~~~~~~~~~~
 
 Each channel serves reads and writes in batches, because every change of direction costs the
-write-to-read or read-to-write gap on the data bus. A write batch starts when the write queue
-holds ``SCHED_WM.WR_HI`` granules, when reads are empty or blocked and writes are pending, when a
-write is flagged for flush, or during a drain. It runs until the write count falls to
-``WR_LO``. A read batch then runs until the write count reaches ``WR_HI`` again. A
-display-critical read or a promoted entry may cut a batch short once it has sent at least
-``WR_BATCH`` (or ``RD_BATCH``) column commands, at least one of its own direction. While such a
-read waits, a flush starts a write batch only once the read batch has reached that minimum.
+write-to-read or read-to-write gap on the data bus. The watermarks count write entries. A write
+batch starts when the write queue holds ``SCHED_WM.WR_HI`` entries, when reads are empty or
+blocked and writes are pending, when a write is flagged for flush, or during a drain. It runs
+until the write count falls to ``WR_LO``. A read batch then runs until the write count reaches
+``WR_HI`` again. A display-critical read or a promoted entry may cut a batch short once it has
+sent at least ``WR_BATCH`` (or ``RD_BATCH``) column commands, at least one of its own direction.
+While such a read waits, a flush starts a write batch only once the read batch has reached that
+minimum. The direction never changes between the two column commands of an access.
 
-For mixed traffic at set point 0 we recommend ``WR_HI`` 28 and ``WR_LO`` 8. A write batch of 20
-granules is then 40 nCK of data against about 36 nCK of turnaround (32 write-to-read and 4
-read-to-write), and the read batch that refills the queue is twice as long. Batches much shorter
-than 16 write granules lose more to turnaround than the random-traffic target allows. The
-performance tests use the recommended values.
+A write batch also ends early, once it has sent ``WR_BATCH`` column commands, when none of its
+writes can be activated or hit (none is queued for a closed bank that is ready for an ACT, and
+none hits an open row), no write is flagged for flush and at least
+``SCHED_WM2.EARLY_READS`` reads are queued. ``WR_HI`` then starts no write batch until
+``SCHED_WM2.REARM_READS`` reads have been sent (their last column command), so the direction
+cannot flip every cycle. Reads running empty, a flush and a promoted write still start a write
+batch in that time. ``EARLY_READS`` of 0 disables the early end.
+
+For mixed traffic at set point 0 we recommend ``WR_HI`` 30 and ``WR_LO`` 16 entries of 32. A
+write batch only keeps its activations going while about 16 writes are queued, because with
+fewer most of them find their bank still busy (within tRC or another row's writes), and the
+activation stream that paces scattered 64-byte traffic stops. A batch of 14 entries is up to
+28 column commands, 56 nCK of data against about 40 nCK of turnaround. The performance tests
+use the recommended values.
 
 Power
 -----
@@ -848,11 +863,14 @@ QOS_URGENCY        0x040  RW    THR1[3:0], THR2[7:4], THR3[11:8], reset 4, 8, 12
 QOS_DISPLAY        0x044  RW    PORTS[3:0], CRIT_AGE[15:4]
 QOS_REG0..3        0x048  RW    LIMIT[11:0], RATE[23:16], EN[31]
 QOS_ADMIT_AGE      0x058  RW    AGE[11:0], reset 256
-SCHED_WM           0x060  RW    WR_HI[5:0], WR_LO[13:8], RD_BATCH[21:16], WR_BATCH[29:24],
-                                reset 24, 8, 16, 16
+SCHED_WM           0x060  RW    WR_HI[5:0], WR_LO[13:8] in write entries, RD_BATCH[21:16],
+                                WR_BATCH[29:24] in column commands, reset 24, 8, 16, 16
 SCHED_AGE          0x064  RW    CAP[15:0], LEAD[31:16], reset 9400, 8400
 SCHED_PAGE         0x068  RW    POLICY[1:0] (0 open, 1 closed, 2 adaptive), ADAPT_MIN[15:8],
                                 ADAPT_MAX[23:16], ADAPT_STEP[27:24]
+SCHED_WM2          0x06C  RW    EARLY_READS[5:0], queued reads that let a write batch end
+                                early, 0 disables, REARM_READS[13:8], reads sent before
+                                ``WR_HI`` starts a write batch again, reset 8, 16
 REF_CTRL           0x070  RW    EN[0], PB_EN[1], PAIR[2], POSTPONE[15:8], PULLIN[23:16],
                                 AB_THRESH[31:24]
 REF_CTRL2          0x074  RW    URGENT[7:0], ALARM_CODE[10:8], SEQ_DEBT[23:16]
