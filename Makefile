@@ -14,6 +14,7 @@
 #   make lint             Verilator -Wall and slang on every shipped build
 #   make test             all tests, or make test TESTS=<regex on test names>
 #   make soak             every top_soak_* test at seeds 1 to 10, outside CI
+#   make perf             the perf tests at seeds 1 to 8, 1 to 6 and 1 to 3, outside CI
 #   make elab             Yosys elaboration, no latch, loop, undriven or multiply driven net
 #   make mutants          faults with ci=yes in dv/mutants.tsv
 #   make coverage         line, branch and cover-point coverage over the whole test list
@@ -133,6 +134,35 @@ soak:
 	  dv/tests.tsv > build/soak/dv/tests.tsv
 	CCACHE_DIR=$(CURDIR)/build/ccache python3 scripts/run_tests.py --root build/soak \
 	  --timeout $(SOAK_TIMEOUT) --tests '^top_soak_'
+
+# The perf tests at more seeds than CI runs, in build/perf next to links back to the tree like
+# the soak list, then one figure line per run from its log.
+PERF_RUNS    ?= top_perf_linear:1-8 top_perf_display:1-6 top_perf_random:1-3
+PERF_TIMEOUT ?= 600
+
+.PHONY: perf
+
+perf:
+	@rm -rf build/perf && mkdir -p build/perf/dv
+	@ln -s ../../rtl build/perf/rtl && ln -s ../../scripts build/perf/scripts
+	@for item in dv/*; do ln -s ../../../$$item build/perf/$$item; done
+	@rm build/perf/dv/tests.tsv
+	@for run in $(PERF_RUNS); do \
+	  test=$${run%%:*}; range=$${run#*:}; \
+	  for seed in $$(seq $${range%-*} $${range#*-}); do \
+	    printf '%s\ttop\t%s\tpass\t\n' $$test $$seed >> build/perf/dv/tests.tsv; \
+	  done; \
+	done
+	@status=0; \
+	CCACHE_DIR=$(CURDIR)/build/ccache python3 scripts/run_tests.py --root build/perf \
+	  --timeout $(PERF_TIMEOUT) --tests '^top_perf_' || status=1; \
+	while IFS=$$'\t' read -r test bench seed expect args; do \
+	  log=build/perf/build/test/$${test}_$${seed}.log; \
+	  figure=$$( (grep -E '^PERF (linear_read_utilization|random_64b_utilization|display_worst_read_latency) ' \
+	    $$log 2>/dev/null || true) | tail -1 | awk '{print $$2, $$3, "target", $$4}'); \
+	  echo "perf: $$test seed $$seed $${figure:-no figure, see $$log}"; \
+	done < build/perf/dv/tests.tsv; \
+	exit $$status
 
 # Coverage builds of every bench in build/cov and the whole test list once more, with line and
 # branch coverage and the covergroups of the top bench, merged and checked against the targets

@@ -134,6 +134,7 @@ package pdc_top_env_pkg;
           if (!found) run_switch_test(test_name, found);
           if (!found) run_regs_test(test_name, found);
           if (!found) run_verify_test(test_name, found);
+          if (!found) run_line_test(test_name, found);
           if (!found) pdc_report::error("env", "unknown test", test_name);
         end
       endcase
@@ -489,10 +490,10 @@ package pdc_top_env_pkg;
       cfg.bg_hash1 = 'h08888;
     endfunction
 
-    // recommended write watermarks for mixed traffic
+    // recommended write watermarks for mixed traffic, in entries of the write queue
     function void perf_watermarks();
-      cfg.wr_hi = 28;
-      cfg.wr_lo = 8;
+      cfg.wr_hi = 30;
+      cfg.wr_lo = 16;
     endfunction
 
     task test_random();
@@ -895,6 +896,12 @@ package pdc_top_env_pkg;
           pdc_sched_acct_pkg::print("random");
 `endif
           perf("random_64b_utilization", utilization(), 0.65, 0);
+
+          // Without a display port all 48 read entries are open to the ports.
+          if (queue_level_wired)
+            for (int c = 0; c < 2; c++)
+              perf($sformatf("random_ch%0d_read_queue_peak", c), account.level_peak[c][0],
+                   PDC_RDQ_DEPTH, 0);
           stop = 1;
         end
       join
@@ -1236,6 +1243,9 @@ package pdc_top_env_pkg;
 
     // refresh rate checks from the PHY commands
     `include "pdc_top_tests_verify.svh"
+
+    // line accesses, forwarding and refresh order
+    `include "pdc_top_tests_line.svh"
   endclass
 
 endpackage

@@ -666,6 +666,11 @@ package pdc_top_pkg;
   bit issue_drop_wired;
   int issue_drops[2];
 
+  // Entries held by the read (index 0) and write (index 1) queue of each channel, driven from
+  // the bench the same way.
+  bit queue_level_wired;
+  int queue_level[2][2];
+
   // device command counts at the start of a window
   typedef struct {
     int act;
@@ -986,6 +991,8 @@ package pdc_top_pkg;
     longint data_cycles[2];
     longint count[2][ACC_REASONS];
     longint drops[2];
+    longint level_sum[2][2];
+    int level_peak[2][2];
     dev_counts_t start[2];
     pdc_bank_track track[2];
     pdc_turn_account turn[2];
@@ -1022,6 +1029,10 @@ package pdc_top_pkg;
         data_cycles[c] = 0;
         for (int r = 0; r < ACC_REASONS; r++) count[c][r] = 0;
         drops[c] = 0;
+        for (int q = 0; q < 2; q++) begin
+          level_sum[c][q] = 0;
+          level_peak[c][q] = 0;
+        end
         start[c] = counts(c);
         turn[c].reset();
         act[c].reset();
@@ -1055,9 +1066,16 @@ package pdc_top_pkg;
         op_seen(c, 1, column, row);
         cycles[c]++;
         drops[c] += issue_drops[c];
+        for (int q = 0; q < 2; q++) begin
+          level_sum[c][q] += queue_level[c][q];
+          if (queue_level[c][q] > level_peak[c][q]) level_peak[c][q] = queue_level[c][q];
+        end
         if (column) data_cycles[c]++;
         else if (issue_drops[c] != 0) count[c][ACC_DROPPED] += 2;
-        else count[c][classify(c, now, row)] += 2;
+        else begin
+          acc_reason_t reason = classify(c, now, row);
+          count[c][reason] += 2;
+        end
       end
     endfunction
 
@@ -1258,6 +1276,11 @@ package pdc_top_pkg;
       end
     endfunction
 
+    // mean entries of one queue over the window
+    function real mean_level(int c, int q);
+      return cycles[c] == 0 ? 0.0 : real'(level_sum[c][q]) / real'(cycles[c]);
+    endfunction
+
     // The mean batch length counts column commands per run of one direction.
     function void print(string what);
       for (int c = 0; c < 2; c++) begin
@@ -1275,6 +1298,12 @@ package pdc_top_pkg;
                  2 * cycles[c], 2 * data_cycles[c], idle);
         if (issue_drop_wired)
           $display("PERF drops %s ch%0d commands_dropped %0d", what, c, drops[c]);
+        if (queue_level_wired)
+          $display("PERF occupancy %s ch%0d read_mean %0.1f read_peak %0d of %0d write_mean %0.1f write_peak %0d of %0d",
+                   what, c, mean_level(c, 0), level_peak[c][0], PDC_RDQ_DEPTH, mean_level(c, 1),
+                   level_peak[c][1], PDC_WRQ_DEPTH);
+        else
+          $display("PERF occupancy %s ch%0d n/a, the queue levels are not connected", what, c);
         for (int dir = 0; dir < 2; dir++) begin
           int runs = now.runs[dir] - start[c].runs[dir];
           mean[dir] = runs == 0 ? 0.0 : real'(now.columns[dir] - start[c].columns[dir]) / runs;

@@ -68,7 +68,8 @@
               end
               begin
                 @(posedge apb.pready);
-                #(delays_ps[round]);
+                // in steps of 50 ps, which every delay of the list is a multiple of
+                repeat (delays_ps[round] / 50) #50;
                 window = apb.pready === 1'b1;
                 stop = 1;
                 sys.rst_n = 0;

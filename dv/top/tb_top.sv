@@ -217,12 +217,20 @@ module tb_top;
   `PDC_TB_DFI_OUT(1, dfi1)
   `undef PDC_TB_DFI_OUT
 
-  // issue-stage drops for the cycle account
+  // issue-stage drops and queue levels for the cycle account
 `ifndef PDC_GATE_NETLIST
   always @* begin
     pdc_top_pkg::issue_drop_wired = 1;
     pdc_top_pkg::issue_drops[0] = int'(dut.g_channel[0].u_channel.u_sched.iss_drop_count);
     pdc_top_pkg::issue_drops[1] = int'(dut.g_channel[1].u_channel.u_sched.iss_drop_count);
+  end
+
+  always @* begin
+    pdc_top_pkg::queue_level_wired = 1;
+    pdc_top_pkg::queue_level[0][0] = int'(dut.g_channel[0].u_channel.rdq_count);
+    pdc_top_pkg::queue_level[0][1] = int'(dut.g_channel[0].u_channel.wrq_count);
+    pdc_top_pkg::queue_level[1][0] = int'(dut.g_channel[1].u_channel.rdq_count);
+    pdc_top_pkg::queue_level[1][1] = int'(dut.g_channel[1].u_channel.wrq_count);
   end
 `endif
 
