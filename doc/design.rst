@@ -488,7 +488,12 @@ stage):
 The hit counts of the summary count column commands, so an entry with two columns left
 counts two. Auto-precharge therefore never goes on a first column, and it goes on the last
 column of the last entry that hits the row. The issue stage also requires the last column for
-it. The streak count behind a forced miss and the age cap count entries, which have issued at
+it. Under an auto-precharge policy the last hit of a row waits until its
+auto-precharge meets tRAS (see below). For an entry of two columns that is the last to hit its
+row we hold the first column instead, so the second is never the one that waits and the pair
+stays tCCD_L apart. With a column of the same bank in the issue stage the saturated count
+cannot tell whether the entry is the last, and the first column goes. In
+``make test TESTS=sched_act_stream`` this cut the widest pair from 25 to 10 nCK. The streak count behind a forced miss and the age cap count entries, which have issued at
 their last column.
 
 Candidacy and pick cannot see the commands in the issue stage through the registered
@@ -650,7 +655,8 @@ done and at least ``SCHED_WM2.EARLY_READS`` reads are queued. The flag is regist
 change follows one cycle after the queues show the condition. The high watermark is then
 disarmed until ``SCHED_WM2.REARM_READS`` reads have sent their last column, so the channel does
 not turn back to writes at once. Reads running empty, a flush or a promoted write still start
-a write batch while it is disarmed. ``EARLY_READS`` of 0 turns the early end off. The
+a write batch while it is disarmed. A write batch that is about to end early counts as its last part, so
+the reads may activate their rows while no write can. ``EARLY_READS`` of 0 turns the early end off. The
 watermarks count entries. With the recommended 30 and 16 a write batch is 14 entries, and it
 stops where fewer than about 16 queued writes no longer find ready banks
 (``make test TESTS=sched_early_wr`` checks the early end against a flush, a critical read and

@@ -976,6 +976,14 @@ module pdc_sched #(
   wire [BANKS-1:0] cnd_rd_ap_hold_s0 = cnd_ap_last_s0 & ~cnd_rd_ap_rdy_s0;
   wire [BANKS-1:0] cnd_wr_ap_hold_s0 = cnd_ap_last_s0 & ~cnd_wr_ap_rdy_s0;
 
+  // An entry of two columns that is the last to hit its row holds its first column instead,
+  // until the auto-precharge is legal, so that the second column is not the one held and the
+  // pair stays tCCD_L apart. With a column of the bank in the issue stage the saturated count
+  // cannot tell, and the first column goes.
+  wire [BANKS-1:0] cnd_two_last_s0    = page_ap_policy_s1 & ~cnd_col_now_s0 & ~sum_hit_three_s1;
+  wire [BANKS-1:0] cnd_rd_two_hold_s0 = cnd_two_last_s0 & ~cnd_rd_ap_rdy_s0;
+  wire [BANKS-1:0] cnd_wr_two_hold_s0 = cnd_two_last_s0 & ~cnd_wr_ap_rdy_s0;
+
   // A plain PREpb may not close a row with hits of the current direction, and in the last part
   // of a batch not one with hits of the next direction either, which are opened ahead.
   wire [BANKS-1:0] cnd_dir_hit_s0  = mode_wr_s2 ? sum_wr_hit_s1 : sum_rd_hit_s1;
@@ -1076,6 +1084,7 @@ module pdc_sched #(
     .ent_older          (rdq_older),
     .ent_sel            ({RDQ_DEPTH{1'b1}}),
     .ent_pend           (sch_rd_pend_s0),
+    .ent_two            (sch_rd_two_s0),
     .cnd_col_ok_sel_s0  (cnd_rd_ok_s0),
     .cnd_col_ok_other_s0({PDC_NUM_BANKS{1'b0}}),
     .cnd_act_ok_s0      (cnd_act_ok_s0),
@@ -1088,6 +1097,7 @@ module pdc_sched #(
     .cnd_act_ph0_first_s0(sch_closed_policy_s1),
     .cnd_ent_mask_s0    ((gnt_col_rd_s2 & ~sch_rd_two_s0) | gnt_row_rd_s2),
     .cnd_pend_block_s0  (pend_block_s0),
+    .cnd_two_hold_s0    (cnd_rd_two_hold_s0),
     .cnd_col_en_s0      (cnd_row_en_s0 && !mode_wr_s2),
     .cnd_pend_en_s0     (!mode_wr_s2),
     .cnd_row_en_s0      (cnd_row_en_s0),
@@ -1131,6 +1141,7 @@ module pdc_sched #(
     .ent_older          (wrq_older),
     .ent_sel            (sch_wr_full_next_s0),
     .ent_pend           (sch_wr_pend_s0),
+    .ent_two            (sch_wr_two_s0),
     .cnd_col_ok_sel_s0  (cnd_wr_ok_s0),
     .cnd_col_ok_other_s0(cnd_mwr_ok_s0),
     .cnd_act_ok_s0      (cnd_act_ok_s0),
@@ -1143,6 +1154,7 @@ module pdc_sched #(
     .cnd_act_ph0_first_s0(sch_closed_policy_s1),
     .cnd_ent_mask_s0    ((gnt_col_wr_s2 & ~sch_wr_two_s0) | gnt_row_wr_s2),
     .cnd_pend_block_s0  (pend_block_s0),
+    .cnd_two_hold_s0    (cnd_wr_two_hold_s0),
     .cnd_col_en_s0      (cnd_row_en_s0 && mode_wr_s2),
     .cnd_pend_en_s0     (mode_wr_s2),
     .cnd_row_en_s0      (cnd_row_en_s0),

@@ -148,8 +148,11 @@ module pdc_sched_mode #(
   wire mode_prep_wr_s1 = !mode_wr_s2 && mode_rd_done_s1 && sum_wr_any_s1 &&
                          (mode_count_s1 + PREP_WR_ENTRIES[CMP_W-1:0] >= mode_hi_s1) &&
                          (cfg_wr_hi != {WM_W{1'b0}}) && mode_armed_s2;
-  wire mode_prep_rd_s1 = mode_wr_s2 && mode_wr_done_s1 && sum_rd_any_s1 &&
-                         (mode_count_s1 <= mode_lo_s1 + PREP_RD_ENTRIES[CMP_W-1:0]);
+  // A write batch that is about to end early is in its last part as well.
+  wire mode_prep_rd_s1 = mode_wr_s2 && sum_rd_any_s1 &&
+                         ((mode_wr_done_s1 &&
+                           (mode_count_s1 <= mode_lo_s1 + PREP_RD_ENTRIES[CMP_W-1:0])) ||
+                          mode_early_s1);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

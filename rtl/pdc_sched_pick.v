@@ -26,6 +26,7 @@ module pdc_sched_pick #(
   input  wire [DEPTH*DEPTH-1:0]              ent_older,
   input  wire [DEPTH-1:0]                    ent_sel,
   input  wire [DEPTH-1:0]                    ent_pend,
+  input  wire [DEPTH-1:0]                    ent_two,
 
   // candidacy, from registered bank state, ready in phase 1 or already in phase 0
   input  wire [`PDC_NUM_BANKS-1:0]           cnd_col_ok_sel_s0,
@@ -40,6 +41,7 @@ module pdc_sched_pick #(
   input  wire                                cnd_act_ph0_first_s0,
   input  wire [DEPTH-1:0]                    cnd_ent_mask_s0,
   input  wire [`PDC_NUM_BANKS-1:0]           cnd_pend_block_s0,
+  input  wire [`PDC_NUM_BANKS-1:0]           cnd_two_hold_s0,
   input  wire                                cnd_col_en_s0,
   input  wire                                cnd_pend_en_s0,
   input  wire                                cnd_row_en_s0,
@@ -91,7 +93,8 @@ module pdc_sched_pick #(
       eligible = ent_vld[i] && ent_dep_clr[i] && !cnd_ent_mask_s0[i];
       col_cand_s0[i] = eligible && ent_hit[i] &&
                        (ent_pend[i] ? cnd_pend_en_s0 :
-                                      (cnd_col_en_s0 && !cnd_pend_block_s0[ent_bank_now])) &&
+                                      (cnd_col_en_s0 && !cnd_pend_block_s0[ent_bank_now] &&
+                                       !(ent_two[i] && cnd_two_hold_s0[ent_bank_now]))) &&
                        (ent_sel[i] ? cnd_col_ok_sel_s0[ent_bank_now] :
                                      cnd_col_ok_other_s0[ent_bank_now]);
       act_cand_s0[i] = cnd_row_en_s0 && eligible && !ent_hit[i] && cnd_act_ok_s0[ent_bank_now];
