@@ -490,8 +490,9 @@ counts two. Auto-precharge therefore never goes on a first column, and it goes o
 column of the last entry that hits the row. The issue stage also requires the last column for
 it. Under an auto-precharge policy the last hit of a row waits until its
 auto-precharge meets tRAS (see below). For an entry of two columns that is the last to hit its
-row we hold the first column instead, so the second is never the one that waits and the pair
-stays tCCD_L apart. With a column of the same bank in the issue stage the saturated count
+row we hold the first column instead, until an auto-precharge tCCD_L later would be legal
+(``bt_rdap_two_cnd``, ``bt_wrap_two_cnd`` of the engine, the candidacy points shifted by
+tCCD_L), so the second is never the one that waits and the pair stays tCCD_L apart. With a column of the same bank in the issue stage the saturated count
 cannot tell whether the entry is the last, and the first column goes. In
 ``make test TESTS=sched_act_stream`` this cut the widest pair from 25 to 10 nCK. The streak count behind a forced miss and the age cap count entries, which have issued at
 their last column.
@@ -899,9 +900,11 @@ ACT cadence                                tRRD and the four-activate window cou
                                            ACT1 to ACT1 in the pick, so ACT1s can follow
                                            2 and 3 cycles apart at tRRD of 5 nCK (80 % of
                                            the data bus for 64-byte accesses). With two
-                                           columns per entry 87 of 3,324 ACT1s of
-                                           ``sched_act_stream`` come 1 to 5 nCK late, which
-                                           is not explained yet. Under the adaptive policy
+                                           columns per entry 86 of 3,336 ACT1s of
+                                           ``sched_act_stream`` come 2 or 3 nCK late, when
+                                           the auto-precharge of their bank went late in
+                                           phase 0 behind other columns. Under the adaptive
+                                           policy
                                            the oldest ACT candidate goes first even when
                                            its bank is ready only in phase 1
 Bank availability                          Scattered 64-byte traffic needs one ACT per

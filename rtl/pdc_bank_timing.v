@@ -56,6 +56,10 @@ module pdc_bank_timing (
   output reg  [`PDC_NUM_BANKS-1:0]  bt_rdap_cnd,
   output reg  [`PDC_NUM_BANKS-1:0]  bt_wrap_cnd_ph0,
   output reg  [`PDC_NUM_BANKS-1:0]  bt_wrap_cnd,
+  output reg  [`PDC_NUM_BANKS-1:0]  bt_rdap_two_cnd_ph0,
+  output reg  [`PDC_NUM_BANKS-1:0]  bt_rdap_two_cnd,
+  output reg  [`PDC_NUM_BANKS-1:0]  bt_wrap_two_cnd_ph0,
+  output reg  [`PDC_NUM_BANKS-1:0]  bt_wrap_two_cnd,
 
   // per-bank readiness in this cycle
   output reg  [`PDC_NUM_BANKS-1:0]  bt_act_ph0,
@@ -285,6 +289,12 @@ module pdc_bank_timing (
   reg [NCK_W-1:0] bt_rtp_limit_q [0:NUM_AT+1];
   reg [NCK_W-1:0] bt_wrpre_limit_q [0:NUM_AT+1];
 
+  // limits of the candidacy points shifted by tCCD_L, for the second column of an entry
+  localparam integer TWO_LIMITS = 4;
+
+  reg [NCK_W-1:0] bt_rtp_two_limit_q [0:TWO_LIMITS-1];
+  reg [NCK_W-1:0] bt_wrpre_two_limit_q [0:TWO_LIMITS-1];
+
   integer v;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -296,6 +306,10 @@ module pdc_bank_timing (
         bt_rtp_limit_q[v]   <= NCK_ZERO;
         bt_wrpre_limit_q[v] <= NCK_ZERO;
       end
+      for (v = 0; v < TWO_LIMITS; v = v + 1) begin
+        bt_rtp_two_limit_q[v]   <= NCK_ZERO;
+        bt_wrpre_two_limit_q[v] <= NCK_ZERO;
+      end
     end else begin
       for (v = 0; v < NUM_LD; v = v + 1) begin
         bt_load_val_q[0][v] <= load_of(bt_spacing[v], 1'b0);
@@ -304,6 +318,10 @@ module pdc_bank_timing (
       for (v = 0; v < NUM_AT + 2; v = v + 1) begin
         bt_rtp_limit_q[v]   <= bt_trtp + v[NCK_W-1:0];
         bt_wrpre_limit_q[v] <= bt_twrpre + v[NCK_W-1:0];
+      end
+      for (v = 0; v < TWO_LIMITS; v = v + 1) begin
+        bt_rtp_two_limit_q[v]   <= bt_trtp + bt_tccdl + AT_CND_PH0[NCK_W-1:0] + v[NCK_W-1:0];
+        bt_wrpre_two_limit_q[v] <= bt_twrpre + bt_tccdl + AT_CND_PH0[NCK_W-1:0] + v[NCK_W-1:0];
       end
     end
   end
@@ -689,6 +707,8 @@ module pdc_bank_timing (
   reg [NUM_BANKS-1:0] bt_bank_mwr_s3 [0:NUM_AT-1];
   reg [NUM_BANKS-1:0] bt_bank_rdap_s3 [0:NUM_AT-1];
   reg [NUM_BANKS-1:0] bt_bank_wrap_s3 [0:NUM_AT-1];
+  reg [NUM_BANKS-1:0] bt_bank_rdap_two_s3 [0:1];
+  reg [NUM_BANKS-1:0] bt_bank_wrap_two_s3 [0:1];
   reg [NUM_OPS-1:0]   bt_op_ok_s3 [0:NUM_AT-1];
   reg [NUM_BANKS-1:0] bt_act_ok_s3;
   reg [NUM_BANKS-1:0] bt_pre_ok_s3;
@@ -767,6 +787,18 @@ module pdc_bank_timing (
         bt_bank_wrap_s3[p][n] = (bt_count_q[CT_PRE+n] <= bt_wrpre_limit_q[p+2]) &&
                                 (bt_load_q[CT_PRE+n] <= bt_wrpre_limit_q[p+2]) &&
                                 (bt_load_s3[CT_PRE+n] <= bt_wrpre_limit_q[p]);
+      end
+    end
+
+    // the same at the candidacy points plus tCCD_L
+    for (p = 0; p < 2; p = p + 1) begin
+      for (n = 0; n < NUM_BANKS; n = n + 1) begin
+        bt_bank_rdap_two_s3[p][n] = (bt_count_q[CT_PRE+n] <= bt_rtp_two_limit_q[p+2]) &&
+                                    (bt_load_q[CT_PRE+n] <= bt_rtp_two_limit_q[p+2]) &&
+                                    (bt_load_s3[CT_PRE+n] <= bt_rtp_two_limit_q[p]);
+        bt_bank_wrap_two_s3[p][n] = (bt_count_q[CT_PRE+n] <= bt_wrpre_two_limit_q[p+2]) &&
+                                    (bt_load_q[CT_PRE+n] <= bt_wrpre_two_limit_q[p+2]) &&
+                                    (bt_load_s3[CT_PRE+n] <= bt_wrpre_two_limit_q[p]);
       end
     end
   end
@@ -863,6 +895,10 @@ module pdc_bank_timing (
       bt_rdap_cnd    <= {NUM_BANKS{1'b0}};
       bt_wrap_cnd_ph0 <= {NUM_BANKS{1'b0}};
       bt_wrap_cnd    <= {NUM_BANKS{1'b0}};
+      bt_rdap_two_cnd_ph0 <= {NUM_BANKS{1'b0}};
+      bt_rdap_two_cnd     <= {NUM_BANKS{1'b0}};
+      bt_wrap_two_cnd_ph0 <= {NUM_BANKS{1'b0}};
+      bt_wrap_two_cnd     <= {NUM_BANKS{1'b0}};
       bt_act_ph0     <= {NUM_BANKS{1'b0}};
       bt_act_ph1     <= {NUM_BANKS{1'b0}};
       bt_pre_ph0     <= {NUM_BANKS{1'b0}};
@@ -922,6 +958,10 @@ module pdc_bank_timing (
       bt_rdap_cnd    <= bt_bank_rdap_s3[AT_CND_PH1];
       bt_wrap_cnd_ph0 <= bt_bank_wrap_s3[AT_CND_PH0];
       bt_wrap_cnd    <= bt_bank_wrap_s3[AT_CND_PH1];
+      bt_rdap_two_cnd_ph0 <= bt_bank_rdap_two_s3[0];
+      bt_rdap_two_cnd     <= bt_bank_rdap_two_s3[1];
+      bt_wrap_two_cnd_ph0 <= bt_bank_wrap_two_s3[0];
+      bt_wrap_two_cnd     <= bt_bank_wrap_two_s3[1];
       bt_act_ph0     <= bt_bank_act_s3[AT_PH0];
       bt_act_ph1     <= bt_bank_act_s3[AT_PH1];
       bt_pre_ph0     <= bt_bank_pre_s3[AT_PH0];

@@ -165,6 +165,10 @@ module pdc_sched #(
   wire [BANKS-1:0]  bt_rdap_cnd;
   wire [BANKS-1:0]  bt_wrap_cnd_ph0;
   wire [BANKS-1:0]  bt_wrap_cnd;
+  wire [BANKS-1:0]  bt_rdap_two_cnd_ph0;
+  wire [BANKS-1:0]  bt_rdap_two_cnd;
+  wire [BANKS-1:0]  bt_wrap_two_cnd_ph0;
+  wire [BANKS-1:0]  bt_wrap_two_cnd;
   wire [BANKS-1:0]  bt_act_ph0;
   wire [BANKS-1:0]  bt_act_ph1;
   wire [BANKS-1:0]  bt_pre_ph0;
@@ -252,6 +256,10 @@ module pdc_sched #(
     .bt_rdap_cnd   (bt_rdap_cnd),
     .bt_wrap_cnd_ph0(bt_wrap_cnd_ph0),
     .bt_wrap_cnd   (bt_wrap_cnd),
+    .bt_rdap_two_cnd_ph0(bt_rdap_two_cnd_ph0),
+    .bt_rdap_two_cnd    (bt_rdap_two_cnd),
+    .bt_wrap_two_cnd_ph0(bt_wrap_two_cnd_ph0),
+    .bt_wrap_two_cnd    (bt_wrap_two_cnd),
     .bt_act_ph0   (bt_act_ph0),
     .bt_act_ph1   (bt_act_ph1),
     .bt_pre_ph0   (bt_pre_ph0),
@@ -977,12 +985,14 @@ module pdc_sched #(
   wire [BANKS-1:0] cnd_wr_ap_hold_s0 = cnd_ap_last_s0 & ~cnd_wr_ap_rdy_s0;
 
   // An entry of two columns that is the last to hit its row holds its first column instead,
-  // until the auto-precharge is legal, so that the second column is not the one held and the
-  // pair stays tCCD_L apart. With a column of the bank in the issue stage the saturated count
-  // cannot tell, and the first column goes.
+  // until an auto-precharge tCCD_L later is legal, so that the second column is not the one
+  // held and the pair stays tCCD_L apart. With a column of the bank in the issue stage the
+  // saturated count cannot tell, and the first column goes.
+  wire [BANKS-1:0] cnd_rd_two_rdy_s0  = sch_closed_policy_s1 ? bt_rdap_two_cnd_ph0 : bt_rdap_two_cnd;
+  wire [BANKS-1:0] cnd_wr_two_rdy_s0  = sch_closed_policy_s1 ? bt_wrap_two_cnd_ph0 : bt_wrap_two_cnd;
   wire [BANKS-1:0] cnd_two_last_s0    = page_ap_policy_s1 & ~cnd_col_now_s0 & ~sum_hit_three_s1;
-  wire [BANKS-1:0] cnd_rd_two_hold_s0 = cnd_two_last_s0 & ~cnd_rd_ap_rdy_s0;
-  wire [BANKS-1:0] cnd_wr_two_hold_s0 = cnd_two_last_s0 & ~cnd_wr_ap_rdy_s0;
+  wire [BANKS-1:0] cnd_rd_two_hold_s0 = cnd_two_last_s0 & ~cnd_rd_two_rdy_s0;
+  wire [BANKS-1:0] cnd_wr_two_hold_s0 = cnd_two_last_s0 & ~cnd_wr_two_rdy_s0;
 
   // A plain PREpb may not close a row with hits of the current direction, and in the last part
   // of a batch not one with hits of the next direction either, which are opened ahead.
