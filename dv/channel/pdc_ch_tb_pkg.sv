@@ -755,6 +755,8 @@ package pdc_ch_tb_pkg;
             (wr_q[p][0].delay != 0 || $urandom_range(99) >= gap_pct)) begin
           wr_cur[p] = wr_q[p].pop_front();
           wr_cur[p].present = c + 1;
+          // filler outside the mask, held while the request waits
+          for (int g = 0; g < 2; g++) if (!wr_cur[p].gmask[g]) wr_cur[p].data[g] = random_data();
         end
         vif.ch_wr_valid[p] = wr_cur[p] != null;
         if (wr_cur[p] != null) begin
@@ -763,7 +765,7 @@ package pdc_ch_tb_pkg;
           vif.ch_wr_line[5*p+:5] = wr_cur[p].line;
           vif.ch_wr_gmask[2*p+:2] = wr_cur[p].gmask;
           for (int g = 0; g < 2; g++) begin
-            vif.ch_wr_data[512*p+256*g+:256] = wr_cur[p].gmask[g] ? wr_cur[p].data[g] : random_data();
+            vif.ch_wr_data[512*p+256*g+:256] = wr_cur[p].data[g];
             vif.ch_wr_strb[64*p+32*g+:32] = wr_cur[p].strb[g];
           end
           vif.ch_wr_urg[2*p+:2] = wr_cur[p].urg;
