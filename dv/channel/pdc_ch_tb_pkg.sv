@@ -765,6 +765,8 @@ package pdc_ch_tb_pkg;
             (wr_q[p][0].delay != 0 || $urandom_range(99) >= gap_pct)) begin
           wr_cur[p] = wr_q[p].pop_front();
           wr_cur[p].present = c + 1;
+          // filler outside the mask, held while the request waits
+          for (int g = 0; g < 2; g++) if (!wr_cur[p].gmask[g]) wr_cur[p].data[g] = random_data();
         end
         vif.ch_wr_valid[p] = wr_cur[p] != null;
         if (wr_cur[p] != null) begin
