@@ -765,8 +765,6 @@ package pdc_ch_tb_pkg;
             (wr_q[p][0].delay != 0 || $urandom_range(99) >= gap_pct)) begin
           wr_cur[p] = wr_q[p].pop_front();
           wr_cur[p].present = c + 1;
-          // filler outside the mask, held while the request waits
-          for (int g = 0; g < 2; g++) if (!wr_cur[p].gmask[g]) wr_cur[p].data[g] = random_data();
         end
         vif.ch_wr_valid[p] = wr_cur[p] != null;
         if (wr_cur[p] != null) begin
@@ -921,8 +919,10 @@ package pdc_ch_tb_pkg;
                            first, second, a.is_write ? "RD" : "WR", other_at));
         end
       end
-      $display("two-column entries checked %0d: second column late %0d%s, other direction between %0d",
-               checked, late, pair_spacing_strict ? "" : " (counted, not checked)", crossed);
+      $display("two-column entries checked %0d: second column late %0d, other direction between %0d",
+               checked, late, crossed);
+      if (!pair_spacing_strict && late != 0)
+        $display("late second columns are counted here, not checked");
       pdc_report::check(checked > 0, name, "no two-column entry checked", "");
     endfunction
 

@@ -783,7 +783,8 @@ module tb_channel;
 
   // Write batches that often find no write ready: whole-line writes to banks 0 to 3 with a new
   // row each, reads to the other banks, display-critical reads on port 2, and partial writes
-  // with a read of the same line after each, which flags the write for flush.
+  // with a read of the same line after each, which flags the write for flush. Half of the
+  // partial writes go to the busy banks, where the flag stands for hundreds of cycles.
   ch_access early_critical[$];
   ch_access early_flush_writes[$];
   ch_access early_flush_reads[$];
@@ -800,7 +801,8 @@ module tb_channel;
         early_critical.push_back(env.make(2, 0, 4 + $urandom_range(11), row++, $urandom_range(31),
                                           2'b11, '0, '1, 0, 2 * i));
       if (i % 150 == 29)
-        early_flush_writes.push_back(env.make(3, 1, $urandom_range(3), row++, $urandom_range(31),
+        early_flush_writes.push_back(env.make(3, 1, (i % 300 == 29) ? $urandom_range(3) :
+                                              4 + $urandom_range(11), row++, $urandom_range(31),
                                               2'b01, env.random_line(), 64'h0000_0000_00FF_FF00,
                                               0, 2 * i));
     end
