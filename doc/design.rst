@@ -408,15 +408,15 @@ rdp_resv_beats   2 x 6  beats of the first and of the second slot
 ===============  =====  =================================================================
 
 The lowest and the highest free slot are found by two priority encoders side by side, and
-they differ exactly when two slots are free, so a two-granule access never waits for a second
-search. It gets the lowest slot for granule 0 and the highest for granule 1, and a one-granule
+they differ whenever two or more slots are free, so a two-granule access never waits for a
+second search. It gets the lowest slot for granule 0 and the highest for granule 1, and a one-granule
 access gets the lowest. The reservation is linked one cycle later (``rrt_resv_*_s1``). The
 first slot goes behind the burst's tail, and the second slot of a pair goes behind the first
-and becomes the new tail. The start rule of the R arbiter is unchanged, so the oldest burst of
-a port can always start, drain and free slots for a two-granule access that waits.
+and becomes the new tail. A two-granule access that waits for slots cannot block R, because
+the oldest burst of a port may always start, drain and free its slots.
 
-The read-return proof (see Formal) drives one- and two-slot reservations, so the ghost
-scoreboard gives the second slot of a pair the place behind the first.
+The read-return proof (see Formal) drives reservations of one and two slots, and its
+scoreboard places the second slot of a pair right behind the first.
 
 Admission and command queues
 ----------------------------
