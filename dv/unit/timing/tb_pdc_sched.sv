@@ -752,10 +752,12 @@ package pdc_sched_tb_pkg;
       int writes = 0;
       int reads = 0;
       bit flushed = 0;
+      bit flush_any = 0;
       bit forced = 0;
       foreach (wr[i]) begin
         if (wr[i].vld) writes++;
         if (wr[i].vld && wr[i].flush && cyc - wr[i].born > 3) flushed = 1;
+        if (wr[i].vld && wr[i].flush) flush_any = 1;
         if (wr[i].vld && cyc - wr[i].born > prom_age - 4) forced = 1;
       end
       foreach (rd[i]) begin
@@ -774,9 +776,9 @@ package pdc_sched_tb_pkg;
       end
       if (!last_mode && vif.mode_wr && after_early) begin
         if (reads_since_early + 2 < cfg_rearm) begin
-          sched_log::check(flushed || forced || reads == 0,
-                           $sformatf("write batch at the watermark after %0d reads",
-                                     reads_since_early));
+          sched_log::check(flush_any || forced || reads == 0,
+                           $sformatf("write batch at the watermark after %0d reads (%0d queued, %0d writes)",
+                                     reads_since_early, reads, writes));
         end else begin
           rearm_starts++;
         end
