@@ -795,13 +795,15 @@ module pdc_sched #(
   integer entry;
   always @(*) begin
     for (entry = 0; entry < RDQ_DEPTH; entry = entry + 1) begin
-      sch_rd_two_r[entry]  = (&rdq_gmask[entry*PDC_GMASK_W +: PDC_GMASK_W]) && !sch_rd_first_q[entry];
+      sch_rd_two_r[entry]  = (&rdq_gmask[entry*PDC_GMASK_W +: PDC_GMASK_W]) &&
+                             !sch_rd_first_q[entry];
       sch_rd_gran_r[entry] = sch_rd_first_q[entry] || !rdq_gmask[entry*PDC_GMASK_W];
       sch_rd_tag_r[entry*TAG_LOW_W +: TAG_LOW_W] =
         rdq_tag[(entry*PDC_LINE_GRANS + (sch_rd_gran_r[entry] ? 1 : 0))*TAG_LOW_W +: TAG_LOW_W];
     end
     for (entry = 0; entry < WRQ_DEPTH; entry = entry + 1) begin
-      sch_wr_two_r[entry]  = (&wrq_gmask[entry*PDC_GMASK_W +: PDC_GMASK_W]) && !sch_wr_first_q[entry];
+      sch_wr_two_r[entry]  = (&wrq_gmask[entry*PDC_GMASK_W +: PDC_GMASK_W]) &&
+                             !sch_wr_first_q[entry];
       sch_wr_gran_r[entry] = sch_wr_first_q[entry] || !wrq_gmask[entry*PDC_GMASK_W];
       sch_wr_gran_next     = sch_wr_gran_r[entry] || gnt_col_wr_s2[entry];
       sch_wr_full_now_r[entry]  = wrq_full[entry*PDC_LINE_GRANS + (sch_wr_gran_r[entry] ? 1 : 0)];
@@ -988,8 +990,10 @@ module pdc_sched #(
   // until an auto-precharge tCCD_L later is legal, so that the second column is not the one
   // held and the pair stays tCCD_L apart. With a column of the bank in the issue stage the
   // saturated count cannot tell, and the first column goes.
-  wire [BANKS-1:0] cnd_rd_two_rdy_s0  = sch_closed_policy_s1 ? bt_rdap_two_cnd_ph0 : bt_rdap_two_cnd;
-  wire [BANKS-1:0] cnd_wr_two_rdy_s0  = sch_closed_policy_s1 ? bt_wrap_two_cnd_ph0 : bt_wrap_two_cnd;
+  wire [BANKS-1:0] cnd_rd_two_rdy_s0  = sch_closed_policy_s1 ? bt_rdap_two_cnd_ph0 :
+                                                               bt_rdap_two_cnd;
+  wire [BANKS-1:0] cnd_wr_two_rdy_s0  = sch_closed_policy_s1 ? bt_wrap_two_cnd_ph0 :
+                                                               bt_wrap_two_cnd;
   wire [BANKS-1:0] cnd_two_last_s0    = page_ap_policy_s1 & ~cnd_col_now_s0 & ~sum_hit_three_s1;
   wire [BANKS-1:0] cnd_rd_two_hold_s0 = cnd_two_last_s0 & ~cnd_rd_two_rdy_s0;
   wire [BANKS-1:0] cnd_wr_two_hold_s0 = cnd_two_last_s0 & ~cnd_wr_two_rdy_s0;

@@ -175,7 +175,8 @@ module pdc_sched_pick #(
   always @(*) begin
     for (k = 0; k < DEPTH; k = k + 1) begin
       bank_s1 = ent_bank[k*PDC_BANK_W +: PDC_BANK_W];
-      col_live_s1[k] = col_cand_s1[k] && !pck_ent_mask_s1[k] && (pend_s1[k] || pck_col_en_s1) &&
+      col_live_s1[k] = col_cand_s1[k] && !pck_ent_mask_s1[k] &&
+                       (pend_s1[k] || pck_col_en_s1) &&
                        !(pck_col_bg_vld_s1 && (bank_s1[PDC_BANK_W-1 -: PDC_BG_W] == pck_col_bg_s1)) &&
                        !(pck_row_bank_vld_s1 && (bank_s1 == pck_row_bank_s1));
       col_ph0_live_s1[k] = col_ph0_s1[k] &&

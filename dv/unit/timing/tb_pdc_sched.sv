@@ -386,13 +386,14 @@ package pdc_sched_tb_pkg;
       sched_log::check(e.vld, $sformatf("%s entry %0d column while empty", is_wr ? "write" : "read",
                                         index));
       sched_log::check(e.bank == bank && col / 2 == e.line,
-                       $sformatf("%s entry %0d column to bank %0d line %0d", is_wr ? "write" : "read",
-                                 index, bank, col / 2));
+                       $sformatf("%s entry %0d column to bank %0d line %0d",
+                                 is_wr ? "write" : "read", index, bank, col / 2));
       sched_log::check(((e.gmask >> gran) & 1) == 1 && ((e.sent >> gran) & 1) == 0,
                        $sformatf("%s entry %0d granule %0d not owed", is_wr ? "write" : "read",
                                  index, gran));
       sched_log::check(gran == 0 || (e.gmask & 1) == 0 || (e.sent & 1) == 1,
-                       $sformatf("%s entry %0d granule 1 before 0", is_wr ? "write" : "read", index));
+                       $sformatf("%s entry %0d granule 1 before 0", is_wr ? "write" : "read",
+                                 index));
       sched_log::check(dev.open_row[bank] == e.row,
                        $sformatf("%s entry %0d served from another row", is_wr ? "write" : "read",
                                  index));
@@ -777,7 +778,7 @@ package pdc_sched_tb_pkg;
       if (!last_mode && vif.mode_wr && after_early) begin
         if (reads_since_early + 2 < cfg_rearm) begin
           sched_log::check(flush_any || forced || reads == 0,
-                           $sformatf("write batch at the watermark after %0d reads (%0d queued, %0d writes)",
+                           $sformatf("write batch after %0d reads (%0d, %0d queued)",
                                      reads_since_early, reads, writes));
         end else begin
           rearm_starts++;
