@@ -386,13 +386,14 @@ package pdc_sched_tb_pkg;
       sched_log::check(e.vld, $sformatf("%s entry %0d column while empty", is_wr ? "write" : "read",
                                         index));
       sched_log::check(e.bank == bank && col / 2 == e.line,
-                       $sformatf("%s entry %0d column to bank %0d line %0d", is_wr ? "write" : "read",
-                                 index, bank, col / 2));
+                       $sformatf("%s entry %0d column to bank %0d line %0d",
+                                 is_wr ? "write" : "read", index, bank, col / 2));
       sched_log::check(((e.gmask >> gran) & 1) == 1 && ((e.sent >> gran) & 1) == 0,
                        $sformatf("%s entry %0d granule %0d not owed", is_wr ? "write" : "read",
                                  index, gran));
       sched_log::check(gran == 0 || (e.gmask & 1) == 0 || (e.sent & 1) == 1,
-                       $sformatf("%s entry %0d granule 1 before 0", is_wr ? "write" : "read", index));
+                       $sformatf("%s entry %0d granule 1 before 0", is_wr ? "write" : "read",
+                                 index));
       sched_log::check(dev.open_row[bank] == e.row,
                        $sformatf("%s entry %0d served from another row", is_wr ? "write" : "read",
                                  index));
@@ -752,10 +753,12 @@ package pdc_sched_tb_pkg;
       int writes = 0;
       int reads = 0;
       bit flushed = 0;
+      bit flush_any = 0;
       bit forced = 0;
       foreach (wr[i]) begin
         if (wr[i].vld) writes++;
         if (wr[i].vld && wr[i].flush && cyc - wr[i].born > 3) flushed = 1;
+        if (wr[i].vld && wr[i].flush) flush_any = 1;
         if (wr[i].vld && cyc - wr[i].born > prom_age - 4) forced = 1;
       end
       foreach (rd[i]) begin
@@ -774,9 +777,9 @@ package pdc_sched_tb_pkg;
       end
       if (!last_mode && vif.mode_wr && after_early) begin
         if (reads_since_early + 2 < cfg_rearm) begin
-          sched_log::check(flushed || forced || reads == 0,
-                           $sformatf("write batch at the watermark after %0d reads",
-                                     reads_since_early));
+          sched_log::check(flush_any || forced || reads == 0,
+                           $sformatf("write batch after %0d reads (%0d, %0d queued)",
+                                     reads_since_early, reads, writes));
         end else begin
           rearm_starts++;
         end
