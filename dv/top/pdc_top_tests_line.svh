@@ -225,18 +225,21 @@
 
     // Write-queue index reuse against forwards
 
-    // Whole-line writes on ports 1 and 2 keep the write queue at 30 to 32 entries and the write
-    // buffer busy with fetches. Ports 0 and 3 read every line back as soon as its B is in, so
-    // each read forwards from a write that is about to issue and free its index. Port 0 holds
-    // RREADY low in stretches to back up its forwards.
+    // Whole-line writes on ports 1 and 2 keep the write queue at 30 to 32 entries, and each
+    // write batch keeps the write buffer busy with fetches. Port 0 reads every line back as soon
+    // as its B is in, so each read forwards from a write that is about to issue and free its
+    // index, and it holds RREADY low in stretches to back up its forwards. Port 3 reads other
+    // lines.
     pdc_burst free_done[$];
+    int free_writers_done;
 
     task line_free_writer(int p, int count, int stride);
       logic [33:0] next = 34'h1000_0000 + (34'(p) << 24);
       pdc_burst live[$];
       int sent = 0;
       while (sent < count || live.size() != 0) begin
-        if (sent < count && live.size() < 16) begin
+        // no faster than port 0 reads the lines back, so each read follows its B closely
+        if (sent < count && live.size() < 16 && master[0].ar_q.size() < 4) begin
           pdc_burst w = make(1, next, 1, 5, PDC_BURST_INCR, 8'(sent));
           w.lock = 0;
           master[p].queue(w);
@@ -247,14 +250,15 @@
         while (live.size() != 0 && live[0].t_done >= 0) free_done.push_back(live.pop_front());
         @(negedge sys.clk);
       end
+      free_writers_done++;
     endtask
 
     task test_line_free_index();
       pdc_burst reads[$];
       bit stop = 0;
-      int forwarded = 0, total = 0, full_cycles = 0, cycles = 0;
+      int forwarded = 0, total = 0, full_cycles = 0, full_seen = 0, cycles = 0;
       cfg.wr_hi = 31;
-      cfg.wr_lo = 16;
+      cfg.wr_lo = 24;
       bring_up();
       set_backpressure(100, 0);
       fork
@@ -264,7 +268,7 @@
           while (!stop) begin
             if (free_done.size() != 0) begin
               pdc_burst w = free_done.pop_front();
-              int p = $urandom_range(1) ? 0 : 3;
+              int p = 0;
               int kind = $urandom_range(2);
               pdc_burst r = (kind == 0) ? make(0, w.addr, 1, 5, PDC_BURST_INCR, 8'(p)) :
                             make(0, w.addr + 34'(32 * (kind - 1)), 0, 5, PDC_BURST_INCR, 8'(p));
@@ -276,6 +280,14 @@
           end
         end
         begin
+          // reads elsewhere keep the channels in read batches until the writes reach WR_HI
+          while (!stop) begin
+            if (master[3].pending() < 8)
+              master[3].queue(make(0, 34'h3000_0000 + (34'($urandom_range(65535)) << 6), 1));
+            @(negedge sys.clk);
+          end
+        end
+        begin
           while (!stop) begin
             master[0].hold_rready = ($urandom_range(3) == 0);
             repeat ($urandom_range(60, 10)) begin
@@ -283,13 +295,15 @@
               cycles++;
               if (queue_level_wired && (queue_level[0][1] >= 30 || queue_level[1][1] >= 30))
                 full_cycles++;
+              if (queue_level_wired && (queue_level[0][1] == PDC_WRQ_DEPTH ||
+                                        queue_level[1][1] == PDC_WRQ_DEPTH))
+                full_seen++;
             end
           end
           master[0].hold_rready = 0;
         end
         begin
-          wait_cycles(200);
-          while (master[1].busy() || master[2].busy() || free_done.size() != 0) @(negedge sys.clk);
+          while (free_writers_done < 2 || free_done.size() != 0) @(negedge sys.clk);
           stop = 1;
         end
       join
@@ -298,12 +312,12 @@
         total++;
         if (reads[i].forwarded) forwarded++;
       end
-      $display("free index: %0d reads, %0d forwarded, write queue at 30 or more in %0d of %0d cycles",
-               total, forwarded, full_cycles, cycles);
-      pdc_report::check(forwarded >= 20, "line", "too few forwarded reads",
+      $display("free index: %0d reads, %0d forwarded, write queue at 30 or more in %0d of %0d cycles and full in %0d",
+               total, forwarded, full_cycles, cycles, full_seen);
+      pdc_report::check(forwarded >= 100, "line", "too few forwarded reads",
                         $sformatf("%0d of %0d", forwarded, total));
       if (queue_level_wired)
-        pdc_report::check(full_cycles * 4 >= cycles, "line", "write queue not kept near full",
+        pdc_report::check(full_seen != 0, "line", "write queue never full",
                           $sformatf("%0d of %0d cycles at 30 or more", full_cycles, cycles));
     endtask
 
