@@ -668,7 +668,8 @@ module tb_channel;
   // display-critical read that arrives a little later in each round, so that in some round the
   // batch is asked to end just after the target's first WR. A read of the target's second
   // granule follows the critical read. Every other target leaves bytes of that granule
-  // unwritten, so the read cannot be forwarded and must wait for the second WR.
+  // unwritten, so the read cannot be forwarded and must wait for the second WR. Odd seeds
+  // shift the critical reads by a cycle.
   ch_access second_targets[$];
   ch_access second_reads[$];
   ch_access second_critical[$];
@@ -676,7 +677,7 @@ module tb_channel;
   task automatic second_col_traffic(int rounds);
     for (int round = 0; round < rounds; round++) begin
       int row = 18'h600 + round;
-      int delay = 12 + 2 * (round % 45);
+      int delay = 12 + 2 * (round % 45) + seed % 2;
       for (int i = 0; i < 24; i++)
         void'(env.make(1, 1, 8 + i % 8, row, i / 8, 2'b11, env.random_line(), '1, i == 0));
       second_targets.push_back(env.make(3, 1, 3, row, 5, 2'b11, env.random_line(),
@@ -729,7 +730,7 @@ module tb_channel;
   task automatic free_index_reads();
     while (!env.complete()) begin
       ch_access queued[$];
-      repeat (7) @(negedge clk);
+      repeat (7 + seed % 3) @(negedge clk);
       if (dfi.cycle >= env.fwd_stall_from && dfi.cycle < env.fwd_stall_until &&
           env.wr_open > free_open_at_stall)
         free_open_at_stall = env.wr_open;
@@ -986,13 +987,13 @@ module tb_channel;
 
   task automatic stream_traffic(int count);
     for (int i = 0; i < count; i++)
-      void'(env.make(i % 4, 0, STREAM_BANK, 18'h77, i % 32, 2'b11));
+      void'(env.make(i % 4, 0, STREAM_BANK, 18'h77, (i + seed) % 32, 2'b11));
   endtask
 
   // Linear whole-line traffic over all sixteen banks, one row in each, so no row ever closes
   // for a conflict and every close comes from refresh
   task automatic linear_all_banks(int count);
-    for (int i = 0; i < count; i++) begin
+    for (int i = 7 * seed; i < count + 7 * seed; i++) begin
       int bank = ((i % 4) << 2) | ((i / 4) % 4);
       bit write = i % 4 == 3;
       void'(env.make(write ? 3 : i % 3, write, bank, 18'h90 + bank, (i / 16) % 32, 2'b11,
