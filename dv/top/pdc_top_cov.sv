@@ -307,24 +307,29 @@ module pdc_top_cov;
       wire rdq_full = rdq_count == 6'(PDC_RDQ_DEPTH);
       wire wrq_full = wrq_count == 6'(PDC_WRQ_DEPTH);
 
-      // a read admitted against a partial write of its granule
+      // a read access admitted against a partial write of one of its granules
       wire read_admitted = tb_top.dut.g_channel[ch].u_channel.adm_rd_valid_s2;
       wire read_flush = tb_top.dut.g_channel[ch].u_channel.adm_flush_valid_s2;
-      wire [27:0] read_key = {tb_top.dut.g_channel[ch].u_channel.adm_rd_col_s2,
-                              tb_top.dut.g_channel[ch].u_channel.adm_rd_row_s2,
-                              tb_top.dut.g_channel[ch].u_channel.adm_rd_bank_s2};
+      wire [PDC_GMASK_W-1:0] read_gmask = tb_top.dut.g_channel[ch].u_channel.adm_rd_gmask_s2;
+      wire [21:0] read_line_key = {tb_top.dut.g_channel[ch].u_channel.adm_rd_row_s2,
+                                   tb_top.dut.g_channel[ch].u_channel.adm_rd_bank_s2};
+      wire [PDC_LINE_COL_W-1:0] read_line = tb_top.dut.g_channel[ch].u_channel.adm_rd_line_s2;
       reg read_hits_issued;
       reg read_hits_gone;
       integer index;
+
+      function automatic bit read_match(logic [27:0] key);
+        return key[21:0] == read_line_key && key[27:23] == read_line && read_gmask[key[22]];
+      endfunction
 
       always @(*) begin
         read_hits_issued = 1'b0;
         read_hits_gone = 1'b0;
         for (index = 0; index < writes_pending.size(); index = index + 1)
-          if (writes_pending[index].masked && writes_pending[index].key == read_key)
+          if (writes_pending[index].masked && read_match(writes_pending[index].key))
             read_hits_issued = 1'b1;
         for (index = 0; index < writes_gone.size(); index = index + 1)
-          if (writes_gone[index].masked && writes_gone[index].key == read_key)
+          if (writes_gone[index].masked && read_match(writes_gone[index].key))
             read_hits_gone = 1'b1;
       end
 
