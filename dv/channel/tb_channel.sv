@@ -777,11 +777,6 @@ module tb_channel;
     end
   endtask
 
-  // queued reads that let a write batch end early, and reads sent before WR_HI starts a write
-  // batch again (SCHED_WM2 reset values)
-  int early_reads = 8;
-  int rearm_reads = 16;
-
   // Write batches that often find no write ready: whole-line writes to banks 0 to 3 with a new
   // row each, reads to the other banks, display-critical reads on port 2, and partial writes
   // with a read of the same line after each, which flags the write for flush. Half of the
@@ -955,10 +950,10 @@ module tb_channel;
           if (ch_env::lower_bound(read_admits, c) <= ch_env::lower_bound(rd_cols, c)) empty = 1;
         if (empty || flush_waits(next - 4) || critical_waits(next)) continue;
         rearm_checked++;
-        if (reads_sent + 1 < rearm_reads)
+        if (reads_sent + 1 < cfg.rearm_reads)
           pdc_report::error("tb", "write batch started within REARM_READS reads of an early end",
                             $sformatf("early end at cycle %0d, next write batch at cycle %0d after %0d reads, REARM_READS %0d",
-                                      end_cycle, next, reads_sent, rearm_reads));
+                                      end_cycle, next, reads_sent, cfg.rearm_reads));
       end
     end
 
@@ -1143,7 +1138,7 @@ module tb_channel;
       "ch_act_cadence": cfg.page_policy = 1;
       "ch_turn_ahead", "ch_turn_autopre", "ch_turn_batch_end": begin
         // the batch ends are checked against the watermarks
-        if (test == "ch_turn_batch_end") early_reads = 0;
+        if (test == "ch_turn_batch_end") cfg.early_reads = 0;
         cfg.page_policy = 2;
         cfg.adapt_min = 0;
         cfg.adapt_max = 64;
@@ -1156,7 +1151,7 @@ module tb_channel;
       "ch_mwr_rate": cfg.page_policy = 0;
       "ch_wr_watermark": begin
         // These batches are checked against the watermarks, so the early end is off.
-        early_reads = 0;
+        cfg.early_reads = 0;
         cfg.page_policy = 0;
         cfg.wr_hi = 28;
         cfg.wr_lo = 8;
@@ -1246,11 +1241,9 @@ module tb_channel;
       cfg.age_lead = rule_lead();
       cfg.age_cap = cfg.age_lead + 1000;
     end
-    void'($value$plusargs("early_reads=%d", early_reads));
-    void'($value$plusargs("rearm_reads=%d", rearm_reads));
+    void'($value$plusargs("early_reads=%d", cfg.early_reads));
+    void'($value$plusargs("rearm_reads=%d", cfg.rearm_reads));
     cfg_vec = cfg.to_vec();
-    cfg_vec[PDC_CFG_SCHED_WM2_EARLY_READS_MSB:PDC_CFG_SCHED_WM2_EARLY_READS_LSB] = early_reads;
-    cfg_vec[PDC_CFG_SCHED_WM2_REARM_READS_MSB:PDC_CFG_SCHED_WM2_REARM_READS_LSB] = rearm_reads;
     tim_vec = tm.to_tv();
     $display("%s", tm.sprint());
 
