@@ -675,6 +675,16 @@ REFpb waits until its bank (or pair) is closed and idle, and an urgent one close
 itself and blocks its activations. REFab is used when per-bank refresh is off, when the debt
 passes the all-bank threshold, and for the catch-up of a waiting global sequence (below).
 
+A pull-in is judged on the debt less ``ref_phase_q``, the ticks counted since the last round
+boundary, and a refresh that leaves the debt at or above zero on the debt alone
+(``ref_pull_pb`` and ``ref_pull_ab``). A switch to another TREFIPB drops those ticks on both
+sides (below). When we judged on the debt alone, an idle channel held at -40 in pair mode could
+end a switch at -47, past the limit firmware had asked for. Each such switch could also give a
+bank one refresh more than the intervals that passed, because a refresh pulled in for a dropped
+tick is never matched by a whole interval (97 refreshes over 95 intervals after a few switches).
+The price is a burst of pulled-in REFpbs after each round boundary instead of one per tick, the
+same number over a round. With ``PULLIN`` of zero nothing changes.
+
 The interval clock holds the time left to the next tick in eighths of an nCK, so every entry of
 the table divides TREFIPB exactly, as the device divides its TREFI. Whole nCK are not enough.
 With TREFIPB at 49 nCK and a code that halves the interval, a clock of 24 nCK ticks a round

@@ -602,8 +602,15 @@ The controller keeps its own debt counter per channel in per-bank refreshes. It 
 ``TREFIPB`` nCK (shifted by the table for the last MR4 code), subtracts one per REFPB and one
 round per REFAB. The shifted interval is kept to an eighth of an nCK, so that its rate is exactly
 the device's (a ``TREFIPB`` of 49 nCK halved is 24.5 nCK, not 24). It refreshes
-opportunistically while the debt is positive, or above minus ``REF_CTRL.PULLIN`` while banks are
-idle. At ``REF_CTRL2.URGENT``, or at ``POSTPONE`` when
+opportunistically while the debt is positive. While banks are idle it also pulls refreshes in,
+as long as the debt after the refresh, less the refreshes added since the last round boundary,
+stays at or above minus ``REF_CTRL.PULLIN``. A REFAB is judged in the same way. The refreshes of
+the round under way are left out because a switch to another ``TREFIPB`` drops them (see below),
+so the debt is at or above minus ``PULLIN`` after such a switch too. For example, in pair mode
+with ``PULLIN`` 40 an idle channel sends eight REFPBs after each round boundary, which bring its
+debt to -40, and the debt rises to -33 before the next boundary.
+
+At ``REF_CTRL2.URGENT``, or at ``POSTPONE`` when
 ``URGENT`` lies above it, it blocks new activations to the target bank, closes it and refreshes
 it. It uses REFAB when ``PB_EN`` is clear, when the debt reaches ``AB_THRESH``, before
 self-refresh entry with the debt at ``POSTPONE``, or while a global sequence waits for room (see

@@ -473,6 +473,16 @@ module pdc_refresh #(
   wire ref_no_room = ref_debt + ref_seq_debt > ref_postpone;
   wire ref_hurried = ref_hurry && ref_no_room;
 
+  // pull-in floor
+  // A switch to another TREFIPB drops the ticks of the round under way, on the device and here,
+  // so a pull-in is judged on the debt without them. The debt left after such a switch is then
+  // still at or above minus PULLIN. A refresh that leaves the debt at or above zero is no
+  // pull-in and is judged on the debt alone.
+  wire signed [DEBT_W-1:0] ref_phase_s    = $signed({{(DEBT_W-PDC_BANK_W){1'b0}}, ref_phase_q});
+  wire signed [DEBT_W-1:0] ref_above_pull = ref_debt - ref_pullin;
+  wire ref_pull_pb = (ref_debt > DEBT_ZERO) || (ref_above_pull > ref_phase_s);
+  wire ref_pull_ab = (ref_debt >= ref_round) || (ref_above_pull - ref_round >= ref_phase_s);
+
   // catch-up for a waiting global sequence
   // With traffic stopped for a switch or a list, a REFab pays a whole round in one TRFCAB
   // while REFpbs pay one per TPBR2PBR, which at MR4 code 3 in pair mode barely outruns the
@@ -482,8 +492,8 @@ module pdc_refresh #(
   localparam signed [DEBT_W-1:0] CATCH_PB = 2;
 
   wire ref_catch_far = ref_debt + ref_seq_debt > ref_postpone + CATCH_PB;
-  wire ref_catch_ab  = ref_seq_wait && cfg_pb_en && ref_catch_far &&
-                       (ref_debt - ref_round >= ref_pullin) && !ref_pb_issue && !ref_pb_done;
+  wire ref_catch_ab  = ref_seq_wait && cfg_pb_en && ref_catch_far && ref_pull_ab &&
+                       !ref_pb_issue && !ref_pb_done;
   wire ref_ab_mode   = !cfg_pb_en || ref_ab_hit || ref_catch_ab;
 
   always @(posedge clk or negedge rst_n) begin
@@ -497,11 +507,10 @@ module pdc_refresh #(
       ref_seq_ok   <= 1'b1;
       ref_due      <= 1'b0;
     end else begin
-      ref_pb_want  <= ref_running && ref_active && !ref_ab_mode &&
-                      (ref_debt - DEBT_ONE >= ref_pullin) && !ref_pb_done && !ref_pb_issue;
+      ref_pb_want  <= ref_running && ref_active && !ref_ab_mode && ref_pull_pb &&
+                      !ref_pb_done && !ref_pb_issue;
       ref_ab_want  <= ref_running && ref_active && ref_ab_mode && !ref_ab_done &&
-                      ((ref_debt - ref_round >= ref_pullin) || ref_ab_hit ||
-                       ref_at_urgent);
+                      (ref_pull_ab || ref_ab_hit || ref_at_urgent);
       ref_bank     <= (ref_pb_done && (ref_pb_bank == ref_target_q)) ? ref_target_nxt :
                                                                         ref_target_q;
       ref_pair     <= cfg_pair;
