@@ -207,9 +207,11 @@
       switch_time_summary();
     endtask
 
-    // Refresh held near URGENT by row hits, and SEQ_DEBT two above POSTPONE - URGENT, so the
-    // switch is one or two refreshes short and catches up with REFpbs right before its SRE. A
-    // larger shortfall would be paid with a REFab. Reads queued to every bank follow the SRX.
+    // Refresh held at URGENT by row hits, and SEQ_DEBT two above POSTPONE - URGENT. The switch is
+    // asked for right after an urgent REFpb on both channels, so each is one or two refreshes
+    // short and catches up with REFpbs, the last of them TRFCPB before its SRE, which is as late
+    // as the controller can place it. A larger shortfall would be paid with a REFab. Reads queued
+    // to every bank of both channels follow the SRX, so each refreshed bank sees an ACT after it.
     task test_switch_refpb();
       cfg.ref_pullin = 0;
       cfg.ref_postpone = 64;
@@ -221,16 +223,30 @@
         int target = switch_targets[i];
         int from = set_point;
         bit stop = 0;
-        stop = 0;
         fork
           lp_row_hits(stop);
           begin
+            int refpbs[2];
             longint start = dfi[0].cycle;
-            while (dfi[0].cycle < start + 40000 && dev[0].worst_debt() < cfg.ref_urgent / 16)
+            while (dfi[0].cycle < start + 40000 &&
+                   (dev[0].owed() < cfg.ref_urgent - 1 || dev[1].owed() < cfg.ref_urgent - 1))
+              @(negedge sys.clk);
+            pdc_report::check(dev[0].owed() >= cfg.ref_urgent - 1 && dev[1].owed() >= cfg.ref_urgent - 1,
+                              "switch", "refresh debt not held at URGENT",
+                              $sformatf("switch %0d->%0d, owed %0d and %0d", from, target,
+                                        dev[0].owed(), dev[1].owed()));
+
+            // an urgent REFpb on each channel
+            foreach (dev[c]) refpbs[c] = dev[c].op_count[PDC_OP_REFPB];
+            start = dfi[0].cycle;
+            while (dfi[0].cycle < start + 8 * sets[from].trefipb &&
+                   (dev[0].op_count[PDC_OP_REFPB] == refpbs[0] ||
+                    dev[1].op_count[PDC_OP_REFPB] == refpbs[1]))
               @(negedge sys.clk);
             switch_ask(target);
-            for (int n = 0; n < 4; n++)
-              foreach (master[p]) master[p].queue(make(0, lp_address(0, p * 4 + n, 60 + n, 0), 0));
+            foreach (dev[c])
+              for (int n = 0; n < 4; n++)
+                foreach (master[p]) master[p].queue(make(0, lp_address(c, p * 4 + n, 60 + n, 0), 0));
             stop = 1;
           end
         join
@@ -240,8 +256,16 @@
           longint hs = switch_start_clock(c);
           dev_cmd_t sre = switch_last(c, PDC_OP_SRE, hs);
           dev_cmd_t refpb = switch_last(c, PDC_OP_REFPB, sre.clock);
+          dev_cmd_t refab = switch_last(c, PDC_OP_REFAB, sre.clock);
           dev_cmd_t act = switch_first(c, PDC_OP_ACT1, switch_end_clock(c), -1, refpb.bank);
-          switch_placed(c, "REFPB", from, target, refpb, sre, sets[from].tpbr2pbr + 400, act);
+          switch_placed(c, "REFPB", from, target, refpb, sre, sets[from].trfcpb + 4, act);
+          pdc_report::check(refab.op < 0 || refab.clock < refpb.clock, "switch",
+                            "REFAB after the last REFPB before the switch",
+                            $sformatf("switch %0d->%0d ch %0d, REFAB at clock %0d", from, target,
+                                      c, refab.clock));
+          pdc_report::check(act.op >= 0, "switch", "no ACT to the refreshed bank after the switch",
+                            $sformatf("switch %0d->%0d ch %0d bank %0d", from, target, c,
+                                      refpb.bank));
         end
       end
       switch_time_summary();
