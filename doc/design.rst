@@ -685,6 +685,11 @@ tick is never matched by a whole interval (97 refreshes over 95 intervals after 
 The price is a burst of pulled-in REFpbs after each round boundary instead of one per tick, the
 same number over a round. With ``PULLIN`` of zero nothing changes.
 
+A write that lowers ``PULLIN`` below the debt takes effect for the next choice, but a REFpb
+granted in the cycle before it still reaches the debt up to four cycles later. We let it finish,
+since the device is safe at the old limit, and the checker judges ``a_pb_low`` on the highest
+``PULLIN`` of the last eight cycles (``top_ref_pullin_lower``).
+
 The interval clock holds the time left to the next tick in eighths of an nCK, so every entry of
 the table divides TREFIPB exactly, as the device divides its TREFI. Whole nCK are not enough.
 With TREFIPB at 49 nCK and a code that halves the interval, a clock of 24 nCK ticks a round

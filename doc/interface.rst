@@ -617,6 +617,11 @@ self-refresh entry with the debt at ``POSTPONE``, or while a global sequence wai
 below). A debt that would pass ``POSTPONE`` sets ``INT_STATUS.REF_OVERFLOW``. An MR4 code above
 ``REF_CTRL2.ALARM_CODE`` sets ``INT_STATUS.MR4_ALARM``.
 
+A write to ``REF_CTRL`` applies to the refreshes chosen after it. A REFPB that was chosen before
+it still goes out, at most four cycles after the new value is in force, and ends at or above
+minus the old ``PULLIN``. A write that lowers ``PULLIN`` below the debt can therefore be followed
+by one more REFPB, after which nothing is pulled in until the debt is back at the new limit.
+
 The controller takes the code of every MRR of MR4 from the cycle after its data is in, and it
 changes its interval as the device does. At a new code it keeps the share already run. At a new
 ``TREFIPB`` loaded by a switch it starts a new interval and takes back the refreshes it has

@@ -9,6 +9,7 @@
         "top_verify_mr4_edges": test_verify_mr4_edges();
         "top_verify_switch_mrw": test_verify_switch_mrw();
         "top_verify_trefipb_load": test_verify_trefipb_load();
+        "top_ref_pullin_lower": test_ref_pullin_lower();
         default: found = 0;
       endcase
     endtask
@@ -460,3 +461,111 @@
                           $sformatf("%s: owed up to %0d", dev[c].name, dev[c].owed_high));
       pdc_report::check(landed_count == 10, "verify", "timing loads missing", $sformatf("%0d of 10", landed_count));
     endtask
+
+    // REF_CTRL writes that lower PULLIN from 40 to 8 on idle channels held pulled in, in pair
+    // mode at the set point of the seed. An idle channel pulls in eight REFPBs after each round
+    // boundary, and each write starts two cycles later after the first of them than the last, so
+    // that some land while the next REFPB is already chosen. Such a REFPB still goes out within a
+    // few cycles and ends at or above the old limit, where pdc_refresh_chk judges it, and no REFPB
+    // may follow it below the new limit. The cycle in which the write lands cannot be seen at the
+    // ports, so a pass counts as a hit when a REFPB below the new limit goes out during the write
+    // or just after it. The last write is kept, and the debt must settle at the new limit.
+    task test_ref_pullin_lower();
+      localparam int PULLIN_OLD = 40;
+      localparam int PULLIN_NEW = 8;
+      localparam int WINDOW = 40;
+      int target = (seed - 1) % 3;
+      int passes = 24;
+      int hits = 0;
+      cfg.ref_pair = 1;
+      cfg.ref_postpone = 48;
+      cfg.ref_urgent = 40;
+      cfg.ref_pullin = PULLIN_OLD;
+      cfg.ref_seq_debt = 8;
+      verify_start_monitor();
+      lp_bring_up();
+      set_backpressure(100, 0);
+      if (target != 0) switch_to(target);
+      verify_limits(1, 1);
+
+      for (int pass = 0; pass < passes; pass++) begin
+        bit last = pass == passes - 1;
+        int refpbs[2];
+        int late[2] = '{0, 0};
+        int early[2] = '{0, 0};
+        int low[2];
+        longint written;
+        longint end_cycle;
+        longint start = dfi[0].cycle;
+
+        // held pulled in, then the first REFPB after the next round boundary
+        while (dev[0].owed() > -PULLIN_OLD + 2 && dfi[0].cycle < start + 40 * verify_ref[0].trefipb())
+          @(negedge sys.clk);
+        pdc_report::check(dev[0].owed() <= -PULLIN_OLD + 2, "verify", "debt not pulled in",
+                          $sformatf("pass %0d from cycle %0d: owed %0d", pass, start, dev[0].owed()));
+        refpbs[0] = dev[0].op_count[PDC_OP_REFPB];
+        start = dfi[0].cycle;
+        while (dev[0].op_count[PDC_OP_REFPB] == refpbs[0] &&
+               dfi[0].cycle < start + 10 * verify_ref[0].trefipb())
+          @(negedge sys.clk);
+        pdc_report::check(dev[0].op_count[PDC_OP_REFPB] != refpbs[0], "verify",
+                          "no REFPB while pulled in", $sformatf("pass %0d from cycle %0d", pass, start));
+        wait_cycles(2 * pass);
+        foreach (dev[c]) begin
+          low[c] = dev[c].owed();
+          refpbs[c] = dev[c].op_count[PDC_OP_REFPB];
+        end
+        cfg.ref_pullin = PULLIN_NEW;
+        fw.write(PDC_REG_REF_CTRL, cfg.word((int'(PDC_REG_REF_CTRL) - 'h20) / 4));
+        written = dfi[0].cycle;
+
+        // REFPBs during the write or just after it, then none below the new limit
+        end_cycle = written + (last ? 40 : 4) * verify_ref[0].trefipb();
+        while (dfi[0].cycle < end_cycle) begin
+          @(negedge sys.clk);
+          #2;
+          foreach (dev[c]) begin
+            if (dev[c].owed() < low[c]) low[c] = dev[c].owed();
+            if (dev[c].op_count[PDC_OP_REFPB] != refpbs[c]) begin
+              refpbs[c] = dev[c].op_count[PDC_OP_REFPB];
+              if (dev[c].owed() < -PULLIN_NEW - 1) begin
+                if (dfi[c].cycle <= written + WINDOW) early[c]++;
+                else late[c]++;
+              end
+            end
+          end
+        end
+        foreach (dev[c]) begin
+          $display("[%0d] %s pass %0d: PULLIN %0d to %0d by cycle %0d, %0d REFPB during the write, %0d after, owed down to %0d",
+                   dfi[c].cycle, dev[c].name, pass, PULLIN_OLD, PULLIN_NEW, written, early[c],
+                   late[c], low[c]);
+          pdc_report::check(late[c] == 0, "verify", "REFPB below the lowered PULLIN",
+                            $sformatf("%s pass %0d: %0d REFPBs more than %0d cycles after the write at cycle %0d",
+                                      dev[c].name, pass, late[c], WINDOW, written));
+          pdc_report::check(low[c] >= -PULLIN_OLD - 1, "verify", "debt below the old PULLIN",
+                            $sformatf("%s pass %0d: owed %0d", dev[c].name, pass, low[c]));
+          if (early[c] != 0) hits++;
+        end
+        if (!last) begin
+          cfg.ref_pullin = PULLIN_OLD;
+          fw.write(PDC_REG_REF_CTRL, cfg.word((int'(PDC_REG_REF_CTRL) - 'h20) / 4));
+        end
+      end
+
+      // settled at the new limit
+      foreach (dev[c]) begin
+        dev[c].owed_low = dev[c].owed();
+        verify_ref[c].owed_low = verify_ref[c].owed();
+      end
+      verify_limits(1, 1);
+      wait_cycles(40 * verify_ref[0].trefipb());
+      foreach (dev[c])
+        pdc_report::check(dev[c].owed() >= -PULLIN_NEW - 1 && dev[c].owed() <= -PULLIN_NEW + 8,
+                          "verify", "debt not held at the lowered PULLIN",
+                          $sformatf("%s: owed %0d", dev[c].name, dev[c].owed()));
+      $display("%0d of %0d channel passes had a REFPB during the write", hits, 2 * passes);
+      pdc_report::check(hits > 0, "verify", "no REFPB during any of the writes",
+                        $sformatf("%0d passes", passes));
+      verify_owed_summary();
+    endtask
+

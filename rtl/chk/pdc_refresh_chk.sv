@@ -17,9 +17,28 @@ module pdc_refresh_chk (
   input logic               handshake
 );
 
+  // A REFpb chosen under one PULLIN reaches the debt up to four cycles later, so a write that
+  // lowers PULLIN is judged on the highest value of the last eight cycles.
+  logic [7:0] pullin_past[8];
+  logic [7:0] pullin_high;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      foreach (pullin_past[i]) pullin_past[i] <= 8'd0;
+    end else begin
+      pullin_past[0] <= cfg_pullin;
+      for (int i = 1; i < 8; i++) pullin_past[i] <= pullin_past[i-1];
+    end
+  end
+
+  always_comb begin
+    pullin_high = cfg_pullin;
+    foreach (pullin_past[i]) if (pullin_past[i] > pullin_high) pullin_high = pullin_past[i];
+  end
+
   // pull-in floor of our own refreshes, one REFab below PULLIN
   logic signed [10:0] pullin_floor;
-  assign pullin_floor = -$signed({3'd0, cfg_pullin}) - 11'sd16;
+  assign pullin_floor = -$signed({3'd0, pullin_high}) - 11'sd16;
 
   // List floor, seven rounds below zero. A switch to another TREFIPB drops the ticks of the
   // round under way, which can take a debt at the floor up to a round less one below it.
