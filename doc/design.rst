@@ -675,6 +675,20 @@ REFpb waits until its bank (or pair) is closed and idle, and an urgent one close
 itself and blocks its activations. REFab is used when per-bank refresh is off, when the debt
 passes the all-bank threshold, and for the catch-up of a waiting global sequence (below).
 
+The device takes each bank once per round, in any order, so we keep a mask of the banks
+refreshed in the round (``ref_done_q``). It is set from the REFpbs on the command bus, list ones
+included, both banks of a pair at once, and cleared when no bank (or pair) is left. A REFab
+leaves it as it is. When a REFab started a new round, the banks refreshed just before it could
+be refreshed first again, two ahead of the others, and ``top_weak_switch_preab`` then found a
+bank at a debt of 6 with the channel's debt at the gap and no room to pay. Every cycle ``ref_bank`` is chosen among the banks left, by four masks in turn: closed
+with nothing queued, closed, open without a queued row hit, and any. The bank state comes
+registered from pdc_sched (``bt_open`` and the queue summaries' hit and miss bits), and the
+first bank of the winning mask is taken, so the choice is a few levels of masking and a 16-bit
+priority encoder. For example, under a linear read stream that keeps bank 5 open with hits, the
+other fifteen banks go first and bank 5 takes the last REFpb of the round. An urgent target is
+held until its REFpb is on the bus, because pdc_sched_page blocks its activations and closes it,
+and a target that moved with the bank state would leave the close half done.
+
 A pull-in is judged on the debt less ``ref_phase_q``, the ticks counted since the last round
 boundary, and a refresh that leaves the debt at or above zero on the debt alone
 (``ref_pull_pb`` and ``ref_pull_ab``). A switch to another TREFIPB drops those ticks on both
@@ -748,8 +762,8 @@ rescale and tick compare. The unit's deepest register path went from 29 levels t
 
 A REFpb reaches the debt three cycles after its grant, so the request is withdrawn while one
 is in the issue stage or being reported. Otherwise a pull-in could pass ``PULLIN`` by one, and
-with a short tPBR2PBR the next REFpb would go to the same bank before the round-robin target
-moved. The urgent level does not keep the scheduler busy in self-refresh or deep sleep, where
+with a short tPBR2PBR the next REFpb would go to the same bank before its bit was set in
+``ref_done_q``. The urgent level does not keep the scheduler busy in self-refresh or deep sleep, where
 the debt is frozen. A debt that reached it during the entry (the interval clock still runs
 until SRE) used to wake the channel right after SRE, and the channel then looped through SRX,
 two REFpb and SRE without ever reaching deep sleep.
@@ -758,8 +772,8 @@ A REFab from a command list is held in the channel arbiter while ``ref_list_room
 list engine simply sees its command accepted later. The flag is registered from the debt and
 drops while a refresh is between the issue stage and the debt, because the debt only shows a
 REFab two cycles after it is sent and the list's next REFab can be granted before that. The
-floor of seven rounds below zero leaves one round for the round robin, which can have refreshed
-some banks once more than others, and for our interval clock running up to one tick ahead of
+floor of seven rounds below zero leaves one round for the spread of the refreshes over the
+banks, since within a round some banks have had one refresh more than others, and for our interval clock running up to one tick ahead of
 the device's.
 
 While a switch or a list waits for room, the scheduler stops traffic and still lets refresh run

@@ -570,9 +570,11 @@ A round is 16 per-bank refreshes, or 8 in pair mode (``REF_CTRL.PAIR``), and ``T
 per-bank interval, so one round covers ``TREFI = round * TREFIPB`` nCK. The device model keeps
 a debt per bank: each bank gains one refresh every TREFI nCK of the current set point, scaled by
 the device's refresh-rate code, and a REFPB covering the bank or a REFAB pays one. A bank's debt
-may never exceed 8 and never fall below -8. The clock that accrues debt stops while the device
-is in self-refresh or deep sleep, where the device refreshes itself, and the debt is carried
-over the exit and over a frequency change. Accrual starts at the END entry of the init list.
+may never exceed 8 and never fall below -8. A REFPB may refresh a bank only once per round, in
+any order. The round ends when every bank has been refreshed in it. A REFAB refreshes every
+bank and leaves the round as it is. The clock that accrues debt stops while the device is in
+self-refresh or deep sleep, where the device refreshes itself, and the debt is carried over the
+exit and over a frequency change. Accrual starts at the END entry of the init list.
 
 The refresh-rate code is the value the device reports in MR4 bits 2:0. The device scales its
 interval by the table in ``REF_RATE`` (4 bits per code, code *i* in bits ``4i+3:4i``): bits 1:0
@@ -610,12 +612,18 @@ so the debt is at or above minus ``PULLIN`` after such a switch too. For example
 with ``PULLIN`` 40 an idle channel sends eight REFPBs after each round boundary, which bring its
 debt to -40, and the debt rises to -33 before the next boundary.
 
-At ``REF_CTRL2.URGENT``, or at ``POSTPONE`` when
-``URGENT`` lies above it, it blocks new activations to the target bank, closes it and refreshes
-it. It uses REFAB when ``PB_EN`` is clear, when the debt reaches ``AB_THRESH``, before
-self-refresh entry with the debt at ``POSTPONE``, or while a global sequence waits for room (see
-below). A debt that would pass ``POSTPONE`` sets ``INT_STATUS.REF_OVERFLOW``. An MR4 code above
-``REF_CTRL2.ALARM_CODE`` sets ``INT_STATUS.MR4_ALARM``.
+A REFPB may go to any bank (or pair) that has not been refreshed in the current round. The
+controller takes a closed bank without queued requests first, then any closed bank, then an open
+bank without queued row hits, so a bank that a stream is using is refreshed last. A REFAB in the
+middle of a round does not end it, so the banks left still have their REFPB first and no bank is
+more than one refresh ahead of another. An ordinary REFPB waits until its bank is closed and
+idle. At ``REF_CTRL2.URGENT``, or at ``POSTPONE`` when ``URGENT`` lies above it, the controller
+keeps one target among the banks left in the round (a closed one first), blocks new activations
+to that bank alone, closes it and refreshes it. It uses REFAB when ``PB_EN`` is clear, when the
+debt reaches ``AB_THRESH``, before self-refresh entry with the debt at ``POSTPONE``, or while a
+global sequence waits for room (see below). A debt that would pass ``POSTPONE`` sets
+``INT_STATUS.REF_OVERFLOW``. An MR4 code above ``REF_CTRL2.ALARM_CODE`` sets
+``INT_STATUS.MR4_ALARM``.
 
 A write to ``REF_CTRL`` applies to the refreshes chosen after it. A REFPB that was chosen before
 it still goes out, at most four cycles after the new value is in force, and ends at or above
@@ -643,7 +651,7 @@ holds the channel, and the count is at most one refresh off the device's. Once t
 taken, the controller moves the running interval by what those cycles are worth at the new rate,
 so from then on its count and its round boundary are those of a rate taken at the clock of the
 MRR. ``POSTPONE`` and ``PULLIN`` must each leave one round to the device's limit of 8 (at most
-112, or 56 in pair mode). That round covers this refresh, the spread of the round robin over the
+112, or 56 in pair mode). That round covers this refresh, the spread of the refreshes over the
 banks and the part of a ``TREFI`` that has run.
 
 A global sequence waits until the debt plus ``REF_CTRL2.SEQ_DEBT`` is at most ``POSTPONE``, so
@@ -670,7 +678,7 @@ takes at most ``SEQ_DEBT`` refreshes plus those that fall due meanwhile.
 A REFAB of a command list pays a round like any other, and it may take the debt below minus
 ``PULLIN``. It is sent on a channel only when the debt left after it is at least seven rounds below
 zero (-112, or -56 in pair mode), and otherwise waits until the debt has grown enough. The round
-short of the device's limit covers the spread of the round robin over the banks and the phase of
+short of the device's limit covers the spread of the refreshes over the banks and the phase of
 the controller's interval against the device's, so every bank stays at or above -8 whatever the
 list holds. For example, from a debt of 2 a list sends seven REFABs without waiting for room, and
 an eighth waits until the debt is back at -96, about one ``TREFI`` later. The controller's own

@@ -4,9 +4,10 @@
 //
 // The debt counts per-bank refreshes owed. It gains one every TREFIPB nCK, scaled by the
 // REF_RATE entry of the last MR4 code, and loses one per REFpb and a round per REFab seen on
-// the command bus, whoever sent it. Requests go to the scheduler with the round-robin target
-// bank and an urgency, and the debt is carried while the device refreshes itself. A REFab of a
-// command list waits for ref_list_room, which keeps every bank of the device at or above -8.
+// the command bus, whoever sent it. Requests go to the scheduler with a target bank, chosen
+// among the banks not yet refreshed in the round, and an urgency, and the debt is carried while
+// the device refreshes itself. A REFab of a command list waits for ref_list_room, which keeps
+// every bank of the device at or above -8.
 module pdc_refresh #(
   parameter integer DEBT_W = 11
 ) (
@@ -25,6 +26,11 @@ module pdc_refresh #(
   input  wire [`PDC_MR4_CODE_W-1:0]    ch_mr4_code,
 
   input  wire                          ref_mr4_issue,
+
+  // bank state for the choice of target
+  input  wire [`PDC_NUM_BANKS-1:0]     ref_open,
+  input  wire [`PDC_NUM_BANKS-1:0]     ref_hit,
+  input  wire [`PDC_NUM_BANKS-1:0]     ref_miss,
 
   // refreshes on the command bus
   input  wire                          ref_pb_done,
@@ -425,26 +431,68 @@ module pdc_refresh #(
     end
   end
 
-  // round-robin target
-  reg  [PDC_BANK_W-1:0] ref_target_q;
-  wire [PDC_BANK_W-1:0] ref_target_nxt =
-    cfg_pair ? {1'b0, ref_target_q[PDC_BANK_W-2:0] + {{(PDC_BANK_W-2){1'b0}}, 1'b1}} :
-               ref_target_q + {{(PDC_BANK_W-1){1'b0}}, 1'b1};
+  // banks refreshed in the current round
+  // A REFpb may go to any bank (or pair) not yet refreshed in the round, and the round ends
+  // when no bank (or pair) is left. A REFab refreshes every bank once and leaves the round as
+  // it is, so the banks left still come first and no bank gets two refreshes ahead of another.
+  // Banks are marked from the command bus, so a list REFpb counts as well.
+  localparam integer BANKS = PDC_NUM_BANKS;
+  localparam [PDC_BANK_W-1:0] PAIR_XOR = {1'b1, {(PDC_BANK_W-1){1'b0}}};
+
+  reg  [BANKS-1:0] ref_done_q;
+  wire [BANKS-1:0] ref_pb_hot = ({{(BANKS-1){1'b0}}, 1'b1} << ref_pb_bank) |
+                                (cfg_pair ? ({{(BANKS-1){1'b0}}, 1'b1} << (ref_pb_bank ^ PAIR_XOR)) :
+                                            {BANKS{1'b0}});
+  wire [BANKS-1:0] ref_done_nxt = ref_done_q | (ref_pb_done ? ref_pb_hot : {BANKS{1'b0}});
+
+  // per target, a bank or the pair of bank b and b ^ 8
+  function automatic [BANKS-1:0] ref_fold(input [BANKS-1:0] banks, input pair);
+    ref_fold = pair ? {{(BANKS/2){1'b0}}, banks[BANKS-1:BANKS/2] | banks[BANKS/2-1:0]} : banks;
+  endfunction
+
+  // first set bit, bank 0 first
+  function automatic [PDC_BANK_W-1:0] ref_first(input [BANKS-1:0] banks);
+    integer b;
+    begin
+      ref_first = {PDC_BANK_W{1'b0}};
+      for (b = BANKS - 1; b >= 0; b = b - 1) begin
+        if (banks[b]) ref_first = b[PDC_BANK_W-1:0];
+      end
+    end
+  endfunction
+
+  wire [BANKS-1:0] ref_left_nxt = ~ref_fold(ref_done_nxt, cfg_pair) &
+                                  (cfg_pair ? {{(BANKS/2){1'b0}}, {(BANKS/2){1'b1}}} : {BANKS{1'b1}});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ref_target_q <= {PDC_BANK_W{1'b0}};
-    end else if (!ref_running) begin
-      ref_target_q <= {PDC_BANK_W{1'b0}};
-    end else if (ref_pb_done && (ref_pb_bank == ref_target_q)) begin
-      ref_target_q <= ref_target_nxt;
+      ref_done_q <= {BANKS{1'b0}};
+    end else if (!ref_running || (ref_left_nxt == {BANKS{1'b0}})) begin
+      ref_done_q <= {BANKS{1'b0}};
+    end else begin
+      ref_done_q <= ref_done_nxt;
     end
   end
 
+  // target
+  // Among the banks left we take a closed one with nothing queued, then a closed one, then one
+  // without queued hits, so a bank that a stream uses is refreshed last. An urgent target is
+  // held until it is refreshed, because the scheduler blocks its activations and closes it.
+  wire [BANKS-1:0] ref_left   = ~ref_fold(ref_done_q, cfg_pair) &
+                                (cfg_pair ? {{(BANKS/2){1'b0}}, {(BANKS/2){1'b1}}} : {BANKS{1'b1}});
+  wire [BANKS-1:0] ref_closed = ref_left & ~ref_fold(ref_open, cfg_pair);
+  wire [BANKS-1:0] ref_quiet  = ref_closed & ~ref_fold(ref_hit | ref_miss, cfg_pair);
+  wire [BANKS-1:0] ref_no_hit = ref_left & ~ref_fold(ref_hit, cfg_pair);
+  wire [BANKS-1:0] ref_choice = (ref_quiet != {BANKS{1'b0}})  ? ref_quiet :
+                                (ref_closed != {BANKS{1'b0}}) ? ref_closed :
+                                (ref_no_hit != {BANKS{1'b0}}) ? ref_no_hit : ref_left;
+  wire             ref_hold   = ref_urgent && ref_left[ref_bank];
+
   // room for a list REFab
   // A list REFab may take the debt down to seven rounds below zero. The eighth round covers the
-  // spread of the round robin and the phase of our interval clock against the device's, so no
-  // bank falls below -8. Refreshes still in the pipe close the room until the debt has them.
+  // spread of the refreshes over the banks and the phase of our interval clock against the
+  // device's, so no bank falls below -8. Refreshes still in the pipe close the room until the
+  // debt has them.
   localparam signed [DEBT_W-1:0] ROOM_PAIR = -(ROUND_PAIR * 6);
   localparam signed [DEBT_W-1:0] ROOM_FULL = -(ROUND_FULL * 6);
 
@@ -511,8 +559,7 @@ module pdc_refresh #(
                       !ref_pb_done && !ref_pb_issue;
       ref_ab_want  <= ref_running && ref_active && ref_ab_mode && !ref_ab_done &&
                       (ref_pull_ab || ref_ab_hit || ref_at_urgent);
-      ref_bank     <= (ref_pb_done && (ref_pb_bank == ref_target_q)) ? ref_target_nxt :
-                                                                        ref_target_q;
+      ref_bank     <= ref_hold ? ref_bank : ref_first(ref_choice);
       ref_pair     <= cfg_pair;
       ref_urgent   <= ref_running && (ref_at_urgent || ref_ab_hit || ref_hurried || ref_catch_ab);
       ref_positive <= ref_debt != DEBT_ZERO;

@@ -301,6 +301,10 @@ module pdc_sched #(
   // Traffic is stopped but refresh runs only while a global sequence waits for room.
   wire                        ref_seq_wait = own_refresh && !own_traffic;
 
+  // queued hits and misses per bank, from the queue summaries below
+  wire [BANKS-1:0]            ref_bank_hit;
+  wire [BANKS-1:0]            ref_bank_miss;
+
   pdc_refresh u_refresh (
     .clk         (clk),
     .rst_n       (rst_n),
@@ -314,6 +318,9 @@ module pdc_sched #(
     .ref_mr4_issue(iss_mr4_s3),
     .ch_mr4_valid(ch_mr4_valid),
     .ch_mr4_code (ch_mr4_code),
+    .ref_open    (bt_open),
+    .ref_hit     (ref_bank_hit),
+    .ref_miss    (ref_bank_miss),
     .ref_pb_done (iss_ref_pb_done_s3),
     .ref_pb_issue(iss_ref_pb_done_s2),
     .ref_pb_bank (iss_ref_pb_bank_s3),
@@ -396,6 +403,9 @@ module pdc_sched #(
     .sum_prom_wr_s1  (sum_prom_wr_s1),
     .sum_flush_s1    (sum_flush_s1)
   );
+
+  assign ref_bank_hit  = sum_col_hit_s1;
+  assign ref_bank_miss = sum_rd_miss_s1 | sum_wr_miss_s1;
 
   reg iss_rd_s3;
   reg iss_wr_s3;

@@ -180,6 +180,10 @@ package pdc_dev_pkg;
     longint faw_act2[$];
     longint refpb_clock[$];
     logic [15:0] refpb_mask[$];
+
+    // Banks refreshed by REFPB in the current round. A bank may be refreshed once per round, in
+    // any order, and the round ends when every bank has had its refresh. A REFAB leaves it as is.
+    logic [15:0] refpb_round;
     bit act_pending;
     int act_bank, act_row;
     bit mrw_pending;
@@ -253,6 +257,7 @@ package pdc_dev_pkg;
       foreach (debt[b]) debt[b] = 0;
       debt_max = 0;
       debt_min = 0;
+      refpb_round = '0;
       owed_high = 0;
       owed_low = 0;
       owed_high_flagged = 0;
@@ -345,6 +350,7 @@ package pdc_dev_pkg;
       faw_act2.delete();
       refpb_clock.delete();
       refpb_mask.delete();
+      refpb_round = '0;
       act_pending = 0;
       mrw_pending = 0;
       wck_synced = 0;
@@ -825,6 +831,13 @@ package pdc_dev_pkg;
               last_refpb_bank[b] = k;
               pay_refresh(b);
             end
+          end
+          if (initialized) begin
+            if ((refpb_round & covered) != '0)
+              fail("REFPB to a bank refreshed in this round",
+                   $sformatf("banks %h, refreshed %h", covered, refpb_round));
+            refpb_round |= covered;
+            if (refpb_round == '1) refpb_round = '0;
           end
           last_refpb_any = k;
           refpb_clock.push_back(k);
