@@ -198,6 +198,45 @@ one-granule entries (C = 66, 8,392 cycles) and lie below the rule for two-granul
 firmware must program at least 8,700 for LEAD and 9,700 for CAP at that set. The bound is
 dominated by a full queue of requests to one bank, which needs about 68 cycles each.
 
+Two parts of the rule are proved formally, the timing engine and promotion. For the engine,
+take a command that it holds back for a bank or for the channel. If a command that constrains
+it went in phase *q* with a spacing of *t* nCK, the engine reports the held command legal in
+phase *p* of the *j*-th cycle after that command as soon as ``2j + p - q >= t`` holds for every
+such command. The engine therefore adds nothing to the DRAM spacings, and the DRAM terms of
+*R*, *W* and *C* hold for it exactly. It sees a command only from the second cycle after it on,
+and the pick masks the commands of the cycle before. In whole cycles, a held command is legal
+again at the latest in phase 1 of cycle ``max(2, ceil(t / 2))`` after the last command that
+constrains it, and in phase 0 of cycle ``max(2, ceil((t + 1) / 2))``, with *t* the longest
+spacing of its row in the table, counted after the TRFCAB of a REFAB has run out. For example,
+at 7500 MT/s a REFAB is legal 10 cycles (``ceil(TRPAB / 2)``) after its PREAB and the next
+command 132 cycles (``ceil(TRFCAB / 2)``) after the REFAB, which is *R* = 142. The proof holds
+for runs of any length with each of the three timing sets of the testbench, and with any set
+whose fields are at most 7 nCK. It covers traffic, refresh and the WCK start, and it makes no
+claim while the spacing of an MRW, MRR, MPC or low-power exit or a clock stop is still running.
+
+=========================  ===================================================================
+Held command               Spacings that apply
+=========================  ===================================================================
+any command after REFAB    TRFCAB
+ACT to bank *b*            TRC, TRPPB, TRFCPB, TRTP + TRPPB, TWRPRE + TRPPB of *b*, TRPAB,
+                           TRRD, TPBR2ACT and TFAW
+REFPB to bank *b*          as ACT without TRRD, TPBR2ACT and TFAW, and TPBR2PBR
+PREPB to bank *b*          TRAS, TRTP, TWRPRE of *b*
+RD to bank *b*             TRCD of *b*, TCCDS, TCCDL, TWTRS, TWTRL
+WR to bank *b*             TRCD of *b*, TCCDS, TCCDL, TRTW
+MWR to bank *b*            as WR, and TCCDMW of *b*
+REFAB                      TRC, TRPPB, TRFCPB, TRTP + TRPPB, TWRPRE + TRPPB of every bank,
+                           TRPAB
+PREAB                      TRAS, TRTP, TWRPRE of every bank
+RD, WR, MWR after a CAS    TWCKS
+=========================  ===================================================================
+
+For the queues, every queued entry is promoted from exactly the cycle in which its age reaches
+``CAP - LEAD``, for any ``LEAD`` up to ``CAP``. This is proved with four read and four write
+entries, where no more than the three other entries of its own queue and the four of the other
+queue are ahead of a promoted entry. The scheduler's own latencies, its choice among the
+promoted entries and *Q* are not proved, so the rule as a whole still rests on simulation.
+
 Ordering
 --------
 
@@ -575,9 +614,11 @@ A round is 16 per-bank refreshes, or 8 in pair mode (``REF_CTRL.PAIR``), and ``T
 per-bank interval, so one round covers ``TREFI = round * TREFIPB`` nCK. The device model keeps
 a debt per bank: each bank gains one refresh every TREFI nCK of the current set point, scaled by
 the device's refresh-rate code, and a REFPB covering the bank or a REFAB pays one. A bank's debt
-may never exceed 8 and never fall below -8. The clock that accrues debt stops while the device
-is in self-refresh or deep sleep, where the device refreshes itself, and the debt is carried
-over the exit and over a frequency change. Accrual starts at the END entry of the init list.
+may never exceed 8 and never fall below -8. A REFPB may refresh a bank only once per round, in
+any order. The round ends when every bank has been refreshed in it. A REFAB refreshes every
+bank and leaves the round as it is. The clock that accrues debt stops while the device is in
+self-refresh or deep sleep, where the device refreshes itself, and the debt is carried over the
+exit and over a frequency change. Accrual starts at the END entry of the init list.
 
 The refresh-rate code is the value the device reports in MR4 bits 2:0. The device scales its
 interval by the table in ``REF_RATE`` (4 bits per code, code *i* in bits ``4i+3:4i``): bits 1:0
@@ -607,13 +648,31 @@ The controller keeps its own debt counter per channel in per-bank refreshes. It 
 ``TREFIPB`` nCK (shifted by the table for the last MR4 code), subtracts one per REFPB and one
 round per REFAB. The shifted interval is kept to an eighth of an nCK, so that its rate is exactly
 the device's (a ``TREFIPB`` of 49 nCK halved is 24.5 nCK, not 24). It refreshes
-opportunistically while the debt is positive, or above minus ``REF_CTRL.PULLIN`` while banks are
-idle. At ``REF_CTRL2.URGENT``, or at ``POSTPONE`` when
-``URGENT`` lies above it, it blocks new activations to the target bank, closes it and refreshes
-it. It uses REFAB when ``PB_EN`` is clear, when the debt reaches ``AB_THRESH``, before
-self-refresh entry with the debt at ``POSTPONE``, or while a global sequence waits for room (see
-below). A debt that would pass ``POSTPONE`` sets ``INT_STATUS.REF_OVERFLOW``. An MR4 code above
-``REF_CTRL2.ALARM_CODE`` sets ``INT_STATUS.MR4_ALARM``.
+opportunistically while the debt is positive. While banks are idle it also pulls refreshes in,
+as long as the debt after the refresh, less the refreshes added since the last round boundary,
+stays at or above minus ``REF_CTRL.PULLIN``. A REFAB is judged in the same way. The refreshes of
+the round under way are left out because a switch to another ``TREFIPB`` drops them (see below),
+so the debt is at or above minus ``PULLIN`` after such a switch too. For example, in pair mode
+with ``PULLIN`` 40 an idle channel sends eight REFPBs after each round boundary, which bring its
+debt to -40, and the debt rises to -33 before the next boundary.
+
+A REFPB may go to any bank (or pair) that has not been refreshed in the current round. The
+controller takes a closed bank without queued requests first, then any closed bank, then an open
+bank without queued row hits, so a bank that a stream is using is refreshed last. A REFAB in the
+middle of a round does not end it, so the banks left still have their REFPB first and no bank is
+more than one refresh ahead of another. An ordinary REFPB waits until its bank is closed and
+idle. At ``REF_CTRL2.URGENT``, or at ``POSTPONE`` when ``URGENT`` lies above it, the controller
+keeps one target among the banks left in the round (a closed one first), blocks new activations
+to that bank alone, closes it and refreshes it. It uses REFAB when ``PB_EN`` is clear, when the
+debt reaches ``AB_THRESH``, before self-refresh entry with the debt at ``POSTPONE``, or while a
+global sequence waits for room (see below). A debt that would pass ``POSTPONE`` sets
+``INT_STATUS.REF_OVERFLOW``. An MR4 code above ``REF_CTRL2.ALARM_CODE`` sets
+``INT_STATUS.MR4_ALARM``.
+
+A write to ``REF_CTRL`` applies to the refreshes chosen after it. A REFPB that was chosen before
+it still goes out, at most four cycles after the new value is in force, and ends at or above
+minus the old ``PULLIN``. A write that lowers ``PULLIN`` below the debt can therefore be followed
+by one more REFPB, after which nothing is pulled in until the debt is back at the new limit.
 
 The controller takes the code of every MRR of MR4 from the cycle after its data is in, and it
 changes its interval as the device does. At a new code it keeps the share already run. At a new
@@ -636,7 +695,7 @@ holds the channel, and the count is at most one refresh off the device's. Once t
 taken, the controller moves the running interval by what those cycles are worth at the new rate,
 so from then on its count and its round boundary are those of a rate taken at the clock of the
 MRR. ``POSTPONE`` and ``PULLIN`` must each leave one round to the device's limit of 8 (at most
-112, or 56 in pair mode). That round covers this refresh, the spread of the round robin over the
+112, or 56 in pair mode). That round covers this refresh, the spread of the refreshes over the
 banks and the part of a ``TREFI`` that has run.
 
 A global sequence waits until the debt plus ``REF_CTRL2.SEQ_DEBT`` is at most ``POSTPONE``, so
@@ -663,7 +722,7 @@ takes at most ``SEQ_DEBT`` refreshes plus those that fall due meanwhile.
 A REFAB of a command list pays a round like any other, and it may take the debt below minus
 ``PULLIN``. It is sent on a channel only when the debt left after it is at least seven rounds below
 zero (-112, or -56 in pair mode), and otherwise waits until the debt has grown enough. The round
-short of the device's limit covers the spread of the round robin over the banks and the phase of
+short of the device's limit covers the spread of the refreshes over the banks and the phase of
 the controller's interval against the device's, so every bank stays at or above -8 whatever the
 list holds. For example, from a debt of 2 a list sends seven REFABs without waiting for room, and
 an eighth waits until the debt is back at -96, about one ``TREFI`` later. The controller's own
