@@ -997,8 +997,9 @@ module tb_channel;
   endtask
 
   // Per-bank refresh rounds from the device log. A REFPB may go to any bank that the round
-  // has not refreshed, and a round ends when every bank has had one. With stream_bank set, a
-  // round that lies inside the stream must refresh that bank last.
+  // has not refreshed, and a round ends when every bank has had one (a REFAB leaves the round
+  // as it is). With stream_bank set, a round that lies inside the stream must refresh that
+  // bank last.
   function automatic void check_refresh_rounds(int stream_bank, longint stream_from,
                                                longint stream_to);
     bit [15:0] done = '0;
@@ -1006,10 +1007,6 @@ module tb_channel;
     longint round_start = -1;
     foreach (dev.cmd_log[i]) begin
       dev_cmd_t cmd = dev.cmd_log[i];
-      if (cmd.op == PDC_OP_REFAB) begin
-        done = '0;
-        position = 0;
-      end
       if (cmd.op != PDC_OP_REFPB) continue;
       begin
         bit [15:0] mask = 16'(1) << cmd.bank;
