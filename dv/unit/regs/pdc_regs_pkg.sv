@@ -92,6 +92,7 @@ package pdc_regs_pkg;
       add(12'h060, 32'h3F3F_3F3F, 24 | (8 << 8) | (16 << 16) | (16 << 24));
       add(12'h064, 32'hFFFF_FFFF, 9400 | (8400 << 16));
       add(12'h068, 32'h0FFF_FF03, 0);
+      add(12'h06C, 32'h0000_3F3F, 8 | (16 << 8));
       add(12'h070, 32'hFFFF_FF07, 0);
       add(12'h074, 32'h00FF_07FF, 0);
       add(12'h078, 32'hFFFF_FFFF, 0);
