@@ -16,11 +16,13 @@ module pdc_sched_fv #(
     input logic [               3:0] qos_over,
     input logic [         PORTS-1:0] rd_valid,
     input logic [  ADDR_W*PORTS-1:0] rd_addr,
+    input logic [       2*PORTS-1:0] rd_gmask,
     input logic [       2*PORTS-1:0] rd_urg,
     input logic [         PORTS-1:0] wr_valid,
     input logic [  ADDR_W*PORTS-1:0] wr_addr,
+    input logic [       2*PORTS-1:0] wr_gmask,
     input logic [       2*PORTS-1:0] wr_urg,
-    input logic [         PORTS-1:0] wr_full,
+    input logic [       2*PORTS-1:0] wr_full,
     input logic [     WRQ_DEPTH-1:0] wbf_free
 );
 
@@ -33,7 +35,7 @@ module pdc_sched_fv #(
   localparam int WI = (M > 1) ? $clog2(M) : 1;
 
   // The wait counters saturate, so eight bits hold the cap of 145. ADDR_W of 3 leaves banks 0
-  // and 1 with one row and one column bit, and 4 adds banks 8 and 9.
+  // and 1 with one row and one line bit, and 4 adds banks 8 and 9.
   localparam int COUNT_W = 8;
 
   // Small timing set in nCK, so that the scheduler's own latencies dominate. Refresh is on, per
@@ -127,30 +129,11 @@ module pdc_sched_fv #(
 
 `include "pdc_fv_queues.svh"
 
-  // The queues here still hold one granule per entry. An entry whose column bit 0 is set is
-  // shown to the scheduler as the whole line, so that entries of two column commands meet the
-  // one-granule ones in the proofs. Both granules carry the entry's tag and full flag.
-  logic [N*PDC_LINE_COL_W-1:0]             rdq_line;
-  logic [N*PDC_GMASK_W-1:0]                rdq_gmask;
-  logic [N*PDC_LINE_GRANS*(PDC_TAG_W-1)-1:0] rdq_tag_line;
-  logic [M*PDC_LINE_COL_W-1:0]             wrq_line;
-  logic [M*PDC_GMASK_W-1:0]                wrq_gmask;
-  logic [M*PDC_LINE_GRANS-1:0]             wrq_full_line;
-
+  // every request names at least one granule of its line
   always_comb begin
-    for (int r = 0; r < N; r++) begin
-      rdq_line[r*PDC_LINE_COL_W +: PDC_LINE_COL_W] = rdq_col[r*6+1 +: PDC_LINE_COL_W];
-      rdq_gmask[r*PDC_GMASK_W +: PDC_GMASK_W]      = rdq_col[r*6] ? 2'b11 : 2'b01;
-      for (int g = 0; g < PDC_LINE_GRANS; g++) begin
-        rdq_tag_line[(r*PDC_LINE_GRANS+g)*(PDC_TAG_W-1) +: PDC_TAG_W-1] = rdq_tag[r*7 +: 7];
-      end
-    end
-    for (int w = 0; w < M; w++) begin
-      wrq_line[w*PDC_LINE_COL_W +: PDC_LINE_COL_W] = wrq_col[w*6+1 +: PDC_LINE_COL_W];
-      wrq_gmask[w*PDC_GMASK_W +: PDC_GMASK_W]      = wrq_col[w*6] ? 2'b11 : 2'b01;
-      for (int g = 0; g < PDC_LINE_GRANS; g++) begin
-        wrq_full_line[w*PDC_LINE_GRANS+g] = wrq_full[w];
-      end
+    for (int p = 0; p < PORTS; p++) begin
+      assume (!rd_valid[p] || (rd_gmask[p*2+:2] != '0));
+      assume (!wr_valid[p] || (wr_gmask[p*2+:2] != '0));
     end
   end
 
@@ -175,7 +158,7 @@ module pdc_sched_fv #(
       .rdq_row          (rdq_row),
       .rdq_line         (rdq_line),
       .rdq_gmask        (rdq_gmask),
-      .rdq_tag          (rdq_tag_line),
+      .rdq_tag          (rdq_tag),
       .rdq_hit          (rdq_hit),
       .rdq_crit         (rdq_crit),
       .rdq_prom         (rdq_prom),
@@ -193,7 +176,7 @@ module pdc_sched_fv #(
       .wrq_urg          (wrq_urg),
       .wrq_older        (wrq_older),
       .wrq_count        (wrq_count),
-      .wrq_full         (wrq_full_line),
+      .wrq_full         (wrq_full),
       .wrq_flush        (wrq_flush),
       .sch_rd_issue     (sch_rd_issue),
       .sch_wr_issue     (sch_wr_issue),
