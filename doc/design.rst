@@ -947,7 +947,7 @@ ACT cadence                                tRRD and the four-activate window cou
                                            ACT1 to ACT1 in the pick, so ACT1s can follow
                                            2 and 3 cycles apart at tRRD of 5 nCK (80 % of
                                            the data bus for 64-byte accesses). With two
-                                           columns per entry 100 of 3,312 ACT1s of
+                                           columns per entry 86 of 3,336 ACT1s of
                                            ``sched_act_stream`` come 2 or 3 nCK late, when
                                            the auto-precharge of their bank went late in
                                            phase 0 behind other columns. Under the adaptive
