@@ -514,12 +514,8 @@ candidate for its second and reaches the pick one cycle later, which is tCCD_L o
 both go in the same phase. A pending entry ranks above every class (class 6 in the beats
 matrix), so its second column goes as soon as its bank is ready. At most one entry per bank
 group is pending. A small register per bank group holds it with its bank, and the first
-columns of every other entry in that group are kept out of candidacy until the second is in
-the issue stage, so tCCD_L of the group belongs to the second column and the next first column
-follows it at tCCD_L. Should that second column be dropped at issue, the issue stage drops any
-other column to the group as well. Releasing the group one cycle later, once the pending
-register had cleared, left a gap after every pair, and ``make test TESTS=ch_linear_util``
-reached 74.2% instead of 100%. Columns of other bank groups fill
+columns of every other entry in that group are kept out of candidacy until the second has
+gone, so tCCD_L of the group belongs to the second column. Columns of other bank groups fill
 the cycles between. For example, with A (two granules, bank 0), E (bank 1) and B (bank 4)
 queued in that order, the columns go A.0, B, A.1 at 4 nCK after A.0, then E
 (``make test TESTS=sched_second_col``).

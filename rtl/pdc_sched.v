@@ -365,7 +365,6 @@ module pdc_sched #(
   wire [BANKS-1:0]                        pend_block_s0;
   wire                                    pend_any_s1;
   wire [BANKS-1:0]                        mode_act_rdy_s1;
-  wire                                    sch_col_wait_s2;
 
   wire [BANKS-1:0]     sum_col_hit_s1;
   wire [BANKS-1:0]     sum_rd_hit_s1;
@@ -572,7 +571,6 @@ module pdc_sched #(
     .wrq_gran         (sch_wr_gran_s0),
     .wrq_last         (~sch_wr_two_s0),
     .wrq_full_now     (sch_wr_full_now_s0),
-    .gnt_col_wait_s2  (sch_col_wait_s2),
     .bt_open          (bt_open),
     .bt_act_ph0       (bt_act_ph0),
     .bt_act_ph1       (bt_act_ph1),
@@ -824,7 +822,6 @@ module pdc_sched #(
   // A first column in the issue stage makes its entry pending for the candidacy of this cycle,
   // before the first-column bit is set.
   wire sch_gnt_first_s2 = |(gnt_col_rd_s2 & sch_rd_two_s0) || |(gnt_col_wr_s2 & sch_wr_two_s0);
-  wire sch_gnt_second_s2 = |(gnt_col_rd_s2 & sch_rd_first_q) || |(gnt_col_wr_s2 & sch_wr_first_q);
 
   assign sch_rd_pend_s0 = sch_rd_first_q | (gnt_col_rd_s2 & sch_rd_two_s0);
   assign sch_wr_pend_s0 = sch_wr_first_q | (gnt_col_wr_s2 & sch_wr_two_s0);
@@ -862,11 +859,6 @@ module pdc_sched #(
     end
   end
 
-  // The group is released for candidacy while its second column is in the issue stage, so the
-  // next first column can follow it at tCCD_L. Should that second column be dropped, the issue
-  // stage drops any other column to the group as well (sch_col_wait_s2).
-  wire [PDC_BG_W-1:0] pend_gnt_bg_s2 = gnt_col_bank_s2[PDC_BANK_W-1 -: PDC_BG_W];
-
   always @(*) begin
     pend_bank_r = gnt_col_bank_hot_s2 & {BANKS{sch_gnt_first_s2}};
     for (group_index = 0; group_index < GROUPS; group_index = group_index + 1) begin
@@ -876,13 +868,9 @@ module pdc_sched #(
     end
     for (group_index = 0; group_index < GROUPS; group_index = group_index + 1) begin
       pend_block_r[group_index*GROUP_BANKS +: GROUP_BANKS] =
-        {GROUP_BANKS{(pend_vld_q[group_index] &&
-                      !(sch_gnt_second_s2 && (pend_gnt_bg_s2 == group_index[PDC_BG_W-1:0]))) ||
-                     (sch_gnt_first_s2 && (pend_gnt_bg_s2 == group_index[PDC_BG_W-1:0]))}};
+        {GROUP_BANKS{|pend_bank_r[group_index*GROUP_BANKS +: GROUP_BANKS]}};
     end
   end
-
-  assign sch_col_wait_s2 = pend_vld_q[pend_gnt_bg_s2] && !sch_gnt_second_s2;
 
   assign pend_bank_s1  = pend_bank_r;
   assign pend_block_s0 = pend_block_r;
