@@ -1781,14 +1781,21 @@ package pdc_top_pkg;
       program_config();
     endtask
 
+    // SCHED_WM2 is left at its reset value, which the tests use for the early end of a write
+    // batch, and top_regs_wm2 checks it on its own.
+    function bit config_kept(int i);
+      return 12'h020 + 12'(4 * i) == PDC_REG_SCHED_WM2;
+    endfunction
+
     task program_config();
-      for (int i = 0; i < PDC_CFG_WORDS; i++) write(12'h020 + 12'(4 * i), cfg.word(i));
+      for (int i = 0; i < PDC_CFG_WORDS; i++)
+        if (!config_kept(i)) write(12'h020 + 12'(4 * i), cfg.word(i));
     endtask
 
     // every config word reads back as written, undefined bits as zero
     task check_config();
       for (int i = 0; i < PDC_CFG_WORDS; i++)
-        expect_reg(12'h020 + 12'(4 * i), cfg.word(i), "config word");
+        if (!config_kept(i)) expect_reg(12'h020 + 12'(4 * i), cfg.word(i), "config word");
     endtask
 
     task wait_status(int lsb, int width, int value, string what);

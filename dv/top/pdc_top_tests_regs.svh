@@ -4,6 +4,7 @@
       found = 1;
       case (name)
         "top_regs_drop": test_regs_drop();
+        "top_regs_wm2": test_regs_wm2();
         default: found = 0;
       endcase
     endtask
@@ -91,4 +92,22 @@
       check_drops("after more traffic");
       if (drops_seen[0] + drops_seen[1] == 0)
         $display("SCHED_DROP: no command was dropped after the reset, so only zero was checked");
+    endtask
+
+    // Early end of write batches
+
+    // SCHED_WM2 holds its reset value after a controller reset and reads back as written.
+    task test_regs_wm2();
+      logic [31:0] value = {18'h0, 6'd12, 2'b0, 6'd5};
+      bring_up();
+      fw.expect_reg(PDC_REG_SCHED_WM2, PDC_RST_SCHED_WM2, "SCHED_WM2 at its reset value");
+      fw.write(PDC_REG_SCHED_WM2, value);
+      fw.expect_reg(PDC_REG_SCHED_WM2, value, "SCHED_WM2 as written");
+      fw.write(PDC_REG_SCHED_WM2, 32'hffff_ffff);
+      fw.expect_reg(PDC_REG_SCHED_WM2, 32'h0000_3f3f, "SCHED_WM2 undefined bits");
+      reset_controller(8);
+      init_firmware();
+      fw.expect_reg(PDC_REG_SCHED_WM2, PDC_RST_SCHED_WM2, "SCHED_WM2 after a controller reset");
+      random_traffic(20);
+      wait_idle();
     endtask
