@@ -372,6 +372,8 @@ module pdc_sched #(
   wire [BANKS-1:0]                        pend_block_s0;
   wire                                    pend_any_s1;
   wire [BANKS-1:0]                        mode_act_rdy_s1;
+  wire                                    sch_col_wait_s2;
+  wire [BANKS-1:0]                        pend_close_s1;
 
   wire [BANKS-1:0]     sum_col_hit_s1;
   wire [BANKS-1:0]     sum_rd_hit_s1;
@@ -581,6 +583,7 @@ module pdc_sched #(
     .wrq_gran         (sch_wr_gran_s0),
     .wrq_last         (~sch_wr_two_s0),
     .wrq_full_now     (sch_wr_full_now_s0),
+    .gnt_col_wait_s2  (sch_col_wait_s2),
     .bt_open          (bt_open),
     .bt_act_ph0       (bt_act_ph0),
     .bt_act_ph1       (bt_act_ph1),
@@ -830,11 +833,17 @@ module pdc_sched #(
   assign sch_wr_full_next_s0 = sch_wr_full_next_r;
 
   // A first column in the issue stage makes its entry pending for the candidacy of this cycle,
-  // before the first-column bit is set.
-  wire sch_gnt_first_s2 = |(gnt_col_rd_s2 & sch_rd_two_s0) || |(gnt_col_wr_s2 & sch_wr_two_s0);
+  // before the first-column bit is set. One that waits for the second column of its group is
+  // dropped and leaves its entry as it was, because otherwise the entry ranks as pending, is
+  // granted again and dropped again, and holds that second column back for good.
+  wire sch_gnt_second_s2 = |(gnt_col_rd_s2 & sch_rd_first_q) || |(gnt_col_wr_s2 & sch_wr_first_q);
+  wire sch_gnt_first_s2  = (|(gnt_col_rd_s2 & sch_rd_two_s0) ||
+                            |(gnt_col_wr_s2 & sch_wr_two_s0)) && !sch_col_wait_s2;
 
-  assign sch_rd_pend_s0 = sch_rd_first_q | (gnt_col_rd_s2 & sch_rd_two_s0);
-  assign sch_wr_pend_s0 = sch_wr_first_q | (gnt_col_wr_s2 & sch_wr_two_s0);
+  assign sch_rd_pend_s0 = sch_rd_first_q |
+                          (gnt_col_rd_s2 & sch_rd_two_s0 & {RDQ_DEPTH{!sch_col_wait_s2}});
+  assign sch_wr_pend_s0 = sch_wr_first_q |
+                          (gnt_col_wr_s2 & sch_wr_two_s0 & {WRQ_DEPTH{!sch_col_wait_s2}});
 
   // One pending entry per bank group at most, kept here by group with its bank. The first
   // columns of other entries in that group wait, so the group's tCCD_L belongs to the second.
@@ -844,6 +853,10 @@ module pdc_sched #(
   reg  [BANKS-1:0]      pend_block_r;
 
   wire [PDC_BG_W-1:0] pend_col_bg_s2 = iss_col_bank_s2[PDC_BANK_W-1 -: PDC_BG_W];
+  wire [PDC_BG_W-1:0] pend_gnt_bg_s2 = gnt_col_bank_s2[PDC_BANK_W-1 -: PDC_BG_W];
+
+  assign sch_col_wait_s2 = pend_vld_q[pend_gnt_bg_s2] && !sch_gnt_second_s2;
+
   wire pend_set_s2 = (sch_col_go_rd_s2 || sch_col_go_wr_s2) && !iss_col_last_s2;
   wire pend_clr_s2 = (sch_col_go_rd_s2 && |(gnt_col_rd_s2 & sch_rd_first_q)) ||
                      (sch_col_go_wr_s2 && |(gnt_col_wr_s2 & sch_wr_first_q));
@@ -869,6 +882,12 @@ module pdc_sched #(
     end
   end
 
+  // We release the group for candidacy while its second column is in the issue stage, so the
+  // next first column can follow at tCCD_L. Should that second column be dropped, the entry is
+  // still pending when the next column to its group reaches the issue stage, and the issue stage
+  // drops that one (sch_col_wait_s2). A bank that a forced miss or refresh wants closed is
+  // released a cycle later as before. Its row is protected while it is pending, and early
+  // release would let the next pair follow without a gap, so the close would never come.
   always @(*) begin
     pend_bank_r = gnt_col_bank_hot_s2 & {BANKS{sch_gnt_first_s2}};
     for (group_index = 0; group_index < GROUPS; group_index = group_index + 1) begin
@@ -878,7 +897,10 @@ module pdc_sched #(
     end
     for (group_index = 0; group_index < GROUPS; group_index = group_index + 1) begin
       pend_block_r[group_index*GROUP_BANKS +: GROUP_BANKS] =
-        {GROUP_BANKS{|pend_bank_r[group_index*GROUP_BANKS +: GROUP_BANKS]}};
+        ({GROUP_BANKS{pend_vld_q[group_index]}} &
+         ~({GROUP_BANKS{sch_gnt_second_s2 && (pend_gnt_bg_s2 == group_index[PDC_BG_W-1:0])}} &
+           ~pend_close_s1[group_index*GROUP_BANKS +: GROUP_BANKS])) |
+        {GROUP_BANKS{sch_gnt_first_s2 && (pend_gnt_bg_s2 == group_index[PDC_BG_W-1:0])}};
     end
   end
 
@@ -953,6 +975,7 @@ module pdc_sched #(
 
   // closed banks that could take an ACT, for the early end of a write batch
   assign mode_act_rdy_s1 = bt_act_cnd & ~page_act_block_s1;
+  assign pend_close_s1   = bt_open & (sum_forced_s1 | page_act_block_s1);
 
   //--------------------------------------------------------------------------------------------
   // Candidacy and queue picks
@@ -1007,6 +1030,19 @@ module pdc_sched #(
   wire [BANKS-1:0] cnd_two_last_s0    = page_ap_policy_s1 & ~cnd_col_now_s0 & ~sum_hit_three_s1;
   wire [BANKS-1:0] cnd_rd_two_hold_s0 = cnd_two_last_s0 & ~cnd_rd_two_rdy_s0;
   wire [BANKS-1:0] cnd_wr_two_hold_s0 = cnd_two_last_s0 & ~cnd_wr_two_rdy_s0;
+
+  // Banks whose group has a column in phase 1 of the issue stage. The registered readiness does
+  // not see it yet, but tCCD_L keeps the group out of phase 0 two cycles later.
+  reg [BANKS-1:0] cnd_ph0_late_s0;
+
+  integer late_bank;
+  always @(*) begin
+    for (late_bank = 0; late_bank < BANKS; late_bank = late_bank + 1) begin
+      cnd_ph0_late_s0[late_bank] = gnt_col_data_s2 && gnt_col_phase_s2 &&
+                                   (late_bank / GROUP_BANKS ==
+                                    gnt_col_bank_s2[PDC_BANK_W-1 -: PDC_BG_W]);
+    end
+  end
 
   // A plain PREpb may not close a row with hits of the current direction, and in the last part
   // of a batch not one with hits of the next direction either, which are opened ahead.
@@ -1122,6 +1158,7 @@ module pdc_sched #(
     .cnd_ent_mask_s0    ((gnt_col_rd_s2 & ~sch_rd_two_s0) | gnt_row_rd_s2),
     .cnd_pend_block_s0  (pend_block_s0),
     .cnd_two_hold_s0    (cnd_rd_two_hold_s0),
+    .cnd_ph0_late_s0    (cnd_ph0_late_s0),
     .cnd_col_en_s0      (cnd_row_en_s0 && !mode_wr_s2),
     .cnd_pend_en_s0     (!mode_wr_s2),
     .cnd_row_en_s0      (cnd_row_en_s0),
@@ -1179,6 +1216,7 @@ module pdc_sched #(
     .cnd_ent_mask_s0    ((gnt_col_wr_s2 & ~sch_wr_two_s0) | gnt_row_wr_s2),
     .cnd_pend_block_s0  (pend_block_s0),
     .cnd_two_hold_s0    (cnd_wr_two_hold_s0),
+    .cnd_ph0_late_s0    (cnd_ph0_late_s0),
     .cnd_col_en_s0      (cnd_row_en_s0 && mode_wr_s2),
     .cnd_pend_en_s0     (mode_wr_s2),
     .cnd_row_en_s0      (cnd_row_en_s0),

@@ -55,6 +55,7 @@ module pdc_sched_issue #(
   input  wire [WRQ_DEPTH-1:0]                  wrq_gran,
   input  wire [WRQ_DEPTH-1:0]                  wrq_last,
   input  wire [WRQ_DEPTH-1:0]                  wrq_full_now,
+  input  wire                                  gnt_col_wait_s2,
 
   // readiness in this cycle and page state
   input  wire [`PDC_NUM_BANKS-1:0]             bt_open,
@@ -325,7 +326,7 @@ module pdc_sched_issue #(
         iss_col_col_s2     = {iss_rd_col_line_s2, iss_rd_col_gran_s2};
         iss_col_last_s2    = iss_rd_col_last_s2;
         iss_col_tag_s2     = {1'b0, iss_rd_col_tag_s2};
-        iss_col_ok_s2      = iss_rd_rdy_s2[gnt_col_bank_s2] && iss_wck_rdy_s2;
+        iss_col_ok_s2      = iss_rd_rdy_s2[gnt_col_bank_s2] && iss_wck_rdy_s2 && !gnt_col_wait_s2;
         iss_col_ap_want_s2 = page_ap_policy_s1[gnt_col_bank_s2] && !sum_hit_multi_s1[gnt_col_bank_s2];
         iss_col_ap_ok_s2   = iss_rdap_rdy_s2[gnt_col_bank_s2];
         iss_col_traffic_s2 = 1'b1;
@@ -337,7 +338,9 @@ module pdc_sched_issue #(
         iss_col_col_s2     = {iss_wr_col_line_s2, iss_wr_col_gran_s2};
         iss_col_last_s2    = iss_wr_col_last_s2;
         iss_col_widx_s2    = iss_wr_col_idx_s2;
-        iss_col_ok_s2      = (iss_wr_col_full_s2 ? iss_wr_rdy_s2[gnt_col_bank_s2] : iss_mwr_rdy_s2[gnt_col_bank_s2]) && iss_wck_rdy_s2;
+        iss_col_ok_s2      = (iss_wr_col_full_s2 ? iss_wr_rdy_s2[gnt_col_bank_s2] :
+                                                   iss_mwr_rdy_s2[gnt_col_bank_s2]) &&
+                             iss_wck_rdy_s2 && !gnt_col_wait_s2;
         iss_col_ap_want_s2 = page_ap_policy_s1[gnt_col_bank_s2] && !sum_hit_multi_s1[gnt_col_bank_s2];
         iss_col_ap_ok_s2   = iss_wrap_rdy_s2[gnt_col_bank_s2];
         iss_col_traffic_s2 = 1'b1;

@@ -42,6 +42,7 @@ module pdc_sched_pick #(
   input  wire [DEPTH-1:0]                    cnd_ent_mask_s0,
   input  wire [`PDC_NUM_BANKS-1:0]           cnd_pend_block_s0,
   input  wire [`PDC_NUM_BANKS-1:0]           cnd_two_hold_s0,
+  input  wire [`PDC_NUM_BANKS-1:0]           cnd_ph0_late_s0,
   input  wire                                cnd_col_en_s0,
   input  wire                                cnd_pend_en_s0,
   input  wire                                cnd_row_en_s0,
@@ -113,19 +114,31 @@ module pdc_sched_pick #(
   // policy an ACT candidate whose bank is ready in phase 0 goes ahead of the other row
   // candidates of its class, because an ACT1 placed in phase 1 pushes every later ACT1 back by
   // 1 nCK. Under the adaptive policy this reordering cost linear streams 1.5 points.
+  // Likewise a pending entry whose second column can go in phase 0 goes ahead of one that
+  // needs phase 1, which the second part of an ACT may hold. Otherwise the older entry wins,
+  // loses its phase and the cycle, and the younger second column is late. Pending entries are
+  // hits, so the two preferences never meet in one class.
   reg [DEPTH*DEPTH-1:0] beats_s0;
   reg [DEPTH-1:0]       act_ph0_s0;
+  reg [DEPTH-1:0]       pend_ph0_s0;
+  reg [DEPTH-1:0]       ph0_first_s0;
 
   integer m;
   integer j;
   always @(*) begin
     act_ph0_s0 = act_cand_s0 & row_ph0_s0 & {DEPTH{cnd_act_ph0_first_s0}};
     for (m = 0; m < DEPTH; m = m + 1) begin
+      pend_ph0_s0[m] = ent_pend[m] && col_ph0_s0[m] &&
+                       !cnd_ph0_late_s0[ent_bank[m*PDC_BANK_W +: PDC_BANK_W]];
+    end
+    ph0_first_s0 = act_ph0_s0 | pend_ph0_s0;
+    for (m = 0; m < DEPTH; m = m + 1) begin
       for (j = 0; j < DEPTH; j = j + 1) begin
         beats_s0[m*DEPTH + j] = (ent_class[j] > ent_class[m]) ||
                                 ((ent_class[j] == ent_class[m]) &&
-                                 ((act_ph0_s0[j] && !act_ph0_s0[m]) ||
-                                  ((act_ph0_s0[j] == act_ph0_s0[m]) && ent_older[m*DEPTH + j])));
+                                 ((ph0_first_s0[j] && !ph0_first_s0[m]) ||
+                                  ((ph0_first_s0[j] == ph0_first_s0[m]) &&
+                                   ent_older[m*DEPTH + j])));
       end
     end
   end
