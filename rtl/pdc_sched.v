@@ -887,7 +887,11 @@ module pdc_sched #(
   // still pending when the next column to its group reaches the issue stage, and the issue stage
   // drops that one (sch_col_wait_s2). A bank that a forced miss or refresh wants closed is
   // released a cycle later as before. Its row is protected while it is pending, and early
-  // release would let the next pair follow without a gap, so the close would never come.
+  // release would let the next pair follow without a gap, so the close would never come. For
+  // the same reason we release early only while the other direction has nothing queued, since
+  // the direction can change only in a cycle without a pending entry.
+  wire pend_early_s1 = mode_wr_s2 ? !sum_rd_any_s1 : !sum_wr_any_s1;
+
   always @(*) begin
     pend_bank_r = gnt_col_bank_hot_s2 & {BANKS{sch_gnt_first_s2}};
     for (group_index = 0; group_index < GROUPS; group_index = group_index + 1) begin
@@ -898,7 +902,8 @@ module pdc_sched #(
     for (group_index = 0; group_index < GROUPS; group_index = group_index + 1) begin
       pend_block_r[group_index*GROUP_BANKS +: GROUP_BANKS] =
         ({GROUP_BANKS{pend_vld_q[group_index]}} &
-         ~({GROUP_BANKS{sch_gnt_second_s2 && (pend_gnt_bg_s2 == group_index[PDC_BG_W-1:0])}} &
+         ~({GROUP_BANKS{sch_gnt_second_s2 && pend_early_s1 &&
+                        (pend_gnt_bg_s2 == group_index[PDC_BG_W-1:0])}} &
            ~pend_close_s1[group_index*GROUP_BANKS +: GROUP_BANKS])) |
         {GROUP_BANKS{sch_gnt_first_s2 && (pend_gnt_bg_s2 == group_index[PDC_BG_W-1:0])}};
     end
