@@ -391,6 +391,7 @@ module pdc_sched #(
   wire                 mode_wr_s2;
   wire                 mode_prep_s2;
   wire                 mode_switch_s1;
+  wire                 mode_drain_s2;
   wire [2:0]           gnt_col_kind_s2;
   wire [RDQ_DEPTH-1:0] gnt_col_rd_s2;
   wire [WRQ_DEPTH-1:0] gnt_col_wr_s2;
@@ -472,6 +473,7 @@ module pdc_sched #(
     .iss_rd_last_s3  (iss_rd_last_s3),
     .mode_wr_s2      (mode_wr_s2),
     .mode_prep_s2    (mode_prep_s2),
+    .mode_drain_s2   (mode_drain_s2),
     .mode_switch_s1  (mode_switch_s1)
   );
 
@@ -1005,8 +1007,10 @@ module pdc_sched #(
   wire [BANKS-1:0] cnd_wr_two_rdy_s0  = sch_closed_policy_s1 ? bt_wrap_two_cnd_ph0 :
                                                                bt_wrap_two_cnd;
   wire [BANKS-1:0] cnd_two_last_s0    = page_ap_policy_s1 & ~cnd_col_now_s0 & ~sum_hit_three_s1;
-  wire [BANKS-1:0] cnd_rd_two_hold_s0 = cnd_two_last_s0 & ~cnd_rd_two_rdy_s0;
-  wire [BANKS-1:0] cnd_wr_two_hold_s0 = cnd_two_last_s0 & ~cnd_wr_two_rdy_s0;
+  wire [BANKS-1:0] cnd_rd_two_hold_s0 = (cnd_two_last_s0 & ~cnd_rd_two_rdy_s0) |
+                                        {BANKS{mode_drain_s2}};
+  wire [BANKS-1:0] cnd_wr_two_hold_s0 = (cnd_two_last_s0 & ~cnd_wr_two_rdy_s0) |
+                                        {BANKS{mode_drain_s2}};
 
   // A plain PREpb may not close a row with hits of the current direction, and in the last part
   // of a batch not one with hits of the next direction either, which are opened ahead.

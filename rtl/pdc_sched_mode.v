@@ -42,6 +42,7 @@ module pdc_sched_mode #(
   // mode
   output reg                                   mode_wr_s2,
   output reg                                   mode_prep_s2,
+  output reg                                   mode_drain_s2,
   output wire                                  mode_switch_s1
 );
 
@@ -99,15 +100,17 @@ module pdc_sched_mode #(
   // A flush starts a write batch at once, unless a promoted or critical read waits. Then the
   // read batch first sends its minimum, and that read may end the write batch the flush
   // holds, because a stream of flushes would otherwise keep the channel writing past the cap.
-  wire mode_to_write_s1 = !mode_wr_s2 && !pend_any_s1 && sum_wr_any_s1 &&
-                          (!sum_rd_any_s1 ||
-                           (sum_flush_s1 && (!mode_rd_forced_s1 || mode_rd_done_s1)) ||
-                           (mode_rd_done_s1 && (mode_wr_hi_s1 || sum_prom_wr_s1)));
-  wire mode_to_read_s1  = mode_wr_s2 && !pend_any_s1 &&
-                          (!sum_wr_any_s1 ||
-                           (sum_rd_any_s1 && mode_wr_done_s1 &&
-                            (mode_rd_forced_s1 || (mode_wr_lo_s1 && !sum_flush_s1) ||
-                             mode_early_s2)));
+  wire mode_want_write_s1 = !mode_wr_s2 && sum_wr_any_s1 &&
+                            (!sum_rd_any_s1 ||
+                             (sum_flush_s1 && (!mode_rd_forced_s1 || mode_rd_done_s1)) ||
+                             (mode_rd_done_s1 && (mode_wr_hi_s1 || sum_prom_wr_s1)));
+  wire mode_want_read_s1  = mode_wr_s2 &&
+                            (!sum_wr_any_s1 ||
+                             (sum_rd_any_s1 && mode_wr_done_s1 &&
+                              (mode_rd_forced_s1 || (mode_wr_lo_s1 && !sum_flush_s1) ||
+                               mode_early_s2)));
+  wire mode_to_write_s1   = mode_want_write_s1 && !pend_any_s1;
+  wire mode_to_read_s1    = mode_want_read_s1 && !pend_any_s1;
 
   // Early end of a write batch. No queued write is in a closed bank that is ready for an ACT or
   // in an open row, no flush waits and at least EARLY_READS reads are queued. The flag is
@@ -163,8 +166,13 @@ module pdc_sched_mode #(
       mode_rearm_s2 <= {WM_W{1'b0}};
       mode_armed_s2 <= 1'b1;
       mode_early_s2 <= 1'b0;
+      mode_drain_s2 <= 1'b0;
     end else begin
       mode_early_s2 <= mode_early_s1;
+
+      // A change that waits for a pending second column stops new first columns of two, or
+      // entries interleaved over the bank groups would keep some entry pending for good.
+      mode_drain_s2 <= (mode_want_write_s1 || mode_want_read_s1) && pend_any_s1;
 
       // high watermark re-arm after an early end
       if (mode_to_read_s1 && mode_early_s2 && !mode_rd_forced_s1 &&
