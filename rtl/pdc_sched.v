@@ -391,6 +391,7 @@ module pdc_sched #(
   wire                 mode_wr_s2;
   wire                 mode_prep_s2;
   wire                 mode_switch_s1;
+  wire                 mode_want_s1;
   wire [2:0]           gnt_col_kind_s2;
   wire [RDQ_DEPTH-1:0] gnt_col_rd_s2;
   wire [WRQ_DEPTH-1:0] gnt_col_wr_s2;
@@ -472,7 +473,8 @@ module pdc_sched #(
     .iss_rd_last_s3  (iss_rd_last_s3),
     .mode_wr_s2      (mode_wr_s2),
     .mode_prep_s2    (mode_prep_s2),
-    .mode_switch_s1  (mode_switch_s1)
+    .mode_switch_s1  (mode_switch_s1),
+    .mode_want_s1    (mode_want_s1)
   );
 
   // Each pick ranks its row commands by class in its own direction and by age in the other,
@@ -836,6 +838,22 @@ module pdc_sched #(
   assign sch_rd_pend_s0 = sch_rd_first_q | (gnt_col_rd_s2 & sch_rd_two_s0);
   assign sch_wr_pend_s0 = sch_wr_first_q | (gnt_col_wr_s2 & sch_wr_two_s0);
 
+  // A first column dropped at issue has already shown its entry as pending to the candidacy,
+  // and a pending candidate goes without traffic ownership. We mask the entry in the next pick,
+  // because nothing else is pending by then and the channel may be handed to a sequence.
+  reg [RDQ_DEPTH-1:0] sch_rd_first_drop_q;
+  reg [WRQ_DEPTH-1:0] sch_wr_first_drop_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sch_rd_first_drop_q <= {RDQ_DEPTH{1'b0}};
+      sch_wr_first_drop_q <= {WRQ_DEPTH{1'b0}};
+    end else begin
+      sch_rd_first_drop_q <= gnt_col_rd_s2 & sch_rd_two_s0 & {RDQ_DEPTH{!sch_col_go_rd_s2}};
+      sch_wr_first_drop_q <= gnt_col_wr_s2 & sch_wr_two_s0 & {WRQ_DEPTH{!sch_col_go_wr_s2}};
+    end
+  end
+
   // One pending entry per bank group at most, kept here by group with its bank. The first
   // columns of other entries in that group wait, so the group's tCCD_L belongs to the second.
   reg  [GROUPS-1:0]     pend_vld_q;
@@ -879,6 +897,19 @@ module pdc_sched #(
     for (group_index = 0; group_index < GROUPS; group_index = group_index + 1) begin
       pend_block_r[group_index*GROUP_BANKS +: GROUP_BANKS] =
         {GROUP_BANKS{|pend_bank_r[group_index*GROUP_BANKS +: GROUP_BANKS]}};
+    end
+  end
+
+  // Pending entries of different bank groups can overlap without a gap, and a change of
+  // direction or a sequencer command waits for a cycle with none. While one waits, we start
+  // no first column, so the pending entries run out.
+  reg sch_first_hold_s2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sch_first_hold_s2 <= 1'b0;
+    end else begin
+      sch_first_hold_s2 <= pend_any_s1 && (mode_want_s1 || seq_cmd_valid);
     end
   end
 
@@ -1122,10 +1153,10 @@ module pdc_sched #(
     .cnd_ent_mask_s0    ((gnt_col_rd_s2 & ~sch_rd_two_s0) | gnt_row_rd_s2),
     .cnd_pend_block_s0  (pend_block_s0),
     .cnd_two_hold_s0    (cnd_rd_two_hold_s0),
-    .cnd_col_en_s0      (cnd_row_en_s0 && !mode_wr_s2),
+    .cnd_col_en_s0      (cnd_row_en_s0 && !mode_wr_s2 && !sch_first_hold_s2),
     .cnd_pend_en_s0     (!mode_wr_s2),
     .cnd_row_en_s0      (cnd_row_en_s0),
-    .pck_ent_mask_s1    (gnt_col_rd_s2 | gnt_row_rd_s2),
+    .pck_ent_mask_s1    (gnt_col_rd_s2 | gnt_row_rd_s2 | sch_rd_first_drop_q),
     .pck_col_en_s1      (page_traffic_en_s1),
     .pck_col_bg_vld_s1  (msk_col_data_s2),
     .pck_col_bg_s1      (gnt_col_bank_s2[PDC_BANK_W-1 -: PDC_BG_W]),
@@ -1179,10 +1210,10 @@ module pdc_sched #(
     .cnd_ent_mask_s0    ((gnt_col_wr_s2 & ~sch_wr_two_s0) | gnt_row_wr_s2),
     .cnd_pend_block_s0  (pend_block_s0),
     .cnd_two_hold_s0    (cnd_wr_two_hold_s0),
-    .cnd_col_en_s0      (cnd_row_en_s0 && mode_wr_s2),
+    .cnd_col_en_s0      (cnd_row_en_s0 && mode_wr_s2 && !sch_first_hold_s2),
     .cnd_pend_en_s0     (mode_wr_s2),
     .cnd_row_en_s0      (cnd_row_en_s0),
-    .pck_ent_mask_s1    (gnt_col_wr_s2 | gnt_row_wr_s2),
+    .pck_ent_mask_s1    (gnt_col_wr_s2 | gnt_row_wr_s2 | sch_wr_first_drop_q),
     .pck_col_en_s1      (page_traffic_en_s1),
     .pck_col_bg_vld_s1  (msk_col_data_s2),
     .pck_col_bg_s1      (gnt_col_bank_s2[PDC_BANK_W-1 -: PDC_BG_W]),

@@ -42,7 +42,8 @@ module pdc_sched_mode #(
   // mode
   output reg                                   mode_wr_s2,
   output reg                                   mode_prep_s2,
-  output wire                                  mode_switch_s1
+  output wire                                  mode_switch_s1,
+  output wire                                  mode_want_s1
 );
 
 `include "pdc_params.vh"
@@ -99,15 +100,19 @@ module pdc_sched_mode #(
   // A flush starts a write batch at once, unless a promoted or critical read waits. Then the
   // read batch first sends its minimum, and that read may end the write batch the flush
   // holds, because a stream of flushes would otherwise keep the channel writing past the cap.
-  wire mode_to_write_s1 = !mode_wr_s2 && !pend_any_s1 && sum_wr_any_s1 &&
+  wire mode_want_write_s1 = !mode_wr_s2 && sum_wr_any_s1 &&
                           (!sum_rd_any_s1 ||
                            (sum_flush_s1 && (!mode_rd_forced_s1 || mode_rd_done_s1)) ||
                            (mode_rd_done_s1 && (mode_wr_hi_s1 || sum_prom_wr_s1)));
-  wire mode_to_read_s1  = mode_wr_s2 && !pend_any_s1 &&
+  wire mode_want_read_s1  = mode_wr_s2 &&
                           (!sum_wr_any_s1 ||
                            (sum_rd_any_s1 && mode_wr_done_s1 &&
                             (mode_rd_forced_s1 || (mode_wr_lo_s1 && !sum_flush_s1) ||
                              mode_early_s2)));
+
+  // Either change waits for a cycle without a pending entry.
+  wire mode_to_write_s1 = mode_want_write_s1 && !pend_any_s1;
+  wire mode_to_read_s1  = mode_want_read_s1 && !pend_any_s1;
 
   // Early end of a write batch. No queued write is in a closed bank that is ready for an ACT or
   // in an open row, no flush waits and at least EARLY_READS reads are queued. The flag is
@@ -196,5 +201,6 @@ module pdc_sched_mode #(
   end
 
   assign mode_switch_s1 = mode_to_write_s1 || mode_to_read_s1;
+  assign mode_want_s1   = mode_want_write_s1 || mode_want_read_s1;
 
 endmodule
