@@ -39,7 +39,8 @@ known issues.
   grants, with open, closed and adaptive page policies, write batches between watermarks, age
   promotion and display-critical closes. A bank and timing engine counts every
   constraint in nCK.
-- Per-bank and all-bank refresh with pair mode, pull-in and postponement, MR4 rate scaling with
+- Per-bank and all-bank refresh with pair mode, pull-in and postponement, a `REF_CTRL` write
+  that takes effect for the refreshes chosen after it, MR4 rate scaling with
   the share of the interval kept, and refresh caught up before a switch.
 - Power-down, self-refresh, clock stop and deep sleep from idle timers, with entry abort and the
   wake latency added to QoS.
@@ -106,6 +107,8 @@ earlier commit.
 | Same-address ordering, four read and four write entries | proved | unbounded | `make formal` |
 | Scheduler age cap, first queued entries, one port | proved | bounded at depth 149 (run by hand) | `make formal FORMAL_PROOFS=pdc_sched:cap:abc-bmc3:149:pass FORMAL_TIMEOUT=3600` |
 | Read return, every slot once in split order | proved | bounded at depth 11 | `make formal` |
+| Timing engine, a held command legal again within its bound from the timing set, every bank and the channel | proved | unbounded, at the three test timing sets and at any fields up to 7 nCK | `make formal` |
+| Promotion, every entry promoted exactly at `CAP - LEAD`, at most 3 of its own queue and 4 of the other ahead | proved | unbounded, four read and four write entries | `make formal` |
 | Scheduler alone on ASAP7, setup at WC before placement | 468.75 MHz (2.133 ns) | +144.1 ps (port path from `wrq_full`, 17 levels), register paths +683.0 ps at up to 29 levels, no failing endpoint of 9,667; hold at BC +31.8 ps | `make synth sta DESIGN_NAME=pdc_sched FLOW_VARIANT=pdc_sched` |
 | Whole pdc_top before placement, commit 6cb060b (before this release's last refresh, maintenance and scheduler changes) | 468.75 MHz | setup +639.9 ps at WC, no failing endpoint of 116,059; hold -1.7 ps at BC on 64 write-buffer macro pins | `make synth sta` |
 | Layout of single units, after routing | no negative slack at WC and BC, every net routed, no DRC violation | eleven units pass, table below | `make pnr UNIT=<unit>` |
@@ -155,11 +158,11 @@ pdc_freq_chg, pdc_qos and pdc_power are sized by their pins.
   within the CI budget. Later entries rely on simulation.
 - The read-return proof is bounded at depth 11 and does not reach the second return of a slot
   (cycle 15). Its induction closes for seven of nine parts only.
-- `top_verify_refresh_walk_switch` and `top_verify_mr4_edges` fail at seeds 1 to 3. After a
-  switch that changes TREFIPB the debt ends up to a round share below minus `PULLIN`, and at
-  seed 3 one bank gets 97 refreshes over 95 intervals, not traced.
-- A `REF_CTRL` write that lowers `PULLIN` below the pulled-in debt can let a REFpb complete
-  below the new floor (`a_pb_low` of `pdc_refresh_chk`). Which side should change is open.
+- `top_verify_refresh_walk_switch` and `top_verify_mr4_edges` fail at seeds 1 to 3. Pull-in is
+  judged on the whole debt, and a switch that changes TREFIPB drops the ticks of the round under
+  way, so the debt ends up to a round share below minus `PULLIN`. A refresh pulled in for a
+  dropped tick is also never matched by an interval, which gives one bank 97 refreshes over 95
+  intervals at seed 3.
 - The device's worst debt in the refresh soak reached 7 per bank against 8, not traced. The
   debt limits of the device model are on only in the verify tests.
 - Two `TIMING_LOAD`s of another TREFIPB less than 45 cycles apart lose the first correction
