@@ -142,7 +142,10 @@ pdc_freq_chg, pdc_qos and pdc_power are sized by their pins.
 ## Known issues
 
 - Random 64-byte utilization is 45.0% against 65% (`top_perf_random`). The activation account
-  shows the ACT stream waiting for closed and ready banks rather than for tRRD.
+  shows the ACT stream waiting for closed and ready banks rather than for tRRD. A queue entry
+  still holds one 32-byte granule, so the 48 read and 32 write entries hold half as many
+  64-byte accesses, and too few of them find a ready bank. Entries of one line are not in this
+  release.
 - Linear utilization misses 90% at seeds 2 and 3 (82.7% and 85.6%), listed as known in
   `dv/tests.tsv`. The cause of the low figure at seed 2 was not found.
 - The performance figures depend on the seed, and CI runs only the seeds in `dv/tests.tsv`.
