@@ -180,8 +180,8 @@ Formal
 ``make formal`` runs eleven SymbiYosys tasks, two at a time with the longest first. Every queue
 wrapper has four read and four write entries and drives the rest of the channel only as the
 specification allows, and the timing-engine wrapper drives pdc_bank_timing alone with commands
-only where its readiness allows them. An error, a time-out, an undecided proof or an unexpected counterexample
-fails the target. Each property is computed once as a flag in a checker of its own, which the
+only where its readiness allows them. An error, a time-out, an undecided proof or an unexpected
+counterexample fails the target. Each property is computed once as a flag in a checker of its own, which the
 wrapper asserts and which is also bound as a concurrent assertion into the queue benches, every
 channel and the top. The scheduler's cap task is not in the default list and runs by hand with
 ``make formal FORMAL_PROOFS=pdc_sched:cap:abc-bmc3:149:pass FORMAL_TIMEOUT=3600``. It passed in
@@ -191,34 +191,34 @@ CI budget.
 =================================  ==============================  ====================================  ==================  =========  ======
 Task                               Units                           Property                              Engine              Result     Time
 =================================  ==============================  ====================================  ==================  =========  ======
-``pdc_queues`` ``order``           admission, read and write       same-granule order, forwards, the     smtbmc bitwuzla     unbounded  44 s
+``pdc_queues`` ``order``           admission, read and write       same-granule order, forwards, the     smtbmc bitwuzla     unbounded  53 s
                                    queues                          oldest entry free to go
-``pdc_sched`` ``count``            admission, queues, scheduler    no entry is queued before step 3,     smtbmc bitwuzla     unbounded  35 s
+``pdc_sched`` ``count``            admission, queues, scheduler    no entry is queued before step 3,     smtbmc bitwuzla     unbounded  18 s
                                                                    and no wait count passes the steps
                                                                    since then
-``pdc_rd_return`` ``slots``        pdc_rd_return of one port       every reserved slot is read out       abc bmc3            depth 11   53 s
+``pdc_rd_return`` ``slots``        pdc_rd_return of one port       every reserved slot is read out       abc bmc3            depth 11   129 s
                                                                    once, in split order, and R carries
                                                                    it
-``pdc_rd_return`` ``reach``        the same                        cover run                             smtbmc yices        depth 16   99 s
-``pdc_bank_timing`` ``sp0``,       pdc_bank_timing                 once every spacing that applies has   smtbmc bitwuzla     unbounded  308 s
+``pdc_rd_return`` ``reach``        the same                        cover run                             smtbmc yices        depth 16   71 s
+``pdc_bank_timing`` ``sp0``,       pdc_bank_timing                 once every spacing that applies has   smtbmc bitwuzla     unbounded  293 s
 ``sp1``, ``sp2``, ``small``                                        run out, the command is ready in                          (sp0)
                                                                    that phase, and a held command is
                                                                    ready within its bound
-``pdc_bank_timing`` ``reach``      the same                        cover run, every wait lasts until     smtbmc yices        depth 12   41 s
+``pdc_bank_timing`` ``reach``      the same                        cover run, every wait lasts until     smtbmc yices        depth 12   23 s
                                                                    the cycle before its bound
-``pdc_progress`` ``promote``       read and write queues           every entry is promoted exactly at    smtbmc bitwuzla     unbounded  21 s
+``pdc_progress`` ``promote``       read and write queues           every entry is promoted exactly at    smtbmc bitwuzla     unbounded  6 s
                                                                    ``CAP - LEAD``
-``pdc_progress`` ``reach``         the same                        cover run of both promotions          smtbmc yices        depth 8    16 s
+``pdc_progress`` ``reach``         the same                        cover run of both promotions          smtbmc yices        depth 8    5 s
 ``pdc_sched`` ``cap``, by hand     admission, queues, scheduler    every entry queued at step 3 sends    abc bmc3 (CaDiCaL)  depth 149  1,125 s
                                                                    its RD or WR within
                                                                    ``SCHED_AGE.CAP``
 =================================  ==============================  ====================================  ==================  =========  ======
 
-The times of the new timing-engine and promotion tasks are from single runs beside other work,
-and the others from the CI run of the previous release. The timing-engine tasks use the three
-test timing sets and, in ``small``, any fields up to 7 nCK. They leave out MRW, MRR, MPC, the
-power commands, clock stop and the reset pin, which only simulation exercises, and they do not
-model a grant dropped at issue.
+The times are those of the CI run of this release, where the proofs ran beside the tests. The
+longest timing-engine task is ``sp0``, and ``sp1``, ``sp2`` and ``small`` took 118 s, 206 s and
+220 s. The timing-engine tasks use the three test timing sets and, in ``small``, any fields up
+to 7 nCK. They leave out MRW, MRR, MPC, the power commands, clock stop and the reset pin, which
+only simulation exercises, and they do not model a grant dropped at issue.
 
 Ordering
 ~~~~~~~~
