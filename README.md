@@ -73,11 +73,11 @@ make lint test elab coverage formal mutants
 | pnr | layout of one unit (`UNIT=u`), checked by `syn/pnr_check.py` (outside CI) |
 | gate-reset, gate-reset-units, gate-smoke | a netlist started from X in Icarus, and top_smoke with the whole netlist or one unit's netlist in pdc_top (`GATE_UNIT=u`) (outside CI) |
 
-`.ci/run` installs what it needs, runs lint, elab and formal side by side, then test, coverage
-and mutants, and prints the time of each. On the RTL of this release, from a clean clone on an
-8-core machine with 24 GiB that was also running unit layouts, lint took 32 s, elab 52 s, test
-1,103 s, coverage 1,040 s and mutants 65 s. `make formal` with its four default tasks took
-6 minutes in a separate run (256 s for the longest task).
+`.ci/run` installs what it needs and runs lint with elab and formal beside it, then test (formal
+still running beside it), coverage and mutants, and prints the time of each. On the RTL of this
+release, from a clean clone with an empty HOME on an 8-core machine with 24 GiB that was also
+running a unit layout, lint took 20 s, elab 30 s, test 522 s, formal 572 s, coverage 612 s and
+mutants 48 s, 1,236 s in all. A 2-core machine was not measured.
 Benches are built without Verilator's data-flow optimizer (`-fno-dfg`), which folded the
 scheduler's reductions into expressions that took g++ 11 GiB for one file.
 
@@ -101,7 +101,7 @@ earlier commit.
 | Linear row hits over two bank groups, one channel | one column command per cycle | 98.1% | `make test TESTS=ch_linear_util` |
 | Masked-write pairs among full writes, one channel | one column command per cycle | 1.000 | `make test TESTS=ch_mwr_rate` |
 | Soak runs with switches, power states, refresh, maintenance and resets | every run passes | 90 of 90 runs | `make soak` |
-| Line and branch coverage, design and each unit | at least 90% | design 99.4% of lines, 98.9% of branches; lowest unit pdc_sched_grant at 93.3% of lines | `make coverage` |
+| Line and branch coverage, design and each unit | at least 90% | design 99.4% of lines, 99.0% of branches; lowest unit pdc_sched_grant at 93.3% of lines | `make coverage` |
 | Cover points | every point hit | 88 of 89 (DSX in phase 1 unreachable) | `make coverage` |
 | Mutants | none survives, at most two waived | 28 of 30 killed, 2 waived as equivalent | `make mutants` |
 | Same-address ordering, four read and four write entries | proved | unbounded | `make formal` |
@@ -198,4 +198,3 @@ pdc_freq_chg, pdc_qos and pdc_power are sized by their pins.
   leaves out its covergroups and drop count, so `top_regs_drop` and the `top_cov_` tests run on
   the RTL only.
 - The cover point of DSX in phase 1 cannot be hit and is listed in `dv/coverage_known.tsv`.
-- CI time on a 2-core machine was not measured.
