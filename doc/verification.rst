@@ -150,8 +150,8 @@ Two files hold the exceptions, each line with its reason:
 - ``dv/coverage_known.tsv`` lists the figures and cover points that may stay below target. A
   listed point is still printed as a miss, with its reason.
 
-In the CI run of this release the design reached 1,546 of 1,555 lines (99.4%) and 1,396 of
-1,411 branches (98.9%). The lowest units are pdc_sched_grant with 93.3% of lines and pdc_dfi_if
+In the CI run of this release the design reached 1,621 of 1,630 lines (99.4%) and 1,440 of
+1,454 branches (99.0%). The lowest units are pdc_sched_grant with 93.3% of lines and pdc_dfi_if
 with 95.0% of lines. 88 of 89 cover points were hit. The point missed is DSX in phase 1, which a
 controller that sends each command at its first legal clock cannot reach, because no timing
 rule ends at DSX. It is the one point in ``dv/coverage_known.tsv``.
