@@ -111,7 +111,7 @@ earlier commit.
 | Promotion, every entry promoted exactly at `CAP - LEAD`, at most 3 of its own queue and 4 of the other ahead | proved | unbounded, four read and four write entries | `make formal` |
 | Scheduler alone on ASAP7, setup at WC before placement | 468.75 MHz (2.133 ns) | +144.1 ps (port path from `wrq_full`, 17 levels), register paths +683.0 ps at up to 29 levels, no failing endpoint of 9,667; hold at BC +31.8 ps | `make synth sta DESIGN_NAME=pdc_sched FLOW_VARIANT=pdc_sched` |
 | Whole pdc_top before placement, commit 6cb060b (before this release's last refresh, maintenance and scheduler changes) | 468.75 MHz | setup +639.9 ps at WC, no failing endpoint of 116,059; hold -1.7 ps at BC on 64 write-buffer macro pins | `make synth sta` |
-| Layout of single units, after routing | no negative slack at WC and BC, every net routed, no DRC violation | twelve units pass, table below | `make pnr UNIT=<unit>` |
+| Layout of single units, after routing | no negative slack at WC and BC, every net routed, no DRC violation | thirteen units pass, table below | `make pnr UNIT=<unit>` |
 | Gate-level reset from X, whole pdc_top netlist of commit 6cb060b | every control output known | pass | `make gate-reset` |
 | top_smoke on the whole pdc_top netlist, commit 4123b77 | pass | pass at seed 1 (2,394 checks, 0 errors) | `make gate-smoke` |
 | Gate-level reset from X, unit netlists | every control output known | 10 of 10 units | `make gate-reset-units` |
@@ -135,9 +135,10 @@ then leaves +12.7 ps at BC. Units are placed and routed alone, each from the RTL
 | pdc_dfi_if | 17,360 | 2,282 | 43.4% | +512.6 | +30.9 | 17,909 of 17,909 | 0 | earlier, unchanged since |
 | pdc_admit | 20,818 | 3,095 | 43.0% | +43.7 | +34.1 | 22,279 of 22,279 | 0 | earlier, unchanged since |
 | pdc_regs | 34,465 | 4,261 | 43.1% | +126.7 | +30.6 | 34,425 of 34,425 | 0 | this release |
+| pdc_maint, with its periodic unit | 4,775 | 568 | 24.9% | +496.1 | +37.0 | 5,049 of 5,049 | 0 | this release |
 
 pdc_addr_map has no clock, so it is timed against a virtual clock. Its die and those of
-pdc_freq_chg, pdc_qos and pdc_power are sized by their pins.
+pdc_freq_chg, pdc_qos, pdc_power and pdc_maint are sized by their pins.
 
 ## Known issues
 
@@ -192,7 +193,7 @@ pdc_freq_chg, pdc_qos and pdc_power are sized by their pins.
 - Scheduler register paths reach 29 levels against the 25-level guideline, with positive slack.
 - pdc_rd_return has no layout after two attempts: both were stopped in detailed routing after
   more than two hours (best figure 6,322 violations left in the second pass, at 15.9 GB). Both
-  queues, pdc_maint and the scheduler units have no layout, and pdc_port_wr stands from RTL
+  queues and the scheduler units have no layout, and pdc_port_wr stands from RTL
   before the periphery was renamed, so release 1.0 is not declared.
 - top_smoke was not run on the whole netlist of commit 6cb060b. At gate level the top bench
   leaves out its covergroups and drop count, so `top_regs_drop` and the `top_cov_` tests run on
