@@ -125,7 +125,7 @@ then leaves +12.7 ps at BC. Units are placed and routed alone, each from the RTL
 |---|---|---|---|---|---|---|---|---|
 | pdc_wr_buf | 8,575 and 13 macros | 2,404 | 44.8% | +653.9 | +12.7 | 9,374 of 9,374 | 0 | earlier, unchanged since |
 | pdc_port_rd | 12,617 | 1,770 | 41.3% | +561.5 | +38.4 | 12,635 of 12,635 | 0 | this release |
-| pdc_port_wr | 14,273 | 2,021 | 42.3% | +583.3 | +36.7 | 14,542 of 14,542 | 0 | before the periphery was renamed |
+| pdc_port_wr | 14,290 | 2,025 | 42.3% | +655.2 | +36.4 | 14,557 of 14,557 | 0 | this release |
 | pdc_apb_cdc | 738 | 92 | 49.8% | +1,191.6 | +28.5 | 812 of 812 | 0 | earlier, unchanged since |
 | pdc_addr_map | 442 | 44 | 2.4% | +381.9 | +106.7 | 576 of 576 | 0 | earlier, unchanged since |
 | pdc_freq_chg | 597 | 70 | 3.8% | +1,046.3 | +36.4 | 640 of 640 | 0 | this release |
@@ -193,8 +193,7 @@ pdc_freq_chg, pdc_qos, pdc_power and pdc_maint are sized by their pins.
 - Scheduler register paths reach 29 levels against the 25-level guideline, with positive slack.
 - pdc_rd_return has no layout after two attempts: both were stopped in detailed routing after
   more than two hours (best figure 6,322 violations left in the second pass, at 15.9 GB). Both
-  queues and the scheduler units have no layout, and pdc_port_wr stands from RTL
-  before the periphery was renamed, so release 1.0 is not declared.
+  queues and the scheduler units have no layout, so release 1.0 is not declared.
 - top_smoke was not run on the whole netlist of commit 6cb060b. At gate level the top bench
   leaves out its covergroups and drop count, so `top_regs_drop` and the `top_cov_` tests run on
   the RTL only.
