@@ -358,7 +358,8 @@ Soak runs
 ``make soak`` runs every ``top_soak_*`` test at seeds 1 to 10 and prints one verdict line per
 run. It is outside CI, which runs the seeds listed in the test list. Every device model check is
 on in every soak test, including the checks in time across a switch. On the RTL of this release
-all 90 runs pass (1,534 s with three jobs after a bench build of 219 s).
+all 90 runs pass (902 s with three jobs, bench build included), and the worst switches below
+are those of that run.
 
 ====================  ============  ============
 Test                  Seeds passed  Seeds failed
