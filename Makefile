@@ -191,7 +191,8 @@ model:
 # out of the default list and runs by hand as
 #   make formal FORMAL_PROOFS=pdc_sched:cap:abc-bmc3:149:pass FORMAL_TIMEOUT=3600
 # The lead bound of the oldest promoted entry is not a promise of the specification and ends
-# in a counterexample, so its task runs by hand too, see README "Formal".
+# in a counterexample, so its task runs by hand too (see "Pontarlier-DMC verification",
+# section "Formal").
 FORMAL_PROOFS  ?= pdc_bank_timing:sp0:smtbmc-bitwuzla:unbounded:pass \
                   pdc_bank_timing:sp1:smtbmc-bitwuzla:unbounded:pass \
                   pdc_bank_timing:small:smtbmc-bitwuzla:unbounded:pass \
