@@ -1,3 +1,5 @@
+`include "pdc_widths.vh"
+
 // Handshake and hazard rules of pdc_admit
 module pdc_admit_chk #(
     parameter int RDQ_DEPTH = 48,
@@ -5,91 +7,105 @@ module pdc_admit_chk #(
     parameter int WRQ_IDX_W = 5,
     parameter int RPW       = 46
 ) (
-    input logic                 clk,
-    input logic                 rst_n,
-    input logic                 ch_init_done,
-    input logic [          3:0] wbf_fwd_afull,
-    input logic [          3:0] ch_rd_valid,
-    input logic [          3:0] ch_rd_ready,
-    input logic [      4*4-1:0] ch_rd_bank,
-    input logic [     4*18-1:0] ch_rd_row,
-    input logic [      4*5-1:0] ch_rd_line,
-    input logic [      4*2-1:0] ch_rd_gmask,
-    input logic [     4*10-1:0] ch_rd_slot,
-    input logic [          3:0] ch_wr_valid,
-    input logic [          3:0] ch_wr_ready,
-    input logic [      4*4-1:0] ch_wr_bank,
-    input logic [     4*18-1:0] ch_wr_row,
-    input logic [      4*5-1:0] ch_wr_line,
-    input logic [      4*2-1:0] ch_wr_gmask,
-    input logic [    4*512-1:0] ch_wr_data,
-    input logic [     4*64-1:0] ch_wr_strb,
-    input logic [          3:0] ch_rd_done,
-    input logic [          3:0] ch_wr_done,
-    input logic [          3:0] rd_grant,
-    input logic [          3:0] wr_grant,
-    input logic [          3:0] rd_hold_valid,
-    input logic [          3:0] wr_hold_valid,
-    input logic [    4*RPW-1:0] rd_hold_data,
-    input logic                 disp_open_q,
-    input logic                 rdq_alloc_vld,
-    input logic                 rdq_alloc_norm,
-    input logic                 wrq_alloc_vld,
-    input logic                 adm_wb_we,
-    input logic [WRQ_IDX_W-1:0] adm_wb_idx,
-    input logic                 adm_rd_valid_s2,
-    input logic                 adm_rd_release_s2,
-    input logic [          1:0] adm_rd_gmask_s2,
-    input logic                 adm_rd_dep_vld_s2,
-    input logic [WRQ_IDX_W-1:0] adm_rd_dep_idx_s2,
-    input logic                 adm_wr_valid_s2,
-    input logic [WRQ_IDX_W-1:0] adm_wr_idx_s2,
-    input logic [RDQ_DEPTH-1:0] adm_wr_dep_rd_s2,
-    input logic                 adm_wr_dep_vld_s2,
-    input logic [WRQ_IDX_W-1:0] adm_wr_dep_idx_s2,
-    input logic                 adm_fwd_valid,
-    input logic [WRQ_IDX_W-1:0] adm_fwd_idx,
-    input logic [          1:0] adm_fwd_gmask,
-    input logic                 wr_near_s2,
-    input logic [WRQ_DEPTH-1:0] wr_near_sel_s2,
-    input logic [WRQ_DEPTH-1:0] wrq_lkp_wr_s2,
-    input logic [RDQ_DEPTH-1:0] sch_rd_issue,
-    input logic [WRQ_DEPTH-1:0] sch_wr_issue
+    input logic                                                  clk,
+    input logic                                                  rst_n,
+    input logic                                                  ch_init_done,
+    input logic [`PDC_NUM_PORTS-1:0]                             wbf_fwd_afull,
+    input logic [`PDC_NUM_PORTS-1:0]                             ch_rd_valid,
+    input logic [`PDC_NUM_PORTS-1:0]                             ch_rd_ready,
+    input logic [`PDC_NUM_PORTS*`PDC_BANK_W-1:0]                 ch_rd_bank,
+    input logic [`PDC_NUM_PORTS*`PDC_ROW_W-1:0]                  ch_rd_row,
+    input logic [`PDC_NUM_PORTS*`PDC_LINE_COL_W-1:0]             ch_rd_line,
+    input logic [`PDC_NUM_PORTS*`PDC_GMASK_W-1:0]                ch_rd_gmask,
+    input logic [`PDC_NUM_PORTS*`PDC_LINE_GRANS*`PDC_SLOT_W-1:0] ch_rd_slot,
+    input logic [`PDC_NUM_PORTS-1:0]                             ch_wr_valid,
+    input logic [`PDC_NUM_PORTS-1:0]                             ch_wr_ready,
+    input logic [`PDC_NUM_PORTS*`PDC_BANK_W-1:0]                 ch_wr_bank,
+    input logic [`PDC_NUM_PORTS*`PDC_ROW_W-1:0]                  ch_wr_row,
+    input logic [`PDC_NUM_PORTS*`PDC_LINE_COL_W-1:0]             ch_wr_line,
+    input logic [`PDC_NUM_PORTS*`PDC_GMASK_W-1:0]                ch_wr_gmask,
+    input logic [`PDC_NUM_PORTS*`PDC_LINE_W-1:0]                 ch_wr_data,
+    input logic [`PDC_NUM_PORTS*`PDC_LINE_MASK_W-1:0]            ch_wr_strb,
+    input logic [`PDC_NUM_PORTS-1:0]                             ch_rd_done,
+    input logic [`PDC_NUM_PORTS-1:0]                             ch_wr_done,
+    input logic [`PDC_NUM_PORTS-1:0]                             rd_grant,
+    input logic [`PDC_NUM_PORTS-1:0]                             wr_grant,
+    input logic [`PDC_NUM_PORTS-1:0]                             rd_hold_valid,
+    input logic [`PDC_NUM_PORTS-1:0]                             wr_hold_valid,
+    input logic [`PDC_NUM_PORTS*RPW-1:0]                         rd_hold_data,
+    input logic                                                  disp_open_q,
+    input logic                                                  rdq_alloc_vld,
+    input logic                                                  rdq_alloc_norm,
+    input logic                                                  wrq_alloc_vld,
+    input logic                                                  adm_wb_we,
+    input logic [WRQ_IDX_W-1:0]                                  adm_wb_idx,
+    input logic                                                  adm_rd_valid_s2,
+    input logic                                                  adm_rd_release_s2,
+    input logic [`PDC_GMASK_W-1:0]                               adm_rd_gmask_s2,
+    input logic                                                  adm_rd_dep_vld_s2,
+    input logic [WRQ_IDX_W-1:0]                                  adm_rd_dep_idx_s2,
+    input logic                                                  adm_wr_valid_s2,
+    input logic [WRQ_IDX_W-1:0]                                  adm_wr_idx_s2,
+    input logic [RDQ_DEPTH-1:0]                                  adm_wr_dep_rd_s2,
+    input logic                                                  adm_wr_dep_vld_s2,
+    input logic [WRQ_IDX_W-1:0]                                  adm_wr_dep_idx_s2,
+    input logic                                                  adm_fwd_valid,
+    input logic [WRQ_IDX_W-1:0]                                  adm_fwd_idx,
+    input logic [`PDC_GMASK_W-1:0]                               adm_fwd_gmask,
+    input logic                                                  wr_near_s2,
+    input logic [WRQ_DEPTH-1:0]                                  wr_near_sel_s2,
+    input logic [WRQ_DEPTH-1:0]                                  wrq_lkp_wr_s2,
+    input logic [RDQ_DEPTH-1:0]                                  sch_rd_issue,
+    input logic [WRQ_DEPTH-1:0]                                  sch_wr_issue
 );
 
-  logic [3:0] hold_disp;
+  `include "pdc_params.vh"
 
-  for (genvar p = 0; p < 4; p++) begin : g_disp
+  localparam int SLOTS_W = PDC_LINE_GRANS * PDC_SLOT_W;
+
+  logic [PDC_NUM_PORTS-1:0] hold_disp;
+
+  for (genvar p = 0; p < PDC_NUM_PORTS; p++) begin : g_disp
     assign hold_disp[p] = rd_hold_data[p*RPW+RPW-1];
   end
 
   // requests hold while they wait for ready, and name at least one granule
-  for (genvar p = 0; p < 4; p++) begin : g_port
+  for (genvar p = 0; p < PDC_NUM_PORTS; p++) begin : g_port
     a_rd_stable :
     assert property (@(posedge clk) disable iff (!rst_n)
       (ch_rd_valid[p] && !ch_rd_ready[p]) |=>
-        (ch_rd_valid[p] && $stable(ch_rd_bank[p*4+:4]) && $stable(ch_rd_row[p*18+:18]) &&
-         $stable(ch_rd_line[p*5+:5]) && $stable(ch_rd_gmask[p*2+:2]) &&
-         $stable(ch_rd_slot[p*10+:10])))
+        (ch_rd_valid[p] &&
+         $stable(ch_rd_bank[p*PDC_BANK_W+:PDC_BANK_W]) &&
+         $stable(ch_rd_row[p*PDC_ROW_W+:PDC_ROW_W]) &&
+         $stable(ch_rd_line[p*PDC_LINE_COL_W+:PDC_LINE_COL_W]) &&
+         $stable(ch_rd_gmask[p*PDC_GMASK_W+:PDC_GMASK_W]) &&
+         $stable(ch_rd_slot[p*SLOTS_W+:SLOTS_W])))
     else $error("port %0d changed a waiting read request", p);
 
     a_wr_stable :
     assert property (@(posedge clk) disable iff (!rst_n)
       (ch_wr_valid[p] && !ch_wr_ready[p]) |=>
-        (ch_wr_valid[p] && $stable(ch_wr_bank[p*4+:4]) && $stable(ch_wr_row[p*18+:18]) &&
-         $stable(ch_wr_line[p*5+:5]) && $stable(ch_wr_gmask[p*2+:2]) &&
-         $stable(ch_wr_data[p*512+:512]) && $stable(ch_wr_strb[p*64+:64])))
+        (ch_wr_valid[p] &&
+         $stable(ch_wr_bank[p*PDC_BANK_W+:PDC_BANK_W]) &&
+         $stable(ch_wr_row[p*PDC_ROW_W+:PDC_ROW_W]) &&
+         $stable(ch_wr_line[p*PDC_LINE_COL_W+:PDC_LINE_COL_W]) &&
+         $stable(ch_wr_gmask[p*PDC_GMASK_W+:PDC_GMASK_W]) &&
+         $stable(ch_wr_data[p*PDC_LINE_W+:PDC_LINE_W]) &&
+         $stable(ch_wr_strb[p*PDC_LINE_MASK_W+:PDC_LINE_MASK_W])))
     else $error("port %0d changed a waiting write request", p);
 
     a_rd_gmask :
-    assert property (@(posedge clk) disable iff (!rst_n) ch_rd_valid[p] |-> (ch_rd_gmask[p*2+:2] != '0))
+    assert property (@(posedge clk) disable iff (!rst_n)
+      ch_rd_valid[p] |-> (ch_rd_gmask[p*PDC_GMASK_W+:PDC_GMASK_W] != '0))
     else $error("port %0d sent a read access without granules", p);
 
     a_wr_gmask :
     assert property (@(posedge clk) disable iff (!rst_n)
-      ch_wr_valid[p] |-> ((ch_wr_gmask[p*2+:2] != '0) &&
-                          (ch_wr_gmask[p*2] || (ch_wr_strb[p*64+:32] == '0)) &&
-                          (ch_wr_gmask[p*2+1] || (ch_wr_strb[p*64+32+:32] == '0))))
+      ch_wr_valid[p] |-> ((ch_wr_gmask[p*PDC_GMASK_W+:PDC_GMASK_W] != '0) &&
+                          (ch_wr_gmask[p*PDC_GMASK_W] ||
+                           (ch_wr_strb[p*PDC_LINE_MASK_W+:PDC_MASK_W] == '0)) &&
+                          (ch_wr_gmask[p*PDC_GMASK_W+1] ||
+                           (ch_wr_strb[p*PDC_LINE_MASK_W+PDC_MASK_W+:PDC_MASK_W] == '0))))
     else $error("port %0d sent a write access without granules or with strobes outside its mask", p);
   end
 

@@ -1,72 +1,79 @@
+`include "pdc_widths.vh"
+
 // PHY command, data placement, read tag and PHY update rules of pdc_dfi_if
 module pdc_dfi_if_chk #(
-  parameter int WRQ_DEPTH = 32,
-  parameter int TAG_DEPTH = 64,
-  parameter int WRQ_COUNT_W        = 6,
-  parameter int WRQ_IDX_W          = 5,
-  parameter int TAG_COUNT_W        = 7,
-  parameter int CYC_W     = 9
+  parameter int WRQ_DEPTH   = 32,
+  parameter int TAG_DEPTH   = 64,
+  parameter int WRQ_COUNT_W = 6,
+  parameter int WRQ_IDX_W   = 5,
+  parameter int TAG_COUNT_W = 7,
+  parameter int CYC_W       = 9
 ) (
-  input logic             clk,
-  input logic             rst_n,
-  input logic [351:0]     tim,
-  input logic             sch_cmd_valid_ph0,
-  input logic             sch_cmd_valid_ph1,
-  input logic [4:0]       sch_cmd_op_ph0,
-  input logic [4:0]       sch_cmd_op_ph1,
-  input logic             sch_cmd_gran_ph0,
-  input logic             sch_cmd_gran_ph1,
-  input logic [WRQ_IDX_W-1:0] sch_cmd_widx_ph0,
-  input logic [WRQ_IDX_W-1:0] sch_cmd_widx_ph1,
-  input logic             dfi_wb_rd_en,
-  input logic [WRQ_IDX_W-1:0] dfi_wb_rd_idx,
-  input logic             dfi_wb_rd_gran,
-  input logic             sch_pipe_busy,
-  input logic             dfi_cmd_valid_ph0,
-  input logic [4:0]       dfi_cmd_op_ph0,
-  input logic             dfi_cmd_valid_ph1,
-  input logic [4:0]       dfi_cmd_op_ph1,
-  input logic             dfi_wrdata_en_ph0,
-  input logic             dfi_wrdata_en_ph1,
-  input logic             dfi_rddata_en_ph0,
-  input logic             dfi_rddata_en_ph1,
-  input logic             dfi_rddata_valid_ph0,
-  input logic             dfi_rddata_valid_ph1,
-  input logic             ch_rdata_valid,
-  input logic             ch_mrr_valid,
-  input logic             dfi_inflight,
-  input logic             dfi_phyupd_req,
-  input logic             dfi_phyupd_ack,
-  input logic             upd_timeout,
-  input logic             arb_upd_gnt,
-  input logic             pwr_lowpower,
-  input logic             upd_low_power,
-  input logic             rd_push,
-  input logic             rd_fire,
-  input logic             rd_complete,
-  input logic [TAG_COUNT_W-1:0]    rd_count,
-  input logic [TAG_COUNT_W-1:0]    rd_en_count,
-  input logic [CYC_W-1:0] dfi_now,
-  input logic [CYC_W-1:0] rd_head_due,
-  input logic             wr_push,
-  input logic             wr_fire,
-  input logic [WRQ_COUNT_W-1:0]    wr_count,
-  input logic [CYC_W-1:0] wr_head_due
+  input logic                   clk,
+  input logic                   rst_n,
+  input logic [`PDC_TV_W-1:0]   tim,
+  input logic                   sch_cmd_valid_ph0,
+  input logic                   sch_cmd_valid_ph1,
+  input logic [`PDC_OP_W-1:0]   sch_cmd_op_ph0,
+  input logic [`PDC_OP_W-1:0]   sch_cmd_op_ph1,
+  input logic                   sch_cmd_gran_ph0,
+  input logic                   sch_cmd_gran_ph1,
+  input logic [WRQ_IDX_W-1:0]   sch_cmd_widx_ph0,
+  input logic [WRQ_IDX_W-1:0]   sch_cmd_widx_ph1,
+  input logic                   dfi_wb_rd_en,
+  input logic [WRQ_IDX_W-1:0]   dfi_wb_rd_idx,
+  input logic                   dfi_wb_rd_gran,
+  input logic                   sch_pipe_busy,
+  input logic                   dfi_cmd_valid_ph0,
+  input logic [`PDC_OP_W-1:0]   dfi_cmd_op_ph0,
+  input logic                   dfi_cmd_valid_ph1,
+  input logic [`PDC_OP_W-1:0]   dfi_cmd_op_ph1,
+  input logic                   dfi_wrdata_en_ph0,
+  input logic                   dfi_wrdata_en_ph1,
+  input logic                   dfi_rddata_en_ph0,
+  input logic                   dfi_rddata_en_ph1,
+  input logic                   dfi_rddata_valid_ph0,
+  input logic                   dfi_rddata_valid_ph1,
+  input logic                   ch_rdata_valid,
+  input logic                   ch_mrr_valid,
+  input logic                   dfi_inflight,
+  input logic                   dfi_phyupd_req,
+  input logic                   dfi_phyupd_ack,
+  input logic                   upd_timeout,
+  input logic                   arb_upd_gnt,
+  input logic                   pwr_lowpower,
+  input logic                   upd_low_power,
+  input logic                   rd_push,
+  input logic                   rd_fire,
+  input logic                   rd_complete,
+  input logic [TAG_COUNT_W-1:0] rd_count,
+  input logic [TAG_COUNT_W-1:0] rd_en_count,
+  input logic [CYC_W-1:0]       dfi_now,
+  input logic [CYC_W-1:0]       rd_head_due,
+  input logic                   wr_push,
+  input logic                   wr_fire,
+  input logic [WRQ_COUNT_W-1:0] wr_count,
+  input logic [CYC_W-1:0]       wr_head_due
 );
 
+  `include "pdc_params.vh"
+  `include "pdc_regmap.vh"
+  `include "pdc_dfi.vh"
+
   localparam int WHEEL = 512;
+  localparam int LPH_W = PDC_TV_RLPH_MSB - PDC_TV_RLPH_LSB + 1;
 
-  // opcodes as the interface specification numbers them
-  function automatic bit is_column(logic [4:0] op);
-    return op inside {5'd7, 5'd8, 5'd9, 5'd12, 5'd13};
+  // command classes
+  function automatic bit is_column(logic [PDC_OP_W-1:0] op);
+    return op inside {PDC_OP_RD, PDC_OP_WR, PDC_OP_MWR, PDC_OP_MRR, PDC_OP_CAS};
   endfunction
 
-  function automatic bit is_write(logic [4:0] op);
-    return op inside {5'd8, 5'd9};
+  function automatic bit is_write(logic [PDC_OP_W-1:0] op);
+    return op inside {PDC_OP_WR, PDC_OP_MWR};
   endfunction
 
-  function automatic bit is_read(logic [4:0] op);
-    return op inside {5'd7, 5'd12};
+  function automatic bit is_read(logic [PDC_OP_W-1:0] op);
+    return op inside {PDC_OP_RD, PDC_OP_MRR};
   endfunction
 
   // expected data phases, from the commands seen on the PHY
@@ -75,8 +82,8 @@ module pdc_dfi_if_chk #(
   int unsigned cycle;
   int          phase_credit;
 
-  logic [7:0]  rlph;
-  logic [7:0]  wlph;
+  logic [LPH_W-1:0] rlph;
+  logic [LPH_W-1:0] wlph;
   int unsigned now_phase;
   bit          new_wr_ph0;
   bit          new_wr_ph1;
@@ -93,13 +100,16 @@ module pdc_dfi_if_chk #(
   bit          rd_late;
   bit          wr_late;
 
+  // write-data fetches owed, oldest first, as {line, granule}
+  logic [WRQ_IDX_W:0] fetch_expected[$];
+
   assign rd_slack = rd_head_due - dfi_now;
   assign wr_slack = wr_head_due - dfi_now;
   assign rd_late  = rd_slack[CYC_W-1];
   assign wr_late  = wr_slack[CYC_W-1];
 
-  assign rlph      = tim[135:128];
-  assign wlph      = tim[143:136];
+  assign rlph      = tim[PDC_TV_RLPH_MSB:PDC_TV_RLPH_LSB];
+  assign wlph      = tim[PDC_TV_WLPH_MSB:PDC_TV_WLPH_LSB];
   assign now_phase = 2 * cycle;
 
   assign new_wr_ph0 = dfi_cmd_valid_ph0 && is_write(dfi_cmd_op_ph0);
@@ -252,10 +262,9 @@ module pdc_dfi_if_chk #(
                                         && !dfi_rddata_en_ph0 && !dfi_rddata_en_ph1)
     else $error("command or data on the PHY during a PHY update");
 
-  // Each write-data fetch reads the line and granule of the oldest WR or MWR not yet fetched,
-  // the granule being bit 0 of the command's column.
-  logic [WRQ_IDX_W:0] fetch_expected[$];
-
+  // write-data fetch order
+  // Each fetch reads the line and granule of the oldest WR or MWR not yet fetched. The granule
+  // is bit 0 of the command's column.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fetch_expected.delete();
@@ -276,12 +285,12 @@ module pdc_dfi_if_chk #(
 endmodule
 
 bind pdc_dfi_if pdc_dfi_if_chk #(
-  .WRQ_DEPTH(WRQ_DEPTH),
-  .TAG_DEPTH(TAG_DEPTH),
+  .WRQ_DEPTH  (WRQ_DEPTH),
+  .TAG_DEPTH  (TAG_DEPTH),
   .WRQ_COUNT_W(WRQ_COUNT_W),
   .WRQ_IDX_W  (WRQ_IDX_W),
   .TAG_COUNT_W(TAG_COUNT_W),
-  .CYC_W    (CYC_W)
+  .CYC_W      (CYC_W)
 ) u_pdc_dfi_if_chk (
   .clk                 (clk),
   .rst_n               (rst_n),

@@ -1,3 +1,5 @@
+`include "pdc_widths.vh"
+
 // Dependencies and forwards that point from one queue into the other
 module pdc_queue_link_chk #(
     parameter int RDQ_ENTRIES = 48,
@@ -5,28 +7,30 @@ module pdc_queue_link_chk #(
     parameter int RDQ_IDX_W   = 6,
     parameter int WRQ_IDX_W   = 5
 ) (
-    input logic                               clk,
-    input logic                               rst_n,
-    input logic [RDQ_ENTRIES-1:0]             rdq_vld,
-    input logic [WRQ_ENTRIES-1:0]             wrq_vld,
-    input logic [WRQ_ENTRIES*2-1:0]           wrq_full,
-    input logic [RDQ_ENTRIES-1:0]             rdq_dep_clr,
-    input logic [WRQ_ENTRIES-1:0]             wrq_dep_clr,
-    input logic [RDQ_ENTRIES-1:0]             rd_dep_vld,
-    input logic [RDQ_ENTRIES*WRQ_IDX_W-1:0]   rd_dep_idx,
-    input logic [WRQ_ENTRIES*RDQ_ENTRIES-1:0] wr_dep_rd,
-    input logic                               adm_rd_valid_s2,
-    input logic [RDQ_IDX_W-1:0]               adm_rd_idx_s2,
-    input logic [1:0]                         adm_rd_gmask_s2,
-    input logic                               adm_rd_dep_vld_s2,
-    input logic [WRQ_IDX_W-1:0]               adm_rd_dep_idx_s2,
-    input logic                               adm_wr_valid_s2,
-    input logic [RDQ_ENTRIES-1:0]             adm_wr_dep_rd_s2,
-    input logic                               adm_fwd_valid,
-    input logic [WRQ_IDX_W-1:0]               adm_fwd_idx,
-    input logic [1:0]                         adm_fwd_gmask,
-    input logic [WRQ_ENTRIES-1:0]             sch_wr_issue
+    input logic                                clk,
+    input logic                                rst_n,
+    input logic [RDQ_ENTRIES-1:0]              rdq_vld,
+    input logic [WRQ_ENTRIES-1:0]              wrq_vld,
+    input logic [WRQ_ENTRIES*`PDC_GMASK_W-1:0] wrq_full,
+    input logic [RDQ_ENTRIES-1:0]              rdq_dep_clr,
+    input logic [WRQ_ENTRIES-1:0]              wrq_dep_clr,
+    input logic [RDQ_ENTRIES-1:0]              rd_dep_vld,
+    input logic [RDQ_ENTRIES*WRQ_IDX_W-1:0]    rd_dep_idx,
+    input logic [WRQ_ENTRIES*RDQ_ENTRIES-1:0]  wr_dep_rd,
+    input logic                                adm_rd_valid_s2,
+    input logic [RDQ_IDX_W-1:0]                adm_rd_idx_s2,
+    input logic [`PDC_GMASK_W-1:0]             adm_rd_gmask_s2,
+    input logic                                adm_rd_dep_vld_s2,
+    input logic [WRQ_IDX_W-1:0]                adm_rd_dep_idx_s2,
+    input logic                                adm_wr_valid_s2,
+    input logic [RDQ_ENTRIES-1:0]              adm_wr_dep_rd_s2,
+    input logic                                adm_fwd_valid,
+    input logic [WRQ_IDX_W-1:0]                adm_fwd_idx,
+    input logic [`PDC_GMASK_W-1:0]             adm_fwd_gmask,
+    input logic [WRQ_ENTRIES-1:0]              sch_wr_issue
 );
+
+  localparam int GMASK_W = `PDC_GMASK_W;
 
   function automatic bit read_deps_ok(logic [RDQ_ENTRIES-1:0] vld, logic [RDQ_ENTRIES-1:0] dep_vld,
                                       logic [RDQ_ENTRIES*WRQ_IDX_W-1:0] dep_idx, logic [WRQ_ENTRIES-1:0] wvld);
@@ -58,7 +62,7 @@ module pdc_queue_link_chk #(
   a_new_read_dep :
   assert property (@(posedge clk) disable iff (!rst_n)
     adm_rd_dep_vld_s2 |-> (wrq_vld[adm_rd_dep_idx_s2] &&
-                           ((adm_rd_gmask_s2 & ~wrq_full[adm_rd_dep_idx_s2*2+:2]) != '0)))
+                           ((adm_rd_gmask_s2 & ~wrq_full[adm_rd_dep_idx_s2*GMASK_W+:GMASK_W]) != '0)))
   else $error("new read waits for write %0d that is not queued or covers it", adm_rd_dep_idx_s2);
 
   a_new_write_dep :
@@ -70,8 +74,10 @@ module pdc_queue_link_chk #(
   // no forward unless every byte of every granule of the read is written
   a_forward_source :
   assert property (@(posedge clk) disable iff (!rst_n)
-    adm_fwd_valid |-> (wrq_vld[adm_fwd_idx] && !sch_wr_issue[adm_fwd_idx] && (adm_fwd_gmask != '0) &&
-                       ((adm_fwd_gmask & ~wrq_full[adm_fwd_idx*2+:2]) == '0)))
+    adm_fwd_valid |-> (wrq_vld[adm_fwd_idx] &&
+                       !sch_wr_issue[adm_fwd_idx] &&
+                       (adm_fwd_gmask != '0) &&
+                       ((adm_fwd_gmask & ~wrq_full[adm_fwd_idx*GMASK_W+:GMASK_W]) == '0)))
   else $error("forward from write %0d that is not queued or does not cover the read", adm_fwd_idx);
 
   // Every dependency points to an older entry, so the oldest queued entry is always free to go.

@@ -1,3 +1,5 @@
+`include "pdc_widths.vh"
+
 // Invariants of pdc_rd_queue
 module pdc_rd_queue_chk #(
     parameter int RDQ_DEPTH   = 48,
@@ -5,26 +7,27 @@ module pdc_rd_queue_chk #(
     parameter int RDQ_IDX_W   = 6,
     parameter int RDQ_COUNT_W = 6
 ) (
-    input logic                           clk,
-    input logic                           rst_n,
-    input logic                           rdq_alloc_vld,
-    input logic                           rdq_alloc_norm,
-    input logic [RDQ_IDX_W-1:0]           rdq_alloc_idx,
-    input logic                           adm_rd_take_s0,
-    input logic                           adm_rd_valid_s2,
-    input logic                           adm_rd_release_s2,
-    input logic [RDQ_IDX_W-1:0]           adm_rd_idx_s2,
-    input logic [RDQ_DEPTH-1:0]           sch_rd_issue,
-    input logic [RDQ_DEPTH-1:0]           rdq_busy_q,
-    input logic [RDQ_DEPTH-1:0]           rdq_vld_q,
-    input logic [RDQ_DEPTH*2-1:0]         rdq_gmask_q,
-    input logic [RDQ_COUNT_W-1:0]         rdq_free_count_q,
-    input logic [RDQ_COUNT_W-1:0]         rdq_count_q,
-    input logic [RDQ_DEPTH-1:0]           rdq_lkp_wr_s2,
-    input logic [RDQ_DEPTH*RDQ_DEPTH-1:0] rdq_older
+    input logic                              clk,
+    input logic                              rst_n,
+    input logic                              rdq_alloc_vld,
+    input logic                              rdq_alloc_norm,
+    input logic [RDQ_IDX_W-1:0]              rdq_alloc_idx,
+    input logic                              adm_rd_take_s0,
+    input logic                              adm_rd_valid_s2,
+    input logic                              adm_rd_release_s2,
+    input logic [RDQ_IDX_W-1:0]              adm_rd_idx_s2,
+    input logic [RDQ_DEPTH-1:0]              sch_rd_issue,
+    input logic [RDQ_DEPTH-1:0]              rdq_busy_q,
+    input logic [RDQ_DEPTH-1:0]              rdq_vld_q,
+    input logic [RDQ_DEPTH*`PDC_GMASK_W-1:0] rdq_gmask_q,
+    input logic [RDQ_COUNT_W-1:0]            rdq_free_count_q,
+    input logic [RDQ_COUNT_W-1:0]            rdq_count_q,
+    input logic [RDQ_DEPTH-1:0]              rdq_lkp_wr_s2,
+    input logic [RDQ_DEPTH*RDQ_DEPTH-1:0]    rdq_older
 );
 
   localparam int NUM_ENTRIES = RDQ_DEPTH;
+  localparam int GMASK_W = `PDC_GMASK_W;
 
   function automatic bit order_ok(logic [NUM_ENTRIES*NUM_ENTRIES-1:0] older, logic [NUM_ENTRIES-1:0] vld);
     for (int i = 0; i < NUM_ENTRIES; i++) begin
@@ -36,9 +39,10 @@ module pdc_rd_queue_chk #(
     return 1'b1;
   endfunction
 
-  function automatic bit masks_ok(logic [NUM_ENTRIES-1:0] vld, logic [NUM_ENTRIES*2-1:0] gmask);
+  function automatic bit masks_ok(logic [NUM_ENTRIES-1:0] vld,
+                                  logic [NUM_ENTRIES*GMASK_W-1:0] gmask);
     for (int i = 0; i < NUM_ENTRIES; i++) begin
-      if (vld[i] && (gmask[i*2+:2] == '0)) return 1'b0;
+      if (vld[i] && (gmask[i*GMASK_W+:GMASK_W] == '0)) return 1'b0;
     end
     return 1'b1;
   endfunction
@@ -107,8 +111,8 @@ module pdc_rd_queue_chk #(
 endmodule
 
 bind pdc_rd_queue pdc_rd_queue_chk #(
-    .RDQ_DEPTH(RDQ_DEPTH),
-    .RDQ_CRIT (RDQ_CRIT),
+    .RDQ_DEPTH  (RDQ_DEPTH),
+    .RDQ_CRIT   (RDQ_CRIT),
     .RDQ_IDX_W  (RDQ_IDX_W),
     .RDQ_COUNT_W(RDQ_COUNT_W)
 ) u_chk (.*);

@@ -23,9 +23,9 @@ module pdc_wr_queue_chk #(
     input logic [WRQ_DEPTH-1:0]                 wrq_busy_q,
     input logic [WRQ_DEPTH-1:0]                 wrq_vld_q,
     input logic [WRQ_DEPTH-1:0]                 wrq_young_line_q,
-    input logic [WRQ_DEPTH*2-1:0]               wrq_young_gran_q,
-    input logic [WRQ_DEPTH*2-1:0]               wrq_gmask_q,
-    input logic [WRQ_DEPTH*2-1:0]               wrq_full_q,
+    input logic [WRQ_DEPTH*`PDC_GMASK_W-1:0]    wrq_young_gran_q,
+    input logic [WRQ_DEPTH*`PDC_GMASK_W-1:0]    wrq_gmask_q,
+    input logic [WRQ_DEPTH*`PDC_GMASK_W-1:0]    wrq_full_q,
     input logic [WRQ_DEPTH-1:0]                 wrq_flush_q,
     input logic [WRQ_DEPTH-1:0]                 wrq_dep_wr_vld_q,
     input logic [WRQ_DEPTH*WRQ_IDX_W-1:0]       wrq_dep_wr_idx_q,
@@ -46,23 +46,27 @@ module pdc_wr_queue_chk #(
   localparam int BANK_W = `PDC_BANK_W;
   localparam int ROW_W = `PDC_ROW_W;
   localparam int LINE_W = `PDC_LINE_COL_W;
+  localparam int GMASK_W = `PDC_GMASK_W;
 
   // At most one valid youngest write per line and per granule, and the granule bits of an
   // entry stay inside its mask.
   function automatic bit youngest_unique(
       logic [NUM_ENTRIES-1:0] vld, logic [NUM_ENTRIES-1:0] young_line,
-      logic [NUM_ENTRIES*2-1:0] young_gran, logic [NUM_ENTRIES*2-1:0] gmask,
+      logic [NUM_ENTRIES*GMASK_W-1:0] young_gran, logic [NUM_ENTRIES*GMASK_W-1:0] gmask,
       logic [NUM_ENTRIES*BANK_W-1:0] bank, logic [NUM_ENTRIES*ROW_W-1:0] row,
       logic [NUM_ENTRIES*LINE_W-1:0] line);
     for (int i = 0; i < NUM_ENTRIES; i++) begin
-      if (vld[i] && ((young_gran[i*2+:2] & ~gmask[i*2+:2]) != '0)) return 1'b0;
-      if (vld[i] && young_line[i] && (young_gran[i*2+:2] != gmask[i*2+:2])) return 1'b0;
+      if (vld[i] && ((young_gran[i*GMASK_W+:GMASK_W] & ~gmask[i*GMASK_W+:GMASK_W]) != '0))
+        return 1'b0;
+      if (vld[i] && young_line[i] && (young_gran[i*GMASK_W+:GMASK_W] != gmask[i*GMASK_W+:GMASK_W]))
+        return 1'b0;
       for (int j = i + 1; j < NUM_ENTRIES; j++) begin
         if (vld[i] && vld[j] &&
             (bank[i*BANK_W+:BANK_W] == bank[j*BANK_W+:BANK_W]) &&
             (row[i*ROW_W+:ROW_W] == row[j*ROW_W+:ROW_W]) &&
             (line[i*LINE_W+:LINE_W] == line[j*LINE_W+:LINE_W]) &&
-            ((young_line[i] && young_line[j]) || ((young_gran[i*2+:2] & young_gran[j*2+:2]) != '0)))
+            ((young_line[i] && young_line[j]) ||
+             ((young_gran[i*GMASK_W+:GMASK_W] & young_gran[j*GMASK_W+:GMASK_W]) != '0)))
           return 1'b0;
       end
     end
@@ -90,10 +94,12 @@ module pdc_wr_queue_chk #(
     return 1'b1;
   endfunction
 
-  function automatic bit fields_ok(logic [NUM_ENTRIES-1:0] vld, logic [NUM_ENTRIES*2-1:0] gmask,
-                                   logic [NUM_ENTRIES*2-1:0] full);
+  function automatic bit fields_ok(logic [NUM_ENTRIES-1:0] vld,
+                                   logic [NUM_ENTRIES*GMASK_W-1:0] gmask,
+                                   logic [NUM_ENTRIES*GMASK_W-1:0] full);
     for (int i = 0; i < NUM_ENTRIES; i++) begin
-      if (vld[i] && ((gmask[i*2+:2] == '0) || ((full[i*2+:2] & ~gmask[i*2+:2]) != '0))) return 1'b0;
+      if (vld[i] && (gmask[i*GMASK_W+:GMASK_W] == '0)) return 1'b0;
+      if (vld[i] && ((full[i*GMASK_W+:GMASK_W] & ~gmask[i*GMASK_W+:GMASK_W]) != '0)) return 1'b0;
     end
     return 1'b1;
   endfunction
@@ -187,8 +193,8 @@ module pdc_wr_queue_chk #(
 endmodule
 
 bind pdc_wr_queue pdc_wr_queue_chk #(
-    .RDQ_DEPTH(RDQ_DEPTH),
-    .WRQ_DEPTH(WRQ_DEPTH),
+    .RDQ_DEPTH  (RDQ_DEPTH),
+    .WRQ_DEPTH  (WRQ_DEPTH),
     .WRQ_IDX_W  (WRQ_IDX_W),
     .WRQ_COUNT_W(WRQ_COUNT_W)
 ) u_chk (.*);
