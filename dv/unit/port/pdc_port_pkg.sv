@@ -164,6 +164,20 @@ package pdc_port_pkg;
     longint      accesses_before;
     gran_t       data[$];
     logic [31:0] strb[$];
+
+    // the fields of its AR or AW
+    function void address(output logic [7:0] out_id, output logic [33:0] out_addr,
+                          output logic [7:0] out_len, output logic [2:0] out_size,
+                          output logic [1:0] out_burst, output logic out_lock,
+                          output logic [3:0] out_qos);
+      out_id    = 8'(id);
+      out_addr  = 34'(addr);
+      out_len   = 8'(len);
+      out_size  = 3'(size);
+      out_burst = 2'(burst);
+      out_lock  = lock;
+      out_qos   = 4'(qos);
+    endfunction
   endclass
 
   // The stand-in for both channels. It takes requests with random ready, answers reads after
@@ -230,6 +244,24 @@ package pdc_port_pkg;
 
     function int other_port();
       return (port + $urandom_range(3, 1)) % 4;
+    endfunction
+
+    // One return on the data or forward bus of a channel: the item when there is one, else now
+    // and then noise for another port. The fields keep their values while valid is low.
+    function void put_return(bit have, read_item item, output logic valid,
+                             inout logic [1:0] to_port, inout logic [4:0] slot, inout gran_t data);
+      valid = 1'b0;
+      if (have) begin
+        valid   = 1'b1;
+        to_port = 2'(port);
+        slot    = 5'(item.slot);
+        data    = item.data;
+      end else if ($urandom_range(99, 0) < noise_pct) begin
+        valid   = 1'b1;
+        to_port = 2'(other_port());
+        slot    = 5'($urandom());
+        data    = noise();
+      end
     endfunction
 
     function bit outstanding();
@@ -307,34 +339,15 @@ package pdc_port_pkg;
             pick = i;
           end
         end
-        vif.rdata_valid[ch] = 1'b0;
-        if (pick >= 0) begin
-          vif.rdata_valid[ch]         = 1'b1;
-          vif.rdata_port[ch*2 +: 2]   = 2'(port);
-          vif.rdata_slot[ch*5 +: 5]   = 5'(device_q[ch][pick].slot);
-          vif.rdata_data[ch*256 +: 256] = device_q[ch][pick].data;
-          device_q[ch].delete(pick);
-        end else if ($urandom_range(99, 0) < noise_pct) begin
-          vif.rdata_valid[ch]         = 1'b1;
-          vif.rdata_port[ch*2 +: 2]   = 2'(other_port());
-          vif.rdata_slot[ch*5 +: 5]   = 5'($urandom());
-          vif.rdata_data[ch*256 +: 256] = noise();
-        end
+        put_return(pick >= 0, (pick >= 0) ? device_q[ch][pick] : forward_next[ch],
+                   vif.rdata_valid[ch], vif.rdata_port[ch*2+:2], vif.rdata_slot[ch*5+:5],
+                   vif.rdata_data[ch*256+:256]);
+        if (pick >= 0) device_q[ch].delete(pick);
 
         // forwarded data, one cycle after ready was seen
-        vif.fwd_valid[ch] = 1'b0;
-        if (forward_go[ch]) begin
-          vif.fwd_valid[ch]          = 1'b1;
-          vif.fwd_port[ch*2 +: 2]    = 2'(port);
-          vif.fwd_slot[ch*5 +: 5]    = 5'(forward_next[ch].slot);
-          vif.fwd_data[ch*256 +: 256] = forward_next[ch].data;
-          forward_go[ch] = 1'b0;
-        end else if ($urandom_range(99, 0) < noise_pct) begin
-          vif.fwd_valid[ch]          = 1'b1;
-          vif.fwd_port[ch*2 +: 2]    = 2'(other_port());
-          vif.fwd_slot[ch*5 +: 5]    = 5'($urandom());
-          vif.fwd_data[ch*256 +: 256] = noise();
-        end
+        put_return(forward_go[ch], forward_next[ch], vif.fwd_valid[ch], vif.fwd_port[ch*2+:2],
+                   vif.fwd_slot[ch*5+:5], vif.fwd_data[ch*256+:256]);
+        forward_go[ch] = 1'b0;
 
         // admission pulses
         vif.adm_wr_done[ch] = 1'b0;
@@ -407,34 +420,83 @@ package pdc_port_pkg;
       end
       cycle++;
     endfunction
+
+    // the accesses of the reference split of an accepted burst, in order
+    function void expect_burst(axi_burst b, bit is_write);
+      access_t list[$];
+      if (b.resp != 2'd0) return;
+      rf.accesses(b, is_write, list);
+      foreach (list[i]) begin
+        if (is_write) begin
+          expect_wr.push_back(list[i]);
+          expect_wr_urg.push_back(rf.urgency(b.qos));
+        end else begin
+          expect_rd.push_back(list[i]);
+          expect_rd_urg.push_back(rf.urgency(b.qos));
+        end
+      end
+    endfunction
+  endclass
+
+  // what the read and the write side share: the stand-in, beat counts and the outstanding limit
+  class axi_side;
+    virtual pdc_port_if vif;
+    chan_standin        chans;
+    int                 gap_pct = 30;
+    int                 outstanding;
+    int                 max_outstanding;
+    int                 stall;
+    int                 error_bursts;
+    int                 done;
+    int                 beats;
+    longint             cycle;
+    longint             first_beat = -1;
+    longint             last_beat;
+
+    function new(virtual pdc_port_if vif, chan_standin chans);
+      this.vif   = vif;
+      this.chans = chans;
+    endfunction
+
+    // the next burst to present, unless this cycle is a gap
+    function void take_next(ref axi_burst queue[$], ref axi_burst cur, ref bit pending);
+      if (!pending && queue.size() != 0 && $urandom_range(99, 0) >= gap_pct) begin
+        cur     = queue.pop_front();
+        pending = 1'b1;
+      end
+    endfunction
+
+    function void accepted(axi_burst b, int limit, string what);
+      outstanding++;
+      if (b.resp != 2'd0) error_bursts++;
+      if (outstanding > max_outstanding) max_outstanding = outstanding;
+      port_log::check(outstanding <= limit, $sformatf("%0d %s bursts outstanding", outstanding, what));
+    endfunction
+
+    // READY may be low for three cycles at most while the limit is not reached
+    function void ready_wait(bit valid, bit ready, int limit, string name);
+      if (valid && !ready && outstanding < limit) begin
+        stall++;
+        port_log::check(stall < 4, $sformatf("%s low with %0d bursts outstanding", name, outstanding));
+      end else begin
+        stall = 0;
+      end
+    endfunction
   endclass
 
   // AR and R: drives read bursts, checks every beat against the reference, per-ID order,
   // bursts never interleaved and the outstanding limit
-  class axi_reader;
-    virtual pdc_port_if vif;
+  class axi_reader extends axi_side;
     axi_burst           to_send[$];
     axi_burst           expect_q[256][$];
     axi_burst           ar_cur;
     bit                 ar_pending;
     axi_burst           open;
     int                 open_beat;
-    int                 outstanding;
-    int                 max_outstanding;
-    int                 stall;
     int                 rready_pct = 80;
-    int                 gap_pct = 30;
-    int                 done;
-    int                 beats;
-    int                 error_bursts;
-    longint             cycle;
-    longint             first_beat = -1;
-    longint             last_beat;
-    chan_standin        chans;
 
     function new(virtual pdc_port_if vif, chan_standin chans);
-      this.vif   = vif;
-      this.chans = chans;
+      super.new(vif, chans);
     endfunction
 
     function bit busy();
@@ -451,20 +513,11 @@ package pdc_port_pkg;
     endfunction
 
     function void drive();
-      if (!ar_pending && to_send.size() != 0 && $urandom_range(99, 0) >= gap_pct) begin
-        ar_cur     = to_send.pop_front();
-        ar_pending = 1'b1;
-      end
+      take_next(to_send, ar_cur, ar_pending);
       vif.arvalid = ar_pending;
-      if (ar_pending) begin
-        vif.arid    = 8'(ar_cur.id);
-        vif.araddr  = 34'(ar_cur.addr);
-        vif.arlen   = 8'(ar_cur.len);
-        vif.arsize  = 3'(ar_cur.size);
-        vif.arburst = 2'(ar_cur.burst);
-        vif.arlock  = ar_cur.lock;
-        vif.arqos   = 4'(ar_cur.qos);
-      end
+      if (ar_pending)
+        ar_cur.address(vif.arid, vif.araddr, vif.arlen, vif.arsize, vif.arburst, vif.arlock,
+                       vif.arqos);
       vif.rready = $urandom_range(99, 0) < rready_pct;
     endfunction
 
@@ -472,26 +525,11 @@ package pdc_port_pkg;
       // AR and its limit
       if (vif.arvalid && vif.arready) begin
         expect_q[ar_cur.id].push_back(ar_cur);
-        if (ar_cur.resp == 2'd0) begin
-          access_t list[$];
-          chans.rf.accesses(ar_cur, 1'b0, list);
-          foreach (list[i]) begin
-            chans.expect_rd.push_back(list[i]);
-            chans.expect_rd_urg.push_back(chans.rf.urgency(ar_cur.qos));
-          end
-        end
+        chans.expect_burst(ar_cur, 1'b0);
         ar_pending = 1'b0;
-        outstanding++;
-        if (ar_cur.resp != 2'd0) error_bursts++;
-        if (outstanding > max_outstanding) max_outstanding = outstanding;
-        port_log::check(outstanding <= RD_LIMIT, $sformatf("%0d read bursts outstanding", outstanding));
+        accepted(ar_cur, RD_LIMIT, "read");
       end
-      if (vif.arvalid && !vif.arready && outstanding < RD_LIMIT) begin
-        stall++;
-        port_log::check(stall < 4, $sformatf("ARREADY low with %0d bursts outstanding", outstanding));
-      end else begin
-        stall = 0;
-      end
+      ready_wait(vif.arvalid, vif.arready, RD_LIMIT, "ARREADY");
 
       // R beat
       if (vif.rvalid && vif.rready) begin
@@ -532,8 +570,7 @@ package pdc_port_pkg;
 
   // AW, W and B: drives write bursts with W free to run ahead of AW, checks every B against
   // the AW order and the outstanding limit
-  class axi_writer;
-    virtual pdc_port_if vif;
+  class axi_writer extends axi_side;
     axi_burst           aw_q[$];
     axi_burst           w_q[$];
     axi_burst           b_expect[$];
@@ -542,23 +579,11 @@ package pdc_port_pkg;
     axi_burst           w_cur;
     int                 w_beat;
     bit                 w_pending;
-    int                 outstanding;
-    int                 max_outstanding;
-    int                 stall;
     int                 bready_pct = 80;
-    int                 gap_pct = 30;
-    int                 done;
-    int                 error_bursts;
-    chan_standin        chans;
     longint             accesses_queued;
-    longint             cycle;
-    longint             first_beat = -1;
-    longint             last_beat;
-    int                 beats;
 
     function new(virtual pdc_port_if vif, chan_standin chans);
-      this.vif   = vif;
-      this.chans = chans;
+      super.new(vif, chans);
     endfunction
 
     function void flush();
@@ -578,20 +603,11 @@ package pdc_port_pkg;
     endfunction
 
     function void drive();
-      if (!aw_pending && aw_q.size() != 0 && $urandom_range(99, 0) >= gap_pct) begin
-        aw_cur     = aw_q.pop_front();
-        aw_pending = 1'b1;
-      end
+      take_next(aw_q, aw_cur, aw_pending);
       vif.awvalid = aw_pending;
-      if (aw_pending) begin
-        vif.awid    = 8'(aw_cur.id);
-        vif.awaddr  = 34'(aw_cur.addr);
-        vif.awlen   = 8'(aw_cur.len);
-        vif.awsize  = 3'(aw_cur.size);
-        vif.awburst = 2'(aw_cur.burst);
-        vif.awlock  = aw_cur.lock;
-        vif.awqos   = 4'(aw_cur.qos);
-      end
+      if (aw_pending)
+        aw_cur.address(vif.awid, vif.awaddr, vif.awlen, vif.awsize, vif.awburst, vif.awlock,
+                       vif.awqos);
 
       if (w_cur == null && w_q.size() != 0) begin
         w_cur  = w_q.pop_front();
@@ -612,26 +628,11 @@ package pdc_port_pkg;
     function void sample();
       if (vif.awvalid && vif.awready) begin
         b_expect.push_back(aw_cur);
-        if (aw_cur.resp == 2'd0) begin
-          access_t list[$];
-          chans.rf.accesses(aw_cur, 1'b1, list);
-          foreach (list[i]) begin
-            chans.expect_wr.push_back(list[i]);
-            chans.expect_wr_urg.push_back(chans.rf.urgency(aw_cur.qos));
-          end
-        end
+        chans.expect_burst(aw_cur, 1'b1);
         aw_pending = 1'b0;
-        outstanding++;
-        if (aw_cur.resp != 2'd0) error_bursts++;
-        if (outstanding > max_outstanding) max_outstanding = outstanding;
-        port_log::check(outstanding <= WR_LIMIT, $sformatf("%0d write bursts outstanding", outstanding));
+        accepted(aw_cur, WR_LIMIT, "write");
       end
-      if (vif.awvalid && !vif.awready && outstanding < WR_LIMIT) begin
-        stall++;
-        port_log::check(stall < 4, $sformatf("AWREADY low with %0d bursts outstanding", outstanding));
-      end else begin
-        stall = 0;
-      end
+      ready_wait(vif.awvalid, vif.awready, WR_LIMIT, "AWREADY");
 
       if (vif.wvalid && vif.wready) begin
         if (first_beat < 0) first_beat = cycle;
@@ -991,25 +992,19 @@ package pdc_port_pkg;
       rd.gap_pct         = 0;
       wr.bready_pct      = 100;
       wr.gap_pct         = 0;
-      for (int i = 0; i < 16; i++) begin
+      // 16 reads, then 16 writes
+      for (int i = 0; i < 32; i++) begin
         axi_burst b = new();
-        b.id    = i % 4;
-        b.addr  = read_pages[i % read_pages.size()];
+        bit write = i >= 16;
+        int n = i % 16;
+        b.id    = n % 4;
+        b.addr  = write ? write_pages[n % write_pages.size()] : read_pages[n % read_pages.size()];
         b.len   = 127;
         b.size  = 5;
         b.burst = 1;
         b.resp  = rf.response(b.addr, b.len, b.size, b.burst);
-        queue_read(b);
-      end
-      for (int i = 0; i < 16; i++) begin
-        axi_burst b = new();
-        b.id    = i % 4;
-        b.addr  = write_pages[i % write_pages.size()];
-        b.len   = 127;
-        b.size  = 5;
-        b.burst = 1;
-        b.resp  = rf.response(b.addr, b.len, b.size, b.burst);
-        queue_write(b);
+        if (write) queue_write(b);
+        else queue_read(b);
       end
       wait_idle();
       check_memory();
@@ -1078,9 +1073,23 @@ package pdc_port_pkg;
     // WRAP bursts of two and four beats from every start granule, and narrow ones from every
     // start beat of a one-line window
     task automatic wrap_case(int rounds);
-      check_split(directed(0, 'h60, 3, 5, 2), 1'b0, '{'h40, 'h00, 'h40}, '{2'b10, 2'b11, 2'b01});
-      check_split(directed(0, 'h20, 1, 5, 2), 1'b1, '{'h00, 'h00}, '{2'b10, 2'b01});
-      check_split(directed(0, 'h10, 3, 4, 2), 1'b1, '{'h00, 'h00}, '{2'b11, 2'b01});
+      // every start beat of the two- and four-beat windows, as read and as write
+      for (int write = 0; write < 2; write++) begin
+        check_split(directed(0, 'h00, 3, 5, 2), 1'(write), '{'h00, 'h40}, '{2'b11, 2'b11});
+        check_split(directed(0, 'h20, 3, 5, 2), 1'(write), '{'h00, 'h40, 'h00},
+                    '{2'b10, 2'b11, 2'b01});
+        check_split(directed(0, 'h40, 3, 5, 2), 1'(write), '{'h40, 'h00}, '{2'b11, 2'b11});
+        check_split(directed(0, 'h60, 3, 5, 2), 1'(write), '{'h40, 'h00, 'h40},
+                    '{2'b10, 2'b11, 2'b01});
+        check_split(directed(0, 'h00, 1, 5, 2), 1'(write), '{'h00}, '{2'b11});
+        check_split(directed(0, 'h20, 1, 5, 2), 1'(write), '{'h00, 'h00}, '{2'b10, 2'b01});
+        check_split(directed(0, 'h00, 3, 4, 2), 1'(write), '{'h00}, '{2'b11});
+        check_split(directed(0, 'h10, 3, 4, 2), 1'(write), '{'h00, 'h00}, '{2'b11, 2'b01});
+        check_split(directed(0, 'h20, 3, 4, 2), 1'(write), '{'h00, 'h00}, '{2'b10, 2'b01});
+        check_split(directed(0, 'h30, 3, 4, 2), 1'(write), '{'h00, 'h00}, '{2'b10, 2'b11});
+        check_split(directed(0, 'h10, 1, 4, 2), 1'(write), '{'h00}, '{2'b01});
+        check_split(directed(0, 'h30, 1, 4, 2), 1'(write), '{'h00}, '{2'b10});
+      end
       for (int r = 0; r < rounds; r++) begin
         longint rpage = read_pages[$urandom_range(read_pages.size() - 1, 0)];
         longint wpage = write_pages[$urandom_range(write_pages.size() - 1, 0)];
