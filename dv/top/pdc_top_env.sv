@@ -613,14 +613,39 @@ package pdc_top_env_pkg;
       wait_idle();
     endtask
 
-    // fill every queue, holding the responses back
-    task fill_queues();
+    // responses held back and requests sent without gaps
+    function void hold_responses();
       foreach (master[p]) begin
         master[p].hold_rready = 1;
         master[p].hold_bready = 1;
         master[p].ar_gap_pct = 0;
         master[p].aw_gap_pct = 0;
         master[p].w_gap_pct = 0;
+      end
+    endfunction
+
+    // A PHY update that is never released stops both channels.
+    task stop_channels();
+      for (int c = 0; c < 2; c++) begin
+        phy[c].phyupd_hold_min = 1000000;
+        phy[c].phyupd_hold_max = 1000000;
+        phy[c].request_update_now();
+      end
+      for (int n = 0; n < 3000; n++) begin
+        if (phy[0].upd_state == pdc_phy_model::UPD_HOLD &&
+            phy[1].upd_state == pdc_phy_model::UPD_HOLD)
+          break;
+        @(negedge sys.clk);
+      end
+      pdc_report::check(phy[0].upd_state == pdc_phy_model::UPD_HOLD &&
+                        phy[1].upd_state == pdc_phy_model::UPD_HOLD, "reset",
+                        "PHY update not acknowledged", "");
+    endtask
+
+    // fill every queue, holding the responses back
+    task fill_queues();
+      hold_responses();
+      foreach (master[p]) begin
         for (int i = 0; i < 40; i++) begin
           master[p].queue(make(0, (34'(p) << 20) + 34'(i * 128), 3));
           master[p].queue(make(1, (34'(p) << 20) + 34'(i * 128 + 64), 1));

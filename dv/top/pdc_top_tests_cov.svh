@@ -417,24 +417,8 @@
       bit seen;
       lp_bring_up();
       set_backpressure(100, 0);
-      foreach (master[p]) begin
-        master[p].hold_rready = 1;
-        master[p].hold_bready = 1;
-        master[p].ar_gap_pct = 0;
-        master[p].aw_gap_pct = 0;
-        master[p].w_gap_pct = 0;
-      end
-      for (int c = 0; c < 2; c++) begin
-        phy[c].phyupd_hold_min = 1000000;
-        phy[c].phyupd_hold_max = 1000000;
-        phy[c].request_update_now();
-      end
-      for (int n = 0; n < 3000; n++) begin
-        if (phy[0].upd_state == pdc_phy_model::UPD_HOLD &&
-            phy[1].upd_state == pdc_phy_model::UPD_HOLD)
-          break;
-        @(negedge sys.clk);
-      end
+      hold_responses();
+      stop_channels();
       foreach (master[p]) begin
         for (int i = 0; i < 32; i++)
           master[p].queue(make(0, lp_address(i % 2, i / 2, 40 + p, 2 * (i % 8)), 0));
@@ -506,31 +490,14 @@
         fw.program_config();
       end
       set_backpressure(100, 0);
+      hold_responses();
       foreach (master[p]) begin
-        master[p].hold_rready = 1;
-        master[p].hold_bready = 1;
-        master[p].ar_gap_pct = 0;
-        master[p].aw_gap_pct = 0;
-        master[p].w_gap_pct = 0;
         master[p].rd_limit = PDC_RD_OUTSTANDING;
         master[p].wr_limit = PDC_WR_OUTSTANDING;
       end
 
       // both channels stopped
-      for (int c = 0; c < 2; c++) begin
-        phy[c].phyupd_hold_min = 1000000;
-        phy[c].phyupd_hold_max = 1000000;
-        phy[c].request_update_now();
-      end
-      for (int n = 0; n < 3000; n++) begin
-        if (phy[0].upd_state == pdc_phy_model::UPD_HOLD &&
-            phy[1].upd_state == pdc_phy_model::UPD_HOLD)
-          break;
-        @(negedge sys.clk);
-      end
-      pdc_report::check(phy[0].upd_state == pdc_phy_model::UPD_HOLD &&
-                        phy[1].upd_state == pdc_phy_model::UPD_HOLD, "reset",
-                        "PHY update not acknowledged", "");
+      stop_channels();
 
       // granule i of a port goes to channel i % 2, in its own row of bank i / 2 % 16
       foreach (master[p]) begin

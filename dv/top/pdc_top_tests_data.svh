@@ -272,14 +272,8 @@
     // channels and every port queues more reads and writes than the channels hold.
     task fill_everything();
       int waiting_rd[2], waiting_wr[2];
-      foreach (master[p]) begin
-        master[p].hold_rready = 1;
-        master[p].hold_bready = 1;
-        master[p].ar_gap_pct = 0;
-        master[p].aw_gap_pct = 0;
-        master[p].w_gap_pct = 0;
-        master[p].w_lead = 2;
-      end
+      hold_responses();
+      foreach (master[p]) master[p].w_lead = 2;
 
       // return RAM data
       foreach (master[p])
@@ -287,20 +281,7 @@
       wait_cycles(800);
 
       // both channels stopped
-      for (int c = 0; c < 2; c++) begin
-        phy[c].phyupd_hold_min = 1000000;
-        phy[c].phyupd_hold_max = 1000000;
-        phy[c].request_update_now();
-      end
-      for (int n = 0; n < 3000; n++) begin
-        if (phy[0].upd_state == pdc_phy_model::UPD_HOLD &&
-            phy[1].upd_state == pdc_phy_model::UPD_HOLD)
-          break;
-        @(negedge sys.clk);
-      end
-      pdc_report::check(phy[0].upd_state == pdc_phy_model::UPD_HOLD &&
-                        phy[1].upd_state == pdc_phy_model::UPD_HOLD, "reset",
-                        "PHY update not acknowledged", "");
+      stop_channels();
 
       // more than every queue holds
       foreach (master[p]) begin

@@ -70,6 +70,8 @@
     int pair_open_row[2][16];
     int pairs_checked;
     int pairs_bad;
+    int pairs_then_read;
+    bit pair_just_closed[2];
     bit pair_monitor_on;
 
     function void pair_expect(int ch, logic [33:0] addr);
@@ -81,6 +83,11 @@
       int row = pair_open_row[ch][bank];
       bit [27:0] key0 = pdc_dev_model::key(bank, row, col & ~1);
       bit paired = 0;
+
+      // a RD right after a pair shows the batch end that waited for its second WR
+      if (pair_just_closed[ch] && op == PDC_OP_RD) pairs_then_read++;
+      pair_just_closed[ch] = 0;
+
       for (int i = 0; i < pair_open[ch].size(); i++) begin
         line_pair_t p = pair_open[ch][i];
         if (op != PDC_OP_RD && p.bank == bank && p.row == row && p.line == col >> 1 &&
@@ -94,6 +101,7 @@
                                         p.read_between ? ", a RD among them" : ""));
           end
           pair_open[ch].delete(i);
+          pair_just_closed[ch] = 1;
           paired = 1;
           break;
         end
@@ -217,10 +225,19 @@
         end
       join
       wait_idle();
-      $display("second column: %0d reads of a second granule, %0d sent before its WR, %0d write pairs checked",
-               reads, in_window, pairs_checked);
+      $display("second column: %0d reads of a second granule, %0d sent before its WR, %0d write pairs checked, %0d followed by a RD",
+               reads, in_window, pairs_checked, pairs_then_read);
       pdc_report::check(pairs_checked >= lines / 2, "line", "too few whole-line writes checked",
                         $sformatf("%0d of %0d", pairs_checked, lines));
+
+      // The race needs a batch end that waits on an open pair and a second-granule read in
+      // flight before the second WR, so we require enough of both.
+      pdc_report::check(pairs_then_read >= pairs_checked / 4, "line",
+                        "too few write batches ended right after a pair",
+                        $sformatf("%0d of %0d pairs", pairs_then_read, pairs_checked));
+      pdc_report::check(in_window >= reads / 2, "line",
+                        "too few second-granule reads sent before the second WR",
+                        $sformatf("%0d of %0d reads", in_window, reads));
     endtask
 
     // Write-queue index reuse against forwards
@@ -574,33 +591,14 @@
     // Like fill_everything, with every request one whole 64-byte line, alternating channels.
     task fill_lines();
       int waiting_rd[2], waiting_wr[2];
-      foreach (master[p]) begin
-        master[p].hold_rready = 1;
-        master[p].hold_bready = 1;
-        master[p].ar_gap_pct = 0;
-        master[p].aw_gap_pct = 0;
-        master[p].w_gap_pct = 0;
-        master[p].w_lead = 2;
-      end
+      hold_responses();
+      foreach (master[p]) master[p].w_lead = 2;
       foreach (master[p])
         for (int i = 0; i < 8; i++)
           master[p].queue(make(0, line_address(i % 2, i % 16, 'h100 + p, i / 2), 1));
       wait_cycles(800);
 
-      for (int c = 0; c < 2; c++) begin
-        phy[c].phyupd_hold_min = 1000000;
-        phy[c].phyupd_hold_max = 1000000;
-        phy[c].request_update_now();
-      end
-      for (int n = 0; n < 3000; n++) begin
-        if (phy[0].upd_state == pdc_phy_model::UPD_HOLD &&
-            phy[1].upd_state == pdc_phy_model::UPD_HOLD)
-          break;
-        @(negedge sys.clk);
-      end
-      pdc_report::check(phy[0].upd_state == pdc_phy_model::UPD_HOLD &&
-                        phy[1].upd_state == pdc_phy_model::UPD_HOLD, "reset",
-                        "PHY update not acknowledged", "");
+      stop_channels();
 
       // more lines than every queue holds
       foreach (master[p]) begin
