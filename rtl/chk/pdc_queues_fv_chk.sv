@@ -1,3 +1,5 @@
+`include "pdc_widths.vh"
+
 // Same-line ordering of admission and the command queues against a ghost admission order
 module pdc_queues_fv_chk #(
     parameter int RDQ_DEPTH = 48,
@@ -5,66 +7,71 @@ module pdc_queues_fv_chk #(
     parameter int RDQ_IDX_W = (RDQ_DEPTH > 1) ? $clog2(RDQ_DEPTH) : 1,
     parameter int WRQ_IDX_W = (WRQ_DEPTH > 1) ? $clog2(WRQ_DEPTH) : 1
 ) (
-    input logic            clk,
-    input logic            rst_n,
-    input logic [  RDQ_IDX_W-1:0] rdq_alloc_idx,
-    input logic            adm_rd_take_s0,
-    input logic [  WRQ_IDX_W-1:0] wrq_alloc_idx,
-    input logic            adm_wr_take_s0,
-    input logic            adm_rd_valid_s1,
-    input logic [     3:0] adm_rd_bank_s1,
-    input logic [    17:0] adm_rd_row_s1,
-    input logic [     4:0] adm_rd_line_s1,
-    input logic [     1:0] adm_rd_gmask_s1,
-    input logic            adm_wr_valid_s1,
-    input logic [     3:0] adm_wr_bank_s1,
-    input logic [    17:0] adm_wr_row_s1,
-    input logic [     4:0] adm_wr_line_s1,
-    input logic [     1:0] adm_wr_gmask_s1,
-    input logic            adm_wb_we,
-    input logic [    63:0] adm_wb_strb,
-    input logic            adm_rd_valid_s2,
-    input logic            adm_rd_release_s2,
-    input logic [  RDQ_IDX_W-1:0] adm_rd_idx_s2,
-    input logic            adm_wr_valid_s2,
-    input logic [  WRQ_IDX_W-1:0] adm_wr_idx_s2,
-    input logic            adm_fwd_valid,
-    input logic [  WRQ_IDX_W-1:0] adm_fwd_idx,
-    input logic [     1:0] adm_fwd_gmask,
-    input logic [   RDQ_DEPTH-1:0] rdq_vld,
-    input logic [   RDQ_DEPTH-1:0] rdq_dep_clr,
-    input logic [   WRQ_DEPTH-1:0] wrq_vld,
-    input logic [   WRQ_DEPTH-1:0] wrq_dep_clr,
-    input logic [   RDQ_DEPTH-1:0] rd_dep_vld,
-    input logic [RDQ_DEPTH*WRQ_IDX_W-1:0] rd_dep_idx,
-    input logic [ WRQ_DEPTH*RDQ_DEPTH-1:0] wr_dep_rd,
-    input logic [   WRQ_DEPTH-1:0] wr_dep_vld,
-    input logic [WRQ_DEPTH*WRQ_IDX_W-1:0] wr_dep_idx,
-    input logic [   RDQ_DEPTH-1:0] sch_rd_issue,
-    input logic [   WRQ_DEPTH-1:0] sch_wr_issue,
-    input logic            rdq_alloc_vld,
-    input logic            wrq_alloc_vld,
-    input logic [   RDQ_DEPTH-1:0] rd_busy,
-    input logic [   WRQ_DEPTH-1:0] wr_busy,
-    input logic [ RDQ_DEPTH*4-1:0] rdq_bank,
-    input logic [RDQ_DEPTH*18-1:0] rdq_row,
-    input logic [ RDQ_DEPTH*5-1:0] rdq_line,
-    input logic [ RDQ_DEPTH*2-1:0] rdq_gmask,
-    input logic [ WRQ_DEPTH*4-1:0] wrq_bank,
-    input logic [WRQ_DEPTH*18-1:0] wrq_row,
-    input logic [ WRQ_DEPTH*5-1:0] wrq_line,
-    input logic [ WRQ_DEPTH*2-1:0] wrq_gmask,
-    input logic [ WRQ_DEPTH*2-1:0] wrq_full,
-    input logic [   WRQ_DEPTH-1:0] wr_young_line,
-    input logic [ WRQ_DEPTH*2-1:0] wr_young_gran,
-    input logic [   WRQ_DEPTH-1:0] wbf_free
+    input logic                                 clk,
+    input logic                                 rst_n,
+    input logic [RDQ_IDX_W-1:0]                 rdq_alloc_idx,
+    input logic                                 adm_rd_take_s0,
+    input logic [WRQ_IDX_W-1:0]                 wrq_alloc_idx,
+    input logic                                 adm_wr_take_s0,
+    input logic                                 adm_rd_valid_s1,
+    input logic [`PDC_BANK_W-1:0]               adm_rd_bank_s1,
+    input logic [`PDC_ROW_W-1:0]                adm_rd_row_s1,
+    input logic [`PDC_LINE_COL_W-1:0]           adm_rd_line_s1,
+    input logic [`PDC_GMASK_W-1:0]              adm_rd_gmask_s1,
+    input logic                                 adm_wr_valid_s1,
+    input logic [`PDC_BANK_W-1:0]               adm_wr_bank_s1,
+    input logic [`PDC_ROW_W-1:0]                adm_wr_row_s1,
+    input logic [`PDC_LINE_COL_W-1:0]           adm_wr_line_s1,
+    input logic [`PDC_GMASK_W-1:0]              adm_wr_gmask_s1,
+    input logic                                 adm_wb_we,
+    input logic [`PDC_LINE_MASK_W-1:0]          adm_wb_strb,
+    input logic                                 adm_rd_valid_s2,
+    input logic                                 adm_rd_release_s2,
+    input logic [RDQ_IDX_W-1:0]                 adm_rd_idx_s2,
+    input logic                                 adm_wr_valid_s2,
+    input logic [WRQ_IDX_W-1:0]                 adm_wr_idx_s2,
+    input logic                                 adm_fwd_valid,
+    input logic [WRQ_IDX_W-1:0]                 adm_fwd_idx,
+    input logic [`PDC_GMASK_W-1:0]              adm_fwd_gmask,
+    input logic [RDQ_DEPTH-1:0]                 rdq_vld,
+    input logic [RDQ_DEPTH-1:0]                 rdq_dep_clr,
+    input logic [WRQ_DEPTH-1:0]                 wrq_vld,
+    input logic [WRQ_DEPTH-1:0]                 wrq_dep_clr,
+    input logic [RDQ_DEPTH-1:0]                 rd_dep_vld,
+    input logic [RDQ_DEPTH*WRQ_IDX_W-1:0]       rd_dep_idx,
+    input logic [WRQ_DEPTH*RDQ_DEPTH-1:0]       wr_dep_rd,
+    input logic [WRQ_DEPTH-1:0]                 wr_dep_vld,
+    input logic [WRQ_DEPTH*WRQ_IDX_W-1:0]       wr_dep_idx,
+    input logic [RDQ_DEPTH-1:0]                 sch_rd_issue,
+    input logic [WRQ_DEPTH-1:0]                 sch_wr_issue,
+    input logic                                 rdq_alloc_vld,
+    input logic                                 wrq_alloc_vld,
+    input logic [RDQ_DEPTH-1:0]                 rd_busy,
+    input logic [WRQ_DEPTH-1:0]                 wr_busy,
+    input logic [RDQ_DEPTH*`PDC_BANK_W-1:0]     rdq_bank,
+    input logic [RDQ_DEPTH*`PDC_ROW_W-1:0]      rdq_row,
+    input logic [RDQ_DEPTH*`PDC_LINE_COL_W-1:0] rdq_line,
+    input logic [RDQ_DEPTH*`PDC_GMASK_W-1:0]    rdq_gmask,
+    input logic [WRQ_DEPTH*`PDC_BANK_W-1:0]     wrq_bank,
+    input logic [WRQ_DEPTH*`PDC_ROW_W-1:0]      wrq_row,
+    input logic [WRQ_DEPTH*`PDC_LINE_COL_W-1:0] wrq_line,
+    input logic [WRQ_DEPTH*`PDC_GMASK_W-1:0]    wrq_gmask,
+    input logic [WRQ_DEPTH*`PDC_GMASK_W-1:0]    wrq_full,
+    input logic [WRQ_DEPTH-1:0]                 wr_young_line,
+    input logic [WRQ_DEPTH*`PDC_GMASK_W-1:0]    wr_young_gran,
+    input logic [WRQ_DEPTH-1:0]                 wbf_free
 );
 
   // Slots 0..RDQ_DEPTH-1 are read entries and RDQ_DEPTH..RDQ_DEPTH+WRQ_DEPTH-1 write entries, each from its _s1 admission
   // until its issue, or until its forward for a read.
   localparam int NUM_SLOTS = RDQ_DEPTH + WRQ_DEPTH;
   localparam int SLOT_IDX_W = $clog2(NUM_SLOTS);
-  localparam int AW = 27;
+  localparam int BANK_W = `PDC_BANK_W;
+  localparam int ROW_W = `PDC_ROW_W;
+  localparam int LINE_W = `PDC_LINE_COL_W;
+  localparam int GMASK_W = `PDC_GMASK_W;
+  localparam int MASK_W = `PDC_MASK_W;
+  localparam int AW = BANK_W + ROW_W + LINE_W;
 
   function automatic logic [SLOT_IDX_W-1:0] rd_slot(input logic [RDQ_IDX_W-1:0] idx);
     return SLOT_IDX_W'(idx);
@@ -89,8 +96,8 @@ module pdc_queues_fv_chk #(
   logic [         NUM_SLOTS-1:0] queued_q;
   logic [NUM_SLOTS-1:0][NUM_SLOTS-1:0] older_q;
   logic [NUM_SLOTS-1:0][AW-1:0] addr_q;
-  logic [NUM_SLOTS-1:0][1:0] gmask_q;
-  logic [WRQ_DEPTH-1:0][1:0] full_q;
+  logic [NUM_SLOTS-1:0][GMASK_W-1:0] gmask_q;
+  logic [WRQ_DEPTH-1:0][GMASK_W-1:0] full_q;
   logic [         NUM_SLOTS-1:0] live_d;
   logic [         NUM_SLOTS-1:0] queued_d;
   logic [NUM_SLOTS-1:0][NUM_SLOTS-1:0] older_d;
@@ -151,8 +158,8 @@ module pdc_queues_fv_chk #(
     if (wr_v_s1_q) begin
       addr_q[wr_slot(wr_idx_s1_q)]  <= {adm_wr_bank_s1, adm_wr_row_s1, adm_wr_line_s1};
       gmask_q[wr_slot(wr_idx_s1_q)] <= adm_wr_gmask_s1;
-      full_q[wr_idx_s1_q] <= {adm_wr_gmask_s1[1] && (&adm_wb_strb[63:32]),
-                              adm_wr_gmask_s1[0] && (&adm_wb_strb[31:0])};
+      full_q[wr_idx_s1_q] <= {adm_wr_gmask_s1[1] && (&adm_wb_strb[MASK_W+:MASK_W]),
+                              adm_wr_gmask_s1[0] && (&adm_wb_strb[0+:MASK_W])};
     end
   end
 
@@ -216,7 +223,7 @@ module pdc_queues_fv_chk #(
   logic ok_youngest;
   logic ok_dep_clr;
   logic [WRQ_DEPTH-1:0] wr_newer;
-  logic [WRQ_DEPTH-1:0][1:0] wr_newer_gran;
+  logic [WRQ_DEPTH-1:0][GMASK_W-1:0] wr_newer_gran;
 
   always_comb begin
     ok_pipe = (adm_rd_valid_s1 == rd_v_s1_q) && (adm_wr_valid_s1 == wr_v_s1_q) &&
@@ -320,14 +327,18 @@ module pdc_queues_fv_chk #(
     // queued fields match the admitted access
     ok_fields = 1'b1;
     for (int r = 0; r < RDQ_DEPTH; r++) begin
-      if (queued_q[r] && (({rdq_bank[r*4+:4], rdq_row[r*18+:18], rdq_line[r*5+:5]} != addr_q[r]) ||
-                          (rdq_gmask[r*2+:2] != gmask_q[r])))
+      if (queued_q[r] &&
+          (({rdq_bank[r*BANK_W+:BANK_W], rdq_row[r*ROW_W+:ROW_W], rdq_line[r*LINE_W+:LINE_W]}
+            != addr_q[r]) ||
+           (rdq_gmask[r*GMASK_W+:GMASK_W] != gmask_q[r])))
         ok_fields = 1'b0;
     end
     for (int w = 0; w < WRQ_DEPTH; w++) begin
       if (queued_q[RDQ_DEPTH+w] &&
-          (({wrq_bank[w*4+:4], wrq_row[w*18+:18], wrq_line[w*5+:5]} != addr_q[RDQ_DEPTH+w]) ||
-           (wrq_gmask[w*2+:2] != gmask_q[RDQ_DEPTH+w]) || (wrq_full[w*2+:2] != full_q[w])))
+          (({wrq_bank[w*BANK_W+:BANK_W], wrq_row[w*ROW_W+:ROW_W], wrq_line[w*LINE_W+:LINE_W]}
+            != addr_q[RDQ_DEPTH+w]) ||
+           (wrq_gmask[w*GMASK_W+:GMASK_W] != gmask_q[RDQ_DEPTH+w]) ||
+           (wrq_full[w*GMASK_W+:GMASK_W] != full_q[w])))
         ok_fields = 1'b0;
     end
 
@@ -345,7 +356,8 @@ module pdc_queues_fv_chk #(
         end
       end
       if (queued_q[RDQ_DEPTH+w] && ((wr_young_line[w] == wr_newer[w]) ||
-                                    (wr_young_gran[w*2+:2] != (gmask_q[RDQ_DEPTH+w] & ~wr_newer_gran[w]))))
+                                    (wr_young_gran[w*GMASK_W+:GMASK_W]
+                                     != (gmask_q[RDQ_DEPTH+w] & ~wr_newer_gran[w]))))
         ok_youngest = 1'b0;
     end
 

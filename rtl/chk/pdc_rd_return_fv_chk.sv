@@ -1,59 +1,67 @@
+`include "pdc_widths.vh"
+
 // Read slots of one port against a ghost scoreboard: every reserved slot is read out exactly once
 module pdc_rd_return_fv_chk #(
     parameter int PORT  = 0,
     parameter int SEQ_W = 9
 ) (
-    input logic       clk,
-    input logic       rst_n,
-    input logic       rdp_alloc_valid,
-    input logic [4:0] rrt_alloc_idx,
-    input logic       rdp_resv_valid,
-    input logic       rdp_resv_ch,
-    input logic       rdp_resv_pair,
-    input logic [9:0] rdp_resv_slot,
-    input logic [4:0] rdp_resv_burst,
-    input logic       rdp_resv_last,
-    input logic [1:0] ch_rdata_valid,
-    input logic [3:0] ch_rdata_port,
-    input logic [9:0] ch_rdata_slot,
-    input logic [1:0] ch_fwd_valid,
-    input logic [1:0] ch_fwd_ready,
-    input logic [3:0] ch_fwd_port,
-    input logic [9:0] ch_fwd_slot,
-    input logic       rd_issue,
-    input logic [5:0] rd_slot,
-    input logic [4:0] rd_burst,
-    input logic       rd_slot_end,
-    input logic       rd_last
+    input logic                                   clk,
+    input logic                                   rst_n,
+    input logic                                   rdp_alloc_valid,
+    input logic [`PDC_RD_BURST_W-1:0]             rrt_alloc_idx,
+    input logic                                   rdp_resv_valid,
+    input logic                                   rdp_resv_ch,
+    input logic                                   rdp_resv_pair,
+    input logic [`PDC_LINE_GRANS*`PDC_SLOT_W-1:0] rdp_resv_slot,
+    input logic [`PDC_RD_BURST_W-1:0]             rdp_resv_burst,
+    input logic                                   rdp_resv_last,
+    input logic [`PDC_NUM_CH-1:0]                 ch_rdata_valid,
+    input logic [`PDC_NUM_CH*`PDC_PORT_W-1:0]     ch_rdata_port,
+    input logic [`PDC_NUM_CH*`PDC_SLOT_W-1:0]     ch_rdata_slot,
+    input logic [`PDC_NUM_CH-1:0]                 ch_fwd_valid,
+    input logic [`PDC_NUM_CH-1:0]                 ch_fwd_ready,
+    input logic [`PDC_NUM_CH*`PDC_PORT_W-1:0]     ch_fwd_port,
+    input logic [`PDC_NUM_CH*`PDC_SLOT_W-1:0]     ch_fwd_slot,
+    input logic                                   rd_issue,
+    input logic [`PDC_SLOT_W:0]                   rd_slot,
+    input logic [`PDC_RD_BURST_W-1:0]             rd_burst,
+    input logic                                   rd_slot_end,
+    input logic                                   rd_last
 );
+
+  `include "pdc_params.vh"
+
+  localparam int CH_SLOT_W = 1 + PDC_SLOT_W;
+  localparam int SLOTS = PDC_NUM_CH * PDC_RDB_SLOTS;
+  localparam int BURST_W = `PDC_RD_BURST_W;
 
   // Slot s is held from its reservation until the last beat of its granule is read from the
   // RAM, and filled once its data (device or forward) has arrived. Each slot keeps its burst
   // and its place in the burst, and each burst counts its reserved and its read granules.
-  logic [63:0]      held_q;
-  logic [63:0]      filled_q;
-  logic [63:0][4:0] slot_burst_q;
-  logic [63:0][SEQ_W-1:0] slot_seq_q;
-  logic [31:0][SEQ_W-1:0] resv_cnt_q;
-  logic [31:0][SEQ_W-1:0] read_cnt_q;
-  logic [31:0]      resv_end_q;
-  logic [1:0]       fwd_ready_q;
+  logic [SLOTS-1:0]                             held_q;
+  logic [SLOTS-1:0]                             filled_q;
+  logic [SLOTS-1:0][BURST_W-1:0]                slot_burst_q;
+  logic [SLOTS-1:0][SEQ_W-1:0]                  slot_seq_q;
+  logic [PDC_RD_OUTSTANDING-1:0][SEQ_W-1:0]     resv_cnt_q;
+  logic [PDC_RD_OUTSTANDING-1:0][SEQ_W-1:0]     read_cnt_q;
+  logic [PDC_RD_OUTSTANDING-1:0]                resv_end_q;
+  logic [PDC_NUM_CH-1:0]                        fwd_ready_q;
 
-  logic [5:0]       resv_slot;
-  logic [5:0]       resv_second;
-  logic [1:0]       dev_hit;
-  logic [1:0]       fwd_hit;
-  logic [1:0][5:0]  dev_slot;
-  logic [1:0][5:0]  fwd_slot;
+  logic [CH_SLOT_W-1:0]                         resv_slot;
+  logic [CH_SLOT_W-1:0]                         resv_second;
+  logic [PDC_NUM_CH-1:0]                        dev_hit;
+  logic [PDC_NUM_CH-1:0]                        fwd_hit;
+  logic [PDC_NUM_CH-1:0][CH_SLOT_W-1:0]         dev_slot;
+  logic [PDC_NUM_CH-1:0][CH_SLOT_W-1:0]         fwd_slot;
 
   always_comb begin
-    resv_slot   = {rdp_resv_ch, rdp_resv_slot[4:0]};
-    resv_second = {rdp_resv_ch, rdp_resv_slot[9:5]};
-    for (int c = 0; c < 2; c++) begin
-      dev_hit[c]  = ch_rdata_valid[c] && (int'(ch_rdata_port[c*2+:2]) == PORT);
-      fwd_hit[c]  = ch_fwd_valid[c] && (int'(ch_fwd_port[c*2+:2]) == PORT);
-      dev_slot[c] = {1'(c), ch_rdata_slot[c*5+:5]};
-      fwd_slot[c] = {1'(c), ch_fwd_slot[c*5+:5]};
+    resv_slot   = {rdp_resv_ch, rdp_resv_slot[0+:PDC_SLOT_W]};
+    resv_second = {rdp_resv_ch, rdp_resv_slot[PDC_SLOT_W+:PDC_SLOT_W]};
+    for (int c = 0; c < PDC_NUM_CH; c++) begin
+      dev_hit[c]  = ch_rdata_valid[c] && (int'(ch_rdata_port[c*PDC_PORT_W+:PDC_PORT_W]) == PORT);
+      fwd_hit[c]  = ch_fwd_valid[c] && (int'(ch_fwd_port[c*PDC_PORT_W+:PDC_PORT_W]) == PORT);
+      dev_slot[c] = {1'(c), ch_rdata_slot[c*PDC_SLOT_W+:PDC_SLOT_W]};
+      fwd_slot[c] = {1'(c), ch_fwd_slot[c*PDC_SLOT_W+:PDC_SLOT_W]};
     end
   end
 
@@ -83,7 +91,7 @@ module pdc_rd_return_fv_chk #(
       end
 
       // data in
-      for (int c = 0; c < 2; c++) begin
+      for (int c = 0; c < PDC_NUM_CH; c++) begin
         if (dev_hit[c]) filled_q[dev_slot[c]] <= 1'b1;
         if (fwd_hit[c]) filled_q[fwd_slot[c]] <= 1'b1;
       end
@@ -121,11 +129,11 @@ module pdc_rd_return_fv_chk #(
     // Data arrives once for a held slot, and a forward only after ready. This is the channel
     // side of the contract.
     ok_fill = 1'b1;
-    for (int c = 0; c < 2; c++) begin
+    for (int c = 0; c < PDC_NUM_CH; c++) begin
       if (dev_hit[c] && (!held_q[dev_slot[c]] || filled_q[dev_slot[c]])) ok_fill = 1'b0;
       if (fwd_hit[c] && (!held_q[fwd_slot[c]] || filled_q[fwd_slot[c]] || !fwd_ready_q[c]))
         ok_fill = 1'b0;
-      if (dev_hit[c] && fwd_hit[c] && (ch_rdata_slot[c*5+:5] == ch_fwd_slot[c*5+:5])) ok_fill = 1'b0;
+      if (dev_hit[c] && fwd_hit[c] && (dev_slot[c] == fwd_slot[c])) ok_fill = 1'b0;
     end
 
     // a beat is read from a held and filled slot of its burst, in reservation order
