@@ -246,8 +246,9 @@ package pdc_port_pkg;
       return (port + $urandom_range(3, 1)) % 4;
     endfunction
 
-    // One return on the data or forward bus of a channel: the item when there is one, else now
-    // and then noise for another port. The fields keep their values while valid is low.
+    // One return on the data or forward bus of a channel, the item when there is one and
+    // otherwise now and then noise for another port. The fields keep their values while valid
+    // is low.
     function void put_return(bit have, read_item item, output logic valid,
                              inout logic [1:0] to_port, inout logic [4:0] slot, inout gran_t data);
       valid = 1'b0;
@@ -438,7 +439,7 @@ package pdc_port_pkg;
     endfunction
   endclass
 
-  // what the read and the write side share: the stand-in, beat counts and the outstanding limit
+  // the stand-in, beat counts and outstanding limit of the read and the write side
   class axi_side;
     virtual pdc_port_if vif;
     chan_standin        chans;
