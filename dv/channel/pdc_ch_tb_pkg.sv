@@ -875,35 +875,85 @@ package pdc_ch_tb_pkg;
       return lo;
     endfunction
 
-    // The two columns of an entry go to one bank, the second as soon as tCCD_L (or tCCDMW
-    // between masked writes) allows, with no column of the other direction between them. We
-    // allow one cycle for the phase and one for the pick. Reads whose RD could belong to more
-    // than one admitted read of the granule are left out.
+    // The two columns of an entry go to one bank with no column of the other direction
+    // between them, and the second goes as soon as the device allows it. That is tCCD_L after
+    // the first, or tCCD_L or tCCD_S after a column of this direction sent between them, and
+    // for an MWR also tCCDMW after the last MWR to the bank, which may belong to another entry
+    // and may have gone before the first column. Each spacing is rounded up to whole cycles,
+    // and we allow one more cycle for the phase and one for the pick. Reads whose RD could
+    // belong to more than one admitted read of the granule are left out.
     function void check_entry_pairs();
-      int checked = 0, late = 0, crossed = 0;
+      dev_cmd_t cols[$];
+      int col_at[longint];
+      int checked = 0, late = 0, crossed = 0, held_mwr = 0, same_group = 0;
+      if (!dev.log_cmds) begin
+        fail("entry pairs not checked", "the device command log is off");
+        return;
+      end
+      foreach (dev.cmd_log[i])
+        if (pdc_dev_model::is_column(dev.cmd_log[i].op) && dev.cmd_log[i].op != PDC_OP_CAS &&
+            dev.cmd_log[i].op != PDC_OP_MRR) begin
+          col_at[dev.cmd_log[i].clock >> 1] = cols.size();
+          cols.push_back(dev.cmd_log[i]);
+        end
       rd_cycles.sort();
       wr_cycles.sort();
       foreach (admitted[i]) begin
         ch_access a = admitted[i];
-        longint first, second, other_at;
-        int spacing, limit, other;
+        longint first, second, other_at, bound;
+        int first_at, second_at, other;
+        string reason;
         if (a.gmask != 2'b11 || a.col_cycle[0] < 0 || a.col_cycle[1] < 0) continue;
         if (!a.col_exact[0] || !a.col_exact[1] || a.forwarded != 0) continue;
         first = (a.col_cycle[0] < a.col_cycle[1]) ? a.col_cycle[0] : a.col_cycle[1];
         second = (a.col_cycle[0] < a.col_cycle[1]) ? a.col_cycle[1] : a.col_cycle[0];
-        spacing = tm.tccdl;
-        if (a.is_write && a.strb[0] != '1 && a.strb[1] != '1 && tm.tccdmw > spacing) spacing = tm.tccdmw;
-        limit = (spacing + 1) / 2 + 2;
+        if (!col_at.exists(first) || !col_at.exists(second)) begin
+          fail("column of an entry missing from the device command log",
+               $sformatf("%s columns at cycles %0d and %0d", a.sprint(), first, second));
+          continue;
+        end
+        first_at = col_at[first];
+        second_at = col_at[second];
         checked++;
-        if (second - first > limit) begin
+
+        // earliest cycle of the second column from the commands sent before it
+        bound = first + (tm.tccdl + 1) / 2;
+        reason = "tCCD_L after the first column";
+        for (int j = first_at + 1; j < second_at; j++) begin
+          bit same = cols[j].bank >> 2 == cols[second_at].bank >> 2;
+          longint at = (cols[j].clock >> 1) + ((same ? tm.tccdl : tm.tccds) + 1) / 2;
+          if ((cols[j].op == PDC_OP_RD) != (cols[second_at].op == PDC_OP_RD)) continue;
+          if (same) same_group++;
+          if (at > bound) begin
+            bound = at;
+            reason = $sformatf("%s after the column at cycle %0d", same ? "tCCD_L" : "tCCD_S",
+                               cols[j].clock >> 1);
+          end
+        end
+        if (cols[second_at].op == PDC_OP_MWR) begin
+          for (int j = second_at - 1;
+               j >= 0 && cols[j].clock + tm.tccdmw >= cols[second_at].clock; j--) begin
+            longint at = (cols[j].clock >> 1) + (tm.tccdmw + 1) / 2;
+            if (cols[j].op != PDC_OP_MWR || cols[j].bank != cols[second_at].bank) continue;
+            if (at > bound) begin
+              bound = at;
+              reason = $sformatf("tCCDMW after the MWR at cycle %0d", cols[j].clock >> 1);
+              if (j != first_at) held_mwr++;
+            end
+            break;
+          end
+        end
+
+        if (second > bound + 2) begin
           late++;
           if (pair_spacing_strict && late <= 10)
-            fail("second column of an entry later than its spacing allows",
-                 $sformatf("%s columns at cycles %0d and %0d, limit %0d cycles%s", a.sprint(),
-                           first, second, limit,
+            fail("second column of an entry later than the device timing allows",
+                 $sformatf("%s columns at cycles %0d and %0d, legal from cycle %0d (%s), limit %0d%s",
+                           a.sprint(), first, second, bound, reason, bound + 2,
                            a.is_write ? $sformatf(", full strobes %b%b", a.strb[1] == '1,
                                                   a.strb[0] == '1) : ""));
         end
+
         if (a.is_write) begin
           other = lower_bound(rd_cycles, first + 1);
           other_at = (other < rd_cycles.size()) ? rd_cycles[other] : FOREVER_CLOCK;
@@ -919,8 +969,8 @@ package pdc_ch_tb_pkg;
                            first, second, a.is_write ? "RD" : "WR", other_at));
         end
       end
-      $display("two-column entries checked %0d: second column late %0d, other direction between %0d",
-               checked, late, crossed);
+      $display("two-column entries checked %0d: second column late %0d, other direction between %0d, held by the MWR of another entry %0d, columns of the same bank group between %0d",
+               checked, late, crossed, held_mwr, same_group);
       if (!pair_spacing_strict && late != 0)
         $display("late second columns are counted here, not checked");
       pdc_report::check(checked > 0, name, "no two-column entry checked", "");

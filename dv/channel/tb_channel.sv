@@ -1280,10 +1280,12 @@ module tb_channel;
       end
       "ch_random", "ch_random_sp1", "ch_random_sp2": begin
         env.keep_admitted = 1;
+        dev.log_cmds = 1;
         env.add_random(scaled(2000));
       end
       "ch_hazard": begin
         env.keep_admitted = 1;
+        dev.log_cmds = 1;
         env.mode = ADDR_HAZARD;
         env.full_pct = 40;
         env.zero_pct = 5;
@@ -1422,6 +1424,7 @@ module tb_channel;
       end
       "ch_line_free_index": begin
         env.keep_admitted = 1;
+        dev.log_cmds = 1;
         env.pair_spacing_strict = 1;
         env.gap_pct = 0;
         env.fwd_bp_pct = 0;
@@ -1436,6 +1439,7 @@ module tb_channel;
       end
       "ch_line_two_writes": begin
         env.keep_admitted = 1;
+        dev.log_cmds = 1;
         env.pair_spacing_strict = 1;
         env.mode = ADDR_HAZARD;
         env.hazard_keys = 2;
@@ -1446,6 +1450,7 @@ module tb_channel;
       end
       "ch_line_agecap": begin
         env.keep_admitted = 1;
+        dev.log_cmds = 1;
         env.pair_spacing_strict = 1;
         env.gap_pct = 0;
         env.fwd_bp_pct = 0;
