@@ -813,8 +813,7 @@ module tb_channel;
     end
   endtask
 
-  // Write batches from the column commands in the device log, and the write entries queued
-  // after each batch's last WR
+  // Write batches from the column commands in the device log
   longint early_col[$];
   bit early_col_write[$];
   int early_first[$];
@@ -837,26 +836,149 @@ module tb_channel;
     end
   endfunction
 
-  // a critical read is in the queue at a cycle and has not sent its first RD
+  // Rows of each bank from the device log, in clocks. A row takes hits from its ACT2 until its
+  // PREPB or the column that carries its auto-precharge. A closed bank is ready for an ACT from
+  // the clock that tRC, tRPpb after its precharge, and refresh allow.
+  typedef struct {
+    longint from;
+    longint to;
+    bit open;
+    int row;
+    longint ready;
+    longint refresh;
+  } early_span_t;
+
+  early_span_t early_spans[16][$];
+  early_span_t early_now[16];
+  longint early_act2[16];
+
+  function automatic void span_change(int bank, longint clock, bit open, int row, longint ready);
+    early_span_t span = early_now[bank];
+    span.to = clock;
+    early_spans[bank].push_back(span);
+    early_now[bank] = '{clock, FOREVER_CLOCK, open, row, ready, FOREVER_CLOCK};
+  endfunction
+
+  function automatic longint closed_ready(int bank, longint ready);
+    return (early_act2[bank] + tm.trc > ready) ? early_act2[bank] + tm.trc : ready;
+  endfunction
+
+  function automatic void bank_refreshed(int bank, longint clock, int spacing);
+    if (early_now[bank].open) return;
+    if (early_now[bank].ready < clock + spacing) early_now[bank].ready = clock + spacing;
+    if (early_now[bank].refresh == FOREVER_CLOCK) early_now[bank].refresh = clock;
+  endfunction
+
+  function automatic void find_spans();
+    foreach (early_now[b]) begin
+      early_now[b] = '{0, FOREVER_CLOCK, 0, 0, 0, FOREVER_CLOCK};
+      early_act2[b] = -FOREVER_CLOCK;
+    end
+    foreach (dev.cmd_log[i]) begin
+      dev_cmd_t cmd = dev.cmd_log[i];
+      int b = cmd.bank;
+      case (cmd.op)
+        PDC_OP_ACT1: span_change(b, cmd.clock, 0, 0, FOREVER_CLOCK);
+        PDC_OP_ACT2: begin
+          span_change(b, cmd.clock, 1, cmd.row, FOREVER_CLOCK);
+          early_act2[b] = cmd.clock;
+        end
+        PDC_OP_PREPB:
+          if (early_now[b].open) span_change(b, cmd.clock, 0, 0,
+                                             closed_ready(b, cmd.clock + tm.trppb));
+        PDC_OP_RD, PDC_OP_WR, PDC_OP_MWR:
+          if (cmd.ap && early_now[b].open)
+            span_change(b, cmd.clock, 0, 0,
+                        closed_ready(b, cmd.clock + tm.trppb +
+                                        (cmd.op == PDC_OP_RD ? tm.trtp : tm.twrpre)));
+        PDC_OP_REFPB: begin
+          bank_refreshed(b, cmd.clock, tm.trfcpb);
+          if (cmd.ap) bank_refreshed(b ^ 8, cmd.clock, tm.trfcpb);
+        end
+        PDC_OP_REFAB: for (int a = 0; a < 16; a++) bank_refreshed(a, cmd.clock, tm.trfcab);
+        PDC_OP_PREAB:
+          for (int a = 0; a < 16; a++) begin
+            if (early_now[a].open) span_change(a, cmd.clock, 0, 0,
+                                               closed_ready(a, cmd.clock + tm.trpab));
+            else if (early_now[a].ready < cmd.clock + tm.trpab)
+              early_now[a].ready = cmd.clock + tm.trpab;
+          end
+        default: ;
+      endcase
+    end
+    foreach (early_now[b]) early_spans[b].push_back(early_now[b]);
+  endfunction
+
+  // index of the span of a bank that holds a clock
+  function automatic int span_at(int bank, longint clock);
+    int lo = 0, hi = early_spans[bank].size();
+    while (lo < hi) begin
+      int mid = (lo + hi) / 2;
+      if (early_spans[bank][mid].from <= clock) lo = mid + 1;
+      else hi = mid;
+    end
+    return lo - 1;
+  endfunction
+
+  // A queued write can go in a cycle when its row has been open, or its bank closed and ready
+  // for an ACT, since the cycle before. A bank that is refreshed later in the same closed span
+  // may have been the target of an urgent refresh, which blocks its ACTs, so it does not count.
+  function automatic bit write_can_go(ch_access write, longint cycle);
+    longint from = 2 * cycle - 2, to = 2 * cycle + 1;
+    int i = span_at(write.bank, from);
+    early_span_t span;
+    if (i < 0) return 0;
+    span = early_spans[write.bank][i];
+    if (span.to <= to) return 0;
+    if (span.open) return span.row == write.row;
+    return span.ready <= from && (span.refresh == FOREVER_CLOCK || span.refresh < from);
+  endfunction
+
+  // first column cycle of an access, or -1
+  function automatic longint first_cycle(ch_access a);
+    longint first = -1;
+    for (int g = 0; g < 2; g++)
+      if (a.gmask[g] && a.col_cycle[g] >= 0 && (first < 0 || a.col_cycle[g] < first))
+        first = a.col_cycle[g];
+    return first;
+  endfunction
+
+  // A critical read waits from the cycle its age reaches CRIT_AGE (the channel is active, so
+  // the wake latency is 0) until its last RD. We give it a cycle either side.
   function automatic bit critical_waits(longint cycle);
     foreach (early_critical[i]) begin
       ch_access read = early_critical[i];
       longint from = read.present + cfg.disp_crit_age;
-      if (read.admit + 2 > from) from = read.admit + 2;
-      if (read.admit >= 0 && from <= cycle && (read.col_cycle[0] < 0 || read.col_cycle[0] > cycle))
+      longint sent = read.last_cycle();
+      if (read.admit + 1 > from) from = read.admit + 1;
+      if (read.admit >= 0 && from - 1 <= cycle && (sent < 0 || sent >= cycle - 1)) return 1;
+    end
+    return 0;
+  endfunction
+
+  // an admitted entry that has reached CAP - LEAD and not sent its last column
+  function automatic bit promoted_waits(longint cycle);
+    foreach (env.admitted[i]) begin
+      ch_access a = env.admitted[i];
+      longint last = a.last_cycle();
+      if (a.forwarded != 0 || a.admit < 0 || a.admit > cycle) continue;
+      if ((last < 0 || last >= cycle) && cycle - a.present >= cfg.age_cap - cfg.age_lead - 2)
         return 1;
     end
     return 0;
   endfunction
 
-  // a partial write has a read waiting behind it at a cycle, which flags it for flush
+  // A partial write is flagged for flush from the lookup of the read behind it until its WR.
+  // With strict set we count only the cycles in which the flag is certain to stand, three
+  // after the read's admission to three before the WR, otherwise we count a cycle either side.
   int flush_index;
 
-  function automatic bit flush_waits(longint cycle, int margin = 0);
+  function automatic bit flush_waits(longint cycle, bit strict);
     foreach (early_flush_reads[i]) begin
       ch_access write = early_flush_writes[i];
-      if (early_flush_reads[i].admit >= 0 && early_flush_reads[i].admit + 3 + margin <= cycle &&
-          (write.col_cycle[0] < 0 || write.col_cycle[0] > cycle)) begin
+      longint from = early_flush_reads[i].admit + (strict ? 4 : 1);
+      longint to = (write.col_cycle[0] < 0) ? FOREVER_CLOCK : write.col_cycle[0] - (strict ? 4 : -1);
+      if (early_flush_reads[i].admit >= 0 && from <= cycle && cycle <= to) begin
         flush_index = i;
         return 1;
       end
@@ -864,33 +986,50 @@ module tb_channel;
     return 0;
   endfunction
 
-  // A critical read that waits in a write batch ends it once the minimum batch is done, so
-  // the batch sends at most the rest of WR_BATCH after the read is in the queue. An early end
-  // comes only after WR_BATCH column commands and with no write flagged for flush, and WR_HI
-  // then starts no write batch before REARM_READS reads have been sent. We allow six columns
-  // for the pipeline and the second column of an entry under way, three for the reads of the
-  // previous batch that count towards the minimum, and one read entry in the rearm count.
+  // Batch ends from the column stream. A write batch may end at WR_LO, for a critical or
+  // promoted read once the minimum batch is done, or early, so each end that neither WR_LO nor
+  // a critical or promoted read can explain is an early end. The decision falls between two
+  // cycles before the batch's last WR and two cycles before the first RD after it, and the
+  // early-end rule must hold in one cycle of that window: no write can be hit or activated, no
+  // write is flagged for flush, and at least EARLY_READS reads are queued. A critical read in
+  // a write batch ends it once the minimum batch is done, so the batch sends at most the rest
+  // of WR_BATCH after the read waits. After an early end WR_HI starts no write batch before
+  // REARM_READS reads have been sent. We allow six columns for the pipeline and the second
+  // column of an entry under way, three for the reads of the previous batch that count towards
+  // the minimum, and one read entry in the rearm count.
   function automatic void check_early_end();
     localparam int SLACK = 6;
     localparam int PIPELINE_READS = 3;
+    localparam int FLUSH_LATENCY = 6;
     longint admits[$];
     longint ends[$];
     longint read_admits[$];
+    longint read_ends[$];
+    longint read_granules[$];
     longint rd_cols[$];
+    ch_access writes[$];
     int critical_checked = 0, early = 0, early_min = 999, early_max = 0, flushed = 0;
-    int rearm_checked = 0;
+    int rearm_checked = 0, by_low = 0, by_read = 0, refused = 0, flush_reads = 0;
+    int batch_cycles = 0, ready_cycles = 0;
     find_batches();
+    find_spans();
     foreach (env.admitted[i]) begin
       ch_access a = env.admitted[i];
       if (a.is_write) begin
+        writes.push_back(a);
         admits.push_back(a.admit);
         if (a.last_cycle() >= 0) ends.push_back(a.last_cycle());
-      end else
-        for (int g = 0; g < a.grans(); g++) read_admits.push_back(a.admit);
+      end else if (a.forwarded == 0) begin
+        read_admits.push_back(a.admit);
+        if (a.last_cycle() >= 0) read_ends.push_back(a.last_cycle());
+        for (int g = 0; g < a.grans(); g++) read_granules.push_back(a.admit);
+      end
     end
     admits.sort();
     ends.sort();
     read_admits.sort();
+    read_ends.sort();
+    read_granules.sort();
     foreach (early_col[i]) if (!early_col_write[i]) rd_cols.push_back(early_col[i]);
 
     // critical reads
@@ -916,15 +1055,35 @@ module tb_channel;
       end
     end
 
-    // early ends, away from critical reads, and the write batch after each
     foreach (early_first[j]) begin
       longint end_cycle = early_col[early_last[j]];
+      longint first_read, rule_at = -1;
       int sent = early_last[j] - early_first[j] + 1;
-      int left = ch_env::lower_bound(admits, end_cycle) - ch_env::lower_bound(ends, end_cycle + 1);
-      // The batch end is decided a few cycles before its last WR, so a read that turns
-      // critical just after the last WR may already have ended it.
-      if (critical_waits(end_cycle + 4) || left <= cfg.wr_lo || end_cycle > dfi.cycle - 200)
-        continue;
+      int left = ch_env::lower_bound(admits, end_cycle + 1) - ch_env::lower_bound(ends, end_cycle + 1);
+      int flagged = 0, few_reads = 0, can_go = 0, reads_min = 999;
+      bit explained = 0;
+      ch_access ready_write;
+      if (early_last[j] + 1 >= early_col.size() || end_cycle > dfi.cycle - 200) continue;
+      first_read = early_col[early_last[j] + 1];
+
+      // ends that WR_LO or a critical or promoted read explain
+      for (longint c = end_cycle - 2; c <= first_read - 2 && !explained; c++) begin
+        int count = ch_env::lower_bound(admits, c + 1) - ch_env::lower_bound(ends, c + 4);
+        if (count <= cfg.wr_lo) begin
+          by_low++;
+          explained = 1;
+        end else if (critical_waits(c) || promoted_waits(c)) begin
+          by_read++;
+          explained = 1;
+          if (sent + PIPELINE_READS < cfg.wr_batch)
+            pdc_report::error("tb", "write batch ended for a critical or promoted read before WR_BATCH column commands",
+                              $sformatf("batch of cycles %0d..%0d sent %0d WR, read waiting at cycle %0d, WR_BATCH %0d",
+                                        early_col[early_first[j]], end_cycle, sent, c,
+                                        cfg.wr_batch));
+        end
+      end
+      if (explained) continue;
+
       early++;
       if (sent < early_min) early_min = sent;
       if (sent > early_max) early_max = sent;
@@ -933,28 +1092,84 @@ module tb_channel;
                           $sformatf("batch of cycles %0d..%0d sent %0d WR and left %0d writes, WR_BATCH %0d WR_LO %0d",
                                     early_col[early_first[j]], end_cycle, sent, left,
                                     cfg.wr_batch, cfg.wr_lo));
-      if (flush_waits(end_cycle, 4))
-        pdc_report::error("tb", "write batch ended early with a write flagged for flush",
-                          $sformatf("batch of cycles %0d..%0d left %0d writes, %s admitted at cycle %0d waits for the WR of %s at cycle %0d",
-                                    early_col[early_first[j]], end_cycle, left,
-                                    early_flush_reads[flush_index].sprint(),
-                                    early_flush_reads[flush_index].admit,
-                                    early_flush_writes[flush_index].sprint(),
-                                    early_flush_writes[flush_index].col_cycle[0]));
+
+      // the early-end rule in one cycle of the window
+      for (longint c = end_cycle - 2; c <= first_read - 2 && rule_at < 0; c++) begin
+        int reads = ch_env::lower_bound(read_admits, c + 1) - ch_env::lower_bound(read_ends, c);
+        bit flush = flush_waits(c, 1);
+        bit ready = 0;
+        foreach (writes[w]) begin
+          longint sent_at = first_cycle(writes[w]);
+          if (writes[w].admit < 0 || writes[w].admit + 3 > c || (sent_at >= 0 && sent_at <= c))
+            continue;
+          if (write_can_go(writes[w], c)) begin
+            ready = 1;
+            ready_write = writes[w];
+            break;
+          end
+        end
+        if (reads < reads_min) reads_min = reads;
+        flagged += flush;
+        few_reads += reads < cfg.early_reads;
+        can_go += ready;
+        if (cfg.early_reads != 0 && !flush && reads >= cfg.early_reads && !ready) rule_at = c;
+      end
+      if (rule_at < 0) begin
+        string why = "";
+        refused++;
+        if (cfg.early_reads == 0) why = " (the early end is off)";
+        if (flagged != 0)
+          why = {why, $sformatf(", a write flagged for flush in %0d cycles (%s admitted at cycle %0d waits for the WR of %s at cycle %0d)",
+                                flagged, early_flush_reads[flush_index].sprint(),
+                                early_flush_reads[flush_index].admit,
+                                early_flush_writes[flush_index].sprint(),
+                                early_flush_writes[flush_index].col_cycle[0])};
+        if (few_reads != 0)
+          why = {why, $sformatf(", fewer than EARLY_READS %0d reads queued in %0d cycles (fewest %0d)",
+                                cfg.early_reads, few_reads, reads_min)};
+        if (can_go != 0)
+          why = {why, $sformatf(", a write could be hit or activated in %0d cycles (last %s)",
+                                can_go, ready_write.sprint())};
+        pdc_report::error("tb", "write batch ended early against the early-end rule",
+                          $sformatf("batch of cycles %0d..%0d sent %0d WR and left %0d writes (WR_LO %0d), next RD at cycle %0d, decision cycles %0d..%0d%s",
+                                    early_col[early_first[j]], end_cycle, sent, left, cfg.wr_lo,
+                                    first_read, end_cycle - 2, first_read - 2, why));
+      end
+
       if (j + 1 < early_first.size()) begin
         longint next = early_col[early_first[j+1]];
         int reads_sent = (ch_env::lower_bound(rd_cols, next) -
                           ch_env::lower_bound(rd_cols, end_cycle + 1)) / 2;
-        bit empty = 0;
+        bit skip = 0;
         for (longint c = next - 20; c < next; c++)
-          if (ch_env::lower_bound(read_admits, c) <= ch_env::lower_bound(rd_cols, c)) empty = 1;
-        if (empty || flush_waits(next - 4) || critical_waits(next)) continue;
+          if (ch_env::lower_bound(read_granules, c) <= ch_env::lower_bound(rd_cols, c) ||
+              flush_waits(c, 0) || promoted_waits(c))
+            skip = 1;
+        if (skip) continue;
         rearm_checked++;
         if (reads_sent + 1 < cfg.rearm_reads)
           pdc_report::error("tb", "write batch started within REARM_READS reads of an early end",
                             $sformatf("early end at cycle %0d, next write batch at cycle %0d after %0d reads, REARM_READS %0d",
                                       end_cycle, next, reads_sent, cfg.rearm_reads));
       end
+    end
+
+    // A flush starts a write batch unless a critical or promoted read waits, so reads stop a
+    // few cycles after the flag is raised.
+    foreach (rd_cols[i]) begin
+      bit held = 1;
+      for (longint c = rd_cols[i] - FLUSH_LATENCY; c < rd_cols[i] && held; c++)
+        if (!flush_waits(c, 1) || critical_waits(c) || promoted_waits(c)) held = 0;
+      if (!held) continue;
+      flush_reads++;
+      if (flush_reads <= 10)
+        pdc_report::error("tb", "read sent while a write flagged for flush waited",
+                          $sformatf("RD at cycle %0d, %s admitted at cycle %0d waits for the WR of %s at cycle %0d, no critical or promoted read waited from cycle %0d",
+                                    rd_cols[i], early_flush_reads[flush_index].sprint(),
+                                    early_flush_reads[flush_index].admit,
+                                    early_flush_writes[flush_index].sprint(),
+                                    early_flush_writes[flush_index].col_cycle[0],
+                                    rd_cols[i] - FLUSH_LATENCY));
     end
 
     // reads behind a partial write see it and follow its WR
@@ -968,9 +1183,29 @@ module tb_channel;
                         $sformatf("%s RD at cycle %0d, WR at cycle %0d", read.sprint(),
                                   read.col_cycle[0], write.col_cycle[0]));
     end
-    $display("write batches %0d, critical reads in a write batch %0d, early ends %0d (%0d..%0d WR), rearm checked %0d, reads behind partial writes from the device %0d",
-             early_first.size(), critical_checked, early, early_min, early_max, rearm_checked,
-             flushed);
+    // The writes that a batch sends could go, so the test of the rule sees them.
+    foreach (early_first[j])
+      for (longint c = early_col[early_first[j]]; c < early_col[early_last[j]]; c++) begin
+        batch_cycles++;
+        foreach (writes[w]) begin
+          longint sent_at = first_cycle(writes[w]);
+          if (writes[w].admit < 0 || writes[w].admit + 3 > c || (sent_at >= 0 && sent_at <= c))
+            continue;
+          if (write_can_go(writes[w], c)) begin
+            ready_cycles++;
+            break;
+          end
+        end
+      end
+
+    $display("write batches %0d, critical reads in a write batch %0d, ends at WR_LO %0d, for a critical or promoted read %0d, early ends %0d (%0d..%0d WR), against the rule %0d, rearm checked %0d, reads behind partial writes from the device %0d",
+             early_first.size(), critical_checked, by_low, by_read, early, early_min, early_max,
+             refused, rearm_checked, flushed);
+    $display("cycles inside write batches with a write that can go %0d of %0d, reads sent against a flush %0d",
+             ready_cycles, batch_cycles, flush_reads);
+    pdc_report::check(4 * ready_cycles > batch_cycles, "tb",
+                      "writes that can go not seen inside write batches",
+                      $sformatf("%0d of %0d cycles", ready_cycles, batch_cycles));
     pdc_report::check(critical_checked > 0, "tb", "no critical read met a write batch", "");
     pdc_report::check(early > 0, "tb", "no write batch ended early", "");
     pdc_report::check(rearm_checked > 0, "tb", "no write batch after an early end checked", "");
