@@ -535,6 +535,21 @@ stage):
   and a pending entry is exempt, because the channel arbiter may hand the channel over in the
   middle of a pair.
 
+Entries of different bank groups can be pending back to back, so a change of direction that
+waits for a cycle without one could wait for as long as lines keep coming. While a change is
+wanted and an entry is pending, the mode unit sets a drain flag (``mode_drain_s2``), and
+candidacy holds the first column of every two-column entry on it. Entries of one granule still
+go, because they never become pending and they keep the data bus busy while the pending
+entries finish. A waiting sequencer command needs no such hold, since it takes traffic
+ownership away (``page_traffic_en_s1``) and no first column goes without it.
+
+A first column that is dropped at issue has already shown its entry as pending to the
+candidacy of that cycle. We mask the entry in the next pick (``sch_rd_first_drop_q``,
+``sch_wr_first_drop_q``), because a pending candidate goes without traffic ownership and
+would otherwise be granted again as a first column after the channel was handed over. The
+bound checker (``pdc_sched_chk``) requires traffic ownership in the cycle before every first
+column and fails when a change of direction waits 64 cycles for pending entries.
+
 The hit counts of the summary count column commands, so an entry with two columns left
 counts two. Auto-precharge therefore never goes on a first column, and it goes on the last
 column of the last entry that hits the row. The issue stage also requires the last column for

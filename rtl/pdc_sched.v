@@ -847,6 +847,25 @@ module pdc_sched #(
   assign sch_wr_pend_s0 = sch_wr_first_q |
                           (gnt_col_wr_s2 & sch_wr_two_s0 & {WRQ_DEPTH{!sch_col_wait_s2}});
 
+  // A first column dropped at issue has already shown its entry as pending to the candidacy of
+  // this cycle, and a pending candidate goes without traffic ownership and ahead of every
+  // class. We mask the entry in the next pick, or it could be granted again as a first column
+  // after the channel was handed to a sequence.
+  reg [RDQ_DEPTH-1:0] sch_rd_first_drop_q;
+  reg [WRQ_DEPTH-1:0] sch_wr_first_drop_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sch_rd_first_drop_q <= {RDQ_DEPTH{1'b0}};
+      sch_wr_first_drop_q <= {WRQ_DEPTH{1'b0}};
+    end else begin
+      sch_rd_first_drop_q <= gnt_col_rd_s2 & sch_rd_two_s0 &
+                             {RDQ_DEPTH{!sch_col_wait_s2 && !sch_col_go_rd_s2}};
+      sch_wr_first_drop_q <= gnt_col_wr_s2 & sch_wr_two_s0 &
+                             {WRQ_DEPTH{!sch_col_wait_s2 && !sch_col_go_wr_s2}};
+    end
+  end
+
   // One pending entry per bank group at most, kept here by group with its bank. The first
   // columns of other entries in that group wait, so the group's tCCD_L belongs to the second.
   reg  [GROUPS-1:0]     pend_vld_q;
@@ -1029,7 +1048,8 @@ module pdc_sched #(
   // An entry of two columns that is the last to hit its row holds its first column instead,
   // until an auto-precharge tCCD_L later is legal, so that the second column is not the one
   // held and the pair stays tCCD_L apart. With a column of the bank in the issue stage the
-  // saturated count cannot tell, and the first column goes.
+  // saturated count cannot tell, and the first column goes. While a change of direction waits
+  // for a pending entry (mode_drain_s2), every first column of two waits too.
   wire [BANKS-1:0] cnd_rd_two_rdy_s0  = sch_closed_policy_s1 ? bt_rdap_two_cnd_ph0 :
                                                                bt_rdap_two_cnd;
   wire [BANKS-1:0] cnd_wr_two_rdy_s0  = sch_closed_policy_s1 ? bt_wrap_two_cnd_ph0 :
@@ -1048,7 +1068,7 @@ module pdc_sched #(
   always @(*) begin
     for (late_bank = 0; late_bank < BANKS; late_bank = late_bank + 1) begin
       cnd_ph0_late_s0[late_bank] = gnt_col_data_s2 && gnt_col_phase_s2 &&
-                                   (late_bank / GROUP_BANKS ==
+                                   (late_bank[PDC_BANK_W-1 -: PDC_BG_W] ==
                                     gnt_col_bank_s2[PDC_BANK_W-1 -: PDC_BG_W]);
     end
   end
@@ -1171,7 +1191,7 @@ module pdc_sched #(
     .cnd_col_en_s0      (cnd_row_en_s0 && !mode_wr_s2),
     .cnd_pend_en_s0     (!mode_wr_s2),
     .cnd_row_en_s0      (cnd_row_en_s0),
-    .pck_ent_mask_s1    (gnt_col_rd_s2 | gnt_row_rd_s2),
+    .pck_ent_mask_s1    (gnt_col_rd_s2 | gnt_row_rd_s2 | sch_rd_first_drop_q),
     .pck_col_en_s1      (page_traffic_en_s1),
     .pck_col_bg_vld_s1  (msk_col_data_s2),
     .pck_col_bg_s1      (gnt_col_bank_s2[PDC_BANK_W-1 -: PDC_BG_W]),
@@ -1229,7 +1249,7 @@ module pdc_sched #(
     .cnd_col_en_s0      (cnd_row_en_s0 && mode_wr_s2),
     .cnd_pend_en_s0     (mode_wr_s2),
     .cnd_row_en_s0      (cnd_row_en_s0),
-    .pck_ent_mask_s1    (gnt_col_wr_s2 | gnt_row_wr_s2),
+    .pck_ent_mask_s1    (gnt_col_wr_s2 | gnt_row_wr_s2 | sch_wr_first_drop_q),
     .pck_col_en_s1      (page_traffic_en_s1),
     .pck_col_bg_vld_s1  (msk_col_data_s2),
     .pck_col_bg_s1      (gnt_col_bank_s2[PDC_BANK_W-1 -: PDC_BG_W]),

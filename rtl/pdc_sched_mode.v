@@ -111,6 +111,7 @@ module pdc_sched_mode #(
                                mode_early_s2)));
   wire mode_to_write_s1   = mode_want_write_s1 && !pend_any_s1;
   wire mode_to_read_s1    = mode_want_read_s1 && !pend_any_s1;
+  wire mode_want_s1       = mode_want_write_s1 || mode_want_read_s1;
 
   // Early end of a write batch. No queued write is in a closed bank that is ready for an ACT or
   // in an open row, no flush waits and at least EARLY_READS reads are queued. The flag is
@@ -172,7 +173,7 @@ module pdc_sched_mode #(
 
       // A change that waits for a pending second column stops new first columns of two, or
       // entries interleaved over the bank groups would keep some entry pending for good.
-      mode_drain_s2 <= (mode_want_write_s1 || mode_want_read_s1) && pend_any_s1;
+      mode_drain_s2 <= mode_want_s1 && pend_any_s1;
 
       // high watermark re-arm after an early end
       if (mode_to_read_s1 && mode_early_s2 && !mode_rd_forced_s1 &&

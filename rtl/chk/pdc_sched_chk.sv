@@ -56,6 +56,9 @@ module pdc_sched_chk #(
   input logic [`PDC_NUM_BANKS-1:0]    pend_bank,
   input logic                         pend_any,
   input logic                         mode_switch,
+  input logic                         mode_want,
+  input logic                         first_go,
+  input logic                         traffic_en,
 
   // grant registers and the masks registered with them
   input logic [2:0]                   col_kind,
@@ -133,6 +136,32 @@ module pdc_sched_chk #(
   a_pend_seq: assert property (@(posedge clk) disable iff (!rst_n)
     pend_any |-> !seq_cmd_ready)
     else $error("sequencer command between the columns of an entry");
+
+  // A pending entry goes without traffic ownership, so an entry wrongly shown as pending would
+  // send a first column without it.
+  a_first_own: assert property (@(posedge clk) disable iff (!rst_n)
+    first_go |-> $past(traffic_en))
+    else $error("first column of an entry sent without traffic ownership");
+
+  // No first column of two starts while a change of direction waits for pending entries, so
+  // the wait lasts only as long as their second columns take.
+  localparam logic [7:0] PEND_WAIT = 8'd64;
+
+  logic [7:0] pend_wait_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pend_wait_q <= '0;
+    end else if (!(pend_any && mode_want)) begin
+      pend_wait_q <= '0;
+    end else if (pend_wait_q != '1) begin
+      pend_wait_q <= pend_wait_q + 1'b1;
+    end
+  end
+
+  a_pend_wait: assert property (@(posedge clk) disable iff (!rst_n)
+    pend_wait_q < PEND_WAIT)
+    else $error("direction change waited %0d cycles for pending entries", PEND_WAIT);
 
   // one row and one column command per cycle, never one bank twice
   a_classes: assert property (@(posedge clk) disable iff (!rst_n)
@@ -348,6 +377,9 @@ bind pdc_sched pdc_sched_chk #(
   .pend_bank    (pend_bank_s1),
   .pend_any     (pend_any_s1),
   .mode_switch  (mode_switch_s1),
+  .mode_want    (u_mode.mode_want_s1),
+  .first_go     (pend_set_s2),
+  .traffic_en   (page_traffic_en_s1),
   .col_kind     (gnt_col_kind_s2),
   .col_bank     (gnt_col_bank_s2),
   .row_kind     (gnt_row_kind_s2),
