@@ -615,6 +615,12 @@ direction that send their last column to a bank with a forced miss, and after tw
 miss closes the row all the same, unless a promoted entry hits it. The count restarts once the
 bank has no hits of the current direction left, which is the case after the close.
 
+A row that a critical read hits is closed neither by a plain PREpb nor by the forced close of a
+promoted write, so it stays open through a write batch and the read goes early in the next
+read batch. Closed by the writes, the row was opened again late in the next read batch, which
+could reach its minimum and end before the read's column. In ``top_perf_display`` seed 3 one
+display read lost its row twice in this way and waited 487 cycles.
+
 The summary registers the forced closes of both directions, and candidacy and the page unit
 take those of the current mode. Registered with the mode of the cycle before, they would let
 the first cycle of a write batch use the read direction's forced closes, for which no write
@@ -721,18 +727,20 @@ stops where fewer than about 16 queued writes no longer find ready banks
 (``make test TESTS=sched_early_wr`` checks the early end against a flush, a critical read and
 the minimum batch).
 
-Only the queue of the current direction sends column commands and PREpb. The other queue
-may activate closed banks in the last part of a batch, but it never closes a row, because a
-promoted read and a promoted write to two rows of one bank would otherwise close each other's
-row before either column command could go. The last part of a batch is the last two write
-entries before the high watermark in read mode and the last four above the low watermark in
-write mode. In it the next direction's ACTs may take the row slot when the current direction
-has no ACT to send, until four of its rows are open, and a plain PREpb may not close a row with
-hits of either direction. The first column commands after the turnaround then find their rows
-open. For example, with the watermarks of 30 and 16 the reads may activate once the write count
-is down to 20, and their rows open during the write-to-read gap. We stop at four rows because
-every further ACT of the next direction holds a bank that the current one may need. The batch count, the adaptive page timers and the refresh debt
-see the issued commands one cycle late, from registers.
+Only the queue of the current direction sends column commands and PREpb. The other queue may
+activate closed banks in the last part of a batch, but it never closes a row, because a promoted
+read and a promoted write to two rows of one bank would otherwise close each other's row before
+either column command could go. The last part of a batch is the last two write entries before the
+high watermark in read mode and the last four above the low watermark in write mode. A write batch
+that a waiting critical or promoted read will end at its minimum is in its last part from eight
+column commands before that minimum. In it the next direction's ACTs may take the row slot when
+the current direction has no ACT to send, until four of its rows are open, and a plain PREpb may
+not close a row with hits of either direction. The first column commands after the turnaround then
+find their rows open. For example, with the watermarks of 30 and 16 the reads may activate once
+the write count is down to 20, and their rows open during the write-to-read gap. We stop at four
+rows because every further ACT of the next direction holds a bank that the current one may need.
+The batch count, the adaptive page timers and the refresh debt see the issued commands one cycle
+late, from registers.
 
 Activation account
 ~~~~~~~~~~~~~~~~~~

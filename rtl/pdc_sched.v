@@ -384,6 +384,7 @@ module pdc_sched #(
   wire [BANKS-1:0]     sum_hit_three_s1;
   wire [BANKS-1:0]     sum_forced_rd_s1;
   wire [BANKS-1:0]     sum_forced_wr_s1;
+  wire [BANKS-1:0]     sum_crit_hit_s1;
   wire                 sum_rd_any_s1;
   wire                 sum_wr_any_s1;
   wire                 sum_crit_wait_s1;
@@ -430,6 +431,7 @@ module pdc_sched #(
     .sum_hit_three_s1(sum_hit_three_s1),
     .sum_forced_rd_s1(sum_forced_rd_s1),
     .sum_forced_wr_s1(sum_forced_wr_s1),
+    .sum_crit_hit_s1 (sum_crit_hit_s1),
     .sum_rd_any_s1   (sum_rd_any_s1),
     .sum_wr_any_s1   (sum_wr_any_s1),
     .sum_crit_wait_s1(sum_crit_wait_s1),
@@ -1074,9 +1076,12 @@ module pdc_sched #(
   end
 
   // A plain PREpb may not close a row with hits of the current direction, and in the last part
-  // of a batch not one with hits of the next direction either, which are opened ahead.
+  // of a batch not one with hits of the next direction either, which are opened ahead. A row
+  // that a critical read hits stays open through a write batch, because closed there it was
+  // opened again late in the next read batch, which could end before the read's column.
   wire [BANKS-1:0] cnd_dir_hit_s0  = mode_wr_s2 ? sum_wr_hit_s1 : sum_rd_hit_s1;
-  wire [BANKS-1:0] cnd_col_busy_s0 = mode_prep_s2 ? sum_col_hit_s1 : cnd_dir_hit_s0;
+  wire [BANKS-1:0] cnd_col_busy_s0 = (mode_prep_s2 ? sum_col_hit_s1 : cnd_dir_hit_s0) |
+                                     sum_crit_hit_s1;
 
   // Activations go to bank groups without open hits of the current direction while fewer
   // than two groups have them, so that column commands can alternate groups and tCCD_L does not

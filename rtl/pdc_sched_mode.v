@@ -58,6 +58,10 @@ module pdc_sched_mode #(
   localparam integer PREP_WR_ENTRIES = 2;
   localparam integer PREP_RD_ENTRIES = 4;
 
+  // Column commands before the minimum of a write batch that a waiting critical or promoted
+  // read will end, counted as its last part.
+  localparam integer PREP_RD_COLUMNS = 8;
+
   // The next direction's activations go first only until this many of its rows are open.
   // More only take row slots from the current direction, whose data bus is still busy.
   localparam integer PREP_OPEN_BANKS = 4;
@@ -152,11 +156,14 @@ module pdc_sched_mode #(
   wire mode_prep_wr_s1 = !mode_wr_s2 && mode_rd_done_s1 && sum_wr_any_s1 &&
                          (mode_count_s1 + PREP_WR_ENTRIES[CMP_W-1:0] >= mode_hi_s1) &&
                          (cfg_wr_hi != {WM_W{1'b0}}) && mode_armed_s2;
-  // A write batch that is about to end early is in its last part as well.
+  // A write batch that is about to end early, or that a waiting critical or promoted read will
+  // end at its minimum, is in its last part as well.
+  wire mode_wr_near_s1 = ({1'b0, mode_batch_s2} + PREP_RD_COLUMNS[WM_W:0] >=
+                          {1'b0, cfg_wr_batch});
   wire mode_prep_rd_s1 = mode_wr_s2 && sum_rd_any_s1 &&
                          ((mode_wr_done_s1 &&
                            (mode_count_s1 <= mode_lo_s1 + PREP_RD_ENTRIES[CMP_W-1:0])) ||
-                          mode_early_s1);
+                          mode_early_s1 || (mode_rd_forced_s1 && mode_wr_near_s1));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -48,6 +48,7 @@ module pdc_sched_summary #(
   output reg  [`PDC_NUM_BANKS-1:0]             sum_hit_three_s1,
   output reg  [`PDC_NUM_BANKS-1:0]             sum_forced_rd_s1,
   output reg  [`PDC_NUM_BANKS-1:0]             sum_forced_wr_s1,
+  output reg  [`PDC_NUM_BANKS-1:0]             sum_crit_hit_s1,
   output reg                                   sum_rd_any_s1,
   output reg                                   sum_wr_any_s1,
   output reg                                   sum_crit_wait_s1,
@@ -274,6 +275,7 @@ module pdc_sched_summary #(
       sum_hit_three_s1 <= {BANKS{1'b0}};
       sum_forced_rd_s1 <= {BANKS{1'b0}};
       sum_forced_wr_s1 <= {BANKS{1'b0}};
+      sum_crit_hit_s1  <= {BANKS{1'b0}};
       sum_rd_any_s1    <= 1'b0;
       sum_wr_any_s1    <= 1'b0;
       sum_crit_wait_s1 <= 1'b0;
@@ -292,7 +294,10 @@ module pdc_sched_summary #(
                           (sum_rd_forced_s0 & ~sum_rd_forced_hit_s0) |
                           ({BANKS{!mode_wr_s2}} & sum_forced_miss_s0 & sum_streak_full_s1 &
                            ~sum_rd_prom_hit_s0);
-      sum_forced_wr_s1 <= sum_wr_forced_s0 & ~sum_wr_forced_hit_s0;
+      // A promoted write does not close a row that a critical read hits. The write batch ends
+      // soon after anyway, and the read is served first in the read batch that follows.
+      sum_forced_wr_s1 <= sum_wr_forced_s0 & ~sum_wr_forced_hit_s0 & ~sum_crit_hit_s0;
+      sum_crit_hit_s1  <= sum_crit_hit_s0;
       sum_rd_any_s1    <= |(rdq_vld & rdq_dep_clr);
       sum_wr_any_s1    <= |(wrq_vld & wrq_dep_clr);
       sum_crit_wait_s1 <= |(rdq_vld & rdq_dep_clr & rdq_crit);
