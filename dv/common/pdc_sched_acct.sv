@@ -203,7 +203,15 @@ module pdc_sched_acct #(
   input logic [BANKS-1:0]      wr_ap_hold,
   input logic [BANKS-1:0]      col_block,
   input logic [BANKS-1:0]      rd_ready,
-  input logic [BANKS-1:0]      wr_ready
+  input logic [BANKS-1:0]      wr_ready,
+
+  // read entries, for the path of the slowest critical read
+  input logic [RDQ_DEPTH-1:0]  rdq_vld,
+  input logic [RDQ_DEPTH-1:0]  rdq_crit,
+  input logic [RDQ_DEPTH-1:0]  rdq_hit,
+  input logic [RDQ_DEPTH*4-1:0] rdq_bank,
+  input logic [RDQ_DEPTH-1:0]  rd_issue,
+  input logic                  drain
 );
 
   import pdc_sched_acct_pkg::*;
@@ -228,6 +236,69 @@ module pdc_sched_acct #(
   col_reason_t col_cand_reason_q;
   col_reason_t col_pick_reason_q;
   logic        prep_q;
+
+  // Path of each read entry from its first cycle in the queue to its last column: cycles in a
+  // write batch, as a miss to an open row, as a miss to a closed bank and as a hit. The
+  // slowest entry that was critical is kept for the report.
+  typedef enum int {
+    PATH_WRITE_BATCH,
+    PATH_DRAIN,
+    PATH_MISS_OPEN,
+    PATH_MISS_CLOSED,
+    PATH_HIT,
+    PATH_STATES
+  } path_state_t;
+
+  longint path_born[RDQ_DEPTH];
+  longint path_crit[RDQ_DEPTH];
+  longint path_count[RDQ_DEPTH][PATH_STATES];
+  longint crit_reads;
+  longint crit_worst;
+  longint crit_worst_born;
+  longint crit_worst_crit;
+  int     crit_worst_bank;
+  longint crit_worst_count[PATH_STATES];
+
+  function automatic string path_name(int state);
+    case (state)
+      PATH_WRITE_BATCH: return "write_batch";
+      PATH_DRAIN: return "drain";
+      PATH_MISS_OPEN: return "miss_open_row";
+      PATH_MISS_CLOSED: return "miss_closed_bank";
+      default: return "hit";
+    endcase
+  endfunction
+
+  function automatic void path_step();
+    for (int e = 0; e < RDQ_DEPTH; e++) begin
+      path_state_t state;
+      int bank = int'(rdq_bank[e*4 +: 4]);
+      if (!rdq_vld[e]) begin
+        path_born[e] = -1;
+        continue;
+      end
+      if (path_born[e] < 0) begin
+        path_born[e] = cycle;
+        path_crit[e] = -1;
+        foreach (path_count[e][k]) path_count[e][k] = 0;
+      end
+      if (rdq_crit[e] && path_crit[e] < 0) path_crit[e] = cycle;
+      state = mode_wr ? PATH_WRITE_BATCH : drain ? PATH_DRAIN : rdq_hit[e] ? PATH_HIT :
+              open[bank] ? PATH_MISS_OPEN : PATH_MISS_CLOSED;
+      path_count[e][state]++;
+      if (rd_issue[e] && path_crit[e] >= 0) begin
+        crit_reads++;
+        if (cycle - path_born[e] > crit_worst) begin
+          crit_worst = cycle - path_born[e];
+          crit_worst_born = path_born[e];
+          crit_worst_crit = path_crit[e] - path_born[e];
+          crit_worst_bank = bank;
+          foreach (crit_worst_count[k]) crit_worst_count[k] = path_count[e][k];
+        end
+        path_born[e] = -1;
+      end
+    end
+  endfunction
 
   function automatic bit act_legal(longint clock);
     if (act_clock.size() > 0 && clock - act_clock[$] < t_rrd) return 0;
@@ -316,6 +387,12 @@ module pdc_sched_acct #(
     sent_unallowed = 0;
     col_cycles = 0;
     foreach (act_count[r]) act_count[r] = 0;
+    crit_reads = 0;
+    crit_worst = 0;
+    crit_worst_born = 0;
+    crit_worst_crit = 0;
+    crit_worst_bank = 0;
+    foreach (crit_worst_count[k]) crit_worst_count[k] = 0;
     foreach (col_count[r]) begin
       col_count[r] = 0;
       col_count_prep[r] = 0;
@@ -338,6 +415,14 @@ module pdc_sched_acct #(
     foreach (col_count_prep[r])
       if (col_count_prep[r] != 0) line = {line, $sformatf(" %s %0d", col_name(r), col_count_prep[r])};
     $display("%s", line);
+    if (crit_reads != 0) begin
+      line = $sformatf("PERF crit_path %s %m reads %0d worst %0d queued_at %0d", name,
+                       crit_reads, crit_worst, crit_worst_born);
+      line = {line, $sformatf(" critical_after %0d bank %0d", crit_worst_crit, crit_worst_bank)};
+      foreach (crit_worst_count[k])
+        line = {line, $sformatf(" %s %0d", path_name(k), crit_worst_count[k])};
+      $display("%s", line);
+    end
   endfunction
 
   initial clear();
@@ -346,6 +431,7 @@ module pdc_sched_acct #(
     if (!rst_n) begin
       cycle = 0;
       act_clock.delete();
+      foreach (path_born[e]) path_born[e] = -1;
       cand_reason_q <= ACT_CND_NO_MISS;
       pick_reason_q <= ACT_CND_NO_MISS;
       col_cand_reason_q <= COL_NO_HIT;
@@ -380,6 +466,8 @@ module pdc_sched_acct #(
         col_count[reason]++;
         if (prep_q) col_count_prep[reason]++;
       end
+
+      path_step();
 
       if (act0) act_clock.push_back(2 * cycle);
       if (act1) act_clock.push_back(2 * cycle + 1);
@@ -475,7 +563,13 @@ bind pdc_sched pdc_sched_acct #(
   .wr_ap_hold      (cnd_wr_ap_hold_s0),
   .col_block       (cnd_col_block_s0),
   .rd_ready        (bt_rd_cnd),
-  .wr_ready        (bt_wr_cnd)
+  .wr_ready        (bt_wr_cnd),
+  .rdq_vld         (rdq_vld),
+  .rdq_crit        (rdq_crit),
+  .rdq_hit         (rdq_hit),
+  .rdq_bank        (rdq_bank),
+  .rd_issue        (sch_rd_issue),
+  .drain           (mode_drain_s2)
 );
 
 `endif

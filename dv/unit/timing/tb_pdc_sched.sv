@@ -1160,6 +1160,27 @@ module tb_pdc_sched;
   // the batch direction, for the rows-ahead check
   assign bus.mode_wr = dut.mode_wr_s2;
 
+  // Batches of each direction, those that reached their last part, and those that a waiting
+  // promoted or critical entry of the other direction ended. Only a batch with a last part
+  // opens rows ahead.
+  int batch_count[2];
+  int batch_last_part[2];
+  int batch_forced[2];
+  bit batch_prep_seen;
+
+  always @(posedge clk) begin
+    if (bus.rst_n && bus.ch_init_done) begin
+      if (dut.mode_prep_s2) batch_prep_seen = 1'b1;
+      if (dut.mode_switch_s1) begin
+        batch_count[dut.mode_wr_s2]++;
+        if (batch_prep_seen) batch_last_part[dut.mode_wr_s2]++;
+        if (dut.mode_wr_s2 ? (dut.sum_crit_wait_s1 || dut.sum_prom_rd_s1) : dut.sum_prom_wr_s1)
+          batch_forced[dut.mode_wr_s2]++;
+        batch_prep_seen = 1'b0;
+      end
+    end
+  end
+
   // refresh overflow is an error in every test here
   always @(posedge clk) begin
     if (bus.rst_n && bus.ref_overflow) begin
@@ -1286,6 +1307,11 @@ module tb_pdc_sched;
     if (test == "turn_rows") begin
       $display("most rows open ahead: %0d before reads, %0d before writes", env.ahead_worst[0],
                env.ahead_worst[1]);
+      $display("read batches %0d, with a last part %0d, ended with a promoted write waiting %0d",
+               batch_count[0], batch_last_part[0], batch_forced[0]);
+      $display("write batches %0d, with a last part %0d", batch_count[1], batch_last_part[1]);
+      $display("write batches ended with a promoted or critical read waiting %0d",
+               batch_forced[1]);
       sched_log::check(env.ahead_worst[0] > 0, "no read row was opened ahead of a turnaround");
     end
     if (test == "stream") begin
