@@ -619,7 +619,7 @@ A row that a critical read hits is closed neither by a plain PREpb nor by the fo
 promoted write, so it stays open through a write batch and the read goes early in the next
 read batch. Closed by the writes, the row was opened again late in the next read batch, which
 could reach its minimum and end before the read's column. In ``top_perf_display`` seed 3 one
-display read lost its row twice in this way and waited 487 cycles.
+display read lost its row twice in this way, and its latency reached 487 cycles.
 
 The summary registers the forced closes of both directions, and candidacy and the page unit
 take those of the current mode. Registered with the mode of the cycle before, they would let
@@ -788,6 +788,11 @@ banks within tRCD or a turnaround (``bank_not_ready``), tCCD_S, a direction chan
 stage, a phase kill and the auto-CAS. Both accounts come from the design's own signals, so they
 tell why the scheduler chose as it did, while the device account tells what the device would
 have allowed.
+
+For the slowest critical read of each channel the monitor also prints where its queue time
+went (``PERF crit_path``): cycles in write batches, in a drain, as a miss to an open row or to a
+closed bank, and as a hit. In ``top_perf_display`` seed 3 the slowest read spent 188 of its 272
+cycles in write batches.
 
 Page policy
 ~~~~~~~~~~~
