@@ -535,6 +535,21 @@ stage):
   and a pending entry is exempt, because the channel arbiter may hand the channel over in the
   middle of a pair.
 
+Entries of different bank groups can be pending back to back, so a change of direction that
+waits for a cycle without one could wait for as long as lines keep coming. While a change is
+wanted and an entry is pending, the mode unit sets a drain flag (``mode_drain_s2``), and
+candidacy holds the first column of every two-column entry on it. Entries of one granule still
+go, because they never become pending and they keep the data bus busy while the pending
+entries finish. A waiting sequencer command needs no such hold, since it takes traffic
+ownership away (``page_traffic_en_s1``) and no first column goes without it.
+
+A first column that is dropped at issue has already shown its entry as pending to the
+candidacy of that cycle. We mask the entry in the next pick (``sch_rd_first_drop_q``,
+``sch_wr_first_drop_q``), because a pending candidate goes without traffic ownership and
+would otherwise be granted again as a first column after the channel was handed over. The
+bound checker (``pdc_sched_chk``) requires traffic ownership in the cycle before every first
+column and fails when a change of direction waits 64 cycles for pending entries.
+
 The hit counts of the summary count column commands, so an entry with two columns left
 counts two. Auto-precharge therefore never goes on a first column, and it goes on the last
 column of the last entry that hits the row. The issue stage also requires the last column for
@@ -599,6 +614,12 @@ hold a critical miss back for ever, so ``pdc_sched_summary`` counts the entries 
 direction that send their last column to a bank with a forced miss, and after two of them the
 miss closes the row all the same, unless a promoted entry hits it. The count restarts once the
 bank has no hits of the current direction left, which is the case after the close.
+
+A row that a critical read hits is closed neither by a plain PREpb nor by the forced close of a
+promoted write, so it stays open through a write batch and the read goes early in the next
+read batch. Closed by the writes, the row was opened again late in the next read batch, which
+could reach its minimum and end before the read's column. In ``top_perf_display`` seed 3 one
+display read lost its row twice in this way, and its latency reached 487 cycles.
 
 The summary registers the forced closes of both directions, and candidacy and the page unit
 take those of the current mode. Registered with the mode of the cycle before, they would let
@@ -706,18 +727,20 @@ stops where fewer than about 16 queued writes no longer find ready banks
 (``make test TESTS=sched_early_wr`` checks the early end against a flush, a critical read and
 the minimum batch).
 
-Only the queue of the current direction sends column commands and PREpb. The other queue
-may activate closed banks in the last part of a batch, but it never closes a row, because a
-promoted read and a promoted write to two rows of one bank would otherwise close each other's
-row before either column command could go. The last part of a batch is the last two write
-entries before the high watermark in read mode and the last four above the low watermark in
-write mode. In it the next direction's ACTs may take the row slot when the current direction
-has no ACT to send, until four of its rows are open, and a plain PREpb may not close a row with
-hits of either direction. The first column commands after the turnaround then find their rows
-open. For example, with the watermarks of 30 and 16 the reads may activate once the write count
-is down to 20, and their rows open during the write-to-read gap. We stop at four rows because
-every further ACT of the next direction holds a bank that the current one may need. The batch count, the adaptive page timers and the refresh debt
-see the issued commands one cycle late, from registers.
+Only the queue of the current direction sends column commands and PREpb. The other queue may
+activate closed banks in the last part of a batch, but it never closes a row, because a promoted
+read and a promoted write to two rows of one bank would otherwise close each other's row before
+either column command could go. The last part of a batch is the last two write entries before the
+high watermark in read mode and the last four above the low watermark in write mode. A write batch
+that a waiting critical or promoted read will end at its minimum is in its last part from eight
+column commands before that minimum. In it the next direction's ACTs may take the row slot when
+the current direction has no ACT to send, until four of its rows are open, and a plain PREpb may
+not close a row with hits of either direction. The first column commands after the turnaround then
+find their rows open. For example, with the watermarks of 30 and 16 the reads may activate once
+the write count is down to 20, and their rows open during the write-to-read gap. We stop at four
+rows because every further ACT of the next direction holds a bank that the current one may need.
+The batch count, the adaptive page timers and the refresh debt see the issued commands one cycle
+late, from registers.
 
 Activation account
 ~~~~~~~~~~~~~~~~~~
@@ -765,6 +788,11 @@ banks within tRCD or a turnaround (``bank_not_ready``), tCCD_S, a direction chan
 stage, a phase kill and the auto-CAS. Both accounts come from the design's own signals, so they
 tell why the scheduler chose as it did, while the device account tells what the device would
 have allowed.
+
+For the slowest critical read of each channel the monitor also prints where its queue time
+went (``PERF crit_path``): cycles in write batches, in a drain, as a miss to an open row or to a
+closed bank, and as a hit. In ``top_perf_display`` seed 3 the slowest read spent 188 of its 272
+cycles in write batches.
 
 Page policy
 ~~~~~~~~~~~
