@@ -95,6 +95,14 @@ module pdc_rd_queue_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) (sch_rd_issue & ~rdq_vld_q) == '0)
   else $error("issue of an empty read entry");
 
+  // Nothing but the issue of its last column takes a read out of the queue.
+  for (genvar e = 0; e < NUM_ENTRIES; e++) begin : g_entry
+    a_leave_issued :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (rdq_vld_q[e] && !sch_rd_issue[e]) |=> rdq_vld_q[e])
+    else $error("read entry %0d left the queue without its last column", e);
+  end
+
   // lookup and order
   a_lookup_valid :
   assert property (@(posedge clk) disable iff (!rst_n) (rdq_lkp_wr_s2 & ~rdq_vld_q) == '0)

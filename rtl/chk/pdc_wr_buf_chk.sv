@@ -53,7 +53,7 @@ module pdc_wr_buf_chk #(
       for (int i = 0; i < WRQ_DEPTH; i++) begin
         if (wbf_free[i]) begin
           ref_written[i] <= 1'b0;
-          ref_fetched[i] <= 1'b0;
+          ref_fetched[i] <= '0;
         end
         if (adm_wb_we && int'(adm_wb_idx) == i) begin
           ref_written[i] <= 1'b1;

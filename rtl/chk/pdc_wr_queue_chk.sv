@@ -123,6 +123,12 @@ module pdc_wr_queue_chk #(
     assert property (@(posedge clk) disable iff (!rst_n)
       (wrq_busy_q[e] && !wbf_free[e]) |=> wrq_busy_q[e])
     else $error("write index %0d returned to the free list without its free pulse", e);
+
+    // Nothing but the issue of its last column takes a write out of the queue.
+    a_leave_issued :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (wrq_vld_q[e] && !sch_wr_issue[e]) |=> wrq_vld_q[e])
+    else $error("write entry %0d left the queue without its last column", e);
   end
 
   a_vld_reserved :
