@@ -1192,10 +1192,19 @@ package pdc_top_env_pkg;
       end
     endtask
 
+    // A write gets its B once it is queued, so the last writes of a test can still be queued
+    // when the traffic ends, for example behind a queue of one-bank conflicts that drains at one
+    // row cycle an entry. We give them up to the age cap to reach the device.
+    task wait_writes_written(int max_cycles);
+      for (int waited = 0; waited < max_cycles && sb.dev_expect.size() != 0; waited++)
+        @(negedge sys.clk);
+    endtask
+
     // end of test
     task finish();
       logic [31:0] status;
       wait_cycles(500);
+      if (sys.rst_n === 1'b1) wait_writes_written(age.cap);
       if (sys.rst_n === 1'b1 && apb.presetn === 1'b1) begin
         fw.read(PDC_REG_INT_STATUS, status);
         pdc_report::check(status[PDC_INT_STATUS_LIST_ERR_LSB] == 0 &&
