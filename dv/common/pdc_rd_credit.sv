@@ -241,7 +241,7 @@ module pdc_rd_credit #(
       else adm_cycles[c][ADM_ARBITRATION]++;
     end
     if (req_valid && !req_ready) req_held++;
-    count_sum += count;
+    count_sum += longint'(count);
     cycles++;
   endfunction
 
@@ -291,7 +291,7 @@ module pdc_rd_credit #(
         int c;
         int packed_slots;
         c = int'(resv_ch);
-        packed_slots = {resv_pair, resv_slot};
+        packed_slots = int'({resv_pair, resv_slot});
         slot_state[c][resv_slot[4:0]] = G_ADMISSION;
         slot_owner[c][resv_slot[4:0]] = int'(resv_burst);
         if (resv_pair) begin
