@@ -167,12 +167,14 @@ with *S* the longest sequence in cycles (a frequency switch, 1,200 at most), *R*
 entries), *d* the share of cycles that the display regulator allows (``RATE / 256``) and *C* the
 cost of one entry::
 
-    C = ceil(max(TRC, TRCD + TCCDL + TRTP + TRPPB, TRCD + TCCDL + TWRPRE + TRPPB) / 2) + 9
-      + ceil(max(TRTW, TWTRL) / 2) + 4
+    C = ceil(max(TRC, TRCD + TCCDL + TRTP + TRPPB,
+                 TRCD + max(TCCDL, TCCDMW) + TWRPRE + TRPPB) / 2)
+      + 9 + ceil(max(TRTW, TWTRL) / 2) + 4
 
-*Q* counts entries, and an entry of two granules holds its row for ``TCCDL`` more between its
-first and its last column command, which is the ``TCCDL`` term in *C*. *Q* may be taken
-smaller where the traffic is known to occupy fewer entries. The constants are
+*Q* counts entries. An entry of two granules holds its row from its first to its last column
+command, for ``TCCDL`` in a read and for up to ``max(TCCDL, TCCDMW)`` in a write, because a
+second MWR also waits ``TCCDMW`` after the last MWR to its bank (see "Read and write batches").
+*Q* may be taken smaller where the traffic is known to occupy fewer entries. The constants are
 latencies of the scheduler itself, which the DRAM timings do not contain:
 
 =====================  ======  ==========================================================
@@ -189,14 +191,13 @@ Each dependent command (PREpb, then ACT, then RD or WR) waits until the one befo
 the issue stage and the bank state and the row-hit bits have caught up, so a row change costs
 its pipeline latency on top of tRPpb and tRCD. When the DRAM timings are long these latencies
 are small beside them, and when they are short the latencies dominate. For example, a timing
-set with tRC of 4 nCK, tRCD, tCCD_L, tRTW and tWTR_L of 2 nCK and tRPpb, tRTP and tWRPRE of
-1 nCK gives C = 17, of which only 4 cycles are DRAM time.
+set with tRC and tCCDMW of 4 nCK, tRCD, tCCD_L, tRTW and tWTR_L of 2 nCK and tRPpb, tRTP and
+tWRPRE of 1 nCK gives C = 18, of which only 5 cycles are DRAM time.
 
-With the 7500 MT/s timing set of the testbench and *d* = 0.25 the rule gives 8,606 cycles (C =
-68, W = 10, R = 142). The reset values of 8,400 for LEAD and 9,400 for CAP were set for
-one-granule entries (C = 66, 8,392 cycles) and lie below the rule for two-granule entries, so
-firmware must program at least 8,700 for LEAD and 9,700 for CAP at that set. The bound is
-dominated by a full queue of requests to one bank, which needs about 68 cycles each.
+With the 7500 MT/s timing set of the testbench and *d* = 0.25 the rule gives 9,246 cycles (C =
+74, W = 10, R = 142). The reset values of 9,300 for LEAD and 10,300 for CAP meet it and promote
+an entry at an age of 1,000 cycles, and the two slower sets need less. The bound is dominated by
+a full queue of masked writes to other rows of one bank, which needs about 74 cycles each.
 
 Two parts of the rule are proved formally, the timing engine and promotion. For the engine,
 take a command that it holds back for a bank or for the channel. If a command that constrains
@@ -740,7 +741,14 @@ until the write count falls to ``WR_LO``. A read batch then runs until the write
 ``WR_HI`` again. A display-critical read or a promoted entry may cut a batch short once it has
 sent at least ``WR_BATCH`` (or ``RD_BATCH``) column commands, at least one of its own direction.
 While such a read waits, a flush starts a write batch only once the read batch has reached that
-minimum. The direction never changes between the two column commands of an access.
+minimum.
+
+Once the first column command of an access has been sent, its second is sent as soon as the
+device timing allows, ahead of every other column command of either direction, and the
+direction never changes between the two. The second waits ``TCCDL`` after the first and
+``TCCDS`` after a column of another bank group sent between them. When it is an MWR, it also
+waits ``TCCDMW`` after the last MWR to its bank, which may belong to another access and may
+have been sent before the first column.
 
 A write batch also ends early, once it has sent ``WR_BATCH`` column commands, when none of its
 writes can be activated or hit (none is queued for a closed bank that is ready for an ACT, and
@@ -924,7 +932,7 @@ QOS_REG0..3        0x048  RW    LIMIT[11:0], RATE[23:16], EN[31]
 QOS_ADMIT_AGE      0x058  RW    AGE[11:0], reset 256
 SCHED_WM           0x060  RW    WR_HI[5:0], WR_LO[13:8] in write entries, RD_BATCH[21:16],
                                 WR_BATCH[29:24] in column commands, reset 24, 8, 16, 16
-SCHED_AGE          0x064  RW    CAP[15:0], LEAD[31:16], reset 9400, 8400
+SCHED_AGE          0x064  RW    CAP[15:0], LEAD[31:16], reset 10300, 9300
 SCHED_PAGE         0x068  RW    POLICY[1:0] (0 open, 1 closed, 2 adaptive), ADAPT_MIN[15:8],
                                 ADAPT_MAX[23:16], ADAPT_STEP[27:24]
 SCHED_WM2          0x06C  RW    EARLY_READS[5:0], queued reads that let a write batch end
