@@ -1316,21 +1316,10 @@ module tb_channel;
   longint stream_from;
   longint stream_to;
 
-
-  // C of the age-cap lead rule, where an entry of two granules holds its row for tCCD_L more
-  function automatic int line_age_cost();
-    int col = tm.trc, turn;
-    if (tm.trcd + tm.tccdl + tm.trtp + tm.trppb > col) col = tm.trcd + tm.tccdl + tm.trtp + tm.trppb;
-    if (tm.trcd + tm.tccdl + tm.twrpre + tm.trppb > col)
-      col = tm.trcd + tm.tccdl + tm.twrpre + tm.trppb;
-    turn = (tm.trtw > tm.twtrl) ? tm.trtw : tm.twtrl;
-    return (col + 1) / 2 + pdc_timing::ROW_CHANGE_CYCLES + (turn + 1) / 2 + pdc_timing::TURN_CYCLES;
-  endfunction
-
   // LEAD of the rule for full queues, the longest switch and a display share of a quarter,
   // rounded up to a hundred cycles
   function automatic int rule_lead();
-    int lead = 1200 + tm.refresh_cost() + tm.wck_start() + (80 * line_age_cost() * 4 + 2) / 3;
+    int lead = 1200 + tm.refresh_cost() + tm.wck_start() + (80 * tm.age_cost() * 4 + 2) / 3;
     return (lead + 99) / 100 * 100;
   endfunction
 
@@ -1404,7 +1393,7 @@ module tb_channel;
         cfg.wr_lo = 1;
         cfg.rd_batch = 1;
         cfg.wr_batch = 1;
-        cfg.age_lead = tm.refresh_cost() + tm.wck_start() + START_REQUESTS * line_age_cost();
+        cfg.age_lead = tm.refresh_cost() + tm.wck_start() + START_REQUESTS * tm.age_cost();
         cfg.age_cap = cfg.age_lead + 5;
       end
       "ch_agecap_lead", "ch_agecap_reopen", "ch_prepb_protect": begin
@@ -1413,12 +1402,12 @@ module tb_channel;
         cfg.wr_lo = 1;
         cfg.rd_batch = 1;
         cfg.wr_batch = 1;
-        cfg.age_lead = tm.refresh_cost() + tm.wck_start() + LEAD_REQUESTS * line_age_cost();
+        cfg.age_lead = tm.refresh_cost() + tm.wck_start() + LEAD_REQUESTS * tm.age_cost();
         cfg.age_cap = cfg.age_lead + 5;
       end
       "ch_agecap": begin
         cfg.page_policy = 0;
-        cfg.age_lead = tm.refresh_cost() + tm.wck_start() + 50 * line_age_cost();
+        cfg.age_lead = tm.refresh_cost() + tm.wck_start() + 50 * tm.age_cost();
         cfg.age_cap = cfg.age_lead + 600;
       end
       "ch_line_second_col": begin
@@ -1435,7 +1424,7 @@ module tb_channel;
       end
       "ch_line_agecap": begin
         cfg.page_policy = 0;
-        cfg.age_lead = tm.refresh_cost() + tm.wck_start() + 50 * line_age_cost();
+        cfg.age_lead = tm.refresh_cost() + tm.wck_start() + 50 * tm.age_cost();
         cfg.age_cap = cfg.age_lead + 600;
       end
       "ch_wr_early_end": begin
@@ -1467,12 +1456,12 @@ module tb_channel;
       end
       default: ;
     endcase
-    // The reset LEAD and CAP lie below the rule for two-granule entries at set point 0, so
-    // tests that keep them get the rule's values.
-    if (cfg.age_lead == 8400 && cfg.age_cap == 9400 && rule_lead() > cfg.age_lead) begin
-      cfg.age_lead = rule_lead();
-      cfg.age_cap = cfg.age_lead + 1000;
-    end
+
+    // reset LEAD against the rule
+    if (cfg.age_lead == PDC_RST_SCHED_AGE[PDC_SCHED_AGE_LEAD_MSB:PDC_SCHED_AGE_LEAD_LSB])
+      pdc_report::check(rule_lead() <= cfg.age_lead, "tb", "reset LEAD below the rule",
+                        $sformatf("rule %0d LEAD %0d", rule_lead(), cfg.age_lead));
+
     void'($value$plusargs("early_reads=%d", cfg.early_reads));
     void'($value$plusargs("rearm_reads=%d", cfg.rearm_reads));
     cfg_vec = cfg.to_vec();

@@ -188,10 +188,11 @@ package pdc_tb_pkg;
 
     // C of the age-cap lead formula, in controller cycles
     function int age_cost();
-      int col, turn;
+      int col, turn, write_pair;
+      write_pair = (tccdmw > tccdl) ? tccdmw : tccdl;
       col = trc;
-      if (trcd + trtp + trppb > col) col = trcd + trtp + trppb;
-      if (trcd + twrpre + trppb > col) col = trcd + twrpre + trppb;
+      if (trcd + tccdl + trtp + trppb > col) col = trcd + tccdl + trtp + trppb;
+      if (trcd + write_pair + twrpre + trppb > col) col = trcd + write_pair + twrpre + trppb;
       turn = (trtw > twtrl) ? trtw : twtrl;
       return (col + 1) / 2 + ROW_CHANGE_CYCLES + (turn + 1) / 2 + TURN_CYCLES;
     endfunction
@@ -225,7 +226,7 @@ package pdc_tb_pkg;
     bit reg_en[4];
     int admit_age = 256;
     int wr_hi = 24, wr_lo = 8, rd_batch = 16, wr_batch = 16;
-    int age_cap = 9400, age_lead = 8400;
+    int age_cap = 10300, age_lead = 9300;
     int early_reads = 8, rearm_reads = 16;
     int page_policy, adapt_min, adapt_max, adapt_step;
     bit ref_en = 1, ref_pb_en = 1, ref_pair;

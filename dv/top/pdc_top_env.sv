@@ -57,11 +57,6 @@ package pdc_top_env_pkg;
 
     function void build();
       cfg = new();
-
-      // The reset values of SCHED_AGE are below the lead that two-granule entries need at set
-      // point 0, so the firmware of every test programs the lowest values that suffice.
-      cfg.age_lead = 8700;
-      cfg.age_cap = 9700;
       for (int sp = 0; sp < 3; sp++) sets[sp] = pdc_timing::set_point(sp);
       map = new(cfg);
       for (int c = 0; c < 2; c++) begin
