@@ -797,14 +797,29 @@ refreshed in the round (``ref_done_q``). It is set from the REFpbs on the comman
 included, both banks of a pair at once, and cleared when no bank (or pair) is left. A REFab
 leaves it as it is. When a REFab started a new round, the banks refreshed just before it could
 be refreshed first again, two ahead of the others, and ``top_weak_switch_preab`` then found a
-bank at a debt of 6 with the channel's debt at the gap and no room to pay. Every cycle ``ref_bank`` is chosen among the banks left, by four masks in turn: closed
-with nothing queued, closed, open without a queued row hit, and any. The bank state comes
-registered from pdc_sched (``bt_open`` and the queue summaries' hit and miss bits), and the
-first bank of the winning mask is taken, so the choice is a few levels of masking and a 16-bit
-priority encoder. For example, under a linear read stream that keeps bank 5 open with hits, the
-other fifteen banks go first and bank 5 takes the last REFpb of the round. An urgent target is
-held until its REFpb is on the bus, because pdc_sched_page blocks its activations and closes it,
-and a target that moved with the bank state would leave the close half done.
+bank at a debt of 6 with the channel's debt at the gap and no room to pay.
+
+Every cycle ``ref_bank`` is chosen among the banks left, by five masks in turn: closed with
+nothing queued and not refreshed last (``ref_last_q``), closed with nothing queued, closed, open
+without a queued row hit, and any. The bank state comes registered from pdc_sched (``bt_open``
+and the queue summaries' hit and miss bits), and the first bank of the winning mask is taken, so
+the choice is a few levels of masking and a 16-bit priority encoder. For example, under a linear
+read stream that keeps bank 5 open with hits, the other fifteen banks go first and bank 5 takes
+the last REFpb of the round. An urgent target is held until its REFpb is on the bus, because
+pdc_sched_page blocks its activations and closes it, and a target that moved with the bank state
+would leave the close half done.
+
+The REFpb that ends a round clears ``ref_done_q`` in the cycle its report arrives, so its bank
+still shows as left for one more cycle. We release the hold in that cycle (``ref_last_new_q``)
+and take the bank refreshed last after the other idle banks. Before, the last bank of every
+round was held as the first target of the next one, and its second REFpb waited for its own
+TRFCPB (66 cycles at set point 0) instead of TPBR2PBR (43 cycles). On an idle channel in pair
+mode at MR4 code 3, where a REFpb gains only a quarter of a refresh on the interval, a round then
+took 363 cycles instead of 340 and the net payoff fell by a quarter. In ``top_soak_refresh`` at
+seed 10 a PHY update raised as the channel woke from power-down at a debt of ``URGENT`` (40)
+waited more than 3,000 cycles for its room (24 with ``SEQ_DEBT`` 24), the PHY model's limit.
+With the fix the same 16 refreshes take about 2,650 cycles, so the margin is small. A REFab
+would pay them in a few hundred cycles, but we use it only for a waiting global sequence.
 
 A pull-in is judged on the debt less ``ref_phase_q``, the ticks counted since the last round
 boundary, and a refresh that leaves the debt at or above zero on the debt alone

@@ -658,15 +658,16 @@ debt to -40, and the debt rises to -33 before the next boundary.
 
 A REFPB may go to any bank (or pair) that has not been refreshed in the current round. The
 controller takes a closed bank without queued requests first, then any closed bank, then an open
-bank without queued row hits, so a bank that a stream is using is refreshed last. A REFAB in the
-middle of a round does not end it, so the banks left still have their REFPB first and no bank is
-more than one refresh ahead of another. An ordinary REFPB waits until its bank is closed and
-idle. At ``REF_CTRL2.URGENT``, or at ``POSTPONE`` when ``URGENT`` lies above it, the controller
-keeps one target among the banks left in the round (a closed one first), blocks new activations
-to that bank alone, closes it and refreshes it. It uses REFAB when ``PB_EN`` is clear, when the
-debt reaches ``AB_THRESH``, before self-refresh entry with the debt at ``POSTPONE``, or while a
-global sequence waits for room (see below). A debt that would pass ``POSTPONE`` sets
-``INT_STATUS.REF_OVERFLOW``. An MR4 code above ``REF_CTRL2.ALARM_CODE`` sets
+bank without queued row hits, so a bank that a stream is using is refreshed last. Among the
+closed banks without queued requests, the one refreshed last comes after the others. A REFAB in
+the middle of a round does not end it, so the banks left still have their REFPB first and no
+bank is more than one refresh ahead of another. An ordinary REFPB waits until its bank is closed
+and idle. At ``REF_CTRL2.URGENT``, or at ``POSTPONE`` when ``URGENT`` lies above it, the
+controller keeps one target among the banks left in the round (a closed one first), blocks new
+activations to that bank alone, closes it and refreshes it. It uses REFAB when ``PB_EN`` is
+clear, when the debt reaches ``AB_THRESH``, before self-refresh entry with the debt at
+``POSTPONE``, or while a global sequence waits for room (see below). A debt that would pass
+``POSTPONE`` sets ``INT_STATUS.REF_OVERFLOW``. An MR4 code above ``REF_CTRL2.ALARM_CODE`` sets
 ``INT_STATUS.MR4_ALARM``.
 
 A write to ``REF_CTRL`` applies to the refreshes chosen after it. A REFPB that was chosen before

@@ -474,19 +474,45 @@ module pdc_refresh #(
     end
   end
 
+  // last bank (or pair) refreshed, and the cycle after its report
+  reg  [BANKS-1:0] ref_last_q;
+  reg              ref_last_new_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_last_q     <= {BANKS{1'b0}};
+      ref_last_new_q <= 1'b0;
+    end else if (!ref_running) begin
+      ref_last_q     <= {BANKS{1'b0}};
+      ref_last_new_q <= 1'b0;
+    end else begin
+      ref_last_new_q <= ref_pb_done;
+      if (ref_pb_done) begin
+        ref_last_q <= ref_fold(ref_pb_hot, cfg_pair);
+      end
+    end
+  end
+
   // target
   // Among the banks left we take a closed one with nothing queued, then a closed one, then one
   // without queued hits, so a bank that a stream uses is refreshed last. An urgent target is
   // held until it is refreshed, because the scheduler blocks its activations and closes it.
+  // The REFpb that ends a round clears the mask as its report arrives, so its bank still shows
+  // as left a cycle later. We release the hold in that cycle, or the next round would start on
+  // the same bank and wait for its TRFCPB instead of TPBR2PBR. For the same reason the bank
+  // refreshed last comes after the other idle banks.
   wire [BANKS-1:0] ref_left   = ~ref_fold(ref_done_q, cfg_pair) &
                                 (cfg_pair ? {{(BANKS/2){1'b0}}, {(BANKS/2){1'b1}}} : {BANKS{1'b1}});
   wire [BANKS-1:0] ref_closed = ref_left & ~ref_fold(ref_open, cfg_pair);
   wire [BANKS-1:0] ref_quiet  = ref_closed & ~ref_fold(ref_hit | ref_miss, cfg_pair);
+  wire [BANKS-1:0] ref_rested = ref_quiet & ~ref_last_q;
   wire [BANKS-1:0] ref_no_hit = ref_left & ~ref_fold(ref_hit, cfg_pair);
-  wire [BANKS-1:0] ref_choice = (ref_quiet != {BANKS{1'b0}})  ? ref_quiet :
+  wire [BANKS-1:0] ref_choice = (ref_rested != {BANKS{1'b0}}) ? ref_rested :
+                                (ref_quiet != {BANKS{1'b0}})  ? ref_quiet :
                                 (ref_closed != {BANKS{1'b0}}) ? ref_closed :
                                 (ref_no_hit != {BANKS{1'b0}}) ? ref_no_hit : ref_left;
-  wire             ref_hold   = ref_urgent && ref_left[ref_bank];
+  wire             ref_hold   = ref_urgent && ref_left[ref_bank] &&
+                                !(ref_last_new_q && ref_last_q[ref_bank]);
 
   // room for a list REFab
   // A list REFab may take the debt down to seven rounds below zero. The eighth round covers the
