@@ -815,11 +815,12 @@ and take the bank refreshed last after the other idle banks. Before, the last ba
 round was held as the first target of the next one, and its second REFpb waited for its own
 TRFCPB (66 cycles at set point 0) instead of TPBR2PBR (43 cycles). On an idle channel in pair
 mode at MR4 code 3, where a REFpb gains only a quarter of a refresh on the interval, a round then
-took 363 cycles instead of 340 and the net payoff fell by a quarter. In ``top_soak_refresh`` at
-seed 10 a PHY update raised as the channel woke from power-down at a debt of ``URGENT`` (40)
-waited more than 3,000 cycles for its room (24 with ``SEQ_DEBT`` 24), the PHY model's limit.
-With the fix the same 16 refreshes take about 2,650 cycles, so the margin is small. A REFab
-would pay them in a few hundred cycles, but we use it only for a waiting global sequence.
+took 363 cycles instead of 340 and the net payoff fell by a quarter. A PHY update raised as the
+channel woke from power-down at a debt of ``URGENT`` (40) needs 16 refreshes for its room (24
+with ``SEQ_DEBT`` 24). It waited more than 3,000 cycles, the PHY model's limit, in
+``top_soak_refresh`` at seed 10. ``top_soak_phyupd_wake`` raises such an update at six wakes,
+and its worst wait went from 3,189 cycles to 2,340 with the fix. A REFab would pay the 16
+refreshes in a few hundred cycles, but we use it only for a waiting global sequence.
 
 A pull-in is judged on the debt less ``ref_phase_q``, the ticks counted since the last round
 boundary, and a refresh that leaves the debt at or above zero on the debt alone

@@ -33,6 +33,7 @@
         "top_soak_seq_debt": test_soak_seq_debt();
         "top_soak_seq_room": test_soak_seq_room();
         "top_soak_ref_config": test_soak_ref_config();
+        "top_soak_phyupd_wake": test_soak_phyupd_wake();
         default: found = 0;
       endcase
     endtask
@@ -1007,6 +1008,59 @@
         if (soak_profile == SOAK_POWER)
           pdc_report::check(dev[c].op_count[PDC_OP_DSE] != 0, "soak", "no deep-sleep entry", name);
       end
+    endtask
+
+    // An idle channel in pair mode at MR4 code 3 stays in power-down until its debt reaches
+    // URGENT, and a PHY update is raised on channel 0 as the first REFpb after such a sleep goes
+    // out. With SEQ_DEBT 24 the update waits for 16 refreshes, which urgent REFpbs pay only a
+    // quarter of a refresh faster than the interval, and the PHY model fails an acknowledge
+    // that takes 3000 cycles.
+    task test_soak_phyupd_wake();
+      int wakes = 6;
+      longint worst = 0;
+      cfg.ref_rate = 32'h0000_1009;
+      foreach (dev[c]) dev[c].rate_code = 3;
+      cfg.ref_pair = 1;
+      cfg.ref_postpone = 48;
+      cfg.ref_urgent = 40;
+      cfg.ref_seq_debt = 24;
+      cfg.pd_idle = 151;
+      cfg.sr_idle = 0;
+      cfg.mr4_interval = 1500;
+      cfg.zq_interval = 4000;
+      bring_up();
+      soak_after_init();
+      set_backpressure(100, 0);
+      for (int i = 0; i < wakes; i++) begin
+        int count = dev[0].op_count[PDC_OP_REFPB];
+        longint last = dfi[0].cycle;
+        longint start = dfi[0].cycle;
+        longint latency;
+
+        // a REFpb after 600 cycles without one ends a sleep
+        while (dfi[0].cycle < start + 20000) begin
+          @(negedge sys.clk);
+          if (dev[0].op_count[PDC_OP_REFPB] != count) begin
+            if (dfi[0].cycle - last > 600) break;
+            count = dev[0].op_count[PDC_OP_REFPB];
+            last = dfi[0].cycle;
+          end
+        end
+        pdc_report::check(dfi[0].cycle < start + 20000, "soak", "no wake for refresh",
+                          $sformatf("from cycle %0d", start));
+
+        phy[0].request_update_now();
+        soak_wait_update(0);
+        latency = phy[0].upd_ack_cycle - phy[0].upd_req_cycle;
+        $display("[%0d] soak: wake %0d, PHY update requested at %0d, acknowledged at %0d, %0d cycles",
+                 dfi[0].cycle, i, phy[0].upd_req_cycle, phy[0].upd_ack_cycle, latency);
+        pdc_report::check(phy[0].upd_ack_cycle > phy[0].upd_req_cycle, "soak",
+                          "PHY update after a wake not acknowledged",
+                          $sformatf("requested at cycle %0d", phy[0].upd_req_cycle));
+        if (latency > worst) worst = latency;
+        wait_cycles(200);
+      end
+      $display("soak: worst PHY update acknowledge after a wake %0d cycles", worst);
     endtask
 
     // The mixed soak with its refresh mode moved under traffic, between per-bank and all-bank
