@@ -667,8 +667,10 @@ and idle. At ``REF_CTRL2.URGENT``, or at ``POSTPONE`` when ``URGENT`` lies above
 controller keeps one target among the banks left in the round (a closed one first), blocks new
 activations to that bank alone, closes it and refreshes it. It uses REFAB when ``PB_EN`` is
 clear, when the debt reaches ``AB_THRESH``, before self-refresh entry with the debt at
-``POSTPONE``, or while a global sequence waits for room (see below). A debt that would pass
-``POSTPONE`` sets ``INT_STATUS.REF_OVERFLOW``. An MR4 code above ``REF_CTRL2.ALARM_CODE`` sets
+``POSTPONE``, or while a global sequence waits for room (see below). A debt above
+``POSTPONE`` sets ``INT_STATUS.REF_OVERFLOW`` while it lasts. The debt is kept and not clipped
+(up to 1,023), so every interval that passed while refresh could not run, for example during a
+long PHY update, is paid back afterwards. An MR4 code above ``REF_CTRL2.ALARM_CODE`` sets
 ``INT_STATUS.MR4_ALARM``.
 
 A write to ``REF_CTRL`` applies to the refreshes chosen after it. A REFPB that was chosen before

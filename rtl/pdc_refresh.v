@@ -415,8 +415,15 @@ module pdc_refresh #(
                                           DEBT_ZERO;
   wire signed [DEBT_W-1:0] ref_debt_sum = ref_debt + (ref_tick_q ? DEBT_ONE : DEBT_ZERO) -
                                           ref_paid - ref_dropped;
-  wire                     ref_over     = ref_debt_sum > ref_postpone;
-  wire signed [DEBT_W-1:0] ref_debt_nxt = ref_over ? ref_postpone : ref_debt_sum;
+
+  // A debt past POSTPONE is flagged and kept, not clipped, because the device still owes every
+  // interval that passed and a clipped debt would never be paid back.
+  localparam signed [DEBT_W-1:0] DEBT_MAX = {1'b0, {(DEBT_W-1){1'b1}}};
+
+  wire                     ref_top      = (ref_debt == DEBT_MAX) && ref_tick_q;
+  wire signed [DEBT_W-1:0] ref_debt_nxt = ref_top ? DEBT_MAX - ref_paid - ref_dropped :
+                                                    ref_debt_sum;
+  wire                     ref_over     = ref_debt_nxt > ref_postpone;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -536,8 +543,8 @@ module pdc_refresh #(
   // requests
   wire ref_ab_hit  = (cfg_ab_thr != {CREDIT_W{1'b0}}) && (ref_debt >= ref_ab_at);
 
-  // Firmware may set URGENT above POSTPONE. The debt then stops at POSTPONE, so we also
-  // count a debt at POSTPONE as urgent, or an open idle bank would never be refreshed.
+  // Firmware may set URGENT above POSTPONE, so we also count a debt at POSTPONE as urgent, or
+  // an open idle bank could wait for a debt that only a long stop of refresh would reach.
   wire ref_at_urgent = (ref_debt >= ref_urgent_at) || (ref_debt >= ref_postpone);
   wire ref_active  = (pwr_state == ST_ACTIVE);
 

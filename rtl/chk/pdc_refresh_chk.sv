@@ -5,6 +5,7 @@ module pdc_refresh_chk (
   input logic               running,
   input logic               pair,
   input logic signed [10:0] ref_debt,
+  input logic               overflow,
   input logic [7:0]         cfg_postpone,
   input logic [7:0]         cfg_pullin,
   input logic               ref_pb_want,
@@ -45,9 +46,11 @@ module pdc_refresh_chk (
   logic signed [10:0] list_floor;
   assign list_floor = pair ? -11'sd63 : -11'sd127;
 
+  // A debt above POSTPONE is kept and flagged in the same cycle.
   a_debt_high: assert property (@(posedge clk) disable iff (!rst_n)
-    ref_debt <= $signed({3'd0, cfg_postpone}))
-    else $error("refresh debt %0d above postpone", ref_debt);
+    (ref_debt > $signed({3'd0, $past(cfg_postpone)})) == overflow)
+    else $error("refresh debt %0d against postpone %0d, overflow %b", ref_debt, cfg_postpone,
+                overflow);
 
   // Only a list REFab may go below the pull-in floor, and never below the list floor.
   a_debt_low: assert property (@(posedge clk) disable iff (!rst_n)
@@ -84,6 +87,7 @@ bind pdc_refresh pdc_refresh_chk u_pdc_refresh_chk (
   .running      (ref_running),
   .pair         (cfg_pair),
   .ref_debt     (ref_debt),
+  .overflow     (ref_overflow),
   .cfg_postpone (cfg_postpone),
   .cfg_pullin   (cfg_pullin),
   .ref_pb_want  (ref_pb_want),
