@@ -211,11 +211,12 @@ Every row that is not covered yet is listed in "Pontarlier-DMC", section "Known 
        line's second granule, whose dependency the first WR has cleared, hits the open row and
        returns the old data, and the bank stays open for the unsent WR through the read batch.
      - High
-     - The second column command of an entry is granted as soon as tCCD_L allows, ahead of
+     - The second column command of an entry is granted as soon as the device timing allows
+       (tCCD_L after the first, and tCCDMW after the last masked write to the bank), ahead of
        every other column command of either direction, and no change of direction, sequence
        or stop comes between the two. Hazards, forwards, promotion and the age cap count an
        entry as issued only at its last column command.
-     - top_line_second_col, ch_line_second_col (with the line-entry change)
+     - top_line_second_col, ch_line_second_col
    * - R25
      - The write queue holds 30 to 32 entries. The last WR of a write frees its index while a
        read still forwards from that line of the write buffer, and a new write to another
@@ -223,7 +224,7 @@ Every row that is not covered yet is listed in "Pontarlier-DMC", section "Known 
      - High
      - A write-queue index is freed only when its entry has sent its last column command, its
        line has been fetched and every forward from it is done.
-     - ch_line_free_index, top_line_free_index (with the line-entry change)
+     - ch_line_free_index, top_line_free_index
    * - R26
      - A four-beat WRAP read at 0x60 returns its beats from 0x60, 0x00, 0x20 and 0x40. Split
        by lines, the line at 0x40 holds the first and the last beat, so no order of the two
@@ -232,8 +233,7 @@ Every row that is not covered yet is listed in "Pontarlier-DMC", section "Known 
      - An access holds granules that are consecutive in beat order and ascending within one
        line, so a WRAP burst is also split at its wrap point, and the slots return in that
        order.
-     - top_line_wrap and the port tests of WRAP splits at two and four beats (with the
-       line-entry change)
+     - top_line_wrap and port_wrap (WRAP splits of two and four beats at every start beat)
    * - R27
      - The switch sequence named REFab before the precharge of all banks, so with rows open the
        REFab would go to open banks or never become legal.
@@ -241,8 +241,7 @@ Every row that is not covered yet is listed in "Pontarlier-DMC", section "Known 
      - A switch closes every bank with PREAB before its REFab, which is the order of the
        sequence in "Pontarlier-DMC interface specification", section "Frequency change". The
        RTL needed no change.
-     - top_lp_switch_postponed, top_weak_switch_preab (pass on the current design, run again
-       with the line-entry change)
+     - top_lp_switch_postponed, top_weak_switch_preab
    * - R28
      - The random test configures no display port, but four read entries were always kept for
        display-critical reads, so the random traffic could use only 44 of the 48 read entries.
@@ -250,18 +249,14 @@ Every row that is not covered yet is listed in "Pontarlier-DMC", section "Known 
      - High
      - The four entries are kept only while a display port is configured. The random figure is
        judged against 65%, and the performance tests print the mean occupancy of each queue.
-     - top_perf_random with the queue occupancy that it prints (with the line-entry change)
+     - top_perf_random with the queue occupancy that it prints
    * - R29
      - An urgent refresh blocked ACTs to every bank still due in its round. With per-bank
        refresh in any order that can be all sixteen banks at the start of a round.
      - Medium
      - An urgent refresh chooses one target, a closed bank first, blocks ACTs to that bank
        alone, closes it and refreshes it.
-     - top_ref_urgent_open, ch_ref_urgent_open (with the line-entry change)
-
-The tests of R24 to R29 are added together with the line-entry change and are not part of the
-current test list, except top_lp_switch_postponed, top_weak_switch_preab and top_perf_random,
-which already run on the current design.
+     - top_ref_urgent_open, ch_ref_urgent_open
 
 Faults found by tests after the review
 --------------------------------------
