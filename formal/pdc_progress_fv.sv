@@ -13,12 +13,14 @@ module pdc_progress_fv #(
     input logic                    wbf_fwd_afull,
     input logic [       PORTS-1:0] rd_valid,
     input logic [ADDR_W*PORTS-1:0] rd_addr,
+    input logic [     2*PORTS-1:0] rd_gmask,
     input logic [     2*PORTS-1:0] rd_urg,
     input logic [       PORTS-1:0] rd_disp,
     input logic [       PORTS-1:0] wr_valid,
     input logic [ADDR_W*PORTS-1:0] wr_addr,
+    input logic [     2*PORTS-1:0] wr_gmask,
     input logic [     2*PORTS-1:0] wr_urg,
-    input logic [       PORTS-1:0] wr_full,
+    input logic [     2*PORTS-1:0] wr_full,
     input logic [   RDQ_DEPTH-1:0] sch_rd_issue,
     input logic [   WRQ_DEPTH-1:0] sch_wr_issue,
     input logic                    sch_act_valid,
@@ -53,6 +55,14 @@ module pdc_progress_fv #(
   end
 
   `include "pdc_fv_queues.svh"
+
+  // every request names at least one granule of its line
+  always_comb begin
+    for (int p = 0; p < PORTS; p++) begin
+      assume (!rd_valid[p] || (rd_gmask[p*2+:2] != '0));
+      assume (!wr_valid[p] || (wr_gmask[p*2+:2] != '0));
+    end
+  end
 
   always_ff @(posedge clk) begin
     cap_q  <= cap_in;
