@@ -193,6 +193,8 @@ model:
 # The lead bound of the oldest promoted entry is not a promise of the specification and ends
 # in a counterexample, so its task runs by hand too (see "Pontarlier-DMC verification",
 # section "Formal").
+# The scheduler's progress with the timing engine and refresh cut away (pdc_sched_progress.sby)
+# does not close by induction yet, so its tasks also run by hand.
 FORMAL_PROOFS  ?= pdc_bank_timing:sp0:smtbmc-bitwuzla:unbounded:pass \
                   pdc_bank_timing:sp1:smtbmc-bitwuzla:unbounded:pass \
                   pdc_bank_timing:small:smtbmc-bitwuzla:unbounded:pass \

@@ -12,7 +12,8 @@ module pdc_sched_progress_fv #(
     parameter int HOLD_W    = 5,
     parameter int AGE_W     = 4,
     parameter int COL_BOUND = 40,
-    parameter int TURN_BOUND = 40
+    parameter int TURN_BOUND = 40,
+    parameter int HIT_BOUND = 16
 ) (
     input logic                     clk,
     input logic                     rst_n,
@@ -453,23 +454,95 @@ module pdc_sched_progress_fv #(
       .stall       (1'b0),
       .col_bound   (COUNT_W'(COL_BOUND)),
       .turn_bound  (COUNT_W'(TURN_BOUND)),
+      .hit_bound   (COUNT_W'(HIT_BOUND)),
+      .wck_on      (u_sched.bt_wck_on),
       .mode_wr     (u_sched.mode_wr_s2),
       .rdq_vld     (rdq_vld),
       .rdq_dep_clr (rdq_dep_clr),
       .rdq_prom    (rdq_prom),
       .rdq_older   (rdq_older),
+      .rdq_hit     (rdq_hit),
       .wrq_vld     (wrq_vld),
       .wrq_dep_clr (wrq_dep_clr),
       .wrq_prom    (wrq_prom),
       .wrq_older   (wrq_older),
+      .wrq_hit     (wrq_hit),
       .sch_rd_issue(sch_rd_issue),
       .sch_wr_issue(sch_wr_issue)
   );
 
+  // Strengthening for the induction. Pending entries and their per-group register agree, only
+  // the first entry of a queue counts, and the engine's ghost spacings stay within their loads.
+  localparam int GROUPS = 1 << PDC_BG_W;
+
+  logic [GROUPS-1:0] group_first;
+  logic [GROUPS-1:0] group_two;
+
+  always_comb begin
+    group_first = '0;
+    group_two = '0;
+    for (int r = 0; r < N; r++) begin
+      if (u_sched.sch_rd_first_q[r]) begin
+        group_two[rdq_bank[r*4+2+:2]] = group_two[rdq_bank[r*4+2+:2]] |
+                                        group_first[rdq_bank[r*4+2+:2]];
+        group_first[rdq_bank[r*4+2+:2]] = 1'b1;
+      end
+    end
+    for (int w = 0; w < M; w++) begin
+      if (u_sched.sch_wr_first_q[w]) begin
+        group_two[wrq_bank[w*4+2+:2]] = group_two[wrq_bank[w*4+2+:2]] |
+                                        group_first[wrq_bank[w*4+2+:2]];
+        group_first[wrq_bank[w*4+2+:2]] = 1'b1;
+      end
+    end
+    if (rst_n) begin
+      assert ((u_sched.sch_rd_first_q & ~rdq_vld) == '0);
+      assert ((u_sched.sch_wr_first_q & ~wrq_vld) == '0);
+      assert (group_two == '0);
+      assert (u_sched.pend_vld_q == group_first);
+      for (int r = 0; r < N; r++) begin
+        if (u_sched.sch_rd_first_q[r]) begin
+          assert (rdq_gmask[r*2+:2] == 2'b11);
+          assert (u_sched.pend_bank_q[rdq_bank[r*4+2+:2]] == rdq_bank[r*4+:4]);
+          assert (!u_sched.mode_wr_s2);
+        end
+      end
+      for (int w = 0; w < M; w++) begin
+        if (u_sched.sch_wr_first_q[w]) begin
+          assert (wrq_gmask[w*2+:2] == 2'b11);
+          assert (u_sched.pend_bank_q[wrq_bank[w*4+2+:2]] == wrq_bank[w*4+:4]);
+          assert (u_sched.mode_wr_s2);
+        end
+      end
+      for (int r = 0; r < N; r++) begin
+        assert ((u_chk.rd_hit_q[r] == '0) || rdq_vld[r]);
+        assert (u_chk.rd_hit_q[r] <= u_chk.rd_col_q[r]);
+        for (int o = 0; o < N; o++) begin
+          if (o != r) assert ((u_chk.rd_col_q[r] == '0) || (u_chk.rd_col_q[o] == '0));
+        end
+      end
+      for (int w = 0; w < M; w++) begin
+        assert ((u_chk.wr_hit_q[w] == '0) || wrq_vld[w]);
+        assert (u_chk.wr_hit_q[w] <= u_chk.wr_col_q[w]);
+        for (int o = 0; o < M; o++) begin
+          if (o != w) assert ((u_chk.wr_col_q[w] == '0) || (u_chk.wr_col_q[o] == '0));
+        end
+        if (u_chk.wr_col_q[w] != '0) assert (u_chk.rd_col_q == '0);
+      end
+      assert ((u_engine.hold_rfcab_q == '0) || (u_engine.hold_rfcab_q < u_engine.t_rfcab));
+    end
+  end
+
+  // ghost state of the engine's checker that no run can leave, and the waits
   always_comb begin
     if (rst_n) begin
+      assert (u_engine.hold_other_q == '0);
+      assert (u_engine.settled_q);
+      assert (!u_engine.live_q || (u_engine.tim_q == tim));
 `ifdef PROGRESS_TURN
       assert (u_chk.ok_turn);
+`elsif PROGRESS_HIT
+      assert (u_chk.ok_hit);
 `else
       assert (u_chk.ok_rd_col);
       assert (u_chk.ok_wr_col);
