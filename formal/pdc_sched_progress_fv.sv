@@ -33,6 +33,7 @@ module pdc_sched_progress_fv #(
 `include "pdc_params.vh"
 `include "pdc_regmap.vh"
 `include "pdc_dfi.vh"
+`include "pdc_sched_kinds.vh"
 
   localparam int N = RDQ_DEPTH;
   localparam int M = WRQ_DEPTH;
@@ -496,6 +497,23 @@ module pdc_sched_progress_fv #(
       end
     end
     if (rst_n) begin
+      assert ((u_sched.gnt_col_rd_s2 & ~rdq_vld) == '0);
+      assert ((u_sched.gnt_col_wr_s2 & ~wrq_vld) == '0);
+      assert ($countones({u_sched.gnt_col_rd_s2, u_sched.gnt_col_wr_s2}) <= 1);
+      assert ((u_sched.gnt_col_rd_s2 == '0) || (u_sched.gnt_col_kind_s2 == PDC_SCH_COL_RD));
+      assert ((u_sched.gnt_col_wr_s2 == '0) || (u_sched.gnt_col_kind_s2 == PDC_SCH_COL_WR));
+      for (int r = 0; r < N; r++) begin
+        if (u_sched.gnt_col_rd_s2[r]) begin
+          assert (u_sched.gnt_col_bank_s2 == rdq_bank[r*4+:4]);
+          assert (u_sched.iss_col_bank_s2 == rdq_bank[r*4+:4]);
+        end
+      end
+      for (int w = 0; w < M; w++) begin
+        if (u_sched.gnt_col_wr_s2[w]) begin
+          assert (u_sched.gnt_col_bank_s2 == wrq_bank[w*4+:4]);
+          assert (u_sched.iss_col_bank_s2 == wrq_bank[w*4+:4]);
+        end
+      end
       assert ((u_sched.sch_rd_first_q & ~rdq_vld) == '0);
       assert ((u_sched.sch_wr_first_q & ~wrq_vld) == '0);
       assert (group_two == '0);
