@@ -514,6 +514,26 @@ module pdc_sched_progress_fv #(
           assert (u_sched.iss_col_bank_s2 == wrq_bank[w*4+:4]);
         end
       end
+      for (int a = 0; a < N; a++) begin
+        for (int b = 0; b < N; b++) begin
+          if ((a != b) && rdq_vld[a] && rdq_vld[b]) begin
+            assert (rdq_older[a*N+b] != rdq_older[b*N+a]);
+            for (int c = 0; c < N; c++) begin
+              if (rdq_vld[c] && rdq_older[a*N+b] && rdq_older[b*N+c]) assert (rdq_older[a*N+c]);
+            end
+          end
+        end
+      end
+      for (int a = 0; a < M; a++) begin
+        for (int b = 0; b < M; b++) begin
+          if ((a != b) && wrq_vld[a] && wrq_vld[b]) begin
+            assert (wrq_older[a*M+b] != wrq_older[b*M+a]);
+            for (int c = 0; c < M; c++) begin
+              if (wrq_vld[c] && wrq_older[a*M+b] && wrq_older[b*M+c]) assert (wrq_older[a*M+c]);
+            end
+          end
+        end
+      end
       assert ((u_sched.sch_rd_first_q & ~rdq_vld) == '0);
       assert ((u_sched.sch_wr_first_q & ~wrq_vld) == '0);
       assert (group_two == '0);
