@@ -588,8 +588,12 @@ hit without it. Under the closed policy the hit therefore waits until the auto-p
 legal in phase 0 too (``bt_rdap_cnd_ph0``, ``bt_wrap_cnd_ph0``), so every row closes by
 auto-precharge and no later ACT to the bank waits behind a PREpb. Under the adaptive policy the
 phase-1 view is kept, and a hit placed in phase 0 leaves its row open for the hits of a stream
-that are still to come. Holding those hits to phase-0 readiness as well would close the rows
-of linear streams too early.
+that are still to come. Note that the adaptive policy at its minimum therefore closes some
+rows by PREpb where the closed policy would use auto-precharge (29 at seed 1 of
+``ch_turn_autopre``). Holding its last hits to phase-0 readiness as well removes them, but it
+moved ``top_perf_display`` seed 1 into a write batch stuck behind a critical read's row (see
+below). Without the stall flag both channels stopped for about 6,400 cycles, and with it the
+worst display read took 444 cycles against the limit of 400, so we keep the phase-1 view.
 
 Second, while fewer than two bank groups hold open hits of the current direction, ACT candidates in those groups are held back if another group has one, so
 column commands can alternate groups and tCCD_L does not set the pace. Promoted and critical
@@ -620,6 +624,13 @@ promoted write, so it stays open through a write batch and the read goes early i
 read batch. Closed by the writes, the row was opened again late in the next read batch, which
 could reach its minimum and end before the read's column. In ``top_perf_display`` seed 3 one
 display read lost its row twice in this way, and its latency reached 487 cycles.
+
+The hold can stop a write batch short of its end. When every write left misses a row that is
+held for the reads (by a critical read, or in the last part of the batch) and the batch has not
+reached its minimum, the critical read cannot end the batch and no write can go. The mode unit
+flags such a batch (``mode_wr_stall_s2``), and while the flag is set a write may close any row
+without write hits. The flag needs every write to miss a held open row, so it never fires while
+a write waits for tRP or tRC only.
 
 The summary registers the forced closes of both directions, and candidacy and the page unit
 take those of the current mode. Registered with the mode of the cycle before, they would let
@@ -804,7 +815,8 @@ four entries (two bits each, one per column left) summed in a tree, because a ru
 over all 80 entries was 83 gate levels. The
 adaptive policy closes a row with PREpb after a per-bank idle time that grows when a row closed
 by the policy (idle PREpb or auto-precharge) is opened again and shrinks on conflicts, and at
-its minimum it behaves as the closed policy. Under random traffic nearly every row is then
+its minimum it sets auto-precharge on the last queued hit as the closed policy does, without the
+phase-0 hold of candidacy. Under random traffic nearly every row is then
 closed by auto-precharge. Note that streaming over many rows with the open policy spends three
 row slots (PREpb, ACT1, ACT2) per activation, so the closed or adaptive policy is needed for the
 linear and random throughput figures. Refresh candidates, the idle close and the adaptive

@@ -395,6 +395,8 @@ module pdc_sched #(
   wire                 mode_prep_s2;
   wire                 mode_switch_s1;
   wire                 mode_drain_s2;
+  wire                 mode_wr_stall_s2;
+  wire [BANKS-1:0]     cnd_row_held_s0;
   wire [2:0]           gnt_col_kind_s2;
   wire [RDQ_DEPTH-1:0] gnt_col_rd_s2;
   wire [WRQ_DEPTH-1:0] gnt_col_wr_s2;
@@ -471,6 +473,7 @@ module pdc_sched #(
     .sum_wr_miss_s1  (sum_wr_miss_s1),
     .bt_open         (bt_open),
     .mode_act_rdy_s1 (mode_act_rdy_s1),
+    .mode_row_held_s1(cnd_row_held_s0),
     .pend_any_s1     (pend_any_s1),
     .iss_rd_s3       (iss_rd_s3),
     .iss_wr_s3       (iss_wr_s3),
@@ -478,6 +481,7 @@ module pdc_sched #(
     .mode_wr_s2      (mode_wr_s2),
     .mode_prep_s2    (mode_prep_s2),
     .mode_drain_s2   (mode_drain_s2),
+    .mode_wr_stall_s2(mode_wr_stall_s2),
     .mode_switch_s1  (mode_switch_s1)
   );
 
@@ -1078,10 +1082,13 @@ module pdc_sched #(
   // A plain PREpb may not close a row with hits of the current direction, and in the last part
   // of a batch not one with hits of the next direction either, which are opened ahead. A row
   // that a critical read hits stays open through a write batch, because closed there it was
-  // opened again late in the next read batch, which could end before the read's column.
+  // opened again late in the next read batch, which could end before the read's column. A write
+  // batch whose writes all miss such rows before it can end drops both holds, or it would wait
+  // for the reads that wait for it.
   wire [BANKS-1:0] cnd_dir_hit_s0  = mode_wr_s2 ? sum_wr_hit_s1 : sum_rd_hit_s1;
-  wire [BANKS-1:0] cnd_col_busy_s0 = (mode_prep_s2 ? sum_col_hit_s1 : cnd_dir_hit_s0) |
-                                     sum_crit_hit_s1;
+  wire [BANKS-1:0] cnd_col_busy_s0 = mode_wr_stall_s2 ? sum_wr_hit_s1 : cnd_row_held_s0;
+
+  assign cnd_row_held_s0 = (mode_prep_s2 ? sum_col_hit_s1 : cnd_dir_hit_s0) | sum_crit_hit_s1;
 
   // Activations go to bank groups without open hits of the current direction while fewer
   // than two groups have them, so that column commands can alternate groups and tCCD_L does not

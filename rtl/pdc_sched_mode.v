@@ -32,6 +32,7 @@ module pdc_sched_mode #(
   input  wire [`PDC_NUM_BANKS-1:0]             sum_wr_miss_s1,
   input  wire [`PDC_NUM_BANKS-1:0]             bt_open,
   input  wire [`PDC_NUM_BANKS-1:0]             mode_act_rdy_s1,
+  input  wire [`PDC_NUM_BANKS-1:0]             mode_row_held_s1,
   input  wire                                  pend_any_s1,
 
   // column commands that went out, one cycle late
@@ -43,6 +44,7 @@ module pdc_sched_mode #(
   output reg                                   mode_wr_s2,
   output reg                                   mode_prep_s2,
   output reg                                   mode_drain_s2,
+  output reg                                   mode_wr_stall_s2,
   output wire                                  mode_switch_s1
 );
 
@@ -125,6 +127,9 @@ module pdc_sched_mode #(
   wire mode_wr_stuck_s1 = ((sum_wr_hit_s1 & bt_open) == {PDC_NUM_BANKS{1'b0}}) &&
                           ((sum_wr_miss_s1 & ~bt_open & mode_act_rdy_s1) ==
                            {PDC_NUM_BANKS{1'b0}});
+  wire mode_wr_held_s1 = ((sum_wr_hit_s1 & bt_open) == {PDC_NUM_BANKS{1'b0}}) &&
+                         ((sum_wr_miss_s1 & ~(bt_open & mode_row_held_s1)) ==
+                          {PDC_NUM_BANKS{1'b0}});
   wire mode_early_s1 = mode_wr_s2 && mode_wr_stuck_s1 && !sum_flush_s1 &&
                        (cfg_early_rd != {WM_W{1'b0}}) &&
                        (mode_rd_count_s1 >= {{(CMP_W-WM_W){1'b0}}, cfg_early_rd});
@@ -175,12 +180,17 @@ module pdc_sched_mode #(
       mode_armed_s2 <= 1'b1;
       mode_early_s2 <= 1'b0;
       mode_drain_s2 <= 1'b0;
+      mode_wr_stall_s2 <= 1'b0;
     end else begin
       mode_early_s2 <= mode_early_s1;
 
       // A change that waits for a pending second column stops new first columns of two, or
       // entries interleaved over the bank groups would keep some entry pending for good.
       mode_drain_s2 <= mode_want_s1 && pend_any_s1;
+
+      // A write batch that cannot end yet, in which every write misses a row that the reads
+      // hold open, would wait for good, so those rows lose their hold.
+      mode_wr_stall_s2 <= mode_wr_s2 && !mode_want_read_s1 && mode_wr_held_s1;
 
       // high watermark re-arm after an early end
       if (mode_to_read_s1 && mode_early_s2 && !mode_rd_forced_s1 &&
