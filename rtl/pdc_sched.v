@@ -368,6 +368,8 @@ module pdc_sched #(
   wire [WRQ_DEPTH-1:0]                    sch_wr_pend_s0;
   wire [WRQ_DEPTH-1:0]                    sch_wr_full_now_s0;
   wire [WRQ_DEPTH-1:0]                    sch_wr_full_next_s0;
+  reg  [RDQ_DEPTH-1:0]                    sch_rd_two_q;
+  reg  [WRQ_DEPTH-1:0]                    sch_wr_two_q;
   wire [BANKS-1:0]                        pend_bank_s1;
   wire [BANKS-1:0]                        pend_block_s0;
   wire                                    pend_any_s1;
@@ -584,12 +586,12 @@ module pdc_sched #(
     .rdq_row          (rdq_row),
     .rdq_line         (rdq_line),
     .rdq_gran         (sch_rd_gran_s0),
-    .rdq_last         (~sch_rd_two_s0),
+    .rdq_last         (~sch_rd_two_q),
     .rdq_tag_now      (sch_rd_tag_now_s0),
     .wrq_row          (wrq_row),
     .wrq_line         (wrq_line),
     .wrq_gran         (sch_wr_gran_s0),
-    .wrq_last         (~sch_wr_two_s0),
+    .wrq_last         (~sch_wr_two_q),
     .wrq_full_now     (sch_wr_full_now_s0),
     .gnt_col_wait_s2  (sch_col_wait_s2),
     .bt_open          (bt_open),
@@ -779,27 +781,45 @@ module pdc_sched #(
 
   reg  [RDQ_DEPTH-1:0] sch_rd_first_q;
   reg  [WRQ_DEPTH-1:0] sch_wr_first_q;
+  reg  [RDQ_DEPTH-1:0] sch_rd_both_r;
+  reg  [WRQ_DEPTH-1:0] sch_wr_both_r;
 
   wire sch_col_go_rd_s2 = iss_col_go_s2 && (gnt_col_kind_s2 == PDC_SCH_COL_RD);
   wire sch_col_go_wr_s2 = iss_col_go_s2 && (gnt_col_kind_s2 == PDC_SCH_COL_WR);
 
+  wire [RDQ_DEPTH-1:0] sch_rd_first_d =
+    sch_col_go_rd_s2 ?
+      ((sch_rd_first_q | gnt_col_rd_s2) & ~(gnt_col_rd_s2 & ~sch_rd_two_s0) & rdq_vld) :
+      (sch_rd_first_q & rdq_vld);
+  wire [WRQ_DEPTH-1:0] sch_wr_first_d =
+    sch_col_go_wr_s2 ?
+      ((sch_wr_first_q | gnt_col_wr_s2) & ~(gnt_col_wr_s2 & ~sch_wr_two_s0) & wrq_vld) :
+      (sch_wr_first_q & wrq_vld);
+
+  integer both;
+  always @(*) begin
+    for (both = 0; both < RDQ_DEPTH; both = both + 1) begin
+      sch_rd_both_r[both] = &rdq_gmask[both*PDC_GMASK_W +: PDC_GMASK_W];
+    end
+    for (both = 0; both < WRQ_DEPTH; both = both + 1) begin
+      sch_wr_both_r[both] = &wrq_gmask[both*PDC_GMASK_W +: PDC_GMASK_W];
+    end
+  end
+
+  // The issue stage takes "two columns left" from a register, because the path from the queues'
+  // granule masks through its mux to auto-precharge on the command slots missed the period at WC.
+  // Its entry was a candidate two cycles before, so the mask has not changed since the last cycle.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sch_rd_first_q <= {RDQ_DEPTH{1'b0}};
       sch_wr_first_q <= {WRQ_DEPTH{1'b0}};
+      sch_rd_two_q   <= {RDQ_DEPTH{1'b0}};
+      sch_wr_two_q   <= {WRQ_DEPTH{1'b0}};
     end else begin
-      if (sch_col_go_rd_s2) begin
-        sch_rd_first_q <= (sch_rd_first_q | gnt_col_rd_s2) & ~(gnt_col_rd_s2 & ~sch_rd_two_s0) &
-                          rdq_vld;
-      end else begin
-        sch_rd_first_q <= sch_rd_first_q & rdq_vld;
-      end
-      if (sch_col_go_wr_s2) begin
-        sch_wr_first_q <= (sch_wr_first_q | gnt_col_wr_s2) & ~(gnt_col_wr_s2 & ~sch_wr_two_s0) &
-                          wrq_vld;
-      end else begin
-        sch_wr_first_q <= sch_wr_first_q & wrq_vld;
-      end
+      sch_rd_first_q <= sch_rd_first_d;
+      sch_wr_first_q <= sch_wr_first_d;
+      sch_rd_two_q   <= sch_rd_both_r & ~sch_rd_first_d;
+      sch_wr_two_q   <= sch_wr_both_r & ~sch_wr_first_d;
     end
   end
 
