@@ -547,6 +547,9 @@ A first column that is dropped at issue has already shown its entry as pending t
 candidacy of that cycle. We mask the entry in the next pick (``sch_rd_first_drop_q``,
 ``sch_wr_first_drop_q``), because a pending candidate goes without traffic ownership and
 would otherwise be granted again as a first column after the channel was handed over. The
+mask applies only while the channel has no traffic ownership (``page_traffic_en_s1`` low),
+because masked in every cycle, a pending entry in ``ch_phase`` (tCCD_L of 5 nCK) waited 5,700
+cycles for its second column. The
 bound checker (``pdc_sched_chk``) requires traffic ownership in the cycle before every first
 column and fails when a change of direction waits 64 cycles for pending entries.
 

@@ -875,8 +875,9 @@ module pdc_sched #(
 
   // A first column dropped at issue has already shown its entry as pending to the candidacy of
   // this cycle, and a pending candidate goes without traffic ownership and ahead of every
-  // class. We mask the entry in the next pick, or it could be granted again as a first column
-  // after the channel was handed to a sequence.
+  // class. We mask the entry in the next pick when the channel has been handed to a sequence,
+  // or it could be granted again as a first column there. Masked with ownership as well, the
+  // pending entry of one group in ch_phase (tCCD_L of 5 nCK) waited 5,700 cycles for its second.
   reg [RDQ_DEPTH-1:0] sch_rd_first_drop_q;
   reg [WRQ_DEPTH-1:0] sch_wr_first_drop_q;
 
@@ -1223,7 +1224,8 @@ module pdc_sched #(
     .cnd_col_en_s0      (cnd_row_en_s0 && !mode_wr_s2),
     .cnd_pend_en_s0     (!mode_wr_s2),
     .cnd_row_en_s0      (cnd_row_en_s0),
-    .pck_ent_mask_s1    (gnt_col_rd_s2 | gnt_row_rd_s2 | sch_rd_first_drop_q),
+    .pck_ent_mask_s1    (gnt_col_rd_s2 | gnt_row_rd_s2 |
+                         (sch_rd_first_drop_q & {RDQ_DEPTH{!page_traffic_en_s1}})),
     .pck_col_en_s1      (page_traffic_en_s1),
     .pck_col_bg_vld_s1  (msk_col_data_s2),
     .pck_col_bg_s1      (gnt_col_bank_s2[PDC_BANK_W-1 -: PDC_BG_W]),
@@ -1281,7 +1283,8 @@ module pdc_sched #(
     .cnd_col_en_s0      (cnd_row_en_s0 && mode_wr_s2),
     .cnd_pend_en_s0     (mode_wr_s2),
     .cnd_row_en_s0      (cnd_row_en_s0),
-    .pck_ent_mask_s1    (gnt_col_wr_s2 | gnt_row_wr_s2 | sch_wr_first_drop_q),
+    .pck_ent_mask_s1    (gnt_col_wr_s2 | gnt_row_wr_s2 |
+                         (sch_wr_first_drop_q & {WRQ_DEPTH{!page_traffic_en_s1}})),
     .pck_col_en_s1      (page_traffic_en_s1),
     .pck_col_bg_vld_s1  (msk_col_data_s2),
     .pck_col_bg_s1      (gnt_col_bank_s2[PDC_BANK_W-1 -: PDC_BG_W]),
