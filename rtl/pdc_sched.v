@@ -368,6 +368,8 @@ module pdc_sched #(
   wire [WRQ_DEPTH-1:0]                    sch_wr_pend_s0;
   wire [WRQ_DEPTH-1:0]                    sch_wr_full_now_s0;
   wire [WRQ_DEPTH-1:0]                    sch_wr_full_next_s0;
+  reg  [RDQ_DEPTH-1:0]                    sch_rd_two_q;
+  reg  [WRQ_DEPTH-1:0]                    sch_wr_two_q;
   wire [BANKS-1:0]                        pend_bank_s1;
   wire [BANKS-1:0]                        pend_block_s0;
   wire                                    pend_any_s1;
@@ -395,6 +397,8 @@ module pdc_sched #(
   wire                 mode_prep_s2;
   wire                 mode_switch_s1;
   wire                 mode_drain_s2;
+  wire                 mode_wr_stall_s2;
+  wire [BANKS-1:0]     cnd_row_held_s0;
   wire [2:0]           gnt_col_kind_s2;
   wire [RDQ_DEPTH-1:0] gnt_col_rd_s2;
   wire [WRQ_DEPTH-1:0] gnt_col_wr_s2;
@@ -471,6 +475,7 @@ module pdc_sched #(
     .sum_wr_miss_s1  (sum_wr_miss_s1),
     .bt_open         (bt_open),
     .mode_act_rdy_s1 (mode_act_rdy_s1),
+    .mode_row_held_s1(cnd_row_held_s0),
     .pend_any_s1     (pend_any_s1),
     .iss_rd_s3       (iss_rd_s3),
     .iss_wr_s3       (iss_wr_s3),
@@ -478,6 +483,7 @@ module pdc_sched #(
     .mode_wr_s2      (mode_wr_s2),
     .mode_prep_s2    (mode_prep_s2),
     .mode_drain_s2   (mode_drain_s2),
+    .mode_wr_stall_s2(mode_wr_stall_s2),
     .mode_switch_s1  (mode_switch_s1)
   );
 
@@ -580,12 +586,12 @@ module pdc_sched #(
     .rdq_row          (rdq_row),
     .rdq_line         (rdq_line),
     .rdq_gran         (sch_rd_gran_s0),
-    .rdq_last         (~sch_rd_two_s0),
+    .rdq_last         (~sch_rd_two_q),
     .rdq_tag_now      (sch_rd_tag_now_s0),
     .wrq_row          (wrq_row),
     .wrq_line         (wrq_line),
     .wrq_gran         (sch_wr_gran_s0),
-    .wrq_last         (~sch_wr_two_s0),
+    .wrq_last         (~sch_wr_two_q),
     .wrq_full_now     (sch_wr_full_now_s0),
     .gnt_col_wait_s2  (sch_col_wait_s2),
     .bt_open          (bt_open),
@@ -775,27 +781,45 @@ module pdc_sched #(
 
   reg  [RDQ_DEPTH-1:0] sch_rd_first_q;
   reg  [WRQ_DEPTH-1:0] sch_wr_first_q;
+  reg  [RDQ_DEPTH-1:0] sch_rd_both_r;
+  reg  [WRQ_DEPTH-1:0] sch_wr_both_r;
 
   wire sch_col_go_rd_s2 = iss_col_go_s2 && (gnt_col_kind_s2 == PDC_SCH_COL_RD);
   wire sch_col_go_wr_s2 = iss_col_go_s2 && (gnt_col_kind_s2 == PDC_SCH_COL_WR);
 
+  wire [RDQ_DEPTH-1:0] sch_rd_first_d =
+    sch_col_go_rd_s2 ?
+      ((sch_rd_first_q | gnt_col_rd_s2) & ~(gnt_col_rd_s2 & ~sch_rd_two_s0) & rdq_vld) :
+      (sch_rd_first_q & rdq_vld);
+  wire [WRQ_DEPTH-1:0] sch_wr_first_d =
+    sch_col_go_wr_s2 ?
+      ((sch_wr_first_q | gnt_col_wr_s2) & ~(gnt_col_wr_s2 & ~sch_wr_two_s0) & wrq_vld) :
+      (sch_wr_first_q & wrq_vld);
+
+  integer both;
+  always @(*) begin
+    for (both = 0; both < RDQ_DEPTH; both = both + 1) begin
+      sch_rd_both_r[both] = &rdq_gmask[both*PDC_GMASK_W +: PDC_GMASK_W];
+    end
+    for (both = 0; both < WRQ_DEPTH; both = both + 1) begin
+      sch_wr_both_r[both] = &wrq_gmask[both*PDC_GMASK_W +: PDC_GMASK_W];
+    end
+  end
+
+  // The issue stage takes "two columns left" from a register, because the path from the queues'
+  // granule masks through its mux to auto-precharge on the command slots missed the period at WC.
+  // Its entry was a candidate two cycles before, so the mask has not changed since the last cycle.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sch_rd_first_q <= {RDQ_DEPTH{1'b0}};
       sch_wr_first_q <= {WRQ_DEPTH{1'b0}};
+      sch_rd_two_q   <= {RDQ_DEPTH{1'b0}};
+      sch_wr_two_q   <= {WRQ_DEPTH{1'b0}};
     end else begin
-      if (sch_col_go_rd_s2) begin
-        sch_rd_first_q <= (sch_rd_first_q | gnt_col_rd_s2) & ~(gnt_col_rd_s2 & ~sch_rd_two_s0) &
-                          rdq_vld;
-      end else begin
-        sch_rd_first_q <= sch_rd_first_q & rdq_vld;
-      end
-      if (sch_col_go_wr_s2) begin
-        sch_wr_first_q <= (sch_wr_first_q | gnt_col_wr_s2) & ~(gnt_col_wr_s2 & ~sch_wr_two_s0) &
-                          wrq_vld;
-      end else begin
-        sch_wr_first_q <= sch_wr_first_q & wrq_vld;
-      end
+      sch_rd_first_q <= sch_rd_first_d;
+      sch_wr_first_q <= sch_wr_first_d;
+      sch_rd_two_q   <= sch_rd_both_r & ~sch_rd_first_d;
+      sch_wr_two_q   <= sch_wr_both_r & ~sch_wr_first_d;
     end
   end
 
@@ -851,8 +875,9 @@ module pdc_sched #(
 
   // A first column dropped at issue has already shown its entry as pending to the candidacy of
   // this cycle, and a pending candidate goes without traffic ownership and ahead of every
-  // class. We mask the entry in the next pick, or it could be granted again as a first column
-  // after the channel was handed to a sequence.
+  // class. We mask the entry in the next pick when the channel has been handed to a sequence,
+  // or it could be granted again as a first column there. Masked with ownership as well, the
+  // pending entry of one group in ch_phase (tCCD_L of 5 nCK) waited 5,700 cycles for its second.
   reg [RDQ_DEPTH-1:0] sch_rd_first_drop_q;
   reg [WRQ_DEPTH-1:0] sch_wr_first_drop_q;
 
@@ -1078,10 +1103,13 @@ module pdc_sched #(
   // A plain PREpb may not close a row with hits of the current direction, and in the last part
   // of a batch not one with hits of the next direction either, which are opened ahead. A row
   // that a critical read hits stays open through a write batch, because closed there it was
-  // opened again late in the next read batch, which could end before the read's column.
+  // opened again late in the next read batch, which could end before the read's column. A write
+  // batch whose writes all miss such rows before it can end drops both holds, or it would wait
+  // for the reads that wait for it.
   wire [BANKS-1:0] cnd_dir_hit_s0  = mode_wr_s2 ? sum_wr_hit_s1 : sum_rd_hit_s1;
-  wire [BANKS-1:0] cnd_col_busy_s0 = (mode_prep_s2 ? sum_col_hit_s1 : cnd_dir_hit_s0) |
-                                     sum_crit_hit_s1;
+  wire [BANKS-1:0] cnd_col_busy_s0 = mode_wr_stall_s2 ? sum_wr_hit_s1 : cnd_row_held_s0;
+
+  assign cnd_row_held_s0 = (mode_prep_s2 ? sum_col_hit_s1 : cnd_dir_hit_s0) | sum_crit_hit_s1;
 
   // Activations go to bank groups without open hits of the current direction while fewer
   // than two groups have them, so that column commands can alternate groups and tCCD_L does not
@@ -1196,7 +1224,8 @@ module pdc_sched #(
     .cnd_col_en_s0      (cnd_row_en_s0 && !mode_wr_s2),
     .cnd_pend_en_s0     (!mode_wr_s2),
     .cnd_row_en_s0      (cnd_row_en_s0),
-    .pck_ent_mask_s1    (gnt_col_rd_s2 | gnt_row_rd_s2 | sch_rd_first_drop_q),
+    .pck_ent_mask_s1    (gnt_col_rd_s2 | gnt_row_rd_s2 |
+                         (sch_rd_first_drop_q & {RDQ_DEPTH{!page_traffic_en_s1}})),
     .pck_col_en_s1      (page_traffic_en_s1),
     .pck_col_bg_vld_s1  (msk_col_data_s2),
     .pck_col_bg_s1      (gnt_col_bank_s2[PDC_BANK_W-1 -: PDC_BG_W]),
@@ -1254,7 +1283,8 @@ module pdc_sched #(
     .cnd_col_en_s0      (cnd_row_en_s0 && mode_wr_s2),
     .cnd_pend_en_s0     (mode_wr_s2),
     .cnd_row_en_s0      (cnd_row_en_s0),
-    .pck_ent_mask_s1    (gnt_col_wr_s2 | gnt_row_wr_s2 | sch_wr_first_drop_q),
+    .pck_ent_mask_s1    (gnt_col_wr_s2 | gnt_row_wr_s2 |
+                         (sch_wr_first_drop_q & {WRQ_DEPTH{!page_traffic_en_s1}})),
     .pck_col_en_s1      (page_traffic_en_s1),
     .pck_col_bg_vld_s1  (msk_col_data_s2),
     .pck_col_bg_s1      (gnt_col_bank_s2[PDC_BANK_W-1 -: PDC_BG_W]),
