@@ -751,7 +751,8 @@ device timing allows, ahead of every other column command of either direction, a
 direction never changes between the two. The second waits ``TCCDL`` after the first and
 ``TCCDS`` after a column of another bank group sent between them. When it is an MWR, it also
 waits ``TCCDMW`` after the last MWR to its bank, which may belong to another access and may
-have been sent before the first column.
+have been sent before the first column. An ACT that wants the same phase still goes first, so
+the second column can come one nCK after these spacings.
 
 A write batch also ends early, once it has sent ``WR_BATCH`` column commands, when none of its
 writes can be activated or hit (none is queued for a closed bank that is ready for an ACT, and

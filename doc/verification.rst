@@ -52,8 +52,11 @@ The top-level tests fall into groups by prefix. ``top_lp_`` covers power, mainte
 set-point switch, ``top_switch_`` the spacings that a switch leaves running, ``top_verify_`` the
 refresh count against a reference built from the PHY commands, ``top_weak_`` cases found by
 reasoning, ``top_cov_`` the cover points that random traffic does not reach, ``top_reset_`` the
-resets under traffic, ``top_perf_`` the throughput and latency figures and ``top_soak_`` the
-long mixed runs.
+resets under traffic, ``top_perf_`` the throughput and latency figures, ``top_line_`` the
+accesses of one line (half lines, WRAP splits, narrow merges, unaligned ends, the second
+column) and ``top_soak_`` the long mixed runs. A top test ends by waiting until every write
+granule that the scoreboard holds has reached the device, for at most the age cap, so a write
+still queued at the end is checked like every other.
 
 The device model checks a spacing that runs across a set-point switch in time, against the
 larger of its values at the two set points. It takes a new refresh rate at the MRR of MR4 that
@@ -66,8 +69,8 @@ Performance tests
 
 Utilization is the share of command clocks with read or write data on the bus, both channels,
 over 20,000 cycles after 3,000 cycles of warm-up, with refresh enabled. The performance tests
-program the recommended watermarks of the specification (28 and 8) and print five accounts
-per channel.
+program the recommended watermarks of the specification (30 and 16) and print six accounts,
+five per channel and one per port, beside the mean and peak occupancy of each queue.
 
 The cycle account gives, for every command clock without data, the reason that the device
 model sees, with the command counts and the mean batch lengths. The activation account
@@ -124,6 +127,17 @@ So the first column command of a batch comes at the protocol gap, 19 clocks afte
 write and 15 after the last read, and the time goes into the end of each batch and into ACT1s
 that were allowed and not sent. The idle clocks among the last four writes of a batch are 13.8
 per change, where a batch that ends at one write per cycle would have none.
+
+The read-credit account (``PERF credit``) follows every read burst of a port from its AR to
+its last R beat and gives the mean number of bursts in each state: waiting in the port to be
+split or for a slot of the read data buffer, at admission, queued in a channel, issued and
+waiting for data, with all its data back but behind an older burst of its ID, waiting for R,
+and on R. ``PERF credit_time`` divides each figure by the bursts per cycle, which by Little's
+law gives the cycles a burst spends in each state. The states add up to the bursts
+outstanding, which the account prints beside them as a check. In ``top_perf_random`` every
+port uses ID 0 and keeps its 32 reads outstanding, and a burst holds its credit for about 400
+cycles. Of these, about 125 are spent queued in a channel and about 170 behind an older burst
+of the same ID, so the queues hold only 17 to 21 of their 48 read entries on average.
 
 Coverage
 --------
@@ -185,8 +199,8 @@ counterexample fails the target. Each property is computed once as a flag in a c
 wrapper asserts and which is also bound as a concurrent assertion into the queue benches, every
 channel and the top. The scheduler's cap task is not in the default list and runs by hand with
 ``make formal FORMAL_PROOFS=pdc_sched:cap:abc-bmc3:149:pass FORMAL_TIMEOUT=3600``. It passed in
-1,125 s but does not always finish within the 1,800 s of ``FORMAL_TIMEOUT``, which is beyond the
-CI budget.
+1,125 s on the granule entries of the previous release, which is beyond the CI budget, and it
+has not been run on line entries.
 
 =================================  ==============================  ====================================  ==================  =========  ======
 Task                               Units                           Property                              Engine              Result     Time
@@ -314,6 +328,42 @@ oldest promoted write hit row 0 of bank 9. ``ch_prepb_protect`` replays those re
 1600 MT/s set, checks every queue PREpb against the promoted hits of its own direction, and is
 known to fail at cycle 56.
 
+Scheduler progress by parts
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The bound of the LEAD rule is meant to be proved in three parts: the timing engine, promotion
+and the scheduler with the engine's bounds assumed. The first two are in ``make formal``. The
+third is in ``formal/pdc_sched_progress.sby`` and runs by hand, because it does not close.
+Its wrapper has one port, four read and four write entries, banks 0 and 1 and the timing set
+above. Yosys ``cutpoint`` frees every readiness output of the timing engine, and the engine's
+proved bounds are assumed on them through the flags of ``pdc_bank_timing_chk``, together with
+the state rules that the engine's checker asserts in simulation (a column needs an open bank
+and a running WCK, an ACT a closed bank, phase-0 readiness implies phase 1). Refresh is cut as
+well, with a request that holds its bank until it is granted and a quiet gap of 64 cycles after
+each refresh, and the sequencer is tied off.
+
+=========  ==========================================================  =======  =============  ===========================
+Task       Property                                                    Bound    Engine         Result
+=========  ==========================================================  =======  =============  ===========================
+``col``    the oldest promoted entry of the current direction, with    24       abc bmc3       no counterexample to step
+           its dependencies clear, sends its last column command                               31, step 32 undecided
+``turn``   with such an entry in the other direction, the mode turns   16       abc bmc3       counterexample at step 22
+``hit``    as ``col``, counted while the entry hits an open row and     16       abc bmc3       no counterexample to step
+           the WCK runs                                                                        30
+``hit``    the same                                                    16       smtbmc         base case passes, the
+                                                                                k-induction    induction step fails at
+                                                                                depth 20       depth 20
+=========  ==========================================================  =======  =============  ===========================
+
+The counterexample of ``turn`` is a bound that is too short and not a fault. A read batch must
+first send its minimum column, which waits for the ACT, the WCK start and an entry of two
+columns, so the bound of the turn has to contain the first-column time of the current
+direction. The induction of ``hit`` keeps the pending second columns, the column grant, the age
+matrices and the ghost spacings of the engine checker tied to the queues, and still fails on the
+pending register against the first-column bits of each bank group. Further invariants over the
+candidacy and pick registers, the batch state of the mode unit and the refresh gap counter are
+missing, so no bound of this part is claimed.
+
 Read return
 ~~~~~~~~~~~
 
@@ -340,8 +390,10 @@ induction is not complete and no unbounded result is claimed. The nine tasks run
 Mutants
 -------
 
-``dv/mutants.tsv`` holds 30 one-line faults, 15 of them in control logic, drawn across the
-units. Each row gives the unit, the kind (control or data), the file and line, the old and new
+``dv/mutants.tsv`` holds 35 one-line faults, 20 of them in control logic, drawn across the
+units. Five are in the logic of line entries: the granule-mask overlap of admission, the
+priority of an entry's second column, the early end of a write batch, and the two conditions
+that free a write-queue index (its last column, and every forward from its line). Each row gives the unit, the kind (control or data), the file and line, the old and new
 text, the test that must catch the fault, whether CI runs it, and a note. ``make mutants``
 applies each fault to a copy of the tree and runs the test of its row, and a fault that the test
 still passes is a survivor. A survivor passes only with a note that starts with ``waived:`` and

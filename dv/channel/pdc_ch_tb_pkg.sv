@@ -930,9 +930,11 @@ package pdc_ch_tb_pkg;
                                cols[j].clock >> 1);
           end
         end
+        // The last MWR to the bank counts even when the second column went some clocks after
+        // its tCCDMW, so the window reaches back past the limit that the check allows.
         if (cols[second_at].op == PDC_OP_MWR) begin
           for (int j = second_at - 1;
-               j >= 0 && cols[j].clock + tm.tccdmw >= cols[second_at].clock; j--) begin
+               j >= 0 && cols[j].clock + tm.tccdmw + 8 >= cols[second_at].clock; j--) begin
             longint at = (cols[j].clock >> 1) + (tm.tccdmw + 1) / 2;
             if (cols[j].op != PDC_OP_MWR || cols[j].bank != cols[second_at].bank) continue;
             if (at > bound) begin
