@@ -421,11 +421,11 @@ scoreboard places the second slot of a pair right behind the first.
 Admission and command queues
 ----------------------------
 
-Each channel takes a port's read and write requests into a holding register of two entries
-per port and direction. The second entry keeps ``ready`` registered while a port sends a
-granule every cycle. Every entry carries its age from the first cycle its request was
-presented, and the queue entry later starts from that age. The admission pipeline has three
-stages:
+Each channel takes a port's read and write accesses into a holding register of two entries
+per port and direction. An access holds the granules of one aligned 64-byte line, one or two,
+with a granule mask. The second entry keeps ``ready`` registered while a port sends an access
+every cycle. Every entry carries its age from the first cycle its request was presented, and
+the queue entry later starts from that age. The admission pipeline has three stages:
 
 =====  ===========================================================================
 Stage  Work
@@ -433,37 +433,43 @@ Stage  Work
 _s0    Pick one read and one write by class and round-robin, take the index that
        each queue offers (registered), pop the holding register.
 _s1    Compare the read and the write with every queue entry on bank, row and
-       column (the results are registered in the queues), and with the granules in
+       line (the results are registered in the queues), and with the accesses in
        _s2. Write data goes to the write buffer. ``ch_rd_done``/``ch_wr_done``.
 _s2    Turn the results into dependencies, a forward or a flush, and write the
        entries. Issue vectors of _s1 and _s2 are masked out of every result.
 =====  ===========================================================================
 
-A read follows the youngest unissued write of its granule. Each write entry keeps a youngest
-bit, cleared when a newer write to the same granule is written, so the lookup finds at most
-one write. When that write has a full mask the read is forwarded and its reserved index is
-released, otherwise the read waits for the write's WR and the write is flagged for flush. A
-write waits for every older unissued read of its granule (one bit per read entry) and for the
-youngest older write (one index). A granule picked in the previous cycle is still in _s2 and
-not in the queue, so we compare with it directly and carry a match on its reserved index. For
-example, a port that sends W1 and then W2 to one granule in consecutive cycles gets W2 chained
-behind W1, whatever their urgencies. The read picked in the same cycle as a write is older
-and gets a bit in the write's vector unless it forwards.
+A read and a write meet only where their granule masks overlap, and two writes meet on any
+shared line. A read follows the youngest unissued write that overlaps its mask. Each write
+entry keeps a youngest bit per granule, cleared when a newer write to that granule is written,
+so the lookup finds at most one write. When that write covers every byte of the read's
+granules the read is forwarded and its reserved index is released. Otherwise the read waits
+for the write's last column command and the write is flagged for flush. For example, a read
+of a whole line behind a write of its second granule only waits, because the write does not
+hold the first granule. A write waits for every older unissued read that overlaps its mask (one
+bit per read entry) and for the youngest older write of its line (one index). An access picked
+in the previous cycle is still in _s2 and not in the queue, so we compare with it directly and
+carry a match on its reserved index. For example, a port that sends W1 and then W2 to one line
+in consecutive cycles gets W2 chained behind W1, whatever their urgencies. The read picked in
+the same cycle as a write is older and gets a bit in the write's vector unless it forwards.
 
-Read entries are freed at issue, write entries when the write buffer pulses ``wbf_free``. An
-index freed in cycle *t* is offered again from *t* + 2. Four read entries are kept for
-display reads. Row-hit bits fall in the cycle after ``sch_pre_*`` and rise two cycles after
-``sch_act_*``, from a 16-entry open-row table in each queue. Promotion and the display-critical
-flag are compared with the threshold minus one, because they are registered together with the
-incremented age.
+Read entries are freed at their last column command. A write entry is freed when the write
+buffer pulses ``wbf_free``, which it does only once the entry has sent its last column, its
+line has been fetched and every forward from it has completed, so a new write cannot take the
+buffer line while a forward still reads it. An index freed in cycle *t* is offered again from
+*t* + 2. Four read entries are kept for display reads while a display port is configured, and
+all 48 are open otherwise. Row-hit bits fall in the cycle after ``sch_pre_*`` and rise two
+cycles after ``sch_act_*``, from a 16-entry open-row table in each queue. Promotion and the
+display-critical flag are compared with the threshold minus one, because they are registered
+together with the incremented age.
 
-The paths that need a full cycle are the _s1 compare (80 entries of 28 bits, registered on
-both sides), the _s0 pick (4-bit class keys of four ports and round-robin, with every input
-registered) and the _s2 assembly. At _s2 the issue test is done on the one-hot match vectors
-rather than on encoded indices, and the free-entry count compares both outcomes of the late
-``adm_rd_take_s0`` in advance. The token regulators of ``pdc_qos`` are shared by both channels
-and count up to four admitted granules of a port per cycle. A regulator starts from ``LIMIT``
-tokens in its first enabled cycle.
+The paths that need a full cycle are the _s1 compare (80 entries on bank, row, line and mask,
+registered on both sides), the _s0 pick (4-bit class keys of four ports and round-robin, with
+every input registered) and the _s2 assembly. At _s2 the issue test is done on the one-hot
+match vectors rather than on encoded indices, and the free-entry count compares both outcomes
+of the late ``adm_rd_take_s0`` in advance. The token regulators of ``pdc_qos`` are shared by
+both channels and count up to four admitted accesses of a port per cycle. A regulator starts
+from ``LIMIT`` tokens in its first enabled cycle.
 
 Scheduler, timing engine and refresh
 ------------------------------------

@@ -69,9 +69,15 @@ All burst types and sizes are supported:
 - Narrow beats (``size`` below 5) and an unaligned start address on INCR and FIXED. An
   unaligned first beat transfers only its bytes from the start address up to the next beat
   boundary, as AXI states.
-- The controller splits a burst into 32-byte granules (aligned to 32 bytes) and merges narrow
-  beats that fall into one granule. On reads, RDATA carries each beat on its byte lanes
-  (address bits 4:0 select the lanes), and other lanes are zero.
+- The controller splits a burst into line accesses. An access holds the 32-byte granules
+  (aligned to 32 bytes) of one aligned 64-byte line that the burst touches, one or two, with a
+  granule mask. Its granules are consecutive in the burst's beat order and ascending within the
+  line, so a burst that starts or ends in the middle of a line gives a one-granule access there,
+  and a WRAP burst is also split at its wrap point. For example, a four-beat WRAP read at 0x60
+  gives granule 1 of the line at 0x40, then both granules of the line at 0x00, then granule 0
+  of the line at 0x40. Narrow beats that fall into one granule are merged. On reads, RDATA
+  carries each beat on its byte lanes (address bits 4:0 select the lanes), and other lanes are
+  zero.
 - Consecutive beats of a burst that fall into one granule are merged into one granule access,
   and for writes the later beat wins per byte. A WRAP burst that comes back into its first
   granule accesses it again. A FIXED write burst is one granule write whatever its length,
@@ -107,9 +113,9 @@ Response order
 - R beats of different IDs may come in any order, but a burst is never interleaved with another
   burst once its first beat has gone. Bursts of one ID return in AR order on that port.
 - B responses of a port are sent in AW order, error bursts included.
-- The B of a write burst is sent once every granule of the burst has been admitted to its
+- The B of a write burst is sent once every access of the burst has been admitted to its
   channel (see the ordering table). A burst with zero strobes everywhere still waits for
-  admission of its granules.
+  admission of its accesses.
 
 Address map
 ~~~~~~~~~~~
@@ -138,12 +144,13 @@ QoS
 
 The urgency of a request is the number of thresholds ``QOS_URGENCY.THR1..THR3`` that its AxQOS
 reaches or passes (0 to 3, thresholds programmed in increasing order). Ports whose bit is set in
-``QOS_DISPLAY.PORTS`` form the display class. Four of the 48 read entries of each channel are
-kept for display reads, so reads of other ports fill at most 44. A display read becomes critical
+``QOS_DISPLAY.PORTS`` form the display class. While any port is in the display class, four of
+the 48 read entries of each channel are kept for display reads, so reads of other ports fill at
+most 44. Without a display port all 48 are open. A display read becomes critical
 when its age plus the wake latency of its channel's power state reaches
 ``QOS_DISPLAY.CRIT_AGE``. Each port has a
 token regulator (``QOS_REGn``): every 256 cycles it gains ``RATE`` tokens up to ``LIMIT``, each
-admitted granule takes one token, and a port with no token is treated as urgency 0 until it has
+admitted access takes one token, whether it holds one granule or two, and a port with no token is treated as urgency 0 until it has
 one again. A disabled regulator never demotes its port.
 
 Age and the age cap
@@ -241,8 +248,10 @@ promoted entries and *Q* are not proved, so the rule as a whole still rests on s
 Ordering
 --------
 
-Admission is the order point. Each channel admits at most one read and one write granule per
+Admission is the order point. Each channel admits at most one read and one write access per
 cycle, and a read and a write admitted in the same cycle to one channel are ordered read first.
+A read and a write of one line are ordered only where their granule masks overlap, and two
+writes of one line are always ordered.
 A granule *sees* the memory state made by every write granule admitted before it and by none
 admitted after it. A port hands its granules to the channels in the order it split them, and
 the read and write directions of a port are independent of each other.
@@ -267,10 +276,11 @@ Read and write outstanding together, same port     Free order per granule (read 
 Two reads of one ID on one port                    R in AR order.
 Two reads of different IDs                         R order free, no interleaving inside a
                                                    burst.
-Write buffer forwarding                            A read admitted after unissued writes to its
-                                                   granule is answered from the youngest such
-                                                   write when its strobes are full, otherwise it
-                                                   waits for that write to reach the device.
+Write buffer forwarding                            A read admitted after unissued writes that
+                                                   overlap it is answered from the youngest such
+                                                   write when that write covers every byte of
+                                                   the read's granules, otherwise it waits for
+                                                   that write's last column command.
                                                    Either way it sees exactly the admitted
                                                    writes.
 Full write then partial write, then a read after   The read sees the full write merged with the

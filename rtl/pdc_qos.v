@@ -2,13 +2,13 @@
 
 // Per-port token regulators shared by both channels. Each enabled port starts from a full
 // budget of LIMIT tokens, gets RATE tokens back every 256 cycles and spends one per admitted
-// granule in either channel. A port with no tokens left is shown as over its budget.
+// access in either channel. A port with no tokens left is shown as over its budget.
 module pdc_qos (
     input  wire                                  clk,
     input  wire                                  rst_n,
     input  wire [`PDC_CFG_W-1:0]                 cfg,
 
-    // admitted granules, channel c port p in bit c*PDC_NUM_PORTS+p
+    // admitted accesses, channel c port p in bit c*PDC_NUM_PORTS+p
     input  wire [`PDC_NUM_CH*`PDC_NUM_PORTS-1:0] adm_rd_done,
     input  wire [`PDC_NUM_CH*`PDC_NUM_PORTS-1:0] adm_wr_done,
     output wire [`PDC_NUM_PORTS-1:0]             qos_over

@@ -940,20 +940,21 @@ module pdc_sched #(
   // the direction can change only in a cycle without a pending entry.
   wire pend_early_s1 = mode_wr_s2 ? !sum_rd_any_s1 : !sum_wr_any_s1;
 
+  integer block_group;
   always @(*) begin
     pend_bank_r = gnt_col_bank_hot_s2 & {BANKS{sch_gnt_first_s2}};
-    for (group_index = 0; group_index < GROUPS; group_index = group_index + 1) begin
-      if (pend_vld_q[group_index]) begin
-        pend_bank_r = pend_bank_r | ({{(BANKS-1){1'b0}}, 1'b1} << pend_bank_q[group_index]);
+    for (block_group = 0; block_group < GROUPS; block_group = block_group + 1) begin
+      if (pend_vld_q[block_group]) begin
+        pend_bank_r = pend_bank_r | ({{(BANKS-1){1'b0}}, 1'b1} << pend_bank_q[block_group]);
       end
     end
-    for (group_index = 0; group_index < GROUPS; group_index = group_index + 1) begin
-      pend_block_r[group_index*GROUP_BANKS +: GROUP_BANKS] =
-        ({GROUP_BANKS{pend_vld_q[group_index]}} &
+    for (block_group = 0; block_group < GROUPS; block_group = block_group + 1) begin
+      pend_block_r[block_group*GROUP_BANKS +: GROUP_BANKS] =
+        ({GROUP_BANKS{pend_vld_q[block_group]}} &
          ~({GROUP_BANKS{sch_gnt_second_s2 && pend_early_s1 &&
-                        (pend_gnt_bg_s2 == group_index[PDC_BG_W-1:0])}} &
-           ~pend_close_s1[group_index*GROUP_BANKS +: GROUP_BANKS])) |
-        {GROUP_BANKS{sch_gnt_first_s2 && (pend_gnt_bg_s2 == group_index[PDC_BG_W-1:0])}};
+                        (pend_gnt_bg_s2 == block_group[PDC_BG_W-1:0])}} &
+           ~pend_close_s1[block_group*GROUP_BANKS +: GROUP_BANKS])) |
+        {GROUP_BANKS{sch_gnt_first_s2 && (pend_gnt_bg_s2 == block_group[PDC_BG_W-1:0])}};
     end
   end
 
