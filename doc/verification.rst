@@ -164,9 +164,9 @@ Two files hold the exceptions, each line with its reason:
 - ``dv/coverage_known.tsv`` lists the figures and cover points that may stay below target. A
   listed point is still printed as a miss, with its reason.
 
-In the CI run of this release the design reached 1,621 of 1,630 lines (99.4%) and 1,440 of
-1,454 branches (99.0%). The lowest units are pdc_sched_grant with 93.3% of lines and pdc_dfi_if
-with 95.0% of lines. 88 of 89 cover points were hit. The point missed is DSX in phase 1, which a
+In the CI run of this release the design reached 1,752 of 1,759 lines (99.6%) and 1,520 of
+1,533 branches (99.2%). The lowest units are pdc_dfi_if with 95.0% of lines and pdc_power with
+95.5% of lines and 95.6% of branches. 88 of 89 cover points were hit. The point missed is DSX in phase 1, which a
 controller that sends each command at its first legal clock cannot reach, because no timing
 rule ends at DSX. It is the one point in ``dv/coverage_known.tsv``.
 
@@ -205,40 +205,40 @@ has not been run on line entries.
 =================================  ==============================  ====================================  ==================  =========  ======
 Task                               Units                           Property                              Engine              Result     Time
 =================================  ==============================  ====================================  ==================  =========  ======
-``pdc_queues`` ``order``           admission, read and write       same-granule order, forwards, the     smtbmc bitwuzla     unbounded  53 s
+``pdc_queues`` ``order``           admission, read and write       same-granule order, forwards, the     smtbmc bitwuzla     unbounded  118 s
                                    queues                          oldest entry free to go
-``pdc_sched`` ``count``            admission, queues, scheduler    no entry is queued before step 3,     smtbmc bitwuzla     unbounded  18 s
+``pdc_sched`` ``count``            admission, queues, scheduler    no entry is queued before step 3,     smtbmc bitwuzla     unbounded  23 s
                                                                    and no wait count passes the steps
                                                                    since then
-``pdc_rd_return`` ``slots``        pdc_rd_return of one port       every reserved slot is read out       abc bmc3            depth 11   129 s
+``pdc_rd_return`` ``slots``        pdc_rd_return of one port       every reserved slot is read out       abc bmc3            depth 11   145 s
                                                                    once, in split order, and R carries
                                                                    it
-``pdc_rd_return`` ``reach``        the same                        cover run                             smtbmc yices        depth 16   71 s
-``pdc_bank_timing`` ``sp0``,       pdc_bank_timing                 once every spacing that applies has   smtbmc bitwuzla     unbounded  293 s
+``pdc_rd_return`` ``reach``        the same                        cover run                             smtbmc yices        depth 16   222 s
+``pdc_bank_timing`` ``sp0``,       pdc_bank_timing                 once every spacing that applies has   smtbmc bitwuzla     unbounded  359 s
 ``sp1``, ``sp2``, ``small``                                        run out, the command is ready in                          (sp0)
                                                                    that phase, and a held command is
                                                                    ready within its bound
-``pdc_bank_timing`` ``reach``      the same                        cover run, every wait lasts until     smtbmc yices        depth 12   23 s
+``pdc_bank_timing`` ``reach``      the same                        cover run, every wait lasts until     smtbmc yices        depth 12   28 s
                                                                    the cycle before its bound
-``pdc_progress`` ``promote``       read and write queues           every entry is promoted exactly at    smtbmc bitwuzla     unbounded  6 s
+``pdc_progress`` ``promote``       read and write queues           every entry is promoted exactly at    smtbmc bitwuzla     unbounded  10 s
                                                                    ``CAP - LEAD``
-``pdc_progress`` ``reach``         the same                        cover run of both promotions          smtbmc yices        depth 8    5 s
+``pdc_progress`` ``reach``         the same                        cover run of both promotions          smtbmc yices        depth 8    10 s
 ``pdc_sched`` ``cap``, by hand     admission, queues, scheduler    every entry queued at step 3 sends    abc bmc3 (CaDiCaL)  depth 149  1,125 s
                                                                    its RD or WR within
                                                                    ``SCHED_AGE.CAP``
 =================================  ==============================  ====================================  ==================  =========  ======
 
 The times are those of the CI run of this release, where the proofs ran beside the tests. The
-longest timing-engine task is ``sp0``, and ``sp1``, ``sp2`` and ``small`` took 118 s, 206 s and
-220 s. The timing-engine tasks use the three test timing sets and, in ``small``, any fields up
+longest timing-engine task is ``small`` (511 s), and ``sp1`` and ``sp2`` took 171 s and 329 s. The timing-engine tasks use the three test timing sets and, in ``small``, any fields up
 to 7 nCK. They leave out MRW, MRR, MPC, the power commands, clock stop and the reset pin, which
 only simulation exercises, and they do not model a grant dropped at issue.
 
 Ordering
 ~~~~~~~~
 
-The ordering wrapper has two ports and a three-bit address set, one bit each in bank, row and
-column, so every field of the compare decides a collision somewhere. Its checker keeps a ghost
+The ordering wrapper has two ports and an address set of one bit each in bank, row and line,
+with both granules of a line and any granule mask, so every field of the compare and the mask
+overlap decide a collision somewhere. Its checker keeps a ghost
 copy of the admission order. Each entry records its granule and the entries admitted before it
 from the lookup stage (``_s1``) until its issue, and the checker asks that every read waits for
 exactly the youngest older write of its granule, every write for its older reads and its
@@ -399,7 +399,7 @@ applies each fault to a copy of the tree and runs the test of its row, and a fau
 still passes is a survivor. A survivor passes only with a note that starts with ``waived:`` and
 gives the reason it is equivalent, and at most two may be waived.
 
-In the CI run of this release 28 faults are killed and 2 are waived as equivalent (m013 and
+In the CI run of this release 33 faults are killed and 2 are waived as equivalent (m013 and
 m016), so none survives. For example, m004 (the write high watermark in pdc_sched_mode) is
 killed by ``ch_wr_watermark`` and m015 (the masked-write pick mask in pdc_sched) by
 ``ch_mwr_rate``.
@@ -410,37 +410,43 @@ Soak runs
 ``make soak`` runs every ``top_soak_*`` test at seeds 1 to 10 and prints one verdict line per
 run. It is outside CI, which runs the seeds listed in the test list. Every device model check is
 on in every soak test, including the checks in time across a switch. On the RTL of this release
-all 90 runs pass (902 s with three jobs, bench build included), and the worst switches below
-are those of that run.
+all 100 runs of the ten soak tests pass (1,350 s with three jobs beside a CI run, bench build
+included), and the worst switches below are those of that run.
 
-====================  ============  ============
-Test                  Seeds passed  Seeds failed
-====================  ============  ============
-top_soak_mixed        1 to 10       none
-top_soak_power        1 to 10       none
-top_soak_refresh      1 to 10       none
-top_soak_ref_config   1 to 10       none
-top_soak_zq_switch    1 to 10       none
-top_soak_pd_to_sr     1 to 10       none
-top_soak_deep_switch  1 to 10       none
-top_soak_seq_debt     1 to 10       none
-top_soak_seq_room     1 to 10       none
-====================  ============  ============
+=====================  ============  ============
+Test                   Seeds passed  Seeds failed
+=====================  ============  ============
+top_soak_mixed         1 to 10       none
+top_soak_power         1 to 10       none
+top_soak_refresh       1 to 10       none
+top_soak_ref_config    1 to 10       none
+top_soak_zq_switch     1 to 10       none
+top_soak_pd_to_sr      1 to 10       none
+top_soak_deep_switch   1 to 10       none
+top_soak_seq_debt      1 to 10       none
+top_soak_seq_room      1 to 10       none
+top_soak_phyupd_wake   1 to 10       none
+=====================  ============  ============
 
 The mixed runs take about 85,000 cycles each, with random traffic on every port, switches,
 power states, refresh, maintenance, PHY updates, retraining lists, register writes, an APB reset
 and a controller reset. The table below gives the worst switch of each run, in cycles from the
 request to the first command without the PHY handshake. A run of ``top_soak_power`` may add the
-deep-sleep exit to it, which is why seeds 4 and 10 pass at 1,437 cycles.
+deep-sleep exit to it, which is why seeds 7 and 9 pass at 1,437 and 1,436 cycles.
 
-===================  =====  ===  =====  =====  ===  ===  ===  =====  ===  =====
-Test                 1      2    3      4      5    6    7    8      9    10
-===================  =====  ===  =====  =====  ===  ===  ===  =====  ===  =====
-top_soak_mixed       169    202  68     146    193  91   201  208    70   92
-top_soak_power       215    90   1,087  1,437  334  89   786  1,016  627  1,437
-top_soak_refresh     204    87   96     222    73   154  267  120    63   298
-top_soak_ref_config  140    61   92     89     95   76   171  130    151  108
-===================  =====  ===  =====  =====  ===  ===  ===  =====  ===  =====
+===================  ===  ===  ===  ===  ===  =====  =====  ===  =====  ===
+Test                 1    2    3    4    5    6      7      8    9      10
+===================  ===  ===  ===  ===  ===  =====  =====  ===  =====  ===
+top_soak_mixed       85   85   72   90   278  81     94     83   88     74
+top_soak_power       830  97   330  153  85   1,125  1,437  67   1,436  96
+top_soak_refresh     212  64   82   336  77   78     211    70   94     238
+top_soak_ref_config  97   89   79   89   92   63     65     145  61     78
+===================  ===  ===  ===  ===  ===  =====  =====  ===  =====  ===
+
+``top_soak_phyupd_wake`` raises a PHY update at six wakes from power-down with refresh near its
+urgent level at MR4 code 3 in pair mode, where refresh room for the update is slowest to come.
+The update is acknowledged within 2,340 cycles at every seed, against the PHY model's limit of
+3,000.
 
 ``top_soak_ref_config`` is the mixed soak with the refresh mode moved under traffic:
 ``REF_CTRL`` (``PB_EN``, ``POSTPONE``, ``PULLIN``, ``AB_THRESH``) and ``REF_CTRL2.URGENT``

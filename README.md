@@ -30,18 +30,27 @@ Each item is exercised by tests of `dv/tests.tsv` that pass. The tests that fail
 known issues.
 
 - AXI4 ports with INCR, WRAP and FIXED bursts, narrow and unaligned transfers, per-ID order,
-  32 reads and 16 writes outstanding, B in AW order once every granule of the burst is admitted,
+  32 reads and 16 writes outstanding, B in AW order once every access of the burst is admitted,
   DECERR and SLVERR bursts, exclusives answered OKAY.
-- Admission by display class, admission age, urgency and token regulators, with a
-  same-address hazard lookup, forwarding from the write buffer and one forward queue per port,
-  so a port that holds off its R channel delays only itself.
+- Line accesses: a burst is split into accesses of one aligned 64-byte line (one or two 32-byte
+  granules with a granule mask), a WRAP burst also at its wrap point, and narrow and partial
+  write beats are merged into granules with a byte mask each. A queue entry holds one access.
+- Admission by display class, admission age, urgency and token regulators, with a line CAM in
+  which a read and a write conflict only where their granule masks overlap, forwarding only from
+  the youngest older write that covers every byte of the read, and one forward queue per port.
+  Four read entries are kept for display-critical reads only while a display port is
+  configured.
 - A pipelined scheduler (candidacy, pick, issue) that assigns the phase of every command it
-  grants, with open, closed and adaptive page policies, write batches between watermarks, age
-  promotion and display-critical closes. A bank and timing engine counts every
-  constraint in nCK.
-- Per-bank and all-bank refresh with pair mode, pull-in and postponement, a `REF_CTRL` write
-  that takes effect for the refreshes chosen after it, MR4 rate scaling with
-  the share of the interval kept, and refresh caught up before a switch.
+  grants. The second column command of an entry goes as soon as the device timing allows, ahead
+  of every other column, and auto-precharge goes on the last column of the last hit. An ACT1
+  goes before a column command that wants its phase. Open, closed and adaptive page policies,
+  write batches between watermarks with an early end when no write can go (`SCHED_WM2`), age
+  promotion and display-critical closes. A bank and timing engine counts every constraint in
+  nCK.
+- Per-bank and all-bank refresh with pair mode, pull-in and postponement, per-bank refresh in
+  any order within a round (a closed, idle bank first), an urgent refresh of one target bank,
+  MR4 rate scaling with the share of the interval kept, and refresh caught up before a switch.
+  A debt above `POSTPONE` is flagged and kept, so it is paid back in full.
 - Power-down, self-refresh, clock stop and deep sleep from idle timers, with entry abort and the
   wake latency added to QoS.
 - Set-point switches from every power state, with full queues and refresh at its limit, and
@@ -67,6 +76,7 @@ make lint test elab coverage formal mutants
 | formal | SymbiYosys tasks of the default list in `formal/` |
 | mutants | the one-line faults of `dv/mutants.tsv`, each applied to a copy of the tree |
 | soak | every `top_soak_*` test at seeds 1 to 10 (outside CI) |
+| perf | the three performance tests at every seed of the targets: linear 1 to 8, display 1 to 6, random 1 to 3 (outside CI) |
 | model | the Murphi ordering models in `model/` (outside CI) |
 | synth, sta | ASAP7 synthesis of pdc_top, or of one unit with `DESIGN_NAME=u FLOW_VARIANT=u`, and its timing before placement (outside CI) |
 | syn-units | every unit synthesized and timed alone (outside CI) |
@@ -76,8 +86,10 @@ make lint test elab coverage formal mutants
 `.ci/run` installs what it needs and runs lint with elab and formal beside it, then test (formal
 still running beside it), coverage and mutants, and prints the time of each. On the RTL of this
 release, from a clean clone with an empty HOME on an 8-core machine with 24 GiB that was also
-running a unit layout, lint took 20 s, elab 30 s, test 522 s, formal 572 s, coverage 612 s and
-mutants 48 s, 1,236 s in all. A 2-core machine was not measured.
+running a soak run and a synthesis, lint took 22 s, test 794 s, formal 1,022 s, coverage 1,004 s
+and mutants 82 s, 2,109 s in all. Elaboration failed in that run on a loop index shared by two
+always blocks of pdc_sched, which was fixed and passes `make elab` alone (32 s). A 2-core
+machine was not measured.
 Benches are built without Verilator's data-flow optimizer (`-fno-dfg`), which folded the
 scheduler's reductions into expressions that took g++ 11 GiB for one file.
 
@@ -85,56 +97,60 @@ scheduler's reductions into expressions that took g++ 11 GiB for one file.
 
 Utilization is the share of command clocks with read or write data on the bus, both channels,
 over 20,000 cycles after 3,000 cycles of warm-up, with refresh enabled and the recommended
-watermarks of 28 and 8. Figures are from the RTL of this release unless the row names an
-earlier commit.
+watermarks of 30 and 16. `make perf` runs the seeds of the targets, of which seeds 1 to 3 of
+each test are in the CI list. The idealized figures are those of a cycle model of one channel with
+no pipeline and exact bank knowledge, which keeps every read entry full. Figures are from the
+RTL of this release unless the row names an earlier commit.
 
 | Requirement | Target | Measured | Make target |
 |---|---|---|---|
-| Linear 4 KB reads, four ports, utilization | at least 90% | 90.6% at seed 1, 82.7% at seed 2, 85.6% at seed 3 (missed at seeds 2 and 3) | `make test TESTS=top_perf_linear` |
-| Random 64-byte, two reads per write, utilization | at least 65% | 45.0% at seed 1 (missed) | `make test TESTS=top_perf_random` |
-| Display worst read latency, three ports saturating | at most 400 cycles | 324 cycles at seed 1, 305 at seed 3 | `make test TESTS=top_perf_display` |
-| Switch with full queues, request to first command (0 to 1, 1 to 2, 2 to 0) | at most 1,200 cycles | 62, 59, 43 cycles | `make test TESTS=top_lp_switch_full` |
-| Same, request to first column command | no target | 159, 108, 194 cycles | `make test TESTS=top_lp_switch_full` |
-| Switch with refresh postponed to its limit and writes above the high watermark (seed 3) | at most 1,200 cycles | 62, 301, 139 cycles | `make test TESTS=top_lp_switch_postponed` |
-| Display read to a bank streamed by another port | at most 400 cycles | 204 cycles | `make test TESTS=top_display_stream` |
-| Scattered row misses on one channel, closed policy | every ACT1 at the tRRD and tFAW limit | all 1,736 checked ACT1s at seeds 1 and 2, no PREPB | `make test TESTS=ch_act_cadence` |
-| Linear row hits over two bank groups, one channel | one column command per cycle | 98.1% | `make test TESTS=ch_linear_util` |
+| Linear 4 KB reads, four ports, utilization | at least 90% | 94.0, 92.6, 92.9, 94.2, 93.7, 93.5, 91.1, 93.4% at seeds 1 to 8 | `make perf` |
+| Random 64-byte, two reads per write, utilization | at least 65% | 47.2, 45.7, 49.0% at seeds 1 to 3 (missed; idealized 66.3%) | `make perf` |
+| Display worst read latency, three ports saturating | at most 400 cycles | 363, 363, 315, 339, 388, 332 cycles at seeds 1 to 6 | `make perf` |
+| Switch with full queues, request to first command (0 to 1, 1 to 2, 2 to 0) | at most 1,200 cycles | 94, 52, 48 cycles at seed 1; 94, 65, 44 at seed 3 | `make test TESTS=top_lp_switch_full` |
+| Switch with refresh postponed to its limit and writes above the high watermark | at most 1,200 cycles | 61, 53, 77 cycles at seed 1; 60, 120, 73 at seed 3 | `make test TESTS=top_lp_switch_postponed` |
+| Display read to a bank streamed by another port | at most 400 cycles | 205 cycles at seeds 1 and 3 | `make test TESTS=top_display_stream` |
+| Scattered row misses on one channel, closed policy | every ACT1 at the tRRD and tFAW limit | all 1,768 checked ACT1s at seeds 1 and 2, no PREPB | `make test TESTS=ch_act_cadence` |
+| Linear row hits over two bank groups, one channel | one column command per cycle | 99.4% | `make test TESTS=ch_linear_util` |
 | Masked-write pairs among full writes, one channel | one column command per cycle | 1.000 | `make test TESTS=ch_mwr_rate` |
-| Soak runs with switches, power states, refresh, maintenance and resets | every run passes | 90 of 90 runs | `make soak` |
-| Line and branch coverage, design and each unit | at least 90% | design 99.4% of lines, 99.0% of branches; lowest unit pdc_sched_grant at 93.3% of lines | `make coverage` |
+| Soak runs with switches, power states, refresh, maintenance and resets | every run passes | 100 of 100 runs (ten tests at seeds 1 to 10) | `make soak` |
+| Line and branch coverage, design and each unit | at least 90% | design 99.6% of lines, 99.2% of branches; lowest unit pdc_dfi_if at 95.0% of lines, pdc_power at 95.6% of branches | `make coverage` |
 | Cover points | every point hit | 88 of 89 (DSX in phase 1 unreachable) | `make coverage` |
-| Mutants | none survives, at most two waived | 28 of 30 killed, 2 waived as equivalent | `make mutants` |
-| Same-address ordering, four read and four write entries | proved | unbounded | `make formal` |
-| Scheduler age cap, first queued entries, one port | proved | bounded at depth 149 (run by hand) | `make formal FORMAL_PROOFS=pdc_sched:cap:abc-bmc3:149:pass FORMAL_TIMEOUT=3600` |
-| Read return, every slot once in split order | proved | bounded at depth 11 | `make formal` |
+| Mutants | none survives, at most two waived | 33 of 35 killed, 2 waived as equivalent | `make mutants` |
+| Same-address ordering, line entries with masks, four read and four write entries | proved | unbounded | `make formal` |
 | Timing engine, a held command legal again within its bound from the timing set, every bank and the channel | proved | unbounded, at the three test timing sets and at any fields up to 7 nCK | `make formal` |
 | Promotion, every entry promoted exactly at `CAP - LEAD`, at most 3 of its own queue and 4 of the other ahead | proved | unbounded, four read and four write entries | `make formal` |
-| Scheduler alone on ASAP7, setup at WC before placement | 468.75 MHz (2.133 ns) | +144.1 ps (port path from `wrq_full`, 17 levels), register paths +683.0 ps at up to 29 levels, no failing endpoint of 9,667; hold at BC +31.8 ps | `make synth sta DESIGN_NAME=pdc_sched FLOW_VARIANT=pdc_sched` |
-| Whole pdc_top before placement, commit 6cb060b (before this release's last refresh, maintenance and scheduler changes) | 468.75 MHz | setup +639.9 ps at WC, no failing endpoint of 116,059; hold -1.7 ps at BC on 64 write-buffer macro pins | `make synth sta` |
-| Layout of single units, after routing | no negative slack at WC and BC, every net routed, no DRC violation | thirteen units pass, table below | `make pnr UNIT=<unit>` |
-| Gate-level reset from X, whole pdc_top netlist of commit 6cb060b | every control output known | pass | `make gate-reset` |
-| top_smoke on the whole pdc_top netlist, commit 4123b77 | pass | pass at seed 1 (2,394 checks, 0 errors) | `make gate-smoke` |
-| Gate-level reset from X, unit netlists | every control output known | 10 of 10 units | `make gate-reset-units` |
-| top_smoke with one unit's netlist in pdc_top | pass | 9 of 9 units, and the routed pdc_wr_buf | `make gate-smoke GATE_UNIT=<unit>` |
+| Scheduler progress with the engine's bounds assumed | proved | not closed: no counterexample to step 31 (bmc), induction fails at depth 20 (run by hand) | `sby -f pdc_sched_progress.sby` in `formal/` |
+| Read return, every slot once in split order | proved | bounded at depth 11 | `make formal` |
+| Scheduler alone on ASAP7, setup at WC before placement | 468.75 MHz (2.133 ns) | +9.2 ps (port path from `wrq_gmask` to `sch_rd_issue`, 19 levels), no failing endpoint of 10,219; paths from `rdq_gmask` into the grant +107.9 ps at 30 levels, register paths +632.8 ps at up to 29 levels; hold at BC +28.8 ps | `make synth sta DESIGN_NAME=pdc_sched FLOW_VARIANT=pdc_sched` |
+| Whole pdc_top before placement, commit 568a8d8 (before the last refresh and scheduler changes) | 468.75 MHz | setup +536.1 ps at WC, no failing endpoint of 130,187 (868,129 cells); hold -1.7 ps at BC on 128 write-buffer macro pins | `make synth sta` |
+| Layout of single units, after routing | no negative slack at WC and BC, every net routed, no DRC violation | fourteen units pass, table below | `make pnr UNIT=<unit>` |
+| Gate-level reset from X, whole pdc_top netlist of commit 568a8d8 | every control output known | pass | `make gate-reset` |
+| top_smoke on the whole pdc_top netlist of commit 568a8d8 | pass | pass at seed 1 (2,230 checks, 0 errors), 18 min from netlist to result | `make gate-smoke` |
+| Gate-level reset from X, unit netlists of the previous release | every control output known | 10 of 10 units | `make gate-reset-units` |
+| top_smoke with one unit's netlist in pdc_top, previous release | pass | 9 of 9 units, and the routed pdc_wr_buf | `make gate-smoke GATE_UNIT=<unit>` |
 
 The hold miss of the whole pdc_top is on write-data pins driven straight from admission
 registers. Layout gives pdc_wr_buf a minimum input delay of 0 on those inputs, and hold repair
-then leaves +12.7 ps at BC. Units are placed and routed alone, each from the RTL shown.
+then leaves +12.7 ps at BC. Units are placed and routed alone, each from the RTL shown. A unit
+marked "previous release" was laid out on the granule entries of the previous release and has
+changed since.
 
 | Unit | Cells | Area (um2) | Utilization | Setup WNS at WC (ps) | Hold WNS at BC (ps) | Nets routed | DRC | RTL |
 |---|---|---|---|---|---|---|---|---|
-| pdc_wr_buf | 8,575 and 13 macros | 2,404 | 44.8% | +653.9 | +12.7 | 9,374 of 9,374 | 0 | earlier, unchanged since |
-| pdc_port_rd | 12,617 | 1,770 | 41.3% | +561.5 | +38.4 | 12,635 of 12,635 | 0 | this release |
-| pdc_port_wr | 14,290 | 2,025 | 42.3% | +655.2 | +36.4 | 14,557 of 14,557 | 0 | this release |
-| pdc_apb_cdc | 738 | 92 | 49.8% | +1,191.6 | +28.5 | 812 of 812 | 0 | earlier, unchanged since |
-| pdc_addr_map | 442 | 44 | 2.4% | +381.9 | +106.7 | 576 of 576 | 0 | earlier, unchanged since |
+| pdc_wr_queue | 32,303 | 4,559 | 44.1% | +496.6 | +37.6 | 32,433 of 32,433 | 0 | this release |
+| pdc_wr_buf | 8,575 and 13 macros | 2,404 | 44.8% | +653.9 | +12.7 | 9,374 of 9,374 | 0 | previous release |
+| pdc_port_rd | 12,617 | 1,770 | 41.3% | +561.5 | +38.4 | 12,635 of 12,635 | 0 | previous release |
+| pdc_port_wr | 14,290 | 2,025 | 42.3% | +655.2 | +36.4 | 14,557 of 14,557 | 0 | previous release |
+| pdc_apb_cdc | 738 | 92 | 49.8% | +1,191.6 | +28.5 | 812 of 812 | 0 | this release |
+| pdc_addr_map | 442 | 44 | 2.4% | +381.9 | +106.7 | 576 of 576 | 0 | this release |
 | pdc_freq_chg | 597 | 70 | 3.8% | +1,046.3 | +36.4 | 640 of 640 | 0 | this release |
 | pdc_qos | 1,766 | 200 | 10.9% | +341.5 | +42.9 | 1,861 of 1,861 | 0 | this release |
 | pdc_chan_arb | 1,223 | 144 | 47.6% | +499.1 | +43.8 | 1,408 of 1,408 | 0 | this release |
 | pdc_power | 2,387 | 306 | 16.8% | +485.0 | +33.4 | 2,593 of 2,593 | 0 | this release |
-| pdc_dfi_if | 17,360 | 2,282 | 43.4% | +512.6 | +30.9 | 17,909 of 17,909 | 0 | earlier, unchanged since |
-| pdc_admit | 20,818 | 3,095 | 43.0% | +43.7 | +34.1 | 22,279 of 22,279 | 0 | earlier, unchanged since |
-| pdc_regs | 34,465 | 4,261 | 43.1% | +126.7 | +30.6 | 34,425 of 34,425 | 0 | this release |
+| pdc_dfi_if | 17,360 | 2,282 | 43.4% | +512.6 | +30.9 | 17,909 of 17,909 | 0 | previous release |
+| pdc_admit | 20,818 | 3,095 | 43.0% | +43.7 | +34.1 | 22,279 of 22,279 | 0 | previous release |
+| pdc_regs | 34,465 | 4,261 | 43.1% | +126.7 | +30.6 | 34,425 of 34,425 | 0 | previous release |
 | pdc_maint, with its periodic unit | 4,775 | 568 | 24.9% | +496.1 | +37.0 | 5,049 of 5,049 | 0 | this release |
 
 pdc_addr_map has no clock, so it is timed against a virtual clock. Its die and those of
@@ -142,34 +158,30 @@ pdc_freq_chg, pdc_qos, pdc_power and pdc_maint are sized by their pins.
 
 ## Known issues
 
-- Random 64-byte utilization is 45.0% against 65% (`top_perf_random`). The activation account
-  shows the ACT stream waiting for closed and ready banks rather than for tRRD. A queue entry
-  still holds one 32-byte granule, so the 48 read and 32 write entries hold half as many
-  64-byte accesses, and too few of them find a ready bank. Entries of one line are not in this
-  release.
-- Linear utilization misses 90% at seeds 2 and 3 (82.7% and 85.6%), listed as known in
-  `dv/tests.tsv`. The cause of the low figure at seed 2 was not found.
-- The performance figures depend on the seed, and CI runs only the seeds in `dv/tests.tsv`.
-- `ch_prepb_protect` fails. At a change of direction a PREpb can close a row that the oldest
-  promoted entry of the new direction hits, which costs a row cycle but does not break the cap.
-- `sched_act_stream` fails at seeds 1 and 2 (3 of 3,371 ACT1s 1 nCK late, by the phase
-  exception) and `sched_turn_rows` at seed 1 (five write rows open against a count of 3).
-- `ch_turn_ahead` and `ch_turn_autopre` fail at seeds 1 and 2. Fewer read rows than the
-  turnaround covers are opened before a change to reads, and some rows close by PREPB that
-  could have carried an auto-precharge.
+- Random 64-byte utilization is 45.7 to 49.0% at seeds 1 to 3 against 65% (`top_perf_random`, idealized 66.3%). Every
+  port of the test uses AXI ID 0 and keeps its 32 reads outstanding, and a read holds its
+  credit for about 400 cycles, of which about 170 are spent with its data back behind an older
+  read of the same ID (the read-credit account). The read queues therefore hold only 17 to 21 of
+  their 48 entries, where the idealized figure keeps them full. At 65% the 128 read credits
+  allow a mean of about 295 cycles per read. Capping a read's urgency at that of the older reads
+  of its ID gained about 3 points in a trial and is not in this release.
+- `sched_act_stream` fails at seeds 1 and 2: 10 of 3,430 ACT1s come 2 nCK late, because an ACT2
+  takes the phase that the next column of the same bank group needs after tCCD_L.
+- `ch_turn_ahead` and `ch_turn_autopre` fail at seeds 1 and 2. Fewer next-direction rows are
+  opened before a change of direction than the turnaround covers, and under the adaptive policy
+  at its minimum some rows close by PREPB where the last hit could have carried an
+  auto-precharge in phase 0. Holding those hits for phase 0 moved the display test to 444
+  cycles, so the policy keeps its phase-1 view.
 - A forced miss closes its row after two column grants to the bank even when older promoted
   hits remain, which then reopen it. The limit of two was not tuned.
-- The age cap is proved only for the entries queued at the first step, with one port, and not
-  within the CI budget. Later entries rely on simulation.
+- The age cap is proved by parts only for the timing engine and promotion. The scheduler's part
+  does not close (its induction needs invariants over candidacy, pick and batch state), so the
+  cap as a whole rests on simulation.
 - The read-return proof is bounded at depth 11 and does not reach the second return of a slot
   (cycle 15). Its induction closes for seven of nine parts only.
-- `top_verify_refresh_walk_switch` and `top_verify_mr4_edges` fail at seeds 1 to 3. Pull-in is
-  judged on the whole debt, and a switch that changes TREFIPB drops the ticks of the round under
-  way, so the debt ends up to a round share below minus `PULLIN`. A refresh pulled in for a
-  dropped tick is also never matched by an interval, which gives one bank 97 refreshes over 95
-  intervals at seed 3.
-- The device's worst debt in the refresh soak reached 7 per bank against 8, not traced. The
-  debt limits of the device model are on only in the verify tests.
+- A PHY update that waits for refresh room on an idle channel at MR4 code 3 in pair mode is
+  acknowledged after at most 2,340 cycles in `top_soak_phyupd_wake`, 660 cycles inside the PHY
+  model's limit. An all-bank refresh in that case would pay faster and is not used.
 - Two `TIMING_LOAD`s of another TREFIPB less than 45 cycles apart lose the first correction
   of the interval (a bound assertion reports it). A load inside a switch handshake is untested.
 - The residual offset between the controller's and the device's round boundary after an MR4
@@ -179,22 +191,23 @@ pdc_freq_chg, pdc_qos, pdc_power and pdc_maint are sized by their pins.
 - While a request waits for sequence room, refresh is urgent and can close busy banks. The cost
   in bandwidth was not measured.
 - The refresh due flag is set for any debt off zero, so a pulled-in REFpb gets the priority of
-  an owed one. It stays because a strictly positive flag lowered `top_perf_linear`.
+  an owed one.
 - The QoS wake latency of power-down, `ceil(TXP / 2)`, leaves out the two cycles to the PDX and
   the CAS (found by reasoning). The specification is left as it is.
-- The read queues fill to 48 only with display ports, because four entries are kept for display
-  reads, so `top_reset_full` resets with 44.
+- A token regulator spends one token per admitted access, whether it holds one granule or two,
+  so it bounds accesses rather than bytes.
 - `top_fwd_isolation` needs write watermarks of 31 and 28 to keep enough writes queued.
 - `SCHED_DROP` saturation at 0xFFFF is not reached by any test, and `top_regs_drop` checks the
   count, not whether each drop was right.
 - The soak tests write no field that the specification forbids under traffic, and never write
   `PAIR`, `QOS_DISPLAY`, `REF_RATE`, the `MAINT_*` and `LIST_*` registers, `PHY_TIMEOUT`,
   `INT_ENABLE` or a timing bank under traffic.
-- Scheduler register paths reach 29 levels against the 25-level guideline, with positive slack.
-- pdc_rd_return has no layout after two attempts: both were stopped in detailed routing after
-  more than two hours (best figure 6,322 violations left in the second pass, at 15.9 GB). Both
-  queues and the scheduler units have no layout, so release 1.0 is not declared.
-- top_smoke was not run on the whole netlist of commit 6cb060b. At gate level the top bench
-  leaves out its covergroups and drop count, so `top_regs_drop` and the `top_cov_` tests run on
-  the RTL only.
+- Scheduler paths reach 30 levels against the 25-level guideline (from the queue state into the
+  grant), with positive slack.
+- pdc_rd_return has no layout after two attempts on the previous release (best figure 6,322
+  violations left in detailed routing). pdc_rd_queue, pdc_rd_return, the scheduler units and the
+  units marked "previous release" have no layout of this release's RTL, so release 1.0 is not
+  declared.
+- At gate level the top bench leaves out its covergroups and drop count, so `top_regs_drop` and
+  the `top_cov_` tests run on the RTL only.
 - The cover point of DSX in phase 1 cannot be hit and is listed in `dv/coverage_known.tsv`.
