@@ -64,7 +64,11 @@ timing set. Units pick their fields with the ``PDC_CFG_*`` and ``PDC_TV_*`` posi
 map fields only while the controller is idle.
 
 A granule address inside a channel is bank (4 bits, bank group in the upper two), row (18 bits)
-and column (6 bits, in granules). A read tag is ``{seq, port[1:0], slot[4:0]}``. For a port read,
+and column (6 bits, in granules). Requests and queue entries are accesses: the granules of one
+aligned 64-byte line that one burst touches. An access is addressed by bank, row and line (the
+column without its granule bit, 5 bits, ``PDC_LINE_COL_W``) and carries a granule mask
+(``PDC_GMASK_W``, bit *g* is granule *g* of the line, column ``{line, g}``). The mask is never
+zero. A read tag is ``{seq, port[1:0], slot[4:0]}``. For a port read,
 ``seq`` is 0. For an MRR issued by a sequence, ``seq`` is 1 and the low bits are free for the
 sequence.
 
@@ -80,33 +84,51 @@ register per port and direction, so ``ready`` is a registered signal and never d
 ========================  =====  ===========================================================
 Signal (port side)        Width  Meaning
 ========================  =====  ===========================================================
-prt_rd_valid              1      read granule request
+prt_rd_valid              1      read access request
 prt_rd_ready              1      from the target channel
 prt_rd_ch                 1      channel
 prt_rd_bank               4
 prt_rd_row                18
-prt_rd_col                6
-prt_rd_slot               5      reserved read-buffer slot in the target channel's RAM
+prt_rd_line               5      column of the line without its granule bit
+prt_rd_gmask              2      granules of the line that the access reads
+prt_rd_slot               2 x 5  reserved read-buffer slot of granule *g* in bits
+                                 ``[g*5 +: 5]`` of the target channel's RAM, where
+                                 ``gmask[g]`` is set
 prt_rd_urg                2      urgency from ARQOS and the QOS_URGENCY thresholds
 prt_rd_disp               1      port is in the display class (QOS_DISPLAY.PORTS)
-prt_wr_valid              1      write granule request, strictly in emission order
+prt_wr_valid              1      write access request, strictly in emission order
 prt_wr_ready              1
 prt_wr_ch                 1
 prt_wr_bank               4
 prt_wr_row                18
-prt_wr_col                6
-prt_wr_data               256
-prt_wr_strb               32     byte enables, 1 writes the byte
+prt_wr_line               5
+prt_wr_gmask              2
+prt_wr_data               512    granule *g* in bits ``[g*256 +: 256]``
+prt_wr_strb               64     byte enables of granule *g* in ``[g*32 +: 32]``, 1 writes
+                                 the byte, zero where ``gmask[g]`` is clear
 prt_wr_urg                2
-adm_wr_done               1      per port and channel, a write granule of this port was
+adm_rd_done               1      per port and channel, a read access of this port was admitted
+adm_wr_done               1      per port and channel, a write access of this port was
                                  admitted (the order point)
 ========================  =====  ===========================================================
 
-pdc_port_wr counts granules handed to the channels and granules admitted (``adm_wr_done`` of
-both channels, up to two a cycle). When a burst's last granule has been handed over it records
+The channel side of the same bundle has the ``ch_`` prefix and holds the four ports side by side,
+port *p* in bits ``[p*W +: W]`` (``ch_rd_line``, ``ch_rd_gmask``, ``ch_rd_slot`` of 10 bits per
+port, ``ch_wr_data`` of 512 bits per port, and so on).
+
+An access holds granules that are consecutive in the burst's beat order and ascending within
+its line. A burst is split at every line boundary and, for WRAP, also at its wrap point, so a
+burst that starts or ends in the middle of a line gives a one-granule access there. For
+example, a four-beat WRAP read at 0x60 gives line 0x40 with granule 1, then line 0x00 with both
+granules, then line 0x40 with granule 0, and the slots return to R in that order. A read access
+is sent only after a slot has been reserved for each of its granules. A write access is sent
+once every granule of its line that the burst touches has been assembled.
+
+pdc_port_wr counts accesses handed to the channels and accesses admitted (``adm_wr_done`` of
+both channels, up to two a cycle). When a burst's last access has been handed over it records
 the handed count, and its B response may go once the admitted count reaches that mark. Error
 bursts record the mark at their turn in AW order and hand over nothing. This gives B in AW order,
-after admission of every granule of the burst.
+after admission of every access of the burst.
 
 Data back to the ports, per channel:
 
@@ -137,7 +159,7 @@ Inside a channel
 Admission and queues
 ~~~~~~~~~~~~~~~~~~~~
 
-pdc_admit picks at most one read and one write granule a cycle from the holding registers
+pdc_admit picks at most one read and one write access a cycle from the holding registers
 (stage ``_s0``). The class order is display, then ports waiting at admission longer than
 ``QOS_ADMIT_AGE``, then urgency, with ports over their regulator budget demoted to urgency 0, and
 round-robin within a class. The picked read and write enter the lookup stage (``_s1``) together,
@@ -149,12 +171,13 @@ The queues export registered state to the scheduler, one bit or field per entry:
 ================  ========  =======================================================
 Signal            Width     Meaning
 ================  ========  =======================================================
-rdq_vld           N         entry waits to issue
+rdq_vld           N         entry waits to issue its last column command
 rdq_dep_clr       N         no dependency outstanding
 rdq_bank          N x 4
 rdq_row           N x 18
-rdq_col           N x 6
-rdq_tag           N x 7     port and slot
+rdq_line          N x 5
+rdq_gmask         N x 2     granules of the access
+rdq_tag           N x 2 x 7 port and slot of granule *g* in ``[(i*2+g)*7 +: 7]``
 rdq_hit           N         row-hit bit
 rdq_crit          N         display-critical
 rdq_prom          N         promoted (age at or past CAP minus LEAD)
@@ -162,17 +185,21 @@ rdq_urg           N x 2
 rdq_older         N x N     bit i*N+j set when entry j is older than entry i
 rdq_count         6         occupied entries
 wrq_*             M         the same for writes (no tag, the entry index is the write-buffer
-                            index), plus wrq_full (mask full, WR rather than MWR) and
-                            wrq_flush (flagged by a waiting partial-hit read)
+                            line), plus wrq_full (M x 2, granule *g* has a full mask, WR
+                            rather than MWR) and wrq_flush (flagged by a waiting read)
 ================  ========  =======================================================
+
+The queues never see the first column of a two-granule entry. The scheduler keeps that state
+itself and reports an entry on ``sch_rd_issue`` or ``sch_wr_issue`` only with its last column
+command. For hazards, forwarding, promotion and the age cap an entry has issued then.
 
 The scheduler returns what it issued, in the cycle the command reaches pdc_dfi_if:
 
 ================  =====  ============================================================
 Signal            Width  Meaning
 ================  =====  ============================================================
-sch_rd_issue      N      one-hot, RD issued for the read entry
-sch_wr_issue      M      one-hot, WR or MWR issued for the write entry
+sch_rd_issue      N      one-hot, the last RD of the read entry issued
+sch_wr_issue      M      one-hot, the last WR or MWR of the write entry issued
 sch_act_valid     1      ACT-2 issued (row opens)
 sch_act_bank/row  4/18
 sch_pre_valid     1      bank closed (PRE, auto-precharge, or all banks with sch_pre_all)
@@ -187,11 +214,14 @@ and the write-buffer hold) come from the models in "Same-address ordering models
 Row-hit bits clear on a close and set one cycle after the ACT. The issue vectors free read
 entries and clear dependencies, including the dependencies found by a lookup still in flight.
 
-Admission to the write buffer: ``adm_wb_we``, ``adm_wb_idx`` (5), ``adm_wb_data`` (256) and
-``adm_wb_strb`` (32) write a granule at the write-queue index. ``adm_fwd_valid``, ``adm_fwd_idx``
-and ``adm_fwd_tag`` (7) ask for a forward copy. The write buffer returns ``wbf_free`` (M bits, a
-pulse when an entry's data has been fetched and every forward from it is done), and the write
-queue does not reuse an index before that pulse. It also returns ``wbf_fwd_afull`` (one bit per
+Admission to the write buffer: ``adm_wb_we``, ``adm_wb_idx`` (5), ``adm_wb_gmask`` (2),
+``adm_wb_data`` (512) and ``adm_wb_strb`` (64) write the granules of the mask into the line at
+the write-queue index. ``adm_fwd_valid``, ``adm_fwd_idx``, ``adm_fwd_gmask`` (2) and
+``adm_fwd_tag`` (2 x 7, granule *g* in ``[g*7 +: 7]``) ask for a forward copy of each granule of
+the mask. The write buffer returns ``wbf_free`` (M bits, a pulse when every granule of a line
+has been fetched and every forward from it is done), and the write queue does not reuse an
+index before that pulse. The write-data fetch reads one granule: ``dfi_wb_rd_en``,
+``dfi_wb_rd_idx`` (5) and ``dfi_wb_rd_gran`` (1, the granule bit of the WR's column). It also returns ``wbf_fwd_afull`` (one bit per
 port), and admission picks no read of a port whose bit is set.
 
 Scheduler to PHY interface
@@ -199,8 +229,9 @@ Scheduler to PHY interface
 
 The scheduler issues at most one row-class and one column-class command a cycle, each in its own
 phase, on ``sch_cmd_*_ph0`` and ``sch_cmd_*_ph1``: valid, op (5), bank (4), row (18, for MRW, MRR
-and MPC ``[15:8]`` is the mode register and ``[7:0]`` the operand), col (6), ap (auto-precharge,
-or the pair flag on REFpb), tag (8, for RD and MRR) and widx (5, for WR and MWR). pdc_dfi_if
+and MPC ``[15:8]`` is the mode register and ``[7:0]`` the operand), col (6, ``{line, g}`` for a column command of an access), ap (auto-precharge,
+or the pair flag on REFpb), tag (8, for RD and MRR, the slot of the granule) and widx (5, for
+WR and MWR, the write-buffer line). pdc_dfi_if
 registers these onto the PHY, reads write data from pdc_wr_buf so that it leaves ``WLPH`` phases
 after the WR phase, raises the read enables ``RLPH`` phases after the RD phase and pushes the
 tag. It returns ``dfi_inflight`` (read or write data still to move) to the scheduler and to the
@@ -288,27 +319,50 @@ Port side
 ---------
 
 Each AXI port has a read side (``pdc_port_rd``), a write side (``pdc_port_wr``), a read return
-(``pdc_rd_return``) and one ``pdc_addr_map`` per direction. The port sides cut bursts into
-32-byte granules in address order, map each granule to a channel, bank, row and column, and
-hand it to the admission of that channel. A port hands over at most one read and one write
-granule per cycle, and a port waits when the holding register of the target channel is full,
-even if its next granule goes to the other channel.
+(``pdc_rd_return``) and one ``pdc_addr_map`` per direction. The port sides cut bursts into line
+accesses in beat order, map each access to a channel, bank, row and line, and hand it to the
+admission of that channel. An access holds the granules of one 64-byte line that follow each
+other in the burst, so it has one or two granules. A port hands over at most one read and one
+write access per cycle, and a port waits when the holding register of the target channel is
+full, even if its next access goes to the other channel.
 
 =====  ======================================================================================
 Stage  Read side
 =====  ======================================================================================
 AR     The request is registered and checked (SLVERR, DECERR). Good bursts enter a split
        queue of 32 entries, and every burst takes a tracker entry in ``pdc_rd_return``.
-Split  One granule a cycle. Consecutive beats that fall into one granule are merged, and the
-       granule length is kept in a register, so no shift and subtract sits on this path.
-_s1    The granule address goes through ``pdc_addr_map``. The granule reserves a slot of its
-       channel's read-data RAM before it may move on.
+Split  One access a cycle. The beats left in the first granule and in its line are kept in
+       registers, so no shift and subtract sits on this path. An access takes granule 1 too
+       when it starts in granule 0 and the burst has beats left beyond that granule.
+_s1    The address of the first granule goes through ``pdc_addr_map``. The access reserves
+       one slot of its channel's read-data RAM per granule, both in the same cycle, before it
+       may move on.
 _s2    The request waits on ``prt_rd_*`` until the channel takes it.
 =====  ======================================================================================
 
-The write side merges W beats the same way, so a FIXED write burst is one granule write, and
-a WRAP burst that comes back into its first granule writes that granule a second time. The B
-response of a burst leaves in AW order once every one of its granules has been admitted.
+The split follows from the beat addresses. An INCR burst splits at every line boundary, so
+one that starts in granule 1 or ends in granule 0 of a line has a one-granule access there.
+WRAP windows of 64 bytes or more are whole lines, so a WRAP burst splits at line boundaries
+and at its wrap point. A window of 32 bytes or less stays inside one granule and makes one
+access. A FIXED read reads its granule once per beat, with one access each. Some examples:
+
+=======================  ===========================================================
+Burst                    Accesses (line, granules)
+=======================  ===========================================================
+INCR 4 x 32 B at 0x020   0x000 {1}, 0x040 {0, 1}, 0x080 {0}
+WRAP 4 x 32 B at 0x060   0x040 {1}, 0x000 {0, 1}, 0x040 {0}
+WRAP 2 x 32 B at 0x020   0x000 {1}, 0x000 {0}
+WRAP 4 x 16 B at 0x010   0x000 {0, 1}, 0x000 {0}
+INCR 8 x 8 B at 0x040    0x040 {0, 1}
+=======================  ===========================================================
+
+The write side merges W beats the same way into a line register of 512 data bits and a
+64-bit byte mask, one 32-bit half per granule. It sends the access when the burst leaves
+granule 1, passes its wrap point or ends, with the granule mask of the granules its beats
+touched, so a FIXED write burst is one access, and a WRAP burst that comes back into its
+first line writes that line a second time. Narrow and partial beats set only the strobe bits
+of their own bytes, and strobes outside the mask are zero. The B response of a burst leaves
+in AW order once every one of its accesses has been admitted.
 
 Address map
 ~~~~~~~~~~~
@@ -337,14 +391,41 @@ go through a two-entry skid buffer per channel, and ``ch_fwd_ready`` is register
 only while both entries are free, because a forward arrives the cycle after ready was seen.
 The R output queue has three entries, so RVALID never depends on RREADY in the same cycle.
 
+The read return offers two slots of each channel every cycle, registered from the free slots
+of the cycle before:
+
+===============  =====  =================================================================
+Signal           Width  Meaning
+===============  =====  =================================================================
+rrt_slot_vld     2      per channel, at least one slot is free
+rrt_slot_pair    2      per channel, at least two slots are free
+rrt_slot_idx     2 x 10 per channel, the lowest free slot in the low five bits and the
+                        highest in the high five, the same slot when only one is free
+rdp_resv_valid   1      the access at ``_s1`` takes its slots
+rdp_resv_pair    1      the access has two granules and takes both offered slots
+rdp_resv_slot    10     first slot in split order in ``[4:0]``, second in ``[9:5]``
+rdp_resv_beats   2 x 6  beats of the first and of the second slot
+===============  =====  =================================================================
+
+The lowest and the highest free slot are found by two priority encoders side by side, and
+they differ whenever two or more slots are free, so a two-granule access never waits for a
+second search. It gets the lowest slot for granule 0 and the highest for granule 1, and a one-granule
+access gets the lowest. The reservation is linked one cycle later (``rrt_resv_*_s1``). The
+first slot goes behind the burst's tail, and the second slot of a pair goes behind the first
+and becomes the new tail. A two-granule access that waits for slots cannot block R, because
+the oldest burst of a port may always start, drain and free its slots.
+
+The read-return proof (see Formal) drives reservations of one and two slots, and its
+scoreboard places the second slot of a pair right behind the first.
+
 Admission and command queues
 ----------------------------
 
-Each channel takes a port's read and write requests into a holding register of two entries
-per port and direction. The second entry keeps ``ready`` registered while a port sends a
-granule every cycle. Every entry carries its age from the first cycle its request was
-presented, and the queue entry later starts from that age. The admission pipeline has three
-stages:
+Each channel takes a port's read and write accesses into a holding register of two entries
+per port and direction. An access holds the granules of one aligned 64-byte line, one or two,
+with a granule mask. The second entry keeps ``ready`` registered while a port sends an access
+every cycle. Every entry carries its age from the first cycle its request was presented, and
+the queue entry later starts from that age. The admission pipeline has three stages:
 
 =====  ===========================================================================
 Stage  Work
@@ -352,37 +433,43 @@ Stage  Work
 _s0    Pick one read and one write by class and round-robin, take the index that
        each queue offers (registered), pop the holding register.
 _s1    Compare the read and the write with every queue entry on bank, row and
-       column (the results are registered in the queues), and with the granules in
+       line (the results are registered in the queues), and with the accesses in
        _s2. Write data goes to the write buffer. ``ch_rd_done``/``ch_wr_done``.
 _s2    Turn the results into dependencies, a forward or a flush, and write the
        entries. Issue vectors of _s1 and _s2 are masked out of every result.
 =====  ===========================================================================
 
-A read follows the youngest unissued write of its granule. Each write entry keeps a youngest
-bit, cleared when a newer write to the same granule is written, so the lookup finds at most
-one write. When that write has a full mask the read is forwarded and its reserved index is
-released, otherwise the read waits for the write's WR and the write is flagged for flush. A
-write waits for every older unissued read of its granule (one bit per read entry) and for the
-youngest older write (one index). A granule picked in the previous cycle is still in _s2 and
-not in the queue, so we compare with it directly and carry a match on its reserved index. For
-example, a port that sends W1 and then W2 to one granule in consecutive cycles gets W2 chained
-behind W1, whatever their urgencies. The read picked in the same cycle as a write is older
-and gets a bit in the write's vector unless it forwards.
+A read and a write meet only where their granule masks overlap, and two writes meet on any
+shared line. A read follows the youngest unissued write that overlaps its mask. Each write
+entry keeps a youngest bit per granule, cleared when a newer write to that granule is written,
+so the lookup finds at most one write. When that write covers every byte of the read's
+granules the read is forwarded and its reserved index is released. Otherwise the read waits
+for the write's last column command and the write is flagged for flush. For example, a read
+of a whole line behind a write of its second granule only waits, because the write does not
+hold the first granule. A write waits for every older unissued read that overlaps its mask (one
+bit per read entry) and for the youngest older write of its line (one index). An access picked
+in the previous cycle is still in _s2 and not in the queue, so we compare with it directly and
+carry a match on its reserved index. For example, a port that sends W1 and then W2 to one line
+in consecutive cycles gets W2 chained behind W1, whatever their urgencies. The read picked in
+the same cycle as a write is older and gets a bit in the write's vector unless it forwards.
 
-Read entries are freed at issue, write entries when the write buffer pulses ``wbf_free``. An
-index freed in cycle *t* is offered again from *t* + 2. Four read entries are kept for
-display reads. Row-hit bits fall in the cycle after ``sch_pre_*`` and rise two cycles after
-``sch_act_*``, from a 16-entry open-row table in each queue. Promotion and the display-critical
-flag are compared with the threshold minus one, because they are registered together with the
-incremented age.
+Read entries are freed at their last column command. A write entry is freed when the write
+buffer pulses ``wbf_free``, which it does only once the entry has sent its last column, its
+line has been fetched and every forward from it has completed, so a new write cannot take the
+buffer line while a forward still reads it. An index freed in cycle *t* is offered again from
+*t* + 2. Four read entries are kept for display reads while a display port is configured, and
+all 48 are open otherwise. Row-hit bits fall in the cycle after ``sch_pre_*`` and rise two
+cycles after ``sch_act_*``, from a 16-entry open-row table in each queue. Promotion and the
+display-critical flag are compared with the threshold minus one, because they are registered
+together with the incremented age.
 
-The paths that need a full cycle are the _s1 compare (80 entries of 28 bits, registered on
-both sides), the _s0 pick (4-bit class keys of four ports and round-robin, with every input
-registered) and the _s2 assembly. At _s2 the issue test is done on the one-hot match vectors
-rather than on encoded indices, and the free-entry count compares both outcomes of the late
-``adm_rd_take_s0`` in advance. The token regulators of ``pdc_qos`` are shared by both channels
-and count up to four admitted granules of a port per cycle. A regulator starts from ``LIMIT``
-tokens in its first enabled cycle.
+The paths that need a full cycle are the _s1 compare (80 entries on bank, row, line and mask,
+registered on both sides), the _s0 pick (4-bit class keys of four ports and round-robin, with
+every input registered) and the _s2 assembly. At _s2 the issue test is done on the one-hot
+match vectors rather than on encoded indices, and the free-entry count compares both outcomes
+of the late ``adm_rd_take_s0`` in advance. The token regulators of ``pdc_qos`` are shared by
+both channels and count up to four admitted accesses of a port per cycle. A regulator starts
+from ``LIMIT`` tokens in its first enabled cycle.
 
 Scheduler, timing engine and refresh
 ------------------------------------
@@ -415,6 +502,75 @@ engine     One down-counter per constraint and bank, loaded one cycle after the 
            candidacy.
 =========  ==================================================================================
 
+Entries of two column commands
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An entry holds one line access, and an entry with both granules sends two column commands,
+granule 0 first. The column is ``{line, g}``, a read carries the tag of granule *g* and a
+write the entry index as its write-buffer line. The scheduler keeps one first-column bit per
+entry (``sch_rd_first_q``, ``sch_wr_first_q`` in pdc_sched). It is set when the first column
+goes and cleared with the last, and ``sch_rd_issue`` or ``sch_wr_issue`` pulses only with the
+last, so the queues never see a first column. From the bits and the granule mask each entry
+gets, from registers only, the granule it sends next, its tag and full flag, and whether two
+columns are left.
+
+Between its two columns an entry is pending. Candidacy drops a granted entry only when its
+grant is its last column, so the entry whose first column is in the issue stage is already a
+candidate for its second and reaches the pick one cycle later, which is tCCD_L of 4 nCK when
+both go in the same phase. A pending entry ranks above every class (class 6 in the beats
+matrix), so its second column goes as soon as its bank is ready. At most one entry per bank
+group is pending. A small register per bank group holds it with its bank, and the first
+columns of every other entry in that group are kept out of candidacy until the second has
+gone, so tCCD_L of the group belongs to the second column. Columns of other bank groups fill
+the cycles between. For example, with A (two granules, bank 0), E (bank 1) and B (bank 4)
+queued in that order, the columns go A.0, B, A.1 at 4 nCK after A.0, then E
+(``make test TESTS=sched_second_col``).
+
+While an entry is pending (``pend_any_s1``, which includes the first column in the issue
+stage):
+
+- its bank is protected. It is left out of the plain and forced PREpb candidates, of the
+  forced closes of pdc_sched_page, of the urgent refresh PREpb and of the idle close, and no
+  PREab is granted while any entry is pending.
+- the direction does not change, and in the cycle that changes direction no column is granted,
+  so a first column never leaves into the new batch.
+- no sequencer command is granted, and ``sch_pipe_busy`` stays high, so a PHY update, a power
+  transition, a maintenance sequence or the drain of a global sequence waits for the second
+  column.
+- the second column goes without traffic ownership. The picks apply ownership per entry,
+  and a pending entry is exempt, because the channel arbiter may hand the channel over in the
+  middle of a pair.
+
+Entries of different bank groups can be pending back to back, so a change of direction that
+waits for a cycle without one could wait for as long as lines keep coming. While a change is
+wanted and an entry is pending, the mode unit sets a drain flag (``mode_drain_s2``), and
+candidacy holds the first column of every two-column entry on it. Entries of one granule still
+go, because they never become pending and they keep the data bus busy while the pending
+entries finish. A waiting sequencer command needs no such hold, since it takes traffic
+ownership away (``page_traffic_en_s1``) and no first column goes without it.
+
+A first column that is dropped at issue has already shown its entry as pending to the
+candidacy of that cycle. We mask the entry in the next pick (``sch_rd_first_drop_q``,
+``sch_wr_first_drop_q``), because a pending candidate goes without traffic ownership and
+would otherwise be granted again as a first column after the channel was handed over. The
+mask applies only while the channel has no traffic ownership (``page_traffic_en_s1`` low),
+because masked in every cycle, a pending entry in ``ch_phase`` (tCCD_L of 5 nCK) waited 5,700
+cycles for its second column. The
+bound checker (``pdc_sched_chk``) requires traffic ownership in the cycle before every first
+column and fails when a change of direction waits 64 cycles for pending entries.
+
+The hit counts of the summary count column commands, so an entry with two columns left
+counts two. Auto-precharge therefore never goes on a first column, and it goes on the last
+column of the last entry that hits the row. The issue stage also requires the last column for
+it. Under an auto-precharge policy the last hit of a row waits until its
+auto-precharge meets tRAS (see below). For an entry of two columns that is the last to hit its
+row we hold the first column instead, until an auto-precharge tCCD_L later would be legal
+(``bt_rdap_two_cnd``, ``bt_wrap_two_cnd`` of the engine, the candidacy points shifted by
+tCCD_L), so the second is never the one that waits and the pair stays tCCD_L apart. With a column of the same bank in the issue stage the saturated count
+cannot tell whether the entry is the last, and the first column goes. In
+``make test TESTS=sched_act_stream`` this cut the widest pair from 25 to 10 nCK. The streak count behind a forced miss and the age cap count entries, which have issued at
+their last column.
+
 Candidacy and pick cannot see the commands in the issue stage through the registered
 readiness, so both mask them with the registered grant. Candidacy drops the granted entries,
 every bank the issue stage touches for row candidates, the banks of row commands and of a
@@ -441,16 +597,20 @@ hit without it. Under the closed policy the hit therefore waits until the auto-p
 legal in phase 0 too (``bt_rdap_cnd_ph0``, ``bt_wrap_cnd_ph0``), so every row closes by
 auto-precharge and no later ACT to the bank waits behind a PREpb. Under the adaptive policy the
 phase-1 view is kept, and a hit placed in phase 0 leaves its row open for the hits of a stream
-that are still to come. Holding those hits to phase-0 readiness as well would close the rows
-of linear streams too early.
+that are still to come. Note that the adaptive policy at its minimum therefore closes some
+rows by PREpb where the closed policy would use auto-precharge (29 at seed 1 of
+``ch_turn_autopre``). Holding its last hits to phase-0 readiness as well removes them, but it
+moved ``top_perf_display`` seed 1 into a write batch stuck behind a critical read's row (see
+below). Without the stall flag both channels stopped for about 6,400 cycles, and with it the
+worst display read took 444 cycles against the limit of 400, so we keep the phase-1 view.
 
 Second, while fewer than two bank groups hold open hits of the current direction, ACT candidates in those groups are held back if another group has one, so
 column commands can alternate groups and tCCD_L does not set the pace. Promoted and critical
 entries and the last part of a batch lift this rule.
 
 The per-bank queue summaries (``pdc_sched_summary``) are registered one cycle old. The hit
-counts per bank (two or more, three or more) leave out the column grant of the issue stage,
-whose entry is still valid while it goes out. Candidacy then knows that a bank's next column
+counts per bank (two or more, three or more column commands) leave out the column grant of the
+issue stage, whose entry is still valid while it goes out. Candidacy then knows that a bank's next column
 command is its last hit, and the issue stage sets auto-precharge on it.
 
 A newly opened row reaches the summaries only in the third cycle after its ACT-2, because the
@@ -461,29 +621,39 @@ each other's row over and over, since the older one wins every ACT and the other
 comes before its column command.
 
 A promoted or critical miss closes the row of its bank (a forced close), unless a promoted or
-critical entry of the current direction still hits that row. Younger hits that keep arriving
-would then hold the miss back for ever, so ``pdc_sched_summary`` counts the column grants of
-the current direction to a bank that has a forced miss. After two of them the miss closes the
-row all the same. The count restarts once the bank has no hits of the current direction left,
-which is the case after the close.
+critical entry of the current direction still hits that row. A PREpb never closes a row that
+a promoted entry of the current direction hits. Younger critical hits that keep arriving would
+hold a critical miss back for ever, so ``pdc_sched_summary`` counts the entries of the current
+direction that send their last column to a bank with a forced miss, and after two of them the
+miss closes the row all the same, unless a promoted entry hits it. The count restarts once the
+bank has no hits of the current direction left, which is the case after the close.
 
-These rules are applied for the mode of the cycle in which candidacy runs, and the forced
-closes come from the summary, which is registered with the mode of the cycle before. Around a
-change of direction the pick can therefore grant a PREpb that the rules of its own direction
-forbid, and that is a fault of the scheduler, not a rule. In the first cycle of a write batch
-candidacy still uses the read direction's forced closes, for which no write protects a row,
-and a plain close registered in the last cycle of a read batch against the read hits alone can
-be granted there too. A younger write can then close a row that the oldest promoted write hits,
-and the row must be opened again, which costs a row cycle and does not break the cap.
-``make test TESTS=ch_prepb_protect`` replays the requests of ``ch_agecap_reopen`` at the
-1600 MT/s set and checks every queue PREpb against the promoted hits of its own direction.
-It fails (cycle 56, bank 9) and is listed as known.
+A row that a critical read hits is closed neither by a plain PREpb nor by the forced close of a
+promoted write, so it stays open through a write batch and the read goes early in the next
+read batch. Closed by the writes, the row was opened again late in the next read batch, which
+could reach its minimum and end before the read's column. In ``top_perf_display`` seed 3 one
+display read lost its row twice in this way, and its latency reached 487 cycles.
+
+The hold can stop a write batch short of its end. When every write left misses a row that is
+held for the reads (by a critical read, or in the last part of the batch) and the batch has not
+reached its minimum, the critical read cannot end the batch and no write can go. The mode unit
+flags such a batch (``mode_wr_stall_s2``), and while the flag is set a write may close any row
+without write hits. The flag needs every write to miss a held open row, so it never fires while
+a write waits for tRP or tRC only.
+
+The summary registers the forced closes of both directions, and candidacy and the page unit
+take those of the current mode. Registered with the mode of the cycle before, they would let
+the first cycle of a write batch use the read direction's forced closes, for which no write
+protects a row, and a younger promoted write could close the row that the oldest promoted
+write hits. ``make test TESTS=ch_prepb_protect`` replays that case (bank 9 at the
+1600 MT/s set) and checks every queue PREpb against the promoted hits of its own direction.
 
 The row grant goes to the queue of the current direction when it has a candidate, unless an
-urgent refresh is pending or a due refresh meets no promoted or critical entry. Next comes the
-other queue while no refresh is due, then refresh, and the idle close comes last. In the last
-part of a batch the other queue's ACT goes first, unless the current direction has a forced
-close. A PREpb is held for a cycle when the column grant of the same cycle is expected to
+urgent refresh is pending or a due refresh meets no promoted or critical entry. Then comes
+refresh, and the idle close comes last. The other queue sends an ACT only in the last part of
+a batch, and only when the current direction has no ACT candidate left after the pick masks
+(``pck_*_row_act_any_s1``), no forced close and no due refresh. A row that the next direction
+opens earlier holds its bank idle for the rest of the batch. A PREpb is held for a cycle when the column grant of the same cycle is expected to
 auto-precharge, because only one close can be reported per cycle. The column grant goes to the
 auto-CAS or to the queue of the current direction. Sequencer commands go alone.
 
@@ -502,10 +672,10 @@ column command may go, and the picks add whether the winner's bank is ready in p
   wants it, and the column takes the other phase.
 - Any other row command takes the phase that the column leaves.
 
-A command that cannot have the phase left to it waits for the next pick. The one exception
-is an ACT1 that can only take phase 1 while the column cannot move to phase 0 (because the
-column before it went in phase 1 and tCCD_S is 2 nCK). Then the ACT1 waits for the next
-cycle, whose phase 0 is only 1 nCK later, and the column keeps its slot.
+A command that cannot have the phase left to it waits for the next pick. A legal ACT1 always
+goes before a column command that wants its phase. When the ACT1 can only take phase 1 and the
+column cannot move to phase 0, the column waits for the next cycle. Random 64-byte traffic is
+paced by activations, and each ACT1 that waits 1 nCK costs the next activations as well.
 
 The oldest ACT candidate is not always the best one, because its bank may be ready only in
 phase 1 while a younger candidate's bank is ready in phase 0. Its ACT1 then goes 1 nCK late and
@@ -563,22 +733,34 @@ counts every column command that leaves after the change, those of the previous 
 the pipeline included, but a batch ends only after one command of its own. Otherwise, with a
 small minimum, two directions with promoted entries could hand the channel to each other
 without either sending anything.
-With the recommended watermarks of 28 and 8 a write batch is 20 granules and the read batch
-that refills the queue about 40.
 
-Only the queue of the current direction sends column commands and PREpb. The other queue
-may activate closed banks during a batch, but it never closes a row, because a promoted read
-and a promoted write to two rows of one bank would otherwise close each other's row before
-either column command could go. The last part of a batch is the last two write granules
-before the high watermark in read mode and the last four above the low watermark in write
-mode. In it the next direction's ACTs go first, until four of its rows are open, and a plain
-PREpb may not close a row with hits of either direction. The first column commands after the
-turnaround then find their rows open. For example, with the watermarks of 28 and 8 the reads
-get the row slot once the write count is down to 12, and their rows open during the 32 nCK of
-write-to-read gap. We stop at four rows because every further ACT of the next direction takes
-a row slot from the current one, whose data bus is still busy. Without that bound the write
-ACTs would hold the row slot for most of each read batch. The batch count, the adaptive page timers and the refresh debt
-see the issued commands one cycle late, from registers.
+A write batch also ends early when none of its writes can go on: no write hits an open row and
+none is queued for a closed bank that is ready for an ACT, no flush waits, the minimum batch is
+done and at least ``SCHED_WM2.EARLY_READS`` reads are queued. The flag is registered, so the
+change follows one cycle after the queues show the condition. The high watermark is then
+disarmed until ``SCHED_WM2.REARM_READS`` reads have sent their last column, so the channel does
+not turn back to writes at once. Reads running empty, a flush or a promoted write still start
+a write batch while it is disarmed. A write batch that is about to end early counts as its last part, so
+the reads may activate their rows while no write can. ``EARLY_READS`` of 0 turns the early end off. The
+watermarks count entries. With the recommended 30 and 16 a write batch is 14 entries, and it
+stops where fewer than about 16 queued writes no longer find ready banks
+(``make test TESTS=sched_early_wr`` checks the early end against a flush, a critical read and
+the minimum batch).
+
+Only the queue of the current direction sends column commands and PREpb. The other queue may
+activate closed banks in the last part of a batch, but it never closes a row, because a promoted
+read and a promoted write to two rows of one bank would otherwise close each other's row before
+either column command could go. The last part of a batch is the last two write entries before the
+high watermark in read mode and the last four above the low watermark in write mode. A write batch
+that a waiting critical or promoted read will end at its minimum is in its last part from eight
+column commands before that minimum. In it the next direction's ACTs may take the row slot when
+the current direction has no ACT to send, until four of its rows are open, and a plain PREpb may
+not close a row with hits of either direction. The first column commands after the turnaround then
+find their rows open. For example, with the watermarks of 30 and 16 the reads may activate once
+the write count is down to 20, and their rows open during the write-to-read gap. We stop at four
+rows because every further ACT of the next direction holds a bank that the current one may need.
+The batch count, the adaptive page timers and the refresh debt see the issued commands one cycle
+late, from registers.
 
 Activation account
 ~~~~~~~~~~~~~~~~~~
@@ -596,6 +778,7 @@ Bucket                           Rule
 ``slot_act2``                    the row slot belongs to the second part of an ACT or MRW
 ``slot_sequencer``               a sequencer command was granted
 ``phase_exception``              an ACT1 was granted and waits for phase 0 of the next cycle
+                                 (kept for older runs, an ACT1 no longer yields its phase)
 ``row_phase_kill``               another row command found no phase
 ``slot_prepb_queue``             a queue PREpb took the slot
 ``slot_prepb_idle``              an idle close took the slot
@@ -626,16 +809,23 @@ stage, a phase kill and the auto-CAS. Both accounts come from the design's own s
 tell why the scheduler chose as it did, while the device account tells what the device would
 have allowed.
 
+For the slowest critical read of each channel the monitor also prints where its queue time
+went (``PERF crit_path``): cycles in write batches, in a drain, as a miss to an open row or to a
+closed bank, and as a hit. In ``top_perf_display`` seed 3 the slowest read spent 188 of its 272
+cycles in write batches.
+
 Page policy
 ~~~~~~~~~~~
 
 With the open policy a row is closed only by a conflicting entry (PREpb) or by refresh. The
 closed policy sets auto-precharge on the last queued hit to a row, which needs a per-bank
-count of hits up to three. We build that count from saturating counts of groups of eight
-entries summed in a tree, because a running count over all 80 entries was 83 gate levels. The
+count of column hits up to three. We build that count from saturating counts of groups of
+four entries (two bits each, one per column left) summed in a tree, because a running count
+over all 80 entries was 83 gate levels. The
 adaptive policy closes a row with PREpb after a per-bank idle time that grows when a row closed
 by the policy (idle PREpb or auto-precharge) is opened again and shrinks on conflicts, and at
-its minimum it behaves as the closed policy. Under random traffic nearly every row is then
+its minimum it sets auto-precharge on the last queued hit as the closed policy does, without the
+phase-0 hold of candidacy. Under random traffic nearly every row is then
 closed by auto-precharge. Note that streaming over many rows with the open policy spends three
 row slots (PREpb, ACT1, ACT2) per activation, so the closed or adaptive policy is needed for the
 linear and random throughput figures. Refresh candidates, the idle close and the adaptive
@@ -650,6 +840,46 @@ The refresh controller keeps a signed debt of per-bank refreshes, gaining one ev
 REFpb waits until its bank (or pair) is closed and idle, and an urgent one closes the bank
 itself and blocks its activations. REFab is used when per-bank refresh is off, when the debt
 passes the all-bank threshold, and for the catch-up of a waiting global sequence (below).
+
+The device takes each bank once per round, in any order, so we keep a mask of the banks
+refreshed in the round (``ref_done_q``). It is set from the REFpbs on the command bus, list ones
+included, both banks of a pair at once, and cleared when no bank (or pair) is left. A REFab
+leaves it as it is. When a REFab started a new round, the banks refreshed just before it could
+be refreshed first again, two ahead of the others, and ``top_weak_switch_preab`` then found a
+bank at a debt of 6 with the channel's debt at the gap and no room to pay.
+
+Every cycle ``ref_bank`` is chosen among the banks left, by five masks in turn: closed with
+nothing queued and not refreshed last (``ref_last_q``), closed with nothing queued, closed, open
+without a queued row hit, and any. The bank state comes registered from pdc_sched (``bt_open``
+and the queue summaries' hit and miss bits), and the first bank of the winning mask is taken, so
+the choice is a few levels of masking and a 16-bit priority encoder. For example, under a linear
+read stream that keeps bank 5 open with hits, the other fifteen banks go first and bank 5 takes
+the last REFpb of the round. An urgent target is held until its REFpb is on the bus, because
+pdc_sched_page blocks its activations and closes it, and a target that moved with the bank state
+would leave the close half done.
+
+The REFpb that ends a round clears ``ref_done_q`` in the cycle its report arrives, so its bank
+still shows as left for one more cycle. We release the hold in that cycle (``ref_last_new_q``)
+and take the bank refreshed last after the other idle banks. Before, the last bank of every
+round was held as the first target of the next one, and its second REFpb waited for its own
+TRFCPB (66 cycles at set point 0) instead of TPBR2PBR (43 cycles). On an idle channel in pair
+mode at MR4 code 3, where a REFpb gains only a quarter of a refresh on the interval, a round then
+took 363 cycles instead of 340 and the net payoff fell by a quarter. A PHY update raised as the
+channel woke from power-down at a debt of ``URGENT`` (40) needs 16 refreshes for its room (24
+with ``SEQ_DEBT`` 24). It waited more than 3,000 cycles, the PHY model's limit, in
+``top_soak_refresh`` at seed 10. ``top_soak_phyupd_wake`` raises such an update at six wakes,
+and its worst wait went from 3,189 cycles to 2,340 with the fix. A REFab would pay the 16
+refreshes in a few hundred cycles, but we use it only for a waiting global sequence.
+
+A pull-in is judged on the debt less ``ref_phase_q``, the ticks counted since the last round
+boundary, and a refresh that leaves the debt at or above zero on the debt alone
+(``ref_pull_pb`` and ``ref_pull_ab``). A switch to another TREFIPB drops those ticks on both
+sides (below). When we judged on the debt alone, an idle channel held at -40 in pair mode could
+end a switch at -47, past the limit firmware had asked for. Each such switch could also give a
+bank one refresh more than the intervals that passed, because a refresh pulled in for a dropped
+tick is never matched by a whole interval (97 refreshes over 95 intervals after a few switches).
+The price is a burst of pulled-in REFpbs after each round boundary instead of one per tick, the
+same number over a round. With ``PULLIN`` of zero nothing changes.
 
 A write that lowers ``PULLIN`` below the debt takes effect for the next choice, but a REFpb
 granted in the cycle before it still reaches the debt up to four cycles later. We let it finish,
@@ -714,8 +944,8 @@ rescale and tick compare. The unit's deepest register path went from 29 levels t
 
 A REFpb reaches the debt three cycles after its grant, so the request is withdrawn while one
 is in the issue stage or being reported. Otherwise a pull-in could pass ``PULLIN`` by one, and
-with a short tPBR2PBR the next REFpb would go to the same bank before the round-robin target
-moved. The urgent level does not keep the scheduler busy in self-refresh or deep sleep, where
+with a short tPBR2PBR the next REFpb would go to the same bank before its bit was set in
+``ref_done_q``. The urgent level does not keep the scheduler busy in self-refresh or deep sleep, where
 the debt is frozen. A debt that reached it during the entry (the interval clock still runs
 until SRE) used to wake the channel right after SRE, and the channel then looped through SRX,
 two REFpb and SRE without ever reaching deep sleep.
@@ -724,8 +954,8 @@ A REFab from a command list is held in the channel arbiter while ``ref_list_room
 list engine simply sees its command accepted later. The flag is registered from the debt and
 drops while a refresh is between the issue stage and the debt, because the debt only shows a
 REFab two cycles after it is sent and the list's next REFab can be granted before that. The
-floor of seven rounds below zero leaves one round for the round robin, which can have refreshed
-some banks once more than others, and for our interval clock running up to one tick ahead of
+floor of seven rounds below zero leaves one round for the spread of the refreshes over the
+banks, since within a round some banks have had one refresh more than others, and for our interval clock running up to one tick ahead of
 the device's.
 
 While a switch or a list waits for room, the scheduler stops traffic and still lets refresh run
@@ -806,9 +1036,12 @@ Sequencer commands                         At most one every other cycle, except
 ACT cadence                                tRRD and the four-activate window count from
                                            ACT1 to ACT1 in the pick, so ACT1s can follow
                                            2 and 3 cycles apart at tRRD of 5 nCK (80 % of
-                                           the data bus for 64-byte accesses). An ACT1 that
-                                           only fits phase 1 waits 1 nCK when the column
-                                           cannot leave phase 1. Under the adaptive policy
+                                           the data bus for 64-byte accesses). With two
+                                           columns per entry 86 of 3,336 ACT1s of
+                                           ``sched_act_stream`` come 2 or 3 nCK late, when
+                                           the auto-precharge of their bank went late in
+                                           phase 0 behind other columns. Under the adaptive
+                                           policy
                                            the oldest ACT candidate goes first even when
                                            its bank is ready only in phase 1
 Bank availability                          Scattered 64-byte traffic needs one ACT per

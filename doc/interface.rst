@@ -69,9 +69,15 @@ All burst types and sizes are supported:
 - Narrow beats (``size`` below 5) and an unaligned start address on INCR and FIXED. An
   unaligned first beat transfers only its bytes from the start address up to the next beat
   boundary, as AXI states.
-- The controller splits a burst into 32-byte granules (aligned to 32 bytes) and merges narrow
-  beats that fall into one granule. On reads, RDATA carries each beat on its byte lanes
-  (address bits 4:0 select the lanes), and other lanes are zero.
+- The controller splits a burst into line accesses. An access holds the 32-byte granules
+  (aligned to 32 bytes) of one aligned 64-byte line that the burst touches, one or two, with a
+  granule mask. Its granules are consecutive in the burst's beat order and ascending within the
+  line, so a burst that starts or ends in the middle of a line gives a one-granule access there,
+  and a WRAP burst is also split at its wrap point. For example, a four-beat WRAP read at 0x60
+  gives granule 1 of the line at 0x40, then both granules of the line at 0x00, then granule 0
+  of the line at 0x40. Narrow beats that fall into one granule are merged. On reads, RDATA
+  carries each beat on its byte lanes (address bits 4:0 select the lanes), and other lanes are
+  zero.
 - Consecutive beats of a burst that fall into one granule are merged into one granule access,
   and for writes the later beat wins per byte. A WRAP burst that comes back into its first
   granule accesses it again. A FIXED write burst is one granule write whatever its length,
@@ -107,9 +113,9 @@ Response order
 - R beats of different IDs may come in any order, but a burst is never interleaved with another
   burst once its first beat has gone. Bursts of one ID return in AR order on that port.
 - B responses of a port are sent in AW order, error bursts included.
-- The B of a write burst is sent once every granule of the burst has been admitted to its
+- The B of a write burst is sent once every access of the burst has been admitted to its
   channel (see the ordering table). A burst with zero strobes everywhere still waits for
-  admission of its granules.
+  admission of its accesses.
 
 Address map
 ~~~~~~~~~~~
@@ -138,19 +144,21 @@ QoS
 
 The urgency of a request is the number of thresholds ``QOS_URGENCY.THR1..THR3`` that its AxQOS
 reaches or passes (0 to 3, thresholds programmed in increasing order). Ports whose bit is set in
-``QOS_DISPLAY.PORTS`` form the display class. Four of the 48 read entries of each channel are
-kept for display reads, so reads of other ports fill at most 44. A display read becomes critical
+``QOS_DISPLAY.PORTS`` form the display class. While any port is in the display class, four of
+the 48 read entries of each channel are kept for display reads, so reads of other ports fill at
+most 44. Without a display port all 48 are open. A display read becomes critical
 when its age plus the wake latency of its channel's power state reaches
 ``QOS_DISPLAY.CRIT_AGE``. Each port has a
 token regulator (``QOS_REGn``): every 256 cycles it gains ``RATE`` tokens up to ``LIMIT``, each
-admitted granule takes one token, and a port with no token is treated as urgency 0 until it has
+admitted access takes one token, whether it holds one granule or two, and a port with no token is treated as urgency 0 until it has
 one again. A disabled regulator never demotes its port.
 
 Age and the age cap
 ~~~~~~~~~~~~~~~~~~~
 
 The age of a granule counts controller cycles from the cycle its request is presented to its
-channel until its column command is on the PHY command bus, or, for a read served by forwarding,
+channel until its last column command is on the PHY command bus (an access of two granules
+sends two), or, for a read served by forwarding,
 until it is admitted. No granule may reach an age above ``SCHED_AGE.CAP``. This holds while the
 channel is initialized and not in a sequence that the firmware started (init list, retraining),
 and the time of a frequency switch counts as part of the age. A granule waiting at admission
@@ -166,9 +174,13 @@ with *S* the longest sequence in cycles (a frequency switch, 1,200 at most), *R*
 entries), *d* the share of cycles that the display regulator allows (``RATE / 256``) and *C* the
 cost of one entry::
 
-    C = ceil(max(TRC, TRCD + TRTP + TRPPB, TRCD + TWRPRE + TRPPB) / 2) + 9
-      + ceil(max(TRTW, TWTRL) / 2) + 4
+    C = ceil(max(TRC, TRCD + TCCDL + TRTP + TRPPB,
+                 TRCD + max(TCCDL, TCCDMW) + TWRPRE + TRPPB) / 2)
+      + 9 + ceil(max(TRTW, TWTRL) / 2) + 4
 
+*Q* counts entries. An entry of two granules holds its row from its first to its last column
+command, for ``TCCDL`` in a read and for up to ``max(TCCDL, TCCDMW)`` in a write, because a
+second MWR also waits ``TCCDMW`` after the last MWR to its bank (see "Read and write batches").
 *Q* may be taken smaller where the traffic is known to occupy fewer entries. The constants are
 latencies of the scheduler itself, which the DRAM timings do not contain:
 
@@ -186,12 +198,13 @@ Each dependent command (PREpb, then ACT, then RD or WR) waits until the one befo
 the issue stage and the bank state and the row-hit bits have caught up, so a row change costs
 its pipeline latency on top of tRPpb and tRCD. When the DRAM timings are long these latencies
 are small beside them, and when they are short the latencies dominate. For example, a timing
-set with tRC of 4 nCK, tRCD, tRTW and tWTR_L of 2 nCK and tRPpb, tRTP and tWRPRE of 1 nCK gives
-C = 16, of which only 3 cycles are DRAM time.
+set with tRC and tCCDMW of 4 nCK, tRCD, tCCD_L, tRTW and tWTR_L of 2 nCK and tRPpb, tRTP and
+tWRPRE of 1 nCK gives C = 18, of which only 5 cycles are DRAM time.
 
-With the 7500 MT/s timing set of the testbench and *d* = 0.25 the rule gives 8,392 cycles (C =
-66, W = 10, R = 142), which is why the reset values are 8,400 for LEAD and 9,400 for CAP. The
-bound is dominated by a full queue of requests to one bank, which needs about 66 cycles each.
+With the 7500 MT/s timing set of the testbench and *d* = 0.25 the rule gives 9,246 cycles (C =
+74, W = 10, R = 142). The reset values of 9,300 for LEAD and 10,300 for CAP meet it and promote
+an entry at an age of 1,000 cycles, and the two slower sets need less. The bound is dominated by
+a full queue of masked writes to other rows of one bank, which needs about 74 cycles each.
 
 Two parts of the rule are proved formally, the timing engine and promotion. For the engine,
 take a command that it holds back for a bank or for the channel. If a command that constrains
@@ -235,8 +248,10 @@ promoted entries and *Q* are not proved, so the rule as a whole still rests on s
 Ordering
 --------
 
-Admission is the order point. Each channel admits at most one read and one write granule per
+Admission is the order point. Each channel admits at most one read and one write access per
 cycle, and a read and a write admitted in the same cycle to one channel are ordered read first.
+A read and a write of one line are ordered only where their granule masks overlap, and two
+writes of one line are always ordered.
 A granule *sees* the memory state made by every write granule admitted before it and by none
 admitted after it. A port hands its granules to the channels in the order it split them, and
 the read and write directions of a port are independent of each other.
@@ -261,10 +276,11 @@ Read and write outstanding together, same port     Free order per granule (read 
 Two reads of one ID on one port                    R in AR order.
 Two reads of different IDs                         R order free, no interleaving inside a
                                                    burst.
-Write buffer forwarding                            A read admitted after unissued writes to its
-                                                   granule is answered from the youngest such
-                                                   write when its strobes are full, otherwise it
-                                                   waits for that write to reach the device.
+Write buffer forwarding                            A read admitted after unissued writes that
+                                                   overlap it is answered from the youngest such
+                                                   write when that write covers every byte of
+                                                   the read's granules, otherwise it waits for
+                                                   that write's last column command.
                                                    Either way it sees exactly the admitted
                                                    writes.
 Full write then partial write, then a read after   The read sees the full write merged with the
@@ -609,9 +625,11 @@ A round is 16 per-bank refreshes, or 8 in pair mode (``REF_CTRL.PAIR``), and ``T
 per-bank interval, so one round covers ``TREFI = round * TREFIPB`` nCK. The device model keeps
 a debt per bank: each bank gains one refresh every TREFI nCK of the current set point, scaled by
 the device's refresh-rate code, and a REFPB covering the bank or a REFAB pays one. A bank's debt
-may never exceed 8 and never fall below -8. The clock that accrues debt stops while the device
-is in self-refresh or deep sleep, where the device refreshes itself, and the debt is carried
-over the exit and over a frequency change. Accrual starts at the END entry of the init list.
+may never exceed 8 and never fall below -8. A REFPB may refresh a bank only once per round, in
+any order. The round ends when every bank has been refreshed in it. A REFAB refreshes every
+bank and leaves the round as it is. The clock that accrues debt stops while the device is in
+self-refresh or deep sleep, where the device refreshes itself, and the debt is carried over the
+exit and over a frequency change. Accrual starts at the END entry of the init list.
 
 The refresh-rate code is the value the device reports in MR4 bits 2:0. The device scales its
 interval by the table in ``REF_RATE`` (4 bits per code, code *i* in bits ``4i+3:4i``): bits 1:0
@@ -641,13 +659,29 @@ The controller keeps its own debt counter per channel in per-bank refreshes. It 
 ``TREFIPB`` nCK (shifted by the table for the last MR4 code), subtracts one per REFPB and one
 round per REFAB. The shifted interval is kept to an eighth of an nCK, so that its rate is exactly
 the device's (a ``TREFIPB`` of 49 nCK halved is 24.5 nCK, not 24). It refreshes
-opportunistically while the debt is positive, or above minus ``REF_CTRL.PULLIN`` while banks are
-idle. At ``REF_CTRL2.URGENT``, or at ``POSTPONE`` when
-``URGENT`` lies above it, it blocks new activations to the target bank, closes it and refreshes
-it. It uses REFAB when ``PB_EN`` is clear, when the debt reaches ``AB_THRESH``, before
-self-refresh entry with the debt at ``POSTPONE``, or while a global sequence waits for room (see
-below). A debt that would pass ``POSTPONE`` sets ``INT_STATUS.REF_OVERFLOW``. An MR4 code above
-``REF_CTRL2.ALARM_CODE`` sets ``INT_STATUS.MR4_ALARM``.
+opportunistically while the debt is positive. While banks are idle it also pulls refreshes in,
+as long as the debt after the refresh, less the refreshes added since the last round boundary,
+stays at or above minus ``REF_CTRL.PULLIN``. A REFAB is judged in the same way. The refreshes of
+the round under way are left out because a switch to another ``TREFIPB`` drops them (see below),
+so the debt is at or above minus ``PULLIN`` after such a switch too. For example, in pair mode
+with ``PULLIN`` 40 an idle channel sends eight REFPBs after each round boundary, which bring its
+debt to -40, and the debt rises to -33 before the next boundary.
+
+A REFPB may go to any bank (or pair) that has not been refreshed in the current round. The
+controller takes a closed bank without queued requests first, then any closed bank, then an open
+bank without queued row hits, so a bank that a stream is using is refreshed last. Among the
+closed banks without queued requests, the one refreshed last comes after the others. A REFAB in
+the middle of a round does not end it, so the banks left still have their REFPB first and no
+bank is more than one refresh ahead of another. An ordinary REFPB waits until its bank is closed
+and idle. At ``REF_CTRL2.URGENT``, or at ``POSTPONE`` when ``URGENT`` lies above it, the
+controller keeps one target among the banks left in the round (a closed one first), blocks new
+activations to that bank alone, closes it and refreshes it. It uses REFAB when ``PB_EN`` is
+clear, when the debt reaches ``AB_THRESH``, before self-refresh entry with the debt at
+``POSTPONE``, or while a global sequence waits for room (see below). A debt above
+``POSTPONE`` sets ``INT_STATUS.REF_OVERFLOW`` while it lasts. The debt is kept and not clipped
+(up to 1,023), so every interval that passed while refresh could not run, for example during a
+long PHY update, is paid back afterwards. An MR4 code above ``REF_CTRL2.ALARM_CODE`` sets
+``INT_STATUS.MR4_ALARM``.
 
 A write to ``REF_CTRL`` applies to the refreshes chosen after it. A REFPB that was chosen before
 it still goes out, at most four cycles after the new value is in force, and ends at or above
@@ -675,7 +709,7 @@ holds the channel, and the count is at most one refresh off the device's. Once t
 taken, the controller moves the running interval by what those cycles are worth at the new rate,
 so from then on its count and its round boundary are those of a rate taken at the clock of the
 MRR. ``POSTPONE`` and ``PULLIN`` must each leave one round to the device's limit of 8 (at most
-112, or 56 in pair mode). That round covers this refresh, the spread of the round robin over the
+112, or 56 in pair mode). That round covers this refresh, the spread of the refreshes over the
 banks and the part of a ``TREFI`` that has run.
 
 A global sequence waits until the debt plus ``REF_CTRL2.SEQ_DEBT`` is at most ``POSTPONE``, so
@@ -702,7 +736,7 @@ takes at most ``SEQ_DEBT`` refreshes plus those that fall due meanwhile.
 A REFAB of a command list pays a round like any other, and it may take the debt below minus
 ``PULLIN``. It is sent on a channel only when the debt left after it is at least seven rounds below
 zero (-112, or -56 in pair mode), and otherwise waits until the debt has grown enough. The round
-short of the device's limit covers the spread of the round robin over the banks and the phase of
+short of the device's limit covers the spread of the refreshes over the banks and the phase of
 the controller's interval against the device's, so every bank stays at or above -8 whatever the
 list holds. For example, from a debt of 2 a list sends seven REFABs without waiting for room, and
 an eighth waits until the debt is back at -96, about one ``TREFI`` later. The controller's own
@@ -713,19 +747,37 @@ Read and write batches
 ~~~~~~~~~~~~~~~~~~~~~~
 
 Each channel serves reads and writes in batches, because every change of direction costs the
-write-to-read or read-to-write gap on the data bus. A write batch starts when the write queue
-holds ``SCHED_WM.WR_HI`` granules, when reads are empty or blocked and writes are pending, when a
-write is flagged for flush, or during a drain. It runs until the write count falls to
-``WR_LO``. A read batch then runs until the write count reaches ``WR_HI`` again. A
-display-critical read or a promoted entry may cut a batch short once it has sent at least
-``WR_BATCH`` (or ``RD_BATCH``) column commands, at least one of its own direction. While such a
-read waits, a flush starts a write batch only once the read batch has reached that minimum.
+write-to-read or read-to-write gap on the data bus. The watermarks count write entries. A write
+batch starts when the write queue holds ``SCHED_WM.WR_HI`` entries, when reads are empty or
+blocked and writes are pending, when a write is flagged for flush, or during a drain. It runs
+until the write count falls to ``WR_LO``. A read batch then runs until the write count reaches
+``WR_HI`` again. A display-critical read or a promoted entry may cut a batch short once it has
+sent at least ``WR_BATCH`` (or ``RD_BATCH``) column commands, at least one of its own direction.
+While such a read waits, a flush starts a write batch only once the read batch has reached that
+minimum.
 
-For mixed traffic at set point 0 we recommend ``WR_HI`` 28 and ``WR_LO`` 8. A write batch of 20
-granules is then 40 nCK of data against about 36 nCK of turnaround (32 write-to-read and 4
-read-to-write), and the read batch that refills the queue is twice as long. Batches much shorter
-than 16 write granules lose more to turnaround than the random-traffic target allows. The
-performance tests use the recommended values.
+Once the first column command of an access has been sent, its second is sent as soon as the
+device timing allows, ahead of every other column command of either direction, and the
+direction never changes between the two. The second waits ``TCCDL`` after the first and
+``TCCDS`` after a column of another bank group sent between them. When it is an MWR, it also
+waits ``TCCDMW`` after the last MWR to its bank, which may belong to another access and may
+have been sent before the first column. An ACT that wants the same phase still goes first, so
+the second column can come one nCK after these spacings.
+
+A write batch also ends early, once it has sent ``WR_BATCH`` column commands, when none of its
+writes can be activated or hit (none is queued for a closed bank that is ready for an ACT, and
+none hits an open row), no write is flagged for flush and at least
+``SCHED_WM2.EARLY_READS`` reads are queued. ``WR_HI`` then starts no write batch until
+``SCHED_WM2.REARM_READS`` reads have been sent (their last column command), so the direction
+cannot flip every cycle. Reads running empty, a flush and a promoted write still start a write
+batch in that time. ``EARLY_READS`` of 0 disables the early end.
+
+For mixed traffic at set point 0 we recommend ``WR_HI`` 30 and ``WR_LO`` 16 entries of 32. A
+write batch only keeps its activations going while about 16 writes are queued, because with
+fewer most of them find their bank still busy (within tRC or another row's writes), and the
+activation stream that paces scattered 64-byte traffic stops. A batch of 14 entries is up to
+28 column commands, 56 nCK of data against about 40 nCK of turnaround. The performance tests
+use the recommended values.
 
 Power
 -----
@@ -892,11 +944,14 @@ QOS_URGENCY        0x040  RW    THR1[3:0], THR2[7:4], THR3[11:8], reset 4, 8, 12
 QOS_DISPLAY        0x044  RW    PORTS[3:0], CRIT_AGE[15:4]
 QOS_REG0..3        0x048  RW    LIMIT[11:0], RATE[23:16], EN[31]
 QOS_ADMIT_AGE      0x058  RW    AGE[11:0], reset 256
-SCHED_WM           0x060  RW    WR_HI[5:0], WR_LO[13:8], RD_BATCH[21:16], WR_BATCH[29:24],
-                                reset 24, 8, 16, 16
-SCHED_AGE          0x064  RW    CAP[15:0], LEAD[31:16], reset 9400, 8400
+SCHED_WM           0x060  RW    WR_HI[5:0], WR_LO[13:8] in write entries, RD_BATCH[21:16],
+                                WR_BATCH[29:24] in column commands, reset 24, 8, 16, 16
+SCHED_AGE          0x064  RW    CAP[15:0], LEAD[31:16], reset 10300, 9300
 SCHED_PAGE         0x068  RW    POLICY[1:0] (0 open, 1 closed, 2 adaptive), ADAPT_MIN[15:8],
                                 ADAPT_MAX[23:16], ADAPT_STEP[27:24]
+SCHED_WM2          0x06C  RW    EARLY_READS[5:0], queued reads that let a write batch end
+                                early, 0 disables, REARM_READS[13:8], reads sent before
+                                ``WR_HI`` starts a write batch again, reset 8, 16
 REF_CTRL           0x070  RW    EN[0], PB_EN[1], PAIR[2], POSTPONE[15:8], PULLIN[23:16],
                                 AB_THRESH[31:24]
 REF_CTRL2          0x074  RW    URGENT[7:0], ALARM_CODE[10:8], SEQ_DEBT[23:16]

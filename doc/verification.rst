@@ -52,8 +52,11 @@ The top-level tests fall into groups by prefix. ``top_lp_`` covers power, mainte
 set-point switch, ``top_switch_`` the spacings that a switch leaves running, ``top_verify_`` the
 refresh count against a reference built from the PHY commands, ``top_weak_`` cases found by
 reasoning, ``top_cov_`` the cover points that random traffic does not reach, ``top_reset_`` the
-resets under traffic, ``top_perf_`` the throughput and latency figures and ``top_soak_`` the
-long mixed runs.
+resets under traffic, ``top_perf_`` the throughput and latency figures, ``top_line_`` the
+accesses of one line (half lines, WRAP splits, narrow merges, unaligned ends, the second
+column) and ``top_soak_`` the long mixed runs. A top test ends by waiting until every write
+granule that the scoreboard holds has reached the device, for at most the age cap, so a write
+still queued at the end is checked like every other.
 
 The device model checks a spacing that runs across a set-point switch in time, against the
 larger of its values at the two set points. It takes a new refresh rate at the MRR of MR4 that
@@ -66,8 +69,8 @@ Performance tests
 
 Utilization is the share of command clocks with read or write data on the bus, both channels,
 over 20,000 cycles after 3,000 cycles of warm-up, with refresh enabled. The performance tests
-program the recommended watermarks of the specification (28 and 8) and print five accounts
-per channel.
+program the recommended watermarks of the specification (30 and 16) and print six accounts,
+five per channel and one per port, beside the mean and peak occupancy of each queue.
 
 The cycle account gives, for every command clock without data, the reason that the device
 model sees, with the command counts and the mean batch lengths. The activation account
@@ -125,6 +128,17 @@ write and 15 after the last read, and the time goes into the end of each batch a
 that were allowed and not sent. The idle clocks among the last four writes of a batch are 13.8
 per change, where a batch that ends at one write per cycle would have none.
 
+The read-credit account (``PERF credit``) follows every read burst of a port from its AR to
+its last R beat and gives the mean number of bursts in each state: waiting in the port to be
+split or for a slot of the read data buffer, at admission, queued in a channel, issued and
+waiting for data, with all its data back but behind an older burst of its ID, waiting for R,
+and on R. ``PERF credit_time`` divides each figure by the bursts per cycle, which by Little's
+law gives the cycles a burst spends in each state. The states add up to the bursts
+outstanding, which the account prints beside them as a check. In ``top_perf_random`` every
+port uses ID 0 and keeps its 32 reads outstanding, and a burst holds its credit for about 400
+cycles. Of these, about 125 are spent queued in a channel and about 170 behind an older burst
+of the same ID, so the queues hold only 17 to 21 of their 48 read entries on average.
+
 Coverage
 --------
 
@@ -150,9 +164,9 @@ Two files hold the exceptions, each line with its reason:
 - ``dv/coverage_known.tsv`` lists the figures and cover points that may stay below target. A
   listed point is still printed as a miss, with its reason.
 
-In the CI run of this release the design reached 1,621 of 1,630 lines (99.4%) and 1,440 of
-1,454 branches (99.0%). The lowest units are pdc_sched_grant with 93.3% of lines and pdc_dfi_if
-with 95.0% of lines. 88 of 89 cover points were hit. The point missed is DSX in phase 1, which a
+In the CI run of this release the design reached 1,752 of 1,759 lines (99.6%) and 1,520 of
+1,533 branches (99.2%). The lowest units are pdc_dfi_if with 95.0% of lines and pdc_power with
+95.5% of lines and 95.6% of branches. 88 of 89 cover points were hit. The point missed is DSX in phase 1, which a
 controller that sends each command at its first legal clock cannot reach, because no timing
 rule ends at DSX. It is the one point in ``dv/coverage_known.tsv``.
 
@@ -185,46 +199,46 @@ counterexample fails the target. Each property is computed once as a flag in a c
 wrapper asserts and which is also bound as a concurrent assertion into the queue benches, every
 channel and the top. The scheduler's cap task is not in the default list and runs by hand with
 ``make formal FORMAL_PROOFS=pdc_sched:cap:abc-bmc3:149:pass FORMAL_TIMEOUT=3600``. It passed in
-1,125 s but does not always finish within the 1,800 s of ``FORMAL_TIMEOUT``, which is beyond the
-CI budget.
+1,125 s on the granule entries of the previous release, which is beyond the CI budget, and it
+has not been run on line entries.
 
 =================================  ==============================  ====================================  ==================  =========  ======
 Task                               Units                           Property                              Engine              Result     Time
 =================================  ==============================  ====================================  ==================  =========  ======
-``pdc_queues`` ``order``           admission, read and write       same-granule order, forwards, the     smtbmc bitwuzla     unbounded  53 s
+``pdc_queues`` ``order``           admission, read and write       same-granule order, forwards, the     smtbmc bitwuzla     unbounded  118 s
                                    queues                          oldest entry free to go
-``pdc_sched`` ``count``            admission, queues, scheduler    no entry is queued before step 3,     smtbmc bitwuzla     unbounded  18 s
+``pdc_sched`` ``count``            admission, queues, scheduler    no entry is queued before step 3,     smtbmc bitwuzla     unbounded  23 s
                                                                    and no wait count passes the steps
                                                                    since then
-``pdc_rd_return`` ``slots``        pdc_rd_return of one port       every reserved slot is read out       abc bmc3            depth 11   129 s
+``pdc_rd_return`` ``slots``        pdc_rd_return of one port       every reserved slot is read out       abc bmc3            depth 11   145 s
                                                                    once, in split order, and R carries
                                                                    it
-``pdc_rd_return`` ``reach``        the same                        cover run                             smtbmc yices        depth 16   71 s
-``pdc_bank_timing`` ``sp0``,       pdc_bank_timing                 once every spacing that applies has   smtbmc bitwuzla     unbounded  293 s
+``pdc_rd_return`` ``reach``        the same                        cover run                             smtbmc yices        depth 16   222 s
+``pdc_bank_timing`` ``sp0``,       pdc_bank_timing                 once every spacing that applies has   smtbmc bitwuzla     unbounded  359 s
 ``sp1``, ``sp2``, ``small``                                        run out, the command is ready in                          (sp0)
                                                                    that phase, and a held command is
                                                                    ready within its bound
-``pdc_bank_timing`` ``reach``      the same                        cover run, every wait lasts until     smtbmc yices        depth 12   23 s
+``pdc_bank_timing`` ``reach``      the same                        cover run, every wait lasts until     smtbmc yices        depth 12   28 s
                                                                    the cycle before its bound
-``pdc_progress`` ``promote``       read and write queues           every entry is promoted exactly at    smtbmc bitwuzla     unbounded  6 s
+``pdc_progress`` ``promote``       read and write queues           every entry is promoted exactly at    smtbmc bitwuzla     unbounded  10 s
                                                                    ``CAP - LEAD``
-``pdc_progress`` ``reach``         the same                        cover run of both promotions          smtbmc yices        depth 8    5 s
+``pdc_progress`` ``reach``         the same                        cover run of both promotions          smtbmc yices        depth 8    10 s
 ``pdc_sched`` ``cap``, by hand     admission, queues, scheduler    every entry queued at step 3 sends    abc bmc3 (CaDiCaL)  depth 149  1,125 s
                                                                    its RD or WR within
                                                                    ``SCHED_AGE.CAP``
 =================================  ==============================  ====================================  ==================  =========  ======
 
 The times are those of the CI run of this release, where the proofs ran beside the tests. The
-longest timing-engine task is ``sp0``, and ``sp1``, ``sp2`` and ``small`` took 118 s, 206 s and
-220 s. The timing-engine tasks use the three test timing sets and, in ``small``, any fields up
+longest timing-engine task is ``small`` (511 s), and ``sp1`` and ``sp2`` took 171 s and 329 s. The timing-engine tasks use the three test timing sets and, in ``small``, any fields up
 to 7 nCK. They leave out MRW, MRR, MPC, the power commands, clock stop and the reset pin, which
 only simulation exercises, and they do not model a grant dropped at issue.
 
 Ordering
 ~~~~~~~~
 
-The ordering wrapper has two ports and a three-bit address set, one bit each in bank, row and
-column, so every field of the compare decides a collision somewhere. Its checker keeps a ghost
+The ordering wrapper has two ports and an address set of one bit each in bank, row and line,
+with both granules of a line and any granule mask, so every field of the compare and the mask
+overlap decide a collision somewhere. Its checker keeps a ghost
 copy of the admission order. Each entry records its granule and the entries admitted before it
 from the lookup stage (``_s1``) until its issue, and the checker asks that every read waits for
 exactly the youngest older write of its granule, every write for its older reads and its
@@ -314,6 +328,42 @@ oldest promoted write hit row 0 of bank 9. ``ch_prepb_protect`` replays those re
 1600 MT/s set, checks every queue PREpb against the promoted hits of its own direction, and is
 known to fail at cycle 56.
 
+Scheduler progress by parts
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The bound of the LEAD rule is meant to be proved in three parts: the timing engine, promotion
+and the scheduler with the engine's bounds assumed. The first two are in ``make formal``. The
+third is in ``formal/pdc_sched_progress.sby`` and runs by hand, because it does not close.
+Its wrapper has one port, four read and four write entries, banks 0 and 1 and the timing set
+above. Yosys ``cutpoint`` frees every readiness output of the timing engine, and the engine's
+proved bounds are assumed on them through the flags of ``pdc_bank_timing_chk``, together with
+the state rules that the engine's checker asserts in simulation (a column needs an open bank
+and a running WCK, an ACT a closed bank, phase-0 readiness implies phase 1). Refresh is cut as
+well, with a request that holds its bank until it is granted and a quiet gap of 64 cycles after
+each refresh, and the sequencer is tied off.
+
+=========  ==========================================================  =======  =============  ===========================
+Task       Property                                                    Bound    Engine         Result
+=========  ==========================================================  =======  =============  ===========================
+``col``    the oldest promoted entry of the current direction, with    24       abc bmc3       no counterexample to step
+           its dependencies clear, sends its last column command                               31, step 32 undecided
+``turn``   with such an entry in the other direction, the mode turns   16       abc bmc3       counterexample at step 22
+``hit``    as ``col``, counted while the entry hits an open row and     16       abc bmc3       no counterexample to step
+           the WCK runs                                                                        30
+``hit``    the same                                                    16       smtbmc         base case passes, the
+                                                                                k-induction    induction step fails at
+                                                                                depth 20       depth 20
+=========  ==========================================================  =======  =============  ===========================
+
+The counterexample of ``turn`` is a bound that is too short and not a fault. A read batch must
+first send its minimum column, which waits for the ACT, the WCK start and an entry of two
+columns, so the bound of the turn has to contain the first-column time of the current
+direction. The induction of ``hit`` keeps the pending second columns, the column grant, the age
+matrices and the ghost spacings of the engine checker tied to the queues, and still fails on the
+pending register against the first-column bits of each bank group. Further invariants over the
+candidacy and pick registers, the batch state of the mode unit and the refresh gap counter are
+missing, so no bound of this part is claimed.
+
 Read return
 ~~~~~~~~~~~
 
@@ -340,14 +390,16 @@ induction is not complete and no unbounded result is claimed. The nine tasks run
 Mutants
 -------
 
-``dv/mutants.tsv`` holds 30 one-line faults, 15 of them in control logic, drawn across the
-units. Each row gives the unit, the kind (control or data), the file and line, the old and new
+``dv/mutants.tsv`` holds 35 one-line faults, 20 of them in control logic, drawn across the
+units. Five are in the logic of line entries: the granule-mask overlap of admission, the
+priority of an entry's second column, the early end of a write batch, and the two conditions
+that free a write-queue index (its last column, and every forward from its line). Each row gives the unit, the kind (control or data), the file and line, the old and new
 text, the test that must catch the fault, whether CI runs it, and a note. ``make mutants``
 applies each fault to a copy of the tree and runs the test of its row, and a fault that the test
 still passes is a survivor. A survivor passes only with a note that starts with ``waived:`` and
 gives the reason it is equivalent, and at most two may be waived.
 
-In the CI run of this release 28 faults are killed and 2 are waived as equivalent (m013 and
+In the CI run of this release 33 faults are killed and 2 are waived as equivalent (m013 and
 m016), so none survives. For example, m004 (the write high watermark in pdc_sched_mode) is
 killed by ``ch_wr_watermark`` and m015 (the masked-write pick mask in pdc_sched) by
 ``ch_mwr_rate``.
@@ -358,37 +410,43 @@ Soak runs
 ``make soak`` runs every ``top_soak_*`` test at seeds 1 to 10 and prints one verdict line per
 run. It is outside CI, which runs the seeds listed in the test list. Every device model check is
 on in every soak test, including the checks in time across a switch. On the RTL of this release
-all 90 runs pass (902 s with three jobs, bench build included), and the worst switches below
-are those of that run.
+all 100 runs of the ten soak tests pass (1,350 s with three jobs beside a CI run, bench build
+included), and the worst switches below are those of that run.
 
-====================  ============  ============
-Test                  Seeds passed  Seeds failed
-====================  ============  ============
-top_soak_mixed        1 to 10       none
-top_soak_power        1 to 10       none
-top_soak_refresh      1 to 10       none
-top_soak_ref_config   1 to 10       none
-top_soak_zq_switch    1 to 10       none
-top_soak_pd_to_sr     1 to 10       none
-top_soak_deep_switch  1 to 10       none
-top_soak_seq_debt     1 to 10       none
-top_soak_seq_room     1 to 10       none
-====================  ============  ============
+=====================  ============  ============
+Test                   Seeds passed  Seeds failed
+=====================  ============  ============
+top_soak_mixed         1 to 10       none
+top_soak_power         1 to 10       none
+top_soak_refresh       1 to 10       none
+top_soak_ref_config    1 to 10       none
+top_soak_zq_switch     1 to 10       none
+top_soak_pd_to_sr      1 to 10       none
+top_soak_deep_switch   1 to 10       none
+top_soak_seq_debt      1 to 10       none
+top_soak_seq_room      1 to 10       none
+top_soak_phyupd_wake   1 to 10       none
+=====================  ============  ============
 
 The mixed runs take about 85,000 cycles each, with random traffic on every port, switches,
 power states, refresh, maintenance, PHY updates, retraining lists, register writes, an APB reset
 and a controller reset. The table below gives the worst switch of each run, in cycles from the
 request to the first command without the PHY handshake. A run of ``top_soak_power`` may add the
-deep-sleep exit to it, which is why seeds 4 and 10 pass at 1,437 cycles.
+deep-sleep exit to it, which is why seeds 7 and 9 pass at 1,437 and 1,436 cycles.
 
-===================  =====  ===  =====  =====  ===  ===  ===  =====  ===  =====
-Test                 1      2    3      4      5    6    7    8      9    10
-===================  =====  ===  =====  =====  ===  ===  ===  =====  ===  =====
-top_soak_mixed       169    202  68     146    193  91   201  208    70   92
-top_soak_power       215    90   1,087  1,437  334  89   786  1,016  627  1,437
-top_soak_refresh     204    87   96     222    73   154  267  120    63   298
-top_soak_ref_config  140    61   92     89     95   76   171  130    151  108
-===================  =====  ===  =====  =====  ===  ===  ===  =====  ===  =====
+===================  ===  ===  ===  ===  ===  =====  =====  ===  =====  ===
+Test                 1    2    3    4    5    6      7      8    9      10
+===================  ===  ===  ===  ===  ===  =====  =====  ===  =====  ===
+top_soak_mixed       85   85   72   90   278  81     94     83   88     74
+top_soak_power       830  97   330  153  85   1,125  1,437  67   1,436  96
+top_soak_refresh     212  64   82   336  77   78     211    70   94     238
+top_soak_ref_config  97   89   79   89   92   63     65     145  61     78
+===================  ===  ===  ===  ===  ===  =====  =====  ===  =====  ===
+
+``top_soak_phyupd_wake`` raises a PHY update at six wakes from power-down with refresh near its
+urgent level at MR4 code 3 in pair mode, where refresh room for the update is slowest to come.
+The update is acknowledged within 2,340 cycles at every seed, against the PHY model's limit of
+3,000.
 
 ``top_soak_ref_config`` is the mixed soak with the refresh mode moved under traffic:
 ``REF_CTRL`` (``PB_EN``, ``POSTPONE``, ``PULLIN``, ``AB_THRESH``) and ``REF_CTRL2.URGENT``

@@ -16,11 +16,13 @@ module pdc_sched_fv #(
     input logic [               3:0] qos_over,
     input logic [         PORTS-1:0] rd_valid,
     input logic [  ADDR_W*PORTS-1:0] rd_addr,
+    input logic [       2*PORTS-1:0] rd_gmask,
     input logic [       2*PORTS-1:0] rd_urg,
     input logic [         PORTS-1:0] wr_valid,
     input logic [  ADDR_W*PORTS-1:0] wr_addr,
+    input logic [       2*PORTS-1:0] wr_gmask,
     input logic [       2*PORTS-1:0] wr_urg,
-    input logic [         PORTS-1:0] wr_full,
+    input logic [       2*PORTS-1:0] wr_full,
     input logic [     WRQ_DEPTH-1:0] wbf_free
 );
 
@@ -33,7 +35,7 @@ module pdc_sched_fv #(
   localparam int WI = (M > 1) ? $clog2(M) : 1;
 
   // The wait counters saturate, so eight bits hold the cap of 145. ADDR_W of 3 leaves banks 0
-  // and 1 with one row and one column bit, and 4 adds banks 8 and 9.
+  // and 1 with one row and one line bit, and 4 adds banks 8 and 9.
   localparam int COUNT_W = 8;
 
   // Small timing set in nCK, so that the scheduler's own latencies dominate. Refresh is on, per
@@ -127,6 +129,14 @@ module pdc_sched_fv #(
 
 `include "pdc_fv_queues.svh"
 
+  // every request names at least one granule of its line
+  always_comb begin
+    for (int p = 0; p < PORTS; p++) begin
+      assume (!rd_valid[p] || (rd_gmask[p*2+:2] != '0));
+      assume (!wr_valid[p] || (wr_gmask[p*2+:2] != '0));
+    end
+  end
+
   pdc_sched #(
       .RDQ_DEPTH(N),
       .WRQ_DEPTH(M)
@@ -146,7 +156,8 @@ module pdc_sched_fv #(
       .rdq_dep_clr      (rdq_dep_clr),
       .rdq_bank         (rdq_bank),
       .rdq_row          (rdq_row),
-      .rdq_col          (rdq_col),
+      .rdq_line         (rdq_line),
+      .rdq_gmask        (rdq_gmask),
       .rdq_tag          (rdq_tag),
       .rdq_hit          (rdq_hit),
       .rdq_crit         (rdq_crit),
@@ -158,7 +169,8 @@ module pdc_sched_fv #(
       .wrq_dep_clr      (wrq_dep_clr),
       .wrq_bank         (wrq_bank),
       .wrq_row          (wrq_row),
-      .wrq_col          (wrq_col),
+      .wrq_line         (wrq_line),
+      .wrq_gmask        (wrq_gmask),
       .wrq_hit          (wrq_hit),
       .wrq_prom         (wrq_prom),
       .wrq_urg          (wrq_urg),

@@ -134,6 +134,7 @@ package pdc_top_env_pkg;
           if (!found) run_switch_test(test_name, found);
           if (!found) run_regs_test(test_name, found);
           if (!found) run_verify_test(test_name, found);
+          if (!found) run_line_test(test_name, found);
           if (!found) pdc_report::error("env", "unknown test", test_name);
         end
       endcase
@@ -489,10 +490,10 @@ package pdc_top_env_pkg;
       cfg.bg_hash1 = 'h08888;
     endfunction
 
-    // recommended write watermarks for mixed traffic
+    // recommended write watermarks for mixed traffic, in entries of the write queue
     function void perf_watermarks();
-      cfg.wr_hi = 28;
-      cfg.wr_lo = 8;
+      cfg.wr_hi = 30;
+      cfg.wr_lo = 16;
     endfunction
 
     task test_random();
@@ -607,14 +608,39 @@ package pdc_top_env_pkg;
       wait_idle();
     endtask
 
-    // fill every queue, holding the responses back
-    task fill_queues();
+    // responses held back and requests sent without gaps
+    function void hold_responses();
       foreach (master[p]) begin
         master[p].hold_rready = 1;
         master[p].hold_bready = 1;
         master[p].ar_gap_pct = 0;
         master[p].aw_gap_pct = 0;
         master[p].w_gap_pct = 0;
+      end
+    endfunction
+
+    // A PHY update that is never released stops both channels.
+    task stop_channels();
+      for (int c = 0; c < 2; c++) begin
+        phy[c].phyupd_hold_min = 1000000;
+        phy[c].phyupd_hold_max = 1000000;
+        phy[c].request_update_now();
+      end
+      for (int n = 0; n < 3000; n++) begin
+        if (phy[0].upd_state == pdc_phy_model::UPD_HOLD &&
+            phy[1].upd_state == pdc_phy_model::UPD_HOLD)
+          break;
+        @(negedge sys.clk);
+      end
+      pdc_report::check(phy[0].upd_state == pdc_phy_model::UPD_HOLD &&
+                        phy[1].upd_state == pdc_phy_model::UPD_HOLD, "reset",
+                        "PHY update not acknowledged", "");
+    endtask
+
+    // fill every queue, holding the responses back
+    task fill_queues();
+      hold_responses();
+      foreach (master[p]) begin
         for (int i = 0; i < 40; i++) begin
           master[p].queue(make(0, (34'(p) << 20) + 34'(i * 128), 3));
           master[p].queue(make(1, (34'(p) << 20) + 34'(i * 128 + 64), 1));
@@ -895,6 +921,12 @@ package pdc_top_env_pkg;
           pdc_sched_acct_pkg::print("random");
 `endif
           perf("random_64b_utilization", utilization(), 0.65, 0);
+
+          // Without a display port all 48 read entries are open to the ports.
+          if (queue_level_wired)
+            for (int c = 0; c < 2; c++)
+              perf($sformatf("random_ch%0d_read_queue_peak", c), account.level_peak[c][0],
+                   PDC_RDQ_DEPTH, 0);
           stop = 1;
         end
       join
@@ -1180,10 +1212,19 @@ package pdc_top_env_pkg;
       end
     endtask
 
+    // A write gets its B once it is queued, so the last writes of a test can still be queued
+    // when the traffic ends, for example behind a queue of one-bank conflicts that drains at one
+    // row cycle an entry. We give them up to the age cap to reach the device.
+    task wait_writes_written(int max_cycles);
+      for (int waited = 0; waited < max_cycles && sb.dev_expect.size() != 0; waited++)
+        @(negedge sys.clk);
+    endtask
+
     // end of test
     task finish();
       logic [31:0] status;
       wait_cycles(500);
+      if (sys.rst_n === 1'b1) wait_writes_written(age.cap);
       if (sys.rst_n === 1'b1 && apb.presetn === 1'b1) begin
         fw.read(PDC_REG_INT_STATUS, status);
         pdc_report::check(status[PDC_INT_STATUS_LIST_ERR_LSB] == 0 &&
@@ -1236,6 +1277,9 @@ package pdc_top_env_pkg;
 
     // refresh rate checks from the PHY commands
     `include "pdc_top_tests_verify.svh"
+
+    // line accesses, forwarding and refresh order
+    `include "pdc_top_tests_line.svh"
   endclass
 
 endpackage

@@ -272,14 +272,8 @@
     // channels and every port queues more reads and writes than the channels hold.
     task fill_everything();
       int waiting_rd[2], waiting_wr[2];
-      foreach (master[p]) begin
-        master[p].hold_rready = 1;
-        master[p].hold_bready = 1;
-        master[p].ar_gap_pct = 0;
-        master[p].aw_gap_pct = 0;
-        master[p].w_gap_pct = 0;
-        master[p].w_lead = 2;
-      end
+      hold_responses();
+      foreach (master[p]) master[p].w_lead = 2;
 
       // return RAM data
       foreach (master[p])
@@ -287,20 +281,7 @@
       wait_cycles(800);
 
       // both channels stopped
-      for (int c = 0; c < 2; c++) begin
-        phy[c].phyupd_hold_min = 1000000;
-        phy[c].phyupd_hold_max = 1000000;
-        phy[c].request_update_now();
-      end
-      for (int n = 0; n < 3000; n++) begin
-        if (phy[0].upd_state == pdc_phy_model::UPD_HOLD &&
-            phy[1].upd_state == pdc_phy_model::UPD_HOLD)
-          break;
-        @(negedge sys.clk);
-      end
-      pdc_report::check(phy[0].upd_state == pdc_phy_model::UPD_HOLD &&
-                        phy[1].upd_state == pdc_phy_model::UPD_HOLD, "reset",
-                        "PHY update not acknowledged", "");
+      stop_channels();
 
       // more than every queue holds
       foreach (master[p]) begin
@@ -413,7 +394,7 @@
                         $sformatf("STATUS %h", data));
       fw.expect_reg(PDC_REG_INT_STATUS, 32'h0, "INT_STATUS after controller reset");
       fw.expect_reg(PDC_REG_MAP_CTRL, 32'd2, "MAP_CTRL after controller reset");
-      fw.expect_reg(PDC_REG_SCHED_AGE, {16'd8400, 16'd9400}, "SCHED_AGE after controller reset");
+      fw.expect_reg(PDC_REG_SCHED_AGE, {16'd9300, 16'd10300}, "SCHED_AGE after controller reset");
       fw.expect_reg(PDC_REG_QOS_ADMIT_AGE, admit_slverr ? 32'd256 : 32'd123,
                     "QOS_ADMIT_AGE written in the first cycle");
       pdc_report::check(sys.irq !== 1'b1, "reset", "irq after controller reset", "");

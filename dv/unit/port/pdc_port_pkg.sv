@@ -6,8 +6,15 @@ package pdc_port_pkg;
   typedef logic [255:0] gran_t;
   typedef class axi_burst;
 
+  // one line access: the address of the line's granule 0 and the granules it holds
+  typedef struct {
+    longint     line;
+    logic [1:0] gmask;
+  } access_t;
+
   localparam int RD_LIMIT = 32;
   localparam int WR_LIMIT = 16;
+  localparam int RD_SLOTS = 32;
   localparam byte unsigned FILL = 8'hEE;
 
   // pass and fail bookkeeping
@@ -112,6 +119,26 @@ package pdc_port_pkg;
       end
     endfunction
 
+    // A granule joins the access before it when that access holds only granule 0 of the same
+    // 64-byte line and this granule is granule 1, so an access is ascending within its line.
+    function void accesses(axi_burst b, bit is_write, ref access_t list[$]);
+      longint grans[$];
+      granules(b, is_write, grans);
+      list.delete();
+      foreach (grans[n]) begin
+        longint line = (grans[n] / 64) * 64;
+        int g = int'((grans[n] / 32) % 2);
+        if (list.size() != 0 && g == 1 && list[$].line == line && list[$].gmask == 2'b01) begin
+          list[$].gmask = 2'b11;
+        end else begin
+          access_t a;
+          a.line  = line;
+          a.gmask = g == 1 ? 2'b10 : 2'b01;
+          list.push_back(a);
+        end
+      end
+    endfunction
+
     function int urgency(int qos);
       return int'(qos >= 4) + int'(qos >= 8) + int'(qos >= 12);
     endfunction
@@ -133,10 +160,24 @@ package pdc_port_pkg;
     int          qos;
     bit          lock;
     logic [1:0]  resp;
-    int          granules;
-    longint      granules_before;
+    int          accesses;
+    longint      accesses_before;
     gran_t       data[$];
     logic [31:0] strb[$];
+
+    // the fields of its AR or AW
+    function void address(output logic [7:0] out_id, output logic [33:0] out_addr,
+                          output logic [7:0] out_len, output logic [2:0] out_size,
+                          output logic [1:0] out_burst, output logic out_lock,
+                          output logic [3:0] out_qos);
+      out_id    = 8'(id);
+      out_addr  = 34'(addr);
+      out_len   = 8'(len);
+      out_size  = 3'(size);
+      out_burst = 2'(burst);
+      out_lock  = lock;
+      out_qos   = 4'(qos);
+    endfunction
   endclass
 
   // The stand-in for both channels. It takes requests with random ready, answers reads after
@@ -160,9 +201,9 @@ package pdc_port_pkg;
     read_item           forward_next[2];
     int                 admit_pending[2];
     longint             admitted;
-    longint             expect_rd[$];
+    access_t            expect_rd[$];
     int                 expect_rd_urg[$];
-    longint             expect_wr[$];
+    access_t            expect_wr[$];
     int                 expect_wr_urg[$];
     bit                 expect_disp;
     int                 rd_ready_pct = 70;
@@ -176,6 +217,8 @@ package pdc_port_pkg;
     int                 reads;
     int                 writes;
     int                 forwards;
+    int                 pairs;
+    int                 max_in_flight[2];
 
     function new(virtual pdc_port_if vif, port_ref rf, int port);
       this.vif  = vif;
@@ -203,26 +246,59 @@ package pdc_port_pkg;
       return (port + $urandom_range(3, 1)) % 4;
     endfunction
 
+    // One return on the data or forward bus of a channel, the item when there is one and
+    // otherwise now and then noise for another port. The fields keep their values while valid
+    // is low.
+    function void put_return(bit have, read_item item, output logic valid,
+                             inout logic [1:0] to_port, inout logic [4:0] slot, inout gran_t data);
+      valid = 1'b0;
+      if (have) begin
+        valid   = 1'b1;
+        to_port = 2'(port);
+        slot    = 5'(item.slot);
+        data    = item.data;
+      end else if ($urandom_range(99, 0) < noise_pct) begin
+        valid   = 1'b1;
+        to_port = 2'(other_port());
+        slot    = 5'($urandom());
+        data    = noise();
+      end
+    endfunction
+
     function bit outstanding();
       return device_q[0].size() + device_q[1].size() + forward_q[0].size() + forward_q[1].size()
            + admit_pending[0] + admit_pending[1] != 0 || forward_go[0] || forward_go[1];
     endfunction
 
-    // requests leave in split order, so each one must be the next granule of the reference
-    function void check_granule(string what, ref longint addrs[$], ref int urgs[$], input bit ch,
-                                input longint local_addr, input logic [1:0] urg);
+    // requests leave in split order, so each one must be the next access of the reference
+    function void check_access(string what, ref access_t list[$], ref int urgs[$], input bit ch,
+                               input longint local_line, input logic [1:0] gmask,
+                               input logic [1:0] urg);
       bit expect_ch;
       longint expect_local;
-      if (addrs.size() == 0) begin
-        port_log::check(0, $sformatf("%s request without a granule due", what));
+      if (list.size() == 0) begin
+        port_log::check(0, $sformatf("%s request without an access due", what));
         return;
       end
-      rf.to_local(addrs[0], expect_ch, expect_local);
-      port_log::check(ch == expect_ch && local_addr == expect_local && urg == 2'(urgs[0]),
-                      $sformatf("%s granule %h: channel %0d local %h urgency %0d, expected %0d %h %0d",
-                                what, addrs[0], ch, local_addr, urg, expect_ch, expect_local, urgs[0]));
-      void'(addrs.pop_front());
+      rf.to_local(list[0].line, expect_ch, expect_local);
+      port_log::check(ch == expect_ch && local_line == expect_local && gmask == list[0].gmask
+                      && urg == 2'(urgs[0]),
+                      $sformatf("%s line %h: channel %0d local %h mask %b urgency %0d, %s %0d %h %b %0d",
+                                what, list[0].line, ch, local_line, gmask, urg, "expected",
+                                expect_ch, expect_local, list[0].gmask, urgs[0]));
+      void'(list.pop_front());
       void'(urgs.pop_front());
+    endfunction
+
+    // slots handed out whose data has not come back yet
+    function int in_flight(bit ch);
+      return device_q[ch].size() + forward_q[ch].size() + int'(forward_go[ch]);
+    endfunction
+
+    function bit slot_in_flight(bit ch, int slot);
+      foreach (device_q[ch][i]) if (device_q[ch][i].slot == slot) return 1'b1;
+      foreach (forward_q[ch][i]) if (forward_q[ch][i].slot == slot) return 1'b1;
+      return forward_go[ch] && forward_next[ch].slot == slot;
     endfunction
 
     function void flush();
@@ -264,34 +340,15 @@ package pdc_port_pkg;
             pick = i;
           end
         end
-        vif.rdata_valid[ch] = 1'b0;
-        if (pick >= 0) begin
-          vif.rdata_valid[ch]         = 1'b1;
-          vif.rdata_port[ch*2 +: 2]   = 2'(port);
-          vif.rdata_slot[ch*5 +: 5]   = 5'(device_q[ch][pick].slot);
-          vif.rdata_data[ch*256 +: 256] = device_q[ch][pick].data;
-          device_q[ch].delete(pick);
-        end else if ($urandom_range(99, 0) < noise_pct) begin
-          vif.rdata_valid[ch]         = 1'b1;
-          vif.rdata_port[ch*2 +: 2]   = 2'(other_port());
-          vif.rdata_slot[ch*5 +: 5]   = 5'($urandom());
-          vif.rdata_data[ch*256 +: 256] = noise();
-        end
+        put_return(pick >= 0, (pick >= 0) ? device_q[ch][pick] : forward_next[ch],
+                   vif.rdata_valid[ch], vif.rdata_port[ch*2+:2], vif.rdata_slot[ch*5+:5],
+                   vif.rdata_data[ch*256+:256]);
+        if (pick >= 0) device_q[ch].delete(pick);
 
         // forwarded data, one cycle after ready was seen
-        vif.fwd_valid[ch] = 1'b0;
-        if (forward_go[ch]) begin
-          vif.fwd_valid[ch]          = 1'b1;
-          vif.fwd_port[ch*2 +: 2]    = 2'(port);
-          vif.fwd_slot[ch*5 +: 5]    = 5'(forward_next[ch].slot);
-          vif.fwd_data[ch*256 +: 256] = forward_next[ch].data;
-          forward_go[ch] = 1'b0;
-        end else if ($urandom_range(99, 0) < noise_pct) begin
-          vif.fwd_valid[ch]          = 1'b1;
-          vif.fwd_port[ch*2 +: 2]    = 2'(other_port());
-          vif.fwd_slot[ch*5 +: 5]    = 5'($urandom());
-          vif.fwd_data[ch*256 +: 256] = noise();
-        end
+        put_return(forward_go[ch], forward_next[ch], vif.fwd_valid[ch], vif.fwd_port[ch*2+:2],
+                   vif.fwd_slot[ch*5+:5], vif.fwd_data[ch*256+:256]);
+        forward_go[ch] = 1'b0;
 
         // admission pulses
         vif.adm_wr_done[ch] = 1'b0;
@@ -304,32 +361,51 @@ package pdc_port_pkg;
     endfunction
 
     function void sample();
-      // read request
+      // read request, one device read per granule of the mask
       if (vif.rd_valid && vif.rd_ready_ch[vif.rd_ch]) begin
-        read_item item;
         bit ch = vif.rd_ch;
-        longint local_addr = rf.from_fields(vif.rd_bank, vif.rd_row, vif.rd_col);
-        check_granule("read", expect_rd, expect_rd_urg, ch, local_addr, vif.rd_urg);
+        longint local_line = rf.from_fields(vif.rd_bank, vif.rd_row, {vif.rd_line, 1'b0});
+        check_access("read", expect_rd, expect_rd_urg, ch, local_line, vif.rd_gmask, vif.rd_urg);
         port_log::check(vif.rd_disp == expect_disp, "display bit of a read request");
-        item.slot = vif.rd_slot;
-        item.data = read_granule(ch, local_addr);
-        item.due  = cycle + $urandom_range(delay_max[ch], delay_min[ch]);
-        reads++;
-        if ($urandom_range(99, 0) < forward_pct) begin
-          forward_q[ch].push_back(item);
-          forwards++;
-        end else begin
-          device_q[ch].push_back(item);
+        port_log::check(vif.rd_gmask != 2'b11 || vif.rd_slot[4:0] != vif.rd_slot[9:5],
+                        $sformatf("both granules of a read access on slot %0d", vif.rd_slot[4:0]));
+        port_log::check(in_flight(ch) + $countones(vif.rd_gmask) <= RD_SLOTS,
+                        $sformatf("read access with %0d slots of channel %0d in flight",
+                                  in_flight(ch), ch));
+        if (vif.rd_gmask == 2'b11) pairs++;
+        for (int g = 0; g < 2; g++) begin
+          if (vif.rd_gmask[g]) begin
+            read_item item;
+            item.slot = vif.rd_slot[g*5 +: 5];
+            port_log::check(!slot_in_flight(ch, item.slot),
+                            $sformatf("slot %0d of channel %0d handed out again before its data",
+                                      item.slot, ch));
+            item.data = read_granule(ch, local_line + 32 * g);
+            item.due  = cycle + $urandom_range(delay_max[ch], delay_min[ch]);
+            reads++;
+            if ($urandom_range(99, 0) < forward_pct) begin
+              forward_q[ch].push_back(item);
+              forwards++;
+            end else begin
+              device_q[ch].push_back(item);
+            end
+          end
         end
+        if (in_flight(ch) > max_in_flight[ch]) max_in_flight[ch] = in_flight(ch);
       end
 
-      // write request
+      // write request, one admission per access
       if (vif.wr_valid && vif.wr_ready_ch[vif.wr_ch]) begin
         bit ch = vif.wr_ch;
-        longint local_addr = rf.from_fields(vif.wr_bank, vif.wr_row, vif.wr_col);
-        check_granule("write", expect_wr, expect_wr_urg, ch, local_addr, vif.wr_urg);
-        for (int i = 0; i < 32; i++) begin
-          if (vif.wr_strb[i]) mem[ch][local_addr + i] = vif.wr_data[i*8 +: 8];
+        longint local_line = rf.from_fields(vif.wr_bank, vif.wr_row, {vif.wr_line, 1'b0});
+        check_access("write", expect_wr, expect_wr_urg, ch, local_line, vif.wr_gmask, vif.wr_urg);
+        for (int g = 0; g < 2; g++) begin
+          port_log::check(vif.wr_gmask[g] || vif.wr_strb[g*32 +: 32] == '0,
+                          $sformatf("write strobes %h outside the mask %b", vif.wr_strb,
+                                    vif.wr_gmask));
+        end
+        for (int i = 0; i < 64; i++) begin
+          if (vif.wr_strb[i]) mem[ch][local_line + i] = vif.wr_data[i*8 +: 8];
         end
         admit_pending[ch]++;
         writes++;
@@ -345,34 +421,83 @@ package pdc_port_pkg;
       end
       cycle++;
     endfunction
+
+    // the accesses of the reference split of an accepted burst, in order
+    function void expect_burst(axi_burst b, bit is_write);
+      access_t list[$];
+      if (b.resp != 2'd0) return;
+      rf.accesses(b, is_write, list);
+      foreach (list[i]) begin
+        if (is_write) begin
+          expect_wr.push_back(list[i]);
+          expect_wr_urg.push_back(rf.urgency(b.qos));
+        end else begin
+          expect_rd.push_back(list[i]);
+          expect_rd_urg.push_back(rf.urgency(b.qos));
+        end
+      end
+    endfunction
+  endclass
+
+  // the stand-in, beat counts and outstanding limit of the read and the write side
+  class axi_side;
+    virtual pdc_port_if vif;
+    chan_standin        chans;
+    int                 gap_pct = 30;
+    int                 outstanding;
+    int                 max_outstanding;
+    int                 stall;
+    int                 error_bursts;
+    int                 done;
+    int                 beats;
+    longint             cycle;
+    longint             first_beat = -1;
+    longint             last_beat;
+
+    function new(virtual pdc_port_if vif, chan_standin chans);
+      this.vif   = vif;
+      this.chans = chans;
+    endfunction
+
+    // the next burst to present, unless this cycle is a gap
+    function void take_next(ref axi_burst queue[$], ref axi_burst cur, ref bit pending);
+      if (!pending && queue.size() != 0 && $urandom_range(99, 0) >= gap_pct) begin
+        cur     = queue.pop_front();
+        pending = 1'b1;
+      end
+    endfunction
+
+    function void accepted(axi_burst b, int limit, string what);
+      outstanding++;
+      if (b.resp != 2'd0) error_bursts++;
+      if (outstanding > max_outstanding) max_outstanding = outstanding;
+      port_log::check(outstanding <= limit, $sformatf("%0d %s bursts outstanding", outstanding, what));
+    endfunction
+
+    // READY may be low for three cycles at most while the limit is not reached
+    function void ready_wait(bit valid, bit ready, int limit, string name);
+      if (valid && !ready && outstanding < limit) begin
+        stall++;
+        port_log::check(stall < 4, $sformatf("%s low with %0d bursts outstanding", name, outstanding));
+      end else begin
+        stall = 0;
+      end
+    endfunction
   endclass
 
   // AR and R: drives read bursts, checks every beat against the reference, per-ID order,
   // bursts never interleaved and the outstanding limit
-  class axi_reader;
-    virtual pdc_port_if vif;
+  class axi_reader extends axi_side;
     axi_burst           to_send[$];
     axi_burst           expect_q[256][$];
     axi_burst           ar_cur;
     bit                 ar_pending;
     axi_burst           open;
     int                 open_beat;
-    int                 outstanding;
-    int                 max_outstanding;
-    int                 stall;
     int                 rready_pct = 80;
-    int                 gap_pct = 30;
-    int                 done;
-    int                 beats;
-    int                 error_bursts;
-    longint             cycle;
-    longint             first_beat = -1;
-    longint             last_beat;
-    chan_standin        chans;
 
     function new(virtual pdc_port_if vif, chan_standin chans);
-      this.vif   = vif;
-      this.chans = chans;
+      super.new(vif, chans);
     endfunction
 
     function bit busy();
@@ -389,20 +514,11 @@ package pdc_port_pkg;
     endfunction
 
     function void drive();
-      if (!ar_pending && to_send.size() != 0 && $urandom_range(99, 0) >= gap_pct) begin
-        ar_cur     = to_send.pop_front();
-        ar_pending = 1'b1;
-      end
+      take_next(to_send, ar_cur, ar_pending);
       vif.arvalid = ar_pending;
-      if (ar_pending) begin
-        vif.arid    = 8'(ar_cur.id);
-        vif.araddr  = 34'(ar_cur.addr);
-        vif.arlen   = 8'(ar_cur.len);
-        vif.arsize  = 3'(ar_cur.size);
-        vif.arburst = 2'(ar_cur.burst);
-        vif.arlock  = ar_cur.lock;
-        vif.arqos   = 4'(ar_cur.qos);
-      end
+      if (ar_pending)
+        ar_cur.address(vif.arid, vif.araddr, vif.arlen, vif.arsize, vif.arburst, vif.arlock,
+                       vif.arqos);
       vif.rready = $urandom_range(99, 0) < rready_pct;
     endfunction
 
@@ -410,26 +526,11 @@ package pdc_port_pkg;
       // AR and its limit
       if (vif.arvalid && vif.arready) begin
         expect_q[ar_cur.id].push_back(ar_cur);
-        if (ar_cur.resp == 2'd0) begin
-          longint list[$];
-          chans.rf.granules(ar_cur, 1'b0, list);
-          foreach (list[i]) begin
-            chans.expect_rd.push_back(list[i]);
-            chans.expect_rd_urg.push_back(chans.rf.urgency(ar_cur.qos));
-          end
-        end
+        chans.expect_burst(ar_cur, 1'b0);
         ar_pending = 1'b0;
-        outstanding++;
-        if (ar_cur.resp != 2'd0) error_bursts++;
-        if (outstanding > max_outstanding) max_outstanding = outstanding;
-        port_log::check(outstanding <= RD_LIMIT, $sformatf("%0d read bursts outstanding", outstanding));
+        accepted(ar_cur, RD_LIMIT, "read");
       end
-      if (vif.arvalid && !vif.arready && outstanding < RD_LIMIT) begin
-        stall++;
-        port_log::check(stall < 4, $sformatf("ARREADY low with %0d bursts outstanding", outstanding));
-      end else begin
-        stall = 0;
-      end
+      ready_wait(vif.arvalid, vif.arready, RD_LIMIT, "ARREADY");
 
       // R beat
       if (vif.rvalid && vif.rready) begin
@@ -470,8 +571,7 @@ package pdc_port_pkg;
 
   // AW, W and B: drives write bursts with W free to run ahead of AW, checks every B against
   // the AW order and the outstanding limit
-  class axi_writer;
-    virtual pdc_port_if vif;
+  class axi_writer extends axi_side;
     axi_burst           aw_q[$];
     axi_burst           w_q[$];
     axi_burst           b_expect[$];
@@ -480,23 +580,11 @@ package pdc_port_pkg;
     axi_burst           w_cur;
     int                 w_beat;
     bit                 w_pending;
-    int                 outstanding;
-    int                 max_outstanding;
-    int                 stall;
     int                 bready_pct = 80;
-    int                 gap_pct = 30;
-    int                 done;
-    int                 error_bursts;
-    chan_standin        chans;
-    longint             granules_queued;
-    longint             cycle;
-    longint             first_beat = -1;
-    longint             last_beat;
-    int                 beats;
+    longint             accesses_queued;
 
     function new(virtual pdc_port_if vif, chan_standin chans);
-      this.vif   = vif;
-      this.chans = chans;
+      super.new(vif, chans);
     endfunction
 
     function void flush();
@@ -508,7 +596,7 @@ package pdc_port_pkg;
       w_pending       = 1'b0;
       outstanding     = 0;
       stall           = 0;
-      granules_queued = 0;
+      accesses_queued = 0;
     endfunction
 
     function bit busy();
@@ -516,20 +604,11 @@ package pdc_port_pkg;
     endfunction
 
     function void drive();
-      if (!aw_pending && aw_q.size() != 0 && $urandom_range(99, 0) >= gap_pct) begin
-        aw_cur     = aw_q.pop_front();
-        aw_pending = 1'b1;
-      end
+      take_next(aw_q, aw_cur, aw_pending);
       vif.awvalid = aw_pending;
-      if (aw_pending) begin
-        vif.awid    = 8'(aw_cur.id);
-        vif.awaddr  = 34'(aw_cur.addr);
-        vif.awlen   = 8'(aw_cur.len);
-        vif.awsize  = 3'(aw_cur.size);
-        vif.awburst = 2'(aw_cur.burst);
-        vif.awlock  = aw_cur.lock;
-        vif.awqos   = 4'(aw_cur.qos);
-      end
+      if (aw_pending)
+        aw_cur.address(vif.awid, vif.awaddr, vif.awlen, vif.awsize, vif.awburst, vif.awlock,
+                       vif.awqos);
 
       if (w_cur == null && w_q.size() != 0) begin
         w_cur  = w_q.pop_front();
@@ -550,26 +629,11 @@ package pdc_port_pkg;
     function void sample();
       if (vif.awvalid && vif.awready) begin
         b_expect.push_back(aw_cur);
-        if (aw_cur.resp == 2'd0) begin
-          longint list[$];
-          chans.rf.granules(aw_cur, 1'b1, list);
-          foreach (list[i]) begin
-            chans.expect_wr.push_back(list[i]);
-            chans.expect_wr_urg.push_back(chans.rf.urgency(aw_cur.qos));
-          end
-        end
+        chans.expect_burst(aw_cur, 1'b1);
         aw_pending = 1'b0;
-        outstanding++;
-        if (aw_cur.resp != 2'd0) error_bursts++;
-        if (outstanding > max_outstanding) max_outstanding = outstanding;
-        port_log::check(outstanding <= WR_LIMIT, $sformatf("%0d write bursts outstanding", outstanding));
+        accepted(aw_cur, WR_LIMIT, "write");
       end
-      if (vif.awvalid && !vif.awready && outstanding < WR_LIMIT) begin
-        stall++;
-        port_log::check(stall < 4, $sformatf("AWREADY low with %0d bursts outstanding", outstanding));
-      end else begin
-        stall = 0;
-      end
+      ready_wait(vif.awvalid, vif.awready, WR_LIMIT, "AWREADY");
 
       if (vif.wvalid && vif.wready) begin
         if (first_beat < 0) first_beat = cycle;
@@ -588,9 +652,10 @@ package pdc_port_pkg;
           port_log::check(vif.bid === 8'(head.id) && vif.bresp === head.resp,
                           $sformatf("B ID %0d resp %0d, expected ID %0d resp %0d (AW order, addr %h)",
                                     vif.bid, vif.bresp, head.id, head.resp, head.addr));
-          port_log::check(chans.admitted >= head.granules_before + head.granules,
-                          $sformatf("B of ID %0d addr %h with %0d granules admitted, %0d needed",
-                                    head.id, head.addr, chans.admitted, head.granules_before + head.granules));
+          port_log::check(chans.admitted >= head.accesses_before + head.accesses,
+                          $sformatf("B of ID %0d addr %h with %0d accesses admitted, %0d needed",
+                                    head.id, head.addr, chans.admitted,
+                                    head.accesses_before + head.accesses));
           outstanding--;
           done++;
         end
@@ -768,14 +833,14 @@ package pdc_port_pkg;
     function void make_write(axi_burst b);
       longint addrs[$];
       rf.beat_addrs(b.addr, b.len, b.size, b.burst, addrs);
-      b.granules = 0;
+      b.accesses = 0;
       if (b.resp == 2'd0) begin
-        longint list[$];
-        rf.granules(b, 1'b1, list);
-        b.granules = list.size();
+        access_t list[$];
+        rf.accesses(b, 1'b1, list);
+        b.accesses = list.size();
       end
-      b.granules_before = wr.granules_queued;
-      wr.granules_queued += b.granules;
+      b.accesses_before = wr.accesses_queued;
+      wr.accesses_queued += b.accesses;
       foreach (addrs[n]) begin
         gran_t data = chans.noise();
         logic [31:0] lanes = '0;
@@ -928,25 +993,19 @@ package pdc_port_pkg;
       rd.gap_pct         = 0;
       wr.bready_pct      = 100;
       wr.gap_pct         = 0;
-      for (int i = 0; i < 16; i++) begin
+      // 16 reads, then 16 writes
+      for (int i = 0; i < 32; i++) begin
         axi_burst b = new();
-        b.id    = i % 4;
-        b.addr  = read_pages[i % read_pages.size()];
+        bit write = i >= 16;
+        int n = i % 16;
+        b.id    = n % 4;
+        b.addr  = write ? write_pages[n % write_pages.size()] : read_pages[n % read_pages.size()];
         b.len   = 127;
         b.size  = 5;
         b.burst = 1;
         b.resp  = rf.response(b.addr, b.len, b.size, b.burst);
-        queue_read(b);
-      end
-      for (int i = 0; i < 16; i++) begin
-        axi_burst b = new();
-        b.id    = i % 4;
-        b.addr  = write_pages[i % write_pages.size()];
-        b.len   = 127;
-        b.size  = 5;
-        b.burst = 1;
-        b.resp  = rf.response(b.addr, b.len, b.size, b.burst);
-        queue_write(b);
+        if (write) queue_write(b);
+        else queue_read(b);
       end
       wait_idle();
       check_memory();
@@ -975,15 +1034,185 @@ package pdc_port_pkg;
       traffic(200, 150, 100);
     endtask
 
+    function axi_burst directed(int id, longint addr, int len, int size, int burst);
+      axi_burst b = new();
+      b.id    = id;
+      b.addr  = addr;
+      b.len   = len;
+      b.size  = size;
+      b.burst = burst;
+      b.qos   = $urandom_range(15, 0);
+      b.resp  = rf.response(b.addr, b.len, b.size, b.burst);
+      return b;
+    endfunction
+
+    // the reference split of one burst against a hand-written list of {line, mask}
+    function void check_split(axi_burst b, bit is_write, longint lines[$], logic [1:0] masks[$]);
+      access_t list[$];
+      string got = "";
+      bit ok;
+      rf.accesses(b, is_write, list);
+      ok = list.size() == lines.size();
+      foreach (list[i]) begin
+        got = {got, $sformatf(" %h/%b", list[i].line, list[i].gmask)};
+        if (ok) ok = list[i].line == lines[i] && list[i].gmask == masks[i];
+      end
+      port_log::check(ok, $sformatf("reference split of addr %h len %0d size %0d burst %0d:%s",
+                                    b.addr, b.len, b.size, b.burst, got));
+    endfunction
+
+    // random reads of the written pages, then the memory image
+    task automatic read_back(int reads);
+      wait_idle();
+      for (int i = 0; i < reads; i++) begin
+        queue_read(make_burst(write_pages[$urandom_range(write_pages.size() - 1, 0)], 0));
+      end
+      wait_idle();
+      check_memory();
+    endtask
+
+    // WRAP bursts of two and four beats from every start granule, and narrow ones from every
+    // start beat of a one-line window
+    task automatic wrap_case(int rounds);
+      // every start beat of the two- and four-beat windows, as read and as write
+      for (int write = 0; write < 2; write++) begin
+        check_split(directed(0, 'h00, 3, 5, 2), 1'(write), '{'h00, 'h40}, '{2'b11, 2'b11});
+        check_split(directed(0, 'h20, 3, 5, 2), 1'(write), '{'h00, 'h40, 'h00},
+                    '{2'b10, 2'b11, 2'b01});
+        check_split(directed(0, 'h40, 3, 5, 2), 1'(write), '{'h40, 'h00}, '{2'b11, 2'b11});
+        check_split(directed(0, 'h60, 3, 5, 2), 1'(write), '{'h40, 'h00, 'h40},
+                    '{2'b10, 2'b11, 2'b01});
+        check_split(directed(0, 'h00, 1, 5, 2), 1'(write), '{'h00}, '{2'b11});
+        check_split(directed(0, 'h20, 1, 5, 2), 1'(write), '{'h00, 'h00}, '{2'b10, 2'b01});
+        check_split(directed(0, 'h00, 3, 4, 2), 1'(write), '{'h00}, '{2'b11});
+        check_split(directed(0, 'h10, 3, 4, 2), 1'(write), '{'h00, 'h00}, '{2'b11, 2'b01});
+        check_split(directed(0, 'h20, 3, 4, 2), 1'(write), '{'h00, 'h00}, '{2'b10, 2'b01});
+        check_split(directed(0, 'h30, 3, 4, 2), 1'(write), '{'h00, 'h00}, '{2'b10, 2'b11});
+        check_split(directed(0, 'h10, 1, 4, 2), 1'(write), '{'h00}, '{2'b01});
+        check_split(directed(0, 'h30, 1, 4, 2), 1'(write), '{'h00}, '{2'b10});
+      end
+      for (int r = 0; r < rounds; r++) begin
+        longint rpage = read_pages[$urandom_range(read_pages.size() - 1, 0)];
+        longint wpage = write_pages[$urandom_range(write_pages.size() - 1, 0)];
+        longint base = longint'($urandom_range(31, 0)) * 128;
+        for (int len = 1; len <= 3; len += 2) begin
+          for (int start = 0; start <= len; start++) begin
+            queue_read(directed($urandom_range(3, 0), rpage + base + start * 32, len, 5, 2));
+            queue_write(directed($urandom_range(3, 0), wpage + base + start * 32, len, 5, 2));
+          end
+        end
+        for (int start = 0; start < 4; start++) begin
+          queue_read(directed($urandom_range(3, 0), rpage + base + start * 16, 3, 4, 2));
+          queue_write(directed($urandom_range(3, 0), wpage + base + start * 16, 3, 4, 2));
+        end
+        if (r % 4 == 3) wait_idle();
+      end
+      read_back(100);
+    endtask
+
+    // INCR bursts that start in granule 1 and end in granule 0 of a later line
+    task automatic unaligned_case(int rounds);
+      check_split(directed(0, 'h1020, 3, 5, 1), 1'b0, '{'h1000, 'h1040, 'h1080},
+                  '{2'b10, 2'b11, 2'b01});
+      check_split(directed(0, 'h1030, 2, 4, 1), 1'b1, '{'h1000, 'h1040}, '{2'b10, 2'b01});
+      for (int r = 0; r < rounds; r++) begin
+        longint rpage = read_pages[$urandom_range(read_pages.size() - 1, 0)];
+        longint wpage = write_pages[$urandom_range(write_pages.size() - 1, 0)];
+        longint line = longint'($urandom_range(55, 0)) * 64;
+        int size = $urandom_range(1, 0) ? 5 : $urandom_range(4, 2);
+        int per = 32 >> size;
+        int lines = $urandom_range(3, 0);
+        int first = $urandom_range(per - 1, 0);
+        int len = (per - first) + lines * 2 * per + $urandom_range(per, 1) - 1;
+        longint offset = 32 + longint'(first) * (32 / per);
+        if (r % 3 == 0) offset += $urandom_range((32 / per) - 1, 0);
+        queue_read(directed($urandom_range(3, 0), rpage + line + offset, len, size, 1));
+        queue_write(directed($urandom_range(3, 0), wpage + line + offset, len, size, 1));
+        if (r % 8 == 7) wait_idle();
+      end
+      read_back(100);
+    endtask
+
+    // narrow INCR and FIXED writes that fill one line or one granule make one access each
+    task automatic narrow_line_case(int rounds);
+      int bursts = 0;
+      int writes_before;
+      wait_idle();
+      writes_before = chans.writes;
+      for (int r = 0; r < rounds; r++) begin
+        longint wpage = write_pages[$urandom_range(write_pages.size() - 1, 0)];
+        longint line = longint'($urandom_range(63, 0)) * 64;
+        int size = $urandom_range(4, 0);
+        int kind = $urandom_range(2, 0);
+        axi_burst b;
+        access_t list[$];
+        logic [1:0] expect_mask;
+        case (kind)
+          0: b = directed($urandom_range(3, 0), wpage + line, (64 >> size) - 1, size, 1);
+          1: b = directed($urandom_range(3, 0), wpage + line + 32, (32 >> size) - 1, size, 1);
+          default: begin
+            b = directed($urandom_range(3, 0), wpage + line + 32 * $urandom_range(1, 0), 15, size, 0);
+          end
+        endcase
+        rf.accesses(b, 1'b1, list);
+        expect_mask = kind == 0 ? 2'b11 : 2'b01 << ((b.addr / 32) % 2);
+        port_log::check(list.size() == 1 && list[0].gmask == expect_mask,
+                        $sformatf("reference split of a narrow write at %h: %0d accesses",
+                                  b.addr, list.size()));
+        queue_write(b);
+        bursts++;
+      end
+      wait_idle();
+      port_log::check(chans.writes - writes_before == bursts,
+                      $sformatf("%0d narrow writes gave %0d accesses", bursts,
+                                chans.writes - writes_before));
+      read_back(100);
+    endtask
+
+    // An older burst holds all but one or two slots of the slow channel 0, and a younger burst
+    // of another ID then needs two slots of it for each access.
+    task automatic slots_case(int rounds);
+      int near_full = 0;
+      chans.delay_min   = '{120, 1};
+      chans.delay_max   = '{250, 4};
+      chans.forward_pct = 0;
+      rd.rready_pct     = 60;
+      rd.gap_pct        = 0;
+      for (int r = 0; r < rounds; r++) begin
+        longint page = read_pages[r % read_pages.size()];
+        int pairs_before;
+        queue_read(directed(1, page, 29 + (r % 2), 5, 1));
+        case ((r / 2) % 3)
+          0: queue_read(directed(2, page + 'h800, 1, 5, 1));
+          1: queue_read(directed(2, page + 'h800, 5, 5, 1));
+          default: queue_read(directed(2, page + 'h820, 4, 5, 1));
+        endcase
+        pairs_before = chans.pairs;
+        while (rd.busy() && cycles < cycle_limit) begin
+          if (vif.rd_valid && vif.rd_ready_ch[0] && vif.rd_gmask == 2'b11 && !vif.rd_ch
+              && chans.in_flight(0) >= 29) begin
+            near_full++;
+          end
+          step();
+        end
+        wait_idle();
+      end
+      $display("%0d two-granule accesses into the last free slots", near_full);
+      port_log::check(near_full > 0, "no two-granule access with the read buffer nearly full");
+      port_log::check(chans.max_in_flight[0] >= 30,
+                      $sformatf("at most %0d slots of channel 0 in flight",
+                                chans.max_in_flight[0]));
+    endtask
+
     task automatic run();
       void'($urandom(seed));
       chans.expect_disp = $urandom_range(1, 0);
       $display("test %s seed %0d", name, seed);
       case (name)
-        "port_lock": setup_map(4);
+        "port_lock", "port_slots": setup_map(4);
         default:     setup_map($urandom_range(9, 0));
       endcase
-      if (name == "port_lock") begin
+      if (name inside {"port_lock", "port_slots"}) begin
         rf.capacity_mib = 4096;
         for (int i = 0; i < 4; i++) begin
           longint page = longint'($urandom_range(1000, 1)) << 12;
@@ -1027,6 +1256,18 @@ package pdc_port_pkg;
         "port_lock": begin
           lock_case(12);
         end
+        "port_wrap": begin
+          wrap_case(24);
+        end
+        "port_unaligned": begin
+          unaligned_case(80);
+        end
+        "port_narrow_line": begin
+          narrow_line_case(150);
+        end
+        "port_slots": begin
+          slots_case(12);
+        end
         "port_stream": begin
           stream();
         end
@@ -1038,9 +1279,13 @@ package pdc_port_pkg;
         end
       endcase
 
-      $display("%0d cycles, %0d R bursts, %0d R beats, %0d B, %0d granules read (%0d forwarded), %0d written",
-               cycles, rd.done, rd.beats, wr.done, chans.reads, chans.forwards, chans.writes);
+      $display("%0d cycles, %0d R bursts, %0d R beats, %0d B", cycles, rd.done, rd.beats, wr.done);
+      $display("%0d granules read (%0d forwarded, %0d two-granule accesses), %0d write accesses",
+               chans.reads, chans.forwards, chans.pairs, chans.writes);
       port_log::check(rd.done > 0, "no read burst completed");
+      port_log::check(chans.expect_rd.size() == 0 && chans.expect_wr.size() == 0,
+                      $sformatf("%0d read and %0d write accesses never requested",
+                                chans.expect_rd.size(), chans.expect_wr.size()));
       if (port_log::finish()) begin
       end
     endtask
