@@ -334,11 +334,11 @@ release through its own synchronizer, so APB accesses keep completing with PSLVE
 three more ``pclk`` cycles. Firmware waits for that window to pass, or repeats a write that got
 PSLVERR, before it programs the controller. A write that got PSLVERR had no effect.
 
-After a controller reset, ARREADY and AWREADY rise in the first cycle after the synchronizer
-releases, and a request accepted in that cycle is kept. Nothing reaches the device until the
-init list has run to its END entry, and refresh is held until then as well. Requests that were
-outstanding when the reset started get no response, so the masters are reset with the
-controller.
+After a controller reset, ARREADY and AWREADY are first high after the third rising ``clk`` edge
+after ``rst_n`` rises, so a request can first be accepted on the fourth, and it is kept. Nothing
+reaches the device until the init list has run to its END entry, and refresh is held until then
+as well. Requests that were outstanding when the reset started get no response, so the masters
+are reset with the controller.
 
 After an APB reset, the APB side is idle again three ``pclk`` cycles after ``presetn`` rises.
 An access that starts earlier waits with PREADY low. An access whose crossing from before the
@@ -504,9 +504,9 @@ TRTW applies from RD only, and an MRR is spaced from everything by TMRR.
 
 TRRD and TFAW are the exceptions to this end-to-start rule. They hold between the first parts
 of two activations (``clock(ACT1 of B) - clock(ACT1 of A) >= TRRD``) and, separately, between
-their second parts. For TFAW, any five ACT1 clocks span more than ``TFAW`` nCK, and so do any
-five ACT2 clocks. Counting from ACT2 to the next ACT1 would add the length of the ACT itself to
-every spacing. The controller sends the second part of ACT and MRW exactly two nCK after the
+their second parts. The fifth of any five ACT1s comes at least ``TFAW`` nCK after the first,
+``clock(ACT1 5) - clock(ACT1 1) >= TFAW``, and the same holds for ACT2s. Counting from ACT2 to
+the next ACT1 would add the length of the ACT itself to every spacing. The controller sends the second part of ACT and MRW exactly two nCK after the
 first (one cycle later, in the same phase), so both spacings come out the same.
 
 =============  ============  ===========================  =========
@@ -677,10 +677,12 @@ and idle. At ``REF_CTRL2.URGENT``, or at ``POSTPONE`` when ``URGENT`` lies above
 controller keeps one target among the banks left in the round (a closed one first), blocks new
 activations to that bank alone, closes it and refreshes it. It uses REFAB when ``PB_EN`` is
 clear, when the debt reaches ``AB_THRESH``, before self-refresh entry with the debt at
-``POSTPONE``, or while a global sequence waits for room (see below). A debt above
-``POSTPONE`` sets ``INT_STATUS.REF_OVERFLOW`` while it lasts. The debt is kept and not clipped
-(up to 1,023), so every interval that passed while refresh could not run, for example during a
-long PHY update, is paid back afterwards. An MR4 code above ``REF_CTRL2.ALARM_CODE`` sets
+``POSTPONE``, or while a global sequence waits for room (see below). Where a code of
+``REF_RATE`` gives an interval shorter than ``TPBR2PBR``, per-bank refresh cannot keep up, and
+firmware must set ``AB_THRESH`` from 1 to ``POSTPONE``. An ``AB_THRESH`` of 0 disables the REFAB
+at a threshold. A debt above ``POSTPONE`` sets ``INT_STATUS.REF_OVERFLOW`` while it lasts. The
+debt is kept and not clipped (up to 1,023), so every interval that passed while refresh could
+not run, for example during a long PHY update, is paid back afterwards. An MR4 code above ``REF_CTRL2.ALARM_CODE`` sets
 ``INT_STATUS.MR4_ALARM``.
 
 A write to ``REF_CTRL`` applies to the refreshes chosen after it. A REFPB that was chosen before
@@ -811,10 +813,12 @@ port is enabled. The same latency is what a display read gains toward ``CRIT_AGE
 channel sleeps (see QoS). For example, with ``TXSR`` of 270 nCK a display read that arrives at a
 channel in self-refresh is critical 135 cycles earlier than it would be at an active channel.
 
-A request that arrives while the channel is entering a low-power state aborts the entry if the
-entry command (PDE or SRE) has not been sent yet. Only PREAB, and REFAB on the way into
-self-refresh, have been sent then, and the channel goes straight back to traffic. Once PDE or
-SRE has been sent the entry completes, and the channel exits as soon as ``TCKE`` or ``TSR``
+A request arrives at its channel when its port presents it there, at the earliest five cycles
+after its AR handshake, or one cycle after the handshake of the W beat that ends its line for a
+write, and it counts as waiting from then on. It aborts a low-power entry when it arrives at
+least four cycles before the PDE or SRE is sent, and otherwise the entry completes. An aborted
+entry has sent only PREAB, and REFAB on the way into self-refresh, and the channel goes straight
+back to traffic. After a completed entry the channel exits as soon as ``TCKE`` or ``TSR``
 allows. For power-down this is exact to the command clock: with a request waiting, PDX goes
 ``TCKE`` nCK after the PDE, in whichever phase that clock falls. In the same way, a DSE that waits
 for ``TXDSM`` after a DSX (``DEEP_SLEEP`` cleared and set again) goes ``TXDSM`` nCK after the
@@ -833,9 +837,11 @@ it catches up, and pays them with REFAB down to the last two (see Controller ref
 runs the target's MR list (``LIST_SPn``), performs the PHY frequency handshake, loads timing bank
 ``FREQ_TARGET`` into the active set, exits self-refresh, waits ``TXSR``, sends CAS and resumes.
 ``STATUS.CUR_SETPOINT`` changes and ``INT_STATUS.FREQ_DONE`` is set. The requirement is at most
-1,200 cycles from the request to the first command at the new set point, without the PHY's own
-handshake time. A channel in deep sleep adds its exit time (``TXDSM`` after the DSX) to that
-figure, because the device cannot take a command before it. A channel with queued requests is
+1,200 cycles, counted from the APB access that writes ``FREQ_REQ`` to the first command on each
+channel after ``dfi_init_start`` falls, less the cycles from the rise of ``dfi_init_start`` to
+the rise of ``dfi_init_complete`` (the later of the two channels where they differ). A channel
+in deep sleep adds its exit time (``TXDSM`` after the DSX) to that figure, because the device
+cannot take a command before it. A channel with queued requests is
 never in deep sleep, so the figure with full queues is not affected.
 
 The refresh debt is carried across the switch. It does not grow in self-refresh, so a switch
@@ -933,7 +939,8 @@ INT_STATUS         0x00C  W1C   LIST_DONE[0], LIST_ERR[1], FREQ_DONE[2], PHY_TIM
                                 CFG_ERR[13]
 INT_ENABLE         0x010  RW    MASK[13:0], one bit per INT_STATUS bit
 MRR_DATA0, 1       0x014  RO    DATA[7:0], MA[15:8], VALID[31]: last MRR of channel 0, 1
-LIST_STATUS        0x01C  RO    PC[5:0] of the last entry run, ERR_CODE[11:8] (1 illegal
+LIST_STATUS        0x01C  RO    PC[5:0], the ``CMD_LIST`` index (0 to 63) of the last entry
+                                run, ERR_CODE[11:8] (1 illegal
                                 type, 2 illegal opcode, 3 handshake timeout, 4 list ended
                                 with dfi_reset_n low, 5 MRR timeout)
 MAP_CTRL           0x020  RW    CH_BIT[3:0], reset 2
@@ -1000,10 +1007,13 @@ T10    TZQCAL[15:0], TOSCRUN[31:16]
 =====  ================================================================================
 
 Fields that span data, such as write-to-read, include the latencies, because every spacing is
-measured between the two command clocks. The active set is loaded from bank ``FREQ_TARGET`` at a
-switch, or from ``LOAD_SEL`` by ``TIMING_LOAD``, and set point 0's bank is loaded by INIT_START
-before the list runs. A ``TIMING_LOAD`` that lands within ``TXSR`` of an SRX holds traffic,
-refresh and sequences until ``TXSR`` of the newly loaded set has passed since that SRX.
+measured between the two command clocks. ``TCCDS`` and ``TCCDL`` are at least 2, because a
+granule holds the data bus for two phases. The active set is loaded from bank ``FREQ_TARGET`` at
+a switch, or from ``LOAD_SEL`` by ``TIMING_LOAD``, and set point 0's bank is loaded by INIT_START
+before the list runs. A spacing that runs when ``TIMING_LOAD`` copies a new set keeps the value
+it started with. ``TXSR`` and ``TXDSM`` are the exceptions. A ``TIMING_LOAD`` that lands within
+``TXSR`` of an SRX, or within ``TXDSM`` of a DSX, holds traffic, refresh and sequences until that
+spacing of the newly loaded set has passed since the SRX or DSX.
 
 Command list
 ~~~~~~~~~~~~
@@ -1029,9 +1039,14 @@ TYPE       Name         Fields and action
 An MRR result of a list goes to ``MRR_DATAn`` of its channel. The periodic MR4 and oscillator
 reads do not change ``MRR_DATAn``. A handshake timeout in a list or in a switch, and an
 illegal entry in a set point's MR list, leave both channels blocked (in self-refresh during a
-switch) until the next controller reset. A CMD with an opcode not in the allowed
-list stops the list with code 2. A REFAB waits on each channel of its mask for refresh room, as
-given in "Controller refresh", so a list may hold any number of them. A list also stops after LEN entries without an END, which counts as its END (at the end of
+switch) until the next controller reset. A handshake timeout in an init or retraining list sets
+``LIST_ERR`` with code 3, as well as ``PHY_TIMEOUT``. In a set point's MR list it sets
+``LIST_ERR`` with code 3 and ends the switch, without ``PHY_TIMEOUT``. A CMD with an opcode not
+in the allowed list stops the list with code 2. An illegal entry (code 1 or 2) in the init or
+retraining list releases both channels. After the init list they are left uninitialized, and
+after a retraining list traffic goes on, unless the list had pulsed the reset pin (see below).
+A REFAB waits on each channel of its mask for refresh room, as given in "Controller refresh", so
+a list may hold any number of them. A list also stops after LEN entries without an END, which counts as its END (at the end of
 LIST_INIT the channels become initialized), and an END ends any list early. INIT_START or
 RETRAIN_REQ written while another global sequence runs waits until that sequence has ended. While the init list runs,
 neither channel accepts traffic into its queues.
@@ -1077,7 +1092,8 @@ none of them moves it. A run that a list interrupts is neither the baseline nor 
 readout differs from the baseline by more than ``MAINT_OSC_CTRL.THRESH``,
 ``INT_STATUS.OSC_DRIFT`` of that channel is set, and with ``RETRAIN_EN`` the retraining list is
 run. For example, with a threshold of 100 and readouts of 4096, 4156 and 4216, the third
-readout is flagged although it is only 60 away from the second.
+readout is flagged although it is only 60 away from the second. Drift found before a retraining
+run starts is served by that run, and drift found while it runs starts one more run after it.
 
 MRR timeout
 ~~~~~~~~~~~
