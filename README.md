@@ -131,6 +131,25 @@ RTL of this release unless the row names an earlier commit.
 | Gate-level reset from X, unit netlists of the previous release | every control output known | 10 of 10 units | `make gate-reset-units` |
 | top_smoke with one unit's netlist in pdc_top, previous release | pass | 9 of 9 units, and the routed pdc_wr_buf | `make gate-smoke GATE_UNIT=<unit>` |
 
+The performance rows were run under these conditions. Every AXI burst is INCR with 32-byte
+beats and an AxQOS drawn from 0 to 15 (thresholds 4, 8 and 12), and R and B are always ready. A
+port that saturates keeps requests queued, so only its limits of 32 reads and 16 writes hold it.
+Settings not named are the reset values, with `MAP_CTRL.CH_BIT` 2, per-bank refresh, `REF_RATE`
+0, no display port, no regulator and no power states. Traffic runs at set point 0 unless the row
+switches.
+
+| Row | Traffic | Settings | Measured |
+|---|---|---|---|
+| Linear 4 KB reads | 4 KB reads on all four ports, 32 outstanding per port, IDs 0 to 3 at random, one linear stream per port from a start drawn from the seed | open pages, no hashing, watermarks 30 and 16, batches 16, refresh `POSTPONE` 64, `PULLIN` 32, `URGENT` 48, `AB_THRESH` 200, `SEQ_DEBT` 16 | utilization over 20,000 cycles after 3,000 |
+| Random 64-byte | 64-byte bursts on all four ports, ID 0, a write with probability 1/3, addresses uniform over the first 1 GB | adaptive pages (`ADAPT_MIN` 0, `ADAPT_MAX` 64, `ADAPT_STEP` 4), bank hashes 0x11111 and 0x22222, bank-group hashes 0x04444 and 0x08888, watermarks 30 and 16, batches 16, refresh `POSTPONE` 64, `PULLIN` 8, `URGENT` 48, `AB_THRESH` 120, `SEQ_DEBT` 8 | utilization over 20,000 cycles after 3,000 |
+| Display worst read latency | port 0 sends 600 64-byte reads (ID 0, at most 8 outstanding) to random addresses in 1 GB, 10 to 40 cycles apart, from cycle 2,000; ports 1 to 3 as in the random row | as the random row, with `QOS_DISPLAY.PORTS` 1, `CRIT_AGE` 150, `QOS_REG0` on with `RATE` 64 and `LIMIT` 64 | first cycle of ARVALID to the last R beat |
+| Switch with full queues | 64-byte reads and writes on all four ports at their limits, ID 0, random rows of four banks per channel; switches 0 to 1, 1 to 2 and 2 to 0, 3,000 cycles apart; PHY handshake of 40 cycles | open pages, no hashing, watermarks 24 and 8, refresh `POSTPONE` 64, `PULLIN` 8, `URGENT` 48, `AB_THRESH` 120, `SEQ_DEBT` 8 | start of the APB write of `FREQ_REQ` to the first command on each channel after `dfi_init_start` falls, less the time `dfi_init_start` is high, worse channel; this leaves out the 2 cycles from the rise of `dfi_init_complete` to the fall of `dfi_init_start`, which the specification counts |
+| Switch with refresh postponed | 32-byte reads from all four ports to row 21 of every bank until each device owes 5 refreshes per bank, then the request and six 64-byte writes per port to channel 0 | open pages, watermarks 16 and 4, refresh `POSTPONE` 96, `PULLIN` 0, `URGENT` 88, `AB_THRESH` 200, `SEQ_DEBT` 16 | as the row above |
+| Display read to a streamed bank | ports 1 to 3 stream 64-byte reads (IDs 1 to 3, 16 outstanding) to one row of bank 6 of channel 0; port 0 sends 24 32-byte reads to another row of that bank, 60 to 200 cycles apart | open pages, no hashing, `QOS_DISPLAY.PORTS` 1, `CRIT_AGE` 150 | first cycle of ARVALID to the R beat |
+| Scattered row misses | channel bench, 2,000 one-granule reads cycling over the 16 banks with a new row every 16 | closed pages | spacing of each ACT1 from the ACT1s before it |
+| Linear row hits | channel bench, 4,000 whole-line reads from four ports to one row, alternating banks 0 and 4 | open pages | data on the bus after 1,000 cycles |
+| Masked-write pairs | channel bench, about 2,000 whole-line writes to one row, alternating banks 4 and 8, with every twelfth a masked line to bank 0 | open pages | column commands per cycle in the steady state |
+
 The hold miss of the whole pdc_top is on write-data pins driven straight from admission
 registers. Layout gives pdc_wr_buf a minimum input delay of 0 on those inputs, and hold repair
 then leaves +12.7 ps at BC. Units are placed and routed alone, each from the RTL shown. A unit
@@ -173,6 +192,10 @@ pdc_freq_chg, pdc_qos, pdc_power and pdc_maint are sized by their pins.
   at its minimum some rows close by PREPB where the last hit could have carried an
   auto-precharge in phase 0. Holding those hits for phase 0 moved the display test to 444
   cycles, so the policy keeps its phase-1 view.
+- The second column of a two-granule access can come up to two cycles after the cycle in which
+  its spacings allow it (3 nCK after the spacings in the example of the specification), and the
+  entry cost C of the LEAD rule has no term for that delay. The bound is checked in simulation
+  only.
 - A forced miss closes its row after two column grants to the bank even when older promoted
   hits remain, which then reopen it. The limit of two was not tuned.
 - The age cap is proved by parts only for the timing engine and promotion. The scheduler's part
