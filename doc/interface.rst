@@ -766,12 +766,12 @@ an MWR, it also waits ``TCCDMW`` after the last MWR to its bank, which may belon
 access and may have been sent before the first column. When it carries the auto-precharge, it
 waits until that precharge meets ``TRAS``. An ACT1 or ACT2 that wants the same phase still goes
 first, so the second column can come a few nCK after these spacings. It goes at the latest in
-the second cycle after the first cycle in which each of them, counted in whole cycles from the
-cycle of its command, has passed. For example, take a WR to bank 15 in cycle *n*, phase 0, an
-MWR to bank 1 in cycle *n* + 1, phase 0, and an ACT1 to bank 0 in cycle *n* + 2, phase 0, with
-``TCCDL`` of 4 and ``TCCDS`` of 2. The second WR of the access is legal from cycle *n* + 2,
-phase 0, and goes in cycle *n* + 3, phase 1, after the ACT1 and its ACT2. It is 3 nCK late and
-within the whole-cycle bound of cycle *n* + 4.
+cycle ``c + ceil(t / 2) + 2``, taking the largest value over its spacings, where *c* is the cycle
+of the command that starts a spacing of *t* nCK. For example, take a WR to bank 15 in cycle
+*n*, phase 0, an MWR to bank 1 in cycle *n* + 1, phase 0, and an ACT1 to bank 0 in cycle *n* + 2,
+phase 0, with ``TCCDL`` of 4 and ``TCCDS`` of 2. The second WR of the access is legal from cycle
+*n* + 2, phase 0, and goes in cycle *n* + 3, phase 1, after the ACT1 and its ACT2. It is 3 nCK
+late and within the bound of cycle *n* + 4.
 
 A write batch also ends early, once it has sent ``WR_BATCH`` column commands, when none of its
 writes can be activated or hit (none is queued for a closed bank that is ready for an ACT, and
