@@ -506,8 +506,9 @@ TRRD and TFAW are the exceptions to this end-to-start rule. They hold between th
 of two activations (``clock(ACT1 of B) - clock(ACT1 of A) >= TRRD``) and, separately, between
 their second parts. The fifth of any five ACT1s comes at least ``TFAW`` nCK after the first,
 ``clock(ACT1 5) - clock(ACT1 1) >= TFAW``, and the same holds for ACT2s. Counting from ACT2 to
-the next ACT1 would add the length of the ACT itself to every spacing. The controller sends the second part of ACT and MRW exactly two nCK after the
-first (one cycle later, in the same phase), so both spacings come out the same.
+the next ACT1 would add the length of the ACT itself to every spacing. The controller sends the
+second part of ACT and MRW exactly two nCK after the first (one cycle later, in the same phase),
+so both spacings come out the same.
 
 =============  ============  ===========================  =========
 From           To            Scope                        Field
@@ -682,8 +683,8 @@ clear, when the debt reaches ``AB_THRESH``, before self-refresh entry with the d
 firmware must set ``AB_THRESH`` from 1 to ``POSTPONE``. An ``AB_THRESH`` of 0 disables the REFAB
 at a threshold. A debt above ``POSTPONE`` sets ``INT_STATUS.REF_OVERFLOW`` while it lasts. The
 debt is kept and not clipped (up to 1,023), so every interval that passed while refresh could
-not run, for example during a long PHY update, is paid back afterwards. An MR4 code above ``REF_CTRL2.ALARM_CODE`` sets
-``INT_STATUS.MR4_ALARM``.
+not run, for example during a long PHY update, is paid back afterwards. An MR4 code above
+``REF_CTRL2.ALARM_CODE`` sets ``INT_STATUS.MR4_ALARM``.
 
 A write to ``REF_CTRL`` applies to the refreshes chosen after it. A REFPB that was chosen before
 it still goes out, at most four cycles after the new value is in force, and ends at or above
@@ -848,8 +849,8 @@ runs the target's MR list (``LIST_SPn``), performs the PHY frequency handshake, 
 channel after ``dfi_init_start`` falls, less the cycles from the rise of ``dfi_init_start`` to
 the rise of ``dfi_init_complete`` (the later of the two channels where they differ). A channel
 in deep sleep adds its exit time (``TXDSM`` after the DSX) to that figure, because the device
-cannot take a command before it. A channel with queued requests is
-never in deep sleep, so the figure with full queues is not affected.
+cannot take a command before it. A channel with queued requests is never in deep sleep, so the
+figure with full queues is not affected.
 
 The refresh debt is carried across the switch. It does not grow in self-refresh, so a switch
 requested with the debt at ``POSTPONE`` and the write queue above ``SCHED_WM.WR_HI`` still pays
