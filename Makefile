@@ -21,7 +21,7 @@
 #   make model            protocol models in model/
 #   make formal           SymbiYosys proofs in formal/, PASS or FAIL per proof
 #   make synth            ORFS synthesis for ASAP7 into build/syn, outside CI
-#   make sta              timing of that netlist before placement, WC setup and BC hold
+#   make sta              timing of that netlist before placement, WC setup, BC hold, reset pins
 #   make syn-units        synth and sta of each unit alone, table in build/syn/units.tsv
 #   make pnr UNIT=<unit>  placement and routing of one unit, checked by syn/pnr_check.py
 #   make gate-reset       netlist from unknown state in Icarus, control outputs known
@@ -254,9 +254,10 @@ synth:
 	@test -n "$${FLOW_HOME:-}" || { echo "synth: FLOW_HOME is not set"; exit 1; }
 	$(SYN_FLOW) NUM_CORES=$(SYN_CORES) synth
 
-# Timing of the synthesized netlist before placement, setup at WC and hold at BC. The reports
-# are checked by syn/sta_check.py, which fails on a missing file or key or a line it cannot
-# parse. Negative slack is reported and does not fail the target.
+# Timing of the synthesized netlist before placement, setup at WC and hold at BC, recovery and
+# removal at both, and the paths between clk and pclk under their max delay. The reports are
+# checked by syn/sta_check.py, which fails on a missing file or key or a line it cannot parse.
+# Negative slack is reported and does not fail the target.
 sta:
 	@test -n "$${FLOW_HOME:-}" || { echo "sta: FLOW_HOME is not set"; exit 1; }
 	@test -f $(SYN_RESULTS)/1_synth.odb || { echo "sta: no netlist, run make synth first"; exit 1; }

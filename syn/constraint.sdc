@@ -12,10 +12,18 @@ if {[llength [get_ports -quiet clk]] > 0} {
 }
 if {[llength [get_ports -quiet pclk]] > 0} {
   create_clock -name pclk -period $pclk_period [get_ports pclk]
-  # The only crossing is pdc_apb_cdc. Its payload is held stable from before the request rises
-  # until after the acknowledge returns, and request and acknowledge pass pdc_sync_2ff, so no
-  # path between the clocks is timed.
-  set_clock_groups -asynchronous -group {clk} -group {pclk}
+
+  # The clocks are asynchronous and the only crossing is pdc_apb_cdc. Its payload is sampled
+  # directly in the other clock and must settle before the request or acknowledge has passed
+  # the two pdc_sync_2ff flops, so every path between the clocks is bounded by one clk period
+  # and only hold is cut. We give no asynchronous clock group, because OpenSTA drops every
+  # register path of such a group before it looks at a max delay on it. OpenSTA has no
+  # -datapath_only either, and -ignore_clock_latency is its equivalent.
+  foreach {launch capture} {pclk clk clk pclk} {
+    set_max_delay -ignore_clock_latency $clk_period \
+      -from [get_clocks $launch] -to [get_clocks $capture]
+    set_false_path -hold -from [get_clocks $launch] -to [get_clocks $capture]
+  }
 }
 
 # APB ports belong to pclk, every other port to clk
@@ -82,10 +90,20 @@ foreach {clock period apb} [list clk $clk_period 0 pclk $pclk_period 1] {
   }
 }
 
-# The reset inputs are asserted asynchronously and released through pdc_rst_sync, so the
-# paths from the ports themselves carry no timing.
-foreach reset {rst_n presetn} {
-  if {[llength [get_ports -quiet $reset]] > 0} {
-    set_false_path -from [get_ports $reset]
+# The reset pins of the pdc_rst_sync flops are asserted asynchronously and released in their
+# own clock, so they are the only reset pins left untimed. Every other reset pin is checked for
+# recovery and removal. A reset port of a unit alone stands for the synchronized reset of
+# pdc_top and has the port delays of its clock like any other input.
+proc pdc_sync_reset_pins {} {
+  set pins {}
+  foreach pin [all_registers -async_pins] {
+    if {[regexp {(^|[./])u_[a-z_]*rst_sync[./]} [get_full_name $pin]]} {
+      lappend pins $pin
+    }
   }
+  return $pins
+}
+set pdc_sync_resets [pdc_sync_reset_pins]
+if {[llength $pdc_sync_resets] > 0} {
+  set_false_path -to $pdc_sync_resets
 }

@@ -1,7 +1,9 @@
 # Static timing of the synthesized netlist before placement, run with openroad
 
-# Clocks are ideal and nets carry no wire load, so the figures are logic delay only. Resets
-# are not buffered before placement, so we time data pins and leave recovery and removal out.
+# Clocks are ideal and nets carry no wire load, so the figures are logic delay only. Recovery
+# and removal are searched apart from setup and hold, both at this corner. The reset nets are
+# not buffered before placement, so a reset driven from a flop shows its whole fanout on one
+# pin and its figures are pessimistic until the layout has buffered it.
 
 set corner  $::env(PDC_STA_CORNER)
 set out_dir $::env(PDC_STA_OUT)
@@ -132,6 +134,83 @@ foreach path_end $internal_ends {
   puts $internal_file [path_row $path_end]
 }
 close $internal_file
+set internal_slack none
+if {[llength $internal_ends] > 0} {
+  set internal_slack [get_property [lindex $internal_ends 0] slack]
+}
+set internal_ends {}
+
+# Recovery and removal, one path per reset pin. The worst paths of each check and every
+# failing one go to reset.tsv.
+sta::set_recovery_removal_checks_enabled 1
+set reset_pins [all_registers -async_pins]
+set reset_file [open $out_dir/$corner.reset.tsv w]
+puts $reset_file "check\t$header"
+array set reset_figures {}
+foreach {check reset_delay} {recovery max removal min} {
+  set reset_ends {}
+  if {[llength $reset_pins] > 0} {
+    set reset_ends [find_timing_paths -path_delay $reset_delay -to $reset_pins \
+                      -group_path_count 100000000 -endpoint_path_count 1 -sort_by_slack]
+  }
+  set reset_failing 0
+  set index 0
+  foreach path_end $reset_ends {
+    set slack [get_property $path_end slack]
+    if {$slack < 0} {
+      incr reset_failing
+    }
+    if {$index < $paths || $slack < 0} {
+      puts $reset_file "$check\t[path_row $path_end]"
+    }
+    incr index
+  }
+  set reset_figures($check,endpoints) [llength $reset_ends]
+  set reset_figures($check,failing) $reset_failing
+  if {[llength $reset_ends] > 0} {
+    set reset_figures($check,slack) [format "%.1f" [get_property [lindex $reset_ends 0] slack]]
+  } else {
+    set reset_figures($check,slack) none
+  }
+  set reset_ends {}
+}
+close $reset_file
+sta::set_recovery_removal_checks_enabled 0
+
+# Paths between clk and pclk, which carry the max delay of the constraints instead of a clock
+# relation. Where both clocks have ports there must be some, or the bound did not apply. Path
+# ends do not survive the next search, so each direction is summed up before the next.
+set crossing_count 0
+set crossing_slack none
+if {[llength [get_ports -quiet pclk]] > 0 && [llength [get_ports -quiet clk]] > 0} {
+  foreach {launch capture} {pclk clk clk pclk} {
+    set crossing_ends [find_timing_paths -path_delay max -from [get_clocks $launch] \
+                         -to [get_clocks $capture] -group_path_count 100000000 \
+                         -endpoint_path_count 1 -sort_by_slack]
+    if {[llength $crossing_ends] > 0} {
+      set slack [get_property [lindex $crossing_ends 0] slack]
+      if {$crossing_slack eq "none" || $slack < $crossing_slack} {
+        set crossing_slack $slack
+      }
+    }
+    incr crossing_count [llength $crossing_ends]
+    set crossing_ends {}
+  }
+  if {$crossing_count == 0} {
+    error "no timed path between clk and pclk"
+  }
+  sta::redirect_file_begin $out_dir/$corner.crossing.rpt
+  foreach {launch capture} {pclk clk clk pclk} {
+    report_checks -path_delay max -from [get_clocks $launch] -to [get_clocks $capture] \
+      -group_path_count 3 -endpoint_path_count 1 -digits 1
+  }
+  sta::redirect_file_end
+}
+
+set reset_ports 0
+foreach reset {rst_n presetn} {
+  incr reset_ports [llength [get_ports -quiet $reset]]
+}
 
 # Summary, one key and value a line
 set summary [open $out_dir/$corner.summary w]
@@ -143,14 +222,26 @@ if {$endpoint_count > 0} {
 } else {
   puts $summary "worst_slack_ps\tnone"
 }
-if {[llength $internal_ends] > 0} {
-  puts $summary [format "internal_slack_ps\t%.1f" [get_property [lindex $internal_ends 0] slack]]
+if {$internal_slack ne "none"} {
+  puts $summary [format "internal_slack_ps\t%.1f" $internal_slack]
 } else {
   puts $summary "internal_slack_ps\tnone"
 }
 puts $summary [format "total_negative_slack_ps\t%.1f" \
                  [expr {[sta::total_negative_slack_cmd $delay] * 1e12}]]
 puts $summary "failing_endpoints\t$failing"
+puts $summary "crossing_endpoints\t$crossing_count"
+if {$crossing_slack eq "none"} {
+  puts $summary "crossing_slack_ps\tnone"
+} else {
+  puts $summary [format "crossing_slack_ps\t%.1f" $crossing_slack]
+}
+puts $summary "reset_ports\t$reset_ports"
+foreach check {recovery removal} {
+  puts $summary "${check}_endpoints\t$reset_figures($check,endpoints)"
+  puts $summary "${check}_slack_ps\t$reset_figures($check,slack)"
+  puts $summary "${check}_failing\t$reset_figures($check,failing)"
+}
 puts $summary "cells\t[llength [get_cells *]]"
 puts $summary "registers\t[llength [all_registers -cells]]"
 puts $summary [format "area_um2\t%.1f" [expr {[rsz::design_area] * 1e12}]]

@@ -18,6 +18,15 @@ SUMMARY_KEYS = {
     "internal_slack_ps": float,
     "total_negative_slack_ps": float,
     "failing_endpoints": int,
+    "crossing_endpoints": int,
+    "crossing_slack_ps": float,
+    "reset_ports": int,
+    "recovery_endpoints": int,
+    "recovery_slack_ps": float,
+    "recovery_failing": int,
+    "removal_endpoints": int,
+    "removal_slack_ps": float,
+    "removal_failing": int,
     "cells": int,
     "registers": int,
     "area_um2": float,
@@ -25,6 +34,8 @@ SUMMARY_KEYS = {
 
 PATH_COLUMNS = ["slack_ps", "levels", "arrival_ps", "startpoint", "endpoint"]
 UNIT_COLUMNS = ["unit", "endpoints", "failing"] + PATH_COLUMNS
+RESET_COLUMNS = ["check"] + PATH_COLUMNS
+RESET_CHECKS = ("recovery", "removal")
 
 
 class ReportError(Exception):
@@ -54,7 +65,7 @@ def read_summary(path):
         key, text = parts
         if key in values:
             raise ReportError(f"{where}: {key} given twice")
-        if key in ("worst_slack_ps", "internal_slack_ps") and text == "none":
+        if key.endswith("_slack_ps") and text == "none":
             values[key] = None
         else:
             values[key] = number(SUMMARY_KEYS[key], text, where)
@@ -118,6 +129,33 @@ def check_corner(directory, corner):
         raise ReportError(f"{base}.internal.tsv: first row does not match internal_slack_ps")
     if not re.search(r"^Startpoint: ", "\n".join(read_lines(report)), re.MULTILINE):
         raise ReportError(f"{report}: no path in the report")
+
+    # recovery and removal
+    resets = read_table(Path(f"{base}.reset.tsv"), RESET_COLUMNS)
+    for check in RESET_CHECKS:
+        rows = [row for row in resets if row["check"] == check]
+        endpoints = summary[f"{check}_endpoints"]
+        failing_rows = [row for row in rows if row["slack_ps"] < 0]
+        if len(failing_rows) != summary[f"{check}_failing"]:
+            raise ReportError(f"{base}.reset.tsv: {len(failing_rows)} failing {check} rows, "
+                              f"summary says {summary[f'{check}_failing']}")
+        if (endpoints == 0) != (summary[f"{check}_slack_ps"] is None) or \
+                (endpoints > 0 and (not rows or abs(rows[0]["slack_ps"]
+                                                     - summary[f"{check}_slack_ps"]) > 0.05)):
+            raise ReportError(f"{base}.reset.tsv: first {check} row does not match the summary")
+        if summary["reset_ports"] > 0 and endpoints == 0:
+            raise ReportError(f"{base}.summary: no {check} check, the reset pins are not timed")
+    if any(row["check"] not in RESET_CHECKS for row in resets):
+        raise ReportError(f"{base}.reset.tsv: unknown check")
+
+    # paths between the clocks, under the max delay of the constraints
+    if summary["crossing_endpoints"] > 0:
+        crossing = Path(f"{base}.crossing.rpt")
+        if not re.search(r"^\s*\S+\s+\S+\s+max_delay$", "\n".join(read_lines(crossing)),
+                         re.MULTILINE):
+            raise ReportError(f"{crossing}: the paths between the clocks carry no max delay")
+    elif summary["crossing_slack_ps"] is not None:
+        raise ReportError(f"{base}.summary: crossing slack without a crossing path")
     return summary, worst, internal, units
 
 
@@ -138,6 +176,14 @@ def main():
           f"{summary['failing_endpoints']} of {summary['endpoints']} endpoints failing")
     print(f"sta: {summary['cells']} cells, {summary['registers']} registers, "
           f"area {summary['area_um2']:.1f} um2")
+    for check in RESET_CHECKS:
+        slack = summary[f"{check}_slack_ps"]
+        print(f"sta: {args.corner} {check}, worst slack "
+              f"{'none' if slack is None else f'{slack:.1f} ps'}, "
+              f"{summary[f'{check}_failing']} of {summary[f'{check}_endpoints']} reset pins failing")
+    if summary["crossing_endpoints"]:
+        print(f"sta: clk and pclk crossing, {summary['crossing_endpoints']} endpoints under the "
+              f"max delay, worst slack {summary['crossing_slack_ps']:.1f} ps")
     top = worst[0]
     print(f"sta: worst path {top['levels']} levels, {top['startpoint']} -> {top['endpoint']}")
     if internal:
