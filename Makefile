@@ -298,7 +298,8 @@ syn-units:
 
 # Layout of one unit through the whole flow (make pnr UNIT=<unit>), or of every unit in
 # PNR_UNITS in turn (make pnr). Each unit has its own flow variant, shared with syn-units, and
-# its figures are checked by syn/pnr_check.py after routing. Outside CI.
+# its setup, hold, recovery and removal at WC and BC are checked by syn/pnr_check.py after
+# routing. Outside CI.
 PNR_UNITS ?= pdc_wr_buf pdc_apb_cdc pdc_addr_map pdc_port_rd pdc_port_wr pdc_dfi_if pdc_admit \
              pdc_rd_return pdc_wr_queue pdc_rd_queue
 PNR_CORES ?= 3

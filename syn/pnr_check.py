@@ -2,9 +2,9 @@
 """Check the figures of routed units and print one table row a unit.
 
 A missing report, a missing key or a line that does not parse is an error. A unit passes
-when every net is routed, the router left no DRC violation, no setup or hold slack is
-negative at WC or BC, and every port but a clock has a minimum and a maximum delay in the
-constraints of the routed design.
+when every net is routed, the router left no DRC violation, no setup, hold, recovery or
+removal slack is negative at WC or BC, and every port but a clock has a minimum and a
+maximum delay in the constraints of the routed design.
 """
 
 import argparse
@@ -13,7 +13,7 @@ import sys
 from pathlib import Path
 
 CORNERS = ("WC", "BC")
-CHECKS = ("setup", "hold")
+CHECKS = ("setup", "hold", "recovery", "removal")
 
 SUMMARY_KEYS = {
     "design": str,
@@ -41,7 +41,8 @@ DRC_LINE = re.compile(r"\[INFO DRT-0199\]\s+Number of violations = (\d+)\.?\s*$"
 ELAPSED_LINE = re.compile(r"^Total\s+(\d+)\s+(\d+)\s*$")
 
 COLUMNS = ["unit", "cells", "macros", "area_um2", "util_pct", "setup_wns_wc", "setup_tns_wc",
-           "setup_wns_bc", "hold_wns_wc", "hold_wns_bc", "hold_tns_bc", "nets", "unrouted",
+           "setup_wns_bc", "hold_wns_wc", "hold_wns_bc", "hold_tns_bc", "recovery_wns",
+           "removal_wns", "nets", "unrouted",
            "drc", "minutes", "peak_gb", "result"]
 
 
@@ -170,6 +171,13 @@ def read_elapsed(path):
     return int(totals[0].group(1)), int(totals[0].group(2))
 
 
+def reset_wns(summary, check):
+    """Worst slack of a reset check over both corners, none for a unit without reset pins."""
+    slacks = [summary[f"{check}_wns_ps_{corner}"] for corner in CORNERS
+              if summary[f"{check}_endpoints_{corner}"] > 0]
+    return f"{min(slacks):.1f}" if slacks else "none"
+
+
 def check_unit(work, unit):
     reports = work / "reports/asap7/pdc" / unit
     summary = read_summary(reports / "pnr/pnr.summary")
@@ -213,6 +221,7 @@ def check_unit(work, unit):
            f"{summary['setup_wns_ps_BC']:.1f}",
            f"{summary['hold_wns_ps_WC']:.1f}", f"{summary['hold_wns_ps_BC']:.1f}",
            f"{summary['hold_tns_ps_BC']:.1f}",
+           reset_wns(summary, "recovery"), reset_wns(summary, "removal"),
            summary["routed_nets"], unrouted, drc, f"{seconds / 60:.0f}", f"{memory / 1024:.1f}",
            "FAIL" if problems else "PASS"]
     worst = [row_ for row_ in paths if row_["slack_ps"] < 0]

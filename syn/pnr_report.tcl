@@ -93,12 +93,24 @@ puts $summary [format "utilization_pct\t%.1f" [expr {100.0 * ($cell_area + $macr
 puts $summary "signal_nets\t$signal_nets"
 puts $summary "routed_nets\t$routed_nets"
 
-# Setup and hold at both corners, one path per endpoint. The worst 10 of each and every
-# failing one go to paths.tsv.
+# Setup, hold, recovery and removal at both corners, one path per endpoint. The worst 10 of
+# each and every failing one go to paths.tsv. The reset checks are searched on their own, so
+# that the setup and hold figures stay those of the data pins. A unit without a reset port
+# has no reset pin to time.
+set reset_pins [all_registers -async_pins]
+set has_reset_port [expr {[llength [get_ports -quiet rst_n]] + [llength [get_ports -quiet presetn]] > 0}]
 foreach corner {WC BC} {
-  foreach {check delay} {setup max hold min} {
-    set path_ends [find_timing_paths -corner $corner -path_delay $delay \
-                     -group_path_count 100000000 -endpoint_path_count 1 -sort_by_slack]
+  foreach {check delay} {setup max hold min recovery max removal min} {
+    set reset_check [expr {$check in {recovery removal}}]
+    sta::set_recovery_removal_checks_enabled $reset_check
+    set path_ends {}
+    if {!$reset_check} {
+      set path_ends [find_timing_paths -corner $corner -path_delay $delay \
+                       -group_path_count 100000000 -endpoint_path_count 1 -sort_by_slack]
+    } elseif {[llength $reset_pins] > 0} {
+      set path_ends [find_timing_paths -corner $corner -path_delay $delay -to $reset_pins \
+                       -group_path_count 100000000 -endpoint_path_count 1 -sort_by_slack]
+    }
     set endpoints [llength $path_ends]
     set tns 0.0
     set failing 0
@@ -117,10 +129,10 @@ foreach corner {WC BC} {
       }
       incr index
     }
-    if {$endpoints == 0} {
+    if {$endpoints == 0 && (!$reset_check || $has_reset_port)} {
       error "no timed endpoint for $check at $corner"
     }
-    set wns [get_property [lindex $path_ends 0] slack]
+    set wns [expr {$endpoints > 0 ? [get_property [lindex $path_ends 0] slack] : 0.0}]
     puts $summary "${check}_endpoints_$corner\t$endpoints"
     puts $summary [format "${check}_wns_ps_$corner\t%.1f" $wns]
     puts $summary [format "${check}_tns_ps_$corner\t%.1f" $tns]
