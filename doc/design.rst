@@ -1434,14 +1434,28 @@ Constraint          Value
 Input delay         30 % of the period (max), 5 % (min), 0 (min) on the write-data inputs
                     of pdc_wr_buf
 Output delay        30 % of the period (max), 0 (min)
-Resets              no timing from ``rst_n`` and ``presetn``
+Crossing            1 ``clk`` period (2.133 ns) max between ``clk`` and ``pclk``, clock
+                    latency ignored, no hold check
+Resets              recovery and removal on every reset pin but those of pdc_rst_sync
 ==================  ==========================================================================
 
-The only crossing is pdc_apb_cdc, whose payload is held stable while the request and
-acknowledge pass pdc_sync_2ff, so the two clocks are declared asynchronous. The resets are
-asserted asynchronously and released through pdc_rst_sync. Recovery and removal are left out
-before placement, because the reset nets are not buffered yet, so only data pins are timed.
-A unit without a ``clk`` port (pdc_addr_map) is timed port to port against a virtual clock.
+The only crossing is pdc_apb_cdc. Its payload is sampled directly in the other clock and must
+settle before the request or acknowledge has passed the two flops of pdc_sync_2ff, so every path
+between the clocks is bounded by one ``clk`` period. The two clocks are not declared as an
+asynchronous clock group, because OpenSTA drops the register paths of such a group before it
+applies a max delay to them. On the pdc_apb_cdc netlist, with the group and the max delay
+both given, the path from ``xfer_rdata_c`` to the APB read data was not reported at all.
+OpenSTA has no ``-datapath_only``, and ``-ignore_clock_latency`` does the same. Hold is not
+checked between the clocks.
+
+The reset pins are asserted asynchronously and released through pdc_rst_sync. Only the reset
+pins of the pdc_rst_sync flops are untimed, found by their instance names (``u_*rst_sync``).
+Every other reset pin is checked for recovery and removal, apart from setup and hold. In a unit
+laid out alone, ``rst_n`` stands for the synchronized reset of pdc_top and gets the input delays
+of every other ``clk`` port. Before placement the reset nets are not buffered, so a reset
+driven from a flop shows its whole fanout on one pin, and its recovery figure at pdc_top is
+pessimistic until layout. A unit without a ``clk`` port (pdc_addr_map) is timed port to port
+against a virtual clock.
 
 Two Yosys options in ``SYNTH_ARGS`` differ from the flow defaults. ``-noabc`` skips the generic ABC run inside
 ``synth``, because the flow maps with its own liberty-aware ABC afterwards. ``-noshare`` turns
@@ -1460,7 +1474,8 @@ Running it
 Target                                              Result
 ==================================================  ============================================
 ``make synth``                                      netlist of pdc_top in ``build/syn``
-``make sta``                                        WC setup and BC hold of that netlist
+``make sta``                                        WC setup, BC hold, recovery and removal at
+                                                    both corners, and the crossing paths
 ``make synth sta DESIGN_NAME=u FLOW_VARIANT=u``     one unit ``u`` alone
 ``make syn-units``                                  every unit alone, table in
                                                     ``build/syn/units.tsv``
@@ -1470,9 +1485,11 @@ Target                                              Result
 ==================================================  ============================================
 
 ``make sta`` writes, for each corner, a summary, the worst paths, every failing endpoint, the
-worst register-to-register paths and the worst path of every unit, and then checks them with
+worst register-to-register paths, the worst path of every unit, the worst and failing recovery
+and removal paths and a report of the paths between the clocks, and then checks them with
 ``syn/sta_check.py``. A missing report, a missing key or a line that does not parse fails the
-target. Negative slack does not fail it. Units are named by their instance chain with the
+target, and so do a design with a reset port and no timed reset pin, and crossing paths that
+do not carry the max delay. Negative slack does not fail it. Units are named by their instance chain with the
 generate scopes left out, so both channels share one row (for example
 ``u_channel.u_sched.u_bank_timing``).
 
@@ -1555,11 +1572,11 @@ global-route parasitics and the figures below come from the extracted ones.
 
 After routing, ``syn/pnr_report.tcl`` reads the extracted parasitics and times the unit at WC
 and BC with propagated clocks, and ``syn/pnr_check.py`` checks the result. A unit passes when
-every net with two or more pins is routed, the detailed router leaves no violation, no setup
-or hold slack is negative at either corner, and every port but a clock has both a minimum and
-a maximum delay in the routed constraints. A missing report, a missing key or a line that does
-not parse fails the target. The reset of a unit alone comes from a port with no timing, so
-recovery and removal are not checked here.
+every net with two or more pins is routed, the detailed router leaves no violation, no setup,
+hold, recovery or removal slack is negative at either corner, and every port but a clock has
+both a minimum and a maximum delay in the routed constraints. A missing report, a missing key
+or a line that does not parse fails the target. Recovery and removal are searched on the reset
+pins alone, so the setup and hold figures stay those of the data pins.
 
 A unit alone has no neighbours, so its ports carry the budgets of the constraint table. The
 port delays are measured from the clock pin of one of the unit's own registers rather than
