@@ -1241,6 +1241,16 @@ pass through pdc_sync_2ff. The address, write data and read data are held still 
 and are sampled directly in the other clock, so they need a max-delay constraint rather than a
 synchronizer.
 
+The payload flops follow ``pwrite``, ``paddr`` and ``pwdata`` in every cycle where the crossing
+is idle (no request and no acknowledge), and hold from the edge that raises the request. We do
+not load them with the start of an access, because the start depends on the pending and up
+flags of the APB side, which ``presetn`` clears asynchronously. If ``presetn`` fell inside the
+setup window of the starting edge, each of the 46 flops loaded by the start could keep the old
+access or take the new one, and a write of 0x30 to ``CTRL`` followed by 0x1 to ``INT_STATUS``
+could reach the registers as 0x31 to ``CTRL``. With the payload loaded while idle, the request
+flop alone decides. It either rises with the whole access or stays low, and the access then
+completes in the controller or is dropped.
+
 Resets
 ~~~~~~
 
@@ -1262,7 +1272,15 @@ one, so it drops the moment ``rst_n`` falls. An APB access starts its crossing o
 up flags are set. A controller reset under a pending access clears the request flop, and the APB
 side then ends the access with PSLVERR. When the reset lands in the one cycle where PREADY is
 already high with OKAY, we force PSLVERR from the controller-up flag, so no access completes
-without an error while the controller side is in reset. The bound checker of pdc_top checks each
+without an error while the controller side is in reset.
+
+The flops of the APB side load on the request and acknowledge, which the controller reset
+clears asynchronously. When that reset falls at the edge of a response, the pending flag, PREADY
+and PSLVERR can each take the response or keep waiting. The pending flag is dropped in any
+cycle outside an access phase and PSLVERR is driven only with PREADY, so every split ends in
+exactly one response, with PSLVERR. On the ``clk`` side every flop of the crossing and of
+pdc_regs is cleared by ``ctrl_rst_n`` itself, so a load half taken as that reset falls is
+overwritten by the reset. The bound checker of pdc_top checks each
 AXI handshake and PREADY against these resets.
 
 Note that in simulation a synchronizer whose first stage starts at its reset value gives the

@@ -257,6 +257,23 @@ Every row that is not covered yet is listed in "Pontarlier-DMC", section "Known 
      - An urgent refresh chooses one target, a closed bank first, blocks ACTs to that bank
        alone, closes it and refreshes it.
      - top_ref_urgent_open, ch_ref_urgent_open
+   * - R30
+     - ``presetn`` falls inside the setup window of the ``pclk`` edge that starts an APB access.
+       The start came from the pending and up flags, which ``presetn`` clears asynchronously,
+       and it loaded the request, write flag, address and write data (46 flops), which
+       ``presetn`` does not clear. Each flop could keep the old access or take the new one, so
+       0x30 to ``CTRL`` followed by 0x1 to ``INT_STATUS`` could reach the registers as 0x31 or
+       0x01 to ``CTRL``.
+     - High
+     - The payload is loaded in every cycle where the crossing is idle and holds from the edge
+       that raises the request, so the request flop alone decides and the access starts whole
+       or not at all. A controller reset at the edge of a response can split the APB side, so
+       its pending flag is dropped outside an access phase and PSLVERR is driven only with
+       PREADY, which leaves exactly one response.
+     - No test can show it, because a zero-delay simulation never samples inside the window.
+       The checker of pdc_apb_cdc asserts the structure (payload held while busy, and equal to
+       the APB access at the request edge) in regs_apb_reset, regs_ctrl_reset and
+       top_apb_reset (pass)
 
 Faults found by tests after the review
 --------------------------------------

@@ -64,6 +64,12 @@ returns the code, as a device does. The limits of the debt at ``POSTPONE`` and `
 checked only in the ``top_verify_`` tests, because tests that disable refresh or run list REFABs
 pass them by design.
 
+The regs bench resets either side of the APB crossing in the middle of an access, but a
+zero-delay simulation never lands a reset inside the setup window of a flop, so it cannot show
+a start that is half taken. We check the structure instead. The bound checker of pdc_apb_cdc
+asserts that the payload holds while the request or the acknowledge is up, and that at the edge
+that raises the request it equals the APB access of that edge.
+
 Performance tests
 -----------------
 

@@ -1,10 +1,12 @@
 `include "pdc_widths.vh"
 
 // APB slave in pclk that passes one register access at a time to clk with a four-phase
-// request and acknowledge. The request and its payload on the pclk side are reset by the
-// controller reset brought into pclk, not by presetn, so an access that has crossed always
-// finishes its handshake. An APB reset alone only forgets that a response is owed, and the
-// next access waits until the crossing is idle again.
+// request and acknowledge. The request and its payload are reset by the controller reset
+// brought into pclk, not by presetn, so an access that has crossed always finishes its
+// handshake. The payload follows the APB bus while the crossing is idle and holds from the
+// edge that raises the request, so the request flop alone decides whether an access starts.
+// An APB reset alone only forgets that a response is owed, and the next access waits until
+// the crossing is idle again.
 module pdc_apb_cdc (
     input  wire                       pclk,
     input  wire                       presetn,
@@ -104,7 +106,7 @@ module pdc_apb_cdc (
   // error. The crossing drops its request only after the acknowledge, so a pending access with
   // no request left means the controller side was reset under it.
   wire apb_reset_error = apb_access && !apb_pending && !ctrl_up_p;
-  wire apb_lost_error = apb_pending && !xfer_req_p;
+  wire apb_lost_error = apb_access && apb_pending && !xfer_req_p;
 
   always @(posedge pclk or negedge presetn) begin
     if (!presetn) begin
@@ -116,8 +118,13 @@ module pdc_apb_cdc (
       apb_ready  <= 1'b0;
       apb_slverr <= 1'b0;
 
+      // A controller reset that falls at the edge of a response can leave these flops split
+      // between the answer and the wait. A pending flag outside an access phase is dropped,
+      // so such a split never answers the access twice.
       if (xfer_start) begin
         apb_pending <= 1'b1;
+      end else if (!apb_access) begin
+        apb_pending <= 1'b0;
       end
 
       if (apb_pending && xfer_done_p) begin
@@ -133,20 +140,30 @@ module pdc_apb_cdc (
     end
   end
 
-  // crossing request and payload
+  // crossing request
   always @(posedge pclk or negedge ctrl_rst_p_n) begin
     if (!ctrl_rst_p_n) begin
-      xfer_req_p   <= 1'b0;
+      xfer_req_p <= 1'b0;
+    end else if (xfer_start) begin
+      xfer_req_p <= 1'b1;
+    end else if (xfer_done_p) begin
+      xfer_req_p <= 1'b0;
+    end
+  end
+
+  // The start sees presetn through flops that it clears asynchronously. When presetn falls at
+  // the starting edge, each flop loaded by the start could keep or take the new access, so
+  // the payload is loaded whenever the crossing is idle instead. It then holds the access
+  // whether or not the request rises.
+  always @(posedge pclk or negedge ctrl_rst_p_n) begin
+    if (!ctrl_rst_p_n) begin
       xfer_write_p <= 1'b0;
       xfer_addr_p  <= {`PDC_APB_ADDR_W{1'b0}};
       xfer_wdata_p <= {`PDC_APB_DATA_W{1'b0}};
-    end else if (xfer_start) begin
-      xfer_req_p   <= 1'b1;
+    end else if (xfer_idle_p) begin
       xfer_write_p <= pwrite;
       xfer_addr_p  <= paddr;
       xfer_wdata_p <= pwdata;
-    end else if (xfer_done_p) begin
-      xfer_req_p <= 1'b0;
     end
   end
 
@@ -155,7 +172,7 @@ module pdc_apb_cdc (
   // during that reset.
   assign prdata  = apb_rdata;
   assign pready  = apb_ready;
-  assign pslverr = apb_slverr || (apb_ready && !ctrl_up_p);
+  assign pslverr = apb_ready && (apb_slverr || !ctrl_up_p);
 
   // controller side
   always @(posedge clk or negedge rst_n) begin
@@ -178,8 +195,8 @@ module pdc_apb_cdc (
     end
   end
 
-  // The payload flops are in pclk but hold still from before the request rises until after
-  // the acknowledge falls, so clk samples them directly.
+  // The payload flops are in pclk but hold still from the edge that raises the request until
+  // after the acknowledge falls, so clk samples them directly.
   assign reg_req   = xfer_req_c && !xfer_ack_c && !xfer_busy_c;
   assign reg_write = xfer_write_p;
   assign reg_addr  = xfer_addr_p;

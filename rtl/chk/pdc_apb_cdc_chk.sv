@@ -80,12 +80,20 @@ module pdc_apb_cdc_chk (
   else $error("request dropped before its acknowledge");
 
   a_payload_stable :
-  assert property (@(posedge pclk) disable iff (!ctrl_rst_p_n || !ctrl_reset_seen_p) !$rose(
-      xfer_req_p
+  assert property (@(posedge pclk) disable iff (!ctrl_rst_p_n || !ctrl_reset_seen_p) $past(
+      xfer_req_p || xfer_ack_p
   ) |-> $stable(
       {xfer_write_p, xfer_addr_p, xfer_wdata_p}
   ))
-  else $error("crossing payload changed outside a request start");
+  else $error("crossing payload changed while the crossing was busy");
+
+  a_payload_whole :
+  assert property (@(posedge pclk) disable iff (!ctrl_rst_p_n || !ctrl_reset_seen_p) $rose(
+      xfer_req_p
+  ) |-> {xfer_write_p, xfer_addr_p, xfer_wdata_p} == $past(
+      {pwrite, paddr, pwdata}
+  ))
+  else $error("request raised with a payload other than the APB access of its edge");
 
   // four-phase order, clk side
   a_ack_rise :
