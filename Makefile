@@ -4,9 +4,12 @@
 # the project root. Include files are found through rtl/include.
 # dv/benches.tsv has one testbench build a line: name, top module, then .f files and sources.
 # Each is built with Verilator into build/bench/<name>/V<top>.
-# dv/tests.tsv has one test a line: name, bench, seed, pass or known, plusargs. A test passes
-# when it exits 0 and its log has a TEST PASSED line and no TEST FAILED, %Error or
-# "Assertion failed". Logs are in build/test/<test>_<seed>.log. Builds and tests share one
+# dv/tests.tsv has one test a line: name, bench, seed, pass or known, plusargs and, for a known
+# test, a regular expression of the failure it is known for. A test passes when it exits 0 and
+# its log has a TEST PASSED line and no TEST FAILED, %Error or "Assertion failed". A known test
+# is KNOWN when the expression matches its first failing line (the first with ERROR,
+# "mismatch:", %Error, %Fatal, "Assertion failed" or TEST FAILED), and fails on any other
+# failure. Logs are in build/test/<test>_<seed>.log. Builds and tests share one
 # pool of jobs and start longest first, by the times in scripts/run_times.tsv, which
 # scripts/run_tests.py --save-times rewrites.
 # dv/mutants.tsv holds the one-line faults, see scripts/mutants.py.

@@ -18,6 +18,15 @@ seed and whether it is expected to pass or is known to fail, with the reason of 
 failure in a comment above it. ``make test`` builds every bench and runs every test from one
 pool of jobs, longest first.
 
+A known test also names the failure it is known for, as a regular expression in the last
+column. The runner matches it against the first failing line of the log, which is the first
+line with ``ERROR``, ``mismatch:``, ``%Error``, ``%Fatal``, a failed assertion or ``TEST
+FAILED``. When it matches, the run is reported as KNOWN with that line. Any other failure of a
+known test fails the run, and so do a time-out and a simulator stopped by a signal. For
+example, ``top_perf_random`` is known for the line
+``ERROR perf: random_64b_utilization: 0.472 against 0.650``, and a data mismatch or an
+assertion ahead of that line would fail it. A known test that passes is reported as XPASS.
+
 Testbenches
 -----------
 

@@ -31,6 +31,9 @@ C_FLAGS = ["-CFLAGS", "-O1"]
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 BUILD_DIR = "build"
 FAIL_MARKS = ("TEST FAILED", "%Error", "Assertion failed")
+# A failing run is known by the first line of its log that reports a failure, error lines of
+# the benches included, or by the reason the runner gives when no such line exists.
+FAILURE_LINE = re.compile(r"TEST FAILED|%Error|%Fatal|Assertion failed|\bERROR\b|\bmismatch: ")
 DEFAULT_TIMEOUT = 300
 TIMES_FILE = "scripts/run_times.tsv"
 
@@ -68,16 +71,23 @@ def read_benches(root):
 def read_tests(root):
     tests = []
     seen = set()
-    for name, bench, seed, expect, plusargs in read_table(root / "dv/tests.tsv", 4, 5):
+    for name, bench, seed, expect, plusargs, failure in read_table(root / "dv/tests.tsv", 4, 6):
         if expect not in ("pass", "known"):
             raise TableError(f"test {name}: expect must be pass or known, not '{expect}'")
+        if (expect == "known") != bool(failure):
+            raise TableError(f"test {name} seed {seed}: a known test, and only a known test, "
+                             "names the failure it is known for")
+        try:
+            failure = re.compile(failure) if failure else None
+        except re.error as error:
+            raise TableError(f"test {name} seed {seed}: failure '{failure}': {error}") from None
         if not seed.isdigit():
             raise TableError(f"test {name}: seed must be a number, not '{seed}'")
         if (name, seed) in seen:
             raise TableError(f"test {name} seed {seed} listed twice")
         seen.add((name, seed))
-        tests.append({"name": name, "bench": bench, "seed": seed,
-                      "expect": expect, "plusargs": plusargs.split()})
+        tests.append({"name": name, "bench": bench, "seed": seed, "expect": expect,
+                      "plusargs": plusargs.split(), "failure": failure})
     return tests
 
 
@@ -257,7 +267,9 @@ def build_bench(root, bench, server):
 
 
 def run_test(root, bench, test, timeout):
-    """Run one test. Returns (verdict, reason, seconds, log path), verdict pass, fail or timeout."""
+    """Run one test. Returns (verdict, reason, seconds, log path), verdict pass, fail or timeout.
+    The reason of a failure is its first failing line, or the exit code of a run stopped by a
+    signal or one that failed without such a line."""
     log_dir = root / BUILD_DIR / "test"
     log_dir.mkdir(parents=True, exist_ok=True)
     log = log_dir / f"{test['name']}_{test['seed']}.log"
@@ -284,10 +296,11 @@ def run_test(root, bench, test, timeout):
             return "timeout", f"no end after {timeout} s", time.monotonic() - start, log
     seconds = time.monotonic() - start
     lines = log.read_text(errors="replace").splitlines()
-    for line in lines:
-        for mark in FAIL_MARKS:
-            if mark in line:
-                return "fail", line.strip()[:120], seconds, log
+    if code < 0:
+        return "fail", f"exit code {code}", seconds, log
+    if any(mark in line for line in lines for mark in FAIL_MARKS):
+        first = next(line.strip() for line in lines if FAILURE_LINE.search(line))
+        return "fail", first, seconds, log
     if code != 0:
         return "fail", f"exit code {code}", seconds, log
     if not any(line.strip() == "TEST PASSED" for line in lines):
@@ -406,11 +419,12 @@ class Run:
         if verdict == "pass":
             status = "XPASS" if test["expect"] == "known" else "PASS"
             self.report(f"{status:<7} {label}", "passed", key, seconds)
-        elif test["expect"] == "known":
-            self.report(f"KNOWN   {label}  {reason}", "known", key, seconds)
+        elif test["failure"] and test["failure"].search(reason):
+            self.report(f"KNOWN   {label}  {reason[:120]}", "known", key, seconds)
         else:
-            self.report(f"FAIL    {label}  {reason}  ({log.relative_to(self.root)})",
-                        "failed", key, seconds)
+            expected = f", known for /{test['failure'].pattern}/" if test["failure"] else ""
+            self.report(f"FAIL    {label}  {reason[:120]}{expected}  "
+                        f"({log.relative_to(self.root)})", "failed", key, seconds)
 
 
 def main():
