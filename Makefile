@@ -4,9 +4,12 @@
 # the project root. Include files are found through rtl/include.
 # dv/benches.tsv has one testbench build a line: name, top module, then .f files and sources.
 # Each is built with Verilator into build/bench/<name>/V<top>.
-# dv/tests.tsv has one test a line: name, bench, seed, pass or known, plusargs. A test passes
-# when it exits 0 and its log has a TEST PASSED line and no TEST FAILED, %Error or
-# "Assertion failed". Logs are in build/test/<test>_<seed>.log. Builds and tests share one
+# dv/tests.tsv has one test a line: name, bench, seed, pass or known, plusargs and, for a known
+# test, a regular expression of the failure it is known for. A test passes when it exits 0 and
+# its log has a TEST PASSED line and no TEST FAILED, %Error or "Assertion failed". A known test
+# is KNOWN when the expression matches its first failing line (the first with ERROR,
+# "mismatch:", %Error, %Fatal, "Assertion failed" or TEST FAILED), and fails on any other
+# failure. Logs are in build/test/<test>_<seed>.log. Builds and tests share one
 # pool of jobs and start longest first, by the times in scripts/run_times.tsv, which
 # scripts/run_tests.py --save-times rewrites.
 # dv/mutants.tsv holds the one-line faults, see scripts/mutants.py.
@@ -21,7 +24,7 @@
 #   make model            protocol models in model/
 #   make formal           SymbiYosys proofs in formal/, PASS or FAIL per proof
 #   make synth            ORFS synthesis for ASAP7 into build/syn, outside CI
-#   make sta              timing of that netlist before placement, WC setup and BC hold
+#   make sta              timing of that netlist before placement, WC setup, BC hold, reset pins
 #   make syn-units        synth and sta of each unit alone, table in build/syn/units.tsv
 #   make pnr UNIT=<unit>  placement and routing of one unit, checked by syn/pnr_check.py
 #   make gate-reset       netlist from unknown state in Icarus, control outputs known
@@ -254,9 +257,10 @@ synth:
 	@test -n "$${FLOW_HOME:-}" || { echo "synth: FLOW_HOME is not set"; exit 1; }
 	$(SYN_FLOW) NUM_CORES=$(SYN_CORES) synth
 
-# Timing of the synthesized netlist before placement, setup at WC and hold at BC. The reports
-# are checked by syn/sta_check.py, which fails on a missing file or key or a line it cannot
-# parse. Negative slack is reported and does not fail the target.
+# Timing of the synthesized netlist before placement, setup at WC and hold at BC, recovery and
+# removal at both, and the paths between clk and pclk under their max delay. The reports are
+# checked by syn/sta_check.py, which fails on a missing file or key or a line it cannot parse.
+# Negative slack is reported and does not fail the target.
 sta:
 	@test -n "$${FLOW_HOME:-}" || { echo "sta: FLOW_HOME is not set"; exit 1; }
 	@test -f $(SYN_RESULTS)/1_synth.odb || { echo "sta: no netlist, run make synth first"; exit 1; }
@@ -297,7 +301,8 @@ syn-units:
 
 # Layout of one unit through the whole flow (make pnr UNIT=<unit>), or of every unit in
 # PNR_UNITS in turn (make pnr). Each unit has its own flow variant, shared with syn-units, and
-# its figures are checked by syn/pnr_check.py after routing. Outside CI.
+# its setup, hold, recovery and removal at WC and BC are checked by syn/pnr_check.py after
+# routing. Outside CI.
 PNR_UNITS ?= pdc_wr_buf pdc_apb_cdc pdc_addr_map pdc_port_rd pdc_port_wr pdc_dfi_if pdc_admit \
              pdc_rd_return pdc_wr_queue pdc_rd_queue
 PNR_CORES ?= 3

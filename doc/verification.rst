@@ -18,6 +18,15 @@ seed and whether it is expected to pass or is known to fail, with the reason of 
 failure in a comment above it. ``make test`` builds every bench and runs every test from one
 pool of jobs, longest first.
 
+A known test also names the failure it is known for, as a regular expression in the last
+column. The runner matches it against the first failing line of the log, which is the first
+line with ``ERROR``, ``mismatch:``, ``%Error``, ``%Fatal``, a failed assertion or ``TEST
+FAILED``. When it matches, the run is reported as KNOWN with that line. Any other failure of a
+known test fails the run, and so do a time-out and a simulator stopped by a signal. For
+example, ``top_perf_random`` is known for the line
+``ERROR perf: random_64b_utilization: 0.472 against 0.650``, and a data mismatch or an
+assertion ahead of that line would fail it. A known test that passes is reported as XPASS.
+
 Testbenches
 -----------
 
@@ -63,6 +72,12 @@ larger of its values at the two set points. It takes a new refresh rate at the M
 returns the code, as a device does. The limits of the debt at ``POSTPONE`` and ``PULLIN`` are
 checked only in the ``top_verify_`` tests, because tests that disable refresh or run list REFABs
 pass them by design.
+
+The regs bench resets either side of the APB crossing in the middle of an access, but a
+zero-delay simulation never lands a reset inside the setup window of a flop, so it cannot show
+a start that is half taken. We check the structure instead. The bound checker of pdc_apb_cdc
+asserts that the payload holds while the request or the acknowledge is up, and that at the edge
+that raises the request it equals the APB access of that edge.
 
 Performance tests
 -----------------
