@@ -37,6 +37,7 @@ package pdc_dev_pkg;
   // one set-point switch as the device saw it
   typedef struct {
     longint start_cycle;
+    longint complete_cycle;
     longint end_cycle;
     int     sp_from;
     int     sp_to;
@@ -128,6 +129,7 @@ package pdc_dev_pkg;
     logic [7:0] mr[256];
     bit wck_synced;
     bit in_handshake;
+    bit init_complete_q;
     bit reset_low;
     longint clk_disable_last = NEVER;
 
@@ -577,6 +579,12 @@ package pdc_dev_pkg;
         reset_low = 0;
       end
 
+      // last rise of init_complete inside a switch's handshake
+      if (in_handshake && vif.dfi_init_complete === 1'b1 && !init_complete_q &&
+          switches.size() != 0 && switches[$].end_cycle < 0)
+        switches[$].complete_cycle = cy;
+      init_complete_q = (vif.dfi_init_complete === 1'b1);
+
       // init and frequency handshake
       if (vif.dfi_init_start === 1'b1 && !in_handshake) begin
         in_handshake = 1;
@@ -590,6 +598,7 @@ package pdc_dev_pkg;
         if (initialized && state == DEV_SR) begin
           dev_switch_t entry;
           entry.start_cycle = cy;
+          entry.complete_cycle = -1;
           entry.end_cycle = -1;
           entry.sp_from = sp;
           entry.sp_to = sp_pending;

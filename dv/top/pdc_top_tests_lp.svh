@@ -295,11 +295,12 @@
       first_cmd = 0;
       first_column = 0;
       for (int c = 0; c < 2; c++) begin
-        longint hs_start, hs_end, cmd, column;
+        longint hs_start, hs_complete, hs_end, cmd, column;
         done = 0;
         while (dfi[0].cycle < request + max_cycles) begin
           if (dev[c].switches.size() > prior[c] && dev[c].switches[prior[c]].end_cycle >= 0) begin
             hs_start = dev[c].switches[prior[c]].start_cycle;
+            hs_complete = dev[c].switches[prior[c]].complete_cycle;
             hs_end = dev[c].switches[prior[c]].end_cycle;
             cmd = lp_first_cmd(c, hs_end);
             column = lp_first_cmd(c, hs_end, 1);
@@ -320,8 +321,11 @@
         $display("%s", dev[c].sprint_switch(prior[c]));
         $display("%s ch %0d: request %0d, handshake %0d..%0d, first command %0d, first column %0d",
                  what, c, request, hs_start, hs_end, cmd, column);
-        cmd = (cmd < 0) ? 999999 : cmd - request - (hs_end - hs_start);
-        column = (column < 0) ? 999999 : column - request - (hs_end - hs_start);
+        // The PHY model's own time runs from the rise of init_start to the rise of
+        // init_complete. The cycles to the fall of init_start are the controller's.
+        if (hs_complete < 0) hs_complete = hs_end;
+        cmd = (cmd < 0) ? 999999 : cmd - request - (hs_complete - hs_start);
+        column = (column < 0) ? 999999 : column - request - (hs_complete - hs_start);
         if (cmd > first_cmd) first_cmd = cmd;
         if (column > first_column) first_column = column;
       end

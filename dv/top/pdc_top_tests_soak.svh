@@ -383,7 +383,9 @@
       end
       foreach (dev[c]) begin
         dev_switch_t entry = dev[c].switches[prior[c]];
-        span[c] = first[c] - request - (entry.end_cycle - entry.start_cycle);
+        longint phy_time = (entry.complete_cycle < 0 ? entry.end_cycle : entry.complete_cycle) -
+                           entry.start_cycle;
+        span[c] = first[c] - request - phy_time;
         $display("[%0d] soak: switch %0d->%0d ch %0d, handshake %0d..%0d, first command %0d, span %0d (allowance %0d)",
                  dfi[0].cycle, set_point, target, c, entry.start_cycle, entry.end_cycle, first[c],
                  span[c], allowance);
