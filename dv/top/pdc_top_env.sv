@@ -855,15 +855,70 @@ package pdc_top_env_pkg;
       end
     endtask
 
+    // Open pages and a plain map, so each port's stream runs down the rows of both channels,
+    // with per-bank refresh.
+    function void linear_settings();
+      cfg.page_policy = 0;
+      cfg.ch_bit = 2;
+      cfg.ba_hash0 = 0;
+      cfg.ba_hash1 = 0;
+      cfg.bg_hash0 = 0;
+      cfg.bg_hash1 = 0;
+      cfg.wr_hi = 30;
+      cfg.wr_lo = 16;
+      cfg.rd_batch = 16;
+      cfg.wr_batch = 16;
+      cfg.ref_en = 1;
+      cfg.ref_pb_en = 1;
+      cfg.ref_pair = 0;
+      cfg.ref_postpone = 64;
+      cfg.ref_pullin = 32;
+      cfg.ref_urgent = 48;
+      cfg.ref_ab_thresh = 200;
+      cfg.ref_seq_debt = 16;
+    endfunction
+
+    // Port p starts at p GiB plus a 4 KB page below 4 MiB, from the seed or from
+    // +linear_start<p>=<hex>.
+    function void linear_starts(output logic [33:0] start[4]);
+      foreach (start[p]) begin
+        logic [33:0] given;
+        start[p] = (34'(p) << 30) + (34'($urandom_range(1023)) << 12);
+        if ($value$plusargs($sformatf("linear_start%0d=%%h", p), given)) start[p] = given;
+        pdc_report::check((start[p] & 34'hfff) == 0, "env", "linear start not 4 KB aligned",
+                          $sformatf("port %0d start %h", p, start[p]));
+        $display("linear: %s starts at %h", master[p].name, start[p]);
+      end
+    endfunction
+
+    // 4 KB reads, IDs 0 to 3, one after the other on each port
+    task linear_reads(ref bit stop, input logic [33:0] start[4]);
+      logic [33:0] next[4] = start;
+      while (!stop) begin
+        foreach (master[p]) begin
+          if (master[p].ar_q.size() < 4) begin
+            pdc_burst b = make(0, next[p], 127, 5, PDC_BURST_INCR, 8'($urandom_range(3)));
+            b.qos = 0;
+            b.lock = 0;
+            master[p].queue(b);
+            next[p] += 34'h1000;
+          end
+        end
+        @(negedge sys.clk);
+      end
+    endtask
+
     task test_perf_linear();
       bit stop = 0;
-      perf_settings();
-      perf_watermarks();
+      logic [33:0] start[4];
+      longint outstanding[4];
+      linear_settings();
+      linear_starts(start);
       bring_up();
       set_backpressure(100, 0);
-      foreach (master[p]) master[p].rd_limit = 4;
+      foreach (master[p]) master[p].rd_limit = PDC_RD_OUTSTANDING;
       fork
-        keep_linear(stop);
+        linear_reads(stop, start);
         begin
           wait_cycles(3000);
           phy[0].util_reset();
@@ -872,12 +927,18 @@ package pdc_top_env_pkg;
 `ifndef PDC_GATE_NETLIST
           pdc_sched_acct_pkg::start();
 `endif
-          wait_cycles(20000);
+          repeat (20000) begin
+            @(negedge sys.clk);
+            foreach (master[p]) outstanding[p] += master[p].rd_out;
+          end
           account.enabled = 0;
           account.print("linear");
 `ifndef PDC_GATE_NETLIST
           pdc_sched_acct_pkg::print("linear");
 `endif
+          foreach (master[p])
+            $display("linear: %s %0.1f reads outstanding on average", master[p].name,
+                     real'(outstanding[p]) / 20000.0);
           perf("linear_read_utilization", utilization(), 0.90, 0);
           stop = 1;
         end
