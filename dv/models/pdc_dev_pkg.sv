@@ -136,6 +136,12 @@ package pdc_dev_pkg;
     longint clock_change = NEVER;
     int time_checks;
 
+    // A TIMING_LOAD copies its set once both channels are idle, in a cycle the test cannot see,
+    // so a test marks the request and the copy may fall anywhere from there to load_timing().
+    longint load_asked = NEVER;
+    pdc_timing load_next;
+    int load_checks;
+
     // array and write bookkeeping
     logic [255:0] mem[bit [27:0]];
     longint written_at[bit [27:0]];
@@ -271,7 +277,31 @@ package pdc_dev_pkg;
     // A TIMING_LOAD puts a set in force without a handshake. The next handshake ends it.
     function void load_timing(pdc_timing set);
       loaded = set;
+      load_next = null;
       open_epoch(2 * vif.cycle, epochs[$].tck_ps, t());
+    endfunction
+
+    // TIMING_LOAD written, the set to come
+    function void load_request(pdc_timing set);
+      load_asked = 2 * vif.cycle;
+      load_next = (set != null) ? set : tset[sp];
+    endfunction
+
+    // A spacing keeps the value it started with across a TIMING_LOAD. One that started between
+    // the request and the copy may have either value, so it needs the smaller.
+    function int started_value(longint since, int spacing, string rule);
+      int old_value, new_value;
+      if (load_asked == NEVER || since == NEVER || since < clock_change) return spacing;
+      if (load_next != null) begin
+        if (since < load_asked) return field(epoch_at(since).set, rule);
+        new_value = field(load_next, rule);
+        return (new_value < spacing) ? new_value : spacing;
+      end
+      if (since >= epochs[$].clock) return spacing;
+      old_value = field(epoch_at(since).set, rule);
+      load_checks++;
+      if (since < load_asked || epochs[$].clock < load_asked) return old_value;
+      return (old_value < spacing) ? old_value : spacing;
     endfunction
 
     // one refresh round in nCK at the set point and rate code in force
@@ -428,8 +458,10 @@ package pdc_dev_pkg;
           fail(rule, $sformatf("%0d ps over %0d nCK across a switch, needs %0d ps (%0d nCK at %0d ps, %0d nCK at %0d ps)",
                                elapsed, clock - since, needed, field(start.set, rule),
                                start.tck_ps, field(t(), rule), current.tck_ps));
-      end else if (clock - since < spacing) begin
-        fail(rule, $sformatf("spacing %0d nCK, needs %0d", clock - since, spacing));
+      end else begin
+        int value = started_value(since, spacing, rule);
+        if (clock - since < value)
+          fail(rule, $sformatf("spacing %0d nCK, needs %0d", clock - since, value));
       end
     endfunction
 

@@ -38,6 +38,13 @@ package pdc_phy_pkg;
     int mrr_drop;
     int mrr_dropped;
 
+    // periodic MR4 reads: the longest gap allowed between two of them, 0 for no check
+    int mr4_gap_limit;
+    int mr4_reads;
+    longint mr4_last = -1;
+    longint mr4_gap_worst;
+    bit mr4_gap_flagged;
+
     // statistics
     longint util_cycles;
     longint util_rd_phases;
@@ -212,10 +219,29 @@ package pdc_phy_pkg;
         return;
       end
 
+      mr4_reads_seen(cy);
       phy_update(cy);
       controller_update(cy);
       init_handshake(cy);
       low_power(cy);
+    endfunction
+
+    function void mr4_reads_seen(longint cy);
+      bit read = (vif.dfi_cmd_valid_ph0 === 1'b1 && vif.dfi_cmd_op_ph0 == PDC_OP_MRR &&
+                  vif.dfi_cmd_row_ph0[15:8] == PDC_MR_REFRESH_RATE) ||
+                 (vif.dfi_cmd_valid_ph1 === 1'b1 && vif.dfi_cmd_op_ph1 == PDC_OP_MRR &&
+                  vif.dfi_cmd_row_ph1[15:8] == PDC_MR_REFRESH_RATE);
+      if (read) begin
+        if (mr4_last >= 0 && cy - mr4_last > mr4_gap_worst) mr4_gap_worst = cy - mr4_last;
+        mr4_reads++;
+        mr4_last = cy;
+        mr4_gap_flagged = 0;
+      end else if (mr4_gap_limit != 0 && mr4_last >= 0 && cy - mr4_last > mr4_gap_limit &&
+                   !mr4_gap_flagged) begin
+        mr4_gap_flagged = 1;
+        fail("MR4 read overdue", $sformatf("%0d cycles since the last one at %0d, limit %0d",
+                                           cy - mr4_last, mr4_last, mr4_gap_limit));
+      end
     endfunction
 
     function void phy_update(longint cy);
