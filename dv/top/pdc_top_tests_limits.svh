@@ -25,7 +25,7 @@
     static function bit limits_logged(int op);
       return op == PDC_OP_RD || op == PDC_OP_WR || op == PDC_OP_MWR || op == PDC_OP_PDE ||
              op == PDC_OP_PDX || op == PDC_OP_SRE || op == PDC_OP_SRX || op == PDC_OP_DSE ||
-             op == PDC_OP_DSX;
+             op == PDC_OP_DSX || op == PDC_OP_PREAB;
     endfunction
 
     task limits_start_monitor();
@@ -133,7 +133,7 @@
     task test_limits_tccdl();
       int values[4] = '{5, 6, 7, 8};
       int first = (seed - 1) % 4;
-      int part_cycles = 15000;
+      int part_cycles = 20000;
       void'($value$plusargs("part_cycles=%d", part_cycles));
       limits_hot_lines(300);
       sets[0].tccdl = values[first];
@@ -249,16 +249,14 @@
       limits_drain("PHY update");
     endtask
 
-    // One round: a read R0 empties the channel, and R1 follows at an offset from the entry that
-    // R0's idle time predicts. With lead < 0 there is no R1, and the round measures that time.
-    // Gives the entry and exit clocks (-1 without an entry before R1's column), R0's column clock
-    // and R1's acceptance cycle.
-    task limits_wake_round(int ch, int entry_op, int exit_op, int lead, int offset,
-                           output longint entry, output longint exit, output longint column,
-                           output longint accepted);
+    // One round: a read R0 empties the channel, and R1 follows the PREAB of the entry after a
+    // delay. Gives the entry and exit clocks (-1 without an entry before R1's column) and R1's
+    // acceptance cycle.
+    task limits_wake_round(int ch, int entry_op, int exit_op, int delay, output longint entry,
+                           output longint exit, output longint accepted);
       pdc_burst first, second;
       longint from = 2 * dfi[0].cycle;
-      longint next_column;
+      longint column, precharge, next_column;
       int port = $urandom_range(3);
       first = make(0, channel_address(ch), 0);
       first.qos = 0;
@@ -266,17 +264,12 @@
       master[port].queue(first);
       while (limits_next(ch, from, PDC_OP_RD) < 0) @(negedge sys.clk);
       column = limits_next(ch, from, PDC_OP_RD);
-      entry = -1;
-      exit = -1;
-      accepted = -1;
-      if (lead < 0) begin
-        while (limits_next(ch, column, entry_op) < 0) @(negedge sys.clk);
-        entry = limits_next(ch, column, entry_op);
-        wait_port(port);
-        return;
-      end
-
-      while (2 * dfi[0].cycle < column + 2 * (lead + offset)) @(negedge sys.clk);
+      for (int waited = 0; limits_next(ch, column, PDC_OP_PREAB) < 0 && waited < 4000; waited++)
+        @(negedge sys.clk);
+      precharge = limits_next(ch, column, PDC_OP_PREAB);
+      pdc_report::check(precharge >= 0, "limits", "no PREAB of a low-power entry",
+                        $sformatf("ch %0d, read at nCK %0d", ch, column));
+      wait_cycles(delay);
       second = make(0, channel_address(ch), 0);
       second.qos = 0;
       second.lock = 0;
@@ -285,8 +278,12 @@
       accepted = second.t_accept;
       next_column = limits_next(ch, column + 1, PDC_OP_RD);
       entry = limits_next(ch, column, entry_op);
+      exit = -1;
       if (entry > next_column) entry = -1;
       if (entry >= 0) exit = limits_next(ch, entry, exit_op);
+      if (trace)
+        $display("ch %0d: read at nCK %0d, PREAB %0d, entry %0d, exit %0d, next read accepted at nCK %0d",
+                 ch, column, precharge, entry, exit, 2 * accepted);
     endtask
 
     // Requests swept across the entry of one state. R1's acceptance is counted from the entry
@@ -294,9 +291,9 @@
     // reaches the channel as the entry is offered. Every request accepted up to one cycle after
     // that waits from before the entry is sent. With exact set the exit must come rule_nck after
     // the entry, otherwise at the same spacing for every waiting request.
-    task limits_wake_sweep(string state, int entry_op, int exit_op, int rule_nck, bit exact);
-      longint entry, exit, column, accepted;
-      int lead = 1 << 30;
+    task limits_wake_sweep(string state, int entry_op, int exit_op, int rule_nck, bit exact,
+                           int passes);
+      longint entry, exit, accepted;
       int offsets[$];
       int stays[$];
       int aborted = 0;
@@ -304,22 +301,9 @@
       int expected;
       int waiting = 0, boundary = 0, late = 0;
 
-      // shortest time from R0's column to the entry
-      for (int n = 0; n < 4; n++) begin
-        limits_wake_round(n % 2, entry_op, exit_op, -1, 0, entry, exit, column, accepted);
-        if (int'((entry - column) / 2) < lead) lead = int'((entry - column) / 2);
+      for (int n = 0; n < 32 * passes; n++) begin
+        limits_wake_round(n % 2, entry_op, exit_op, (n / 2) % 16, entry, exit, accepted);
         wait_idle();
-      end
-      $display("%s: entry %0d cycles after the column of the last read", state, lead);
-
-      for (int n = 0; n < 48; n++) begin
-        int ch = n % 2;
-        int offset = (n / 2) % 24 - 14;
-        limits_wake_round(ch, entry_op, exit_op, lead, offset, entry, exit, column, accepted);
-        wait_idle();
-        if (trace)
-          $display("%s: ch %0d offset %0d, column %0d, entry %0d, exit %0d, read accepted at nCK %0d",
-                   state, ch, offset, column, entry, exit, 2 * accepted);
         if (entry < 0) begin
           aborted++;
           continue;
@@ -352,6 +336,10 @@
     // PDX must go exactly TCKE after the PDE when a request waits. Self-refresh is left as soon
     // as TSR allows, which has no clock given, so there every waiting request must see one spacing.
     task test_limits_pdx_wake();
+      // A REFPB holds PDE and SRE for TRFCPB, so at the nominal rate most entries would wait
+      // for refresh. The device refreshes at an eighth of the rate here and nothing is pulled in.
+      cfg.ref_rate = 32'h0000_000b;
+      cfg.ref_pullin = 0;
       lp_bring_up();
       limits_start_monitor();
       set_backpressure(100, 0);
@@ -360,18 +348,18 @@
       cfg.sr_idle = 0;
       fw.program_config();
       wait_idle();
-      limits_wake_sweep("power-down", PDC_OP_PDE, PDC_OP_PDX, sets[0].tcke, 1);
+      limits_wake_sweep("power-down", PDC_OP_PDE, PDC_OP_PDX, sets[0].tcke, 1, 4);
 
       cfg.pd_idle = 0;
       cfg.sr_idle = 24;
       fw.program_config();
       wait_idle();
-      limits_wake_sweep("self-refresh", PDC_OP_SRE, PDC_OP_SRX, 1 << 30, 0);
+      limits_wake_sweep("self-refresh", PDC_OP_SRE, PDC_OP_SRX, 1 << 30, 0, 2);
 
       cfg.clk_stop_en = 1;
       fw.program_config();
       wait_idle();
-      limits_wake_sweep("self-refresh, clock stopped", PDC_OP_SRE, PDC_OP_SRX, 1 << 30, 0);
+      limits_wake_sweep("self-refresh, clock stopped", PDC_OP_SRE, PDC_OP_SRX, 1 << 30, 0, 2);
 
       cfg.sr_idle = 0;
       cfg.clk_stop_en = 0;
