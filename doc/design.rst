@@ -826,11 +826,20 @@ adaptive policy closes a row with PREpb after a per-bank idle time that grows wh
 by the policy (idle PREpb or auto-precharge) is opened again and shrinks on conflicts, and at
 its minimum it sets auto-precharge on the last queued hit as the closed policy does, without the
 phase-0 hold of candidacy. Under random traffic nearly every row is then
-closed by auto-precharge. Note that streaming over many rows with the open policy spends three
-row slots (PREpb, ACT1, ACT2) per activation, so the closed or adaptive policy is needed for the
-linear and random throughput figures. Refresh candidates, the idle close and the adaptive
-timers are in ``pdc_sched_page``, and the grant choice with the grant registers in
-``pdc_sched_grant``.
+closed by auto-precharge. Refresh candidates, the idle close and the adaptive timers are in
+``pdc_sched_page``, and the grant choice with the grant registers in ``pdc_sched_grant``.
+
+The open policy spends three row slots (PREpb, ACT1, ACT2) per activation, so random traffic
+needs the closed or adaptive policy. Linear reads reach the column rate with open pages,
+because one activation can serve 64 column commands. When the streams of two or more ports
+read different rows in the banks of one bank number, they take those banks from each other
+whenever one stream has no hit queued there. In ``top_perf_linear`` a channel makes 410 to 520
+ACTs in the 20,000-cycle window at most starts, with a utilization near 99%, and 930 to 1,330
+where the ports meet in this way, with 91 to 96%. The column cycles lost there are mostly phase
+kills and pick masks around the extra activations. We do not hold a conflict back for the next
+access of the stream that owns the row. With the ports at their outstanding limit, a hold of 16
+cycles after the last queued hit took the same test from 91% to 64% with all four ports starting
+at offset 0, and a hold of 32 cycles took seed 2 from 99% to 85%.
 
 Refresh
 ~~~~~~~
