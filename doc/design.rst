@@ -837,9 +837,8 @@ whenever one stream has no hit queued there. In ``top_perf_linear`` a channel ma
 ACTs in the 20,000-cycle window at most starts, with a utilization near 99%, and 930 to 1,330
 where the ports meet in this way, with 91 to 96%. The column cycles lost there are mostly phase
 kills and pick masks around the extra activations. We do not hold a conflict back for the next
-access of the stream that owns the row. With the ports at their outstanding limit, a hold of 16
-cycles after the last queued hit took the same test from 91% to 64% with all four ports starting
-at offset 0, and a hold of 32 cycles took seed 2 from 99% to 85%.
+access of the stream that owns the row, because with every port at its outstanding limit the
+held streams lose more than the owning stream gains.
 
 Refresh
 ~~~~~~~
