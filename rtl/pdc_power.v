@@ -356,7 +356,9 @@ module pdc_power #(
                          : (pwr_dev == DEV_SR) ? (pwr_clk_stopped ? pwr_ok_sr_stop : pwr_ok_sr)
                          : pwr_ok_ds;
 
-  assign pwr_wake = adm_pending || !sched_idle || pseq_req || gseq_req
+  // A request leaves admission a cycle before sched_idle sees it in its queue, so the wake also
+  // reads the queue counts, which hold from that cycle on.
+  assign pwr_wake = !pwr_queues_empty || !sched_idle || pseq_req || gseq_req
                  || ((pwr_dev == DEV_PD) && ref_due);
 
   assign pwr_exit_needed = !pwr_freq_hold

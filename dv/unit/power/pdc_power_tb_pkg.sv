@@ -810,6 +810,9 @@ package pdc_power_tb_pkg;
     longint       ph_shown;
     bit           ph_first;
     bit           ph_waiting;
+    longint       ph_arrive;
+    int           ph_admit;
+    bit           ph_queued;
     bit           ph_issued;
     bit           ph_hold;
     bit           ph_follow;
@@ -835,10 +838,19 @@ package pdc_power_tb_pkg;
       @(negedge vif.clk);
       d_cycle++;
 
-      // the scheduler is not idle in the cycle after it issued a command
-      vif.adm_pending = ph_waiting;
-      vif.rdq_count = ph_waiting ? 6'd1 : 6'd0;
-      vif.sched_idle = !ph_waiting && !ph_issued;
+      // The scheduler is not idle in the cycle after it issued a command. A request that
+      // arrives at ph_arrive waits ph_admit cycles at admission, then shows in the queue count,
+      // and the scheduler's registered idle flag falls a cycle after that.
+      if (ph_arrive >= 0) begin
+        vif.adm_pending = (d_cycle >= ph_arrive) && (d_cycle < ph_arrive + ph_admit);
+        vif.rdq_count = (d_cycle >= ph_arrive + ph_admit) ? 6'd1 : 6'd0;
+        vif.sched_idle = !ph_queued && !ph_issued;
+        ph_queued = (vif.rdq_count != 6'd0);
+      end else begin
+        vif.adm_pending = ph_waiting;
+        vif.rdq_count = ph_waiting ? 6'd1 : 6'd0;
+        vif.sched_idle = !ph_waiting && !ph_issued;
+      end
       ph_issued = 1'b0;
 
       vif.seq_ready = 1'b0;
@@ -919,6 +931,9 @@ package pdc_power_tb_pkg;
       ph_shown = -1;
       ph_first = first_phase;
       ph_waiting = 1'b0;
+      ph_arrive = -1;
+      ph_admit = 1;
+      ph_queued = 1'b0;
       ph_issued = 1'b0;
       ph_hold = 1'b0;
       ph_follow = 1'b0;
@@ -961,6 +976,109 @@ package pdc_power_tb_pkg;
       end
       if (tcke_list.size() > 1 && (seen[0] == 0 || seen[1] == 0)) error(d_cycle, $sformatf(
           "PDX at TCKE in phase 0 %0d times and in phase 1 %0d times", seen[0], seen[1]));
+    endtask
+
+    // A read that reaches admission while the PDE is offered or sent moves on to its queue
+    // before the scheduler reports it, so for a cycle only the queue count shows it. The PDX
+    // must still go at exactly PDE + TCKE, for every admission time of one to three cycles.
+    task d_pdx_queue();
+      int tcke_list[9] = '{3, 4, 5, 6, 7, 8, 9, 10, 101};
+      for (int t = 0; t < 9; t++) begin
+        for (int first = 0; first < 2; first++) begin
+          for (int admit = 1; admit <= 3; admit++) begin
+            for (int late = 0; late < 2; late++) begin
+              longint pde;
+              longint pdx;
+              ph_setup(20, 0, first[0]);
+              vif.tim[TIM_TCKE+:8] = 8'(tcke_list[t]);
+              while (!(vif.seq_valid && vif.seq_op == OP_PDE) && d_cycle < 300) ph_step();
+              ph_arrive = d_cycle + late;
+              ph_admit = admit;
+              vif.adm_pending = (late == 0);
+              while (ph_last(OP_PDX) < 0 && d_cycle < 600) ph_step();
+              pde = ph_last(OP_PDE);
+              pdx = ph_last(OP_PDX);
+              if (trace) $display("TCKE %0d phase %0d admission %0d late %0d: PDE at nCK %0d, PDX at nCK %0d",
+                                  tcke_list[t], first, admit, late, pde, pdx);
+              if (pde < 0 || pdx < 0) error(d_cycle, $sformatf("no PDE and PDX with TCKE %0d", tcke_list[t]));
+              else if (pdx - pde != tcke_list[t]) error(d_cycle, $sformatf(
+                  "PDX %0d nCK after PDE, TCKE %0d, PDE phase %0d, read at admission %0d cycles from %0s",
+                  pdx - pde, tcke_list[t], first, admit, late ? "the PDE" : "its offer"));
+              repeat (4) ph_step();
+              if (!vif.own_traffic) error(d_cycle, "traffic not resumed after PDX");
+            end
+          end
+        end
+      end
+    endtask
+
+    // The other exits share the wake. Once a request has reached admission, the channel must
+    // not go deeper (clock stop, DSE), whichever cycle the request moves to its queue. Each
+    // case lets a request arrive in turn at every cycle of a window after the entry command.
+    task d_wake_queue_one(string name, int pd, int sr, bit stop, bit deep);
+      for (int offset = 0; offset < 16; offset++) begin
+        for (int admit = 1; admit <= 3; admit++) begin
+          longint arrive;
+          longint deeper;
+          string  what;
+          bit     lp_prev;
+          bit     dse_prev;
+          ph_setup(pd, sr, offset[0]);
+          vif.cfg[CFG_CLK_STOP] = stop;
+          vif.tim[TIM_TCKE+:8] = 8'd8;
+          vif.tim[TIM_TSR+:8] = 8'd12;
+          vif.tim[TIM_TXDSM+:16] = 16'd20;
+          vif.deep_req = deep;
+
+          // deep sleep, then DSX and a new DSE that the request meets
+          if (deep) begin
+            while (vif.pwr_state != 4'd4 && d_cycle < 600) ph_step();
+            if (vif.pwr_state != 4'd4) error(d_cycle, $sformatf("%s: no deep sleep", name));
+            repeat (10) ph_step();
+            vif.deep_req = 1'b0;
+            while (ph_last(OP_DSX) < 0 && d_cycle < 800) ph_step();
+            vif.deep_req = 1'b1;
+          end else begin
+            while (ph_last(sr != 0 ? OP_SRE : OP_PDE) < 0 && d_cycle < 600) ph_step();
+          end
+
+          arrive = d_cycle + offset;
+          ph_arrive = arrive;
+          ph_admit = admit;
+          vif.adm_pending = (offset == 0);
+          deeper = -1;
+          lp_prev = vif.lp_req;
+          dse_prev = vif.seq_valid && (vif.seq_op == OP_DSE);
+          while (!(vif.own_traffic && d_cycle >= arrive + admit) && d_cycle < arrive + 3000) begin
+            bit dse_shown;
+            ph_step();
+            dse_shown = vif.seq_valid && (vif.seq_op == OP_DSE);
+            if (deeper < 0 && d_cycle > arrive && vif.lp_req && !lp_prev && vif.clk_disable) begin
+              deeper = d_cycle;
+              what = "clock stop";
+            end
+            if (deeper < 0 && d_cycle > arrive && dse_shown && !dse_prev) begin
+              deeper = d_cycle;
+              what = "DSE";
+            end
+            lp_prev = vif.lp_req;
+            dse_prev = dse_shown;
+          end
+          if (deeper >= 0) error(deeper, $sformatf(
+              "%s: %s %0d cycles after a request reached admission, %0d cycles there", name, what,
+              deeper - arrive, admit));
+          if (!vif.own_traffic) error(d_cycle, $sformatf("%s: request not served", name));
+          ph_arrive = -1;
+          vif.deep_req = 1'b0;
+          repeat (4) ph_step();
+        end
+      end
+    endtask
+
+    task d_wake_queue();
+      d_wake_queue_one("power-down, clock stop", 20, 0, 1'b1, 1'b0);
+      d_wake_queue_one("self-refresh, clock stop", 0, 20, 1'b1, 1'b0);
+      d_wake_queue_one("deep sleep", 0, 20, 1'b0, 1'b1);
     endtask
 
     // DEEP_SLEEP dropped in deep sleep gives DSX, and set again at once the next DSE must come at
@@ -1059,6 +1177,8 @@ package pdc_power_tb_pkg;
         "entry_refresh": d_entry_refresh();
         "pdx_phase": d_pdx_phase('{4, 5, 6, 7, 8, 9, 101}, '{0, 1});
         "pdx_tcke3": d_pdx_phase('{3}, '{0, 1});
+        "pdx_queue": d_pdx_queue();
+        "wake_queue": d_wake_queue();
         "gfree_close": d_gfree_close();
         "dse_phase": d_dse_phase(1'b0);
         "dse_txdsm_load": d_dse_phase(1'b1);
