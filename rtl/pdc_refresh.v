@@ -564,16 +564,18 @@ module pdc_refresh #(
   wire ref_pull_pb = (ref_debt > DEBT_ZERO) || (ref_above_pull > ref_phase_s);
   wire ref_pull_ab = (ref_debt >= ref_round) || (ref_above_pull - ref_round >= ref_phase_s);
 
-  // catch-up for a waiting global sequence
-  // With traffic stopped for a switch or a list, a REFab pays a whole round in one TRFCAB
-  // while REFpbs pay one per TPBR2PBR, which at MR4 code 3 in pair mode barely outruns the
-  // interval. We use REFab while the sequence is more than two refreshes short of its room,
-  // since up to two REFpbs end sooner, and only where the REFab stays above minus PULLIN. The
-  // REFpbs still in the pipe are not in the debt yet, so we wait for them.
+  // catch-up for a waiting sequence
+  // A REFab pays a whole round in one TRFCAB, while REFpbs pay one per TPBR2PBR, which at
+  // MR4 code 3 in pair mode barely outruns the interval and at a fast REF_RATE entry falls
+  // behind it. AB_THRESH then holds the debt a round below itself, which may still leave no
+  // room. So for every waiting sequence, global (traffic stopped) or per channel (hurried),
+  // we use REFab while it is more than two refreshes short of its room, since up to two
+  // REFpbs end sooner, and only where the REFab stays above minus PULLIN. The REFpbs still in
+  // the pipe are not in the debt yet, so we wait for them.
   localparam signed [DEBT_W-1:0] CATCH_PB = 2;
 
   wire ref_catch_far = ref_debt + ref_seq_debt > ref_postpone + CATCH_PB;
-  wire ref_catch_ab  = ref_seq_wait && cfg_pb_en && ref_catch_far && ref_pull_ab &&
+  wire ref_catch_ab  = (ref_seq_wait || ref_hurry) && cfg_pb_en && ref_catch_far && ref_pull_ab &&
                        !ref_pb_issue && !ref_pb_done;
   wire ref_ab_mode   = !cfg_pb_en || ref_ab_hit || ref_catch_ab;
 

@@ -1336,7 +1336,8 @@ module tb_channel;
     set_point = 0;
     if (test == "ch_random_sp1") set_point = 1;
     if (test == "ch_random_sp2" || test == "ch_agecap_start" || test == "ch_agecap_lead" ||
-        test == "ch_agecap_reopen" || test == "ch_prepb_protect")
+        test == "ch_agecap_reopen" || test == "ch_prepb_protect" ||
+        test.substr(0, 14) == "ch_refresh_room")
       set_point = 2;
     tm = pdc_timing::set_point(set_point);
     cfg = new();
@@ -1443,6 +1444,16 @@ module tb_channel;
         cfg.page_policy = 0;
         cfg.age_cap = 30000;
         cfg.age_lead = 22000;
+      end
+      "ch_refresh_room", "ch_refresh_room_sr": begin
+        // four times the rate at code 0, a tick every 12.25 nCK against a REFpb every 18 nCK
+        cfg.ref_pair = 1;
+        cfg.ref_postpone = 44;
+        cfg.ref_pullin = 16;
+        cfg.ref_ab_thresh = 43;
+        cfg.ref_urgent = 36;
+        cfg.ref_seq_debt = 14;
+        cfg.ref_rate = 32'h0000_0002;
       end
       "ch_refresh_pair": begin
         cfg.ref_pair = 1;
@@ -1580,6 +1591,14 @@ module tb_channel;
             repeat (2000) @(negedge clk);
             phy.request_update_now();
           end
+        join_none
+      end
+      "ch_refresh_room", "ch_refresh_room_sr": begin
+        env.gap_pct = 85;
+        env.add_random(scaled(1600));
+        phy.ack_timeout = 20000;
+        fork
+          room_requests();
         join_none
       end
       "ch_phyupd": begin
@@ -1745,6 +1764,7 @@ module tb_channel;
       stream_to = dfi.cycle;
     end
 
+    if (test.substr(0, 14) == "ch_refresh_room") wait (room_done);
     env.drain_limit = 20000 + 40 * env.next_id + (test == "ch_power" ? 60000 : 0);
     env.drain();
     dev.final_check();
@@ -1836,6 +1856,14 @@ module tb_channel;
         pdc_report::check(phy.phyupd_count >= 4 && phy.phyupd_midburst >= 2, "tb", "PHY updates mid-burst",
                           $sformatf("%0d/%0d", phy.phyupd_count, phy.phyupd_midburst));
       end
+      "ch_refresh_room", "ch_refresh_room_sr": begin
+        int expected;
+        expected = (test == "ch_refresh_room") ? 6 : 1;
+        $display("device refresh debt %0d..%0d, REFPB %0d REFAB %0d", dev.debt_min, dev.debt_max,
+                 dev.op_count[PDC_OP_REFPB], dev.op_count[PDC_OP_REFAB]);
+        pdc_report::check(room_waits == expected, "tb", "every request for refresh room granted",
+                          $sformatf("%0d of %0d", room_waits, expected));
+      end
       "ch_prepb_protect": begin
         $display("queue PREpbs checked against promoted hits: %0d", protect_checked);
         pdc_report::check(protect_checked >= 4, "tb", "too few queue PREpbs checked",
@@ -1878,6 +1906,61 @@ module tb_channel;
                pins[3], pins[2], pins[1], pins[0]);
     pins_last = pins;
   end
+
+  // Requests that wait for refresh room with the debt held near AB_THRESH by REFpbs that fall
+  // behind the rate: three PHY updates and three maintenance grants, or a self-refresh entry. The catch-up needs at
+  // most SEQ_DEBT refreshes plus those due meanwhile. A REFAB pays 8 in TRFCAB (56 nCK) while
+  // about 5 fall due, so 1,000 cycles leave room for traffic that reopens the banks.
+  localparam int ROOM_LIMIT = 1000;
+
+  int room_waits;
+  bit room_done;
+
+  task automatic room_requests();
+    repeat (2000) @(negedge clk);
+    for (int i = 0; i < (test == "ch_refresh_room" ? 6 : 0); i++) begin
+      longint since = dfi.cycle;
+      bit     update = (i % 2 == 0);
+      string  what = update ? "PHY update" : "maintenance";
+      if (update) phy.request_update_now();
+      else prt.pseq_req <= 1'b1;
+      if (update) while (dfi.dfi_phyupd_ack !== 1'b1 && dfi.cycle - since < 10000) @(negedge clk);
+      else while (prt.pseq_gnt !== 1'b1 && dfi.cycle - since < 10000) @(negedge clk);
+      prt.pseq_req <= 1'b0;
+      $display("cycle %0d: %s waited %0d cycles", dfi.cycle, what, dfi.cycle - since);
+      if (dfi.cycle - since <= ROOM_LIMIT) room_waits++;
+      else pdc_report::error("tb", "request for refresh room waited too long",
+                             $sformatf("%s %0d cycles from cycle %0d, limit %0d", what,
+                                       dfi.cycle - since, since, ROOM_LIMIT));
+      repeat (1200) @(negedge clk);
+    end
+
+    // self-refresh on request once the channel is idle
+    if (test == "ch_refresh_room_sr") begin
+      longint since;
+      int     count = dev.op_count[PDC_OP_SRE];
+      int     idle_cycles = 0;
+      int     request_cycles = 0;
+      int     debt_low = 1023;
+      while (env.todo.size() != 0 || env.busy()) @(negedge clk);
+      since = dfi.cycle;
+      prt.ch_sr_req <= 1'b1;
+      while (dev.op_count[PDC_OP_SRE] == count && dfi.cycle - since < 10000) begin
+        @(negedge clk);
+        if (dut.u_power.sched_idle) idle_cycles++;
+        if (dut.u_power.pwr_req) request_cycles++;
+        if (dut.u_sched.ref_debt < debt_low) debt_low = dut.u_sched.ref_debt;
+      end
+      prt.ch_sr_req <= 1'b0;
+      $display("cycle %0d: self-refresh request waited %0d cycles, scheduler idle %0d cycles, power request %0d cycles, debt at least %0d",
+               dfi.cycle, dfi.cycle - since, idle_cycles, request_cycles, debt_low);
+      if (dfi.cycle - since <= ROOM_LIMIT) room_waits++;
+      else pdc_report::error("tb", "request for refresh room waited too long",
+                             $sformatf("self-refresh %0d cycles from cycle %0d, limit %0d",
+                                       dfi.cycle - since, since, ROOM_LIMIT));
+    end
+    room_done = 1;
+  endtask
 
   int ref_overflows;
   always @(negedge clk) if (prt.ch_ref_overflow === 1'b1) ref_overflows++;
