@@ -839,7 +839,7 @@ The refresh controller keeps a signed debt of per-bank refreshes, gaining one ev
 (scaled by the MR4 rate) and losing one per REFpb and a full round per REFab. A non-urgent
 REFpb waits until its bank (or pair) is closed and idle, and an urgent one closes the bank
 itself and blocks its activations. REFab is used when per-bank refresh is off, when the debt
-passes the all-bank threshold, and for the catch-up of a waiting global sequence (below).
+passes the all-bank threshold, and for the catch-up of any sequence waiting for room (below).
 
 The device takes each bank once per round, in any order, so we keep a mask of the banks
 refreshed in the round (``ref_done_q``). It is set from the REFpbs on the command bus, list ones
@@ -867,9 +867,9 @@ mode at MR4 code 3, where a REFpb gains only a quarter of a refresh on the inter
 took 363 cycles instead of 340 and the net payoff fell by a quarter. A PHY update raised as the
 channel woke from power-down at a debt of ``URGENT`` (40) needs 16 refreshes for its room (24
 with ``SEQ_DEBT`` 24). It waited more than 3,000 cycles, the PHY model's limit, in
-``top_soak_refresh`` at seed 10. ``top_soak_phyupd_wake`` raises such an update at six wakes,
-and its worst wait went from 3,189 cycles to 2,340 with the fix. A REFab would pay the 16
-refreshes in a few hundred cycles, but we use it only for a waiting global sequence.
+``top_soak_refresh`` at seed 10. ``top_soak_phyupd_wake`` raises such an update at six wakes.
+The release of the hold brought its worst wait from 3,189 cycles to 2,340, and with the REFab
+catch-up below it is 332 cycles.
 
 A pull-in is judged on the debt less ``ref_phase_q``, the ticks counted since the last round
 boundary, and a refresh that leaves the debt at or above zero on the debt alone
@@ -977,6 +977,20 @@ the band where the request waits and refresh is not yet urgent. While such a req
 arbiter therefore raises ``arb_ref_hurry`` (registered), and the refresh controller treats its
 target as urgent until the debt leaves room. With the reset ``SEQ_DEBT`` of 8 the debt is
 already urgent whenever there is no room, so traffic sees no change.
+
+The REFab catch-up above runs on ``ref_hurry`` as well as on ``ref_seq_wait``, because urgent
+REFpbs alone may never reach the room. At set point 2 with a ``REF_RATE`` entry of four times
+the rate, a tick comes every 12.25 nCK and a REFpb at most every 18 nCK, so the debt climbs to
+``AB_THRESH`` (43) and its REFab only takes it back to 35. With ``POSTPONE`` 44 and
+``SEQ_DEBT`` 14 the room lies at 30, which only the catch-up reaches. Traffic is not stopped
+for these requests, so the urgent REFab closes the open banks with a PREab and blocks every
+activation until it is sent. ``ch_refresh_room`` raises PHY updates and maintenance requests
+in that state, and each gets its room within 80 cycles.
+
+A power request is raised only while the scheduler is idle, and ``sched_idle`` stays low while
+refresh is urgent. In the state above the REFab at ``AB_THRESH`` leaves the debt at ``URGENT``
+or above, so an idle channel never asks for self-refresh and the catch-up never starts for it
+(``ch_refresh_room_sr``, a known failure).
 
 The due flag of a REFpb (``ref_positive``) is set for any debt other than zero, not only for a
 positive one. A pulled-in REFpb therefore takes the row slot ahead of ordinary row commands once
@@ -1201,6 +1215,13 @@ PHY, because the issue stage clears the row field of a PDE. In the cycle after a
 arbiter shows the PDX without its TXSR and TXDSM holds, which the PDE has already passed, so the
 PDX is never taken while ``seq_cmd_valid`` is low. A bound assertion in the power manager's
 checker compares every PDX taken this way with PDE + TCKE of the active set.
+
+The wake reads the queue counts as well as ``sched_idle`` and admission, because a request
+leaves admission one cycle before ``sched_idle``, which is registered from the counts, reports
+it. Without the counts, a PDX decided in that cycle would go one cycle late (PDE + 10 nCK at
+TCKE 8), and a clock stop or DSE decided there would start with the request waiting. The
+power bench checks both with the request moving to its queue in every cycle around the decision
+(``power_pdx_queue``, ``power_wake_queue``).
 
 The wake latency of a stopped clock adds 4 cycles (clock restart plus an lp handshake of two
 cycles). The latency sums are three register stages deep, since the timing fields are

@@ -722,16 +722,21 @@ and sets ``INT_STATUS.CFG_ERR``. With ``EN`` clear every value is taken, so firm
 ``REF_CTRL2`` before it sets ``EN``. For example, ``POSTPONE`` 96, ``URGENT`` 88 and ``SEQ_DEBT``
 16 are taken with ``PB_EN`` set and refused with it clear.
 
-Traffic is stopped for a global sequence, so while it is more than two refreshes short of its
-room the controller catches up with REFAB, which pays a whole round in one ``TRFCAB``, as long as
-the debt after it stays at or above minus ``PULLIN``. The last one or two refreshes go as REFPB,
-which end sooner. For example, at set point 0 in pair mode with MR4 code 3, a REFPB every
-``TPBR2PBR`` (85 nCK) gains only about a quarter of a refresh on the interval (114.5 nCK), while
-a REFAB gains almost six in 263 nCK.
-
 A PHY update, periodic maintenance or power transition waits for the same room. While one of
 them waits, refresh treats its target bank as urgent until the sum is at most ``POSTPONE``, which
 takes at most ``SEQ_DEBT`` refreshes plus those that fall due meanwhile.
+
+While any of these requests, or a global sequence, is more than two refreshes short of its room,
+the controller catches up with REFAB, which pays a whole round in one ``TRFCAB``, as long as the
+debt after it stays at or above minus ``PULLIN``. The last one or two refreshes go as REFPB,
+which end sooner. Traffic is stopped for a global sequence, and for the other requests each
+REFAB closes the open banks first. For example, at set point 0 in pair mode with MR4 code 3, a
+REFPB every ``TPBR2PBR`` (85 nCK) gains only about a quarter of a refresh on the interval
+(114.5 nCK), while a REFAB gains almost six in 263 nCK. Where REFPBs cannot follow the rate at
+all, only the REFAB brings the debt down to the room. At set point 2 with a ``REF_RATE`` entry of
+four times the rate, a refresh falls due every 12.25 nCK and a REFPB can go every 18 nCK, so
+with ``AB_THRESH`` 43 the debt would stay between 35 and 43, short of the room at 30 that
+``POSTPONE`` 44 and ``SEQ_DEBT`` 14 leave.
 
 A REFAB of a command list pays a round like any other, and it may take the debt below minus
 ``PULLIN``. It is sent on a channel only when the debt left after it is at least seven rounds below
@@ -789,8 +794,9 @@ sequences do not restart it. They only delay the entry while they run. With
 ``CLK_STOP_EN`` the device clock is stopped in either state. ``CTRL.DEEP_SLEEP`` moves a channel
 in self-refresh to deep sleep with the PHY low-power handshake. ``CTRL.SR_REQ`` puts an idle
 channel into self-refresh without waiting for ``PWR_SR_IDLE``, and traffic still wakes it. A
-request waiting at admission, due refresh, due maintenance or a global sequence wakes the
-channel. ``STATUS.CHn_POWER`` shows the state (0 active, 1 power-down, 2 self-refresh,
+request waiting at admission or in a queue, due refresh, due maintenance or a global sequence
+wakes the channel, and once a request waits no clock stop or deep-sleep entry starts.
+``STATUS.CHn_POWER`` shows the state (0 active, 1 power-down, 2 self-refresh,
 3 self-refresh with clock stop, 4 deep sleep).
 
 Each state has a wake latency in controller cycles, saturated at 4095:
