@@ -497,7 +497,7 @@ issue      The grants mux the entry fields (AND-OR over the one-hot grants), che
            the issue vectors and the ACT and PRE reports. A grant that is not ready is
            dropped, counted and picked again. It is never moved to the other phase.
 engine     One down-counter per constraint and bank, loaded one cycle after the issue stage
-           from its registered granted commands. Readiness is registered per phase for the
+           from the registered commands that went. Readiness is registered per phase for the
            issue stage, for the next cycle for the pick and for two cycles ahead for
            candidacy.
 =========  ==================================================================================
@@ -707,9 +707,18 @@ back the other direction, an MWR the MWR of its bank and a REFpb every ACT, and 
 goes alone holds back everything. tRRD and the
 four-activate window count from ACT1 to ACT1, and since every ACT2 follows its ACT1 by 2 nCK
 the ACT2s are spaced the same. tRCD, tRAS, tRC and the other row timings start at ACT2.
+These holds follow the grants, dropped or not, since they last one cycle and load nothing.
 
-The counters load the granted commands, not the sent ones, so a dropped command only holds
-later commands back. The bank, power and WCK state follow the commands that went. They are
+A column also holds back the columns of its own bank group at the candidacy points when
+tCCD_L + q is above 6 (phase 0) or 7 (phase 1), where q is its phase. Candidacy is for the
+cycle three cycles after the column, and neither the counters nor the pick know that column
+yet. For example, at tCCD_L of 7 nCK a read in phase 0 of cycle 10 keeps its group out of
+phase 0 of cycle 13, and its second column goes in phase 1 there, 7 nCK after the first.
+
+The counters load only the commands that went. A dropped grant loads nothing, because its
+load would hold back the same command when the pick grants it again in the same phase, and
+from tCCD_L of 5 nCK on that repeats for good. The bank, power and WCK state follow the
+commands that went as well. They are
 updated at once, and the readiness reads them one cycle later, together with the loads of the
 same commands. Each counter is
 two registers, the count for commands up to two cycles back and the load of the last cycle,

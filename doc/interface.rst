@@ -221,6 +221,8 @@ command 132 cycles (``ceil(TRFCAB / 2)``) after the REFAB, which is *R* = 142. T
 for runs of any length with each of the three timing sets of the testbench, and with any set
 whose fields are at most 7 nCK. It covers traffic, refresh and the WCK start, and it makes no
 claim while the spacing of an MRW, MRR, MPC or low-power exit or a clock stop is still running.
+A grant that the scheduler drops at issue (see ``SCHED_DROP``) is not a command and starts no
+spacing.
 
 =========================  ===================================================================
 Held command               Spacings that apply

@@ -3,12 +3,10 @@
 // Bank machines and device timers of one channel
 //
 // We keep one down-counter per constraint, in nCK left from phase 0 of the current cycle. The
-// granted commands of the issue stage are decoded and registered, and a command in phase q
+// commands of the issue stage that went are decoded and registered, and a command in phase q
 // with a spacing of t loads t + q - 4 in the next cycle, because the counter is first seen two
-// cycles after the command. Every granted command loads as if sent, so a dropped one only
-// holds later ones back, while the bank, power and WCK state follow the commands that went.
-// Readiness is registered for six points, from phase 0 of the next cycle to phase 1 three
-// cycles ahead, for the issue stage, the pick and candidacy.
+// cycles after the command. Readiness is registered for six points, from phase 0 of the next
+// cycle to phase 1 three cycles ahead, for the issue stage, the pick and candidacy.
 
 module pdc_bank_timing (
   input  wire                       clk,
@@ -295,9 +293,14 @@ module pdc_bank_timing (
   reg [NCK_W-1:0] bt_rtp_two_limit_q [0:TWO_LIMITS-1];
   reg [NCK_W-1:0] bt_wrpre_two_limit_q [0:TWO_LIMITS-1];
 
+  // tCCD_L of a column in slot q against its group at the candidacy points
+  reg [1:0] bt_ccdl_far_q [0:SLOTS-1];
+
   integer v;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      bt_ccdl_far_q[0] <= 2'b00;
+      bt_ccdl_far_q[1] <= 2'b00;
       for (v = 0; v < NUM_LD; v = v + 1) begin
         bt_load_val_q[0][v] <= NCK_ZERO;
         bt_load_val_q[1][v] <= NCK_ZERO;
@@ -311,6 +314,10 @@ module pdc_bank_timing (
         bt_wrpre_two_limit_q[v] <= NCK_ZERO;
       end
     end else begin
+      for (v = 0; v < SLOTS; v = v + 1) begin
+        bt_ccdl_far_q[v][0] <= bt_tccdl + v[NCK_W-1:0] > AT_CND_PH0[NCK_W-1:0] + NCK_TWO;
+        bt_ccdl_far_q[v][1] <= bt_tccdl + v[NCK_W-1:0] > AT_CND_PH1[NCK_W-1:0] + NCK_TWO;
+      end
       for (v = 0; v < NUM_LD; v = v + 1) begin
         bt_load_val_q[0][v] <= load_of(bt_spacing[v], 1'b0);
         bt_load_val_q[1][v] <= load_of(bt_spacing[v], 1'b1);
@@ -397,6 +404,10 @@ module pdc_bank_timing (
   // The decoded commands are registered (_s3) before they load the counters, so the counters
   // see a command one cycle after it was sent, and the loads are 2 nCK shorter to make up for
   // it. The pick keeps the spacings to the command of the last cycle itself.
+  //
+  // Only commands that went are registered. A grant that the issue stage dropped must load
+  // nothing, because its load would hold back the same command when the pick grants it again,
+  // and from tCCD_L = 5 on that repeats for good.
   reg [SLOTS-1:0]       bt_pair_s3;
   reg [`PDC_BANK_W-1:0] bt_bank_s3 [0:SLOTS-1];
   reg [SLOTS-1:0] bt_act1_s3;
@@ -452,26 +463,26 @@ module pdc_bank_timing (
       for (sq = 0; sq < SLOTS; sq = sq + 1) begin
         bt_bank_s3[sq] <= bt_bank_s2[sq];
       end
-      bt_act1_s3 <= bt_act1_s2;
-      bt_act2_s3 <= bt_act2_s2;
-      bt_prepb_s3 <= bt_prepb_s2;
-      bt_preab_s3 <= bt_preab_s2;
-      bt_refpb_s3 <= bt_refpb_s2;
-      bt_refab_s3 <= bt_refab_s2;
-      bt_rd_s3 <= bt_rd_s2;
-      bt_wr_s3 <= bt_wr_s2;
-      bt_mwr_s3 <= bt_mwr_s2;
-      bt_mrw2_s3 <= bt_mrw2_s2;
-      bt_mrr_s3 <= bt_mrr_s2;
-      bt_cas_s3 <= bt_cas_s2;
-      bt_mpc_s3 <= bt_mpc_s2;
-      bt_zq_start_s3 <= bt_zq_start_s2;
-      bt_zq_latch_s3 <= bt_zq_latch_s2;
-      bt_sre_s3 <= bt_sre_s2;
-      bt_srx_s3 <= bt_srx_s2;
-      bt_pde_s3 <= bt_pde_s2;
-      bt_pdx_s3 <= bt_pdx_s2;
-      bt_dsx_s3 <= bt_dsx_s2;
+      bt_act1_s3 <= bt_act1_s2 & bt_go_s2;
+      bt_act2_s3 <= bt_act2_s2 & bt_go_s2;
+      bt_prepb_s3 <= bt_prepb_s2 & bt_go_s2;
+      bt_preab_s3 <= bt_preab_s2 & bt_go_s2;
+      bt_refpb_s3 <= bt_refpb_s2 & bt_go_s2;
+      bt_refab_s3 <= bt_refab_s2 & bt_go_s2;
+      bt_rd_s3 <= bt_rd_s2 & bt_go_s2;
+      bt_wr_s3 <= bt_wr_s2 & bt_go_s2;
+      bt_mwr_s3 <= bt_mwr_s2 & bt_go_s2;
+      bt_mrw2_s3 <= bt_mrw2_s2 & bt_go_s2;
+      bt_mrr_s3 <= bt_mrr_s2 & bt_go_s2;
+      bt_cas_s3 <= bt_cas_s2 & bt_go_s2;
+      bt_mpc_s3 <= bt_mpc_s2 & bt_go_s2;
+      bt_zq_start_s3 <= bt_zq_start_s2 & bt_go_s2;
+      bt_zq_latch_s3 <= bt_zq_latch_s2 & bt_go_s2;
+      bt_sre_s3 <= bt_sre_s2 & bt_go_s2;
+      bt_srx_s3 <= bt_srx_s2 & bt_go_s2;
+      bt_pde_s3 <= bt_pde_s2 & bt_go_s2;
+      bt_pdx_s3 <= bt_pdx_s2 & bt_go_s2;
+      bt_dsx_s3 <= bt_dsx_s2 & bt_go_s2;
     end
   end
 
@@ -806,10 +817,18 @@ module pdc_bank_timing (
   // Commands of this cycle that the readiness for the pick and for candidacy cannot see yet,
   // because their loads come one cycle later. We hold back what they could forbid, a bank
   // at a time, for that one cycle. The issue stage needs no such term, because the pick masks
-  // the grant before it exactly.
+  // the grant before it exactly. The holds follow the grants, dropped or not, since they last
+  // one cycle and load nothing.
+  //
+  // A column also bars its own group at the candidacy points when tCCD_L + q > 6 (phase 0)
+  // or > 7 (phase 1), which is three cycles after it. The pick only knows the columns of the
+  // two cycles before a grant.
   reg [NUM_BANKS-1:0] bt_now_row_bank_s2;
   reg [NUM_BANKS-1:0] bt_now_col_bank_s2;
   reg [NUM_BANKS-1:0] bt_now_mwr_bank_s2;
+  reg [NUM_BANKS-1:0] bt_now_group_ph0_s2;
+  reg [NUM_BANKS-1:0] bt_now_group_ph1_s2;
+  reg                 bt_now_col_s2;
   reg                 bt_now_refpb_s2;
   reg                 bt_now_rd_s2;
   reg                 bt_now_wr_s2;
@@ -822,6 +841,8 @@ module pdc_bank_timing (
     bt_now_row_bank_s2 = {NUM_BANKS{1'b0}};
     bt_now_col_bank_s2 = {NUM_BANKS{1'b0}};
     bt_now_mwr_bank_s2 = {NUM_BANKS{1'b0}};
+    bt_now_group_ph0_s2 = {NUM_BANKS{1'b0}};
+    bt_now_group_ph1_s2 = {NUM_BANKS{1'b0}};
     bt_now_refpb_s2    = |bt_refpb_s2;
     bt_now_rd_s2       = |bt_rd_s2;
     bt_now_wr_s2       = |(bt_wr_s2 | bt_mwr_s2);
@@ -839,6 +860,13 @@ module pdc_bank_timing (
         end
         if (bt_pair_s2[ns] && (bt_bank_s2[ns] == (nb[`PDC_BANK_W-1:0] ^ PDC_SCH_PAIR_XOR))) begin
           bt_now_row_bank_s2[nb] = bt_now_row_bank_s2[nb] | bt_refpb_s2[ns];
+        end
+        bt_now_col_s2 = bt_rd_s2[ns] | bt_wr_s2[ns] | bt_mwr_s2[ns];
+        if (bt_bank_s2[ns][`PDC_BANK_W-1 -: `PDC_BG_W] == nb[`PDC_BANK_W-1 -: `PDC_BG_W]) begin
+          bt_now_group_ph0_s2[nb] = bt_now_group_ph0_s2[nb] |
+                                    (bt_now_col_s2 & bt_ccdl_far_q[ns][0]);
+          bt_now_group_ph1_s2[nb] = bt_now_group_ph1_s2[nb] |
+                                    (bt_now_col_s2 & bt_ccdl_far_q[ns][1]);
         end
       end
     end
@@ -946,12 +974,12 @@ module pdc_bank_timing (
       bt_act_cnd     <= bt_bank_act_s3[AT_CND_PH1] & bt_keep_act_s2;
       bt_pre_cnd_ph0 <= bt_bank_pre_s3[AT_CND_PH0] & bt_keep_row_s2;
       bt_pre_cnd     <= bt_bank_pre_s3[AT_CND_PH1] & bt_keep_row_s2;
-      bt_rd_cnd_ph0  <= bt_bank_rd_s3[AT_CND_PH0] & bt_keep_rd_s2;
-      bt_rd_cnd      <= bt_bank_rd_s3[AT_CND_PH1] & bt_keep_rd_s2;
-      bt_wr_cnd_ph0  <= bt_bank_wr_s3[AT_CND_PH0] & bt_keep_wr_s2;
-      bt_wr_cnd      <= bt_bank_wr_s3[AT_CND_PH1] & bt_keep_wr_s2;
-      bt_mwr_cnd_ph0 <= bt_bank_mwr_s3[AT_CND_PH0] & bt_keep_mwr_s2;
-      bt_mwr_cnd     <= bt_bank_mwr_s3[AT_CND_PH1] & bt_keep_mwr_s2;
+      bt_rd_cnd_ph0  <= bt_bank_rd_s3[AT_CND_PH0] & bt_keep_rd_s2 & ~bt_now_group_ph0_s2;
+      bt_rd_cnd      <= bt_bank_rd_s3[AT_CND_PH1] & bt_keep_rd_s2 & ~bt_now_group_ph1_s2;
+      bt_wr_cnd_ph0  <= bt_bank_wr_s3[AT_CND_PH0] & bt_keep_wr_s2 & ~bt_now_group_ph0_s2;
+      bt_wr_cnd      <= bt_bank_wr_s3[AT_CND_PH1] & bt_keep_wr_s2 & ~bt_now_group_ph1_s2;
+      bt_mwr_cnd_ph0 <= bt_bank_mwr_s3[AT_CND_PH0] & bt_keep_mwr_s2 & ~bt_now_group_ph0_s2;
+      bt_mwr_cnd     <= bt_bank_mwr_s3[AT_CND_PH1] & bt_keep_mwr_s2 & ~bt_now_group_ph1_s2;
       bt_wck_cnd_ph0 <= bt_cas_ok_s3[AT_CND_PH0] && !bt_now_alone_s2;
       bt_wck_cnd     <= bt_cas_ok_s3[AT_CND_PH1] && !bt_now_alone_s2;
       bt_rdap_cnd_ph0 <= bt_bank_rdap_s3[AT_CND_PH0];

@@ -478,8 +478,9 @@ module pdc_sched_issue #(
     end
   end
 
-  // Granted commands by phase, for the timer loads. A row command that loses its bank to the
-  // column is left out, so that no two of them ever load one bank's counters.
+  // Granted commands by phase, each with whether it went. The engine loads its timers only
+  // from those that went, and the grants hold its readiness back for one cycle. A row command
+  // that loses its bank to the column is left out.
   wire iss_row_grant_s2 = iss_row_valid_s2 && !iss_bank_clash_s2;
 
   always @(*) begin

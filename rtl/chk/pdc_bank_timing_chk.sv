@@ -11,11 +11,13 @@ module pdc_bank_timing_chk #(
     input logic                        pwr_clk_stop,
     input logic                        device_reset,
     input logic                        cmd_valid_ph0,
+    input logic                        cmd_go_ph0 = 1'b1,
     input logic [       `PDC_OP_W-1:0] cmd_op_ph0,
     input logic [     `PDC_BANK_W-1:0] cmd_bank_ph0,
     input logic [      `PDC_ROW_W-1:0] cmd_row_ph0,
     input logic                        cmd_pair_ph0,
     input logic                        cmd_valid_ph1,
+    input logic                        cmd_go_ph1 = 1'b1,
     input logic [       `PDC_OP_W-1:0] cmd_op_ph1,
     input logic [     `PDC_BANK_W-1:0] cmd_bank_ph1,
     input logic [      `PDC_ROW_W-1:0] cmd_row_ph1,
@@ -181,14 +183,15 @@ module pdc_bank_timing_chk #(
     t_wrpre_rp = t_wrpre + t_rppb;
   end
 
-  // command decode per slot
+  // Command decode per slot. Only commands that went count, as in the engine. A wrapper that
+  // leaves cmd_go open counts every grant, which holds the targets back longer.
   logic [          1:0] valid;
   logic [`PDC_OP_W-1:0] op    [2];
   logic [   BANK_W-1:0] bank  [2];
   logic [          1:0] pair;
   logic [MPC_ARG_W-1:0] arg   [2];
 
-  assign valid   = {cmd_valid_ph1, cmd_valid_ph0};
+  assign valid   = {cmd_valid_ph1 && cmd_go_ph1, cmd_valid_ph0 && cmd_go_ph0};
   assign op[0]   = cmd_op_ph0;
   assign op[1]   = cmd_op_ph1;
   assign bank[0] = cmd_bank_ph0;
@@ -759,11 +762,13 @@ bind pdc_bank_timing pdc_bank_timing_chk u_pdc_bank_timing_chk (
     .pwr_clk_stop  (pwr_clk_stop),
     .device_reset  (device_reset),
     .cmd_valid_ph0 (cmd_valid_ph0),
+    .cmd_go_ph0    (cmd_go_ph0),
     .cmd_op_ph0    (cmd_op_ph0),
     .cmd_bank_ph0  (cmd_bank_ph0),
     .cmd_row_ph0   (cmd_row_ph0),
     .cmd_pair_ph0  (cmd_pair_ph0),
     .cmd_valid_ph1 (cmd_valid_ph1),
+    .cmd_go_ph1    (cmd_go_ph1),
     .cmd_op_ph1    (cmd_op_ph1),
     .cmd_bank_ph1  (cmd_bank_ph1),
     .cmd_row_ph1   (cmd_row_ph1),

@@ -136,6 +136,12 @@ package pdc_sched_tb_pkg;
   // set by the rate test when its next TREFIPB comes behind a frequency handshake
   bit rate_restart = 1'b0;
 
+  // tccdl_5 to tccdl_8: mixed traffic on the fixed set with a longer tCCD_L
+  function automatic bit is_tccdl_test(string test);
+    return test.len() == 7 && test.substr(0, 5) == "tccdl_" &&
+           test.substr(6, 6) inside {"5", "6", "7", "8"};
+  endfunction
+
   // traffic, queue model, sequencer and the checks tied to them
   class sched_env;
     virtual sched_if vif;
@@ -205,7 +211,8 @@ package pdc_sched_tb_pkg;
       test = test_in;
       timing = new();
       timing.draw(test != "stream" && test != "ref_rate" && test != "act_stream" &&
-                  test != "second_col");
+                  test != "second_col" && !is_tccdl_test(test));
+      if (is_tccdl_test(test)) timing.tccdl = test.substr(6, test.len() - 1).atoi();
       pair = (test == "random") ? $urandom_range(0, 1) : 0;
       dev = new(timing, pair);
       policy = (test == "stream" || test == "second_col") ? 0 :
@@ -517,10 +524,10 @@ package pdc_sched_tb_pkg;
     function void observe();
       bit [15:0] closed;
       if (trace) begin
-        if (vif.v0) $display("%0d ph0 op %0d bank %0d row %0d col %0d ap %0b", cyc, vif.op0,
-                             vif.bank0, vif.row0, vif.col0, vif.ap0);
-        if (vif.v1) $display("%0d ph1 op %0d bank %0d row %0d col %0d ap %0b", cyc, vif.op1,
-                             vif.bank1, vif.row1, vif.col1, vif.ap1);
+        if (vif.v0) $display("[%0t] %0d ph0 op %0d bank %0d row %0d col %0d ap %0b", $time, cyc,
+                             vif.op0, vif.bank0, vif.row0, vif.col0, vif.ap0);
+        if (vif.v1) $display("[%0t] %0d ph1 op %0d bank %0d row %0d col %0d ap %0b", $time, cyc,
+                             vif.op1, vif.bank1, vif.row1, vif.col1, vif.ap1);
       end
       dev.cycle(cyc, vif.v0, vif.op0, vif.bank0, vif.row0, vif.ap0,
                 vif.v1, vif.op1, vif.bank1, vif.row1, vif.ap1);
@@ -1181,6 +1188,21 @@ module tb_pdc_sched;
     end
   end
 
+  // drops at issue, with +trace
+  bit trace_drops;
+  initial trace_drops = $test$plusargs("trace");
+
+  always @(negedge clk) begin
+    if (trace_drops && bus.rst_n && dut.u_issue.iss_col_drop_s2) begin
+      $display("[%0t] drop col kind %0d bank %0d ph %0d", $time, dut.u_issue.gnt_col_kind_s2,
+               dut.u_issue.gnt_col_bank_s2, dut.u_issue.gnt_col_phase_s2);
+    end
+    if (trace_drops && bus.rst_n && dut.u_issue.iss_row_drop_s2) begin
+      $display("[%0t] drop row kind %0d bank %0d ph %0d", $time, dut.u_issue.gnt_row_kind_s2,
+               dut.u_issue.gnt_row_bank_s2, dut.u_issue.iss_row_phase_s2);
+    end
+  end
+
   // refresh overflow is an error in every test here
   always @(posedge clk) begin
     if (bus.rst_n && bus.ref_overflow) begin
@@ -1201,7 +1223,7 @@ module tb_pdc_sched;
     void'($urandom(seed));
     if (!(test inside {"random", "stream", "seq", "reset_pin", "allbank", "ref_rate", "act_stream",
                        "turn_rows", "second_col", "no_pre", "autopre", "agecap_stream",
-                       "early_wr"})) begin
+                       "early_wr"}) && !is_tccdl_test(test)) begin
       $display("unknown test %s", test);
       $display("TEST FAILED");
       $fatal(1, "unknown test");
