@@ -222,7 +222,9 @@ for runs of any length with each of the three timing sets of the testbench, and 
 whose fields are at most 7 nCK. It covers traffic, refresh and the WCK start, and it makes no
 claim while the spacing of an MRW, MRR, MPC or low-power exit or a clock stop is still running.
 A grant that the scheduler drops at issue (see ``SCHED_DROP``) is not a command and starts no
-spacing.
+spacing. After a ``TIMING_LOAD`` or a switch, a spacing that started under the old set still
+runs for its old length, and the bounds of the new set hold again from the cycle after the
+load, once every such spacing has run out.
 
 =========================  ===================================================================
 Held command               Spacings that apply

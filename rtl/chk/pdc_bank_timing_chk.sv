@@ -483,9 +483,12 @@ module pdc_bank_timing_chk #(
   end
 
   // A change of the timing set can leave spacings of the old set that outlast the bounds of the
-  // new one, so the waits are checked again only once every ghost spacing has run out.
+  // new one, so the waits are checked again only once every ghost spacing has run out. The
+  // bounds follow tim at once and settled_q falls a cycle later, so settled also leaves out the
+  // cycle in which tim changes.
   logic [`PDC_TV_W-1:0] tim_q;
   logic                 settled_q;
+  logic                 settled;
   logic                 all_out;
 
   always_comb begin
@@ -512,6 +515,8 @@ module pdc_bank_timing_chk #(
       settled_q <= (!live_q || (tim == tim_q)) && (settled_q || all_out);
     end
   end
+
+  assign settled = settled_q && (tim == tim_q);
 
   // spacings left per target
   hold_t [NB-1:0] left_act, left_ref, left_pre, left_rd, left_wr, left_mwr;
@@ -610,7 +615,7 @@ module pdc_bank_timing_chk #(
   logic watch_traffic;
 
   always_comb begin
-    watch         = live_q && settled_q && (hold_other_q == '0);
+    watch         = live_q && settled && (hold_other_q == '0);
     watch_traffic = watch && (hold_rfcab_q == '0);
     ok_act        = 1'b1;
     ok_pre        = 1'b1;
@@ -682,7 +687,7 @@ module pdc_bank_timing_chk #(
       if (watch && active_before) begin
         wait_cas = wait_cas && (ready_cas[p] || in_bound(age_cas_q, bound_cas[p]));
       end
-      if (live_q && settled_q && wck_before) begin
+      if (live_q && settled && wck_before) begin
         wait_wck = wait_wck && (ready_wck[p] || in_bound(age_wck_q, bound_wck[p]));
       end
     end

@@ -79,6 +79,47 @@ package pdc_timing_pkg;
       toscrun  = 100;
     endfunction
 
+    function timing_set copy();
+      timing_set c = new();
+      c.trcd = trcd;
+      c.trppb = trppb;
+      c.trpab = trpab;
+      c.tras = tras;
+      c.trc = trc;
+      c.trrd = trrd;
+      c.tfaw = tfaw;
+      c.taad = taad;
+      c.tccds = tccds;
+      c.tccdl = tccdl;
+      c.tccdmw = tccdmw;
+      c.trtp = trtp;
+      c.twtrs = twtrs;
+      c.twtrl = twtrl;
+      c.trtw = trtw;
+      c.twrpre = twrpre;
+      c.rlph = rlph;
+      c.wlph = wlph;
+      c.tpbr2pbr = tpbr2pbr;
+      c.tpbr2act = tpbr2act;
+      c.trfcpb = trfcpb;
+      c.trfcab = trfcab;
+      c.tmrw = tmrw;
+      c.tmrd = tmrd;
+      c.tmrr = tmrr;
+      c.tmpc = tmpc;
+      c.twcks = twcks;
+      c.txp = txp;
+      c.tcke = tcke;
+      c.tsr = tsr;
+      c.txsr = txsr;
+      c.txdsm = txdsm;
+      c.trefipb = trefipb;
+      c.tzqlat = tzqlat;
+      c.tzqcal = tzqcal;
+      c.toscrun = toscrun;
+      return c;
+    endfunction
+
     function logic [`PDC_TV_W-1:0] pack();
       logic [`PDC_TV_W-1:0] v;
       v = '0;

@@ -205,6 +205,10 @@ package pdc_sched_tb_pkg;
     longint          col_log_clock[$];
     int              col_log_entry[$];
     int              col_log_gran[$];
+    timing_set       wide;
+    int              timing_loads;
+    bit              alloc_pause;
+    longint          last_act2;
 
     function new(virtual sched_if vif_in, string test_in);
       vif = vif_in;
@@ -213,6 +217,15 @@ package pdc_sched_tb_pkg;
       timing.draw(test != "stream" && test != "ref_rate" && test != "act_stream" &&
                   test != "second_col" && !is_tccdl_test(test));
       if (is_tccdl_test(test)) timing.tccdl = test.substr(6, test.len() - 1).atoi();
+
+      // Short refreshes, so that the channel can fall quiet between them.
+      if (test == "timing_load") begin
+        timing.trefipb = 400;
+        timing.trfcpb = 80;
+        timing.trfcab = 160;
+        timing.txsr = 170;
+        timing.tpbr2pbr = 40;
+      end
       pair = (test == "random") ? $urandom_range(0, 1) : 0;
       dev = new(timing, pair);
       policy = (test == "stream" || test == "second_col") ? 0 :
@@ -531,6 +544,7 @@ package pdc_sched_tb_pkg;
       end
       dev.cycle(cyc, vif.v0, vif.op0, vif.bank0, vif.row0, vif.ap0,
                 vif.v1, vif.op1, vif.bank1, vif.row1, vif.ap1);
+      if ((vif.v0 && vif.op0 == PDC_OP_ACT2) || (vif.v1 && vif.op1 == PDC_OP_ACT2)) last_act2 = cyc;
       if (test == "turn_rows") check_turn_rows();
       if (alloc_on && cyc >= 2000) begin
         if (vif.v0 && vif.op0 == PDC_OP_ACT1) act_clock.push_back(2 * cyc);
@@ -613,7 +627,7 @@ package pdc_sched_tb_pkg;
       int bank;
       int row;
       int line;
-      if (!alloc_on || test == "second_col") return;
+      if (!alloc_on || alloc_pause || test == "second_col") return;
       if ($urandom_range(0, 99) < rd_rate) begin
         slot = -1;
         for (int i = 0; i < 48; i++) begin
@@ -917,6 +931,45 @@ package pdc_sched_tb_pkg;
       end
     endtask
 
+    // Timing loads under traffic: a set with longer spacings, then back to the drawn set while
+    // tRAS of the longer set still holds a PREPB. In between, the traffic pauses until every
+    // spacing has run out, so that the engine checker watches the waits again. The device rules
+    // stay those of the drawn set, which the longer one covers. tRTP and tWRPRE stay, because
+    // the device times its auto-precharge by its own values.
+    task run_timing_loads();
+      int span;
+      longint resumed;
+      span = timing.tras;
+      if (timing.trtp > span) span = timing.trtp;
+      if (timing.twrpre > span) span = timing.twrpre;
+      wide = timing.copy();
+      wide.trcd   = timing.trcd + 6;
+      wide.trppb  = timing.trppb + 6;
+      wide.trpab  = timing.trpab + 6;
+      wide.tras   = timing.tras + 24;
+      wide.trc    = wide.tras + wide.trppb;
+      wide.trrd   = timing.trrd + 3;
+      wide.tfaw   = timing.tfaw + 16;
+      wide.tccdmw = timing.tccdmw + 8;
+      wide.twtrs  = timing.twtrs + 4;
+      wide.twtrl  = timing.twtrl + 6;
+      wide.trtw   = timing.trtw + 4;
+      while (alloc_on) begin
+        wait_cycles($urandom_range(200, 900));
+        if (!alloc_on) break;
+        vif.tim = wide.pack();
+        alloc_pause = 1;
+        while (!queues_empty()) wait_cycles(1);
+        wait_cycles(200);
+        alloc_pause = 0;
+        resumed = cyc;
+        while (last_act2 <= resumed && alloc_on) wait_cycles(1);
+        wait_cycles((span + 1) / 2 + $urandom_range(0, 3));
+        vif.tim = timing.pack();
+        timing_loads++;
+      end
+    endtask
+
     // a sequence that owns the channel
     task run_sequence();
       int kind = (test == "reset_pin") ? $urandom_range(0, 4) : $urandom_range(0, 3);
@@ -997,6 +1050,7 @@ package pdc_sched_tb_pkg;
         begin
           if (test == "ref_rate") run_rates();
           if (test == "second_col") run_second_col();
+          if (test == "timing_load") run_timing_loads();
         end
         begin
           if (test == "seq" || test == "reset_pin") begin
@@ -1223,7 +1277,7 @@ module tb_pdc_sched;
     void'($urandom(seed));
     if (!(test inside {"random", "stream", "seq", "reset_pin", "allbank", "ref_rate", "act_stream",
                        "turn_rows", "second_col", "no_pre", "autopre", "agecap_stream",
-                       "early_wr"}) && !is_tccdl_test(test)) begin
+                       "early_wr", "timing_load"}) && !is_tccdl_test(test)) begin
       $display("unknown test %s", test);
       $display("TEST FAILED");
       $fatal(1, "unknown test");
@@ -1319,6 +1373,10 @@ module tb_pdc_sched;
       $display("rate moves %0d, interval ticks %0d, reference %0d, widest gap %0d", env.rate_moves,
                rate_dut_ticks, rate_model_ticks, rate_worst);
       sched_log::check(env.rate_moves > 10, "too few rate moves");
+    end
+    if (test == "timing_load") begin
+      $display("timing loads %0d", env.timing_loads);
+      sched_log::check(env.timing_loads > 15, "too few timing loads");
     end
     if (test == "seq" || test == "reset_pin") begin
       $display("sequences %0d", env.seq_runs);
