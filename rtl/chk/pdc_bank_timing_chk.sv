@@ -11,11 +11,13 @@ module pdc_bank_timing_chk #(
     input logic                        pwr_clk_stop,
     input logic                        device_reset,
     input logic                        cmd_valid_ph0,
+    input logic                        cmd_go_ph0 = 1'b1,
     input logic [       `PDC_OP_W-1:0] cmd_op_ph0,
     input logic [     `PDC_BANK_W-1:0] cmd_bank_ph0,
     input logic [      `PDC_ROW_W-1:0] cmd_row_ph0,
     input logic                        cmd_pair_ph0,
     input logic                        cmd_valid_ph1,
+    input logic                        cmd_go_ph1 = 1'b1,
     input logic [       `PDC_OP_W-1:0] cmd_op_ph1,
     input logic [     `PDC_BANK_W-1:0] cmd_bank_ph1,
     input logic [      `PDC_ROW_W-1:0] cmd_row_ph1,
@@ -181,14 +183,15 @@ module pdc_bank_timing_chk #(
     t_wrpre_rp = t_wrpre + t_rppb;
   end
 
-  // command decode per slot
+  // Command decode per slot. Only commands that went count, as in the engine. A wrapper that
+  // leaves cmd_go open counts every grant, which holds the targets back longer.
   logic [          1:0] valid;
   logic [`PDC_OP_W-1:0] op    [2];
   logic [   BANK_W-1:0] bank  [2];
   logic [          1:0] pair;
   logic [MPC_ARG_W-1:0] arg   [2];
 
-  assign valid   = {cmd_valid_ph1, cmd_valid_ph0};
+  assign valid   = {cmd_valid_ph1 && cmd_go_ph1, cmd_valid_ph0 && cmd_go_ph0};
   assign op[0]   = cmd_op_ph0;
   assign op[1]   = cmd_op_ph1;
   assign bank[0] = cmd_bank_ph0;
@@ -480,9 +483,12 @@ module pdc_bank_timing_chk #(
   end
 
   // A change of the timing set can leave spacings of the old set that outlast the bounds of the
-  // new one, so the waits are checked again only once every ghost spacing has run out.
+  // new one, so the waits are checked again only once every ghost spacing has run out. The
+  // bounds follow tim at once and settled_q falls a cycle later, so settled also leaves out the
+  // cycle in which tim changes.
   logic [`PDC_TV_W-1:0] tim_q;
   logic                 settled_q;
+  logic                 settled;
   logic                 all_out;
 
   always_comb begin
@@ -509,6 +515,8 @@ module pdc_bank_timing_chk #(
       settled_q <= (!live_q || (tim == tim_q)) && (settled_q || all_out);
     end
   end
+
+  assign settled = settled_q && (tim == tim_q);
 
   // spacings left per target
   hold_t [NB-1:0] left_act, left_ref, left_pre, left_rd, left_wr, left_mwr;
@@ -607,7 +615,7 @@ module pdc_bank_timing_chk #(
   logic watch_traffic;
 
   always_comb begin
-    watch         = live_q && settled_q && (hold_other_q == '0);
+    watch         = live_q && settled && (hold_other_q == '0);
     watch_traffic = watch && (hold_rfcab_q == '0);
     ok_act        = 1'b1;
     ok_pre        = 1'b1;
@@ -679,7 +687,7 @@ module pdc_bank_timing_chk #(
       if (watch && active_before) begin
         wait_cas = wait_cas && (ready_cas[p] || in_bound(age_cas_q, bound_cas[p]));
       end
-      if (live_q && settled_q && wck_before) begin
+      if (live_q && settled && wck_before) begin
         wait_wck = wait_wck && (ready_wck[p] || in_bound(age_wck_q, bound_wck[p]));
       end
     end
@@ -759,11 +767,13 @@ bind pdc_bank_timing pdc_bank_timing_chk u_pdc_bank_timing_chk (
     .pwr_clk_stop  (pwr_clk_stop),
     .device_reset  (device_reset),
     .cmd_valid_ph0 (cmd_valid_ph0),
+    .cmd_go_ph0    (cmd_go_ph0),
     .cmd_op_ph0    (cmd_op_ph0),
     .cmd_bank_ph0  (cmd_bank_ph0),
     .cmd_row_ph0   (cmd_row_ph0),
     .cmd_pair_ph0  (cmd_pair_ph0),
     .cmd_valid_ph1 (cmd_valid_ph1),
+    .cmd_go_ph1    (cmd_go_ph1),
     .cmd_op_ph1    (cmd_op_ph1),
     .cmd_bank_ph1  (cmd_bank_ph1),
     .cmd_row_ph1   (cmd_row_ph1),
