@@ -1047,12 +1047,12 @@ TYPE       Name         Fields and action
 An MRR result of a list goes to ``MRR_DATAn`` of its channel. The periodic MR4 and oscillator
 reads do not change ``MRR_DATAn``. A handshake timeout in a list or in a switch, and an
 illegal entry in a set point's MR list, leave both channels blocked (in self-refresh during a
-switch) until the next controller reset. A handshake timeout in an init or retraining list sets
-``LIST_ERR`` with code 3, as well as ``PHY_TIMEOUT``. In a set point's MR list it sets
-``LIST_ERR`` with code 3 and ends the switch, without ``PHY_TIMEOUT``. A CMD with an opcode not
-in the allowed list stops the list with code 2. An illegal entry (code 1 or 2) in the init or
-retraining list releases both channels. After the init list they are left uninitialized, and
-after a retraining list traffic goes on, unless the list had pulsed the reset pin (see below).
+switch) until the next controller reset. A handshake timeout in any list sets ``LIST_ERR`` with
+code 3 as well as ``PHY_TIMEOUT``, and in a set point's MR list it also ends the switch without
+the frequency handshake. A CMD with an opcode not in the allowed list stops the list with code 2.
+An illegal entry (code 1 or 2) in the init or retraining list releases both channels. After the
+init list they are left uninitialized, and after a retraining list traffic goes on, unless the list
+had pulsed the reset pin (see below).
 A REFAB waits on each channel of its mask for refresh room, as given in "Controller refresh", so
 a list may hold any number of them. A list also stops after LEN entries without an END, which counts as its END (at the end of
 LIST_INIT the channels become initialized), and an END ends any list early. INIT_START or
@@ -1112,8 +1112,9 @@ list) and the periodic MR4 and oscillator reads. When the data has not returned 
 sequence ends, ``INT_STATUS.MRR_TIMEOUT`` and ``STATUS.CH_BLOCKED`` are set, and the channel is
 held (both channels for a list) until the next controller reset, because a late MRR burst could
 otherwise be taken for port read data. A list MRR timeout also sets ``LIST_STATUS.ERR_CODE`` to
-5, without ``LIST_ERR``. In a switch's MR list it ends the switch as a handshake timeout does,
-except that ``PHY_TIMEOUT`` is not set. Recovery is a controller reset and the init list.
+5, without ``LIST_ERR``. In a switch's MR list it also ends the switch, with both channels left
+in self-refresh, but sets neither ``LIST_ERR`` nor ``PHY_TIMEOUT``. Recovery is a controller reset
+and the init list.
 
 Read data is matched to its request in issue order, so no port read may be issued between an MRR
 and its data. A periodic MR4 or oscillator read keeps the channel from its first MRR until the

@@ -475,10 +475,8 @@ module pdc_maint (
         // Illegal entries release the channels. A timeout keeps them, and an initialized
         // device is first put in self-refresh.
         LST_ERR: begin
-          ev_err_q <= 1'b1;
-          if (lst_err_code == ERR_TIMEOUT) begin
-            ev_timeout_q <= (lst_mode != MODE_SP);
-          end
+          ev_err_q     <= 1'b1;
+          ev_timeout_q <= (lst_err_code == ERR_TIMEOUT);
           if (lst_mode == MODE_SP) begin
             sp_err_q  <= 1'b1;
             lst_state <= LST_IDLE;

@@ -135,6 +135,7 @@ package pdc_top_env_pkg;
           if (!found) run_regs_test(test_name, found);
           if (!found) run_verify_test(test_name, found);
           if (!found) run_line_test(test_name, found);
+          if (!found) run_list_test(test_name, found);
           if (!found) pdc_report::error("env", "unknown test", test_name);
         end
       endcase
@@ -1280,6 +1281,9 @@ package pdc_top_env_pkg;
 
     // line accesses, forwarding and refresh order
     `include "pdc_top_tests_line.svh"
+
+    // command-list errors inside a switch
+    `include "pdc_top_tests_list.svh"
   endclass
 
 endpackage

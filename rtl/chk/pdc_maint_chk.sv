@@ -7,6 +7,8 @@ module pdc_maint_chk (
     input logic                               lst_own,
     input logic [                        1:0] lst_mode,
     input logic [                        3:0] lst_state,
+    input logic [                        3:0] lst_err_code,
+    input logic                               ev_phy_timeout,
     input logic                               fc_list_start,
     input logic [            `PDC_NUM_CH-1:0] arb_gfree,
     input logic [            `PDC_NUM_CH-1:0] ch_drained,
@@ -33,6 +35,8 @@ module pdc_maint_chk (
 
   localparam logic [1:0] MODE_SP = 2'd2;
   localparam logic [3:0] LST_IDLE = 4'd0;
+  localparam logic [3:0] LST_ERR = 4'd11;
+  localparam logic [3:0] ERR_TIMEOUT = 4'd3;
 
   // the list issues only on channels that it or the frequency change owns
   a_cmd_owned :
@@ -59,6 +63,17 @@ module pdc_maint_chk (
   a_sp_start_idle :
   assert property (@(posedge clk) disable iff (!rst_n) fc_list_start |-> lst_state == LST_IDLE)
   else $error("MR list requested while the engine is busy");
+
+  // every list handshake timeout, a set point's MR list included
+  a_list_timeout_event :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (lst_state == LST_ERR) && (lst_err_code == ERR_TIMEOUT) |=> ev_phy_timeout)
+  else $error("list handshake timeout without PHY_TIMEOUT");
+
+  a_timeout_event_cause :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ev_phy_timeout |-> $past((lst_state == LST_ERR) && (lst_err_code == ERR_TIMEOUT)))
+  else $error("PHY_TIMEOUT from the list without a handshake timeout");
 
   genvar c;
   for (c = 0; c < 2; c++) begin : g_ch
@@ -125,6 +140,8 @@ bind pdc_maint pdc_maint_chk u_pdc_maint_chk (
     .lst_own          (lst_own),
     .lst_mode         (lst_mode),
     .lst_state        (lst_state),
+    .lst_err_code     (lst_err_code),
+    .ev_phy_timeout   (ev_phy_timeout),
     .fc_list_start    (fc_list_start),
     .arb_gfree        (arb_gfree),
     .ch_drained       (ch_drained),
