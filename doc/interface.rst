@@ -176,7 +176,7 @@ cost of one entry::
 
     C = ceil(max(TRC, TRCD + TCCDL + TRTP + TRPPB,
                  TRCD + max(TCCDL, TCCDMW) + TWRPRE + TRPPB) / 2)
-      + 9 + ceil(max(TRTW, TWTRL) / 2) + 4
+      + 9 + 2 + ceil(max(TRTW, TWTRL) / 2) + 4
 
 *Q* counts entries. An entry of two granules holds its row from its first to its last column
 command, for ``TCCDL`` in a read and for up to ``max(TCCDL, TCCDMW)`` in a write, because a
@@ -191,6 +191,8 @@ Term                   Cycles  Latency
                                through the CAS to the first column command, plus tWCKS
 Row change, in *C*     9       from the PREpb of the old row through the ACT to the column
                                command in the new row
+Second column, in *C*  2       the second column of a two-granule entry coming after its
+                               spacings (see "Read and write batches")
 Turnaround, in *C*     4       change of direction between a read and a write batch
 =====================  ======  ==========================================================
 
@@ -199,12 +201,12 @@ the issue stage and the bank state and the row-hit bits have caught up, so a row
 its pipeline latency on top of tRPpb and tRCD. When the DRAM timings are long these latencies
 are small beside them, and when they are short the latencies dominate. For example, a timing
 set with tRC and tCCDMW of 4 nCK, tRCD, tCCD_L, tRTW and tWTR_L of 2 nCK and tRPpb, tRTP and
-tWRPRE of 1 nCK gives C = 18, of which only 5 cycles are DRAM time.
+tWRPRE of 1 nCK gives C = 20, of which only 5 cycles are DRAM time.
 
-With the 7500 MT/s timing set of the testbench and *d* = 0.25 the rule gives 9,246 cycles (C =
-74, W = 10, R = 142). The reset values of 9,300 for LEAD and 10,300 for CAP meet it and promote
+With the 7500 MT/s timing set of the testbench and *d* = 0.25 the rule gives 9,459 cycles (C =
+76, W = 10, R = 142). The reset values of 9,500 for LEAD and 10,500 for CAP meet it and promote
 an entry at an age of 1,000 cycles, and the two slower sets need less. The bound is dominated by
-a full queue of masked writes to other rows of one bank, which needs about 74 cycles each.
+a full queue of masked writes to other rows of one bank, which needs about 76 cycles each.
 
 Two parts of the rule are proved formally, the timing engine and promotion. For the engine,
 take a command that it holds back for a bank or for the channel. If a command that constrains
@@ -961,7 +963,7 @@ QOS_REG0..3        0x048  RW    LIMIT[11:0], RATE[23:16], EN[31]
 QOS_ADMIT_AGE      0x058  RW    AGE[11:0], reset 256
 SCHED_WM           0x060  RW    WR_HI[5:0], WR_LO[13:8] in write entries, RD_BATCH[21:16],
                                 WR_BATCH[29:24] in column commands, reset 24, 8, 16, 16
-SCHED_AGE          0x064  RW    CAP[15:0], LEAD[31:16], reset 10300, 9300
+SCHED_AGE          0x064  RW    CAP[15:0], LEAD[31:16], reset 10500, 9500
 SCHED_PAGE         0x068  RW    POLICY[1:0] (0 open, 1 closed, 2 adaptive), ADAPT_MIN[15:8],
                                 ADAPT_MAX[23:16], ADAPT_STEP[27:24]
 SCHED_WM2          0x06C  RW    EARLY_READS[5:0], queued reads that let a write batch end

@@ -88,7 +88,7 @@ RESETS = {
     "QOS_URGENCY": 4 | 8 << 4 | 12 << 8,
     "QOS_ADMIT_AGE": 256,
     "SCHED_WM": 24 | 8 << 8 | 16 << 16 | 16 << 24,
-    "SCHED_AGE": 10300 | 9300 << 16,
+    "SCHED_AGE": 10500 | 9500 << 16,
     "SCHED_WM2": 8 | 16 << 8,
 }
 CFG_WORDS = 40

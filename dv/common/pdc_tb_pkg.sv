@@ -183,6 +183,7 @@ package pdc_tb_pkg;
 
     // scheduler latencies of the age-cap lead formula, in controller cycles
     localparam int ROW_CHANGE_CYCLES = 9;
+    localparam int SECOND_COLUMN_CYCLES = 2;
     localparam int TURN_CYCLES = 4;
     localparam int WCK_START_CYCLES = 8;
 
@@ -194,7 +195,8 @@ package pdc_tb_pkg;
       if (trcd + tccdl + trtp + trppb > col) col = trcd + tccdl + trtp + trppb;
       if (trcd + write_pair + twrpre + trppb > col) col = trcd + write_pair + twrpre + trppb;
       turn = (trtw > twtrl) ? trtw : twtrl;
-      return (col + 1) / 2 + ROW_CHANGE_CYCLES + (turn + 1) / 2 + TURN_CYCLES;
+      return (col + 1) / 2 + ROW_CHANGE_CYCLES + SECOND_COLUMN_CYCLES + (turn + 1) / 2 +
+             TURN_CYCLES;
     endfunction
 
     // W of the age-cap lead formula
@@ -226,7 +228,7 @@ package pdc_tb_pkg;
     bit reg_en[4];
     int admit_age = 256;
     int wr_hi = 24, wr_lo = 8, rd_batch = 16, wr_batch = 16;
-    int age_cap = 10300, age_lead = 9300;
+    int age_cap = 10500, age_lead = 9500;
     int early_reads = 8, rearm_reads = 16;
     int page_policy, adapt_min, adapt_max, adapt_step;
     bit ref_en = 1, ref_pb_en = 1, ref_pair;

@@ -394,7 +394,7 @@
                         $sformatf("STATUS %h", data));
       fw.expect_reg(PDC_REG_INT_STATUS, 32'h0, "INT_STATUS after controller reset");
       fw.expect_reg(PDC_REG_MAP_CTRL, 32'd2, "MAP_CTRL after controller reset");
-      fw.expect_reg(PDC_REG_SCHED_AGE, {16'd9300, 16'd10300}, "SCHED_AGE after controller reset");
+      fw.expect_reg(PDC_REG_SCHED_AGE, {16'd9500, 16'd10500}, "SCHED_AGE after controller reset");
       fw.expect_reg(PDC_REG_QOS_ADMIT_AGE, admit_slverr ? 32'd256 : 32'd123,
                     "QOS_ADMIT_AGE written in the first cycle");
       pdc_report::check(sys.irq !== 1'b1, "reset", "irq after controller reset", "");

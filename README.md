@@ -192,11 +192,6 @@ pdc_freq_chg, pdc_qos, pdc_power and pdc_maint are sized by their pins.
   at its minimum some rows close by PREPB where the last hit could have carried an
   auto-precharge in phase 0. Holding those hits for phase 0 moved the display test to 444
   cycles, so the policy keeps its phase-1 view.
-- The second column of a two-granule access can come up to two cycles after its spacings allow
-  it, counted in whole cycles (3 nCK late in the example of the specification), and the entry
-  cost C of the LEAD rule has no term for that delay. Two cycles on each of 80 entries would raise
-  the LEAD of set point 0 from 9,246 to 9,459 cycles, above the reset value of 9,300. The bound is
-  checked in simulation only.
 - A forced miss closes its row after two column grants to the bank even when older promoted
   hits remain, which then reopen it. The limit of two was not tuned.
 - The age cap is proved by parts only for the timing engine and promotion. The scheduler's part
