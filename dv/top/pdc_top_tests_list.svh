@@ -10,14 +10,15 @@
 
     // A PHY_INIT entry in the target's MR list whose handshake the PHY withholds. The list stops
     // with code 3 and PHY_TIMEOUT, and the switch ends with both channels blocked in
-    // self-refresh and the old set point in force.
+    // self-refresh and the old set point in force. The seed picks the target and how many MRWs
+    // go ahead of the entry, so seeds 1 to 3 cover both targets and three positions.
     task test_list_sp_timeout();
       logic [31:0] status, int_status, list_status;
       logic [31:0] entries[$];
       logic [31:0] word;
       longint start_cycle, stop_cycle;
-      int target = $urandom_range(1, 2);
-      int mrws = $urandom_range(0, 2);
+      int target = 1 + seed % 2;
+      int mrws = seed % 3;
       int first, entry;
       int exits[2], inits[2];
       bit stop = 0, seen;
