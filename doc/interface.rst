@@ -176,7 +176,7 @@ cost of one entry::
 
     C = ceil(max(TRC, TRCD + TCCDL + TRTP + TRPPB,
                  TRCD + max(TCCDL, TCCDMW) + TWRPRE + TRPPB) / 2)
-      + 9 + ceil(max(TRTW, TWTRL) / 2) + 4
+      + 9 + 2 + ceil(max(TRTW, TWTRL) / 2) + 4
 
 *Q* counts entries. An entry of two granules holds its row from its first to its last column
 command, for ``TCCDL`` in a read and for up to ``max(TCCDL, TCCDMW)`` in a write, because a
@@ -191,6 +191,8 @@ Term                   Cycles  Latency
                                through the CAS to the first column command, plus tWCKS
 Row change, in *C*     9       from the PREpb of the old row through the ACT to the column
                                command in the new row
+Second column, in *C*  2       the second column of a two-granule entry coming after its
+                               spacings (see "Read and write batches")
 Turnaround, in *C*     4       change of direction between a read and a write batch
 =====================  ======  ==========================================================
 
@@ -199,12 +201,12 @@ the issue stage and the bank state and the row-hit bits have caught up, so a row
 its pipeline latency on top of tRPpb and tRCD. When the DRAM timings are long these latencies
 are small beside them, and when they are short the latencies dominate. For example, a timing
 set with tRC and tCCDMW of 4 nCK, tRCD, tCCD_L, tRTW and tWTR_L of 2 nCK and tRPpb, tRTP and
-tWRPRE of 1 nCK gives C = 18, of which only 5 cycles are DRAM time.
+tWRPRE of 1 nCK gives C = 20, of which only 5 cycles are DRAM time.
 
-With the 7500 MT/s timing set of the testbench and *d* = 0.25 the rule gives 9,246 cycles (C =
-74, W = 10, R = 142). The reset values of 9,300 for LEAD and 10,300 for CAP meet it and promote
+With the 7500 MT/s timing set of the testbench and *d* = 0.25 the rule gives 9,459 cycles (C =
+76, W = 10, R = 142). The reset values of 9,500 for LEAD and 10,500 for CAP meet it and promote
 an entry at an age of 1,000 cycles, and the two slower sets need less. The bound is dominated by
-a full queue of masked writes to other rows of one bank, which needs about 74 cycles each.
+a full queue of masked writes to other rows of one bank, which needs about 76 cycles each.
 
 Two parts of the rule are proved formally, the timing engine and promotion. For the engine,
 take a command that it holds back for a bank or for the channel. If a command that constrains
@@ -971,7 +973,7 @@ QOS_REG0..3        0x048  RW    LIMIT[11:0], RATE[23:16], EN[31]
 QOS_ADMIT_AGE      0x058  RW    AGE[11:0], reset 256
 SCHED_WM           0x060  RW    WR_HI[5:0], WR_LO[13:8] in write entries, RD_BATCH[21:16],
                                 WR_BATCH[29:24] in column commands, reset 24, 8, 16, 16
-SCHED_AGE          0x064  RW    CAP[15:0], LEAD[31:16], reset 10300, 9300
+SCHED_AGE          0x064  RW    CAP[15:0], LEAD[31:16], reset 10500, 9500
 SCHED_PAGE         0x068  RW    POLICY[1:0] (0 open, 1 closed, 2 adaptive), ADAPT_MIN[15:8],
                                 ADAPT_MAX[23:16], ADAPT_STEP[27:24]
 SCHED_WM2          0x06C  RW    EARLY_READS[5:0], queued reads that let a write batch end
@@ -1057,12 +1059,12 @@ TYPE       Name         Fields and action
 An MRR result of a list goes to ``MRR_DATAn`` of its channel. The periodic MR4 and oscillator
 reads do not change ``MRR_DATAn``. A handshake timeout in a list or in a switch, and an
 illegal entry in a set point's MR list, leave both channels blocked (in self-refresh during a
-switch) until the next controller reset. A handshake timeout in an init or retraining list sets
-``LIST_ERR`` with code 3, as well as ``PHY_TIMEOUT``. In a set point's MR list it sets
-``LIST_ERR`` with code 3 and ends the switch, without ``PHY_TIMEOUT``. A CMD with an opcode not
-in the allowed list stops the list with code 2. An illegal entry (code 1 or 2) in the init or
-retraining list releases both channels. After the init list they are left uninitialized, and
-after a retraining list traffic goes on, unless the list had pulsed the reset pin (see below).
+switch) until the next controller reset. A handshake timeout in any list sets ``LIST_ERR`` with
+code 3 as well as ``PHY_TIMEOUT``, and in a set point's MR list it also ends the switch without
+the frequency handshake. A CMD with an opcode not in the allowed list stops the list with code 2.
+An illegal entry (code 1 or 2) in the init or retraining list releases both channels. After the
+init list they are left uninitialized, and after a retraining list traffic goes on, unless the list
+had pulsed the reset pin (see below).
 A REFAB waits on each channel of its mask for refresh room, as given in "Controller refresh", so
 a list may hold any number of them. A list also stops after LEN entries without an END, which counts as its END (at the end of
 LIST_INIT the channels become initialized), and an END ends any list early. INIT_START or
@@ -1122,8 +1124,9 @@ list) and the periodic MR4 and oscillator reads. When the data has not returned 
 sequence ends, ``INT_STATUS.MRR_TIMEOUT`` and ``STATUS.CH_BLOCKED`` are set, and the channel is
 held (both channels for a list) until the next controller reset, because a late MRR burst could
 otherwise be taken for port read data. A list MRR timeout also sets ``LIST_STATUS.ERR_CODE`` to
-5, without ``LIST_ERR``. In a switch's MR list it ends the switch as a handshake timeout does,
-except that ``PHY_TIMEOUT`` is not set. Recovery is a controller reset and the init list.
+5, without ``LIST_ERR``. In a switch's MR list it also ends the switch, with both channels left
+in self-refresh, but sets neither ``LIST_ERR`` nor ``PHY_TIMEOUT``. Recovery is a controller reset
+and the init list.
 
 Read data is matched to its request in issue order, so no port read may be issued between an MRR
 and its data. A periodic MR4 or oscillator read keeps the channel from its first MRR until the

@@ -136,6 +136,7 @@ package pdc_top_env_pkg;
           if (!found) run_verify_test(test_name, found);
           if (!found) run_line_test(test_name, found);
           if (!found) run_limits_test(test_name, found);
+          if (!found) run_list_test(test_name, found);
           if (!found) pdc_report::error("env", "unknown test", test_name);
         end
       endcase
@@ -1345,6 +1346,8 @@ package pdc_top_env_pkg;
 
     // timing and refresh settings at the edge of their range
     `include "pdc_top_tests_limits.svh"
+    // command-list errors inside a switch
+    `include "pdc_top_tests_list.svh"
   endclass
 
 endpackage
