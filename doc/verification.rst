@@ -67,6 +67,18 @@ column) and ``top_soak_`` the long mixed runs. A top test ends by waiting until 
 granule that the scoreboard holds has reached the device, for at most the age cap, so a write
 still queued at the end is checked like every other.
 
+The age monitor of the top bench cannot see when a port presents a granule, so it starts the
+age at the earliest cycle the specification allows. For a read this is five cycles after the
+AR handshake, and not before a read slot of its port and channel is free. We take the slot as
+freed at the R handshake of the granule 36 places ahead, not 32, because a slot can be freed
+while its data sits in the three-entry R output queue. A write starts one cycle after the W
+beat that ends its granule, which can be earlier than the beat that ends its line. Both rules
+can only start the age early, so the monitor may report a granule the design served in time
+but never misses one that waited too long. The age is checked at the last column command and,
+every 1,024 cycles, for every granule still waiting. For example, with 32 reads of 4 KB
+outstanding on a port, a granule of the last burst waits for about 4,000 granules to return
+before it can be presented, and none of that wait counts.
+
 The device model checks a spacing that runs across a set-point switch in time, against the
 larger of its values at the two set points. It takes a new refresh rate at the MRR of MR4 that
 returns the code, as a device does. The limits of the debt at ``POSTPONE`` and ``PULLIN`` are

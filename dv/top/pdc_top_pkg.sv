@@ -36,6 +36,7 @@ package pdc_top_pkg;
     longint t_done = -1;
     int beats_done;
     int w_sent;
+    longint w_time[$];
     int seq;
     int tag;
     bit display;
@@ -149,6 +150,9 @@ package pdc_top_pkg;
     int port;
     longint seq;
     longint split;
+    longint key;
+    pdc_burst burst;
+    int last_beat;
   } age_entry_t;
 
   typedef struct {
@@ -511,6 +515,23 @@ package pdc_top_pkg;
     longint rd_returned[4][2];
     int split_lag = 6;
 
+    // R handshake cycle of every returned read granule, per port and channel
+    longint rd_freed_at[4][2][$];
+
+    // A read slot can be freed as its data moves into the R output queue, ahead of the R
+    // handshake that we see. We look this many granules further back for the slot, which
+    // covers the three queue entries and the register behind them.
+    int slot_lead = 4;
+
+    // Keys whose head may be presented, per channel. They are filled in split order as the
+    // granules become presented and emptied lazily, so the per-cycle accounts look at a few
+    // hundred keys instead of every waiting granule.
+    bit rd_live[2][longint];
+    bit wr_live[2][longint];
+    age_entry_t rd_pending[4][2][$];
+    age_entry_t wr_pending[4][$];
+    longint live_at = -1;
+
     function new(pdc_map map, virtual pdc_dfi_ch_if vif0, virtual pdc_dfi_ch_if vif1);
       this.map = map;
       vif[0] = vif0;
@@ -526,28 +547,100 @@ package pdc_top_pkg;
       e.tag = b.tag;
       e.flagged = 0;
       e.port = b.port;
+      e.burst = b;
       foreach (list[i]) begin
         dev_addr_t d = map.locate({list[i].g, 5'b0});
         longint k = map.dev_key(d);
         e.split = (now + split_lag > split_free[b.port][b.write]) ? now + split_lag
                                                                   : split_free[b.port][b.write];
         split_free[b.port][b.write] = e.split + 1;
+        e.key = k;
         if (b.write) begin
+          e.last_beat = last_beat(b, i);
           wr_wait[k].push_back(e);
+          wr_pending[b.port].push_back(e);
         end else begin
           e.seq = rd_seq[b.port][d.ch]++;
           rd_wait[k].push_back(e);
+          rd_pending[b.port][d.ch].push_back(e);
+        end
+      end
+    endfunction
+
+    // last beat of write granule n, merged as pieces() merges them
+    static function int last_beat(pdc_burst b, int n);
+      int piece = 0;
+      int last = 0;
+      for (int i = 0; i <= b.len; i++) begin
+        if (i > 0 && (b.beat_addr(i) >> 5) != (b.beat_addr(i - 1) >> 5)) piece++;
+        if (piece > n) break;
+        if (piece == n) last = i;
+      end
+      return last;
+    endfunction
+
+    // The first cycle in which the granule may be presented to its channel, or FOREVER while
+    // its data or its read slot is still missing. A read comes five cycles after its AR, and
+    // only once a slot has been freed for it, and a write one cycle after its last W beat. We
+    // take the granule's own last beat instead of the one ending its line, and the slot
+    // slot_lead granules early, so the start can only come early and the age only too high.
+    function longint present_at(age_entry_t e, int ch, bit write);
+      longint at = e.start;
+      if (write) begin
+        if (e.burst.w_time.size() <= e.last_beat) return FOREVER;
+        if (e.burst.w_time[e.last_beat] + 1 > at) at = e.burst.w_time[e.last_beat] + 1;
+      end else begin
+        longint slot = e.seq - PDC_RDB_SLOTS - slot_lead;
+        if (e.burst.t_accept + 5 > at) at = e.burst.t_accept + 5;
+        if (slot >= 0) begin
+          if (slot >= rd_freed_at[e.port][ch].size()) return FOREVER;
+          if (rd_freed_at[e.port][ch][slot] > at) at = rd_freed_at[e.port][ch][slot];
+        end
+      end
+      return at;
+    endfunction
+
+    // live keys of every granule presented by now
+    function void update_live(longint now);
+      if (now == live_at) return;
+      live_at = now;
+      for (int p = 0; p < 4; p++) begin
+        for (int c = 0; c < 2; c++)
+          while (rd_pending[p][c].size() != 0 && presented(rd_pending[p][c][0], c, 0, now))
+            rd_live[c][rd_pending[p][c].pop_front().key] = 1;
+        while (wr_pending[p].size() != 0 && presented(wr_pending[p][0], 0, 1, now)) begin
+          longint k = wr_pending[p].pop_front().key;
+          wr_live[k >> 28][k] = 1;
         end
       end
     endfunction
 
     // a read granule of the port has left on R
-    function void slot_returned(pdc_burst b, int beat);
+    function void slot_returned(pdc_burst b, int beat, longint now);
       logic [28:0] g = b.beat_addr(beat) >> 5;
       dev_addr_t d;
       if (beat != b.len && b.burst != PDC_BURST_FIXED && (b.beat_addr(beat + 1) >> 5) == g) return;
       d = map.locate({g, 5'b0});
       rd_returned[b.port][d.ch]++;
+      rd_freed_at[b.port][d.ch].push_back(now);
+    endfunction
+
+    // waiting keys of channel c whose head may be presented, in key order
+    function void live_keys(int c, bit write, longint now, ref longint keys[$]);
+      longint gone[$];
+      update_live(now);
+      keys.delete();
+      if (write) begin
+        foreach (wr_live[c][k])
+          if (wr_wait.exists(k)) keys.push_back(k);
+          else gone.push_back(k);
+        foreach (gone[i]) wr_live[c].delete(gone[i]);
+      end else begin
+        foreach (rd_live[c][k])
+          if (rd_wait.exists(k)) keys.push_back(k);
+          else gone.push_back(k);
+        foreach (gone[i]) rd_live[c].delete(gone[i]);
+      end
     endfunction
 
     // the granule can be in its channel's queue
@@ -566,7 +659,10 @@ package pdc_top_pkg;
           break;
         end
       end
-      if (rd_wait[k].size() == 0) rd_wait.delete(k);
+      if (rd_wait[k].size() == 0) begin
+        rd_wait.delete(k);
+        rd_live[k >> 28].delete(k);
+      end
     endfunction
 
     function void column(int ch, int op, int bank, int row, int col, longint now);
@@ -576,13 +672,24 @@ package pdc_top_pkg;
       if (op == PDC_OP_RD) begin
         if (!rd_wait.exists(k)) return;
         e = rd_wait[k].pop_front();
-        if (rd_wait[k].size() == 0) rd_wait.delete(k);
+        if (rd_wait[k].size() == 0) begin
+          rd_wait.delete(k);
+          rd_live[ch].delete(k);
+        end
       end else begin
         if (!wr_wait.exists(k)) return;
         e = wr_wait[k].pop_front();
-        if (wr_wait[k].size() == 0) wr_wait.delete(k);
+        if (wr_wait[k].size() == 0) begin
+          wr_wait.delete(k);
+          wr_live[ch].delete(k);
+        end
       end
-      age = now - e.start;
+      begin
+        longint start = present_at(e, ch, op != PDC_OP_RD);
+        // A column command ahead of the data or the slot is wrong anyway, so we fall back to
+        // the acceptance there and keep the age on the high side.
+        age = now - (start == FOREVER ? e.start : start);
+      end
       matched++;
       if (age > worst) worst = age;
       if (op == PDC_OP_RD && age > worst_rd) worst_rd = age;
@@ -598,6 +705,7 @@ package pdc_top_pkg;
     int open_row[2][16];
 
     function void sample(longint now);
+      update_live(now);
       for (int c = 0; c < 2; c++) begin
         if (vif[c].dfi_cmd_valid_ph0 === 1'b1)
           command(c, vif[c].dfi_cmd_op_ph0, vif[c].dfi_cmd_bank_ph0, vif[c].dfi_cmd_row_ph0,
@@ -624,11 +732,14 @@ package pdc_top_pkg;
     endfunction
 
     function void flag(ref age_entry_t e, input longint k, input longint now, input string kind);
-      if (!e.flagged && now - e.start > cap) begin
+      longint start;
+      if (e.flagged) return;
+      start = present_at(e, int'(k >> 28), kind == "WR");
+      if (start != FOREVER && now - start > cap) begin
         e.flagged = 1;
         pdc_report::error(name, "age above SCHED_AGE.CAP",
                           $sformatf("%s waiting, ch %0d key %h age %0d", kind, k >> 28,
-                                    k & 64'hfff_ffff, now - e.start));
+                                    k & 64'hfff_ffff, now - start));
       end
     endfunction
 
@@ -640,7 +751,15 @@ package pdc_top_pkg;
           split_free[p][c] = 0;
           rd_seq[p][c] = 0;
           rd_returned[p][c] = 0;
+          rd_freed_at[p][c].delete();
+          rd_pending[p][c].delete();
         end
+      for (int p = 0; p < 4; p++) wr_pending[p].delete();
+      for (int c = 0; c < 2; c++) begin
+        rd_live[c].delete();
+        wr_live[c].delete();
+      end
+      live_at = -1;
     endfunction
   endclass
 
@@ -1116,26 +1235,29 @@ package pdc_top_pkg;
     // order admission keeps when nothing is promoted.
     function void outstanding_rows(int c, longint now);
       longint limit[2];
+      longint rd_keys[$], wr_keys[$];
       for (int b = 0; b < 16; b++) act[c].needs[b].delete();
-      limit[0] = oldest_split(c, 0, now, PDC_RDQ_DEPTH);
-      limit[1] = oldest_split(c, 1, now, PDC_WRQ_DEPTH);
-      foreach (age.rd_wait[key]) need_row(c, key, 0, now, limit[0]);
-      foreach (age.wr_wait[key]) need_row(c, key, 1, now, limit[1]);
+      age.live_keys(c, 0, now, rd_keys);
+      age.live_keys(c, 1, now, wr_keys);
+      limit[0] = oldest_split(c, 0, now, PDC_RDQ_DEPTH, rd_keys);
+      limit[1] = oldest_split(c, 1, now, PDC_WRQ_DEPTH, wr_keys);
+      foreach (rd_keys[i]) need_row(c, rd_keys[i], 0, now, limit[0]);
+      foreach (wr_keys[i]) need_row(c, wr_keys[i], 1, now, limit[1]);
     endfunction
 
     // the split cycle of the last granule that fits in the queue
-    function longint oldest_split(int c, bit write, longint now, int entries);
+    function longint oldest_split(int c, bit write, longint now, int entries, ref longint keys[$]);
       longint splits[$];
       if (write) begin
-        foreach (age.wr_wait[key])
-          if ((key >> 28) == c && age.wr_wait[key].size() != 0 &&
-              age.presented(age.wr_wait[key][0], c, 1, now))
-            splits.push_back(age.wr_wait[key][0].split);
+        foreach (keys[i])
+          if (age.wr_wait[keys[i]].size() != 0 &&
+              age.presented(age.wr_wait[keys[i]][0], c, 1, now))
+            splits.push_back(age.wr_wait[keys[i]][0].split);
       end else begin
-        foreach (age.rd_wait[key])
-          if ((key >> 28) == c && age.rd_wait[key].size() != 0 &&
-              age.presented(age.rd_wait[key][0], c, 0, now))
-            splits.push_back(age.rd_wait[key][0].split);
+        foreach (keys[i])
+          if (age.rd_wait[keys[i]].size() != 0 &&
+              age.presented(age.rd_wait[keys[i]][0], c, 0, now))
+            splits.push_back(age.rd_wait[keys[i]][0].split);
       end
       if (splits.size() <= entries) return FOREVER;
       splits.sort();
@@ -1171,6 +1293,7 @@ package pdc_top_pkg;
       longint k = 2 * now + 1;
       bit any = 0, ready = 0, turn = 0, ccd = 0, activating = 0;
       bit act_legal = 0, act_spaced = 0, bank_busy = 0, refreshing = 0;
+      longint rd_keys[$], wr_keys[$];
 
       // device state
       if (d.state != DEV_ACTIVE || d.in_handshake || d.reset_low ||
@@ -1180,11 +1303,13 @@ package pdc_top_pkg;
       if (k - d.last_refab < t.trfcab || k - d.last_preab < t.trpab) return ACC_REFRESH;
       if (vif[c].dfi_phyupd_ack === 1'b1) return ACC_OTHER;
 
-      // every waiting granule of this channel
-      foreach (age.rd_wait[key]) candidate(c, key, 0, now, any, ready, turn, ccd, activating,
-                                           act_legal, act_spaced, bank_busy, refreshing);
-      foreach (age.wr_wait[key]) candidate(c, key, 1, now, any, ready, turn, ccd, activating,
-                                           act_legal, act_spaced, bank_busy, refreshing);
+      // every presented granule of this channel
+      age.live_keys(c, 0, now, rd_keys);
+      age.live_keys(c, 1, now, wr_keys);
+      foreach (rd_keys[i]) candidate(c, rd_keys[i], 0, now, any, ready, turn, ccd, activating,
+                                     act_legal, act_spaced, bank_busy, refreshing);
+      foreach (wr_keys[i]) candidate(c, wr_keys[i], 1, now, any, ready, turn, ccd, activating,
+                                     act_legal, act_spaced, bank_busy, refreshing);
 
       if (!any) return ACC_NO_CANDIDATE;
       if (ready) return ACC_NOT_PICKED;
@@ -1504,6 +1629,7 @@ package pdc_top_pkg;
       if (s_w) begin
         pdc_burst b = w_q[w_burst];
         b.w_sent++;
+        b.w_time.push_back(now);
         w_beat++;
         if (w_beat > b.len) begin
           w_burst++;
@@ -1537,7 +1663,7 @@ package pdc_top_pkg;
       sb.check_beat(b, b.beats_done, s_rdata, s_rresp, now);
       if (b.resp == PDC_RESP_OKAY) begin
         age.read_returned(b, b.beat_addr(b.beats_done) >> 5);
-        age.slot_returned(b, b.beats_done);
+        age.slot_returned(b, b.beats_done, now);
       end
       b.beats_done++;
       if (b.beats_done > b.len || s_rlast) begin
