@@ -115,7 +115,8 @@ package pdc_top_env_pkg;
         "top_reset_first_cycle": test_reset_first_cycle();
         "top_freq": test_freq();
         "top_phyupd": test_phyupd();
-        "top_perf_linear": test_perf_linear();
+        "top_perf_linear": test_perf_linear(0);
+        "top_perf_linear_qos": test_perf_linear(1);
         "top_perf_random": test_perf_random();
         "top_perf_display": test_perf_display();
         "top_perf_switch": test_perf_switch();
@@ -893,15 +894,18 @@ package pdc_top_env_pkg;
       end
     endfunction
 
-    // 4 KB reads, IDs 0 to 3, one after the other on each port
-    task linear_reads(ref bit stop, input logic [33:0] start[4]);
+    // 4 KB reads, IDs 0 to 3, one after the other on each port. With mixed QoS each burst
+    // keeps the random QoS and lock of make().
+    task linear_reads(ref bit stop, input logic [33:0] start[4], input bit mixed_qos);
       logic [33:0] next[4] = start;
       while (!stop) begin
         foreach (master[p]) begin
           if (master[p].ar_q.size() < 4) begin
             pdc_burst b = make(0, next[p], 127, 5, PDC_BURST_INCR, 8'($urandom_range(3)));
-            b.qos = 0;
-            b.lock = 0;
+            if (!mixed_qos) begin
+              b.qos = 0;
+              b.lock = 0;
+            end
             master[p].queue(b);
             next[p] += 34'h1000;
           end
@@ -910,7 +914,7 @@ package pdc_top_env_pkg;
       end
     endtask
 
-    task test_perf_linear();
+    task test_perf_linear(bit mixed_qos);
       bit stop = 0;
       logic [33:0] start[4];
       longint outstanding[4];
@@ -920,7 +924,7 @@ package pdc_top_env_pkg;
       set_backpressure(100, 0);
       foreach (master[p]) master[p].rd_limit = PDC_RD_OUTSTANDING;
       fork
-        linear_reads(stop, start);
+        linear_reads(stop, start, mixed_qos);
         begin
           wait_cycles(3000);
           phy[0].util_reset();
@@ -1346,6 +1350,7 @@ package pdc_top_env_pkg;
 
     // timing and refresh settings at the edge of their range
     `include "pdc_top_tests_limits.svh"
+
     // command-list errors inside a switch
     `include "pdc_top_tests_list.svh"
   endclass
