@@ -689,10 +689,11 @@ For example, with tRRD of 5 nCK and no column command, ACT1s go in cycles 0 (pha
 (phase 1), 5 (phase 0) and so on. While reads stream, an ACT1 in phase 0 moves them to phase 1,
 where they stay, so the following ACT1s go in phase 0, three cycles apart. The pick also keeps
 the bank group of the column issued two cycles earlier out of phase 0 when tCCD_L needs it,
-because candidacy cannot see that column yet. It does not keep the group out of phase 1, so at
-tCCD_L + q above 5 a column of that group placed there is dropped at issue. For example, at
-tCCD_L of 6 nCK about one cycle in eight of mixed traffic loses its column this way
-(``sched_tccdl_6``). Such a drop loads no timer, so the column goes again a cycle or two later.
+because candidacy cannot see that column yet, and out of phase 1 as well when tCCD_L + q is
+above 5, where q is the phase of that column. Without the second mask a column placed in
+phase 1 there would be dropped at issue, at tCCD_L of 6 nCK in about one cycle of eight. The
+pick's own tRRD, four-activate and tCCD_S counters load only the grants that went, as the
+engine's do.
 
 The engine keeps its counters in nCK left from phase 0 of the current cycle. The commands of
 the issue stage are decoded and registered first, and a command in phase q with a spacing of t

@@ -1165,6 +1165,7 @@ module pdc_sched #(
   wire                phs_wr_ph1_s1;
   wire                phs_ph0_bg_vld_s1;
   wire [PDC_BG_W-1:0] phs_ph0_bg_s1;
+  wire                phs_col_bg_vld_s1;
   wire                phs_row_kill_s1;
   wire                phs_col_kill_s1;
   wire                pck_act_mask_s1 = msk_act_s2 || !phs_act_ph1_s1;
@@ -1237,6 +1238,7 @@ module pdc_sched #(
     .pck_row_mask_s1    (msk_all_s2 || !page_traffic_en_s1),
     .pck_ph0_bg_vld_s1  (phs_ph0_bg_vld_s1),
     .pck_ph0_bg_s1      (phs_ph0_bg_s1),
+    .pck_late_bg_vld_s1 (phs_col_bg_vld_s1),
     .pck_row_base_s1    (sch_rd_rank_s2),
     .pck_col_win_s1     (pck_rd_col_win_s1),
     .pck_col_any_s1     (pck_rd_col_any_s1),
@@ -1296,6 +1298,7 @@ module pdc_sched #(
     .pck_row_mask_s1    (msk_all_s2 || !page_traffic_en_s1),
     .pck_ph0_bg_vld_s1  (phs_ph0_bg_vld_s1),
     .pck_ph0_bg_s1      (phs_ph0_bg_s1),
+    .pck_late_bg_vld_s1 (phs_col_bg_vld_s1),
     .pck_row_base_s1    (sch_wr_rank_s2),
     .pck_col_win_s1     (pck_wr_col_win_s1),
     .pck_col_any_s1     (pck_wr_col_any_s1),
@@ -1452,11 +1455,14 @@ module pdc_sched #(
     .iss_rd_s2        (gnt_col_kind_s2 == PDC_SCH_COL_RD),
     .iss_wr_s2        (gnt_col_kind_s2 == PDC_SCH_COL_WR),
     .iss_col_bg_s2    (gnt_col_bank_s2[PDC_BANK_W-1 -: PDC_BG_W]),
+    .iss_col_go_s2    (iss_col_go_s2),
+    .iss_row_go_s2    (iss_row_go_s2),
     .phs_act_ph1_s1   (phs_act_ph1_s1),
     .phs_rd_ph1_s1    (phs_rd_ph1_s1),
     .phs_wr_ph1_s1    (phs_wr_ph1_s1),
     .phs_ph0_bg_vld_s1(phs_ph0_bg_vld_s1),
     .phs_ph0_bg_s1    (phs_ph0_bg_s1),
+    .phs_col_bg_vld_s1(phs_col_bg_vld_s1),
     .gnt_new_col_rd_s1 (gnt_new_col_rd_s1),
     .gnt_new_col_wr_s1 (gnt_new_col_wr_s1),
     .gnt_new_col_cas_s1(gnt_new_col_cas_s1),

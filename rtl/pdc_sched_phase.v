@@ -18,6 +18,8 @@ module pdc_sched_phase (
   input  wire                         iss_rd_s2,
   input  wire                         iss_wr_s2,
   input  wire [`PDC_BG_W-1:0]         iss_col_bg_s2,
+  input  wire                         iss_col_go_s2,
+  input  wire                         iss_row_go_s2,
 
   // what the next cycle allows, early in the cycle
   output wire                         phs_act_ph1_s1,
@@ -25,6 +27,7 @@ module pdc_sched_phase (
   output wire                         phs_wr_ph1_s1,
   output wire                         phs_ph0_bg_vld_s1,
   output wire [`PDC_BG_W-1:0]         phs_ph0_bg_s1,
+  output wire                         phs_col_bg_vld_s1,
 
   // new grants and their phase-0 readiness
   input  wire                         gnt_new_col_rd_s1,
@@ -74,6 +77,7 @@ module pdc_sched_phase (
   localparam [NCK_W-1:0] NCK_TWO = 2;
   localparam [NCK_W-1:0] NCK_THREE = 3;
   localparam [NCK_W-1:0] NCK_FOUR = 4;
+  localparam [NCK_W-1:0] NCK_FIVE = 5;
 
   function automatic [NCK_W-1:0] count_down;
     input [NCK_W-1:0] count;
@@ -106,6 +110,7 @@ module pdc_sched_phase (
   reg [1:0]       phs_ccds_gap_ph0_q;
   reg [1:0]       phs_ccds_gap_ph1_q;
   reg [1:0]       phs_ccdl_late_q;
+  reg [1:0]       phs_ccdl_hold_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -118,6 +123,7 @@ module pdc_sched_phase (
       phs_ccds_gap_ph0_q <= 2'b00;
       phs_ccds_gap_ph1_q <= 2'b00;
       phs_ccdl_late_q    <= 2'b00;
+      phs_ccdl_hold_q    <= 2'b00;
     end else begin
       phs_rrd_ld_ph0_q   <= load_of(t_rrd, 1'b0);
       phs_rrd_ld_ph1_q   <= load_of(t_rrd, 1'b1);
@@ -131,6 +137,8 @@ module pdc_sched_phase (
       phs_ccds_gap_ph1_q <= {t_ccds <= NCK_TWO, t_ccds <= NCK_ONE};
       // a column in phase q bars its group from phase 0 two cycles later when tCCD_L > 4 - q
       phs_ccdl_late_q    <= {t_ccdl > NCK_THREE, t_ccdl > NCK_FOUR};
+      // and from phase 1 as well when tCCD_L > 5 - q
+      phs_ccdl_hold_q    <= {t_ccdl > NCK_FOUR, t_ccdl > NCK_FIVE};
     end
   end
 
@@ -151,6 +159,12 @@ module pdc_sched_phase (
   wire [NCK_W-1:0] phs_wr_dn_s2   = count_down(phs_wr_q);
   wire [1:0]       phs_col_gap_s2 = phs_col_phase_s2 ? phs_ccds_gap_ph1_q : phs_ccds_gap_ph0_q;
 
+  // Counter loads take only the grants that went. The early answers below still see every
+  // grant, because the go signals come too late in the cycle for the pick.
+  wire phs_act1_go_s2 = iss_act1_s2 && iss_row_go_s2;
+  wire phs_rd_go_s2   = iss_rd_s2 && iss_col_go_s2;
+  wire phs_wr_go_s2   = iss_wr_s2 && iss_col_go_s2;
+
   wire phs_act_ph0_s1 = (phs_rrd_q <= NCK_TWO) && (phs_faw_q[FAW_DEPTH-1] <= NCK_TWO);
   assign phs_act_ph1_s1 = (phs_rrd_q <= NCK_THREE) && (phs_faw_q[FAW_DEPTH-1] <= NCK_THREE);
 
@@ -167,6 +181,7 @@ module pdc_sched_phase (
 
   assign phs_ph0_bg_vld_s1 = phs_last_col_q && phs_ccdl_late_q[phs_last_phase_q];
   assign phs_ph0_bg_s1     = phs_last_bg_q;
+  assign phs_col_bg_vld_s1 = phs_last_col_q && phs_ccdl_hold_q[phs_last_phase_q];
 
   integer slot;
   always @(posedge clk or negedge rst_n) begin
@@ -181,10 +196,11 @@ module pdc_sched_phase (
       phs_last_bg_q    <= {`PDC_BG_W{1'b0}};
       phs_last_phase_q <= 1'b0;
     end else begin
-      phs_rrd_q <= (iss_act1_s2 && (phs_act_ld_s2 > phs_rrd_dn_s2)) ? phs_act_ld_s2 : phs_rrd_dn_s2;
-      phs_rd_q  <= (iss_rd_s2 && (phs_col_ld_s2 > phs_rd_dn_s2)) ? phs_col_ld_s2 : phs_rd_dn_s2;
-      phs_wr_q  <= (iss_wr_s2 && (phs_col_ld_s2 > phs_wr_dn_s2)) ? phs_col_ld_s2 : phs_wr_dn_s2;
-      if (iss_act1_s2) begin
+      phs_rrd_q <= (phs_act1_go_s2 && (phs_act_ld_s2 > phs_rrd_dn_s2)) ? phs_act_ld_s2 :
+                                                                           phs_rrd_dn_s2;
+      phs_rd_q  <= (phs_rd_go_s2 && (phs_col_ld_s2 > phs_rd_dn_s2)) ? phs_col_ld_s2 : phs_rd_dn_s2;
+      phs_wr_q  <= (phs_wr_go_s2 && (phs_col_ld_s2 > phs_wr_dn_s2)) ? phs_col_ld_s2 : phs_wr_dn_s2;
+      if (phs_act1_go_s2) begin
         phs_faw_q[0] <= phs_faw_ld_s2;
         for (slot = 1; slot < FAW_DEPTH; slot = slot + 1) begin
           phs_faw_q[slot] <= count_down(phs_faw_q[slot-1]);

@@ -60,6 +60,7 @@ module pdc_sched_pick #(
   input  wire                                pck_row_base_s1,
   input  wire                                pck_ph0_bg_vld_s1,
   input  wire [`PDC_BG_W-1:0]                pck_ph0_bg_s1,
+  input  wire                                pck_late_bg_vld_s1,
 
   // picks
   output reg  [DEPTH-1:0]                    pck_col_win_s1,
@@ -177,8 +178,9 @@ module pdc_sched_pick #(
   // Masks for the grant in the issue stage. A column grant blocks its bank group (TCCD_L) for
   // columns and its bank for rows, a row grant its bank, and a command that spaces all others
   // every row. The column issued the cycle before that can still keep its bank group out of
-  // phase 0. The engine sees the grant in the issue stage only one cycle later, so these masks
-  // must be exact and not only save slots. Without traffic ownership only second columns go.
+  // phase 0, or out of both phases when tCCD_L is long. The engine sees the grant in the issue
+  // stage only one cycle later, so these masks must be exact and not only save slots. Without
+  // traffic ownership only second columns go.
   reg [DEPTH-1:0] col_live_s1;
   reg [DEPTH-1:0] row_live_s1;
   reg [DEPTH-1:0] col_ph0_live_s1;
@@ -191,7 +193,8 @@ module pdc_sched_pick #(
       col_live_s1[k] = col_cand_s1[k] && !pck_ent_mask_s1[k] &&
                        (pend_s1[k] || pck_col_en_s1) &&
                        !(pck_col_bg_vld_s1 && (bank_s1[PDC_BANK_W-1 -: PDC_BG_W] == pck_col_bg_s1)) &&
-                       !(pck_row_bank_vld_s1 && (bank_s1 == pck_row_bank_s1));
+                       !(pck_row_bank_vld_s1 && (bank_s1 == pck_row_bank_s1)) &&
+                       !(pck_late_bg_vld_s1 && (bank_s1[PDC_BANK_W-1 -: PDC_BG_W] == pck_ph0_bg_s1));
       col_ph0_live_s1[k] = col_ph0_s1[k] &&
                            !(pck_ph0_bg_vld_s1 && (bank_s1[PDC_BANK_W-1 -: PDC_BG_W] == pck_ph0_bg_s1));
       row_live_s1[k] = (pre_cand_s1[k] || (act_cand_s1[k] && !pck_act_mask_s1)) &&
