@@ -199,9 +199,15 @@ pdc_freq_chg, pdc_qos, pdc_power and pdc_maint are sized by their pins.
   cap as a whole rests on simulation.
 - The read-return proof is bounded at depth 11 and does not reach the second return of a slot
   (cycle 15). Its induction closes for seven of nine parts only.
-- A PHY update that waits for refresh room on an idle channel at MR4 code 3 in pair mode is
-  acknowledged after at most 2,340 cycles in `top_soak_phyupd_wake`, 660 cycles inside the PHY
-  model's limit. An all-bank refresh in that case would pay faster and is not used.
+- `ch_refresh_room_sr` fails: when per-bank refresh cannot follow the rate and the debt stays at
+  `URGENT` or above on an idle channel, the scheduler never reports idle, so the power manager
+  never asks for self-refresh. PHY updates and maintenance in the same state are served.
+- `top_perf_linear_qos` (the linear load with the random AxQOS and locks of the other tests)
+  gives LINQOS against 90%, as urgency reorders the ports' streams across shared banks.
+- The scheduler proofs of `formal/pdc_sched.sby` run at LEAD 140 and CAP 145, from the LEAD rule
+  without the second column's two cycles (156 and 161 with them).
+- The pick's last-column register still takes dropped column grants, so a dropped column can hold
+  its bank group out of phase 0 for one cycle more than needed.
 - Two `TIMING_LOAD`s of another TREFIPB less than 45 cycles apart lose the first correction
   of the interval (a bound assertion reports it). A load inside a switch handshake is untested.
 - The residual offset between the controller's and the device's round boundary after an MR4
@@ -226,8 +232,10 @@ pdc_freq_chg, pdc_qos, pdc_power and pdc_maint are sized by their pins.
   grant), with positive slack.
 - pdc_rd_return has no layout after two attempts on the previous release (best figure 6,322
   violations left in detailed routing). pdc_rd_queue, pdc_rd_return, the scheduler units and the
-  units marked "previous release" have no layout of this release's RTL, so release 1.0 is not
-  declared.
+  units marked "previous release" have no layout of this release's RTL, and only the units marked
+  "this release" in the layout table were laid out with timed reset release, so release 1.0 is
+  not declared. The whole pdc_top was synthesized at the start of this release's changes, and
+  recovery before placement is not meaningful there, because the reset nets are not yet buffered.
 - At gate level the top bench leaves out its covergroups and drop count, so `top_regs_drop` and
   the `top_cov_` tests run on the RTL only.
 - The cover point of DSX in phase 1 cannot be hit and is listed in `dv/coverage_known.tsv`.
