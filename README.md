@@ -202,8 +202,10 @@ pdc_freq_chg, pdc_qos, pdc_power and pdc_maint are sized by their pins.
 - `ch_refresh_room_sr` fails: when per-bank refresh cannot follow the rate and the debt stays at
   `URGENT` or above on an idle channel, the scheduler never reports idle, so the power manager
   never asks for self-refresh. PHY updates and maintenance in the same state are served.
-- `top_perf_linear_qos` (the linear load with the random AxQOS and locks of the other tests)
-  gives LINQOS against 90%, as urgency reorders the ports' streams across shared banks.
+- `top_limits_phyupd_starved` at seeds 1 to 3 and `top_limits_mr4_starved` at seed 1 end with
+  `REF_OVERFLOW` set. With `AB_THRESH` one below `POSTPONE` at four times the refresh rate, the
+  debt passes `POSTPONE` while a REFAB waits for its precharge. The PHY update and the MR4 reads
+  are served, and the device's deadlines hold.
 - The scheduler proofs of `formal/pdc_sched.sby` run at LEAD 140 and CAP 145, from the LEAD rule
   without the second column's two cycles (156 and 161 with them).
 - The pick's last-column register still takes dropped column grants, so a dropped column can hold
