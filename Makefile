@@ -140,7 +140,7 @@ soak:
 
 # The perf tests at more seeds than CI runs, in build/perf next to links back to the tree like
 # the soak list, then one figure line per run from its log.
-PERF_RUNS    ?= top_perf_linear:1-8 top_perf_display:1-6 top_perf_random:1-3
+PERF_RUNS    ?= top_perf_linear:1-8 top_perf_linear_qos:1-8 top_perf_display:1-6 top_perf_random:1-3
 PERF_TIMEOUT ?= 600
 
 .PHONY: perf

@@ -257,29 +257,12 @@ Every row that is not covered yet is listed in "Pontarlier-DMC", section "Known 
      - An urgent refresh chooses one target, a closed bank first, blocks ACTs to that bank
        alone, closes it and refreshes it.
      - top_ref_urgent_open, ch_ref_urgent_open
-   * - R30
-     - ``presetn`` falls inside the setup window of the ``pclk`` edge that starts an APB access.
-       The start came from the pending and up flags, which ``presetn`` clears asynchronously,
-       and it loaded the request, write flag, address and write data (46 flops), which
-       ``presetn`` does not clear. Each flop could keep the old access or take the new one, so
-       0x30 to ``CTRL`` followed by 0x1 to ``INT_STATUS`` could reach the registers as 0x31 or
-       0x01 to ``CTRL``.
-     - High
-     - The payload is loaded in every cycle where the crossing is idle and holds from the edge
-       that raises the request, so the request flop alone decides and the access starts whole
-       or not at all. A controller reset at the edge of a response can split the APB side, so
-       its pending flag is dropped outside an access phase and PSLVERR is driven only with
-       PREADY, which leaves exactly one response.
-     - No test can show it, because a zero-delay simulation never samples inside the window.
-       The checker of pdc_apb_cdc asserts the structure (payload held while busy, and equal to
-       the APB access at the request edge) in regs_apb_reset, regs_ctrl_reset and
-       top_apb_reset (pass)
 
 Faults found by tests after the review
 --------------------------------------
 
-These faults were not found by the review. Tests of the design or the formal progress proof
-showed them, and each was fixed in the design with the test kept.
+These faults were not found by the review. Tests of the design, the formal progress proof or a
+reading of the design showed them, and each was fixed in the design with the test kept.
 
 .. list-table::
    :header-rows: 1
@@ -423,3 +406,69 @@ showed them, and each was fixed in the design with the test kept.
        it starts to run.
      - sched_ref_rate, maint_list_mr4, maint_mr4_first, top_switch_mr4, top_switch_mr4_init,
        top_switch_refipb_load, top_verify_trefipb_load, top_soak_refresh seeds 1 to 3 (pass)
+   * - T16
+     - ``presetn`` falls inside the setup window of the ``pclk`` edge that starts an APB access.
+       The start came from the pending and up flags, which ``presetn`` clears asynchronously,
+       and it loaded the request, write flag, address and write data (46 flops), which
+       ``presetn`` does not clear. Each flop could keep the old access or take the new one, so
+       0x30 to ``CTRL`` followed by 0x1 to ``INT_STATUS`` could reach the registers as 0x31 or
+       0x01 to ``CTRL``.
+     - High
+     - The payload is loaded in every cycle where the crossing is idle and holds from the edge
+       that raises the request, so the request flop alone decides and the access starts whole
+       or not at all. A controller reset at the edge of a response can split the APB side, so
+       its pending flag is dropped outside an access phase and PSLVERR is driven only with
+       PREADY, which leaves exactly one response.
+     - No test can show it, because a zero-delay simulation never samples inside the window.
+       The checker of pdc_apb_cdc asserts the structure (payload held while busy, and equal to
+       the APB access at the request edge) in regs_apb_reset, regs_ctrl_reset and
+       top_apb_reset (pass)
+   * - T17
+     - TCCDL of 7 nCK, mixed traffic. The second RD of an access is granted in phase 0 every
+       third cycle and dropped, because the timers were loaded from every grant and the load of
+       the dropped grant still blocked phase 0 when the pick placed it again. The entry stays
+       pending and the direction never changes.
+     - High
+     - The engine's timers and the pick's tRRD, four-activate and tCCD_S counters load only the
+       commands that went. The pick keeps a column's bank group out of phase 0, and out of phase
+       1 when tCCD_L + q is above 5, two cycles after it, and candidacy three cycles after it.
+     - sched_tccdl_5 to sched_tccdl_8, top_limits_tccdl seeds 1 to 3 (pass)
+   * - T18
+     - Set point 0 with four times the refresh rate in pair mode, so per-bank refresh loses
+       ground and REFAB at ``AB_THRESH`` never brings the debt to ``POSTPONE - SEQ_DEBT``. No
+       MR4 read in 8,000 cycles, and a PHY update never acknowledged.
+     - High
+     - The REFAB catch-up runs for every request that waits for refresh room (PHY update,
+       periodic maintenance, power transition and global sequence).
+     - ch_refresh_room, top_limits_mr4_starved, top_limits_phyupd_starved (pass but for the
+       ``REF_OVERFLOW`` listed in the known issues); ch_refresh_room_sr is known
+   * - T19
+     - A request reaches admission one cycle before the PDE is sent. In the cycle it moves into
+       its queue neither the admission flag nor the scheduler's idle flag shows it, so PDX goes
+       10 nCK after the PDE instead of ``TCKE`` (8).
+     - Medium
+     - The wake term reads the queue counts as well, for every exit it decides.
+     - power_pdx_queue, power_wake_queue, top_limits_pdx_wake (pass)
+   * - T20
+     - A ``TIMING_LOAD`` back to a shorter set while a PREPB waits on a spacing of the longer
+       set. The engine checker took its bounds from the new set one cycle before its settled
+       flag fell, and reported a PREPB held beyond its bound.
+     - Low
+     - Every check of the engine checker gated by the settled flag also requires the set to be
+       unchanged from the cycle before.
+     - sched_timing_load, top_limits_timing_load (pass)
+   * - T21
+     - A handshake times out in a set point's MR list during a switch. ``LIST_ERR`` with code 3
+       was set but ``PHY_TIMEOUT`` was not, against the rule that every handshake timeout sets
+       it.
+     - Medium
+     - Every list handshake timeout sets ``PHY_TIMEOUT``.
+     - top_list_sp_timeout seeds 1 to 3 (pass)
+   * - T22
+     - The LEAD rule had no term for the lateness of an entry's second column, up to two cycles
+       after its spacings. At the 7500 MT/s testbench set it gives 9,459 cycles, above the reset
+       LEAD of 9,300.
+     - Medium
+     - The entry cost *C* counts two cycles for the second column, and ``SCHED_AGE`` resets to
+       LEAD 9,500 and CAP 10,500, which still promote an entry at an age of 1,000 cycles.
+     - top_reset_full checks the reset values; the age monitor of every top-level test (pass)

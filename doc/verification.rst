@@ -472,7 +472,7 @@ top_soak_ref_config  97   89   79   89   92   63     65     145  61     78
 
 ``top_soak_phyupd_wake`` raises a PHY update at six wakes from power-down with refresh near its
 urgent level at MR4 code 3 in pair mode, where refresh room for the update is slowest to come.
-The update is acknowledged within 2,340 cycles at every seed, against the PHY model's limit of
+The update is acknowledged within 332 cycles at every seed, against the PHY model's limit of
 3,000.
 
 ``top_soak_ref_config`` is the mixed soak with the refresh mode moved under traffic:

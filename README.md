@@ -76,7 +76,7 @@ make lint test elab coverage formal mutants
 | formal | SymbiYosys tasks of the default list in `formal/` |
 | mutants | the one-line faults of `dv/mutants.tsv`, each applied to a copy of the tree |
 | soak | every `top_soak_*` test at seeds 1 to 10 (outside CI) |
-| perf | the three performance tests at every seed of the targets: linear 1 to 8, display 1 to 6, random 1 to 3 (outside CI) |
+| perf | the performance tests at every seed of the targets: both linear tests 1 to 8, display 1 to 6, random 1 to 3 (outside CI) |
 | model | the Murphi ordering models in `model/` (outside CI) |
 | synth, sta | ASAP7 synthesis of pdc_top, or of one unit with `DESIGN_NAME=u FLOW_VARIANT=u`, and its timing before placement (outside CI) |
 | syn-units | every unit synthesized and timed alone (outside CI) |
@@ -104,16 +104,17 @@ RTL of this release unless the row names an earlier commit.
 
 | Requirement | Target | Measured | Make target |
 |---|---|---|---|
-| Linear 4 KB reads, four ports, utilization | at least 90% | 94.0, 92.6, 92.9, 94.2, 93.7, 93.5, 91.1, 93.4% at seeds 1 to 8 | `make perf` |
+| Linear 4 KB reads, four ports at 32 reads outstanding, utilization | at least 90% | 98.8, 99.0, 99.2, 99.2, 99.0, 96.1, 99.1, 91.1% at seeds 1 to 8 | `make perf` |
+| The same with the AxQOS and locks of the other tests | at least 90% | 92.9, 92.7, 93.7, 90.6, 91.6, 94.8, 94.9, 91.5% at seeds 1 to 8 | `make perf` |
 | Random 64-byte, two reads per write, utilization | at least 65% | 47.2, 45.7, 49.0% at seeds 1 to 3 (missed; idealized 66.3%) | `make perf` |
 | Display worst read latency, three ports saturating | at most 400 cycles | 363, 363, 315, 339, 388, 332 cycles at seeds 1 to 6 | `make perf` |
-| Switch with full queues, request to first command (0 to 1, 1 to 2, 2 to 0) | at most 1,200 cycles | 94, 52, 48 cycles at seed 1; 94, 65, 44 at seed 3 | `make test TESTS=top_lp_switch_full` |
-| Switch with refresh postponed to its limit and writes above the high watermark | at most 1,200 cycles | 61, 53, 77 cycles at seed 1; 60, 120, 73 at seed 3 | `make test TESTS=top_lp_switch_postponed` |
+| Switch with full queues, request to first command (0 to 1, 1 to 2, 2 to 0) | at most 1,200 cycles | 95, 53, 49 cycles at seed 1; 95, 66, 45 at seed 3 | `make test TESTS=top_lp_switch_full` |
+| Switch with refresh postponed to its limit and writes above the high watermark | at most 1,200 cycles | 62, 54, 78 cycles at seed 1; 61, 121, 74 at seed 3 | `make test TESTS=top_lp_switch_postponed` |
 | Display read to a bank streamed by another port | at most 400 cycles | 205 cycles at seeds 1 and 3 | `make test TESTS=top_display_stream` |
 | Scattered row misses on one channel, closed policy | every ACT1 at the tRRD and tFAW limit | all 1,768 checked ACT1s at seeds 1 and 2, no PREPB | `make test TESTS=ch_act_cadence` |
 | Linear row hits over two bank groups, one channel | one column command per cycle | 99.4% | `make test TESTS=ch_linear_util` |
 | Masked-write pairs among full writes, one channel | one column command per cycle | 1.000 | `make test TESTS=ch_mwr_rate` |
-| Soak runs with switches, power states, refresh, maintenance and resets | every run passes | 100 of 100 runs (ten tests at seeds 1 to 10) | `make soak` |
+| Soak runs with switches, power states, refresh, maintenance and resets | every run passes | 100 of 100 runs (ten tests at seeds 1 to 10) at commit a45986e; on this release's RTL `top_soak_phyupd_wake` 10 of 10, the others not run | `make soak` |
 | Line and branch coverage, design and each unit | at least 90% | design 99.6% of lines, 99.2% of branches; lowest unit pdc_dfi_if at 95.0% of lines, pdc_power at 95.6% of branches | `make coverage` |
 | Cover points | every point hit | 88 of 89 (DSX in phase 1 unreachable) | `make coverage` |
 | Mutants | none survives, at most two waived | 33 of 35 killed, 2 waived as equivalent | `make mutants` |
@@ -124,11 +125,13 @@ RTL of this release unless the row names an earlier commit.
 | Read return, every slot once in split order | proved | bounded at depth 11 | `make formal` |
 | Scheduler alone on ASAP7, setup at WC before placement | 468.75 MHz (2.133 ns) | +9.2 ps (port path from `wrq_gmask` to `sch_rd_issue`, 19 levels), no failing endpoint of 10,219; paths from `rdq_gmask` into the grant +107.9 ps at 30 levels, register paths +632.8 ps at up to 29 levels; hold at BC +28.8 ps | `make synth sta DESIGN_NAME=pdc_sched FLOW_VARIANT=pdc_sched` |
 | Admission alone on ASAP7, setup at WC before placement | 468.75 MHz (2.133 ns) | +246.0 ps, no failing endpoint (32,464 cells); hold at BC +37.0 ps | `make synth sta DESIGN_NAME=pdc_admit FLOW_VARIANT=pdc_admit` |
-| Whole pdc_top before placement, commit 568a8d8 (before the last refresh and scheduler changes) | 468.75 MHz | setup +536.1 ps at WC, no failing endpoint of 130,187 (868,129 cells); hold -1.7 ps at BC on 128 write-buffer macro pins | `make synth sta` |
-| Layout of single units, after routing | no negative slack at WC and BC, every net routed, no DRC violation | fourteen units pass, table below | `make pnr UNIT=<unit>` |
+| Whole pdc_top before placement, commit a45986e (before this release's fixes) | 468.75 MHz | setup +466.4 ps at WC, no failing endpoint of 134,300 (867,115 cells); clk and pclk crossing +1,069.6 ps under its bound of one clk period; removal +76.3 ps at BC; hold -1.7 ps at BC on 128 write-buffer macro pins; recovery not meaningful before the reset nets are buffered | `make synth sta` |
+| Layout of single units, after routing | no negative slack at WC and BC, every net routed, no DRC violation | fourteen units pass, three of them with timed reset release, table below | `make pnr UNIT=<unit>` |
 | Gate-level reset from X, whole pdc_top netlist of commit 568a8d8 | every control output known | pass | `make gate-reset` |
 | top_smoke on the whole pdc_top netlist of commit 568a8d8 | pass | pass at seed 1 (2,230 checks, 0 errors), 18 min from netlist to result | `make gate-smoke` |
+| Gate-level reset from X, routed netlists of pdc_apb_cdc and pdc_power of this release | every control output known | GRNEW | `make gate-reset GATE_UNIT=<unit> GATE_STAGE=final` |
 | Gate-level reset from X, unit netlists of the previous release | every control output known | 10 of 10 units | `make gate-reset-units` |
+| top_smoke with the routed netlist of pdc_apb_cdc or pdc_power in pdc_top, this release | pass | GSNEW | `make gate-smoke GATE_UNIT=<unit> GATE_STAGE=final` |
 | top_smoke with one unit's netlist in pdc_top, previous release | pass | 9 of 9 units, and the routed pdc_wr_buf | `make gate-smoke GATE_UNIT=<unit>` |
 
 The performance rows were run under these conditions. Every AXI burst is INCR with 32-byte
@@ -140,10 +143,10 @@ switches.
 
 | Row | Traffic | Settings | Measured |
 |---|---|---|---|
-| Linear 4 KB reads | 4 KB reads on all four ports, 32 outstanding per port, IDs 0 to 3 at random, one linear stream per port from a start drawn from the seed | open pages, no hashing, watermarks 30 and 16, batches 16, refresh `POSTPONE` 64, `PULLIN` 32, `URGENT` 48, `AB_THRESH` 200, `SEQ_DEBT` 16 | utilization over 20,000 cycles after 3,000 |
+| Linear 4 KB reads | 4 KB reads on all four ports, 32 outstanding per port, IDs 0 to 3 at random, AxQOS 0 and no locks (the mixed-QoS row keeps the random AxQOS and one lock in 32), one linear stream per port from p GiB plus a 4 KB-aligned offset below 4 MiB drawn from the seed | open pages, no hashing, watermarks 30 and 16, batches 16, refresh `POSTPONE` 64, `PULLIN` 32, `URGENT` 48, `AB_THRESH` 200, `SEQ_DEBT` 16 | utilization over 20,000 cycles after 3,000 |
 | Random 64-byte | 64-byte bursts on all four ports, ID 0, a write with probability 1/3, addresses uniform over the first 1 GB | adaptive pages (`ADAPT_MIN` 0, `ADAPT_MAX` 64, `ADAPT_STEP` 4), bank hashes 0x11111 and 0x22222, bank-group hashes 0x04444 and 0x08888, watermarks 30 and 16, batches 16, refresh `POSTPONE` 64, `PULLIN` 8, `URGENT` 48, `AB_THRESH` 120, `SEQ_DEBT` 8 | utilization over 20,000 cycles after 3,000 |
 | Display worst read latency | port 0 sends 600 64-byte reads (ID 0, at most 8 outstanding) to random addresses in 1 GB, 10 to 40 cycles apart, from cycle 2,000; ports 1 to 3 as in the random row | as the random row, with `QOS_DISPLAY.PORTS` 1, `CRIT_AGE` 150, `QOS_REG0` on with `RATE` 64 and `LIMIT` 64 | first cycle of ARVALID to the last R beat |
-| Switch with full queues | 64-byte reads and writes on all four ports at their limits, ID 0, random rows of four banks per channel; switches 0 to 1, 1 to 2 and 2 to 0, 3,000 cycles apart; PHY handshake of 40 cycles | open pages, no hashing, watermarks 24 and 8, refresh `POSTPONE` 64, `PULLIN` 8, `URGENT` 48, `AB_THRESH` 120, `SEQ_DEBT` 8 | start of the APB write of `FREQ_REQ` to the first command on each channel after `dfi_init_start` falls, less the time `dfi_init_start` is high, worse channel; this leaves out the 2 cycles from the rise of `dfi_init_complete` to the fall of `dfi_init_start`, which the specification counts |
+| Switch with full queues | 64-byte reads and writes on all four ports at their limits, ID 0, random rows of four banks per channel; switches 0 to 1, 1 to 2 and 2 to 0, 3,000 cycles apart; PHY handshake of 40 cycles | open pages, no hashing, watermarks 24 and 8, refresh `POSTPONE` 64, `PULLIN` 8, `URGENT` 48, `AB_THRESH` 120, `SEQ_DEBT` 8 | start of the APB write of `FREQ_REQ` to the first command on each channel after `dfi_init_start` falls, less the cycles from the rise of `dfi_init_start` to the rise of `dfi_init_complete`, worse channel |
 | Switch with refresh postponed | 32-byte reads from all four ports to row 21 of every bank until each device owes 5 refreshes per bank, then the request and six 64-byte writes per port to channel 0 | open pages, watermarks 16 and 4, refresh `POSTPONE` 96, `PULLIN` 0, `URGENT` 88, `AB_THRESH` 200, `SEQ_DEBT` 16 | as the row above |
 | Display read to a streamed bank | ports 1 to 3 stream 64-byte reads (IDs 1 to 3, 16 outstanding) to one row of bank 6 of channel 0; port 0 sends 24 32-byte reads to another row of that bank, 60 to 200 cycles apart | open pages, no hashing, `QOS_DISPLAY.PORTS` 1, `CRIT_AGE` 150 | first cycle of ARVALID to the R beat |
 | Scattered row misses | channel bench, 2,000 one-granule reads cycling over the 16 banks with a new row every 16 | closed pages | spacing of each ACT1 from the ACT1s before it |
@@ -154,24 +157,25 @@ The hold miss of the whole pdc_top is on write-data pins driven straight from ad
 registers. Layout gives pdc_wr_buf a minimum input delay of 0 on those inputs, and hold repair
 then leaves +12.7 ps at BC. Units are placed and routed alone, each from the RTL shown. A unit
 marked "previous release" was laid out on the granule entries of the previous release and has
-changed since.
+changed since. Recovery and removal are the worst of the two corners. A unit whose reset release
+is marked "not timed" was laid out while the reset ports were still a false path.
 
-| Unit | Cells | Area (um2) | Utilization | Setup WNS at WC (ps) | Hold WNS at BC (ps) | Nets routed | DRC | RTL |
-|---|---|---|---|---|---|---|---|---|
-| pdc_wr_queue | 32,303 | 4,559 | 44.1% | +496.6 | +37.6 | 32,433 of 32,433 | 0 | this release |
-| pdc_wr_buf | 8,575 and 13 macros | 2,404 | 44.8% | +653.9 | +12.7 | 9,374 of 9,374 | 0 | previous release |
-| pdc_port_rd | 12,617 | 1,770 | 41.3% | +561.5 | +38.4 | 12,635 of 12,635 | 0 | previous release |
-| pdc_port_wr | 14,290 | 2,025 | 42.3% | +655.2 | +36.4 | 14,557 of 14,557 | 0 | previous release |
-| pdc_apb_cdc | 738 | 92 | 49.8% | +1,191.6 | +28.5 | 812 of 812 | 0 | this release |
-| pdc_addr_map | 442 | 44 | 2.4% | +381.9 | +106.7 | 576 of 576 | 0 | this release |
-| pdc_freq_chg | 597 | 70 | 3.8% | +1,046.3 | +36.4 | 640 of 640 | 0 | this release |
-| pdc_qos | 1,766 | 200 | 10.9% | +341.5 | +42.9 | 1,861 of 1,861 | 0 | this release |
-| pdc_chan_arb | 1,223 | 144 | 47.6% | +499.1 | +43.8 | 1,408 of 1,408 | 0 | this release |
-| pdc_power | 2,387 | 306 | 16.8% | +485.0 | +33.4 | 2,593 of 2,593 | 0 | this release |
-| pdc_dfi_if | 17,360 | 2,282 | 43.4% | +512.6 | +30.9 | 17,909 of 17,909 | 0 | previous release |
-| pdc_admit | 20,818 | 3,095 | 43.0% | +43.7 | +34.1 | 22,279 of 22,279 | 0 | previous release |
-| pdc_regs | 34,465 | 4,261 | 43.1% | +126.7 | +30.6 | 34,425 of 34,425 | 0 | previous release |
-| pdc_maint, with its periodic unit | 4,775 | 568 | 24.9% | +496.1 | +37.0 | 5,049 of 5,049 | 0 | this release |
+| Unit | Cells | Area (um2) | Utilization | Setup WNS at WC (ps) | Hold WNS at BC (ps) | Recovery and removal WNS (ps) | Nets routed | DRC | RTL |
+|---|---|---|---|---|---|---|---|---|---|
+| pdc_wr_queue | 32,303 | 4,559 | 44.1% | +496.6 | +37.6 | not timed | 32,433 of 32,433 | 0 | this release |
+| pdc_wr_buf | 8,575 and 13 macros | 2,404 | 44.8% | +653.9 | +12.7 | not timed | 9,374 of 9,374 | 0 | previous release |
+| pdc_port_rd | 12,617 | 1,770 | 41.3% | +561.5 | +38.4 | not timed | 12,635 of 12,635 | 0 | previous release |
+| pdc_port_wr | 14,290 | 2,025 | 42.3% | +655.2 | +36.4 | not timed | 14,557 of 14,557 | 0 | previous release |
+| pdc_apb_cdc | 798 | 94 | 48.7% | +1,159.8 | +27.5 | +1,342.1 and +31.0 | 872 of 872 | 0 | this release |
+| pdc_addr_map | 442 | 44 | 2.4% | +381.9 | +106.7 | not timed | 576 of 576 | 0 | this release |
+| pdc_freq_chg | 597 | 70 | 3.8% | +1,046.3 | +36.4 | not timed | 640 of 640 | 0 | this release |
+| pdc_qos | 1,766 | 200 | 10.9% | +341.5 | +42.9 | not timed | 1,861 of 1,861 | 0 | this release |
+| pdc_chan_arb | 1,223 | 144 | 47.6% | +499.1 | +43.8 | not timed | 1,408 of 1,408 | 0 | this release |
+| pdc_power | 2,404 | 308 | 16.9% | +455.8 | +30.9 | +1,192.8 and +105.6 | 2,610 of 2,610 | 0 | this release |
+| pdc_dfi_if | 17,665 | 2,321 | 43.0% | +486.7 | +27.3 | +939.5 and +83.5 | 18,220 of 18,220 | 0 | this release |
+| pdc_admit | 20,818 | 3,095 | 43.0% | +43.7 | +34.1 | not timed | 22,279 of 22,279 | 0 | previous release |
+| pdc_regs | 34,465 | 4,261 | 43.1% | +126.7 | +30.6 | not timed | 34,425 of 34,425 | 0 | previous release |
+| pdc_maint, with its periodic unit | 4,775 | 568 | 24.9% | +496.1 | +37.0 | not timed | 5,049 of 5,049 | 0 | earlier RTL of this release |
 
 pdc_addr_map has no clock, so it is timed against a virtual clock. Its die and those of
 pdc_freq_chg, pdc_qos, pdc_power and pdc_maint are sized by their pins.
