@@ -46,10 +46,10 @@ export GDS_ALLOW_EMPTY  = fake.*
 # no adder map
 export ADDER_MAP_FILE :=
 
-# Floorplan and placement. pdc_addr_map, pdc_freq_chg, pdc_qos, pdc_power and pdc_maint have
-# 1,300 to 1,900 pins and few cells, so a core sized by utilization leaves too little edge for
-# the pins, and their die is sized by the pins instead.
-ifneq ($(filter $(DESIGN_NAME),pdc_addr_map pdc_freq_chg pdc_qos pdc_power),)
+# Floorplan and placement. pdc_addr_map, pdc_freq_chg, pdc_qos, pdc_power, pdc_refresh and
+# pdc_maint have 1,300 to 1,900 pins and few cells, so a core sized by utilization leaves too
+# little edge for the pins, and their die is sized by the pins instead.
+ifneq ($(filter $(DESIGN_NAME),pdc_addr_map pdc_freq_chg pdc_qos pdc_power pdc_refresh),)
 export DIE_AREA  = 0 0 45 45
 export CORE_AREA = 1.08 1.08 43.92 43.92
 else ifeq ($(DESIGN_NAME),pdc_maint)
