@@ -131,7 +131,7 @@ RTL of this release unless the row names an earlier commit.
 | top_smoke on the whole pdc_top netlist of commit 568a8d8 | pass | pass at seed 1 (2,230 checks, 0 errors), 18 min from netlist to result | `make gate-smoke` |
 | Gate-level reset from X, routed netlists of pdc_apb_cdc and pdc_power of this release | every control output known | GRNEW | `make gate-reset GATE_UNIT=<unit> GATE_STAGE=final` |
 | Gate-level reset from X, unit netlists of the previous release | every control output known | 10 of 10 units | `make gate-reset-units` |
-| top_smoke with the routed netlist of pdc_apb_cdc or pdc_power in pdc_top, this release | pass | GSNEW | `make gate-smoke GATE_UNIT=<unit> GATE_STAGE=final` |
+| top_smoke with the routed netlist of pdc_apb_cdc or pdc_power in pdc_top, this release | pass | both pass at seed 1 (2,230 checks, 0 errors each) | `make gate-smoke GATE_UNIT=<unit> GATE_STAGE=final` |
 | top_smoke with one unit's netlist in pdc_top, previous release | pass | 9 of 9 units, and the routed pdc_wr_buf | `make gate-smoke GATE_UNIT=<unit>` |
 
 The performance rows were run under these conditions. Every AXI burst is INCR with 32-byte
