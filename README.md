@@ -129,7 +129,7 @@ RTL of this release unless the row names an earlier commit.
 | Layout of single units, after routing | no negative slack at WC and BC, every net routed, no DRC violation | fourteen units pass, three of them with timed reset release, table below | `make pnr UNIT=<unit>` |
 | Gate-level reset from X, whole pdc_top netlist of commit 568a8d8 | every control output known | pass | `make gate-reset` |
 | top_smoke on the whole pdc_top netlist of commit 568a8d8 | pass | pass at seed 1 (2,230 checks, 0 errors), 18 min from netlist to result | `make gate-smoke` |
-| Gate-level reset from X, routed netlists of pdc_apb_cdc and pdc_power of this release | every control output known | GRNEW | `make gate-reset GATE_UNIT=<unit> GATE_STAGE=final` |
+| Gate-level reset from X, routed netlists of pdc_apb_cdc and pdc_power of this release | every control output known | both pass (3 control outputs of pdc_apb_cdc and 9 of pdc_power known for 200 cycles) | `make gate-reset GATE_UNIT=<unit> GATE_STAGE=final` |
 | Gate-level reset from X, unit netlists of the previous release | every control output known | 10 of 10 units | `make gate-reset-units` |
 | top_smoke with the routed netlist of pdc_apb_cdc or pdc_power in pdc_top, this release | pass | both pass at seed 1 (2,230 checks, 0 errors each) | `make gate-smoke GATE_UNIT=<unit> GATE_STAGE=final` |
 | top_smoke with one unit's netlist in pdc_top, previous release | pass | 9 of 9 units, and the routed pdc_wr_buf | `make gate-smoke GATE_UNIT=<unit>` |
