@@ -45,6 +45,8 @@ NPROC    := $(shell nproc)
 
 TESTS        ?=
 TEST_TIMEOUT ?= 300
+# coverage builds run the longest top tests about twice as slowly
+COV_TIMEOUT  ?= 600
 
 # -fno-dfg as in the bench builds, which also halves the time of a lint run
 VERILATOR_LINT := verilator --lint-only --quiet -Wall -fno-dfg +incdir+rtl/include rtl/lint.vlt
@@ -176,7 +178,7 @@ perf:
 coverage:
 	@rm -rf build/cov/data build/cov/test
 	@status=0; \
-	python3 scripts/run_tests.py --coverage --timeout $(TEST_TIMEOUT) || status=1; \
+	python3 scripts/run_tests.py --coverage --timeout $(COV_TIMEOUT) || status=1; \
 	python3 scripts/coverage.py || status=1; \
 	exit $$status
 
