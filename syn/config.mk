@@ -46,15 +46,18 @@ export GDS_ALLOW_EMPTY  = fake.*
 # no adder map
 export ADDER_MAP_FILE :=
 
-# Floorplan and placement. pdc_addr_map, pdc_freq_chg, pdc_qos, pdc_power, pdc_refresh and
-# pdc_maint have 1,300 to 1,900 pins and few cells, so a core sized by utilization leaves too
-# little edge for the pins, and their die is sized by the pins instead.
+# Floorplan and placement. pdc_addr_map, pdc_freq_chg, pdc_qos, pdc_power, pdc_refresh,
+# pdc_maint and pdc_sched_issue have 1,300 to 3,400 pins and few cells, so a core sized by
+# utilization leaves too little edge for the pins, and their die is sized by the pins instead.
 ifneq ($(filter $(DESIGN_NAME),pdc_addr_map pdc_freq_chg pdc_qos pdc_power pdc_refresh),)
 export DIE_AREA  = 0 0 45 45
 export CORE_AREA = 1.08 1.08 43.92 43.92
 else ifeq ($(DESIGN_NAME),pdc_maint)
 export DIE_AREA  = 0 0 50 50
 export CORE_AREA = 1.08 1.08 48.92 48.92
+else ifeq ($(DESIGN_NAME),pdc_sched_issue)
+export DIE_AREA  = 0 0 90 90
+export CORE_AREA = 1.08 1.08 88.92 88.92
 else
 export CORE_UTILIZATION ?= 40
 endif
