@@ -174,7 +174,7 @@ module pdc_sched_phase (
   assign phs_rd_ph1_s1 = (phs_rd_q <= NCK_THREE) && (!iss_rd_s2 || phs_col_gap_s2[1]);
   assign phs_wr_ph1_s1 = (phs_wr_q <= NCK_THREE) && (!iss_wr_s2 || phs_col_gap_s2[1]);
 
-  // the column of the last cycle, for its bank group's phase 0 two cycles later
+  // the column that went in the last cycle, for its group's phase 0 two cycles later
   reg                 phs_last_col_q;
   reg [`PDC_BG_W-1:0] phs_last_bg_q;
   reg                 phs_last_phase_q;
@@ -210,7 +210,7 @@ module pdc_sched_phase (
           phs_faw_q[slot] <= count_down(phs_faw_q[slot]);
         end
       end
-      phs_last_col_q   <= iss_rd_s2 || iss_wr_s2;
+      phs_last_col_q   <= phs_rd_go_s2 || phs_wr_go_s2;
       phs_last_bg_q    <= iss_col_bg_s2;
       phs_last_phase_q <= phs_col_phase_s2;
     end

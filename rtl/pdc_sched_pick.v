@@ -181,6 +181,10 @@ module pdc_sched_pick #(
   // phase 0, or out of both phases when tCCD_L is long. The engine sees the grant in the issue
   // stage only one cycle later, so these masks must be exact and not only save slots. Without
   // traffic ownership only second columns go.
+  //
+  // The masks and the candidacy mask of the granted entry take the grant, because its go comes
+  // too late for the pick. A dropped grant costs its entry the candidacy and the pick of that
+  // one cycle and loads nothing, so the entry is picked again and no drop repeats from here.
   reg [DEPTH-1:0] col_live_s1;
   reg [DEPTH-1:0] row_live_s1;
   reg [DEPTH-1:0] col_ph0_live_s1;

@@ -34,6 +34,7 @@ module pdc_sched_chk #(
   input logic                         row_phase,
   input logic                         col_drop,
   input logic                         row_drop,
+  input logic                         last_col,
   input logic [RDQ_DEPTH-1:0]         rdq_vld,
   input logic [WRQ_DEPTH-1:0]         wrq_vld,
   input logic [`PDC_NUM_BANKS-1:0]    bt_open,
@@ -229,6 +230,11 @@ module pdc_sched_chk #(
   a_row_drop: assert property (@(posedge clk) disable iff (!rst_n) row_drop |-> row_grant)
     else $error("row drop without a row grant");
 
+  // a column dropped at issue keeps its bank group out of no later pick
+  a_drop_no_bar: assert property (@(posedge clk) disable iff (!rst_n)
+    (col_data && col_drop) |=> !last_col)
+    else $error("dropped column still bars its bank group");
+
   // Two-part commands: the second part comes in the next cycle and the same phase, to the same
   // bank and row, within TAAD.
   logic                     first_valid;
@@ -357,6 +363,7 @@ bind pdc_sched pdc_sched_chk #(
   .row_phase    (iss_row_phase_s2),
   .col_drop     (iss_col_drop_s2),
   .row_drop     (iss_row_drop_s2),
+  .last_col     (u_phase.phs_last_col_q),
   .rdq_vld      (rdq_vld),
   .wrq_vld      (wrq_vld),
   .bt_open      (bt_open),

@@ -83,6 +83,9 @@ interface sched_if (
   logic                                     sch_wck_on;
   logic                                     sch_banks_idle;
   logic                                     mode_wr;
+  logic [`PDC_RDQ_DEPTH-1:0]                gnt_col_rd;
+  logic                                     col_drop;
+  logic [`PDC_RDQ_DEPTH-1:0]                drop_rd;
 endinterface
 
 package pdc_sched_tb_pkg;
@@ -207,6 +210,8 @@ package pdc_sched_tb_pkg;
     int              col_log_gran[$];
     timing_set       wide;
     int              timing_loads;
+    longint          drop_clock;
+    bit              drop_clear;
     bit              alloc_pause;
     longint          last_act2;
 
@@ -215,8 +220,9 @@ package pdc_sched_tb_pkg;
       test = test_in;
       timing = new();
       timing.draw(test != "stream" && test != "ref_rate" && test != "act_stream" &&
-                  test != "second_col" && !is_tccdl_test(test));
+                  test != "second_col" && test != "drop" && !is_tccdl_test(test));
       if (is_tccdl_test(test)) timing.tccdl = test.substr(6, test.len() - 1).atoi();
+      if (test == "drop") timing.tccdl = 8;
 
       // Short refreshes, so that the channel can fall quiet between them.
       if (test == "timing_load") begin
@@ -228,7 +234,7 @@ package pdc_sched_tb_pkg;
       end
       pair = (test == "random") ? $urandom_range(0, 1) : 0;
       dev = new(timing, pair);
-      policy = (test == "stream" || test == "second_col") ? 0 :
+      policy = (test == "stream" || test == "second_col" || test == "drop") ? 0 :
                (test == "act_stream" || test == "autopre") ? 1 : $urandom_range(0, 2);
       rows_per_bank = (test == "no_pre") ? 4 : (test == "autopre") ? 1 : $urandom_range(1, 4);
       prom_age = (test == "no_pre") ? 120 : 600;
@@ -249,6 +255,8 @@ package pdc_sched_tb_pkg;
       wr_rate = $urandom_range(10, 60);
       alloc_on = 1;
       order_count = 0;
+      drop_clock = -1;
+      drop_clear = 0;
       max_age = 0;
       for (int b = 0; b < 16; b++) begin
         model_open[b] = 0;
@@ -322,6 +330,10 @@ package pdc_sched_tb_pkg;
         for (int j = 0; j < 32; j++) begin
           vif.wrq_older[i*32 + j] = wr[i].vld && wr[j].vld && (wr[j].order < wr[i].order);
         end
+      end
+      if (drop_clear) begin
+        vif.drop_rd = '0;
+        drop_clear = 0;
       end
       rv = vif.rdq_vld;
       wv = vif.wrq_vld;
@@ -544,6 +556,10 @@ package pdc_sched_tb_pkg;
       end
       dev.cycle(cyc, vif.v0, vif.op0, vif.bank0, vif.row0, vif.ap0,
                 vif.v1, vif.op1, vif.bank1, vif.row1, vif.ap1);
+      if (vif.col_drop && (vif.drop_rd & vif.gnt_col_rd) != '0) begin
+        drop_clock = cyc;
+        drop_clear = 1;
+      end
       if ((vif.v0 && vif.op0 == PDC_OP_ACT2) || (vif.v1 && vif.op1 == PDC_OP_ACT2)) last_act2 = cyc;
       if (test == "turn_rows") check_turn_rows();
       if (alloc_on && cyc >= 2000) begin
@@ -627,7 +643,7 @@ package pdc_sched_tb_pkg;
       int bank;
       int row;
       int line;
-      if (!alloc_on || alloc_pause || test == "second_col") return;
+      if (!alloc_on || alloc_pause || test == "second_col" || test == "drop") return;
       if ($urandom_range(0, 99) < rd_rate) begin
         slot = -1;
         for (int i = 0; i < 48; i++) begin
@@ -865,6 +881,57 @@ package pdc_sched_tb_pkg;
       alloc_on = 0;
     endtask
 
+    // cycle of the column of read entry index in the column log, or -1
+    function longint column_cycle(int index);
+      foreach (col_log_entry[i]) begin
+        if (col_log_entry[i] == index) return col_log_clock[i] / 2;
+      end
+      return -1;
+    endfunction
+
+    function void clear_col_log();
+      col_log_entry.delete();
+      col_log_clock.delete();
+      col_log_bank.delete();
+      col_log_gran.delete();
+    endfunction
+
+    // Grants dropped at issue. The bench drops the next column grant of one read entry through
+    // the column wait of the issue stage, and the drop must hold back nothing but that grant.
+    // Rows are open in banks 0 and 1 (group 0), and tCCD_L is 8 nCK, so that a mask left over
+    // from the dropped column would still block its group. A younger entry of that group goes
+    // two cycles after the drop.
+    task drop_read(int slot);
+      drop_clock = -1;
+      vif.drop_rd = '0;
+      vif.drop_rd[slot] = 1'b1;
+    endtask
+
+    task run_drop();
+      longint went;
+
+      // open rows
+      wait_cycles(20);
+      put_read(0, 0, 5, 1, 1);
+      put_read(1, 1, 5, 2, 1);
+      while (!queues_empty()) wait_cycles(1);
+      wait_cycles(20);
+
+      // a younger entry of the same group
+      clear_col_log();
+      drop_read(1);
+      put_read(1, 0, 5, 5, 1);
+      put_read(2, 1, 5, 6, 1);
+      while (!queues_empty()) wait_cycles(1);
+      went = column_cycle(2);
+      $display("drop at cycle %0d, the younger entry at %0d", drop_clock, went);
+      sched_log::check(drop_clock >= 0, "the older grant was not dropped");
+      sched_log::check(went >= 0 && went - drop_clock <= 2,
+                       $sformatf("younger entry of the group sent %0d cycles after the drop",
+                                 went - drop_clock));
+      alloc_on = 0;
+    endtask
+
     function bit queues_empty();
       for (int i = 0; i < 48; i++) if (rd[i].vld) return 0;
       for (int i = 0; i < 32; i++) if (wr[i].vld) return 0;
@@ -1050,6 +1117,7 @@ package pdc_sched_tb_pkg;
         begin
           if (test == "ref_rate") run_rates();
           if (test == "second_col") run_second_col();
+          if (test == "drop") run_drop();
           if (test == "timing_load") run_timing_loads();
         end
         begin
@@ -1221,6 +1289,11 @@ module tb_pdc_sched;
   // the batch direction, for the rows-ahead check
   assign bus.mode_wr = dut.mode_wr_s2;
 
+  // Column grants and drops, for the drop test. Its entries have one granule each, so the
+  // column wait is never set by the design there, and forcing it drops the marked entry.
+  assign bus.gnt_col_rd = dut.gnt_col_rd_s2;
+  assign bus.col_drop   = dut.iss_col_drop_s2;
+
   // Batches of each direction, those that reached their last part, and those that a waiting
   // promoted or critical entry of the other direction ended. Only a batch with a last part
   // opens rows ahead.
@@ -1276,14 +1349,14 @@ module tb_pdc_sched;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     if (!(test inside {"random", "stream", "seq", "reset_pin", "allbank", "ref_rate", "act_stream",
-                       "turn_rows", "second_col", "no_pre", "autopre", "agecap_stream",
+                       "turn_rows", "second_col", "drop", "no_pre", "autopre", "agecap_stream",
                        "early_wr", "timing_load"}) && !is_tccdl_test(test)) begin
       $display("unknown test %s", test);
       $display("TEST FAILED");
       $fatal(1, "unknown test");
     end
     cycles = (test == "stream" || test == "act_stream") ? 12000 :
-             (test == "second_col") ? 100000 : 30000;
+             (test == "second_col" || test == "drop") ? 100000 : 30000;
 
     env = new(bus, test);
     if (test == "stream") begin
@@ -1318,6 +1391,8 @@ module tb_pdc_sched;
     bus.seq_cmd_tag = '0;
     bus.ch_mr4_valid = 1'b0;
     bus.ch_mr4_code = '0;
+    bus.drop_rd = '0;
+    if (test == "drop") force dut.sch_col_wait_s2 = |(bus.drop_rd & dut.gnt_col_rd_s2);
     env.drive_queues();
     repeat (4) @(posedge clk);
     #1;
@@ -1355,7 +1430,7 @@ module tb_pdc_sched;
     $display("issue-stage drops %0d", dut.u_issue.iss_drop_total_q);
     $display("columns %0d, two-column entries %0d, widest pair %0d nCK, auto-precharges %0d",
              env.col_count, env.pairs, env.pair_worst, env.ap_count);
-    sched_log::check(env.pairs > 0, "no entry of two granules was served");
+    if (test != "drop") sched_log::check(env.pairs > 0, "no entry of two granules was served");
     if (test != "second_col") sched_log::check(env.dev.refresh_count > 0, "no refresh was sent");
     if (test == "no_pre") begin
       $display("promoted misses seen behind a second column %0d", env.guarded);
