@@ -333,9 +333,10 @@ module pdc_bank_timing (
     end
   end
 
-  // command decode per slot, in the issue stage (_s2)
-  wire [SLOTS-1:0]       bt_valid_s2 = {cmd_valid_ph1, cmd_valid_ph0};
-  wire [SLOTS-1:0]       bt_go_s2 = {cmd_go_ph1, cmd_go_ph0};
+  // Command decode per slot, in the issue stage (_s2). Only commands that went are decoded. A
+  // grant that the issue stage dropped must load nothing, because its load would hold back the
+  // same command when the pick grants it again, and from tCCD_L = 5 on that repeats for good.
+  wire [SLOTS-1:0]       bt_sent_s2 = {cmd_valid_ph1 && cmd_go_ph1, cmd_valid_ph0 && cmd_go_ph0};
   wire [`PDC_OP_W-1:0]   bt_op_s2 [0:SLOTS-1];
   wire [`PDC_BANK_W-1:0] bt_bank_s2 [0:SLOTS-1];
   wire [MPC_ARG_W-1:0]   bt_arg_s2 [0:SLOTS-1];
@@ -376,27 +377,27 @@ module pdc_bank_timing (
   integer s;
   always @(*) begin
     for (s = 0; s < SLOTS; s = s + 1) begin
-      bt_act1_s2[s]     = bt_valid_s2[s] && (bt_op_s2[s] == PDC_OP_ACT1);
-      bt_act2_s2[s]     = bt_valid_s2[s] && (bt_op_s2[s] == PDC_OP_ACT2);
-      bt_prepb_s2[s]    = bt_valid_s2[s] && (bt_op_s2[s] == PDC_OP_PREPB);
-      bt_preab_s2[s]    = bt_valid_s2[s] && (bt_op_s2[s] == PDC_OP_PREAB);
-      bt_refpb_s2[s]    = bt_valid_s2[s] && (bt_op_s2[s] == PDC_OP_REFPB);
-      bt_refab_s2[s]    = bt_valid_s2[s] && (bt_op_s2[s] == PDC_OP_REFAB);
-      bt_rd_s2[s]       = bt_valid_s2[s] && (bt_op_s2[s] == PDC_OP_RD);
-      bt_wr_s2[s]       = bt_valid_s2[s] && (bt_op_s2[s] == PDC_OP_WR);
-      bt_mwr_s2[s]      = bt_valid_s2[s] && (bt_op_s2[s] == PDC_OP_MWR);
-      bt_mrw2_s2[s]     = bt_valid_s2[s] && (bt_op_s2[s] == PDC_OP_MRW2);
-      bt_mrr_s2[s]      = bt_valid_s2[s] && (bt_op_s2[s] == PDC_OP_MRR);
-      bt_cas_s2[s]      = bt_valid_s2[s] && (bt_op_s2[s] == PDC_OP_CAS);
-      bt_mpc_s2[s]      = bt_valid_s2[s] && (bt_op_s2[s] == PDC_OP_MPC);
+      bt_act1_s2[s]     = bt_sent_s2[s] && (bt_op_s2[s] == PDC_OP_ACT1);
+      bt_act2_s2[s]     = bt_sent_s2[s] && (bt_op_s2[s] == PDC_OP_ACT2);
+      bt_prepb_s2[s]    = bt_sent_s2[s] && (bt_op_s2[s] == PDC_OP_PREPB);
+      bt_preab_s2[s]    = bt_sent_s2[s] && (bt_op_s2[s] == PDC_OP_PREAB);
+      bt_refpb_s2[s]    = bt_sent_s2[s] && (bt_op_s2[s] == PDC_OP_REFPB);
+      bt_refab_s2[s]    = bt_sent_s2[s] && (bt_op_s2[s] == PDC_OP_REFAB);
+      bt_rd_s2[s]       = bt_sent_s2[s] && (bt_op_s2[s] == PDC_OP_RD);
+      bt_wr_s2[s]       = bt_sent_s2[s] && (bt_op_s2[s] == PDC_OP_WR);
+      bt_mwr_s2[s]      = bt_sent_s2[s] && (bt_op_s2[s] == PDC_OP_MWR);
+      bt_mrw2_s2[s]     = bt_sent_s2[s] && (bt_op_s2[s] == PDC_OP_MRW2);
+      bt_mrr_s2[s]      = bt_sent_s2[s] && (bt_op_s2[s] == PDC_OP_MRR);
+      bt_cas_s2[s]      = bt_sent_s2[s] && (bt_op_s2[s] == PDC_OP_CAS);
+      bt_mpc_s2[s]      = bt_sent_s2[s] && (bt_op_s2[s] == PDC_OP_MPC);
       bt_zq_start_s2[s] = bt_mpc_s2[s] && (bt_arg_s2[s] == PDC_MPC_ZQ_START);
       bt_zq_latch_s2[s] = bt_mpc_s2[s] && (bt_arg_s2[s] == PDC_MPC_ZQ_LATCH);
-      bt_sre_s2[s]      = bt_valid_s2[s] && (bt_op_s2[s] == PDC_OP_SRE);
-      bt_srx_s2[s]      = bt_valid_s2[s] && (bt_op_s2[s] == PDC_OP_SRX);
-      bt_pde_s2[s]      = bt_valid_s2[s] && (bt_op_s2[s] == PDC_OP_PDE);
-      bt_pdx_s2[s]      = bt_valid_s2[s] && (bt_op_s2[s] == PDC_OP_PDX);
-      bt_dse_s2[s]      = bt_valid_s2[s] && (bt_op_s2[s] == PDC_OP_DSE);
-      bt_dsx_s2[s]      = bt_valid_s2[s] && (bt_op_s2[s] == PDC_OP_DSX);
+      bt_sre_s2[s]      = bt_sent_s2[s] && (bt_op_s2[s] == PDC_OP_SRE);
+      bt_srx_s2[s]      = bt_sent_s2[s] && (bt_op_s2[s] == PDC_OP_SRX);
+      bt_pde_s2[s]      = bt_sent_s2[s] && (bt_op_s2[s] == PDC_OP_PDE);
+      bt_pdx_s2[s]      = bt_sent_s2[s] && (bt_op_s2[s] == PDC_OP_PDX);
+      bt_dse_s2[s]      = bt_sent_s2[s] && (bt_op_s2[s] == PDC_OP_DSE);
+      bt_dsx_s2[s]      = bt_sent_s2[s] && (bt_op_s2[s] == PDC_OP_DSX);
     end
   end
 
@@ -404,10 +405,6 @@ module pdc_bank_timing (
   // The decoded commands are registered (_s3) before they load the counters, so the counters
   // see a command one cycle after it was sent, and the loads are 2 nCK shorter to make up for
   // it. The pick keeps the spacings to the command of the last cycle itself.
-  //
-  // Only commands that went are registered. A grant that the issue stage dropped must load
-  // nothing, because its load would hold back the same command when the pick grants it again,
-  // and from tCCD_L = 5 on that repeats for good.
   reg [SLOTS-1:0]       bt_pair_s3;
   reg [`PDC_BANK_W-1:0] bt_bank_s3 [0:SLOTS-1];
   reg [SLOTS-1:0] bt_act1_s3;
@@ -463,26 +460,26 @@ module pdc_bank_timing (
       for (sq = 0; sq < SLOTS; sq = sq + 1) begin
         bt_bank_s3[sq] <= bt_bank_s2[sq];
       end
-      bt_act1_s3 <= bt_act1_s2 & bt_go_s2;
-      bt_act2_s3 <= bt_act2_s2 & bt_go_s2;
-      bt_prepb_s3 <= bt_prepb_s2 & bt_go_s2;
-      bt_preab_s3 <= bt_preab_s2 & bt_go_s2;
-      bt_refpb_s3 <= bt_refpb_s2 & bt_go_s2;
-      bt_refab_s3 <= bt_refab_s2 & bt_go_s2;
-      bt_rd_s3 <= bt_rd_s2 & bt_go_s2;
-      bt_wr_s3 <= bt_wr_s2 & bt_go_s2;
-      bt_mwr_s3 <= bt_mwr_s2 & bt_go_s2;
-      bt_mrw2_s3 <= bt_mrw2_s2 & bt_go_s2;
-      bt_mrr_s3 <= bt_mrr_s2 & bt_go_s2;
-      bt_cas_s3 <= bt_cas_s2 & bt_go_s2;
-      bt_mpc_s3 <= bt_mpc_s2 & bt_go_s2;
-      bt_zq_start_s3 <= bt_zq_start_s2 & bt_go_s2;
-      bt_zq_latch_s3 <= bt_zq_latch_s2 & bt_go_s2;
-      bt_sre_s3 <= bt_sre_s2 & bt_go_s2;
-      bt_srx_s3 <= bt_srx_s2 & bt_go_s2;
-      bt_pde_s3 <= bt_pde_s2 & bt_go_s2;
-      bt_pdx_s3 <= bt_pdx_s2 & bt_go_s2;
-      bt_dsx_s3 <= bt_dsx_s2 & bt_go_s2;
+      bt_act1_s3 <= bt_act1_s2;
+      bt_act2_s3 <= bt_act2_s2;
+      bt_prepb_s3 <= bt_prepb_s2;
+      bt_preab_s3 <= bt_preab_s2;
+      bt_refpb_s3 <= bt_refpb_s2;
+      bt_refab_s3 <= bt_refab_s2;
+      bt_rd_s3 <= bt_rd_s2;
+      bt_wr_s3 <= bt_wr_s2;
+      bt_mwr_s3 <= bt_mwr_s2;
+      bt_mrw2_s3 <= bt_mrw2_s2;
+      bt_mrr_s3 <= bt_mrr_s2;
+      bt_cas_s3 <= bt_cas_s2;
+      bt_mpc_s3 <= bt_mpc_s2;
+      bt_zq_start_s3 <= bt_zq_start_s2;
+      bt_zq_latch_s3 <= bt_zq_latch_s2;
+      bt_sre_s3 <= bt_sre_s2;
+      bt_srx_s3 <= bt_srx_s2;
+      bt_pde_s3 <= bt_pde_s2;
+      bt_pdx_s3 <= bt_pdx_s2;
+      bt_dsx_s3 <= bt_dsx_s2;
     end
   end
 
@@ -626,16 +623,14 @@ module pdc_bank_timing (
     for (ob = 0; ob < NUM_BANKS; ob = ob + 1) begin
       for (k = 0; k < SLOTS; k = k + 1) begin
         bt_open_hit_s2 = (bt_bank_s2[k] == ob[`PDC_BANK_W-1:0]);
-        if (bt_go_s2[k]) begin
-          if (bt_act2_s2[k] && bt_open_hit_s2) begin
-            bt_open_next_s2[ob] = 1'b1;
-          end
-          if ((bt_prepb_s2[k] && bt_open_hit_s2) || bt_preab_s2[k]) begin
-            bt_open_next_s2[ob] = 1'b0;
-          end
-          if ((bt_rd_s2[k] || bt_wr_s2[k] || bt_mwr_s2[k]) && bt_open_hit_s2 && bt_ap_s2[k]) begin
-            bt_open_next_s2[ob] = 1'b0;
-          end
+        if (bt_act2_s2[k] && bt_open_hit_s2) begin
+          bt_open_next_s2[ob] = 1'b1;
+        end
+        if ((bt_prepb_s2[k] && bt_open_hit_s2) || bt_preab_s2[k]) begin
+          bt_open_next_s2[ob] = 1'b0;
+        end
+        if ((bt_rd_s2[k] || bt_wr_s2[k] || bt_mwr_s2[k]) && bt_open_hit_s2 && bt_ap_s2[k]) begin
+          bt_open_next_s2[ob] = 1'b0;
         end
       end
     end
@@ -655,25 +650,23 @@ module pdc_bank_timing (
     bt_pwr_next_s2 = bt_pwr_state;
     bt_wck_next_s2 = bt_wck_on;
     for (q = 0; q < SLOTS; q = q + 1) begin
-      if (bt_go_s2[q]) begin
-        if (bt_cas_s2[q]) begin
-          bt_wck_next_s2 = 1'b1;
-        end
-        if (bt_pde_s2[q] || bt_sre_s2[q] || bt_dse_s2[q]) begin
-          bt_wck_next_s2 = 1'b0;
-        end
-        if (bt_pde_s2[q]) begin
-          bt_pwr_next_s2 = ST_PD;
-        end
-        if (bt_sre_s2[q] || bt_dsx_s2[q]) begin
-          bt_pwr_next_s2 = ST_SR;
-        end
-        if (bt_dse_s2[q]) begin
-          bt_pwr_next_s2 = ST_DS;
-        end
-        if (bt_pdx_s2[q] || bt_srx_s2[q]) begin
-          bt_pwr_next_s2 = ST_ACTIVE;
-        end
+      if (bt_cas_s2[q]) begin
+        bt_wck_next_s2 = 1'b1;
+      end
+      if (bt_pde_s2[q] || bt_sre_s2[q] || bt_dse_s2[q]) begin
+        bt_wck_next_s2 = 1'b0;
+      end
+      if (bt_pde_s2[q]) begin
+        bt_pwr_next_s2 = ST_PD;
+      end
+      if (bt_sre_s2[q] || bt_dsx_s2[q]) begin
+        bt_pwr_next_s2 = ST_SR;
+      end
+      if (bt_dse_s2[q]) begin
+        bt_pwr_next_s2 = ST_DS;
+      end
+      if (bt_pdx_s2[q] || bt_srx_s2[q]) begin
+        bt_pwr_next_s2 = ST_ACTIVE;
       end
     end
     // A device whose reset pin is low leaves any low-power state and needs the init list again.
@@ -817,8 +810,8 @@ module pdc_bank_timing (
   // Commands of this cycle that the readiness for the pick and for candidacy cannot see yet,
   // because their loads come one cycle later. We hold back what they could forbid, a bank
   // at a time, for that one cycle. The issue stage needs no such term, because the pick masks
-  // the grant before it exactly. The holds follow the grants, dropped or not, since they last
-  // one cycle and load nothing.
+  // the grant before it exactly. A dropped grant holds nothing, or it would keep its own retry
+  // and the rest of its bank group out of candidacy for a cycle.
   //
   // A column also bars its own group at the candidacy points when tCCD_L + q > 6 (phase 0)
   // or > 7 (phase 1), which is three cycles after it. The pick only knows the columns of the
@@ -848,7 +841,7 @@ module pdc_bank_timing (
     bt_now_wr_s2       = |(bt_wr_s2 | bt_mwr_s2);
     bt_now_alone_s2    = |(bt_refab_s2 | bt_preab_s2 | bt_mrw2_s2 | bt_mrr_s2 | bt_cas_s2 |
                            bt_mpc_s2 | bt_sre_s2 | bt_srx_s2 | bt_pde_s2 | bt_pdx_s2 | bt_dsx_s2);
-    bt_now_any_s2      = |bt_valid_s2;
+    bt_now_any_s2      = |bt_sent_s2;
     for (nb = 0; nb < NUM_BANKS; nb = nb + 1) begin
       for (ns = 0; ns < SLOTS; ns = ns + 1) begin
         if (bt_bank_s2[ns] == nb[`PDC_BANK_W-1:0]) begin

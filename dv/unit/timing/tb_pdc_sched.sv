@@ -898,9 +898,9 @@ package pdc_sched_tb_pkg;
 
     // Grants dropped at issue. The bench drops the next column grant of one read entry through
     // the column wait of the issue stage, and the drop must hold back nothing but that grant.
-    // Rows are open in banks 0 and 1 (group 0), and tCCD_L is 8 nCK, so that a mask left over
-    // from the dropped column would still block its group. A younger entry of that group goes
-    // two cycles after the drop.
+    // Rows are open in banks 0 and 1 (group 0), and tCCD_L is 8 nCK, so that a load or a mask
+    // left over from the dropped column would still block its group. The entry itself goes
+    // again three cycles after the drop, and a younger entry of its group two cycles after it.
     task drop_read(int slot);
       drop_clock = -1;
       vif.drop_rd = '0;
@@ -915,6 +915,19 @@ package pdc_sched_tb_pkg;
       put_read(0, 0, 5, 1, 1);
       put_read(1, 1, 5, 2, 1);
       while (!queues_empty()) wait_cycles(1);
+      wait_cycles(20);
+
+      // the dropped entry alone
+      clear_col_log();
+      drop_read(0);
+      put_read(0, 0, 5, 4, 1);
+      while (!queues_empty()) wait_cycles(1);
+      went = column_cycle(0);
+      $display("drop at cycle %0d, the entry again at %0d", drop_clock, went);
+      sched_log::check(drop_clock >= 0, "the first grant was not dropped");
+      sched_log::check(went >= 0 && went - drop_clock <= 3,
+                       $sformatf("dropped entry sent %0d cycles after the drop",
+                                 went - drop_clock));
       wait_cycles(20);
 
       // a younger entry of the same group
