@@ -402,6 +402,7 @@ module pdc_sched #(
   wire [2:0]           gnt_col_kind_s2;
   wire [RDQ_DEPTH-1:0] gnt_col_rd_s2;
   wire [WRQ_DEPTH-1:0] gnt_col_wr_s2;
+  wire                 iss_col_go_s2;
 
   pdc_sched_summary #(
     .RDQ_DEPTH(RDQ_DEPTH),
@@ -425,6 +426,7 @@ module pdc_sched #(
     .wrq_two         (sch_wr_two_s0),
     .gnt_col_rd_s2   (gnt_col_rd_s2),
     .gnt_col_wr_s2   (gnt_col_wr_s2),
+    .iss_col_go_s2   (iss_col_go_s2),
     .mode_wr_s2      (mode_wr_s2),
     .sum_col_hit_s1  (sum_col_hit_s1),
     .sum_rd_hit_s1   (sum_rd_hit_s1),
@@ -534,7 +536,6 @@ module pdc_sched #(
   // Issue stage
   //--------------------------------------------------------------------------------------------
 
-  wire                  iss_col_go_s2;
   wire [PDC_BANK_W-1:0] iss_col_bank_s2;
   wire                  iss_col_traffic_s2;
   wire                  iss_col_ap_s2;

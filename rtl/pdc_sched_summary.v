@@ -33,9 +33,10 @@ module pdc_sched_summary #(
   input  wire [WRQ_DEPTH-1:0]                  wrq_flush,
   input  wire [WRQ_DEPTH-1:0]                  wrq_two,
 
-  // column grant of the issue stage and the current direction
+  // column grant of the issue stage, whether it went, and the current direction
   input  wire [RDQ_DEPTH-1:0]                  gnt_col_rd_s2,
   input  wire [WRQ_DEPTH-1:0]                  gnt_col_wr_s2,
+  input  wire                                  iss_col_go_s2,
   input  wire                                  mode_wr_s2,
 
   // summaries
@@ -133,7 +134,9 @@ module pdc_sched_summary #(
 
   // Column hits per bank, counted up to three, as saturating counts of groups of four entries
   // summed in a tree. An entry gives one or two, so its two bits take the place of a pair of
-  // entries. A running count over the entries would be a chain of 80 stages.
+  // entries. A running count over the entries would be a chain of 80 stages. The grant is left
+  // out whether or not it goes, because the go comes too late for the tree. A dropped column
+  // shows its bank one hit short for a cycle and loads nothing, so it cannot repeat the drop.
   localparam integer HIT_GROUPS = (RDQ_DEPTH + WRQ_DEPTH + 3) / 4;
 
   reg [BANKS-1:0] sum_hit_multi_s0;
@@ -210,7 +213,8 @@ module pdc_sched_summary #(
   // We count the entries of the current direction that send their last column to a bank while
   // it has a forced miss, and after STREAK_MAX of them the miss closes the row all the same.
   // The override never takes a row from a promoted hit, so it only acts against critical
-  // reads. The count restarts once the bank has no hits left.
+  // reads. The count restarts once the bank has no hits left. A dropped last column is not
+  // counted, because its entry is granted again and would count twice.
   localparam integer STREAK_MAX = 2;
   localparam integer STREAK_W   = 2;
 
@@ -249,7 +253,7 @@ module pdc_sched_summary #(
       for (streak = 0; streak < BANKS; streak = streak + 1) begin
         if (!sum_forced_miss_s0[streak] || !sum_dir_hit_s0[streak]) begin
           sum_streak_s1[streak] <= {STREAK_W{1'b0}};
-        end else if (sum_grant_hot_s0[streak] && !sum_streak_full_s1[streak]) begin
+        end else if (sum_grant_hot_s0[streak] && iss_col_go_s2 && !sum_streak_full_s1[streak]) begin
           sum_streak_s1[streak] <= sum_streak_s1[streak] + {{(STREAK_W-1){1'b0}}, 1'b1};
         end
       end

@@ -212,6 +212,8 @@ package pdc_sched_tb_pkg;
     int              timing_loads;
     longint          drop_clock;
     bit              drop_clear;
+    int              watch_bank;
+    longint          watch_pre;
     bit              alloc_pause;
     longint          last_act2;
 
@@ -257,6 +259,8 @@ package pdc_sched_tb_pkg;
       order_count = 0;
       drop_clock = -1;
       drop_clear = 0;
+      watch_bank = -1;
+      watch_pre = -1;
       max_age = 0;
       for (int b = 0; b < 16; b++) begin
         model_open[b] = 0;
@@ -514,6 +518,7 @@ package pdc_sched_tb_pkg;
           sched_log::check(pending.size() == 0 || op != PDC_OP_MRR && op != PDC_OP_CAS,
                            $sformatf("op %0d while an entry waits for its second column", op));
           if (!(op inside {PDC_OP_MRR, PDC_OP_CAS})) row_seen(op, bank);
+          if (op == PDC_OP_PREPB && bank == watch_bank && watch_pre < 0) watch_pre = 2 * cyc + ph;
         end
       end
       foreach (pending[p]) begin
@@ -829,7 +834,7 @@ package pdc_sched_tb_pkg;
     endfunction
 
     // one read entry of the directed test, with its hit bit set at once as the queue does
-    function void put_read(int slot, int bank, int row, int line, int gmask);
+    function void put_read(int slot, int bank, int row, int line, int gmask, bit crit = 0);
       rd[slot].vld = 1;
       rd[slot].bank = bank;
       rd[slot].row = row;
@@ -837,7 +842,7 @@ package pdc_sched_tb_pkg;
       rd[slot].gmask = gmask;
       rd[slot].sent = 0;
       rd[slot].urg = 0;
-      rd[slot].crit = 0;
+      rd[slot].crit = crit;
       rd[slot].full = '{1, 1};
       rd[slot].flush = 0;
       rd[slot].born = cyc;
@@ -898,9 +903,11 @@ package pdc_sched_tb_pkg;
 
     // Grants dropped at issue. The bench drops the next column grant of one read entry through
     // the column wait of the issue stage, and the drop must hold back nothing but that grant.
-    // Rows are open in banks 0 and 1 (group 0), and tCCD_L is 8 nCK, so that a load or a mask
-    // left over from the dropped column would still block its group. The entry itself goes
-    // again three cycles after the drop, and a younger entry of its group two cycles after it.
+    // Rows are open in banks 0 and 1 (group 0) and 8, and tCCD_L is 8 nCK, so that a load or a
+    // mask left over from the dropped column would still block its group. The entry itself
+    // goes again three cycles after the drop, and a younger entry of its group two cycles after
+    // it. Behind a critical miss of bank 8, two critical hits must go before the miss closes
+    // the row, although the first hit is dropped once.
     task drop_read(int slot);
       drop_clock = -1;
       vif.drop_rd = '0;
@@ -909,11 +916,13 @@ package pdc_sched_tb_pkg;
 
     task run_drop();
       longint went;
+      int     served;
 
       // open rows
       wait_cycles(20);
       put_read(0, 0, 5, 1, 1);
       put_read(1, 1, 5, 2, 1);
+      put_read(2, 8, 5, 3, 1);
       while (!queues_empty()) wait_cycles(1);
       wait_cycles(20);
 
@@ -942,6 +951,27 @@ package pdc_sched_tb_pkg;
       sched_log::check(went >= 0 && went - drop_clock <= 2,
                        $sformatf("younger entry of the group sent %0d cycles after the drop",
                                  went - drop_clock));
+      wait_cycles(20);
+
+      // critical hits behind a critical miss
+      clear_col_log();
+      watch_bank = 8;
+      watch_pre = -1;
+      drop_read(3);
+      for (int i = 3; i < 7; i++) put_read(i, 8, 5, 4 + i, 1, 1);
+      put_read(7, 8, 9, 11, 1, 1);
+      while (!queues_empty()) wait_cycles(1);
+      served = 0;
+      foreach (col_log_entry[i]) begin
+        if (col_log_entry[i] inside {[3:6]} && col_log_clock[i] < watch_pre) served++;
+      end
+      $display("drop at cycle %0d, hits before the close %0d, close at clock %0d", drop_clock,
+               served, watch_pre);
+      sched_log::check(drop_clock >= 0, "the first hit was not dropped");
+      sched_log::check(watch_pre >= 0, "the critical miss never closed the row");
+      sched_log::check(served >= 2 && served <= 3,
+                       $sformatf("%0d hits went before the critical miss closed the row", served));
+      watch_bank = -1;
       alloc_on = 0;
     endtask
 
