@@ -711,7 +711,8 @@ back the other direction, an MWR the MWR of its bank and a REFpb every ACT, and 
 goes alone holds back everything. tRRD and the
 four-activate window count from ACT1 to ACT1, and since every ACT2 follows its ACT1 by 2 nCK
 the ACT2s are spaced the same. tRCD, tRAS, tRC and the other row timings start at ACT2.
-These holds follow the grants, dropped or not, since they last one cycle and load nothing.
+These holds follow only the commands that went, so a dropped grant does not hold back its own
+retry.
 
 A column also holds back the columns of its own bank group at the candidacy points when
 tCCD_L + q is above 6 (phase 0) or 7 (phase 1), where q is its phase. Candidacy is for the
