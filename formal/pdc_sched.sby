@@ -5,15 +5,15 @@ count
 
 [options]
 lead: mode bmc
-lead: depth 50
+lead: depth 64
 cap: mode bmc
-cap: depth 149
+cap: depth 181
 count: mode prove
 count: depth 6
 
 [engines]
 lead: abc dc2; scorr; dc2; bmc3 -c
-cap: abc dc2; scorr; dc2; bmc3 -c -S 148
+cap: abc dc2; scorr; dc2; bmc3 -c -S 180
 count: smtbmc bitwuzla
 
 [script]

@@ -6,9 +6,12 @@ module pdc_sched_fv #(
     parameter int PORTS       = 2,
     parameter int ADDR_W      = 4,
     parameter int FREE_LAT    = 4,
-    parameter int AGE_LEAD    = 140,
-    parameter int AGE_CAP     = 145,
-    parameter int ENTRY_LEAD  = 44,
+    // The LEAD rule gives 172 for the timing set below, with S = 0, d = 0, Q = 8, R = 2 + 1,
+    // W = 8 + 1 and C = ceil(8 / 2) + 9 + 2 + 1 + 4 = 20. CAP is LEAD + 5, so entries are
+    // promoted at an age of 5, and ENTRY_LEAD is R + W + 2 * C.
+    parameter int AGE_LEAD    = 172,
+    parameter int AGE_CAP     = 177,
+    parameter int ENTRY_LEAD  = 52,
     parameter int ENTRY_FIRST = 3
 ) (
     input logic                      clk,
@@ -34,17 +37,15 @@ module pdc_sched_fv #(
   localparam int RI = (N > 1) ? $clog2(N) : 1;
   localparam int WI = (M > 1) ? $clog2(M) : 1;
 
-  // The wait counters saturate, so eight bits hold the cap of 145. ADDR_W of 3 leaves banks 0
+  // The wait counters saturate, so eight bits hold the cap of 177. ADDR_W of 3 leaves banks 0
   // and 1 with one row and one line bit, and 4 adds banks 8 and 9.
   localparam int COUNT_W = 8;
 
   // Small timing set in nCK, so that the scheduler's own latencies dominate. Refresh is on, per
   // bank, with a short interval so that REFpb and its catching up fall inside the depth too.
-  // LEAD follows the rule of the specification for this set: S = 0, R = 2 + 1, W = 8 + 1,
-  // Q = 8 entries, C = 2 + 9 + 1 + 4 and d = 0, which gives 140. ENTRY_LEAD is R + W + 2 * C
-  // = 44, for an oldest promoted entry that waits for one entry of the other direction and then
-  // its own. The scheduler does not keep to that (younger promoted hits of its own queue go
-  // first), and the lead run ends in a counterexample at step 50.
+  // ENTRY_LEAD is for an oldest promoted entry that waits for one entry of the other direction
+  // and then its own. The scheduler does not keep to that (younger promoted hits of its own
+  // queue go first), so the lead task is expected to end in a counterexample.
   logic [PDC_TV_W-1:0] tim;
   logic [PDC_CFG_W-1:0] cfg;
 
@@ -276,7 +277,7 @@ module pdc_sched_fv #(
   end
 
   // No entry is queued before step 3, and no wait count passes the steps since then. The count
-  // task proves both by induction, so a wait can reach the cap at step 148 at the earliest.
+  // task proves both by induction, so a wait can reach the cap at step 180 at the earliest.
   always_comb begin
     if (rst_n) begin
 `ifdef PROGRESS_LEAD
