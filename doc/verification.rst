@@ -225,40 +225,41 @@ only where its readiness allows them. An error, a time-out, an undecided proof o
 counterexample fails the target. Each property is computed once as a flag in a checker of its own, which the
 wrapper asserts and which is also bound as a concurrent assertion into the queue benches, every
 channel and the top. The scheduler's cap task is not in the default list and runs by hand with
-``make formal FORMAL_PROOFS=pdc_sched:cap:abc-bmc3:149:pass FORMAL_TIMEOUT=3600``. It passed in
-1,125 s on the granule entries of the previous release, which is beyond the CI budget, and it
-has not been run on line entries.
+``make formal FORMAL_PROOFS=pdc_sched:cap:abc-bmc3:181:pass FORMAL_TIMEOUT=3600``. At depth 181
+it gave no answer within 2,400 s on a loaded 8-core machine, so the cap is not proved for the
+LEAD and CAP below.
 
-=================================  ==============================  ====================================  ==================  =========  ======
-Task                               Units                           Property                              Engine              Result     Time
-=================================  ==============================  ====================================  ==================  =========  ======
-``pdc_queues`` ``order``           admission, read and write       same-granule order, forwards, the     smtbmc bitwuzla     unbounded  118 s
+=================================  ==============================  ====================================  ==================  ======================  ============
+Task                               Units                           Property                              Engine              Result                  Time
+=================================  ==============================  ====================================  ==================  ======================  ============
+``pdc_queues`` ``order``           admission, read and write       same-granule order, forwards, the     smtbmc bitwuzla     unbounded               118 s
                                    queues                          oldest entry free to go
-``pdc_sched`` ``count``            admission, queues, scheduler    no entry is queued before step 3,     smtbmc bitwuzla     unbounded  23 s
+``pdc_sched`` ``count``            admission, queues, scheduler    no entry is queued before step 3,     smtbmc bitwuzla     unbounded               23 s
                                                                    and no wait count passes the steps
                                                                    since then
-``pdc_rd_return`` ``slots``        pdc_rd_return of one port       every reserved slot is read out       abc bmc3            depth 11   145 s
+``pdc_rd_return`` ``slots``        pdc_rd_return of one port       every reserved slot is read out       abc bmc3            depth 11                145 s
                                                                    once, in split order, and R carries
                                                                    it
-``pdc_rd_return`` ``reach``        the same                        cover run                             smtbmc yices        depth 16   222 s
-``pdc_bank_timing`` ``sp0``,       pdc_bank_timing                 once every spacing that applies has   smtbmc bitwuzla     unbounded  359 s
+``pdc_rd_return`` ``reach``        the same                        cover run                             smtbmc yices        depth 16                222 s
+``pdc_bank_timing`` ``sp0``,       pdc_bank_timing                 once every spacing that applies has   smtbmc bitwuzla     unbounded               359 s
 ``sp1``, ``sp2``, ``small``                                        run out, the command is ready in                          (sp0)
                                                                    that phase, and a held command is
                                                                    ready within its bound
-``pdc_bank_timing`` ``reach``      the same                        cover run, every wait lasts until     smtbmc yices        depth 12   28 s
+``pdc_bank_timing`` ``reach``      the same                        cover run, every wait lasts until     smtbmc yices        depth 12                28 s
                                                                    the cycle before its bound
-``pdc_progress`` ``promote``       read and write queues           every entry is promoted exactly at    smtbmc bitwuzla     unbounded  10 s
+``pdc_progress`` ``promote``       read and write queues           every entry is promoted exactly at    smtbmc bitwuzla     unbounded               10 s
                                                                    ``CAP - LEAD``
-``pdc_progress`` ``reach``         the same                        cover run of both promotions          smtbmc yices        depth 8    10 s
-``pdc_sched`` ``cap``, by hand     admission, queues, scheduler    every entry queued at step 3 sends    abc bmc3 (CaDiCaL)  depth 149  1,125 s
+``pdc_progress`` ``reach``         the same                        cover run of both promotions          smtbmc yices        depth 8                 10 s
+``pdc_sched`` ``cap``, by hand     admission, queues, scheduler    every entry queued at step 3 sends    abc bmc3 (CaDiCaL)  undecided, depth 181    over 2,400 s
                                                                    its RD or WR within
                                                                    ``SCHED_AGE.CAP``
-=================================  ==============================  ====================================  ==================  =========  ======
+=================================  ==============================  ====================================  ==================  ======================  ============
 
-The times are those of the CI run of this release, where the proofs ran beside the tests. The
-longest timing-engine task is ``small`` (511 s), and ``sp1`` and ``sp2`` took 171 s and 329 s. The timing-engine tasks use the three test timing sets and, in ``small``, any fields up
-to 7 nCK. They leave out MRW, MRR, MPC, the power commands, clock stop and the reset pin, which
-only simulation exercises, and they do not model a grant dropped at issue.
+The times of the default tasks are those of the CI run of this release, where the proofs ran
+beside the tests. The longest timing-engine task is ``small`` (511 s), and ``sp1`` and ``sp2``
+took 171 s and 329 s. The timing-engine tasks use the three test timing sets and, in ``small``,
+any fields up to 7 nCK. They leave out MRW, MRR, MPC, the power commands, clock stop and the
+reset pin, which only simulation exercises, and they do not model a grant dropped at issue.
 
 Ordering
 ~~~~~~~~
@@ -289,14 +290,16 @@ tRC, tRCD, tRPpb, tRTW, tWTR_L      4, 2, 1, 2 and 2 nCK
 tRFCpb, tREFIpb                     4 and 16 nCK, per-bank refresh with pull-in and postponing
 tWCKS                               1 nCK, so the first column command waits for the WCK start
 page policy, batches                open page, ``WR_HI`` 3, ``WR_LO`` 1, batch minimum 1
-``SCHED_AGE``                       LEAD 140 and CAP 145
+``SCHED_AGE``                       LEAD 172 and CAP 177
 write buffer                        frees a written entry within four cycles of its WR
 ==================================  ============================================================
 
-For this set the LEAD rule of the specification gives C = 16, W = 9 and R = 3, so LEAD is 140
-and CAP 145 for eight entries. No sequence runs, the PHY always owns the traffic, and each
-wait is counted from the cycle its entry is written into its queue, so the admission wait is
-not part of it. Refresh and the WCK start are not tied off.
+For this set the LEAD rule of the specification gives C = 20, W = 9 and R = 3, so LEAD is 172
+for eight entries. Only 5 cycles of C are DRAM time, and the other 15 are the scheduler's own
+latencies. CAP is set 5 cycles above LEAD, so an entry is promoted at an age of 5. No sequence
+runs, the PHY always owns the traffic, and each wait is counted from the cycle its entry is
+written into its queue, so the admission wait is not part of it. Refresh and the WCK start are
+not tied off.
 
 The ``cap`` and ``count`` tasks set ``PORTS=1`` and ``ADDR_W=3``. One port requests reads and
 writes to banks 0 and 1, with one row bit and one column bit, and the second port and banks 8
@@ -306,44 +309,55 @@ state is in the bank timers, which every bank keeps, so tying more address bits 
 
 Steps here are those of sby, with step 0 the first cycle after reset. The ``count`` task proves
 by k-induction (depth 6) that no entry is in a queue before step 3 and that every wait count is
-at most the step minus 3. A wait count can therefore reach the cap of 145 at step 148 at the
-earliest. The ``cap`` task runs bmc3 to depth 149 with ``-S 148``, so it unrolls all 149 steps
-but asks the solver only about step 148, which is where the first entries can break the cap.
-abc ends such a run with "No output asserted in 0 frames" although its log shows step 148
-solved, and sby takes that line as a pass. The lead model run with ``-S 47`` still finds its
-counterexample at step 49, which shows that ``-S`` does not hide a violation.
+at most the step minus 3. A wait count can therefore reach the cap of 177 at step 180 at the
+earliest. The ``cap`` task runs bmc3 to depth 181 with ``-S 180``, so it unrolls all 181 steps
+but asks the solver only about step 180, which is where the first entries can break the cap.
+abc ends such a run with "No output asserted in 0 frames" although its log shows step 180
+solved, and sby takes that line as a pass. The ``lead`` task with its bound lowered to 44
+cycles (see below) and ``-S 47`` still finds its counterexample at step 49, which shows that
+``-S`` does not hide a violation.
 
-The result is that every entry written into its queue at step 3, the first that can be (one
-read and one write with one port), sends its RD or WR within 145 cycles for every sequence of
-requests, urgencies and write buffer frees that follows it. Depth 150, which adds the entries
-written at step 4, also passes when run by hand (1,874 s). Entries written later, a second
-port, more banks and the other timing sets are covered by simulation alone, where the cap and
-``LEAD`` are checked in every channel test, ``ch_agecap_lead`` and ``ch_agecap_reopen`` included.
+A pass would show that every entry written into its queue at step 3, the first that can be
+(one read and one write with one port), sends its RD or WR within 177 cycles for every sequence
+of requests, urgencies and write buffer frees that follows it. The run at depth 181 gave no
+answer within 2,400 s, so for now the cap rests on simulation, where the cap and ``LEAD`` are
+checked in every channel test, ``ch_agecap_lead`` and ``ch_agecap_reopen`` included. Entries
+written later, a second port, more banks and the other timing sets are left to simulation in
+any case.
 
 The ``lead`` task (``sby -f pdc_sched.sby lead`` in ``formal/``) bounds the wait of the oldest
-promoted entry of each queue that is free to go by R + W + 2C = 44 cycles. It is a lemma and
+promoted entry of each queue that is free to go by R + W + 2C = 52 cycles. It is a lemma and
 not a requirement, and it is not part of ``make formal``. It uses the wrapper's default of two
-ports and banks 0, 1, 8 and 9, and it ends in a counterexample at step 49. Write 0 (bank 1,
-row 0) is the oldest promoted write from cycle 6, counting cycles from the reset cycle:
+ports and banks 0, 1, 8 and 9 and runs to depth 64. Run by hand, it found no counterexample up
+to step 57 and gave no answer for step 58 within 2,400 s, so the bound is neither shown nor
+broken. With the bound lowered to 44 cycles (``-G ENTRY_LEAD=44`` on its ``read_slang`` line)
+it ends in a counterexample at step 49 after 1,296 s. Write 0 (bank 1, row 1) is the oldest
+promoted write from step 5:
 
-========  ==================================================================
-Cycle     Event
-========  ==================================================================
-12        ACT of row 1 of bank 1 for read 0
-22, 23    RD of read 0 and of read 1 (bank 8), behind the WCK start
-27, 30    two younger writes that hit bank 8 take the write batch
-28        PREpb of bank 1 for write 0
-30 to 34  the channel turns to reads, and two promoted reads go
-38, 39    two younger write hits (banks 0 and 9)
-40        ACT of row 0 of bank 1, and the channel turns to reads again
-43, 44    two promoted read hits
-45        a promoted read miss to row 1 of bank 1 closes row 0, which write 0 hits
-50        ACT of row 0 of bank 1 again, when write 0 has waited 44 cycles
-========  ==================================================================
+=========  =====================================================================
+Step       Event
+=========  =====================================================================
+10 to 15   ACT of row 1 of bank 9, row 1 of bank 0 and row 0 of bank 8 for three
+           reads
+19         CAS for the WCK start
+23 to 25   RD of the three reads
+26         the channel turns to writes
+27, 28     ACT of row 1 of bank 1 for write 0
+29, 31     two younger writes that hit row 1 of bank 9 take the write batch
+32         the channel turns to reads before write 0 has sent its WR
+38         a read miss to row 0 of bank 1 is promoted
+39         PREpb of bank 1 for that read closes the row that write 0 hits, as the
+           channel turns to writes again
+42, 46     the two MWRs of a younger write that hits row 1 of bank 9
+43, 44     ACT of row 1 of bank 1 again for write 0
+48         the channel turns to reads before write 0 has sent its WR
+49         write 0 has waited 44 cycles
+=========  =====================================================================
 
-The close at cycle 45 follows a rule of the scheduler: the forced close of the current
-direction counts only the promoted hits of that direction, so a write hit does not keep its row
-open in a read batch.
+The close at step 39 follows a rule of the scheduler. The forced close of the current
+direction counts only the promoted hits of that direction, so a write hit does not keep its
+row open in a read batch. This close was picked in step 38, the last cycle of the read batch,
+and goes out as the channel turns to writes.
 
 The requests of the channel test ``ch_agecap_reopen``, replayed in the wrapper with urgencies
 and write buffer frees left free, show a fault of the scheduler. The PREpb of bank 9 at cycle
@@ -375,7 +389,7 @@ Task       Property                                                    Bound    
 ``col``    the oldest promoted entry of the current direction, with    24       abc bmc3       no counterexample to step
            its dependencies clear, sends its last column command                               31, step 32 undecided
 ``turn``   with such an entry in the other direction, the mode turns   16       abc bmc3       counterexample at step 22
-``hit``    as ``col``, counted while the entry hits an open row and     16       abc bmc3       no counterexample to step
+``hit``    as ``col``, counted while the entry hits an open row and    16       abc bmc3       no counterexample to step
            the WCK runs                                                                        30
 ``hit``    the same                                                    16       smtbmc         base case passes, the
                                                                                 k-induction    induction step fails at
