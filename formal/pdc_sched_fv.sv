@@ -45,7 +45,7 @@ module pdc_sched_fv #(
   // bank, with a short interval so that REFpb and its catching up fall inside the depth too.
   // ENTRY_LEAD is for an oldest promoted entry that waits for one entry of the other direction
   // and then its own. The scheduler does not keep to that (younger promoted hits of its own
-  // queue go first), so the lead task is expected to end in a counterexample.
+  // queue go first), and with ENTRY_LEAD at 44 the lead task ends in a counterexample at step 49.
   logic [PDC_TV_W-1:0] tim;
   logic [PDC_CFG_W-1:0] cfg;
 
