@@ -1436,7 +1436,7 @@ Ordering     admission, read and write queues     same-granule order, forwards, 
                                                   oldest entry free to go
 Count        admission, queues, scheduler (pick,  no entry is queued before step 3, and  smtbmc bitwuzla  unbounded
              issue, bank timing, refresh)         no wait count passes the steps since
-Cap          the same                             every entry queued at step 3 sends     abc bmc3         depth 149
+Cap          the same                             every entry queued at step 3 sends     abc bmc3         open at 181
                                                   its RD or WR within
                                                   ``SCHED_AGE.CAP`` cycles
 Read return  pdc_rd_return of one port, fed by    every reserved slot is read out once,  abc bmc3         depth 11

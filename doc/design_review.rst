@@ -334,16 +334,18 @@ reading of the design showed them, and each was fixed in the design with the tes
      - A promoted or critical read with clear dependencies ends a write batch after its minimum
        even while a flush is pending, and while such a read waits a flush starts a write batch
        only after the minimum read batch.
-     - cap proof of the scheduler, run by hand (passes at depth 149 for the entries queued
-       first), sched_* and ch_* tests (pass)
+     - cap proof of the scheduler, run by hand (passed at depth 149 for the entries queued
+       first at the earlier LEAD 140 and CAP 145, not decided within 40 minutes at depth 181
+       for the current 172 and 177), sched_* and ch_* tests (pass)
    * - T9
      - A promoted miss waits for the row of its bank to close, but the forced close gives way to
        every promoted hit of the bank, so younger hits that keep arriving hold the miss for ever.
      - High
      - The forced close goes ahead after two column grants to the bank while it has a forced
        miss.
-     - cap proof of the scheduler, run by hand (passes at depth 149 for the entries queued
-       first), sched_* and ch_* tests (pass)
+     - cap proof of the scheduler, run by hand (passed at depth 149 for the entries queued
+       first at the earlier LEAD 140 and CAP 145, not decided within 40 minutes at depth 181
+       for the current 172 and 177), sched_* and ch_* tests (pass)
    * - T10
      - ``MAINT_MR4`` is 700 and ``PWR_SR_IDLE`` 900. Every periodic MR4 read restarted the power
        manager's idle count, so an idle channel never reached self-refresh, and with power-down
