@@ -966,10 +966,7 @@ rescale and tick compare. The unit's deepest register path went from 29 levels t
 A REFpb reaches the debt three cycles after its grant, so the request is withdrawn while one
 is in the issue stage or being reported. Otherwise a pull-in could pass ``PULLIN`` by one, and
 with a short tPBR2PBR the next REFpb would go to the same bank before its bit was set in
-``ref_done_q``. The urgent level does not keep the scheduler busy in self-refresh or deep sleep, where
-the debt is frozen. A debt that reached it during the entry (the interval clock still runs
-until SRE) used to wake the channel right after SRE, and the channel then looped through SRX,
-two REFpb and SRE without ever reaching deep sleep.
+``ref_done_q``.
 
 A REFab from a command list is held in the channel arbiter while ``ref_list_room`` is low, so the
 list engine simply sees its command accepted later. The flag is registered from the debt and
@@ -1008,10 +1005,15 @@ for these requests, so the urgent REFab closes the open banks with a PREab and b
 activation until it is sent. ``ch_refresh_room`` raises PHY updates and maintenance requests
 in that state, and each gets its room within 80 cycles.
 
-A power request is raised only while the scheduler is idle, and ``sched_idle`` stays low while
-refresh is urgent. In the state above the REFab at ``AB_THRESH`` leaves the debt at ``URGENT``
-or above, so an idle channel never asks for self-refresh and the catch-up never starts for it
-(``ch_refresh_room_sr``, a known failure).
+A power request is raised only while the scheduler is idle, and ``sched_idle`` leaves refresh
+urgency out. The request has to be raised to wait for its room, and that wait is what ends the
+urgency. Where REFpbs fall behind the rate and ``URGENT`` lies below the debt that a REFab
+leaves, the debt stays urgent for good, and an idle report that followed the urgency would keep
+an idle channel from ever asking for self-refresh (``ch_refresh_room_sr``). Power-down reads
+``ref_due`` instead, which is the urgency of the debt alone (``URGENT``, ``POSTPONE`` or the REFab
+threshold), without the hurry of a waiting request. It keeps the channel out of power-down and
+wakes it from there. ``sched_idle`` also gates ``TIMING_LOAD`` through ``ch_idle``, which
+therefore does not wait for an urgent debt either.
 
 The due flag of a REFpb (``ref_positive``) is set for any debt other than zero, not only for a
 positive one. A pulled-in REFpb therefore takes the row slot ahead of ordinary row commands once

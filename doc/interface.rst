@@ -806,8 +806,10 @@ Power
 After ``PWR_PD_IDLE`` cycles with empty queues the channel enters power-down (PDE) and after
 ``PWR_SR_IDLE`` cycles self-refresh (REFAB if needed, PREAB, SRE). The idle count only looks at
 the read and write queues and admission, so refresh commands, periodic maintenance and global
-sequences do not restart it. They only delay the entry while they run. With
-``CLK_STOP_EN`` the device clock is stopped in either state. ``CTRL.DEEP_SLEEP`` moves a channel
+sequences do not restart it. They only delay the entry while they run. Refresh is due when the
+debt is at ``URGENT``, at ``POSTPONE`` or at the REFAB threshold (see Controller refresh).
+Power-down is not entered while refresh is due. Self-refresh entry does not wait for due refresh,
+only for the refresh room of a power transition. With ``CLK_STOP_EN`` the device clock is stopped in either state. ``CTRL.DEEP_SLEEP`` moves a channel
 in self-refresh to deep sleep with the PHY low-power handshake. ``CTRL.SR_REQ`` puts an idle
 channel into self-refresh without waiting for ``PWR_SR_IDLE``, and traffic still wakes it. A
 request waiting at admission or in a queue, due refresh, due maintenance or a global sequence

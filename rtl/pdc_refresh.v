@@ -579,6 +579,8 @@ module pdc_refresh #(
                        !ref_pb_issue && !ref_pb_done;
   wire ref_ab_mode   = !cfg_pb_en || ref_ab_hit || ref_catch_ab;
 
+  // The due flag is the urgency of the debt alone, without the hurry of a waiting request,
+  // because the power manager reads it and a power request is one of those that wait.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ref_pb_want  <= 1'b0;
@@ -599,7 +601,7 @@ module pdc_refresh #(
       ref_urgent   <= ref_running && (ref_at_urgent || ref_ab_hit || ref_hurried || ref_catch_ab);
       ref_positive <= ref_debt != DEBT_ZERO;
       ref_seq_ok   <= !ref_running || !ref_no_room;
-      ref_due      <= ref_running && ref_at_urgent;
+      ref_due      <= ref_running && (ref_at_urgent || ref_ab_hit);
     end
   end
 

@@ -1494,22 +1494,15 @@ module pdc_sched #(
     .phs_col_phase_s2 (gnt_col_phase_s2)
   );
 
-  // Idle report. An urgent refresh debt does not count in self-refresh or deep sleep, where
-  // the debt is frozen and the device refreshes itself. Counted there, a debt that reached the
-  // urgent level during the entry woke the channel at once, over and over.
-  localparam [1:0] PWR_SR = 2'd2;
-  localparam [1:0] PWR_DS = 2'd3;
-
-  wire sch_self_refresh_s1 = (bt_pwr_state == PWR_SR) || (bt_pwr_state == PWR_DS);
-
+  // Idle report. Refresh urgency is left out on purpose. A power request must be able to wait
+  // for refresh room, which is what ends the urgency, and power-down reads ref_due itself.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sched_idle <= 1'b0;
     end else begin
       sched_idle <= (rdq_count == {$clog2(RDQ_DEPTH+1){1'b0}}) &&
                     (wrq_count == {$clog2(WRQ_DEPTH+1){1'b0}}) &&
-                    !msk_any_issue_s2 && gnt_none_s1 && !msk_row_slot_s2 &&
-                    (!ref_urgent || sch_self_refresh_s1) && !dfi_inflight;
+                    !msk_any_issue_s2 && gnt_none_s1 && !msk_row_slot_s2 && !dfi_inflight;
     end
   end
 
