@@ -968,6 +968,22 @@ is in the issue stage or being reported. Otherwise a pull-in could pass ``PULLIN
 with a short tPBR2PBR the next REFpb would go to the same bank before its bit was set in
 ``ref_done_q``.
 
+The REFab threshold is the lower of ``AB_THRESH`` and ``POSTPONE`` less a lead
+(``ref_lead_at_q``). A REFab wanted at the threshold waits for the REFpb sent just before it
+(TRFCPB, 14 cycles at set point 2) and for its PREab, and at four times the rate a tick comes
+every 6.1 cycles. With ``AB_THRESH`` 43 and ``POSTPONE`` 44 two or three ticks in that wait took
+the debt past ``POSTPONE`` (``top_limits_phyupd_starved``, ``top_limits_mr4_starved``). The lead
+is that wait in ticks at the current rate. The wait itself is the largest of TRFCPB, TRC,
+TRAS + TRPAB and TCCDMW + TWRPRE + TRPAB, plus 16 nCK for the way from the debt through the pick
+and back, in three register stages. A serial unit divides eight times the wait by TREFIPB, one
+quotient bit a cycle for 20 cycles, and keeps the quotient rounded up and saturated at 255
+until the wait or TREFIPB changes. Every rate is a power of two of TREFIPB, so the lead at the
+current rate is that quotient shifted right by ``ref_exp_q`` and rounded up. The lead and the
+threshold are registered, so the debt compare only gains a second comparator beside the one for
+``AB_THRESH``. The checker compares the quotient with a plain division once it has settled
+(``a_lead_base``). For example, at set point 2 the wait is 50 nCK and the quotient 9, which is a
+lead of 5 at four times the rate and of 2 at the nominal rate.
+
 A REFab from a command list is held in the channel arbiter while ``ref_list_room`` is low, so the
 list engine simply sees its command accepted later. The flag is registered from the debt and
 drops while a refresh is between the issue stage and the debt, because the debt only shows a
@@ -999,11 +1015,11 @@ already urgent whenever there is no room, so traffic sees no change.
 The REFab catch-up above runs on ``ref_hurry`` as well as on ``ref_seq_wait``, because urgent
 REFpbs alone may never reach the room. At set point 2 with a ``REF_RATE`` entry of four times
 the rate, a tick comes every 12.25 nCK and a REFpb at most every 18 nCK, so the debt climbs to
-``AB_THRESH`` (43) and its REFab only takes it back to 35. With ``POSTPONE`` 44 and
-``SEQ_DEBT`` 14 the room lies at 30, which only the catch-up reaches. Traffic is not stopped
-for these requests, so the urgent REFab closes the open banks with a PREab and blocks every
-activation until it is sent. ``ch_refresh_room`` raises PHY updates and maintenance requests
-in that state, and each gets its room within 80 cycles.
+the REFab threshold (39, from the lead above) and its REFab only takes it back to 31 or a little
+more. With ``POSTPONE`` 44 and ``SEQ_DEBT`` 14 the room lies at 30, which only the catch-up
+reaches. Traffic is not stopped for these requests, so the urgent REFab closes the open banks
+with a PREab and blocks every activation until it is sent. ``ch_refresh_room`` raises PHY
+updates and maintenance requests in that state, and each gets its room within 80 cycles.
 
 A power request is raised only while the scheduler is idle, and ``sched_idle`` leaves refresh
 urgency out. The request has to be raised to wait for its room, and that wait is what ends the

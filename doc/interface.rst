@@ -683,13 +683,27 @@ bank is more than one refresh ahead of another. An ordinary REFPB waits until it
 and idle. At ``REF_CTRL2.URGENT``, or at ``POSTPONE`` when ``URGENT`` lies above it, the
 controller keeps one target among the banks left in the round (a closed one first), blocks new
 activations to that bank alone, closes it and refreshes it. It uses REFAB when ``PB_EN`` is
-clear, when the debt reaches ``AB_THRESH``, before self-refresh entry with the debt at
-``POSTPONE``, or while a global sequence waits for room (see below). Where a code of
+clear, when the debt reaches the REFAB threshold (below), before self-refresh entry with the
+debt at ``POSTPONE``, or while a global sequence waits for room (see below). Where a code of
 ``REF_RATE`` gives an interval shorter than ``TPBR2PBR``, per-bank refresh cannot keep up, and
 firmware must set ``AB_THRESH`` from 1 to ``POSTPONE``. An ``AB_THRESH`` of 0 disables the REFAB
-at a threshold. A debt above ``POSTPONE`` sets ``INT_STATUS.REF_OVERFLOW`` while it lasts. The
-debt is kept and not clipped (up to 1,023), so every interval that passed while refresh could
-not run, for example during a long PHY update, is paid back afterwards. An MR4 code above
+at a threshold.
+
+A REFAB at the threshold must still wait for the precharge of the open banks and for a REFPB
+that has just been sent, and the debt keeps growing meanwhile. So with any ``AB_THRESH`` other
+than 0 the REFAB threshold is the lower of ``AB_THRESH`` and ``POSTPONE`` less a lead, and at
+least 1. The lead is the longest wait of the REFAB in refresh intervals at the current rate,
+rounded up. That wait is the largest of ``TRFCPB``, ``TRC``, ``TRAS + TRPAB`` and
+``TCCDMW + TWRPRE + TRPAB``, plus 16 nCK. For example, at set point 2 with a ``REF_RATE`` entry
+of four times the rate, the wait is 34 + 16 = 50 nCK, which is 5 intervals of 12.25 nCK, so with
+``POSTPONE`` 44 the REFAB starts at a debt of 39 even when ``AB_THRESH`` is 43. At set point 0
+and the nominal rate the wait is 148 nCK and the lead 1. The lead follows a new code within 3
+cycles and a new timing set within 30. While refresh can run, the debt then stays at or below
+``POSTPONE``.
+
+A debt above ``POSTPONE`` sets ``INT_STATUS.REF_OVERFLOW`` while it lasts. The debt is kept and
+not clipped (up to 1,023), so every interval that passed while refresh could not run, for
+example during a long PHY update, is paid back afterwards. An MR4 code above
 ``REF_CTRL2.ALARM_CODE`` sets ``INT_STATUS.MR4_ALARM``.
 
 A write to ``REF_CTRL`` applies to the refreshes chosen after it. A REFPB that was chosen before
@@ -744,8 +758,8 @@ REFPB every ``TPBR2PBR`` (85 nCK) gains only about a quarter of a refresh on the
 (114.5 nCK), while a REFAB gains almost six in 263 nCK. Where REFPBs cannot follow the rate at
 all, only the REFAB brings the debt down to the room. At set point 2 with a ``REF_RATE`` entry of
 four times the rate, a refresh falls due every 12.25 nCK and a REFPB can go every 18 nCK, so
-with ``AB_THRESH`` 43 the debt would stay between 35 and 43, short of the room at 30 that
-``POSTPONE`` 44 and ``SEQ_DEBT`` 14 leave.
+the REFAB that starts at 39 (see above) would leave the debt at 31 or more, short of the room at
+30 that ``POSTPONE`` 44 and ``SEQ_DEBT`` 14 leave.
 
 A REFAB of a command list pays a round like any other, and it may take the debt below minus
 ``PULLIN``. It is sent on a channel only when the debt left after it is at least seven rounds below

@@ -540,8 +540,128 @@ module pdc_refresh #(
     end
   end
 
+  // REFab lead
+  // A REFab wanted at the threshold still waits for the REFpb that may have just gone out and
+  // for the precharge of the open banks, and the debt must not pass POSTPONE meanwhile. So the
+  // REFab also starts a lead below POSTPONE, which is that longest wait in ticks at the current
+  // rate, rounded up. The wait is the largest of TRFCPB, TRC, TRAS + TRPAB and
+  // TCCDMW + TWRPRE + TRPAB, plus LEAD_PIPE_NCK for the pipe from the debt to the command bus
+  // and back. The timing set is quasi-static, so we divide eight times the wait by TREFIPB one
+  // bit a cycle, and every rate is a power of two of TREFIPB, so the rate is a shift.
+  localparam integer SPACE_W    = PDC_TV_TRAS_MSB - PDC_TV_TRAS_LSB + 1;
+  localparam integer RFC_W      = PDC_TV_TRFCPB_MSB - PDC_TV_TRFCPB_LSB + 1;
+  localparam integer WAIT_W     = RFC_W + 1;
+  localparam integer DIVIDEND_W = WAIT_W + FRAC_W;
+  localparam integer STEP_W     = 5;
+
+  localparam [WAIT_W-1:0] LEAD_PIPE_NCK = 16;
+  localparam [STEP_W-1:0] LEAD_STEPS    = DIVIDEND_W[STEP_W-1:0];
+  localparam [CREDIT_W:0] LEAD_MAX      = {1'b0, {CREDIT_W{1'b1}}};
+
+  wire [SPACE_W-1:0] tim_trc    = tim[PDC_TV_TRC_MSB:PDC_TV_TRC_LSB];
+  wire [SPACE_W-1:0] tim_tras   = tim[PDC_TV_TRAS_MSB:PDC_TV_TRAS_LSB];
+  wire [SPACE_W-1:0] tim_trpab  = tim[PDC_TV_TRPAB_MSB:PDC_TV_TRPAB_LSB];
+  wire [SPACE_W-1:0] tim_tccdmw = tim[PDC_TV_TCCDMW_MSB:PDC_TV_TCCDMW_LSB];
+  wire [SPACE_W-1:0] tim_twrpre = tim[PDC_TV_TWRPRE_MSB:PDC_TV_TWRPRE_LSB];
+  wire [RFC_W-1:0]   tim_trfcpb = tim[PDC_TV_TRFCPB_MSB:PDC_TV_TRFCPB_LSB];
+
+  // longest wait, three register stages
+  reg  [SPACE_W:0]   ref_wait_act_q;
+  reg  [SPACE_W+1:0] ref_wait_col_q;
+  reg  [RFC_W-1:0]   ref_wait_rfc_q;
+  reg  [SPACE_W+1:0] ref_wait_bank_q;
+  reg  [WAIT_W-1:0]  ref_wait_q;
+
+  wire [SPACE_W:0]   ref_wait_open = {1'b0, tim_tras} + {1'b0, tim_trpab};
+  wire [SPACE_W:0]   ref_wait_row  = ({1'b0, tim_trc} > ref_wait_open) ? {1'b0, tim_trc} :
+                                                                         ref_wait_open;
+  wire [SPACE_W+1:0] ref_wait_act  = {1'b0, ref_wait_act_q};
+  wire [WAIT_W-1:0]  ref_wait_bank = {{(WAIT_W-SPACE_W-2){1'b0}}, ref_wait_bank_q};
+  wire [WAIT_W-1:0]  ref_wait_rfc  = {1'b0, ref_wait_rfc_q};
+  wire [WAIT_W-1:0]  ref_wait_max  = (ref_wait_rfc > ref_wait_bank) ? ref_wait_rfc : ref_wait_bank;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_wait_act_q  <= {(SPACE_W+1){1'b0}};
+      ref_wait_col_q  <= {(SPACE_W+2){1'b0}};
+      ref_wait_rfc_q  <= {RFC_W{1'b0}};
+      ref_wait_bank_q <= {(SPACE_W+2){1'b0}};
+      ref_wait_q      <= {WAIT_W{1'b0}};
+    end else begin
+      ref_wait_act_q  <= ref_wait_row;
+      ref_wait_col_q  <= {2'b00, tim_tccdmw} + {2'b00, tim_twrpre} + {2'b00, tim_trpab};
+      ref_wait_rfc_q  <= tim_trfcpb;
+      ref_wait_bank_q <= (ref_wait_act > ref_wait_col_q) ? ref_wait_act : ref_wait_col_q;
+      ref_wait_q      <= ref_wait_max + LEAD_PIPE_NCK;
+    end
+  end
+
+  // Ticks in the wait at the shortest interval, ceil(8 * wait / TREFIPB) up to LEAD_MAX. A new
+  // wait or TREFIPB restarts the divide, and the last result holds until it ends, 21 cycles on.
+  reg  [WAIT_W-1:0]     ref_lead_wait_q;
+  reg  [REFI_W-1:0]     ref_lead_refi_q;
+  reg  [STEP_W-1:0]     ref_lead_step_q;
+  reg  [REFI_W:0]       ref_lead_rest_q;
+  reg  [DIVIDEND_W-1:0] ref_lead_quot_q;
+  reg  [CREDIT_W-1:0]   ref_lead_base_q;
+  reg  [CREDIT_W-1:0]   ref_lead_q;
+  reg  signed [DEBT_W-1:0] ref_lead_at_q;
+
+  wire             ref_lead_new   = (ref_wait_q != ref_lead_wait_q) ||
+                                    (ref_refipb_q != ref_lead_refi_q);
+  wire [REFI_W+1:0] ref_lead_trial = {ref_lead_rest_q, ref_lead_quot_q[DIVIDEND_W-1]};
+  wire             ref_lead_fits  = ref_lead_trial >= {2'b00, ref_lead_refi_q};
+  wire [DIVIDEND_W:0] ref_lead_ceil = {1'b0, ref_lead_quot_q} +
+                                      {{DIVIDEND_W{1'b0}}, ref_lead_rest_q != {(REFI_W+1){1'b0}}};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_lead_wait_q <= {WAIT_W{1'b0}};
+      ref_lead_refi_q <= {REFI_W{1'b0}};
+      ref_lead_step_q <= {STEP_W{1'b0}};
+      ref_lead_rest_q <= {(REFI_W+1){1'b0}};
+      ref_lead_quot_q <= {DIVIDEND_W{1'b0}};
+      ref_lead_base_q <= {CREDIT_W{1'b0}};
+    end else if (ref_lead_new) begin
+      ref_lead_wait_q <= ref_wait_q;
+      ref_lead_refi_q <= ref_refipb_q;
+      ref_lead_step_q <= LEAD_STEPS;
+      ref_lead_rest_q <= {(REFI_W+1){1'b0}};
+      ref_lead_quot_q <= {ref_wait_q, {FRAC_W{1'b0}}};
+    end else if (ref_lead_step_q != {STEP_W{1'b0}}) begin
+      ref_lead_rest_q <= ref_lead_fits ? ref_lead_trial[REFI_W:0] - {1'b0, ref_lead_refi_q} :
+                                         ref_lead_trial[REFI_W:0];
+      ref_lead_quot_q <= {ref_lead_quot_q[DIVIDEND_W-2:0], ref_lead_fits};
+      ref_lead_step_q <= ref_lead_step_q - {{(STEP_W-1){1'b0}}, 1'b1};
+    end else begin
+      ref_lead_base_q <= (ref_lead_ceil > {{(DIVIDEND_W-CREDIT_W){1'b0}}, LEAD_MAX}) ?
+                         LEAD_MAX[CREDIT_W-1:0] : ref_lead_ceil[CREDIT_W-1:0];
+    end
+  end
+
+  // Lead at the current rate, and the debt at which it starts a REFab (at least 1).
+  wire [CREDIT_W:0] ref_lead_round = {1'b0, ref_lead_base_q} +
+                                     (({{CREDIT_W{1'b0}}, 1'b1} << ref_exp_q) -
+                                      {{CREDIT_W{1'b0}}, 1'b1});
+  wire [CREDIT_W:0] ref_lead_rate  = ref_lead_round >> ref_exp_q;
+  wire              unused_lead    = ref_lead_rate[CREDIT_W];
+  wire signed [DEBT_W-1:0] ref_lead_from =
+    $signed({{(DEBT_W-CREDIT_W){1'b0}}, cfg_postpone}) -
+    $signed({{(DEBT_W-CREDIT_W){1'b0}}, ref_lead_q});
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_lead_q    <= {CREDIT_W{1'b0}};
+      ref_lead_at_q <= {DEBT_W{1'b0}};
+    end else begin
+      ref_lead_q    <= ref_lead_rate[CREDIT_W-1:0];
+      ref_lead_at_q <= (ref_lead_from > DEBT_ONE) ? ref_lead_from : DEBT_ONE;
+    end
+  end
+
   // requests
-  wire ref_ab_hit  = (cfg_ab_thr != {CREDIT_W{1'b0}}) && (ref_debt >= ref_ab_at);
+  wire ref_ab_hit  = (cfg_ab_thr != {CREDIT_W{1'b0}}) &&
+                     ((ref_debt >= ref_ab_at) || (ref_debt >= ref_lead_at_q));
 
   // Firmware may set URGENT above POSTPONE, so we also count a debt at POSTPONE as urgent, or
   // an open idle bank could wait for a debt that only a long stop of refresh would reach.

@@ -15,7 +15,11 @@ module pdc_refresh_chk (
   input logic               ref_list_room,
   input logic               scale_running,
   input logic               new_refipb,
-  input logic               handshake
+  input logic               handshake,
+  input logic [16:0]        lead_wait,
+  input logic [15:0]        lead_refi,
+  input logic [4:0]         lead_step,
+  input logic [7:0]         lead_base
 );
 
   // A REFpb chosen under one PULLIN reaches the debt up to four cycles later, so a write that
@@ -69,6 +73,21 @@ module pdc_refresh_chk (
     scale_running && new_refipb |-> handshake)
     else $error("TREFIPB loaded again while the last load is rescaled");
 
+  // The REFab lead's serial divide against a plain one, once it has settled
+  logic [31:0] lead_dividend;
+  logic [31:0] lead_ticks;
+  logic [7:0]  lead_expected;
+
+  assign lead_dividend = {12'd0, lead_wait, 3'd0};
+  assign lead_ticks    = (lead_dividend + {16'd0, lead_refi} - 32'd1) / {16'd0, lead_refi};
+  assign lead_expected = (lead_ticks > 32'd255) ? 8'd255 : lead_ticks[7:0];
+
+  a_lead_base: assert property (@(posedge clk) disable iff (!rst_n)
+    (lead_step == 5'd0) && ($past(lead_step) == 5'd0) && (lead_refi != 16'd0) |->
+    (lead_base == lead_expected))
+    else $error("REFab lead %0d for a wait of %0d nCK and TREFIPB %0d, expected %0d", lead_base,
+                lead_wait, lead_refi, lead_expected);
+
   a_held: assert property (@(posedge clk) disable iff (!rst_n)
     !running |=> (ref_debt == 11'sd0))
     else $error("refresh debt moved while refresh is held");
@@ -97,5 +116,9 @@ bind pdc_refresh pdc_refresh_chk u_pdc_refresh_chk (
   .ref_list_room(ref_list_room),
   .scale_running(ref_scale_state != 3'd0),
   .new_refipb   (ref_new_refipb),
-  .handshake    (ref_handshake_q)
+  .handshake    (ref_handshake_q),
+  .lead_wait    (ref_lead_wait_q),
+  .lead_refi    (ref_lead_refi_q),
+  .lead_step    (ref_lead_step_q),
+  .lead_base    (ref_lead_base_q)
 );
