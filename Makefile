@@ -44,9 +44,10 @@ MACRO_F  := dv/unit/lib/fakeregfile_32x46.v
 NPROC    := $(shell nproc)
 
 TESTS        ?=
-TEST_TIMEOUT ?= 300
-# coverage builds run the longest top tests about twice as slowly
-COV_TIMEOUT  ?= 600
+# Wall-clock limits per test, well above the longest runs (about 240 s of CPU), so a loaded
+# machine does not fail a test. Every bench also stops itself at its cycle watchdog.
+TEST_TIMEOUT ?= 600
+COV_TIMEOUT  ?= 900
 
 # -fno-dfg as in the bench builds, which also halves the time of a lint run
 VERILATOR_LINT := verilator --lint-only --quiet -Wall -fno-dfg +incdir+rtl/include rtl/lint.vlt

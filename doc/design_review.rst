@@ -441,9 +441,12 @@ reading of the design showed them, and each was fixed in the design with the tes
        MR4 read in 8,000 cycles, and a PHY update never acknowledged.
      - High
      - The REFAB catch-up runs for every request that waits for refresh room (PHY update,
-       periodic maintenance, power transition and global sequence).
-     - ch_refresh_room, top_limits_mr4_starved, top_limits_phyupd_starved (pass but for the
-       ``REF_OVERFLOW`` listed in the known issues); ch_refresh_room_sr is known
+       periodic maintenance, power transition and global sequence). The REFAB starts at the
+       lower of ``AB_THRESH`` and ``POSTPONE`` less its longest wait in refresh ticks, and
+       refresh urgency no longer clears the scheduler's idle report, so a channel whose debt
+       stays urgent can still ask for self-refresh.
+     - ch_refresh_room, ch_refresh_room_sr, top_limits_mr4_starved, top_limits_phyupd_starved
+       (pass)
    * - T19
      - A request reaches admission one cycle before the PDE is sent. In the cycle it moves into
        its queue neither the admission flag nor the scheduler's idle flag shows it, so PDX goes
