@@ -138,6 +138,7 @@ package pdc_top_env_pkg;
           if (!found) run_line_test(test_name, found);
           if (!found) run_limits_test(test_name, found);
           if (!found) run_list_test(test_name, found);
+          if (!found) run_probe_test(test_name, found);
           if (!found) pdc_report::error("env", "unknown test", test_name);
         end
       endcase
@@ -1353,6 +1354,7 @@ package pdc_top_env_pkg;
 
     // command-list errors inside a switch
     `include "pdc_top_tests_list.svh"
+    `include "pdc_top_tests_probe_tim.svh"
   endclass
 
 endpackage
