@@ -844,19 +844,23 @@ package pdc_top_env_pkg;
       return (phy[0].utilization() + phy[1].utilization()) / 2.0;
     endfunction
 
-    task keep_linear(ref bit stop);
-      logic [33:0] next[4];
-      foreach (next[p]) next[p] = 34'(p) << 28;
-      while (!stop) begin
-        foreach (master[p]) begin
-          if (master[p].ar_q.size() < 4) begin
-            master[p].queue(make(0, next[p], 127));
-            next[p] += 34'h1000;
-          end
-        end
-        @(negedge sys.clk);
-      end
-    endtask
+    // measurement window of the perf tests
+    function void window_start();
+      phy[0].util_reset();
+      phy[1].util_reset();
+      account.reset();
+`ifndef PDC_GATE_NETLIST
+      pdc_sched_acct_pkg::start();
+`endif
+    endfunction
+
+    function void window_end(string what);
+      account.enabled = 0;
+      account.print(what);
+`ifndef PDC_GATE_NETLIST
+      pdc_sched_acct_pkg::print(what);
+`endif
+    endfunction
 
     // Open pages and a plain map, so each port's stream runs down the rows of both channels,
     // with per-bank refresh.
@@ -894,14 +898,19 @@ package pdc_top_env_pkg;
       end
     endfunction
 
-    // 4 KB reads, IDs 0 to 3, one after the other on each port. With mixed QoS each burst
-    // keeps the random QoS and lock of make().
-    task linear_reads(ref bit stop, input logic [33:0] start[4], input bit mixed_qos);
+    // 4 KB reads, one after the other on each port, with IDs 0 to 3 or all on ID 0. With mixed
+    // QoS each burst keeps the random QoS and lock of make(). An ID is drawn only with
+    // random_ids, so a stream on ID 0 takes no random number for it.
+    task linear_reads(ref bit stop, input logic [33:0] start[4], input bit mixed_qos,
+                      input bit random_ids = 1);
       logic [33:0] next[4] = start;
       while (!stop) begin
         foreach (master[p]) begin
           if (master[p].ar_q.size() < 4) begin
-            pdc_burst b = make(0, next[p], 127, 5, PDC_BURST_INCR, 8'($urandom_range(3)));
+            logic [7:0] id = 0;
+            pdc_burst b;
+            if (random_ids) id = 8'($urandom_range(3));
+            b = make(0, next[p], 127, 5, PDC_BURST_INCR, id);
             if (!mixed_qos) begin
               b.qos = 0;
               b.lock = 0;
@@ -927,21 +936,12 @@ package pdc_top_env_pkg;
         linear_reads(stop, start, mixed_qos);
         begin
           wait_cycles(3000);
-          phy[0].util_reset();
-          phy[1].util_reset();
-          account.reset();
-`ifndef PDC_GATE_NETLIST
-          pdc_sched_acct_pkg::start();
-`endif
+          window_start();
           repeat (20000) begin
             @(negedge sys.clk);
             foreach (master[p]) outstanding[p] += master[p].rd_out;
           end
-          account.enabled = 0;
-          account.print("linear");
-`ifndef PDC_GATE_NETLIST
-          pdc_sched_acct_pkg::print("linear");
-`endif
+          window_end("linear");
           foreach (master[p])
             $display("linear: %s %0.1f reads outstanding on average", master[p].name,
                      real'(outstanding[p]) / 20000.0);
@@ -975,18 +975,9 @@ package pdc_top_env_pkg;
         keep_random(stop, 0, 100);
         begin
           wait_cycles(3000);
-          phy[0].util_reset();
-          phy[1].util_reset();
-          account.reset();
-`ifndef PDC_GATE_NETLIST
-          pdc_sched_acct_pkg::start();
-`endif
+          window_start();
           wait_cycles(20000);
-          account.enabled = 0;
-          account.print("random");
-`ifndef PDC_GATE_NETLIST
-          pdc_sched_acct_pkg::print("random");
-`endif
+          window_end("random");
           perf("random_64b_utilization", utilization(), 0.65, 0);
 
           // Without a display port all 48 read entries are open to the ports.
@@ -1028,22 +1019,13 @@ package pdc_top_env_pkg;
           wait_cycles(2000);
           master[0].lat_worst = 0;
           master[0].lat_valid_worst = 0;
-          phy[0].util_reset();
-          phy[1].util_reset();
-          account.reset();
-`ifndef PDC_GATE_NETLIST
-          pdc_sched_acct_pkg::start();
-`endif
+          window_start();
           repeat (600) begin
             master[0].queue(make(0, 34'({$urandom()} & 32'h3fff_ffc0), 1, 5, PDC_BURST_INCR, 0));
             wait_cycles($urandom_range(40, 10));
           end
           wait_port(0);
-          account.enabled = 0;
-          account.print("display");
-`ifndef PDC_GATE_NETLIST
-          pdc_sched_acct_pkg::print("display");
-`endif
+          window_end("display");
           $display("display run utilization %0.3f", utilization());
           // The latency runs from ARVALID, so a read held off by ARREADY counts in full.
           $display("display worst latency from AR accept %0d", master[0].lat_worst);

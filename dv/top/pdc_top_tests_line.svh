@@ -698,6 +698,7 @@
     // mean that more than one bank was held.
     task test_ref_urgent_open();
       bit stop = 0;
+      logic [33:0] read_start[4] = '{34'h0, 34'h1000_0000, 34'h2000_0000, 34'h3000_0000};
       longint start, urgent_start[2], last_col[2], gap[2];
       int open_at_start[2], refpb[2], refab[2], columns[2];
       int bound;
@@ -720,7 +721,7 @@
       refab = '{0, 0};
       columns = '{0, 0};
       fork
-        keep_linear(stop);
+        linear_reads(stop, read_start, 1, 0);
         begin
           start = dfi[0].cycle;
           while (dfi[0].cycle < start + 60000 && (urgent_start[0] < 0 || urgent_start[1] < 0 ||
