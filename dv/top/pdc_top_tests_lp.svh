@@ -263,12 +263,16 @@
 
     // Reads that hit one open row in each bank of both channels, so no bank is ever idle and
     // refresh is only sent once it is urgent.
+    function void queue_row_hits();
+      foreach (master[p])
+        if (master[p].ar_q.size() < 6)
+          master[p].queue(make(0, lp_address($urandom_range(1), $urandom_range(15), 21,
+                                              $urandom_range(63)), 0));
+    endfunction
+
     task lp_row_hits(ref bit stop);
       while (!stop) begin
-        foreach (master[p])
-          if (master[p].ar_q.size() < 6)
-            master[p].queue(make(0, lp_address($urandom_range(1), $urandom_range(15), 21,
-                                                $urandom_range(63)), 0));
+        queue_row_hits();
         @(negedge sys.clk);
       end
     endtask

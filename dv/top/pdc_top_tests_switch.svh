@@ -530,10 +530,7 @@
       while (!stop) begin
         longint burst_end = dfi[0].cycle + $urandom_range(150, 400);
         while (!stop && dfi[0].cycle < burst_end) begin
-          foreach (master[p])
-            if (master[p].ar_q.size() < 6)
-              master[p].queue(make(0, lp_address($urandom_range(1), $urandom_range(15), 21,
-                                                  $urandom_range(63)), 0));
+          queue_row_hits();
           @(negedge sys.clk);
         end
         wait_cycles($urandom_range(60, 160));

@@ -186,11 +186,7 @@
 
     task verify_row_hits();
       while (!verify_traffic_done) begin
-        if (verify_traffic)
-          foreach (master[p])
-            if (master[p].ar_q.size() < 6)
-              master[p].queue(make(0, lp_address($urandom_range(1), $urandom_range(15), 21,
-                                                  $urandom_range(63)), 0));
+        if (verify_traffic) queue_row_hits();
         @(negedge sys.clk);
       end
     endtask
