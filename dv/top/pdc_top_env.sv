@@ -267,7 +267,15 @@ package pdc_top_env_pkg;
 
     // bring-up
     task reset_controller(int cycles = 8, bit apb_probe = 0);
-      logic [31:0] data;
+      assert_controller_reset();
+      if (apb_probe) check_apb_in_reset();
+      repeat (cycles) @(negedge sys.clk);
+      sys.rst_n = 1;
+      reset_release = dfi[0].cycle;
+    endtask
+
+    // The models and the scoreboard drop what was in flight two cycles into the reset.
+    task assert_controller_reset();
       @(negedge sys.clk);
       sys.rst_n = 0;
       check_quiet = 1;
@@ -277,15 +285,23 @@ package pdc_top_env_pkg;
       sb.controller_reset();
       age.clear();
       dev_initialized = 0;
-      if (apb_probe) begin
-        fw.read(PDC_REG_ID, data);
-        pdc_report::check(fw.last_slverr, "reset", "APB access in controller reset without PSLVERR",
-                          $sformatf("ID %h", data));
-      end
-      repeat (cycles) @(negedge sys.clk);
-      sys.rst_n = 1;
-      reset_release = dfi[0].cycle;
     endtask
+
+    task check_apb_in_reset();
+      logic [31:0] data;
+      fw.read(PDC_REG_ID, data);
+      pdc_report::check(fw.last_slverr, "reset", "APB access in controller reset without PSLVERR",
+                        $sformatf("ID %h", data));
+    endtask
+
+    // first AR and AW after a controller reset, both within four cycles of the release
+    function void check_first_accepts(longint accepted_rd, longint accepted_wr);
+      pdc_report::check(accepted_rd >= 0 && accepted_rd <= reset_release + 4 &&
+                        accepted_wr >= 0 && accepted_wr <= reset_release + 4, "reset",
+                        "request not accepted in the first cycle after reset",
+                        $sformatf("release %0d AR %0d AW %0d", reset_release, accepted_rd,
+                                  accepted_wr));
+    endfunction
 
     task bring_up();
       repeat (5) @(negedge sys.clk);
@@ -404,6 +420,14 @@ package pdc_top_env_pkg;
       endcase
       pdc_report::check(b.resp != PDC_RESP_OKAY, "env", "error burst kind", b.sprint());
       return b;
+    endfunction
+
+    // granules that wait for the device on each channel, from the age monitor
+    function void count_waiting(output int reads[2], output int writes[2]);
+      reads = '{0, 0};
+      writes = '{0, 0};
+      foreach (age.rd_wait[key]) reads[key >> 28] += age.rd_wait[key].size();
+      foreach (age.wr_wait[key]) writes[key >> 28] += age.wr_wait[key].size();
     endfunction
 
     task wait_cycles(int n);

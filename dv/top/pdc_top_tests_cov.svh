@@ -426,10 +426,7 @@
           master[p].queue(make(1, lp_address(i % 2, i / 2, 80 + p, 2 * (i % 8)), 1));
       end
       wait_cycles(800);
-      waiting_rd = '{0, 0};
-      waiting_wr = '{0, 0};
-      foreach (age.rd_wait[key]) waiting_rd[key >> 28] += age.rd_wait[key].size();
-      foreach (age.wr_wait[key]) waiting_wr[key >> 28] += age.wr_wait[key].size();
+      count_waiting(waiting_rd, waiting_wr);
       for (int c = 0; c < 2; c++)
         $display("fill: ch%0d %0d reads and %0d writes wait for the device", c, waiting_rd[c],
                  waiting_wr[c]);
@@ -458,10 +455,7 @@
       end
       random_traffic(40);
       wait_cycles(300);
-      waiting_rd = '{0, 0};
-      waiting_wr = '{0, 0};
-      foreach (age.rd_wait[key]) waiting_rd[key >> 28] += age.rd_wait[key].size();
-      foreach (age.wr_wait[key]) waiting_wr[key >> 28] += age.wr_wait[key].size();
+      count_waiting(waiting_rd, waiting_wr);
       for (int c = 0; c < 2; c++)
         $display("wake: ch%0d %0d reads and %0d writes wait for the device", c, waiting_rd[c],
                  waiting_wr[c]);
@@ -478,7 +472,6 @@
     // display port the read queues stop four entries short of full, so the display variant
     // puts every port in the display class to fill them.
     task test_cov_reset_queues_full(bit display);
-      logic [31:0] data;
       longint accepted_rd, accepted_wr;
       int release_gap;
       int waiting_rd[2], waiting_wr[2];
@@ -516,10 +509,7 @@
       end
       wait_cycles(200);
 
-      waiting_rd = '{0, 0};
-      waiting_wr = '{0, 0};
-      foreach (age.rd_wait[key]) waiting_rd[key >> 28] += age.rd_wait[key].size();
-      foreach (age.wr_wait[key]) waiting_wr[key >> 28] += age.wr_wait[key].size();
+      count_waiting(waiting_rd, waiting_wr);
       foreach (master[p]) begin
         $display("fill: %s %0d reads, %0d writes outstanding", master[p].name, master[p].rd_out,
                  master[p].wr_out);
@@ -544,18 +534,8 @@
       release_gap = $urandom_range(40, 10);
       wait_cycles(release_gap);
       $display("controller reset %0d cycles after the update ended", release_gap);
-      @(negedge sys.clk);
-      sys.rst_n = 0;
-      check_quiet = 1;
-      foreach (master[p]) master[p].reset();
-      wait_cycles(2);
-      drain_device_logs();
-      sb.controller_reset();
-      age.clear();
-      dev_initialized = 0;
-      fw.read(PDC_REG_ID, data);
-      pdc_report::check(fw.last_slverr, "reset", "APB access in controller reset without PSLVERR",
-                        $sformatf("ID %h", data));
+      assert_controller_reset();
+      check_apb_in_reset();
       release_hold();
       foreach (master[p]) begin
         master[p].rd_limit = 40;
@@ -575,11 +555,7 @@
       accepted_wr = master[1].wr_out ? master[1].b_q[0].t_accept : -1;
       $display("controller reset released at %0d: AR accepted at %0d, AW at %0d", reset_release,
                accepted_rd, accepted_wr);
-      pdc_report::check(accepted_rd >= 0 && accepted_rd <= reset_release + 4 &&
-                        accepted_wr >= 0 && accepted_wr <= reset_release + 4, "reset",
-                        "request not accepted in the first cycle after reset",
-                        $sformatf("release %0d AR %0d AW %0d", reset_release, accepted_rd,
-                                  accepted_wr));
+      check_first_accepts(accepted_rd, accepted_wr);
       for (int c = 0; c < 2; c++)
         pdc_report::check(dfi[c].dfi_reset_n !== 1'b1, "reset", "dfi_reset_n high after reset",
                           $sformatf("ch %0d", c));

@@ -291,10 +291,7 @@
       end
       wait_cycles(600);
 
-      waiting_rd = '{0, 0};
-      waiting_wr = '{0, 0};
-      foreach (age.rd_wait[key]) waiting_rd[key >> 28] += age.rd_wait[key].size();
-      foreach (age.wr_wait[key]) waiting_wr[key >> 28] += age.wr_wait[key].size();
+      count_waiting(waiting_rd, waiting_wr);
       foreach (master[p])
         $display("fill: %s %0d reads, %0d writes outstanding, %0d AR and %0d AW not accepted",
                  master[p].name, master[p].rd_out, master[p].wr_out, master[p].ar_q.size(),
@@ -347,18 +344,8 @@
       fill_everything();
       release_everything();
       wait_cycles($urandom_range(40, 10));
-      @(negedge sys.clk);
-      sys.rst_n = 0;
-      check_quiet = 1;
-      foreach (master[p]) master[p].reset();
-      wait_cycles(2);
-      drain_device_logs();
-      sb.controller_reset();
-      age.clear();
-      dev_initialized = 0;
-      fw.read(PDC_REG_ID, data);
-      pdc_report::check(fw.last_slverr, "reset", "APB access in controller reset without PSLVERR",
-                        $sformatf("ID %h", data));
+      assert_controller_reset();
+      check_apb_in_reset();
       master[2].queue(make(0, first_read, 1));
       master[3].queue(make(1, first_write, 1));
       wait_cycles(4);
@@ -381,11 +368,7 @@
       accepted_wr = master[3].wr_out ? master[3].b_q[0].t_accept : -1;
       $display("controller reset released at %0d: AR accepted at %0d, AW at %0d, APB write %s",
                reset_release, accepted_rd, accepted_wr, admit_slverr ? "PSLVERR" : "OKAY");
-      pdc_report::check(accepted_rd >= 0 && accepted_rd <= reset_release + 4 &&
-                        accepted_wr >= 0 && accepted_wr <= reset_release + 4, "reset",
-                        "request not accepted in the first cycle after reset",
-                        $sformatf("release %0d AR %0d AW %0d", reset_release, accepted_rd,
-                                  accepted_wr));
+      check_first_accepts(accepted_rd, accepted_wr);
 
       // what the controller reset did: registers at reset values, channels uninitialized
       read_after_apb_window(PDC_REG_STATUS, data);

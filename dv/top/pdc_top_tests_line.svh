@@ -612,10 +612,7 @@
       wait_cycles(600);
 
       // whole lines waiting per channel, each one access of two granules
-      waiting_rd = '{0, 0};
-      waiting_wr = '{0, 0};
-      foreach (age.rd_wait[key]) waiting_rd[key >> 28] += age.rd_wait[key].size();
-      foreach (age.wr_wait[key]) waiting_wr[key >> 28] += age.wr_wait[key].size();
+      count_waiting(waiting_rd, waiting_wr);
       waiting_rd[0] /= 2;
       waiting_rd[1] /= 2;
       waiting_wr[0] /= 2;
@@ -643,15 +640,7 @@
         fill_lines();
         release_everything();
         wait_cycles((round == 0) ? $urandom_range(4, 2) : $urandom_range(40, 10));
-        @(negedge sys.clk);
-        sys.rst_n = 0;
-        check_quiet = 1;
-        foreach (master[p]) master[p].reset();
-        wait_cycles(2);
-        drain_device_logs();
-        sb.controller_reset();
-        age.clear();
-        dev_initialized = 0;
+        assert_controller_reset();
         master[2].queue(make(0, first_read, 1));
         master[3].queue(make(1, first_write, 1));
         wait_cycles(4);
@@ -664,11 +653,7 @@
         accepted_wr = master[3].wr_out ? master[3].b_q[0].t_accept : -1;
         $display("round %0d: reset released at %0d, AR accepted at %0d, AW at %0d", round,
                  reset_release, accepted_rd, accepted_wr);
-        pdc_report::check(accepted_rd >= 0 && accepted_rd <= reset_release + 4 &&
-                          accepted_wr >= 0 && accepted_wr <= reset_release + 4, "reset",
-                          "request not accepted in the first cycle after reset",
-                          $sformatf("release %0d AR %0d AW %0d", reset_release, accepted_rd,
-                                    accepted_wr));
+        check_first_accepts(accepted_rd, accepted_wr);
         read_after_apb_window(PDC_REG_STATUS, data);
         pdc_report::check(data[PDC_STATUS_CH_INIT_DONE_MSB:PDC_STATUS_CH_INIT_DONE_LSB] == 0,
                           "reset", "channel initialized after controller reset",
