@@ -184,40 +184,60 @@
                         $sformatf("INT_STATUS %h", status));
     endtask
 
-    // A REFAB holds every command for TRFCAB, which is odd at set point 0, so the command after
-    // it goes in the other phase. The retraining list puts an MRW, an MPC and an SRE and SRX
-    // pair (TSR is odd too) in phase 1, and the REFABs after a PREAB or a wait in phase 0.
-    task test_cov_list_phases();
-      logic [31:0] status, list_status;
-      int zq_wait = (sets[0].tzqcal + 1) / 2 + 8;
-      int zq_lat = (sets[0].tzqlat + 1) / 2 + 4;
-      int refabs[2], sres[2], srxs[2];
-      longint start;
-      bit seen;
+    // retraining list after a little traffic, started and checked by the tests below
+    task cov_list_start(logic [31:0] entries[$]);
       lp_bring_up();
       set_backpressure(100, 0);
       random_traffic(10);
       wait_idle();
-      lp_program_retrain('{fw.cl_cmd(PDC_OP_PREAB, 0, 0), fw.cl_cmd(PDC_OP_REFAB, 0, 0),
-                           fw.cl_cmd(PDC_OP_MRW1, 13, 8'h00), fw.cl_wait(40),
-                           fw.cl_cmd(PDC_OP_REFAB, 0, 0),
-                           fw.cl_cmd(PDC_OP_MPC, 0, PDC_MPC_ZQ_START), fw.cl_wait(zq_wait),
-                           fw.cl_cmd(PDC_OP_MPC, 0, PDC_MPC_ZQ_LATCH), fw.cl_wait(zq_lat),
-                           fw.cl_cmd(PDC_OP_SRE, 0, 0), fw.cl_cmd(PDC_OP_SRX, 0, 0), lp_end()});
-      foreach (dev[c]) begin
-        refabs[c] = dev[c].op_count[PDC_OP_REFAB];
-        sres[c] = dev[c].op_count[PDC_OP_SRE];
-        srxs[c] = dev[c].op_count[PDC_OP_SRX];
-      end
-      start = dfi[0].cycle;
+      lp_program_retrain(entries);
+    endtask
+
+    task cov_list_retrain(string what);
+      bit seen;
       fw.write(PDC_REG_CTRL, 32'(1 << PDC_CTRL_RETRAIN_REQ_LSB));
-      lp_wait_int(PDC_INT_STATUS_RETRAIN_DONE_LSB, 20000, "RETRAIN_DONE after the list", seen);
+      lp_wait_int(PDC_INT_STATUS_RETRAIN_DONE_LSB, 20000, what, seen);
+    endtask
+
+    task cov_list_status();
+      logic [31:0] status, list_status;
       fw.read(PDC_REG_LIST_STATUS, list_status);
       lp_int_status(status);
       pdc_report::check(!status[PDC_INT_STATUS_LIST_ERR_LSB] &&
                         list_status[PDC_LIST_STATUS_ERR_CODE_MSB:PDC_LIST_STATUS_ERR_CODE_LSB] == 0,
                         "cov", "list error in the retraining list",
                         $sformatf("INT_STATUS %h LIST_STATUS %h", status, list_status));
+    endtask
+
+    task cov_list_end();
+      logic [31:0] status;
+      fw.clear_interrupts(status);
+      random_traffic(20);
+      wait_idle();
+    endtask
+
+    // A REFAB holds every command for TRFCAB, which is odd at set point 0, so the command after
+    // it goes in the other phase. The retraining list puts an MRW, an MPC and an SRE and SRX
+    // pair (TSR is odd too) in phase 1, and the REFABs after a PREAB or a wait in phase 0.
+    task test_cov_list_phases();
+      int zq_wait = (sets[0].tzqcal + 1) / 2 + 8;
+      int zq_lat = (sets[0].tzqlat + 1) / 2 + 4;
+      int refabs[2], sres[2], srxs[2];
+      longint start;
+      cov_list_start('{fw.cl_cmd(PDC_OP_PREAB, 0, 0), fw.cl_cmd(PDC_OP_REFAB, 0, 0),
+                       fw.cl_cmd(PDC_OP_MRW1, 13, 8'h00), fw.cl_wait(40),
+                       fw.cl_cmd(PDC_OP_REFAB, 0, 0),
+                       fw.cl_cmd(PDC_OP_MPC, 0, PDC_MPC_ZQ_START), fw.cl_wait(zq_wait),
+                       fw.cl_cmd(PDC_OP_MPC, 0, PDC_MPC_ZQ_LATCH), fw.cl_wait(zq_lat),
+                       fw.cl_cmd(PDC_OP_SRE, 0, 0), fw.cl_cmd(PDC_OP_SRX, 0, 0), lp_end()});
+      foreach (dev[c]) begin
+        refabs[c] = dev[c].op_count[PDC_OP_REFAB];
+        sres[c] = dev[c].op_count[PDC_OP_SRE];
+        srxs[c] = dev[c].op_count[PDC_OP_SRX];
+      end
+      start = dfi[0].cycle;
+      cov_list_retrain("RETRAIN_DONE after the list");
+      cov_list_status();
       foreach (dev[c]) begin
         $display("ch %0d: list from cycle %0d, %0d REFAB, %0d SRE, %0d SRX", c, start,
                  dev[c].op_count[PDC_OP_REFAB] - refabs[c], dev[c].op_count[PDC_OP_SRE] - sres[c],
@@ -227,34 +247,20 @@
                           dev[c].op_count[PDC_OP_SRX] - srxs[c] == 1, "cov",
                           "list commands missing on the device", $sformatf("ch %0d", c));
       end
-      fw.clear_interrupts(status);
-      random_traffic(20);
-      wait_idle();
+      cov_list_end();
     endtask
 
     // Nine REFABs in a retraining list. The first seven take the debt to seven rounds below
     // zero, and the last two each wait about one TREFI for room, so every bank of the device
     // stays at or above -8 (the device model fails below it) and the list still completes.
     task test_cov_list_refabs();
-      logic [31:0] status, list_status;
       logic [31:0] refab = fw.cl_cmd(PDC_OP_REFAB, 0, 0);
       int refabs[2];
-      bit seen;
-      lp_bring_up();
-      set_backpressure(100, 0);
-      random_traffic(10);
-      wait_idle();
-      lp_program_retrain('{fw.cl_cmd(PDC_OP_PREAB, 0, 0), refab, refab, refab, refab, refab, refab,
-                           refab, refab, refab, lp_end()});
+      cov_list_start('{fw.cl_cmd(PDC_OP_PREAB, 0, 0), refab, refab, refab, refab, refab, refab,
+                       refab, refab, refab, lp_end()});
       foreach (dev[c]) refabs[c] = dev[c].op_count[PDC_OP_REFAB];
-      fw.write(PDC_REG_CTRL, 32'(1 << PDC_CTRL_RETRAIN_REQ_LSB));
-      lp_wait_int(PDC_INT_STATUS_RETRAIN_DONE_LSB, 20000, "RETRAIN_DONE after nine REFABs", seen);
-      fw.read(PDC_REG_LIST_STATUS, list_status);
-      lp_int_status(status);
-      pdc_report::check(!status[PDC_INT_STATUS_LIST_ERR_LSB] &&
-                        list_status[PDC_LIST_STATUS_ERR_CODE_MSB:PDC_LIST_STATUS_ERR_CODE_LSB] == 0,
-                        "cov", "list error in the retraining list",
-                        $sformatf("INT_STATUS %h LIST_STATUS %h", status, list_status));
+      cov_list_retrain("RETRAIN_DONE after nine REFABs");
+      cov_list_status();
       foreach (dev[c]) begin
         $display("ch %0d: %0d REFAB, device debt %0d..%0d", c,
                  dev[c].op_count[PDC_OP_REFAB] - refabs[c], dev[c].debt_min, dev[c].debt_max);
@@ -264,30 +270,22 @@
                           "list REFABs did not reach the floor of -8 per bank",
                           $sformatf("ch %0d device debt down to %0d", c, dev[c].debt_min));
       end
-      fw.clear_interrupts(status);
-      random_traffic(20);
-      wait_idle();
+      cov_list_end();
     endtask
 
     // The same phases with one REFAB. MRW and MPC keep the phase after it because TMRW and
     // TMRD are even, and a wait puts SRE back in phase 0, so SRX follows TSR into phase 1.
     task test_cov_list_one_refab();
-      logic [31:0] status, list_status;
       longint mrw1_clock[2][$], mrw2_clock[2][$];
       bit list_done = 0;
       int zq_wait = (sets[0].tzqcal + 1) / 2 + 8;
       int zq_lat = (sets[0].tzqlat + 1) / 2 + 4;
       int refabs[2], mpcs[2], srxs[2];
-      bit seen;
-      lp_bring_up();
-      set_backpressure(100, 0);
-      random_traffic(10);
-      wait_idle();
-      lp_program_retrain('{fw.cl_cmd(PDC_OP_PREAB, 0, 0), fw.cl_cmd(PDC_OP_REFAB, 0, 0),
-                           fw.cl_cmd(PDC_OP_MRW1, 13, 8'h00), fw.cl_cmd(PDC_OP_MRW1, 13, 8'h00),
-                           fw.cl_cmd(PDC_OP_MPC, 0, PDC_MPC_ZQ_START), fw.cl_wait(zq_wait),
-                           fw.cl_cmd(PDC_OP_MPC, 0, PDC_MPC_ZQ_LATCH), fw.cl_wait(zq_lat),
-                           fw.cl_cmd(PDC_OP_SRE, 0, 0), fw.cl_cmd(PDC_OP_SRX, 0, 0), lp_end()});
+      cov_list_start('{fw.cl_cmd(PDC_OP_PREAB, 0, 0), fw.cl_cmd(PDC_OP_REFAB, 0, 0),
+                       fw.cl_cmd(PDC_OP_MRW1, 13, 8'h00), fw.cl_cmd(PDC_OP_MRW1, 13, 8'h00),
+                       fw.cl_cmd(PDC_OP_MPC, 0, PDC_MPC_ZQ_START), fw.cl_wait(zq_wait),
+                       fw.cl_cmd(PDC_OP_MPC, 0, PDC_MPC_ZQ_LATCH), fw.cl_wait(zq_lat),
+                       fw.cl_cmd(PDC_OP_SRE, 0, 0), fw.cl_cmd(PDC_OP_SRX, 0, 0), lp_end()});
       foreach (dev[c]) begin
         refabs[c] = dev[c].op_count[PDC_OP_REFAB];
         mpcs[c] = dev[c].op_count[PDC_OP_MPC];
@@ -311,8 +309,7 @@
         end
       join_none
 
-      fw.write(PDC_REG_CTRL, 32'(1 << PDC_CTRL_RETRAIN_REQ_LSB));
-      lp_wait_int(PDC_INT_STATUS_RETRAIN_DONE_LSB, 20000, "RETRAIN_DONE after the list", seen);
+      cov_list_retrain("RETRAIN_DONE after the list");
       list_done = 1;
 
       // The second part goes exactly two nCK after the first.
@@ -333,47 +330,26 @@
                                         mrw1_clock[c][i], mrw2_clock[c][i]));
         end
       end
-      fw.read(PDC_REG_LIST_STATUS, list_status);
-      lp_int_status(status);
-      pdc_report::check(!status[PDC_INT_STATUS_LIST_ERR_LSB] &&
-                        list_status[PDC_LIST_STATUS_ERR_CODE_MSB:PDC_LIST_STATUS_ERR_CODE_LSB] == 0,
-                        "cov", "list error in the retraining list",
-                        $sformatf("INT_STATUS %h LIST_STATUS %h", status, list_status));
+      cov_list_status();
       foreach (dev[c])
         pdc_report::check(dev[c].op_count[PDC_OP_REFAB] - refabs[c] >= 1 &&
                           dev[c].op_count[PDC_OP_MPC] - mpcs[c] >= 2 &&
                           dev[c].op_count[PDC_OP_SRX] - srxs[c] == 1, "cov",
                           "list commands missing on the device", $sformatf("ch %0d", c));
-      fw.clear_interrupts(status);
-      random_traffic(20);
-      wait_idle();
+      cov_list_end();
     endtask
 
     // A ZQ start right after a REFAB, so TRFCAB puts it in phase 1
     task test_cov_list_mpc();
-      logic [31:0] status, list_status;
       int zq_wait = (sets[0].tzqcal + 1) / 2 + 8;
       int zq_lat = (sets[0].tzqlat + 1) / 2 + 4;
-      bit seen;
-      lp_bring_up();
-      set_backpressure(100, 0);
-      random_traffic(10);
-      wait_idle();
-      lp_program_retrain('{fw.cl_cmd(PDC_OP_PREAB, 0, 0), fw.cl_cmd(PDC_OP_REFAB, 0, 0),
-                           fw.cl_cmd(PDC_OP_MPC, 0, PDC_MPC_ZQ_START), fw.cl_wait(zq_wait),
-                           fw.cl_cmd(PDC_OP_MPC, 0, PDC_MPC_ZQ_LATCH), fw.cl_wait(zq_lat),
-                           lp_end()});
-      fw.write(PDC_REG_CTRL, 32'(1 << PDC_CTRL_RETRAIN_REQ_LSB));
-      lp_wait_int(PDC_INT_STATUS_RETRAIN_DONE_LSB, 20000, "RETRAIN_DONE after the list", seen);
-      fw.read(PDC_REG_LIST_STATUS, list_status);
-      lp_int_status(status);
-      pdc_report::check(!status[PDC_INT_STATUS_LIST_ERR_LSB] &&
-                        list_status[PDC_LIST_STATUS_ERR_CODE_MSB:PDC_LIST_STATUS_ERR_CODE_LSB] == 0,
-                        "cov", "list error in the retraining list",
-                        $sformatf("INT_STATUS %h LIST_STATUS %h", status, list_status));
-      fw.clear_interrupts(status);
-      random_traffic(20);
-      wait_idle();
+      cov_list_start('{fw.cl_cmd(PDC_OP_PREAB, 0, 0), fw.cl_cmd(PDC_OP_REFAB, 0, 0),
+                       fw.cl_cmd(PDC_OP_MPC, 0, PDC_MPC_ZQ_START), fw.cl_wait(zq_wait),
+                       fw.cl_cmd(PDC_OP_MPC, 0, PDC_MPC_ZQ_LATCH), fw.cl_wait(zq_lat),
+                       lp_end()});
+      cov_list_retrain("RETRAIN_DONE after the list");
+      cov_list_status();
+      cov_list_end();
     endtask
 
     // Power-down after a single idle cycle, with single reads arriving at random gaps, so
