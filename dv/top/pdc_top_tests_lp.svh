@@ -451,17 +451,21 @@
         pdc_report::check(admitted_before > cfg.wr_hi, "lp", "write queue not above WR_HI at the switch",
                           $sformatf("%0d granules", admitted_before));
 
-        // traffic at the new set point for a few refresh rounds
-        stop = 0;
-        fork
-          lp_traffic(stop, 3, 4);
-          begin
-            wait_cycles(int'(2 * dev[0].refresh_interval()));
-            stop = 1;
-          end
-        join
-        wait_idle(60000);
+        lp_settle();
       end
+    endtask
+
+    // traffic at the new set point for two refresh intervals
+    task lp_settle();
+      bit stop = 0;
+      fork
+        lp_traffic(stop, 3, 4);
+        begin
+          wait_cycles(int'(2 * dev[0].refresh_interval()));
+          stop = 1;
+        end
+      join
+      wait_idle(60000);
     endtask
 
     // FREQ_REQ during the init list is refused, after it the list still ends normally

@@ -464,7 +464,7 @@
       $display("%s: device debt %0d and %0d at the request, gap above %0d per-bank refreshes", name,
                dev[0].worst_debt(), dev[1].worst_debt(), limit);
       weak_postponed_switch(target, name, 0);
-      weak_settle();
+      lp_settle();
 
       // overflow of the round
       // With PB_EN set a URGENT above POSTPONE is taken, and below URGENT refresh is only
@@ -488,18 +488,6 @@
                                     dfi[0].cycle));
         fw.write(PDC_REG_INT_STATUS, 32'(overflow) << PDC_INT_STATUS_REF_OVERFLOW_LSB);
       end
-    endtask
-
-    task weak_settle();
-      bit stop = 0;
-      fork
-        lp_traffic(stop, 3, 4);
-        begin
-          wait_cycles(int'(2 * dev[0].refresh_interval()));
-          stop = 1;
-        end
-      join
-      wait_idle(60000);
     endtask
 
     task test_weak_switch_urgent();
@@ -576,7 +564,7 @@
           else
             $display("%s ch %0d: debt not above the gap at the request, refresh before the switch not checked",
                      what, c);
-        weak_settle();
+        lp_settle();
       end
     endtask
 
