@@ -57,14 +57,9 @@
                         status[PDC_STATUS_CUR_SETPOINT_MSB:PDC_STATUS_CUR_SETPOINT_LSB] == 0, "cov",
                         "STATUS after an illegal MR list entry", $sformatf("STATUS %h", status));
       wait_cycles(3000);
-      foreach (dev[c]) begin
-        pdc_report::check(dev[c].state == DEV_SR, "cov",
-                          "device not in self-refresh after the error",
-                          $sformatf("ch %0d state %s", c, dev[c].state.name()));
-        pdc_report::check(dev[c].op_count[PDC_OP_SRX] == exits[c] &&
-                          lp_count_all(c, stop_cycle + 20, dfi[0].cycle) == 0, "cov",
-                          "commands on a blocked channel", $sformatf("ch %0d", c));
-      end
+      foreach (dev[c])
+        lp_check_blocked(c, "cov", "device not in self-refresh after the error", stop_cycle,
+                         exits[c]);
 
       // recovery by controller reset and init list, then traffic again
       lp_recover();

@@ -94,11 +94,8 @@
         pdc_report::check(phy[c].init_count == inits[c] + 1, "list",
                           "init handshakes during the switch",
                           $sformatf("ch %0d: %0d, expected 1", c, phy[c].init_count - inits[c]));
-        pdc_report::check(dev[c].state == DEV_SR, "list", "device not in self-refresh after the timeout",
-                          $sformatf("ch %0d state %s", c, dev[c].state.name()));
-        pdc_report::check(dev[c].op_count[PDC_OP_SRX] == exits[c] &&
-                          lp_count_all(c, stop_cycle + 20, dfi[0].cycle) == 0, "list",
-                          "commands on a blocked channel", $sformatf("ch %0d", c));
+        lp_check_blocked(c, "list", "device not in self-refresh after the timeout", stop_cycle,
+                         exits[c]);
       end
       lp_status(status);
       pdc_report::check(status[PDC_STATUS_CH_BLOCKED_LSB], "list", "CH_BLOCKED cleared before reset",

@@ -104,6 +104,16 @@
       return n;
     endfunction
 
+    // A blocked channel keeps its device in self-refresh and sends nothing from 20 cycles after
+    // the error on.
+    function void lp_check_blocked(int ch, string who, string rule, longint since, int exits);
+      pdc_report::check(dev[ch].state == DEV_SR, who, rule,
+                        $sformatf("ch %0d state %s", ch, dev[ch].state.name()));
+      pdc_report::check(dev[ch].op_count[PDC_OP_SRX] == exits &&
+                        lp_count_all(ch, since + 20, dfi[0].cycle) == 0, who,
+                        "commands on a blocked channel", $sformatf("ch %0d", ch));
+    endfunction
+
     // address of a granule in one channel, bank, row and column with the hashes off
     function logic [33:0] lp_address(int ch, int bank, int row, int col);
       int k = 6 + cfg.ch_bit;
@@ -696,13 +706,9 @@
                         "status after a handshake timeout", $sformatf("STATUS %h", status));
       pdc_report::check(sys.irq === 1'b1, "lp", "irq low after a handshake timeout", "");
       wait_cycles(3000);
-      foreach (dev[c]) begin
-        pdc_report::check(dev[c].state == DEV_SR, "lp", "device not in self-refresh after the timeout",
-                          $sformatf("ch %0d state %s", c, dev[c].state.name()));
-        pdc_report::check(dev[c].op_count[PDC_OP_SRX] == exits[c] &&
-                          lp_count_all(c, abort_cycle + 20, dfi[0].cycle) == 0, "lp",
-                          "commands on a blocked channel", $sformatf("ch %0d", c));
-      end
+      foreach (dev[c])
+        lp_check_blocked(c, "lp", "device not in self-refresh after the timeout", abort_cycle,
+                         exits[c]);
 
       // recovery by controller reset and init list, then traffic again
       lp_recover();
