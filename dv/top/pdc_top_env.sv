@@ -430,6 +430,16 @@ package pdc_top_env_pkg;
       foreach (age.wr_wait[key]) writes[key >> 28] += age.wr_wait[key].size();
     endfunction
 
+    function void check_queues_full(int reads[2], int writes[2]);
+      for (int c = 0; c < 2; c++) begin
+        $display("fill: ch%0d %0d read and %0d write granules wait for the device", c, reads[c],
+                 writes[c]);
+        pdc_report::check(reads[c] >= PDC_RDQ_DEPTH && writes[c] >= PDC_WRQ_DEPTH, "reset",
+                          "fill left room in the queues",
+                          $sformatf("ch%0d reads %0d writes %0d", c, reads[c], writes[c]));
+      end
+    endfunction
+
     task wait_cycles(int n);
       repeat (n) @(negedge sys.clk);
     endtask

@@ -488,13 +488,7 @@
                           master[p].wr_out == PDC_WR_OUTSTANDING, "reset",
                           "port not at its outstanding limits", master[p].name);
       end
-      for (int c = 0; c < 2; c++) begin
-        $display("fill: ch%0d %0d read and %0d write granules wait for the device", c,
-                 waiting_rd[c], waiting_wr[c]);
-        pdc_report::check(waiting_rd[c] >= PDC_RDQ_DEPTH && waiting_wr[c] >= PDC_WRQ_DEPTH,
-                          "reset", "fill left room in the queues",
-                          $sformatf("ch%0d reads %0d writes %0d", c, waiting_rd[c], waiting_wr[c]));
-      end
+      check_queues_full(waiting_rd, waiting_wr);
 
       // the update ends, traffic resumes and the reset follows
       for (int c = 0; c < 2; c++) begin

@@ -296,13 +296,7 @@
         $display("fill: %s %0d reads, %0d writes outstanding, %0d AR and %0d AW not accepted",
                  master[p].name, master[p].rd_out, master[p].wr_out, master[p].ar_q.size(),
                  master[p].aw_q.size());
-      for (int c = 0; c < 2; c++) begin
-        $display("fill: ch%0d %0d read and %0d write granules wait for the device", c,
-                 waiting_rd[c], waiting_wr[c]);
-        pdc_report::check(waiting_rd[c] >= PDC_RDQ_DEPTH && waiting_wr[c] >= PDC_WRQ_DEPTH,
-                          "reset", "fill left room in the queues",
-                          $sformatf("ch%0d reads %0d writes %0d", c, waiting_rd[c], waiting_wr[c]));
-      end
+      check_queues_full(waiting_rd, waiting_wr);
       foreach (master[p])
         pdc_report::check(master[p].rd_out == PDC_RD_OUTSTANDING &&
                           master[p].wr_out == PDC_WR_OUTSTANDING, "reset",
