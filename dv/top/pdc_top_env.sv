@@ -269,7 +269,15 @@ package pdc_top_env_pkg;
 
     // bring-up
     task reset_controller(int cycles = 8, bit apb_probe = 0);
-      logic [31:0] data;
+      assert_controller_reset();
+      if (apb_probe) check_apb_in_reset();
+      repeat (cycles) @(negedge sys.clk);
+      sys.rst_n = 1;
+      reset_release = dfi[0].cycle;
+    endtask
+
+    // The models and the scoreboard drop what was in flight two cycles into the reset.
+    task assert_controller_reset();
       @(negedge sys.clk);
       sys.rst_n = 0;
       check_quiet = 1;
@@ -279,15 +287,23 @@ package pdc_top_env_pkg;
       sb.controller_reset();
       age.clear();
       dev_initialized = 0;
-      if (apb_probe) begin
-        fw.read(PDC_REG_ID, data);
-        pdc_report::check(fw.last_slverr, "reset", "APB access in controller reset without PSLVERR",
-                          $sformatf("ID %h", data));
-      end
-      repeat (cycles) @(negedge sys.clk);
-      sys.rst_n = 1;
-      reset_release = dfi[0].cycle;
     endtask
+
+    task check_apb_in_reset();
+      logic [31:0] data;
+      fw.read(PDC_REG_ID, data);
+      pdc_report::check(fw.last_slverr, "reset", "APB access in controller reset without PSLVERR",
+                        $sformatf("ID %h", data));
+    endtask
+
+    // first AR and AW after a controller reset, both within four cycles of the release
+    function void check_first_accepts(longint accepted_rd, longint accepted_wr);
+      pdc_report::check(accepted_rd >= 0 && accepted_rd <= reset_release + 4 &&
+                        accepted_wr >= 0 && accepted_wr <= reset_release + 4, "reset",
+                        "request not accepted in the first cycle after reset",
+                        $sformatf("release %0d AR %0d AW %0d", reset_release, accepted_rd,
+                                  accepted_wr));
+    endfunction
 
     task bring_up();
       repeat (5) @(negedge sys.clk);
@@ -406,6 +422,24 @@ package pdc_top_env_pkg;
       endcase
       pdc_report::check(b.resp != PDC_RESP_OKAY, "env", "error burst kind", b.sprint());
       return b;
+    endfunction
+
+    // granules that wait for the device on each channel, from the age monitor
+    function void count_waiting(output int reads[2], output int writes[2]);
+      reads = '{0, 0};
+      writes = '{0, 0};
+      foreach (age.rd_wait[key]) reads[key >> 28] += age.rd_wait[key].size();
+      foreach (age.wr_wait[key]) writes[key >> 28] += age.wr_wait[key].size();
+    endfunction
+
+    function void check_queues_full(int reads[2], int writes[2]);
+      for (int c = 0; c < 2; c++) begin
+        $display("fill: ch%0d %0d read and %0d write granules wait for the device", c, reads[c],
+                 writes[c]);
+        pdc_report::check(reads[c] >= PDC_RDQ_DEPTH && writes[c] >= PDC_WRQ_DEPTH, "reset",
+                          "fill left room in the queues",
+                          $sformatf("ch%0d reads %0d writes %0d", c, reads[c], writes[c]));
+      end
     endfunction
 
     task wait_cycles(int n);
@@ -846,19 +880,23 @@ package pdc_top_env_pkg;
       return (phy[0].utilization() + phy[1].utilization()) / 2.0;
     endfunction
 
-    task keep_linear(ref bit stop);
-      logic [33:0] next[4];
-      foreach (next[p]) next[p] = 34'(p) << 28;
-      while (!stop) begin
-        foreach (master[p]) begin
-          if (master[p].ar_q.size() < 4) begin
-            master[p].queue(make(0, next[p], 127));
-            next[p] += 34'h1000;
-          end
-        end
-        @(negedge sys.clk);
-      end
-    endtask
+    // measurement window of the perf tests
+    function void window_start();
+      phy[0].util_reset();
+      phy[1].util_reset();
+      account.reset();
+`ifndef PDC_GATE_NETLIST
+      pdc_sched_acct_pkg::start();
+`endif
+    endfunction
+
+    function void window_end(string what);
+      account.enabled = 0;
+      account.print(what);
+`ifndef PDC_GATE_NETLIST
+      pdc_sched_acct_pkg::print(what);
+`endif
+    endfunction
 
     // Open pages and a plain map, so each port's stream runs down the rows of both channels,
     // with per-bank refresh.
@@ -896,14 +934,19 @@ package pdc_top_env_pkg;
       end
     endfunction
 
-    // 4 KB reads, IDs 0 to 3, one after the other on each port. With mixed QoS each burst
-    // keeps the random QoS and lock of make().
-    task linear_reads(ref bit stop, input logic [33:0] start[4], input bit mixed_qos);
+    // 4 KB reads, one after the other on each port, with IDs 0 to 3 or all on ID 0. With mixed
+    // QoS each burst keeps the random QoS and lock of make(). An ID is drawn only with
+    // random_ids, so a stream on ID 0 takes no random number for it.
+    task linear_reads(ref bit stop, input logic [33:0] start[4], input bit mixed_qos,
+                      input bit random_ids = 1);
       logic [33:0] next[4] = start;
       while (!stop) begin
         foreach (master[p]) begin
           if (master[p].ar_q.size() < 4) begin
-            pdc_burst b = make(0, next[p], 127, 5, PDC_BURST_INCR, 8'($urandom_range(3)));
+            logic [7:0] id = 0;
+            pdc_burst b;
+            if (random_ids) id = 8'($urandom_range(3));
+            b = make(0, next[p], 127, 5, PDC_BURST_INCR, id);
             if (!mixed_qos) begin
               b.qos = 0;
               b.lock = 0;
@@ -929,21 +972,12 @@ package pdc_top_env_pkg;
         linear_reads(stop, start, mixed_qos);
         begin
           wait_cycles(3000);
-          phy[0].util_reset();
-          phy[1].util_reset();
-          account.reset();
-`ifndef PDC_GATE_NETLIST
-          pdc_sched_acct_pkg::start();
-`endif
+          window_start();
           repeat (20000) begin
             @(negedge sys.clk);
             foreach (master[p]) outstanding[p] += master[p].rd_out;
           end
-          account.enabled = 0;
-          account.print("linear");
-`ifndef PDC_GATE_NETLIST
-          pdc_sched_acct_pkg::print("linear");
-`endif
+          window_end("linear");
           foreach (master[p])
             $display("linear: %s %0.1f reads outstanding on average", master[p].name,
                      real'(outstanding[p]) / 20000.0);
@@ -977,18 +1011,9 @@ package pdc_top_env_pkg;
         keep_random(stop, 0, 100);
         begin
           wait_cycles(3000);
-          phy[0].util_reset();
-          phy[1].util_reset();
-          account.reset();
-`ifndef PDC_GATE_NETLIST
-          pdc_sched_acct_pkg::start();
-`endif
+          window_start();
           wait_cycles(20000);
-          account.enabled = 0;
-          account.print("random");
-`ifndef PDC_GATE_NETLIST
-          pdc_sched_acct_pkg::print("random");
-`endif
+          window_end("random");
           perf("random_64b_utilization", utilization(), 0.65, 0);
 
           // Without a display port all 48 read entries are open to the ports.
@@ -1030,22 +1055,13 @@ package pdc_top_env_pkg;
           wait_cycles(2000);
           master[0].lat_worst = 0;
           master[0].lat_valid_worst = 0;
-          phy[0].util_reset();
-          phy[1].util_reset();
-          account.reset();
-`ifndef PDC_GATE_NETLIST
-          pdc_sched_acct_pkg::start();
-`endif
+          window_start();
           repeat (600) begin
             master[0].queue(make(0, 34'({$urandom()} & 32'h3fff_ffc0), 1, 5, PDC_BURST_INCR, 0));
             wait_cycles($urandom_range(40, 10));
           end
           wait_port(0);
-          account.enabled = 0;
-          account.print("display");
-`ifndef PDC_GATE_NETLIST
-          pdc_sched_acct_pkg::print("display");
-`endif
+          window_end("display");
           $display("display run utilization %0.3f", utilization());
           // The latency runs from ARVALID, so a read held off by ARREADY counts in full.
           $display("display worst latency from AR accept %0d", master[0].lat_worst);

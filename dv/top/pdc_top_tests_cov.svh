@@ -57,14 +57,9 @@
                         status[PDC_STATUS_CUR_SETPOINT_MSB:PDC_STATUS_CUR_SETPOINT_LSB] == 0, "cov",
                         "STATUS after an illegal MR list entry", $sformatf("STATUS %h", status));
       wait_cycles(3000);
-      foreach (dev[c]) begin
-        pdc_report::check(dev[c].state == DEV_SR, "cov",
-                          "device not in self-refresh after the error",
-                          $sformatf("ch %0d state %s", c, dev[c].state.name()));
-        pdc_report::check(dev[c].op_count[PDC_OP_SRX] == exits[c] &&
-                          lp_count_all(c, stop_cycle + 20, dfi[0].cycle) == 0, "cov",
-                          "commands on a blocked channel", $sformatf("ch %0d", c));
-      end
+      foreach (dev[c])
+        lp_check_blocked(c, "cov", "device not in self-refresh after the error", stop_cycle,
+                         exits[c]);
 
       // recovery by controller reset and init list, then traffic again
       lp_recover();
@@ -184,40 +179,60 @@
                         $sformatf("INT_STATUS %h", status));
     endtask
 
-    // A REFAB holds every command for TRFCAB, which is odd at set point 0, so the command after
-    // it goes in the other phase. The retraining list puts an MRW, an MPC and an SRE and SRX
-    // pair (TSR is odd too) in phase 1, and the REFABs after a PREAB or a wait in phase 0.
-    task test_cov_list_phases();
-      logic [31:0] status, list_status;
-      int zq_wait = (sets[0].tzqcal + 1) / 2 + 8;
-      int zq_lat = (sets[0].tzqlat + 1) / 2 + 4;
-      int refabs[2], sres[2], srxs[2];
-      longint start;
-      bit seen;
+    // retraining list after a little traffic, started and checked by the tests below
+    task cov_list_start(logic [31:0] entries[$]);
       lp_bring_up();
       set_backpressure(100, 0);
       random_traffic(10);
       wait_idle();
-      lp_program_retrain('{fw.cl_cmd(PDC_OP_PREAB, 0, 0), fw.cl_cmd(PDC_OP_REFAB, 0, 0),
-                           fw.cl_cmd(PDC_OP_MRW1, 13, 8'h00), fw.cl_wait(40),
-                           fw.cl_cmd(PDC_OP_REFAB, 0, 0),
-                           fw.cl_cmd(PDC_OP_MPC, 0, PDC_MPC_ZQ_START), fw.cl_wait(zq_wait),
-                           fw.cl_cmd(PDC_OP_MPC, 0, PDC_MPC_ZQ_LATCH), fw.cl_wait(zq_lat),
-                           fw.cl_cmd(PDC_OP_SRE, 0, 0), fw.cl_cmd(PDC_OP_SRX, 0, 0), lp_end()});
-      foreach (dev[c]) begin
-        refabs[c] = dev[c].op_count[PDC_OP_REFAB];
-        sres[c] = dev[c].op_count[PDC_OP_SRE];
-        srxs[c] = dev[c].op_count[PDC_OP_SRX];
-      end
-      start = dfi[0].cycle;
+      lp_program_retrain(entries);
+    endtask
+
+    task cov_list_retrain(string what);
+      bit seen;
       fw.write(PDC_REG_CTRL, 32'(1 << PDC_CTRL_RETRAIN_REQ_LSB));
-      lp_wait_int(PDC_INT_STATUS_RETRAIN_DONE_LSB, 20000, "RETRAIN_DONE after the list", seen);
+      lp_wait_int(PDC_INT_STATUS_RETRAIN_DONE_LSB, 20000, what, seen);
+    endtask
+
+    task cov_list_status();
+      logic [31:0] status, list_status;
       fw.read(PDC_REG_LIST_STATUS, list_status);
       lp_int_status(status);
       pdc_report::check(!status[PDC_INT_STATUS_LIST_ERR_LSB] &&
                         list_status[PDC_LIST_STATUS_ERR_CODE_MSB:PDC_LIST_STATUS_ERR_CODE_LSB] == 0,
                         "cov", "list error in the retraining list",
                         $sformatf("INT_STATUS %h LIST_STATUS %h", status, list_status));
+    endtask
+
+    task cov_list_end();
+      logic [31:0] status;
+      fw.clear_interrupts(status);
+      random_traffic(20);
+      wait_idle();
+    endtask
+
+    // A REFAB holds every command for TRFCAB, which is odd at set point 0, so the command after
+    // it goes in the other phase. The retraining list puts an MRW, an MPC and an SRE and SRX
+    // pair (TSR is odd too) in phase 1, and the REFABs after a PREAB or a wait in phase 0.
+    task test_cov_list_phases();
+      int zq_wait = (sets[0].tzqcal + 1) / 2 + 8;
+      int zq_lat = (sets[0].tzqlat + 1) / 2 + 4;
+      int refabs[2], sres[2], srxs[2];
+      longint start;
+      cov_list_start('{fw.cl_cmd(PDC_OP_PREAB, 0, 0), fw.cl_cmd(PDC_OP_REFAB, 0, 0),
+                       fw.cl_cmd(PDC_OP_MRW1, 13, 8'h00), fw.cl_wait(40),
+                       fw.cl_cmd(PDC_OP_REFAB, 0, 0),
+                       fw.cl_cmd(PDC_OP_MPC, 0, PDC_MPC_ZQ_START), fw.cl_wait(zq_wait),
+                       fw.cl_cmd(PDC_OP_MPC, 0, PDC_MPC_ZQ_LATCH), fw.cl_wait(zq_lat),
+                       fw.cl_cmd(PDC_OP_SRE, 0, 0), fw.cl_cmd(PDC_OP_SRX, 0, 0), lp_end()});
+      foreach (dev[c]) begin
+        refabs[c] = dev[c].op_count[PDC_OP_REFAB];
+        sres[c] = dev[c].op_count[PDC_OP_SRE];
+        srxs[c] = dev[c].op_count[PDC_OP_SRX];
+      end
+      start = dfi[0].cycle;
+      cov_list_retrain("RETRAIN_DONE after the list");
+      cov_list_status();
       foreach (dev[c]) begin
         $display("ch %0d: list from cycle %0d, %0d REFAB, %0d SRE, %0d SRX", c, start,
                  dev[c].op_count[PDC_OP_REFAB] - refabs[c], dev[c].op_count[PDC_OP_SRE] - sres[c],
@@ -227,34 +242,20 @@
                           dev[c].op_count[PDC_OP_SRX] - srxs[c] == 1, "cov",
                           "list commands missing on the device", $sformatf("ch %0d", c));
       end
-      fw.clear_interrupts(status);
-      random_traffic(20);
-      wait_idle();
+      cov_list_end();
     endtask
 
     // Nine REFABs in a retraining list. The first seven take the debt to seven rounds below
     // zero, and the last two each wait about one TREFI for room, so every bank of the device
     // stays at or above -8 (the device model fails below it) and the list still completes.
     task test_cov_list_refabs();
-      logic [31:0] status, list_status;
       logic [31:0] refab = fw.cl_cmd(PDC_OP_REFAB, 0, 0);
       int refabs[2];
-      bit seen;
-      lp_bring_up();
-      set_backpressure(100, 0);
-      random_traffic(10);
-      wait_idle();
-      lp_program_retrain('{fw.cl_cmd(PDC_OP_PREAB, 0, 0), refab, refab, refab, refab, refab, refab,
-                           refab, refab, refab, lp_end()});
+      cov_list_start('{fw.cl_cmd(PDC_OP_PREAB, 0, 0), refab, refab, refab, refab, refab, refab,
+                       refab, refab, refab, lp_end()});
       foreach (dev[c]) refabs[c] = dev[c].op_count[PDC_OP_REFAB];
-      fw.write(PDC_REG_CTRL, 32'(1 << PDC_CTRL_RETRAIN_REQ_LSB));
-      lp_wait_int(PDC_INT_STATUS_RETRAIN_DONE_LSB, 20000, "RETRAIN_DONE after nine REFABs", seen);
-      fw.read(PDC_REG_LIST_STATUS, list_status);
-      lp_int_status(status);
-      pdc_report::check(!status[PDC_INT_STATUS_LIST_ERR_LSB] &&
-                        list_status[PDC_LIST_STATUS_ERR_CODE_MSB:PDC_LIST_STATUS_ERR_CODE_LSB] == 0,
-                        "cov", "list error in the retraining list",
-                        $sformatf("INT_STATUS %h LIST_STATUS %h", status, list_status));
+      cov_list_retrain("RETRAIN_DONE after nine REFABs");
+      cov_list_status();
       foreach (dev[c]) begin
         $display("ch %0d: %0d REFAB, device debt %0d..%0d", c,
                  dev[c].op_count[PDC_OP_REFAB] - refabs[c], dev[c].debt_min, dev[c].debt_max);
@@ -264,30 +265,22 @@
                           "list REFABs did not reach the floor of -8 per bank",
                           $sformatf("ch %0d device debt down to %0d", c, dev[c].debt_min));
       end
-      fw.clear_interrupts(status);
-      random_traffic(20);
-      wait_idle();
+      cov_list_end();
     endtask
 
     // The same phases with one REFAB. MRW and MPC keep the phase after it because TMRW and
     // TMRD are even, and a wait puts SRE back in phase 0, so SRX follows TSR into phase 1.
     task test_cov_list_one_refab();
-      logic [31:0] status, list_status;
       longint mrw1_clock[2][$], mrw2_clock[2][$];
       bit list_done = 0;
       int zq_wait = (sets[0].tzqcal + 1) / 2 + 8;
       int zq_lat = (sets[0].tzqlat + 1) / 2 + 4;
       int refabs[2], mpcs[2], srxs[2];
-      bit seen;
-      lp_bring_up();
-      set_backpressure(100, 0);
-      random_traffic(10);
-      wait_idle();
-      lp_program_retrain('{fw.cl_cmd(PDC_OP_PREAB, 0, 0), fw.cl_cmd(PDC_OP_REFAB, 0, 0),
-                           fw.cl_cmd(PDC_OP_MRW1, 13, 8'h00), fw.cl_cmd(PDC_OP_MRW1, 13, 8'h00),
-                           fw.cl_cmd(PDC_OP_MPC, 0, PDC_MPC_ZQ_START), fw.cl_wait(zq_wait),
-                           fw.cl_cmd(PDC_OP_MPC, 0, PDC_MPC_ZQ_LATCH), fw.cl_wait(zq_lat),
-                           fw.cl_cmd(PDC_OP_SRE, 0, 0), fw.cl_cmd(PDC_OP_SRX, 0, 0), lp_end()});
+      cov_list_start('{fw.cl_cmd(PDC_OP_PREAB, 0, 0), fw.cl_cmd(PDC_OP_REFAB, 0, 0),
+                       fw.cl_cmd(PDC_OP_MRW1, 13, 8'h00), fw.cl_cmd(PDC_OP_MRW1, 13, 8'h00),
+                       fw.cl_cmd(PDC_OP_MPC, 0, PDC_MPC_ZQ_START), fw.cl_wait(zq_wait),
+                       fw.cl_cmd(PDC_OP_MPC, 0, PDC_MPC_ZQ_LATCH), fw.cl_wait(zq_lat),
+                       fw.cl_cmd(PDC_OP_SRE, 0, 0), fw.cl_cmd(PDC_OP_SRX, 0, 0), lp_end()});
       foreach (dev[c]) begin
         refabs[c] = dev[c].op_count[PDC_OP_REFAB];
         mpcs[c] = dev[c].op_count[PDC_OP_MPC];
@@ -311,8 +304,7 @@
         end
       join_none
 
-      fw.write(PDC_REG_CTRL, 32'(1 << PDC_CTRL_RETRAIN_REQ_LSB));
-      lp_wait_int(PDC_INT_STATUS_RETRAIN_DONE_LSB, 20000, "RETRAIN_DONE after the list", seen);
+      cov_list_retrain("RETRAIN_DONE after the list");
       list_done = 1;
 
       // The second part goes exactly two nCK after the first.
@@ -333,47 +325,26 @@
                                         mrw1_clock[c][i], mrw2_clock[c][i]));
         end
       end
-      fw.read(PDC_REG_LIST_STATUS, list_status);
-      lp_int_status(status);
-      pdc_report::check(!status[PDC_INT_STATUS_LIST_ERR_LSB] &&
-                        list_status[PDC_LIST_STATUS_ERR_CODE_MSB:PDC_LIST_STATUS_ERR_CODE_LSB] == 0,
-                        "cov", "list error in the retraining list",
-                        $sformatf("INT_STATUS %h LIST_STATUS %h", status, list_status));
+      cov_list_status();
       foreach (dev[c])
         pdc_report::check(dev[c].op_count[PDC_OP_REFAB] - refabs[c] >= 1 &&
                           dev[c].op_count[PDC_OP_MPC] - mpcs[c] >= 2 &&
                           dev[c].op_count[PDC_OP_SRX] - srxs[c] == 1, "cov",
                           "list commands missing on the device", $sformatf("ch %0d", c));
-      fw.clear_interrupts(status);
-      random_traffic(20);
-      wait_idle();
+      cov_list_end();
     endtask
 
     // A ZQ start right after a REFAB, so TRFCAB puts it in phase 1
     task test_cov_list_mpc();
-      logic [31:0] status, list_status;
       int zq_wait = (sets[0].tzqcal + 1) / 2 + 8;
       int zq_lat = (sets[0].tzqlat + 1) / 2 + 4;
-      bit seen;
-      lp_bring_up();
-      set_backpressure(100, 0);
-      random_traffic(10);
-      wait_idle();
-      lp_program_retrain('{fw.cl_cmd(PDC_OP_PREAB, 0, 0), fw.cl_cmd(PDC_OP_REFAB, 0, 0),
-                           fw.cl_cmd(PDC_OP_MPC, 0, PDC_MPC_ZQ_START), fw.cl_wait(zq_wait),
-                           fw.cl_cmd(PDC_OP_MPC, 0, PDC_MPC_ZQ_LATCH), fw.cl_wait(zq_lat),
-                           lp_end()});
-      fw.write(PDC_REG_CTRL, 32'(1 << PDC_CTRL_RETRAIN_REQ_LSB));
-      lp_wait_int(PDC_INT_STATUS_RETRAIN_DONE_LSB, 20000, "RETRAIN_DONE after the list", seen);
-      fw.read(PDC_REG_LIST_STATUS, list_status);
-      lp_int_status(status);
-      pdc_report::check(!status[PDC_INT_STATUS_LIST_ERR_LSB] &&
-                        list_status[PDC_LIST_STATUS_ERR_CODE_MSB:PDC_LIST_STATUS_ERR_CODE_LSB] == 0,
-                        "cov", "list error in the retraining list",
-                        $sformatf("INT_STATUS %h LIST_STATUS %h", status, list_status));
-      fw.clear_interrupts(status);
-      random_traffic(20);
-      wait_idle();
+      cov_list_start('{fw.cl_cmd(PDC_OP_PREAB, 0, 0), fw.cl_cmd(PDC_OP_REFAB, 0, 0),
+                       fw.cl_cmd(PDC_OP_MPC, 0, PDC_MPC_ZQ_START), fw.cl_wait(zq_wait),
+                       fw.cl_cmd(PDC_OP_MPC, 0, PDC_MPC_ZQ_LATCH), fw.cl_wait(zq_lat),
+                       lp_end()});
+      cov_list_retrain("RETRAIN_DONE after the list");
+      cov_list_status();
+      cov_list_end();
     endtask
 
     // Power-down after a single idle cycle, with single reads arriving at random gaps, so
@@ -426,10 +397,7 @@
           master[p].queue(make(1, lp_address(i % 2, i / 2, 80 + p, 2 * (i % 8)), 1));
       end
       wait_cycles(800);
-      waiting_rd = '{0, 0};
-      waiting_wr = '{0, 0};
-      foreach (age.rd_wait[key]) waiting_rd[key >> 28] += age.rd_wait[key].size();
-      foreach (age.wr_wait[key]) waiting_wr[key >> 28] += age.wr_wait[key].size();
+      count_waiting(waiting_rd, waiting_wr);
       for (int c = 0; c < 2; c++)
         $display("fill: ch%0d %0d reads and %0d writes wait for the device", c, waiting_rd[c],
                  waiting_wr[c]);
@@ -458,10 +426,7 @@
       end
       random_traffic(40);
       wait_cycles(300);
-      waiting_rd = '{0, 0};
-      waiting_wr = '{0, 0};
-      foreach (age.rd_wait[key]) waiting_rd[key >> 28] += age.rd_wait[key].size();
-      foreach (age.wr_wait[key]) waiting_wr[key >> 28] += age.wr_wait[key].size();
+      count_waiting(waiting_rd, waiting_wr);
       for (int c = 0; c < 2; c++)
         $display("wake: ch%0d %0d reads and %0d writes wait for the device", c, waiting_rd[c],
                  waiting_wr[c]);
@@ -478,7 +443,6 @@
     // display port the read queues stop four entries short of full, so the display variant
     // puts every port in the display class to fill them.
     task test_cov_reset_queues_full(bit display);
-      logic [31:0] data;
       longint accepted_rd, accepted_wr;
       int release_gap;
       int waiting_rd[2], waiting_wr[2];
@@ -516,10 +480,7 @@
       end
       wait_cycles(200);
 
-      waiting_rd = '{0, 0};
-      waiting_wr = '{0, 0};
-      foreach (age.rd_wait[key]) waiting_rd[key >> 28] += age.rd_wait[key].size();
-      foreach (age.wr_wait[key]) waiting_wr[key >> 28] += age.wr_wait[key].size();
+      count_waiting(waiting_rd, waiting_wr);
       foreach (master[p]) begin
         $display("fill: %s %0d reads, %0d writes outstanding", master[p].name, master[p].rd_out,
                  master[p].wr_out);
@@ -527,13 +488,7 @@
                           master[p].wr_out == PDC_WR_OUTSTANDING, "reset",
                           "port not at its outstanding limits", master[p].name);
       end
-      for (int c = 0; c < 2; c++) begin
-        $display("fill: ch%0d %0d read and %0d write granules wait for the device", c,
-                 waiting_rd[c], waiting_wr[c]);
-        pdc_report::check(waiting_rd[c] >= PDC_RDQ_DEPTH && waiting_wr[c] >= PDC_WRQ_DEPTH,
-                          "reset", "fill left room in the queues",
-                          $sformatf("ch%0d reads %0d writes %0d", c, waiting_rd[c], waiting_wr[c]));
-      end
+      check_queues_full(waiting_rd, waiting_wr);
 
       // the update ends, traffic resumes and the reset follows
       for (int c = 0; c < 2; c++) begin
@@ -544,18 +499,8 @@
       release_gap = $urandom_range(40, 10);
       wait_cycles(release_gap);
       $display("controller reset %0d cycles after the update ended", release_gap);
-      @(negedge sys.clk);
-      sys.rst_n = 0;
-      check_quiet = 1;
-      foreach (master[p]) master[p].reset();
-      wait_cycles(2);
-      drain_device_logs();
-      sb.controller_reset();
-      age.clear();
-      dev_initialized = 0;
-      fw.read(PDC_REG_ID, data);
-      pdc_report::check(fw.last_slverr, "reset", "APB access in controller reset without PSLVERR",
-                        $sformatf("ID %h", data));
+      assert_controller_reset();
+      check_apb_in_reset();
       release_hold();
       foreach (master[p]) begin
         master[p].rd_limit = 40;
@@ -575,11 +520,7 @@
       accepted_wr = master[1].wr_out ? master[1].b_q[0].t_accept : -1;
       $display("controller reset released at %0d: AR accepted at %0d, AW at %0d", reset_release,
                accepted_rd, accepted_wr);
-      pdc_report::check(accepted_rd >= 0 && accepted_rd <= reset_release + 4 &&
-                        accepted_wr >= 0 && accepted_wr <= reset_release + 4, "reset",
-                        "request not accepted in the first cycle after reset",
-                        $sformatf("release %0d AR %0d AW %0d", reset_release, accepted_rd,
-                                  accepted_wr));
+      check_first_accepts(accepted_rd, accepted_wr);
       for (int c = 0; c < 2; c++)
         pdc_report::check(dfi[c].dfi_reset_n !== 1'b1, "reset", "dfi_reset_n high after reset",
                           $sformatf("ch %0d", c));
