@@ -1430,7 +1430,10 @@ the arbiter starts no closing PREAB while the flag is shown, even when the refre
 in that cycle. Such a PREAB would reach the device under the list's ctrlupd handshake.
 
 The periodic engine takes a separate grant for each half of ZQ calibration and of the oscillator
-run, so traffic goes on during TZQCAL and TOSCRUN. Its MR4 and oscillator reads are told apart
+run, so traffic goes on during TZQCAL and TOSCRUN. It asks for the second grant only when the
+wait of the set at the first half and the wait of the set in force have both run. The engine
+holds a ZQ latch to the larger of the two after a switch, and a grant taken earlier would keep
+the channel, refresh included, with nothing to send. Its MR4 and oscillator reads are told apart
 from list reads by the order of issue, and they never reach ``MRR_DATAn``.
 
 A handshake timeout in a list or a switch leaves both channels owned by the sequencer, so no

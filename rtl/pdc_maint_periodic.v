@@ -82,11 +82,13 @@ module pdc_maint_periodic (
   reg [15:0] per_count;
   reg per_late_q;
 
-  // A switch can fall between the two halves, so the wait is compared with the set in force
-  // rather than loaded at the first half. The timing engine still counts TZQCAL of the set at
-  // the ZQ start, so the latch waits for the longer of the two.
+  // A switch or a timing load can fall between the two halves. The timing engine counts the
+  // wait of the set at the first half, so we ask for the channel again only when both that
+  // wait and the wait of the set in force have run. Asking earlier would hold the channel,
+  // refresh included, with nothing to send.
+  reg  [15:0] per_wait_q;
   wire [15:0] per_wait = (per_task == TASK_ZQ) ? zq_wait : osc_wait;
-  wire per_waited = (per_elapsed >= per_wait);
+  wire per_waited = (per_elapsed >= per_wait) && (per_elapsed >= per_wait_q);
 
   wire [15:0] drift = (per_osc >= per_base) ? (per_osc - per_base) : (per_base - per_osc);
   wire last_cmd = (per_task != TASK_OSC) || !per_phase || (per_step == 2'd2);
@@ -133,6 +135,7 @@ module pdc_maint_periodic (
       per_op        <= PDC_OP_NOP;
       per_arg       <= {`PDC_ROW_W{1'b0}};
       per_elapsed   <= 16'd0;
+      per_wait_q    <= 16'd0;
       per_expect    <= 2'd0;
       per_got       <= 1'b0;
       per_osc       <= 16'd0;
@@ -240,8 +243,9 @@ module pdc_maint_periodic (
                 per_req   <= 1'b0;
                 per_state <= PER_IDLE;
               end else begin
-                per_req   <= 1'b0;
-                per_state <= PER_WAIT;
+                per_req    <= 1'b0;
+                per_wait_q <= per_wait;
+                per_state  <= PER_WAIT;
               end
             end
           end
