@@ -31,7 +31,7 @@
     int refresh_probe_max_code[2];
     longint refresh_probe_alarm_from[2] = '{-1, -1};
 
-    localparam logic [31:0] PROBE_INT_ERRORS = 32'h0000_383a;
+    localparam logic [31:0] REFRESH_PROBE_INT_ERRORS = 32'h0000_383a;
 
     static function int refresh_probe_max(int a, int b);
       return (a > b) ? a : b;
@@ -356,9 +356,9 @@
       fw.expect_reg(PDC_REG_REF_CTRL, cfg.word((PDC_REG_REF_CTRL - 12'h020) / 4), "REF_CTRL");
       fw.expect_reg(PDC_REG_REF_CTRL2, cfg.word((PDC_REG_REF_CTRL2 - 12'h020) / 4), "REF_CTRL2");
       fw.expect_reg(PDC_REG_REF_RATE, cfg.ref_rate, "REF_RATE");
-      fw.write(PDC_REG_INT_ENABLE, PROBE_INT_ERRORS);
+      fw.write(PDC_REG_INT_ENABLE, REFRESH_PROBE_INT_ERRORS);
       fw.read(PDC_REG_INT_STATUS, status);
-      pdc_report::check((status & PROBE_INT_ERRORS) == 0, "probe", "error interrupt after the init list",
+      pdc_report::check((status & REFRESH_PROBE_INT_ERRORS) == 0, "probe", "error interrupt after the init list",
                         $sformatf("INT_STATUS %h", status));
       set_backpressure(90, 10);
 
@@ -389,7 +389,7 @@
       // end of run
       foreach (dev[c]) refresh_probe_check_reads(c, last_cycle);
       fw.read(PDC_REG_INT_STATUS, status);
-      pdc_report::check((status & PROBE_INT_ERRORS) == 0, "probe", "error interrupt at the end",
+      pdc_report::check((status & REFRESH_PROBE_INT_ERRORS) == 0, "probe", "error interrupt at the end",
                         $sformatf("INT_STATUS %h", status));
       foreach (dev[c]) begin
         bit alarm = status[PDC_INT_STATUS_MR4_ALARM_LSB + c];
