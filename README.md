@@ -121,10 +121,12 @@ RTL of this release unless the row names an earlier commit.
 | Same-address ordering, line entries with masks, four read and four write entries | proved | unbounded | `make formal` |
 | Timing engine, a held command legal again within its bound from the timing set, every bank and the channel | proved | unbounded, at the three test timing sets and at any fields up to 7 nCK | `make formal` |
 | Promotion, every entry promoted exactly at `CAP - LEAD`, at most 3 of its own queue and 4 of the other ahead | proved | unbounded, four read and four write entries | `make formal` |
+| Scheduler age cap, one port and banks 0 and 1, entries queued first | proved | open: not decided at depth 181 within 40 minutes (run by hand) | `make formal FORMAL_PROOFS=pdc_sched:cap:abc-bmc3:181:pass` |
 | Scheduler progress with the engine's bounds assumed | proved | not closed: no counterexample to step 31 (bmc), induction fails at depth 20 (run by hand) | `sby -f pdc_sched_progress.sby` in `formal/` |
 | Read return, every slot once in split order | proved | bounded at depth 11 | `make formal` |
 | Scheduler alone on ASAP7, setup at WC before placement | 468.75 MHz (2.133 ns) | +9.2 ps (port path from `wrq_gmask` to `sch_rd_issue`, 19 levels), no failing endpoint of 10,219; paths from `rdq_gmask` into the grant +107.9 ps at 30 levels, register paths +632.8 ps at up to 29 levels; hold at BC +28.8 ps | `make synth sta DESIGN_NAME=pdc_sched FLOW_VARIANT=pdc_sched` |
 | Admission alone on ASAP7, setup at WC before placement | 468.75 MHz (2.133 ns) | +246.0 ps, no failing endpoint (32,464 cells); hold at BC +37.0 ps | `make synth sta DESIGN_NAME=pdc_admit FLOW_VARIANT=pdc_admit` |
+| Bank and timing engine alone on ASAP7, setup at WC before placement | 468.75 MHz (2.133 ns) | +897.5 ps, no failing endpoint (40,756 cells); hold at BC +34.1 ps; recovery +1,500.3 ps and removal +78.4 ps | `make synth sta DESIGN_NAME=pdc_bank_timing FLOW_VARIANT=pdc_bank_timing` |
 | Whole pdc_top before placement, commit a45986e (before this release's fixes) | 468.75 MHz | setup +466.4 ps at WC, no failing endpoint of 134,300 (867,115 cells); clk and pclk crossing +1,069.6 ps under its bound of one clk period; removal +76.3 ps at BC; hold -1.7 ps at BC on 128 write-buffer macro pins; recovery not meaningful before the reset nets are buffered | `make synth sta` |
 | Layout of single units, after routing | no negative slack at WC and BC, every net routed, no DRC violation | fourteen units pass, three of them with timed reset release, table below | `make pnr UNIT=<unit>` |
 | Gate-level reset from X, whole pdc_top netlist of commit 568a8d8 | every control output known | pass | `make gate-reset` |
@@ -169,13 +171,14 @@ is marked "not timed" was laid out while the reset ports were still a false path
 | pdc_apb_cdc | 798 | 94 | 48.7% | +1,159.8 | +27.5 | +1,342.1 and +31.0 | 872 of 872 | 0 | this release |
 | pdc_addr_map | 442 | 44 | 2.4% | +381.9 | +106.7 | not timed | 576 of 576 | 0 | this release |
 | pdc_freq_chg | 597 | 70 | 3.8% | +1,046.3 | +36.4 | not timed | 640 of 640 | 0 | this release |
-| pdc_qos | 1,766 | 200 | 10.9% | +341.5 | +42.9 | not timed | 1,861 of 1,861 | 0 | this release |
-| pdc_chan_arb | 1,223 | 144 | 47.6% | +499.1 | +43.8 | not timed | 1,408 of 1,408 | 0 | this release |
+| pdc_qos | 1,766 | 200 | 10.9% | +348.3 | +42.7 | +1,340.1 and +110.0 | 1,861 of 1,861 | 0 | this release |
+| pdc_chan_arb | 1,223 | 144 | 47.6% | +497.2 | +43.5 | +1,239.1 and +106.6 | 1,408 of 1,408 | 0 | this release |
 | pdc_power | 2,404 | 308 | 16.9% | +455.8 | +30.9 | +1,192.8 and +105.6 | 2,610 of 2,610 | 0 | this release |
 | pdc_dfi_if | 17,665 | 2,321 | 43.0% | +486.7 | +27.3 | +939.5 and +83.5 | 18,220 of 18,220 | 0 | this release |
 | pdc_admit | 20,818 | 3,095 | 43.0% | +43.7 | +34.1 | not timed | 22,279 of 22,279 | 0 | previous release |
 | pdc_regs | 34,465 | 4,261 | 43.1% | +126.7 | +30.6 | not timed | 34,425 of 34,425 | 0 | previous release |
-| pdc_maint, with its periodic unit | 4,775 | 568 | 24.9% | +496.1 | +37.0 | not timed | 5,049 of 5,049 | 0 | earlier RTL of this release |
+| pdc_maint, with its periodic unit | 4,719 | 565 | 24.8% | +504.8 | +37.1 | +1,031.8 and +100.8 | 4,991 of 4,991 | 0 | earlier RTL of this release (before the ZQ wait change) |
+| pdc_sched_phase | 1,339 | 155 | 45.3% | +254.8 | +39.9 | +1,299.3 and +104.6 | 1,466 of 1,466 | 0 | this release |
 
 pdc_addr_map has no clock, so it is timed against a virtual clock. Its die and those of
 pdc_freq_chg, pdc_qos, pdc_power and pdc_maint are sized by their pins.
@@ -199,21 +202,27 @@ pdc_freq_chg, pdc_qos, pdc_power and pdc_maint are sized by their pins.
 - A forced miss closes its row after two column grants to the bank even when older promoted
   hits remain, which then reopen it. The limit of two was not tuned.
 - The age cap is proved by parts only for the timing engine and promotion. The scheduler's part
-  does not close (its induction needs invariants over candidacy, pick and batch state), so the
-  cap as a whole rests on simulation.
+  does not close (its induction needs invariants over candidacy, pick and batch state), and its
+  bounded cap task at LEAD 172 and CAP 177 (depth 181, one port, two banks) was not decided
+  within 40 minutes, so the cap as a whole rests on simulation.
 - The read-return proof is bounded at depth 11 and does not reach the second return of a slot
   (cycle 15). Its induction closes for seven of nine parts only.
-- `ch_refresh_room_sr` fails: when per-bank refresh cannot follow the rate and the debt stays at
-  `URGENT` or above on an idle channel, the scheduler never reports idle, so the power manager
-  never asks for self-refresh. PHY updates and maintenance in the same state are served.
-- `top_limits_phyupd_starved` at seeds 1 to 3 and `top_limits_mr4_starved` at seed 1 end with
-  `REF_OVERFLOW` set. With `AB_THRESH` one below `POSTPONE` at four times the refresh rate, the
-  debt passes `POSTPONE` while a REFAB waits for its precharge. The PHY update and the MR4 reads
-  are served, and the device's deadlines hold.
-- The scheduler proofs of `formal/pdc_sched.sby` run at LEAD 140 and CAP 145, from the LEAD rule
-  without the second column's two cycles (156 and 161 with them).
-- The pick's last-column register still takes dropped column grants, so a dropped column can hold
-  its bank group out of phase 0 for one cycle more than needed.
+- `top_probe_refresh` seed 2 fails: the MR4 read at the end of the init list waits about 440
+  cycles for the `SEQ_DEBT` room, and meanwhile refresh counts at code 0 while the device runs at
+  a quarter of the interval, so the device's debt passes `POSTPONE` (53 against 52).
+- `top_probe_timing` seed 4 fails: a WR with auto-precharge sent before a `TIMING_LOAD` that
+  raises TRPPB precharges after the copy, and the next ACT keeps the old TRPPB (25 nCK against
+  33). The specification does not say which set such a precharge follows.
+- `top_probe_timing` seed 5 fails on the tree before the periodic engine's ZQ wait change and was
+  not run after it: a switch between the ZQ start and latch held the channel for about 5,400
+  cycles with nothing sent, and a bank's refresh debt passed 8.
+- A pending `TIMING_LOAD` lands only once both channels are idle, so under sustained traffic it
+  never lands, and the specification gives no bound for it. With `AB_THRESH` 0, per-bank refresh
+  and a rate that per-bank refresh cannot follow, the debt still overflows, which the write
+  checks accept.
+- The specification gives no time bound for a request that waits for refresh room. Near
+  `SEQ_DEBT` = `POSTPONE` + `PULLIN` the wait can reach one refresh round (a PHY update waited
+  1,633 cycles in `top_probe_refresh` seed 5).
 - Two `TIMING_LOAD`s of another TREFIPB less than 45 cycles apart lose the first correction
   of the interval (a bound assertion reports it). A load inside a switch handshake is untested.
 - The residual offset between the controller's and the device's round boundary after an MR4
