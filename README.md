@@ -128,7 +128,7 @@ RTL of this release unless the row names an earlier commit.
 | Admission alone on ASAP7, setup at WC before placement | 468.75 MHz (2.133 ns) | +246.0 ps, no failing endpoint (32,464 cells); hold at BC +37.0 ps | `make synth sta DESIGN_NAME=pdc_admit FLOW_VARIANT=pdc_admit` |
 | Bank and timing engine alone on ASAP7, setup at WC before placement | 468.75 MHz (2.133 ns) | +897.5 ps, no failing endpoint (40,756 cells); hold at BC +34.1 ps; recovery +1,500.3 ps and removal +78.4 ps | `make synth sta DESIGN_NAME=pdc_bank_timing FLOW_VARIANT=pdc_bank_timing` |
 | Whole pdc_top before placement, commit a45986e (before this release's fixes) | 468.75 MHz | setup +466.4 ps at WC, no failing endpoint of 134,300 (867,115 cells); clk and pclk crossing +1,069.6 ps under its bound of one clk period; removal +76.3 ps at BC; hold -1.7 ps at BC on 128 write-buffer macro pins; recovery not meaningful before the reset nets are buffered | `make synth sta` |
-| Layout of single units, after routing | no negative slack at WC and BC, every net routed, no DRC violation | fourteen units pass, three of them with timed reset release, table below | `make pnr UNIT=<unit>` |
+| Layout of single units, after routing | no negative slack at WC and BC, every net routed, no DRC violation | sixteen units pass, nine of them with timed reset release, table below | `make pnr UNIT=<unit>` |
 | Gate-level reset from X, whole pdc_top netlist of commit 568a8d8 | every control output known | pass | `make gate-reset` |
 | top_smoke on the whole pdc_top netlist of commit 568a8d8 | pass | pass at seed 1 (2,230 checks, 0 errors), 18 min from netlist to result | `make gate-smoke` |
 | Gate-level reset from X, routed netlists of pdc_apb_cdc and pdc_power of this release | every control output known | both pass (3 control outputs of pdc_apb_cdc and 9 of pdc_power known for 200 cycles) | `make gate-reset GATE_UNIT=<unit> GATE_STAGE=final` |
@@ -170,7 +170,7 @@ is marked "not timed" was laid out while the reset ports were still a false path
 | pdc_port_wr | 14,290 | 2,025 | 42.3% | +655.2 | +36.4 | not timed | 14,557 of 14,557 | 0 | previous release |
 | pdc_apb_cdc | 798 | 94 | 48.7% | +1,159.8 | +27.5 | +1,342.1 and +31.0 | 872 of 872 | 0 | this release |
 | pdc_addr_map | 442 | 44 | 2.4% | +381.9 | +106.7 | not timed | 576 of 576 | 0 | this release |
-| pdc_freq_chg | 597 | 70 | 3.8% | +1,046.3 | +36.4 | not timed | 640 of 640 | 0 | this release |
+| pdc_freq_chg | 597 | 70 | 3.8% | +1,045.7 | +36.5 | +1,345.8 and +106.3 | 640 of 640 | 0 | this release |
 | pdc_qos | 1,766 | 200 | 10.9% | +348.3 | +42.7 | +1,340.1 and +110.0 | 1,861 of 1,861 | 0 | this release |
 | pdc_chan_arb | 1,223 | 144 | 47.6% | +497.2 | +43.5 | +1,239.1 and +106.6 | 1,408 of 1,408 | 0 | this release |
 | pdc_power | 2,404 | 308 | 16.9% | +455.8 | +30.9 | +1,192.8 and +105.6 | 2,610 of 2,610 | 0 | this release |
@@ -178,6 +178,7 @@ is marked "not timed" was laid out while the reset ports were still a false path
 | pdc_admit | 20,818 | 3,095 | 43.0% | +43.7 | +34.1 | not timed | 22,279 of 22,279 | 0 | previous release |
 | pdc_regs | 34,465 | 4,261 | 43.1% | +126.7 | +30.6 | not timed | 34,425 of 34,425 | 0 | previous release |
 | pdc_maint, with its periodic unit | 4,719 | 565 | 24.8% | +504.8 | +37.1 | +1,031.8 and +100.8 | 4,991 of 4,991 | 0 | earlier RTL of this release (before the ZQ wait change) |
+| pdc_refresh | 5,975 | 723 | 39.6% | +242.1 | +33.1 | +1,069.8 and +97.2 | 6,162 of 6,162 | 0 | this release |
 | pdc_sched_phase | 1,339 | 155 | 45.3% | +254.8 | +39.9 | +1,299.3 and +104.6 | 1,466 of 1,466 | 0 | this release |
 
 pdc_addr_map has no clock, so it is timed against a virtual clock. Its die and those of
@@ -246,11 +247,13 @@ pdc_freq_chg, pdc_qos, pdc_power and pdc_maint are sized by their pins.
 - Scheduler paths reach 30 levels against the 25-level guideline (from the queue state into the
   grant), with positive slack.
 - pdc_rd_return has no layout after two attempts on the previous release (best figure 6,322
-  violations left in detailed routing). pdc_rd_queue, pdc_rd_return, the scheduler units and the
-  units marked "previous release" have no layout of this release's RTL, and only the units marked
-  "this release" in the layout table were laid out with timed reset release, so release 1.0 is
-  not declared. The whole pdc_top was synthesized at the start of this release's changes, and
-  recovery before placement is not meaningful there, because the reset nets are not yet buffered.
+  violations left in detailed routing). pdc_rd_queue, pdc_rd_return, pdc_bank_timing, the pick,
+  issue, grant, page, mode and summary units of the scheduler, and the units marked "previous
+  release" have no layout of this release's RTL. The units marked "not timed" were laid out
+  before reset release was timed, and the routed netlists of this release's layouts went through
+  gate-reset and gate-smoke only for pdc_apb_cdc and pdc_power, so release 1.0 is not declared.
+  The whole pdc_top was synthesized at the start of this release's changes, and recovery before
+  placement is not meaningful there, because the reset nets are not yet buffered.
 - At gate level the top bench leaves out its covergroups and drop count, so `top_regs_drop` and
   the `top_cov_` tests run on the RTL only.
 - The cover point of DSX in phase 1 cannot be hit and is listed in `dv/coverage_known.tsv`.
