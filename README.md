@@ -87,8 +87,8 @@ make lint test elab coverage formal mutants
 still running beside it), coverage and mutants, and prints the time of each. On the final RTL of
 this release, a run from a clean clone with an empty HOME on an 8-core machine with 24 GiB that
 was also running two layouts took 42 s for lint, 60 s for elab and 1,491 s for test (450 passed,
-12 known). Its formal step had passed 10 of 11 tasks, and its coverage and mutants steps had not
-started, when this README was written. `make coverage` on an earlier commit of this release
+12 known) and 2,019 s for formal (11 of 11). Its coverage and mutants steps had not ended when
+this README was written. `make coverage` on an earlier commit of this release
 (before the scheduler, refresh and periodic changes) gave 99.6% of lines, 99.2% of branches and
 88 of 89 cover points. A 2-core machine was not measured.
 Benches are built without Verilator's data-flow optimizer (`-fno-dfg`), which folded the
@@ -129,7 +129,7 @@ RTL of this release unless the row names an earlier commit.
 | Admission alone on ASAP7, setup at WC before placement | 468.75 MHz (2.133 ns) | +246.0 ps, no failing endpoint (32,464 cells); hold at BC +37.0 ps | `make synth sta DESIGN_NAME=pdc_admit FLOW_VARIANT=pdc_admit` |
 | Bank and timing engine alone on ASAP7, setup at WC before placement | 468.75 MHz (2.133 ns) | +897.5 ps, no failing endpoint (40,756 cells); hold at BC +34.1 ps; recovery +1,500.3 ps and removal +78.4 ps | `make synth sta DESIGN_NAME=pdc_bank_timing FLOW_VARIANT=pdc_bank_timing` |
 | Whole pdc_top before placement, commit a45986e (before this release's fixes) | 468.75 MHz | setup +466.4 ps at WC, no failing endpoint of 134,300 (867,115 cells); clk and pclk crossing +1,069.6 ps under its bound of one clk period; removal +76.3 ps at BC; hold -1.7 ps at BC on 128 write-buffer macro pins; recovery not meaningful before the reset nets are buffered | `make synth sta` |
-| Layout of single units, after routing | no negative slack at WC and BC, every net routed, no DRC violation | sixteen units pass, nine of them with timed reset release, table below | `make pnr UNIT=<unit>` |
+| Layout of single units, after routing | no negative slack at WC and BC, every net routed, no DRC violation | seventeen units pass, ten of them with timed reset release, table below | `make pnr UNIT=<unit>` |
 | Gate-level reset from X, whole pdc_top netlist of commit 568a8d8 | every control output known | pass | `make gate-reset` |
 | top_smoke on the whole pdc_top netlist of commit 568a8d8 | pass | pass at seed 1 (2,230 checks, 0 errors), 18 min from netlist to result | `make gate-smoke` |
 | Gate-level reset from X, routed netlists of pdc_apb_cdc and pdc_power of this release | every control output known | both pass (3 control outputs of pdc_apb_cdc and 9 of pdc_power known for 200 cycles) | `make gate-reset GATE_UNIT=<unit> GATE_STAGE=final` |
@@ -180,10 +180,12 @@ is marked "not timed" was laid out while the reset ports were still a false path
 | pdc_regs | 34,465 | 4,261 | 43.1% | +126.7 | +30.6 | not timed | 34,425 of 34,425 | 0 | previous release |
 | pdc_maint, with its periodic unit | 4,719 | 565 | 24.8% | +504.8 | +37.1 | +1,031.8 and +100.8 | 4,991 of 4,991 | 0 | earlier RTL of this release (before the ZQ wait change) |
 | pdc_refresh | 5,975 | 723 | 39.6% | +242.1 | +33.1 | +1,069.8 and +97.2 | 6,162 of 6,162 | 0 | this release |
+| pdc_sched_issue | 6,875 | 632 | 8.2% | +6.5 | +38.0 | +1,370.9 and +111.3 | 9,891 of 9,891 | 0 | this release |
 | pdc_sched_phase | 1,339 | 155 | 45.3% | +254.8 | +39.9 | +1,299.3 and +104.6 | 1,466 of 1,466 | 0 | this release |
 
 pdc_addr_map has no clock, so it is timed against a virtual clock. Its die and those of
-pdc_freq_chg, pdc_qos, pdc_power and pdc_maint are sized by their pins.
+pdc_freq_chg, pdc_qos, pdc_power, pdc_refresh, pdc_maint and pdc_sched_issue are sized by their
+pins, which leaves pdc_sched_issue at 8.2% utilization.
 
 ## Known issues
 
@@ -249,7 +251,7 @@ pdc_freq_chg, pdc_qos, pdc_power and pdc_maint are sized by their pins.
   grant), with positive slack.
 - pdc_rd_return has no layout after two attempts on the previous release (best figure 6,322
   violations left in detailed routing). pdc_rd_queue, pdc_rd_return, pdc_bank_timing, the pick,
-  issue, grant, page, mode and summary units of the scheduler, and the units marked "previous
+  grant, page, mode and summary units of the scheduler, and the units marked "previous
   release" have no layout of this release's RTL. The units marked "not timed" were laid out
   before reset release was timed, and the routed netlists of this release's layouts went through
   gate-reset and gate-smoke only for pdc_apb_cdc and pdc_power, so release 1.0 is not declared.
