@@ -87,8 +87,8 @@ make lint test elab coverage formal mutants
 still running beside it), coverage and mutants, and prints the time of each. On the final RTL of
 this release, a run from a clean clone with an empty HOME on an 8-core machine with 24 GiB that
 was also running two layouts took 42 s for lint, 60 s for elab and 1,491 s for test (450 passed,
-12 known), 2,019 s for formal (11 of 11) and 1,554 s for coverage. Its mutants step had not
-ended when this README was written. A 2-core machine was not measured.
+12 known), 2,019 s for formal (11 of 11), 1,554 s for coverage and 105 s for mutants (33
+killed, 2 waived), 3,681 s in all. A 2-core machine was not measured.
 Benches are built without Verilator's data-flow optimizer (`-fno-dfg`), which folded the
 scheduler's reductions into expressions that took g++ 11 GiB for one file.
 
