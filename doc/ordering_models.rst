@@ -1,11 +1,9 @@
 Same-address ordering models
 ============================
 
-We checked the same-address ordering protocol with two Murphi models. They
-were written alongside the queue RTL, and the rule they added (case e) went
-into the RTL afterwards. The message model follows the requests of
-two ports through admission, the queues, the device and the responses, one
-event at a time. The pipeline model follows one channel clock by clock, with
+We check the same-address ordering protocol with two Murphi models. The
+message model follows the requests of two ports through admission, the
+queues, the device and the responses, one event at a time. The pipeline model follows one channel clock by clock, with
 the admission lookup in s1, the queue write in s2, the scheduler, and the
 write buffer with its fetch, forward copy and free. ``make model`` builds and
 runs both with rumur. ``make -C model faults`` runs them again with one rule
@@ -121,7 +119,7 @@ The rules left the following open. We decided them as below, and the models
 check the protocol with these decisions.
 
 * The admission cycle of a granule is its s1 lookup cycle. Once the last granule of a burst has passed s1, its B may be sent, because any read accepted after the B reaches s1 in a later cycle and finds the write in the queue or in flight.
-* A write also compares with the read admitted in the same cycle. If that read enters the read queue, the write takes a dependency bit on the read's new entry. The hazard table names only queue entries and granules of earlier cycles, and without this rule the write can issue before the read (case e below).
+* A write also compares with the read admitted in the same cycle. If that read enters the read queue, the write takes a dependency bit on the read's new entry. The hazard table names only queue entries and granules of earlier cycles, and without this rule the write can issue before the read (see "Compare with the read of the same cycle" below).
 * A write depends on the youngest older matching write only, so each write entry holds one write index. The older writes are already chained behind each other.
 * The lookup compares with unissued entries and in-flight granules only. A write that has issued but is not yet fetched is not compared, because the device orders a later read behind it.
 * A dependency found in s1 in cycle t is masked with the issue vectors of cycles t and t+1, and the entry is written at the end of t+1. From t+2 on, the queue clears it like any other.
@@ -138,9 +136,8 @@ to the scheduler tests.
 
 The pipeline model also shows that the oldest queued entry always has its
 dependencies clear, because every dependency points to an older entry and an
-in-flight entry is younger than every queued one. The queue checkers can
-assert that whenever a queue holds an entry, some entry of the two queues has
-all its dependency bits clear.
+in-flight entry is younger than every queued one. The queue checkers assert
+that the oldest queued entry has all its dependency bits clear.
 
 Counterexamples
 ---------------
@@ -150,8 +147,8 @@ false the models fail as follows. The fault runs search on one thread, so
 they stop on the shortest counterexample and give the same one every time.
 Cycle numbers count from the first admission, A is the one address, and W1,
 W2 and so on are writes in admission order. The traces also contain other
-requests that play no part, which we left out here. Each case is to become a
-directed test.
+requests that play no part, which are left out here. Each case is covered by
+a directed test of the queue testbench, named in the last column.
 
 .. list-table::
    :header-rows: 1
@@ -160,30 +157,37 @@ directed test.
      - Switch
      - Property that failed
      - Steps
+     - Test
    * - Youngest write decides (message model)
      - YOUNGEST_DECIDES
      - read data
      - 5
+     - queues_full_partial
    * - Youngest write decides
      - YOUNGEST_DECIDES
      - forwarded data
      - 4 cycles
+     - queues_full_partial
    * - Clear with issue vectors in the window
      - CLEAR_IN_WINDOW
      - dependency on a free entry
      - 3 cycles
+     - queues_same_cycle
    * - Compare with in-flight granules
      - COMPARE_IN_FLIGHT
      - read data
      - 4 cycles
+     - queues_same_cycle, queues_rising_urgency
    * - Hold write-buffer entry for forwards
      - HOLD_FOR_FORWARDS
      - forwarded data
      - 7 cycles
+     - queues_forward_held
    * - Compare with the read of the same cycle
      - COMPARE_SAME_CYCLE
      - read data
      - 4 cycles
+     - queues_read_write_pair
 
 Youngest write decides
    In the message model, port 0 sends W1 (full) and W2 (partial) to A, and
