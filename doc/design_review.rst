@@ -6,8 +6,8 @@ Concrete cases were worked through it, and each fault that could be shown became
 A second review of the plan added cases R15 to R19, a review of the activation cadence and the
 batch budget added R20 to R23, and a review of the change to line entries added R24 to R29.
 Each row gives the failing case, its severity, the fix in the design and the test or run that
-covers it. The last column says whether that test exists and passes on the current design.
-Every row that is not covered yet is listed in "Pontarlier-DMC", section "Known issues".
+covers it, with its state (pass, or known to fail). A row whose test is known to fail is also
+listed in "Pontarlier-DMC", section "Known issues".
 
 .. list-table::
    :header-rows: 1
@@ -62,7 +62,7 @@ Every row that is not covered yet is listed in "Pontarlier-DMC", section "Known 
      - High
      - Every aligned 64-byte line stays in one bank and row, and activations are placed at
        command-clock granularity (80% activation ceiling).
-     - top_perf_random (runs, misses its 65% target at 45.0%, known issue)
+     - top_perf_random (known at seeds 1 to 3, 45.7 to 49.0% against 65%)
    * - R7
      - A PHY update or maintenance sequence granted with refresh debt at its limit outlasts the
        margin and a deadline is missed. A pending switch let one channel idle while the other
@@ -92,7 +92,7 @@ Every row that is not covered yet is listed in "Pontarlier-DMC", section "Known 
      - Medium
      - Only issued commands are drained. Queued entries stay and resume at the new set point,
        and the age-cap lead covers the switch.
-     - top_perf_switch (passes, 40 to 62 cycles)
+     - top_perf_switch (passes, 48 to 66 cycles at seed 1)
    * - R11
      - The age cap only raised priority. Two aged requests to one bank behind a stream of hits
        issued 38 cycles past the cap.
@@ -107,7 +107,8 @@ Every row that is not covered yet is listed in "Pontarlier-DMC", section "Known 
      - The pick registers a one-hot grant, the field mux and timer loads follow a stage later,
        and the last grant is masked conservatively in the next pick.
      - make synth and make sta. The pick is pipelined behind registered candidacy, and the
-       whole design meets 2.133 ns at WC before placement with +107.2 ps.
+       whole design meets 2.133 ns at WC before placement (figures in "Pontarlier-DMC",
+       section "Measured results").
    * - R13
      - An error write burst admits no granule, so its DECERR B could pass an older good burst's
        B on the same ID.
@@ -154,7 +155,8 @@ Every row that is not covered yet is listed in "Pontarlier-DMC", section "Known 
      - High
      - A display-critical entry may force its bank closed and masks that bank's other column
        commands, as refresh and promoted entries do.
-     - top_display_stream (204 cycles), top_perf_display (318 cycles against 400), both pass
+     - top_display_stream, top_perf_display (both pass, latencies in "Pontarlier-DMC", section
+       "Measured results")
    * - R19
      - presetn falls while an APB write is crossing. The controller side has already seen the
        request and writes a cleared or half-changed address and data into a live register.
@@ -183,15 +185,17 @@ Every row that is not covered yet is listed in "Pontarlier-DMC", section "Known 
        tRRD, tFAW and the second-part slot) as counters loaded from the phases it assigned. The
        issue stage never moves a command, and every drop is counted.
      - Device model under random traffic (passes). The cycle account of the performance tests
-       counts the drops of the scheduler's per-cycle drop count (3 commands dropped in the
-       random window of top_perf_random)
+       counts the drops of the scheduler's per-cycle drop count (none in the random window of
+       top_perf_random at seeds 1 to 3)
    * - R22
      - The budget for random traffic took a change of direction as about 30 nCK. It is 36 nCK
        (32 write to read and 4 read to write), so a round of 20 write and 40 read granules has a
        ceiling of 77%, not 80%.
      - Low
-     - The budget uses the 77% ceiling. The specification recommends ``WR_HI`` 28 and ``WR_LO``
-       8, because write batches shorter than about 16 granules cannot reach the target.
+     - The budget uses the 77% ceiling. The specification recommends ``WR_HI`` 30 and ``WR_LO``
+       16 ("Pontarlier-DMC interface specification", section "Read and write batches"),
+       because a write batch keeps its activations going only while about 16 writes are
+       queued.
      - ch_wr_watermark checks where write batches start and end (passes). The performance
        tests program the recommended values and print the mean batch length in each direction
    * - R23
@@ -216,7 +220,7 @@ Every row that is not covered yet is listed in "Pontarlier-DMC", section "Known 
        every other column command of either direction, and no change of direction, sequence
        or stop comes between the two. Hazards, forwards, promotion and the age cap count an
        entry as issued only at its last column command.
-     - top_line_second_col, ch_line_second_col
+     - top_line_second_col, ch_line_second_col (both pass)
    * - R25
      - The write queue holds 30 to 32 entries. The last WR of a write frees its index while a
        read still forwards from that line of the write buffer, and a new write to another
@@ -224,7 +228,7 @@ Every row that is not covered yet is listed in "Pontarlier-DMC", section "Known 
      - High
      - A write-queue index is freed only when its entry has sent its last column command, its
        line has been fetched and every forward from it is done.
-     - ch_line_free_index, top_line_free_index
+     - ch_line_free_index, top_line_free_index (both pass)
    * - R26
      - A four-beat WRAP read at 0x60 returns its beats from 0x60, 0x00, 0x20 and 0x40. Split
        by lines, the line at 0x40 holds the first and the last beat, so no order of the two
@@ -233,7 +237,8 @@ Every row that is not covered yet is listed in "Pontarlier-DMC", section "Known 
      - An access holds granules that are consecutive in beat order and ascending within one
        line, so a WRAP burst is also split at its wrap point, and the slots return in that
        order.
-     - top_line_wrap and port_wrap (WRAP splits of two and four beats at every start beat)
+     - top_line_wrap and port_wrap, with WRAP splits of two and four beats at every start
+       beat (both pass)
    * - R27
      - The switch sequence named REFab before the precharge of all banks, so with rows open the
        REFab would go to open banks or never become legal.
@@ -241,7 +246,7 @@ Every row that is not covered yet is listed in "Pontarlier-DMC", section "Known 
      - A switch closes every bank with PREAB before its REFab, which is the order of the
        sequence in "Pontarlier-DMC interface specification", section "Frequency change". The
        RTL needed no change.
-     - top_lp_switch_postponed, top_weak_switch_preab
+     - top_lp_switch_postponed, top_weak_switch_preab (both pass)
    * - R28
      - The random test configures no display port, but four read entries were always kept for
        display-critical reads, so the random traffic could use only 44 of the 48 read entries.
@@ -249,14 +254,15 @@ Every row that is not covered yet is listed in "Pontarlier-DMC", section "Known 
      - High
      - The four entries are kept only while a display port is configured. The random figure is
        judged against 65%, and the performance tests print the mean occupancy of each queue.
-     - top_perf_random with the queue occupancy that it prints
+     - top_perf_random prints the queue occupancy (known at seeds 1 to 3 for its utilization,
+       see R6)
    * - R29
      - An urgent refresh blocked ACTs to every bank still due in its round. With per-bank
        refresh in any order that can be all sixteen banks at the start of a round.
      - Medium
      - An urgent refresh chooses one target, a closed bank first, blocks ACTs to that bank
        alone, closes it and refreshes it.
-     - top_ref_urgent_open, ch_ref_urgent_open
+     - top_ref_urgent_open, ch_ref_urgent_open (both pass)
 
 Faults found by tests after the review
 --------------------------------------
@@ -334,18 +340,17 @@ reading of the design showed them, and each was fixed in the design with the tes
      - A promoted or critical read with clear dependencies ends a write batch after its minimum
        even while a flush is pending, and while such a read waits a flush starts a write batch
        only after the minimum read batch.
-     - cap proof of the scheduler, run by hand (passed at depth 149 for the entries queued
-       first at the earlier LEAD 140 and CAP 145, not decided within 40 minutes at depth 181
-       for the current 172 and 177), sched_* and ch_* tests (pass)
+     - sched_early_wr and the age check of every sched and channel test (pass). The cap proof
+       of the scheduler, run by hand, is not decided at depth 181 (see "Pontarlier-DMC
+       verification", section "Scheduler progress").
    * - T9
      - A promoted miss waits for the row of its bank to close, but the forced close gives way to
        every promoted hit of the bank, so younger hits that keep arriving hold the miss for ever.
      - High
      - The forced close goes ahead after two column grants to the bank while it has a forced
        miss.
-     - cap proof of the scheduler, run by hand (passed at depth 149 for the entries queued
-       first at the earlier LEAD 140 and CAP 145, not decided within 40 minutes at depth 181
-       for the current 172 and 177), sched_* and ch_* tests (pass)
+     - sched_agecap_stream, ch_prepb_protect and the age check of every sched and channel
+       test (pass). The cap proof of the scheduler, run by hand, is not decided at depth 181.
    * - T10
      - ``MAINT_MR4`` is 700 and ``PWR_SR_IDLE`` 900. Every periodic MR4 read restarted the power
        manager's idle count, so an idle channel never reached self-refresh, and with power-down
@@ -476,4 +481,5 @@ reading of the design showed them, and each was fixed in the design with the tes
      - Medium
      - The entry cost *C* counts two cycles for the second column, and ``SCHED_AGE`` resets to
        LEAD 9,500 and CAP 10,500, which still promote an entry at an age of 1,000 cycles.
-     - top_reset_full checks the reset values; the age monitor of every top-level test (pass)
+     - top_reset_full checks the reset values, and the age monitor of every top-level test
+       checks the cap (pass)
