@@ -59,9 +59,10 @@ top             pdc_top, four AXI masters, firmware,        the whole controller
 
 The top-level tests fall into groups by prefix. ``top_lp_`` covers power, maintenance and the
 set-point switch, ``top_switch_`` the spacings that a switch leaves running, ``top_verify_`` the
-refresh count against a reference built from the PHY commands, ``top_weak_`` cases found by
-reasoning, ``top_cov_`` the cover points that random traffic does not reach, ``top_reset_`` the
-resets under traffic, ``top_perf_`` the throughput and latency figures, ``top_line_`` the
+refresh count against a reference built from the PHY commands, ``top_limits_`` timing and
+refresh settings at the edge of their range, ``top_probe_`` random refresh settings and random
+timing sets loaded under traffic, ``top_weak_`` cases found by reasoning, ``top_cov_`` the cover
+points that random traffic does not reach, ``top_reset_`` the resets under traffic, ``top_perf_`` the throughput and latency figures, ``top_line_`` the
 accesses of one line (half lines, WRAP splits, narrow merges, unaligned ends, the second
 column) and ``top_soak_`` the long mixed runs. A top test ends by waiting until every write
 granule that the scoreboard holds has reached the device, for at most the age cap, so a write
@@ -82,8 +83,8 @@ before it can be presented, and none of that wait counts.
 The device model checks a spacing that runs across a set-point switch in time, against the
 larger of its values at the two set points. It takes a new refresh rate at the MRR of MR4 that
 returns the code, as a device does. The limits of the debt at ``POSTPONE`` and ``PULLIN`` are
-checked only in the ``top_verify_`` tests, because tests that disable refresh or run list REFABs
-pass them by design.
+checked only in the ``top_verify_`` tests and ``top_probe_refresh``, because tests that disable
+refresh or run list REFABs pass them by design.
 
 The regs bench resets either side of the APB crossing in the middle of an access, but a
 zero-delay simulation never lands a reset inside the setup window of a flop, so it cannot show
@@ -141,19 +142,23 @@ activation  not_sent_current, not_sent_next  a ready bank has such a granule of 
                                              only of the next
 ==========  ===============================  ==============================================================
 
-For example, ``make test TESTS=top_perf_random`` prints for channel 0 (clocks are nCK over the
-20,000 cycles):
+For example, ``make test TESTS=top_perf_random`` prints at seed 1 for channel 0 (clocks are nCK
+over the 20,000 cycles):
 
 .. code-block:: text
 
-    PERF turnaround random ch0 wr_to_rd changes 72 gap 1384 protocol 1368 row_wait 3 other 13 batch_end 996
-    PERF turnaround random ch0 rd_to_wr changes 73 gap 1149 protocol 1095 row_wait 19 other 35 batch_end 636
-    PERF activation random ch0 clocks 40000 act1 5201 spaced 20801 without_act 13998 device 0 no_request 0 row_slot 603 bank_blocked 3534 not_sent_current 5195 not_sent_next 4666
+    PERF turnaround random ch0 wr_to_rd changes 95 gap 2118 protocol 1805 row_wait 145 other 168 batch_end 862
+    PERF turnaround random ch0 wr_to_rd per_change gap 22.3 protocol 19.0 row_wait 1.5 other 1.8 batch_end 9.1
+    PERF turnaround random ch0 rd_to_wr changes 94 gap 2231 protocol 1410 row_wait 781 other 40 batch_end 644
+    PERF turnaround random ch0 rd_to_wr per_change gap 23.7 protocol 15.0 row_wait 8.3 other 0.4 batch_end 6.9
+    PERF activation random ch0 clocks 40000 act1 5290 spaced 21156 without_act 13554 device 0 no_request 0 row_slot 481 bank_blocked 2295 not_sent_current 5548 not_sent_next 5230
 
-So the first column command of a batch comes at the protocol gap, 19 clocks after the last
-write and 15 after the last read, and the time goes into the end of each batch and into ACT1s
-that were allowed and not sent. The idle clocks among the last four writes of a batch are 13.8
-per change, where a batch that ends at one write per cycle would have none.
+So the first read after a write batch comes 22.3 clocks after the last write, against a
+protocol gap of 19.0. The first write after a read batch comes 23.7 clocks after the last read,
+against 15.0, mostly because its row is not yet open (8.3 clocks). The rest of the time goes
+into the end of each batch and into ACT1s that were allowed and not sent. The idle clocks among
+the last four writes of a batch are 9.1 per change, where a batch that ends at one write per
+cycle would have none.
 
 The read-credit account (``PERF credit``) follows every read burst of a port from its AR to
 its last R beat and gives the mean number of bursts in each state: waiting in the port to be
@@ -222,12 +227,11 @@ Formal
 wrapper has four read and four write entries and drives the rest of the channel only as the
 specification allows, and the timing-engine wrapper drives pdc_bank_timing alone with commands
 only where its readiness allows them. An error, a time-out, an undecided proof or an unexpected
-counterexample fails the target. Each property is computed once as a flag in a checker of its own, which the
-wrapper asserts and which is also bound as a concurrent assertion into the queue benches, every
-channel and the top. The scheduler's cap task is not in the default list and runs by hand with
-``make formal FORMAL_PROOFS=pdc_sched:cap:abc-bmc3:181:pass FORMAL_TIMEOUT=3600``. At depth 181
-it gave no answer within 2,400 s on a loaded 8-core machine, so the cap is not proved for the
-LEAD and CAP below.
+counterexample fails the target. Each property is computed once as a flag in a checker of its
+own, which the wrapper asserts and which is also bound as a concurrent assertion into the queue
+benches, every channel and the top. The scheduler's cap task is not in the default list and runs by hand with
+``make formal FORMAL_PROOFS=pdc_sched:cap:abc-bmc3:181:pass FORMAL_TIMEOUT=3600`` (see
+"Scheduler progress").
 
 =================================  ==============================  ====================================  ==================  ======================  ============
 Task                               Units                           Property                              Engine              Result                  Time
@@ -319,11 +323,11 @@ cycles (see below) and ``-S 47`` still finds its counterexample at step 49, whic
 
 A pass would show that every entry written into its queue at step 3, the first that can be
 (one read and one write with one port), sends its RD or WR within 177 cycles for every sequence
-of requests, urgencies and write buffer frees that follows it. The run at depth 181 gave no
-answer within 2,400 s, so for now the cap rests on simulation, where the cap and ``LEAD`` are
-checked in every channel test, ``ch_agecap_lead`` and ``ch_agecap_reopen`` included. Entries
-written later, a second port, more banks and the other timing sets are left to simulation in
-any case.
+of requests, urgencies and write buffer frees that follows it. At depth 181 the run gave no
+answer within 2,400 s on a loaded 8-core machine, so the cap rests on simulation, where the cap
+and ``LEAD`` are checked in every channel test, ``ch_agecap_lead`` and ``ch_agecap_reopen``
+included. Entries written later, a second port, more banks and the other timing sets are left
+to simulation in any case.
 
 The ``lead`` task (``sby -f pdc_sched.sby lead`` in ``formal/``) bounds the wait of the oldest
 promoted entry of each queue that is free to go by R + W + 2C = 52 cycles. It is a lemma and
@@ -358,16 +362,6 @@ The close at step 39 follows a rule of the scheduler. The forced close of the cu
 direction counts only the promoted hits of that direction, so a write hit does not keep its
 row open in a read batch. This close was picked in step 38, the last cycle of the read batch,
 and goes out as the channel turns to writes.
-
-The requests of the channel test ``ch_agecap_reopen``, replayed in the wrapper with urgencies
-and write buffer frees left free, show a fault of the scheduler. The PREpb of bank 9 at cycle
-40 comes from the write queue's row pick. Write 2 (bank 9, row 1), not yet promoted, took a
-plain PREpb candidacy in cycle 38, the last cycle of the read batch. A plain close needs the
-bank to have no hits of the current direction, and bank 9 had none among the reads. The channel
-turned to writes in cycle 39, and the pick granted the PREpb from that candidacy, although the
-oldest promoted write hit row 0 of bank 9. ``ch_prepb_protect`` replays those requests at the
-1600 MT/s set, checks every queue PREpb against the promoted hits of its own direction, and is
-known to fail at cycle 56.
 
 Scheduler progress by parts
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
