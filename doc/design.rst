@@ -116,13 +116,7 @@ The channel side of the same bundle has the ``ch_`` prefix and holds the four po
 port *p* in bits ``[p*W +: W]`` (``ch_rd_line``, ``ch_rd_gmask``, ``ch_rd_slot`` of 10 bits per
 port, ``ch_wr_data`` of 512 bits per port, and so on).
 
-An access holds granules that are consecutive in the burst's beat order and ascending within
-its line. A burst is split at every line boundary and, for WRAP, also at its wrap point, so a
-burst that starts or ends in the middle of a line gives a one-granule access there. For
-example, a four-beat WRAP read at 0x60 gives line 0x40 with granule 1, then line 0x00 with both
-granules, then line 0x40 with granule 0, and the slots return to R in that order. A read access
-is sent only after a slot has been reserved for each of its granules. A write access is sent
-once every granule of its line that the burst touches has been assembled.
+How a burst is cut into accesses is described in "Port side" below.
 
 pdc_port_wr counts accesses handed to the channels and accesses admitted (``adm_wr_done`` of
 both channels, up to two a cycle). When a burst's last access has been handed over it records
@@ -149,22 +143,16 @@ Device data is never stalled. Each port's pdc_rd_return writes device data of ch
 RAM for channel c first, and keeps forwarded data in a two-entry skid buffer per channel, written
 into the RAM when the port is free.
 
-Slot reservation is inside the port side: pdc_port_rd takes a free slot of the target channel's
-RAM from its pdc_rd_return before the granule request is sent, and tells the tracker which burst
-and which position the slot belongs to.
-
 Inside a channel
 ----------------
 
 Admission and queues
 ~~~~~~~~~~~~~~~~~~~~
 
-pdc_admit picks at most one read and one write access a cycle from the holding registers
-(stage ``_s0``). The class order is display, then ports waiting at admission longer than
-``QOS_ADMIT_AGE``, then urgency, with ports over their regulator budget demoted to urgency 0, and
-round-robin within a class. The picked read and write enter the lookup stage (``_s1``) together,
-and the queue write follows (``_s2``). A read and a write admitted in one cycle are ordered read
-first.
+pdc_admit picks at most one read and one write access a cycle from the holding registers. The
+class order is display, then ports waiting at admission longer than ``QOS_ADMIT_AGE``, then
+urgency, with ports over their regulator budget demoted to urgency 0, and round-robin within a
+class. The pipeline stages are given in "Admission and command queues".
 
 The queues export registered state to the scheduler, one bit or field per entry:
 
@@ -189,10 +177,6 @@ wrq_*             M         the same for writes (no tag, the entry index is the 
                             rather than MWR) and wrq_flush (flagged by a waiting read)
 ================  ========  =======================================================
 
-The queues never see the first column of a two-granule entry. The scheduler keeps that state
-itself and reports an entry on ``sch_rd_issue`` or ``sch_wr_issue`` only with its last column
-command. For hazards, forwarding, promotion and the age cap an entry has issued then.
-
 The scheduler returns what it issued, in the cycle the command reaches pdc_dfi_if:
 
 ================  =====  ============================================================
@@ -211,18 +195,14 @@ The decisions behind the lookup pipeline (the order point at ``_s1``, the window
 two cycles, the compare with the read of the same cycle and with granules still in ``_s2``,
 and the write-buffer hold) come from the models in "Same-address ordering models".
 
-Row-hit bits clear on a close and set one cycle after the ACT. The issue vectors free read
-entries and clear dependencies, including the dependencies found by a lookup still in flight.
-
 Admission to the write buffer: ``adm_wb_we``, ``adm_wb_idx`` (5), ``adm_wb_gmask`` (2),
 ``adm_wb_data`` (512) and ``adm_wb_strb`` (64) write the granules of the mask into the line at
 the write-queue index. ``adm_fwd_valid``, ``adm_fwd_idx``, ``adm_fwd_gmask`` (2) and
 ``adm_fwd_tag`` (2 x 7, granule *g* in ``[g*7 +: 7]``) ask for a forward copy of each granule of
-the mask. The write buffer returns ``wbf_free`` (M bits, a pulse when every granule of a line
-has been fetched and every forward from it is done), and the write queue does not reuse an
-index before that pulse. The write-data fetch reads one granule: ``dfi_wb_rd_en``,
-``dfi_wb_rd_idx`` (5) and ``dfi_wb_rd_gran`` (1, the granule bit of the WR's column). It also returns ``wbf_fwd_afull`` (one bit per
-port), and admission picks no read of a port whose bit is set.
+the mask. The write buffer returns ``wbf_free`` (M bits, one pulse when a line is free again)
+and ``wbf_fwd_afull`` (one bit per port). The write-data fetch reads one granule:
+``dfi_wb_rd_en``, ``dfi_wb_rd_idx`` (5) and ``dfi_wb_rd_gran`` (1, the granule bit of the WR's
+column).
 
 Scheduler to PHY interface
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -264,13 +244,12 @@ first.
 Global sequences
 ~~~~~~~~~~~~~~~~
 
-pdc_maint runs the init and retraining lists and pdc_freq_chg runs a switch. They never own the
-channels at the same time and share the channel ports through an OR in pdc_top. The owner raises
-``gseq_req`` and ``gseq_stop`` together (and ``gseq_freq`` for a switch) and raises ``gseq_own``
-on both channels in the cycle after it sees ``arb_gfree`` and ``ch_drained`` high on both. With
-``gseq_stop`` high the scheduler stops traffic but refresh goes on, and ``arb_gfree`` stays low
-while the refresh debt leaves no room for the sequence, so the refreshes before a switch come
-from the refresh engine rather than from the switch itself.
+pdc_maint runs the init and retraining lists and pdc_freq_chg runs a switch (see "Registers and
+global sequences"). The owner raises ``gseq_req`` and ``gseq_stop`` together (and ``gseq_freq``
+for a switch) and raises ``gseq_own`` on both channels in the cycle after it sees ``arb_gfree``
+and ``ch_drained`` high on both. With ``gseq_stop`` high the scheduler stops traffic but refresh
+goes on, and ``arb_gfree`` stays low while the refresh debt leaves no room for the sequence, so
+the refreshes before a switch come from the refresh engine rather than from the switch itself.
 
 Catching up needs closed banks. A non-urgent REFpb waits for its bank to close, and with traffic
 stopped no PREpb comes, so under the open policy the debt would only fall by one per tREFIpb as
@@ -285,14 +264,7 @@ for every tREFIpb that passes meanwhile, before the switch takes it. It pays the
 and up to two REFpb (see Refresh).
 
 A list MRW1 is sent once on the global port, and the scheduler sends MRW1 and MRW2 and pulses
-``gseq_cmd_ready`` after MRW2. The next command is presented the cycle after a ready pulse. TXSR
-and the CAS after a switch are left to the timing engine, which inserts CAS before the first
-column command after any WCK stop. The periodic engine takes two separate grants for ZQ start
-and latch, and for oscillator start and readout, so traffic runs during TZQCAL and TOSCRUN. An
-MR4 read or an oscillator readout keeps its grant (``pseq_req`` high) until its MRR data has come
-back or ``MAINT_MRR.CYCLES`` has passed, because a port read issued behind a lost MRR would take
-the next burst. After a timeout the engine drops the grant and stays in ``PER_STUCK``, which
-takes ``ch_run`` low, so the channel gets neither traffic nor refresh until reset.
+``gseq_cmd_ready`` after MRW2. The next command is presented the cycle after a ready pulse.
 
 Memories
 --------
@@ -301,7 +273,7 @@ Memories
 Memory                 Size                              Ports  Where
 =====================  ================================  =====  ===========================
 Write data buffer      32 x 288 bits per channel         1R1W   pdc_wr_buf, index = write
-                                                                queue index, read by fetch
+                       (strobes in the upper 32)                queue index, read by fetch
 Forward copy           32 x 256 bits per channel         1R1W   pdc_wr_buf, same index, read
                                                                 by forwards
 Read data buffer       32 x 256 bits per port and        1R1W   pdc_rd_return, each channel
@@ -361,8 +333,7 @@ The write side merges W beats the same way into a line register of 512 data bits
 granule 1, passes its wrap point or ends, with the granule mask of the granules its beats
 touched, so a FIXED write burst is one access, and a WRAP burst that comes back into its
 first line writes that line a second time. Narrow and partial beats set only the strobe bits
-of their own bytes, and strobes outside the mask are zero. The B response of a burst leaves
-in AW order once every one of its accesses has been admitted.
+of their own bytes, and strobes outside the mask are zero.
 
 Address map
 ~~~~~~~~~~~
@@ -384,12 +355,12 @@ Read return
 ~~~~~~~~~~~
 
 Each port has 32 slots per channel, held in one ``pdc_ram_1r1w`` per channel. Device data and
-forwards are written at the slot the read side reserved, and the slots of a burst are linked
-in split order. The R arbiter takes the oldest eligible burst and stays on it until RLAST, and
-a burst only becomes eligible when it cannot wait on a slot that only R could free. Forwards
-go through a two-entry skid buffer per channel, and ``ch_fwd_ready`` is registered and high
-only while both entries are free, because a forward arrives the cycle after ready was seen.
-The R output queue has three entries, so RVALID never depends on RREADY in the same cycle.
+forwards are written at the slot the read side reserved, and the slots of a burst are linked in
+split order. The R arbiter takes the oldest eligible burst and stays on it until RLAST, and a
+burst only becomes eligible when it cannot wait on a slot that only R could free.
+``ch_fwd_ready`` is registered and high only while both entries of the forward skid buffer are
+free, because a forward arrives the cycle after ready was seen. The R output queue has three
+entries, so RVALID never depends on RREADY in the same cycle.
 
 The read return offers two slots of each channel every cycle, registered from the free slots
 of the cycle before:
@@ -421,11 +392,10 @@ scoreboard places the second slot of a pair right behind the first.
 Admission and command queues
 ----------------------------
 
-Each channel takes a port's read and write accesses into a holding register of two entries
-per port and direction. An access holds the granules of one aligned 64-byte line, one or two,
-with a granule mask. The second entry keeps ``ready`` registered while a port sends an access
-every cycle. Every entry carries its age from the first cycle its request was presented, and
-the queue entry later starts from that age. The admission pipeline has three stages:
+Each channel takes a port's read and write accesses into a holding register of two entries per
+port and direction. The second entry keeps ``ready`` registered while a port sends an access
+every cycle. Every entry carries its age from the first cycle its request was presented, and the
+queue entry later starts from that age. The admission pipeline has three stages:
 
 =====  ===========================================================================
 Stage  Work
@@ -510,7 +480,8 @@ granule 0 first. The column is ``{line, g}``, a read carries the tag of granule 
 write the entry index as its write-buffer line. The scheduler keeps one first-column bit per
 entry (``sch_rd_first_q``, ``sch_wr_first_q`` in pdc_sched). It is set when the first column
 goes and cleared with the last, and ``sch_rd_issue`` or ``sch_wr_issue`` pulses only with the
-last, so the queues never see a first column. From the bits and the granule mask each entry
+last, so the queues never see a first column. For hazards, forwarding, promotion and the age cap
+an entry has issued at its last column. From the bits and the granule mask each entry
 gets, from registers only, the granule it sends next, its tag and full flag, and whether two
 columns are left.
 
@@ -553,10 +524,10 @@ A first column that is dropped at issue has already shown its entry as pending t
 candidacy of that cycle. We mask the entry in the next pick (``sch_rd_first_drop_q``,
 ``sch_wr_first_drop_q``), because a pending candidate goes without traffic ownership and
 would otherwise be granted again as a first column after the channel was handed over. The
-mask applies only while the channel has no traffic ownership (``page_traffic_en_s1`` low),
-because masked in every cycle, a pending entry in ``ch_phase`` (tCCD_L of 5 nCK) waited 5,700
-cycles for its second column. The
-bound checker (``pdc_sched_chk``) requires traffic ownership in the cycle before every first
+mask applies only while the channel has no traffic ownership (``page_traffic_en_s1`` low).
+With ownership the entry may be granted again at once, and a mask in every cycle would drop
+the same first column over and over, at tCCD_L of 5 nCK for thousands of cycles. The bound
+checker (``pdc_sched_chk``) requires traffic ownership in the cycle before every first
 column and fails when a change of direction waits 64 cycles for pending entries.
 
 The hit counts of the summary count column commands, so an entry with two columns left
@@ -566,10 +537,10 @@ it. Under an auto-precharge policy the last hit of a row waits until its
 auto-precharge meets tRAS (see below). For an entry of two columns that is the last to hit its
 row we hold the first column instead, until an auto-precharge tCCD_L later would be legal
 (``bt_rdap_two_cnd``, ``bt_wrap_two_cnd`` of the engine, the candidacy points shifted by
-tCCD_L), so the second is never the one that waits and the pair stays tCCD_L apart. With a column of the same bank in the issue stage the saturated count
-cannot tell whether the entry is the last, and the first column goes. In
-``make test TESTS=sched_act_stream`` this cut the widest pair from 25 to 10 nCK. The streak count behind a forced miss and the age cap count entries, which have issued at
-their last column.
+tCCD_L), so the second is never the one that waits and the pair stays tCCD_L apart. With a
+column of the same bank in the issue stage the saturated count cannot tell whether the entry is
+the last, and the first column goes. In ``sched_act_stream`` the widest pair is 5 nCK at seeds
+1 and 2. The streak count behind a forced miss counts entries as well.
 
 Candidacy and pick cannot see the commands in the issue stage through the registered
 readiness, so both mask them with the registered grant. Candidacy drops the granted entries,
@@ -599,19 +570,19 @@ auto-precharge and no later ACT to the bank waits behind a PREpb. Under the adap
 phase-1 view is kept, and a hit placed in phase 0 leaves its row open for the hits of a stream
 that are still to come. Note that the adaptive policy at its minimum therefore closes some
 rows by PREpb where the closed policy would use auto-precharge (29 at seed 1 of
-``ch_turn_autopre``). Holding its last hits to phase-0 readiness as well removes them, but it
-moved ``top_perf_display`` seed 1 into a write batch stuck behind a critical read's row (see
-below). Without the stall flag both channels stopped for about 6,400 cycles, and with it the
-worst display read took 444 cycles against the limit of 400, so we keep the phase-1 view.
+``ch_turn_autopre``, which is known to fail on them). Holding its last hits to phase-0
+readiness as well would remove them, but it pushes the worst display read past its limit of
+400 cycles, so the adaptive policy keeps the phase-1 view.
 
-Second, while fewer than two bank groups hold open hits of the current direction, ACT candidates in those groups are held back if another group has one, so
-column commands can alternate groups and tCCD_L does not set the pace. Promoted and critical
-entries and the last part of a batch lift this rule.
+Second, while fewer than two bank groups hold open hits of the current direction, ACT candidates
+in those groups are held back if another group has one, so column commands can alternate groups
+and tCCD_L does not set the pace. Promoted and critical entries and the last part of a batch
+lift this rule.
 
 The per-bank queue summaries (``pdc_sched_summary``) are registered one cycle old. The hit
 counts per bank (two or more, three or more column commands) leave out the column grant of the
-issue stage, whose entry is still valid while it goes out. Candidacy then knows that a bank's next column
-command is its last hit, and the issue stage sets auto-precharge on it.
+issue stage, whose entry is still valid while it goes out. Candidacy then knows that a bank's
+next column command is its last hit, and the issue stage sets auto-precharge on it.
 
 A newly opened row reaches the summaries only in the third cycle after its ACT-2, because the
 queues mark its hits two cycles after the ACT goes. For those two cycles the bank takes no
@@ -630,9 +601,8 @@ bank has no hits of the current direction left, which is the case after the clos
 
 A row that a critical read hits is closed neither by a plain PREpb nor by the forced close of a
 promoted write, so it stays open through a write batch and the read goes early in the next
-read batch. Closed by the writes, the row was opened again late in the next read batch, which
-could reach its minimum and end before the read's column. In ``top_perf_display`` seed 3 one
-display read lost its row twice in this way, and its latency reached 487 cycles.
+read batch. Were it closed by the writes, it would be opened again late in the next read batch,
+which can reach its minimum and end before the read's column.
 
 The hold can stop a write batch short of its end. When every write left misses a row that is
 held for the reads (by a critical read, or in the last part of the batch) and the batch has not
@@ -661,11 +631,11 @@ ACT and MRW take two row slots. The second part goes exactly one cycle after its
 in the same phase, so ACT1 to ACT2 is always 2 nCK. A column and a row command to one bank are
 never placed in one cycle, and the column wins.
 
-The pick places every command at command-clock granularity, because tRRD of 5 nCK is 2.5
-cycles. ``pdc_sched_phase`` keeps tRRD, the window of the last four ACT1s and tCCD_S (per
-direction) as counters, loaded from the registered grants of the issue stage as if they all
-went. Early in the cycle they tell the pick in which phases of the next cycle an ACT1 or a
-column command may go, and the picks add whether the winner's bank is ready in phase 0. Then:
+The pick places every command at command-clock granularity, because tRRD of 5 nCK is 2.5 cycles.
+``pdc_sched_phase`` keeps tRRD, the window of the last four ACT1s and tCCD_S (per direction) as
+counters, loaded from the registered grants of the issue stage that went, as the engine's
+counters are. Early in the cycle they tell the pick in which phases of the next cycle an ACT1 or
+a column command may go, and the picks add whether the winner's bank is ready in phase 0. Then:
 
 - A second part keeps the phase of its first part, and the column takes the other phase.
 - An ACT1 takes the first phase that its spacing and its bank allow, even when the column
@@ -677,13 +647,13 @@ goes before a column command that wants its phase. When the ACT1 can only take p
 column cannot move to phase 0, the column waits for the next cycle. Random 64-byte traffic is
 paced by activations, and each ACT1 that waits 1 nCK costs the next activations as well.
 
-The oldest ACT candidate is not always the best one, because its bank may be ready only in
-phase 1 while a younger candidate's bank is ready in phase 0. Its ACT1 then goes 1 nCK late and
-pushes every later ACT1 back. Under the closed policy we therefore let an ACT candidate that is
-ready in phase 0 beat the other row candidates of its class, which candidacy folds into the
-beats matrix, so the pick itself is unchanged. With it every ACT1 of ``ch_act_cadence`` goes
-at the tRRD and tFAW limit. Under the adaptive policy the oldest candidate still goes first,
-because the same order costs linear reads more than it gains random ones.
+The oldest ACT candidate is not always the best one, because its bank may be ready only in phase
+1 while a younger candidate's bank is ready in phase 0. Its ACT1 then goes 1 nCK late and pushes
+every later ACT1 back. Under the closed policy we therefore let an ACT candidate that is ready
+in phase 0 beat the other row candidates of its class, which candidacy folds into the beats
+matrix, so the pick needs no logic of its own for it. With it every ACT1 of ``ch_act_cadence``
+goes at the tRRD and tFAW limit. Under the adaptive policy the oldest candidate still goes
+first, because the same order costs linear reads more than it gains random ones.
 
 For example, with tRRD of 5 nCK and no column command, ACT1s go in cycles 0 (phase 0), 2
 (phase 1), 5 (phase 0) and so on. While reads stream, an ACT1 in phase 0 moves them to phase 1,
@@ -691,9 +661,7 @@ where they stay, so the following ACT1s go in phase 0, three cycles apart. The p
 the bank group of the column issued two cycles earlier out of phase 0 when tCCD_L needs it,
 because candidacy cannot see that column yet, and out of phase 1 as well when tCCD_L + q is
 above 5, where q is the phase of that column. Without the second mask a column placed in
-phase 1 there would be dropped at issue, at tCCD_L of 6 nCK in about one cycle of eight. The
-pick's own tRRD, four-activate and tCCD_S counters load only the grants that went, as the
-engine's do.
+phase 1 there would be dropped at issue, at tCCD_L of 6 nCK in about one cycle of eight.
 
 The engine keeps its counters in nCK left from phase 0 of the current cycle. The commands of
 the issue stage are decoded and registered first, and a command in phase q with a spacing of t
@@ -711,8 +679,6 @@ back the other direction, an MWR the MWR of its bank and a REFpb every ACT, and 
 goes alone holds back everything. tRRD and the
 four-activate window count from ACT1 to ACT1, and since every ACT2 follows its ACT1 by 2 nCK
 the ACT2s are spaced the same. tRCD, tRAS, tRC and the other row timings start at ACT2.
-These holds follow only the commands that went, so a dropped grant does not hold back its own
-retry.
 
 A column also holds back the columns of its own bank group at the candidacy points when
 tCCD_L + q is above 6 (phase 0) or 7 (phase 1), where q is its phase. Candidacy is for the
@@ -720,19 +686,18 @@ cycle three cycles after the column, and neither the counters nor the pick know 
 yet. For example, at tCCD_L of 7 nCK a read in phase 0 of cycle 10 keeps its group out of
 phase 0 of cycle 13, and its second column goes in phase 1 there, 7 nCK after the first.
 
-The counters load only the commands that went. A dropped grant loads nothing, because its
-load would hold back the same command when the pick grants it again in the same phase, and
-from tCCD_L of 5 nCK on that repeats for good. The bank, power and WCK state follow the
-commands that went as well. They are
-updated at once, and the readiness reads them one cycle later, together with the loads of the
-same commands. Each counter is
-two registers, the count for commands up to two cycles back and the load of the last cycle,
-which are merged with a maximum one cycle later. A count is within a limit when each of its
-parts is, so readiness compares the parts and the loads of this cycle separately and needs no
-maximum. The load values per phase (t - 2 and t - 1) are registered, because the timing fields
-are quasi-static. A read or write also loads the close of tRTP or tWRPRE plus tRPpb into the
-bank's ACT counter, whether or not it carries auto-precharge, which is safe because a later
-PREpb can only allow an ACT later still.
+The counters and these holds follow only the commands that went. A dropped grant loads nothing,
+because its load would hold back the same command when the pick grants it again in the same
+phase, and from tCCD_L of 5 nCK on that repeats for good. The bank, power and WCK state follow
+the commands that went as well. They are updated at once, and the readiness reads them one cycle
+later, together with the loads of the same commands. Each counter is two registers, the count
+for commands up to two cycles back and the load of the last cycle, which are merged with a
+maximum one cycle later. A count is within a limit when each of its parts is, so readiness
+compares the parts and the loads of this cycle separately and needs no maximum. The load values
+per phase (t - 2 and t - 1) are registered, because the timing fields are quasi-static. A read
+or write also loads the close of tRTP or tWRPRE plus tRPpb into the bank's ACT counter, whether
+or not it carries auto-precharge, which is safe because a later PREpb can only allow an ACT
+later still.
 
 Reads and writes are served in batches (``pdc_sched_mode``). A write batch starts when the
 write queue reaches the high watermark after at least ``RD_BATCH`` reads, and runs until the
@@ -741,7 +706,7 @@ starts when no read can issue and writes are pending, and on a flush. A critical
 read ends a write batch, and a promoted write a read batch, once the minimum batch is done.
 This holds for a write batch that a flush keeps too. While such a read waits, a flush starts
 a write batch only after the minimum read batch, because otherwise a run of reads to partly
-written granules kept the channel writing while an older read waited past the cap. Only
+written granules would keep the channel writing while an older read waits past the cap. Only
 entries whose dependencies are clear count as promoted or critical here. The minimum batch
 counts every column command that leaves after the change, those of the previous batch still in
 the pipeline included, but a batch ends only after one command of its own. Otherwise, with a
@@ -791,8 +756,7 @@ Bucket                           Rule
 ===============================  ==============================================================
 ``slot_act2``                    the row slot belongs to the second part of an ACT or MRW
 ``slot_sequencer``               a sequencer command was granted
-``phase_exception``              an ACT1 was granted and waits for phase 0 of the next cycle
-                                 (kept for older runs, an ACT1 no longer yields its phase)
+``phase_exception``              a queue ACT1 won the pick and found no phase
 ``row_phase_kill``               another row command found no phase
 ``slot_prepb_queue``             a queue PREpb took the slot
 ``slot_prepb_idle``              an idle close took the slot
@@ -835,7 +799,7 @@ With the open policy a row is closed only by a conflicting entry (PREpb) or by r
 closed policy sets auto-precharge on the last queued hit to a row, which needs a per-bank
 count of column hits up to three. We build that count from saturating counts of groups of
 four entries (two bits each, one per column left) summed in a tree, because a running count
-over all 80 entries was 83 gate levels. The
+over all 80 entries is 83 gate levels deep. The
 adaptive policy closes a row with PREpb after a per-bank idle time that grows when a row closed
 by the policy (idle PREpb or auto-precharge) is opened again and shrinks on conflicts, and at
 its minimum it sets auto-precharge on the last queued hit as the closed policy does, without the
@@ -866,9 +830,8 @@ passes the all-bank threshold, and for the catch-up of any sequence waiting for 
 The device takes each bank once per round, in any order, so we keep a mask of the banks
 refreshed in the round (``ref_done_q``). It is set from the REFpbs on the command bus, list ones
 included, both banks of a pair at once, and cleared when no bank (or pair) is left. A REFab
-leaves it as it is. When a REFab started a new round, the banks refreshed just before it could
-be refreshed first again, two ahead of the others, and ``top_weak_switch_preab`` then found a
-bank at a debt of 6 with the channel's debt at the gap and no room to pay.
+leaves it as it is, because a new round started there would let the banks refreshed just before
+the REFab go first again, two refreshes ahead of the others (``top_weak_switch_preab``).
 
 Every cycle ``ref_bank`` is chosen among the banks left, by five masks in turn: closed with
 nothing queued and not refreshed last (``ref_last_q``), closed with nothing queued, closed, open
@@ -882,26 +845,21 @@ would leave the close half done.
 
 The REFpb that ends a round clears ``ref_done_q`` in the cycle its report arrives, so its bank
 still shows as left for one more cycle. We release the hold in that cycle (``ref_last_new_q``)
-and take the bank refreshed last after the other idle banks. Before, the last bank of every
-round was held as the first target of the next one, and its second REFpb waited for its own
-TRFCPB (66 cycles at set point 0) instead of TPBR2PBR (43 cycles). On an idle channel in pair
-mode at MR4 code 3, where a REFpb gains only a quarter of a refresh on the interval, a round then
-took 363 cycles instead of 340 and the net payoff fell by a quarter. A PHY update raised as the
-channel woke from power-down at a debt of ``URGENT`` (40) needs 16 refreshes for its room (24
-with ``SEQ_DEBT`` 24). It waited more than 3,000 cycles, the PHY model's limit, in
-``top_soak_refresh`` at seed 10. ``top_soak_phyupd_wake`` raises such an update at six wakes.
-The release of the hold brought its worst wait from 3,189 cycles to 2,340, and with the REFab
-catch-up below it is 332 cycles.
+and take the bank refreshed last after the other idle banks. Held as the first target of the
+next round, that bank would wait for its own TRFCPB (66 cycles at set point 0) instead of
+TPBR2PBR (43 cycles). This matters most on an idle channel in pair mode at MR4 code 3, where a
+REFpb gains only a quarter of a refresh on the interval and a PHY update raised at a wake from
+power-down at a debt of ``URGENT`` (40) needs 16 refreshes for its room (24 with ``SEQ_DEBT``
+24). ``top_soak_phyupd_wake`` raises such an update at six wakes.
 
 A pull-in is judged on the debt less ``ref_phase_q``, the ticks counted since the last round
-boundary, and a refresh that leaves the debt at or above zero on the debt alone
-(``ref_pull_pb`` and ``ref_pull_ab``). A switch to another TREFIPB drops those ticks on both
-sides (below). When we judged on the debt alone, an idle channel held at -40 in pair mode could
-end a switch at -47, past the limit firmware had asked for. Each such switch could also give a
-bank one refresh more than the intervals that passed, because a refresh pulled in for a dropped
-tick is never matched by a whole interval (97 refreshes over 95 intervals after a few switches).
-The price is a burst of pulled-in REFpbs after each round boundary instead of one per tick, the
-same number over a round. With ``PULLIN`` of zero nothing changes.
+boundary, and a refresh that leaves the debt at or above zero on the debt alone (``ref_pull_pb``
+and ``ref_pull_ab``). A switch to another TREFIPB drops those ticks on both sides (below).
+Judged on the debt alone, an idle channel held at -40 in pair mode could end a switch at -47,
+past the limit firmware asked for, and each such switch could give a bank one refresh more than
+the intervals that passed, because a refresh pulled in for a dropped tick is never matched by a
+whole interval. The price is a burst of pulled-in REFpbs after each round boundary instead of
+one per tick, the same number over a round. With ``PULLIN`` of zero nothing changes.
 
 A write that lowers ``PULLIN`` below the debt takes effect for the next choice, but a REFpb
 granted in the cycle before it still reaches the debt up to four cycles later. We let it finish,
@@ -944,8 +902,7 @@ A new code counts from the cycle after the one in which ``ch_mr4_valid`` is high
 raises it for the periodic reads and for every list MRR of MR4, because the device takes the new
 rate at any MRR of MR4. From the MRR to that cycle the read holds the channel, so no refresh goes
 out on a stale count. The table entry of the code is registered before the rescale, which keeps
-the MR4 input out of the interval clock's path (31 levels from the port in the scheduler's unit
-synthesis before this register).
+the MR4 input out of the interval clock's path.
 
 The device took the rate at the MRR, so those k cycles from the MRR on ran at the new rate
 there and at the old one here. pdc_sched reports every MRR of MR4 that it sends
@@ -956,13 +913,13 @@ clock then stands where it would be had the rate changed at the MRR, and a tick 
 brings forward or pushes back is made up as above. A read whose data has not come back 127
 cycles after its MRR is taken as lost and gets no correction. For example, at set point 2 a
 move from code 0 (four times the interval) to code 3 (half) with k = 9 takes 15.75 nCK off the
-remainder, 0.64 of a 24.5 nCK tick. Without it, our round boundary lay up to that far from the
-device's, and a switch that fell between the two dropped a round more or less than the device.
+remainder, 0.64 of a 24.5 nCK tick. Without it, our round boundary would lie up to that far
+from the device's, and a switch falling between the two would drop a round more or less than
+the device.
 
 The debt takes a tick one cycle after the clock (``ref_tick_q``), and ``ref_phase_q`` and the
-dropped round follow the same registered tick, so the debt's adder no longer sits behind the
-rescale and tick compare. The unit's deepest register path went from 29 levels to 22
-(ref_exp_q to ref_remain_q), and 23 from the ``tim`` port.
+dropped round follow the same registered tick, so the debt's adder does not sit behind the
+rescale and tick compare.
 
 A REFpb reaches the debt three cycles after its grant, so the request is withdrawn while one
 is in the issue stage or being reported. Otherwise a pull-in could pass ``PULLIN`` by one, and
@@ -972,46 +929,46 @@ with a short tPBR2PBR the next REFpb would go to the same bank before its bit wa
 The REFab threshold is the lower of ``AB_THRESH`` and ``POSTPONE`` less a lead
 (``ref_lead_at_q``). A REFab wanted at the threshold waits for the REFpb sent just before it
 (TRFCPB, 14 cycles at set point 2) and for its PREab, and at four times the rate a tick comes
-every 6.1 cycles. With ``AB_THRESH`` 43 and ``POSTPONE`` 44 two or three ticks in that wait took
-the debt past ``POSTPONE`` (``top_limits_phyupd_starved``, ``top_limits_mr4_starved``). The lead
-is that wait in ticks at the current rate. The wait itself is the largest of TRFCPB, TRC,
-TRAS + TRPAB and TCCDMW + TWRPRE + TRPAB, plus 16 nCK for the way from the debt through the pick
-and back, in three register stages. A serial unit divides eight times the wait by TREFIPB, one
-quotient bit a cycle for 20 cycles, and keeps the quotient rounded up and saturated at 255
-until the wait or TREFIPB changes. Every rate is a power of two of TREFIPB, so the lead at the
-current rate is that quotient shifted right by ``ref_exp_q`` and rounded up. The lead and the
-threshold are registered, so the debt compare only gains a second comparator beside the one for
-``AB_THRESH``. The checker compares the quotient with a plain division once it has settled
-(``a_lead_base``). For example, at set point 2 the wait is 50 nCK and the quotient 9, which is a
-lead of 5 at four times the rate and of 2 at the nominal rate.
+every 6.1 cycles. With ``AB_THRESH`` 43 and ``POSTPONE`` 44, two or three ticks in that wait
+would take the debt past ``POSTPONE`` (``top_limits_phyupd_starved``,
+``top_limits_mr4_starved``). The lead is that wait in ticks at the current rate. The wait itself
+is the largest of TRFCPB, TRC, TRAS + TRPAB and TCCDMW + TWRPRE + TRPAB, plus 16 nCK for the way
+from the debt through the pick and back, in three register stages. A serial unit divides eight
+times the wait by TREFIPB, one quotient bit a cycle for 20 cycles, and keeps the quotient
+rounded up and saturated at 255 until the wait or TREFIPB changes. Every rate is a power of two
+of TREFIPB, so the lead at the current rate is that quotient shifted right by ``ref_exp_q`` and
+rounded up. The lead and the threshold are registered, so the debt compare only gains a second
+comparator beside the one for ``AB_THRESH``. The checker compares the quotient with a plain
+division once it has settled (``a_lead_base``). For example, at set point 2 the wait is 50 nCK
+and the quotient 9, which is a lead of 5 at four times the rate and of 2 at the nominal rate.
 
 A REFab from a command list is held in the channel arbiter while ``ref_list_room`` is low, so the
 list engine simply sees its command accepted later. The flag is registered from the debt and
 drops while a refresh is between the issue stage and the debt, because the debt only shows a
 REFab two cycles after it is sent and the list's next REFab can be granted before that. The
 floor of seven rounds below zero leaves one round for the spread of the refreshes over the
-banks, since within a round some banks have had one refresh more than others, and for our interval clock running up to one tick ahead of
-the device's.
+banks, since within a round some banks have had one refresh more than others, and for our
+interval clock running up to one tick ahead of the device's.
 
 While a switch or a list waits for room, the scheduler stops traffic and still lets refresh run
 (``own_refresh`` high, ``own_traffic`` low), which pdc_sched passes on as ``ref_seq_wait``. The
 debt must then fall by ``debt + SEQ_DEBT - POSTPONE`` before the sequence can start. REFpbs pay
 one per TPBR2PBR, and at MR4 code 3 in pair mode that barely outruns the interval (85 nCK
-against 114.5 nCK at set point 0), so 16 refreshes took about 2,600 cycles. We therefore ask
-for an urgent REFab while the sequence is more than two refreshes short of its room and the
-REFab leaves the debt at or above minus ``PULLIN``. The scheduler closes any open bank with a
-PREab and sends it. The last one or two refreshes go as REFpb, which end sooner than a REFab
-(one REFpb and its TRFCPB is 132 nCK, two are 217 nCK, a REFab is 263 nCK). A REFpb that is
-still between the issue stage and the debt holds the REFab back, so the debt it is judged on
+against 114.5 nCK at set point 0), so 16 refreshes by REFpb would take about 2,600 cycles. We
+therefore ask for an urgent REFab while the sequence is more than two refreshes short of its
+room and the REFab leaves the debt at or above minus ``PULLIN``. The scheduler closes any open
+bank with a PREab and sends it. The last one or two refreshes go as REFpb, which end sooner than
+a REFab (one REFpb and its TRFCPB is 132 nCK, two are 217 nCK, a REFab is 263 nCK). A REFpb that
+is still between the issue stage and the debt holds the REFab back, so the debt it is judged on
 is complete.
 
-A PHY update, a periodic maintenance read or a power request waits in the channel arbiter until
-the debt plus ``SEQ_DEBT`` is at most ``POSTPONE``. Under steady traffic a REFpb only pulls in
-when its bank is idle, so with ``SEQ_DEBT`` above ``POSTPONE - URGENT`` the debt could rest in
-the band where the request waits and refresh is not yet urgent. While such a request waits, the
-arbiter therefore raises ``arb_ref_hurry`` (registered), and the refresh controller treats its
-target as urgent until the debt leaves room. With the reset ``SEQ_DEBT`` of 8 the debt is
-already urgent whenever there is no room, so traffic sees no change.
+A PHY update, a periodic maintenance read or a power request waits in the channel arbiter for
+its refresh room (see "Channel ownership"). Under steady traffic a REFpb only pulls in when its
+bank is idle, so with ``SEQ_DEBT`` above ``POSTPONE - URGENT`` the debt could rest in the band
+where the request waits and refresh is not yet urgent. While such a request waits, the arbiter
+therefore raises ``arb_ref_hurry`` (registered), and the refresh controller treats its target as
+urgent until the debt leaves room. With the reset ``SEQ_DEBT`` of 8 the debt is already urgent
+whenever there is no room, so traffic sees no change.
 
 The REFab catch-up above runs on ``ref_hurry`` as well as on ``ref_seq_wait``, because urgent
 REFpbs alone may never reach the room. At set point 2 with a ``REF_RATE`` entry of four times
@@ -1035,19 +992,11 @@ therefore does not wait for an urgent debt either.
 The due flag of a REFpb (``ref_positive``) is set for any debt other than zero, not only for a
 positive one. A pulled-in REFpb therefore takes the row slot ahead of ordinary row commands once
 its bank is closed, as an owed one does, and only a REFpb at a debt of exactly zero waits for a
-slot the queues leave free. We keep it that way because the strictly positive flag measured
-worse. Over seeds 1 to 8 top_perf_linear averaged 87.45% with it against 88.95%, and was lower
-at six of the eight seeds. The display figure moved from 267 to 413 cycles at seed 1, but over six seeds its
-worst read moved only from 416 to 413 cycles, so that part is the spread of one seed.
-
-The number of refreshes does not change (about 210 REFpb per channel in a linear run at seed 1,
-none urgent and no forced close). What changes is the resting debt, about -7 with the
-current flag and about 0 with the strict one. At 0 a pull-in is wanted in 98% of the cycles
-instead of 59%, and it goes in row slots that the queues leave empty. The adaptive page timers
-learn only from idle closes made while no REFpb is wanted (``iss_pre_idle_s3`` in pdc_sched),
-so with the strict flag they learn almost nothing, and linear reads made 21% more ACTs (3,528
-against 2,911 on channel 0). Counting every idle close did not bring the loss back (88.7% at
-seed 1 with the strict flag, 82.2% with the current one), so this is not the whole mechanism.
+slot the queues leave free. The number of refreshes is the same either way. What the flag sets
+is the resting debt, which stays below zero. With a strictly positive flag the debt would rest
+near zero, where a pull-in is wanted in nearly every cycle. The adaptive page timers learn only
+from idle closes made while no REFpb is wanted (``iss_pre_idle_s3`` in pdc_sched), so they
+would learn almost nothing, and linear reads would need more ACTs.
 
 WCK and the reset pin
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1090,14 +1039,13 @@ Sequencer commands                         At most one every other cycle, except
 ACT cadence                                tRRD and the four-activate window count from
                                            ACT1 to ACT1 in the pick, so ACT1s can follow
                                            2 and 3 cycles apart at tRRD of 5 nCK (80 % of
-                                           the data bus for 64-byte accesses). With two
-                                           columns per entry 86 of 3,336 ACT1s of
-                                           ``sched_act_stream`` come 2 or 3 nCK late, when
-                                           the auto-precharge of their bank went late in
-                                           phase 0 behind other columns. Under the adaptive
-                                           policy
-                                           the oldest ACT candidate goes first even when
-                                           its bank is ready only in phase 1
+                                           the data bus for 64-byte accesses). In
+                                           ``sched_act_stream`` 10 of 3,430 checked ACT1s
+                                           come 2 nCK late, because an ACT2 takes the
+                                           phase that the next column of the same bank
+                                           group needs after tCCD_L. Under the adaptive
+                                           policy the oldest ACT candidate goes first even
+                                           when its bank is ready only in phase 1
 Bank availability                          Scattered 64-byte traffic needs one ACT per
                                            6.1 nCK for 65 %, which keeps about ten of the
                                            sixteen banks inside tRC. The queued misses
@@ -1127,8 +1075,6 @@ Structure                Size       Notes
 =======================  =========  ===================================================
 Pending write list       32         index, MWR flag, start parity, due cycle
 Read tag list            64         tag, start parity, due cycle, three pointers
-Write data RAM           32 x 288   pdc_ram_1r1w, strobes in the upper 32 bits
-Forward copy RAM         32 x 256   pdc_ram_1r1w, data only, read by forwards
 Forward request FIFOs    4 x 8      one per port, write index and read slot
 =======================  =========  ===================================================
 
@@ -1139,8 +1085,8 @@ write-queue index that is not reused before it is freed.
 pdc_wr_buf writes every granule into two RAMs. The fetch RAM holds data and strobes and is read
 only by the PHY interface, whose fetch cannot wait. The forward copy holds the data alone,
 because only writes with every strobe set are forwarded, and is read only by forwards. With a
-single read port the fetch would have to win, and a write batch that fetches every cycle kept
-forwards waiting for over a thousand cycles in the channel testbench.
+single read port the fetch would have to win, and a write batch that fetches every cycle would
+hold every forward back until the batch ends.
 
 Forward requests wait in one FIFO per port, so a port whose R channel is held off keeps its own
 requests and nobody else's. Every cycle we pick round-robin among the ports that have a request
@@ -1155,23 +1101,22 @@ pick. pdc_admit then leaves that port's reads in their holding register and keep
 other ports. Every buffer entry keeps a fetched flag and a count of pending forwards over all
 ports, and ``wbf_free`` pulses once the fetch is done and the count is zero.
 
-pdc_chan_arb hands the channel to traffic or to one sequence, with PHY update before
-maintenance before power entry. A grant needs ``ref_seq_ok`` and no pending global request, and
-a granted owner keeps the channel until it drops its request. ``arb_gfree`` is registered.
+Among the per-channel sequences pdc_chan_arb grants the PHY update first, then maintenance,
+then power entry. A granted owner keeps the channel until it drops its request, and
+``arb_gfree`` is registered.
 
 The arbiter also keeps the exit spacing across a timing load. The timing engine loads its TXSR
-counter from the set that is active at the SRX, so when a switch loads a set with a longer
-TXSR shortly after a power exit, the switch's own SRX could leave too early. We count the
-cycles since the last SRX on the sequencer port and hold every sequencer command until
-``2 * age + 1`` reaches TXSR of the active set. The flag is registered and cleared in the cycle
-of the SRX ready pulse. pdc_freq_chg pulses its timing load in the cycle in which the last PHY
-handshake completes, two cycles before it shows SRX, so the flag has seen the new set by then
-and the switch takes no longer than before. ``own_traffic`` and ``own_refresh`` wait for the
-same flag, so a ``TIMING_LOAD`` that lands within TXSR of a power exit holds traffic and refresh
-to the TXSR of the new set as well. A power entry is not granted before the spacing has passed
-either. Otherwise the power manager could decide on an entry right after an exit, while the
-queues are briefly empty, and send a PREAB some 100 cycles later into traffic that has arrived
-meanwhile.
+counter from the set that is active at the SRX, so when a switch loads a set with a longer TXSR
+shortly after a power exit, the switch's own SRX could leave too early. We count the cycles
+since the last SRX on the sequencer port and hold every sequencer command until ``2 * age + 1``
+reaches TXSR of the active set. The flag is registered and cleared in the cycle of the SRX ready
+pulse. pdc_freq_chg pulses its timing load in the cycle in which the last PHY handshake
+completes, two cycles before it shows SRX, so the flag has seen the new set by then and the
+switch is not lengthened. ``own_traffic`` and ``own_refresh`` wait for the same flag, so a
+``TIMING_LOAD`` that lands within TXSR of a power exit holds traffic and refresh to the TXSR of
+the new set as well. A power entry is not granted before the spacing has passed either.
+Otherwise the power manager could decide on an entry right after an exit, while the queues are
+briefly empty, and send a PREAB some 100 cycles later into traffic that has arrived meanwhile.
 
 TXDSM after a DSX is kept with a second age in the same way, with one exception. The age rule
 does not know the phase of the DSX, so it lets a command go 2 to 4 nCK after TXDSM at the
@@ -1379,10 +1324,8 @@ behalf of pdc_freq_chg, which already owns both channels at that point, so the t
 A switch takes both channels once ``arb_gfree`` and ``ch_drained`` are high on both in the same
 cycle. It sends PREAB and SRE to every channel that is still awake, starts the MR list, runs the
 init handshake with the target in ``dfi_frequency``, loads the target bank as the handshake
-completes and sends SRX. We leave TXSR and the CAS to the scheduler's timing engine and the arbiter, so
-the switch lets go as soon as SRX has been accepted. The refresh that may be needed first comes
-from the refresh engine, because the arbiter keeps ``arb_gfree`` low until the debt leaves room
-for the sequence.
+completes and sends SRX. We leave TXSR and the CAS to the scheduler's timing engine and the
+arbiter, so the switch lets go as soon as SRX has been accepted.
 
 pdc_freq_chg checks a request in the cycle it arrives and either takes it or pulses
 ``ev_freq_err``. It takes it only in its idle state, with no list running, a target below 3 and
@@ -1391,11 +1334,13 @@ held by the reset pin or an MRR timeout). A list that starts in the same cycle s
 because the switch leaves its idle state only once ``list_busy`` is low.
 
 The list engine times its MRR data against ``MAINT_MRR.CYCLES`` and each periodic engine does
-the same for its MR4 and oscillator reads. A list that runs out of time stops in its blocked
-state and keeps both channels. A periodic engine stops in a stuck state of its own, which clears
-its bit of ``ch_run``, so pdc_top gives that channel no traffic, refresh or grants. In both
-cases the tag list of pdc_dfi_if is out of step from that MRR on, which is why nothing more is
-sent until reset.
+the same for its MR4 and oscillator reads. A periodic read keeps its grant (``pseq_req`` high)
+until its data is back or the limit has passed, because a port read issued behind a lost MRR
+would take the next burst. A list that runs out of time stops in its blocked state and keeps
+both channels. A periodic engine drops its grant and stops in a stuck state of its own
+(``PER_STUCK``), which clears its bit of ``ch_run``, so pdc_top gives that channel no traffic,
+refresh or grants. In both cases the tag list of pdc_dfi_if is out of step from that MRR on,
+which is why nothing more is sent until reset.
 
 ``ch_run`` also falls from a ``RESET_PIN`` entry that drives the pin low until the END of a list
 that leaves it high (``lst_pin_hold``), so a pulse inside a retraining list or a switch's MR list
@@ -1443,30 +1388,9 @@ first put in self-refresh, because refresh stops with the channels held.
 Formal
 ------
 
-Each proof wraps a few units with four read and four write entries and a small address set, and
-drives the rest of the channel only as the specification allows. Every property is computed
-once, as a flag in a checker of its own (the ``*_fv_chk`` modules among the bound checkers). The
-formal wrapper asserts the flag as an immediate assertion, and the same checker is bound as a
-concurrent assertion into every channel and the top in simulation, and for ordering into the
-queue testbenches too.
-
-===========  ===================================  =====================================  ===============  ============
-Proof        Units                                Property                               Engine           Result
-===========  ===================================  =====================================  ===============  ============
-Ordering     admission, read and write queues     same-granule order, forwards, the      smtbmc bitwuzla  unbounded
-                                                  oldest entry free to go
-Count        admission, queues, scheduler (pick,  no entry is queued before step 3, and  smtbmc bitwuzla  unbounded
-             issue, bank timing, refresh)         no wait count passes the steps since
-Cap          the same                             every entry queued at step 3 sends     abc bmc3         open at 181
-                                                  its RD or WR within
-                                                  ``SCHED_AGE.CAP`` cycles
-Read return  pdc_rd_return of one port, fed by    every reserved slot is read out once,  abc bmc3         depth 11
-             both channels                        in split order, and R carries it
-===========  ===================================  =====================================  ===============  ============
-
-The wrappers, their settings and the run of each task are described in
-"Pontarlier-DMC verification", section "Formal". The cap proof runs by hand, outside
-``make formal``.
+The proofs, their wrappers and their results are described in "Pontarlier-DMC verification",
+section "Formal". The properties sit in checkers of their own (the ``*_fv_chk`` modules among
+the bound checkers).
 
 The LEAD rule of the specification counts the scheduler's own latencies, because the wait of a
 promoted entry is mostly their sum. In the traces of the progress wrapper, whose timing set
@@ -1482,16 +1406,16 @@ ever. A flush does not keep write mode against a promoted read once the minimum 
 (pdc_sched_mode), and a forced close goes ahead after two column grants to its bank
 (pdc_sched_summary). Both are described in "Scheduler, timing engine and refresh".
 
-The read-return unit has 32 burst trackers and 64 slots, set by project-wide widths, and cannot
-be made smaller for the proof without changing it.
+The read-return unit cannot be made smaller for its proof, because its 32 burst trackers and 64
+slots are set by project-wide widths.
 
 Synthesis and timing
 --------------------
 
-We synthesize with the OpenROAD flow scripts on ASAP7. ``SYNTHESIS`` and
-``PDC_ASAP7_MACROS`` are defined, so every RAM is built from the platform's 32 x 46
-register-file macros, and ABC maps the logic to the RVT cells of the slow (SS) library with the
-flow's speed script. A unit synthesized alone is read through the slang frontend and flattened.
+We synthesize with the OpenROAD flow scripts on ASAP7. ``SYNTHESIS`` and ``PDC_ASAP7_MACROS``
+are defined, so every RAM is built from macros (see "Memories"), and ABC maps the logic to the
+RVT cells of the slow (SS) library with the flow's speed script. A unit synthesized alone is
+read through the slang frontend and flattened.
 
 The whole pdc_top keeps its channel and port modules (pdc_channel, pdc_port_wr and the four
 pdc_port_rd), and everything below them is flattened into them. It is read through the Yosys
@@ -1525,8 +1449,8 @@ The only crossing is pdc_apb_cdc. Its payload is sampled directly in the other c
 settle before the request or acknowledge has passed the two flops of pdc_sync_2ff, so every path
 between the clocks is bounded by one ``clk`` period. The two clocks are not declared as an
 asynchronous clock group, because OpenSTA drops the register paths of such a group before it
-applies a max delay to them. On the pdc_apb_cdc netlist, with the group and the max delay
-both given, the path from ``xfer_rdata_c`` to the APB read data was not reported at all.
+applies a max delay to them. With the group and the max delay both given, the path from
+``xfer_rdata_c`` to the APB read data of pdc_apb_cdc is not reported at all.
 OpenSTA has no ``-datapath_only``, and ``-ignore_clock_latency`` does the same. Hold is not
 checked between the clocks.
 
@@ -1582,30 +1506,9 @@ sees registered neighbours and the in-context figures are the ones to trust.
 Results
 ~~~~~~~
 
-The measured figures of the whole pdc_top, with the commit each was taken on, are given in
-"Pontarlier-DMC", section "Measured results". The scheduler is also synthesized and timed as
-one unit with ``make synth sta DESIGN_NAME=pdc_sched FLOW_VARIANT=pdc_sched``. On the RTL of
-this release it has 132,824 cells, 9,647 registers and 16,042.3 um\ :sup:`2` before placement,
-and no endpoint of 9,667 fails at WC. Hold at BC is met with +31.8 ps.
-
-=====================================  =======================================================
-Figure                                 Value at WC
-=====================================  =======================================================
-Worst path                             +144.1 ps, 17 levels, port path from ``wrq_full`` to
-                                       ``sch_cmd_valid_ph0``
-Worst register path                    +683.0 ps, 29 levels, ``gnt_col_bank_s2`` to
-                                       ``gnt_col_bank_hot_s2`` in pdc_sched_grant
-pdc_sched_grant                        +178.3 ps, 26 levels
-pdc_refresh                            +299.3 ps, 26 levels
-pdc_sched_phase                        +304.5 ps, 24 levels
-pdc_sched_summary                      +382.7 ps, 25 levels
-other sub-units                        at least +519.6 ps
-=====================================  =======================================================
-
-The worst path is a port path, which carries the 30 % port budgets. The
-refresh unit alone (``make synth sta DESIGN_NAME=pdc_refresh FLOW_VARIANT=pdc_refresh``) has
-4,183 cells, meets setup at WC with +473.2 ps with its deepest register path at 22 levels, and
-hold at BC with +28.8 ps.
+The measured figures of the whole pdc_top and of the units synthesized alone (the scheduler, the
+admission and the bank and timing engine), with the commit each was taken on, are given in
+"Pontarlier-DMC", section "Measured results".
 
 Scheduler units
 ~~~~~~~~~~~~~~~
@@ -1637,7 +1540,7 @@ choice back into the grant registers is kept short in four places without adding
 The engine's idle report ``bt_banks_idle`` is formed from the registered open state and a
 registered copy of the all-banks ACT readiness, so the issue stage does not lie in front of it.
 
-The register paths of the scheduler still reach 29 levels, above the 25 levels that we aim
+The register paths of the scheduler reach 29 levels, above the 25 levels that we aim
 for, with positive slack. Six to eight levels of the deepest grant and phase paths are BUFx2
 chains that ABC builds behind high-fanout nets such as ``gnt_row_bank_s2``. Bringing the loop
 to 25 levels would need the picks, grant choice and phase choice of one cycle to lose about
@@ -1668,22 +1571,21 @@ arrive a whole insertion delay (about 150 ps at BC) ahead of the registers, and 
 would pad inputs for paths that the chip does not have.
 
 The write data of pdc_admit goes into the write-buffer macros with no cell in between, and in
-pdc_top those macro pins missed hold at BC by 1.7 ps before placement. With a 5 % minimum
-input delay, pdc_wr_buf alone never shows that miss, so its write-data inputs (``adm_wb_we``,
+pdc_top those macro pins miss hold at BC before placement. With a 5 % minimum input delay,
+pdc_wr_buf alone never shows that miss, so its write-data inputs (``adm_wb_we``,
 ``adm_wb_idx``, ``adm_wb_data`` and ``adm_wb_strb``) get a minimum delay of 0. This is tighter
 than the chip, where the admission register's clock-to-output comes on top. Before placement
 it gives -50 ps on 622 macro pins, which hold repair has to remove.
 
-The core is sized for 40 % of the synthesized area, and the clock tree, tie cells and repair
-buffers added during layout raise the utilization above it. pdc_addr_map has 1,378 pins and
-about 330 cells, so its die is sized by the pins (45 um square) rather than by utilization. In
-pdc_wr_buf hold repair buffers the write-data, strobe and address pins of the macros, which
-leaves +12.7 ps at BC, so the macro hold miss of the whole pdc_top needs no RTL change. The
-worst setup path of pdc_admit (+43.7 ps, 17 levels) runs from its ``wrq_lkp_rd_s2`` input,
-which carries the full input budget, into ``adm_wr_dep_rd_s2``. The figures of every unit laid
-out, and the RTL each was laid out from, are given in "Pontarlier-DMC", section "Measured
-results". pdc_rd_return, pdc_regs, both queues, pdc_maint and the scheduler units have no
-layout yet.
+The clock tree, tie cells and repair buffers added during layout raise the utilization above
+the 40 % of the synthesized area. A unit with many pins and few cells gets a die sized by its
+pins instead (pdc_addr_map has 1,378 pins and a die of 45 um square). In pdc_wr_buf hold repair
+buffers the write-data, strobe and address pins of the macros, so the macro hold miss of the
+whole pdc_top needs no RTL change. The worst setup path of pdc_admit runs from its
+``wrq_lkp_rd_s2`` input, which carries the full input budget, into ``adm_wr_dep_rd_s2``. The
+figures of every unit laid out and the RTL each was laid out from are given in
+"Pontarlier-DMC", section "Measured results", and the units without a layout in its section
+"Known issues".
 
 Gate-level checks
 ~~~~~~~~~~~~~~~~~
@@ -1709,9 +1611,9 @@ single files of the whole netlist. With
 wrapper with the RTL name and parameters, which stops the run if an instance asks for other
 parameters than the netlist was built with. The rest of pdc_top keeps its RTL and its bound
 checkers, except the checkers that read signals inside ``u``. ``GATE_STAGE=final`` takes the
-routed netlist instead of the synthesized one. To make sure the check sees the netlist, we
-swapped two read-data bits of one write-buffer macro in a copy of the pdc_wr_buf netlist, and
-top_smoke failed on it with scoreboard errors.
+routed netlist instead of the synthesized one. The check does see the netlist: a copy of the
+pdc_wr_buf netlist with two read-data bits of one macro swapped fails top_smoke with scoreboard
+errors.
 
 The top bench reads a few signals inside pdc_top by name: the covergroups of
 ``dv/top/pdc_top_cov.sv`` and the issue-stage drop count in ``dv/top/tb_top.sv``. A netlist
