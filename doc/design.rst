@@ -1043,7 +1043,8 @@ ACT cadence                                tRRD and the four-activate window cou
                                            ``sched_act_stream`` 10 of 3,430 checked ACT1s
                                            come 2 nCK late, because an ACT2 takes the
                                            phase that the next column of the same bank
-                                           group needs after tCCD_L. Under the adaptive
+                                           group needs after tCCD_L (the test is known to
+                                           fail on them). Under the adaptive
                                            policy the oldest ACT candidate goes first even
                                            when its bank is ready only in phase 1
 Bank availability                          Scattered 64-byte traffic needs one ACT per
