@@ -850,7 +850,7 @@ next round, that bank would wait for its own TRFCPB (66 cycles at set point 0) i
 TPBR2PBR (43 cycles). This matters most on an idle channel in pair mode at MR4 code 3, where a
 REFpb gains only a quarter of a refresh on the interval and a PHY update raised at a wake from
 power-down at a debt of ``URGENT`` (40) needs 16 refreshes for its room (24 with ``SEQ_DEBT``
-24). ``top_soak_phyupd_wake`` raises such an update at six wakes.
+24), which ``top_soak_phyupd_wake`` covers.
 
 A pull-in is judged on the debt less ``ref_phase_q``, the ticks counted since the last round
 boundary, and a refresh that leaves the debt at or above zero on the debt alone (``ref_pull_pb``
