@@ -156,26 +156,26 @@ class. The pipeline stages are given in "Admission and command queues".
 
 The queues export registered state to the scheduler, one bit or field per entry:
 
-================  ========  =======================================================
-Signal            Width     Meaning
-================  ========  =======================================================
-rdq_vld           N         entry waits to issue its last column command
-rdq_dep_clr       N         no dependency outstanding
+================  =========  =======================================================
+Signal            Width      Meaning
+================  =========  =======================================================
+rdq_vld           N          entry waits to issue its last column command
+rdq_dep_clr       N          no dependency outstanding
 rdq_bank          N x 4
 rdq_row           N x 18
 rdq_line          N x 5
-rdq_gmask         N x 2     granules of the access
-rdq_tag           N x 2 x 7 port and slot of granule *g* in ``[(i*2+g)*7 +: 7]``
-rdq_hit           N         row-hit bit
-rdq_crit          N         display-critical
-rdq_prom          N         promoted (age at or past CAP minus LEAD)
+rdq_gmask         N x 2      granules of the access
+rdq_tag           N x 2 x 7  port and slot of granule *g* in ``[(i*2+g)*7 +: 7]``
+rdq_hit           N          row-hit bit
+rdq_crit          N          display-critical
+rdq_prom          N          promoted (age at or past CAP minus LEAD)
 rdq_urg           N x 2
-rdq_older         N x N     bit i*N+j set when entry j is older than entry i
-rdq_count         6         occupied entries
-wrq_*             M         the same for writes (no tag, the entry index is the write-buffer
-                            line), plus wrq_full (M x 2, granule *g* has a full mask, WR
-                            rather than MWR) and wrq_flush (flagged by a waiting read)
-================  ========  =======================================================
+rdq_older         N x N      bit i*N+j set when entry j is older than entry i
+rdq_count         6          occupied entries
+wrq_*             M          the same for writes (no tag, the entry index is the write-buffer
+                             line), plus wrq_full (M x 2, granule *g* has a full mask, WR
+                             rather than MWR) and wrq_flush (flagged by a waiting read)
+================  =========  =======================================================
 
 The scheduler returns what it issued, in the cycle the command reaches pdc_dfi_if:
 
@@ -365,18 +365,18 @@ entries, so RVALID never depends on RREADY in the same cycle.
 The read return offers two slots of each channel every cycle, registered from the free slots
 of the cycle before:
 
-===============  =====  =================================================================
-Signal           Width  Meaning
-===============  =====  =================================================================
-rrt_slot_vld     2      per channel, at least one slot is free
-rrt_slot_pair    2      per channel, at least two slots are free
-rrt_slot_idx     2 x 10 per channel, the lowest free slot in the low five bits and the
-                        highest in the high five, the same slot when only one is free
-rdp_resv_valid   1      the access at ``_s1`` takes its slots
-rdp_resv_pair    1      the access has two granules and takes both offered slots
-rdp_resv_slot    10     first slot in split order in ``[4:0]``, second in ``[9:5]``
-rdp_resv_beats   2 x 6  beats of the first and of the second slot
-===============  =====  =================================================================
+===============  ======  =================================================================
+Signal           Width   Meaning
+===============  ======  =================================================================
+rrt_slot_vld     2       per channel, at least one slot is free
+rrt_slot_pair    2       per channel, at least two slots are free
+rrt_slot_idx     2 x 10  per channel, the lowest free slot in the low five bits and the
+                         highest in the high five, the same slot when only one is free
+rdp_resv_valid   1       the access at ``_s1`` takes its slots
+rdp_resv_pair    1       the access has two granules and takes both offered slots
+rdp_resv_slot    10      first slot in split order in ``[4:0]``, second in ``[9:5]``
+rdp_resv_beats   2 x 6   beats of the first and of the second slot
+===============  ======  =================================================================
 
 The lowest and the highest free slot are found by two priority encoders side by side, and
 they differ whenever two or more slots are free, so a two-granule access never waits for a
