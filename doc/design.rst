@@ -236,8 +236,7 @@ PHY update (pdc_dfi_if), power transitions (pdc_power) and periodic maintenance 
 global sequence (init list, retraining, frequency change) raises ``gseq_req`` on both channels.
 While it is pending no new per-channel sequence is granted, except a power exit, and each
 arbiter raises ``arb_gfree`` when it runs no sequence and its device is awake, or in
-self-refresh for a frequency change. The global owner asserts ``gseq_own`` to both channels in the
-same cycle once both show ``arb_gfree``. A sequence is granted only while the refresh debt plus
+self-refresh for a frequency change. A sequence is granted only while the refresh debt plus
 ``REF_CTRL2.SEQ_DEBT`` stays within the postpone credit (``ref_seq_ok``), otherwise refresh goes
 first.
 
@@ -1322,11 +1321,11 @@ retraining lists as global sequences of the list engine itself. A set point's MR
 behalf of pdc_freq_chg, which already owns both channels at that point, so the two never hold
 ``gseq_own`` at the same time and pdc_top merges their channel ports with an OR.
 
-A switch takes both channels once ``arb_gfree`` and ``ch_drained`` are high on both in the same
-cycle. It sends PREAB and SRE to every channel that is still awake, starts the MR list, runs the
-init handshake with the target in ``dfi_frequency``, loads the target bank as the handshake
-completes and sends SRX. We leave TXSR and the CAS to the scheduler's timing engine and the
-arbiter, so the switch lets go as soon as SRX has been accepted.
+Once it owns both channels, a switch sends PREAB and SRE to every channel that is still awake,
+starts the MR list, runs the init handshake with the target in ``dfi_frequency``, loads the
+target bank as the handshake completes and sends SRX. We leave TXSR and the CAS to the
+scheduler's timing engine and the arbiter, so the switch lets go as soon as SRX has been
+accepted.
 
 pdc_freq_chg checks a request in the cycle it arrives and either takes it or pulses
 ``ev_freq_err``. It takes it only in its idle state, with no list running, a target below 3 and
