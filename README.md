@@ -192,15 +192,13 @@ pins, which leaves pdc_sched_issue at 8.2% utilization.
   credit for about 400 cycles, of which about 170 are spent with its data back behind an older
   read of the same ID (the read-credit account). The read queues therefore hold only 17 to 21 of
   their 48 entries, where the idealized figure keeps them full. At 65% the 128 read credits
-  allow a mean of about 295 cycles per read. Capping a read's urgency at that of the older reads
-  of its ID gained about 3 points in a trial and is not in this release.
+  allow a mean of about 295 cycles per read.
 - `sched_act_stream` fails at seeds 1 and 2: 10 of 3,430 ACT1s come 2 nCK late, because an ACT2
   takes the phase that the next column of the same bank group needs after tCCD_L.
 - `ch_turn_ahead` and `ch_turn_autopre` fail at seeds 1 and 2. Fewer next-direction rows are
   opened before a change of direction than the turnaround covers, and under the adaptive policy
   at its minimum some rows close by PREPB where the last hit could have carried an
-  auto-precharge in phase 0. Holding those hits for phase 0 moved the display test to 444
-  cycles, so the policy keeps its phase-1 view.
+  auto-precharge in phase 0.
 - A forced miss closes its row after two column grants to the bank even when older promoted
   hits remain, which then reopen it. The limit of two was not tuned.
 - The age cap is proved by parts only for the timing engine and promotion. The scheduler's part
@@ -215,9 +213,6 @@ pins, which leaves pdc_sched_issue at 8.2% utilization.
 - `top_probe_timing` seed 4 fails: a WR with auto-precharge sent before a `TIMING_LOAD` that
   raises TRPPB precharges after the copy, and the next ACT keeps the old TRPPB (25 nCK against
   33). The specification does not say which set such a precharge follows.
-- `top_probe_timing` seed 5 fails on the tree before the periodic engine's ZQ wait change and was
-  not run after it: a switch between the ZQ start and latch held the channel for about 5,400
-  cycles with nothing sent, and a bank's refresh debt passed 8.
 - A pending `TIMING_LOAD` lands only once both channels are idle, so under sustained traffic it
   never lands, and the specification gives no bound for it. With `AB_THRESH` 0, per-bank refresh
   and a rate that per-bank refresh cannot follow, the debt still overflows, which the write
