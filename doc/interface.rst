@@ -1047,7 +1047,9 @@ measured between the two command clocks. ``TCCDS`` and ``TCCDL`` are at least 2,
 granule holds the data bus for two phases. The active set is loaded from bank ``FREQ_TARGET`` at
 a switch, or from ``LOAD_SEL`` by ``TIMING_LOAD``, and set point 0's bank is loaded by INIT_START
 before the list runs. A spacing that runs when ``TIMING_LOAD`` copies a new set keeps the value
-it started with. ``TXSR`` and ``TXDSM`` are the exceptions. A ``TIMING_LOAD`` that lands within
+it started with. The auto-precharge of a column command is part of that command's spacing, so its
+``TRTP`` or ``TWRPRE`` and the ``TRPPB`` that follows it take the set in force when the RD, WR or
+MWR was sent. ``TXSR`` and ``TXDSM`` are the exceptions. A ``TIMING_LOAD`` that lands within
 ``TXSR`` of an SRX, or within ``TXDSM`` of a DSX, holds traffic, refresh and sequences until that
 spacing of the newly loaded set has passed since the SRX or DSX.
 
