@@ -126,6 +126,7 @@ package pdc_dev_pkg;
     int open_row[16];
     bit ap_pending[16];
     longint ap_clock[16];
+    longint ap_column[16];
     logic [7:0] mr[256];
     bit wck_synced;
     bit in_handshake;
@@ -179,6 +180,9 @@ package pdc_dev_pkg;
 
     // last command clocks
     longint act_start, act1_at[16], act_end[16], last_pre[16], last_rd[16], last_wr[16], last_mwr[16];
+    // An auto-precharge counts its TRPPB in the set of its column command, so each bank keeps
+    // the clock whose set its last precharge follows.
+    longint pre_origin[16];
     longint last_refpb_bank[16];
     longint last_rd_bg[4], last_wr_bg[4];
     longint last_rd_any, last_refpb_any, last_preab, last_refab;
@@ -350,6 +354,7 @@ package pdc_dev_pkg;
         act1_at[b] = NEVER;
         act_end[b] = NEVER;
         last_pre[b] = NEVER;
+        pre_origin[b] = NEVER;
         last_rd[b] = NEVER;
         last_wr[b] = NEVER;
         last_mwr[b] = NEVER;
@@ -445,11 +450,14 @@ package pdc_dev_pkg;
     // A spacing that started before the last frequency handshake is checked in time. It needs
     // the smaller of its value at the old set point and at the new one, each times its own tCK,
     // because both are rounded up from one device time. A count of nCK that suits one clock
-    // therefore cannot pass a spacing that is short in time at the other.
-    function void need(longint clock, longint since, int spacing, string rule);
+    // therefore cannot pass a spacing that is short in time at the other. A spacing that follows
+    // the set of an earlier clock than its own start names that clock as origin.
+    function void need(longint clock, longint since, int spacing, string rule,
+                       longint origin = NEVER);
+      longint set_clock = (origin > NEVER) ? origin : since;
       pdc_report::checks++;
       if (since > NEVER && since < clock_change) begin
-        dev_epoch_t start = epoch_at(since);
+        dev_epoch_t start = epoch_at(set_clock);
         dev_epoch_t current = epoch_at(clock);
         longint old_ps = longint'(field(start.set, rule)) * start.tck_ps;
         longint new_ps = longint'(field(t(), rule)) * current.tck_ps;
@@ -461,7 +469,7 @@ package pdc_dev_pkg;
                                elapsed, clock - since, needed, field(start.set, rule),
                                start.tck_ps, field(t(), rule), current.tck_ps));
       end else begin
-        int value = started_value(since, spacing, rule);
+        int value = started_value(set_clock, spacing, rule);
         if (clock - since < value)
           fail(rule, $sformatf("spacing %0d nCK, needs %0d", clock - since, value));
       end
@@ -573,6 +581,7 @@ package pdc_dev_pkg;
           ap_pending[b] = 0;
           open[b] = 0;
           last_pre[b] = ap_clock[b];
+          pre_origin[b] = ap_column[b];
         end
       end
     endfunction
@@ -803,7 +812,7 @@ package pdc_dev_pkg;
           need(k, act_end[bank], tm.trc, "TRC");
           foreach (act1_at[b]) if (b != bank) need(k, act1_at[b], tm.trrd, "TRRD between ACT1s");
           if (faw_act1.size() == 4) need(k, faw_act1[0], tm.tfaw, "TFAW between ACT1s");
-          need(k, last_pre[bank], tm.trppb, "TRPPB");
+          need(k, last_pre[bank], tm.trppb, "TRPPB", pre_origin[bank]);
           need(k, last_preab, tm.trpab, "TRPAB");
           need(k, last_refpb_bank[bank], tm.trfcpb, "TRFCPB");
           foreach (refpb_clock[i])
@@ -843,6 +852,7 @@ package pdc_dev_pkg;
             need(k, last_wr[bank], tm.twrpre, "TWRPRE");
             open[bank] = 0;
             last_pre[bank] = k;
+            pre_origin[bank] = k;
           end else if (ap_pending[bank]) begin
             fail("PREPB to a bank with auto-precharge pending");
           end
@@ -868,7 +878,7 @@ package pdc_dev_pkg;
           foreach (open[b]) begin
             if (covered[b]) begin
               if (open[b]) fail("REFPB to an open bank", $sformatf("bank %0d", b));
-              need(k, last_pre[b], tm.trppb, "TRPPB");
+              need(k, last_pre[b], tm.trppb, "TRPPB", pre_origin[b]);
               last_refpb_bank[b] = k;
               pay_refresh(b);
             end
@@ -1051,10 +1061,12 @@ package pdc_dev_pkg;
     endfunction
 
     function void schedule_ap(longint k, int bank, longint clock);
+      int tras = started_value(act_end[bank], t().tras, "TRAS");
       ap_pending[bank] = 1;
       ap_clock[bank] = clock;
-      if (clock - act_end[bank] < t().tras)
-        fail("TRAS", $sformatf("auto-precharge %0d nCK after ACT, needs %0d", clock - act_end[bank], t().tras));
+      ap_column[bank] = k;
+      if (clock - act_end[bank] < tras)
+        fail("TRAS", $sformatf("auto-precharge %0d nCK after ACT, needs %0d", clock - act_end[bank], tras));
     endfunction
 
     function logic [7:0] mode_register(int ma);
