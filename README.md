@@ -176,7 +176,7 @@ is marked "not timed" was laid out while the reset ports were still a false path
 | pdc_dfi_if | 17,665 | 2,321 | 43.0% | +486.7 | +27.3 | +939.5 and +83.5 | 18,220 of 18,220 | 0 | this release |
 | pdc_admit | 20,818 | 3,095 | 43.0% | +43.7 | +34.1 | not timed | 22,279 of 22,279 | 0 | previous release |
 | pdc_regs | 34,465 | 4,261 | 43.1% | +126.7 | +30.6 | not timed | 34,425 of 34,425 | 0 | previous release |
-| pdc_maint, with its periodic unit | 4,719 | 565 | 24.8% | +504.8 | +37.1 | +1,031.8 and +100.8 | 4,991 of 4,991 | 0 | earlier RTL of this release (before the ZQ wait change) |
+| pdc_maint, with its periodic unit | 4,961 | 593 | 26.0% | +570.0 | +37.0 | +1,059.3 and +96.8 | 5,236 of 5,236 | 0 | this release |
 | pdc_refresh | 5,975 | 723 | 39.6% | +242.1 | +33.1 | +1,069.8 and +97.2 | 6,162 of 6,162 | 0 | this release |
 | pdc_sched_issue | 6,875 | 632 | 8.2% | +6.5 | +38.0 | +1,370.9 and +111.3 | 9,891 of 9,891 | 0 | this release |
 | pdc_sched_phase | 1,339 | 155 | 45.3% | +254.8 | +39.9 | +1,299.3 and +104.6 | 1,466 of 1,466 | 0 | this release |
@@ -210,9 +210,9 @@ pins, which leaves pdc_sched_issue at 8.2% utilization.
 - `top_probe_refresh` seed 2 fails: the MR4 read at the end of the init list waits about 440
   cycles for the `SEQ_DEBT` room, and meanwhile refresh counts at code 0 while the device runs at
   a quarter of the interval, so the device's debt passes `POSTPONE` (53 against 52).
-- `top_probe_timing` seed 4 fails: a WR with auto-precharge sent before a `TIMING_LOAD` that
-  raises TRPPB precharges after the copy, and the next ACT keeps the old TRPPB (25 nCK against
-  33). The specification does not say which set such a precharge follows.
+- The device model checks a spacing that starts between a `TIMING_LOAD` write and the copy
+  against the smaller of the old and new values, and `top_probe_timing` never changes RLPH or
+  WLPH by a `TIMING_LOAD`.
 - A pending `TIMING_LOAD` lands only once both channels are idle, so under sustained traffic it
   never lands, and the specification gives no bound for it. With `AB_THRESH` 0, per-bank refresh
   and a rate that per-bank refresh cannot follow, the debt still overflows, which the write
