@@ -450,9 +450,10 @@ Soak runs
 
 ``make soak`` runs every ``top_soak_*`` test at seeds 1 to 10 and prints one verdict line per
 run. It is outside CI, which runs the seeds listed in the test list. Every device model check is
-on in every soak test, including the checks in time across a switch. On the RTL of this release
-all 100 runs of the ten soak tests pass (1,350 s with three jobs beside a CI run, bench build
-included), and the worst switches below are those of that run.
+on in every soak test, including the checks in time across a switch. The results below are
+those of the tree at commit 29798da, whose RTL last changed in commit 2701da6. All 100 runs of
+the ten soak tests pass. They took 3,708 s with two jobs on a shared machine, in two parts
+(seeds 4 to 10, then seeds 1 to 3), each with its own bench build.
 
 =====================  ============  ============
 Test                   Seeds passed  Seeds failed
@@ -473,16 +474,35 @@ The mixed runs take about 85,000 cycles each, with random traffic on every port,
 power states, refresh, maintenance, PHY updates, retraining lists, register writes, an APB reset
 and a controller reset. The table below gives the worst switch of each run, in cycles from the
 request to the first command without the PHY handshake. A run of ``top_soak_power`` may add the
-deep-sleep exit to it, which is why seeds 7 and 9 pass at 1,437 and 1,436 cycles.
+deep-sleep exit to it. At seeds 7 and 9 the switch was requested in deep sleep, so the limit of
+1,200 cycles was raised by 881 and 1,545 cycles. At seeds 2 and 6 the worst switch (791 and
+1,126 cycles) also follows a deep-sleep step, but the device model had already left deep sleep
+at the request, so the limit stayed at 1,200.
 
 ===================  ===  ===  ===  ===  ===  =====  =====  ===  =====  ===
 Test                 1    2    3    4    5    6      7      8    9      10
 ===================  ===  ===  ===  ===  ===  =====  =====  ===  =====  ===
-top_soak_mixed       85   85   72   90   278  81     94     83   88     74
-top_soak_power       830  97   330  153  85   1,125  1,437  67   1,436  96
-top_soak_refresh     212  64   82   336  77   78     211    70   94     238
-top_soak_ref_config  97   89   79   89   92   63     65     145  61     78
+top_soak_mixed       72   86   73   91   102  82     92     84   89     81
+top_soak_power       205  791  77   67   74   1,126  832    68   1,437  98
+top_soak_refresh     388  65   83   215  78   81     203    71   95     299
+top_soak_ref_config  83   90   80   56   93   64     66     66   176    79
 ===================  ===  ===  ===  ===  ===  =====  =====  ===  =====  ===
+
+The other soak tests give the figures below, worst over the ten seeds. Every pass of
+``top_soak_pd_to_sr`` reached self-refresh, and every retraining list of ``top_soak_seq_debt``
+ended.
+
+======================  ==========================  ==============
+Test                    Figure                      Worst (cycles)
+======================  ==========================  ==============
+top_soak_zq_switch      switch                      96
+top_soak_deep_switch    switch out of deep sleep    833
+top_soak_seq_debt       PHY update acknowledge      24
+top_soak_seq_room       PHY update acknowledge      24
+======================  ==========================  ==============
+
+The switch of ``top_soak_deep_switch`` from set point 1 to set point 0 is limited to 2,081
+cycles by its deep-sleep allowance.
 
 ``top_soak_phyupd_wake`` raises a PHY update at six wakes from power-down with refresh near its
 urgent level at MR4 code 3 in pair mode, where refresh room for the update is slowest to come.
