@@ -113,7 +113,7 @@ RTL of this release unless the row names an earlier commit.
 | Scattered row misses on one channel, closed policy | every ACT1 at the tRRD and tFAW limit | all 1,768 checked ACT1s at seeds 1 and 2, no PREPB | `make test TESTS=ch_act_cadence` |
 | Linear row hits over two bank groups, one channel | one column command per cycle | 99.4% | `make test TESTS=ch_linear_util` |
 | Masked-write pairs among full writes, one channel | one column command per cycle | 1.000 | `make test TESTS=ch_mwr_rate` |
-| Soak runs with switches, power states, refresh, maintenance and resets | every run passes | 100 of 100 runs (ten tests at seeds 1 to 10) at commit a45986e; on this release's RTL `top_soak_phyupd_wake` 10 of 10, the others not run | `make soak` |
+| Soak runs with switches, power states, refresh, maintenance and resets | every run passes | 100 of 100 runs (ten tests at seeds 1 to 10), worst switch 1,437 cycles in `top_soak_power` within its deep-sleep exit allowance | `make soak` |
 | Line and branch coverage, design and each unit | at least 90% | design 99.6% of lines, 99.2% of branches; lowest unit pdc_dfi_if at 95.0% of lines, pdc_power at 95.6% of branches | `make coverage` |
 | Cover points | every point hit | 88 of 89 (DSX in phase 1 unreachable) | `make coverage` |
 | Mutants | none survives, at most two waived | 33 of 35 killed, 2 waived as equivalent | `make mutants` |
@@ -237,6 +237,11 @@ pins, which leaves pdc_sched_issue at 8.2% utilization.
 - `top_fwd_isolation` needs write watermarks of 31 and 28 to keep enough writes queued.
 - `SCHED_DROP` saturation at 0xFFFF is not reached by any test, and `top_regs_drop` checks the
   count, not whether each drop was right.
+- `top_soak_seq_room` and `top_soak_seq_debt` do not check that the refresh debt reaches the
+  level they are written for, and the device's per-bank debt stays within -1 to 1 in their runs,
+  so they may not reach the wait for sequence room. `top_soak_power` gives a switch no deep-sleep
+  allowance once the device has left deep sleep, although the exit may still run (a switch of
+  1,126 cycles right after a deep-sleep step at seed 6).
 - The soak tests write no field that the specification forbids under traffic, and never write
   `PAIR`, `QOS_DISPLAY`, `REF_RATE`, the `MAINT_*` and `LIST_*` registers, `PHY_TIMEOUT`,
   `INT_ENABLE` or a timing bank under traffic.
