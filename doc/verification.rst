@@ -512,3 +512,48 @@ and require every control output to be 0 or 1 in reset and for 200 cycles after 
 At gate level the top bench leaves out its covergroups and its drop count, so ``top_regs_drop``
 and the ``top_cov_`` tests run on the RTL only. The flow is described in
 "Pontarlier-DMC microarchitecture", section "Gate-level checks".
+
+The routed netlists of this release were run one unit at a time, with ``FLOW_HOME`` set to the
+ORFS ``flow`` folder, for example:
+
+.. code-block:: sh
+
+   make gate-reset GATE_UNIT=pdc_refresh GATE_STAGE=final GATE_NETLIST=<routed netlist>
+   make gate-smoke GATE_UNIT=pdc_refresh GATE_STAGE=final GATE_NETLIST=<routed netlist>
+
+Every unit below passes both checks. The control outputs are those listed for the unit in
+``dv/gate/control_outputs.tsv``, and top_smoke runs at seed 1. A gate-reset run builds and
+runs in under 10 s. The smoke build covers the flattening, Verilator and the C++ compile at
+two jobs, on a machine shared with other builds, so its time depends on the load.
+
+===============  =============  ==============================  ===========  =========
+Unit             Outputs known  top_smoke                       Smoke build  Smoke run
+===============  =============  ==============================  ===========  =========
+pdc_refresh      10 of 10       pass, 2,230 checks, 0 errors    424 s        42 s
+pdc_sched_issue  18 of 18       pass, 2,230 checks, 0 errors    525 s        36 s
+pdc_dfi_if       13 of 13       pass, 2,230 checks, 0 errors    439 s        38 s
+pdc_chan_arb     12 of 12       pass, 2,230 checks, 0 errors    454 s        56 s
+pdc_sched_phase  7 of 7         pass, 2,230 checks, 0 errors    380 s        56 s
+pdc_qos          1 of 1         pass, 2,230 checks, 0 errors    737 s        85 s
+pdc_freq_chg     17 of 17       pass, 2,230 checks, 0 errors    736 s        51 s
+===============  =============  ==============================  ===========  =========
+
+pdc_sched_phase is instantiated as ``u_phase`` in pdc_sched, and the scheduler checker reads
+``u_phase.phs_last_col_q``. The instance name that the Makefile derives from the unit name does
+not match it, so the smoke run of this unit needs ``GATE_INSTANCE=u_phase`` on the command line
+to leave that checker out, which drops all of its assertions in both channels for the run.
+
+top_smoke is short (7 us, one burst at a time per port and no switch), so three longer tests were
+run on the same models (the built ``Vtb_top`` with ``+test=`` at seed 1) and pass as well:
+
+================  ====================  ============================  ========
+Netlist           Test                  Result                        Run time
+================  ====================  ============================  ========
+pdc_refresh       top_ref_urgent_open   1,556,170 checks, 0 errors    1,172 s
+pdc_qos           top_perf_display      820,231 checks, 0 errors      725 s
+pdc_freq_chg      top_freq              409,495 checks, 0 errors      267 s
+================  ====================  ============================  ========
+
+With the pdc_qos netlist the worst display read of top_perf_display is 363 cycles, the same as
+on the RTL at that seed. pdc_maint and pdc_bank_timing are listed in the control table but have
+no routed netlist of this release, so neither check has run on them.
