@@ -355,9 +355,9 @@ pnr-one:
 # sequential UDPs that Verilator does not take, so every cell is replaced by the function of
 # its Liberty view (dv/gate/flatten.tcl). For a unit, the netlist takes the place of the
 # unit's RTL inside pdc_top, behind a wrapper that keeps the RTL name and parameters. The
-# unit's own bound checker and every checker that reads into its instance (u_<unit> without
-# the prefix) are left out, because they read RTL signals. Both targets use the macro model
-# of dv/unit/lib.
+# unit's own bound checker and every checker that reads into its instance (by the instance
+# name in the parent's RTL) are left out, because they read RTL signals. Both targets use the
+# macro model of dv/unit/lib.
 #
 # The C++ model is compiled after Verilator has exited, not with --build, because Verilator
 # holds the memory of the whole netlist (about 7.5 GB) while gcc runs. With --build the
@@ -380,9 +380,14 @@ GATE_RESET_TB = $(if $(filter pdc_top,$(GATE_UNIT)),dv/gate/gate_reset_tb.v,$(GA
 # The top bench without the RTL and the bound checkers for pdc_top. For a unit, the RTL and
 # checkers stay but for the unit's own file and checker.
 GATE_BENCH_FILES = $(shell awk '$$1 == "top" {$$1 = $$2 = ""; print}' dv/benches.tsv)
-GATE_INSTANCE    = u_$(patsubst pdc_%,%,$(GATE_UNIT))
+# instance names of the unit in its parents' RTL, for example u_phase for pdc_sched_phase
+empty :=
+space := $(empty) $(empty)
+GATE_INSTANCE    = $(shell awk -v unit=$(GATE_UNIT) '$$1 == unit {inst = 1} \
+                     inst && match($$0, /u_[A-Za-z0-9_]+/) {print substr($$0, RSTART, RLENGTH); inst = 0}' \
+                     rtl/*.v | sort -u)
 GATE_RTL_FILES   = $(filter-out rtl/$(GATE_UNIT).v rtl/chk/$(GATE_UNIT)_chk.sv \
-                     $(shell grep -l '$(GATE_INSTANCE)\.' $$(cat $(CHECK_F))), \
+                     $(if $(GATE_INSTANCE),$(shell grep -l -E '\<($(subst $(space),|,$(strip $(GATE_INSTANCE))))\.' $$(cat $(CHECK_F)))), \
                      $(shell cat $(DESIGN_F) $(CHECK_F)))
 GATE_BENCH    = $(if $(filter pdc_top,$(GATE_UNIT)),$(filter-out rtl/%,$(GATE_BENCH_FILES)), \
                   $(GATE_RTL_FILES) $(filter-out rtl/%,$(GATE_BENCH_FILES)) $(GATE_WORK)/wrapper.v)

@@ -552,10 +552,9 @@ pdc_qos          1 of 1         pass, 2,230 checks, 0 errors    737 s        85 
 pdc_freq_chg     17 of 17       pass, 2,230 checks, 0 errors    736 s        51 s
 ===============  =============  ==============================  ===========  =========
 
-pdc_sched_phase is instantiated as ``u_phase`` in pdc_sched, and the scheduler checker reads
-``u_phase.phs_last_col_q``. The instance name that the Makefile derives from the unit name does
-not match it, so the smoke run of this unit needs ``GATE_INSTANCE=u_phase`` on the command line
-to leave that checker out, which drops all of its assertions in both channels for the run.
+A checker that reads into the unit's instance is left out with the unit's own. For
+pdc_sched_phase (``u_phase`` in pdc_sched) that is the scheduler checker, so its smoke run has
+none of the scheduler's assertions in either channel.
 
 top_smoke is short (7 us, one burst at a time per port and no switch), so three longer tests were
 run on the same models (the built ``Vtb_top`` with ``+test=`` at seed 1) and pass as well:
