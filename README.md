@@ -168,7 +168,7 @@ is marked "not timed" was laid out while the reset ports were still a false path
 | pdc_port_rd | 12,617 | 1,770 | 41.3% | +561.5 | +38.4 | not timed | 12,635 of 12,635 | 0 | previous release |
 | pdc_port_wr | 14,290 | 2,025 | 42.3% | +655.2 | +36.4 | not timed | 14,557 of 14,557 | 0 | previous release |
 | pdc_apb_cdc | 798 | 94 | 48.7% | +1,159.8 | +27.5 | +1,342.1 and +31.0 | 872 of 872 | 0 | this release |
-| pdc_addr_map | 442 | 44 | 2.4% | +381.9 | +106.7 | not timed | 576 of 576 | 0 | this release |
+| pdc_addr_map | 442 | 44 | 2.4% | +381.9 | +106.7 | no registers | 576 of 576 | 0 | this release |
 | pdc_freq_chg | 597 | 70 | 3.8% | +1,045.7 | +36.5 | +1,345.8 and +106.3 | 640 of 640 | 0 | this release |
 | pdc_qos | 1,766 | 200 | 10.9% | +348.3 | +42.7 | +1,340.1 and +110.0 | 1,861 of 1,861 | 0 | this release |
 | pdc_chan_arb | 1,223 | 144 | 47.6% | +497.2 | +43.5 | +1,239.1 and +106.6 | 1,408 of 1,408 | 0 | this release |
