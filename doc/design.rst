@@ -259,7 +259,7 @@ arbiter raises ``arb_gfree`` when it runs no sequence and its device is awake, o
 self-refresh for a frequency change. The global owner asserts ``gseq_own`` to both channels in the
 same cycle once both show ``arb_gfree``. A sequence is granted only while the refresh debt plus
 ``REF_CTRL2.SEQ_DEBT`` stays within the postpone credit (``ref_seq_ok``), otherwise refresh goes
-first.
+first. A periodic MR4 read is the exception (see Registers and global sequences).
 
 Global sequences
 ~~~~~~~~~~~~~~~~
@@ -1422,6 +1422,21 @@ list that raised the pin again, and the periodic engine takes the pulse as an or
 Without it, refresh would count at code 0 for a whole interval after the init list. With code
 0 at four times the interval and the device at the nominal code, a switch to set point 2 before
 the first read would leave the count five rounds behind the device.
+
+The same holds while a read waits for refresh room, so pdc_chan_arb grants a maintenance
+request without room when its pending command is an MRR of MR4 (``arb_mr4_read``). The periodic
+engine loads the first command of a task into ``pseq_cmd_op`` and ``pseq_cmd_arg`` when it
+raises the request, so the arbiter can tell the read apart before the grant. Both are registers,
+so the two compares add little depth to the owner's next-state logic. With ``SEQ_DEBT`` at
+``POSTPONE + PULLIN`` the room lies a full ``PULLIN`` below zero, and a pull-in stops at minus
+``PULLIN`` plus the refreshes of the round under way, so the room comes only after a round
+boundary. At set point 2, pair mode and code 0 at twice the interval, the first read would wait
+about 440 cycles, and a device at a quarter of the interval runs past ``POSTPONE`` in that time.
+A later read changes the device's rate only at the read itself, but where REFpbs cannot follow
+the rate the room may take thousands of cycles. In the same setting at code 1 a REFab goes
+every 47 cycles against a round every 49, and a read that waited for room would come about
+3,000 cycles after its slot. The read holds the channel only for its MRR and data, as any grant
+with a ``SEQ_DEBT`` of 0 does.
 
 The list engine can raise ``dfi_ctrlupd_req`` or ``dfi_init_start`` three cycles after it has seen
 ``arb_gfree`` and ``ch_drained`` on both channels, and nothing in between checks the channels

@@ -745,9 +745,10 @@ and sets ``INT_STATUS.CFG_ERR``. With ``EN`` clear every value is taken, so firm
 ``REF_CTRL2`` before it sets ``EN``. For example, ``POSTPONE`` 96, ``URGENT`` 88 and ``SEQ_DEBT``
 16 are taken with ``PB_EN`` set and refused with it clear.
 
-A PHY update, periodic maintenance or power transition waits for the same room. While one of
-them waits, refresh treats its target bank as urgent until the sum is at most ``POSTPONE``, which
-takes at most ``SEQ_DEBT`` refreshes plus those that fall due meanwhile.
+A PHY update, periodic maintenance other than an MR4 read (see below) or power transition waits
+for the same room. While one of them waits, refresh treats its target bank as urgent until the
+sum is at most ``POSTPONE``, which takes at most ``SEQ_DEBT`` refreshes plus those that fall due
+meanwhile.
 
 While any of these requests, or a global sequence, is more than two refreshes short of its room,
 the controller catches up with REFAB, which pays a whole round in one ``TRFCAB``, as long as the
@@ -760,6 +761,16 @@ all, only the REFAB brings the debt down to the room. At set point 2 with a ``RE
 four times the rate, a refresh falls due every 12.25 nCK and a REFPB can go every 18 nCK, so
 the REFAB that starts at 39 (see above) would leave the debt at 31 or more, short of the room at
 30 that ``POSTPONE`` 44 and ``SEQ_DEBT`` 14 leave.
+
+An MRR of MR4 from the periodic reads does not wait for room. It is granted as soon as the
+channel runs traffic and no global sequence is pending, whatever the debt, and it holds the
+channel only for the read and its data, far less than a round. Until the read the controller
+counts at the code it read last, and after the END that starts a channel the device refreshes at
+its own code from the first cycle. A read that waited for room could leave the two counts apart
+for a round or more. For example, at set point 2 in pair mode with code 0 at twice the interval,
+``POSTPONE`` 51 and ``SEQ_DEBT`` 73, the room lies at -22, and a device at a quarter of the
+interval passes ``POSTPONE`` before a pulled-in debt gets there. Where REFPBs cannot follow the
+rate, the room can also take thousands of cycles to reach, and the read would miss its interval.
 
 A REFAB of a command list pays a round like any other, and it may take the debt below minus
 ``PULLIN``. It is sent on a channel only when the debt left after it is at least seven rounds below

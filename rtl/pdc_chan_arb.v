@@ -120,6 +120,15 @@ module pdc_chan_arb (
   // owner
   assign arb_may_grant = ch_init_done && ref_seq_ok && !gseq_req;
 
+  // MR4 reads
+  // An MRR of MR4 is granted without refresh room. It holds the channel only for the read and
+  // its data, far less than a round, while a wait for room can take thousands of cycles where
+  // REFpb cannot follow the rate. Until the read, refresh counts at the last code and the
+  // device at its own, which passes POSTPONE after the END that starts a channel. The engine
+  // shows its pending command while it asks, so the read is known before the grant.
+  wire arb_mr4_read = pseq_req && ch_init_done && !gseq_req && (pseq_cmd_op == PDC_OP_MRR)
+                   && (pseq_cmd_arg[PDC_CL_MA_MSB:PDC_CL_MA_LSB] == PDC_MR_REFRESH_RATE);
+
   // A non-urgent REFpb waits for its bank to close, and with traffic stopped for the global
   // sequence nothing closes it. We send the sequence's PREAB as soon as the channel is drained,
   // once per request, so the debt falls at the REFpb rate instead of one per tREFIpb.
@@ -136,7 +145,8 @@ module pdc_chan_arb (
       arb_ref_hurry <= 1'b0;
     end else begin
       arb_ref_hurry <= (arb_owner == OWN_TRAFFIC) && ch_init_done && !ref_seq_ok
-                    && (dfi_upd_req || pseq_req || (pwr_req && arb_xsr_ok));
+                    && (dfi_upd_req || (pseq_req && !arb_mr4_read)
+                        || (pwr_req && arb_xsr_ok));
     end
   end
 
@@ -150,7 +160,7 @@ module pdc_chan_arb (
           arb_owner_next = OWN_CLOSE;
         end else if (arb_may_grant && dfi_upd_req) begin
           arb_owner_next = OWN_UPDATE;
-        end else if (arb_may_grant && pseq_req) begin
+        end else if ((arb_may_grant && pseq_req) || arb_mr4_read) begin
           arb_owner_next = OWN_MAINT;
         end else if (arb_may_grant && pwr_req && arb_xsr_ok) begin
           arb_owner_next = OWN_POWER;

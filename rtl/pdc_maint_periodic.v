@@ -198,19 +198,28 @@ module pdc_maint_periodic (
           per_step      <= 2'd0;
           per_got       <= 1'b0;
           per_run_stale <= 1'b0;
+
+          // The first command is shown while we ask, because the arbiter grants the first MR4
+          // read of a channel without refresh room.
           if (per_run && zq_due) begin
-            zq_due <= 1'b0;
-            per_task <= TASK_ZQ;
-            per_req <= 1'b1;
+            zq_due    <= 1'b0;
+            per_task  <= TASK_ZQ;
+            per_op    <= PDC_OP_MPC;
+            per_arg   <= {10'd0, PDC_MPC_ZQ_START};
+            per_req   <= 1'b1;
             per_state <= PER_REQ;
           end else if (per_run && mr4_due) begin
             mr4_due   <= 1'b0;
             per_task  <= TASK_MR4;
+            per_op    <= PDC_OP_MRR;
+            per_arg   <= {2'b00, PDC_MR_REFRESH_RATE, 8'd0};
             per_req   <= 1'b1;
             per_state <= PER_REQ;
           end else if (per_run && osc_due) begin
             osc_due   <= 1'b0;
             per_task  <= TASK_OSC;
+            per_op    <= PDC_OP_MPC;
+            per_arg   <= {10'd0, PDC_MPC_OSC_START};
             per_req   <= 1'b1;
             per_state <= PER_REQ;
           end

@@ -12,6 +12,7 @@ module pdc_chan_arb_chk (
   input logic       pseq_req,
   input logic       pseq_gnt,
   input logic       pseq_cmd_valid,
+  input logic       arb_mr4_read,
   input logic       gseq_req,
   input logic       gseq_own,
   input logic       gseq_cmd_valid,
@@ -38,8 +39,12 @@ module pdc_chan_arb_chk (
 
   // grants
   a_grant_needs_room: assert property (@(posedge clk) disable iff (!rst_n)
-    $rose(local_gnt) |-> $past(ref_seq_ok && !gseq_req))
+    $rose(local_gnt) |-> $past((ref_seq_ok || arb_mr4_read) && !gseq_req))
     else $error("sequence granted with no refresh room or with a global request pending");
+
+  a_no_room_only_mr4: assert property (@(posedge clk) disable iff (!rst_n)
+    $rose(local_gnt) && $past(!ref_seq_ok) |-> pseq_gnt)
+    else $error("sequence other than an MR4 read granted with no refresh room");
 
   a_upd_kept: assert property (@(posedge clk) disable iff (!rst_n)
     arb_upd_gnt && dfi_upd_req |=> arb_upd_gnt)
@@ -96,6 +101,7 @@ bind pdc_chan_arb pdc_chan_arb_chk u_pdc_chan_arb_chk (
   .pseq_req      (pseq_req),
   .pseq_gnt      (pseq_gnt),
   .pseq_cmd_valid(pseq_cmd_valid),
+  .arb_mr4_read  (arb_mr4_read),
   .gseq_req      (gseq_req),
   .gseq_own      (gseq_own),
   .gseq_cmd_valid(gseq_cmd_valid),
