@@ -130,7 +130,7 @@ module pdc_power_tb;
     .pseq_cmd_valid(vif.pseq_valid),
     .pseq_cmd_op   (vif.pseq_op),
     .pseq_cmd_bank (4'd0),
-    .pseq_cmd_arg  (18'd0),
+    .pseq_cmd_arg  (vif.pseq_arg),
     .pseq_cmd_ready(vif.pseq_ready),
     .gseq_req      (vif.gseq_req),
     .gseq_freq     (vif.gseq_freq),

@@ -37,6 +37,7 @@ interface pdc_power_tb_if (
   logic          pseq_gnt;
   logic          pseq_valid;
   logic [4:0]    pseq_op;
+  logic [17:0]   pseq_arg;
   logic          pseq_ready;
   logic          gseq_req;
   logic          gseq_freq;

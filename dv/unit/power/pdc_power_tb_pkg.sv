@@ -541,6 +541,7 @@ package pdc_power_tb_pkg;
       vif.pseq_req = 1'b0;
       vif.pseq_valid = 1'b0;
       vif.pseq_op = '0;
+      vif.pseq_arg = '0;
       vif.gseq_req = 1'b0;
       vif.gseq_freq = 1'b0;
       vif.gseq_stop = 1'b0;
@@ -1165,6 +1166,54 @@ package pdc_power_tb_pkg;
       end
     endtask
 
+    // An MRR of MR4 is granted without refresh room, and any other maintenance request waits
+    // for the room. A pending global request keeps both back.
+    task d_mr4_ask(bit [4:0] op, bit [7:0] ma, int cycles, output bit granted);
+      vif.pseq_req = 1'b1;
+      vif.pseq_op = op;
+      vif.pseq_arg = {2'b00, ma, 8'd0};
+      granted = 0;
+      for (int i = 0; i < cycles && !granted; i++) begin
+        d_step();
+        granted = vif.pseq_gnt;
+      end
+      if (granted) begin
+        int sent = d_op.size();
+        vif.pseq_valid = 1'b1;
+        for (int i = 0; i < 20 && d_op.size() == sent; i++) d_step();
+        if (d_op.size() == sent) error(d_cycle, "maintenance command not taken");
+        vif.pseq_valid = 1'b0;
+        d_steps(4);
+      end
+      vif.pseq_req = 1'b0;
+      d_steps(4);
+    endtask
+
+    task d_mr4_room();
+      bit granted;
+      d_setup(0, 0, 4);
+      vif.ref_seq_ok = 1'b0;
+
+      d_mr4_ask(OP_MPC, 8'h4F, 50, granted);
+      if (granted) error(d_cycle, "MPC granted without refresh room");
+      d_mr4_ask(OP_MRR, 8'd35, 50, granted);
+      if (granted) error(d_cycle, "MRR of MR35 granted without refresh room");
+      for (int i = 0; i < 2; i++) begin
+        d_mr4_ask(OP_MRR, 8'd4, 4, granted);
+        if (!granted) error(d_cycle, $sformatf("MR4 read %0d not granted without refresh room", i));
+      end
+
+      vif.gseq_req = 1'b1;
+      d_mr4_ask(OP_MRR, 8'd4, 30, granted);
+      if (granted) error(d_cycle, "MR4 read granted with a global request pending");
+      vif.gseq_req = 1'b0;
+      d_steps(4);
+
+      vif.ref_seq_ok = 1'b1;
+      d_mr4_ask(OP_MPC, 8'h4F, 4, granted);
+      if (!granted) error(d_cycle, "MPC not granted with refresh room");
+    endtask
+
     task run_directed(string which);
       case (which)
         "pd_to_sr": d_pd_to_sr();
@@ -1180,6 +1229,7 @@ package pdc_power_tb_pkg;
         "pdx_queue": d_pdx_queue();
         "wake_queue": d_wake_queue();
         "gfree_close": d_gfree_close();
+        "mr4_room": d_mr4_room();
         "dse_phase": d_dse_phase(1'b0);
         "dse_txdsm_load": d_dse_phase(1'b1);
         default: error(-1, {"unknown directed case ", which});
@@ -1211,6 +1261,7 @@ package pdc_power_tb_pkg;
       vif.pseq_req = 1'b0;
       vif.pseq_valid = 1'b0;
       vif.pseq_op = '0;
+      vif.pseq_arg = '0;
       vif.gseq_req = 1'b0;
       vif.gseq_freq = 1'b0;
       vif.gseq_stop = 1'b0;
