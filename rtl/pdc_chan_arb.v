@@ -122,10 +122,8 @@ module pdc_chan_arb (
 
   // MR4 reads
   // An MRR of MR4 is granted without refresh room. It holds the channel only for the read and
-  // its data, far less than a round, while a wait for room can take thousands of cycles where
-  // REFpb cannot follow the rate. Until the read, refresh counts at the last code and the
-  // device at its own, which passes POSTPONE after the END that starts a channel. The engine
-  // shows its pending command while it asks, so the read is known before the grant.
+  // its data, while a wait for room can take thousands of cycles where REFpb cannot follow the
+  // rate, and refresh keeps counting at the old code until the read.
   wire arb_mr4_read = pseq_req && ch_init_done && !gseq_req && (pseq_cmd_op == PDC_OP_MRR)
                    && (pseq_cmd_arg[PDC_CL_MA_MSB:PDC_CL_MA_LSB] == PDC_MR_REFRESH_RATE);
 

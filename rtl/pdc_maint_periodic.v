@@ -199,8 +199,8 @@ module pdc_maint_periodic (
           per_got       <= 1'b0;
           per_run_stale <= 1'b0;
 
-          // The first command is shown while we ask, because the arbiter grants the first MR4
-          // read of a channel without refresh room.
+          // The first command is shown while we ask, because the arbiter grants an MR4 read
+          // without refresh room.
           if (per_run && zq_due) begin
             zq_due    <= 1'b0;
             per_task  <= TASK_ZQ;
