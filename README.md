@@ -207,9 +207,6 @@ pins, which leaves pdc_sched_issue at 8.2% utilization.
   within 40 minutes, so the cap as a whole rests on simulation.
 - The read-return proof is bounded at depth 11 and does not reach the second return of a slot
   (cycle 15). Its induction closes for seven of nine parts only.
-- `top_probe_refresh` seed 2 fails: the MR4 read at the end of the init list waits about 440
-  cycles for the `SEQ_DEBT` room, and meanwhile refresh counts at code 0 while the device runs at
-  a quarter of the interval, so the device's debt passes `POSTPONE` (53 against 52).
 - The device model checks a spacing that starts between a `TIMING_LOAD` write and the copy
   against the smaller of the old and new values, and `top_probe_timing` never changes RLPH or
   WLPH by a `TIMING_LOAD`.
@@ -219,7 +216,11 @@ pins, which leaves pdc_sched_issue at 8.2% utilization.
   checks accept.
 - The specification gives no time bound for a request that waits for refresh room. Near
   `SEQ_DEBT` = `POSTPONE` + `PULLIN` the wait can reach one refresh round (a PHY update waited
-  1,633 cycles in `top_probe_refresh` seed 5).
+  1,633 cycles in `top_probe_refresh` seed 5). With pair refresh at MR4 code 1, `POSTPONE` 51,
+  `PULLIN` 22 and `SEQ_DEBT` 73 the room takes about 3,000 cycles, so a PHY update there would
+  wait that long (found by tracing, no test raises one in that window).
+- An MR4 read is granted without refresh room at any debt. Above `POSTPONE` it delays the
+  catch-up by the read, which no test aims at.
 - Two `TIMING_LOAD`s of another TREFIPB less than 45 cycles apart lose the first correction
   of the interval (a bound assertion reports it). A load inside a switch handshake is untested.
 - The residual offset between the controller's and the device's round boundary after an MR4
