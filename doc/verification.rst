@@ -225,9 +225,9 @@ only where its readiness allows them. An error, a time-out, an undecided proof o
 counterexample fails the target. Each property is computed once as a flag in a checker of its own, which the
 wrapper asserts and which is also bound as a concurrent assertion into the queue benches, every
 channel and the top. The scheduler's cap task is not in the default list and runs by hand with
-``make formal FORMAL_PROOFS=pdc_sched:cap:abc-bmc3:181:pass FORMAL_TIMEOUT=3600``. At depth 181
-it gave no answer within 2,400 s on a loaded 8-core machine, so the cap is not proved for the
-LEAD and CAP below.
+``make formal FORMAL_PROOFS=pdc_sched:cap:abc-bmc3:181:pass FORMAL_TIMEOUT=6000``. It passes
+at depth 181, but the pass is vacuous (see below), so the cap is not proved for the LEAD and
+CAP below.
 
 =================================  ==============================  ====================================  ==================  ======================  ============
 Task                               Units                           Property                              Engine              Result                  Time
@@ -250,7 +250,7 @@ Task                               Units                           Property     
 ``pdc_progress`` ``promote``       read and write queues           every entry is promoted exactly at    smtbmc bitwuzla     unbounded               10 s
                                                                    ``CAP - LEAD``
 ``pdc_progress`` ``reach``         the same                        cover run of both promotions          smtbmc yices        depth 8                 10 s
-``pdc_sched`` ``cap``, by hand     admission, queues, scheduler    every entry queued at step 3 sends    abc bmc3 (CaDiCaL)  undecided, depth 181    over 2,400 s
+``pdc_sched`` ``cap``, by hand     admission, queues, scheduler    every entry queued at step 3 sends    abc bmc3 (CaDiCaL)  vacuous, depth 181      3,804 s
                                                                    its RD or WR within
                                                                    ``SCHED_AGE.CAP``
 =================================  ==============================  ====================================  ==================  ======================  ============
@@ -304,7 +304,7 @@ not tied off.
 The ``cap`` and ``count`` tasks set ``PORTS=1`` and ``ADDR_W=3``. One port requests reads and
 writes to banks 0 and 1, with one row bit and one column bit, and the second port and banks 8
 and 9 are tied off in the wrapper. Refresh still goes to every bank in turn. The model then has
-4,190 registers, and abc ``scorr`` takes it to 2,150 registers and 23,000 gates. Most of the
+4,682 registers, and abc ``scorr`` takes it to 2,541 registers and 27,600 gates. Most of the
 state is in the bank timers, which every bank keeps, so tying more address bits gains little.
 
 Steps here are those of sby, with step 0 the first cycle after reset. The ``count`` task proves
@@ -317,13 +317,51 @@ solved, and sby takes that line as a pass. The ``lead`` task with its bound lowe
 cycles (see below) and ``-S 47`` still finds its counterexample at step 49, which shows that
 ``-S`` does not hide a violation.
 
-A pass would show that every entry written into its queue at step 3, the first that can be
-(one read and one write with one port), sends its RD or WR within 177 cycles for every sequence
-of requests, urgencies and write buffer frees that follows it. The run at depth 181 gave no
-answer within 2,400 s, so for now the cap rests on simulation, where the cap and ``LEAD`` are
-checked in every channel test, ``ch_agecap_lead`` and ``ch_agecap_reopen`` included. Entries
-written later, a second port, more banks and the other timing sets are left to simulation in
-any case.
+The task was meant to show that every entry written into its queue at step 3 sends its RD or
+WR within 177 cycles. It passes in 3,804 s (2,219 s of processor time, bmc3 3,586 s on step
+180) on an 8-core machine shared with other jobs (load average about 14), but step 3 is not
+the first step at which an entry can be queued. With ``-G ENTRY_FIRST=4`` or ``5`` on its
+``read_slang`` line the ``count`` task still passes (110 s and 138 s), so no entry is queued
+before step 5 and no wait count can reach 177 before step 182. The same task with a cap that
+every entry must break shows it too. With ``-G AGE_LEAD=3 -G AGE_CAP=8``, depth 12 and ``-S 11``
+it passes in 147 s, and CAP 20 at step 23 and CAP 40 at step 43 pass as well. The step of the
+first entry, if any, is still to be found with a cover run, and the task has to check that step
+plus 177 at a depth one greater.
+
+Before this was found, the other engines and a smaller model were tried on the same question,
+with at most two solver processes at a time, as ``sby -f pdc_sched.sby <task>`` in
+``formal/``. A time-out is undecided.
+
+===============  ==================================  =====================  ============================  ==========
+Task             Question                            Engine                 Result                        Time
+===============  ==================================  =====================  ============================  ==========
+``cap``          step 180 of depth 181               abc bmc3 (CaDiCaL)     no counterexample at step     3,804 s
+                                                                            180, vacuous
+``cap_glucose``  the same                            abc bmc3 (Glucose)     undecided, stopped            2,281 s
+``cap_smt``      the same, without ``scorr``         smtbmc yices,          undecided, solver still on    1,200 s
+                                                     ``skip 180``           the assumptions of step 180
+``cap_pdr``      the cap at every step, unbounded    abc pdr                undecided, in frame 14        1,500 s
+``count_small``  as ``count``, two entries a queue   smtbmc bitwuzla        unbounded (k-induction,       82 s
+                                                                            depth 6)
+``cap_small``    step 100 of depth 101, two          abc bmc3 (CaDiCaL)     no counterexample at step     449 s
+                 entries a queue                                            100
+===============  ==================================  =====================  ============================  ==========
+
+In ``cap_smt`` the unrolling reached step 180 after 384 s, and yices then ran for the rest of
+the time without answering whether the assumptions of that step can hold. The ``cap_pdr`` task
+asks more than ``cap``, the cap for every entry at every step, and pdr was still refining
+frame 14 when it was stopped.
+
+The ``count_small`` and ``cap_small`` tasks give each queue two entries. The LEAD rule then has
+Q = 4 and gives a LEAD of 92, and CAP is 97 so that an entry is still promoted at an age of 5.
+``count_small`` proves the count lemma of step 3 for this model, and bmc3 spent 237 s on step
+100. It is a weaker task than ``cap``, with at most
+three entries ahead of a promoted one instead of seven. It rests on the same first step of 3,
+which was not checked for this model, so its pass is to be taken as vacuous too.
+
+Entries written later, a second port, more banks and the other timing sets are left to
+simulation, where the cap and ``LEAD`` are checked in every channel test, ``ch_agecap_lead``
+and ``ch_agecap_reopen`` included.
 
 The ``lead`` task (``sby -f pdc_sched.sby lead`` in ``formal/``) bounds the wait of the oldest
 promoted entry of each queue that is free to go by R + W + 2C = 52 cycles. It is a lemma and
