@@ -192,10 +192,9 @@ model:
 # if it passes it is reported as XPASS. FORMAL_JOBS proofs run at a time, the longest first. An
 # error, a time-out, an undecided proof or a missing log fails the target.
 # The scheduler's cap runs with one port and banks 0 and 1 to depth 181, checking only step
-# 180, because the count task proves that no wait count can reach the cap before. It did not
-# end within 40 minutes of one core at this depth, so it is left out of the default list and
-# runs by hand as
-#   make formal FORMAL_PROOFS=pdc_sched:cap:abc-bmc3:181:pass FORMAL_TIMEOUT=3600
+# 180. It takes about an hour and passes vacuously, because no entry is queued before step 5,
+# so it is left out of the default list and runs by hand as
+#   make formal FORMAL_PROOFS=pdc_sched:cap:abc-bmc3:181:pass FORMAL_TIMEOUT=6000
 # The lead bound of the oldest promoted entry is not a promise of the specification and ends
 # in a counterexample, so its task runs by hand too (see "Pontarlier-DMC verification",
 # section "Formal").

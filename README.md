@@ -120,7 +120,7 @@ RTL of this release unless the row names an earlier commit.
 | Same-address ordering, line entries with masks, four read and four write entries | proved | unbounded | `make formal` |
 | Timing engine, a held command legal again within its bound from the timing set, every bank and the channel | proved | unbounded, at the three test timing sets and at any fields up to 7 nCK | `make formal` |
 | Promotion, every entry promoted exactly at `CAP - LEAD`, at most 3 of its own queue and 4 of the other ahead | proved | unbounded, four read and four write entries | `make formal` |
-| Scheduler age cap, one port and banks 0 and 1, entries queued first | proved | open: not decided at depth 181 within 40 minutes (run by hand) | `make formal FORMAL_PROOFS=pdc_sched:cap:abc-bmc3:181:pass` |
+| Scheduler age cap, one port and banks 0 and 1, entries queued first | proved | not proved: the task passes at depth 181 in 3,804 s, but vacuously, since no entry is queued before step 5 (run by hand) | `make formal FORMAL_PROOFS=pdc_sched:cap:abc-bmc3:181:pass FORMAL_TIMEOUT=6000` |
 | Scheduler progress with the engine's bounds assumed | proved | not closed: no counterexample to step 31 (bmc), induction fails at depth 20 (run by hand) | `sby -f pdc_sched_progress.sby` in `formal/` |
 | Read return, every slot once in split order | proved | bounded at depth 11 | `make formal` |
 | Scheduler alone on ASAP7, setup at WC before placement | 468.75 MHz (2.133 ns) | +9.2 ps (port path from `wrq_gmask` to `sch_rd_issue`, 19 levels), no failing endpoint of 10,219; paths from `rdq_gmask` into the grant +107.9 ps at 30 levels, register paths +632.8 ps at up to 29 levels; hold at BC +28.8 ps | `make synth sta DESIGN_NAME=pdc_sched FLOW_VARIANT=pdc_sched` |
@@ -203,8 +203,9 @@ pins, which leaves pdc_sched_issue at 8.2% utilization.
   hits remain, which then reopen it. The limit of two was not tuned.
 - The age cap is proved by parts only for the timing engine and promotion. The scheduler's part
   does not close (its induction needs invariants over candidacy, pick and batch state), and its
-  bounded cap task at LEAD 172 and CAP 177 (depth 181, one port, two banks) was not decided
-  within 40 minutes, so the cap as a whole rests on simulation.
+  bounded cap task at LEAD 172 and CAP 177 (depth 181, one port, two banks) passes vacuously,
+  because it checks step 180 for an entry queued at step 3 where the first entry is queued at
+  step 5 or later. The cap as a whole rests on simulation.
 - The read-return proof is bounded at depth 11 and does not reach the second return of a slot
   (cycle 15). Its induction closes for seven of nine parts only.
 - The device model checks a spacing that starts between a `TIMING_LOAD` write and the copy
