@@ -453,8 +453,9 @@ package pdc_dev_pkg;
     // therefore cannot pass a spacing that is short in time at the other. A spacing that follows
     // the set of an earlier clock than its own start names that clock as origin.
     function void need(longint clock, longint since, int spacing, string rule,
-                       longint origin = NEVER);
+                       longint origin = NEVER, int bank = -1);
       longint set_clock = (origin > NEVER) ? origin : since;
+      string scope = (bank >= 0) ? $sformatf("bank %0d, ", bank) : "";
       pdc_report::checks++;
       if (since > NEVER && since < clock_change) begin
         dev_epoch_t start = epoch_at(set_clock);
@@ -465,13 +466,13 @@ package pdc_dev_pkg;
         longint elapsed = time_ps(clock) - time_ps(since);
         time_checks++;
         if (elapsed < needed)
-          fail(rule, $sformatf("%0d ps over %0d nCK across a switch, needs %0d ps (%0d nCK at %0d ps, %0d nCK at %0d ps)",
-                               elapsed, clock - since, needed, field(start.set, rule),
+          fail(rule, $sformatf("%s%0d ps over %0d nCK across a switch, needs %0d ps (%0d nCK at %0d ps, %0d nCK at %0d ps)",
+                               scope, elapsed, clock - since, needed, field(start.set, rule),
                                start.tck_ps, field(t(), rule), current.tck_ps));
       end else begin
         int value = started_value(set_clock, spacing, rule);
         if (clock - since < value)
-          fail(rule, $sformatf("spacing %0d nCK, needs %0d", clock - since, value));
+          fail(rule, $sformatf("%sspacing %0d nCK, needs %0d", scope, clock - since, value));
       end
     endfunction
 
@@ -584,6 +585,14 @@ package pdc_dev_pkg;
           pre_origin[b] = ap_column[b];
         end
       end
+    endfunction
+
+    // spacings of one bank before its refresh
+    function void refresh_spacings(longint k, int b);
+      pdc_timing tm = t();
+      need(k, act_end[b], tm.trc, "TRC", NEVER, b);
+      need(k, last_pre[b], tm.trppb, "TRPPB", pre_origin[b], b);
+      need(k, last_refpb_bank[b], tm.trfcpb, "TRFCPB", NEVER, b);
     endfunction
 
     // the main step, called once per cycle on the falling edge
@@ -878,7 +887,7 @@ package pdc_dev_pkg;
           foreach (open[b]) begin
             if (covered[b]) begin
               if (open[b]) fail("REFPB to an open bank", $sformatf("bank %0d", b));
-              need(k, last_pre[b], tm.trppb, "TRPPB", pre_origin[b]);
+              refresh_spacings(k, b);
               last_refpb_bank[b] = k;
               pay_refresh(b);
             end
@@ -902,6 +911,7 @@ package pdc_dev_pkg;
         PDC_OP_REFAB: begin
           if (!all_idle()) fail("REFAB with a bank open");
           need(k, last_preab, tm.trpab, "TRPAB");
+          foreach (open[b]) refresh_spacings(k, b);
           foreach (debt[b]) pay_refresh(b);
           last_refab = k;
         end
