@@ -522,10 +522,12 @@ From           To            Scope                        Field
 ACT            RD, WR, MWR   same bank                    TRCD
 ACT            PREPB, PREAB  same bank                    TRAS
 ACT            ACT           same bank                    TRC
+ACT            REFPB, REFAB  same bank (any for REFAB)    TRC
 ACT            ACT           other bank                   TRRD
 4 ACTs         5th ACT       any, rolling window          TFAW
 ACT1           ACT2          same activation, at most     TAAD
 PREPB          ACT, REFPB    same bank                    TRPPB
+PREPB          REFAB         any bank                     TRPPB
 PREAB          ACT, REF      any bank                     TRPAB
 RD             RD            same / other bank group      TCCDL / TCCDS
 WR, MWR        WR, MWR       same / other bank group      TCCDL / TCCDS
@@ -534,7 +536,8 @@ RD             WR, MWR       any                          TRTW
 WR, MWR        RD            same / other bank group      TWTRL / TWTRS
 RD             PREPB, PREAB  same bank                    TRTP
 WR, MWR        PREPB, PREAB  same bank                    TWRPRE
-REFPB          ACT           same bank (or pair)          TRFCPB
+REFPB          ACT, REFPB    same bank (or pair)          TRFCPB
+REFPB          REFAB         any bank                     TRFCPB
 REFPB          ACT           other bank                   TPBR2ACT
 REFPB          REFPB         any                          TPBR2PBR
 REFAB          any command   any                          TRFCAB
