@@ -171,7 +171,7 @@ is marked "not timed" was laid out while the reset ports were still a false path
 | pdc_addr_map | 442 | 44 | 2.4% | +381.9 | +106.7 | no registers | 576 of 576 | 0 | this release |
 | pdc_freq_chg | 597 | 70 | 3.8% | +1,045.7 | +36.5 | +1,345.8 and +106.3 | 640 of 640 | 0 | this release |
 | pdc_qos | 1,766 | 200 | 10.9% | +348.3 | +42.7 | +1,340.1 and +110.0 | 1,861 of 1,861 | 0 | this release |
-| pdc_chan_arb | 1,223 | 144 | 47.6% | +497.2 | +43.5 | +1,239.1 and +106.6 | 1,408 of 1,408 | 0 | this release |
+| pdc_chan_arb | 1,215 | 145 | 47.7% | +547.7 | +38.7 | +1,249.6 and +104.9 | 1,400 of 1,400 | 0 | this release |
 | pdc_power | 2,404 | 308 | 16.9% | +455.8 | +30.9 | +1,192.8 and +105.6 | 2,610 of 2,610 | 0 | this release |
 | pdc_dfi_if | 17,665 | 2,321 | 43.0% | +486.7 | +27.3 | +939.5 and +83.5 | 18,220 of 18,220 | 0 | this release |
 | pdc_admit | 20,818 | 3,095 | 43.0% | +43.7 | +34.1 | not timed | 22,279 of 22,279 | 0 | previous release |
