@@ -176,7 +176,7 @@ is marked "not timed" was laid out while the reset ports were still a false path
 | pdc_dfi_if | 17,665 | 2,321 | 43.0% | +486.7 | +27.3 | +939.5 and +83.5 | 18,220 of 18,220 | 0 | this release |
 | pdc_admit | 20,818 | 3,095 | 43.0% | +43.7 | +34.1 | not timed | 22,279 of 22,279 | 0 | previous release |
 | pdc_regs | 34,465 | 4,261 | 43.1% | +126.7 | +30.6 | not timed | 34,425 of 34,425 | 0 | previous release |
-| pdc_maint, with its periodic unit | 4,961 | 593 | 26.0% | +570.0 | +37.0 | +1,059.3 and +96.8 | 5,236 of 5,236 | 0 | this release |
+| pdc_maint, with its periodic unit | 4,901 | 586 | 25.7% | +518.3 | +32.0 | +997.2 and +109.8 | 5,171 of 5,171 | 0 | this release |
 | pdc_refresh | 5,975 | 723 | 39.6% | +242.1 | +33.1 | +1,069.8 and +97.2 | 6,162 of 6,162 | 0 | this release |
 | pdc_sched_issue | 6,875 | 632 | 8.2% | +6.5 | +38.0 | +1,370.9 and +111.3 | 9,891 of 9,891 | 0 | this release |
 | pdc_sched_phase | 1,339 | 155 | 45.3% | +254.8 | +39.9 | +1,299.3 and +104.6 | 1,466 of 1,466 | 0 | this release |
