@@ -127,12 +127,12 @@ RTL of this release unless the row names an earlier commit.
 | Admission alone on ASAP7, setup at WC before placement | 468.75 MHz (2.133 ns) | +246.0 ps, no failing endpoint (32,464 cells); hold at BC +37.0 ps | `make synth sta DESIGN_NAME=pdc_admit FLOW_VARIANT=pdc_admit` |
 | Bank and timing engine alone on ASAP7, setup at WC before placement | 468.75 MHz (2.133 ns) | +897.5 ps, no failing endpoint (40,756 cells); hold at BC +34.1 ps; recovery +1,500.3 ps and removal +78.4 ps | `make synth sta DESIGN_NAME=pdc_bank_timing FLOW_VARIANT=pdc_bank_timing` |
 | Whole pdc_top before placement, commit a45986e (before this release's fixes) | 468.75 MHz | setup +466.4 ps at WC, no failing endpoint of 134,300 (867,115 cells); clk and pclk crossing +1,069.6 ps under its bound of one clk period; removal +76.3 ps at BC; hold -1.7 ps at BC on 128 write-buffer macro pins; recovery not meaningful before the reset nets are buffered | `make synth sta` |
-| Layout of single units, after routing | no negative slack at WC and BC, every net routed, no DRC violation | seventeen units pass, ten of them with timed reset release, table below | `make pnr UNIT=<unit>` |
+| Layout of single units, after routing | no negative slack at WC and BC, every net routed, no DRC violation | seventeen units pass, ten of them with timed reset release and pdc_addr_map without registers, table below | `make pnr UNIT=<unit>` |
 | Gate-level reset from X, whole pdc_top netlist of commit 568a8d8 | every control output known | pass | `make gate-reset` |
 | top_smoke on the whole pdc_top netlist of commit 568a8d8 | pass | pass at seed 1 (2,230 checks, 0 errors), 18 min from netlist to result | `make gate-smoke` |
-| Gate-level reset from X, routed netlists of pdc_apb_cdc and pdc_power of this release | every control output known | both pass (3 control outputs of pdc_apb_cdc and 9 of pdc_power known for 200 cycles) | `make gate-reset GATE_UNIT=<unit> GATE_STAGE=final` |
+| Gate-level reset from X, routed netlists of this release | every control output known | 10 of 10 units (pdc_apb_cdc, pdc_power, pdc_refresh, pdc_sched_issue, pdc_dfi_if, pdc_chan_arb, pdc_sched_phase, pdc_qos, pdc_freq_chg, pdc_maint), each output known for 200 cycles | `make gate-reset GATE_UNIT=<unit> GATE_STAGE=final` |
 | Gate-level reset from X, unit netlists of the previous release | every control output known | 10 of 10 units | `make gate-reset-units` |
-| top_smoke with the routed netlist of pdc_apb_cdc or pdc_power in pdc_top, this release | pass | both pass at seed 1 (2,230 checks, 0 errors each) | `make gate-smoke GATE_UNIT=<unit> GATE_STAGE=final` |
+| top_smoke with one routed netlist of this release in pdc_top | pass | MAINT_SMOKE at seed 1 with 0 errors; on the same models top_ref_urgent_open (pdc_refresh), top_perf_display (pdc_qos, 363 cycles as on the RTL) and top_freq (pdc_freq_chg) pass | `make gate-smoke GATE_UNIT=<unit> GATE_STAGE=final` |
 | top_smoke with one unit's netlist in pdc_top, previous release | pass | 9 of 9 units, and the routed pdc_wr_buf | `make gate-smoke GATE_UNIT=<unit>` |
 
 The performance rows were run under these conditions. Every AXI burst is INCR with 32-byte
@@ -250,13 +250,14 @@ pins, which leaves pdc_sched_issue at 8.2% utilization.
 - Scheduler paths reach 30 levels against the 25-level guideline (from the queue state into the
   grant), with positive slack.
 - pdc_rd_return has no layout after two attempts on the previous release (best figure 6,322
-  violations left in detailed routing). pdc_rd_queue, pdc_rd_return, pdc_bank_timing, the pick,
-  grant, page, mode and summary units of the scheduler, and the units marked "previous
-  release" have no layout of this release's RTL. The units marked "not timed" were laid out
-  before reset release was timed, and the routed netlists of this release's layouts went through
-  gate-reset and gate-smoke only for pdc_apb_cdc and pdc_power, so release 1.0 is not declared.
-  The whole pdc_top was synthesized at the start of this release's changes, and recovery before
-  placement is not meaningful there, because the reset nets are not yet buffered.
+  violations left in detailed routing), and pdc_bank_timing none after two attempts (the second,
+  on this release's RTL, was stopped after 75 minutes of detailed routing at 80% of the first
+  pass with 8,273 violations; before placement it meets setup by +897.5 ps). pdc_rd_queue, the
+  pick, grant, page, mode and summary units of the scheduler, and the units marked "previous
+  release" have no layout of this release's RTL, and the units marked "not timed" were laid out
+  before reset release was timed, so release 1.0 is not declared. The whole pdc_top was
+  synthesized at the start of this release's changes, and recovery before placement is not
+  meaningful there, because the reset nets are not yet buffered.
 - At gate level the top bench leaves out its covergroups and drop count, so `top_regs_drop` and
   the `top_cov_` tests run on the RTL only.
 - The cover point of DSX in phase 1 cannot be hit and is listed in `dv/coverage_known.tsv`.
