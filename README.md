@@ -251,7 +251,7 @@ pins, which leaves pdc_sched_issue at 8.2% utilization.
   grant), with positive slack.
 - pdc_rd_return has no layout after two attempts on the previous release (best figure 6,322
   violations left in detailed routing), and pdc_bank_timing none after two attempts (the second,
-  on this release's RTL, was stopped after 75 minutes of detailed routing at 80% of the first
+  on this release's RTL, was stopped after 90 minutes of detailed routing at 80% of the first
   pass with 8,273 violations; before placement it meets setup by +897.5 ps). pdc_rd_queue, the
   pick, grant, page, mode and summary units of the scheduler, and the units marked "previous
   release" have no layout of this release's RTL, and the units marked "not timed" were laid out
