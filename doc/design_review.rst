@@ -449,9 +449,10 @@ reading of the design showed them, and each was fixed in the design with the tes
        periodic maintenance, power transition and global sequence). The REFAB starts at the
        lower of ``AB_THRESH`` and ``POSTPONE`` less its longest wait in refresh ticks, and
        refresh urgency no longer clears the scheduler's idle report, so a channel whose debt
-       stays urgent can still ask for self-refresh.
-     - ch_refresh_room, ch_refresh_room_sr, top_limits_mr4_starved, top_limits_phyupd_starved
-       (pass)
+       stays urgent can still ask for self-refresh. A periodic MR4 read is granted without
+       refresh room, because it holds the channel only for the read.
+     - ch_refresh_room, ch_refresh_room_sr, top_limits_mr4_starved, top_limits_phyupd_starved,
+       power_mr4_room, top_probe_refresh seeds 1 to 10 (pass)
    * - T19
      - A request reaches admission one cycle before the PDE is sent. In the cycle it moves into
        its queue neither the admission flag nor the scheduler's idle flag shows it, so PDX goes
