@@ -585,10 +585,11 @@ Unit             Outputs known  top_smoke                       Smoke build  Smo
 pdc_refresh      10 of 10       pass, 2,230 checks, 0 errors    424 s        42 s
 pdc_sched_issue  18 of 18       pass, 2,230 checks, 0 errors    525 s        36 s
 pdc_dfi_if       13 of 13       pass, 2,230 checks, 0 errors    439 s        38 s
-pdc_chan_arb     12 of 12       pass, 2,230 checks, 0 errors    454 s        56 s
+pdc_chan_arb     12 of 12       pass, 2,270 checks, 0 errors    961 s        453 s
 pdc_sched_phase  7 of 7         pass, 2,230 checks, 0 errors    380 s        56 s
 pdc_qos          1 of 1         pass, 2,230 checks, 0 errors    737 s        85 s
 pdc_freq_chg     17 of 17       pass, 2,230 checks, 0 errors    736 s        51 s
+pdc_maint        27 of 27       pass, 2,270 checks, 0 errors    556 s        71 s
 ===============  =============  ==============================  ===========  =========
 
 A checker that reads into the unit's instance is left out with the unit's own. For
@@ -607,5 +608,8 @@ pdc_freq_chg      top_freq              409,495 checks, 0 errors      267 s
 ================  ====================  ============================  ========
 
 With the pdc_qos netlist the worst display read of top_perf_display is 363 cycles, the same as
-on the RTL at that seed. pdc_maint and pdc_bank_timing are listed in the control table but have
-no routed netlist of this release, so neither check has run on them.
+on the RTL at that seed. top_smoke has 2,270 checks on the pdc_chan_arb and pdc_maint netlists,
+because the device model checks more spacings before a refresh since the other runs.
+pdc_bank_timing is listed in the control table but has no routed netlist of this release, so
+neither check has run on it. pdc_apb_cdc and pdc_power pass both checks as well (3 and 9
+control outputs).

@@ -132,7 +132,7 @@ RTL of this release unless the row names an earlier commit.
 | top_smoke on the whole pdc_top netlist of commit 568a8d8 | pass | pass at seed 1 (2,230 checks, 0 errors), 18 min from netlist to result | `make gate-smoke` |
 | Gate-level reset from X, routed netlists of this release | every control output known | 10 of 10 units (pdc_apb_cdc, pdc_power, pdc_refresh, pdc_sched_issue, pdc_dfi_if, pdc_chan_arb, pdc_sched_phase, pdc_qos, pdc_freq_chg, pdc_maint), each output known for 200 cycles | `make gate-reset GATE_UNIT=<unit> GATE_STAGE=final` |
 | Gate-level reset from X, unit netlists of the previous release | every control output known | 10 of 10 units | `make gate-reset-units` |
-| top_smoke with one routed netlist of this release in pdc_top | pass | MAINT_SMOKE at seed 1 with 0 errors; on the same models top_ref_urgent_open (pdc_refresh), top_perf_display (pdc_qos, 363 cycles as on the RTL) and top_freq (pdc_freq_chg) pass | `make gate-smoke GATE_UNIT=<unit> GATE_STAGE=final` |
+| top_smoke with one routed netlist of this release in pdc_top | pass | 10 of 10 units pass at seed 1 (2,230 to 2,270 checks, 0 errors each); on the same models top_ref_urgent_open (pdc_refresh), top_perf_display (pdc_qos, 363 cycles as on the RTL) and top_freq (pdc_freq_chg) pass | `make gate-smoke GATE_UNIT=<unit> GATE_STAGE=final` |
 | top_smoke with one unit's netlist in pdc_top, previous release | pass | 9 of 9 units, and the routed pdc_wr_buf | `make gate-smoke GATE_UNIT=<unit>` |
 
 The performance rows were run under these conditions. Every AXI burst is INCR with 32-byte
