@@ -211,7 +211,8 @@ FORMAL_PROOFS  ?= pdc_bank_timing:sp0:smtbmc-bitwuzla:unbounded:pass \
                   pdc_sched:count:smtbmc-bitwuzla:unbounded:pass \
                   pdc_progress:promote:smtbmc-bitwuzla:unbounded:pass \
                   pdc_progress:reach:smtbmc-yices-cover:8:pass
-FORMAL_TIMEOUT ?= 1800
+# The induction of the timing engine's sp0 task takes 15 to 30 minutes beside the test run
+FORMAL_TIMEOUT ?= 3000
 FORMAL_JOBS    ?= 2
 
 formal:
