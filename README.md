@@ -86,9 +86,12 @@ make lint test elab coverage formal mutants
 `.ci/run` installs what it needs and runs lint with elab and formal beside it, then test (formal
 still running beside it), coverage and mutants, and prints the time of each. On the final RTL of
 this release, a run from a clean clone with an empty HOME on an 8-core machine with 24 GiB that
-was also running two layouts took 42 s for lint, 60 s for elab and 1,491 s for test (450 passed,
-12 known), 2,019 s for formal (11 of 11), 1,554 s for coverage and 105 s for mutants (33
-killed, 2 waived), 3,681 s in all. A 2-core machine was not measured.
+was also running four layouts (load about 20) took 88 s for lint, 133 s for elab, 1,951 s for
+test (454 passed, 9 known), 2,541 s for coverage (99.6% of lines, 99.2% of branches, 88 of 89
+points) and 174 s for mutants (32 killed, 2 waived), with two table lines that followed moved
+RTL lines corrected after it. Its formal step stopped the induction of the timing engine's sp0
+task at the former limit of 1,800 s, and that task alone passes in 1,186 s. A 2-core machine
+was not measured.
 Benches are built without Verilator's data-flow optimizer (`-fno-dfg`), which folded the
 scheduler's reductions into expressions that took g++ 11 GiB for one file.
 
