@@ -90,8 +90,9 @@ was also running four layouts (load about 20) took 88 s for lint, 133 s for elab
 test (454 passed, 9 known), 2,541 s for coverage (99.6% of lines, 99.2% of branches, 88 of 89
 points) and 174 s for mutants (32 killed, 2 waived), with two table lines that followed moved
 RTL lines corrected after it. Its formal step stopped the induction of the timing engine's sp0
-task at the former limit of 1,800 s, and that task alone passes in 1,186 s. A 2-core machine
-was not measured.
+task at the former limit of 1,800 s, and that task alone passes in 1,186 s. On the final tree,
+with the device model's added refresh checks, make mutants kills 33 with 2 waived and the 205
+top runs of the test list give 202 passed and 3 known. A 2-core machine was not measured.
 Benches are built without Verilator's data-flow optimizer (`-fno-dfg`), which folded the
 scheduler's reductions into expressions that took g++ 11 GiB for one file.
 
