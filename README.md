@@ -226,6 +226,8 @@ pins, which leaves pdc_sched_issue at 8.2% utilization.
   wait that long (found by tracing, no test raises one in that window).
 - An MR4 read is granted without refresh room at any debt. Above `POSTPONE` it delays the
   catch-up by the read, which no test aims at.
+- The device model's checks of TRC, TRPPB and TRFCPB before a REFAB or REFPB have never been
+  seen to fire, since no test or mutant sends a refresh too early.
 - Two `TIMING_LOAD`s of another TREFIPB less than 45 cycles apart lose the first correction
   of the interval (a bound assertion reports it). A load inside a switch handshake is untested.
 - The residual offset between the controller's and the device's round boundary after an MR4
