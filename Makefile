@@ -17,7 +17,7 @@
 #   make lint             Verilator -Wall and slang on every shipped build
 #   make test             all tests, or make test TESTS=<regex on test names>
 #   make soak             every top_soak_* test at seeds 1 to 10, outside CI
-#   make perf             the perf tests at seeds 1 to 8, 1 to 6 and 1 to 3, outside CI
+#   make perf             the perf tests at seeds 1 to 8, 1 to 24 and 1 to 3, outside CI
 #   make elab             Yosys elaboration, no latch, loop, undriven or multiply driven net
 #   make mutants          faults with ci=yes in dv/mutants.tsv
 #   make coverage         line, branch and cover-point coverage over the whole test list
@@ -143,7 +143,8 @@ soak:
 
 # The perf tests at more seeds than CI runs, in build/perf next to links back to the tree like
 # the soak list, then one figure line per run from its log.
-PERF_RUNS    ?= top_perf_linear:1-8 top_perf_linear_qos:1-8 top_perf_display:1-6 top_perf_random:1-3
+PERF_RUNS    ?= top_perf_linear:1-8 top_perf_linear_qos:1-8 top_perf_linear_qos_set1:1-8 \
+                top_perf_linear_qos_set2:1-8 top_perf_display:1-24 top_perf_random:1-3
 PERF_TIMEOUT ?= 600
 
 .PHONY: perf

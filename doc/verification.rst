@@ -100,6 +100,22 @@ over 20,000 cycles after 3,000 cycles of warm-up, with refresh enabled. The perf
 program the recommended watermarks of the specification (30 and 16) and print six accounts,
 five per channel and one per port, beside the mean and peak occupancy of each queue.
 
+``top_perf_linear`` and ``top_perf_linear_qos`` draw the start of each port's stream from the
+seed. ``top_perf_linear_qos_set1`` and ``top_perf_linear_qos_set2`` start the four ports at the
+fixed addresses below instead, keep the random AxQOS of every burst and make one burst in twenty
+exclusive, so the seed draws only the IDs, the AxQOS and the locks.
+
+=========================  ============  ============  ============  ============
+Test                       Port 0        Port 1        Port 2        Port 3
+=========================  ============  ============  ============  ============
+top_perf_linear_qos_set1   0x0008_B000   0x4037_8000   0x8015_E000   0xC03C_E000
+top_perf_linear_qos_set2   0x0027_C000   0x4015_0000   0x8031_D000   0xC029_B000
+=========================  ============  ============  ============  ============
+
+The worst latency of ``top_perf_display`` depends on where the random display reads fall, so
+``make perf`` runs it at seeds 1 to 24, and the test list keeps the seeds that miss the target
+as known.
+
 The cycle account gives, for every command clock without data, the reason that the device
 model sees, with the command counts and the mean batch lengths. The activation account
 (``PERF act_account``) and the column account (``PERF col_account``) come from a monitor bound

@@ -117,6 +117,8 @@ package pdc_top_env_pkg;
         "top_phyupd": test_phyupd();
         "top_perf_linear": test_perf_linear(0);
         "top_perf_linear_qos": test_perf_linear(1);
+        "top_perf_linear_qos_set1": test_perf_linear(1, 1, 20);
+        "top_perf_linear_qos_set2": test_perf_linear(1, 2, 20);
         "top_perf_random": test_perf_random();
         "top_perf_display": test_perf_display();
         "top_perf_switch": test_perf_switch();
@@ -921,12 +923,17 @@ package pdc_top_env_pkg;
       cfg.ref_seq_debt = 16;
     endfunction
 
-    // Port p starts at p GiB plus a 4 KB page below 4 MiB, from the seed or from
-    // +linear_start<p>=<hex>.
-    function void linear_starts(output logic [33:0] start[4]);
+    // Port p starts at p GiB plus a 4 KB page below 4 MiB, from the seed, from a fixed start
+    // set or from +linear_start<p>=<hex>. The seed's draw is taken even when a set or a
+    // plusarg replaces it, so the later draws stay the same.
+    function void linear_starts(output logic [33:0] start[4], input int start_set = 0);
+      logic [33:0] fixed[2][4] = '{
+        '{34'h0_0008_b000, 34'h0_4037_8000, 34'h0_8015_e000, 34'h0_c03c_e000},
+        '{34'h0_0027_c000, 34'h0_4015_0000, 34'h0_8031_d000, 34'h0_c029_b000}};
       foreach (start[p]) begin
         logic [33:0] given;
         start[p] = (34'(p) << 30) + (34'($urandom_range(1023)) << 12);
+        if (start_set > 0) start[p] = fixed[start_set - 1][p];
         if ($value$plusargs($sformatf("linear_start%0d=%%h", p), given)) start[p] = given;
         pdc_report::check((start[p] & 34'hfff) == 0, "env", "linear start not 4 KB aligned",
                           $sformatf("port %0d start %h", p, start[p]));
@@ -935,11 +942,14 @@ package pdc_top_env_pkg;
     endfunction
 
     // 4 KB reads, one after the other on each port, with IDs 0 to 3 or all on ID 0. With mixed
-    // QoS each burst keeps the random QoS and lock of make(). An ID is drawn only with
-    // random_ids, so a stream on ID 0 takes no random number for it.
+    // QoS each burst keeps the random QoS of make(), and its lock too unless lock_in gives one
+    // lock in lock_in bursts. An ID is drawn only with random_ids, so a stream on ID 0 takes no
+    // random number for it.
     task linear_reads(ref bit stop, input logic [33:0] start[4], input bit mixed_qos,
-                      input bit random_ids = 1);
+                      input bit random_ids = 1, input int lock_in = 0);
       logic [33:0] next[4] = start;
+      int bursts = 0;
+      int locked = 0;
       while (!stop) begin
         foreach (master[p]) begin
           if (master[p].ar_q.size() < 4) begin
@@ -951,25 +961,29 @@ package pdc_top_env_pkg;
               b.qos = 0;
               b.lock = 0;
             end
+            else if (lock_in > 0) b.lock = ($urandom_range(lock_in - 1) == 0);
+            bursts++;
+            locked += b.lock;
             master[p].queue(b);
             next[p] += 34'h1000;
           end
         end
         @(negedge sys.clk);
       end
+      $display("linear: %0d bursts queued, %0d exclusive", bursts, locked);
     endtask
 
-    task test_perf_linear(bit mixed_qos);
+    task test_perf_linear(bit mixed_qos, int start_set = 0, int lock_in = 0);
       bit stop = 0;
       logic [33:0] start[4];
       longint outstanding[4];
       linear_settings();
-      linear_starts(start);
+      linear_starts(start, start_set);
       bring_up();
       set_backpressure(100, 0);
       foreach (master[p]) master[p].rd_limit = PDC_RD_OUTSTANDING;
       fork
-        linear_reads(stop, start, mixed_qos);
+        linear_reads(stop, start, mixed_qos, 1, lock_in);
         begin
           wait_cycles(3000);
           window_start();
