@@ -80,6 +80,18 @@ every 1,024 cycles, for every granule still waiting. For example, with 32 reads 
 outstanding on a port, a granule of the last burst waits for about 4,000 granules to return
 before it can be presented, and none of that wait counts.
 
+``top_lp_arrival`` sweeps one request on an otherwise idle port of channel 0 across the PDE,
+with ``PWR_PD_IDLE`` 40, refresh off and ``TCKE`` 8 and 21. The request is a one-beat read, a
+line write whose AW goes before its W beats, or a line write offered with its W beats ahead of
+its AW. A read on another port wakes the channel and empties it again, and a round without a
+request gives the PDE cycle p that every round is measured against. The test takes the arrival
+from the specification (five cycles after the AR handshake, one cycle after the last W
+handshake) and expects the entry to be aborted for an arrival at p - 4 or earlier. Otherwise
+the PDE must go in cycle p and the PDX at the later of ``TCKE`` nCK after the PDE and phase 0 of
+the fourth cycle after the arrival. A handshake counts in the cycle in which VALID and READY are
+both high. The port holds WREADY until the AW handshake, so the third kind reaches the channel
+as a write whose AW came first.
+
 The device model checks a spacing that runs across a set-point switch in time, against the
 larger of its values at the two set points. It takes a new refresh rate at the MRR of MR4 that
 returns the code, as a device does. The limits of the debt at ``POSTPONE`` and ``PULLIN`` are

@@ -24,6 +24,7 @@
         "top_lp_phyupd_lowpower": test_lp_phyupd_lowpower();
         "top_lp_phyupd_stuck": test_lp_phyupd_stuck();
         "top_lp_reset_pin": test_lp_reset_pin();
+        "top_lp_arrival": test_lp_arrival();
         default: found = 0;
       endcase
     endtask
@@ -1435,4 +1436,212 @@
       fw.clear_interrupts(status);
       random_traffic(30);
       wait_idle();
+    endtask
+
+    // every command of channel 0 with its command clock
+    limits_cmd_t arrival_log[$];
+    bit arrival_monitor_on;
+
+    task arrival_start_monitor();
+      if (arrival_monitor_on) return;
+      arrival_monitor_on = 1;
+      fork
+        forever begin
+          @(negedge sys.clk);
+          if (dfi[0].dfi_cmd_valid_ph0 === 1'b1)
+            arrival_log.push_back(limits_cmd_t'{2 * dfi[0].cycle, int'(dfi[0].dfi_cmd_op_ph0)});
+          if (dfi[0].dfi_cmd_valid_ph1 === 1'b1)
+            arrival_log.push_back(limits_cmd_t'{2 * dfi[0].cycle + 1, int'(dfi[0].dfi_cmd_op_ph1)});
+        end
+      join_none
+    endtask
+
+    // first command of channel 0 after a clock, with its opcode
+    function longint arrival_next_any(longint after, output int op);
+      op = -1;
+      for (int i = arrival_log.size() - 1; i >= 0; i--) begin
+        if (arrival_log[i].clock <= after) begin
+          if (i + 1 < arrival_log.size()) begin
+            op = arrival_log[i + 1].op;
+            return arrival_log[i + 1].clock;
+          end
+          return -1;
+        end
+      end
+      return -1;
+    endfunction
+
+    typedef struct {
+      longint handshake;
+      longint address_handshake;
+      longint arrival;
+      longint entry;
+      longint exit;
+      longint after_exit;
+      int after_op;
+      longint column;
+      int early_beats;
+    } arrival_round_t;
+
+    // One round on channel 0. A read on port 1 wakes the channel and empties it again, and the
+    // probe request follows on port 0 a delay after that read's column command. Kind 0 is a
+    // one-beat read, kind 1 a line write whose AW goes before its W beats, kind 2 one whose W
+    // beats all go before its AW. A delay below zero sends no probe.
+    task arrival_round(int kind, int delay, int entry_op, int exit_op, output longint trigger,
+                       output arrival_round_t r);
+      pdc_burst first, probe;
+      longint from = 2 * dfi[0].cycle;
+      int waited = 0;
+      r = '{-1, -1, -1, -1, -1, -1, -1, -1, 0};
+      first = make(0, lp_address(0, 1, 5, 0), 0);
+      first.qos = 0;
+      first.lock = 0;
+      master[1].queue(first);
+      while (limits_next(0, from, PDC_OP_RD) < 0) @(negedge sys.clk);
+      trigger = limits_next(0, from, PDC_OP_RD);
+
+      if (delay < 0) begin
+        while (limits_next(0, trigger, entry_op) < 0 && waited++ < 4000) @(negedge sys.clk);
+        r.entry = limits_next(0, trigger, entry_op);
+        wait_idle();
+        return;
+      end
+
+      wait_cycles(delay);
+      probe = make(kind != 0, lp_address(0, 2, 9, 0), kind == 0 ? 0 : 1);
+      probe.qos = 0;
+      probe.lock = 0;
+      if (kind == 1) master[0].w_gap_pct = 100;
+      if (kind == 2) master[0].aw_gap_pct = 100;
+      master[0].queue(probe);
+      if (kind == 1) begin
+        while (probe.t_accept < 0) @(negedge sys.clk);
+        master[0].w_gap_pct = 0;
+      end
+      // The port may hold WREADY until the AW, so the AW is let go after 8 cycles at most.
+      if (kind == 2) begin
+        for (int held = 0; probe.w_sent <= probe.len && held < 8; held++) @(negedge sys.clk);
+        r.early_beats = probe.w_sent;
+        master[0].aw_gap_pct = 0;
+      end
+      wait_port(0);
+      wait_idle();
+
+      // A write can end its burst before its column command goes, so we wait for the column.
+      r.column = (kind == 0) ? limits_next(0, trigger + 1, PDC_OP_RD)
+                             : limits_next(0, trigger + 1, PDC_OP_WR, PDC_OP_MWR);
+      while (r.column < 0 && waited++ < 4000) begin
+        @(negedge sys.clk);
+        r.column = limits_next(0, trigger + 1, PDC_OP_WR, PDC_OP_MWR);
+      end
+      pdc_report::check(r.column >= 0, "lp", "no column command for the request",
+                        $sformatf("kind %0d, delay %0d", kind, delay));
+
+      r.address_handshake = probe.t_accept - 1;
+      // The testbench stamps a handshake with the cycle after the rising edge that takes it.
+      if (kind == 0) begin
+        r.handshake = probe.t_accept - 1;
+        r.arrival = r.handshake + 5;
+      end else begin
+        r.handshake = probe.w_time[$] - 1;
+        r.arrival = r.handshake + 1;
+      end
+      r.entry = limits_next(0, trigger, entry_op);
+      if (r.entry > r.column) r.entry = -1;
+      if (r.entry >= 0) begin
+        r.exit = limits_next(0, r.entry, exit_op);
+        r.after_exit = arrival_next_any(r.exit, r.after_op);
+      end
+    endtask
+
+    task arrival_wait_state();
+      int waited = 0;
+      while (dev[0].state != DEV_PD && waited++ < 4000) @(negedge sys.clk);
+      pdc_report::check(dev[0].state == DEV_PD, "lp", "channel 0 not back in power-down",
+                        dev[0].state.name());
+    endtask
+
+    // One request swept across the PDE at one TCKE, checked against the arrival rule of the
+    // specification. Returns the number of rounds that differ from it.
+    task arrival_sweep(int kind, int tcke, output int wrong);
+      string names[3] = '{"read", "write_aw_first", "write_w_first"};
+      int entry_op = PDC_OP_PDE;
+      int exit_op = PDC_OP_PDX;
+      longint trigger, span;
+      arrival_round_t r;
+      bit covered[int];
+      int hold = (kind == 2) ? 8 : 0;
+      wrong = 0;
+
+      // Entry clock without a request, counted from the waking read's column. The first round
+      // after a reset starts from another state, so we take the second.
+      arrival_round(kind, -1, entry_op, exit_op, trigger, r);
+      arrival_wait_state();
+      arrival_round(kind, -1, entry_op, exit_op, trigger, r);
+      pdc_report::check(r.entry >= 0, "lp", "no low-power entry without a request",
+                        $sformatf("%s TCKE %0d", names[kind], tcke));
+      if (r.entry < 0) begin
+        wrong++;
+        return;
+      end
+      span = r.entry - trigger;
+      arrival_wait_state();
+
+      for (int delay = int'(span / 2) - 18 - hold; delay <= int'(span / 2) + 10 - hold; delay++) begin
+        longint entry, exit, offset;
+        bit abort;
+        arrival_round(kind, delay, entry_op, exit_op, trigger, r);
+        entry = trigger + span;
+        offset = r.arrival - entry / 2;
+        abort = r.arrival <= entry / 2 - 4;
+        exit = (entry + tcke > 2 * (r.arrival + 4)) ? entry + tcke : 2 * (r.arrival + 4);
+        covered[int'(offset)] = 1;
+        $display("%s tcke %0d: address %0d handshake %0d, entry due %0d.%0d, arrival rule %0d, seen entry %0d.%0d exit %0d.%0d (%0d nCK) next %s at %0d.%0d column %0d.%0d, W beats before AW %0d",
+                 names[kind], tcke, r.address_handshake - entry / 2,
+                 r.handshake - entry / 2, entry / 2, entry % 2, offset,
+                 r.entry < 0 ? -1 : r.entry / 2 - entry / 2, r.entry % 2,
+                 r.exit < 0 ? -1 : r.exit / 2 - entry / 2, r.exit % 2, r.exit - r.entry,
+                 r.after_op < 0 ? "none" : pdc_dev_model::op_name(r.after_op),
+                 r.after_exit / 2 - entry / 2, r.after_exit % 2, r.column / 2 - entry / 2, r.column % 2, r.early_beats);
+        if (abort && r.entry >= 0 || !abort && r.entry != entry || !abort && r.exit != exit) begin
+          wrong++;
+          pdc_report::error("lp", "power-down entry or PDX against the arrival of a request",
+                            $sformatf("%s TCKE %0d: handshake %0d cycles from the PDE, expected %s, seen PDE %0d PDX %0d nCK",
+                                      names[kind], tcke, r.handshake - entry / 2,
+                                      abort ? "abort" : $sformatf("PDE %0d PDX %0d nCK", entry, exit),
+                                      r.entry, r.exit));
+        end
+        arrival_wait_state();
+      end
+
+      // the abort boundary and the PDX boundary, and one arrival on each side of both
+      for (int offset = -5; offset <= (tcke + 1) / 2 - 2; offset++)
+        pdc_report::check(covered.exists(offset), "lp", "arrival sweep missed an offset",
+                          $sformatf("%s TCKE %0d: arrival %0d cycles from the PDE", names[kind],
+                                    tcke, offset));
+    endtask
+
+    // A read and two line writes swept across the PDE at TCKE 8 and 21, refresh off.
+    task test_lp_arrival();
+      int tckes[2] = '{8, 21};
+      int wrong;
+      cfg.ref_en = 0;
+      cfg.ref_rate = 32'h0000_000b;
+      cfg.pd_idle = 40;
+      cfg.sr_idle = 0;
+      foreach (tckes[t]) begin
+        sets[0].tcke = tckes[t];
+        if (t == 0) lp_bring_up();
+        else begin
+          reset_controller(8);
+          init_firmware();
+        end
+        limits_start_monitor();
+        arrival_start_monitor();
+        set_backpressure(100, 0);
+        for (int kind = 0; kind < 3; kind++) begin
+          arrival_sweep(kind, tckes[t], wrong);
+          $display("power-down, kind %0d, TCKE %0d: %0d rounds off the rule", kind, tckes[t], wrong);
+        end
+      end
     endtask
