@@ -191,10 +191,10 @@ model:
 # known design fault: it must end in a counterexample (KNOWN) and does not fail the target, and
 # if it passes it is reported as XPASS. FORMAL_JOBS proofs run at a time, the longest first. An
 # error, a time-out, an undecided proof or a missing log fails the target.
-# The scheduler's cap runs with one port and banks 0 and 1 to depth 181, checking only step
-# 180. It takes about an hour and passes vacuously, because no entry is queued before step 5,
-# so it is left out of the default list and runs by hand as
-#   make formal FORMAL_PROOFS=pdc_sched:cap:abc-bmc3:181:pass FORMAL_TIMEOUT=6000
+# The scheduler's cap runs with one port and banks 0 and 1 to depth 184, checking steps 181 to
+# 183, because the first entry is queued at step 5. It takes over an hour, so it is left out of
+# the default list and runs by hand as
+#   make formal FORMAL_PROOFS=pdc_sched:cap:abc-bmc3:184:pass FORMAL_TIMEOUT=6000
 # The lead bound of the oldest promoted entry is not a promise of the specification and ends
 # in a counterexample, so its task runs by hand too (see "Pontarlier-DMC verification",
 # section "Formal").

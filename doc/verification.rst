@@ -230,9 +230,9 @@ only where its readiness allows them. An error, a time-out, an undecided proof o
 counterexample fails the target. Each property is computed once as a flag in a checker of its
 own, which the wrapper asserts and which is also bound as a concurrent assertion into the queue
 benches, every channel and the top. The scheduler's cap task is not in the default list and runs by hand with
-``make formal FORMAL_PROOFS=pdc_sched:cap:abc-bmc3:181:pass FORMAL_TIMEOUT=6000``. It passes
-at depth 181, but the pass is vacuous (see below), so the cap is not proved for the LEAD and
-CAP below.
+``make formal FORMAL_PROOFS=pdc_sched:cap:abc-bmc3:184:pass FORMAL_TIMEOUT=6000``. It has not
+been run at its present depth of 184, and its smaller form ``cap_small`` ends in a
+counterexample (see below), so the cap is not proved for the LEAD and CAP below.
 
 =================================  ==============================  ====================================  ==================  ======================  ============
 Task                               Units                           Property                              Engine              Result                  Time
@@ -255,7 +255,7 @@ Task                               Units                           Property     
 ``pdc_progress`` ``promote``       read and write queues           every entry is promoted exactly at    smtbmc bitwuzla     unbounded               10 s
                                                                    ``CAP - LEAD``
 ``pdc_progress`` ``reach``         the same                        cover run of both promotions          smtbmc yices        depth 8                 10 s
-``pdc_sched`` ``cap``, by hand     admission, queues, scheduler    every entry queued at step 3 sends    abc bmc3 (CaDiCaL)  vacuous, depth 181      3,804 s
+``pdc_sched`` ``cap``, by hand     admission, queues, scheduler    every entry queued at step 5 sends    abc bmc3 (CaDiCaL)  not run, depth 184      --
                                                                    its RD or WR within
                                                                    ``SCHED_AGE.CAP``
 =================================  ==============================  ====================================  ==================  ======================  ============
@@ -329,9 +329,11 @@ the first step at which an entry can be queued. With ``-G ENTRY_FIRST=4`` or ``5
 ``read_slang`` line the ``count`` task still passes (110 s and 138 s), so no entry is queued
 before step 5 and no wait count can reach 177 before step 182. The same task with a cap that
 every entry must break shows it too. With ``-G AGE_LEAD=3 -G AGE_CAP=8``, depth 12 and ``-S 11``
-it passes in 147 s, and CAP 20 at step 23 and CAP 40 at step 43 pass as well. The step of the
-first entry, if any, is still to be found with a cover run, and the task has to check that step
-plus 177 at a depth one greater.
+it passes in 147 s, and CAP 20 at step 23 and CAP 40 at step 43 pass as well. The ``reach_small`` cover task
+reaches a queued read and a queued write at step 5 and a wait count of 1 at step 6, so a wait
+can reach CAP at step CAP + 5 at the earliest. The ``cap`` task therefore runs to depth 184 and
+``cap_small`` to depth 105, each with ``-S`` at the step before the first one that can break
+its cap, and each leaves two steps of margin.
 
 Other engines and a smaller model take the same question, with at most two solver processes at
 a time, as ``sby -f pdc_sched.sby <task>`` in
@@ -340,16 +342,17 @@ a time, as ``sby -f pdc_sched.sby <task>`` in
 ===============  ==================================  =====================  ============================  ==========
 Task             Question                            Engine                 Result                        Time
 ===============  ==================================  =====================  ============================  ==========
-``cap``          step 180 of depth 181               abc bmc3 (CaDiCaL)     no counterexample at step     3,804 s
-                                                                            180, vacuous
+``cap``          steps 181 to 183 of depth 184       abc bmc3 (CaDiCaL)     not run at this depth         --
 ``cap_glucose``  the same                            abc bmc3 (Glucose)     undecided, stopped            2,281 s
 ``cap_smt``      the same, without ``scorr``         smtbmc yices,          undecided, solver still on    1,200 s
                                                      ``skip 180``           the assumptions of step 180
 ``cap_pdr``      the cap at every step, unbounded    abc pdr                undecided, in frame 14        1,500 s
 ``count_small``  as ``count``, two entries a queue   smtbmc bitwuzla        unbounded (k-induction,       82 s
                                                                             depth 6)
-``cap_small``    step 100 of depth 101, two          abc bmc3 (CaDiCaL)     no counterexample at step     449 s
-                 entries a queue                                            100
+``cap_small``    steps 101 to 104 of depth 105, two  abc bmc3 (CaDiCaL)     counterexample at step 102    209 s
+                 entries a queue
+``reach_small``  cover, first entries and a wait     smtbmc yices           entries at step 5, wait 96    undecided
+                 count of 96, depth 105                                     not reached by step 64        (stopped)
 ===============  ==================================  =====================  ============================  ==========
 
 In ``cap_smt`` the unrolling reached step 180 after 384 s, and yices then ran for the rest of
@@ -359,10 +362,14 @@ frame 14 when it was stopped.
 
 The ``count_small`` and ``cap_small`` tasks give each queue two entries. The LEAD rule then has
 Q = 4 and gives a LEAD of 92, and CAP is 97 so that an entry is still promoted at an age of 5.
-``count_small`` proves the count lemma of step 3 for this model, and bmc3 spent 237 s on step
-100. It is a weaker task than ``cap``, with at most
-three entries ahead of a promoted one instead of seven. It rests on the same first step of 3,
-which was not checked for this model, so its pass is to be taken as vacuous too.
+``count_small`` proves the count lemma of step 3 for this model. ``cap_small`` is a weaker
+task than ``cap``, with at most three entries ahead of a promoted one instead of seven, but at
+depth 105 it can see the cap, and it breaks it. Write 0 (queued at step 5, promoted and free of
+dependencies) has not sent its WR when its wait count reaches 97 at step 102, while write 1
+is written and sent three times (WR at steps 23, 50 and 63) and the reads are sent too. This is
+an open design fault of the pick rule for this model. The wait count of 96 that
+``reach_small`` asks for is shown by this counterexample, but the cover run itself did not
+finish.
 
 Entries written later, a second port, more banks and the other timing sets are left to
 simulation, where the cap and ``LEAD`` are checked in every channel test, ``ch_agecap_lead``

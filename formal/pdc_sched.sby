@@ -8,34 +8,38 @@ cap_glucose full
 # two read and two write entries, so Q = 4 in the LEAD rule
 count_small
 cap_small
+reach_small
 
 [options]
 lead: mode bmc
 lead: depth 64
 cap: mode bmc
-cap: depth 181
+cap: depth 184
 count: mode prove
 count: depth 6
 cap_pdr: mode prove
 cap_glucose: mode bmc
-cap_glucose: depth 181
+cap_glucose: depth 184
 cap_smt: mode bmc
-cap_smt: depth 181
-cap_smt: skip 180
+cap_smt: depth 184
+cap_smt: skip 181
 count_small: mode prove
 count_small: depth 6
 cap_small: mode bmc
-cap_small: depth 101
+cap_small: depth 105
+reach_small: mode cover
+reach_small: depth 105
 
 [engines]
 lead: abc dc2; scorr; dc2; bmc3 -c
-cap: abc dc2; scorr; dc2; bmc3 -c -S 180
+cap: abc dc2; scorr; dc2; bmc3 -c -S 181
 count: smtbmc bitwuzla
 cap_pdr: abc dc2; scorr; dc2; pdr
-cap_glucose: abc dc2; scorr; dc2; bmc3 -g -S 180
+cap_glucose: abc dc2; scorr; dc2; bmc3 -g -S 181
 cap_smt: smtbmc yices
 count_small: smtbmc bitwuzla
-cap_small: abc dc2; scorr; dc2; bmc3 -c -S 100
+cap_small: abc dc2; scorr; dc2; bmc3 -c -S 101
+reach_small: smtbmc yices
 
 [script]
 lead: read_slang -D FORMAL -D PROGRESS_LEAD -I . pdc_adm_hold.v pdc_age_matrix.v pdc_open_rows.v pdc_admit.v pdc_rd_queue.v pdc_wr_queue.v pdc_sched_summary.v pdc_sched_mode.v pdc_sched_page.v pdc_sched_grant.v pdc_sched_phase.v pdc_sched_pick.v pdc_sched_issue.v pdc_bank_timing.v pdc_refresh.v pdc_sched.v pdc_sched_fv_chk.sv pdc_sched_fv.sv --top pdc_sched_fv
@@ -43,6 +47,7 @@ count: read_slang -D FORMAL -D PROGRESS_COUNT -I . pdc_adm_hold.v pdc_age_matrix
 full: read_slang -D FORMAL -I . pdc_adm_hold.v pdc_age_matrix.v pdc_open_rows.v pdc_admit.v pdc_rd_queue.v pdc_wr_queue.v pdc_sched_summary.v pdc_sched_mode.v pdc_sched_page.v pdc_sched_grant.v pdc_sched_phase.v pdc_sched_pick.v pdc_sched_issue.v pdc_bank_timing.v pdc_refresh.v pdc_sched.v pdc_sched_fv_chk.sv pdc_sched_fv.sv -G PORTS=1 -G ADDR_W=3 --top pdc_sched_fv
 count_small: read_slang -D FORMAL -D PROGRESS_COUNT -I . pdc_adm_hold.v pdc_age_matrix.v pdc_open_rows.v pdc_admit.v pdc_rd_queue.v pdc_wr_queue.v pdc_sched_summary.v pdc_sched_mode.v pdc_sched_page.v pdc_sched_grant.v pdc_sched_phase.v pdc_sched_pick.v pdc_sched_issue.v pdc_bank_timing.v pdc_refresh.v pdc_sched.v pdc_sched_fv_chk.sv pdc_sched_fv.sv -G PORTS=1 -G ADDR_W=3 -G RDQ_DEPTH=2 -G WRQ_DEPTH=2 -G AGE_LEAD=92 -G AGE_CAP=97 --top pdc_sched_fv
 cap_small: read_slang -D FORMAL -I . pdc_adm_hold.v pdc_age_matrix.v pdc_open_rows.v pdc_admit.v pdc_rd_queue.v pdc_wr_queue.v pdc_sched_summary.v pdc_sched_mode.v pdc_sched_page.v pdc_sched_grant.v pdc_sched_phase.v pdc_sched_pick.v pdc_sched_issue.v pdc_bank_timing.v pdc_refresh.v pdc_sched.v pdc_sched_fv_chk.sv pdc_sched_fv.sv -G PORTS=1 -G ADDR_W=3 -G RDQ_DEPTH=2 -G WRQ_DEPTH=2 -G AGE_LEAD=92 -G AGE_CAP=97 --top pdc_sched_fv
+reach_small: read_slang -D FORMAL -D PROGRESS_REACH -I . pdc_adm_hold.v pdc_age_matrix.v pdc_open_rows.v pdc_admit.v pdc_rd_queue.v pdc_wr_queue.v pdc_sched_summary.v pdc_sched_mode.v pdc_sched_page.v pdc_sched_grant.v pdc_sched_phase.v pdc_sched_pick.v pdc_sched_issue.v pdc_bank_timing.v pdc_refresh.v pdc_sched.v pdc_sched_fv_chk.sv pdc_sched_fv.sv -G PORTS=1 -G ADDR_W=3 -G RDQ_DEPTH=2 -G WRQ_DEPTH=2 -G AGE_LEAD=92 -G AGE_CAP=97 -G REACH_WAIT=96 --top pdc_sched_fv
 prep -top pdc_sched_fv
 flatten
 techmap t:$shiftx

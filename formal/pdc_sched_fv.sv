@@ -12,7 +12,8 @@ module pdc_sched_fv #(
     parameter int AGE_LEAD    = 172,
     parameter int AGE_CAP     = 177,
     parameter int ENTRY_LEAD  = 52,
-    parameter int ENTRY_FIRST = 3
+    parameter int ENTRY_FIRST = 3,
+    parameter int REACH_WAIT  = 1
 ) (
     input logic                      clk,
     input logic                      rst_n,
@@ -277,7 +278,9 @@ module pdc_sched_fv #(
   end
 
   // No entry is queued before step 3, and no wait count passes the steps since then. The count
-  // task proves both by induction, so a wait can reach the cap at step 180 at the earliest.
+  // task proves both by induction. The reach task covers the first queued entry, which comes at
+  // step 5, so a wait reaches CAP at step CAP + 5 at the earliest and the cap depths leave room
+  // for it.
   always_comb begin
     if (rst_n) begin
 `ifdef PROGRESS_LEAD
@@ -295,6 +298,15 @@ module pdc_sched_fv #(
       for (int w = 0; w < M; w++) begin
         assert ((step_q == '1) || (u_chk.wr_wait_q[w] == '0) ||
                 (int'(u_chk.wr_wait_q[w]) + ENTRY_FIRST <= int'(step_q)));
+      end
+`elsif PROGRESS_REACH
+      cover (rdq_vld != '0);
+      cover (wrq_vld != '0);
+      for (int r = 0; r < N; r++) begin
+        cover (u_chk.rd_wait_q[r] == COUNT_W'(REACH_WAIT));
+      end
+      for (int w = 0; w < M; w++) begin
+        cover (u_chk.wr_wait_q[w] == COUNT_W'(REACH_WAIT));
       end
 `else
       assert (u_chk.ok_rd_wait);
