@@ -75,6 +75,7 @@ package pdc_phy_pkg;
     longint upd_since;
     int upd_hold;
     bit upd_quick;
+    longint upd_quick_from;
     bit upd_late;
     bit upd_in_switch;
     string upd_late_detail;
@@ -263,6 +264,7 @@ package pdc_phy_pkg;
             upd_state = UPD_WAIT_ACK;
             upd_since = cy;
             upd_quick = quick_check && dev.busy_state();
+            upd_quick_from = cy;
             upd_late = 0;
             upd_in_switch = 0;
             upd_req_cycle = cy;
@@ -287,14 +289,22 @@ package pdc_phy_pkg;
             upd_hold_next = 0;
             upd_since = cy;
             upd_ack_cycle = cy;
-          end else if (upd_quick && dev.busy_state() && cy - upd_since > ack_quick) begin
-            upd_late = 1;
-            upd_late_detail = $sformatf("%0d cycles after req, device %s, dram_clk_disable %b, lp_req %b lp_ack %b",
-                                        cy - upd_since, dev.state.name(), vif.dfi_dram_clk_disable,
-                                        vif.dfi_lp_req, vif.dfi_lp_ack);
-            upd_quick = 0;
-          end else if (cy - upd_since == ack_timeout) begin
-            fail("phyupd_ack timeout", $sformatf("%0d cycles", ack_timeout));
+          end else begin
+            // A power sequence already under way (PDX, PREAB and SRE when power-down deepens
+            // into self-refresh) runs to its end, and the quick bound starts again there.
+            if (upd_quick && !dev.busy_state()) begin
+              upd_quick_from = -1;
+            end else if (upd_quick && upd_quick_from < 0) begin
+              upd_quick_from = cy;
+            end else if (upd_quick && cy - upd_quick_from > ack_quick) begin
+              upd_late = 1;
+              upd_late_detail = $sformatf("%0d cycles after req, %0d in the state, device %s, dram_clk_disable %b, lp_req %b lp_ack %b",
+                                          cy - upd_since, cy - upd_quick_from, dev.state.name(),
+                                          vif.dfi_dram_clk_disable, vif.dfi_lp_req, vif.dfi_lp_ack);
+              upd_quick = 0;
+            end
+            if (cy - upd_since == ack_timeout)
+              fail("phyupd_ack timeout", $sformatf("%0d cycles", ack_timeout));
           end
         end
 
