@@ -457,7 +457,10 @@ Signals                   Dir   Protocol
 dfi_phyupd_req,           in,   The PHY raises req at any time. The controller stops
 dfi_phyupd_ack            out   issuing commands, waits until no read or write data is in
                                 flight, and raises ack. In self-refresh or power-down it
-                                raises ack within 4 cycles. Ack stays high until req
+                                raises ack within 4 cycles. A power sequence already
+                                under way (PDX, PREAB and SRE when power-down deepens
+                                into self-refresh) runs to its end first, and ack then
+                                follows within 4 cycles. Ack stays high until req
                                 falls, then falls, and traffic resumes. During a frequency
                                 change ack waits until the switch has released the
                                 channel.
@@ -863,14 +866,18 @@ port is enabled. The same latency is what a display read gains toward ``CRIT_AGE
 channel sleeps (see QoS). For example, with ``TXSR`` of 270 nCK a display read that arrives at a
 channel in self-refresh is critical 135 cycles earlier than it would be at an active channel.
 
-A request arrives at its channel when its port presents it there, at the earliest five cycles
-after its AR handshake, or one cycle after the handshake of the W beat that ends its line for a
-write, and it counts as waiting from then on. It aborts a low-power entry when it arrives at
-least four cycles before the PDE or SRE is sent, and otherwise the entry completes. An aborted
-entry has sent only PREAB, and REFAB on the way into self-refresh, and the channel goes straight
-back to traffic. After a completed entry the channel exits as soon as ``TCKE`` or ``TSR``
-allows. For power-down this is exact to the command clock: with a request waiting, PDX goes
-``TCKE`` nCK after the PDE, in whichever phase that clock falls. In the same way, a DSE that waits
+A read arrives at its channel five cycles after its AR handshake, and a write one cycle after
+the handshake of the W beat that ends its line, when its port has no older request to present,
+and later otherwise. A port takes no W beat before the handshake of its AW, so W beats offered
+first wait with WREADY low. A request counts as waiting from its arrival on. It aborts a
+low-power entry when it arrives at least four cycles before the PDE or SRE is sent, and
+otherwise the entry completes. An aborted entry has sent only PREAB, and REFAB on the way into
+self-refresh, and the channel goes straight back to traffic. After a completed entry the channel
+exits as soon as ``TCKE`` or ``TSR`` allows. For power-down this is exact to the command clock:
+PDX goes at the later of ``TCKE`` nCK after the PDE, in whichever phase that clock falls, and
+phase 0 of the fourth cycle after the first waiting request arrived. SRX goes at the later of
+phase 0 of cycle ``ceil(TSR / 2) + 4`` after the SRE (24 nCK at a ``TSR`` of 15 nCK) and phase 0
+of the fourth cycle after the first waiting request arrived. In the same way, a DSE that waits
 for ``TXDSM`` after a DSX (``DEEP_SLEEP`` cleared and set again) goes ``TXDSM`` nCK after the
 DSX.
 
