@@ -47,9 +47,10 @@ export GDS_ALLOW_EMPTY  = fake.*
 export ADDER_MAP_FILE :=
 
 # Floorplan and placement. pdc_addr_map, pdc_freq_chg, pdc_qos, pdc_power, pdc_refresh,
-# pdc_maint and pdc_sched_issue have 1,300 to 3,400 pins and few cells, so a core sized by
+# pdc_sched_mode, pdc_maint and pdc_sched_issue have 1,300 to 3,400 pins and few cells, so a core sized by
 # utilization leaves too little edge for the pins, and their die is sized by the pins instead.
-ifneq ($(filter $(DESIGN_NAME),pdc_addr_map pdc_freq_chg pdc_qos pdc_power pdc_refresh),)
+ifneq ($(filter $(DESIGN_NAME),pdc_addr_map pdc_freq_chg pdc_qos pdc_power pdc_refresh \
+                            pdc_sched_mode),)
 export DIE_AREA  = 0 0 45 45
 export CORE_AREA = 1.08 1.08 43.92 43.92
 else ifeq ($(DESIGN_NAME),pdc_maint)
