@@ -76,7 +76,7 @@ make lint test elab coverage formal mutants
 | formal | SymbiYosys tasks of the default list in `formal/` |
 | mutants | the one-line faults of `dv/mutants.tsv`, each applied to a copy of the tree |
 | soak | every `top_soak_*` test at seeds 1 to 10 (outside CI) |
-| perf | the performance tests at every seed of the targets: both linear tests 1 to 8, display 1 to 6, random 1 to 3 (outside CI) |
+| perf | the performance tests at every seed of the targets: the four linear tests 1 to 8, display 1 to 24, random 1 to 3 (outside CI) |
 | model | the Murphi ordering models in `model/` (outside CI) |
 | synth, sta | ASAP7 synthesis of pdc_top, or of one unit with `DESIGN_NAME=u FLOW_VARIANT=u`, and its timing before placement (outside CI) |
 | syn-units | every unit synthesized and timed alone (outside CI) |
@@ -109,8 +109,9 @@ RTL of this release unless the row names an earlier commit.
 |---|---|---|---|
 | Linear 4 KB reads, four ports at 32 reads outstanding, utilization | at least 90% | 98.8, 99.0, 99.2, 99.2, 99.0, 96.1, 99.1, 91.1% at seeds 1 to 8 | `make perf` |
 | The same with the AxQOS and locks of the other tests | at least 90% | 92.9, 92.7, 93.7, 90.6, 91.6, 94.8, 94.9, 91.5% at seeds 1 to 8 | `make perf` |
+| The same at two fixed start sets, AxQOS drawn per burst, one lock in 20 | at least 90% | set 1: 93.2, 92.6, 87.2, 89.5, 94.7, 88.1, 90.3, 89.6%; set 2: 91.7, 93.8, 85.9, 91.5, 91.3, 87.1, 91.4, 91.4% at seeds 1 to 8 (missed at 7 of 16) | `make perf` |
 | Random 64-byte, two reads per write, utilization | at least 65% | 47.2, 45.7, 49.0% at seeds 1 to 3 (missed; idealized 66.3%) | `make perf` |
-| Display worst read latency, three ports saturating | at most 400 cycles | 363, 363, 315, 339, 388, 332 cycles at seeds 1 to 6 | `make perf` |
+| Display worst read latency, three ports saturating | at most 400 cycles | 363, 363, 315, 339, 388, 332, 331, 487, 319, 349, 426, 356, 312, 405, 306, 392, 367, 395, 436, 334, 359, 456, 428, 572 cycles at seeds 1 to 24 (missed at 7 of 24) | `make perf` |
 | Switch with full queues, request to first command (0 to 1, 1 to 2, 2 to 0) | at most 1,200 cycles | 95, 53, 49 cycles at seed 1; 95, 66, 45 at seed 3 | `make test TESTS=top_lp_switch_full` |
 | Switch with refresh postponed to its limit and writes above the high watermark | at most 1,200 cycles | 62, 54, 78 cycles at seed 1; 61, 121, 74 at seed 3 | `make test TESTS=top_lp_switch_postponed` |
 | Display read to a bank streamed by another port | at most 400 cycles | 205 cycles at seeds 1 and 3 | `make test TESTS=top_display_stream` |
@@ -124,20 +125,20 @@ RTL of this release unless the row names an earlier commit.
 | Same-address ordering, line entries with masks, four read and four write entries | proved | unbounded | `make formal` |
 | Timing engine, a held command legal again within its bound from the timing set, every bank and the channel | proved | unbounded, at the three test timing sets and at any fields up to 7 nCK | `make formal` |
 | Promotion, every entry promoted exactly at `CAP - LEAD`, at most 3 of its own queue and 4 of the other ahead | proved | unbounded, four read and four write entries | `make formal` |
-| Scheduler age cap, one port and banks 0 and 1, entries queued first | proved | not proved: the task passes at depth 181 in 3,804 s, but vacuously, since no entry is queued before step 5 (run by hand) | `make formal FORMAL_PROOFS=pdc_sched:cap:abc-bmc3:181:pass FORMAL_TIMEOUT=6000` |
+| Scheduler age cap, one port and banks 0 and 1 | proved | not proved: the first entry is queued at step 5 (cover run), so the tasks now check from step CAP + 4; the small task (2 read and 2 write entries, CAP 97, depth 105) fails at step 102 with a write waiting past the cap, and the full task at depth 184 was not run | `sby -f pdc_sched.sby cap_small` in `formal/` |
 | Scheduler progress with the engine's bounds assumed | proved | not closed: no counterexample to step 31 (bmc), induction fails at depth 20 (run by hand) | `sby -f pdc_sched_progress.sby` in `formal/` |
 | Read return, every slot once in split order | proved | bounded at depth 11 | `make formal` |
 | Scheduler alone on ASAP7, setup at WC before placement | 468.75 MHz (2.133 ns) | +9.2 ps (port path from `wrq_gmask` to `sch_rd_issue`, 19 levels), no failing endpoint of 10,219; paths from `rdq_gmask` into the grant +107.9 ps at 30 levels, register paths +632.8 ps at up to 29 levels; hold at BC +28.8 ps | `make synth sta DESIGN_NAME=pdc_sched FLOW_VARIANT=pdc_sched` |
 | Admission alone on ASAP7, setup at WC before placement | 468.75 MHz (2.133 ns) | +246.0 ps, no failing endpoint (32,464 cells); hold at BC +37.0 ps | `make synth sta DESIGN_NAME=pdc_admit FLOW_VARIANT=pdc_admit` |
 | Bank and timing engine alone on ASAP7, setup at WC before placement | 468.75 MHz (2.133 ns) | +897.5 ps, no failing endpoint (40,756 cells); hold at BC +34.1 ps; recovery +1,500.3 ps and removal +78.4 ps | `make synth sta DESIGN_NAME=pdc_bank_timing FLOW_VARIANT=pdc_bank_timing` |
-| Whole pdc_top before placement, commit a45986e (before this release's fixes) | 468.75 MHz | setup +466.4 ps at WC, no failing endpoint of 134,300 (867,115 cells); clk and pclk crossing +1,069.6 ps under its bound of one clk period; removal +76.3 ps at BC; hold -1.7 ps at BC on 128 write-buffer macro pins; recovery not meaningful before the reset nets are buffered | `make synth sta` |
-| Layout of single units, after routing | no negative slack at WC and BC, every net routed, no DRC violation | seventeen units pass, ten of them with timed reset release and pdc_addr_map without registers, table below | `make pnr UNIT=<unit>` |
-| Gate-level reset from X, whole pdc_top netlist of commit 568a8d8 | every control output known | pass | `make gate-reset` |
-| top_smoke on the whole pdc_top netlist of commit 568a8d8 | pass | pass at seed 1 (2,230 checks, 0 errors), 18 min from netlist to result | `make gate-smoke` |
-| Gate-level reset from X, routed netlists of this release | every control output known | 10 of 10 units (pdc_apb_cdc, pdc_power, pdc_refresh, pdc_sched_issue, pdc_dfi_if, pdc_chan_arb, pdc_sched_phase, pdc_qos, pdc_freq_chg, pdc_maint), each output known for 200 cycles | `make gate-reset GATE_UNIT=<unit> GATE_STAGE=final` |
+| Whole pdc_top before placement | 468.75 MHz | setup +618.2 ps at WC, no failing endpoint of 134,664 (871,415 cells, worst path 30 levels into the write column grant); clk and pclk crossing +1,123.0 ps under its bound of one clk period; removal +76.3 ps at BC; hold -1.7 ps at BC on 128 write-buffer macro pins; recovery not meaningful before the reset nets are buffered | `make synth sta` |
+| Layout of single units, after routing | no negative slack at WC and BC, every net routed, no DRC violation | seventeen units pass, thirteen of them with timed reset release and pdc_addr_map without registers, table below | `make pnr UNIT=<unit>` |
+| Gate-level reset from X, whole pdc_top netlist | every control output known | pass | `make gate-reset` |
+| top_smoke on the whole pdc_top netlist | pass | pass at seed 1 (2,270 checks, 0 errors), 28 min from netlist to result | `make gate-smoke` |
+| Gate-level reset from X, routed netlists of this release | every control output known | 13 of 13 units (pdc_apb_cdc, pdc_power, pdc_refresh, pdc_sched_issue, pdc_dfi_if, pdc_chan_arb, pdc_sched_phase, pdc_qos, pdc_freq_chg, pdc_maint, pdc_wr_buf, pdc_port_rd, pdc_port_wr), each output known for 200 cycles | `make gate-reset GATE_UNIT=<unit> GATE_STAGE=final` |
 | Gate-level reset from X, unit netlists of the previous release | every control output known | 10 of 10 units | `make gate-reset-units` |
-| top_smoke with one routed netlist of this release in pdc_top | pass | 10 of 10 units pass at seed 1 (2,230 to 2,270 checks, 0 errors each); on the same models top_ref_urgent_open (pdc_refresh), top_perf_display (pdc_qos, 363 cycles as on the RTL) and top_freq (pdc_freq_chg) pass | `make gate-smoke GATE_UNIT=<unit> GATE_STAGE=final` |
-| top_smoke with one unit's netlist in pdc_top, previous release | pass | 9 of 9 units, and the routed pdc_wr_buf | `make gate-smoke GATE_UNIT=<unit>` |
+| top_smoke with one routed netlist of this release in pdc_top | pass | 12 units pass at seed 1 (2,230 to 2,270 checks, 0 errors each), the ten above with pdc_wr_buf and pdc_port_wr; pdc_port_rd cannot run, because its fourth instance has other parameters than the netlist; on the same models top_ref_urgent_open (pdc_refresh), top_perf_display (pdc_qos, 363 cycles as on the RTL) and top_freq (pdc_freq_chg) pass | `make gate-smoke GATE_UNIT=<unit> GATE_STAGE=final` |
+| top_smoke with one unit's netlist in pdc_top, previous release | pass | 9 of 9 units | `make gate-smoke GATE_UNIT=<unit>` |
 
 The performance rows were run under these conditions. Every AXI burst is INCR with 32-byte
 beats and an AxQOS drawn from 0 to 15 (thresholds 4, 8 and 12), and R and B are always ready. A
@@ -148,7 +149,7 @@ switches.
 
 | Row | Traffic | Settings | Measured |
 |---|---|---|---|
-| Linear 4 KB reads | 4 KB reads on all four ports, 32 outstanding per port, IDs 0 to 3 at random, AxQOS 0 and no locks (the mixed-QoS row keeps the random AxQOS and one lock in 32), one linear stream per port from p GiB plus a 4 KB-aligned offset below 4 MiB drawn from the seed | open pages, no hashing, watermarks 30 and 16, batches 16, refresh `POSTPONE` 64, `PULLIN` 32, `URGENT` 48, `AB_THRESH` 200, `SEQ_DEBT` 16 | utilization over 20,000 cycles after 3,000 |
+| Linear 4 KB reads | 4 KB reads on all four ports, 32 outstanding per port, IDs 0 to 3 at random, AxQOS 0 and no locks (the mixed-QoS row keeps the random AxQOS and one lock in 32, and the fixed-start row one lock in 20), one linear stream per port from p GiB plus a 4 KB-aligned offset below 4 MiB drawn from the seed, or the start sets of `doc/verification.rst` | open pages, no hashing, watermarks 30 and 16, batches 16, refresh `POSTPONE` 64, `PULLIN` 32, `URGENT` 48, `AB_THRESH` 200, `SEQ_DEBT` 16 | utilization over 20,000 cycles after 3,000 |
 | Random 64-byte | 64-byte bursts on all four ports, ID 0, a write with probability 1/3, addresses uniform over the first 1 GB | adaptive pages (`ADAPT_MIN` 0, `ADAPT_MAX` 64, `ADAPT_STEP` 4), bank hashes 0x11111 and 0x22222, bank-group hashes 0x04444 and 0x08888, watermarks 30 and 16, batches 16, refresh `POSTPONE` 64, `PULLIN` 8, `URGENT` 48, `AB_THRESH` 120, `SEQ_DEBT` 8 | utilization over 20,000 cycles after 3,000 |
 | Display worst read latency | port 0 sends 600 64-byte reads (ID 0, at most 8 outstanding) to random addresses in 1 GB, 10 to 40 cycles apart, from cycle 2,000; ports 1 to 3 as in the random row | as the random row, with `QOS_DISPLAY.PORTS` 1, `CRIT_AGE` 150, `QOS_REG0` on with `RATE` 64 and `LIMIT` 64 | first cycle of ARVALID to the last R beat |
 | Switch with full queues | 64-byte reads and writes on all four ports at their limits, ID 0, random rows of four banks per channel; switches 0 to 1, 1 to 2 and 2 to 0, 3,000 cycles apart; PHY handshake of 40 cycles | open pages, no hashing, watermarks 24 and 8, refresh `POSTPONE` 64, `PULLIN` 8, `URGENT` 48, `AB_THRESH` 120, `SEQ_DEBT` 8 | start of the APB write of `FREQ_REQ` to the first command on each channel after `dfi_init_start` falls, less the cycles from the rise of `dfi_init_start` to the rise of `dfi_init_complete`, worse channel |
@@ -160,7 +161,7 @@ switches.
 
 The hold miss of the whole pdc_top is on write-data pins driven straight from admission
 registers. Layout gives pdc_wr_buf a minimum input delay of 0 on those inputs, and hold repair
-then leaves +12.7 ps at BC. Units are placed and routed alone, each from the RTL shown. A unit
+then leaves +2.4 ps at BC. Units are placed and routed alone, each from the RTL shown. A unit
 marked "previous release" was laid out on the granule entries of the previous release and has
 changed since. Recovery and removal are the worst of the two corners. A unit whose reset release
 is marked "not timed" was laid out while the reset ports were still a false path.
@@ -168,9 +169,9 @@ is marked "not timed" was laid out while the reset ports were still a false path
 | Unit | Cells | Area (um2) | Utilization | Setup WNS at WC (ps) | Hold WNS at BC (ps) | Recovery and removal WNS (ps) | Nets routed | DRC | RTL |
 |---|---|---|---|---|---|---|---|---|---|
 | pdc_wr_queue | 32,303 | 4,559 | 44.1% | +496.6 | +37.6 | not timed | 32,433 of 32,433 | 0 | this release |
-| pdc_wr_buf | 8,575 and 13 macros | 2,404 | 44.8% | +653.9 | +12.7 | not timed | 9,374 of 9,374 | 0 | previous release |
-| pdc_port_rd | 12,617 | 1,770 | 41.3% | +561.5 | +38.4 | not timed | 12,635 of 12,635 | 0 | previous release |
-| pdc_port_wr | 14,290 | 2,025 | 42.3% | +655.2 | +36.4 | not timed | 14,557 of 14,557 | 0 | previous release |
+| pdc_wr_buf | 15,262 and 26 macros | 4,537 | 44.0% | +541.5 | +2.4 | +1,011.3 and +111.0 | 16,866 of 16,866 | 0 | this release |
+| pdc_port_rd | 14,152 | 1,983 | 41.1% | +492.9 | +37.2 | +1,113.3 and +91.3 | 14,171 of 14,171 | 0 | this release |
+| pdc_port_wr | 17,184 | 2,444 | 42.6% | +654.3 | +36.4 | +1,058.5 and +103.2 | 17,417 of 17,417 | 0 | this release |
 | pdc_apb_cdc | 798 | 94 | 48.7% | +1,159.8 | +27.5 | +1,342.1 and +31.0 | 872 of 872 | 0 | this release |
 | pdc_addr_map | 442 | 44 | 2.4% | +381.9 | +106.7 | no registers | 576 of 576 | 0 | this release |
 | pdc_freq_chg | 597 | 70 | 3.8% | +1,045.7 | +36.5 | +1,345.8 and +106.3 | 640 of 640 | 0 | this release |
@@ -191,6 +192,27 @@ pins, which leaves pdc_sched_issue at 8.2% utilization.
 
 ## Known issues
 
+- Linear 4 KB reads with AxQOS drawn per burst miss 90% at 7 of 16 runs of the fixed start
+  sets (`top_perf_linear_qos_set1` and `_set2`, lowest 85.9%; seed 3 of each is in the test list
+  as known). Mixed urgency ranks one port's row hits ahead of older hits of the others, and the
+  channels then send about four times the activations of the same traffic at AxQOS 0. Ranking
+  column candidates by age alone reached 98.0 to 99.2% at all 16 runs, but it moved
+  `top_lp_zq_mr4` seeds 1 and 3 onto a ZQ spacing of 3,997 cycles against the test's floor of
+  3,998, and is not in this release.
+- Display worst read latency exceeds 400 cycles at 7 of 24 seeds (405 to 572 cycles; seeds 8,
+  11, 14, 19, 22, 23 and 24 are in the test list as known). A write batch whose writes miss
+  rows, often only five to seven of them, takes 200 to 300 cycles for its `WR_BATCH` minimum,
+  and a read batch can open the critical read's row and end at `WR_HI` before its RD. Letting a
+  critical read end such batches brought all 24 seeds to 280 to 356 cycles. With it and the
+  column ranking above, 14 runs of the test list failed before that run was stopped, and the
+  column ranking alone passes five of those tests (`ch_wr_early_end`, `ch_turn_batch_end`,
+  `ch_reset`, `sched_turn_rows`, `sched_ref_rate`), so the batch change is not in this release.
+- The scheduler's small age-cap task (`cap_small`) ends in a counterexample at step 102, where a
+  promoted write queued at step 5 passes the cap of 97 while another write is sent three times.
+  Whether the harness allows an input that the specification forbids was not checked.
+- A port takes no W beat before its AW, so `top_lp_arrival` offers W beats first but exercises
+  the AW-first order only. Its self-refresh figures (SRX at `ceil(TSR / 2) + 4` cycles after the
+  SRE) were measured at a `TSR` of 15 nCK only and are not checked by a test.
 - Random 64-byte utilization is 45.7 to 49.0% at seeds 1 to 3 against 65% (`top_perf_random`, idealized 66.3%). Every
   port of the test uses AXI ID 0 and keeps its 32 reads outstanding, and a read holds its
   credit for about 400 cycles, of which about 170 are spent with its data back behind an older
@@ -261,9 +283,8 @@ pins, which leaves pdc_sched_issue at 8.2% utilization.
   pass with 8,273 violations; before placement it meets setup by +897.5 ps). pdc_rd_queue, the
   pick, grant, page, mode and summary units of the scheduler, and the units marked "previous
   release" have no layout of this release's RTL, and the units marked "not timed" were laid out
-  before reset release was timed, so release 1.0 is not declared. The whole pdc_top was
-  synthesized at the start of this release's changes, and recovery before placement is not
-  meaningful there, because the reset nets are not yet buffered.
+  before reset release was timed, so release 1.0 is not declared. Recovery of the whole pdc_top
+  before placement is not meaningful, because the reset nets are not yet buffered.
 - At gate level the top bench leaves out its covergroups and drop count, so `top_regs_drop` and
   the `top_cov_` tests run on the RTL only.
 - The cover point of DSX in phase 1 cannot be hit and is listed in `dv/coverage_known.tsv`.
