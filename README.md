@@ -84,15 +84,11 @@ make lint test elab coverage formal mutants
 | gate-reset, gate-reset-units, gate-smoke | a netlist started from X in Icarus, and top_smoke with the whole netlist or one unit's netlist in pdc_top (`GATE_UNIT=u`) (outside CI) |
 
 `.ci/run` installs what it needs and runs lint with elab and formal beside it, then test (formal
-still running beside it), coverage and mutants, and prints the time of each. On the final RTL of
-this release, a run from a clean clone with an empty HOME on an 8-core machine with 24 GiB that
-was also running four layouts (load about 20) took 88 s for lint, 133 s for elab, 1,951 s for
-test (454 passed, 9 known), 2,541 s for coverage (99.6% of lines, 99.2% of branches, 88 of 89
-points) and 174 s for mutants (32 killed, 2 waived), with two table lines that followed moved
-RTL lines corrected after it. Its formal step stopped the induction of the timing engine's sp0
-task at the former limit of 1,800 s, and that task alone passes in 1,186 s. On the final tree,
-with the device model's added refresh checks, make mutants kills 33 with 2 waived and the 205
-top runs of the test list give 202 passed and 3 known. A 2-core machine was not measured.
+still running beside it), coverage and mutants, and prints the time of each. On the final tree
+of this release, a run from a clean clone with an empty HOME on an 8-core machine with 24 GiB,
+with one layout beside it, took 17 s for lint, 28 s for elab, 793 s for test (460 passed, 18
+known), 984 s for formal, 961 s for coverage (99.6% of lines, 99.2% of branches, 89 of 89
+points) and 73 s for mutants (33 killed, 2 waived), 2,019 s in all. A 2-core machine was not measured.
 Benches are built without Verilator's data-flow optimizer (`-fno-dfg`), which folded the
 scheduler's reductions into expressions that took g++ 11 GiB for one file.
 
@@ -120,7 +116,7 @@ RTL of this release unless the row names an earlier commit.
 | Masked-write pairs among full writes, one channel | one column command per cycle | 1.000 | `make test TESTS=ch_mwr_rate` |
 | Soak runs with switches, power states, refresh, maintenance and resets | every run passes | 100 of 100 runs (ten tests at seeds 1 to 10) at commit 29798da, before the MR4 read grant, worst switch 1,437 cycles in `top_soak_power` within its deep-sleep exit allowance; the soak rows of the test list (seeds 1 to 3 of three tests, 1 or 2 of the others) on the final RTL | `make soak` |
 | Line and branch coverage, design and each unit | at least 90% | design 99.6% of lines, 99.2% of branches; lowest unit pdc_dfi_if at 95.0% of lines, pdc_power at 95.6% of branches | `make coverage` |
-| Cover points | every point hit | 88 of 89 (DSX in phase 1 unreachable) | `make coverage` |
+| Cover points | every point hit | 89 of 89 | `make coverage` |
 | Mutants | none survives, at most two waived | 33 of 35 killed, 2 waived as equivalent | `make mutants` |
 | Same-address ordering, line entries with masks, four read and four write entries | proved | unbounded | `make formal` |
 | Timing engine, a held command legal again within its bound from the timing set, every bank and the channel | proved | unbounded, at the three test timing sets and at any fields up to 7 nCK | `make formal` |
@@ -280,11 +276,15 @@ pins, which leaves pdc_sched_issue at 8.2% utilization.
 - pdc_rd_return has no layout after two attempts on the previous release (best figure 6,322
   violations left in detailed routing), and pdc_bank_timing none after two attempts (the second,
   on this release's RTL, was stopped after 90 minutes of detailed routing at 80% of the first
-  pass with 8,273 violations; before placement it meets setup by +897.5 ps). pdc_rd_queue, the
+  pass with 8,273 violations; before placement it meets setup by +897.5 ps). The first attempt
+  at pdc_sched_summary (22,713 cells) was stopped in detailed routing with 19,279 violations at
+  70% of the first pass after 27 minutes. pdc_rd_queue, the
   pick, grant, page, mode and summary units of the scheduler, and the units marked "previous
   release" have no layout of this release's RTL, and the units marked "not timed" were laid out
   before reset release was timed, so release 1.0 is not declared. Recovery of the whole pdc_top
   before placement is not meaningful, because the reset nets are not yet buffered.
 - At gate level the top bench leaves out its covergroups and drop count, so `top_regs_drop` and
   the `top_cov_` tests run on the RTL only.
-- The cover point of DSX in phase 1 cannot be hit and is listed in `dv/coverage_known.tsv`.
+- The cover point of DSX in phase 1, listed in `dv/coverage_known.tsv` as unreachable, was hit
+  once in the pre-landing run, so the reasoning given there does not hold. The run that hit it
+  was not found.
