@@ -47,8 +47,10 @@ export GDS_ALLOW_EMPTY  = fake.*
 export ADDER_MAP_FILE :=
 
 # Floorplan and placement. pdc_addr_map, pdc_freq_chg, pdc_qos, pdc_power, pdc_refresh,
-# pdc_sched_mode, pdc_maint and pdc_sched_issue have 1,300 to 3,400 pins and few cells, so a core sized by
-# utilization leaves too little edge for the pins, and their die is sized by the pins instead.
+# pdc_sched_mode, pdc_maint and pdc_sched_issue have 1,300 to 3,400 pins and few cells, and
+# pdc_admit and pdc_rd_queue have 5,000 to 6,300 pins, so a core sized by utilization leaves
+# too little edge for the pins, and their die is sized by the pins instead. pdc_sched_summary
+# is a set of wide reductions over every queue entry and routes at a lower utilization.
 ifneq ($(filter $(DESIGN_NAME),pdc_addr_map pdc_freq_chg pdc_qos pdc_power pdc_refresh \
                             pdc_sched_mode),)
 export DIE_AREA  = 0 0 45 45
@@ -59,6 +61,14 @@ export CORE_AREA = 1.08 1.08 48.92 48.92
 else ifeq ($(DESIGN_NAME),pdc_sched_issue)
 export DIE_AREA  = 0 0 90 90
 export CORE_AREA = 1.08 1.08 88.92 88.92
+else ifeq ($(DESIGN_NAME),pdc_admit)
+export DIE_AREA  = 0 0 125 125
+export CORE_AREA = 1.08 1.08 123.92 123.92
+else ifeq ($(DESIGN_NAME),pdc_rd_queue)
+export DIE_AREA  = 0 0 155 155
+export CORE_AREA = 1.08 1.08 153.92 153.92
+else ifeq ($(DESIGN_NAME),pdc_sched_summary)
+export CORE_UTILIZATION ?= 25
 else
 export CORE_UTILIZATION ?= 40
 endif
