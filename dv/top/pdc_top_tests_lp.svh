@@ -36,6 +36,11 @@
     localparam logic [11:0] LP_REG_MAINT_MRR = 12'h0B8;
     localparam logic [31:0] LP_INT_ALL = 32'h1fff;
 
+    // A periodic ZQ start waits for its refresh room and for an MR4 read due at the same point.
+    // From POSTPONE at set point 0 the room takes at most one catch-up REFAB behind the open
+    // banks and two REFPBs (148 + 263 + 217 nCK, about 315 cycles), and the read adds its data.
+    localparam int LP_ZQ_LATE = 500;
+
     // command log
     typedef struct {
       longint cycle;
@@ -931,10 +936,35 @@
       end
     endtask
 
-    // ZQ start and latch spacing, and MR4 codes that scale the refresh rate of the controller
+    // Earliest cycle of the init list's END on a channel: the ZQ latch that ends the list as the
+    // device saw it, plus the WAIT entries after it. The fetch and decode cycles of those entries
+    // are left out, so the grid points lie at or before the true ones.
+    function longint lp_init_end(int ch);
+      longint tail = 0;
+      int last_op = -1, last_operand = -1;
+      for (int i = cfg.list_init_start; i < cfg.list_init_start + cfg.list_init_len; i++) begin
+        logic [31:0] entry = fw.cmd_list[i];
+        if (entry[31:28] == PDC_CL_TYPE_END) break;
+        if (entry[31:28] == PDC_CL_TYPE_CMD) begin
+          last_op = entry[27:23];
+          last_operand = entry[7:0];
+          tail = 0;
+        end
+        if (entry[31:28] == PDC_CL_TYPE_WAIT) tail += entry[23:0];
+      end
+      pdc_report::check(last_op == PDC_OP_MPC && last_operand == PDC_MPC_ZQ_LATCH &&
+                        dev[ch].zq_latch_count == 1, "lp", "init list not ended by its ZQ latch",
+                        $sformatf("ch %0d last op %0d operand %h, %0d latches", ch, last_op,
+                                  last_operand, dev[ch].zq_latch_count));
+      return (dev[ch].last_zq_latch >> 1) + tail;
+    endfunction
+
+    // ZQ start and latch counts, ZQ starts on the grid of the init list's END, and MR4 codes
+    // that scale the refresh rate of the controller
     task test_lp_zq_mr4();
       longint window = 30000;
       longint start;
+      longint list_end[2];
       int zq_starts, zq_latches, refreshes[2][2];
       bit stop = 0;
       cfg.zq_interval = 4000;
@@ -943,6 +973,7 @@
       cfg.ref_rate = 32'h0000_1009;
       foreach (dev[c]) dev[c].rate_code = 1;
       lp_bring_up();
+      foreach (list_end[c]) list_end[c] = lp_init_end(c);
       set_backpressure(100, 0);
       fork
         lp_traffic(stop, 3, 3);
@@ -981,17 +1012,40 @@
                                     2.0 * expected));
       end
 
-      // spacing between ZQ calibrations
+      // ZQ starts on the grid
       for (int c = 0; c < 2; c++) begin
-        longint last = -1;
+        int next_slot = 1;
+        longint late_min = cfg.zq_interval, late_max = -1;
         foreach (lp_cmds[c][i]) begin
           lp_cmd_t e = lp_cmds[c][i];
+          longint since, grid, late;
+          int slot;
           if (e.op != PDC_OP_MPC || (e.arg & 255) != PDC_MPC_ZQ_START) continue;
-          if (last >= 0)
-            pdc_report::check(e.cycle - last >= cfg.zq_interval - 2 && e.cycle - last <= cfg.zq_interval + 500,
-                              "lp", "ZQ calibration spacing", $sformatf("ch %0d %0d cycles", c, e.cycle - last));
-          last = e.cycle;
+          since = e.cycle - list_end[c];
+          slot = int'(since / cfg.zq_interval);
+          grid = list_end[c] + longint'(next_slot) * cfg.zq_interval;
+          late = e.cycle - grid;
+          $display("ch %0d ZQ start %0d at cycle %0d, grid point %0d, %0d cycles after it", c,
+                   next_slot, e.cycle, grid, late);
+          pdc_report::check(slot >= next_slot, "lp", "ZQ start before its grid point",
+                            $sformatf("seed %0d ch %0d start %0d at cycle %0d, expected at or after %0d",
+                                      seed, c, next_slot, e.cycle, grid));
+          pdc_report::check(slot <= next_slot, "lp", "ZQ start missing",
+                            $sformatf("seed %0d ch %0d no start between %0d and %0d", seed, c, grid,
+                                      grid + cfg.zq_interval));
+          pdc_report::check(late <= LP_ZQ_LATE, "lp", "ZQ start late",
+                            $sformatf("seed %0d ch %0d start %0d at cycle %0d, %0d cycles after %0d",
+                                      seed, c, next_slot, e.cycle, late, grid));
+          if (late < late_min) late_min = late;
+          if (late > late_max) late_max = late;
+          next_slot = (slot > next_slot) ? slot + 1 : next_slot + 1;
         end
+        pdc_report::check(list_end[c] + longint'(next_slot) * cfg.zq_interval + LP_ZQ_LATE >= dfi[0].cycle,
+                          "lp", "ZQ start missing",
+                          $sformatf("seed %0d ch %0d %0d starts up to cycle %0d, init list END %0d",
+                                    seed, c, next_slot - 1, dfi[0].cycle, list_end[c]));
+        $display("ch %0d: %0d ZQ starts from the init list END at %0d, %0d to %0d cycles after their grid points",
+                 c, next_slot - 1, list_end[c], late_min, late_max);
       end
     endtask
 
