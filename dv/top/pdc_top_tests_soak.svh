@@ -1184,80 +1184,367 @@
       end
     endtask
 
-    // SEQ_DEBT 24 with POSTPONE 64 and URGENT 48, so a sequence waits for the debt to fall to 40
-    // while urgent refresh holds it only below 48. Under steady traffic a PHY update on each
-    // channel and then a retraining list are asked for.
-    task test_soak_seq_debt();
-      logic [31:0] status;
-      longint start;
-      bit ended = 0;
-      cfg.ref_seq_debt = 24;
-      bring_up();
-      soak_after_init();
-      set_backpressure(100, 0);
-      soak_traffic_on = 1;
-      fork
-        soak_traffic();
-        begin
-          wait_cycles(4000);
-          start = dfi[0].cycle;
-          foreach (phy[c]) phy[c].request_update_now();
-          foreach (phy[c]) soak_wait_update(c);
-          foreach (phy[c])
-            $display("[%0d] soak: ch %0d PHY update requested at %0d, acknowledged at %0d", dfi[0].cycle,
-                     c, phy[c].upd_req_cycle, phy[c].upd_ack_cycle);
-          lp_program_retrain('{lp_train(), lp_end()});
-          start = dfi[0].cycle;
-          soak_ctrl(32'(1 << PDC_CTRL_RETRAIN_REQ_LSB));
-          while (dfi[0].cycle < start + 10000) begin
-            fw.read(PDC_REG_INT_STATUS, status);
-            if (status[PDC_INT_STATUS_RETRAIN_DONE_LSB]) begin
-              ended = 1;
-              break;
-            end
-          end
-          $display("[%0d] soak: retraining requested at %0d, %s", dfi[0].cycle, start,
-                   ended ? "done" : "not done");
-          pdc_report::check(ended, "soak", "retraining list under traffic",
-                            $sformatf("requested at cycle %0d, INT_STATUS %h at cycle %0d", start,
-                                      status, dfi[0].cycle));
-          soak_done = 1;
+    // Sequence requests against the refresh room, one open request per kind and channel. The
+    // device model's count may be one refresh off the controller's, so a request meets the wait
+    // only when the model owes at least two refreshes more than the room allows.
+    typedef struct {
+      longint asked;
+      longint room;
+      int owed;
+      int reference;
+      int bank_debt;
+      int refpb;
+      int refab;
+      int bound;
+      int slack;
+      bit quick;
+    } soak_room_t;
+
+    soak_room_t soak_room_open[2][string];
+    bit soak_room_sleep[2];
+    bit soak_room_slots = 1;
+    int soak_room_asked[2];
+    int soak_room_met[2];
+    int soak_room_kinds[2][string];
+    int soak_room_high[2] = '{-999, -999};
+    int soak_room_low[2] = '{999, 999};
+    int soak_room_worst[2];
+    int soak_room_worst_bound[2];
+
+    static function int soak_room_max(int a, int b);
+      return (a > b) ? a : b;
+    endfunction
+
+    function int soak_room_level();
+      return cfg.ref_postpone - cfg.ref_seq_debt;
+    endfunction
+
+    // Cycles for SEQ_DEBT refreshes and those that fall due meanwhile at the set point in force,
+    // each as an urgent REFpb that first closes its bank, plus the slack of a drain and of a
+    // REFab or power entry already under way.
+    function void soak_room_limits(output int bound, output int slack);
+      pdc_timing t = sets[set_point];
+      int round = cfg.refresh_round();
+      int close = soak_room_max(soak_room_max(t.tras, t.twrpre), t.trtp);
+      real interval = real'(cfg.scale_interval(longint'(t.trefipb) * round, dev[0].rate_code)) /
+                      real'(round);
+      real per_pb = real'(soak_room_max(t.tpbr2pbr, close + t.trppb));
+      int drain = (t.rlph + phy[0].lat_max[set_point] + 5) / 2 + (t.wlph + 3) / 2 +
+                  (t.tccdmw + 1) / 2 + 16;
+      slack = drain + (close + t.trpab + t.trfcab + 1) / 2 + 16;
+      bound = int'($ceil(real'(cfg.ref_seq_debt) * per_pb / (1.0 - per_pb / interval) / 2.0)) + slack;
+    endfunction
+
+    function void soak_room_ask(int c, string kind, longint asked, bit quick = 0);
+      soak_room_t entry;
+      entry.asked = asked;
+      entry.room = -1;
+      entry.owed = dev[c].owed();
+      entry.reference = verify_ref[c].owed();
+      entry.bank_debt = dev[c].worst_debt();
+      entry.refpb = dev[c].op_count[PDC_OP_REFPB];
+      entry.refab = dev[c].op_count[PDC_OP_REFAB];
+      entry.quick = quick;
+      soak_room_limits(entry.bound, entry.slack);
+      soak_room_open[c][kind] = entry;
+    endfunction
+
+    // The sequence has started: its first command, or the acknowledge of a PHY update. A
+    // waiting request pays at most SEQ_DEBT refreshes net, starts within the bound, and a PHY
+    // update is acknowledged within the slack once the room is there. Where a REFab would keep
+    // the debt at or above minus PULLIN even with a whole round added since the boundary, the
+    // catch-up must send one.
+    function void soak_room_start(int c, string kind);
+      soak_room_t entry;
+      int round = cfg.refresh_round();
+      int waited, paid, refpb, refab, since_room;
+      bit met;
+      if (!soak_room_open[c].exists(kind)) return;
+      entry = soak_room_open[c][kind];
+      soak_room_open[c].delete(kind);
+      waited = int'(dfi[c].cycle - entry.asked);
+      paid = entry.owed - dev[c].owed();
+      refpb = dev[c].op_count[PDC_OP_REFPB] - entry.refpb;
+      refab = dev[c].op_count[PDC_OP_REFAB] - entry.refab;
+      met = entry.owed >= soak_room_level() + 2 && !entry.quick;
+      $display("[%0d] soak: ch %0d %s asked at %0d, owed %0d (reference %0d, worst bank %0d), room at %0d, started after %0d cycles of %0d, REFpb %0d REFab %0d, owed %0d at the start%s",
+               dfi[c].cycle, c, kind, entry.asked, entry.owed, entry.reference, entry.bank_debt,
+               entry.room, waited, entry.bound, refpb, refab, dev[c].owed(),
+               met ? ", waited for room" : "");
+      soak_room_asked[c]++;
+      if (entry.owed > soak_room_high[c]) soak_room_high[c] = entry.owed;
+      if (entry.owed < soak_room_low[c]) soak_room_low[c] = entry.owed;
+      if (!met) return;
+
+      soak_room_met[c]++;
+      if (soak_room_kinds[c].exists(kind)) soak_room_kinds[c][kind]++;
+      else soak_room_kinds[c][kind] = 1;
+      if (waited > soak_room_worst[c]) begin
+        soak_room_worst[c] = waited;
+        soak_room_worst_bound[c] = entry.bound;
+      end
+      pdc_report::check(waited <= entry.bound, "soak", "sequence not started within its refresh room bound",
+                        $sformatf("ch %0d %s asked at cycle %0d with %0d owed, expected within %0d cycles, started after %0d",
+                                  c, kind, entry.asked, entry.owed, entry.bound, waited));
+      pdc_report::check(paid <= cfg.ref_seq_debt + 1, "soak", "more than SEQ_DEBT refreshes paid for the room",
+                        $sformatf("ch %0d %s asked at cycle %0d: owed %0d to %0d, SEQ_DEBT %0d", c, kind,
+                                  entry.asked, entry.owed, dev[c].owed(), cfg.ref_seq_debt));
+      if (entry.owed >= 2 * round - cfg.ref_pullin + 2 && entry.owed >= soak_room_level() + 4)
+        pdc_report::check(refab != 0, "soak", "no REFab to catch up for the room",
+                          $sformatf("ch %0d %s asked at cycle %0d with %0d owed, %0d REFpb", c, kind,
+                                    entry.asked, entry.owed, refpb));
+      since_room = int'(dfi[c].cycle - ((entry.room > entry.asked) ? entry.room : entry.asked));
+      if (kind == "PHY update" && entry.room >= 0)
+        pdc_report::check(since_room <= entry.slack, "soak", "PHY update not acknowledged once the debt left its room",
+                          $sformatf("ch %0d asked at cycle %0d, room at cycle %0d, expected within %0d cycles, acknowledged after %0d",
+                                    c, entry.asked, entry.room, entry.slack, since_room));
+    endfunction
+
+    function bit soak_room_op_seen(int c, int op, int mpc = -1);
+      return (dfi[c].dfi_cmd_valid_ph0 === 1'b1 && dfi[c].dfi_cmd_op_ph0 == op &&
+              (mpc < 0 || dfi[c].dfi_cmd_row_ph0[7:0] == mpc)) ||
+             (dfi[c].dfi_cmd_valid_ph1 === 1'b1 && dfi[c].dfi_cmd_op_ph1 == op &&
+              (mpc < 0 || dfi[c].dfi_cmd_row_ph1[7:0] == mpc));
+    endfunction
+
+    function bit soak_room_column_seen(int c);
+      return soak_room_op_seen(c, PDC_OP_RD) || soak_room_op_seen(c, PDC_OP_WR) ||
+             soak_room_op_seen(c, PDC_OP_MWR);
+    endfunction
+
+    // Requests and starts of one channel, sampled after the models have stepped. Periodic
+    // requests fall on their intervals from the end of the init list, which the interrupt shows
+    // a few cycles late, so they are opened 8 cycles early. A self-refresh request is the last
+    // column command once SR_REQ is set.
+    task soak_room_watch(int c);
+      pdc_phy_model::upd_state_t last = pdc_phy_model::UPD_IDLE;
+      bit ctrlupd_last = 0;
+      longint list_end = -1;
+      forever begin
+        @(negedge sys.clk);
+        #3;
+        if (list_end < 0 && dev[c].initialized) list_end = dfi[c].cycle;
+
+        if (phy[c].upd_state == pdc_phy_model::UPD_WAIT_ACK && last == pdc_phy_model::UPD_IDLE)
+          soak_room_ask(c, "PHY update", phy[c].upd_req_cycle, phy[c].upd_quick);
+        if (phy[c].upd_state == pdc_phy_model::UPD_HOLD && last == pdc_phy_model::UPD_WAIT_ACK)
+          soak_room_start(c, "PHY update");
+        last = phy[c].upd_state;
+
+        if (soak_room_slots && list_end >= 0 && dfi[c].cycle > list_end) begin
+          longint since = dfi[c].cycle + 8 - list_end;
+          if (cfg.zq_interval != 0 && since % cfg.zq_interval == 0 &&
+              !soak_room_open[c].exists("ZQ calibration"))
+            soak_room_ask(c, "ZQ calibration", dfi[c].cycle + 8);
+          if (cfg.osc_interval != 0 && since % cfg.osc_interval == 0 &&
+              !soak_room_open[c].exists("oscillator readout"))
+            soak_room_ask(c, "oscillator readout", dfi[c].cycle + 8);
         end
-      join
-      wait_idle(soak_hang_cycles);
+        if (soak_room_op_seen(c, PDC_OP_MPC, PDC_MPC_ZQ_START)) soak_room_start(c, "ZQ calibration");
+        if (soak_room_op_seen(c, PDC_OP_MPC, PDC_MPC_OSC_START)) soak_room_start(c, "oscillator readout");
+        if (dfi[c].dfi_ctrlupd_req === 1'b1 && !ctrlupd_last) soak_room_start(c, "retraining");
+        ctrlupd_last = dfi[c].dfi_ctrlupd_req === 1'b1;
+        if (soak_room_op_seen(c, PDC_OP_SRE)) begin
+          soak_room_start(c, "switch");
+          soak_room_start(c, "self-refresh");
+        end
+        if (soak_room_sleep[c] && soak_room_column_seen(c)) soak_room_ask(c, "self-refresh", dfi[c].cycle);
+
+        foreach (soak_room_open[c][kind])
+          if (soak_room_open[c][kind].room < 0 &&
+              dev[c].owed() + cfg.ref_seq_debt <= cfg.ref_postpone - 1)
+            soak_room_open[c][kind].room = dfi[c].cycle;
+      end
     endtask
 
-    // SEQ_DEBT 24 with POSTPONE 64 and URGENT 48 under deep queues on every port. The banks stay
-    // busy, so the debt climbs to URGENT and rests above the room a PHY update needs. We ask for
-    // an update on both channels at random gaps, and the PHY model fails any acknowledge that
-    // takes 3000 cycles.
-    task test_soak_seq_room();
-      int updates = 12;
-      cfg.ref_seq_debt = 24;
+    // The reference monitor starts before the init list and the watchers after it. The refresh
+    // words are read back, because a value that the write checks refuse would leave the reset
+    // value in place. The PHY model's acknowledge limit covers the bound.
+    task soak_room_begin();
+      int bound, slack;
+      verify_start_monitor();
       bring_up();
       soak_after_init();
+      fw.expect_reg(PDC_REG_REF_CTRL, cfg.word((PDC_REG_REF_CTRL - 12'h020) / 4), "REF_CTRL");
+      fw.expect_reg(PDC_REG_REF_CTRL2, cfg.word((PDC_REG_REF_CTRL2 - 12'h020) / 4), "REF_CTRL2");
+      verify_limits(1, 1);
+      soak_room_limits(bound, slack);
+      foreach (phy[c]) phy[c].ack_timeout = soak_room_max(3000, bound + 200);
+      $display("soak: REF_CTRL PAIR %0d POSTPONE %0d PULLIN %0d, REF_CTRL2 URGENT %0d SEQ_DEBT %0d, room at %0d owed, bound %0d cycles, slack %0d",
+               cfg.ref_pair, cfg.ref_postpone, cfg.ref_pullin, cfg.ref_urgent, cfg.ref_seq_debt,
+               soak_room_level(), bound, slack);
+      fork
+        soak_room_watch(0);
+        soak_room_watch(1);
+      join_none
+    endtask
+
+    // at least this many requests of each channel met the wait
+    function void soak_room_summary(int needed);
+      foreach (dev[c]) begin
+        string kinds = "";
+        foreach (soak_room_kinds[c][kind]) kinds = {kinds, $sformatf(", %s %0d", kind, soak_room_kinds[c][kind])};
+        $display("soak: ch %0d %0d requests, owed %0d..%0d at a request, room at %0d, %0d waited for room%s, longest wait %0d cycles of %0d, device debt %0d..%0d, owed %0d..%0d",
+                 c, soak_room_asked[c], soak_room_low[c], soak_room_high[c], soak_room_level(),
+                 soak_room_met[c], kinds, soak_room_worst[c], soak_room_worst_bound[c], dev[c].debt_min,
+                 dev[c].debt_max, dev[c].owed_low, dev[c].owed_high);
+        pdc_report::check(soak_room_met[c] >= needed, "soak", "too few sequences waited for refresh room",
+                          $sformatf("ch %0d: %0d of %0d requests, %0d needed, room at %0d owed", c,
+                                    soak_room_met[c], soak_room_asked[c], needed, soak_room_level()));
+      end
+      verify_owed_summary();
+    endfunction
+
+    // Reads and writes that hit one row in every bank of both channels. Each bank stays open
+    // with hits queued, so no REFpb finds an idle bank and refresh goes only once it is urgent.
+    task soak_room_traffic();
+      int row = 21 + seed;
+      while (!soak_done) begin
+        @(negedge sys.clk);
+        if (!soak_traffic_on) continue;
+        foreach (master[p]) begin
+          int len = $urandom_range(1);
+          int col = $urandom_range(63) & ~len;
+          if (master[p].pending() >= soak_depth) continue;
+          master[p].queue(make($urandom_range(99) < soak_write_pct,
+                               lp_address($urandom_range(1), $urandom_range(15), row, col), len));
+        end
+      end
+    endtask
+
+    // until both channels owe a drawn debt between the room and URGENT
+    task soak_room_climb();
+      int level = $urandom_range(cfg.ref_urgent - 2, soak_room_level() + 4);
+      longint start = dfi[0].cycle;
+      while ((dev[0].owed() < level || dev[1].owed() < level) && dfi[0].cycle < start + 20000)
+        @(negedge sys.clk);
+    endtask
+
+    task soak_room_update(int c);
+      int level = $urandom_range(cfg.ref_urgent - 2, soak_room_level() + 4);
+      longint start = dfi[c].cycle;
+      while (dev[c].owed() < level && dfi[c].cycle < start + 20000) @(negedge sys.clk);
+      phy[c].request_update_now();
+      soak_wait_update(c);
+      pdc_report::check(phy[c].upd_ack_cycle > phy[c].upd_req_cycle, "soak",
+                        "PHY update under traffic not acknowledged",
+                        $sformatf("ch %0d requested at cycle %0d", c, phy[c].upd_req_cycle));
+      wait_cycles($urandom_range(400, 100));
+    endtask
+
+    task soak_room_updates(int count);
+      fork
+        repeat (count) soak_room_update(0);
+        repeat (count) soak_room_update(1);
+      join
+    endtask
+
+    // a retraining list of one ctrlupd handshake, asked for on both channels at once
+    task soak_room_retrain();
+      logic [31:0] status;
+      longint start = dfi[0].cycle;
+      bit ended = 0;
+      lp_program_retrain('{lp_train(), lp_end()});
+      foreach (dev[c]) soak_room_ask(c, "retraining", dfi[c].cycle);
+      soak_ctrl(32'(1 << PDC_CTRL_RETRAIN_REQ_LSB));
+      while (dfi[0].cycle < start + 10000) begin
+        fw.read(PDC_REG_INT_STATUS, status);
+        if (status[PDC_INT_STATUS_RETRAIN_DONE_LSB]) begin
+          ended = 1;
+          break;
+        end
+      end
+      pdc_report::check(ended, "soak", "retraining list under traffic",
+                        $sformatf("requested at cycle %0d, INT_STATUS %h at cycle %0d", start,
+                                  status, dfi[0].cycle));
+      fw.write(PDC_REG_INT_STATUS, 32'(1) << PDC_INT_STATUS_RETRAIN_DONE_LSB);
+    endtask
+
+    // A periodic request left open at a switch runs after it, so the slots stop here.
+    task soak_room_switch(int target);
+      soak_room_slots = 0;
+      foreach (dev[c]) begin
+        soak_room_open[c].delete("ZQ calibration");
+        soak_room_open[c].delete("oscillator readout");
+        soak_room_ask(c, "switch", dfi[c].cycle);
+      end
+      soak_switch(target, 0);
+    endtask
+
+    // SR_REQ under traffic, then the traffic stops, so each channel asks for self-refresh once
+    // its queues have run empty
+    task soak_room_self_refresh();
+      bit reached;
+      soak_room_sleep = '{1, 1};
+      soak_levels = 32'(1 << PDC_CTRL_SR_REQ_LSB);
+      soak_ctrl('0);
+      soak_traffic_on = 0;
+      soak_wait_power(2, 8000, "self-refresh after SR_REQ with refresh postponed", reached);
+      soak_room_sleep = '{0, 0};
+      soak_levels = '0;
+      soak_ctrl('0);
+    endtask
+
+    // Pair mode with POSTPONE 48, URGENT 40, PULLIN 0 and SEQ_DEBT 32, so under row hits the
+    // debt rests near 40 and a sequence waits until it is down to 16. ZQ calibration and
+    // oscillator readouts come on their intervals whatever the debt. PHY updates, a retraining
+    // list, a switch and a self-refresh entry are each asked for once both channels owe a drawn
+    // debt above the room.
+    task test_soak_seq_debt();
+      cfg.ref_pair = 1;
+      cfg.ref_postpone = 48;
+      cfg.ref_urgent = 40;
+      cfg.ref_pullin = 0;
+      cfg.ref_seq_debt = 32;
+      cfg.zq_interval = $urandom_range(4000, 2500);
+      cfg.osc_interval = $urandom_range(5000, 3000);
+      cfg.osc_thresh = 200;
+      soak_room_begin();
       set_backpressure(100, 0);
-      soak_depth = 36;
-      soak_error_pct = 0;
+      soak_depth = 8;
+      soak_write_pct = 30;
       soak_traffic_on = 1;
       fork
-        soak_traffic();
+        soak_room_traffic();
         begin
-          wait_cycles(8000);
-          for (int i = 0; i < updates; i++) begin
-            foreach (phy[c]) phy[c].request_update_now();
-            foreach (phy[c]) soak_wait_update(c);
-            foreach (phy[c]) begin
-              $display("[%0d] soak: ch %0d PHY update %0d requested at %0d, acknowledged at %0d",
-                       dfi[0].cycle, c, i, phy[c].upd_req_cycle, phy[c].upd_ack_cycle);
-              pdc_report::check(phy[c].upd_ack_cycle > phy[c].upd_req_cycle, "soak",
-                                "PHY update under traffic not acknowledged",
-                                $sformatf("ch %0d requested at cycle %0d", c, phy[c].upd_req_cycle));
-            end
-            wait_cycles($urandom_range(3000, 1000));
-          end
+          soak_room_updates(2);
+          soak_room_climb();
+          soak_room_retrain();
+          soak_room_climb();
+          soak_room_switch(1);
+          soak_room_updates(1);
+          soak_room_climb();
+          soak_room_self_refresh();
+          soak_check_state();
           soak_done = 1;
         end
       join
       wait_idle(soak_hang_cycles);
+      soak_room_summary(5);
+    endtask
+
+    // POSTPONE 64, URGENT 48 and PULLIN 0 under deep queues of row hits, with SEQ_DEBT 40, 32
+    // or 48 by seed, so the room lies at 24, 32 or 16. Each channel gets eight PHY updates,
+    // each raised once the debt has climbed to a drawn level between the room and URGENT.
+    task test_soak_seq_room();
+      int seq_debt[3] = '{40, 32, 48};
+      cfg.ref_postpone = 64;
+      cfg.ref_urgent = 48;
+      cfg.ref_pullin = 0;
+      cfg.ref_seq_debt = seq_debt[(seed - 1) % 3];
+      soak_room_begin();
+      set_backpressure(100, 0);
+      soak_depth = 24;
+      soak_write_pct = 30;
+      soak_traffic_on = 1;
+      fork
+        soak_room_traffic();
+        begin
+          soak_room_updates(8);
+          soak_check_state();
+          soak_done = 1;
+        end
+      join
+      wait_idle(soak_hang_cycles);
+      soak_room_summary(6);
     endtask
