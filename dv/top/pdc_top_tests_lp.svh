@@ -25,6 +25,7 @@
         "top_lp_phyupd_stuck": test_lp_phyupd_stuck();
         "top_lp_reset_pin": test_lp_reset_pin();
         "top_lp_arrival": test_lp_arrival();
+        "top_lp_dsx_phase": test_lp_dsx_phase();
         default: found = 0;
       endcase
     endtask
@@ -1644,4 +1645,98 @@
           $display("power-down, kind %0d, TCKE %0d: %0d rounds off the rule", kind, tckes[t], wrong);
         end
       end
+    endtask
+
+    // A DSE that waits an odd TXDSM after a DSX in phase 0 goes in phase 1, and a read then
+    // wakes the channel at once. Every other round a TIMING_LOAD lands in deep sleep with a
+    // longer odd TXDSM. That spacing still runs from the earlier DSX, so it binds the wake DSX
+    // but not the DSE that went before it, and its end falls in phase 1 of a cycle.
+    task test_lp_dsx_phase();
+      int txdsm = 2813;
+      int rounds = 4;
+      int bank, landed_within = 0;
+      pdc_timing longer;
+      sets[0].txdsm = txdsm;
+      lp_bring_up();
+      cover_start_monitor();
+      set_backpressure(100, 0);
+      random_traffic(10);
+      wait_idle();
+
+      // spare bank with the longer TXDSM
+      bank = (set_point + 1) % 3;
+      longer = sets[set_point].copy();
+      longer.txdsm = 2 * txdsm + 1;
+
+      for (int round = 0; round < rounds; round++) begin
+        bit load = round % 2;
+        int dsx_count[2];
+        longint dsx_clock[2], dse_clock[2], wake_clock[2];
+        longint landed = -1;
+        int needed = load ? longer.txdsm : txdsm;
+        logic [31:0] data;
+
+        // deep sleep, DSX back to self-refresh, and DSE again at TXDSM
+        fw.write(PDC_REG_CTRL, 32'(1 << PDC_CTRL_DEEP_SLEEP_LSB) | 32'(1 << PDC_CTRL_SR_REQ_LSB));
+        while (dev[0].state != DEV_DS || dev[1].state != DEV_DS) @(negedge sys.clk);
+        fw.write(PDC_REG_CTRL, 32'(1 << PDC_CTRL_SR_REQ_LSB));
+        while (dev[0].state != DEV_SR || dev[1].state != DEV_SR) @(negedge sys.clk);
+        foreach (dev[c]) dsx_clock[c] = cover_clock[c][PDC_OP_DSX][$];
+        fw.write(PDC_REG_CTRL, 32'(1 << PDC_CTRL_DEEP_SLEEP_LSB) | 32'(1 << PDC_CTRL_SR_REQ_LSB));
+        while (dev[0].state != DEV_DS || dev[1].state != DEV_DS) @(negedge sys.clk);
+        foreach (dev[c]) begin
+          dse_clock[c] = cover_clock[c][PDC_OP_DSE][$];
+          dsx_count[c] = cover_clock[c][PDC_OP_DSX].size();
+          pdc_report::check(dse_clock[c] - dsx_clock[c] == txdsm, "lp", "DSE not at TXDSM after the DSX",
+                            $sformatf("ch %0d round %0d: %0d nCK", c, round, dse_clock[c] - dsx_clock[c]));
+        end
+
+        // longer TXDSM put in force in deep sleep
+        if (load) begin
+          for (int i = 0; i < PDC_TIMING_WORDS; i++)
+            fw.write(PDC_REG_TBANK0 + 12'(PDC_TIMING_STRIDE * bank + 4 * i), longer.word(i));
+          fw.write(PDC_REG_CTRL, 32'(1 << PDC_CTRL_DEEP_SLEEP_LSB) | 32'(1 << PDC_CTRL_SR_REQ_LSB) |
+                                 32'(1 << PDC_CTRL_TIMING_LOAD_LSB) | 32'(bank << PDC_CTRL_LOAD_SEL_LSB));
+          fw.wait_status(PDC_STATUS_LOAD_PENDING_LSB, 1, 0, "LOAD_PENDING low in deep sleep");
+          fw.read(PDC_REG_TACTIVE + 12'(4 * 8), data);
+          landed = 2 * dfi[0].cycle;
+          pdc_report::check(data[31:16] == longer.txdsm, "lp", "TIMING_LOAD did not put its set in force",
+                            $sformatf("TXDSM %0d", data[31:16]));
+          foreach (dev[c]) dev[c].load_timing(longer);
+          if (landed < dsx_clock[0] + longer.txdsm && landed < dsx_clock[1] + longer.txdsm) landed_within++;
+        end
+
+        // wake both channels by a read
+        foreach (dev[c]) master[c].queue(make(0, channel_address(c), 1));
+        fw.write(PDC_REG_CTRL, 32'h0);
+        wait_idle();
+        foreach (dev[c]) begin
+          pdc_report::check(cover_clock[c][PDC_OP_DSX].size() == dsx_count[c] + 1, "lp",
+                            "no DSX for a read in deep sleep", $sformatf("ch %0d round %0d", c, round));
+          wake_clock[c] = cover_clock[c][PDC_OP_DSX][$];
+          $display("round %0d ch %0d: DSX at nCK %0d, DSE %0d nCK later in phase %0d, wake DSX %0d nCK after the DSX in phase %0d, TXDSM %0d%s",
+                   round, c, dsx_clock[c], dse_clock[c] - dsx_clock[c], dse_clock[c] % 2,
+                   wake_clock[c] - dsx_clock[c], wake_clock[c] % 2, needed,
+                   load ? $sformatf(", load seen %0d nCK after the DSX", landed - dsx_clock[c]) : "");
+          pdc_report::check(wake_clock[c] - dsx_clock[c] >= needed, "lp", "wake DSX within TXDSM of the DSX",
+                            $sformatf("ch %0d round %0d: %0d nCK, TXDSM %0d", c, round,
+                                      wake_clock[c] - dsx_clock[c], needed));
+        end
+
+        // plain bank and set back
+        if (load) begin
+          for (int i = 0; i < PDC_TIMING_WORDS; i++)
+            fw.write(PDC_REG_TBANK0 + 12'(PDC_TIMING_STRIDE * bank + 4 * i), sets[bank].word(i));
+          fw.write(PDC_REG_CTRL, 32'(1 << PDC_CTRL_TIMING_LOAD_LSB) | 32'(set_point << PDC_CTRL_LOAD_SEL_LSB));
+          fw.wait_status(PDC_STATUS_LOAD_PENDING_LSB, 1, 0, "LOAD_PENDING low");
+          foreach (dev[c]) dev[c].load_timing(null);
+        end
+        random_traffic(6);
+        wait_idle();
+      end
+
+      $display("DSE: %0d in phase 0, %0d in phase 1", cover_count(PDC_OP_DSE, 0), cover_count(PDC_OP_DSE, 1));
+      $display("DSX: %0d in phase 0, %0d in phase 1", cover_count(PDC_OP_DSX, 0), cover_count(PDC_OP_DSX, 1));
+      pdc_report::check(landed_within == rounds / 2, "lp", "TIMING_LOAD not within the longer TXDSM of the DSX",
+                        $sformatf("%0d of %0d loads", landed_within, rounds / 2));
     endtask
