@@ -46,17 +46,18 @@ module pdc_top_cov;
   // one bin per point, hit in every sampled cycle where the condition holds
   `define PDC_POINT(name, expr) name: coverpoint (expr) {bins hit = {1'b1};}
 
-  // command kinds per phase, both channels
+  // Command kinds per phase, both channels. Sampled only out of reset, because the DFI
+  // outputs hold their random start values until the first clock edge of the reset.
   wire [20:0] cmd_ph0;
   wire [20:0] cmd_ph1;
 
   genvar op;
   generate
     for (op = 0; op <= 20; op = op + 1) begin : g_op
-      assign cmd_ph0[op] = (tb_top.dfi_cmd_valid_ph0[0] && tb_top.dfi_cmd_op_ph0[4:0] == op) ||
-                           (tb_top.dfi_cmd_valid_ph0[1] && tb_top.dfi_cmd_op_ph0[9:5] == op);
-      assign cmd_ph1[op] = (tb_top.dfi_cmd_valid_ph1[0] && tb_top.dfi_cmd_op_ph1[4:0] == op) ||
-                           (tb_top.dfi_cmd_valid_ph1[1] && tb_top.dfi_cmd_op_ph1[9:5] == op);
+      assign cmd_ph0[op] = rst_n && rst_n_q && ((tb_top.dfi_cmd_valid_ph0[0] && tb_top.dfi_cmd_op_ph0[4:0] == op) ||
+                           (tb_top.dfi_cmd_valid_ph0[1] && tb_top.dfi_cmd_op_ph0[9:5] == op));
+      assign cmd_ph1[op] = rst_n && rst_n_q && ((tb_top.dfi_cmd_valid_ph1[0] && tb_top.dfi_cmd_op_ph1[4:0] == op) ||
+                           (tb_top.dfi_cmd_valid_ph1[1] && tb_top.dfi_cmd_op_ph1[9:5] == op));
     end
   endgenerate
 
