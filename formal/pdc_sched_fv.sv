@@ -125,9 +125,20 @@ module pdc_sched_fv #(
   logic             wbf_fwd_afull;
   logic [PORTS-1:0] rd_disp;
 
-  assign ch_init_done  = 1'b1;
   assign wbf_fwd_afull = 1'b0;
   assign rd_disp       = '0;
+
+  // Init is done from step 1, as after the init list of a channel, which runs with TREFIPB
+  // already loaded. Started in step 0, refresh would take the reset value 0 of its copy of
+  // TREFIPB for a TIMING_LOAD, and the rescale by zero makes a refresh due every cycle.
+  logic init_done_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) init_done_q <= 1'b0;
+    else init_done_q <= 1'b1;
+  end
+
+  assign ch_init_done = init_done_q;
 
 `include "pdc_fv_queues.svh"
 
@@ -147,7 +158,7 @@ module pdc_sched_fv #(
       .rst_n            (rst_n),
       .cfg              (cfg),
       .tim              (tim),
-      .ch_init_done     (1'b1),
+      .ch_init_done     (ch_init_done),
       .own_traffic      (1'b1),
       .own_refresh      (1'b1),
       .gseq_clk_chg     (1'b0),
