@@ -334,6 +334,13 @@ runs, the PHY always owns the traffic, and each wait is counted from the cycle i
 written into its queue, so the admission wait is not part of it. Refresh and the WCK start are
 not tied off.
 
+The wrapper's init list ends in step 1 (``ch_init_done``), so the refresh unit starts with its
+copy of TREFIPB loaded, as it does after the init list of a channel. Started in step 0, it would
+take the reset value 0 of that copy for a ``TIMING_LOAD``, the rescale would divide by zero, and
+from step 42 on a refresh would fall due in every cycle. The results of ``lead``, ``cap``,
+``cap_glucose``, ``cap_smt`` and ``cap_pdr`` below come from runs in which refresh started in
+step 0.
+
 The ``cap`` and ``count`` tasks set ``PORTS=1`` and ``ADDR_W=3``. One port requests reads and
 writes to banks 0 and 1, with one row bit and one column bit, and the second port and banks 8
 and 9 are tied off in the wrapper. Refresh still goes to every bank in turn. The model then has
@@ -353,15 +360,12 @@ cycles (see below) and ``-S 47`` still finds its counterexample at step 49, whic
 The task asks whether every entry written into its queue at step 3 sends its RD or WR within
 177 cycles. It passes in 3,804 s (2,219 s of processor time, bmc3 3,586 s on step
 180) on an 8-core machine shared with other jobs (load average about 14), but step 3 is not
-the first step at which an entry can be queued. With ``-G ENTRY_FIRST=4`` or ``5`` on its
-``read_slang`` line the ``count`` task still passes (110 s and 138 s), so no entry is queued
-before step 5 and no wait count can reach 177 before step 182. The same task with a cap that
-every entry must break shows it too. With ``-G AGE_LEAD=3 -G AGE_CAP=8``, depth 12 and ``-S 11``
-it passes in 147 s, and CAP 20 at step 23 and CAP 40 at step 43 pass as well. The ``reach_small`` cover task
-reaches a queued read and a queued write at step 5 and a wait count of 1 at step 6, so a wait
-can reach CAP at step CAP + 5 at the earliest. The ``cap`` task therefore runs to depth 184 and
-``cap_small`` to depth 105, each with ``-S`` at the step before the first one that can break
-its cap, and each leaves two steps of margin.
+the first step at which an entry can be queued. With ``-G ENTRY_FIRST=5`` on its ``read_slang``
+line the ``count`` task still passes (189 s), so no entry is queued before step 5 and no wait
+count can reach 177 before step 182. The ``reach_small`` cover task reaches a queued read and a
+queued write at step 5, so a wait can reach CAP at step CAP + 5 at the earliest. The ``cap``
+task therefore runs to depth 184 and ``cap_small`` to depth 105, each with ``-S`` at the step
+before the first one that can break its cap, and each leaves two steps of margin.
 
 Other engines and a smaller model take the same question, with at most two solver processes at
 a time, as ``sby -f pdc_sched.sby <task>`` in
@@ -375,13 +379,17 @@ Task             Question                            Engine                 Resu
 ``cap_smt``      the same, without ``scorr``         smtbmc yices,          undecided, solver still on    1,200 s
                                                      ``skip 180``           the assumptions of step 180
 ``cap_pdr``      the cap at every step, unbounded    abc pdr                undecided, in frame 14        1,500 s
-``count_small``  as ``count``, two entries a queue   smtbmc bitwuzla        unbounded (k-induction,       82 s
+``count_small``  as ``count``, two entries a queue   smtbmc bitwuzla        unbounded (k-induction,       121 s
                                                                             depth 6)
-``cap_small``    steps 101 to 104 of depth 105, two  abc bmc3 (CaDiCaL)     counterexample at step 102    209 s
+``cap_small``    steps 101 to 104 of depth 105, two  abc bmc3 (CaDiCaL)     counterexample at step 102    864 s
                  entries a queue
 ``reach_small``  cover, first entries and a wait     smtbmc yices           entries at step 5, wait 96    undecided
-                 count of 96, depth 105                                     not reached by step 64        (stopped)
+                 count of 96, depth 105                                     not reached by step 83        (stopped),
+                                                                                                          5,369 s
 ===============  ==================================  =====================  ============================  ==========
+
+The ``count_small``, ``cap_small`` and ``reach_small`` times are those of runs beside other
+jobs on the 8-core machine (load average 11 to 18).
 
 In ``cap_smt`` the unrolling reached step 180 after 384 s, and yices then ran for the rest of
 the time without answering whether the assumptions of that step can hold. The ``cap_pdr`` task
@@ -392,12 +400,46 @@ The ``count_small`` and ``cap_small`` tasks give each queue two entries. The LEA
 Q = 4 and gives a LEAD of 92, and CAP is 97 so that an entry is still promoted at an age of 5.
 ``count_small`` proves the count lemma of step 3 for this model. ``cap_small`` is a weaker
 task than ``cap``, with at most three entries ahead of a promoted one instead of seven, but at
-depth 105 it can see the cap, and it breaks it. Write 0 (queued at step 5, promoted and free of
-dependencies) has not sent its WR when its wait count reaches 97 at step 102, while write 1
-is written and sent three times (WR at steps 23, 50 and 63) and the reads are sent too. This is
-an open design fault of the pick rule for this model. The wait count of 96 that
-``reach_small`` asks for is shown by this counterexample, but the cover run itself did not
-finish.
+depth 105 it can see the cap, and it breaks it. Write 0 (bank 0, row 0, both granules) is
+queued at step 5 with an age of 4 and promoted at step 6, and its dependencies stay clear. At
+step 102 its wait count is 97 and its age (``wrq_age_q``) 101, and it has not sent its WR.
+Meanwhile six reads and four younger writes are sent, and the refresh debt stays between -2
+and 1:
+
+=========  =====================================================================
+Step       Event
+=========  =====================================================================
+11 to 22   ACT of row 0 of bank 1, CAS and the two RDs of a read
+24         the channel turns to writes, and write 1 (bank 1, row 1) is queued
+30         PREpb of bank 0 for write 0, closing a row opened for a read
+34, 35     ACT of row 0 of bank 0 for write 0
+36, 38     WR and MWR of write 1
+37         write 0 hits its row, but the column slot of step 38 carries the
+           second granule of write 1
+39         one write is left (``WR_LO`` 1) and promoted reads wait, so the
+           channel turns to reads
+42         PREpb of bank 0, the forced close of a promoted read miss
+57 to 61   write batch, in which a younger write hits row 1 of bank 0 and goes,
+           and its promoted hit holds back the forced close for write 0
+69         PREpb of bank 0 for write 0, then the two MWRs of a younger write
+73, 74     ACT of row 0 of bank 0 for write 0
+77         the write pick holds write 0's WR (``pck_wr_col_win_s1``), but one
+           write is left and a read is queued, so the channel turns to reads
+81         PREpb of bank 0, the forced close of a promoted read miss
+93 to 97   write batch as at step 57, with a younger write to row 1 of bank 0
+102        write 0 has waited 97 cycles
+=========  =====================================================================
+
+Each of these steps follows a documented rule of the scheduler. A write batch ends at
+``WR_LO`` even when the write that is left is the oldest promoted one, a younger promoted hit
+keeps its row against the forced close of an older promoted miss, and a write hit does not keep
+its row open in a read batch. Every entry is promoted a cycle after it is queued, so the entries
+that arrive after write 0 compete with it on equal terms, and ten of them go first where the
+LEAD rule allows for Q = 4. The cap of the specification is broken for a legal configuration
+and legal traffic, which makes this an open design fault. The wait count of 96 that
+``reach_small`` asks for is shown by this counterexample at step 101. The cover run itself
+checks one step in about three minutes near step 80, and it was stopped after step 83, short of
+step 101, the first at which a wait of 96 can appear.
 
 Entries written later, a second port, more banks and the other timing sets are left to
 simulation, where the cap and ``LEAD`` are checked in every channel test, ``ch_agecap_lead``
