@@ -454,8 +454,10 @@ Stage      Work
 =========  ==================================================================================
 candidacy  Every entry is compared with registered per-bank readiness and becomes a column
            candidate (row hit), an ACT candidate or a PRE candidate (row miss). We register
-           the candidates and a "beats" matrix per queue, in which entry *j* beats entry *m*
-           when its class is higher, or the same and *j* is older (age matrix).
+           the candidates and two "beats" matrices per queue, in which entry *j* beats entry
+           *m* when its class is higher, or the same and *j* is older (age matrix). The row
+           matrix ranks urgency, and the column matrix ranks only pending, critical and
+           promoted entries above the rest.
 pick       The registered candidates lose what the grant in the issue stage makes stale. The
            winner of each queue is the candidate that no other live candidate beats, and its
            bank and phase-0 readiness are muxed out. Refresh, idle closes, auto-CAS and the

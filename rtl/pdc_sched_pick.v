@@ -2,8 +2,9 @@
 //
 // In the first cycle every entry is checked against registered per-bank readiness and becomes
 // a column candidate (row hit) or a row candidate (ACT or PRE for a miss), and we register the
-// candidates together with a "beats" matrix that folds the class into the age order. An entry
-// between its two column commands ranks above every class. In the second cycle the pick only
+// candidates together with two "beats" matrices that fold the class into the age order, one for
+// row and one for column candidates. An entry between its two column commands ranks above
+// every class, and urgency ranks row candidates only. In the second cycle the pick only
 // masks the candidates that the grant now in the issue stage makes stale, takes the one that
 // nobody beats, and muxes out its bank and whether its bank is ready in phase 0 of the issue
 // cycle, from which the grant's phase is chosen.
@@ -85,6 +86,7 @@ module pdc_sched_pick #(
   reg [DEPTH-1:0] col_ph0_s0;
   reg [DEPTH-1:0] row_ph0_s0;
   reg [2:0]       ent_class [0:DEPTH-1];
+  reg [2:0]       ent_col_class [0:DEPTH-1];
   reg             eligible;
   reg [PDC_BANK_W-1:0] ent_bank_now;
 
@@ -108,6 +110,7 @@ module pdc_sched_pick #(
       row_ph0_s0[i] = act_cand_s0[i] ? cnd_act_ph0_s0[ent_bank_now] : cnd_pre_ph0_s0[ent_bank_now];
       ent_class[i] = ent_pend[i] ? 3'd6 : ent_crit[i] ? 3'd5 : ent_prom[i] ? 3'd4 :
                      {1'b0, ent_urg[i*PDC_URG_W +: PDC_URG_W]};
+      ent_col_class[i] = ent_pend[i] ? 3'd6 : ent_crit[i] ? 3'd5 : ent_prom[i] ? 3'd4 : 3'd0;
     end
   end
 
@@ -119,7 +122,14 @@ module pdc_sched_pick #(
   // needs phase 1, which the second part of an ACT may hold. Otherwise the older entry wins,
   // loses its phase and the cycle, and the younger second column is late. Pending entries are
   // hits, so the two preferences never meet in one class.
+  //
+  // Column candidates rank without urgency. Hits that overtook older hits of other ports on
+  // urgency left those ports' reads waiting for their return slots, so fewer reads were
+  // queued and rows were closed with their hits still to come. Linear streams with AxQOS drawn
+  // per burst then needed four times the activations and fell below 90%. Urgency still
+  // decides which rows open first.
   reg [DEPTH*DEPTH-1:0] beats_s0;
+  reg [DEPTH*DEPTH-1:0] col_beats_s0;
   reg [DEPTH-1:0]       act_ph0_s0;
   reg [DEPTH-1:0]       pend_ph0_s0;
   reg [DEPTH-1:0]       ph0_first_s0;
@@ -140,6 +150,11 @@ module pdc_sched_pick #(
                                  ((ph0_first_s0[j] && !ph0_first_s0[m]) ||
                                   ((ph0_first_s0[j] == ph0_first_s0[m]) &&
                                    ent_older[m*DEPTH + j])));
+        col_beats_s0[m*DEPTH + j] = (ent_col_class[j] > ent_col_class[m]) ||
+                                    ((ent_col_class[j] == ent_col_class[m]) &&
+                                     ((pend_ph0_s0[j] && !pend_ph0_s0[m]) ||
+                                      ((pend_ph0_s0[j] == pend_ph0_s0[m]) &&
+                                       ent_older[m*DEPTH + j])));
       end
     end
   end
@@ -152,6 +167,7 @@ module pdc_sched_pick #(
   reg [DEPTH-1:0]       col_ph0_s1;
   reg [DEPTH-1:0]       row_ph0_s1;
   reg [DEPTH*DEPTH-1:0] beats_s1;
+  reg [DEPTH*DEPTH-1:0] col_beats_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -163,6 +179,7 @@ module pdc_sched_pick #(
       col_ph0_s1  <= {DEPTH{1'b0}};
       row_ph0_s1  <= {DEPTH{1'b0}};
       beats_s1    <= {DEPTH*DEPTH{1'b0}};
+      col_beats_s1 <= {DEPTH*DEPTH{1'b0}};
     end else begin
       col_cand_s1 <= col_cand_s0;
       act_cand_s1 <= act_cand_s0;
@@ -172,6 +189,7 @@ module pdc_sched_pick #(
       col_ph0_s1  <= col_ph0_s0;
       row_ph0_s1  <= row_ph0_s0;
       beats_s1    <= beats_s0;
+      col_beats_s1 <= col_beats_s0;
     end
   end
 
@@ -217,7 +235,7 @@ module pdc_sched_pick #(
   always @(*) begin
     for (n = 0; n < DEPTH; n = n + 1) begin
       row_rank = pck_row_base_s1 ? beats_s1[n*DEPTH +: DEPTH] : ent_older[n*DEPTH +: DEPTH];
-      col_beaten[n] = |(col_live_s1 & beats_s1[n*DEPTH +: DEPTH]);
+      col_beaten[n] = |(col_live_s1 & col_beats_s1[n*DEPTH +: DEPTH]);
       row_beaten[n] = |(row_live_s1 & row_rank);
     end
   end

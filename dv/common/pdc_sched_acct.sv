@@ -60,6 +60,7 @@ package pdc_sched_acct_pkg;
     COL_DIR_CHANGE,
     COL_TCCDS,
     COL_PICK_MASK,
+    COL_PICK_GROUP,
     COL_DROPPED,
     COL_OTHER_DIR_ONLY,
     COL_NO_HIT,
@@ -112,6 +113,7 @@ package pdc_sched_acct_pkg;
       COL_DIR_CHANGE: return "direction_change";
       COL_TCCDS: return "tccds";
       COL_PICK_MASK: return "pick_mask";
+      COL_PICK_GROUP: return "pick_mask_one_group";
       COL_DROPPED: return "dropped";
       COL_OTHER_DIR_ONLY: return "held_by_batch";
       COL_NO_HIT: return "no_hit";
@@ -184,6 +186,9 @@ module pdc_sched_acct #(
   input logic [WRQ_DEPTH-1:0]  wr_row_live,
   input logic [RDQ_DEPTH-1:0]  rd_col_cand,
   input logic [WRQ_DEPTH-1:0]  wr_col_cand,
+  input logic                  col_bg_vld,
+  input logic [1:0]            col_bg,
+  input logic [WRQ_DEPTH*4-1:0] wrq_bank,
 
   // candidacy
   input logic                  row_en,
@@ -230,6 +235,12 @@ module pdc_sched_acct #(
   longint col_cycles;
   longint col_count[COL_REASONS];
   longint col_count_prep[COL_REASONS];
+
+  // Cycles without a column by the number of reads queued. The queue fills only as fast as
+  // the ports get their return slots back, and a thin queue leaves rows without hits.
+  localparam int LEVEL_BANDS = 4;
+  longint col_count_level[LEVEL_BANDS];
+  longint level_cycles[LEVEL_BANDS];
 
   act_reason_t cand_reason_q;
   act_reason_t pick_reason_q;
@@ -367,6 +378,34 @@ module pdc_sched_acct #(
     return COL_NOT_READY;
   endfunction
 
+  // every column candidate of the current direction is in the bank group of the column in the
+  // issue stage, which tCCD_L keeps out
+  function automatic bit one_group();
+    if (!col_bg_vld) return 0;
+    if (mode_wr) begin
+      for (int e = 0; e < WRQ_DEPTH; e++)
+        if (wr_col_cand[e] && wrq_bank[e*4+2 +: 2] != col_bg) return 0;
+    end else begin
+      for (int e = 0; e < RDQ_DEPTH; e++)
+        if (rd_col_cand[e] && rdq_bank[e*4+2 +: 2] != col_bg) return 0;
+    end
+    return 1;
+  endfunction
+
+  function automatic int level_band();
+    int queued = $countones(rdq_vld);
+    return (queued < 16) ? 0 : (queued < 32) ? 1 : (queued < 44) ? 2 : 3;
+  endfunction
+
+  function automatic string level_name(int band);
+    case (band)
+      0: return "below_16";
+      1: return "16_to_31";
+      2: return "32_to_43";
+      default: return "from_44";
+    endcase
+  endfunction
+
   function automatic col_reason_t col_pick_reason();
     bit live = mode_wr ? wr_col_any : rd_col_any;
     bit cand = mode_wr ? (wr_col_cand != 0) : (rd_col_cand != 0);
@@ -376,7 +415,7 @@ module pdc_sched_acct #(
     if (new_col_rd || new_col_wr) return COL_OTHER;
     if (mode_wr ? !col_wr_ok : !col_rd_ok) return COL_DIR_CHANGE;
     if (live && (mode_wr ? !wr_ph1 : !rd_ph1)) return COL_TCCDS;
-    if (cand && !live) return COL_PICK_MASK;
+    if (cand && !live) return one_group() ? COL_PICK_GROUP : COL_PICK_MASK;
     if (cand) return COL_OTHER;
     return col_cand_reason_q;
   endfunction
@@ -397,6 +436,10 @@ module pdc_sched_acct #(
       col_count[r] = 0;
       col_count_prep[r] = 0;
     end
+    foreach (col_count_level[b]) begin
+      col_count_level[b] = 0;
+      level_cycles[b] = 0;
+    end
   endfunction
 
   function automatic void report(string name);
@@ -414,6 +457,10 @@ module pdc_sched_acct #(
     line = $sformatf("PERF col_account %s %m of_which_last_part_of_batch", name);
     foreach (col_count_prep[r])
       if (col_count_prep[r] != 0) line = {line, $sformatf(" %s %0d", col_name(r), col_count_prep[r])};
+    $display("%s", line);
+    line = $sformatf("PERF col_account %s %m by_reads_queued", name);
+    foreach (col_count_level[b])
+      line = {line, $sformatf(" %s %0d of %0d", level_name(b), col_count_level[b], level_cycles[b])};
     $display("%s", line);
     if (crit_reads != 0) begin
       line = $sformatf("PERF crit_path %s %m reads %0d worst %0d queued_at %0d", name,
@@ -460,10 +507,12 @@ module pdc_sched_acct #(
         act_count[iss_act1 ? ACT_DROPPED : pick_reason_q]++;
       end
       if (legal && (act0 || act1)) allowed++;
+      level_cycles[level_band()]++;
       if (!column) begin
         reason = iss_col_data ? COL_DROPPED : col_pick_reason_q;
         col_cycles++;
         col_count[reason]++;
+        col_count_level[level_band()]++;
         if (prep_q) col_count_prep[reason]++;
       end
 
@@ -546,6 +595,9 @@ bind pdc_sched pdc_sched_acct #(
   .wr_row_live     (u_pick_wr.row_live_s1),
   .rd_col_cand     (u_pick_rd.col_cand_s1),
   .wr_col_cand     (u_pick_wr.col_cand_s1),
+  .col_bg_vld      (msk_col_data_s2),
+  .col_bg          (gnt_col_bank_s2[PDC_BANK_W-1 -: PDC_BG_W]),
+  .wrq_bank        (wrq_bank),
   .row_en          (cnd_row_en_s0),
   .open            (bt_open),
   .act_ready       (bt_act_cnd),
