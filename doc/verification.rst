@@ -607,12 +607,22 @@ Test                    Figure                      Worst (cycles)
 ======================  ==========================  ==============
 top_soak_zq_switch      switch                      96
 top_soak_deep_switch    switch out of deep sleep    833
-top_soak_seq_debt       PHY update acknowledge      24
-top_soak_seq_room       PHY update acknowledge      24
 ======================  ==========================  ==============
 
 The switch of ``top_soak_deep_switch`` from set point 1 to set point 0 is limited to 2,081
 cycles by its deep-sleep allowance.
+
+``top_soak_seq_room`` and ``top_soak_seq_debt`` have changed since that run. They now keep
+every bank busy with refresh pull-in off, so the debt climbs to ``URGENT``, and they raise each
+sequence once the debt of the device model is above the room. ``top_soak_seq_room`` raises
+eight PHY updates per channel at a room of 24, 32 or 16 by seed. ``top_soak_seq_debt`` runs
+pair refresh with a room of 16 and raises ZQ, oscillator readouts, PHY updates, a retraining
+list, a switch and a self-refresh entry at a high debt. A sequence that meets the wait must
+start within ``SEQ_DEBT`` urgent REFpbs plus those due meanwhile, pay at most ``SEQ_DEBT`` + 1
+refreshes, and take a REFab wherever one fits, and each channel must meet the wait at least six
+times (five in ``top_soak_seq_debt``). At seeds 1 to 3 of the test list, 7 to 13 requests per
+channel met the wait, the longest wait was 437 cycles, and a bound of 2,393 to 3,475 cycles was
+never approached. Seeds 4 to 10 of the new tests have not been run.
 
 ``top_soak_phyupd_wake`` raises a PHY update at six wakes from power-down with refresh near its
 urgent level at MR4 code 3 in pair mode, where refresh room for the update is slowest to come.
