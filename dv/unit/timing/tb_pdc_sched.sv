@@ -217,6 +217,11 @@ package pdc_sched_tb_pkg;
     bit              alloc_pause;
     longint          last_act2;
 
+    // column ranking
+    longint          pend_clock;
+    int              rank_checked;
+    int              rank_urgent;
+
     function new(virtual sched_if vif_in, string test_in);
       vif = vif_in;
       test = test_in;
@@ -236,7 +241,8 @@ package pdc_sched_tb_pkg;
       end
       pair = (test == "random") ? $urandom_range(0, 1) : 0;
       dev = new(timing, pair);
-      policy = (test == "stream" || test == "second_col" || test == "drop") ? 0 :
+      policy = (test == "stream" || test == "second_col" || test == "drop" ||
+                test == "col_age") ? 0 :
                (test == "act_stream" || test == "autopre") ? 1 : $urandom_range(0, 2);
       rows_per_bank = (test == "no_pre") ? 4 : (test == "autopre") ? 1 : $urandom_range(1, 4);
       prom_age = (test == "no_pre") ? 120 : 600;
@@ -262,6 +268,8 @@ package pdc_sched_tb_pkg;
       watch_bank = -1;
       watch_pre = -1;
       max_age = 0;
+      alloc_pause = (test == "col_age");
+      pend_clock = -100;
       for (int b = 0; b < 16; b++) begin
         model_open[b] = 0;
         model_row[b] = 0;
@@ -365,6 +373,10 @@ package pdc_sched_tb_pkg;
       end else if (test == "no_pre") begin
         bank = $urandom_range(0, 3) * 4 + $urandom_range(0, 1);
         row = $urandom_range(0, rows_per_bank - 1) * 1031 + 7;
+      end else if (test == "col_age") begin
+        // hits pile up in four banks of four groups, mostly on one row each
+        bank = 5 * $urandom_range(0, 3);
+        row = ($urandom_range(0, 7) == 0) ? 1038 : 7;
       end else if (test == "early_wr") begin
         // writes crowd two banks of one group, so that they are often neither open nor ready
         bank = $urandom_range(0, 1);
@@ -444,6 +456,8 @@ package pdc_sched_tb_pkg;
                          $sformatf("column to bank %0d between the columns of %s entry %0d", bank,
                                    pending[p].wr ? "write" : "read", pending[p].index));
       end
+
+      if (test == "col_age") check_column_rank(is_wr, index, gran);
 
       e.sent |= 1 << gran;
       last = (e.sent == e.gmask);
@@ -586,6 +600,7 @@ package pdc_sched_tb_pkg;
       for (int i = 0; i < 48; i++) rd_expect[i] = 0;
       for (int i = 0; i < 32; i++) wr_expect[i] = 0;
       bus_seen();
+      if (pending.size() > 0) pend_clock = cyc;
       if (test == "early_wr") check_batches();
       for (int i = 0; i < 48; i++) begin
         sched_log::check(vif.sch_rd_issue[i] == rd_expect[i],
@@ -667,7 +682,8 @@ package pdc_sched_tb_pkg;
           rd[slot].gmask = pick_gmask();
           rd[slot].sent = 0;
           rd[slot].urg = (test == "act_stream") ? 0 : $urandom_range(0, 3);
-          rd[slot].crit = (test != "act_stream") && ($urandom_range(0, 99) < 3);
+          rd[slot].crit = (test != "act_stream" && test != "col_age") &&
+                          ($urandom_range(0, 99) < 3);
           rd[slot].full = '{1, 1};
           rd[slot].flush = 0;
           rd[slot].born = cyc;
@@ -975,6 +991,78 @@ package pdc_sched_tb_pkg;
       alloc_on = 0;
     endtask
 
+    // first cycle in which the queues showed an entry as a row hit
+    function longint visible_since(entry_t e);
+      return (e.hit_since > e.born) ? e.hit_since : e.born;
+    endfunction
+
+    function int first_granule(entry_t e);
+      return ((e.gmask & 1) != 0 && (e.sent & 1) == 0) ? 0 : 1;
+    endfunction
+
+    // Column ranking among plain hits. Hits of one bank and direction are ready together, so
+    // any of them that the queues have shown for at least as long as the granted entry was a
+    // live candidate beside it, and the oldest must win whatever the urgencies. A write that
+    // sends an MWR may wait for tCCDMW where a WR does not, so it is compared only with MWRs.
+    // Decisions within six cycles of a pending entry are left out, because a pending entry
+    // holds its group and, with a change of direction wanted, every first column.
+    function void check_column_rank(bit is_wr, int index, int gran);
+      entry_t granted = is_wr ? wr[index] : rd[index];
+      longint shown = visible_since(granted);
+      int     size = is_wr ? 32 : 48;
+      int     oldest = index;
+      int     top_urg = granted.urg;
+      bit     mixed = 0;
+      string  kind = is_wr ? "write" : "read";
+      if (pending.size() > 0 || cyc - pend_clock <= 6 || granted.sent != 0 || granted.crit ||
+          cyc - granted.born > prom_age - 4) return;
+      for (int i = 0; i < size; i++) begin
+        entry_t e = is_wr ? wr[i] : rd[i];
+        if (i == index || !e.vld || !e.hit || e.bank != granted.bank || e.row != granted.row)
+          continue;
+        if (e.sent != 0 || e.crit || cyc - e.born > prom_age - 4 || visible_since(e) > shown)
+          continue;
+        if (is_wr && !e.full[first_granule(e)] && granted.full[gran]) continue;
+        if (e.urg != granted.urg) mixed = 1;
+        if (e.urg > top_urg) top_urg = e.urg;
+        if (e.order < (is_wr ? wr[oldest].order : rd[oldest].order)) oldest = i;
+      end
+      if (!mixed) return;
+
+      rank_checked++;
+      if (top_urg != (is_wr ? wr[oldest].urg : rd[oldest].urg)) rank_urgent++;
+      sched_log::check(oldest == index,
+                       $sformatf({"%s entry %0d of urgency %0d went ahead of entry %0d of urgency ",
+                                  "%0d, older, in bank %0d"}, kind, index, granted.urg, oldest,
+                                 is_wr ? wr[oldest].urg : rd[oldest].urg, granted.bank));
+    endfunction
+
+    // Ranking against a known order. Four reads to the open row of bank 0 come in one cycle
+    // with urgencies 0 to 3, the oldest lowest, and must go oldest first.
+    task run_col_age();
+      wait_cycles(20);
+      put_read(0, 0, 5, 1, 1);
+      while (!queues_empty()) wait_cycles(1);
+      wait_cycles(10);
+      clear_col_log();
+      for (int i = 0; i < 4; i++) begin
+        put_read(i + 1, 0, 5, 2 + i, 1);
+        rd[i + 1].urg = i;
+      end
+      while (!queues_empty()) wait_cycles(1);
+      sched_log::check(col_log_entry.size() == 4, $sformatf("%0d columns", col_log_entry.size()));
+      if (col_log_entry.size() == 4) begin
+        $display("columns of urgencies 0 to 3: entries %0d, %0d, %0d, %0d", col_log_entry[0],
+                 col_log_entry[1], col_log_entry[2], col_log_entry[3]);
+        for (int i = 0; i < 4; i++) begin
+          sched_log::check(col_log_entry[i] == i + 1,
+                           $sformatf("column %0d went to entry %0d, expected %0d (oldest first)",
+                                     i, col_log_entry[i], i + 1));
+        end
+      end
+      alloc_pause = 0;
+    endtask
+
     function bit queues_empty();
       for (int i = 0; i < 48; i++) if (rd[i].vld) return 0;
       for (int i = 0; i < 32; i++) if (wr[i].vld) return 0;
@@ -1161,6 +1249,7 @@ package pdc_sched_tb_pkg;
           if (test == "ref_rate") run_rates();
           if (test == "second_col") run_second_col();
           if (test == "drop") run_drop();
+          if (test == "col_age") run_col_age();
           if (test == "timing_load") run_timing_loads();
         end
         begin
@@ -1393,7 +1482,8 @@ module tb_pdc_sched;
     void'($urandom(seed));
     if (!(test inside {"random", "stream", "seq", "reset_pin", "allbank", "ref_rate", "act_stream",
                        "turn_rows", "second_col", "drop", "no_pre", "autopre", "agecap_stream",
-                       "early_wr", "timing_load"}) && !is_tccdl_test(test)) begin
+                       "early_wr", "timing_load", "col_age"}) &&
+        !is_tccdl_test(test)) begin
       $display("unknown test %s", test);
       $display("TEST FAILED");
       $fatal(1, "unknown test");
@@ -1491,6 +1581,14 @@ module tb_pdc_sched;
       $display("rate moves %0d, interval ticks %0d, reference %0d, widest gap %0d", env.rate_moves,
                rate_dut_ticks, rate_model_ticks, rate_worst);
       sched_log::check(env.rate_moves > 10, "too few rate moves");
+    end
+    if (test == "col_age") begin
+      $display("column decisions among hits of mixed urgency %0d, urgency against age %0d",
+               env.rank_checked, env.rank_urgent);
+      sched_log::check(env.rank_checked >= 300,
+                       $sformatf("only %0d decisions among mixed urgencies", env.rank_checked));
+      sched_log::check(env.rank_urgent >= 150,
+                       $sformatf("only %0d decisions of urgency against age", env.rank_urgent));
     end
     if (test == "timing_load") begin
       $display("timing loads %0d", env.timing_loads);
