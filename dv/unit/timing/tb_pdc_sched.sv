@@ -222,6 +222,26 @@ package pdc_sched_tb_pkg;
     int              rank_checked;
     int              rank_urgent;
 
+    // batches of the critical-read test
+    bit              mode_seen;
+    longint          mode_since;
+    int              batch_own;
+    longint          batch_first;
+    longint          crit_since;
+    bit              watch_on;
+    int              filler_bank;
+    int              bank_span;
+    int              cut_run;
+    longint          cut_from;
+    longint          cut_due;
+    longint          cut_set;
+    bit              long_flagged;
+    int              cut_ends;
+    int              long_ends;
+    int              hold_cycles;
+    int              cases_run;
+    int              cut_cases;
+
     function new(virtual sched_if vif_in, string test_in);
       vif = vif_in;
       test = test_in;
@@ -230,6 +250,14 @@ package pdc_sched_tb_pkg;
                   test != "second_col" && test != "drop" && !is_tccdl_test(test));
       if (is_tccdl_test(test)) timing.tccdl = test.substr(6, test.len() - 1).atoi();
       if (test == "drop") timing.tccdl = 8;
+
+      // A tRCD of 16 cycles keeps a critical read on its newly opened row long enough for the
+      // watermark, a flush or a promoted write to come first.
+      if (test == "crit_batch") begin
+        timing.trcd = 32;
+        if (timing.tras < 40) timing.tras = 40;
+        timing.trc = timing.tras + timing.trppb;
+      end
 
       // Short refreshes, so that the channel can fall quiet between them.
       if (test == "timing_load") begin
@@ -242,7 +270,7 @@ package pdc_sched_tb_pkg;
       pair = (test == "random") ? $urandom_range(0, 1) : 0;
       dev = new(timing, pair);
       policy = (test == "stream" || test == "second_col" || test == "drop" ||
-                test == "col_age") ? 0 :
+                test == "col_age" || test == "crit_batch") ? 0 :
                (test == "act_stream" || test == "autopre") ? 1 : $urandom_range(0, 2);
       rows_per_bank = (test == "no_pre") ? 4 : (test == "autopre") ? 1 : $urandom_range(1, 4);
       prom_age = (test == "no_pre") ? 120 : 600;
@@ -252,6 +280,13 @@ package pdc_sched_tb_pkg;
       cfg_wr_batch = 16;
       cfg_early = 8;
       cfg_rearm = 16;
+      // Low watermarks leave few writes at the end of a batch, so that all of them can miss
+      // rows that critical reads hold.
+      if (test == "crit_batch") begin
+        cfg_hi = 16;
+        cfg_lo = 2;
+        cfg_wr_batch = 12;
+      end
       if (test == "early_wr") begin
         cfg_hi = 20;
         cfg_lo = 4;
@@ -268,8 +303,14 @@ package pdc_sched_tb_pkg;
       watch_bank = -1;
       watch_pre = -1;
       max_age = 0;
-      alloc_pause = (test == "col_age");
+      alloc_pause = (test == "col_age" || test == "crit_batch");
       pend_clock = -100;
+      bank_span = 8;
+      mode_since = 0;
+      batch_first = -1;
+      crit_since = -1;
+      cut_from = -1;
+      cut_due = -1;
       for (int b = 0; b < 16; b++) begin
         model_open[b] = 0;
         model_row[b] = 0;
@@ -377,6 +418,11 @@ package pdc_sched_tb_pkg;
         // hits pile up in four banks of four groups, mostly on one row each
         bank = 5 * $urandom_range(0, 3);
         row = ($urandom_range(0, 7) == 0) ? 1038 : 7;
+      end else if (test == "crit_batch") begin
+        // reads take odd rows and writes the even row above, so writes miss the rows that
+        // reads hold open
+        bank = $urandom_range(0, bank_span - 1);
+        row = 2 * $urandom_range(0, 1) + 7;
       end else if (test == "early_wr") begin
         // writes crowd two banks of one group, so that they are often neither open nor ready
         bank = $urandom_range(0, 1);
@@ -458,6 +504,10 @@ package pdc_sched_tb_pkg;
       end
 
       if (test == "col_age") check_column_rank(is_wr, index, gran);
+      if (is_wr == vif.mode_wr) begin
+        if (batch_own == 0) batch_first = cyc;
+        batch_own++;
+      end
 
       e.sent |= 1 << gran;
       last = (e.sent == e.gmask);
@@ -567,6 +617,7 @@ package pdc_sched_tb_pkg;
     // what the scheduler sent in this cycle
     function void observe();
       bit [15:0] closed;
+      if (test == "crit_batch") watch_batches();
       if (trace) begin
         if (vif.v0) $display("[%0t] %0d ph0 op %0d bank %0d row %0d col %0d ap %0b", $time, cyc,
                              vif.op0, vif.bank0, vif.row0, vif.col0, vif.ap0);
@@ -683,7 +734,7 @@ package pdc_sched_tb_pkg;
           rd[slot].sent = 0;
           rd[slot].urg = (test == "act_stream") ? 0 : $urandom_range(0, 3);
           rd[slot].crit = (test != "act_stream" && test != "col_age") &&
-                          ($urandom_range(0, 99) < 3);
+                          ($urandom_range(0, 99) < ((test == "crit_batch") ? 15 : 3));
           rd[slot].full = '{1, 1};
           rd[slot].flush = 0;
           rd[slot].born = cyc;
@@ -698,7 +749,7 @@ package pdc_sched_tb_pkg;
         end
         if (slot >= 0) begin
           pick_address(bank, row, line);
-          if (test == "turn_rows") row++;
+          if (test == "turn_rows" || test == "crit_batch") row++;
           wr[slot].vld = 1;
           wr[slot].bank = bank;
           wr[slot].row = row;
@@ -1063,6 +1114,413 @@ package pdc_sched_tb_pkg;
       alloc_pause = 0;
     endtask
 
+    // A write misses a held row when its bank is open at another row that a queued critical
+    // read hits.
+    function bit misses_held_row(int w);
+      if (!model_open[wr[w].bank] || model_row[wr[w].bank] == wr[w].row) return 0;
+      foreach (rd[r]) begin
+        if (rd[r].vld && rd[r].crit && rd[r].hit && rd[r].bank == wr[w].bank) return 1;
+      end
+      return 0;
+    endfunction
+
+    // A write batch must end at once: a critical read waits, and every queued write misses a
+    // held row, none of them promoted or flagged for flush.
+    function bit cut_wanted();
+      int  writes = 0;
+      bit  crit = 0;
+      if (pending.size() > 0) return 0;
+      foreach (rd[r]) if (rd[r].vld && rd[r].crit) crit = 1;
+      if (!crit) return 0;
+      foreach (wr[w]) begin
+        if (!wr[w].vld) continue;
+        if (wr[w].flush || cyc - wr[w].born > prom_age - 4 || !misses_held_row(w)) return 0;
+        writes++;
+      end
+      return writes > 0;
+    endfunction
+
+    function bit write_promoted();
+      foreach (wr[w]) if (wr[w].vld && cyc - wr[w].born > prom_age - 4) return 1;
+      return 0;
+    endfunction
+
+    function bit write_since(longint clock);
+      foreach (wr[w]) if (wr[w].vld && wr[w].born >= clock) return 1;
+      return 0;
+    endfunction
+
+    // a critical read on its open row for four cycles, long enough for the registered hold
+    function int held_read();
+      foreach (rd[r]) begin
+        if (rd[r].vld && rd[r].crit && rd[r].hit && cyc - visible_since(rd[r]) >= 4) return r;
+      end
+      return -1;
+    endfunction
+
+    // A read past tRCD on its open row, in a read batch past tWTR, so the reads are not blocked.
+    function bit read_ready();
+      if (cyc - mode_since < timing.twtrl / 2 + 4) return 0;
+      foreach (rd[r]) begin
+        if (rd[r].vld && rd[r].hit && 2 * cyc - dev.act2[rd[r].bank] >= timing.trcd + 8) return 1;
+      end
+      return 0;
+    endfunction
+
+    function int write_count();
+      int n = 0;
+      foreach (wr[w]) if (wr[w].vld) n++;
+      return n;
+    endfunction
+
+    function bit flush_queued();
+      foreach (wr[w]) if (wr[w].vld && wr[w].flush) return 1;
+      return 0;
+    endfunction
+
+    // Batch rules of critical reads, on the queue state that the scheduler sees in this cycle.
+    // The batch direction is that of the issue stage, so the bounds below count from the
+    // queues through the summary registers and the mode register to the slots.
+    function void watch_batches();
+      bit cut;
+      int held = held_read();
+      bit hold = !mode_seen && held >= 0 && !write_promoted() && read_ready();
+
+      // batch bookkeeping, and no read batch end while a critical read holds its row
+      if (watch_on && hold && (write_count() >= cfg_hi || flush_queued())) hold_cycles++;
+      if (vif.mode_wr != mode_seen) begin
+        if (vif.mode_wr && hold) begin
+          sched_log::check(!watch_on,
+                           $sformatf("read batch ended, critical read %0d on bank %0d since %0d",
+                                     held, rd[held].bank, visible_since(rd[held])));
+        end
+        if (watch_on && !vif.mode_wr && crit_since >= 0 && batch_first >= 0 &&
+            batch_own < cfg_wr_batch && cyc - mode_since >= 4 * cfg_wr_batch - 1) long_ends++;
+        if (trace) $display("%0d mode %0d", cyc, vif.mode_wr);
+        mode_seen = vif.mode_wr;
+        mode_since = cyc;
+        batch_own = 0;
+        batch_first = -1;
+        long_flagged = 0;
+      end
+
+      if (queue_has_crit()) begin
+        if (crit_since < 0) crit_since = cyc;
+      end else begin
+        crit_since = -1;
+      end
+
+      // A batch whose writes all miss held rows ends within seven cycles: up to three for the
+      // queue state to reach the mode unit, then the cut flag, mode and issue registers. A
+      // write that comes or is promoted in the first three cycles may lift the condition
+      // before the mode unit has seen it, and the batch may then go on.
+      cut = vif.mode_wr && cut_wanted();
+      if (!cut) cut_run = 0;
+      else if (cut_run++ == 0) cut_from = cyc;
+      if (cut_due < 0 && cut_run == 1 && batch_first >= 0 && batch_first < cyc) begin
+        cut_due = cyc + 7;
+        cut_set = cyc;
+      end
+      if (cut_due >= 0) begin
+        if (!vif.mode_wr) begin
+          if (watch_on) cut_ends++;
+          cut_due = -1;
+        end else if (!cut && cyc - cut_set < 3 && (write_since(cut_set) || write_promoted())) begin
+          cut_due = -1;
+        end else if (cyc >= cut_due) begin
+          sched_log::check(!watch_on,
+                           $sformatf("write batch on %0d cycles after all writes missed held rows",
+                                     cyc - cut_from));
+          cut_due = -1;
+        end
+      end
+
+      // A batch that has sent a write and run 4 * WR_BATCH cycles ends within four cycles of
+      // that, of its first write or of the critical read, and of the last pending entry,
+      // because the direction never changes between the two columns of an entry.
+      if (vif.mode_wr && !long_flagged && watch_on && batch_first >= 0 && crit_since >= 0) begin
+        longint due = mode_since + 4 * cfg_wr_batch;
+        if (batch_first + 1 > due) due = batch_first + 1;
+        if (crit_since > due) due = crit_since;
+        if (pend_clock > due) due = pend_clock;
+        if (cyc >= due + 4) begin
+          sched_log::check(0, $sformatf("write batch of cycle %0d on, critical read since %0d",
+                                        mode_since, crit_since));
+          long_flagged = 1;
+        end
+      end
+    endfunction
+
+    function bit queue_has_crit();
+      foreach (rd[r]) if (rd[r].vld && rd[r].crit) return 1;
+      return 0;
+    endfunction
+
+    function int free_read();
+      for (int i = 0; i < 48; i++) if (!rd[i].vld && !vif.sch_rd_issue[i]) return i;
+      return -1;
+    endfunction
+
+    function int free_write();
+      for (int i = 0; i < 32; i++) if (!wr[i].vld && !vif.sch_wr_issue[i]) return i;
+      return -1;
+    endfunction
+
+    // one write entry of the directed cases, age in cycles
+    function void put_write(int bank, int row, int line, bit flush = 0, int age = 0);
+      int slot = free_write();
+      wr[slot].vld = 1;
+      wr[slot].bank = bank;
+      wr[slot].row = row;
+      wr[slot].line = line;
+      wr[slot].gmask = 1;
+      wr[slot].sent = 0;
+      wr[slot].urg = 0;
+      wr[slot].crit = 0;
+      wr[slot].full = '{1, 1};
+      wr[slot].flush = flush;
+      wr[slot].born = cyc - age;
+      wr[slot].order = order_count++;
+      wr[slot].hit = model_open[bank] && model_row[bank] == row;
+      wr[slot].hit_since = cyc - 4;
+    endfunction
+
+    // Reads to the open rows of banks 4 and 9 keep a read batch going, three of them queued.
+    function void top_up_reads();
+      int queued = 0;
+      foreach (rd[r]) if (rd[r].vld && !rd[r].crit) queued++;
+      if (queued < 3) begin
+        put_read(free_read(), filler_bank, 5, $urandom_range(0, 31), 1);
+        filler_bank = (filler_bank == 4) ? 9 : 4;
+      end
+    endfunction
+
+    task wait_empty(int limit, string what);
+      int n = 0;
+      while (!queues_empty() && n++ < limit) wait_cycles(1);
+      sched_log::check(queues_empty(),
+                       $sformatf("%s: queues not empty after %0d cycles", what, limit));
+    endtask
+
+    // A row to miss in bank 0, whatever is open there.
+    function int miss_row();
+      return model_open[0] ? model_row[0] + 2 : 7;
+    endfunction
+
+    // Held row. A read opens the row, and row misses to another bank (the runners) start a write
+    // batch. A critical read to the open row and then row misses to its bank come, so once the
+    // runners have gone every write misses the held row, and the batch must end within the cut
+    // bound of watch_batches (seven cycles from the first cycle of the condition).
+    task crit_case_cut(string name, int bank, int row, int runner_bank, int runners, int misses);
+      int     runner_row;
+      int     crit;
+      int     n;
+      longint start;
+      longint crit_at;
+      longint from;
+      longint first;
+      longint expected;
+      longint long_due;
+      longint ended;
+      put_read(free_read(), bank, row, 1, 1);
+      wait_empty(400, name);
+      wait_cycles(10);
+      // Runners that hit would be gone before the critical read comes, so they miss.
+      runner_row = model_open[runner_bank] ? model_row[runner_bank] + 2 : 3;
+      for (int i = 0; i < runners; i++) put_write(runner_bank, runner_row, i);
+      n = 0;
+      while (!mode_seen && n++ < 100) wait_cycles(1);
+      sched_log::check(mode_seen, $sformatf("%s: no write batch for the writes to bank %0d", name,
+                                            runner_bank));
+      start = mode_since;
+      crit = free_read();
+      put_read(crit, bank, row, 2, 1, 1);
+      crit_at = cyc;
+      sched_log::check(rd[crit].hit,
+                       $sformatf("%s: bank %0d row %0d closed before the critical read", name,
+                                 bank, row));
+
+      // The hold reaches the page unit through the summary, so the misses come later.
+      wait_cycles(4);
+      for (int i = 0; i < misses; i++) put_write(bank, row + 1, 4 + i);
+      from = -1;
+      first = -1;
+      ended = -1;
+      n = 0;
+      while (ended < 0 && n++ < 400) begin
+        wait_cycles(1);
+        if (from < 0 && cut_run > 0 && batch_first >= 0) from = cut_from;
+        if (!mode_seen) ended = mode_since;
+        else if (first < 0) first = batch_first;
+      end
+
+      // A refresh can hold the runners back until the long rule ends the batch first.
+      expected = (from >= 0) ? from + 7 : cyc + 1000;
+      long_due = start + 4 * cfg_wr_batch;
+      if (first + 1 > long_due) long_due = first + 1;
+      if (crit_at + 1 > long_due) long_due = crit_at + 1;
+      if (first >= 0 && long_due + 4 < expected) expected = long_due + 4;
+      $display("%s: batch of cycle %0d, writes all miss the held row from cycle %0d, ended at %0d",
+               name, start, from, ended);
+      sched_log::check(from >= 0 || first >= 0,
+                       $sformatf("%s: the writes never all missed the held row", name));
+      sched_log::check(ended >= 0 && ended <= expected,
+                       $sformatf("%s: write batch end expected by cycle %0d, seen at %0d", name,
+                                 expected, ended));
+      if (from >= 0 && ended >= 0 && ended <= from + 7) cut_cases++;
+      wait_empty(2000, name);
+      cases_run++;
+    endtask
+
+    // Read batch hold. Reads to open rows keep a read batch going past its minimum while
+    // writes wait below the watermark, and a critical read to another row of bank 0 is
+    // activated. Four cycles after its hit shows, so that the registered hold has seen it,
+    // comes the trigger: the write that reaches WR_HI (kind 0), a flushed write (kind 1) or a
+    // promoted write (kind 2). The first two must not end the batch before the critical read's
+    // column, and then must end it within eight cycles, which covers the registered hold and
+    // the summary, mode and issue registers. The promoted write must end it within six, its
+    // flag coming straight from the queue.
+    task crit_case_hold(int kind);
+      string  name;
+      int     crit;
+      int     n;
+      longint trigger;
+      longint went;
+      longint ended;
+      name = (kind == 0) ? "watermark case" : (kind == 1) ? "flush case" : "promoted write case";
+      n = 0;
+      while ((mode_seen || batch_own < 20) && n++ < 600) begin
+        top_up_reads();
+        wait_cycles(1);
+      end
+      sched_log::check(!mode_seen && batch_own >= 20,
+                       $sformatf("%s: read batch at %0d reads", name, batch_own));
+      for (int i = 0; i < ((kind == 0) ? cfg_hi - 1 : cfg_lo); i++) put_write(12, 3, i);
+      repeat (4) begin
+        top_up_reads();
+        wait_cycles(1);
+      end
+      sched_log::check(!mode_seen, $sformatf("%s: write batch below the watermark", name));
+      crit = free_read();
+      put_read(crit, 0, miss_row(), 9, 1, 1);
+      n = 0;
+      while (!rd[crit].hit && n++ < 200) begin
+        top_up_reads();
+        wait_cycles(1);
+      end
+      repeat (4) begin
+        top_up_reads();
+        wait_cycles(1);
+      end
+      sched_log::check(rd[crit].vld && rd[crit].hit && !mode_seen,
+                       $sformatf("%s: critical read gone or batch ended before the trigger", name));
+      if (kind == 2) put_write(12, 3, 30, 0, prom_age + 2);
+      else put_write(12, 3, 30, kind == 1);
+      trigger = cyc;
+      went = -1;
+      ended = -1;
+      n = 0;
+      while (ended < 0 && n++ < 300) begin
+        if (went < 0) top_up_reads();
+        wait_cycles(1);
+        if (went < 0 && !rd[crit].vld) went = cyc;
+        if (mode_seen) ended = mode_since;
+      end
+      $display("%s: trigger at cycle %0d, critical read sent at %0d, read batch ended at %0d",
+               name, trigger, went, ended);
+      if (kind == 2) begin
+        sched_log::check(ended >= 0 && ended <= trigger + 6,
+                         $sformatf("%s: read batch end expected by cycle %0d, seen at %0d", name,
+                                   trigger + 6, ended));
+      end else begin
+        if (went < 0 || (ended >= 0 && ended < went)) begin
+          sched_log::check(0, $sformatf({"%s: read batch ended at cycle %0d with the critical ",
+                                         "read on its row, expected no end before its column"},
+                                        name, ended));
+        end else begin
+          sched_log::check(ended >= 0 && ended <= went + 8,
+                           $sformatf("%s: read batch end expected by cycle %0d, seen at %0d",
+                                     name, went + 8, ended));
+        end
+      end
+      wait_empty(2000, name);
+      cases_run++;
+    endtask
+
+    // Long batch. Six writes to six rows of bank 2 make a write batch of row misses, and a
+    // critical read to bank 10 comes four cycles in. The batch must end 4 * WR_BATCH cycles
+    // after it started, once it has sent a write, give or take the counter's start (one cycle
+    // early) and the long flag, mode and issue registers (four late).
+    task crit_case_long();
+      int     n;
+      longint start;
+      longint arrived;
+      longint expected;
+      longint first;
+      longint ended;
+      put_read(free_read(), 4, 5, 3, 1);
+      wait_empty(400, "long case");
+      wait_cycles(10);
+      for (int i = 0; i < 6; i++) put_write(2, 3 + 2 * i, i);
+      n = 0;
+      while (!mode_seen && n++ < 100) wait_cycles(1);
+      sched_log::check(mode_seen, "long case: no write batch");
+      start = mode_since;
+      wait_cycles(4);
+      put_read(free_read(), 10, 3, 1, 1, 1);
+      arrived = cyc;
+      ended = -1;
+      first = -1;
+      n = 0;
+      while (ended < 0 && n++ < 1000) begin
+        wait_cycles(1);
+        if (!mode_seen) ended = mode_since;
+        else if (first < 0) first = batch_first;
+      end
+      expected = start + 4 * cfg_wr_batch;
+      if (first + 1 > expected) expected = first + 1;
+      if (arrived + 1 > expected) expected = arrived + 1;
+      $display("long case: batch of cycle %0d, first write at %0d, ended at %0d, expected %0d",
+               start, first, ended, expected);
+      sched_log::check(first >= 0, "long case: the batch sent no write");
+      sched_log::check(ended >= expected - 1 && ended <= expected + 4,
+                       $sformatf("long case: batch end expected at cycle %0d to %0d, seen at %0d",
+                                 expected - 1, expected + 4, ended));
+      wait_empty(2000, "long case");
+      cases_run++;
+    endtask
+
+    // directed cases, then random traffic under the watch
+    task run_crit_batch();
+      filler_bank = 4;
+      wait_cycles(20);
+      crit_case_cut("cut case", 0, 5, 8, 2, 4);
+      crit_case_hold(0);
+      crit_case_hold(1);
+      crit_case_hold(2);
+      crit_case_long();
+      watch_on = 1;
+
+      // Random traffic rarely leaves a write batch with nothing but misses to held rows, so
+      // the cut case is repeated with drawn banks and counts.
+      for (int i = 0; i < 16; i++) begin
+        int bank = $urandom_range(0, 15);
+        crit_case_cut($sformatf("drawn cut case %0d", i), bank, 2 * $urandom_range(2, 7) + 1,
+                      (bank + $urandom_range(1, 15)) % 16, $urandom_range(1, 3),
+                      $urandom_range(1, 6));
+      end
+
+      // rates and bank spread drawn anew every 1000 cycles
+      alloc_pause = 0;
+      for (int i = 0; i < 30; i++) begin
+        rd_rate = $urandom_range(5, 60);
+        wr_rate = $urandom_range(5, 40);
+        bank_span = 2 << $urandom_range(0, 2);
+        wait_cycles(1000);
+      end
+      alloc_on = 0;
+    endtask
+
     function bit queues_empty();
       for (int i = 0; i < 48; i++) if (rd[i].vld) return 0;
       for (int i = 0; i < 32; i++) if (wr[i].vld) return 0;
@@ -1250,6 +1708,7 @@ package pdc_sched_tb_pkg;
           if (test == "second_col") run_second_col();
           if (test == "drop") run_drop();
           if (test == "col_age") run_col_age();
+          if (test == "crit_batch") run_crit_batch();
           if (test == "timing_load") run_timing_loads();
         end
         begin
@@ -1482,14 +1941,14 @@ module tb_pdc_sched;
     void'($urandom(seed));
     if (!(test inside {"random", "stream", "seq", "reset_pin", "allbank", "ref_rate", "act_stream",
                        "turn_rows", "second_col", "drop", "no_pre", "autopre", "agecap_stream",
-                       "early_wr", "timing_load", "col_age"}) &&
+                       "early_wr", "timing_load", "col_age", "crit_batch"}) &&
         !is_tccdl_test(test)) begin
       $display("unknown test %s", test);
       $display("TEST FAILED");
       $fatal(1, "unknown test");
     end
     cycles = (test == "stream" || test == "act_stream") ? 12000 :
-             (test == "second_col" || test == "drop") ? 100000 : 30000;
+             (test == "second_col" || test == "drop" || test == "crit_batch") ? 100000 : 30000;
 
     env = new(bus, test);
     if (test == "stream") begin
@@ -1589,6 +2048,16 @@ module tb_pdc_sched;
                        $sformatf("only %0d decisions among mixed urgencies", env.rank_checked));
       sched_log::check(env.rank_urgent >= 150,
                        $sformatf("only %0d decisions of urgency against age", env.rank_urgent));
+    end
+    if (test == "crit_batch") begin
+      $display("directed cases %0d, of them ended by the cut %0d", env.cases_run, env.cut_cases);
+      $display("under the watch: cut ends %0d, long ends %0d", env.cut_ends, env.long_ends);
+      $display("read batch cycles held by a critical read against WR_HI or a flush %0d",
+               env.hold_cycles);
+      sched_log::check(env.cases_run == 21,
+                       $sformatf("%0d of 21 directed cases ran", env.cases_run));
+      sched_log::check(env.cut_cases >= 9,
+                       $sformatf("only %0d cases ended by the cut", env.cut_cases));
     end
     if (test == "timing_load") begin
       $display("timing loads %0d", env.timing_loads);
