@@ -196,7 +196,8 @@ pins, which leaves pdc_sched_issue at 8.2% utilization.
   can open the critical read's row and end at `WR_HI` before its RD. Column candidates ranked
   by age alone, which the linear targets need, add two misses to the seven of urgency ranking.
   Letting a critical read end such batches brought all 24 seeds to 280 to 356 cycles in a trial,
-  but with it 14 runs of the test list failed, so it is not in this release.
+  but with it 14 runs of the test list failed, so it is not in this release. `sched_crit_batch`
+  checks those batch rules and is in the test list as known.
 - `top_probe_refresh` fails at seed 2: a PHY update requested with the debt 13 below zero, inside
   its room, is acknowledged after 2,252 cycles against the test's bound of 1,836, while 47 REFabs
   go. It fails since column candidates rank by age. The cause was not traced.
