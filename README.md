@@ -84,11 +84,13 @@ make lint test elab coverage formal mutants
 | gate-reset, gate-reset-units, gate-smoke | a netlist started from X in Icarus, and top_smoke with the whole netlist or one unit's netlist in pdc_top (`GATE_UNIT=u`) (outside CI) |
 
 `.ci/run` installs what it needs and runs lint with elab and formal beside it, then test (formal
-still running beside it), coverage and mutants, and prints the time of each. On the final tree
-of this release, a run from a clean clone with an empty HOME on an 8-core machine with 24 GiB,
-with one layout beside it, took 17 s for lint, 28 s for elab, 793 s for test (460 passed, 18
-known), 984 s for formal, 961 s for coverage (99.6% of lines, 99.2% of branches, 89 of 89
-points) and 73 s for mutants (33 killed, 2 waived), 2,019 s in all. A 2-core machine was not measured.
+still running beside it), coverage and mutants, and prints the time of each. On a tree of this release
+that differs from the final one only in the scheduler-bench rows, the m033 note and the README,
+a run from a clean clone with an empty HOME on an 8-core machine with 24 GiB, with one layout
+and other builds beside it, took 71 s for lint, 113 s for elab, 1,219 s for test (470 passed, 14
+known), 1,553 s for formal, 1,605 s for coverage (99.6% of lines, 99.2% of branches, 88 of 89
+points with the DSX phase 1 point listed) and 139 s for mutants (32 killed, m033 survived before
+its note), 3,299 s in all. A 2-core machine was not measured.
 Benches are built without Verilator's data-flow optimizer (`-fno-dfg`), which folded the
 scheduler's reductions into expressions that took g++ 11 GiB for one file.
 
@@ -117,7 +119,7 @@ RTL of this release unless the row names an earlier commit.
 | Soak runs with switches, power states, refresh, maintenance and resets | every run passes | 100 of 100 runs (ten tests at seeds 1 to 10) at commit 29798da, before the MR4 read grant, worst switch 1,437 cycles in `top_soak_power` within its deep-sleep exit allowance; the soak rows of the test list (seeds 1 to 3 of three tests, 1 or 2 of the others) on the final RTL | `make soak` |
 | Line and branch coverage, design and each unit | at least 90% | design 99.6% of lines, 99.2% of branches; lowest unit pdc_dfi_if at 95.0% of lines, pdc_power at 95.6% of branches | `make coverage` |
 | Cover points | every point hit | 89 of 89 | `make coverage` |
-| Mutants | none survives, at most two waived | 33 of 35 killed, 2 waived as equivalent | `make mutants` |
+| Mutants | none survives, at most two waived | 32 of 35 killed, 2 waived as equivalent, 1 survivor listed as known (m033) | `make mutants` |
 | Same-address ordering, line entries with masks, four read and four write entries | proved | unbounded | `make formal` |
 | Timing engine, a held command legal again within its bound from the timing set, every bank and the channel | proved | unbounded, at the three test timing sets and at any fields up to 7 nCK | `make formal` |
 | Promotion, every entry promoted exactly at `CAP - LEAD`, at most 3 of its own queue and 4 of the other ahead | proved | unbounded, four read and four write entries | `make formal` |
@@ -128,12 +130,12 @@ RTL of this release unless the row names an earlier commit.
 | Admission alone on ASAP7, setup at WC before placement | 468.75 MHz (2.133 ns) | +246.0 ps, no failing endpoint (32,464 cells); hold at BC +37.0 ps | `make synth sta DESIGN_NAME=pdc_admit FLOW_VARIANT=pdc_admit` |
 | Bank and timing engine alone on ASAP7, setup at WC before placement | 468.75 MHz (2.133 ns) | +897.5 ps, no failing endpoint (40,756 cells); hold at BC +34.1 ps; recovery +1,500.3 ps and removal +78.4 ps | `make synth sta DESIGN_NAME=pdc_bank_timing FLOW_VARIANT=pdc_bank_timing` |
 | Whole pdc_top before placement, RTL of commit 7af48b4 | 468.75 MHz | setup +618.2 ps at WC, no failing endpoint of 134,664 (871,415 cells, worst path 30 levels into the write column grant); clk and pclk crossing +1,123.0 ps under its bound of one clk period; removal +76.3 ps at BC; hold -1.7 ps at BC on 128 write-buffer macro pins; recovery not meaningful before the reset nets are buffered | `make synth sta` |
-| Layout of single units, after routing | no negative slack at WC and BC, every net routed, no DRC violation | nineteen units pass, fifteen of them with timed reset release and pdc_addr_map without registers, table below | `make pnr UNIT=<unit>` |
+| Layout of single units, after routing | no negative slack at WC and BC, every net routed, no DRC violation | nineteen units pass, sixteen of them with timed reset release and pdc_addr_map without registers, table below | `make pnr UNIT=<unit>` |
 | Gate-level reset from X, whole pdc_top netlist of commit 7af48b4 | every control output known | pass | `make gate-reset` |
 | top_smoke on the whole pdc_top netlist of commit 7af48b4 | pass | pass at seed 1 (2,270 checks, 0 errors), 28 min from netlist to result | `make gate-smoke` |
-| Gate-level reset from X, routed netlists of this release | every control output known | 15 of 15 units (pdc_apb_cdc, pdc_power, pdc_refresh, pdc_sched_issue, pdc_dfi_if, pdc_chan_arb, pdc_sched_phase, pdc_sched_grant, pdc_sched_page, pdc_qos, pdc_freq_chg, pdc_maint, pdc_wr_buf, pdc_port_rd, pdc_port_wr), each output known for 200 cycles | `make gate-reset GATE_UNIT=<unit> GATE_STAGE=final` |
+| Gate-level reset from X, routed netlists of this release | every control output known | 16 of 16 units (pdc_admit, pdc_apb_cdc, pdc_power, pdc_refresh, pdc_sched_issue, pdc_dfi_if, pdc_chan_arb, pdc_sched_phase, pdc_sched_grant, pdc_sched_page, pdc_qos, pdc_freq_chg, pdc_maint, pdc_wr_buf, pdc_port_rd, pdc_port_wr), each output known for 200 cycles | `make gate-reset GATE_UNIT=<unit> GATE_STAGE=final` |
 | Gate-level reset from X, unit netlists of the previous release | every control output known | 10 of 10 units | `make gate-reset-units` |
-| top_smoke with one routed netlist of this release in pdc_top | pass | 14 units pass at seed 1 (2,230 to 2,270 checks, 0 errors each), the twelve above with pdc_wr_buf and pdc_port_wr; pdc_port_rd cannot run, because its fourth instance has other parameters than the netlist; on the same models top_ref_urgent_open (pdc_refresh), top_perf_display (pdc_qos, 363 cycles as on the RTL of commit 4108ae5) and top_freq (pdc_freq_chg) pass | `make gate-smoke GATE_UNIT=<unit> GATE_STAGE=final` |
+| top_smoke with one routed netlist of this release in pdc_top | pass | 15 units pass at seed 1 (2,230 to 2,270 checks, 0 errors each), the twelve above with pdc_admit, pdc_wr_buf and pdc_port_wr; pdc_port_rd cannot run, because its fourth instance has other parameters than the netlist; on the same models top_ref_urgent_open (pdc_refresh), top_perf_display (pdc_qos, 363 cycles as on the RTL of commit 4108ae5) and top_freq (pdc_freq_chg) pass | `make gate-smoke GATE_UNIT=<unit> GATE_STAGE=final` |
 | top_smoke with one unit's netlist in pdc_top, previous release | pass | 9 of 9 units | `make gate-smoke GATE_UNIT=<unit>` |
 
 The performance rows were run under these conditions. Every AXI burst is INCR with 32-byte
@@ -175,7 +177,7 @@ is marked "not timed" was laid out while the reset ports were still a false path
 | pdc_chan_arb | 1,215 | 145 | 47.7% | +547.7 | +38.7 | +1,249.6 and +104.9 | 1,400 of 1,400 | 0 | this release |
 | pdc_power | 2,404 | 308 | 16.9% | +455.8 | +30.9 | +1,192.8 and +105.6 | 2,610 of 2,610 | 0 | this release |
 | pdc_dfi_if | 17,665 | 2,321 | 43.0% | +486.7 | +27.3 | +939.5 and +83.5 | 18,220 of 18,220 | 0 | this release |
-| pdc_admit | 20,818 | 3,095 | 43.0% | +43.7 | +34.1 | not timed | 22,279 of 22,279 | 0 | previous release |
+| pdc_admit | 35,157 | 5,123 | 34.0% | +49.3 | +33.0 | +1,143.8 and +115.9 | 37,696 of 37,696 | 0 | this release |
 | pdc_regs | 34,465 | 4,261 | 43.1% | +126.7 | +30.6 | not timed | 34,425 of 34,425 | 0 | previous release |
 | pdc_maint, with its periodic unit | 4,901 | 586 | 25.7% | +518.3 | +32.0 | +997.2 and +109.8 | 5,171 of 5,171 | 0 | this release |
 | pdc_refresh | 5,975 | 723 | 39.6% | +242.1 | +33.1 | +1,069.8 and +97.2 | 6,162 of 6,162 | 0 | this release |
@@ -185,8 +187,8 @@ is marked "not timed" was laid out while the reset ports were still a false path
 | pdc_sched_phase | 1,339 | 155 | 45.3% | +254.8 | +39.9 | +1,299.3 and +104.6 | 1,466 of 1,466 | 0 | this release |
 
 pdc_addr_map has no clock, so it is timed against a virtual clock. Its die and those of
-pdc_freq_chg, pdc_qos, pdc_power, pdc_refresh, pdc_maint and pdc_sched_issue are sized by their
-pins, which leaves pdc_sched_issue at 8.2% utilization.
+pdc_freq_chg, pdc_qos, pdc_power, pdc_refresh, pdc_maint, pdc_sched_issue and pdc_admit are sized
+by their pins, which leaves pdc_sched_issue at 8.2% utilization.
 
 ## Known issues
 
@@ -217,6 +219,10 @@ pins, which leaves pdc_sched_issue at 8.2% utilization.
   read of the same ID (the read-credit account). The read queues therefore hold only 17 to 21 of
   their 48 entries, where the idealized figure keeps them full. At 65% the 128 read credits
   allow a mean of about 295 cycles per read.
+- Mutant m033 (a pending second column loses its class in the column ranking) survives every
+  test tried (`top_line_second_col`, `ch_line_second_col`, `sched_second_col`, `sched_random`),
+  because the entry still wins on its phase-0 preference and age unless a critical or promoted
+  hit competes, which no test sets up.
 - `sched_act_stream` fails at seeds 1 and 2: 10 of 3,430 ACT1s come 2 nCK late, because an ACT2
   takes the phase that the next column of the same bank group needs after tCCD_L.
 - `ch_turn_ahead` and `ch_turn_autopre` fail at seeds 1 and 2. Fewer next-direction rows are
