@@ -620,8 +620,8 @@ pair refresh with a room of 16 and raises ZQ, oscillator readouts, PHY updates, 
 list, a switch and a self-refresh entry at a high debt. A sequence that meets the wait must
 start within ``SEQ_DEBT`` urgent REFpbs plus those due meanwhile, pay at most ``SEQ_DEBT`` + 1
 refreshes, and take a REFab wherever one fits, and each channel must meet the wait at least six
-times (five in ``top_soak_seq_debt``). At seeds 1 to 3 of the test list, 7 to 13 requests per
-channel met the wait, the longest wait was 437 cycles, and a bound of 2,393 to 3,475 cycles was
+times (five in ``top_soak_seq_debt``). At seeds 1 to 3 of the test list, 6 to 19 requests per
+channel met the wait, the longest wait was 382 cycles, and a bound of 2,393 to 3,475 cycles was
 never approached. Seeds 4 to 10 of the new tests have not been run.
 
 ``top_soak_phyupd_wake`` raises a PHY update at six wakes from power-down with refresh near its
