@@ -125,8 +125,8 @@ top_perf_linear_qos_set2   0x0027_C000   0x4015_0000   0x8031_D000   0xC029_B000
 =========================  ============  ============  ============  ============
 
 The worst latency of ``top_perf_display`` depends on where the random display reads fall, so
-``make perf`` runs it at seeds 1 to 24, and the test list keeps the seeds that miss the target
-as known.
+``make perf`` runs it at seeds 1 to 24, and the test list holds fifteen of them, among them
+every seed at which a release before the critical-read batch rules missed the target.
 
 The cycle account gives, for every command clock without data, the reason that the device
 model sees, with the command counts and the mean batch lengths. The activation account
