@@ -62,7 +62,7 @@ listed in "Pontarlier-DMC", section "Known issues".
      - High
      - Every aligned 64-byte line stays in one bank and row, and activations are placed at
        command-clock granularity (80% activation ceiling).
-     - top_perf_random (known at seeds 1 to 3, 45.7 to 49.0% against 65%)
+     - top_perf_random (known at seeds 1 to 3, 48.0 to 48.9% against 65%)
    * - R7
      - A PHY update or maintenance sequence granted with refresh debt at its limit outlasts the
        margin and a deadline is missed. A pending switch let one channel idle while the other

@@ -12,22 +12,31 @@ module pdc_ram_1r1w_chk #(
     input logic [ WIDTH-1:0] rd_data
 );
 
+  // The RAM has no reset. In simulation a reset synchronizer can start low, and the flops
+  // behind it then take their reset only at the first clock edge, so the rules hold from the
+  // second edge on.
+  logic started;
+
+  initial started = 1'b0;
+
+  always @(posedge clk) started <= 1'b1;
+
   // port rules
   a_same_address :
-  assert property (@(posedge clk) !(wr_en && rd_en && (wr_addr == rd_addr)))
+  assert property (@(posedge clk) disable iff (!started) !(wr_en && rd_en && (wr_addr == rd_addr)))
   else $error("read and write of address %0d in one cycle", rd_addr);
 
   a_write_range :
-  assert property (@(posedge clk) wr_en |-> (int'(wr_addr) < DEPTH))
+  assert property (@(posedge clk) disable iff (!started) wr_en |-> (int'(wr_addr) < DEPTH))
   else $error("write address %0d beyond depth %0d", wr_addr, DEPTH);
 
   a_read_range :
-  assert property (@(posedge clk) rd_en |-> (int'(rd_addr) < DEPTH))
+  assert property (@(posedge clk) disable iff (!started) rd_en |-> (int'(rd_addr) < DEPTH))
   else $error("read address %0d beyond depth %0d", rd_addr, DEPTH);
 
   // read data holds without rd_en
   a_read_hold :
-  assert property (@(posedge clk) !rd_en |=> $stable(rd_data))
+  assert property (@(posedge clk) disable iff (!started) !rd_en |=> $stable(rd_data))
   else $error("read data changed without rd_en");
 
 endmodule

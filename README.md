@@ -108,8 +108,8 @@ RTL of this release unless the row names an earlier commit.
 | Linear 4 KB reads, four ports at 32 reads outstanding, utilization | at least 90% | 98.8, 99.0, 99.2, 99.2, 99.0, 96.1, 99.1, 91.1% at seeds 1 to 8 | `make perf` |
 | The same with the AxQOS and locks of the other tests | at least 90% | 98.9, 97.3, 98.5, 98.0, 98.9, 99.1, 99.0, 97.4% at seeds 1 to 8 | `make perf` |
 | The same at two fixed start sets, AxQOS drawn per burst, one lock in 20 | at least 90% | set 1: 99.0, 99.1, 97.7, 99.1, 97.8, 99.0, 99.0, 99.1%; set 2: 99.2, 99.0, 94.2, 98.9, 98.9, 98.2, 99.3, 99.1% at seeds 1 to 8 | `make perf` |
-| Random 64-byte, two reads per write, utilization | at least 65% | 47.2, 45.7, 49.0% at seeds 1 to 3 (missed; idealized 66.3%) | `make perf` |
-| Display worst read latency, three ports saturating | at most 400 cycles | 431, 324, 318, 373, 421, 354, 274, 355, 626, 324, 467, 452, 348, 359, 400, 468, 369, 344, 328, 343, 436, 425, 335, 437 cycles at seeds 1 to 24 (missed at 9 of 24) | `make perf` |
+| Random 64-byte, two reads per write, utilization | at least 65% | 48.9, 48.0, 48.0% at seeds 1 to 3 (missed; idealized 66.3%) | `make perf` |
+| Display worst read latency, three ports saturating | at most 400 cycles | 298, 271, 309, 305, 346, 291, 288, 376, 339, 320, 294, 292, 295, 295, 312, 374, 333, 293, 270, 316, 347, 369, 349, 336 cycles at seeds 1 to 24 | `make perf` |
 | Switch with full queues, request to first command (0 to 1, 1 to 2, 2 to 0) | at most 1,200 cycles | 95, 53, 49 cycles at seed 1; 95, 66, 45 at seed 3 | `make test TESTS=top_lp_switch_full` |
 | Switch with refresh postponed to its limit and writes above the high watermark | at most 1,200 cycles | 62, 54, 78 cycles at seed 1; 61, 121, 74 at seed 3 | `make test TESTS=top_lp_switch_postponed` |
 | Display read to a bank streamed by another port | at most 400 cycles | 205 cycles at seeds 1 and 3 | `make test TESTS=top_display_stream` |
@@ -192,14 +192,6 @@ by their pins, which leaves pdc_sched_issue at 8.2% utilization.
 
 ## Known issues
 
-- Display worst read latency exceeds 400 cycles at 9 of 24 seeds (421 to 626 cycles; seeds 1,
-  11, 22 and 24 are in the test list as known). A write batch whose writes miss rows, often only
-  five to seven of them, takes 200 to 300 cycles for its `WR_BATCH` minimum, and a read batch
-  can open the critical read's row and end at `WR_HI` before its RD. Column candidates ranked
-  by age alone, which the linear targets need, add two misses to the seven of urgency ranking.
-  Letting a critical read end such batches brought all 24 seeds to 280 to 356 cycles in a trial,
-  but with it 14 runs of the test list failed, so it is not in this release. `sched_crit_batch`
-  checks those batch rules and is in the test list as known.
 - `top_probe_refresh` fails at seed 2: a PHY update requested with the debt 13 below zero, inside
   its room, is acknowledged after 2,252 cycles against the test's bound of 1,836, while 47 REFabs
   go. It fails since column candidates rank by age. The cause was not traced.
@@ -213,7 +205,7 @@ by their pins, which leaves pdc_sched_issue at 8.2% utilization.
 - A port takes no W beat before its AW, so `top_lp_arrival` offers W beats first but exercises
   the AW-first order only. Its self-refresh figures (SRX at `ceil(TSR / 2) + 4` cycles after the
   SRE) were measured at a `TSR` of 15 nCK only and are not checked by a test.
-- Random 64-byte utilization is 45.7 to 49.0% at seeds 1 to 3 against 65% (`top_perf_random`, idealized 66.3%). Every
+- Random 64-byte utilization is 48.0 to 48.9% at seeds 1 to 3 against 65% (`top_perf_random`, idealized 66.3%). Every
   port of the test uses AXI ID 0 and keeps its 32 reads outstanding, and a read holds its
   credit for about 400 cycles, of which about 170 are spent with its data back behind an older
   read of the same ID (the read-credit account). The read queues therefore hold only 17 to 21 of
