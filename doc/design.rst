@@ -605,12 +605,16 @@ promoted write, so it stays open through a write batch and the read goes early i
 read batch. Were it closed by the writes, it would be opened again late in the next read batch,
 which can reach its minimum and end before the read's column.
 
-The hold can stop a write batch short of its end. When every write left misses a row that is
-held for the reads (by a critical read, or in the last part of the batch) and the batch has not
-reached its minimum, the critical read cannot end the batch and no write can go. The mode unit
-flags such a batch (``mode_wr_stall_s2``), and while the flag is set a write may close any row
-without write hits. The flag needs every write to miss a held open row, so it never fires while
-a write waits for tRP or tRC only.
+The hold can stop a write batch short of its end. When every write left misses a row that a
+critical read hits, the mode unit ends the batch once it has sent a write of its own
+(``mode_crit_cut_s2``), so the read goes and the writes find the bank free in the next batch.
+When a row is held only for the last part of the batch, or the batch has not sent a write yet,
+no write could go, so the mode unit flags the batch (``mode_wr_stall_s2``) and while the flag
+is set a write may close any row without write hits. The flag needs every write to miss a held
+open row, so it never fires while a write waits for tRP or tRC only. In a batch that has sent
+a write it is kept low in the cycle in which the cut condition is first seen, because the
+registered cut acts a cycle later and a write would otherwise close the critical read's row in
+that cycle.
 
 The summary registers the forced closes of both directions, and candidacy and the page unit
 take those of the current mode. Registered with the mode of the cycle before, they would let
@@ -705,7 +709,13 @@ write queue reaches the high watermark after at least ``RD_BATCH`` reads, and ru
 write count falls to the low watermark after at least ``WR_BATCH`` writes. Write mode also
 starts when no read can issue and writes are pending, and on a flush. A critical or promoted
 read ends a write batch, and a promoted write a read batch, once the minimum batch is done.
-This holds for a write batch that a flush keeps too. While such a read waits, a flush starts
+This holds for a write batch that a flush keeps too. A critical read also ends a write batch
+that has run 4 × ``WR_BATCH`` cycles (``mode_wr_long_s2``), since a batch of row misses to
+one bank sends about one write every 40 cycles, and then its minimum alone would keep the
+display read waiting past its 400-cycle bound. In a read batch, a critical read that hits an
+open row keeps the batch going against the high watermark and a flush until its column goes
+(``mode_crit_hold_s1``). Without that, the write batch could close the row the read batch had
+just opened for it. While such a read waits, a flush starts
 a write batch only after the minimum read batch, because otherwise a run of reads to partly
 written granules would keep the channel writing while an older read waits past the cap. Only
 entries whose dependencies are clear count as promoted or critical here. The minimum batch

@@ -475,6 +475,7 @@ module pdc_sched #(
     .sum_rd_hit_s1   (sum_rd_hit_s1),
     .sum_wr_hit_s1   (sum_wr_hit_s1),
     .sum_wr_miss_s1  (sum_wr_miss_s1),
+    .sum_crit_hit_s1 (sum_crit_hit_s1),
     .bt_open         (bt_open),
     .mode_act_rdy_s1 (mode_act_rdy_s1),
     .mode_row_held_s1(cnd_row_held_s0),

@@ -5,9 +5,11 @@
 // Reads and writes are served in batches. A write batch starts at the high watermark and ends
 // at the low one, a read batch lasts until the writes reach the high watermark again, and a
 // critical read, a promoted entry, a flush or an empty queue may end a batch early once its
-// minimum length is done. A write batch also ends when none of its writes can be activated or
-// hit while enough reads wait, and the high watermark then stays disarmed for a programmed
-// number of reads. We flag the last part of each batch, in which the row slot may carry the
+// minimum length is done. A critical read that hits an open row holds a read batch against the
+// watermark and a flush, and ends a write batch at once when every write misses such a row, or
+// after 4 * WR_BATCH cycles of a slow batch. A write batch also ends when none of its writes
+// can be activated or hit while enough reads wait, and the high watermark then stays disarmed
+// for a programmed number of reads. We flag the last part of each batch, in which the row slot may carry the
 // next direction's activations so that its first column commands find rows open. The
 // direction never changes between the two column commands of an entry.
 module pdc_sched_mode #(
@@ -30,6 +32,7 @@ module pdc_sched_mode #(
   input  wire [`PDC_NUM_BANKS-1:0]             sum_rd_hit_s1,
   input  wire [`PDC_NUM_BANKS-1:0]             sum_wr_hit_s1,
   input  wire [`PDC_NUM_BANKS-1:0]             sum_wr_miss_s1,
+  input  wire [`PDC_NUM_BANKS-1:0]             sum_crit_hit_s1,
   input  wire [`PDC_NUM_BANKS-1:0]             bt_open,
   input  wire [`PDC_NUM_BANKS-1:0]             mode_act_rdy_s1,
   input  wire [`PDC_NUM_BANKS-1:0]             mode_row_held_s1,
@@ -53,6 +56,7 @@ module pdc_sched_mode #(
 
   localparam integer WM_W    = PDC_CFG_SCHED_WM_WR_HI_MSB - PDC_CFG_SCHED_WM_WR_HI_LSB + 1;
   localparam integer COUNT_W = $clog2(WRQ_DEPTH + 1);
+  localparam integer CYCLE_W = WM_W + 2;
   localparam integer CMP_W   = (COUNT_W > WM_W ? COUNT_W : WM_W) + 1;
 
   // Entries before the end of a batch in which the next direction's activations may go.
@@ -87,6 +91,9 @@ module pdc_sched_mode #(
   reg  [WM_W-1:0] mode_rearm_s2;
   reg             mode_armed_s2;
   reg             mode_early_s2;
+  reg             mode_crit_cut_s2;
+  reg             mode_wr_long_s2;
+  reg [CYCLE_W-1:0] mode_cycles_s2;
 
   // Watermarks and minimum batches. The count includes the column commands of the previous
   // batch that leave after the change, but a batch also needs one command of its own, because
@@ -103,18 +110,30 @@ module pdc_sched_mode #(
   // ends of a batch
   wire mode_rd_forced_s1 = sum_crit_wait_s1 || sum_prom_rd_s1;
 
+  // critical read on an open row
+  wire [PDC_NUM_BANKS-1:0] mode_crit_open_s1 = sum_crit_hit_s1 & bt_open;
+  wire                     mode_crit_hold_s1 = |mode_crit_open_s1;
+
   // A flush starts a write batch at once, unless a promoted or critical read waits. Then the
   // read batch first sends its minimum, and that read may end the write batch the flush
   // holds, because a stream of flushes would otherwise keep the channel writing past the cap.
+  // Neither the watermark nor a flush ends a read batch while a critical read hits an open
+  // row, since the writes could close that row before its column.
   wire mode_want_write_s1 = !mode_wr_s2 && sum_wr_any_s1 &&
                             (!sum_rd_any_s1 ||
-                             (sum_flush_s1 && (!mode_rd_forced_s1 || mode_rd_done_s1)) ||
-                             (mode_rd_done_s1 && (mode_wr_hi_s1 || sum_prom_wr_s1)));
+                             (sum_flush_s1 && !mode_crit_hold_s1 &&
+                              (!mode_rd_forced_s1 || mode_rd_done_s1)) ||
+                             (mode_rd_done_s1 &&
+                              ((mode_wr_hi_s1 && !mode_crit_hold_s1) || sum_prom_wr_s1)));
+  wire mode_crit_end_s1   = mode_own_s2 && sum_crit_wait_s1 &&
+                            (mode_crit_cut_s2 || mode_wr_long_s2);
   wire mode_want_read_s1  = mode_wr_s2 &&
                             (!sum_wr_any_s1 ||
-                             (sum_rd_any_s1 && mode_wr_done_s1 &&
-                              (mode_rd_forced_s1 || (mode_wr_lo_s1 && !sum_flush_s1) ||
-                               mode_early_s2)));
+                             (sum_rd_any_s1 &&
+                              (mode_crit_end_s1 ||
+                               (mode_wr_done_s1 &&
+                                (mode_rd_forced_s1 || (mode_wr_lo_s1 && !sum_flush_s1) ||
+                                 mode_early_s2)))));
   wire mode_to_write_s1   = mode_want_write_s1 && !pend_any_s1;
   wire mode_to_read_s1    = mode_want_read_s1 && !pend_any_s1;
   wire mode_want_s1       = mode_want_write_s1 || mode_want_read_s1;
@@ -130,6 +149,20 @@ module pdc_sched_mode #(
   wire mode_wr_held_s1 = ((sum_wr_hit_s1 & bt_open) == {PDC_NUM_BANKS{1'b0}}) &&
                          ((sum_wr_miss_s1 & ~(bt_open & mode_row_held_s1)) ==
                           {PDC_NUM_BANKS{1'b0}});
+
+  // Every write misses a row that a critical read hits. None can go before the read, so the
+  // batch ends whatever its length, also when one of the writes is promoted.
+  wire mode_crit_cut_s1 = mode_wr_s2 && sum_crit_wait_s1 && !sum_flush_s1 &&
+                          (sum_wr_miss_s1 != {PDC_NUM_BANKS{1'b0}}) &&
+                          ((sum_wr_hit_s1 & bt_open) == {PDC_NUM_BANKS{1'b0}}) &&
+                          ((sum_wr_miss_s1 & ~mode_crit_open_s1) == {PDC_NUM_BANKS{1'b0}});
+
+  // A write batch of row misses can take hundreds of cycles for its minimum, so a waiting
+  // critical read ends it after 4 * WR_BATCH cycles.
+  wire [CYCLE_W-1:0] mode_long_s1 = {cfg_wr_batch, 2'b00};
+  wire [CYCLE_W-1:0] mode_cycles_next_s1 =
+    mode_cycles_s2 + {{(CYCLE_W-1){1'b0}}, (mode_cycles_s2 != {CYCLE_W{1'b1}})};
+
   wire mode_early_s1 = mode_wr_s2 && mode_wr_stuck_s1 && !sum_flush_s1 &&
                        (cfg_early_rd != {WM_W{1'b0}}) &&
                        (mode_rd_count_s1 >= {{(CMP_W-WM_W){1'b0}}, cfg_early_rd});
@@ -181,8 +214,22 @@ module pdc_sched_mode #(
       mode_early_s2 <= 1'b0;
       mode_drain_s2 <= 1'b0;
       mode_wr_stall_s2 <= 1'b0;
+      mode_crit_cut_s2 <= 1'b0;
+      mode_wr_long_s2  <= 1'b0;
+      mode_cycles_s2   <= {CYCLE_W{1'b0}};
     end else begin
-      mode_early_s2 <= mode_early_s1;
+      mode_early_s2    <= mode_early_s1;
+      mode_crit_cut_s2 <= mode_crit_cut_s1 && !mode_switch_s1;
+
+      // write batch length in cycles
+      if (mode_switch_s1 || !mode_wr_s2) begin
+        mode_cycles_s2  <= {CYCLE_W{1'b0}};
+        mode_wr_long_s2 <= 1'b0;
+      end else begin
+        mode_cycles_s2  <= mode_cycles_next_s1;
+        mode_wr_long_s2 <= ({1'b0, mode_cycles_next_s1} + {{CYCLE_W{1'b0}}, 1'b1} >=
+                            {1'b0, mode_long_s1});
+      end
 
       // A change that waits for a pending second column stops new first columns of two, or
       // entries interleaved over the bank groups would keep some entry pending for good.
@@ -190,7 +237,11 @@ module pdc_sched_mode #(
 
       // A write batch that cannot end yet, in which every write misses a row that the reads
       // hold open, would wait for good, so those rows lose their hold.
-      mode_wr_stall_s2 <= mode_wr_s2 && !mode_want_read_s1 && mode_wr_held_s1;
+      // The cut flag takes a cycle, in which the stall flag must not let a write close the
+      // critical read's row. A batch without a write of its own is not cut, so there the
+      // stall flag lets a write close the row, or the batch would wait for good.
+      mode_wr_stall_s2 <= mode_wr_s2 && !mode_want_read_s1 &&
+                          !(mode_crit_cut_s1 && mode_own_s2) && mode_wr_held_s1;
 
       // high watermark re-arm after an early end
       if (mode_to_read_s1 && mode_early_s2 && !mode_rd_forced_s1 &&

@@ -83,7 +83,15 @@ module pdc_sched_chk #(
   input logic [`PDC_NUM_BANKS-1:0]    p2_bank_hot,
   input logic                         mode_wr,
   input logic                         rd_rank,
-  input logic                         wr_rank
+  input logic                         wr_rank,
+
+  // batch ends
+  input logic                         rd_any,
+  input logic                         wr_any,
+  input logic                         prom_wr,
+  input logic                         crit_hold,
+  input logic                         crit_end,
+  input logic                         wr_done
 );
 
   `include "pdc_params.vh"
@@ -163,6 +171,15 @@ module pdc_sched_chk #(
   a_pend_wait: assert property (@(posedge clk) disable iff (!rst_n)
     pend_wait_q < PEND_WAIT)
     else $error("direction change waited %0d cycles for pending entries", PEND_WAIT);
+
+  // Only a promoted write or running out of reads ends a read batch while a critical read hits
+  // an open row, and only a critical read ends a write batch short of its minimum.
+  a_crit_open: assert property (@(posedge clk) disable iff (!rst_n)
+    (mode_switch && !mode_wr && rd_any && crit_hold) |-> prom_wr)
+    else $error("read batch ended with a critical read on its open row");
+  a_wr_short: assert property (@(posedge clk) disable iff (!rst_n)
+    (mode_switch && mode_wr && wr_any && !wr_done) |-> crit_end)
+    else $error("write batch ended short of its minimum without a critical read");
 
   // one row and one column command per cycle, never one bank twice
   a_classes: assert property (@(posedge clk) disable iff (!rst_n)
@@ -408,5 +425,11 @@ bind pdc_sched pdc_sched_chk #(
   .p2_bank_hot  (gnt_p2_bank_hot_s2),
   .mode_wr      (mode_wr_s2),
   .rd_rank      (sch_rd_rank_s2),
-  .wr_rank      (sch_wr_rank_s2)
+  .wr_rank      (sch_wr_rank_s2),
+  .rd_any       (sum_rd_any_s1),
+  .wr_any       (sum_wr_any_s1),
+  .prom_wr      (sum_prom_wr_s1),
+  .crit_hold    (u_mode.mode_crit_hold_s1),
+  .crit_end     (u_mode.mode_crit_end_s1),
+  .wr_done      (u_mode.mode_wr_done_s1)
 );
