@@ -1124,20 +1124,23 @@ package pdc_sched_tb_pkg;
       return 0;
     endfunction
 
-    // A write batch must end at once: a critical read waits, and every queued write misses a
-    // held row, none of them promoted or flagged for flush.
-    function bit cut_wanted();
-      int  writes = 0;
-      bit  crit = 0;
-      if (pending.size() > 0) return 0;
-      foreach (rd[r]) if (rd[r].vld && rd[r].crit) crit = 1;
-      if (!crit) return 0;
+    // at least one write queued, and every one of them misses a held row
+    function bit writes_all_held();
+      int writes = 0;
       foreach (wr[w]) begin
         if (!wr[w].vld) continue;
-        if (wr[w].flush || cyc - wr[w].born > prom_age - 4 || !misses_held_row(w)) return 0;
+        if (!misses_held_row(w)) return 0;
         writes++;
       end
       return writes > 0;
+    endfunction
+
+    // A write batch must end at once when every queued write misses a held row. Promoted
+    // writes count like the others, since their forced close spares the held row too, but a
+    // flush keeps the batch going.
+    function bit cut_wanted();
+      if (pending.size() > 0 || flush_queued()) return 0;
+      return writes_all_held();
     endfunction
 
     function bit write_promoted();
@@ -1212,8 +1215,8 @@ package pdc_sched_tb_pkg;
 
       // A batch whose writes all miss held rows ends within seven cycles: up to three for the
       // queue state to reach the mode unit, then the cut flag, mode and issue registers. A
-      // write that comes or is promoted in the first three cycles may lift the condition
-      // before the mode unit has seen it, and the batch may then go on.
+      // write that comes in the first three cycles may lift the condition before the mode unit
+      // has seen it, and the batch may then go on.
       cut = vif.mode_wr && cut_wanted();
       if (!cut) cut_run = 0;
       else if (cut_run++ == 0) cut_from = cyc;
@@ -1225,7 +1228,7 @@ package pdc_sched_tb_pkg;
         if (!vif.mode_wr) begin
           if (watch_on) cut_ends++;
           cut_due = -1;
-        end else if (!cut && cyc - cut_set < 3 && (write_since(cut_set) || write_promoted())) begin
+        end else if (!cut && cyc - cut_set < 3 && write_since(cut_set)) begin
           cut_due = -1;
         end else if (cyc >= cut_due) begin
           sched_log::check(!watch_on,
@@ -1310,8 +1313,11 @@ package pdc_sched_tb_pkg;
     // Held row. A read opens the row, and row misses to another bank (the runners) start a write
     // batch. A critical read to the open row and then row misses to its bank come, so once the
     // runners have gone every write misses the held row, and the batch must end within the cut
-    // bound of watch_batches (seven cycles from the first cycle of the condition).
-    task crit_case_cut(string name, int bank, int row, int runner_bank, int runners, int misses);
+    // bound of watch_batches (seven cycles from the first cycle of the condition). The first
+    // of the misses is promoted from the start when promoted is set, which must not keep the
+    // batch going.
+    task crit_case_cut(string name, int bank, int row, int runner_bank, int runners, int misses,
+                       bit promoted = 0);
       int     runner_row;
       int     crit;
       int     n;
@@ -1342,7 +1348,9 @@ package pdc_sched_tb_pkg;
 
       // The hold reaches the page unit through the summary, so the misses come later.
       wait_cycles(4);
-      for (int i = 0; i < misses; i++) put_write(bank, row + 1, 4 + i);
+      for (int i = 0; i < misses; i++) begin
+        put_write(bank, row + 1, 4 + i, 0, (promoted && i == 0) ? prom_age + 2 : 0);
+      end
       from = -1;
       first = -1;
       ended = -1;
@@ -1360,6 +1368,7 @@ package pdc_sched_tb_pkg;
       if (first + 1 > long_due) long_due = first + 1;
       if (crit_at + 1 > long_due) long_due = crit_at + 1;
       if (first >= 0 && long_due + 4 < expected) expected = long_due + 4;
+      if (promoted) name = {name, ", one miss promoted"};
       $display("%s: batch of cycle %0d, writes all miss the held row from cycle %0d, ended at %0d",
                name, start, from, ended);
       sched_log::check(from >= 0 || first >= 0,
@@ -1490,11 +1499,113 @@ package pdc_sched_tb_pkg;
       cases_run++;
     endtask
 
+    // Stalled write batch. A write batch starts before it has sent a write, and every write
+    // misses the row of bank 0 that a critical read holds. For WR_HI (kind 0) and a flush
+    // (kind 1) a plain read opens the row, the writes come once its ACT shows and the critical
+    // read once the write batch shows, so tRAS keeps the writes off the row meanwhile. For a
+    // promoted write (kind 2) the critical read opens the row and the promoted write ends the
+    // read batch within tRCD. Neither the cut nor the long rule ends a batch without a write,
+    // so only the stall rule can move it on.
+    task crit_case_stall(int kind);
+      string  name;
+      int     row;
+      int     plain;
+      int     crit;
+      int     n;
+      longint start;
+      longint state;
+      longint close;
+      longint due;
+      longint first;
+      longint ended;
+      name = (kind == 0) ? "stalled watermark case" :
+             (kind == 1) ? "stalled flush case" : "stalled promoted write case";
+
+      // read batch past its minimum
+      n = 0;
+      while ((mode_seen || batch_own < 20) && n++ < 600) begin
+        top_up_reads();
+        wait_cycles(1);
+      end
+      sched_log::check(!mode_seen && batch_own >= 20,
+                       $sformatf("%s: read batch at %0d reads", name, batch_own));
+      row = miss_row();
+
+      if (kind == 2) begin
+        crit = free_read();
+        put_read(crit, 0, row, 9, 1, 1);
+        n = 0;
+        while (!rd[crit].hit && n++ < 200) begin
+          top_up_reads();
+          wait_cycles(1);
+        end
+        repeat (4) begin
+          top_up_reads();
+          wait_cycles(1);
+        end
+        sched_log::check(rd[crit].vld && rd[crit].hit && !mode_seen,
+                         $sformatf("%s: critical read gone or batch ended before the trigger",
+                                   name));
+        put_write(0, row + 1, 30, 0, prom_age + 2);
+        n = 0;
+        while (!mode_seen && n++ < 20) wait_cycles(1);
+        state = mode_since;
+      end else begin
+        plain = free_read();
+        put_read(plain, 0, row, 3, 1);
+        n = 0;
+        while (!rd[plain].hit && n++ < 200) wait_cycles(1);
+        sched_log::check(rd[plain].vld && rd[plain].hit && !mode_seen,
+                         $sformatf("%s: bank 0 row %0d not opened in a read batch", name, row));
+        if (kind == 0) begin
+          for (int i = 0; i < cfg_hi; i++) put_write(0, row + 1, i);
+        end else begin
+          for (int i = 0; i < 3; i++) put_write(0, row + 1, i, i == 0);
+        end
+        n = 0;
+        while (!mode_seen && n++ < 20) wait_cycles(1);
+        crit = free_read();
+        put_read(crit, 0, row, 9, 1, 1);
+        state = cyc;
+      end
+
+      // the stalled state, once the queues have shown it for four cycles
+      wait_cycles(4);
+      sched_log::check(mode_seen && batch_own == 0 && rd[crit].vld && rd[crit].hit &&
+                       writes_all_held(),
+                       $sformatf("%s: no write batch with every write behind the held row", name));
+      start = mode_since;
+
+      // The stall flag takes up to seven cycles, like the cut, and the row closes no earlier
+      // than tRAS after its ACT. Then come tRPpb, ACT1 to ACT2 and tRCD, one per-bank refresh
+      // of bank 0 that may slip in before the ACT, and two cycles of pick and issue for each of
+      // the PRE, the ACT and the write.
+      close = (dev.act2[0] + timing.tras + 1) / 2;
+      if (state + 7 > close) close = state + 7;
+      due = close + (timing.trppb + 2 + timing.trcd + 1) / 2 +
+            (timing.trfcpb + timing.tpbr2act + 1) / 2 + 6;
+      first = -1;
+      ended = -1;
+      n = 0;
+      while (first < 0 && ended < 0 && n++ < 1000) begin
+        wait_cycles(1);
+        if (!mode_seen) ended = mode_since;
+        else if (batch_own > 0) first = batch_first;
+      end
+      $display("%s: batch of cycle %0d, stalled from %0d, first write at %0d, ended at %0d",
+               name, start, state, first, ended);
+      sched_log::check((first >= 0 && first <= due) || (ended >= 0 && ended <= due),
+                       $sformatf("%s: a write or the batch end expected by cycle %0d", name, due));
+      wait_empty(2000, name);
+      cases_run++;
+    endtask
+
     // directed cases, then random traffic under the watch
     task run_crit_batch();
       filler_bank = 4;
       wait_cycles(20);
       crit_case_cut("cut case", 0, 5, 8, 2, 4);
+      crit_case_cut("cut case", 0, 5, 8, 2, 4, 1);
       crit_case_hold(0);
       crit_case_hold(1);
       crit_case_hold(2);
@@ -1507,8 +1618,11 @@ package pdc_sched_tb_pkg;
         int bank = $urandom_range(0, 15);
         crit_case_cut($sformatf("drawn cut case %0d", i), bank, 2 * $urandom_range(2, 7) + 1,
                       (bank + $urandom_range(1, 15)) % 16, $urandom_range(1, 3),
-                      $urandom_range(1, 6));
+                      $urandom_range(1, 6), $urandom_range(0, 2) == 0);
       end
+      crit_case_stall(0);
+      crit_case_stall(1);
+      crit_case_stall(2);
 
       // rates and bank spread drawn anew every 1000 cycles
       alloc_pause = 0;
@@ -2054,8 +2168,8 @@ module tb_pdc_sched;
       $display("under the watch: cut ends %0d, long ends %0d", env.cut_ends, env.long_ends);
       $display("read batch cycles held by a critical read against WR_HI or a flush %0d",
                env.hold_cycles);
-      sched_log::check(env.cases_run == 21,
-                       $sformatf("%0d of 21 directed cases ran", env.cases_run));
+      sched_log::check(env.cases_run == 25,
+                       $sformatf("%0d of 25 directed cases ran", env.cases_run));
       sched_log::check(env.cut_cases >= 9,
                        $sformatf("only %0d cases ended by the cut", env.cut_cases));
     end
