@@ -606,15 +606,17 @@ read batch. Were it closed by the writes, it would be opened again late in the n
 which can reach its minimum and end before the read's column.
 
 The hold can stop a write batch short of its end. When every write left misses a row that a
-critical read hits, the mode unit ends the batch once it has sent a write of its own
-(``mode_crit_cut_s2``), so the read goes and the writes find the bank free in the next batch.
-When a row is held only for the last part of the batch, or the batch has not sent a write yet,
+critical read hits, the mode unit ends the batch at once (``mode_crit_cut_s2``), even before a
+write of its own, so the read goes and the writes find the bank free in the next batch. This
+cannot hand the channel back and forth with nothing sent. While the critical read's row is
+open, neither ``WR_HI`` nor a flush ends the read batch, and a promoted write ends it only
+after a read of its own, even when ``RD_BATCH`` is 0. The cut also covers promoted writes, whose forced close never
+takes a row that a critical read hits. When a row is held only for the last part of the batch,
 no write could go, so the mode unit flags the batch (``mode_wr_stall_s2``) and while the flag
 is set a write may close any row without write hits. The flag needs every write to miss a held
-open row, so it never fires while a write waits for tRP or tRC only. In a batch that has sent
-a write it is kept low in the cycle in which the cut condition is first seen, because the
-registered cut acts a cycle later and a write would otherwise close the critical read's row in
-that cycle.
+open row, so it never fires while a write waits for tRP or tRC only. It is kept low in the
+cycle in which the cut condition is first seen, because the registered cut acts a cycle later
+and a write would otherwise close the critical read's row in that cycle.
 
 The summary registers the forced closes of both directions, and candidacy and the page unit
 take those of the current mode. Registered with the mode of the cycle before, they would let

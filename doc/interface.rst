@@ -801,14 +801,15 @@ sent at least ``WR_BATCH`` (or ``RD_BATCH``) column commands, at least one of it
 While such a read waits, a flush starts a write batch only once the read batch has reached that
 minimum.
 
-A display-critical read also ends a write batch before its minimum in two cases, each once the
-batch has sent a write. The batch ends at once when every write left misses a row that a
-critical read hits (none hits an open row and every bank they want is open at such a row),
-promoted writes included, because none of them can go before the read. It also ends once it
-has run 4 × ``WR_BATCH`` cycles while a critical read waits, because a batch of row misses can
-take several hundred cycles for its minimum. In a read batch, a critical read whose row is open
+A display-critical read also ends a write batch before its minimum in two cases. The batch
+ends at once when every write left misses a row that a critical read hits (none hits an open
+row and every bank they want is open at such a row), promoted writes included, because none of
+them can go before the read. Once the batch has sent a write, it also ends after it has run
+4 × ``WR_BATCH`` cycles while a critical read waits, because a batch of row misses can take
+several hundred cycles for its minimum. In a read batch, a critical read whose row is open
 holds the batch against ``WR_HI`` and a flush until its column has gone, since the writes
-could close that row first. A promoted write still ends such a read batch after ``RD_BATCH``.
+could close that row first. A promoted write still ends such a read batch after ``RD_BATCH``
+reads, and after at least one.
 
 Once the first column command of an access has been sent, its second is sent as soon as the
 device timing allows the column with its auto-precharge, ahead of every other column command of

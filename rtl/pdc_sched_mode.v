@@ -118,15 +118,18 @@ module pdc_sched_mode #(
   // read batch first sends its minimum, and that read may end the write batch the flush
   // holds, because a stream of flushes would otherwise keep the channel writing past the cap.
   // Neither the watermark nor a flush ends a read batch while a critical read hits an open
-  // row, since the writes could close that row before its column.
+  // row, since the writes could close that row before its column. A promoted write still
+  // does, but only after a read of the batch's own even at a minimum of 0, because the cut
+  // of a write batch needs no write of its own.
   wire mode_want_write_s1 = !mode_wr_s2 && sum_wr_any_s1 &&
                             (!sum_rd_any_s1 ||
                              (sum_flush_s1 && !mode_crit_hold_s1 &&
                               (!mode_rd_forced_s1 || mode_rd_done_s1)) ||
                              (mode_rd_done_s1 &&
-                              ((mode_wr_hi_s1 && !mode_crit_hold_s1) || sum_prom_wr_s1)));
-  wire mode_crit_end_s1   = mode_own_s2 && sum_crit_wait_s1 &&
-                            (mode_crit_cut_s2 || mode_wr_long_s2);
+                              ((mode_wr_hi_s1 && !mode_crit_hold_s1) ||
+                               (sum_prom_wr_s1 && (mode_own_s2 || !mode_crit_hold_s1)))));
+  wire mode_crit_end_s1   = sum_crit_wait_s1 &&
+                            (mode_crit_cut_s2 || (mode_own_s2 && mode_wr_long_s2));
   wire mode_want_read_s1  = mode_wr_s2 &&
                             (!sum_wr_any_s1 ||
                              (sum_rd_any_s1 &&
@@ -151,7 +154,9 @@ module pdc_sched_mode #(
                           {PDC_NUM_BANKS{1'b0}});
 
   // Every write misses a row that a critical read hits. None can go before the read, so the
-  // batch ends whatever its length, also when one of the writes is promoted.
+  // batch ends whatever its length, also when one of the writes is promoted and before a
+  // write of its own. The read batch that follows sends the read, since neither WR_HI nor a
+  // flush can end it first.
   wire mode_crit_cut_s1 = mode_wr_s2 && sum_crit_wait_s1 && !sum_flush_s1 &&
                           (sum_wr_miss_s1 != {PDC_NUM_BANKS{1'b0}}) &&
                           ((sum_wr_hit_s1 & bt_open) == {PDC_NUM_BANKS{1'b0}}) &&
@@ -238,10 +243,9 @@ module pdc_sched_mode #(
       // A write batch that cannot end yet, in which every write misses a row that the reads
       // hold open, would wait for good, so those rows lose their hold.
       // The cut flag takes a cycle, in which the stall flag must not let a write close the
-      // critical read's row. A batch without a write of its own is not cut, so there the
-      // stall flag lets a write close the row, or the batch would wait for good.
-      mode_wr_stall_s2 <= mode_wr_s2 && !mode_want_read_s1 &&
-                          !(mode_crit_cut_s1 && mode_own_s2) && mode_wr_held_s1;
+      // critical read's row.
+      mode_wr_stall_s2 <= mode_wr_s2 && !mode_want_read_s1 && !mode_crit_cut_s1 &&
+                          mode_wr_held_s1;
 
       // high watermark re-arm after an early end
       if (mode_to_read_s1 && mode_early_s2 && !mode_rd_forced_s1 &&

@@ -1115,11 +1115,12 @@ package pdc_sched_tb_pkg;
     endtask
 
     // A write misses a held row when its bank is open at another row that a queued critical
-    // read hits.
+    // read hits, and the read has been visible long enough for the summary to hold the row.
     function bit misses_held_row(int w);
       if (!model_open[wr[w].bank] || model_row[wr[w].bank] == wr[w].row) return 0;
       foreach (rd[r]) begin
-        if (rd[r].vld && rd[r].crit && rd[r].hit && rd[r].bank == wr[w].bank) return 1;
+        if (rd[r].vld && rd[r].crit && rd[r].hit && rd[r].bank == wr[w].bank &&
+            cyc - visible_since(rd[r]) >= 4) return 1;
       end
       return 0;
     endfunction
@@ -1213,16 +1214,17 @@ package pdc_sched_tb_pkg;
         crit_since = -1;
       end
 
-      // A batch whose writes all miss held rows ends within seven cycles: up to three for the
-      // queue state to reach the mode unit, then the cut flag, mode and issue registers. A
-      // write that comes in the first three cycles may lift the condition before the mode unit
-      // has seen it, and the batch may then go on.
+      // A batch whose writes all miss held rows for three cycles ends within seven cycles of
+      // the first: up to three for the queue state to reach the mode unit, then the cut flag,
+      // mode and issue registers. A condition that lasts less may never reach the mode unit,
+      // and a write that comes in the first three cycles may lift it before the mode unit has
+      // seen it, so the batch may then go on.
       cut = vif.mode_wr && cut_wanted();
       if (!cut) cut_run = 0;
       else if (cut_run++ == 0) cut_from = cyc;
-      if (cut_due < 0 && cut_run == 1 && batch_first >= 0 && batch_first < cyc) begin
-        cut_due = cyc + 7;
-        cut_set = cyc;
+      if (cut_due < 0 && cut_run == 3) begin
+        cut_due = cut_from + 7;
+        cut_set = cut_from;
       end
       if (cut_due >= 0) begin
         if (!vif.mode_wr) begin
@@ -1569,10 +1571,11 @@ package pdc_sched_tb_pkg;
         state = cyc;
       end
 
-      // the stalled state, once the queues have shown it for four cycles
+      // the stalled state, once the queues have shown it for four cycles, unless the cut has
+      // already ended the batch
       wait_cycles(4);
-      sched_log::check(mode_seen && batch_own == 0 && rd[crit].vld && rd[crit].hit &&
-                       writes_all_held(),
+      sched_log::check(!mode_seen ||
+                       (batch_own == 0 && rd[crit].vld && rd[crit].hit && writes_all_held()),
                        $sformatf("%s: no write batch with every write behind the held row", name));
       start = mode_since;
 
@@ -1587,6 +1590,7 @@ package pdc_sched_tb_pkg;
       first = -1;
       ended = -1;
       n = 0;
+      if (!mode_seen) ended = mode_since;
       while (first < 0 && ended < 0 && n++ < 1000) begin
         wait_cycles(1);
         if (!mode_seen) ended = mode_since;
