@@ -992,6 +992,17 @@ reaches. Traffic is not stopped for these requests, so the urgent REFab closes t
 with a PREab and blocks every activation until it is sent. ``ch_refresh_room`` raises PHY
 updates and maintenance requests in that state, and each gets its room within 80 cycles.
 
+Where the room lies at the pull-in floor itself (``SEQ_DEBT`` = ``POSTPONE`` + ``PULLIN``, for
+example 51 + 22 = 73), only a REFab that lands in the first tick of a round leaves room, and
+between REFabs the floor holds every refresh. With no refresh wanted, the page unit would
+neither close nor block a bank, traffic would reopen the banks, and each REFab would wait for
+its PREab and land a tick or two late, which only keeps pace with the rate. While a hurried
+refresh is held by the floor and the round boundary is within the REFab lead, the refresh
+controller therefore raises ``ref_park``, and the page unit closes every bank and blocks
+activations as for an urgent REFab, so the REFab goes as the new round starts. The time to the
+boundary is the registered remainder of the tick plus the ticks left in the round, a cycle old.
+In ``top_probe_refresh`` seed 2 a PHY update then waits 388 cycles instead of 2,252.
+
 A power request is raised only while the scheduler is idle, and ``sched_idle`` leaves refresh
 urgency out. The request has to be raised to wait for its room, and that wait is what ends the
 urgency. Where REFpbs fall behind the rate and ``URGENT`` lies below the debt that a REFab

@@ -45,6 +45,7 @@ module pdc_refresh #(
   output reg  [`PDC_BANK_W-1:0]        ref_bank,
   output reg                           ref_pair,
   output reg                           ref_urgent,
+  output reg                           ref_park,
   output reg                           ref_positive,
   output reg                           ref_list_room,
 
@@ -699,6 +700,36 @@ module pdc_refresh #(
                        !ref_pb_issue && !ref_pb_done;
   wire ref_ab_mode   = !cfg_pb_en || ref_ab_hit || ref_catch_ab;
 
+  // parking ahead of a round boundary
+  // Where SEQ_DEBT lies within a round of POSTPONE + PULLIN, the pull-in floor holds every
+  // refresh of a hurried request until the next round boundary, and only a REFab that reaches
+  // the debt before the first tick of the new round leaves room. Traffic reopens the banks
+  // meanwhile, and a REFab that first waits for its PREab lands a tick or two late, which
+  // only keeps pace with the rate. So once the boundary is within the REFab lead (the wait
+  // above), we ask the scheduler to close every bank and block activations, and the REFab can
+  // go as the new round starts. The time to the boundary is registered, a cycle stale.
+  localparam integer EDGE_W = REMAIN_W + PDC_BANK_W;
+
+  localparam integer TICKS_W = INTERVAL_W + PDC_BANK_W;
+
+  wire [PDC_BANK_W-1:0]     ref_ticks_left = ref_phase_last - ref_phase_q;
+  wire [TICKS_W-1:0]        ref_edge_ticks = {{PDC_BANK_W{1'b0}}, ref_interval} *
+                                             {{INTERVAL_W{1'b0}}, ref_ticks_left};
+  wire signed [EDGE_W-1:0]  ref_edge_now   =
+    $signed({{PDC_BANK_W{ref_remain_q[REMAIN_W-1]}}, ref_remain_q}) +
+    $signed({{(EDGE_W-TICKS_W){1'b0}}, ref_edge_ticks});
+  wire signed [EDGE_W-1:0]  ref_edge_lead  =
+    $signed({{(EDGE_W-WAIT_W-FRAC_W){1'b0}}, ref_wait_q, {FRAC_W{1'b0}}});
+  reg                       ref_near_edge;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_near_edge <= 1'b0;
+    end else begin
+      ref_near_edge <= ref_edge_now <= ref_edge_lead;
+    end
+  end
+
   // The due flag is the urgency of the debt alone, without the hurry of a waiting request,
   // because the power manager reads it and a power request is one of those that wait.
   always @(posedge clk or negedge rst_n) begin
@@ -708,6 +739,7 @@ module pdc_refresh #(
       ref_bank     <= {PDC_BANK_W{1'b0}};
       ref_pair     <= 1'b0;
       ref_urgent   <= 1'b0;
+      ref_park     <= 1'b0;
       ref_positive <= 1'b0;
       ref_seq_ok   <= 1'b1;
       ref_due      <= 1'b0;
@@ -719,6 +751,7 @@ module pdc_refresh #(
       ref_bank     <= ref_hold ? ref_bank : ref_first(ref_choice);
       ref_pair     <= cfg_pair;
       ref_urgent   <= ref_running && (ref_at_urgent || ref_ab_hit || ref_hurried || ref_catch_ab);
+      ref_park     <= ref_running && ref_active && ref_hurried && !ref_pull_pb && ref_near_edge;
       ref_positive <= ref_debt != DEBT_ZERO;
       ref_seq_ok   <= !ref_running || !ref_no_room;
       ref_due      <= ref_running && (ref_at_urgent || ref_ab_hit);

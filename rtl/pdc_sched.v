@@ -301,6 +301,7 @@ module pdc_sched #(
   wire [PDC_BANK_W-1:0]       ref_bank;
   wire                        ref_pair;
   wire                        ref_urgent;
+  wire                        ref_park;
   wire                        ref_positive;
   wire signed [REF_DEBT_W-1:0] ref_debt;
   wire                        iss_ref_pb_done_s2;
@@ -343,6 +344,7 @@ module pdc_sched #(
     .ref_bank    (ref_bank),
     .ref_pair    (ref_pair),
     .ref_urgent  (ref_urgent),
+    .ref_park    (ref_park),
     .ref_positive(ref_positive),
     .ref_list_room(ref_list_room),
     .ref_seq_ok  (ref_seq_ok),
@@ -997,6 +999,7 @@ module pdc_sched #(
     .ref_bank          (ref_bank),
     .ref_pair          (ref_pair),
     .ref_urgent        (ref_urgent),
+    .ref_park          (ref_park),
     .ref_positive      (ref_positive),
     .sum_col_hit_s1    (sum_col_hit_s1),
     .sum_forced_s1     (sum_forced_s1),

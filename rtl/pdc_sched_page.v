@@ -27,6 +27,7 @@ module pdc_sched_page (
   input  wire [`PDC_BANK_W-1:0]                ref_bank,
   input  wire                                  ref_pair,
   input  wire                                  ref_urgent,
+  input  wire                                  ref_park,
   input  wire                                  ref_positive,
 
   // queue summaries and masks for the issue stage
@@ -128,7 +129,7 @@ module pdc_sched_page (
       page_closing_s1   = page_closing_s1 | (page_ref_hot_s1 & bt_open & ~page_protect_s1);
       page_act_block_s1 = page_ref_hot_s1;
     end
-    if (page_ab_urgent_s1) begin
+    if (page_ab_urgent_s1 || ref_park) begin
       page_closing_s1   = bt_open & ~page_protect_s1;
       page_act_block_s1 = {BANKS{1'b1}};
     end

@@ -19,7 +19,9 @@ module pdc_refresh_chk (
   input logic [16:0]        lead_wait,
   input logic [15:0]        lead_refi,
   input logic [4:0]         lead_step,
-  input logic [7:0]         lead_base
+  input logic [7:0]         lead_base,
+  input logic               ref_urgent,
+  input logic               ref_park
 );
 
   // A REFpb chosen under one PULLIN reaches the debt up to four cycles later, so a write that
@@ -98,6 +100,11 @@ module pdc_refresh_chk (
     !(ref_pb_done && ref_ab_done))
     else $error("REFpb and REFab in one cycle");
 
+  // parking is a stronger form of urgency
+  a_park_urgent: assert property (@(posedge clk) disable iff (!rst_n)
+    ref_park |-> ref_urgent)
+    else $error("banks parked for a refresh that is not urgent");
+
 endmodule
 
 bind pdc_refresh pdc_refresh_chk u_pdc_refresh_chk (
@@ -120,5 +127,7 @@ bind pdc_refresh pdc_refresh_chk u_pdc_refresh_chk (
   .lead_wait    (ref_lead_wait_q),
   .lead_refi    (ref_lead_refi_q),
   .lead_step    (ref_lead_step_q),
-  .lead_base    (ref_lead_base_q)
+  .lead_base    (ref_lead_base_q),
+  .ref_urgent   (ref_urgent),
+  .ref_park     (ref_park)
 );

@@ -192,9 +192,6 @@ by their pins, which leaves pdc_sched_issue at 8.2% utilization.
 
 ## Known issues
 
-- `top_probe_refresh` fails at seed 2: a PHY update requested with the debt 13 below zero, inside
-  its room, is acknowledged after 2,252 cycles against the test's bound of 1,836, while 47 REFabs
-  go. It fails since column candidates rank by age. The cause was not traced.
 - The scheduler breaks the age cap in the small formal task (`cap_small`, CAP 97): a promoted
   write queued at step 5 is still waiting at step 102 while ten younger entries go. A write batch
   ends at the low watermark with that write as the last one left, a younger promoted write that
@@ -238,10 +235,13 @@ by their pins, which leaves pdc_sched_issue at 8.2% utilization.
   and a rate that per-bank refresh cannot follow, the debt still overflows, which the write
   checks accept.
 - The specification gives no time bound for a request that waits for refresh room. Near
-  `SEQ_DEBT` = `POSTPONE` + `PULLIN` the wait can reach one refresh round (a PHY update waited
-  1,633 cycles in `top_probe_refresh` seed 5). With pair refresh at MR4 code 1, `POSTPONE` 51,
-  `PULLIN` 22 and `SEQ_DEBT` 73 the room takes about 3,000 cycles, so a PHY update there would
-  wait that long (found by tracing, no test raises one in that window).
+  `SEQ_DEBT` = `POSTPONE` + `PULLIN` the wait can reach one refresh round. In
+  `top_probe_refresh` seed 5 a PHY update waits 4,271 cycles against the test's bound of 4,631
+  while 20 REFabs and 105 REFpbs go; without the parking of banks ahead of a round boundary
+  (`ref_park`) it waited 1,634 cycles, and seed 2 then missed its bound. The cause of the longer
+  wait at seed 5 was not traced. With pair refresh at MR4 code 1, `POSTPONE` 51, `PULLIN` 22 and
+  `SEQ_DEBT` 73 the room takes about 3,000 cycles, so a PHY update there would wait that long
+  (found by tracing, no test raises one in that window).
 - An MR4 read is granted without refresh room at any debt. Above `POSTPONE` it delays the
   catch-up by the read, which no test aims at.
 - The device model's checks of TRC, TRPPB and TRFCPB before a REFAB or REFPB have never been
