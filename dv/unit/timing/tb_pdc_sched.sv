@@ -1639,6 +1639,108 @@ package pdc_sched_tb_pkg;
       alloc_on = 0;
     endtask
 
+    // Age cap against younger hits, the pattern of the small cap proof. Batches end after one
+    // column, WR_HI is 3 and WR_LO 1, and every entry is promoted at an age of 5. A victim
+    // goes to row 0 of bank 0, and two younger reads and two younger writes to row 1 of that
+    // bank are kept queued. Those of the victim's direction hit row 1 and hold its close, and
+    // those of the other direction open row 1 again once the victim's row is open. The victim
+    // is a write in even rounds and a read in odd ones. Every entry of the case must go within
+    // CAP, which we take from the LEAD rule of the specification for five entries.
+    task run_cap_fault();
+      logic [`PDC_CFG_W-1:0] c;
+      int     cost;
+      int     lead;
+      int     cap;
+      int     line;
+      int     victim;
+      int     feed_rd;
+      int     feed_wr;
+      int     n;
+      bit     victim_wr;
+      string  kind;
+      bit     over_rd[48];
+      bit     over_wr[32];
+      longint went;
+
+      alloc_pause = 1;
+      prom_age = 4;
+      policy = 0;
+      c = vif.cfg;
+      c[PDC_CFG_SCHED_WM_WR_HI_MSB:PDC_CFG_SCHED_WM_WR_HI_LSB] = 6'd3;
+      c[PDC_CFG_SCHED_WM_WR_LO_MSB:PDC_CFG_SCHED_WM_WR_LO_LSB] = 6'd1;
+      c[PDC_CFG_SCHED_WM_RD_BATCH_MSB:PDC_CFG_SCHED_WM_RD_BATCH_LSB] = 6'd1;
+      c[PDC_CFG_SCHED_WM_WR_BATCH_MSB:PDC_CFG_SCHED_WM_WR_BATCH_LSB] = 6'd1;
+      c[PDC_CFG_SCHED_WM2_EARLY_READS_MSB:PDC_CFG_SCHED_WM2_EARLY_READS_LSB] = 6'd0;
+      c[PDC_CFG_SCHED_WM2_REARM_READS_MSB:PDC_CFG_SCHED_WM2_REARM_READS_LSB] = 6'd0;
+      c[PDC_CFG_SCHED_PAGE_POLICY_MSB:PDC_CFG_SCHED_PAGE_POLICY_LSB] = 2'd0;
+      vif.cfg = c;
+
+      // LEAD = R + W + Q * C with S = 0, d = 0 and Q = 5, promoted at an age of 5
+      cost = (max3(timing.trc, timing.trcd + timing.tccdl + timing.trtp + timing.trppb,
+                   timing.trcd + ((timing.tccdl > timing.tccdmw) ? timing.tccdl : timing.tccdmw) +
+                   timing.twrpre + timing.trppb) + 1) / 2 +
+             9 + 2 + (((timing.trtw > timing.twtrl) ? timing.trtw : timing.twtrl) + 1) / 2 + 4;
+      lead = (timing.trfcab + 1) / 2 + (timing.trpab + 1) / 2 + 8 + (timing.twcks + 1) / 2 +
+             5 * cost;
+      cap = prom_age + 1 + lead;
+      $display("cap case: C %0d, LEAD %0d, CAP %0d", cost, lead, cap);
+      for (int i = 0; i < 48; i++) over_rd[i] = 0;
+      for (int i = 0; i < 32; i++) over_wr[i] = 0;
+      wait_cycles(20);
+
+      line = 0;
+      for (int round = 0; round < 8; round++) begin
+        victim_wr = (round % 2 == 0);
+        kind = victim_wr ? "write" : "read";
+        if (victim_wr) begin
+          victim = free_write();
+          put_write(0, 0, 31);
+        end else begin
+          victim = free_read();
+          put_read(victim, 0, 0, 31, 1);
+        end
+        went = -1;
+        n = 0;
+        while (went < 0 && n++ < 2 * cap) begin
+          feed_rd = 0;
+          feed_wr = 0;
+          foreach (rd[r]) if (rd[r].vld && !(!victim_wr && r == victim)) feed_rd++;
+          foreach (wr[w]) if (wr[w].vld && !(victim_wr && w == victim)) feed_wr++;
+          if (feed_wr < 2) put_write(0, 1, line++ % 30);
+          if (feed_rd < 2) put_read(free_read(), 0, 1, line++ % 30, 3);
+          wait_cycles(1);
+          if (victim_wr ? !wr[victim].vld : !rd[victim].vld) went = cyc;
+
+          // the cap, from the ages of the bench's own entries
+          foreach (rd[r]) begin
+            if (rd[r].vld && !over_rd[r] && cyc - rd[r].born > cap) begin
+              over_rd[r] = 1;
+              sched_log::check(0, $sformatf("cap case: read %0d (bank %0d row %0d) waited past %0d",
+                                            r, rd[r].bank, rd[r].row, cap));
+            end
+          end
+          foreach (wr[w]) begin
+            if (wr[w].vld && !over_wr[w] && cyc - wr[w].born > cap) begin
+              over_wr[w] = 1;
+              sched_log::check(0, $sformatf("cap case: write %0d (bank %0d row %0d) waited past %0d",
+                                            w, wr[w].bank, wr[w].row, cap));
+            end
+          end
+        end
+        $display("cap case round %0d: %s victim sent after %0d cycles", round, kind, n);
+        sched_log::check(went >= 0, $sformatf("cap case round %0d: %s victim not sent", round,
+                                              kind));
+        if (went < 0) break;
+      end
+      wait_empty(4 * cap, "cap case");
+      alloc_on = 0;
+    endtask
+
+    function int max3(int a, int b, int x);
+      int m = (a > b) ? a : b;
+      return (m > x) ? m : x;
+    endfunction
+
     function bit queues_empty();
       for (int i = 0; i < 48; i++) if (rd[i].vld) return 0;
       for (int i = 0; i < 32; i++) if (wr[i].vld) return 0;
@@ -1827,6 +1929,7 @@ package pdc_sched_tb_pkg;
           if (test == "drop") run_drop();
           if (test == "col_age") run_col_age();
           if (test == "crit_batch") run_crit_batch();
+          if (test == "cap_fault") run_cap_fault();
           if (test == "timing_load") run_timing_loads();
         end
         begin
@@ -2059,7 +2162,7 @@ module tb_pdc_sched;
     void'($urandom(seed));
     if (!(test inside {"random", "stream", "seq", "reset_pin", "allbank", "ref_rate", "act_stream",
                        "turn_rows", "second_col", "drop", "no_pre", "autopre", "agecap_stream",
-                       "early_wr", "timing_load", "col_age", "crit_batch"}) &&
+                       "early_wr", "timing_load", "col_age", "crit_batch", "cap_fault"}) &&
         !is_tccdl_test(test)) begin
       $display("unknown test %s", test);
       $display("TEST FAILED");

@@ -196,7 +196,11 @@ by their pins, which leaves pdc_sched_issue at 8.2% utilization.
   write queued at step 5 is still waiting at step 102 while ten younger entries go. A write batch
   ends at the low watermark with that write as the last one left, a younger promoted write that
   hits an open row keeps the forced close from the older write's row, and in a read batch a
-  promoted read miss closes that row. No simulation test has shown it. Which rule must give way
+  promoted read miss closes that row. The scheduler bench's `sched_cap_fault` replays the
+  pattern with batches of one column, and a write waits past the cap that it takes from the
+  LEAD rule (439 cycles at seed 1, 337 at seed 2); it is in the test list as known. A candidate
+  rule that serves the oldest promoted miss of each queue first passes that test and the
+  scheduler tests but was not proved and is not in this release. Which rule must give way
   is not decided, and the proof results other than `cap_small`, `count_small` and `count` are
   from runs before the harness raised its init-done flag in step 1.
 - A port takes no W beat before its AW, so `top_lp_arrival` offers W beats first but exercises
