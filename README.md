@@ -109,7 +109,7 @@ RTL of this release unless the row names an earlier commit.
 | The same with the AxQOS and locks of the other tests | at least 90% | 98.9, 97.3, 98.5, 98.0, 98.9, 99.1, 99.0, 97.4% at seeds 1 to 8 | `make perf` |
 | The same at two fixed start sets, AxQOS drawn per burst, one lock in 20 | at least 90% | set 1: 99.0, 99.1, 97.7, 99.1, 97.8, 99.0, 99.0, 99.1%; set 2: 99.2, 99.0, 94.2, 98.9, 98.9, 98.2, 99.3, 99.1% at seeds 1 to 8 | `make perf` |
 | Random 64-byte, two reads per write, utilization | at least 65% | 48.9, 48.0, 48.0% at seeds 1 to 3 (missed; idealized 66.3%) | `make perf` |
-| Display worst read latency, three ports saturating | at most 400 cycles | 298, 271, 309, 305, 346, 291, 288, 376, 339, 320, 294, 292, 295, 295, 312, 374, 333, 293, 270, 316, 347, 369, 349, 336 cycles at seeds 1 to 24 | `make perf` |
+| Display worst read latency, three ports saturating | at most 400 cycles | 298, 271, 309, 305, 346, 291, 294, 376, 339, 320, 294, 292, 295, 295, 312, 374, 333, 293, 270, 316, 347, 369, 310, 336 cycles at seeds 1 to 24 | `make perf` |
 | Switch with full queues, request to first command (0 to 1, 1 to 2, 2 to 0) | at most 1,200 cycles | 95, 53, 49 cycles at seed 1; 95, 66, 45 at seed 3 | `make test TESTS=top_lp_switch_full` |
 | Switch with refresh postponed to its limit and writes above the high watermark | at most 1,200 cycles | 62, 54, 78 cycles at seed 1; 61, 121, 74 at seed 3 | `make test TESTS=top_lp_switch_postponed` |
 | Display read to a bank streamed by another port | at most 400 cycles | 205 cycles at seeds 1 and 3 | `make test TESTS=top_display_stream` |
@@ -129,13 +129,13 @@ RTL of this release unless the row names an earlier commit.
 | Scheduler alone on ASAP7, setup at WC before placement, RTL of commit 303ad95 | 468.75 MHz (2.133 ns) | +9.2 ps (port path from `wrq_gmask` to `sch_rd_issue`, 19 levels), no failing endpoint of 10,219; paths from `rdq_gmask` into the grant +107.9 ps at 30 levels, register paths +632.8 ps at up to 29 levels; hold at BC +28.8 ps | `make synth sta DESIGN_NAME=pdc_sched FLOW_VARIANT=pdc_sched` |
 | Admission alone on ASAP7, setup at WC before placement | 468.75 MHz (2.133 ns) | +246.0 ps, no failing endpoint (32,464 cells); hold at BC +37.0 ps | `make synth sta DESIGN_NAME=pdc_admit FLOW_VARIANT=pdc_admit` |
 | Bank and timing engine alone on ASAP7, setup at WC before placement | 468.75 MHz (2.133 ns) | +897.5 ps, no failing endpoint (40,756 cells); hold at BC +34.1 ps; recovery +1,500.3 ps and removal +78.4 ps | `make synth sta DESIGN_NAME=pdc_bank_timing FLOW_VARIANT=pdc_bank_timing` |
-| Whole pdc_top before placement, RTL of commit 7af48b4 | 468.75 MHz | setup +618.2 ps at WC, no failing endpoint of 134,664 (871,415 cells, worst path 30 levels into the write column grant); clk and pclk crossing +1,123.0 ps under its bound of one clk period; removal +76.3 ps at BC; hold -1.7 ps at BC on 128 write-buffer macro pins; recovery not meaningful before the reset nets are buffered | `make synth sta` |
-| Layout of single units, after routing | no negative slack at WC and BC, every net routed, no DRC violation | nineteen units pass, sixteen of them with timed reset release and pdc_addr_map without registers, table below | `make pnr UNIT=<unit>` |
+| Whole pdc_top before placement, RTL of commit 375b177 (this release before the stall exception of the critical cut and the bank parking for refresh) | 468.75 MHz | setup +449.0 ps at WC, no failing endpoint of 141,340 (921,688 cells, worst path 21 levels inside pdc_wr_buf); clk and pclk crossing +1,091.1 ps under its bound of one clk period; removal +76.3 ps at BC; hold -1.7 ps at BC on 128 write-buffer macro pins; recovery not meaningful before the reset nets are buffered | `make synth sta` |
+| Layout of single units, after routing | no negative slack at WC and BC, every net routed, no DRC violation | twenty units pass, seventeen of them with timed reset release and pdc_addr_map without registers, table below | `make pnr UNIT=<unit>` |
 | Gate-level reset from X, whole pdc_top netlist of commit 7af48b4 | every control output known | pass | `make gate-reset` |
 | top_smoke on the whole pdc_top netlist of commit 7af48b4 | pass | pass at seed 1 (2,270 checks, 0 errors), 28 min from netlist to result | `make gate-smoke` |
-| Gate-level reset from X, routed netlists of this release | every control output known | 16 of 16 units (pdc_admit, pdc_apb_cdc, pdc_power, pdc_refresh, pdc_sched_issue, pdc_dfi_if, pdc_chan_arb, pdc_sched_phase, pdc_sched_grant, pdc_sched_page, pdc_qos, pdc_freq_chg, pdc_maint, pdc_wr_buf, pdc_port_rd, pdc_port_wr), each output known for 200 cycles | `make gate-reset GATE_UNIT=<unit> GATE_STAGE=final` |
+| Gate-level reset from X, routed netlists of this release | every control output known | 17 of 17 units (pdc_admit, pdc_apb_cdc, pdc_power, pdc_refresh, pdc_sched_issue, pdc_sched_mode, pdc_dfi_if, pdc_chan_arb, pdc_sched_phase, pdc_sched_grant, pdc_sched_page, pdc_qos, pdc_freq_chg, pdc_maint, pdc_wr_buf, pdc_port_rd, pdc_port_wr), each output known for 200 cycles | `make gate-reset GATE_UNIT=<unit> GATE_STAGE=final` |
 | Gate-level reset from X, unit netlists of the previous release | every control output known | 10 of 10 units | `make gate-reset-units` |
-| top_smoke with one routed netlist of this release in pdc_top | pass | 15 units pass at seed 1 (2,230 to 2,270 checks, 0 errors each), the twelve above with pdc_admit, pdc_wr_buf and pdc_port_wr; pdc_port_rd cannot run, because its fourth instance has other parameters than the netlist; on the same models top_ref_urgent_open (pdc_refresh), top_perf_display (pdc_qos, 363 cycles as on the RTL of commit 4108ae5) and top_freq (pdc_freq_chg) pass | `make gate-smoke GATE_UNIT=<unit> GATE_STAGE=final` |
+| top_smoke with one routed netlist of this release in pdc_top | pass | 16 units pass at seed 1 (2,230 to 2,270 checks, 0 errors each), the thirteen above with pdc_admit, pdc_wr_buf and pdc_port_wr; pdc_port_rd cannot run, because its fourth instance has other parameters than the netlist; on the same models top_ref_urgent_open (pdc_refresh), top_perf_display (pdc_qos, 363 cycles as on the RTL of commit 4108ae5) and top_freq (pdc_freq_chg) pass | `make gate-smoke GATE_UNIT=<unit> GATE_STAGE=final` |
 | top_smoke with one unit's netlist in pdc_top, previous release | pass | 9 of 9 units | `make gate-smoke GATE_UNIT=<unit>` |
 
 The performance rows were run under these conditions. Every AXI burst is INCR with 32-byte
@@ -180,15 +180,17 @@ is marked "not timed" was laid out while the reset ports were still a false path
 | pdc_admit | 35,157 | 5,123 | 34.0% | +49.3 | +33.0 | +1,143.8 and +115.9 | 37,696 of 37,696 | 0 | this release |
 | pdc_regs | 34,465 | 4,261 | 43.1% | +126.7 | +30.6 | not timed | 34,425 of 34,425 | 0 | previous release |
 | pdc_maint, with its periodic unit | 4,901 | 586 | 25.7% | +518.3 | +32.0 | +997.2 and +109.8 | 5,171 of 5,171 | 0 | this release |
-| pdc_refresh | 5,975 | 723 | 39.6% | +242.1 | +33.1 | +1,069.8 and +97.2 | 6,162 of 6,162 | 0 | this release |
+| pdc_refresh | 5,975 | 723 | 39.6% | +242.1 | +33.1 | +1,069.8 and +97.2 | 6,162 of 6,162 | 0 | this release before `ref_park` |
 | pdc_sched_issue | 6,875 | 632 | 8.2% | +6.5 | +38.0 | +1,370.9 and +111.3 | 9,891 of 9,891 | 0 | this release |
+| pdc_sched_mode | 728 | 73 | 4.0% | +309.3 | +48.4 | +1,364.0 and +105.3 | 897 of 897 | 0 | this release |
 | pdc_sched_grant | 2,508 | 289 | 53.4% | +221.5 | +40.8 | +1,162.8 and +97.7 | 2,874 of 2,874 | 0 | this release |
-| pdc_sched_page | 7,941 | 992 | 41.9% | +197.3 | +44.1 | +1,020.5 and +101.6 | 8,089 of 8,089 | 0 | this release |
+| pdc_sched_page | 7,941 | 992 | 41.9% | +197.3 | +44.1 | +1,020.5 and +101.6 | 8,089 of 8,089 | 0 | this release before `ref_park` |
 | pdc_sched_phase | 1,339 | 155 | 45.3% | +254.8 | +39.9 | +1,299.3 and +104.6 | 1,466 of 1,466 | 0 | this release |
 
 pdc_addr_map has no clock, so it is timed against a virtual clock. Its die and those of
-pdc_freq_chg, pdc_qos, pdc_power, pdc_refresh, pdc_maint, pdc_sched_issue and pdc_admit are sized
-by their pins, which leaves pdc_sched_issue at 8.2% utilization.
+pdc_freq_chg, pdc_qos, pdc_power, pdc_refresh, pdc_maint, pdc_sched_issue, pdc_sched_mode and
+pdc_admit are sized by their pins, which leaves pdc_sched_issue at 8.2% and pdc_sched_mode at 4.0%
+utilization.
 
 ## Known issues
 
@@ -279,15 +281,15 @@ by their pins, which leaves pdc_sched_issue at 8.2% utilization.
 - pdc_rd_return has no layout after two attempts on the previous release (best figure 6,322
   violations left in detailed routing), and pdc_bank_timing none after two attempts (the second,
   on this release's RTL, was stopped after 90 minutes of detailed routing at 80% of the first
-  pass with 8,273 violations; before placement it meets setup by +897.5 ps). The first attempt
-  at pdc_sched_summary (22,713 cells) was stopped in detailed routing with 19,279 violations at
-  70% of the first pass after 27 minutes. pdc_rd_queue, the pick, mode and summary units of
-  the scheduler, and the units marked "previous release" have no layout of this release's RTL,
-  and the units marked "not timed" were laid out before reset release was timed, so release 1.0
-  is not declared. The pick unit registers a second beats matrix for the column ranking (48 by
-  48 and 32 by 32 bits) and has not been synthesized since, and the whole pdc_top was last
-  synthesized at commit 7af48b4. Recovery of the whole pdc_top
-  before placement is not meaningful, because the reset nets are not yet buffered.
+  pass with 8,273 violations; before placement it meets setup by +897.5 ps). pdc_sched_summary
+  has none after two attempts: in the second, at 25% utilization (22,713 cells), global routing
+  has no overflow and +201.4 ps of worst slack, but detailed routing still had 13,270 violations
+  after its second optimization pass, 1 h 48 min into the run, and was stopped. pdc_rd_queue,
+  pdc_sched_pick and the units marked "previous release" have no layout of this release's RTL,
+  pdc_refresh and pdc_sched_page were laid out before the bank parking (`ref_park`), and the units
+  marked "not timed" were laid out before reset release was timed, so release 1.0 is not
+  declared. The whole pdc_top was last synthesized at commit 375b177. Recovery of the whole
+  pdc_top before placement is not meaningful, because the reset nets are not yet buffered.
 - At gate level the top bench leaves out its covergroups and drop count, so `top_regs_drop` and
   the `top_cov_` tests run on the RTL only.
 - The cover point of DSX in phase 1 is listed in `dv/coverage_known.tsv` as unreachable with its
