@@ -436,7 +436,11 @@ keeps its row against the forced close of an older promoted miss, and a write hi
 its row open in a read batch. Every entry is promoted a cycle after it is queued, so the entries
 that arrive after write 0 compete with it on equal terms, and ten of them go first where the
 LEAD rule allows for Q = 4. The cap of the specification is broken for a legal configuration
-and legal traffic, which makes this an open design fault. The wait count of 96 that
+and legal traffic, which makes this an open design fault. The scheduler bench replays the
+pattern in ``sched_cap_fault``, with batches of one column, every entry promoted at an age of 5
+and two younger reads and two younger writes kept queued to another row of the victim's bank,
+and a write waits past the cap of the LEAD rule for five entries (439 cycles at seed 1, 337 at
+seed 2). The test is in the list as known. The wait count of 96 that
 ``reach_small`` asks for is shown by this counterexample at step 101. The cover run itself
 checks one step in about three minutes near step 80, and it was stopped after step 83, short of
 step 101, the first at which a wait of 96 can appear.
