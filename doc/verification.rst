@@ -626,7 +626,9 @@ start within ``SEQ_DEBT`` urgent REFpbs plus those due meanwhile, pay at most ``
 refreshes, and take a REFab wherever one fits, and each channel must meet the wait at least six
 times (five in ``top_soak_seq_debt``). At seeds 1 to 3 of the test list, 6 to 19 requests per
 channel met the wait, the longest wait was 382 cycles, and a bound of 2,393 to 3,475 cycles was
-never approached. Seeds 4 to 10 of the new tests have not been run.
+never approached. At seeds 4 to 10 (``make soak`` list, run for these two tests only), all 14
+runs passed, with 8 to 24 waits per channel and a longest wait of 710 cycles against a bound of
+2,393 (``top_soak_seq_debt`` seed 8).
 
 ``top_soak_phyupd_wake`` raises a PHY update at six wakes from power-down with refresh near its
 urgent level at MR4 code 3 in pair mode, where refresh room for the update is slowest to come.

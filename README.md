@@ -116,7 +116,7 @@ RTL of this release unless the row names an earlier commit.
 | Scattered row misses on one channel, closed policy | every ACT1 at the tRRD and tFAW limit | all 1,768 checked ACT1s at seeds 1 and 2, no PREPB | `make test TESTS=ch_act_cadence` |
 | Linear row hits over two bank groups, one channel | one column command per cycle | 99.4% | `make test TESTS=ch_linear_util` |
 | Masked-write pairs among full writes, one channel | one column command per cycle | 1.000 | `make test TESTS=ch_mwr_rate` |
-| Soak runs with switches, power states, refresh, maintenance and resets | every run passes | 100 of 100 runs (ten tests at seeds 1 to 10) at commit 29798da, before the MR4 read grant, worst switch 1,437 cycles in `top_soak_power` within its deep-sleep exit allowance; the soak rows of the test list (seeds 1 to 3 of three tests, 1 or 2 of the others) on the final RTL | `make soak` |
+| Soak runs with switches, power states, refresh, maintenance and resets | every run passes | 100 of 100 runs (ten tests at seeds 1 to 10) at commit 29798da, before the MR4 read grant, worst switch 1,437 cycles in `top_soak_power` within its deep-sleep exit allowance; the soak rows of the test list (seeds 1 to 3 of five tests, 1 of the others) and `top_soak_seq_room` and `top_soak_seq_debt` at seeds 4 to 10 (14 of 14, longest wait for room 710 cycles against 2,393) on the final RTL | `make soak` |
 | Line and branch coverage, design and each unit | at least 90% | design 99.6% of lines, 99.2% of branches; lowest unit pdc_dfi_if at 95.0% of lines, pdc_power at 95.6% of branches | `make coverage` |
 | Cover points | every point hit | 89 of 89 | `make coverage` |
 | Mutants | none survives, at most two waived | 32 of 35 killed, 2 waived as equivalent, 1 survivor listed as known (m033) | `make mutants` |
@@ -269,8 +269,7 @@ utilization.
 - `top_fwd_isolation` needs write watermarks of 31 and 28 to keep enough writes queued.
 - `SCHED_DROP` saturation at 0xFFFF is not reached by any test, and `top_regs_drop` checks the
   count, not whether each drop was right.
-- `top_soak_seq_room` and `top_soak_seq_debt` were run at seeds 1 to 3 only since they were made
-  to reach the wait for sequence room. `top_soak_power` gives a switch no deep-sleep
+- `top_soak_power` gives a switch no deep-sleep
   allowance once the device has left deep sleep, although the exit may still run (a switch of
   1,126 cycles right after a deep-sleep step at seed 6).
 - The soak tests write no field that the specification forbids under traffic, and never write
