@@ -84,13 +84,13 @@ make lint test elab coverage formal mutants
 | gate-reset, gate-reset-units, gate-smoke | a netlist started from X in Icarus, and top_smoke with the whole netlist or one unit's netlist in pdc_top (`GATE_UNIT=u`) (outside CI) |
 
 `.ci/run` installs what it needs and runs lint with elab and formal beside it, then test (formal
-still running beside it), coverage and mutants, and prints the time of each. On a tree of this release
-that differs from the final one only in the scheduler-bench rows, the m033 note and the README,
-a run from a clean clone with an empty HOME on an 8-core machine with 24 GiB, with one layout
-and other builds beside it, took 71 s for lint, 113 s for elab, 1,219 s for test (470 passed, 14
-known), 1,553 s for formal, 1,605 s for coverage (99.6% of lines, 99.2% of branches, 88 of 89
-points with the DSX phase 1 point listed) and 139 s for mutants (32 killed, m033 survived before
-its note), 3,299 s in all. A 2-core machine was not measured.
+still running beside it), coverage and mutants, and prints the time of each. On a tree of this
+release that differs from the final one only in the `sched_cap_fault` rows and the documents, a
+run from a clean clone with an empty HOME on an 8-core machine with 24 GiB, with two layouts and
+other builds beside it, took 29 s for lint, 49 s for elab, 1,311 s for test (487 passed, 9
+known), 1,857 s for formal, 1,448 s for coverage (99.6% of lines, 99.2% of branches, 88 of 89
+points with the DSX phase 1 point listed) and 179 s for mutants (35 killed, 2 waived, m033
+known), 3,489 s in all. A 2-core machine was not measured.
 Benches are built without Verilator's data-flow optimizer (`-fno-dfg`), which folded the
 scheduler's reductions into expressions that took g++ 11 GiB for one file.
 
@@ -119,7 +119,7 @@ RTL of this release unless the row names an earlier commit.
 | Soak runs with switches, power states, refresh, maintenance and resets | every run passes | 100 of 100 runs (ten tests at seeds 1 to 10) at commit 29798da, before the MR4 read grant, worst switch 1,437 cycles in `top_soak_power` within its deep-sleep exit allowance; the soak rows of the test list (seeds 1 to 3 of five tests, 1 of the others) and `top_soak_seq_room` and `top_soak_seq_debt` at seeds 4 to 10 (14 of 14, longest wait for room 710 cycles against 2,393) on the final RTL | `make soak` |
 | Line and branch coverage, design and each unit | at least 90% | design 99.6% of lines, 99.2% of branches; lowest unit pdc_dfi_if at 95.0% of lines, pdc_power at 95.6% of branches | `make coverage` |
 | Cover points | every point hit | 89 of 89 | `make coverage` |
-| Mutants | none survives, at most two waived | 32 of 35 killed, 2 waived as equivalent, 1 survivor listed as known (m033) | `make mutants` |
+| Mutants | none survives, at most two waived | 35 of 38 killed, 2 waived as equivalent, 1 survivor listed as known (m033) | `make mutants` |
 | Same-address ordering, line entries with masks, four read and four write entries | proved | unbounded | `make formal` |
 | Timing engine, a held command legal again within its bound from the timing set, every bank and the channel | proved | unbounded, at the three test timing sets and at any fields up to 7 nCK | `make formal` |
 | Promotion, every entry promoted exactly at `CAP - LEAD`, at most 3 of its own queue and 4 of the other ahead | proved | unbounded, four read and four write entries | `make formal` |
@@ -180,7 +180,7 @@ is marked "not timed" was laid out while the reset ports were still a false path
 | pdc_admit | 35,157 | 5,123 | 34.0% | +49.3 | +33.0 | +1,143.8 and +115.9 | 37,696 of 37,696 | 0 | this release |
 | pdc_regs | 34,465 | 4,261 | 43.1% | +126.7 | +30.6 | not timed | 34,425 of 34,425 | 0 | previous release |
 | pdc_maint, with its periodic unit | 4,901 | 586 | 25.7% | +518.3 | +32.0 | +997.2 and +109.8 | 5,171 of 5,171 | 0 | this release |
-| pdc_refresh | 5,975 | 723 | 39.6% | +242.1 | +33.1 | +1,069.8 and +97.2 | 6,162 of 6,162 | 0 | this release before `ref_park` |
+| pdc_refresh | 6,652 | 805 | 44.1% | +79.5 | +36.7 | +1,036.7 and +98.3 | 6,839 of 6,839 | 0 | this release |
 | pdc_sched_issue | 6,875 | 632 | 8.2% | +6.5 | +38.0 | +1,370.9 and +111.3 | 9,891 of 9,891 | 0 | this release |
 | pdc_sched_mode | 728 | 73 | 4.0% | +309.3 | +48.4 | +1,364.0 and +105.3 | 897 of 897 | 0 | this release |
 | pdc_sched_grant | 2,508 | 289 | 53.4% | +221.5 | +40.8 | +1,162.8 and +97.7 | 2,874 of 2,874 | 0 | this release |
@@ -285,7 +285,7 @@ utilization.
   has no overflow and +201.4 ps of worst slack, but detailed routing still had 13,270 violations
   after its second optimization pass, 1 h 48 min into the run, and was stopped. pdc_rd_queue,
   pdc_sched_pick and the units marked "previous release" have no layout of this release's RTL,
-  pdc_refresh and pdc_sched_page were laid out before the bank parking (`ref_park`), and the units
+  pdc_sched_page was laid out before the bank parking (`ref_park`), and the units
   marked "not timed" were laid out before reset release was timed, so release 1.0 is not
   declared. The whole pdc_top was last synthesized at commit 375b177. Recovery of the whole
   pdc_top before placement is not meaningful, because the reset nets are not yet buffered.
