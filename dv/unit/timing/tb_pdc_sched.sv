@@ -1383,6 +1383,35 @@ package pdc_sched_tb_pkg;
       cases_run++;
     endtask
 
+    // Reads to open rows keep a read batch going past its minimum.
+    task read_batch_past_minimum(string name);
+      int n = 0;
+      while ((mode_seen || batch_own < 20) && n++ < 600) begin
+        top_up_reads();
+        wait_cycles(1);
+      end
+      sched_log::check(!mode_seen && batch_own >= 20,
+                       $sformatf("%s: read batch at %0d reads", name, batch_own));
+    endtask
+
+    // A critical read to bank 0 is activated in the read batch, and four cycles pass after its
+    // hit shows, so that the registered hold has seen it.
+    task open_critical(string name, int row, output int crit);
+      int n = 0;
+      crit = free_read();
+      put_read(crit, 0, row, 9, 1, 1);
+      while (!rd[crit].hit && n++ < 200) begin
+        top_up_reads();
+        wait_cycles(1);
+      end
+      repeat (4) begin
+        top_up_reads();
+        wait_cycles(1);
+      end
+      sched_log::check(rd[crit].vld && rd[crit].hit && !mode_seen,
+                       $sformatf("%s: critical read gone or batch ended before the trigger", name));
+    endtask
+
     // Read batch hold. Reads to open rows keep a read batch going past its minimum while
     // writes wait below the watermark, and a critical read to another row of bank 0 is
     // activated. Four cycles after its hit shows, so that the registered hold has seen it,
@@ -1399,32 +1428,14 @@ package pdc_sched_tb_pkg;
       longint went;
       longint ended;
       name = (kind == 0) ? "watermark case" : (kind == 1) ? "flush case" : "promoted write case";
-      n = 0;
-      while ((mode_seen || batch_own < 20) && n++ < 600) begin
-        top_up_reads();
-        wait_cycles(1);
-      end
-      sched_log::check(!mode_seen && batch_own >= 20,
-                       $sformatf("%s: read batch at %0d reads", name, batch_own));
+      read_batch_past_minimum(name);
       for (int i = 0; i < ((kind == 0) ? cfg_hi - 1 : cfg_lo); i++) put_write(12, 3, i);
       repeat (4) begin
         top_up_reads();
         wait_cycles(1);
       end
       sched_log::check(!mode_seen, $sformatf("%s: write batch below the watermark", name));
-      crit = free_read();
-      put_read(crit, 0, miss_row(), 9, 1, 1);
-      n = 0;
-      while (!rd[crit].hit && n++ < 200) begin
-        top_up_reads();
-        wait_cycles(1);
-      end
-      repeat (4) begin
-        top_up_reads();
-        wait_cycles(1);
-      end
-      sched_log::check(rd[crit].vld && rd[crit].hit && !mode_seen,
-                       $sformatf("%s: critical read gone or batch ended before the trigger", name));
+      open_critical(name, miss_row(), crit);
       if (kind == 2) put_write(12, 3, 30, 0, prom_age + 2);
       else put_write(12, 3, 30, kind == 1);
       trigger = cyc;
@@ -1523,31 +1534,11 @@ package pdc_sched_tb_pkg;
       name = (kind == 0) ? "stalled watermark case" :
              (kind == 1) ? "stalled flush case" : "stalled promoted write case";
 
-      // read batch past its minimum
-      n = 0;
-      while ((mode_seen || batch_own < 20) && n++ < 600) begin
-        top_up_reads();
-        wait_cycles(1);
-      end
-      sched_log::check(!mode_seen && batch_own >= 20,
-                       $sformatf("%s: read batch at %0d reads", name, batch_own));
+      read_batch_past_minimum(name);
       row = miss_row();
 
       if (kind == 2) begin
-        crit = free_read();
-        put_read(crit, 0, row, 9, 1, 1);
-        n = 0;
-        while (!rd[crit].hit && n++ < 200) begin
-          top_up_reads();
-          wait_cycles(1);
-        end
-        repeat (4) begin
-          top_up_reads();
-          wait_cycles(1);
-        end
-        sched_log::check(rd[crit].vld && rd[crit].hit && !mode_seen,
-                         $sformatf("%s: critical read gone or batch ended before the trigger",
-                                   name));
+        open_critical(name, row, crit);
         put_write(0, row + 1, 30, 0, prom_age + 2);
         n = 0;
         while (!mode_seen && n++ < 20) wait_cycles(1);
