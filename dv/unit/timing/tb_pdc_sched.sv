@@ -1703,20 +1703,8 @@ package pdc_sched_tb_pkg;
           if (victim_wr ? !wr[victim].vld : !rd[victim].vld) went = cyc;
 
           // the cap, from the ages of the bench's own entries
-          foreach (rd[r]) begin
-            if (rd[r].vld && !over_rd[r] && cyc - rd[r].born > cap) begin
-              over_rd[r] = 1;
-              sched_log::check(0, $sformatf("cap case: read %0d (bank %0d row %0d) waited past %0d",
-                                            r, rd[r].bank, rd[r].row, cap));
-            end
-          end
-          foreach (wr[w]) begin
-            if (wr[w].vld && !over_wr[w] && cyc - wr[w].born > cap) begin
-              over_wr[w] = 1;
-              sched_log::check(0, $sformatf("cap case: write %0d (bank %0d row %0d) waited past %0d",
-                                            w, wr[w].bank, wr[w].row, cap));
-            end
-          end
+          foreach (rd[r]) over_rd[r] = past_cap("read", r, rd[r], cap, over_rd[r]);
+          foreach (wr[w]) over_wr[w] = past_cap("write", w, wr[w], cap, over_wr[w]);
         end
         $display("cap case round %0d: %s victim sent after %0d cycles", round, kind, n);
         sched_log::check(went >= 0, $sformatf("cap case round %0d: %s victim not sent", round,
@@ -1726,6 +1714,14 @@ package pdc_sched_tb_pkg;
       wait_empty(4 * cap, "cap case");
       alloc_on = 0;
     endtask
+
+    // reports an entry once, when it first waits past the cap
+    function bit past_cap(string kind, int index, entry_t e, int cap, bit over);
+      if (!e.vld || over || cyc - e.born <= cap) return over;
+      sched_log::check(0, $sformatf("cap case: %s %0d (bank %0d row %0d) waited past %0d", kind,
+                                    index, e.bank, e.row, cap));
+      return 1;
+    endfunction
 
     function int max3(int a, int b, int x);
       int m = (a > b) ? a : b;
