@@ -1001,7 +1001,7 @@ refresh is held by the floor and the round boundary is within the REFab lead, th
 controller therefore raises ``ref_park``, and the page unit closes every bank and blocks
 activations as for an urgent REFab, so the REFab goes as the new round starts. The time to the
 boundary is the registered remainder of the tick plus the ticks left in the round, a cycle old.
-In ``top_probe_refresh`` seed 2 a PHY update then waits 388 cycles instead of 2,252.
+In ``top_probe_refresh`` seed 2 a PHY update then waits 388 cycles, within its bound of 1,836.
 
 A power request is raised only while the scheduler is idle, and ``sched_idle`` leaves refresh
 urgency out. The request has to be raised to wait for its room, and that wait is what ends the

@@ -85,7 +85,8 @@ make lint test elab coverage formal mutants
 
 `.ci/run` installs what it needs and runs lint with elab and formal beside it, then test (formal
 still running beside it), coverage and mutants, and prints the time of each. On a tree of this
-release that differs from the final one only in the `sched_cap_fault` rows and the documents, a
+release that differs from the final one only in the scheduler bench (`sched_cap_fault` and two
+shared tasks), its test rows and the documents, a
 run from a clean clone with an empty HOME on an 8-core machine with 24 GiB, with two layouts and
 other builds beside it, took 29 s for lint, 49 s for elab, 1,311 s for test (487 passed, 9
 known), 1,857 s for formal, 1,448 s for coverage (99.6% of lines, 99.2% of branches, 88 of 89
