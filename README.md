@@ -284,8 +284,13 @@ utilization.
   pass with 8,273 violations; before placement it meets setup by +897.5 ps). pdc_sched_summary
   has none after two attempts: in the second, at 25% utilization (22,713 cells), global routing
   has no overflow and +201.4 ps of worst slack, but detailed routing still had 13,270 violations
-  after its second optimization pass, 1 h 48 min into the run, and was stopped. pdc_rd_queue,
-  pdc_sched_pick and the units marked "previous release" have no layout of this release's RTL,
+  after its second optimization pass, 1 h 48 min into the run, and was stopped. pdc_sched_pick
+  (67,188 cells with the second beats matrix) was placed and its clock tree built, but not
+  routed: after clock-tree synthesis a path from the input `pck_row_bank_s1` to the output
+  `pck_col_bank_win_s1` misses setup at WC by 175.5 ps (TNS -1,897 ps) under the 30% input and
+  output budgets of a unit alone, while the whole pdc_top of commit 375b177 meets setup before
+  placement. pdc_rd_queue and the units marked "previous release" have no layout of this
+  release's RTL,
   pdc_sched_page was laid out before the bank parking (`ref_park`), and the units
   marked "not timed" were laid out before reset release was timed, so release 1.0 is not
   declared. The whole pdc_top was last synthesized at commit 375b177. Recovery of the whole
