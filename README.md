@@ -130,7 +130,7 @@ RTL of this release unless the row names an earlier commit.
 | Scheduler alone on ASAP7, setup at WC before placement, RTL of commit 303ad95 | 468.75 MHz (2.133 ns) | +9.2 ps (port path from `wrq_gmask` to `sch_rd_issue`, 19 levels), no failing endpoint of 10,219; paths from `rdq_gmask` into the grant +107.9 ps at 30 levels, register paths +632.8 ps at up to 29 levels; hold at BC +28.8 ps | `make synth sta DESIGN_NAME=pdc_sched FLOW_VARIANT=pdc_sched` |
 | Admission alone on ASAP7, setup at WC before placement | 468.75 MHz (2.133 ns) | +246.0 ps, no failing endpoint (32,464 cells); hold at BC +37.0 ps | `make synth sta DESIGN_NAME=pdc_admit FLOW_VARIANT=pdc_admit` |
 | Bank and timing engine alone on ASAP7, setup at WC before placement | 468.75 MHz (2.133 ns) | +897.5 ps, no failing endpoint (40,756 cells); hold at BC +34.1 ps; recovery +1,500.3 ps and removal +78.4 ps | `make synth sta DESIGN_NAME=pdc_bank_timing FLOW_VARIANT=pdc_bank_timing` |
-| Whole pdc_top before placement, RTL of commit 375b177 (this release before the stall exception of the critical cut and the bank parking for refresh) | 468.75 MHz | setup +449.0 ps at WC, no failing endpoint of 141,340 (921,688 cells, worst path 21 levels inside pdc_wr_buf); clk and pclk crossing +1,091.1 ps under its bound of one clk period; removal +76.3 ps at BC; hold -1.7 ps at BC on 128 write-buffer macro pins; recovery not meaningful before the reset nets are buffered | `make synth sta` |
+| Whole pdc_top before placement, RTL of commit 375b177 (this release before the last change to the critical cut and the bank parking for refresh) | 468.75 MHz | setup +449.0 ps at WC, no failing endpoint of 141,340 (921,688 cells, worst path 21 levels inside pdc_wr_buf); clk and pclk crossing +1,091.1 ps under its bound of one clk period; removal +76.3 ps at BC; hold -1.7 ps at BC on 128 write-buffer macro pins; recovery not meaningful before the reset nets are buffered | `make synth sta` |
 | Layout of single units, after routing | no negative slack at WC and BC, every net routed, no DRC violation | twenty units pass, seventeen of them with timed reset release and pdc_addr_map without registers, table below | `make pnr UNIT=<unit>` |
 | Gate-level reset from X, whole pdc_top netlist of commit 7af48b4 | every control output known | pass | `make gate-reset` |
 | top_smoke on the whole pdc_top netlist of commit 7af48b4 | pass | pass at seed 1 (2,270 checks, 0 errors), 28 min from netlist to result | `make gate-smoke` |
@@ -185,7 +185,7 @@ is marked "not timed" was laid out while the reset ports were still a false path
 | pdc_sched_issue | 6,875 | 632 | 8.2% | +6.5 | +38.0 | +1,370.9 and +111.3 | 9,891 of 9,891 | 0 | this release |
 | pdc_sched_mode | 728 | 73 | 4.0% | +309.3 | +48.4 | +1,364.0 and +105.3 | 897 of 897 | 0 | this release |
 | pdc_sched_grant | 2,508 | 289 | 53.4% | +221.5 | +40.8 | +1,162.8 and +97.7 | 2,874 of 2,874 | 0 | this release |
-| pdc_sched_page | 7,941 | 992 | 41.9% | +197.3 | +44.1 | +1,020.5 and +101.6 | 8,089 of 8,089 | 0 | this release before `ref_park` |
+| pdc_sched_page | 8,319 | 1,031 | 41.7% | +191.8 | +44.0 | +1,004.5 and +100.8 | 8,470 of 8,470 | 0 | this release |
 | pdc_sched_phase | 1,339 | 155 | 45.3% | +254.8 | +39.9 | +1,299.3 and +104.6 | 1,466 of 1,466 | 0 | this release |
 
 pdc_addr_map has no clock, so it is timed against a virtual clock. Its die and those of
@@ -290,8 +290,7 @@ utilization.
   `pck_col_bank_win_s1` misses setup at WC by 175.5 ps (TNS -1,897 ps) under the 30% input and
   output budgets of a unit alone, while the whole pdc_top of commit 375b177 meets setup before
   placement. pdc_rd_queue and the units marked "previous release" have no layout of this
-  release's RTL,
-  pdc_sched_page was laid out before the bank parking (`ref_park`), and the units
+  release's RTL, and the units
   marked "not timed" were laid out before reset release was timed, so release 1.0 is not
   declared. The whole pdc_top was last synthesized at commit 375b177. Recovery of the whole
   pdc_top before placement is not meaningful, because the reset nets are not yet buffered.
