@@ -429,7 +429,6 @@ module pdc_sched #(
     .gnt_col_rd_s2   (gnt_col_rd_s2),
     .gnt_col_wr_s2   (gnt_col_wr_s2),
     .iss_col_go_s2   (iss_col_go_s2),
-    .mode_wr_s2      (mode_wr_s2),
     .sum_col_hit_s1  (sum_col_hit_s1),
     .sum_rd_hit_s1   (sum_rd_hit_s1),
     .sum_wr_hit_s1   (sum_wr_hit_s1),
@@ -459,6 +458,10 @@ module pdc_sched #(
   // already uses the new direction's.
   wire [BANKS-1:0] sum_forced_s1 = mode_wr_s2 ? sum_forced_wr_s1 : sum_forced_rd_s1;
 
+  // rows opened by each queue and not yet used by it
+  wire [BANKS-1:0] page_claim_rd_s2;
+  wire [BANKS-1:0] page_claim_wr_s2;
+
   pdc_sched_mode #(
     .RDQ_DEPTH(RDQ_DEPTH),
     .WRQ_DEPTH(WRQ_DEPTH)
@@ -476,8 +479,12 @@ module pdc_sched #(
     .sum_flush_s1    (sum_flush_s1),
     .sum_rd_hit_s1   (sum_rd_hit_s1),
     .sum_wr_hit_s1   (sum_wr_hit_s1),
+    .sum_rd_miss_s1  (sum_rd_miss_s1),
     .sum_wr_miss_s1  (sum_wr_miss_s1),
     .sum_crit_hit_s1 (sum_crit_hit_s1),
+    .sum_forced_s1   (sum_forced_s1),
+    .page_claim_rd_s2(page_claim_rd_s2),
+    .page_claim_wr_s2(page_claim_wr_s2),
     .bt_open         (bt_open),
     .mode_act_rdy_s1 (mode_act_rdy_s1),
     .mode_row_held_s1(cnd_row_held_s0),
@@ -690,6 +697,8 @@ module pdc_sched #(
   reg [PDC_BANK_W-1:0] iss_col_bank_s3;
   reg                  iss_ap_s3;
   reg                  iss_act_s3;
+  reg                  iss_act1_wr_s3;
+  reg                  iss_act_wr_s3;
   reg [PDC_BANK_W-1:0] iss_act_bank_s3;
   reg [PDC_ROW_W-1:0]  iss_act_row_s3;
   reg                  iss_pre_s3;
@@ -706,6 +715,8 @@ module pdc_sched #(
       iss_col_bank_s3    <= {PDC_BANK_W{1'b0}};
       iss_ap_s3          <= 1'b0;
       iss_act_s3         <= 1'b0;
+      iss_act1_wr_s3     <= 1'b0;
+      iss_act_wr_s3      <= 1'b0;
       iss_act_bank_s3    <= {PDC_BANK_W{1'b0}};
       iss_act_row_s3     <= {PDC_ROW_W{1'b0}};
       iss_pre_s3         <= 1'b0;
@@ -724,6 +735,10 @@ module pdc_sched #(
       iss_col_bank_s3    <= iss_col_bank_s2;
       iss_ap_s3          <= iss_col_ap_s2;
       iss_act_s3         <= sch_act_valid;
+      // ACT2 follows its ACT1 by one cycle, so the queue of the ACT2 is that of the grant
+      // two cycles back
+      iss_act1_wr_s3     <= (gnt_row_kind_s2 == PDC_SCH_ROW_WRQ);
+      iss_act_wr_s3      <= iss_act1_wr_s3;
       iss_act_bank_s3    <= sch_act_bank;
       iss_act_row_s3     <= sch_act_row;
       iss_pre_s3         <= iss_row_go_s2 && (iss_row_op_s2 == PDC_OP_PREPB);
@@ -1002,6 +1017,8 @@ module pdc_sched #(
     .ref_park          (ref_park),
     .ref_positive      (ref_positive),
     .sum_col_hit_s1    (sum_col_hit_s1),
+    .sum_rd_hit_s1     (sum_rd_hit_s1),
+    .sum_wr_hit_s1     (sum_wr_hit_s1),
     .sum_forced_s1     (sum_forced_s1),
     .msk_busy_bank_s2  (msk_busy_bank_s2),
     .msk_all_s2        (msk_all_s2),
@@ -1011,7 +1028,10 @@ module pdc_sched #(
     .iss_col_s3        (iss_col_s3),
     .iss_col_bank_s3   (iss_col_bank_s3),
     .iss_ap_s3         (iss_ap_s3),
+    .iss_rd_s3         (iss_rd_s3),
+    .iss_wr_s3         (iss_wr_s3),
     .iss_act_s3        (iss_act_s3),
+    .iss_act_wr_s3     (iss_act_wr_s3),
     .iss_act_bank_s3   (iss_act_bank_s3),
     .iss_act_row_s3    (iss_act_row_s3),
     .iss_pre_s3        (iss_pre_s3),
@@ -1021,6 +1041,8 @@ module pdc_sched #(
     .page_closing_s1   (page_closing_s1),
     .page_act_block_s1 (page_act_block_s1),
     .page_fresh_s1     (page_fresh_s1),
+    .page_claim_rd_s2  (page_claim_rd_s2),
+    .page_claim_wr_s2  (page_claim_wr_s2),
     .page_ref_cand_s1  (page_ref_cand_s1),
     .page_ref_op_s1    (page_ref_op_s1),
     .page_ref_bank_s1  (page_ref_bank_s1),

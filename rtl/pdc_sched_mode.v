@@ -9,9 +9,11 @@
 // watermark and a flush, and ends a write batch at once when every write misses such a row, or
 // after 4 * WR_BATCH cycles of a slow batch. A write batch also ends when none of its writes
 // can be activated or hit while enough reads wait, and the high watermark then stays disarmed
-// for a programmed number of reads. We flag the last part of each batch, in which the row slot may carry the
-// next direction's activations so that its first column commands find rows open. The
-// direction never changes between the two column commands of an entry.
+// for a programmed number of reads. Rows that one direction has opened and not yet used are
+// held for it, so a batch that can only wait for such rows ends early. We flag the last part
+// of each batch, in which the row slot may carry the next direction's activations so that its
+// first column commands find rows open. The direction never changes between the two column
+// commands of an entry.
 module pdc_sched_mode #(
   parameter integer RDQ_DEPTH = 48,
   parameter integer WRQ_DEPTH = 32
@@ -31,8 +33,12 @@ module pdc_sched_mode #(
   input  wire                                  sum_flush_s1,
   input  wire [`PDC_NUM_BANKS-1:0]             sum_rd_hit_s1,
   input  wire [`PDC_NUM_BANKS-1:0]             sum_wr_hit_s1,
+  input  wire [`PDC_NUM_BANKS-1:0]             sum_rd_miss_s1,
   input  wire [`PDC_NUM_BANKS-1:0]             sum_wr_miss_s1,
   input  wire [`PDC_NUM_BANKS-1:0]             sum_crit_hit_s1,
+  input  wire [`PDC_NUM_BANKS-1:0]             sum_forced_s1,
+  input  wire [`PDC_NUM_BANKS-1:0]             page_claim_rd_s2,
+  input  wire [`PDC_NUM_BANKS-1:0]             page_claim_wr_s2,
   input  wire [`PDC_NUM_BANKS-1:0]             bt_open,
   input  wire [`PDC_NUM_BANKS-1:0]             mode_act_rdy_s1,
   input  wire [`PDC_NUM_BANKS-1:0]             mode_row_held_s1,
@@ -92,6 +98,8 @@ module pdc_sched_mode #(
   reg             mode_armed_s2;
   reg             mode_early_s2;
   reg             mode_crit_cut_s2;
+  reg             mode_claim_cut_s2;
+  reg             mode_claim_yield_s2;
   reg             mode_wr_long_s2;
   reg [CYCLE_W-1:0] mode_cycles_s2;
 
@@ -114,6 +122,27 @@ module pdc_sched_mode #(
   wire [PDC_NUM_BANKS-1:0] mode_crit_open_s1 = sum_crit_hit_s1 & bt_open;
   wire                     mode_crit_hold_s1 = |mode_crit_open_s1;
 
+  // Rows opened by the other direction and not yet used. The current direction cannot close
+  // them, so a batch whose entries all miss such rows, or rows that a critical read holds
+  // against a write, ends at once (the claim cut), and a batch whose forced miss waits for
+  // such a row ends after its minimum (the claim yield). Both are registered. A batch whose
+  // own direction holds an unused row ends only after a command of its own, so that the two
+  // directions cannot hand the channel to each other with nothing sent.
+  wire [PDC_NUM_BANKS-1:0] mode_claim_other_s1 =
+    bt_open & (mode_wr_s2 ? page_claim_rd_s2 : page_claim_wr_s2);
+  wire [PDC_NUM_BANKS-1:0] mode_dir_hit_s1  = mode_wr_s2 ? sum_wr_hit_s1 : sum_rd_hit_s1;
+  wire [PDC_NUM_BANKS-1:0] mode_dir_miss_s1 = mode_wr_s2 ? sum_wr_miss_s1 : sum_rd_miss_s1;
+  wire [PDC_NUM_BANKS-1:0] mode_barred_s1   =
+    mode_claim_other_s1 | (mode_crit_open_s1 & {PDC_NUM_BANKS{mode_wr_s2}});
+
+  wire mode_claim_cut_s1   = ((mode_dir_miss_s1 & mode_claim_other_s1) != {PDC_NUM_BANKS{1'b0}}) &&
+                             ((mode_dir_hit_s1 & bt_open) == {PDC_NUM_BANKS{1'b0}}) &&
+                             ((mode_dir_miss_s1 & ~mode_barred_s1) == {PDC_NUM_BANKS{1'b0}});
+  wire mode_claim_yield_s1 = ((sum_forced_s1 & mode_claim_other_s1) != {PDC_NUM_BANKS{1'b0}});
+  wire mode_claim_wait_s1  = !mode_own_s2 &&
+                             ((mode_wr_s2 ? page_claim_wr_s2 : page_claim_rd_s2) !=
+                              {PDC_NUM_BANKS{1'b0}});
+
   // A flush starts a write batch at once, unless a promoted or critical read waits. Then the
   // read batch first sends its minimum, and that read may end the write batch the flush
   // holds, because a stream of flushes would otherwise keep the channel writing past the cap.
@@ -123,20 +152,23 @@ module pdc_sched_mode #(
   // of a write batch needs no write of its own.
   wire mode_want_write_s1 = !mode_wr_s2 && sum_wr_any_s1 &&
                             (!sum_rd_any_s1 ||
-                             (sum_flush_s1 && !mode_crit_hold_s1 &&
-                              (!mode_rd_forced_s1 || mode_rd_done_s1)) ||
-                             (mode_rd_done_s1 &&
-                              ((mode_wr_hi_s1 && !mode_crit_hold_s1) ||
-                               (sum_prom_wr_s1 && (mode_own_s2 || !mode_crit_hold_s1)))));
+                             (!mode_claim_wait_s1 &&
+                              ((mode_claim_cut_s2 && !mode_crit_hold_s1) ||
+                               (sum_flush_s1 && !mode_crit_hold_s1 &&
+                                (!mode_rd_forced_s1 || mode_rd_done_s1)) ||
+                               (mode_rd_done_s1 &&
+                                ((mode_wr_hi_s1 && !mode_crit_hold_s1) ||
+                                 (sum_prom_wr_s1 && (mode_own_s2 || !mode_crit_hold_s1)) ||
+                                 (mode_claim_yield_s2 && !mode_crit_hold_s1))))));
   wire mode_crit_end_s1   = sum_crit_wait_s1 &&
                             (mode_crit_cut_s2 || (mode_own_s2 && mode_wr_long_s2));
   wire mode_want_read_s1  = mode_wr_s2 &&
                             (!sum_wr_any_s1 ||
-                             (sum_rd_any_s1 &&
-                              (mode_crit_end_s1 ||
+                             (sum_rd_any_s1 && !mode_claim_wait_s1 &&
+                              (mode_crit_end_s1 || mode_claim_cut_s2 ||
                                (mode_wr_done_s1 &&
                                 (mode_rd_forced_s1 || (mode_wr_lo_s1 && !sum_flush_s1) ||
-                                 mode_early_s2)))));
+                                 mode_early_s2 || mode_claim_yield_s2)))));
   wire mode_to_write_s1   = mode_want_write_s1 && !pend_any_s1;
   wire mode_to_read_s1    = mode_want_read_s1 && !pend_any_s1;
   wire mode_want_s1       = mode_want_write_s1 || mode_want_read_s1;
@@ -220,11 +252,15 @@ module pdc_sched_mode #(
       mode_drain_s2 <= 1'b0;
       mode_wr_stall_s2 <= 1'b0;
       mode_crit_cut_s2 <= 1'b0;
+      mode_claim_cut_s2   <= 1'b0;
+      mode_claim_yield_s2 <= 1'b0;
       mode_wr_long_s2  <= 1'b0;
       mode_cycles_s2   <= {CYCLE_W{1'b0}};
     end else begin
       mode_early_s2    <= mode_early_s1;
       mode_crit_cut_s2 <= mode_crit_cut_s1 && !mode_switch_s1;
+      mode_claim_cut_s2   <= mode_claim_cut_s1 && !mode_switch_s1;
+      mode_claim_yield_s2 <= mode_claim_yield_s1 && !mode_switch_s1;
 
       // write batch length in cycles
       if (mode_switch_s1 || !mode_wr_s2) begin
@@ -245,7 +281,7 @@ module pdc_sched_mode #(
       // The cut flag takes a cycle, in which the stall flag must not let a write close the
       // critical read's row.
       mode_wr_stall_s2 <= mode_wr_s2 && !mode_want_read_s1 && !mode_crit_cut_s1 &&
-                          mode_wr_held_s1;
+                          !mode_claim_cut_s1 && mode_wr_held_s1;
 
       // high watermark re-arm after an early end
       if (mode_to_read_s1 && mode_early_s2 && !mode_rd_forced_s1 &&

@@ -7,7 +7,8 @@
 // adaptive policies, and keep the adaptive per-bank timers. The timers see the issued
 // commands one cycle late, from registers. A bank whose timer sits at its minimum closes with
 // auto-precharge on the last queued hit rather than with an idle PREpb. No close of any kind
-// goes to a bank whose open row still owes the second column of an entry.
+// goes to a bank whose open row still owes the second column of an entry, and only a refresh
+// closes a row that its queue has opened and not yet used.
 module pdc_sched_page (
   input  wire                                  clk,
   input  wire                                  rst_n,
@@ -32,6 +33,8 @@ module pdc_sched_page (
 
   // queue summaries and masks for the issue stage
   input  wire [`PDC_NUM_BANKS-1:0]             sum_col_hit_s1,
+  input  wire [`PDC_NUM_BANKS-1:0]             sum_rd_hit_s1,
+  input  wire [`PDC_NUM_BANKS-1:0]             sum_wr_hit_s1,
   input  wire [`PDC_NUM_BANKS-1:0]             sum_forced_s1,
   input  wire [`PDC_NUM_BANKS-1:0]             msk_busy_bank_s2,
   input  wire                                  msk_all_s2,
@@ -43,7 +46,10 @@ module pdc_sched_page (
   input  wire                                  iss_col_s3,
   input  wire [`PDC_BANK_W-1:0]                iss_col_bank_s3,
   input  wire                                  iss_ap_s3,
+  input  wire                                  iss_rd_s3,
+  input  wire                                  iss_wr_s3,
   input  wire                                  iss_act_s3,
+  input  wire                                  iss_act_wr_s3,
   input  wire [`PDC_BANK_W-1:0]                iss_act_bank_s3,
   input  wire [`PDC_ROW_W-1:0]                 iss_act_row_s3,
   input  wire                                  iss_pre_s3,
@@ -55,6 +61,8 @@ module pdc_sched_page (
   output reg  [`PDC_NUM_BANKS-1:0]             page_closing_s1,
   output reg  [`PDC_NUM_BANKS-1:0]             page_act_block_s1,
   output wire [`PDC_NUM_BANKS-1:0]             page_fresh_s1,
+  output reg  [`PDC_NUM_BANKS-1:0]             page_claim_rd_s2,
+  output reg  [`PDC_NUM_BANKS-1:0]             page_claim_wr_s2,
 
   // refresh candidate
   output reg                                   page_ref_cand_s1,
@@ -104,22 +112,44 @@ module pdc_sched_page (
   wire page_pb_urgent_s1  = ref_pb_want && ref_urgent;
 
   // Rows opened in the last two cycles. Their hits reach the summary only in the third cycle
-  // after the ACT, so until then a close would be decided from the old row's entries. We hold
-  // every queue and idle close of such a row, because two promoted misses to one bank would
-  // otherwise close each other's new row before its column command, for ever.
+  // after the ACT, so until then a close would be decided from the old row's entries.
   reg  [BANKS-1:0] page_opened_s2;
   wire [BANKS-1:0] page_act_hot_s1 =
     iss_act_s3 ? ({{(BANKS-1){1'b0}}, 1'b1} << iss_act_bank_s3) : {BANKS{1'b0}};
+  wire [BANKS-1:0] page_col_hot_s1 =
+    ({{(BANKS-1){1'b0}}, 1'b1} << iss_col_bank_s3);
+  wire [BANKS-1:0] page_new_s1 = page_act_hot_s1 | page_opened_s2;
+
+  // Claims. A row that a queue opened is held for that queue until one of its columns has gone
+  // to the bank. Only an urgent or parked refresh closes it earlier. Without the claim a
+  // promoted entry could lose its row to the other direction's forced close, or to a batch
+  // end, before its column, and the same bank could be opened and closed for the two
+  // directions in turn while the entry ages past the cap. A claim also lapses when the
+  // bank closes, or when the queue no longer hits the row once the summary shows it.
+  wire [BANKS-1:0] page_rd_used_s1 = page_col_hot_s1 & {BANKS{iss_rd_s3}};
+  wire [BANKS-1:0] page_wr_used_s1 = page_col_hot_s1 & {BANKS{iss_wr_s3}};
+  wire [BANKS-1:0] page_rd_gone_s1 = ~bt_open | (~page_new_s1 & ~sum_rd_hit_s1);
+  wire [BANKS-1:0] page_wr_gone_s1 = ~bt_open | (~page_new_s1 & ~sum_wr_hit_s1);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      page_opened_s2 <= {BANKS{1'b0}};
+      page_opened_s2   <= {BANKS{1'b0}};
+      page_claim_rd_s2 <= {BANKS{1'b0}};
+      page_claim_wr_s2 <= {BANKS{1'b0}};
     end else begin
-      page_opened_s2 <= page_act_hot_s1;
+      page_opened_s2   <= page_act_hot_s1;
+      page_claim_rd_s2 <= (page_act_hot_s1 & {BANKS{!iss_act_wr_s3}}) |
+                          (page_claim_rd_s2 & ~page_act_hot_s1 & ~page_rd_used_s1 &
+                           ~page_rd_gone_s1);
+      page_claim_wr_s2 <= (page_act_hot_s1 & {BANKS{iss_act_wr_s3}}) |
+                          (page_claim_wr_s2 & ~page_act_hot_s1 & ~page_wr_used_s1 &
+                           ~page_wr_gone_s1);
     end
   end
 
-  assign page_fresh_s1 = page_act_hot_s1 | page_opened_s2;
+  // Every queue and idle close waits for a new or claimed row. Two promoted misses to one
+  // bank would otherwise close each other's new row before its column command, for ever.
+  assign page_fresh_s1 = page_new_s1 | page_claim_rd_s2 | page_claim_wr_s2;
 
   // forced closes
   always @(*) begin

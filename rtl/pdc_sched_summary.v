@@ -33,11 +33,10 @@ module pdc_sched_summary #(
   input  wire [WRQ_DEPTH-1:0]                  wrq_flush,
   input  wire [WRQ_DEPTH-1:0]                  wrq_two,
 
-  // column grant of the issue stage, whether it went, and the current direction
+  // column grant of the issue stage and whether it went
   input  wire [RDQ_DEPTH-1:0]                  gnt_col_rd_s2,
   input  wire [WRQ_DEPTH-1:0]                  gnt_col_wr_s2,
   input  wire                                  iss_col_go_s2,
-  input  wire                                  mode_wr_s2,
 
   // summaries
   output reg  [`PDC_NUM_BANKS-1:0]             sum_col_hit_s1,
@@ -209,34 +208,35 @@ module pdc_sched_summary #(
   endgenerate
 
   // Hit streaks behind a forced miss. A forced hit keeps its row open against a forced miss
-  // of the same bank, but younger hits that keep arriving would then hold the miss for ever.
-  // We count the entries of the current direction that send their last column to a bank while
-  // it has a forced miss, and after STREAK_MAX of them the miss closes the row all the same.
-  // The override never takes a row from a promoted hit, so it only acts against critical
-  // reads. The count restarts once the bank has no hits left. A dropped last column is not
-  // counted, because its entry is granted again and would count twice.
+  // of the same bank, but younger hits that keep arriving, promoted ones included, would then
+  // hold the miss for ever. We count the entries that send their last column to a bank while
+  // it has a forced miss of either direction, and after STREAK_MAX of them the miss of the
+  // current direction closes the row all the same, also against promoted hits. The count
+  // spans both directions, because with short batches neither direction alone reaches the
+  // limit. It restarts once the bank has no forced miss or no hits left. A dropped last
+  // column is not counted, because its entry is granted again and would count twice.
   localparam integer STREAK_MAX = 2;
   localparam integer STREAK_W   = 2;
 
-  reg [BANKS-1:0]    sum_forced_miss_s0;
-  reg [BANKS-1:0]    sum_dir_hit_s0;
+  reg [BANKS-1:0]    sum_forced_any_s0;
+  reg [BANKS-1:0]    sum_hit_any_s0;
   reg [BANKS-1:0]    sum_grant_hot_s0;
   reg [STREAK_W-1:0] sum_streak_s1 [0:BANKS-1];
   reg [BANKS-1:0]    sum_streak_full_s1;
 
   integer grant;
   always @(*) begin
-    sum_forced_miss_s0 = mode_wr_s2 ? sum_wr_forced_s0 : (sum_crit_miss_s0 | sum_rd_forced_s0);
-    sum_dir_hit_s0     = mode_wr_s2 ? sum_wr_hit_s0 : sum_rd_hit_s0;
+    sum_forced_any_s0  = sum_wr_forced_s0 | sum_crit_miss_s0 | sum_rd_forced_s0;
+    sum_hit_any_s0     = sum_rd_hit_s0 | sum_wr_hit_s0;
     sum_grant_hot_s0   = {BANKS{1'b0}};
     for (grant = 0; grant < RDQ_DEPTH; grant = grant + 1) begin
-      if (gnt_col_rd_s2[grant] && !rdq_two[grant] && !mode_wr_s2) begin
+      if (gnt_col_rd_s2[grant] && !rdq_two[grant]) begin
         sum_grant_hot_s0 = sum_grant_hot_s0 |
                            ({{(BANKS-1){1'b0}}, 1'b1} << rdq_bank[grant*PDC_BANK_W +: PDC_BANK_W]);
       end
     end
     for (grant = 0; grant < WRQ_DEPTH; grant = grant + 1) begin
-      if (gnt_col_wr_s2[grant] && !wrq_two[grant] && mode_wr_s2) begin
+      if (gnt_col_wr_s2[grant] && !wrq_two[grant]) begin
         sum_grant_hot_s0 = sum_grant_hot_s0 |
                            ({{(BANKS-1){1'b0}}, 1'b1} << wrq_bank[grant*PDC_BANK_W +: PDC_BANK_W]);
       end
@@ -251,7 +251,7 @@ module pdc_sched_summary #(
       end
     end else begin
       for (streak = 0; streak < BANKS; streak = streak + 1) begin
-        if (!sum_forced_miss_s0[streak] || !sum_dir_hit_s0[streak]) begin
+        if (!sum_forced_any_s0[streak] || !sum_hit_any_s0[streak]) begin
           sum_streak_s1[streak] <= {STREAK_W{1'b0}};
         end else if (sum_grant_hot_s0[streak] && iss_col_go_s2 && !sum_streak_full_s1[streak]) begin
           sum_streak_s1[streak] <= sum_streak_s1[streak] + {{(STREAK_W-1){1'b0}}, 1'b1};
@@ -296,11 +296,12 @@ module pdc_sched_summary #(
       sum_hit_three_s1 <= sum_hit_three_s0;
       sum_forced_rd_s1 <= (sum_crit_miss_s0 & ~sum_crit_hit_s0 & ~sum_rd_prom_hit_s0) |
                           (sum_rd_forced_s0 & ~sum_rd_forced_hit_s0) |
-                          ({BANKS{!mode_wr_s2}} & sum_forced_miss_s0 & sum_streak_full_s1 &
-                           ~sum_rd_prom_hit_s0);
+                          ((sum_crit_miss_s0 | sum_rd_forced_s0) & sum_streak_full_s1);
       // A promoted write does not close a row that a critical read hits. The write batch ends
       // soon after anyway, and the read is served first in the read batch that follows.
-      sum_forced_wr_s1 <= sum_wr_forced_s0 & ~sum_wr_forced_hit_s0 & ~sum_crit_hit_s0;
+      sum_forced_wr_s1 <= ((sum_wr_forced_s0 & ~sum_wr_forced_hit_s0) |
+                           (sum_wr_forced_s0 & sum_streak_full_s1)) &
+                          ~sum_crit_hit_s0;
       sum_crit_hit_s1  <= sum_crit_hit_s0;
       sum_rd_any_s1    <= |(rdq_vld & rdq_dep_clr);
       sum_wr_any_s1    <= |(wrq_vld & wrq_dep_clr);

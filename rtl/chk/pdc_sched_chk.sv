@@ -91,7 +91,14 @@ module pdc_sched_chk #(
   input logic                         prom_wr,
   input logic                         crit_hold,
   input logic                         crit_end,
-  input logic                         wr_done
+  input logic                         wr_done,
+
+  // rows held for the queue that opened them
+  input logic [`PDC_NUM_BANKS-1:0]    claim_rd,
+  input logic [`PDC_NUM_BANKS-1:0]    claim_wr,
+  input logic                         claim_cut,
+  input logic                         mode_own,
+  input logic                         ref_hurry
 );
 
   `include "pdc_params.vh"
@@ -178,8 +185,23 @@ module pdc_sched_chk #(
     (mode_switch && !mode_wr && rd_any && crit_hold) |-> prom_wr)
     else $error("read batch ended with a critical read on its open row");
   a_wr_short: assert property (@(posedge clk) disable iff (!rst_n)
-    (mode_switch && mode_wr && wr_any && !wr_done) |-> crit_end)
-    else $error("write batch ended short of its minimum without a critical read");
+    (mode_switch && mode_wr && wr_any && !wr_done) |-> (crit_end || claim_cut))
+    else $error("write batch ended short of its minimum without a critical read or a claim");
+
+  // Only a refresh closes a row that its queue has opened and not yet used, and a batch
+  // holding such a row of its own ends only after a command of its own or with its queue empty.
+  a_claim_pre_0: assert property (@(posedge clk) disable iff (!rst_n)
+    (v0 && (op0 == PDC_OP_PREPB) && (claim_rd[bank0] || claim_wr[bank0])) |->
+    (ref_hurry || $past(ref_hurry)))
+    else $error("PREPB to bank %0d before the column its row was opened for", bank0);
+  a_claim_pre_1: assert property (@(posedge clk) disable iff (!rst_n)
+    (v1 && (op1 == PDC_OP_PREPB) && (claim_rd[bank1] || claim_wr[bank1])) |->
+    (ref_hurry || $past(ref_hurry)))
+    else $error("PREPB to bank %0d before the column its row was opened for", bank1);
+  a_claim_batch: assert property (@(posedge clk) disable iff (!rst_n)
+    (mode_switch && !mode_own && ((mode_wr ? claim_wr : claim_rd) != '0)) |->
+    (mode_wr ? !wr_any : !rd_any))
+    else $error("batch ended before a command of its own while holding an unused row");
 
   // one row and one column command per cycle, never one bank twice
   a_classes: assert property (@(posedge clk) disable iff (!rst_n)
@@ -431,5 +453,10 @@ bind pdc_sched pdc_sched_chk #(
   .prom_wr      (sum_prom_wr_s1),
   .crit_hold    (u_mode.mode_crit_hold_s1),
   .crit_end     (u_mode.mode_crit_end_s1),
-  .wr_done      (u_mode.mode_wr_done_s1)
+  .wr_done      (u_mode.mode_wr_done_s1),
+  .claim_rd     (page_claim_rd_s2),
+  .claim_wr     (page_claim_wr_s2),
+  .claim_cut    (u_mode.mode_claim_cut_s2),
+  .mode_own     (u_mode.mode_own_s2),
+  .ref_hurry    ((ref_urgent && (ref_pb_want || ref_ab_want)) || ref_park)
 );
