@@ -586,19 +586,37 @@ issue stage, whose entry is still valid while it goes out. Candidacy then knows 
 next column command is its last hit, and the issue stage sets auto-precharge on it.
 
 A newly opened row reaches the summaries only in the third cycle after its ACT-2, because the
-queues mark its hits two cycles after the ACT goes. For those two cycles the bank takes no
-idle close and no PREpb from a queue, except for an urgent refresh (``page_fresh_s1`` in
-pdc_sched_page). Without the hold, two promoted reads to different rows of one bank would close
-each other's row over and over, since the older one wins every ACT and the other's forced close
-comes before its column command.
+queues mark its hits two cycles after the ACT goes. The row is then held for the queue that
+opened it (a claim, ``page_claim_rd_s2`` and ``page_claim_wr_s2`` in pdc_sched_page) until a
+column command of that queue has gone to the bank. While the bank is new or claimed it takes no
+idle close and no PREpb from either queue, only the closes of an urgent or parked refresh
+(``page_fresh_s1``). A claim also lapses when the bank closes, or when its queue no longer
+hits the row once the summary shows it. Without the claim, a row opened for a promoted write
+could be closed by a promoted read's forced close after the write batch ended, the read's row
+then by the next write batch, and so on, with the bank opened and closed for the two
+directions in turn while the write aged past the cap. Two promoted reads to different rows of
+one bank would likewise close each other's row over and over, since the older one wins every
+ACT and the other's forced close comes before its column command.
+
+A claim changes how batches end, because the current direction can no longer close every row
+it misses (pdc_sched_mode). A batch whose entries all miss rows claimed by the other
+direction, or, in a write batch, rows that a critical read holds, ends at once (the claim cut,
+``mode_claim_cut_s2``). A batch in which a forced miss waits for a row claimed by the other
+direction ends once its minimum is done (the claim yield), though not while a critical read
+hits an open row of a read batch. A batch whose own direction holds a claim ends only after a
+column command of its own or when its direction runs empty, so two directions cannot hand the
+channel to each other with nothing sent. Each row that is opened therefore serves at least
+one entry of its queue before it closes, except for refresh.
 
 A promoted or critical miss closes the row of its bank (a forced close), unless a promoted or
-critical entry of the current direction still hits that row. A PREpb never closes a row that
-a promoted entry of the current direction hits. Younger critical hits that keep arriving would
-hold a critical miss back for ever, so ``pdc_sched_summary`` counts the entries of the current
-direction that send their last column to a bank with a forced miss, and after two of them the
-miss closes the row all the same, unless a promoted entry hits it. The count restarts once the
-bank has no hits of the current direction left, which is the case after the close.
+critical entry of the current direction still hits that row. A plain PREpb never closes a row
+that a promoted entry of the current direction hits. Younger hits that keep arriving, promoted
+ones included, would hold a forced miss back for ever, so ``pdc_sched_summary`` counts the
+entries of either direction that send their last column to a bank with a forced miss of either
+direction, and after two of them the forced miss of the current direction closes the row all
+the same. The count spans both directions because with batches of one column neither
+direction alone would reach two. It restarts once the bank has no forced miss or no hits left,
+which is the case after the close.
 
 A row that a critical read hits is closed neither by a plain PREpb nor by the forced close of a
 promoted write, so it stays open through a write batch and the read goes early in the next
@@ -1441,10 +1459,12 @@ without a column command. The rule therefore has a term W for the WCK start and 
 cycles to C for the row change and the turnaround. The requests of one such trace are the
 channel test ``ch_agecap_start``.
 
-Two rules of the scheduler exist because a run of requests could otherwise hold an entry for
+Three rules of the scheduler exist because a run of requests could otherwise hold an entry for
 ever. A flush does not keep write mode against a promoted read once the minimum batch is done
-(pdc_sched_mode), and a forced close goes ahead after two column grants to its bank
-(pdc_sched_summary). Both are described in "Scheduler, timing engine and refresh".
+(pdc_sched_mode), a forced close goes ahead after two column grants to its bank, also against
+promoted hits (pdc_sched_summary), and a row opened for one queue stays open until that queue
+has used it (pdc_sched_page). All three are described in "Scheduler, timing engine and
+refresh".
 
 The read-return unit cannot be made smaller for its proof, because its 32 burst trackers and 64
 slots are set by project-wide widths.

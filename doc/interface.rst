@@ -811,6 +811,15 @@ holds the batch against ``WR_HI`` and a flush until its column has gone, since t
 could close that row first. A promoted write still ends such a read batch after ``RD_BATCH``
 reads, and after at least one.
 
+A row that a queue opens stays open until a column command of that queue has gone to it, and
+only an urgent refresh closes it earlier. A batch therefore ends at once when every entry of
+its direction misses a row kept for the other direction (or, in a write batch, a row that a
+critical read holds), and once its minimum is done when a promoted or critical entry waits for
+such a row. A batch that keeps a row of its own ends only after a column command of its own or
+when its direction runs empty. A promoted or critical miss closes its bank's row after two
+entries have sent their last column to that bank while it waited, even when promoted entries
+still hit the row, so younger hits cannot hold it back.
+
 Once the first column command of an access has been sent, its second is sent as soon as the
 device timing allows the column with its auto-precharge, ahead of every other column command of
 either direction, and the direction never changes between the two. The second waits ``TCCDL``

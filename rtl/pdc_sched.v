@@ -697,7 +697,10 @@ module pdc_sched #(
   reg [PDC_BANK_W-1:0] iss_col_bank_s3;
   reg                  iss_ap_s3;
   reg                  iss_act_s3;
+  reg                  gnt_row_forced_s2;
+  reg                  iss_act1_rd_s3;
   reg                  iss_act1_wr_s3;
+  reg                  iss_act_rd_s3;
   reg                  iss_act_wr_s3;
   reg [PDC_BANK_W-1:0] iss_act_bank_s3;
   reg [PDC_ROW_W-1:0]  iss_act_row_s3;
@@ -715,7 +718,9 @@ module pdc_sched #(
       iss_col_bank_s3    <= {PDC_BANK_W{1'b0}};
       iss_ap_s3          <= 1'b0;
       iss_act_s3         <= 1'b0;
+      iss_act1_rd_s3     <= 1'b0;
       iss_act1_wr_s3     <= 1'b0;
+      iss_act_rd_s3      <= 1'b0;
       iss_act_wr_s3      <= 1'b0;
       iss_act_bank_s3    <= {PDC_BANK_W{1'b0}};
       iss_act_row_s3     <= {PDC_ROW_W{1'b0}};
@@ -735,9 +740,10 @@ module pdc_sched #(
       iss_col_bank_s3    <= iss_col_bank_s2;
       iss_ap_s3          <= iss_col_ap_s2;
       iss_act_s3         <= sch_act_valid;
-      // ACT2 follows its ACT1 by one cycle, so the queue of the ACT2 is that of the grant
-      // two cycles back
-      iss_act1_wr_s3     <= (gnt_row_kind_s2 == PDC_SCH_ROW_WRQ);
+      // ACT2 follows its ACT1 by one cycle, so the grant of an ACT2 is the one two cycles back
+      iss_act1_rd_s3     <= gnt_row_forced_s2 && (gnt_row_kind_s2 == PDC_SCH_ROW_RDQ);
+      iss_act1_wr_s3     <= gnt_row_forced_s2 && (gnt_row_kind_s2 == PDC_SCH_ROW_WRQ);
+      iss_act_rd_s3      <= iss_act1_rd_s3;
       iss_act_wr_s3      <= iss_act1_wr_s3;
       iss_act_bank_s3    <= sch_act_bank;
       iss_act_row_s3     <= sch_act_row;
@@ -1031,6 +1037,7 @@ module pdc_sched #(
     .iss_rd_s3         (iss_rd_s3),
     .iss_wr_s3         (iss_wr_s3),
     .iss_act_s3        (iss_act_s3),
+    .iss_act_rd_s3     (iss_act_rd_s3),
     .iss_act_wr_s3     (iss_act_wr_s3),
     .iss_act_bank_s3   (iss_act_bank_s3),
     .iss_act_row_s3    (iss_act_row_s3),
@@ -1520,6 +1527,17 @@ module pdc_sched #(
     .phs_row_phase_s2 (gnt_row_phase_s2),
     .phs_col_phase_s2 (gnt_col_phase_s2)
   );
+
+  // Whether the row grant of the current direction went to a promoted or critical entry. Its
+  // pick ranks those first, so any such candidate is the winner. A row command of the other
+  // direction goes only when this flag is low.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gnt_row_forced_s2 <= 1'b0;
+    end else begin
+      gnt_row_forced_s2 <= mode_wr_s2 ? pck_wr_row_forced_s1 : pck_rd_row_forced_s1;
+    end
+  end
 
   // Idle report. Refresh urgency is left out on purpose. A power request must be able to wait
   // for refresh room, which is what ends the urgency, and power-down reads ref_due itself.

@@ -122,11 +122,13 @@ module pdc_sched_mode #(
   wire [PDC_NUM_BANKS-1:0] mode_crit_open_s1 = sum_crit_hit_s1 & bt_open;
   wire                     mode_crit_hold_s1 = |mode_crit_open_s1;
 
-  // Rows opened by the other direction and not yet used. The current direction cannot close
-  // them, so a batch whose entries all miss such rows, or rows that a critical read holds
-  // against a write, ends at once (the claim cut), and a batch whose forced miss waits for
-  // such a row ends after its minimum (the claim yield). Both are registered. A batch whose
-  // own direction holds an unused row ends only after a command of its own, so that the two
+  // Rows opened by the other direction for a promoted or critical entry and not yet used. The
+  // current direction cannot close them. A batch ends at once (the claim cut) when some of its
+  // entries miss such a row and none of the others can go now: none hits an open row, none
+  // is queued for a closed bank that is ready for an ACT, and every open row they miss is
+  // claimed or, against a write, held by a critical read. A batch whose forced miss waits for
+  // a claimed row ends after its minimum (the claim yield). Both are registered. A batch
+  // whose own direction holds a claim ends only after a command of its own, so that the two
   // directions cannot hand the channel to each other with nothing sent.
   wire [PDC_NUM_BANKS-1:0] mode_claim_other_s1 =
     bt_open & (mode_wr_s2 ? page_claim_rd_s2 : page_claim_wr_s2);
@@ -137,7 +139,10 @@ module pdc_sched_mode #(
 
   wire mode_claim_cut_s1   = ((mode_dir_miss_s1 & mode_claim_other_s1) != {PDC_NUM_BANKS{1'b0}}) &&
                              ((mode_dir_hit_s1 & bt_open) == {PDC_NUM_BANKS{1'b0}}) &&
-                             ((mode_dir_miss_s1 & ~mode_barred_s1) == {PDC_NUM_BANKS{1'b0}});
+                             ((mode_dir_miss_s1 & ~bt_open & mode_act_rdy_s1) ==
+                              {PDC_NUM_BANKS{1'b0}}) &&
+                             ((mode_dir_miss_s1 & bt_open & ~mode_barred_s1) ==
+                              {PDC_NUM_BANKS{1'b0}});
   wire mode_claim_yield_s1 = ((sum_forced_s1 & mode_claim_other_s1) != {PDC_NUM_BANKS{1'b0}});
   wire mode_claim_wait_s1  = !mode_own_s2 &&
                              ((mode_wr_s2 ? page_claim_wr_s2 : page_claim_rd_s2) !=

@@ -8,7 +8,7 @@
 // commands one cycle late, from registers. A bank whose timer sits at its minimum closes with
 // auto-precharge on the last queued hit rather than with an idle PREpb. No close of any kind
 // goes to a bank whose open row still owes the second column of an entry, and only a refresh
-// closes a row that its queue has opened and not yet used.
+// closes a row that its queue has opened for a promoted or critical entry and not yet used.
 module pdc_sched_page (
   input  wire                                  clk,
   input  wire                                  rst_n,
@@ -49,6 +49,7 @@ module pdc_sched_page (
   input  wire                                  iss_rd_s3,
   input  wire                                  iss_wr_s3,
   input  wire                                  iss_act_s3,
+  input  wire                                  iss_act_rd_s3,
   input  wire                                  iss_act_wr_s3,
   input  wire [`PDC_BANK_W-1:0]                iss_act_bank_s3,
   input  wire [`PDC_ROW_W-1:0]                 iss_act_row_s3,
@@ -120,12 +121,12 @@ module pdc_sched_page (
     ({{(BANKS-1){1'b0}}, 1'b1} << iss_col_bank_s3);
   wire [BANKS-1:0] page_new_s1 = page_act_hot_s1 | page_opened_s2;
 
-  // Claims. A row that a queue opened is held for that queue until one of its columns has gone
-  // to the bank. Only an urgent or parked refresh closes it earlier. Without the claim a
-  // promoted entry could lose its row to the other direction's forced close, or to a batch
-  // end, before its column, and the same bank could be opened and closed for the two
-  // directions in turn while the entry ages past the cap. A claim also lapses when the
-  // bank closes, or when the queue no longer hits the row once the summary shows it.
+  // Claims. A row that a queue opened for a promoted or critical entry is held for that queue
+  // until one of its columns has gone to the bank. Only an urgent or parked refresh closes it
+  // earlier. Without the claim the entry could lose its row to the other direction's forced
+  // close, or to a batch end, before its column, and the same bank could be opened and closed
+  // for the two directions in turn while the entry ages past the cap. A claim also lapses when
+  // the bank closes, or when the queue no longer hits the row once the summary shows it.
   wire [BANKS-1:0] page_rd_used_s1 = page_col_hot_s1 & {BANKS{iss_rd_s3}};
   wire [BANKS-1:0] page_wr_used_s1 = page_col_hot_s1 & {BANKS{iss_wr_s3}};
   wire [BANKS-1:0] page_rd_gone_s1 = ~bt_open | (~page_new_s1 & ~sum_rd_hit_s1);
@@ -138,7 +139,7 @@ module pdc_sched_page (
       page_claim_wr_s2 <= {BANKS{1'b0}};
     end else begin
       page_opened_s2   <= page_act_hot_s1;
-      page_claim_rd_s2 <= (page_act_hot_s1 & {BANKS{!iss_act_wr_s3}}) |
+      page_claim_rd_s2 <= (page_act_hot_s1 & {BANKS{iss_act_rd_s3}}) |
                           (page_claim_rd_s2 & ~page_act_hot_s1 & ~page_rd_used_s1 &
                            ~page_rd_gone_s1);
       page_claim_wr_s2 <= (page_act_hot_s1 & {BANKS{iss_act_wr_s3}}) |
