@@ -613,10 +613,13 @@ critical entry of the current direction still hits that row. A plain PREpb never
 that a promoted entry of the current direction hits. Younger hits that keep arriving, promoted
 ones included, would hold a forced miss back for ever, so ``pdc_sched_summary`` counts the
 entries of either direction that send their last column to a bank with a forced miss of either
-direction, and after two of them the forced miss of the current direction closes the row all
-the same. The count spans both directions because with batches of one column neither
-direction alone would reach two. It restarts once the bank has no forced miss or no hits left,
-which is the case after the close.
+direction. After two of them the forced miss of the current direction closes the row all the
+same unless a promoted entry hits it, and after four also against promoted hits. The longer
+limit keeps a row open for a run of promoted hits when many entries are promoted at once, as
+in a burst of traffic to a few banks, where closing after every second entry cost a row
+change per two entries. The count spans both directions because with batches of one column
+neither direction alone would reach a limit. It restarts once the bank has no forced miss or
+no hits left, which is the case after the close.
 
 A row that a critical read hits is closed neither by a plain PREpb nor by the forced close of a
 promoted write, so it stays open through a write batch and the read goes early in the next
@@ -1461,8 +1464,8 @@ channel test ``ch_agecap_start``.
 
 Three rules of the scheduler exist because a run of requests could otherwise hold an entry for
 ever. A flush does not keep write mode against a promoted read once the minimum batch is done
-(pdc_sched_mode), a forced close goes ahead after two column grants to its bank, also against
-promoted hits (pdc_sched_summary), and a row opened for one queue stays open until that queue
+(pdc_sched_mode), a forced close goes ahead after two column grants to its bank, and after
+four also against promoted hits (pdc_sched_summary), and a row opened for one queue stays open until that queue
 has used it (pdc_sched_page). All three are described in "Scheduler, timing engine and
 refresh".
 

@@ -816,7 +816,7 @@ only an urgent refresh closes it earlier. A batch therefore ends at once when ev
 its direction misses a row kept for the other direction (or, in a write batch, a row that a
 critical read holds), and once its minimum is done when a promoted or critical entry waits for
 such a row. A batch that keeps a row of its own ends only after a column command of its own or
-when its direction runs empty. A promoted or critical miss closes its bank's row after two
+when its direction runs empty. A promoted or critical miss closes its bank's row after four
 entries have sent their last column to that bank while it waited, even when promoted entries
 still hit the row, so younger hits cannot hold it back.
 

@@ -210,19 +210,23 @@ module pdc_sched_summary #(
   // Hit streaks behind a forced miss. A forced hit keeps its row open against a forced miss
   // of the same bank, but younger hits that keep arriving, promoted ones included, would then
   // hold the miss for ever. We count the entries that send their last column to a bank while
-  // it has a forced miss of either direction, and after STREAK_MAX of them the miss of the
-  // current direction closes the row all the same, also against promoted hits. The count
-  // spans both directions, because with short batches neither direction alone reaches the
-  // limit. It restarts once the bank has no forced miss or no hits left. A dropped last
-  // column is not counted, because its entry is granted again and would count twice.
-  localparam integer STREAK_MAX = 2;
-  localparam integer STREAK_W   = 2;
+  // it has a forced miss of either direction. After STREAK_MAX of them the miss of the current
+  // direction closes the row all the same unless a promoted entry hits it, and after
+  // STREAK_PROM also against promoted hits. The longer limit keeps a row open for a run of
+  // promoted hits when many entries are promoted at once. The count spans both directions,
+  // because with short batches neither direction alone reaches a limit. It restarts once the
+  // bank has no forced miss or no hits left. A dropped last column is not counted, because
+  // its entry is granted again and would count twice.
+  localparam integer STREAK_MAX  = 2;
+  localparam integer STREAK_PROM = 4;
+  localparam integer STREAK_W    = 3;
 
   reg [BANKS-1:0]    sum_forced_any_s0;
   reg [BANKS-1:0]    sum_hit_any_s0;
   reg [BANKS-1:0]    sum_grant_hot_s0;
   reg [STREAK_W-1:0] sum_streak_s1 [0:BANKS-1];
   reg [BANKS-1:0]    sum_streak_full_s1;
+  reg [BANKS-1:0]    sum_streak_long_s1;
 
   integer grant;
   always @(*) begin
@@ -253,7 +257,7 @@ module pdc_sched_summary #(
       for (streak = 0; streak < BANKS; streak = streak + 1) begin
         if (!sum_forced_any_s0[streak] || !sum_hit_any_s0[streak]) begin
           sum_streak_s1[streak] <= {STREAK_W{1'b0}};
-        end else if (sum_grant_hot_s0[streak] && iss_col_go_s2 && !sum_streak_full_s1[streak]) begin
+        end else if (sum_grant_hot_s0[streak] && iss_col_go_s2 && !sum_streak_long_s1[streak]) begin
           sum_streak_s1[streak] <= sum_streak_s1[streak] + {{(STREAK_W-1){1'b0}}, 1'b1};
         end
       end
@@ -264,6 +268,7 @@ module pdc_sched_summary #(
   always @(*) begin
     for (full = 0; full < BANKS; full = full + 1) begin
       sum_streak_full_s1[full] = (sum_streak_s1[full] >= STREAK_MAX[STREAK_W-1:0]);
+      sum_streak_long_s1[full] = (sum_streak_s1[full] >= STREAK_PROM[STREAK_W-1:0]);
     end
   end
 
@@ -296,11 +301,12 @@ module pdc_sched_summary #(
       sum_hit_three_s1 <= sum_hit_three_s0;
       sum_forced_rd_s1 <= (sum_crit_miss_s0 & ~sum_crit_hit_s0 & ~sum_rd_prom_hit_s0) |
                           (sum_rd_forced_s0 & ~sum_rd_forced_hit_s0) |
-                          ((sum_crit_miss_s0 | sum_rd_forced_s0) & sum_streak_full_s1);
+                          ((sum_crit_miss_s0 | sum_rd_forced_s0) &
+                           ((sum_streak_full_s1 & ~sum_rd_prom_hit_s0) | sum_streak_long_s1));
       // A promoted write does not close a row that a critical read hits. The write batch ends
       // soon after anyway, and the read is served first in the read batch that follows.
       sum_forced_wr_s1 <= ((sum_wr_forced_s0 & ~sum_wr_forced_hit_s0) |
-                           (sum_wr_forced_s0 & sum_streak_full_s1)) &
+                           (sum_wr_forced_s0 & sum_streak_long_s1)) &
                           ~sum_crit_hit_s0;
       sum_crit_hit_s1  <= sum_crit_hit_s0;
       sum_rd_any_s1    <= |(rdq_vld & rdq_dep_clr);

@@ -608,8 +608,8 @@ module tb_channel;
 
   // Queue PREpbs against promoted hits. A PREpb that the queue of one direction sends may not
   // close a row that a promoted or critical entry of that direction hits, unless the two
-  // directions together have sent two column commands to the bank since its ACT (the streak of
-  // a forced close, which counts both). The
+  // directions together have sent four column commands to the bank since its ACT (the streak
+  // of a forced close against promoted hits, which counts both). The
   // hit must have stood for the three cycles before the PREpb, so that a hit the one-cycle-old
   // summary could not yet see is not counted.
   bit       protect_on;
@@ -640,7 +640,7 @@ module tb_channel;
         bank = dut.u_sched.iss_row_bank_s2;
         protect_checked++;
         if (protect_q[dir][0][bank] && protect_q[dir][1][bank] && protect_q[dir][2][bank] &&
-            protect_cols[0][bank] + protect_cols[1][bank] < 2)
+            protect_cols[0][bank] + protect_cols[1][bank] < 4)
           pdc_report::error("tb", "queue PREpb closed a row with a promoted hit of its direction",
                             $sformatf("cycle %0d bank %0d %s, %0d column commands since the ACT",
                                       dfi.cycle, bank, dir ? "writes" : "reads",
