@@ -68,6 +68,13 @@ column) and ``top_soak_`` the long mixed runs. A top test ends by waiting until 
 granule that the scoreboard holds has reached the device, for at most the age cap, so a write
 still queued at the end is checked like every other.
 
+``top_cap_few`` checks the age cap where *Q* of the LEAD rule is taken small. Port 0 keeps at
+most two reads and two writes in flight to rows 0 and 1 of banks 0 and 1 in channel 1, the reads
+and writes on different lines, for 40,000 cycles. The timing set is the short one of the LEAD
+example (C = 20), with LEAD 92 and CAP 97 for Q = 4, one-column batches and ``WR_HI`` 3. The
+seed modulo 3 picks refresh off (0), or per-bank refresh at a ``TREFIPB`` of 16 nCK (1) or
+229 nCK (2).
+
 The age monitor of the top bench cannot see when a port presents a granule, so it starts the
 age at the earliest cycle the specification allows. For a read this is five cycles after the
 AR handshake, and not before a read slot of its port and channel is free. We take the slot as

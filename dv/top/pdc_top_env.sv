@@ -142,6 +142,7 @@ package pdc_top_env_pkg;
           if (!found) run_list_test(test_name, found);
           if (!found) run_probe_ref_test(test_name, found);
           if (!found) run_probe_test(test_name, found);
+          if (!found) run_cap_test(test_name, found);
           if (!found) pdc_report::error("env", "unknown test", test_name);
         end
       endcase
@@ -1387,6 +1388,9 @@ package pdc_top_env_pkg;
     `include "pdc_top_tests_list.svh"
     `include "pdc_top_tests_probe_ref.svh"
     `include "pdc_top_tests_probe_tim.svh"
+
+    // age cap with few queue entries
+    `include "pdc_top_tests_cap.svh"
   endclass
 
 endpackage

@@ -696,8 +696,9 @@ package pdc_top_pkg;
       if (op != PDC_OP_RD && age > worst_wr) worst_wr = age;
       if (age > cap && !e.flagged)
         pdc_report::error(name, "age above SCHED_AGE.CAP",
-                          $sformatf("ch %0d %s bank %0d row %h col %0d age %0d", ch,
-                                    op == PDC_OP_RD ? "RD" : "WR", bank, row, col, age));
+                          $sformatf("ch %0d %s bank %0d row %h col %0d age %0d cap %0d cycle %0d",
+                                    ch, op == PDC_OP_RD ? "RD" : "WR", bank, row, col, age, cap,
+                                    now));
       else pdc_report::check(1, name, "age", "");
     endfunction
 
@@ -738,8 +739,9 @@ package pdc_top_pkg;
       if (start != FOREVER && now - start > cap) begin
         e.flagged = 1;
         pdc_report::error(name, "age above SCHED_AGE.CAP",
-                          $sformatf("%s waiting, ch %0d key %h age %0d", kind, k >> 28,
-                                    k & 64'hfff_ffff, now - start));
+                          $sformatf("%s waiting, ch %0d bank %0d row %h col %0d age %0d cap %0d cycle %0d",
+                                    kind, k >> 28, (k >> 24) & 15, (k >> 6) & 18'h3ffff, k & 63,
+                                    now - start, cap, now));
       end
     endfunction
 
