@@ -400,6 +400,7 @@ module pdc_sched #(
   wire                 mode_switch_s1;
   wire                 mode_drain_s2;
   wire                 mode_wr_stall_s2;
+  wire                 mode_closing_s2;
   wire [BANKS-1:0]     cnd_row_held_s0;
   wire [2:0]           gnt_col_kind_s2;
   wire [RDQ_DEPTH-1:0] gnt_col_rd_s2;
@@ -496,6 +497,7 @@ module pdc_sched #(
     .mode_prep_s2    (mode_prep_s2),
     .mode_drain_s2   (mode_drain_s2),
     .mode_wr_stall_s2(mode_wr_stall_s2),
+    .mode_closing_s2 (mode_closing_s2),
     .mode_switch_s1  (mode_switch_s1)
   );
 
@@ -1073,7 +1075,9 @@ module pdc_sched #(
   // must not be column candidates two cycles later.
   wire [BANKS-1:0] cnd_ap_close_s0  = gnt_col_bank_hot_s2 & page_ap_policy_s1 & ~sum_hit_multi_s1;
   wire [BANKS-1:0] cnd_col_block_s0 = msk_row_bank_s2 | page_closing_s1 | cnd_ap_close_s0;
-  wire             cnd_act_hold_s0  = msk_act_s2;
+  // A batch end that waits for the batch's own claims opens no more rows, so that the claims
+  // run out.
+  wire             cnd_act_hold_s0  = msk_act_s2 || mode_closing_s2;
 
   // Banks whose next column command is the last queued hit, after the one in the issue stage.
   // Under an auto-precharge policy that hit waits until its auto-precharge meets tRAS, because

@@ -54,6 +54,7 @@ module pdc_sched_mode #(
   output reg                                   mode_prep_s2,
   output reg                                   mode_drain_s2,
   output reg                                   mode_wr_stall_s2,
+  output reg                                   mode_closing_s2,
   output wire                                  mode_switch_s1
 );
 
@@ -128,8 +129,12 @@ module pdc_sched_mode #(
   // is queued for a closed bank that is ready for an ACT, and every open row they miss is
   // claimed or, against a write, held by a critical read. A batch whose forced miss waits for
   // a claimed row ends after its minimum (the claim yield). Both are registered. A batch
-  // whose own direction holds a claim ends only after a command of its own, so that the two
-  // directions cannot hand the channel to each other with nothing sent.
+  // whose own direction holds a claim ends only once that row has had its column, or its
+  // entry would wait through the other batch with its row open and unused. A row that a
+  // critical read hits is left out, because no write closes it anyway, and a critical read
+  // that ends a write batch does not wait for the writes' claims, since the display bound
+  // counts on the long-batch end. While such an end waits, the batch opens no more rows, so
+  // the claims run out.
   wire [PDC_NUM_BANKS-1:0] mode_claim_other_s1 =
     bt_open & (mode_wr_s2 ? page_claim_rd_s2 : page_claim_wr_s2);
   wire [PDC_NUM_BANKS-1:0] mode_dir_hit_s1  = mode_wr_s2 ? sum_wr_hit_s1 : sum_rd_hit_s1;
@@ -144,8 +149,8 @@ module pdc_sched_mode #(
                              ((mode_dir_miss_s1 & bt_open & ~mode_barred_s1) ==
                               {PDC_NUM_BANKS{1'b0}});
   wire mode_claim_yield_s1 = ((sum_forced_s1 & mode_claim_other_s1) != {PDC_NUM_BANKS{1'b0}});
-  wire mode_claim_wait_s1  = !mode_own_s2 &&
-                             ((mode_wr_s2 ? page_claim_wr_s2 : page_claim_rd_s2) !=
+  wire mode_claim_wait_s1  = ((mode_wr_s2 ? page_claim_wr_s2 :
+                                            (page_claim_rd_s2 & ~mode_crit_open_s1)) !=
                               {PDC_NUM_BANKS{1'b0}});
 
   // A flush starts a write batch at once, unless a promoted or critical read waits. Then the
@@ -155,25 +160,27 @@ module pdc_sched_mode #(
   // row, since the writes could close that row before its column. A promoted write still
   // does, but only after a read of the batch's own even at a minimum of 0, because the cut
   // of a write batch needs no write of its own.
-  wire mode_want_write_s1 = !mode_wr_s2 && sum_wr_any_s1 &&
-                            (!sum_rd_any_s1 ||
-                             (!mode_claim_wait_s1 &&
-                              ((mode_claim_cut_s2 && !mode_crit_hold_s1) ||
-                               (sum_flush_s1 && !mode_crit_hold_s1 &&
-                                (!mode_rd_forced_s1 || mode_rd_done_s1)) ||
-                               (mode_rd_done_s1 &&
-                                ((mode_wr_hi_s1 && !mode_crit_hold_s1) ||
-                                 (sum_prom_wr_s1 && (mode_own_s2 || !mode_crit_hold_s1)) ||
-                                 (mode_claim_yield_s2 && !mode_crit_hold_s1))))));
+  wire mode_rd_end_s1     = (mode_claim_cut_s2 && !mode_crit_hold_s1) ||
+                            (sum_flush_s1 && !mode_crit_hold_s1 &&
+                             (!mode_rd_forced_s1 || mode_rd_done_s1)) ||
+                            (mode_rd_done_s1 &&
+                             ((mode_wr_hi_s1 && !mode_crit_hold_s1) ||
+                              (sum_prom_wr_s1 && (mode_own_s2 || !mode_crit_hold_s1)) ||
+                              (mode_claim_yield_s2 && !mode_crit_hold_s1)));
   wire mode_crit_end_s1   = sum_crit_wait_s1 &&
                             (mode_crit_cut_s2 || (mode_own_s2 && mode_wr_long_s2));
+  wire mode_wr_end_s1     = mode_crit_end_s1 || mode_claim_cut_s2 ||
+                            (mode_wr_done_s1 &&
+                             (mode_rd_forced_s1 || (mode_wr_lo_s1 && !sum_flush_s1) ||
+                              mode_early_s2 || mode_claim_yield_s2));
+  wire mode_end_s1        = sum_rd_any_s1 && sum_wr_any_s1 &&
+                            (mode_wr_s2 ? mode_wr_end_s1 : mode_rd_end_s1);
+
+  wire mode_want_write_s1 = !mode_wr_s2 && sum_wr_any_s1 &&
+                            (!sum_rd_any_s1 || (mode_end_s1 && !mode_claim_wait_s1));
   wire mode_want_read_s1  = mode_wr_s2 &&
                             (!sum_wr_any_s1 ||
-                             (sum_rd_any_s1 && !mode_claim_wait_s1 &&
-                              (mode_crit_end_s1 || mode_claim_cut_s2 ||
-                               (mode_wr_done_s1 &&
-                                (mode_rd_forced_s1 || (mode_wr_lo_s1 && !sum_flush_s1) ||
-                                 mode_early_s2 || mode_claim_yield_s2)))));
+                             (mode_end_s1 && (!mode_claim_wait_s1 || mode_crit_end_s1)));
   wire mode_to_write_s1   = mode_want_write_s1 && !pend_any_s1;
   wire mode_to_read_s1    = mode_want_read_s1 && !pend_any_s1;
   wire mode_want_s1       = mode_want_write_s1 || mode_want_read_s1;
@@ -255,6 +262,7 @@ module pdc_sched_mode #(
       mode_armed_s2 <= 1'b1;
       mode_early_s2 <= 1'b0;
       mode_drain_s2 <= 1'b0;
+      mode_closing_s2 <= 1'b0;
       mode_wr_stall_s2 <= 1'b0;
       mode_crit_cut_s2 <= 1'b0;
       mode_claim_cut_s2   <= 1'b0;
@@ -280,6 +288,9 @@ module pdc_sched_mode #(
       // A change that waits for a pending second column stops new first columns of two, or
       // entries interleaved over the bank groups would keep some entry pending for good.
       mode_drain_s2 <= mode_want_s1 && pend_any_s1;
+
+      // a batch end that waits for the batch's own claims
+      mode_closing_s2 <= mode_end_s1 && mode_claim_wait_s1 && !(mode_wr_s2 && mode_crit_end_s1);
 
       // A write batch that cannot end yet, in which every write misses a row that the reads
       // hold open, would wait for good, so those rows lose their hold.

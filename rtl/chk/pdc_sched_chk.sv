@@ -97,7 +97,7 @@ module pdc_sched_chk #(
   input logic [`PDC_NUM_BANKS-1:0]    claim_rd,
   input logic [`PDC_NUM_BANKS-1:0]    claim_wr,
   input logic                         claim_cut,
-  input logic                         mode_own,
+  input logic [`PDC_NUM_BANKS-1:0]    crit_open,
   input logic                         ref_hurry
 );
 
@@ -189,7 +189,9 @@ module pdc_sched_chk #(
     else $error("write batch ended short of its minimum without a critical read or a claim");
 
   // Only a refresh closes a row that its queue has opened and not yet used, and a batch
-  // holding such a row of its own ends only after a command of its own or with its queue empty.
+  // holding such a row of its own ends only with its queue empty. A read batch may leave a
+  // row that a critical read hits, since no write closes it, and a critical read may end a
+  // write batch all the same.
   a_claim_pre_0: assert property (@(posedge clk) disable iff (!rst_n)
     (v0 && (op0 == PDC_OP_PREPB) && (claim_rd[bank0] || claim_wr[bank0])) |->
     (ref_hurry || $past(ref_hurry)))
@@ -199,9 +201,9 @@ module pdc_sched_chk #(
     (ref_hurry || $past(ref_hurry)))
     else $error("PREPB to bank %0d before the column its row was opened for", bank1);
   a_claim_batch: assert property (@(posedge clk) disable iff (!rst_n)
-    (mode_switch && !mode_own && ((mode_wr ? claim_wr : claim_rd) != '0)) |->
-    (mode_wr ? !wr_any : !rd_any))
-    else $error("batch ended before a command of its own while holding an unused row");
+    (mode_switch && ((mode_wr ? claim_wr : (claim_rd & ~crit_open)) != '0)) |->
+    (mode_wr ? (!wr_any || crit_end) : !rd_any))
+    else $error("batch ended while holding an unused row of its own");
 
   // one row and one column command per cycle, never one bank twice
   a_classes: assert property (@(posedge clk) disable iff (!rst_n)
@@ -457,6 +459,6 @@ bind pdc_sched pdc_sched_chk #(
   .claim_rd     (page_claim_rd_s2),
   .claim_wr     (page_claim_wr_s2),
   .claim_cut    (u_mode.mode_claim_cut_s2),
-  .mode_own     (u_mode.mode_own_s2),
+  .crit_open    (u_mode.mode_crit_open_s1),
   .ref_hurry    ((ref_urgent && (ref_pb_want || ref_ab_want)) || ref_park)
 );
