@@ -457,13 +457,14 @@ Signals                   Dir   Protocol
 dfi_phyupd_req,           in,   The PHY raises req at any time. The controller stops
 dfi_phyupd_ack            out   issuing commands, waits until no read or write data is in
                                 flight, and raises ack. In self-refresh or power-down it
-                                raises ack within 4 cycles. A power sequence already
-                                under way (PDX, PREAB and SRE when power-down deepens
-                                into self-refresh) runs to its end first, and ack then
-                                follows within 4 cycles. Ack stays high until req
-                                falls, then falls, and traffic resumes. During a frequency
-                                change ack waits until the switch has released the
-                                channel.
+                                raises ack within 4 cycles. A power sequence already under
+                                way runs to its end first. If it ends in self-refresh
+                                (PDX, PREAB and SRE when power-down deepens), ack follows
+                                within 4 cycles, and if it wakes the channel (a PDX or
+                                SRX), the request is then served as at an active channel.
+                                Ack stays high until req falls, then falls, and traffic
+                                resumes. During a frequency change ack waits until the
+                                switch has released the channel.
 dfi_ctrlupd_req,          out,  Training request from the command list or retraining. The
 dfi_ctrlupd_ack           in    controller raises req with the channel idle, the PHY raises
                                 ack when training is done, the controller drops req and the
@@ -883,13 +884,13 @@ first wait with WREADY low. A request counts as waiting from its arrival on. It 
 low-power entry when it arrives at least four cycles before the PDE or SRE is sent, and
 otherwise the entry completes. An aborted entry has sent only PREAB, and REFAB on the way into
 self-refresh, and the channel goes straight back to traffic. After a completed entry the channel
-exits as soon as ``TCKE`` or ``TSR`` allows. For power-down this is exact to the command clock:
-PDX goes at the later of ``TCKE`` nCK after the PDE, in whichever phase that clock falls, and
-phase 0 of the fourth cycle after the first waiting request arrived. SRX goes at the later of
-phase 0 of cycle ``ceil(TSR / 2) + 4`` after the SRE (24 nCK at a ``TSR`` of 15 nCK) and phase 0
-of the fourth cycle after the first waiting request arrived. In the same way, a DSE that waits
-for ``TXDSM`` after a DSX (``DEEP_SLEEP`` cleared and set again) goes ``TXDSM`` nCK after the
-DSX.
+exits at these clocks. PDX goes ``TCKE`` nCK after the PDE, in whichever phase that clock falls,
+when the first waiting request arrived two or more cycles before the PDE, and otherwise at the
+later of that clock and phase 0 of the fourth cycle after the request arrived. SRX goes at the
+later of phase 0 of cycle ``ceil(TSR / 2) + 4`` after the SRE (24 nCK at a ``TSR`` of 15 nCK)
+and phase 0 of the fourth cycle after the first waiting request arrived. In the same way, a DSE
+that waits for ``TXDSM`` after a DSX (``DEEP_SLEEP`` cleared and set again) goes ``TXDSM`` nCK
+after the DSX.
 
 Frequency change
 ----------------

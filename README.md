@@ -124,7 +124,7 @@ RTL of this release unless the row names an earlier commit.
 | Same-address ordering, line entries with masks, four read and four write entries | proved | unbounded | `make formal` |
 | Timing engine, a held command legal again within its bound from the timing set, every bank and the channel | proved | unbounded, at the three test timing sets and at any fields up to 7 nCK | `make formal` |
 | Promotion, every entry promoted exactly at `CAP - LEAD`, at most 3 of its own queue and 4 of the other ahead | proved | unbounded, four read and four write entries | `make formal` |
-| Scheduler age cap, one port and banks 0 and 1 | proved | fails: the small task (2 read and 2 write entries, CAP 97, depth 105) has a counterexample at step 102 in which a promoted write waits past the cap (a design fault, see the known issues); the full task at depth 184 was not run | `sby -f pdc_sched.sby cap_small` in `formal/` |
+| Scheduler age cap, one port and banks 0 and 1 | proved | `cap_small` (two read and two write entries, LEAD 92, CAP 97, depth 105) has a counterexample at step 102 (a design fault, see the known issues). `cap`, `cap_glucose` and `cap_smt` (LEAD 172, CAP 177, depth 184, steps 181 to 183) and `cap_pdr` (unbounded) were not run with the present wrapper. No cap task is in the default `make formal` list | `sby -f pdc_sched.sby <task>` in `formal/`, or `make formal FORMAL_PROOFS=pdc_sched:cap:abc-bmc3:184:pass FORMAL_TIMEOUT=6000` |
 | Scheduler progress with the engine's bounds assumed | proved | not closed: no counterexample to step 31 (bmc), induction fails at depth 20 (run by hand) | `sby -f pdc_sched_progress.sby` in `formal/` |
 | Read return, every slot once in split order | proved | bounded at depth 11 | `make formal` |
 | Scheduler alone on ASAP7, setup at WC before placement, RTL of commit 303ad95 | 468.75 MHz (2.133 ns) | +9.2 ps (port path from `wrq_gmask` to `sch_rd_issue`, 19 levels), no failing endpoint of 10,219; paths from `rdq_gmask` into the grant +107.9 ps at 30 levels, register paths +632.8 ps at up to 29 levels; hold at BC +28.8 ps | `make synth sta DESIGN_NAME=pdc_sched FLOW_VARIANT=pdc_sched` |
@@ -195,17 +195,15 @@ utilization.
 
 ## Known issues
 
-- The scheduler breaks the age cap in the small formal task (`cap_small`, CAP 97): a promoted
-  write queued at step 5 is still waiting at step 102 while ten younger entries go. A write batch
-  ends at the low watermark with that write as the last one left, a younger promoted write that
-  hits an open row keeps the forced close from the older write's row, and in a read batch a
-  promoted read miss closes that row. The scheduler bench's `sched_cap_fault` replays the
-  pattern with batches of one column, and a write waits past the cap that it takes from the
-  LEAD rule (439 cycles at seed 1, 337 at seed 2); it is in the test list as known. A candidate
-  rule that serves the oldest promoted miss of each queue first passes that test and the
-  scheduler tests but was not proved and is not in this release. Which rule must give way
-  is not decided, and the proof results other than `cap_small`, `count_small` and `count` are
-  from runs before the harness raised its init-done flag in step 1.
+- The scheduler can hold a promoted write past the age cap, as in the `cap_small`
+  counterexample. A write batch ends at the low watermark with that write as the last one left,
+  a younger promoted write that hits an open row keeps the forced close from the older write's
+  row, and in a read batch a promoted read miss closes that row. The scheduler bench's
+  `sched_cap_fault` replays the pattern with batches of one column, and a write waits past the
+  cap that it takes from the LEAD rule (439 cycles at seed 1, 337 at seed 2); it is in the test
+  list as known. A candidate rule that serves the oldest promoted miss of each queue first
+  passes that test and the scheduler tests but was not proved and is not in this release. Which
+  rule must give way is not decided.
 - A port takes no W beat before its AW, so `top_lp_arrival` offers W beats first but exercises
   the AW-first order only. Its self-refresh figures (SRX at `ceil(TSR / 2) + 4` cycles after the
   SRE) were measured at a `TSR` of 15 nCK only and are not checked by a test.
@@ -228,10 +226,8 @@ utilization.
 - A forced miss closes its row after two column grants to the bank even when older promoted
   hits remain, which then reopen it. The limit of two was not tuned.
 - The age cap is proved by parts only for the timing engine and promotion. The scheduler's part
-  does not close (its induction needs invariants over candidacy, pick and batch state), and its
-  bounded cap task at LEAD 172 and CAP 177 (depth 181, one port, two banks) passes vacuously,
-  because it checks step 180 for an entry queued at step 3 where the first entry is queued at
-  step 5 or later. The cap as a whole rests on simulation.
+  does not close (its induction needs invariants over candidacy, pick and batch state), so the
+  cap as a whole rests on simulation.
 - The read-return proof is bounded at depth 11 and does not reach the second return of a slot
   (cycle 15). Its induction closes for seven of nine parts only.
 - The device model checks a spacing that starts between a `TIMING_LOAD` write and the copy
