@@ -944,6 +944,14 @@ module tb_channel;
     return first;
   endfunction
 
+  // Cycles in which the mode unit flags a claim cut. A write batch whose writes all miss rows
+  // opened for promoted or critical reads ends there short of its minimum. The cut itself is
+  // checked by the scheduler's bound assertions, so here it only explains the end.
+  bit claim_cut_at [longint];
+
+  always @(negedge clk)
+    if (dut.u_sched.u_mode.mode_claim_cut_s2) claim_cut_at[dfi.cycle] = 1'b1;
+
   // A critical read waits from the cycle its age reaches CRIT_AGE (the channel is active, so
   // the wake latency is 0) until its last RD. We give it a cycle either side.
   function automatic bit critical_waits(longint cycle);
@@ -1010,7 +1018,7 @@ module tb_channel;
     longint rd_cols[$];
     ch_access writes[$];
     int critical_checked = 0, early = 0, early_min = 999, early_max = 0, flushed = 0;
-    int rearm_checked = 0, by_low = 0, by_read = 0, refused = 0, flush_reads = 0;
+    int rearm_checked = 0, by_low = 0, by_read = 0, by_claim = 0, refused = 0, flush_reads = 0;
     int batch_cycles = 0, ready_cycles = 0;
     find_batches();
     find_spans();
@@ -1072,6 +1080,9 @@ module tb_channel;
         int count = ch_env::lower_bound(admits, c + 1) - ch_env::lower_bound(ends, c + 4);
         if (count <= cfg.wr_lo) begin
           by_low++;
+          explained = 1;
+        end else if (claim_cut_at.exists(c)) begin
+          by_claim++;
           explained = 1;
         end else if (critical_waits(c) || promoted_waits(c)) begin
           by_read++;
@@ -1199,8 +1210,8 @@ module tb_channel;
         end
       end
 
-    $display("write batches %0d, critical reads in a write batch %0d, ends at WR_LO %0d, for a critical or promoted read %0d, early ends %0d (%0d..%0d WR), against the rule %0d, rearm checked %0d, reads behind partial writes from the device %0d",
-             early_first.size(), critical_checked, by_low, by_read, early, early_min, early_max,
+    $display("write batches %0d, critical reads in a write batch %0d, ends at WR_LO %0d, by a claim cut %0d, for a critical or promoted read %0d, early ends %0d (%0d..%0d WR), against the rule %0d, rearm checked %0d, reads behind partial writes from the device %0d",
+             early_first.size(), critical_checked, by_low, by_claim, by_read, early, early_min, early_max,
              refused, rearm_checked, flushed);
     $display("cycles inside write batches with a write that can go %0d of %0d, reads sent against a flush %0d",
              ready_cycles, batch_cycles, flush_reads);
