@@ -2046,8 +2046,12 @@ module tb_pdc_sched;
   // Interval reference of sched_ref_rate. It follows the rule of the specification, the share of
   // the interval kept at a new code and a new interval at a new TREFIPB, and its count of
   // per-bank ticks must stay within one of the refresh engine's.
+  // A code reported without an MRR of MR4 outstanding counts from the cycle after its data is
+  // in, so we hold it for a clock. Taking it a cycle early moves the phase, and a switch that
+  // then falls on the tick leaves the count one off for good.
   bit     rate_model_on = 1'b0;
   int     rate_model_code = 0;
+  int     rate_model_reported = 0;
   int     rate_model_refipb = 0;
   longint rate_model_acc = 0;
   longint rate_model_ticks = 0;
@@ -2060,7 +2064,8 @@ module tb_pdc_sched;
     longint old_interval;
     longint new_interval;
     if (rate_model_on) begin
-      code = bus.ch_mr4_valid ? int'(bus.ch_mr4_code) : rate_model_code;
+      code = rate_model_reported;
+      if (bus.ch_mr4_valid) rate_model_reported = int'(bus.ch_mr4_code);
       refipb = int'(bus.tim[303:288]);
       old_interval = rate_interval(rate_model_refipb, rate_model_code);
       new_interval = rate_interval(refipb, code);
@@ -2208,6 +2213,7 @@ module tb_pdc_sched;
       bus.ch_mr4_code = 3'd3;
       bus.ch_mr4_valid = 1'b1;
       rate_model_code = 0;
+      rate_model_reported = 0;
       rate_model_refipb = env.timing.trefipb;
       rate_model_on = 1'b1;
       @(posedge clk);
