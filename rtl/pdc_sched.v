@@ -699,7 +699,8 @@ module pdc_sched #(
   reg [PDC_BANK_W-1:0] iss_col_bank_s3;
   reg                  iss_ap_s3;
   reg                  iss_act_s3;
-  reg                  gnt_row_forced_s2;
+  reg                  gnt_rd_forced_s2;
+  reg                  gnt_wr_forced_s2;
   reg                  iss_act1_rd_s3;
   reg                  iss_act1_wr_s3;
   reg                  iss_act_rd_s3;
@@ -743,8 +744,8 @@ module pdc_sched #(
       iss_ap_s3          <= iss_col_ap_s2;
       iss_act_s3         <= sch_act_valid;
       // ACT2 follows its ACT1 by one cycle, so the grant of an ACT2 is the one two cycles back
-      iss_act1_rd_s3     <= gnt_row_forced_s2 && (gnt_row_kind_s2 == PDC_SCH_ROW_RDQ);
-      iss_act1_wr_s3     <= gnt_row_forced_s2 && (gnt_row_kind_s2 == PDC_SCH_ROW_WRQ);
+      iss_act1_rd_s3     <= gnt_rd_forced_s2 && (gnt_row_kind_s2 == PDC_SCH_ROW_RDQ);
+      iss_act1_wr_s3     <= gnt_wr_forced_s2 && (gnt_row_kind_s2 == PDC_SCH_ROW_WRQ);
       iss_act_rd_s3      <= iss_act1_rd_s3;
       iss_act_wr_s3      <= iss_act1_wr_s3;
       iss_act_bank_s3    <= sch_act_bank;
@@ -1532,14 +1533,17 @@ module pdc_sched #(
     .phs_col_phase_s2 (gnt_col_phase_s2)
   );
 
-  // Whether the row grant of the current direction went to a promoted or critical entry. Its
-  // pick ranks those first, so any such candidate is the winner. A row command of the other
-  // direction goes only when this flag is low.
+  // Whether each queue's row candidates include a promoted or critical entry, registered with
+  // the row grant. The pick of the current direction ranks those first, so the flag marks its
+  // winner. The other direction ranks by age, where promoted entries are the oldest, so its
+  // flag marks a row opened ahead while such an entry waits.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      gnt_row_forced_s2 <= 1'b0;
+      gnt_rd_forced_s2 <= 1'b0;
+      gnt_wr_forced_s2 <= 1'b0;
     end else begin
-      gnt_row_forced_s2 <= mode_wr_s2 ? pck_wr_row_forced_s1 : pck_rd_row_forced_s1;
+      gnt_rd_forced_s2 <= pck_rd_row_forced_s1;
+      gnt_wr_forced_s2 <= pck_wr_row_forced_s1;
     end
   end
 

@@ -122,23 +122,31 @@ module pdc_sched_page (
   wire [BANKS-1:0] page_new_s1 = page_act_hot_s1 | page_opened_s2;
 
   // Claims. A row that a queue opened for a promoted or critical entry is held for that queue
-  // until one of its columns has gone to the bank. Only an urgent or parked refresh closes it
-  // earlier. Without the claim the entry could lose its row to the other direction's forced
-  // close, or to a batch end, before its column, and the same bank could be opened and closed
-  // for the two directions in turn while the entry ages past the cap. A claim also lapses when
-  // the bank closes, or when the queue no longer hits the row once the summary shows it.
-  wire [BANKS-1:0] page_rd_used_s1 = page_col_hot_s1 & {BANKS{iss_rd_s3}};
-  wire [BANKS-1:0] page_wr_used_s1 = page_col_hot_s1 & {BANKS{iss_wr_s3}};
+  // until two of its column commands have gone to the bank. Only an urgent or parked refresh
+  // closes it earlier. Without the claim the entry could lose its row to the other direction's
+  // forced close, or to a batch end, before its column, and the same bank could be opened and
+  // closed for the two directions in turn while the entry ages past the cap. We wait for two
+  // columns because an older one-granule entry to the same row may go first. A claim also
+  // lapses when the bank closes, or when the queue no longer hits the row once the summary
+  // shows it.
+  reg  [BANKS-1:0] page_claim_once_s2;
+  wire [BANKS-1:0] page_rd_col_s1  = page_col_hot_s1 & {BANKS{iss_rd_s3}} & page_claim_rd_s2;
+  wire [BANKS-1:0] page_wr_col_s1  = page_col_hot_s1 & {BANKS{iss_wr_s3}} & page_claim_wr_s2;
+  wire [BANKS-1:0] page_rd_used_s1 = page_rd_col_s1 & page_claim_once_s2;
+  wire [BANKS-1:0] page_wr_used_s1 = page_wr_col_s1 & page_claim_once_s2;
   wire [BANKS-1:0] page_rd_gone_s1 = ~bt_open | (~page_new_s1 & ~sum_rd_hit_s1);
   wire [BANKS-1:0] page_wr_gone_s1 = ~bt_open | (~page_new_s1 & ~sum_wr_hit_s1);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      page_opened_s2   <= {BANKS{1'b0}};
-      page_claim_rd_s2 <= {BANKS{1'b0}};
-      page_claim_wr_s2 <= {BANKS{1'b0}};
+      page_opened_s2     <= {BANKS{1'b0}};
+      page_claim_rd_s2   <= {BANKS{1'b0}};
+      page_claim_wr_s2   <= {BANKS{1'b0}};
+      page_claim_once_s2 <= {BANKS{1'b0}};
     end else begin
-      page_opened_s2   <= page_act_hot_s1;
+      page_opened_s2     <= page_act_hot_s1;
+      page_claim_once_s2 <= ~page_act_hot_s1 &
+                            (page_claim_once_s2 | page_rd_col_s1 | page_wr_col_s1);
       page_claim_rd_s2 <= (page_act_hot_s1 & {BANKS{iss_act_rd_s3}}) |
                           (page_claim_rd_s2 & ~page_act_hot_s1 & ~page_rd_used_s1 &
                            ~page_rd_gone_s1);
