@@ -944,13 +944,18 @@ module tb_channel;
     return first;
   endfunction
 
-  // Cycles in which the mode unit flags a claim cut. A write batch whose writes all miss rows
-  // opened for promoted or critical reads ends there short of its minimum. The cut itself is
-  // checked by the scheduler's bound assertions, so here it only explains the end.
+  // Cycles in which the mode unit flags a claim cut, and cycles in which a batch end waits for
+  // the batch's own claimed rows. A write batch whose writes all miss rows opened for promoted
+  // or critical reads ends at a cut short of its minimum, and a read batch holding such a row
+  // sends reads while a flush waits. Both rules are checked by the scheduler's bound
+  // assertions, so here they only explain the batch.
   bit claim_cut_at [longint];
+  bit claim_hold_at [longint];
 
-  always @(negedge clk)
+  always @(negedge clk) begin
     if (dut.u_sched.u_mode.mode_claim_cut_s2) claim_cut_at[dfi.cycle] = 1'b1;
+    if (dut.u_sched.u_mode.mode_closing_s2) claim_hold_at[dfi.cycle] = 1'b1;
+  end
 
   // A critical read waits from the cycle its age reaches CRIT_AGE (the channel is active, so
   // the wake latency is 0) until its last RD. We give it a cycle either side.
@@ -1171,7 +1176,8 @@ module tb_channel;
     foreach (rd_cols[i]) begin
       bit held = 1;
       for (longint c = rd_cols[i] - FLUSH_LATENCY; c < rd_cols[i] && held; c++)
-        if (!flush_waits(c, 1) || critical_waits(c) || promoted_waits(c)) held = 0;
+        if (!flush_waits(c, 1) || critical_waits(c) || promoted_waits(c) || claim_hold_at.exists(c))
+          held = 0;
       if (!held) continue;
       flush_reads++;
       if (flush_reads <= 10)
