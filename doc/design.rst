@@ -586,27 +586,39 @@ issue stage, whose entry is still valid while it goes out. Candidacy then knows 
 next column command is its last hit, and the issue stage sets auto-precharge on it.
 
 A newly opened row reaches the summaries only in the third cycle after its ACT-2, because the
-queues mark its hits two cycles after the ACT goes. The row is then held for the queue that
-opened it (a claim, ``page_claim_rd_s2`` and ``page_claim_wr_s2`` in pdc_sched_page) until a
-column command of that queue has gone to the bank. While the bank is new or claimed it takes no
-idle close and no PREpb from either queue, only the closes of an urgent or parked refresh
-(``page_fresh_s1``). A claim also lapses when the bank closes, or when its queue no longer
-hits the row once the summary shows it. Without the claim, a row opened for a promoted write
-could be closed by a promoted read's forced close after the write batch ended, the read's row
-then by the next write batch, and so on, with the bank opened and closed for the two
-directions in turn while the write aged past the cap. Two promoted reads to different rows of
-one bank would likewise close each other's row over and over, since the older one wins every
-ACT and the other's forced close comes before its column command.
+queues mark its hits two cycles after the ACT goes. For those two cycles the bank takes no
+idle close and no PREpb from a queue. A row that a queue opens for a promoted or critical
+entry is then held for that queue (a claim, ``page_claim_rd_s2`` and ``page_claim_wr_s2`` in
+pdc_sched_page) until two column commands of that queue have gone to the bank. Two, because an
+older one-granule entry to the same row may take the first. The claim is set when the row
+grant of the current direction went to such an entry, which its pick ranks first, and for a
+row that the other queue opens ahead in the last part of a batch while it has such a
+candidate. While the bank is new or claimed it takes no idle close and no PREpb from either
+queue, only the closes of an urgent or parked refresh (``page_fresh_s1``). A claim also lapses
+when the bank closes, or when its queue no longer hits the row once the summary shows it.
+
+Without the claim, a row opened for a promoted write could be closed by a promoted read's
+forced close after the write batch ended, the read's row then by the next write batch, and so
+on, with the bank opened and closed for the two directions in turn while the write aged past
+the cap. Two promoted reads to different rows of one bank would likewise close each other's
+row over and over, since the older one wins every ACT and the other's forced close comes before
+its column command. Rows opened for entries that are neither promoted nor critical are not
+claimed, so ordinary traffic keeps the batch and page behaviour described above.
 
 A claim changes how batches end, because the current direction can no longer close every row
-it misses (pdc_sched_mode). A batch whose entries all miss rows claimed by the other
-direction, or, in a write batch, rows that a critical read holds, ends at once (the claim cut,
-``mode_claim_cut_s2``). A batch in which a forced miss waits for a row claimed by the other
-direction ends once its minimum is done (the claim yield), though not while a critical read
-hits an open row of a read batch. A batch whose own direction holds a claim ends only after a
-column command of its own or when its direction runs empty, so two directions cannot hand the
-channel to each other with nothing sent. Each row that is opened therefore serves at least
-one entry of its queue before it closes, except for refresh.
+it misses (pdc_sched_mode). A batch ends at once (the claim cut, ``mode_claim_cut_s2``) when
+some of its entries miss a row claimed by the other direction and none of the others can go
+now: none hits an open row, none is queued for a closed bank that is ready for an ACT, and
+every open row they miss is claimed or, against a write, held by a critical read. A batch in
+which a forced miss waits for a claimed row ends once its minimum is done (the claim yield),
+though not while a critical read hits an open row of a read batch. A batch whose own queue
+holds a claim ends only once the claim is gone or its direction runs empty, and while that
+end waits the batch opens no more rows (``mode_closing_s2``), so the claims run out. A row
+that a critical read hits is left out of that wait, because no write closes it, and so is the
+end of a write batch by a critical read, because the display bound counts on it. Each claimed
+row therefore serves its entry before it closes, except for refresh. The formal task
+``cap_small`` found the case that needs the wait: a write batch ended after a younger write to
+another bank while the row opened for the oldest promoted write was still unused.
 
 A promoted or critical miss closes the row of its bank (a forced close), unless a promoted or
 critical entry of the current direction still hits that row. A plain PREpb never closes a row
@@ -1465,8 +1477,8 @@ channel test ``ch_agecap_start``.
 Three rules of the scheduler exist because a run of requests could otherwise hold an entry for
 ever. A flush does not keep write mode against a promoted read once the minimum batch is done
 (pdc_sched_mode), a forced close goes ahead after two column grants to its bank, and after
-four also against promoted hits (pdc_sched_summary), and a row opened for one queue stays open until that queue
-has used it (pdc_sched_page). All three are described in "Scheduler, timing engine and
+four also against promoted hits (pdc_sched_summary), and a row opened for a promoted or critical entry stays
+open until its queue has used it (pdc_sched_page and pdc_sched_mode). All three are described in "Scheduler, timing engine and
 refresh".
 
 The read-return unit cannot be made smaller for its proof, because its 32 burst trackers and 64

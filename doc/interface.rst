@@ -812,12 +812,14 @@ holds the batch against ``WR_HI`` and a flush until its column has gone, since t
 could close that row first. A promoted write still ends such a read batch after ``RD_BATCH``
 reads, and after at least one.
 
-A row that a queue opens stays open until a column command of that queue has gone to it, and
-only an urgent refresh closes it earlier. A batch therefore ends at once when every entry of
-its direction misses a row kept for the other direction (or, in a write batch, a row that a
-critical read holds), and once its minimum is done when a promoted or critical entry waits for
-such a row. A batch that keeps a row of its own ends only after a column command of its own or
-when its direction runs empty. A promoted or critical miss closes its bank's row after four
+A row that a queue opens for a promoted or critical entry stays open until two column commands
+of that queue have gone to it, and only an urgent refresh closes it earlier. A batch therefore
+ends at once when some of its entries miss a row kept for the other direction and none of the
+others can go, and once its minimum is done when a promoted or critical entry waits for such a
+row. A batch that keeps such a row of its own ends only once the row has had those columns or
+its direction runs empty, and opens no new rows meanwhile. A critical read still ends a write
+batch as described above, and a row that a critical read hits does not keep a read batch
+going. A promoted or critical miss closes its bank's row after four
 entries have sent their last column to that bank while it waited, even when promoted entries
 still hit the row, so younger hits cannot hold it back.
 

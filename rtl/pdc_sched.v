@@ -1076,9 +1076,7 @@ module pdc_sched #(
   // must not be column candidates two cycles later.
   wire [BANKS-1:0] cnd_ap_close_s0  = gnt_col_bank_hot_s2 & page_ap_policy_s1 & ~sum_hit_multi_s1;
   wire [BANKS-1:0] cnd_col_block_s0 = msk_row_bank_s2 | page_closing_s1 | cnd_ap_close_s0;
-  // A batch end that waits for the batch's own claims opens no more rows, so that the claims
-  // run out.
-  wire             cnd_act_hold_s0  = msk_act_s2 || mode_closing_s2;
+  wire             cnd_act_hold_s0  = msk_act_s2;
 
   // Banks whose next column command is the last queued hit, after the one in the issue stage.
   // Under an auto-precharge policy that hit waits until its auto-precharge meets tRAS, because
@@ -1190,9 +1188,19 @@ module pdc_sched #(
                                        ~cnd_wr_ap_hold_s0 & ~cnd_mwr_now_s0;
   wire [BANKS-1:0] cnd_act_ok_s0     = cnd_act_base_s0 & {BANKS{!cnd_act_hold_s0}} &
                                        ~({BANKS{cnd_bg_pref_s0}} & cnd_bg_avoid_s0);
+
+  // A batch end that waits for the batch's own claims opens no more rows of its direction, so
+  // that the claims run out. The next direction may still open rows ahead.
+  wire [BANKS-1:0] cnd_rd_act_ok_s0  = cnd_act_ok_s0 & {BANKS{!(mode_closing_s2 && !mode_wr_s2)}};
+  wire [BANKS-1:0] cnd_wr_act_ok_s0  = cnd_act_ok_s0 & {BANKS{!(mode_closing_s2 && mode_wr_s2)}};
+  // Candidacy in the cycle of a change of direction still sees the old direction's closes and
+  // hits, and the pick would use them in the first cycle of the new batch. A younger promoted
+  // write could then close the row that the oldest promoted write hits, so no PREpb candidate
+  // is taken in that cycle.
   wire [BANKS-1:0] cnd_pre_plain_s0  = bt_pre_cnd & bt_open & ~msk_busy_bank_s2 & ~cnd_col_busy_s0 &
-                                       ~page_fresh_s1 & ~pend_bank_s1;
-  wire [BANKS-1:0] cnd_pre_forced_s0 = bt_pre_cnd & bt_open & ~msk_busy_bank_s2 & page_closing_s1;
+                                       ~page_fresh_s1 & ~pend_bank_s1 & {BANKS{!mode_switch_s1}};
+  wire [BANKS-1:0] cnd_pre_forced_s0 = bt_pre_cnd & bt_open & ~msk_busy_bank_s2 & page_closing_s1 &
+                                       {BANKS{!mode_switch_s1}};
   wire             cnd_row_en_s0     = page_traffic_en_s1 && !msk_all_s2;
   wire [BANKS-1:0] cnd_rd_ph0_s0     = bt_rd_cnd_ph0 & {BANKS{bt_wck_cnd_ph0}};
   wire [BANKS-1:0] cnd_wr_ph0_s0     = bt_wr_cnd_ph0 & {BANKS{bt_wck_cnd_ph0}};
@@ -1250,7 +1258,7 @@ module pdc_sched #(
     .ent_two            (sch_rd_two_s0),
     .cnd_col_ok_sel_s0  (cnd_rd_ok_s0),
     .cnd_col_ok_other_s0({PDC_NUM_BANKS{1'b0}}),
-    .cnd_act_ok_s0      (cnd_act_ok_s0),
+    .cnd_act_ok_s0      (cnd_rd_act_ok_s0),
     .cnd_pre_plain_s0   (cnd_pre_plain_s0),
     .cnd_pre_forced_s0  (cnd_pre_forced_s0),
     .cnd_col_ph0_sel_s0 (cnd_rd_ph0_s0),
@@ -1310,7 +1318,7 @@ module pdc_sched #(
     .ent_two            (sch_wr_two_s0),
     .cnd_col_ok_sel_s0  (cnd_wr_ok_s0),
     .cnd_col_ok_other_s0(cnd_mwr_ok_s0),
-    .cnd_act_ok_s0      (cnd_act_ok_s0),
+    .cnd_act_ok_s0      (cnd_wr_act_ok_s0),
     .cnd_pre_plain_s0   (cnd_pre_plain_s0),
     .cnd_pre_forced_s0  (cnd_pre_forced_s0),
     .cnd_col_ph0_sel_s0 (cnd_wr_ph0_s0),
@@ -1533,17 +1541,19 @@ module pdc_sched #(
     .phs_col_phase_s2 (gnt_col_phase_s2)
   );
 
-  // Whether each queue's row candidates include a promoted or critical entry, registered with
-  // the row grant. The pick of the current direction ranks those first, so the flag marks its
-  // winner. The other direction ranks by age, where promoted entries are the oldest, so its
-  // flag marks a row opened ahead while such an entry waits.
+  // Whether a row grant of each queue is claimed, registered with the grant. The pick of the
+  // current direction ranks promoted and critical entries first, so any such candidate marks
+  // its winner. The other direction ranks by age, where promoted entries are the oldest, and a
+  // row it opens ahead is claimed while a promoted entry of its queue waits. Critical reads do
+  // not claim rows opened ahead, because those rows would then hold the write batch that the
+  // display bound counts on ending.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gnt_rd_forced_s2 <= 1'b0;
       gnt_wr_forced_s2 <= 1'b0;
     end else begin
-      gnt_rd_forced_s2 <= pck_rd_row_forced_s1;
-      gnt_wr_forced_s2 <= pck_wr_row_forced_s1;
+      gnt_rd_forced_s2 <= mode_wr_s2 ? sum_prom_rd_s1 : pck_rd_row_forced_s1;
+      gnt_wr_forced_s2 <= mode_wr_s2 ? pck_wr_row_forced_s1 : sum_prom_wr_s1;
     end
   end
 

@@ -188,17 +188,18 @@ module pdc_sched_chk #(
     (mode_switch && mode_wr && wr_any && !wr_done) |-> (crit_end || claim_cut))
     else $error("write batch ended short of its minimum without a critical read or a claim");
 
-  // Only a refresh closes a row that its queue has opened and not yet used, and a batch
+  // Only a refresh closes a row that its queue has opened and not yet used (the hurry may
+  // have ended in the three cycles from candidacy to the bus), and a batch
   // holding such a row of its own ends only with its queue empty. A read batch may leave a
   // row that a critical read hits, since no write closes it, and a critical read may end a
   // write batch all the same.
   a_claim_pre_0: assert property (@(posedge clk) disable iff (!rst_n)
     (v0 && (op0 == PDC_OP_PREPB) && (claim_rd[bank0] || claim_wr[bank0])) |->
-    (ref_hurry || $past(ref_hurry)))
+    (ref_hurry || $past(ref_hurry) || $past(ref_hurry, 2) || $past(ref_hurry, 3)))
     else $error("PREPB to bank %0d before the column its row was opened for", bank0);
   a_claim_pre_1: assert property (@(posedge clk) disable iff (!rst_n)
     (v1 && (op1 == PDC_OP_PREPB) && (claim_rd[bank1] || claim_wr[bank1])) |->
-    (ref_hurry || $past(ref_hurry)))
+    (ref_hurry || $past(ref_hurry) || $past(ref_hurry, 2) || $past(ref_hurry, 3)))
     else $error("PREPB to bank %0d before the column its row was opened for", bank1);
   a_claim_batch: assert property (@(posedge clk) disable iff (!rst_n)
     (mode_switch && ((mode_wr ? claim_wr : (claim_rd & ~crit_open)) != '0)) |->
