@@ -657,6 +657,9 @@ the first cycle of a write batch use the read direction's forced closes, for whi
 protects a row, and a younger promoted write could close the row that the oldest promoted
 write hits. ``make test TESTS=ch_prepb_protect`` replays that case (bank 9 at the
 1600 MT/s set) and checks every queue PREpb against the promoted hits of its own direction.
+Candidacy, one stage before the pick, has the same hazard in the cycle of a change of
+direction, so it offers no PREpb candidate in that cycle (``mode_switch_s1``). This costs at
+most one row slot per change of direction.
 
 The row grant goes to the queue of the current direction when it has a candidate, unless an
 urgent refresh is pending or a due refresh meets no promoted or critical entry. Then comes

@@ -45,7 +45,8 @@ known issues.
   of every other column, and auto-precharge goes on the last column of the last hit. An ACT1
   goes before a column command that wants its phase. Open, closed and adaptive page policies,
   write batches between watermarks with an early end when no write can go (`SCHED_WM2`), age
-  promotion and display-critical closes. A bank and timing engine counts every constraint in
+  promotion and display-critical closes, and a row opened for a promoted or critical entry held
+  for its queue until used. A bank and timing engine counts every constraint in
   nCK.
 - Per-bank and all-bank refresh with pair mode, pull-in and postponement, per-bank refresh in
   any order within a round (a closed, idle bank first), an urgent refresh of one target bank,
@@ -223,8 +224,16 @@ utilization.
   opened before a change of direction than the turnaround covers, and under the adaptive policy
   at its minimum some rows close by PREPB where the last hit could have carried an
   auto-precharge in phase 0.
-- A forced miss closes its row after two column grants to the bank even when older promoted
-  hits remain, which then reopen it. The limit of two was not tuned.
+- A forced miss closes its row after four last columns to the bank even when older promoted
+  hits remain, which then reopen it, and after two against critical hits. The limits were not
+  tuned.
+- A claimed row is held for two column commands of its queue, so three older one-granule
+  entries to that row ahead of the promoted one could still let it close first. No test has
+  shown it. A row that the other queue opens ahead is claimed whenever that queue holds a
+  promoted entry, not only when the row's own entry is one.
+- `ch_wr_early_end` takes the mode unit's claim-cut and closing flags to explain batch ends and
+  reads sent under a flush, so that test does not check the claim rules. The bound assertions
+  `a_claim_pre_0`, `a_claim_pre_1`, `a_claim_batch` and `a_wr_short` do.
 - The age cap is proved by parts only for the timing engine and promotion. The scheduler's part
   does not close (its induction needs invariants over candidacy, pick and batch state), so the
   cap as a whole rests on simulation.
