@@ -400,6 +400,7 @@ module pdc_sched #(
   wire                 mode_switch_s1;
   wire                 mode_drain_s2;
   wire                 mode_wr_stall_s2;
+  wire                 mode_closing_s2;
   wire [BANKS-1:0]     cnd_row_held_s0;
   wire [2:0]           gnt_col_kind_s2;
   wire [RDQ_DEPTH-1:0] gnt_col_rd_s2;
@@ -429,7 +430,6 @@ module pdc_sched #(
     .gnt_col_rd_s2   (gnt_col_rd_s2),
     .gnt_col_wr_s2   (gnt_col_wr_s2),
     .iss_col_go_s2   (iss_col_go_s2),
-    .mode_wr_s2      (mode_wr_s2),
     .sum_col_hit_s1  (sum_col_hit_s1),
     .sum_rd_hit_s1   (sum_rd_hit_s1),
     .sum_wr_hit_s1   (sum_wr_hit_s1),
@@ -459,6 +459,10 @@ module pdc_sched #(
   // already uses the new direction's.
   wire [BANKS-1:0] sum_forced_s1 = mode_wr_s2 ? sum_forced_wr_s1 : sum_forced_rd_s1;
 
+  // rows opened by each queue and not yet used by it
+  wire [BANKS-1:0] page_claim_rd_s2;
+  wire [BANKS-1:0] page_claim_wr_s2;
+
   pdc_sched_mode #(
     .RDQ_DEPTH(RDQ_DEPTH),
     .WRQ_DEPTH(WRQ_DEPTH)
@@ -476,8 +480,12 @@ module pdc_sched #(
     .sum_flush_s1    (sum_flush_s1),
     .sum_rd_hit_s1   (sum_rd_hit_s1),
     .sum_wr_hit_s1   (sum_wr_hit_s1),
+    .sum_rd_miss_s1  (sum_rd_miss_s1),
     .sum_wr_miss_s1  (sum_wr_miss_s1),
     .sum_crit_hit_s1 (sum_crit_hit_s1),
+    .sum_forced_s1   (sum_forced_s1),
+    .page_claim_rd_s2(page_claim_rd_s2),
+    .page_claim_wr_s2(page_claim_wr_s2),
     .bt_open         (bt_open),
     .mode_act_rdy_s1 (mode_act_rdy_s1),
     .mode_row_held_s1(cnd_row_held_s0),
@@ -489,6 +497,7 @@ module pdc_sched #(
     .mode_prep_s2    (mode_prep_s2),
     .mode_drain_s2   (mode_drain_s2),
     .mode_wr_stall_s2(mode_wr_stall_s2),
+    .mode_closing_s2 (mode_closing_s2),
     .mode_switch_s1  (mode_switch_s1)
   );
 
@@ -690,6 +699,12 @@ module pdc_sched #(
   reg [PDC_BANK_W-1:0] iss_col_bank_s3;
   reg                  iss_ap_s3;
   reg                  iss_act_s3;
+  reg                  gnt_rd_forced_s2;
+  reg                  gnt_wr_forced_s2;
+  reg                  iss_act1_rd_s3;
+  reg                  iss_act1_wr_s3;
+  reg                  iss_act_rd_s3;
+  reg                  iss_act_wr_s3;
   reg [PDC_BANK_W-1:0] iss_act_bank_s3;
   reg [PDC_ROW_W-1:0]  iss_act_row_s3;
   reg                  iss_pre_s3;
@@ -706,6 +721,10 @@ module pdc_sched #(
       iss_col_bank_s3    <= {PDC_BANK_W{1'b0}};
       iss_ap_s3          <= 1'b0;
       iss_act_s3         <= 1'b0;
+      iss_act1_rd_s3     <= 1'b0;
+      iss_act1_wr_s3     <= 1'b0;
+      iss_act_rd_s3      <= 1'b0;
+      iss_act_wr_s3      <= 1'b0;
       iss_act_bank_s3    <= {PDC_BANK_W{1'b0}};
       iss_act_row_s3     <= {PDC_ROW_W{1'b0}};
       iss_pre_s3         <= 1'b0;
@@ -724,6 +743,11 @@ module pdc_sched #(
       iss_col_bank_s3    <= iss_col_bank_s2;
       iss_ap_s3          <= iss_col_ap_s2;
       iss_act_s3         <= sch_act_valid;
+      // ACT2 follows its ACT1 by one cycle, so the grant of an ACT2 is the one two cycles back
+      iss_act1_rd_s3     <= gnt_rd_forced_s2 && (gnt_row_kind_s2 == PDC_SCH_ROW_RDQ);
+      iss_act1_wr_s3     <= gnt_wr_forced_s2 && (gnt_row_kind_s2 == PDC_SCH_ROW_WRQ);
+      iss_act_rd_s3      <= iss_act1_rd_s3;
+      iss_act_wr_s3      <= iss_act1_wr_s3;
       iss_act_bank_s3    <= sch_act_bank;
       iss_act_row_s3     <= sch_act_row;
       iss_pre_s3         <= iss_row_go_s2 && (iss_row_op_s2 == PDC_OP_PREPB);
@@ -1002,6 +1026,8 @@ module pdc_sched #(
     .ref_park          (ref_park),
     .ref_positive      (ref_positive),
     .sum_col_hit_s1    (sum_col_hit_s1),
+    .sum_rd_hit_s1     (sum_rd_hit_s1),
+    .sum_wr_hit_s1     (sum_wr_hit_s1),
     .sum_forced_s1     (sum_forced_s1),
     .msk_busy_bank_s2  (msk_busy_bank_s2),
     .msk_all_s2        (msk_all_s2),
@@ -1011,7 +1037,11 @@ module pdc_sched #(
     .iss_col_s3        (iss_col_s3),
     .iss_col_bank_s3   (iss_col_bank_s3),
     .iss_ap_s3         (iss_ap_s3),
+    .iss_rd_s3         (iss_rd_s3),
+    .iss_wr_s3         (iss_wr_s3),
     .iss_act_s3        (iss_act_s3),
+    .iss_act_rd_s3     (iss_act_rd_s3),
+    .iss_act_wr_s3     (iss_act_wr_s3),
     .iss_act_bank_s3   (iss_act_bank_s3),
     .iss_act_row_s3    (iss_act_row_s3),
     .iss_pre_s3        (iss_pre_s3),
@@ -1021,6 +1051,8 @@ module pdc_sched #(
     .page_closing_s1   (page_closing_s1),
     .page_act_block_s1 (page_act_block_s1),
     .page_fresh_s1     (page_fresh_s1),
+    .page_claim_rd_s2  (page_claim_rd_s2),
+    .page_claim_wr_s2  (page_claim_wr_s2),
     .page_ref_cand_s1  (page_ref_cand_s1),
     .page_ref_op_s1    (page_ref_op_s1),
     .page_ref_bank_s1  (page_ref_bank_s1),
@@ -1156,9 +1188,19 @@ module pdc_sched #(
                                        ~cnd_wr_ap_hold_s0 & ~cnd_mwr_now_s0;
   wire [BANKS-1:0] cnd_act_ok_s0     = cnd_act_base_s0 & {BANKS{!cnd_act_hold_s0}} &
                                        ~({BANKS{cnd_bg_pref_s0}} & cnd_bg_avoid_s0);
+
+  // A batch end that waits for the batch's own claims opens no more rows of its direction, so
+  // that the claims run out. The next direction may still open rows ahead.
+  wire [BANKS-1:0] cnd_rd_act_ok_s0  = cnd_act_ok_s0 & {BANKS{!(mode_closing_s2 && !mode_wr_s2)}};
+  wire [BANKS-1:0] cnd_wr_act_ok_s0  = cnd_act_ok_s0 & {BANKS{!(mode_closing_s2 && mode_wr_s2)}};
+  // Candidacy in the cycle of a change of direction still sees the old direction's closes and
+  // hits, and the pick would use them in the first cycle of the new batch. A younger promoted
+  // write could then close the row that the oldest promoted write hits, so no PREpb candidate
+  // is taken in that cycle.
   wire [BANKS-1:0] cnd_pre_plain_s0  = bt_pre_cnd & bt_open & ~msk_busy_bank_s2 & ~cnd_col_busy_s0 &
-                                       ~page_fresh_s1 & ~pend_bank_s1;
-  wire [BANKS-1:0] cnd_pre_forced_s0 = bt_pre_cnd & bt_open & ~msk_busy_bank_s2 & page_closing_s1;
+                                       ~page_fresh_s1 & ~pend_bank_s1 & {BANKS{!mode_switch_s1}};
+  wire [BANKS-1:0] cnd_pre_forced_s0 = bt_pre_cnd & bt_open & ~msk_busy_bank_s2 & page_closing_s1 &
+                                       {BANKS{!mode_switch_s1}};
   wire             cnd_row_en_s0     = page_traffic_en_s1 && !msk_all_s2;
   wire [BANKS-1:0] cnd_rd_ph0_s0     = bt_rd_cnd_ph0 & {BANKS{bt_wck_cnd_ph0}};
   wire [BANKS-1:0] cnd_wr_ph0_s0     = bt_wr_cnd_ph0 & {BANKS{bt_wck_cnd_ph0}};
@@ -1216,7 +1258,7 @@ module pdc_sched #(
     .ent_two            (sch_rd_two_s0),
     .cnd_col_ok_sel_s0  (cnd_rd_ok_s0),
     .cnd_col_ok_other_s0({PDC_NUM_BANKS{1'b0}}),
-    .cnd_act_ok_s0      (cnd_act_ok_s0),
+    .cnd_act_ok_s0      (cnd_rd_act_ok_s0),
     .cnd_pre_plain_s0   (cnd_pre_plain_s0),
     .cnd_pre_forced_s0  (cnd_pre_forced_s0),
     .cnd_col_ph0_sel_s0 (cnd_rd_ph0_s0),
@@ -1276,7 +1318,7 @@ module pdc_sched #(
     .ent_two            (sch_wr_two_s0),
     .cnd_col_ok_sel_s0  (cnd_wr_ok_s0),
     .cnd_col_ok_other_s0(cnd_mwr_ok_s0),
-    .cnd_act_ok_s0      (cnd_act_ok_s0),
+    .cnd_act_ok_s0      (cnd_wr_act_ok_s0),
     .cnd_pre_plain_s0   (cnd_pre_plain_s0),
     .cnd_pre_forced_s0  (cnd_pre_forced_s0),
     .cnd_col_ph0_sel_s0 (cnd_wr_ph0_s0),
@@ -1498,6 +1540,22 @@ module pdc_sched #(
     .phs_row_phase_s2 (gnt_row_phase_s2),
     .phs_col_phase_s2 (gnt_col_phase_s2)
   );
+
+  // Whether a row grant of each queue is claimed, registered with the grant. The pick of the
+  // current direction ranks promoted and critical entries first, so any such candidate marks
+  // its winner. The other direction ranks by age, where promoted entries are the oldest, and a
+  // row it opens ahead is claimed while a promoted entry of its queue waits. Critical reads do
+  // not claim rows opened ahead, because those rows would then hold the write batch that the
+  // display bound counts on ending.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gnt_rd_forced_s2 <= 1'b0;
+      gnt_wr_forced_s2 <= 1'b0;
+    end else begin
+      gnt_rd_forced_s2 <= mode_wr_s2 ? sum_prom_rd_s1 : pck_rd_row_forced_s1;
+      gnt_wr_forced_s2 <= mode_wr_s2 ? pck_wr_row_forced_s1 : sum_prom_wr_s1;
+    end
+  end
 
   // Idle report. Refresh urgency is left out on purpose. A power request must be able to wait
   // for refresh room, which is what ends the urgency, and power-down reads ref_due itself.

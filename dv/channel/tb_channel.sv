@@ -607,8 +607,9 @@ module tb_channel;
   endtask
 
   // Queue PREpbs against promoted hits. A PREpb that the queue of one direction sends may not
-  // close a row that a promoted or critical entry of that direction hits, unless the direction
-  // has sent two column commands to the bank since its ACT (the streak of a forced close). The
+  // close a row that a promoted or critical entry of that direction hits, unless the two
+  // directions together have sent four column commands to the bank since its ACT (the streak
+  // of a forced close against promoted hits, which counts both). The
   // hit must have stood for the three cycles before the PREpb, so that a hit the one-cycle-old
   // summary could not yet see is not counted.
   bit       protect_on;
@@ -639,11 +640,11 @@ module tb_channel;
         bank = dut.u_sched.iss_row_bank_s2;
         protect_checked++;
         if (protect_q[dir][0][bank] && protect_q[dir][1][bank] && protect_q[dir][2][bank] &&
-            protect_cols[dir][bank] < 2)
+            protect_cols[0][bank] + protect_cols[1][bank] < 4)
           pdc_report::error("tb", "queue PREpb closed a row with a promoted hit of its direction",
                             $sformatf("cycle %0d bank %0d %s, %0d column commands since the ACT",
                                       dfi.cycle, bank, dir ? "writes" : "reads",
-                                      protect_cols[dir][bank]));
+                                      protect_cols[0][bank] + protect_cols[1][bank]));
       end
 
       // column commands of each direction since the bank's last ACT
@@ -943,6 +944,19 @@ module tb_channel;
     return first;
   endfunction
 
+  // Cycles in which the mode unit flags a claim cut, and cycles in which a batch end waits for
+  // the batch's own claimed rows. A write batch whose writes all miss rows opened for promoted
+  // or critical reads ends at a cut short of its minimum, and a read batch holding such a row
+  // sends reads while a flush waits. Both rules are checked by the scheduler's bound
+  // assertions, so here they only explain the batch.
+  bit claim_cut_at [longint];
+  bit claim_hold_at [longint];
+
+  always @(negedge clk) begin
+    if (dut.u_sched.u_mode.mode_claim_cut_s2) claim_cut_at[dfi.cycle] = 1'b1;
+    if (dut.u_sched.u_mode.mode_closing_s2) claim_hold_at[dfi.cycle] = 1'b1;
+  end
+
   // A critical read waits from the cycle its age reaches CRIT_AGE (the channel is active, so
   // the wake latency is 0) until its last RD. We give it a cycle either side.
   function automatic bit critical_waits(longint cycle);
@@ -1009,7 +1023,7 @@ module tb_channel;
     longint rd_cols[$];
     ch_access writes[$];
     int critical_checked = 0, early = 0, early_min = 999, early_max = 0, flushed = 0;
-    int rearm_checked = 0, by_low = 0, by_read = 0, refused = 0, flush_reads = 0;
+    int rearm_checked = 0, by_low = 0, by_read = 0, by_claim = 0, refused = 0, flush_reads = 0;
     int batch_cycles = 0, ready_cycles = 0;
     find_batches();
     find_spans();
@@ -1071,6 +1085,9 @@ module tb_channel;
         int count = ch_env::lower_bound(admits, c + 1) - ch_env::lower_bound(ends, c + 4);
         if (count <= cfg.wr_lo) begin
           by_low++;
+          explained = 1;
+        end else if (claim_cut_at.exists(c)) begin
+          by_claim++;
           explained = 1;
         end else if (critical_waits(c) || promoted_waits(c)) begin
           by_read++;
@@ -1159,7 +1176,8 @@ module tb_channel;
     foreach (rd_cols[i]) begin
       bit held = 1;
       for (longint c = rd_cols[i] - FLUSH_LATENCY; c < rd_cols[i] && held; c++)
-        if (!flush_waits(c, 1) || critical_waits(c) || promoted_waits(c)) held = 0;
+        if (!flush_waits(c, 1) || critical_waits(c) || promoted_waits(c) || claim_hold_at.exists(c))
+          held = 0;
       if (!held) continue;
       flush_reads++;
       if (flush_reads <= 10)
@@ -1198,8 +1216,8 @@ module tb_channel;
         end
       end
 
-    $display("write batches %0d, critical reads in a write batch %0d, ends at WR_LO %0d, for a critical or promoted read %0d, early ends %0d (%0d..%0d WR), against the rule %0d, rearm checked %0d, reads behind partial writes from the device %0d",
-             early_first.size(), critical_checked, by_low, by_read, early, early_min, early_max,
+    $display("write batches %0d, critical reads in a write batch %0d, ends at WR_LO %0d, by a claim cut %0d, for a critical or promoted read %0d, early ends %0d (%0d..%0d WR), against the rule %0d, rearm checked %0d, reads behind partial writes from the device %0d",
+             early_first.size(), critical_checked, by_low, by_claim, by_read, early, early_min, early_max,
              refused, rearm_checked, flushed);
     $display("cycles inside write batches with a write that can go %0d of %0d, reads sent against a flush %0d",
              ready_cycles, batch_cycles, flush_reads);
