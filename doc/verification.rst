@@ -388,7 +388,7 @@ Task             Question                            Engine                 Resu
 ``cap_pdr``      the cap at every step, unbounded    abc pdr                undecided, in frame 14        1,500 s
 ``count_small``  as ``count``, two entries a queue   smtbmc bitwuzla        unbounded (k-induction,       121 s
                                                                             depth 6)
-``cap_small``    steps 101 to 104 of depth 105, two  abc bmc3 (CaDiCaL)     counterexample at step 102    864 s
+``cap_small``    steps 101 to 104 of depth 105, two  abc bmc3 (CaDiCaL)     counterexample at step 102    1,368 s
                  entries a queue
 ``reach_small``  cover, first entries and a wait     smtbmc yices           entries at step 5, wait 96    undecided
                  count of 96, depth 105                                     not reached by step 83        (stopped),
@@ -407,50 +407,44 @@ The ``count_small`` and ``cap_small`` tasks give each queue two entries. The LEA
 Q = 4 and gives a LEAD of 92, and CAP is 97 so that an entry is still promoted at an age of 5.
 ``count_small`` proves the count lemma of step 3 for this model. ``cap_small`` is a weaker
 task than ``cap``, with at most three entries ahead of a promoted one instead of seven, but at
-depth 105 it can see the cap, and it breaks it. Write 0 (bank 0, row 0, both granules) is
-queued at step 5 with an age of 4 and promoted at step 6, and its dependencies stay clear. At
-step 102 its wait count is 97 and its age (``wrq_age_q``) 101, and it has not sent its WR.
-Meanwhile six reads and four younger writes are sent, and the refresh debt stays between -2
-and 1:
+depth 105 it can see the cap, and it breaks it. Write 0 (bank 1, row 0) is queued at step 5,
+promoted at step 6, and its dependencies stay clear. At step 102 it has waited 97 cycles without
+its WR. The other write entry is refilled every few cycles with promoted writes to row 1 of
+bank 1 and to bank 0, and promoted reads keep arriving to row 1 of bank 1:
 
 =========  =====================================================================
-Step       Event
+Step       Event on bank 1
 =========  =====================================================================
-11 to 22   ACT of row 0 of bank 1, CAS and the two RDs of a read
-24         the channel turns to writes, and write 1 (bank 1, row 1) is queued
-30         PREpb of bank 0 for write 0, closing a row opened for a read
-34, 35     ACT of row 0 of bank 0 for write 0
-36, 38     WR and MWR of write 1
-37         write 0 hits its row, but the column slot of step 38 carries the
-           second granule of write 1
-39         one write is left (``WR_LO`` 1) and promoted reads wait, so the
-           channel turns to reads
-42         PREpb of bank 0, the forced close of a promoted read miss
-57 to 61   write batch, in which a younger write hits row 1 of bank 0 and goes,
-           and its promoted hit holds back the forced close for write 0
-69         PREpb of bank 0 for write 0, then the two MWRs of a younger write
-73, 74     ACT of row 0 of bank 0 for write 0
-77         the write pick holds write 0's WR (``pck_wr_col_win_s1``), but one
-           write is left and a read is queued, so the channel turns to reads
-81         PREpb of bank 0, the forced close of a promoted read miss
-93 to 97   write batch as at step 57, with a younger write to row 1 of bank 0
+7 to 46    row 1 open, kept by promoted hits of both directions in turn. The
+           streak behind write 0 restarts whenever the bank has no hit for a
+           cycle, so it never reaches four
+49         PREpb, the forced close for write 0, and a write to bank 0 goes
+51         the write batch ends at ``WR_LO`` before tRP allows write 0's ACT
+56 to 61   a promoted read opens row 1 again, claims it and sends its RD
+67         a younger promoted write hits row 1 and holds the forced close
+79, 81     PREpb for write 0, then the batch ends at ``WR_LO`` with a promoted
+           read waiting, again before the ACT
+83 to 88   a promoted read opens row 1 again, claims it and sends its RD
+94, 98     PREpb, then the ACT of row 0 for write 0
 102        write 0 has waited 97 cycles
 =========  =====================================================================
 
-Each of these steps follows a documented rule of the scheduler. A write batch ends at
-``WR_LO`` even when the write that is left is the oldest promoted one, a younger promoted hit
-keeps its row against the forced close of an older promoted miss, and a write hit does not keep
-its row open in a read batch. Every entry is promoted a cycle after it is queued, so the entries
-that arrive after write 0 compete with it on equal terms, and ten of them go first where the
-LEAD rule allows for Q = 4. The cap of the specification is broken for a legal configuration
-and legal traffic, which makes this an open design fault. The scheduler bench replays the
-pattern in ``sched_cap_fault``, with batches of one column, every entry promoted at an age of 5
-and two younger reads and two younger writes kept queued to another row of the victim's bank,
-and a write waits past the cap of the LEAD rule for five entries (439 cycles at seed 1, 337 at
-seed 2). The test is in the list as known. The wait count of 96 that
-``reach_small`` asks for is shown by this counterexample at step 101. The cover run itself
-checks one step in about three minutes near step 80, and it was stopped after step 83, short of
-step 101, the first at which a wait of 96 can appear.
+A forced close sets no claim, so the bank it closes is held by nothing until the ACT, and a
+batch may end in between by its usual rules. The next rule to try is to claim the bank for the
+direction of the forced close from its PREpb through the ACT, so that the claim wait keeps the
+batch until the entry's column has gone. The claim cut would then also have to leave out
+closed banks claimed by the other direction. The task ran for 1,368 s on the RTL of this
+release. The earlier counterexamples of this task, a row opened for the oldest promoted write
+and closed by the next read batch, and a PREpb that candidacy chose with the old direction's
+closes in the cycle of a change of direction, are mended by the claims and the PREpb mask
+described in "Pontarlier-DMC microarchitecture". ``reach_small`` was not run on this RTL.
+
+The scheduler bench replays the pattern of younger promoted hits in ``sched_cap_fault``, with
+batches of one column, every entry promoted at an age of 5 and two younger reads and two
+younger writes kept queued to another row of the victim's bank. Every entry must go within the
+cap of the LEAD rule for five entries (439 cycles at seed 1, 337 at seed 2), and the victims go
+within 76 cycles. The top bench's ``top_cap_few`` runs the traffic of this size through the
+whole controller.
 
 Entries written later, a second port, more banks and the other timing sets are left to
 simulation, where the cap and ``LEAD`` are checked in every channel test, ``ch_agecap_lead``

@@ -110,8 +110,8 @@ RTL of this release unless the row names an earlier commit.
 | Linear 4 KB reads, four ports at 32 reads outstanding, utilization | at least 90% | 98.8, 99.0, 99.2, 99.2, 99.0, 96.1, 99.1, 91.1% at seeds 1 to 8 | `make perf` |
 | The same with the AxQOS and locks of the other tests | at least 90% | 98.9, 97.3, 98.5, 98.0, 98.9, 99.1, 99.0, 97.4% at seeds 1 to 8 | `make perf` |
 | The same at two fixed start sets, AxQOS drawn per burst, one lock in 20 | at least 90% | set 1: 99.0, 99.1, 97.7, 99.1, 97.8, 99.0, 99.0, 99.1%; set 2: 99.2, 99.0, 94.2, 98.9, 98.9, 98.2, 99.3, 99.1% at seeds 1 to 8 | `make perf` |
-| Random 64-byte, two reads per write, utilization | at least 65% | 48.9, 48.0, 48.0% at seeds 1 to 3 (missed; idealized 66.3%) | `make perf` |
-| Display worst read latency, three ports saturating | at most 400 cycles | 298, 271, 309, 305, 346, 291, 294, 376, 339, 320, 294, 292, 295, 295, 312, 374, 333, 293, 270, 316, 347, 369, 310, 336 cycles at seeds 1 to 24 | `make perf` |
+| Random 64-byte, two reads per write, utilization | at least 65% | 48.6, 48.1, 49.2% at seeds 1 to 3 (missed; idealized 66.3%) | `make perf` |
+| Display worst read latency, three ports saturating | at most 400 cycles | 293, 364, 307, 298, 291, 289, 297, 306, 265, 284, 291, 289, 297, 323, 346, 283, 301, 287, 306, 282, 325, 299, 322, 295 cycles at seeds 1 to 24 | `make perf` |
 | Switch with full queues, request to first command (0 to 1, 1 to 2, 2 to 0) | at most 1,200 cycles | 95, 53, 49 cycles at seed 1; 95, 66, 45 at seed 3 | `make test TESTS=top_lp_switch_full` |
 | Switch with refresh postponed to its limit and writes above the high watermark | at most 1,200 cycles | 62, 54, 78 cycles at seed 1; 61, 121, 74 at seed 3 | `make test TESTS=top_lp_switch_postponed` |
 | Display read to a bank streamed by another port | at most 400 cycles | 205 cycles at seeds 1 and 3 | `make test TESTS=top_display_stream` |
@@ -184,9 +184,9 @@ is marked "not timed" was laid out while the reset ports were still a false path
 | pdc_maint, with its periodic unit | 4,901 | 586 | 25.7% | +518.3 | +32.0 | +997.2 and +109.8 | 5,171 of 5,171 | 0 | this release |
 | pdc_refresh | 6,652 | 805 | 44.1% | +79.5 | +36.7 | +1,036.7 and +98.3 | 6,839 of 6,839 | 0 | this release |
 | pdc_sched_issue | 6,875 | 632 | 8.2% | +6.5 | +38.0 | +1,370.9 and +111.3 | 9,891 of 9,891 | 0 | this release |
-| pdc_sched_mode | 728 | 73 | 4.0% | +309.3 | +48.4 | +1,364.0 and +105.3 | 897 of 897 | 0 | this release |
+| pdc_sched_mode | 1,048 | 106 | 5.8% | +331.7 | +41.0 | +1,315.4 and +107.1 | 1,281 of 1,281 | 0 | this release |
 | pdc_sched_grant | 2,508 | 289 | 53.4% | +221.5 | +40.8 | +1,162.8 and +97.7 | 2,874 of 2,874 | 0 | this release |
-| pdc_sched_page | 8,319 | 1,031 | 41.7% | +191.8 | +44.0 | +1,004.5 and +100.8 | 8,470 of 8,470 | 0 | this release |
+| pdc_sched_page | 8,919 | 1,106 | 41.9% | +164.8 | +42.5 | +913.9 and +103.3 | 9,103 of 9,103 | 0 | this release |
 | pdc_sched_phase | 1,339 | 155 | 45.3% | +254.8 | +39.9 | +1,299.3 and +104.6 | 1,466 of 1,466 | 0 | this release |
 
 pdc_addr_map has no clock, so it is timed against a virtual clock. Its die and those of
@@ -196,19 +196,19 @@ utilization.
 
 ## Known issues
 
-- The scheduler can hold a promoted write past the age cap, as in the `cap_small`
-  counterexample. A write batch ends at the low watermark with that write as the last one left,
-  a younger promoted write that hits an open row keeps the forced close from the older write's
-  row, and in a read batch a promoted read miss closes that row. The scheduler bench's
-  `sched_cap_fault` replays the pattern with batches of one column, and a write waits past the
-  cap that it takes from the LEAD rule (439 cycles at seed 1, 337 at seed 2); it is in the test
-  list as known. A candidate rule that serves the oldest promoted miss of each queue first
-  passes that test and the scheduler tests but was not proved and is not in this release. Which
-  rule must give way is not decided.
+- The scheduler can still hold a promoted write past the age cap in the small formal task
+  (`cap_small`, CAP 97), which has a counterexample at step 102 on this RTL. The claimed rows,
+  the streak against promoted hits and the PREpb mask at a change of direction mend the
+  counterexamples and traffic traced so far: `top_cap_few` (the same LEAD and CAP in the top
+  bench, twelve seeds, worst age 68 to 92 cycles) and `sched_cap_fault` pass. The new
+  counterexample is not yet mended.
+- `sched_turn_rows` fails at seed 2: a write row is opened ahead in a read batch with four write
+  rows already open, against the two that the turnaround covers. It passed before the claimed
+  rows and is not traced.
 - A port takes no W beat before its AW, so `top_lp_arrival` offers W beats first but exercises
   the AW-first order only. Its self-refresh figures (SRX at `ceil(TSR / 2) + 4` cycles after the
   SRE) were measured at a `TSR` of 15 nCK only and are not checked by a test.
-- Random 64-byte utilization is 48.0 to 48.9% at seeds 1 to 3 against 65% (`top_perf_random`, idealized 66.3%). Every
+- Random 64-byte utilization is 48.1 to 49.2% at seeds 1 to 3 against 65% (`top_perf_random`, idealized 66.3%). Every
   port of the test uses AXI ID 0 and keeps its 32 reads outstanding, and a read holds its
   credit for about 400 cycles, of which about 170 are spent with its data back behind an older
   read of the same ID (the read-credit account). The read queues therefore hold only 17 to 21 of
@@ -287,9 +287,10 @@ utilization.
   violations left in detailed routing), and pdc_bank_timing none after two attempts (the second,
   on this release's RTL, was stopped after 90 minutes of detailed routing at 80% of the first
   pass with 8,273 violations; before placement it meets setup by +897.5 ps). pdc_sched_summary
-  has none after two attempts: in the second, at 25% utilization (22,713 cells), global routing
-  has no overflow and +201.4 ps of worst slack, but detailed routing still had 13,270 violations
-  after its second optimization pass, 1 h 48 min into the run, and was stopped. pdc_sched_pick
+  has none after three attempts. The third, on this release's RTL at 25% utilization (22,712
+  cells), met setup by +217.7 ps after clock-tree synthesis and +174.3 ps after global routing,
+  and was stopped in the first pass of detailed routing at 60% with 6,550 violations, 1 h 43 min
+  into the run. pdc_sched_pick
   (67,188 cells with the second beats matrix) was placed and its clock tree built, but not
   routed: after clock-tree synthesis a path from the input `pck_row_bank_s1` to the output
   `pck_col_bank_win_s1` misses setup at WC by 175.5 ps (TNS -1,897 ps) under the 30% input and
