@@ -199,9 +199,12 @@ utilization.
 - The scheduler can still hold a promoted write past the age cap in the small formal task
   (`cap_small`, CAP 97), which has a counterexample at step 102 on this RTL. The claimed rows,
   the streak against promoted hits and the PREpb mask at a change of direction mend the
-  counterexamples and traffic traced so far: `top_cap_few` (the same LEAD and CAP in the top
-  bench, twelve seeds, worst age 68 to 92 cycles) and `sched_cap_fault` pass. The new
-  counterexample is not yet mended.
+  counterexamples and traffic traced before: `sched_cap_fault` passes, and `top_cap_few` (the
+  same LEAD and CAP in the top bench) passes at eleven of twelve seeds with worst ages of 66 to
+  88 cycles. At seed 12 a write waits past the cap (known in the test list). In the
+  counterexample a forced close sets no claim, so a batch can end between the PREpb and the ACT
+  and the other direction reopens the bank; claiming the bank from the forced PREpb is the next
+  rule to try.
 - `sched_turn_rows` fails at seed 2: a write row is opened ahead in a read batch with four write
   rows already open, against the two that the turnaround covers. It passed before the claimed
   rows and is not traced.
