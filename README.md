@@ -86,13 +86,14 @@ make lint test elab coverage formal mutants
 
 `.ci/run` installs what it needs and runs lint with elab and formal beside it, then test (formal
 still running beside it), coverage and mutants, and prints the time of each. On a tree of this
-release that differs from the final one only in the scheduler bench (`sched_cap_fault` and two
-shared tasks), its test rows and the documents, a
-run from a clean clone with an empty HOME on an 8-core machine with 24 GiB, with two layouts and
-other builds beside it, took 29 s for lint, 49 s for elab, 1,311 s for test (487 passed, 9
-known), 1,857 s for formal, 1,448 s for coverage (99.6% of lines, 99.2% of branches, 88 of 89
-points with the DSX phase 1 point listed) and 179 s for mutants (35 killed, 2 waived, m033
-known), 3,489 s in all. A 2-core machine was not measured.
+release that differs from the final one only in the documents and in `top_cap_few` seed 12, which
+failed there and is listed as known in the final tree (the final tree's `top_cap_few` rows were
+run again: 11 passed, 1 known), a run from a clean clone with an empty HOME on an 8-core machine
+with 24 GiB, with layouts and other builds beside it, took 21 s for lint, 38 s for elab, 1,320 s
+for test (499 passed, 10 known, that one failure), 1,428 s for formal, 1,273 s for coverage
+(99.6% of lines, 99.2% of branches, 88 of 89 points with the DSX phase 1 point listed; the step
+failed only because the failing test wrote no coverage file) and 290 s for mutants (41 killed,
+2 waived), 2,992 s in all. A 2-core machine was not measured.
 Benches are built without Verilator's data-flow optimizer (`-fno-dfg`), which folded the
 scheduler's reductions into expressions that took g++ 11 GiB for one file.
 
@@ -121,7 +122,7 @@ RTL of this release unless the row names an earlier commit.
 | Soak runs with switches, power states, refresh, maintenance and resets | every run passes | 100 of 100 runs (ten tests at seeds 1 to 10) at commit 29798da, before the MR4 read grant, worst switch 1,437 cycles in `top_soak_power` within its deep-sleep exit allowance; the soak rows of the test list (seeds 1 to 3 of five tests, 1 of the others) and `top_soak_seq_room` and `top_soak_seq_debt` at seeds 4 to 10 (14 of 14, longest wait for room 710 cycles against 2,393) on the final RTL | `make soak` |
 | Line and branch coverage, design and each unit | at least 90% | design 99.6% of lines, 99.2% of branches; lowest unit pdc_dfi_if at 95.0% of lines, pdc_power at 95.6% of branches | `make coverage` |
 | Cover points | every point hit | 89 of 89 | `make coverage` |
-| Mutants | none survives, at most two waived | 35 of 38 killed, 2 waived as equivalent, 1 survivor listed as known (m033) | `make mutants` |
+| Mutants | none survives, at most two waived | 41 of 43 killed, 2 waived as equivalent | `make mutants` |
 | Same-address ordering, line entries with masks, four read and four write entries | proved | unbounded | `make formal` |
 | Timing engine, a held command legal again within its bound from the timing set, every bank and the channel | proved | unbounded, at the three test timing sets and at any fields up to 7 nCK | `make formal` |
 | Promotion, every entry promoted exactly at `CAP - LEAD`, at most 3 of its own queue and 4 of the other ahead | proved | unbounded, four read and four write entries | `make formal` |
@@ -217,10 +218,6 @@ utilization.
   read of the same ID (the read-credit account). The read queues therefore hold only 17 to 21 of
   their 48 entries, where the idealized figure keeps them full. At 65% the 128 read credits
   allow a mean of about 295 cycles per read.
-- Mutant m033 (a pending second column loses its class in the column ranking) survives every
-  test tried (`top_line_second_col`, `ch_line_second_col`, `sched_second_col`, `sched_random`),
-  because the entry still wins on its phase-0 preference and age unless a critical or promoted
-  hit competes, which no test sets up.
 - `sched_act_stream` fails at seeds 1 and 2: 10 of 3,430 ACT1s come 2 nCK late, because an ACT2
   takes the phase that the next column of the same bank group needs after tCCD_L.
 - `ch_turn_ahead` and `ch_turn_autopre` fail at seeds 1 and 2. Fewer next-direction rows are
