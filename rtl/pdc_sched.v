@@ -459,9 +459,13 @@ module pdc_sched #(
   // already uses the new direction's.
   wire [BANKS-1:0] sum_forced_s1 = mode_wr_s2 ? sum_forced_wr_s1 : sum_forced_rd_s1;
 
-  // rows opened by each queue and not yet used by it
+  // rows opened by each queue and not yet used by it, and banks closed for each queue
   wire [BANKS-1:0] page_claim_rd_s2;
   wire [BANKS-1:0] page_claim_wr_s2;
+  wire [BANKS-1:0] page_resv_rd_s2;
+  wire [BANKS-1:0] page_resv_wr_s2;
+  wire             gnt_pre_rd_s2;
+  wire             gnt_pre_wr_s2;
 
   pdc_sched_mode #(
     .RDQ_DEPTH(RDQ_DEPTH),
@@ -486,6 +490,10 @@ module pdc_sched #(
     .sum_forced_s1   (sum_forced_s1),
     .page_claim_rd_s2(page_claim_rd_s2),
     .page_claim_wr_s2(page_claim_wr_s2),
+    .page_resv_rd_s2 (page_resv_rd_s2),
+    .page_resv_wr_s2 (page_resv_wr_s2),
+    .gnt_pre_rd_s2   (gnt_pre_rd_s2),
+    .gnt_pre_wr_s2   (gnt_pre_wr_s2),
     .bt_open         (bt_open),
     .mode_act_rdy_s1 (mode_act_rdy_s1),
     .mode_row_held_s1(cnd_row_held_s0),
@@ -1028,12 +1036,17 @@ module pdc_sched #(
     .sum_col_hit_s1    (sum_col_hit_s1),
     .sum_rd_hit_s1     (sum_rd_hit_s1),
     .sum_wr_hit_s1     (sum_wr_hit_s1),
+    .sum_rd_miss_s1    (sum_rd_miss_s1),
+    .sum_wr_miss_s1    (sum_wr_miss_s1),
     .sum_forced_s1     (sum_forced_s1),
     .msk_busy_bank_s2  (msk_busy_bank_s2),
     .msk_all_s2        (msk_all_s2),
     .msk_ref_s2        (msk_ref_s2),
     .msk_any_issue_s2  (msk_any_issue_s2),
     .page_protect_s1   (pend_bank_s1),
+    .gnt_pre_rd_s2     (gnt_pre_rd_s2),
+    .gnt_pre_wr_s2     (gnt_pre_wr_s2),
+    .gnt_pre_bank_s2   (gnt_row_bank_s2),
     .iss_col_s3        (iss_col_s3),
     .iss_col_bank_s3   (iss_col_bank_s3),
     .iss_ap_s3         (iss_ap_s3),
@@ -1053,6 +1066,8 @@ module pdc_sched #(
     .page_fresh_s1     (page_fresh_s1),
     .page_claim_rd_s2  (page_claim_rd_s2),
     .page_claim_wr_s2  (page_claim_wr_s2),
+    .page_resv_rd_s2   (page_resv_rd_s2),
+    .page_resv_wr_s2   (page_resv_wr_s2),
     .page_ref_cand_s1  (page_ref_cand_s1),
     .page_ref_op_s1    (page_ref_op_s1),
     .page_ref_bank_s1  (page_ref_bank_s1),
@@ -1189,10 +1204,15 @@ module pdc_sched #(
   wire [BANKS-1:0] cnd_act_ok_s0     = cnd_act_base_s0 & {BANKS{!cnd_act_hold_s0}} &
                                        ~({BANKS{cnd_bg_pref_s0}} & cnd_bg_avoid_s0);
 
-  // A batch end that waits for the batch's own claims opens no more rows of its direction, so
-  // that the claims run out. The next direction may still open rows ahead.
-  wire [BANKS-1:0] cnd_rd_act_ok_s0  = cnd_act_ok_s0 & {BANKS{!(mode_closing_s2 && !mode_wr_s2)}};
-  wire [BANKS-1:0] cnd_wr_act_ok_s0  = cnd_act_ok_s0 & {BANKS{!(mode_closing_s2 && mode_wr_s2)}};
+  // A batch end that waits for the batch's own claims opens no more rows of its direction,
+  // other than in its reserved banks, so that the claims run out. The next direction may still
+  // open rows ahead. A bank reserved for one queue takes no ACT of the other.
+  wire [BANKS-1:0] cnd_rd_act_ok_s0  = cnd_act_ok_s0 & ~page_resv_wr_s2 &
+                                       ~({BANKS{mode_closing_s2 && !mode_wr_s2}} &
+                                         ~page_resv_rd_s2);
+  wire [BANKS-1:0] cnd_wr_act_ok_s0  = cnd_act_ok_s0 & ~page_resv_rd_s2 &
+                                       ~({BANKS{mode_closing_s2 && mode_wr_s2}} &
+                                         ~page_resv_wr_s2);
   // Candidacy in the cycle of a change of direction still sees the old direction's closes and
   // hits, and the pick would use them in the first cycle of the new batch. A younger promoted
   // write could then close the row that the oldest promoted write hits, so no PREpb candidate
@@ -1556,6 +1576,13 @@ module pdc_sched #(
       gnt_wr_forced_s2 <= mode_wr_s2 ? pck_wr_row_forced_s1 : sum_prom_wr_s1;
     end
   end
+
+  // Forced queue PREpb in the issue stage, which reserves its bank. A queue row grant is a
+  // PREpb when its bank is open, as the issue stage decides.
+  assign gnt_pre_rd_s2 = gnt_rd_forced_s2 && (gnt_row_kind_s2 == PDC_SCH_ROW_RDQ) &&
+                         bt_open[gnt_row_bank_s2];
+  assign gnt_pre_wr_s2 = gnt_wr_forced_s2 && (gnt_row_kind_s2 == PDC_SCH_ROW_WRQ) &&
+                         bt_open[gnt_row_bank_s2];
 
   // Idle report. Refresh urgency is left out on purpose. A power request must be able to wait
   // for refresh room, which is what ends the urgency, and power-down reads ref_due itself.

@@ -9,11 +9,11 @@
 // watermark and a flush, and ends a write batch at once when every write misses such a row, or
 // after 4 * WR_BATCH cycles of a slow batch. A write batch also ends when none of its writes
 // can be activated or hit while enough reads wait, and the high watermark then stays disarmed
-// for a programmed number of reads. Rows that one direction has opened and not yet used are
-// held for it, so a batch that can only wait for such rows ends early. We flag the last part
-// of each batch, in which the row slot may carry the next direction's activations so that its
-// first column commands find rows open. The direction never changes between the two column
-// commands of an entry.
+// for a programmed number of reads. Rows that one direction has opened and not yet used, and
+// banks it has closed to open its own row, are held for it, so a batch that can only wait for
+// such banks ends early. We flag the last part of each batch, in which the row slot may carry
+// the next direction's activations so that its first column commands find rows open. The
+// direction never changes between the two column commands of an entry.
 module pdc_sched_mode #(
   parameter integer RDQ_DEPTH = 48,
   parameter integer WRQ_DEPTH = 32
@@ -39,6 +39,10 @@ module pdc_sched_mode #(
   input  wire [`PDC_NUM_BANKS-1:0]             sum_forced_s1,
   input  wire [`PDC_NUM_BANKS-1:0]             page_claim_rd_s2,
   input  wire [`PDC_NUM_BANKS-1:0]             page_claim_wr_s2,
+  input  wire [`PDC_NUM_BANKS-1:0]             page_resv_rd_s2,
+  input  wire [`PDC_NUM_BANKS-1:0]             page_resv_wr_s2,
+  input  wire                                  gnt_pre_rd_s2,
+  input  wire                                  gnt_pre_wr_s2,
   input  wire [`PDC_NUM_BANKS-1:0]             bt_open,
   input  wire [`PDC_NUM_BANKS-1:0]             mode_act_rdy_s1,
   input  wire [`PDC_NUM_BANKS-1:0]             mode_row_held_s1,
@@ -123,20 +127,22 @@ module pdc_sched_mode #(
   wire [PDC_NUM_BANKS-1:0] mode_crit_open_s1 = sum_crit_hit_s1 & bt_open;
   wire                     mode_crit_hold_s1 = |mode_crit_open_s1;
 
-  // Rows opened by the other direction for a promoted or critical entry and not yet used. The
-  // current direction cannot close them. A batch ends at once (the claim cut) when some of its
-  // entries miss such a row and none of the others can go now: none hits an open row, none
-  // is queued for a closed bank that is ready for an ACT, and every open row they miss is
-  // claimed or, against a write, held by a critical read. A batch whose forced miss waits for
-  // a claimed row ends after its minimum (the claim yield). Both are registered. A batch
-  // whose own direction holds a claim ends only once that row has had its column, or its
-  // entry would wait through the other batch with its row open and unused. A row that a
-  // critical read hits is left out, because no write closes it anyway, and a critical read
-  // that ends a write batch does not wait for the writes' claims, since the display bound
-  // counts on the long-batch end. While such an end waits, the batch opens no more rows, so
-  // the claims run out.
+  // Rows opened by the other direction for a promoted or critical entry and not yet used, and
+  // banks it has closed for such an entry and not yet activated. The current direction can
+  // neither close nor open them. A batch ends at once (the claim cut) when some of its
+  // entries miss such a bank and none of the others can go now: none hits an open row, none
+  // is queued for a free closed bank that is ready for an ACT, and every open row they miss
+  // is claimed or, against a write, held by a critical read. A batch whose forced miss waits
+  // for a claimed row ends after its minimum (the claim yield). Both are registered. A batch
+  // whose own direction holds a claim or a reservation, or sends a forced PREpb now, ends only
+  // once that row has had its column, or its entry would wait through the other batch with
+  // the bank taken. A row that a critical read hits is left out, because no write closes it
+  // anyway, and a critical read that ends a write batch does not wait for the writes' claims,
+  // since the display bound counts on the long-batch end. While such an end waits, the batch
+  // opens no rows outside its reserved banks, so the claims run out.
+  wire [PDC_NUM_BANKS-1:0] mode_resv_other_s1 = mode_wr_s2 ? page_resv_rd_s2 : page_resv_wr_s2;
   wire [PDC_NUM_BANKS-1:0] mode_claim_other_s1 =
-    bt_open & (mode_wr_s2 ? page_claim_rd_s2 : page_claim_wr_s2);
+    (bt_open & (mode_wr_s2 ? page_claim_rd_s2 : page_claim_wr_s2)) | mode_resv_other_s1;
   wire [PDC_NUM_BANKS-1:0] mode_dir_hit_s1  = mode_wr_s2 ? sum_wr_hit_s1 : sum_rd_hit_s1;
   wire [PDC_NUM_BANKS-1:0] mode_dir_miss_s1 = mode_wr_s2 ? sum_wr_miss_s1 : sum_rd_miss_s1;
   wire [PDC_NUM_BANKS-1:0] mode_barred_s1   =
@@ -144,14 +150,16 @@ module pdc_sched_mode #(
 
   wire mode_claim_cut_s1   = ((mode_dir_miss_s1 & mode_claim_other_s1) != {PDC_NUM_BANKS{1'b0}}) &&
                              ((mode_dir_hit_s1 & bt_open) == {PDC_NUM_BANKS{1'b0}}) &&
-                             ((mode_dir_miss_s1 & ~bt_open & mode_act_rdy_s1) ==
-                              {PDC_NUM_BANKS{1'b0}}) &&
+                             ((mode_dir_miss_s1 & ~bt_open & mode_act_rdy_s1 &
+                               ~mode_resv_other_s1) == {PDC_NUM_BANKS{1'b0}}) &&
                              ((mode_dir_miss_s1 & bt_open & ~mode_barred_s1) ==
                               {PDC_NUM_BANKS{1'b0}});
   wire mode_claim_yield_s1 = ((sum_forced_s1 & mode_claim_other_s1) != {PDC_NUM_BANKS{1'b0}});
-  wire mode_claim_wait_s1  = ((mode_wr_s2 ? page_claim_wr_s2 :
-                                            (page_claim_rd_s2 & ~mode_crit_open_s1)) !=
-                              {PDC_NUM_BANKS{1'b0}});
+  wire mode_claim_wait_s1  = ((mode_wr_s2 ? (page_claim_wr_s2 | page_resv_wr_s2) :
+                                            ((page_claim_rd_s2 & ~mode_crit_open_s1) |
+                                             page_resv_rd_s2)) !=
+                              {PDC_NUM_BANKS{1'b0}}) ||
+                             (mode_wr_s2 ? gnt_pre_wr_s2 : gnt_pre_rd_s2);
 
   // A flush starts a write batch at once, unless a promoted or critical read waits. Then the
   // read batch first sends its minimum, and that read may end the write batch the flush

@@ -9,6 +9,7 @@
 // auto-precharge on the last queued hit rather than with an idle PREpb. No close of any kind
 // goes to a bank whose open row still owes the second column of an entry, and only a refresh
 // closes a row that its queue has opened for a promoted or critical entry and not yet used.
+// A bank closed for such an entry is reserved for its queue until the ACT.
 module pdc_sched_page (
   input  wire                                  clk,
   input  wire                                  rst_n,
@@ -35,12 +36,19 @@ module pdc_sched_page (
   input  wire [`PDC_NUM_BANKS-1:0]             sum_col_hit_s1,
   input  wire [`PDC_NUM_BANKS-1:0]             sum_rd_hit_s1,
   input  wire [`PDC_NUM_BANKS-1:0]             sum_wr_hit_s1,
+  input  wire [`PDC_NUM_BANKS-1:0]             sum_rd_miss_s1,
+  input  wire [`PDC_NUM_BANKS-1:0]             sum_wr_miss_s1,
   input  wire [`PDC_NUM_BANKS-1:0]             sum_forced_s1,
   input  wire [`PDC_NUM_BANKS-1:0]             msk_busy_bank_s2,
   input  wire                                  msk_all_s2,
   input  wire                                  msk_ref_s2,
   input  wire                                  msk_any_issue_s2,
   input  wire [`PDC_NUM_BANKS-1:0]             page_protect_s1,
+
+  // forced queue PREpb in the issue stage
+  input  wire                                  gnt_pre_rd_s2,
+  input  wire                                  gnt_pre_wr_s2,
+  input  wire [`PDC_BANK_W-1:0]                gnt_pre_bank_s2,
 
   // issued commands, one cycle late
   input  wire                                  iss_col_s3,
@@ -64,6 +72,8 @@ module pdc_sched_page (
   output wire [`PDC_NUM_BANKS-1:0]             page_fresh_s1,
   output reg  [`PDC_NUM_BANKS-1:0]             page_claim_rd_s2,
   output reg  [`PDC_NUM_BANKS-1:0]             page_claim_wr_s2,
+  output reg  [`PDC_NUM_BANKS-1:0]             page_resv_rd_s2,
+  output reg  [`PDC_NUM_BANKS-1:0]             page_resv_wr_s2,
 
   // refresh candidate
   output reg                                   page_ref_cand_s1,
@@ -137,22 +147,39 @@ module pdc_sched_page (
   wire [BANKS-1:0] page_rd_gone_s1 = ~bt_open | (~page_new_s1 & ~sum_rd_hit_s1);
   wire [BANKS-1:0] page_wr_gone_s1 = ~bt_open | (~page_new_s1 & ~sum_wr_hit_s1);
 
+  // Reservations. A forced PREpb of a queue reserves its bank for that queue from the grant
+  // until the ACT, which then claims the row. Without it the batch could end between the
+  // PREpb and the ACT, and the other direction would open its own row in the bank while the
+  // entry waits. The reservation lapses when the queue has no entry left for the bank, and a
+  // forced PREpb of the other queue takes it over, which happens only after a dropped PREpb.
+  wire [BANKS-1:0] page_pre_hot_s1 = {{(BANKS-1){1'b0}}, 1'b1} << gnt_pre_bank_s2;
+  wire [BANKS-1:0] page_rd_wants_s1 = sum_rd_hit_s1 | sum_rd_miss_s1;
+  wire [BANKS-1:0] page_wr_wants_s1 = sum_wr_hit_s1 | sum_wr_miss_s1;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       page_opened_s2     <= {BANKS{1'b0}};
       page_claim_rd_s2   <= {BANKS{1'b0}};
       page_claim_wr_s2   <= {BANKS{1'b0}};
       page_claim_once_s2 <= {BANKS{1'b0}};
+      page_resv_rd_s2    <= {BANKS{1'b0}};
+      page_resv_wr_s2    <= {BANKS{1'b0}};
     end else begin
       page_opened_s2     <= page_act_hot_s1;
       page_claim_once_s2 <= ~page_act_hot_s1 &
                             (page_claim_once_s2 | page_rd_col_s1 | page_wr_col_s1);
-      page_claim_rd_s2 <= (page_act_hot_s1 & {BANKS{iss_act_rd_s3}}) |
+      page_claim_rd_s2 <= (page_act_hot_s1 & ({BANKS{iss_act_rd_s3}} | page_resv_rd_s2)) |
                           (page_claim_rd_s2 & ~page_act_hot_s1 & ~page_rd_used_s1 &
                            ~page_rd_gone_s1);
-      page_claim_wr_s2 <= (page_act_hot_s1 & {BANKS{iss_act_wr_s3}}) |
+      page_claim_wr_s2 <= (page_act_hot_s1 & ({BANKS{iss_act_wr_s3}} | page_resv_wr_s2)) |
                           (page_claim_wr_s2 & ~page_act_hot_s1 & ~page_wr_used_s1 &
                            ~page_wr_gone_s1);
+      page_resv_rd_s2 <= (page_pre_hot_s1 & {BANKS{gnt_pre_rd_s2}}) |
+                         (page_resv_rd_s2 & ~page_act_hot_s1 & page_rd_wants_s1 &
+                          ~(page_pre_hot_s1 & {BANKS{gnt_pre_wr_s2}}));
+      page_resv_wr_s2 <= (page_pre_hot_s1 & {BANKS{gnt_pre_wr_s2}}) |
+                         (page_resv_wr_s2 & ~page_act_hot_s1 & page_wr_wants_s1 &
+                          ~(page_pre_hot_s1 & {BANKS{gnt_pre_rd_s2}}));
     end
   end
 

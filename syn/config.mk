@@ -50,7 +50,8 @@ export ADDER_MAP_FILE :=
 # pdc_sched_mode, pdc_maint and pdc_sched_issue have 1,300 to 3,400 pins and few cells, and
 # pdc_admit and pdc_rd_queue have 5,000 to 6,300 pins, so a core sized by utilization leaves
 # too little edge for the pins, and their die is sized by the pins instead. pdc_sched_summary
-# is a set of wide reductions over every queue entry and routes at a lower utilization.
+# is a set of wide reductions over every queue entry, with four pins to a cell on average, and
+# routes only with its cells spread over a larger core.
 ifneq ($(filter $(DESIGN_NAME),pdc_addr_map pdc_freq_chg pdc_qos pdc_power pdc_refresh \
                             pdc_sched_mode),)
 export DIE_AREA  = 0 0 45 45
@@ -69,6 +70,7 @@ export DIE_AREA  = 0 0 155 155
 export CORE_AREA = 1.08 1.08 153.92 153.92
 else ifeq ($(DESIGN_NAME),pdc_sched_summary)
 export CORE_UTILIZATION ?= 25
+export PLACE_DENSITY    ?= 0.35
 else
 export CORE_UTILIZATION ?= 40
 endif

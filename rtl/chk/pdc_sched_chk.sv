@@ -96,6 +96,10 @@ module pdc_sched_chk #(
   // rows held for the queue that opened them
   input logic [`PDC_NUM_BANKS-1:0]    claim_rd,
   input logic [`PDC_NUM_BANKS-1:0]    claim_wr,
+  input logic [`PDC_NUM_BANKS-1:0]    resv_rd,
+  input logic [`PDC_NUM_BANKS-1:0]    resv_wr,
+  input logic                         pre_rd,
+  input logic                         pre_wr,
   input logic                         claim_cut,
   input logic [`PDC_NUM_BANKS-1:0]    crit_open,
   input logic                         ref_hurry
@@ -202,9 +206,16 @@ module pdc_sched_chk #(
     (ref_hurry || $past(ref_hurry) || $past(ref_hurry, 2) || $past(ref_hurry, 3)))
     else $error("PREPB to bank %0d before the column its row was opened for", bank1);
   a_claim_batch: assert property (@(posedge clk) disable iff (!rst_n)
-    (mode_switch && ((mode_wr ? claim_wr : (claim_rd & ~crit_open)) != '0)) |->
+    (mode_switch && (mode_wr ? ((claim_wr | resv_wr) != '0) || pre_wr :
+                               ((claim_rd & ~crit_open) | resv_rd) != '0 || pre_rd)) |->
     (mode_wr ? (!wr_any || crit_end) : !rd_any))
-    else $error("batch ended while holding an unused row of its own");
+    else $error("batch ended while holding an unused row or a reserved bank of its own");
+
+  // A bank closed for one queue's forced entry takes no ACT of the other queue.
+  a_resv_act: assert property (@(posedge clk) disable iff (!rst_n)
+    !(!bt_open[row_bank] && (((row_kind == PDC_SCH_ROW_RDQ) && resv_wr[row_bank]) ||
+                             ((row_kind == PDC_SCH_ROW_WRQ) && resv_rd[row_bank]))))
+    else $error("ACT to bank %0d reserved for the other queue", row_bank);
 
   // one row and one column command per cycle, never one bank twice
   a_classes: assert property (@(posedge clk) disable iff (!rst_n)
@@ -459,6 +470,10 @@ bind pdc_sched pdc_sched_chk #(
   .wr_done      (u_mode.mode_wr_done_s1),
   .claim_rd     (page_claim_rd_s2),
   .claim_wr     (page_claim_wr_s2),
+  .resv_rd      (page_resv_rd_s2),
+  .resv_wr      (page_resv_wr_s2),
+  .pre_rd       (gnt_pre_rd_s2),
+  .pre_wr       (gnt_pre_wr_s2),
   .claim_cut    (u_mode.mode_claim_cut_s2),
   .crit_open    (u_mode.mode_crit_open_s1),
   .ref_hurry    ((ref_urgent && (ref_pb_want || ref_ab_want)) || ref_park)
