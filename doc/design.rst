@@ -597,6 +597,17 @@ candidate. While the bank is new or claimed it takes no idle close and no PREpb 
 queue, only the closes of an urgent or parked refresh (``page_fresh_s1``). A claim also lapses
 when the bank closes, or when its queue no longer hits the row once the summary shows it.
 
+The forced close that comes before such an ACT holds the bank in the same way. When a queue's
+row grant in the issue stage is a PREpb for a promoted or critical entry (``gnt_pre_rd_s2``,
+``gnt_pre_wr_s2``), the bank is reserved for that queue (``page_resv_rd_s2``,
+``page_resv_wr_s2``) from the next cycle until the ACT is seen, and that ACT then claims its row
+whichever entry it was granted to. The other queue sends no ACT to a reserved bank. A
+reservation lapses when its queue has no entry for the bank left, and a forced PREpb of the
+other queue takes it over, which can only follow a PREpb that the issue stage dropped. Before
+the reservation, a write batch could end at the low watermark between a promoted write's forced
+PREpb and its ACT, and the reads opened their own row in the bank. This was the counterexample
+of ``cap_small`` at step 102.
+
 Without the claim, a row opened for a promoted write could be closed by a promoted read's
 forced close after the write batch ended, the read's row then by the next write batch, and so
 on, with the bank opened and closed for the two directions in turn while the write aged past
@@ -607,13 +618,15 @@ claimed, so ordinary traffic keeps the batch and page behaviour described above.
 
 A claim changes how batches end, because the current direction can no longer close every row
 it misses (pdc_sched_mode). A batch ends at once (the claim cut, ``mode_claim_cut_s2``) when
-some of its entries miss a row claimed by the other direction and none of the others can go
-now: none hits an open row, none is queued for a closed bank that is ready for an ACT, and
-every open row they miss is claimed or, against a write, held by a critical read. A batch in
-which a forced miss waits for a claimed row ends once its minimum is done (the claim yield),
-though not while a critical read hits an open row of a read batch. A batch whose own queue
-holds a claim ends only once the claim is gone or its direction runs empty, and while that
-end waits the batch opens no more rows (``mode_closing_s2``), so the claims run out. A row
+some of its entries miss a row claimed or a bank reserved by the other direction and none of
+the others can go now: none hits an open row, none is queued for an unreserved closed bank
+that is ready for an ACT, and every open row they miss is claimed or, against a write, held
+by a critical read. A batch in which a forced miss waits for a claimed row ends once its
+minimum is done (the claim yield), though not while a critical read hits an open row of a read
+batch. A batch whose own queue holds a claim or a reservation, or sends a forced PREpb in the
+current cycle, ends only once the claim is gone or its direction runs empty, and while that
+end waits the batch opens rows only in its reserved banks (``mode_closing_s2``), so the claims
+run out. A row
 that a critical read hits is left out of that wait, because no write closes it, and so is the
 end of a write batch by a critical read, because the display bound counts on it. Each claimed
 row therefore serves its entry before it closes, except for refresh. The formal task
@@ -632,6 +645,15 @@ in a burst of traffic to a few banks, where closing after every second entry cos
 change per two entries. The count spans both directions because with batches of one column
 neither direction alone would reach a limit. It restarts once the bank has no forced miss or
 no hits left, which is the case after the close.
+
+The oldest promoted entry of each queue is not held by promoted hits at all. Younger promoted
+hits to its bank can arrive one after another, each served in its own batch, and between them
+the bank has no hits left, so the streak restarts and never reaches its limit. The scheduler
+therefore marks the oldest promoted entry of each queue (``sch_rd_first_s1`` and
+``sch_wr_first_s1``, from the queues' age matrices, one cycle old), and when that entry misses,
+its bank is closed against promoted hits of its queue. Critical hits still hold the close of a
+read until the streak reaches two. Every promoted entry becomes the oldest in its turn, so each
+waits only for the entries older than itself and for the bounded streaks.
 
 A row that a critical read hits is closed neither by a plain PREpb nor by the forced close of a
 promoted write, so it stays open through a write batch and the read goes early in the next

@@ -407,6 +407,32 @@ module pdc_sched #(
   wire [WRQ_DEPTH-1:0] gnt_col_wr_s2;
   wire                 iss_col_go_s2;
 
+  // Oldest promoted entry of each queue, one cycle old. Its forced close is held by no younger
+  // promoted hit. An entry that left meanwhile is masked by its valid bit in the summary.
+  wire [RDQ_DEPTH-1:0] sch_rd_prom_s0 = rdq_vld & rdq_dep_clr & rdq_prom;
+  wire [WRQ_DEPTH-1:0] sch_wr_prom_s0 = wrq_vld & wrq_dep_clr & wrq_prom;
+  reg  [RDQ_DEPTH-1:0] sch_rd_first_s1;
+  reg  [WRQ_DEPTH-1:0] sch_wr_first_s1;
+
+  integer first;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sch_rd_first_s1 <= {RDQ_DEPTH{1'b0}};
+      sch_wr_first_s1 <= {WRQ_DEPTH{1'b0}};
+    end else begin
+      for (first = 0; first < RDQ_DEPTH; first = first + 1) begin
+        sch_rd_first_s1[first] <= sch_rd_prom_s0[first] &&
+                                  ((rdq_older[first*RDQ_DEPTH +: RDQ_DEPTH] & sch_rd_prom_s0) ==
+                                   {RDQ_DEPTH{1'b0}});
+      end
+      for (first = 0; first < WRQ_DEPTH; first = first + 1) begin
+        sch_wr_first_s1[first] <= sch_wr_prom_s0[first] &&
+                                  ((wrq_older[first*WRQ_DEPTH +: WRQ_DEPTH] & sch_wr_prom_s0) ==
+                                   {WRQ_DEPTH{1'b0}});
+      end
+    end
+  end
+
   pdc_sched_summary #(
     .RDQ_DEPTH(RDQ_DEPTH),
     .WRQ_DEPTH(WRQ_DEPTH)
@@ -419,12 +445,14 @@ module pdc_sched #(
     .rdq_hit         (rdq_hit),
     .rdq_crit        (rdq_crit),
     .rdq_prom        (rdq_prom),
+    .rdq_first       (sch_rd_first_s1),
     .rdq_two         (sch_rd_two_s0),
     .wrq_vld         (wrq_vld),
     .wrq_dep_clr     (wrq_dep_clr),
     .wrq_bank        (wrq_bank),
     .wrq_hit         (wrq_hit),
     .wrq_prom        (wrq_prom),
+    .wrq_first       (sch_wr_first_s1),
     .wrq_flush       (wrq_flush),
     .wrq_two         (sch_wr_two_s0),
     .gnt_col_rd_s2   (gnt_col_rd_s2),

@@ -22,6 +22,7 @@ module pdc_sched_summary #(
   input  wire [RDQ_DEPTH-1:0]                  rdq_hit,
   input  wire [RDQ_DEPTH-1:0]                  rdq_crit,
   input  wire [RDQ_DEPTH-1:0]                  rdq_prom,
+  input  wire [RDQ_DEPTH-1:0]                  rdq_first,
   input  wire [RDQ_DEPTH-1:0]                  rdq_two,
 
   // write queue
@@ -30,6 +31,7 @@ module pdc_sched_summary #(
   input  wire [WRQ_DEPTH*`PDC_BANK_W-1:0]      wrq_bank,
   input  wire [WRQ_DEPTH-1:0]                  wrq_hit,
   input  wire [WRQ_DEPTH-1:0]                  wrq_prom,
+  input  wire [WRQ_DEPTH-1:0]                  wrq_first,
   input  wire [WRQ_DEPTH-1:0]                  wrq_flush,
   input  wire [WRQ_DEPTH-1:0]                  wrq_two,
 
@@ -73,6 +75,8 @@ module pdc_sched_summary #(
   reg [BANKS-1:0] sum_crit_hit_s0;
   reg [BANKS-1:0] sum_wr_forced_s0;
   reg [BANKS-1:0] sum_wr_forced_hit_s0;
+  reg [BANKS-1:0] sum_rd_first_s0;
+  reg [BANKS-1:0] sum_wr_first_s0;
   reg [BANKS-1:0] sum_bank_hot_s0;
 
   integer entry;
@@ -84,6 +88,7 @@ module pdc_sched_summary #(
     sum_rd_prom_hit_s0   = {BANKS{1'b0}};
     sum_crit_miss_s0     = {BANKS{1'b0}};
     sum_crit_hit_s0      = {BANKS{1'b0}};
+    sum_rd_first_s0      = {BANKS{1'b0}};
     for (entry = 0; entry < RDQ_DEPTH; entry = entry + 1) begin
       sum_bank_hot_s0 = {{(BANKS-1){1'b0}}, 1'b1} << rdq_bank[entry*PDC_BANK_W +: PDC_BANK_W];
       if (rdq_vld[entry] && rdq_dep_clr[entry] && rdq_hit[entry]) begin
@@ -105,6 +110,9 @@ module pdc_sched_summary #(
           (rdq_crit[entry] || rdq_prom[entry])) begin
         sum_rd_forced_s0 = sum_rd_forced_s0 | sum_bank_hot_s0;
       end
+      if (rdq_vld[entry] && rdq_dep_clr[entry] && !rdq_hit[entry] && rdq_first[entry]) begin
+        sum_rd_first_s0 = sum_rd_first_s0 | sum_bank_hot_s0;
+      end
       if (rdq_vld[entry] && !rdq_hit[entry] && rdq_crit[entry]) begin
         sum_crit_miss_s0 = sum_crit_miss_s0 | sum_bank_hot_s0;
       end
@@ -114,6 +122,7 @@ module pdc_sched_summary #(
     sum_wr_miss_s0       = {BANKS{1'b0}};
     sum_wr_forced_s0     = {BANKS{1'b0}};
     sum_wr_forced_hit_s0 = {BANKS{1'b0}};
+    sum_wr_first_s0      = {BANKS{1'b0}};
     for (entry = 0; entry < WRQ_DEPTH; entry = entry + 1) begin
       sum_bank_hot_s0 = {{(BANKS-1){1'b0}}, 1'b1} << wrq_bank[entry*PDC_BANK_W +: PDC_BANK_W];
       if (wrq_vld[entry] && wrq_dep_clr[entry] && wrq_hit[entry]) begin
@@ -127,6 +136,9 @@ module pdc_sched_summary #(
       end
       if (wrq_vld[entry] && wrq_dep_clr[entry] && !wrq_hit[entry] && wrq_prom[entry]) begin
         sum_wr_forced_s0 = sum_wr_forced_s0 | sum_bank_hot_s0;
+      end
+      if (wrq_vld[entry] && wrq_dep_clr[entry] && !wrq_hit[entry] && wrq_first[entry]) begin
+        sum_wr_first_s0 = sum_wr_first_s0 | sum_bank_hot_s0;
       end
     end
   end
@@ -299,14 +311,19 @@ module pdc_sched_summary #(
       sum_wr_miss_s1   <= sum_wr_miss_s0;
       sum_hit_multi_s1 <= sum_hit_multi_s0;
       sum_hit_three_s1 <= sum_hit_three_s0;
+      // The oldest promoted entry of a queue closes the row of its bank against younger
+      // promoted hits. These can arrive one after another, each holding the close, while the
+      // batches turn, and then no streak builds up because the bank runs out of hits between
+      // them. Critical hits still hold it until the streak is full.
       sum_forced_rd_s1 <= (sum_crit_miss_s0 & ~sum_crit_hit_s0 & ~sum_rd_prom_hit_s0) |
                           (sum_rd_forced_s0 & ~sum_rd_forced_hit_s0) |
                           ((sum_crit_miss_s0 | sum_rd_forced_s0) &
-                           ((sum_streak_full_s1 & ~sum_rd_prom_hit_s0) | sum_streak_long_s1));
+                           ((sum_streak_full_s1 & ~sum_rd_prom_hit_s0) | sum_streak_long_s1)) |
+                          (sum_rd_first_s0 & (~sum_crit_hit_s0 | sum_streak_full_s1));
       // A promoted write does not close a row that a critical read hits. The write batch ends
       // soon after anyway, and the read is served first in the read batch that follows.
       sum_forced_wr_s1 <= ((sum_wr_forced_s0 & ~sum_wr_forced_hit_s0) |
-                           (sum_wr_forced_s0 & sum_streak_long_s1)) &
+                           (sum_wr_forced_s0 & sum_streak_long_s1) | sum_wr_first_s0) &
                           ~sum_crit_hit_s0;
       sum_crit_hit_s1  <= sum_crit_hit_s0;
       sum_rd_any_s1    <= |(rdq_vld & rdq_dep_clr);
