@@ -625,8 +625,9 @@ by a critical read. A batch in which a forced miss waits for a claimed row ends 
 minimum is done (the claim yield), though not while a critical read hits an open row of a read
 batch. A batch whose own queue holds a claim or a reservation, or sends a forced PREpb in the
 current cycle, ends only once the claim is gone or its direction runs empty, and while that
-end waits the batch opens rows only in its reserved banks (``mode_closing_s2``), so the claims
-run out. A row
+end waits the batch neither opens nor closes rows outside its reserved banks
+(``mode_closing_s2``), so the claims run out. A forced PREpb in that time would reserve one more
+bank, and promoted entries that keep arriving could then hold the batch for good. A row
 that a critical read hits is left out of that wait, because no write closes it, and so is the
 end of a write batch by a critical read, because the display bound counts on it. Each claimed
 row therefore serves its entry before it closes, except for refresh. The formal task
@@ -652,8 +653,7 @@ the bank has no hits left, so the streak restarts and never reaches its limit. T
 therefore marks the oldest promoted entry of each queue (``sch_rd_first_s1`` and
 ``sch_wr_first_s1``, from the queues' age matrices, one cycle old), and when that entry misses,
 its bank is closed against promoted hits of its queue. Critical hits still hold the close of a
-read until the streak reaches two. Every promoted entry becomes the oldest in its turn, so each
-waits only for the entries older than itself and for the bounded streaks.
+read until the streak reaches two.
 
 A row that a critical read hits is closed neither by a plain PREpb nor by the forced close of a
 promoted write, so it stays open through a write batch and the read goes early in the next

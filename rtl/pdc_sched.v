@@ -1232,15 +1232,15 @@ module pdc_sched #(
   wire [BANKS-1:0] cnd_act_ok_s0     = cnd_act_base_s0 & {BANKS{!cnd_act_hold_s0}} &
                                        ~({BANKS{cnd_bg_pref_s0}} & cnd_bg_avoid_s0);
 
-  // A batch end that waits for the batch's own claims opens no more rows of its direction,
-  // other than in its reserved banks, so that the claims run out. The next direction may still
-  // open rows ahead. A bank reserved for one queue takes no ACT of the other.
-  wire [BANKS-1:0] cnd_rd_act_ok_s0  = cnd_act_ok_s0 & ~page_resv_wr_s2 &
-                                       ~({BANKS{mode_closing_s2 && !mode_wr_s2}} &
-                                         ~page_resv_rd_s2);
-  wire [BANKS-1:0] cnd_wr_act_ok_s0  = cnd_act_ok_s0 & ~page_resv_rd_s2 &
-                                       ~({BANKS{mode_closing_s2 && mode_wr_s2}} &
-                                         ~page_resv_wr_s2);
+  // A batch end that waits for the batch's own claims neither opens nor closes rows of its
+  // direction, other than in its reserved banks, so that the claims run out. A forced PREpb
+  // would reserve one more bank, and new promoted entries could then hold the batch for good.
+  // The next direction may still open rows ahead. A bank reserved for one queue takes no ACT of
+  // the other.
+  wire [BANKS-1:0] cnd_rd_shut_s0    = {BANKS{mode_closing_s2 && !mode_wr_s2}} & ~page_resv_rd_s2;
+  wire [BANKS-1:0] cnd_wr_shut_s0    = {BANKS{mode_closing_s2 && mode_wr_s2}} & ~page_resv_wr_s2;
+  wire [BANKS-1:0] cnd_rd_act_ok_s0  = cnd_act_ok_s0 & ~page_resv_wr_s2 & ~cnd_rd_shut_s0;
+  wire [BANKS-1:0] cnd_wr_act_ok_s0  = cnd_act_ok_s0 & ~page_resv_rd_s2 & ~cnd_wr_shut_s0;
   // Candidacy in the cycle of a change of direction still sees the old direction's closes and
   // hits, and the pick would use them in the first cycle of the new batch. A younger promoted
   // write could then close the row that the oldest promoted write hits, so no PREpb candidate
@@ -1249,6 +1249,10 @@ module pdc_sched #(
                                        ~page_fresh_s1 & ~pend_bank_s1 & {BANKS{!mode_switch_s1}};
   wire [BANKS-1:0] cnd_pre_forced_s0 = bt_pre_cnd & bt_open & ~msk_busy_bank_s2 & page_closing_s1 &
                                        {BANKS{!mode_switch_s1}};
+  wire [BANKS-1:0] cnd_rd_pre_plain_s0  = cnd_pre_plain_s0 & ~cnd_rd_shut_s0;
+  wire [BANKS-1:0] cnd_wr_pre_plain_s0  = cnd_pre_plain_s0 & ~cnd_wr_shut_s0;
+  wire [BANKS-1:0] cnd_rd_pre_forced_s0 = cnd_pre_forced_s0 & ~cnd_rd_shut_s0;
+  wire [BANKS-1:0] cnd_wr_pre_forced_s0 = cnd_pre_forced_s0 & ~cnd_wr_shut_s0;
   wire             cnd_row_en_s0     = page_traffic_en_s1 && !msk_all_s2;
   wire [BANKS-1:0] cnd_rd_ph0_s0     = bt_rd_cnd_ph0 & {BANKS{bt_wck_cnd_ph0}};
   wire [BANKS-1:0] cnd_wr_ph0_s0     = bt_wr_cnd_ph0 & {BANKS{bt_wck_cnd_ph0}};
@@ -1307,8 +1311,8 @@ module pdc_sched #(
     .cnd_col_ok_sel_s0  (cnd_rd_ok_s0),
     .cnd_col_ok_other_s0({PDC_NUM_BANKS{1'b0}}),
     .cnd_act_ok_s0      (cnd_rd_act_ok_s0),
-    .cnd_pre_plain_s0   (cnd_pre_plain_s0),
-    .cnd_pre_forced_s0  (cnd_pre_forced_s0),
+    .cnd_pre_plain_s0   (cnd_rd_pre_plain_s0),
+    .cnd_pre_forced_s0  (cnd_rd_pre_forced_s0),
     .cnd_col_ph0_sel_s0 (cnd_rd_ph0_s0),
     .cnd_col_ph0_other_s0({PDC_NUM_BANKS{1'b0}}),
     .cnd_act_ph0_s0     (bt_act_cnd_ph0),
@@ -1367,8 +1371,8 @@ module pdc_sched #(
     .cnd_col_ok_sel_s0  (cnd_wr_ok_s0),
     .cnd_col_ok_other_s0(cnd_mwr_ok_s0),
     .cnd_act_ok_s0      (cnd_wr_act_ok_s0),
-    .cnd_pre_plain_s0   (cnd_pre_plain_s0),
-    .cnd_pre_forced_s0  (cnd_pre_forced_s0),
+    .cnd_pre_plain_s0   (cnd_wr_pre_plain_s0),
+    .cnd_pre_forced_s0  (cnd_wr_pre_forced_s0),
     .cnd_col_ph0_sel_s0 (cnd_wr_ph0_s0),
     .cnd_col_ph0_other_s0(cnd_mwr_ph0_s0),
     .cnd_act_ph0_s0     (bt_act_cnd_ph0),

@@ -139,7 +139,7 @@ module pdc_sched_mode #(
   // the bank taken. A row that a critical read hits is left out, because no write closes it
   // anyway, and a critical read that ends a write batch does not wait for the writes' claims,
   // since the display bound counts on the long-batch end. While such an end waits, the batch
-  // opens no rows outside its reserved banks, so the claims run out.
+  // opens and closes no rows outside its reserved banks, so the claims run out.
   wire [PDC_NUM_BANKS-1:0] mode_resv_other_s1 = mode_wr_s2 ? page_resv_rd_s2 : page_resv_wr_s2;
   wire [PDC_NUM_BANKS-1:0] mode_claim_other_s1 =
     (bt_open & (mode_wr_s2 ? page_claim_rd_s2 : page_claim_wr_s2)) | mode_resv_other_s1;
