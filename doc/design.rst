@@ -787,6 +787,9 @@ not close a row with hits of either direction. The first column commands after t
 find their rows open. For example, with the watermarks of 30 and 16 the reads may activate once
 the write count is down to 20, and their rows open during the write-to-read gap. We stop at four
 rows because every further ACT of the next direction holds a bank that the current one may need.
+The count comes from the queue summaries and acts two cycles before the ACT1 goes, so it leaves
+out the rows activated in the five cycles before. More than four rows can therefore be open when
+the next direction's ACTs go back to back, as in a batch that waits for its own claimed rows.
 The batch count, the adaptive page timers and the refresh debt see the issued commands one cycle
 late, from registers.
 

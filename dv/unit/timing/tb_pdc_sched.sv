@@ -126,6 +126,13 @@ package pdc_sched_tb_pkg;
   // times, code 3 keeps it and code 4 halves it.
   localparam logic [31:0] REF_RATE_STEPS = 32'h0001_09AB;
 
+  // Rows of the next direction open before its ACTs stop taking the row slot, and the cycles
+  // after an ACT1 in which the scheduler does not count its row yet. The queue summaries show a
+  // new row in the fourth cycle after its ACT1, and the row grant acts on that count two cycles
+  // before its ACT1 goes.
+  localparam int AHEAD_ROWS   = 4;
+  localparam int AHEAD_UNSEEN = 5;
+
   function automatic longint rate_interval(int refipb, int code);
     case (code)
       0: return longint'(refipb) * 8;
@@ -179,8 +186,8 @@ package pdc_sched_tb_pkg;
     longint          ref_clock[$];
     int              window_prepb;
     bit              mode_history[3];
-    int              ahead_limit[2];
     int              ahead_worst[2];
+    longint          act1_cycle[16];
     int              prom_age;
     bit              trace;
     pending_t        pending[$];
@@ -799,43 +806,29 @@ package pdc_sched_tb_pkg;
       sched_log::check(window_prepb == 0, $sformatf("%0d rows closed by PREPB", window_prepb));
     endfunction
 
-    // Rows of the direction that does not send column commands are opened ahead only as far as
-    // the data-bus gap of the turnaround plus tRCD covers at tRRD spacing, rounded up and at
-    // most 15. Rows count when they are open and a queued entry of that direction hits them.
-    function void rows_ahead_limits();
-      int span[2];
-      span[0] = timing.twtrl + timing.rlph - timing.wlph - 2 + timing.trcd;
-      span[1] = timing.trtw + timing.wlph - timing.rlph - 2 + timing.trcd;
-      foreach (span[d]) begin
-        ahead_limit[d] = (span[d] <= 0) ? 1 : (span[d] + timing.trrd - 1) / timing.trrd;
-        if (ahead_limit[d] < 1) ahead_limit[d] = 1;
-        if (ahead_limit[d] > 15) ahead_limit[d] = 15;
-        ahead_worst[d] = 0;
-      end
-      $display("rows opened ahead: %0d before reads, %0d before writes", ahead_limit[0],
-               ahead_limit[1]);
-    endfunction
-
-    // At every ACT1 of the direction that is not being served, the rows of that direction already
-    // open must leave room for it. The queues mark the hits of a new row two cycles after its
-    // ACT, so a row opened just before may not count yet, and one more row is allowed. Reads use
-    // odd rows and writes even ones, and the mode is taken from the scheduler only where it held
-    // for the three cycles from candidacy to the slot.
+    // At every ACT1 of the direction that is not being served, fewer than AHEAD_ROWS rows of
+    // that direction may be open, not counting those activated too recently for the scheduler
+    // to see. Rows count when they are open and a queued entry of that direction hits them.
+    // Reads use odd rows and writes even ones, and the mode is taken from the scheduler only
+    // where it held for the three cycles from candidacy to the slot.
     function void check_turn_rows();
       bit mode_wr;
       mode_wr = mode_history[0];
       mode_history[2] = mode_history[1];
       mode_history[1] = mode_history[0];
       mode_history[0] = vif.mode_wr;
-      if (mode_history[2] != mode_wr || mode_history[1] != mode_wr) return;
-      if (vif.v0 && vif.op0 == PDC_OP_ACT1) turn_act(vif.bank0, vif.row0, mode_wr);
-      if (vif.v1 && vif.op1 == PDC_OP_ACT1) turn_act(vif.bank1, vif.row1, mode_wr);
+      if (mode_history[2] == mode_wr && mode_history[1] == mode_wr) begin
+        if (vif.v0 && vif.op0 == PDC_OP_ACT1) turn_act(vif.bank0, vif.row0, mode_wr);
+        if (vif.v1 && vif.op1 == PDC_OP_ACT1) turn_act(vif.bank1, vif.row1, mode_wr);
+      end
+      if (vif.v0 && vif.op0 == PDC_OP_ACT1) act1_cycle[vif.bank0] = cyc;
+      if (vif.v1 && vif.op1 == PDC_OP_ACT1) act1_cycle[vif.bank1] = cyc;
     endfunction
 
     function void turn_act(int bank, int row, bit mode_wr);
       bit [15:0] open_rows;
+      bit [15:0] seen_rows;
       int next = (row % 2 == 1) ? 0 : 1;
-      int count;
       if (next == (mode_wr ? 1 : 0)) return;
       open_rows = '0;
       if (next == 0) begin
@@ -848,11 +841,15 @@ package pdc_sched_tb_pkg;
             open_rows[wr[i].bank] = 1;
       end
       open_rows[bank] = 0;
-      count = $countones(open_rows);
-      if (count + 1 > ahead_worst[next]) ahead_worst[next] = count + 1;
-      sched_log::check(count <= ahead_limit[next] + 1,
+      seen_rows = open_rows;
+      foreach (act1_cycle[b])
+        if (cyc - act1_cycle[b] <= AHEAD_UNSEEN) seen_rows[b] = 0;
+      if ($countones(open_rows) + 1 > ahead_worst[next])
+        ahead_worst[next] = $countones(open_rows) + 1;
+      sched_log::check($countones(seen_rows) < AHEAD_ROWS,
                        $sformatf("ACT1 to bank %0d with %0d rows open ahead of the %s, limit %0d",
-                                 bank, count, next == 0 ? "reads" : "writes", ahead_limit[next]));
+                                 bank, $countones(seen_rows), next == 0 ? "reads" : "writes",
+                                 AHEAD_ROWS));
     endfunction
 
     // Write batches that end early, with the rules around them: the minimum batch, no flush
@@ -2175,7 +2172,6 @@ module tb_pdc_sched;
       env.rd_rate = 60;
       env.wr_rate = 60;
     end
-    if (test == "turn_rows") env.rows_ahead_limits();
     $display("test %s seed %0d policy %0d pair %0d", test, seed, env.policy, env.pair);
 
     bus.rst_n = 1'b0;

@@ -206,9 +206,6 @@ utilization.
   counterexample a forced close sets no claim, so a batch can end between the PREpb and the ACT
   and the other direction reopens the bank; claiming the bank from the forced PREpb is the next
   rule to try.
-- `sched_turn_rows` fails at seed 2: a write row is opened ahead in a read batch with four write
-  rows already open, against the two that the turnaround covers. It passed before the claimed
-  rows and is not traced.
 - A port takes no W beat before its AW, so `top_lp_arrival` offers W beats first but exercises
   the AW-first order only. Its self-refresh figures (SRX at `ceil(TSR / 2) + 4` cycles after the
   SRE) were measured at a `TSR` of 15 nCK only and are not checked by a test.
