@@ -813,15 +813,18 @@ could close that row first. A promoted write still ends such a read batch after 
 reads, and after at least one.
 
 A row that a queue opens for a promoted or critical entry stays open until two column commands
-of that queue have gone to it, and only an urgent refresh closes it earlier. A batch therefore
-ends at once when some of its entries miss a row kept for the other direction and none of the
-others can go, and once its minimum is done when a promoted or critical entry waits for such a
-row. A batch that keeps such a row of its own ends only once the row has had those columns or
-its direction runs empty, and opens no new rows meanwhile. A critical read still ends a write
-batch as described above, and a row that a critical read hits does not keep a read batch
-going. A promoted or critical miss closes its bank's row after four
-entries have sent their last column to that bank while it waited, even when promoted entries
-still hit the row, so younger hits cannot hold it back.
+of that queue have gone to it, and only an urgent refresh closes it earlier. A bank that a queue
+closes for such an entry is kept for that queue from the PREpb to its ACT, and the other queue
+opens no row in it meanwhile. A batch therefore ends at once when some of its entries miss a row
+or bank kept for the other direction and none of the others can go, and once its minimum is
+done when a promoted or critical entry waits for such a row. A batch that keeps such a row or
+bank of its own ends only once the row has had those columns or its direction runs empty, and
+meanwhile opens and closes no rows outside the banks it keeps. A critical read still ends a
+write batch as described above, and a row that a critical read hits does not keep a read batch
+going. A promoted or critical miss closes its bank's row after four entries have sent their
+last column to that bank while it waited, even when promoted entries still hit the row, and the
+oldest promoted entry of a queue closes it against promoted hits at once, so younger hits
+cannot hold it back.
 
 Once the first column command of an access has been sent, its second is sent as soon as the
 device timing allows the column with its auto-precharge, ahead of every other column command of

@@ -111,8 +111,8 @@ RTL of this release unless the row names an earlier commit.
 | Linear 4 KB reads, four ports at 32 reads outstanding, utilization | at least 90% | 98.8, 99.0, 99.2, 99.2, 99.0, 96.1, 99.1, 91.1% at seeds 1 to 8 | `make perf` |
 | The same with the AxQOS and locks of the other tests | at least 90% | 98.9, 97.3, 98.5, 98.0, 98.9, 99.1, 99.0, 97.4% at seeds 1 to 8 | `make perf` |
 | The same at two fixed start sets, AxQOS drawn per burst, one lock in 20 | at least 90% | set 1: 99.0, 99.1, 97.7, 99.1, 97.8, 99.0, 99.0, 99.1%; set 2: 99.2, 99.0, 94.2, 98.9, 98.9, 98.2, 99.3, 99.1% at seeds 1 to 8 | `make perf` |
-| Random 64-byte, two reads per write, utilization | at least 65% | 48.6, 48.1, 49.2% at seeds 1 to 3 (missed; idealized 66.3%) | `make perf` |
-| Display worst read latency, three ports saturating | at most 400 cycles | 293, 364, 307, 298, 291, 289, 297, 306, 265, 284, 291, 289, 297, 323, 346, 283, 301, 287, 306, 282, 325, 299, 322, 295 cycles at seeds 1 to 24 | `make perf` |
+| Random 64-byte, two reads per write, utilization | at least 65% | 48.3, 48.2, 49.2% at seeds 1 to 3 (missed; idealized 66.3%) | `make perf` |
+| Display worst read latency, three ports saturating | at most 400 cycles | 319, 309, 316, 271, 293, 289, 324, 293, 267, 288, 312, 283, 280, 290, 313, 335, 341, 281, 301, 283, 303, 284, 334, 283 cycles at seeds 1 to 24 | `make perf` |
 | Switch with full queues, request to first command (0 to 1, 1 to 2, 2 to 0) | at most 1,200 cycles | 95, 53, 49 cycles at seed 1; 95, 66, 45 at seed 3 | `make test TESTS=top_lp_switch_full` |
 | Switch with refresh postponed to its limit and writes above the high watermark | at most 1,200 cycles | 62, 54, 78 cycles at seed 1; 61, 121, 74 at seed 3 | `make test TESTS=top_lp_switch_postponed` |
 | Display read to a bank streamed by another port | at most 400 cycles | 205 cycles at seeds 1 and 3 | `make test TESTS=top_display_stream` |
@@ -209,7 +209,7 @@ utilization.
 - A port takes no W beat before its AW, so `top_lp_arrival` offers W beats first but exercises
   the AW-first order only. Its self-refresh figures (SRX at `ceil(TSR / 2) + 4` cycles after the
   SRE) were measured at a `TSR` of 15 nCK only and are not checked by a test.
-- Random 64-byte utilization is 48.1 to 49.2% at seeds 1 to 3 against 65% (`top_perf_random`, idealized 66.3%). Every
+- Random 64-byte utilization is 48.2 to 49.2% at seeds 1 to 3 against 65% (`top_perf_random`, idealized 66.3%). Every
   port of the test uses AXI ID 0 and keeps its 32 reads outstanding, and a read holds its
   credit for about 400 cycles, of which about 170 are spent with its data back behind an older
   read of the same ID (the read-credit account). The read queues therefore hold only 17 to 21 of
@@ -228,6 +228,9 @@ utilization.
   entries to that row ahead of the promoted one could still let it close first. No test has
   shown it. A row that the other queue opens ahead is claimed whenever that queue holds a
   promoted entry, not only when the row's own entry is one.
+- Mutant m048 (a deliberate test bug: an ACT to a bank reserved for writes takes no claim)
+  survives. In every test probed, that ACT came from a forced write grant, which claims the row
+  by itself. The mutant is not shown to be equivalent.
 - `ch_wr_early_end` takes the mode unit's claim-cut and closing flags to explain batch ends and
   reads sent under a flush, so that test does not check the claim rules. The bound assertions
   `a_claim_pre_0`, `a_claim_pre_1`, `a_claim_batch` and `a_wr_short` do.
