@@ -132,7 +132,7 @@ RTL of this release unless the row names an earlier commit.
 | Scheduler alone on ASAP7, setup at WC before placement, RTL of commit 303ad95 | 468.75 MHz (2.133 ns) | +9.2 ps (port path from `wrq_gmask` to `sch_rd_issue`, 19 levels), no failing endpoint of 10,219; paths from `rdq_gmask` into the grant +107.9 ps at 30 levels, register paths +632.8 ps at up to 29 levels; hold at BC +28.8 ps | `make synth sta DESIGN_NAME=pdc_sched FLOW_VARIANT=pdc_sched` |
 | Admission alone on ASAP7, setup at WC before placement | 468.75 MHz (2.133 ns) | +246.0 ps, no failing endpoint (32,464 cells); hold at BC +37.0 ps | `make synth sta DESIGN_NAME=pdc_admit FLOW_VARIANT=pdc_admit` |
 | Bank and timing engine alone on ASAP7, setup at WC before placement | 468.75 MHz (2.133 ns) | +897.5 ps, no failing endpoint (40,756 cells); hold at BC +34.1 ps; recovery +1,500.3 ps and removal +78.4 ps | `make synth sta DESIGN_NAME=pdc_bank_timing FLOW_VARIANT=pdc_bank_timing` |
-| Whole pdc_top before placement, RTL of commit 375b177 (this release before the last change to the critical cut and the bank parking for refresh) | 468.75 MHz | setup +449.0 ps at WC, no failing endpoint of 141,340 (921,688 cells, worst path 21 levels inside pdc_wr_buf); clk and pclk crossing +1,091.1 ps under its bound of one clk period; removal +76.3 ps at BC; hold -1.7 ps at BC on 128 write-buffer macro pins; recovery not meaningful before the reset nets are buffered | `make synth sta` |
+| Whole pdc_top before placement | 468.75 MHz | setup +570.0 ps at WC, no failing endpoint of 141,714 (929,678 cells, worst path 35 levels from the frequency-change unit into the scheduler's row grant); clk and pclk crossing +1,024.1 ps under its bound of one clk period; removal +76.3 ps at BC; hold -1.7 ps at BC on 128 write-buffer macro pins; recovery not meaningful before the reset nets are buffered | `make synth sta` |
 | Layout of single units, after routing | no negative slack at WC and BC, every net routed, no DRC violation | twenty units pass, seventeen of them with timed reset release and pdc_addr_map without registers, table below | `make pnr UNIT=<unit>` |
 | Gate-level reset from X, whole pdc_top netlist of commit 7af48b4 | every control output known | pass | `make gate-reset` |
 | top_smoke on the whole pdc_top netlist of commit 7af48b4 | pass | pass at seed 1 (2,270 checks, 0 errors), 28 min from netlist to result | `make gate-smoke` |
@@ -185,14 +185,14 @@ is marked "not timed" was laid out while the reset ports were still a false path
 | pdc_maint, with its periodic unit | 4,901 | 586 | 25.7% | +518.3 | +32.0 | +997.2 and +109.8 | 5,171 of 5,171 | 0 | this release |
 | pdc_refresh | 6,652 | 805 | 44.1% | +79.5 | +36.7 | +1,036.7 and +98.3 | 6,839 of 6,839 | 0 | this release |
 | pdc_sched_issue | 6,875 | 632 | 8.2% | +6.5 | +38.0 | +1,370.9 and +111.3 | 9,891 of 9,891 | 0 | this release |
-| pdc_sched_mode | 1,048 | 106 | 5.8% | +331.7 | +41.0 | +1,315.4 and +107.1 | 1,281 of 1,281 | 0 | this release |
+| pdc_sched_mode | 1,174 | 116 | 6.4% | +296.0 | +46.5 | +1,300.5 and +106.8 | 1,441 of 1,441 | 0 | this release |
 | pdc_sched_grant | 2,508 | 289 | 53.4% | +221.5 | +40.8 | +1,162.8 and +97.7 | 2,874 of 2,874 | 0 | this release |
-| pdc_sched_page | 8,919 | 1,106 | 41.9% | +164.8 | +42.5 | +913.9 and +103.3 | 9,103 of 9,103 | 0 | this release |
+| pdc_sched_page | 8,785 | 1,086 | 42.5% | +149.9 | +41.9 | +944.8 and +87.8 | 9,007 of 9,007 | 0 | this release |
 | pdc_sched_phase | 1,339 | 155 | 45.3% | +254.8 | +39.9 | +1,299.3 and +104.6 | 1,466 of 1,466 | 0 | this release |
 
 pdc_addr_map has no clock, so it is timed against a virtual clock. Its die and those of
 pdc_freq_chg, pdc_qos, pdc_power, pdc_refresh, pdc_maint, pdc_sched_issue, pdc_sched_mode and
-pdc_admit are sized by their pins, which leaves pdc_sched_issue at 8.2% and pdc_sched_mode at 4.0%
+pdc_admit are sized by their pins, which leaves pdc_sched_issue at 8.2% and pdc_sched_mode at 6.4%
 utilization.
 
 ## Known issues
@@ -282,7 +282,8 @@ utilization.
   `PAIR`, `QOS_DISPLAY`, `REF_RATE`, the `MAINT_*` and `LIST_*` registers, `PHY_TIMEOUT`,
   `INT_ENABLE` or a timing bank under traffic.
 - Scheduler paths reach 30 levels against the 25-level guideline (from the queue state into the
-  grant), with positive slack.
+  grant), and 35 in the whole pdc_top (from the frequency-change unit into the row grant), with
+  positive slack.
 - pdc_rd_return has no layout after two attempts on the previous release (best figure 6,322
   violations left in detailed routing), and pdc_bank_timing none after two attempts (the second,
   on this release's RTL, was stopped after 90 minutes of detailed routing at 80% of the first
@@ -294,12 +295,12 @@ utilization.
   (67,188 cells with the second beats matrix) was placed and its clock tree built, but not
   routed: after clock-tree synthesis a path from the input `pck_row_bank_s1` to the output
   `pck_col_bank_win_s1` misses setup at WC by 175.5 ps (TNS -1,897 ps) under the 30% input and
-  output budgets of a unit alone, while the whole pdc_top of commit 375b177 meets setup before
+  output budgets of a unit alone, while the whole pdc_top meets setup before
   placement. pdc_rd_queue and the units marked "previous release" have no layout of this
   release's RTL, and the units
   marked "not timed" were laid out before reset release was timed, so release 1.0 is not
-  declared. The whole pdc_top was last synthesized at commit 375b177. Recovery of the whole
-  pdc_top before placement is not meaningful, because the reset nets are not yet buffered.
+  declared. Recovery of the whole pdc_top before placement is not meaningful, because the reset
+  nets are not yet buffered.
 - At gate level the top bench leaves out its covergroups and drop count, so `top_regs_drop` and
   the `top_cov_` tests run on the RTL only.
 - The cover point of DSX in phase 1 is listed in `dv/coverage_known.tsv` as unreachable with its
