@@ -388,8 +388,8 @@ Task             Question                            Engine                 Resu
 ``cap_pdr``      the cap at every step, unbounded    abc pdr                undecided, in frame 14        1,500 s
 ``count_small``  as ``count``, two entries a queue   smtbmc bitwuzla        unbounded (k-induction,       121 s
                                                                             depth 6)
-``cap_small``    steps 101 to 104 of depth 105, two  abc bmc3 (CaDiCaL)     counterexample at step 102    1,368 s
-                 entries a queue
+``cap_small``    steps 101 to 104 of depth 105, two  abc bmc3 (CaDiCaL)     none through step 101,        5,040 s
+                 entries a queue                                            102 to 104 undecided          to step 101
 ``reach_small``  cover, first entries and a wait     smtbmc yices           entries at step 5, wait 96    undecided
                  count of 96, depth 105                                     not reached by step 83        (stopped),
                                                                                                           5,369 s
@@ -407,37 +407,26 @@ The ``count_small`` and ``cap_small`` tasks give each queue two entries. The LEA
 Q = 4 and gives a LEAD of 92, and CAP is 97 so that an entry is still promoted at an age of 5.
 ``count_small`` proves the count lemma of step 3 for this model. ``cap_small`` is a weaker
 task than ``cap``, with at most three entries ahead of a promoted one instead of seven, but at
-depth 105 it can see the cap, and it breaks it. Write 0 (bank 1, row 0) is queued at step 5,
-promoted at step 6, and its dependencies stay clear. At step 102 it has waited 97 cycles without
-its WR. The other write entry is refilled every few cycles with promoted writes to row 1 of
-bank 1 and to bank 0, and promoted reads keep arriving to row 1 of bank 1:
+depth 105 it can see the cap. Each of its counterexamples so far was a promoted write that
+waited past the cap while its bank was taken by other entries, and each was mended in the
+scheduler with the rule named here (see "Pontarlier-DMC microarchitecture"):
 
-=========  =====================================================================
-Step       Event on bank 1
-=========  =====================================================================
-7 to 46    row 1 open, kept by promoted hits of both directions in turn. The
-           streak behind write 0 restarts whenever the bank has no hit for a
-           cycle, so it never reaches four
-49         PREpb, the forced close for write 0, and a write to bank 0 goes
-51         the write batch ends at ``WR_LO`` before tRP allows write 0's ACT
-56 to 61   a promoted read opens row 1 again, claims it and sends its RD
-67         a younger promoted write hits row 1 and holds the forced close
-79, 81     PREpb for write 0, then the batch ends at ``WR_LO`` with a promoted
-           read waiting, again before the ACT
-83 to 88   a promoted read opens row 1 again, claims it and sends its RD
-94, 98     PREpb, then the ACT of row 0 for write 0
-102        write 0 has waited 97 cycles
-=========  =====================================================================
+- The row opened for the oldest promoted write was closed by the next read batch before its
+  column. Mended by the claimed rows.
+- Candidacy in the cycle of a change of direction chose a PREpb with the old direction's
+  closes. Mended by taking no PREpb candidate in that cycle.
+- A write batch ended at ``WR_LO`` between the write's forced PREpb and its ACT, and the reads
+  opened their own row in the bank. Mended by the bank reservation from the forced PREpb to the
+  ACT.
+- Younger promoted writes hit the open row one per batch, each holding the forced close, and
+  the streak restarted between them because the bank ran out of hits. Mended by closing the
+  bank for the oldest promoted entry of a queue against promoted hits.
+- A read batch that waited for its own claims kept making forced closes, and so reservations,
+  for promoted reads that kept arriving, for 44 cycles. Mended by taking no PREpb of the closing
+  direction outside its reserved banks.
 
-A forced close sets no claim, so the bank it closes is held by nothing until the ACT, and a
-batch may end in between by its usual rules. The next rule to try is to claim the bank for the
-direction of the forced close from its PREpb through the ACT, so that the claim wait keeps the
-batch until the entry's column has gone. The claim cut would then also have to leave out
-closed banks claimed by the other direction. The task ran for 1,368 s on the RTL of this
-release. The earlier counterexamples of this task, a row opened for the oldest promoted write
-and closed by the next read batch, and a PREpb that candidacy chose with the old direction's
-closes in the cycle of a change of direction, are mended by the claims and the PREpb mask
-described in "Pontarlier-DMC microarchitecture". ``reach_small`` was not run on this RTL.
+On the RTL of this release ``cap_small`` finds no counterexample through step 101. Frame 101
+took 84 minutes beside other jobs, and steps 102 to 104 are undecided. ``reach_small`` was not run on this RTL.
 
 The scheduler bench replays the pattern of younger promoted hits in ``sched_cap_fault``, with
 batches of one column, every entry promoted at an age of 5 and two younger reads and two
