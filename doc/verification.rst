@@ -388,8 +388,8 @@ Task             Question                            Engine                 Resu
 ``cap_pdr``      the cap at every step, unbounded    abc pdr                undecided, in frame 14        1,500 s
 ``count_small``  as ``count``, two entries a queue   smtbmc bitwuzla        unbounded (k-induction,       121 s
                                                                             depth 6)
-``cap_small``    steps 101 to 104 of depth 105, two  abc bmc3 (CaDiCaL)     none through step 101,        5,040 s
-                 entries a queue                                            102 to 104 undecided          to step 101
+``cap_small``    steps 101 to 104 of depth 105, two  abc bmc3 (CaDiCaL)     counterexample at step 103    6,229 s
+                 entries a queue
 ``reach_small``  cover, first entries and a wait     smtbmc yices           entries at step 5, wait 96    undecided
                  count of 96, depth 105                                     not reached by step 83        (stopped),
                                                                                                           5,369 s
@@ -407,7 +407,7 @@ The ``count_small`` and ``cap_small`` tasks give each queue two entries. The LEA
 Q = 4 and gives a LEAD of 92, and CAP is 97 so that an entry is still promoted at an age of 5.
 ``count_small`` proves the count lemma of step 3 for this model. ``cap_small`` is a weaker
 task than ``cap``, with at most three entries ahead of a promoted one instead of seven, but at
-depth 105 it can see the cap. Each of its counterexamples so far was a promoted write that
+depth 105 it can see the cap. Each of its earlier counterexamples was a promoted write that
 waited past the cap while its bank was taken by other entries, and each was mended in the
 scheduler with the rule named here (see "Pontarlier-DMC microarchitecture"):
 
@@ -425,8 +425,27 @@ scheduler with the rule named here (see "Pontarlier-DMC microarchitecture"):
   for promoted reads that kept arriving, for 44 cycles. Mended by taking no PREpb of the closing
   direction outside its reserved banks.
 
-On the RTL of this release ``cap_small`` finds no counterexample through step 101. Frame 101
-took 84 minutes beside other jobs, and steps 102 to 104 are undecided. ``reach_small`` was not run on this RTL.
+On the RTL of this release ``cap_small`` has a counterexample at step 103, after 84 minutes for
+frame 101 and 15 for frame 102 beside other jobs. Read 1 (bank 0, row 0) is queued at step 6
+behind write 0 to the same line, so it is ordered after it:
+
+=========  =====================================================================
+Step       Event
+=========  =====================================================================
+21, 22     forced ACT of row 0 in bank 0 for write 0, to a closed bank, so no
+           reservation is made
+23         the write batch ends at ``WR_LO``, one cycle before the claim is set
+24 to 37   read batch, read 1 waits for write 0
+41         write 0 goes, read 1 is free and hits row 0
+43 to 86   write batch held by the claims of newly promoted writes. Each time
+           its claims run out, a pending second column delays the change and
+           the closing flag drops, so one more forced PREpb reserves a bank
+70         the oldest promoted write closes row 0 of bank 0
+89 to 102  read batch opens row 0 again, read 1 waits 97 cycles at step 103
+=========  =====================================================================
+
+The next rules to try are a reservation from every forced row grant, an ACT as well as a
+PREpb, and a closing flag held until the change of direction has happened. ``reach_small`` was not run on this RTL.
 
 The scheduler bench replays the pattern of younger promoted hits in ``sched_cap_fault``, with
 batches of one column, every entry promoted at an age of 5 and two younger reads and two

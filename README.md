@@ -126,7 +126,7 @@ RTL of this release unless the row names an earlier commit.
 | Same-address ordering, line entries with masks, four read and four write entries | proved | unbounded | `make formal` |
 | Timing engine, a held command legal again within its bound from the timing set, every bank and the channel | proved | unbounded, at the three test timing sets and at any fields up to 7 nCK | `make formal` |
 | Promotion, every entry promoted exactly at `CAP - LEAD`, at most 3 of its own queue and 4 of the other ahead | proved | unbounded, four read and four write entries | `make formal` |
-| Scheduler age cap, one port and banks 0 and 1 | proved | `cap_small` (two read and two write entries, LEAD 92, CAP 97, depth 105): no counterexample through step 101, steps 102 to 104 undecided. `cap`, `cap_glucose` and `cap_smt` (LEAD 172, CAP 177, depth 184, steps 181 to 183) and `cap_pdr` (unbounded) were not run with the present wrapper. No cap task is in the default `make formal` list | `sby -f pdc_sched.sby <task>` in `formal/`, or `make formal FORMAL_PROOFS=pdc_sched:cap:abc-bmc3:184:pass FORMAL_TIMEOUT=6000` |
+| Scheduler age cap, one port and banks 0 and 1 | proved | `cap_small` (two read and two write entries, LEAD 92, CAP 97, depth 105): a counterexample at step 103 on this RTL (a design fault, see the known issues). `cap`, `cap_glucose` and `cap_smt` (LEAD 172, CAP 177, depth 184, steps 181 to 183) and `cap_pdr` (unbounded) were not run with the present wrapper. No cap task is in the default `make formal` list | `sby -f pdc_sched.sby <task>` in `formal/`, or `make formal FORMAL_PROOFS=pdc_sched:cap:abc-bmc3:184:pass FORMAL_TIMEOUT=6000` |
 | Scheduler progress with the engine's bounds assumed | proved | not closed: no counterexample to step 31 (bmc), induction fails at depth 20 (run by hand) | `sby -f pdc_sched_progress.sby` in `formal/` |
 | Read return, every slot once in split order | proved | bounded at depth 11 | `make formal` |
 | Scheduler alone on ASAP7, setup at WC before placement, RTL of commit 303ad95 | 468.75 MHz (2.133 ns) | +9.2 ps (port path from `wrq_gmask` to `sch_rd_issue`, 19 levels), no failing endpoint of 10,219; paths from `rdq_gmask` into the grant +107.9 ps at 30 levels, register paths +632.8 ps at up to 29 levels; hold at BC +28.8 ps | `make synth sta DESIGN_NAME=pdc_sched FLOW_VARIANT=pdc_sched` |
@@ -197,12 +197,18 @@ utilization.
 
 ## Known issues
 
-- The age cap in the small formal task (`cap_small`, two read and two write entries, CAP 97) has
-  no counterexample through step 101 on this RTL (frame 101 took 84 minutes beside other jobs),
-  and steps 102 to 104 are undecided. Its five earlier counterexamples are mended by the claimed rows, the PREpb mask at
-  a change of direction, the bank reservations, the rule for the oldest promoted entry and the
-  closing batch's PREpb mask. `top_cap_few` (the same LEAD and CAP in the top bench) passes at
-  all twelve seeds with worst ages of 61 to 81 cycles.
+- The scheduler can still hold a promoted read past the age cap in the small formal task
+  (`cap_small`, CAP 97), which has a counterexample at step 103 on this RTL. Its five earlier
+  counterexamples are mended by the claimed rows, the PREpb mask at a change of direction, the
+  bank reservations, the rule for the oldest promoted entry and the closing batch's PREpb mask,
+  and `top_cap_few` (the same LEAD and CAP in the top bench) passes at all twelve seeds with
+  worst ages of 61 to 81 cycles. In the new counterexample a forced ACT to a closed bank sets
+  its claim two cycles later, and a write batch ends at `WR_LO` in between, so the write that
+  the read is ordered behind waits a whole read batch. Later, a write batch that waits for its
+  own claims drops its closing flag while a second column is pending, sends one more forced
+  PREpb, and so holds off the promoted read for 48 cycles. The next rules to try are a
+  reservation from every forced row grant, and the closing flag held until the change of
+  direction.
 - A port takes no W beat before its AW, so `top_lp_arrival` offers W beats first but exercises
   the AW-first order only. Its self-refresh figures (SRX at `ceil(TSR / 2) + 4` cycles after the
   SRE) were measured at a `TSR` of 15 nCK only and are not checked by a test.
