@@ -133,12 +133,12 @@ RTL of this release unless the row names an earlier commit.
 | Admission alone on ASAP7, setup at WC before placement | 468.75 MHz (2.133 ns) | +246.0 ps, no failing endpoint (32,464 cells); hold at BC +37.0 ps | `make synth sta DESIGN_NAME=pdc_admit FLOW_VARIANT=pdc_admit` |
 | Bank and timing engine alone on ASAP7, setup at WC before placement | 468.75 MHz (2.133 ns) | +897.5 ps, no failing endpoint (40,756 cells); hold at BC +34.1 ps; recovery +1,500.3 ps and removal +78.4 ps | `make synth sta DESIGN_NAME=pdc_bank_timing FLOW_VARIANT=pdc_bank_timing` |
 | Whole pdc_top before placement | 468.75 MHz | setup +570.0 ps at WC, no failing endpoint of 141,714 (929,678 cells, worst path 35 levels from the frequency-change unit into the scheduler's row grant); clk and pclk crossing +1,024.1 ps under its bound of one clk period; removal +76.3 ps at BC; hold -1.7 ps at BC on 128 write-buffer macro pins; recovery not meaningful before the reset nets are buffered | `make synth sta` |
-| Layout of single units, after routing | no negative slack at WC and BC, every net routed, no DRC violation | twenty units pass, seventeen of them with timed reset release and pdc_addr_map without registers, table below | `make pnr UNIT=<unit>` |
-| Gate-level reset from X, whole pdc_top netlist of commit 7af48b4 | every control output known | pass | `make gate-reset` |
-| top_smoke on the whole pdc_top netlist of commit 7af48b4 | pass | pass at seed 1 (2,270 checks, 0 errors), 28 min from netlist to result | `make gate-smoke` |
-| Gate-level reset from X, routed netlists of this release | every control output known | 17 of 17 units (pdc_admit, pdc_apb_cdc, pdc_power, pdc_refresh, pdc_sched_issue, pdc_sched_mode, pdc_dfi_if, pdc_chan_arb, pdc_sched_phase, pdc_sched_grant, pdc_sched_page, pdc_qos, pdc_freq_chg, pdc_maint, pdc_wr_buf, pdc_port_rd, pdc_port_wr), each output known for 200 cycles | `make gate-reset GATE_UNIT=<unit> GATE_STAGE=final` |
+| Layout of single units, after routing | no negative slack at WC and BC, every net routed, no DRC violation | twenty-one units pass, eighteen of them with timed reset release and pdc_addr_map without registers, table below | `make pnr UNIT=<unit>` |
+| Gate-level reset from X, whole pdc_top netlist | every control output known | pass | `make gate-reset` |
+| top_smoke on the whole pdc_top netlist | pass | pass at seed 1 (2,270 checks, 0 errors), 34 min from netlist to result | `make gate-smoke` |
+| Gate-level reset from X, routed netlists of this release | every control output known | 18 of 18 units (pdc_admit, pdc_apb_cdc, pdc_power, pdc_refresh, pdc_sched_issue, pdc_sched_mode, pdc_dfi_if, pdc_chan_arb, pdc_sched_phase, pdc_sched_grant, pdc_sched_page, pdc_sched_summary, pdc_qos, pdc_freq_chg, pdc_maint, pdc_wr_buf, pdc_port_rd, pdc_port_wr), each output known for 200 cycles | `make gate-reset GATE_UNIT=<unit> GATE_STAGE=final` |
 | Gate-level reset from X, unit netlists of the previous release | every control output known | 10 of 10 units | `make gate-reset-units` |
-| top_smoke with one routed netlist of this release in pdc_top | pass | 16 units pass at seed 1 (2,230 to 2,270 checks, 0 errors each), the thirteen above with pdc_admit, pdc_wr_buf and pdc_port_wr; pdc_port_rd cannot run, because its fourth instance has other parameters than the netlist; on the same models top_ref_urgent_open (pdc_refresh), top_perf_display (pdc_qos, 363 cycles as on the RTL of commit 4108ae5) and top_freq (pdc_freq_chg) pass | `make gate-smoke GATE_UNIT=<unit> GATE_STAGE=final` |
+| top_smoke with one routed netlist of this release in pdc_top | pass | 17 units pass at seed 1 (2,230 to 2,270 checks, 0 errors each), the fourteen above with pdc_admit, pdc_wr_buf and pdc_port_wr; pdc_port_rd cannot run, because its fourth instance has other parameters than the netlist; on the same models top_ref_urgent_open (pdc_refresh), top_perf_display (pdc_qos, 363 cycles as on the RTL of commit 4108ae5) and top_freq (pdc_freq_chg) pass | `make gate-smoke GATE_UNIT=<unit> GATE_STAGE=final` |
 | top_smoke with one unit's netlist in pdc_top, previous release | pass | 9 of 9 units | `make gate-smoke GATE_UNIT=<unit>` |
 
 The performance rows were run under these conditions. Every AXI burst is INCR with 32-byte
@@ -188,6 +188,7 @@ is marked "not timed" was laid out while the reset ports were still a false path
 | pdc_sched_mode | 1,174 | 116 | 6.4% | +296.0 | +46.5 | +1,300.5 and +106.8 | 1,441 of 1,441 | 0 | this release |
 | pdc_sched_grant | 2,508 | 289 | 53.4% | +221.5 | +40.8 | +1,162.8 and +97.7 | 2,874 of 2,874 | 0 | this release |
 | pdc_sched_page | 8,785 | 1,086 | 42.5% | +149.9 | +41.9 | +944.8 and +87.8 | 9,007 of 9,007 | 0 | this release |
+| pdc_sched_summary | 25,794 | 2,704 | 26.2% | +138.7 | +41.0 | +1,190.8 and +116.1 | 26,741 of 26,741 | 0 | this release |
 | pdc_sched_phase | 1,339 | 155 | 45.3% | +254.8 | +39.9 | +1,299.3 and +104.6 | 1,466 of 1,466 | 0 | this release |
 
 pdc_addr_map has no clock, so it is timed against a virtual clock. Its die and those of
@@ -290,11 +291,7 @@ utilization.
 - pdc_rd_return has no layout after two attempts on the previous release (best figure 6,322
   violations left in detailed routing), and pdc_bank_timing none after two attempts (the second,
   on this release's RTL, was stopped after 90 minutes of detailed routing at 80% of the first
-  pass with 8,273 violations; before placement it meets setup by +897.5 ps). pdc_sched_summary
-  has none after three attempts. The third, on this release's RTL at 25% utilization (22,712
-  cells), met setup by +217.7 ps after clock-tree synthesis and +174.3 ps after global routing,
-  and was stopped in the first pass of detailed routing at 60% with 6,550 violations, 1 h 43 min
-  into the run. pdc_sched_pick
+  pass with 8,273 violations; before placement it meets setup by +897.5 ps). pdc_sched_pick
   (67,188 cells with the second beats matrix) was placed and its clock tree built, but not
   routed: after clock-tree synthesis a path from the input `pck_row_bank_s1` to the output
   `pck_col_bank_win_s1` misses setup at WC by 175.5 ps (TNS -1,897 ps) under the 30% input and
