@@ -681,18 +681,21 @@ Every unit below passes both checks. The control outputs are those listed for th
 runs in under 10 s. The smoke build covers the flattening, Verilator and the C++ compile at
 two jobs, on a machine shared with other builds, so its time depends on the load.
 
-===============  =============  ==============================  ===========  =========
-Unit             Outputs known  top_smoke                       Smoke build  Smoke run
-===============  =============  ==============================  ===========  =========
-pdc_refresh      10 of 10       pass, 2,230 checks, 0 errors    424 s        42 s
-pdc_sched_issue  18 of 18       pass, 2,230 checks, 0 errors    525 s        36 s
-pdc_dfi_if       13 of 13       pass, 2,230 checks, 0 errors    439 s        38 s
-pdc_chan_arb     12 of 12       pass, 2,270 checks, 0 errors    961 s        453 s
-pdc_sched_phase  7 of 7         pass, 2,230 checks, 0 errors    380 s        56 s
-pdc_qos          1 of 1         pass, 2,230 checks, 0 errors    737 s        85 s
-pdc_freq_chg     17 of 17       pass, 2,230 checks, 0 errors    736 s        51 s
-pdc_maint        27 of 27       pass, 2,270 checks, 0 errors    556 s        71 s
-===============  =============  ==============================  ===========  =========
+=================  =============  ==============================  ===========  =========
+Unit               Outputs known  top_smoke                       Smoke build  Smoke run
+=================  =============  ==============================  ===========  =========
+pdc_refresh        10 of 10       pass, 2,230 checks, 0 errors    424 s        42 s
+pdc_sched_issue    18 of 18       pass, 2,230 checks, 0 errors    525 s        36 s
+pdc_dfi_if         13 of 13       pass, 2,230 checks, 0 errors    439 s        38 s
+pdc_chan_arb       12 of 12       pass, 2,270 checks, 0 errors    961 s        453 s
+pdc_sched_phase    7 of 7         pass, 2,230 checks, 0 errors    380 s        56 s
+pdc_qos            1 of 1         pass, 2,230 checks, 0 errors    737 s        85 s
+pdc_freq_chg       17 of 17       pass, 2,230 checks, 0 errors    736 s        51 s
+pdc_maint          27 of 27       pass, 2,270 checks, 0 errors    556 s        71 s
+pdc_sched_mode     5 of 5         pass, 2,270 checks, 0 errors    205 s        27 s
+pdc_sched_page     7 of 7         pass, 2,270 checks, 0 errors    160 s        29 s
+pdc_sched_summary  9 of 9         pass, 2,270 checks, 0 errors    246 s        51 s
+=================  =============  ==============================  ===========  =========
 
 A checker that reads into the unit's instance is left out with the unit's own. For
 pdc_sched_phase (``u_phase`` in pdc_sched) that is the scheduler checker, so its smoke run has
