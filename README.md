@@ -86,14 +86,14 @@ make lint test elab coverage formal mutants
 
 `.ci/run` installs what it needs and runs lint with elab and formal beside it, then test (formal
 still running beside it), coverage and mutants, and prints the time of each. On a tree of this
-release that differs from the final one only in the documents and in `top_cap_few` seed 12, which
-failed there and is listed as known in the final tree (the final tree's `top_cap_few` rows were
-run again: 11 passed, 1 known), a run from a clean clone with an empty HOME on an 8-core machine
-with 24 GiB, with layouts and other builds beside it, took 21 s for lint, 38 s for elab, 1,320 s
-for test (499 passed, 10 known, that one failure), 1,428 s for formal, 1,273 s for coverage
-(99.6% of lines, 99.2% of branches, 88 of 89 points with the DSX phase 1 point listed; the step
-failed only because the failing test wrote no coverage file) and 290 s for mutants (41 killed,
-2 waived), 2,992 s in all. A 2-core machine was not measured.
+release that differs from the final one only in the documents and in the notes of mutants m041,
+m044 and m047, which survived there and are listed as known in the final tree, a run from a
+clean clone with an empty HOME on an 8-core machine with 24 GiB, with layouts and other builds
+beside it, took 33 s for lint, 51 s for elab, 1,082 s for test (501 passed, 9 known), 1,418 s
+for formal, 1,275 s for coverage (99.6% of lines, 99.2% of branches, 88 of 89 points with the
+DSX phase 1 point listed) and 369 s for mutants (41 killed, 2 waived, 1 known, those three
+survivors), 3,064 s in all. `make mutants` alone on the final tree passed (41 killed, 2 waived, 4 known, 1,232 s at two jobs). A 2-core
+machine was not measured.
 Benches are built without Verilator's data-flow optimizer (`-fno-dfg`), which folded the
 scheduler's reductions into expressions that took g++ 11 GiB for one file.
 
@@ -122,7 +122,7 @@ RTL of this release unless the row names an earlier commit.
 | Soak runs with switches, power states, refresh, maintenance and resets | every run passes | 100 of 100 runs (ten tests at seeds 1 to 10) at commit 29798da, before the MR4 read grant, worst switch 1,437 cycles in `top_soak_power` within its deep-sleep exit allowance; the soak rows of the test list (seeds 1 to 3 of five tests, 1 of the others) and `top_soak_seq_room` and `top_soak_seq_debt` at seeds 4 to 10 (14 of 14, longest wait for room 710 cycles against 2,393) on the final RTL | `make soak` |
 | Line and branch coverage, design and each unit | at least 90% | design 99.6% of lines, 99.2% of branches; lowest unit pdc_dfi_if at 95.0% of lines, pdc_power at 95.6% of branches | `make coverage` |
 | Cover points | every point hit | 89 of 89 | `make coverage` |
-| Mutants | none survives, at most two waived | 41 of 43 killed, 2 waived as equivalent | `make mutants` |
+| Mutants | none survives, at most two waived | 41 of 48 killed, 2 waived as equivalent, 4 survive (listed in the known issues) | `make mutants` |
 | Same-address ordering, line entries with masks, four read and four write entries | proved | unbounded | `make formal` |
 | Timing engine, a held command legal again within its bound from the timing set, every bank and the channel | proved | unbounded, at the three test timing sets and at any fields up to 7 nCK | `make formal` |
 | Promotion, every entry promoted exactly at `CAP - LEAD`, at most 3 of its own queue and 4 of the other ahead | proved | unbounded, four read and four write entries | `make formal` |
@@ -235,6 +235,12 @@ utilization.
 - Mutant m048 (a deliberate test bug: an ACT to a bank reserved for writes takes no claim)
   survives. In every test probed, that ACT came from a forced write grant, which claims the row
   by itself. The mutant is not shown to be equivalent.
+- Mutants m041 (no claim from a forced write ACT), m044 (no long streak for writes) and m047 (a
+  write reservation lapses at once), deliberate test bugs, survive on this RTL. They were killed
+  before the oldest-entry rule and the closing batch's PREpb mask, which now cover for them in
+  every age-cap test tried (`top_cap_few`, `sched_cap_fault`, `sched_crit_batch`,
+  `sched_agecap_stream`, `ch_agecap_lead`, `ch_agecap_reopen`, `ch_line_agecap`). None is shown
+  to be equivalent.
 - `ch_wr_early_end` takes the mode unit's claim-cut and closing flags to explain batch ends and
   reads sent under a flush, so that test does not check the claim rules. The bound assertions
   `a_claim_pre_0`, `a_claim_pre_1`, `a_claim_batch` and `a_wr_short` do.
